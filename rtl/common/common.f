@@ -1,0 +1,4 @@
+rtl/common/pbd_pkg.sv
+rtl/common/pbd_ram_sp.sv
+rtl/common/pbd_ram_1r1w.sv
+rtl/common/pbd_fifo.sv
