@@ -15,20 +15,42 @@ module pbd_ram_1r1w #(
     output logic [ WIDTH-1:0] o_read_data
 );
 
-  logic [WIDTH-1:0] memory_r[DEPTH];
+`ifdef PBD_ASAP7_MACROS
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
   logic [WIDTH-1:0] read_data_r;
 
-  // Write port
-  always_ff @(posedge i_clk) begin
-    if (i_write) begin
-      memory_r[i_write_address] <= i_write_data;
-    end
-  end
+  // Map large arrays to macros for synthesis
+  if (USE_MACROS) begin : g_macros
+    pbd_ram_1r1w_asap7 #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .i_clk          (i_clk),
+        .i_write        (i_write),
+        .i_write_address(i_write_address),
+        .i_write_data   (i_write_data),
+        .i_read         (i_read),
+        .i_read_address (i_read_address),
+        .o_read_data    (read_data_r)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] memory_r[DEPTH];
 
-  // Read port returns the old word on a same-address write
-  always_ff @(posedge i_clk) begin
-    if (i_read) begin
-      read_data_r <= memory_r[i_read_address];
+    always_ff @(posedge i_clk) begin
+      if (i_write) begin
+        memory_r[i_write_address] <= i_write_data;
+      end
+    end
+
+    // Read port returns the old word on a same-address write
+    always_ff @(posedge i_clk) begin
+      if (i_read) begin
+        read_data_r <= memory_r[i_read_address];
+      end
     end
   end
 

@@ -14,16 +14,37 @@ module pbd_ram_sp #(
     output logic [ WIDTH-1:0] o_read_data
 );
 
-  logic [WIDTH-1:0] memory_r[DEPTH];
+`ifdef PBD_ASAP7_MACROS
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
   logic [WIDTH-1:0] read_data_r;
 
-  // Access the array
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      if (i_write) begin
-        memory_r[i_address] <= i_write_data;
-      end else begin
-        read_data_r <= memory_r[i_address];
+  // Map large arrays to macros for synthesis
+  if (USE_MACROS) begin : g_macros
+    pbd_ram_sp_asap7 #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .i_clk       (i_clk),
+        .i_enable    (i_enable),
+        .i_write     (i_write),
+        .i_address   (i_address),
+        .i_write_data(i_write_data),
+        .o_read_data (read_data_r)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] memory_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        if (i_write) begin
+          memory_r[i_address] <= i_write_data;
+        end else begin
+          read_data_r <= memory_r[i_address];
+        end
       end
     end
   end

@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/ram/pbd_ram_tb.sv
