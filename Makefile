@@ -1,0 +1,43 @@
+# Petropolis-BDM build targets
+
+PYTHON ?= python3
+BUILD_DIR ?= build
+TOP_FILES := rtl/top/top.f
+export PYTHON
+export TMPDIR ?= /tmp
+
+.PHONY: check lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr clean
+
+check: lint elab mutants test
+
+lint: lint-verilator lint-slang
+
+# Verilator -Wall on the shipped build, waivers with their reasons in rtl/lint/waivers.vlt
+lint-verilator:
+	@echo "lint: verilator -Wall on pbd_top"
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(TOP_FILES) --top-module pbd_top
+
+lint-slang:
+	@echo "lint: slang on pbd_top"
+	slang --quiet -f $(TOP_FILES) --top pbd_top
+
+# Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets
+elab:
+	@echo "elab: yosys on pbd_top"
+	@mkdir -p $(BUILD_DIR)/elab
+	yosys -q -l $(BUILD_DIR)/elab/yosys.log -s syn/elab.ys
+
+test:
+	scripts/run_tests.sh
+
+mutants:
+	scripts/mutants.sh run
+
+mutants-draw:
+	scripts/mutants.sh draw
+
+synth:
+	scripts/synth.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,177 @@
+#!/usr/bin/env bash
+# Draw and run the one-line RTL mutants
+#
+# Usage: mutants.sh draw UNIT COUNT   add COUNT rows for UNIT (half control, half data)
+#        mutants.sh run [ID...]       run the active rows, or the given ones
+#
+# The rows are deliberate test bugs. Each is applied to a copy of the sources in
+# build/mutants/ and run against the testbench named in its row, never in the product.
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+cd "$root"
+
+# Fixed operator list: old text and new text
+operators=(
+  " == | != "
+  " != | == "
+  " && | || "
+  " || | && "
+  " < | <= "
+  " > | >= "
+  " >= | > "
+  " + 1'b1| - 1'b1"
+  " - 1'b1| + 1'b1"
+  " + 1| + 2"
+  " - 1| - 2"
+  "1'b1|1'b0"
+  "1'b0|1'b1"
+  "!|"
+  " & | | "
+  " | | & "
+  " ^ | & "
+  ">>>|>>"
+)
+control_pattern='valid|ready|state|count|full|empty|free|owner|grant|release|pending|busy|done|enable|last|abort|stop'
+
+# List candidate lines of a unit: file, line number, class
+candidates() {
+  local unit=$1 file number text
+  for file in $(grep -v '^-' "rtl/$unit/$unit.f" | grep '\.sv$' | grep -v '_pkg\.sv$'); do
+    awk -v file="$file" '
+      /`ifndef SYNTHESIS/ { skip = 1 }
+      /`endif/ { skip = 0 }
+      skip { next }
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|end|case|default)/ { next }
+      /(<=|=)/ { print file "\t" NR }
+    ' "$file"
+  done | while IFS=$'\t' read -r file number; do
+    text=$(sed -n "${number}p" "$file")
+    if echo "$text" | grep -Eq "$control_pattern"; then
+      echo -e "$file\t$number\tcontrol"
+    else
+      echo -e "$file\t$number\tdata"
+    fi
+  done
+}
+
+# Pick an applicable operator for a line
+pick_operator() {
+  local text=$1 entry old rhs
+  # Only the right-hand side of an assignment is mutated.
+  rhs=${text#*=}
+  for entry in $(printf '%s\n' "${!operators[@]}" | shuf); do
+    old=${operators[$entry]%%|*}
+    if [[ "$rhs" == *"$old"* ]]; then
+      echo "$entry"
+      return 0
+    fi
+  done
+  return 1
+}
+
+draw() {
+  local unit=$1 count=$2 class want drawn file number text entry old new prefix rhs
+  [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\tbench\tkilled_by\n' > "$table"
+  local next
+  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  for class in control data; do
+    if [ "$class" = control ]; then
+      want=$(((count + 1) / 2))
+    else
+      want=$((count / 2))
+    fi
+    drawn=0
+    while IFS=$'\t' read -r file number _; do
+      [ $drawn -ge "$want" ] && break
+      grep -q -P "\t$file\t$number\t" "$table" && continue
+      text=$(sed -n "${number}p" "$file")
+      entry=$(pick_operator "$text") || continue
+      old=${operators[$entry]%%|*}
+      new=${operators[$entry]#*|}
+      prefix=${text%%=*}
+      rhs=${text#*=}
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tdv/unit/%s\t-\n' "$next" "$unit" "$file" "$number" \
+        "$class" "$text" "$prefix=${rhs/"$old"/"$new"}" "$unit" >> "$table"
+      next=$((next + 1))
+      drawn=$((drawn + 1))
+    done < <(candidates "$unit" | awk -F'\t' -v class="$class" '$3 == class' | shuf)
+    echo "mutants: drew $drawn $class lines in $unit"
+  done
+}
+
+run_one() {
+  local id=$1 unit file number old new bench work current
+  IFS=$'\t' read -r _ unit file number _ old new bench _ < <(grep -P "^$id\t" "$table")
+  work=$root/build/mutants/$id
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl dv scripts "$work/"
+  current=$(sed -n "${number}p" "$work/$file")
+  if [ "$current" != "$old" ]; then
+    echo "MISSING $id: line $file:$number has changed, the row must leave the table"
+    return 2
+  fi
+  python3 - "$work/$file" "$number" "$new" <<'PY'
+import sys
+path, number, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[number - 1] = new
+open(path, "w").write("\n".join(lines))
+PY
+  scripts/run_tests.sh --sources "$work" --only "$bench" --jobs 1 > "$work/run.log" 2>&1
+  if grep -q "(broken)" "$work/run.log"; then
+    echo "NOBUILD $id: the mutant does not build, the row must leave the table"
+    return 2
+  fi
+  local killer
+  killer=$(grep -E '^FAIL .*\((fail)\)' "$work/run.log" | head -n 1 | awk '{print $2}')
+  if [ -n "$killer" ]; then
+    echo "KILLED $id by $killer"
+    return 0
+  fi
+  echo "SURVIVED $id ($file:$number)"
+  return 1
+}
+
+run() {
+  local ids=("$@") active id status killed=0 survived=0 other=0
+  if [ ${#ids[@]} -eq 0 ]; then
+    active=$(cat dv/mutants/active_units 2> /dev/null | grep -v '^#' | tr '\n' '|')
+    active=${active%|}
+    if [ -z "$active" ]; then
+      echo "mutants: no unit is active yet"
+      echo "0 killed, 0 survived"
+      return 1
+    fi
+    mapfile -t ids < <(tail -n +2 "$table" | awk -F'\t' -v units="^($active)\$" '$2 ~ units {print $1}')
+  fi
+  local waived
+  waived=$(grep -v '^#' dv/mutants/waived 2> /dev/null | awk '{print $1}' | tr '\n' ' ')
+  for id in "${ids[@]}"; do
+    echo "mutants: running $id"
+    run_one "$id"
+    status=$?
+    case $status in
+      0) killed=$((killed + 1)) ;;
+      1)
+        if [[ " $waived " == *" $id "* ]]; then
+          echo "WAIVED $id (reason in dv/mutants/waived)"
+        else
+          survived=$((survived + 1))
+        fi
+        ;;
+      *) other=$((other + 1)) ;;
+    esac
+  done
+  echo "mutants: $killed killed, $survived survived, $other not runnable"
+  [ $survived -eq 0 ] && [ $other -eq 0 ]
+}
+
+case "${1:-}" in
+  draw) shift; draw "$@" ;;
+  run) shift; run "$@" ;;
+  *) echo "usage: mutants.sh draw UNIT COUNT | run [ID...]" >&2; exit 2 ;;
+esac

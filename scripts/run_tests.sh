@@ -1,0 +1,160 @@
+#!/usr/bin/env bash
+# Build and run the registered simulation tests
+#
+# Usage: run_tests.sh [--jobs N] [--only DIR[:TEST]] [--sources ROOT]
+# Every folder under dv/ with a `tests` file is one testbench. Each line of that file is
+# `<name> <plusargs...>`, or `xfail <name> <plusargs...>` for a failing test that is listed
+# in doc/known_issues.rst. A test passes when the simulation exits 0, prints `TEST PASSED`
+# and prints no line starting with `ERROR`.
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+jobs=$(nproc)
+only=""
+sources=$root
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --jobs) jobs=$2; shift 2 ;;
+    --only) only=$2; shift 2 ;;
+    --sources) sources=$(cd "$2" && pwd); shift 2 ;;
+    *) echo "run_tests: unknown argument $1" >&2; exit 2 ;;
+  esac
+done
+
+build=${BUILD_DIR:-$root/build}/tests
+[ "$sources" != "$root" ] && build=$sources/build/tests
+python=${PYTHON:-python3}
+export PYTHON=$python
+mkdir -p "$build"
+
+# Run one testbench folder and write one result line per test
+run_bench() {
+  local dir=$1 filter=$2
+  local name=${dir#dv/}
+  name=${name//\//_}
+  local out=$build/$name
+  local top
+  top=pbd_$(basename "$dir")_tb
+  [ -f "$dir/top" ] && top=$(cat "$dir/top")
+  local results=$out/results.txt
+  rm -rf "$out/cases" "$results"
+  mkdir -p "$out/cases"
+  : > "$results"
+
+  local lines=()
+  while IFS= read -r line || [ -n "$line" ]; do
+    line=${line%%#*}
+    [ -z "${line// /}" ] && continue
+    lines+=("$line")
+  done < "$dir/tests"
+
+  local broken=""
+  if [ -x "$dir/prepare" ]; then
+    echo "[$name] preparing inputs"
+    if ! "$dir/prepare" "$out/cases" > "$out/prepare.log" 2>&1; then
+      broken="prepare failed, see $out/prepare.log"
+    fi
+  fi
+
+  if [ -z "$broken" ]; then
+    echo "[$name] building $top"
+    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -O1 --build-jobs 2 \
+        --Mdir "$out/obj" -f "$dir/tb.f" --top-module "$top" -o sim \
+        > "$out/build.log" 2>&1; then
+      broken="build failed, see $out/build.log"
+    fi
+  fi
+
+  local line xfail test args verdict rc
+  for line in "${lines[@]}"; do
+    xfail=0
+    read -r -a words <<< "$line"
+    if [ "${words[0]}" = "xfail" ]; then
+      xfail=1
+      words=("${words[@]:1}")
+    fi
+    test=${words[0]}
+    args=("${words[@]:1}")
+    [ -n "$filter" ] && [ "$filter" != "$test" ] && continue
+
+    if [ -n "$broken" ]; then
+      verdict=broken
+      echo "[$name] $test: $broken"
+    else
+      echo "[$name] running $test"
+      (cd "$out" && timeout 900 ./obj/sim +verilator+rand+reset+2 +verilator+seed+7 \
+        "${args[@]}" +cases="$out/cases" > "$out/$test.log" 2>&1)
+      rc=$?
+      if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$out/$test.log" \
+          && ! grep -q '^ERROR' "$out/$test.log"; then
+        verdict=pass
+      elif [ $rc -eq 124 ]; then
+        verdict=timeout
+        echo "[$name] $test ran out of wall-clock time, see $out/$test.log"
+      else
+        verdict=fail
+        echo "[$name] $test failed (exit $rc), see $out/$test.log"
+      fi
+    fi
+    echo "$name:$test $verdict $xfail" >> "$results"
+  done
+}
+
+cd "$sources"
+benches=()
+while IFS= read -r file; do
+  benches+=("$(dirname "$file")")
+done < <(find dv -name tests -type f | sort)
+
+filter_dir=""
+filter_test=""
+if [ -n "$only" ]; then
+  filter_dir=${only%%:*}
+  [ "$only" != "$filter_dir" ] && filter_test=${only#*:}
+fi
+
+pids=()
+for dir in "${benches[@]}"; do
+  [ -n "$filter_dir" ] && [ "$filter_dir" != "$dir" ] && continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    sleep 1
+  done
+  run_bench "$dir" "$filter_test" &
+  pids+=($!)
+done
+wait
+
+passed=0
+failed=0
+known=0
+for dir in "${benches[@]}"; do
+  [ -n "$filter_dir" ] && [ "$filter_dir" != "$dir" ] && continue
+  name=${dir#dv/}
+  name=${name//\//_}
+  results=$build/$name/results.txt
+  if [ ! -s "$results" ]; then
+    echo "FAIL $name: no result recorded"
+    failed=$((failed + 1))
+    continue
+  fi
+  while read -r id verdict xfail; do
+    if [ "$verdict" = pass ] && [ "$xfail" = 0 ]; then
+      echo "PASS $id"
+      passed=$((passed + 1))
+    elif [ "$verdict" != pass ] && [ "$xfail" = 1 ]; then
+      echo "KNOWN $id (listed in doc/known_issues.rst)"
+      known=$((known + 1))
+    elif [ "$verdict" = pass ]; then
+      echo "FAIL $id passed but is marked xfail: update the known-issues list"
+      failed=$((failed + 1))
+    else
+      echo "FAIL $id ($verdict)"
+      failed=$((failed + 1))
+    fi
+  done < "$results"
+done
+
+echo "known failures: $known"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
