@@ -1,0 +1,532 @@
+Interface specification
+=======================
+
+Petropolis-BDM is seen from outside through six port groups: the sample stream from the
+channelizer, the system time inputs, an AXI4 memory master, the payload stream, an APB4
+register slave with one interrupt, and two debug event wires. Everything you need to drive
+and check an instance is on this page and in :doc:`registers`. All ports belong to one clock
+domain, ``i_clk`` at 600 MHz, and one synchronous active-low reset, ``i_rst_n``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 600 MHz. One tick of system time is one cycle.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s_axis_sample_tvalid``, ``tready``
+     - in, out
+     - 1
+     - Sample stream handshake.
+   * - ``s_axis_sample_tdata``
+     - in
+     - 24
+     - One complex sample: I in bits 11:0, Q in bits 23:12, two's complement.
+   * - ``s_axis_sample_tid``
+     - in
+     - 3
+     - Carrier number.
+   * - ``s_axis_sample_tuser``
+     - in
+     - 17
+     - Bit 0 marks the carrier's first sample of a frame. Bits 16:1 carry that frame's
+       number modulo 2^16 and are only read when bit 0 is set.
+   * - ``i_sample_count``
+     - in
+     - 64
+     - System sample counter, incremented once a cycle.
+   * - ``i_frame_pulse``
+     - in
+     - 1
+     - One-cycle pulse in the cycle in which ``i_sample_count`` equals a frame start.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels: 64-bit address, 128-bit data, 4-bit ID. Report writes.
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels: 64-bit address, 128-bit data, 4-bit ID. Descriptor reads.
+   * - ``m_axis_payload_tvalid``, ``tready``
+     - out, in
+     - 1
+     - Payload stream handshake.
+   * - ``m_axis_payload_tdata``, ``tkeep``, ``tlast``
+     - out
+     - 64, 8, 1
+     - Payload bytes, byte 0 in bits 7:0.
+   * - ``m_axis_payload_tid``
+     - out
+     - 3
+     - Carrier of the burst.
+   * - ``m_axis_payload_tuser``
+     - out
+     - 32
+     - Bits 15:0 the descriptor's tag, bits 31:16 the burst's sequence number.
+   * - ``s_apb_*``
+     - 
+     - 
+     - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr`` (16), ``pwdata`` (32),
+       ``pstrb`` (4), ``pprot`` (3), ``pready``, ``prdata`` (32), ``pslverr``.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+   * - ``i_debug_event``, ``o_debug_event``
+     - in, out
+     - 1
+     - Chip-level debug stop events between instances.
+
+Reset
+-----
+
+A reset clears the whole instance. All bursts, contexts, buffers, ring indices and
+statistics are lost, and software must initialize the registers and rings again. While
+``i_rst_n`` is low, ``s_axis_sample_tready``, ``s_apb_pready``, ``m_axis_payload_tvalid``,
+every AXI valid and ``o_irq`` are low, so no port accepts or offers a transfer. The first
+cycle after reset is an ordinary cycle: an APB access that starts in it completes normally,
+and a sample offered in it is accepted once the instance is enabled.
+
+The AXI, AXI4-Stream and APB links take the same reset as the instance, as AMBA requires of
+an interface reset. To reset one instance while the interconnect keeps running, you first
+clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``. Idle means that no descriptor, burst, AXI
+transaction or payload packet is in flight. After a report write error, clearing the enable
+bit lets the bursts in flight finish, discards and counts their reports, and releases their
+contexts, so idle is still reached.
+
+Time base
+---------
+
+Absolute time is ``i_sample_count`` in ticks of 1/600 MHz. Frames have a fixed period, set
+in ``FRAME_PERIOD``, which must be a multiple of 128 ticks.
+
+Carrier ``c`` runs at rate ``k(c)`` from 2 to 7, or is disabled. Its samples are
+``2^k`` ticks apart (600/2^k Msample/s) and it carries two samples a symbol, so its symbol
+rate is 300/2^k Mbaud (75 to 2.34 Mbaud). The channelizer delivers at most one sample a cycle
+in total, so the sum of ``2^-k`` over the enabled carriers must not exceed one.
+
+After ``CTRL.ENABLE`` is set, the first frame pulse gives the reference time ``T_ref``
+(``FRAME_REF``), and the frame number ``N_ref`` carried by the first marker ingested after
+that pulse belongs to it. The channelizer's latency from a frame start to its markers must
+be below one frame period. Frame ``n`` then starts at ``T_ref + (n - N_ref) * FRAME_PERIOD``,
+where ``n`` is unwrapped from the 16-bit marker field. A carrier's sample ``i`` after its
+marker of frame ``n`` is stamped with that frame start plus ``i * 2^k``. Later frame pulses
+are only compared with the computed frame starts, and a pulse that does not fall on one sets
+the sticky frame-mismatch error and its interrupt. Stamps keep the computed time, so holding
+the stream for any length changes no stamp.
+
+The stream time of a carrier is the stamp of its latest ingested sample. A carrier that has
+had no sample since enable takes the newest frame start seen on any carrier. Every decision
+that depends on time uses the stream time of the carrier concerned and never the arrival
+cycle of a sample, so a stall of the input changes no decision.
+
+All carriers are disabled after enable. A rate-change descriptor enables, changes or
+disables a carrier from a given frame start on. Samples of a disabled carrier, and samples
+of a carrier before its first marker, are dropped and counted in ``DROPPED_SAMPLES``.
+
+Burst format
+------------
+
+A burst on one carrier is a sequence of symbols at two samples a symbol, shaped by a
+root-raised cosine pulse with roll-off 0.25:
+
+#. a unique word (UW) of 32 to 128 QPSK symbols, taken from entry ``UW index`` of the UW
+   table (``UW_LENGTH`` and ``UW_SYMBOLS`` registers);
+#. pilot periods, each of ``pilot pitch`` data symbols (1 to 256) followed by a pilot block of
+   ``pilot block length`` symbols (1 to 15). The last period holds the remaining data
+   symbols. A pilot block closes every burst.
+
+The burst has ``Nd`` data symbols, ``P = ceil(Nd / pitch)`` pilot blocks and
+``Ntot = UW length + Nd + P * pilot block length`` symbols. ``Ntot`` must be at least 128.
+The pilot pitch must not exceed twice the UW length, because the frequency estimate from a
+short UW leaves the first pilot's phase ambiguous beyond that distance at the lowest
+operating points.
+
+The descriptor's start time is the tick of the centre sample of the first UW symbol and
+must lie on the carrier's sample grid. The burst may arrive up to 32 symbols early or late
+and with a frequency offset of up to 2.5% of the symbol rate. The instance stores the
+carrier's samples from 32 symbols and 12 samples before the start to 32 symbols and 12
+samples after the nominal last symbol.
+
+Symbol maps
+~~~~~~~~~~~
+
+All constellations have unit average energy. Bits are taken in the order of the rate
+matcher's output ``e``.
+
+UW and pilot symbols
+   UW symbol ``n`` is the 2-bit value ``s`` at bits ``2n+1:2n`` of the UW entry and maps to
+   ``((1 - 2 s[0]) + j (1 - 2 s[1])) / sqrt(2)``. Every pilot symbol is
+   ``(1 + j) / sqrt(2)``.
+
+QPSK
+   Bits ``(b0, b1)`` map to ``((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)``, as in NR.
+
+8PSK
+   Bits ``(b0, b1, b2)`` form ``v = 4 b0 + 2 b1 + b2``. The point is ``exp(j pi p / 4)`` with
+   ``p`` the entry ``v`` of the Gray table 0, 1, 3, 2, 7, 6, 4, 5.
+
+16APSK
+   Four points on an inner ring at angles ``pi/4 + p pi/2`` (``p`` = 0 to 3) and twelve on an
+   outer ring at ``pi/12 + (p - 4) pi/6`` (``p`` = 4 to 15). The ring ratio ``gamma`` is
+   ``APSK_RATIO[rate index]`` (unsigned Q4.12), and the radii satisfy
+   ``(4 R1^2 + 12 R2^2) / 16 = 1`` with ``R2 = gamma R1``. Bits ``(b0, b1, b2, b3)`` form
+   ``v = 8 b0 + 4 b1 + 2 b2 + b3``, and the point index is the 4-bit field ``v`` of
+   ``APSK_LABELS[rate index]``.
+
+Forward error correction
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The code is the subset of NR LDPC base graph 2 defined in 3GPP TS 38.212 sections 5.1, 5.2.2,
+5.3.2 and 5.4.2, with one code block a burst:
+
+* CRC24A is attached to the ``A`` payload bits (24 to 1896), giving ``K' = A + 24``.
+* ``Kb`` is 10 if ``K' > 640``, 9 if ``K' > 560``, 8 if ``K' > 192`` and 6 otherwise.
+  ``Zc`` is the smallest lifting size of any set with ``Kb * Zc >= K'``, at most 192.
+  ``K = 10 Zc``, and the ``F = K - K'`` filler bits take the information positions
+  ``K'`` to ``K - 1``.
+* The codeword has ``N = 50 Zc`` bits and the circular buffer is the whole codeword
+  (no limited buffer rate matching).
+* Rate matching uses redundancy version 0 (``k0 = 0``), skips filler positions, and repeats
+  from the start of the buffer when ``E = Nd * Qm`` exceeds ``N - F``. The bit interleaver has
+  ``Qm`` rows (2, 3 or 4). For 8PSK the same rule is applied with three rows.
+* A burst is invalid unless ``10 K' <= 9 E``.
+
+Descriptor ring
+---------------
+
+Descriptors are read from a ring of ``2^DESC_SIZE_LOG2`` slots of 32 bytes at ``DESC_BASE``,
+which must be 32-byte aligned. ``DESC_PRODUCER`` is written by software and
+``DESC_CONSUMER`` is kept by the instance. Both are free-running 32-bit counts, the slot of
+index ``i`` is ``i mod 2^DESC_SIZE_LOG2``, and the ring is empty when they are equal. A
+descriptor is read only after software has advanced the producer index past it, and the
+consumer index advances when the descriptor has been read. Fields are little-endian.
+
+Burst descriptor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 1
+     - Type, 0x01
+   * - 1
+     - 1
+     - Carrier (bits 2:0, other bits zero)
+   * - 2
+     - 2
+     - Tag, returned in the report and the payload's ``tuser``
+   * - 4
+     - 1
+     - Modulation: 0 QPSK, 1 8PSK, 2 16APSK
+   * - 5
+     - 1
+     - Rate index (bits 3:0), selects the 16APSK ring ratio and labels
+   * - 6
+     - 1
+     - UW index (bits 2:0)
+   * - 7
+     - 1
+     - Pilot block length, 1 to 15 symbols
+   * - 8
+     - 2
+     - Pilot pitch, 1 to 256 data symbols
+   * - 10
+     - 2
+     - Payload bits ``A``, 24 to 1896
+   * - 12
+     - 2
+     - Data symbols ``Nd``, 1 to 16383
+   * - 14
+     - 2
+     - Zero
+   * - 16
+     - 8
+     - Start time in ticks
+   * - 24
+     - 8
+     - Zero
+
+Rate-change descriptor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 1
+     - Type, 0x02
+   * - 1
+     - 1
+     - Carrier
+   * - 2
+     - 2
+     - Tag
+   * - 4
+     - 1
+     - New rate ``k`` from 2 to 7, or 0 to disable the carrier
+   * - 5
+     - 11
+     - Zero
+   * - 16
+     - 8
+     - Effective time, the start of the frame from which the new rate applies
+   * - 24
+     - 8
+     - Zero
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+Each descriptor is checked in the order below, and the first rule that fails gives its
+report status. A descriptor that passes every check is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Status
+     - Rule
+   * - invalid (5)
+     - An unknown type, a field out of range, a non-zero reserved field, a UW entry of length
+       0, a pilot pitch over twice the UW length, fewer than 128 symbols, a code rate over
+       0.9, a start off the carrier's sample grid, a start more than 2^30 ticks after the
+       carrier's stream time, or a carrier that is disabled at the window start.
+   * - late (6)
+     - The window start (start time less 32 symbols and 12 samples) is not later than the
+       carrier's stream time plus ``SETUP_MARGIN``. A rate change is late unless its
+       effective time is later than the carrier's stream time plus ``SETUP_MARGIN``.
+   * - overlap (7)
+     - The burst starts at or before the end of the previous accepted burst of its carrier,
+       or its stored samples cross a pending rate change of its carrier. A rate change is
+       rejected when an accepted burst of its carrier still has stored samples at or after
+       its effective time.
+   * - over capacity (3)
+     - The worst-case decode demand of accepted bursts that end near this burst's end
+       exceeds the bound given in the specification.
+
+Bursts of one carrier must appear in the ring in start-time order and must not overlap.
+Their sample windows may overlap. A burst takes the rate of its carrier that is in force at
+its window start. Every descriptor gets exactly one report.
+
+Fetching pauses while no burst context (32) is free or while the report ring has no slot for
+every descriptor in flight, so a full table never drops a descriptor. An AXI read error halts
+fetching, sets the sticky descriptor-read error and its interrupt, and nothing from the failed
+beat is used. Fetching stays halted until reset.
+
+Report ring
+-----------
+
+Reports are written to a ring of ``2^REPORT_SIZE_LOG2`` slots of 32 bytes at
+``REPORT_BASE`` (32-byte aligned). ``REPORT_PRODUCER`` is kept by the instance and
+``REPORT_CONSUMER`` is written by software, with the same index rules as the descriptor ring.
+A report's two beats are written and their write response received before the producer index
+advances past it and before the report interrupt is raised. A write error halts report
+writing, sets the sticky report-write error and its interrupt, and leaves the producer index
+where it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 1
+     - Descriptor type (0x01 burst, 0x02 rate change)
+   * - 1
+     - 1
+     - Status, see below
+   * - 2
+     - 1
+     - Carrier
+   * - 3
+     - 1
+     - LDPC iterations used (bits 3:0), 0 when not decoded
+   * - 4
+     - 2
+     - Tag
+   * - 6
+     - 2
+     - Sequence number of the burst on its carrier (accepted bursts only)
+   * - 8
+     - 4
+     - Descriptor index (the ring index the descriptor was read from)
+   * - 12
+     - 2
+     - Es/N0 in dB, signed Q8.8
+   * - 14
+     - 2
+     - UW metric, peak over noise, unsigned Q8.8
+   * - 16
+     - 4
+     - Frequency offset, signed, in 2^-24 cycles per symbol
+   * - 20
+     - 4
+     - Timing offset, signed, in 1/256 sample: detected minus nominal start
+   * - 24
+     - 4
+     - Latency in cycles from the burst's last stored sample to its CRC verdict
+   * - 28
+     - 2
+     - Payload length in bytes, 0 when no payload was sent
+   * - 30
+     - 2
+     - Zero
+
+Bytes 12 to 27 are meaningful only for bursts that were detected (status 0 or 1, and 4 when
+the overrun happened after detection). Other reports hold zero there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - CRC pass
+     - Decoded, CRC24A passed, payload sent
+   * - 1
+     - CRC fail
+     - Decoded at the iteration limit or with a failing CRC, no payload
+   * - 2
+     - no detect
+     - The UW peak did not exceed the threshold
+   * - 3
+     - over capacity
+     - Rejected by the capacity rule, or no free sample page at window open
+   * - 4
+     - overrun
+     - No free page or page-table entry while the burst was being stored
+   * - 5
+     - invalid
+     - Malformed or unsupported descriptor
+   * - 6
+     - late
+     - Window start or effective time already past
+   * - 7
+     - overlap
+     - Out of order or overlapping, or in conflict with a rate change
+   * - 8
+     - rate change
+     - Rate-change descriptor accepted
+
+Ordering
+~~~~~~~~
+
+Reports of accepted bursts are written in sequence order per carrier, whatever their status.
+Reports of rejected descriptors and rate-change acknowledgements are written in descriptor
+order as the descriptors are checked. The order between carriers, and between a rejection and
+the burst reports of other descriptors, is free. Report fields depend only on the samples and
+the descriptors, so a run that is stopped and continued writes the same reports.
+
+Payload stream
+--------------
+
+Every burst whose CRC passed sends one packet of ``ceil(A / 8)`` bytes. Payload bit ``a_0``
+is bit 7 of byte 0, byte 0 is in ``tdata[7:0]``, and unused bits of the last byte are zero.
+``tkeep`` is all ones except on the last beat, where it is contiguous from bit 0, and
+``tlast`` marks the last beat. ``tid`` is the carrier and ``tuser`` carries the tag and the
+sequence number. Packets of one carrier leave in sequence order, and the order between
+carriers is free. Back-pressure on ``tready`` fills the payload buffers and then holds decode
+jobs, and no data is lost.
+
+Errors and their outcomes
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Malformed, unsupported, far-ahead or disabled-carrier descriptor
+     - Report with status invalid
+   * - Window start or effective time already past
+     - Report with status late
+   * - Out of order or overlapping burst, or a rate change in conflict
+     - The later descriptor is reported with status overlap
+   * - Decode demand over the bound, or no free page at window open
+     - Report with status over capacity, no sample stored
+   * - No free page or page-table entry later
+     - Burst aborted, report with status overrun, its pages and buffer released
+   * - UW not found
+     - Report with status no detect
+   * - Decoder not converged or CRC failed
+     - Report with status CRC fail, no payload
+   * - AXI error on a descriptor read
+     - Fetching halts, sticky error and interrupt
+   * - AXI error on a report write
+     - Report writing halts, sticky error and interrupt, producer index not advanced
+   * - Frame pulse off the computed frame start
+     - Sticky error and interrupt, stamps unchanged
+   * - Sample of a disabled carrier or before its first marker
+     - Dropped and counted
+   * - Payload back-pressure
+     - Payload buffers fill, then decode jobs wait, nothing lost
+
+Shared resources
+----------------
+
+Requests that meet on one resource are resolved as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Resource
+     - Outcome
+   * - Report ring slot
+     - Reserved when a descriptor is fetched, so every descriptor has its slot before it is
+       checked. Per-carrier burst order as above, otherwise free.
+   * - AXI master
+     - Reads (descriptors) and writes (reports) use separate channels and never wait for each
+       other.
+   * - Register written by software and the instance in one cycle
+     - Write-one-to-clear interrupt bits: a new event in the same cycle as the clear leaves the
+       bit set. Counters: an increment in the same cycle as a software write is lost, and
+       the written value stands.
+   * - Two bursts ending together
+     - Decoded in end-time order, ties broken by the lower carrier number.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Target
+     - Figure
+   * - CRC verdict after a burst's last symbol, full load (eight bursts ending in one symbol at
+       the iteration limit)
+     - at most 15,000 cycles (25 us)
+   * - The same with idle decoders
+     - at most 4,800 cycles (8 us)
+   * - Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4
+     - within 0.4 dB of the floating-point model
+   * - Acquisition at the QPSK rate-1/5 operating point
+     - at most 2 missed bursts in 2,000 and 2 false detections in 2,000 empty slots
+   * - Es/N0 report from 0 to 15 dB, bursts of 1,000 symbols or more
+     - within 0.5 dB, for the statistic stated in the specification

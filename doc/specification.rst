@@ -1,0 +1,303 @@
+Design specification
+====================
+
+Petropolis-BDM demodulates and decodes the return-link bursts of up to eight MF-TDMA
+carriers. Samples of every carrier land in one shared sample pool, in pages that belong to
+one burst at a time. A burst is found in its search window, estimated, demodulated by one
+shared symbol datapath that runs at twice the aggregate input rate, and turned into 6-bit
+LLRs in an LLR buffer. Two LDPC engines decode the buffers in earliest-deadline-first order.
+The output unit checks CRC24A, releases payloads and reports in sequence order per carrier,
+and writes the reports to a ring in memory.
+
+What is seen at the ports and registers is specified in :doc:`interface` and
+:doc:`registers`. This page covers the units, the records that pass between them, the
+ownership of shared resources, flow control and the budgets. Each unit has its own page
+under ``doc/units``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 24 40
+
+   * - #
+     - Unit
+     - Modules
+     - Owns
+   * - 1
+     - Sample ingest and buffer manager
+     - ``pbd_ingest``, ``pbd_pool``
+     - sample stamps, 128 pages of 256 samples, page tables, bank arbitration
+   * - 2
+     - Time plan engine
+     - ``pbd_timeplan``
+     - descriptor fetch, checks, burst contexts, carrier rate schedule
+   * - 3
+     - Preamble detector
+     - ``pbd_detect``
+     - UW correlator, per-carrier noise estimate
+   * - 4
+     - Coarse estimator
+     - ``pbd_coarse``
+     - timing phase, frequency, phase and amplitude from the UW
+   * - 5
+     - Symbol datapath
+     - ``pbd_symdp``
+     - chunk scheduler, NCO, matched filter, Farrow interpolator
+   * - 6
+     - Tracking
+     - ``pbd_track``
+     - Gardner loop, pilot phase interpolation, 16APSK decision-directed loop
+   * - 7
+     - Es/N0 estimator and demapper
+     - ``pbd_demap``
+     - Es/N0 accumulators, LLR scale, max-log demapper
+   * - 8
+     - Rate recovery and LLR buffers
+     - ``pbd_raterec``
+     - bit de-interleaving, de-rate-matching, 16 LLR buffers and their owner tokens
+   * - 9
+     - LDPC engines (two)
+     - ``pbd_ldpc``
+     - BG2 schedule, cyclic shifter, APP and check-message memories
+   * - 10
+     - Decoder scheduler and output
+     - ``pbd_decsched``, ``pbd_output``
+     - EDF job queue, CRC24A, 8 payload buffers, per-carrier order, report writer
+   * - 11
+     - Register file and debug run control
+     - ``pbd_csr``, ``pbd_debug``
+     - APB registers, interrupt, monitors, event network, stop gates
+
+``pbd_top`` holds only the instances and the wires between them. Every unit output that
+crosses to another unit is registered. Shared records and sizes are in ``pbd_pkg``.
+
+Inter-unit records
+------------------
+
+Streams use valid and ready. A beat moves in a cycle in which both are high, valid never
+waits for ready, and a presented beat holds until it is taken. Notices without a ready are
+one-cycle pulses that the receiver always takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Record
+     - From, to
+     - Content
+   * - ``burst_t`` (notice)
+     - time plan to all units
+     - Every parameter of an accepted burst: context, carrier, sequence number, tag, rate,
+       start, window and end times, modulation, UW, pilots and the derived code parameters
+       (``code_t``). Each unit keeps what it needs in its own context memory.
+   * - ``rate_change_t``
+     - time plan to ingest
+     - Carrier, new rate or disable, effective frame start.
+   * - ``stamped_sample_t``
+     - ingest to pool
+     - Carrier, low 32 bits of the stamp, sample.
+   * - window (``ctx_t``)
+     - pool to detector
+     - The burst's search window and UW at the latest lag have arrived.
+   * - ``pool_read_t`` and data
+     - detector, estimator, datapath to pool
+     - Word index within the burst. The 96-bit word of four samples returns in request order
+       with variable latency, and the requester takes every response.
+   * - ``pool_fill_t``
+     - pool to datapath
+     - Words of the burst written so far, and whether the burst is complete.
+   * - ``pool_release_t``
+     - detector, datapath to pool
+     - Pages wholly below a word index are consumed, or every page of the burst is.
+   * - ``detect_t``
+     - detector to estimator
+     - Peak lag in samples (-64 to 64), metric and noise.
+   * - ``burst_init_t``
+     - estimator to datapath
+     - Start sample, fractional timing, frequency, phase and gain.
+   * - ``symbol_beat_t``
+     - datapath to tracking to demapper
+     - One symbol with its kind (UW, data, pilot), half-symbol sample, chunk and burst end.
+   * - ``timing_update_t``
+     - tracking to datapath
+     - A Gardner correction for a later pilot period of the same burst.
+   * - ``llr_beat_t``
+     - demapper to rate recovery
+     - The ``Qm`` LLRs of one data symbol.
+   * - ``llr_grant_t``
+     - rate recovery to datapath
+     - The LLR buffer reserved for a burst.
+   * - ``decode_job_t``
+     - rate recovery to decoder scheduler
+     - A complete LLR buffer with the burst's end time and code.
+   * - ``engine_job_t``
+     - decoder scheduler to engine
+     - Buffer, reserved payload buffer, lifting size and set, rows, iteration limit, early stop.
+   * - ``hard_beat_t``, ``engine_result_t``
+     - engine to output
+     - Hard decisions of the ten information columns, then iterations and convergence.
+   * - ``outcome_t``
+     - time plan, pool, detector, datapath to output
+     - A rejection, acknowledgement or early end of a burst with its status.
+   * - ``coarse_metrics_t``, ``esn0_metrics_t``
+     - estimator, demapper to output
+     - Report fields of a burst.
+
+Numeric conventions
+~~~~~~~~~~~~~~~~~~~
+
+Burst sample index
+   A burst's stored samples start at ``window_start = start_time - (64 + 12) * 2^k`` and end at
+   ``sample_end = end_time + (64 + 12) * 2^k``, where ``end_time`` is the centre of the last
+   symbol. Sample ``s`` of the burst is at ``window_start + s * 2^k``, and pool word ``w`` of the
+   burst holds samples ``4w`` to ``4w + 3`` with sample ``j`` at bits ``24j + 23:24j``. The nominal
+   first UW symbol is at ``S0 = 76``, and a detector lag ``l`` places it at ``S0 + l``.
+
+Initial state
+   The datapath derotates burst sample ``s`` by
+   ``exp(-j (phase + 2 pi frequency 2^-24 (s - start_sample)))``, with ``phase`` in units of
+   ``2 pi / 65536`` and ``frequency`` in cycles per sample times 2^24. Symbol ``n`` is sampled at
+   ``start_sample + timing_fraction / 256 + 2n``.
+
+Matched filter and gain
+   Seventeen symmetric real taps at two samples a symbol, signed Q1.15, with tap 0 at the
+   centre. The filter output is the tap sum shifted right by 15 bits, the interpolator has unity
+   gain at DC, and the symbol is the interpolated value times ``gain`` (unsigned Q8.8), so a
+   unit-energy symbol has magnitude ``SYMBOL_ONE`` (4096).
+
+LLRs
+   Six-bit two's complement values saturated to ±31, positive for a zero bit. An LLR buffer word
+   holds one circulant column, lane ``l`` at bits ``6l + 5:6l``, lanes from ``Zc`` up zero. Buffer
+   column ``c`` is codeword column ``c + 2``, so the two punctured columns are not stored. Filler
+   positions hold +31 and columns never written read as zero. An engine's read returns its word
+   exactly two cycles after the request.
+
+Hard decisions
+   Bit ``l`` of the beat for information column ``c`` is codeword bit ``c Zc + l``. The first
+   ``K'`` bits are the payload ``a_0`` to ``a_(A-1)`` and then the 24 CRC bits.
+
+Rows decoded
+   With ``c_last = 2 + ceil(min(E + F, N) / Zc) - 1``, the last transmitted column,
+   an engine decodes ``max(4, c_last - 9)`` rows of base graph 2.
+
+Ownership
+---------
+
+Four kinds of resource have one owner at a time and are handed over by token.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 35 35
+
+   * - Resource
+     - Count
+     - Acquired
+     - Released
+   * - Sample page (256 samples)
+     - 128
+     - by the pool for a burst, at window open and then as the burst fills its last page
+     - when the datapath has consumed every sample of it, or by the unit that holds the burst
+       when it ends early
+   * - LLR buffer
+     - 16
+     - by the chunk scheduler, before the burst's first data chunk
+     - when an engine has loaded it, or at an abort after the burst's last chunk has left rate
+       recovery
+   * - Payload buffer
+     - 8
+     - by the decoder scheduler, before a job is dispatched
+     - when the payload has left, or at once for a CRC failure
+   * - Burst context
+     - 32
+     - by the time plan engine at acceptance
+     - when the burst's report has been written, or discarded after a report write error
+
+A burst is held by exactly one unit at a time: the pool until its window is complete, the
+detector and estimator while they read it, then the datapath. Only the holder ends a burst
+early and releases its pages. When the pool cannot give a burst its next page after the
+window notice, it stops storing the burst and raises the burst's abort flag. The datapath then
+dispatches no further chunk of it, and when the last dispatched chunk has left rate recovery it
+releases the pages and the LLR buffer and reports the overrun. Releasing at once would let
+another burst take a page that a chunk in flight still reads.
+
+No shortage of a resource stalls a shared path. A burst without an LLR buffer is not
+dispatched and its samples wait in its pages. A job without a payload buffer waits in the
+queue. Jobs reach the engines in end-time order, which is sequence order within a carrier, so
+the oldest burst of every carrier always holds a payload buffer and can finish.
+
+Determinism
+-----------
+
+Report fields and payloads depend only on the samples and the descriptors. Holding any
+stream, which a debug stop does, changes when things happen but never what is computed. Two
+rules make this hold across chunks. Every unit from the datapath to rate recovery saves its
+per-burst state when the chunk's end marker passes it, and a burst is not dispatched again
+until its previous chunk has left rate recovery. A Gardner timing correction measured on pilot
+period ``p`` is applied at a fixed later period of the same burst, and corrections still pending
+at a chunk end are saved with the burst, so the result does not depend on where chunks are cut.
+
+Budgets
+-------
+
+Latency is counted from the input cycle of a burst's last sample to its CRC verdict. The worst
+case is eight bursts of QPSK rate 1/5 with ``Zc = 192`` at the slowest rate (2.34 Mbaud, 256
+cycles a symbol), ending together and decoded at the limit of ten iterations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Filter tail after the last symbol (4 symbols of 256 cycles)
+     - 1,024
+   * - Last chunk of one burst through the datapath, then rotated and demapped (2 x 264)
+     - about 530
+   * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
+       cycles each, CRC
+     - at most 2,400
+   * - Idle decoders, one burst: 1,024 + 530 + 2,400 + report
+     - about 4,000 against 4,800
+   * - Eight bursts: the datapath takes 8 x 264 cycles for the last chunks, the engines start
+       at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
+     - about 11,500 against 15,000
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Memory
+     - Organisation
+     - Bits
+   * - Sample pool
+     - 8,192 x 96, four banks
+     - 786,432
+   * - LLR buffers
+     - 16 x 50 columns x 192 x 6
+     - 921,600
+   * - APP memory (each engine)
+     - 52 x 192 x 8
+     - 79,872
+   * - Check messages (each engine)
+     - 42 rows x 192 lanes, compressed min-sum state
+     - about 200,000
+
+The pool serves at most about two word accesses a cycle: the ingest writes up to 0.5 (one
+sample a cycle, shared by two overlapping windows), the datapath reads 0.5 and the detector and
+estimator up to 1. The datapath runs at twice the input rate less its chunk overhead. The
+minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 256 cycles, and
+every per-burst cost (detection, estimation, context switch) is checked against that figure in
+the unit pages.
+
+Implementation rules
+--------------------
+
+Every multiply has two register stages. No pipeline stage holds more than one 32-bit add or
+the equivalent in compares and multiplexers, and adder and comparator trees are pipelined. RAM
+outputs are registered before use. RAMs sit behind ``pbd_ram_sp`` and ``pbd_ram_1r1w``, whose
+read data arrives after ``READ_LATENCY`` cycles (two by default: the macro and its output
+register). There is no loop over RAM contents, no divide or modulo operator on signals, and no
+one-request-at-a-time state machine on a path with a stated throughput. Parameters allow
+reduced sizes for proofs and layout, and the full size is the default.
