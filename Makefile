@@ -8,7 +8,8 @@ export TMPDIR ?= /tmp
 
 .PHONY: check lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr clean
 
-check: lint elab mutants test
+check:
+	scripts/check.sh
 
 lint: lint-verilator lint-slang
 
