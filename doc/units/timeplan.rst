@@ -1,0 +1,312 @@
+Time plan engine
+================
+
+The time plan engine (``pbd_timeplan``) reads burst and rate-change descriptors from a ring in
+memory, checks each one against the carrier schedule and the decode capacity, and either turns it
+into an accepted burst or reports why it was rejected. Accepted bursts get one of the 32 burst
+contexts and the next sequence number of their carrier, and are broadcast once to every unit.
+Rate changes are kept in a per-carrier schedule and passed to the ingest, which applies them at
+the frame marker whose start equals the effective time.
+
+The engine is split into five blocks, one module each:
+
+========================== =============================================================
+Module                     Function
+========================== =============================================================
+``pbd_timeplan_fetch``     AXI4 read requests, beat assembly, ring and credit accounting
+``pbd_timeplan_check``     16-stage pipeline of field checks and NR code parameters
+``pbd_timeplan_decide``    carrier schedule, late, overlap and rate checks, outcomes
+``pbd_timeplan_capacity``  decode load of the live bursts around a new burst end
+``pbd_timeplan_contexts``  free list of the burst contexts
+========================== =============================================================
+
+Two helpers are used inside the check pipeline: ``pbd_timeplan_divide`` (a pipelined ceiling
+quotient by compare and subtract, for the pilot blocks and the last coded column) and
+``pbd_timeplan_frame_check`` (a serial remainder that tests whether a rate change falls on a
+frame start).
+
+Ports
+-----
+
+=========================== ====== ================== ==================================================
+Port                        Dir    Type               Use
+=========================== ====== ================== ==================================================
+``i_enable``                in     1                  fetch new descriptors while set
+``i_desc_base``             in     64                 ring base, 32-byte aligned (bits 4:0 are ignored)
+``i_desc_size_log2``        in     5                  ring holds 2^n descriptors
+``i_desc_producer``         in     32                 free-running producer index written by software
+``o_desc_consumer``         out    32                 free-running consumer index kept by the engine
+``i_report_size_log2``      in     5                  report ring holds 2^n reports
+``i_report_consumer``       in     32                 report ring consumer index
+``i_setup_margin``          in     32                 ticks a window or rate change must lie ahead
+``i_frame_period``          in     32                 frame period in ticks
+``i_frame_reference``       in     ``time_t``         tick of frame 0
+``i_uw_length``             in     8 x 8              UW table lengths in symbols
+``m_axi_ar*``, ``m_axi_r*`` both   AXI4               descriptor reads (read channels only)
+``i_stream_time``           in     ``time_t`` x 8     stream time of every carrier
+``i_time_valid``            in     1                  stream times are valid
+``o_burst_valid``           out    1                  one-cycle broadcast of an accepted burst
+``o_burst``                 out    ``burst_t``        the accepted burst
+``o_rate_*``                out    ``rate_change_t``  accepted rate change to the ingest (valid/ready)
+``o_outcome_*``             out    ``outcome_t``      rejection or rate acknowledgement (valid/ready)
+``i_ctx_release_*``         in     ``ctx_t``          context free again, its report is written
+``o_read_error``            out    1                  one-cycle pulse on an AXI read error
+``o_idle``                  out    1                  nothing in flight and every context free
+=========================== ====== ================== ==================================================
+
+Every output is driven from a register. ``o_idle`` is registered after the state it summarizes,
+so it follows that state by one cycle. Every outcome and accepted rate change is presented on a
+one-entry output register. The decision stage does not decide the next descriptor until both
+registers are empty, so outcomes leave in descriptor order and a rate change is never more than
+one descriptor ahead of its acknowledgement.
+
+Descriptors
+-----------
+
+A descriptor is 32 bytes, read as two little-endian 128-bit beats. A descriptor is invalid when
+any byte marked zero is not zero or when a field is outside the range given.
+
+=========== ============================ ==================================================
+Bytes       Burst (type 0x01)            Rate change (type 0x02)
+=========== ============================ ==================================================
+0           type                         type
+1           carrier, 0..7                carrier, 0..7
+2-3         tag                          tag
+4           modulation 0..2              new rate k 2..7, or 0 to disable
+5           rate index 0..15             zero
+6           UW index 0..7                zero
+7           pilot block length 1..15     zero
+8-9         pilot pitch 1..256           zero
+10-11       payload bits A, 24..1896     zero
+12-13       data symbols, 1..16383       zero
+14-15       zero                         zero
+16-23       start time (ticks)           effective time, a frame start
+24-31       zero                         zero
+=========== ============================ ==================================================
+
+Any other type byte is invalid. The reported ``desc_index`` is the descriptor's free-running ring
+index and ``desc_type`` is the raw type byte.
+
+Fetching
+--------
+
+The engine fetches whole descriptors in INCR bursts of 16-byte beats (``arsize`` 4, ``arid`` 0,
+``arcache`` 0011). One burst holds at most eight descriptors and never crosses the end of the
+ring or a 4 KB boundary. A new request is sized from the oldest of these limits:
+
+* descriptors available (producer minus fetch index),
+* slots left before the ring end and before the next 4 KB boundary,
+* contexts free minus descriptors in flight (fetched and not yet decided),
+* report slots left, which is ``2^report_size_log2`` minus (fetch index minus report consumer).
+
+The size is computed in a four-stage pipeline and a request waits four cycles after the previous
+one was accepted, so several reads can be outstanding while their data streams in. Every one of
+these limits can only grow between two requests, so the pipelined size is never too large.
+Reads return in order on one ID. A full context table or report ring therefore pauses fetching,
+and no descriptor is ever dropped.
+
+``o_desc_consumer`` advances when both beats of a descriptor have arrived without error. Clearing
+``i_enable`` stops new requests, and descriptors already requested are still read and decided.
+Fetching also waits for ``i_time_valid``.
+
+A beat with ``rresp`` SLVERR or DECERR sets a sticky halt and pulses ``o_read_error``. Nothing of
+the failed beat is used. The descriptor it belongs to and every later one are dropped and are not
+consumed, remaining beats of requests already issued are accepted and discarded, and no further
+request is issued until reset. Descriptors that arrived before the error are decided normally.
+
+Checks
+------
+
+Every descriptor ends with exactly one result. An accepted burst appears on ``o_burst``, and
+everything else, including the acknowledgement of an accepted rate change, appears on
+``o_outcome`` with no context. The first failing check, in this order, sets the status.
+
+=================== ======================================================================
+Status              Burst
+=================== ======================================================================
+INVALID             a field is out of range or a zero byte is not zero, the UW entry length
+                    is outside 32..128 (so an entry of length 0 is invalid), the pilot pitch
+                    exceeds twice the UW length, 10 K' > 9 E, the pilot block count exceeds
+                    255, the total symbol count is under 128, the carrier is disabled at the
+                    start time, the start time is off the carrier's sample grid
+                    (start minus frame reference not a multiple of 2^k), or the start time is
+                    more than 2^30 ticks after the carrier's stream time
+LATE                the window start is not after stream time plus setup margin
+OVERLAP             the start time is not after the end time of the carrier's previous
+                    accepted burst, or the stored region crosses a pending rate change
+                    (window start < effective time <= sample end)
+OVER_CAPACITY       the decode load rule below fails
+=================== ======================================================================
+
+=================== ======================================================================
+Status              Rate change
+=================== ======================================================================
+INVALID             a field is out of range or a zero byte is not zero, the effective time
+                    is not the frame reference plus a whole number of frame periods (or the
+                    frame period is 0), or it is more than 2^30 ticks after the carrier's
+                    stream time
+LATE                the effective time is not after stream time plus setup margin
+OVERLAP             the sample end of the carrier's last accepted burst is at or after the
+                    effective time, or the effective time is not after the carrier's latest
+                    pending change
+OVER_CAPACITY       the carrier already holds two pending changes that are not yet in force
+RATE_ACK            accepted, and sent to the ingest on ``o_rate``
+=================== ======================================================================
+
+The late check of a rate change is needed because the ingest applies a change only at the marker
+of its effective frame. A change that arrives after that marker would be acknowledged and never
+applied. Set the setup margin to cover the time from a decision until the ingest takes the change
+from ``o_rate``, so that the ingest always holds the change before the marker of its frame.
+
+All descriptor checks use 64-bit times. Accepted bursts carry the low 32 bits of their times.
+
+Rate schedule
+-------------
+
+Each carrier has a rate in force (disabled after reset) and up to two pending changes in
+effective-time order. A burst looks up its rate at its start time: the last pending change whose
+effective time is at or before the start time, or else the rate in force. Because a burst whose
+region crosses a pending change is rejected, every accepted burst has the same rate from its
+window start to its sample end, which is the rate in force at its window start.
+
+The window start depends on the rate, so it cannot be used to find the rate. Note that a burst
+whose start time falls after a change but whose window start falls before it is reported as
+OVERLAP, not INVALID, even when the change enables the carrier.
+
+Pending changes whose effective time is at or before the carrier's stream time are moved into the
+rate in force when the next descriptor of that carrier is decided. This only frees table entries,
+because no later burst can have its window before the stream time. The engine never has more than
+two changes per carrier whose effective time is after the stream time, which matches the two
+pending entries per carrier that the ingest holds.
+
+Region and code parameters
+--------------------------
+
+For an accepted burst at rate k, with total = UW length + data symbols + pilot blocks x pilot
+length and pilot blocks = ceil(data symbols / pilot pitch):
+
+================= ==========================================================
+Field             Value
+================= ==========================================================
+``window_start``  start - 76 x 2^k
+``end_time``      start + (2 x total - 2) x 2^k
+``sample_end``    end_time + 76 x 2^k
+``sample_count``  2 x total + 151
+================= ==========================================================
+
+The code parameters follow the NR subset of the specification. K' = A + 24, Kb comes from three
+compares on K', and Zc is the smallest of the 43 lifting sizes up to 192 with Kb x Zc >= K',
+found by comparing K' with the 43 constants Kb x Zc in parallel. Then F = 10 Zc - K', Ncb = 50 Zc,
+E = data symbols x Qm, and rows = max(4, c_last - 9) with
+c_last = 1 + ceil(min(E + F, Ncb) / Zc). The two ceiling quotients are computed by
+compare-and-subtract pipelines of 8 and 6 stages, so no divider is built.
+
+Decode capacity
+---------------
+
+Each burst is given a worst-case decode cost in engine cycles,
+cost = 10 x (C(rows) + 20) + 200, where C(rows) is the number of BG2 circulants in the rows
+decoded (8 for one row, 197 for all 42). The largest cost is 2,370 cycles, within the
+2,400-cycle worst-case decode of one engine.
+
+The rule accepts a new burst B when the costs of all live bursts whose end times lie within
+H = 18,200 ticks of B's end time, plus B's own cost, sum to at most L = 21,200. Live means the
+burst holds a context. The check compares all 32 live end times in parallel (wrap-safe, low 32
+bits) and adds the masked costs in a 6-cycle pipeline.
+
+Why every accepted plan meets 15,000 cycles
+   Because every new burst is checked against a window reaching H on both sides, any interval
+   of length H that contains burst ends holds at most L cycles of decode work. Assume that the
+   upstream units hand a burst's job to the decoder scheduler within P = 3,200 cycles of its last
+   symbol (the filter tail at 2.34 Mbaud, 1,024 cycles, plus eight last chunks of about 264
+   cycles). Take W = 15,000. Suppose every burst that ended more than W before B's end met the
+   target, so it finished before B's job was released. Between the release of B and the start
+   of B, both engines are busy with jobs of end time at or before B's (earlier in EDF order) or
+   with at most one non-preemptible job per engine that started before B's release, whose burst
+   therefore ended less than P after B's. All of these end inside an interval of length W + P = H, so their work
+   other than B's is at most L - cost(B). B therefore starts at most (L - cost(B)) / 2 after its
+   release and finishes at most P + L/2 + cost(B)/2 <= 3,200 + 10,600 + 1,185 = 14,985 cycles
+   after its last symbol.
+
+The eight-burst plan
+   Eight QPSK rate-1/5 bursts with A = 1896 and 4800 data symbols (Zc = 192, 42 rows, cost
+   2,370) ending in the same symbol on eight carriers at k = 7 give a load of 18,960, which
+   passes. The next bursts of the same carriers end at least 128 symbols (32,768 ticks) later and
+   fall outside the window, so a plan of such groups on every carrier also passes. A ninth
+   worst-case end within H of the group gives 21,330 and is rejected.
+
+Note that the rule does not bound the datapath's own queueing. It relies on P, which the
+datapath and tracking budgets must hold for every plan the rule accepts. The 16 LLR buffers and 8
+payload buffers are not tracked here.
+
+Throughput
+----------
+
+The check pipeline accepts one descriptor per cycle. The decision stage takes one descriptor at
+a time, because each decision depends on the carrier state and capacity left by the previous
+one. Measured with no back-pressure, a burst descriptor takes 14.8 cycles and a rate change 72
+cycles, most of which is the 64-step frame remainder.
+
+The input carries at most 600 Msample/s, so all carriers together carry at most 0.5 symbol a
+cycle. With bursts of at least 128 symbols that is at most one burst every 256 cycles, against
+about 15 cycles per burst descriptor. Rate changes can happen at most once per carrier per
+frame.
+
+Assertions and formal accounting
+--------------------------------
+
+Each module ends with concurrent assertions: AR payload stable until accepted, read data only
+when beats are due, single read ID, descriptor FIFO never overflowing, contexts allocated only
+when free and released only when held, free count equal to the free map population, capacity
+entries never inserted during a query, output registers stable while not accepted, and one
+result per decision. The top level keeps two counters (descriptors taken into the check
+pipeline and descriptors decided) and asserts that decisions never pass arrivals and that every
+decision produces exactly one burst broadcast or one new outcome. These counters and
+properties are the starting point for a SymbiYosys proof at reduced sizes. No proof has been
+run.
+
+Verification
+------------
+
+The testbench ``pbd_timeplan_tb`` holds the ring in an AXI4 read slave model with random
+``arready`` and random gaps on ``rvalid``, and drives random ready on the outcome and rate
+outputs. Expected results come from a reference written in the testbench from the rules above.
+The BG2 row weights for the cost come from py3gpp through the ``prepare`` script. Stream times
+change only while no descriptor is being decided, and contexts are released only at those
+points, so the reference sees the same state as the engine.
+
+The slave model fails a test on any request that is not whole descriptors, crosses 4 KB or
+leaves the ring. On every request the testbench checks the report-slot and context limits.
+
+================ ==========================================================================
+Test             What it checks
+================ ==========================================================================
+checks           every field check with passing limits, late and overlap boundaries, the
+                 check order, rate-change checks, bursts around pending changes, retirement
+random_long      20,000 random descriptors near every limit with rate changes and releases
+random_fast      10,000 random descriptors with no back-pressure
+random_slow      5,000 random descriptors with heavy back-pressure on every channel
+far              stream time above 2^32, a carrier disabled and re-enabled five seconds
+                 later, starts at and beyond 2^30 ticks ahead, a rate change too far ahead
+rate             change with bursts in flight and next-frame bursts in both ring orders,
+                 a disable with a burst in flight, and time passing the change
+rate_many        61 rate changes through a four-slot report ring consumed slowly
+wrap             160 bursts through an eight-entry ring that crosses a 4 KB boundary
+contexts         40 bursts with no release: fetch stops at 32, resumes by exactly the
+                 number of contexts released
+read_error       SLVERR on the second beat of descriptor 11: one error pulse, consumer
+                 stops at 11, no further requests
+disable          enable cleared with descriptors in flight: no new request, fetched
+                 descriptors still decided
+code             every A from 24 to 1896 and 4,127 random A and E values in all
+                 modulations, all code fields compared
+capacity         the eight-burst plan in three groups, then a ninth end in the window,
+                 overlap ahead of capacity, and both edges of the window
+reset            one-cycle reset in mid-traffic, then a fresh ring from index 0
+throughput       back-to-back bursts and rate changes with no back-pressure
+================ ==========================================================================
+
+All fifteen tests pass. In every test the engine must be idle with all contexts free at the end,
+and from the second cycle of any reset the testbench requires ``arvalid``, ``rready`` and every
+valid output to be low. The link model is reset with the engine. No formal proof, coverage run or
+synthesis of this unit has been done yet.

@@ -1,0 +1,80 @@
+// Burst context free list
+
+module pbd_timeplan_contexts
+  import pbd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic           i_allocate,
+    output ctx_t           o_next_context,
+    output logic [CTX_W:0] o_free_count,
+    output logic           o_all_free,
+
+    input logic i_release_valid,
+    input ctx_t i_release
+);
+
+  logic [NUM_CONTEXTS-1:0] free_r, free_nxt;
+  logic [CTX_W:0] count_r, count_nxt;
+  ctx_t next_r, next_nxt;
+  logic allocate_d_r;
+
+  // Update the free map
+  always_comb begin
+    free_nxt  = free_r;
+    count_nxt = count_r;
+    if (i_allocate) begin
+      free_nxt[next_r] = 1'b0;
+    end
+    if (i_release_valid) begin
+      free_nxt[i_release] = 1'b1;
+    end
+    count_nxt = count_r - (CTX_W + 1)'(i_allocate) + (CTX_W + 1)'(i_release_valid);
+  end
+
+  // Pick the lowest free context for the next allocation
+  always_comb begin
+    logic [NUM_CONTEXTS-1:0] lowest;
+    lowest   = free_r & (~free_r + 1'b1);
+    next_nxt = '0;
+    for (int index = 0; index < NUM_CONTEXTS; index++) begin
+      if (lowest[index]) next_nxt = next_nxt | CTX_W'(index);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '1;
+      count_r <= (CTX_W + 1)'(NUM_CONTEXTS);
+      next_r <= '0;
+      allocate_d_r <= 1'b0;
+    end else begin
+      free_r <= free_nxt;
+      count_r <= count_nxt;
+      next_r <= next_nxt;
+      allocate_d_r <= i_allocate;
+    end
+  end
+
+  assign o_next_context = next_r;
+  assign o_free_count = count_r;
+  assign o_all_free = count_r == (CTX_W + 1)'(NUM_CONTEXTS);
+
+`ifndef SYNTHESIS
+  // The next context is one cycle old, so allocations must be two cycles apart
+  a_allocate_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate_d_r |-> !i_allocate);
+
+  a_allocate_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> free_r[next_r]);
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release_valid |-> !free_r[i_release] && !(i_allocate && next_r == i_release));
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(free_r));
+`endif
+
+endmodule
