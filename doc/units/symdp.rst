@@ -1,0 +1,397 @@
+Symbol datapath and tracking
+============================
+
+One symbol datapath (``pbd_symdp``) serves every burst. It reads a burst's
+samples from the pool a chunk at a time, derotates them with an NCO, filters
+them with the matched filter, interpolates one symbol and its half-symbol sample
+a cycle with a cubic Farrow interpolator and scales them by the burst gain.
+Tracking (``pbd_track``) follows it. It closes the Gardner timing loop back to
+the datapath and removes the residual carrier phase with the pilot-aided phase
+estimate, interpolated linearly between the unique word (UW) and each pilot
+block. Both units keep their own per-burst state indexed by the burst context,
+so a burst can be cut into chunks anywhere between pilot periods and its
+symbols are bit-identical whatever the cuts.
+
+The unit files are listed in ``rtl/symdp/symdp.f``. Internal types are in
+``pbd_symdp_pkg``.
+
+Chunks
+------
+
+A burst is divided into segments. Segment 0 is the UW. Segment *g* (1 and up)
+is one pilot period: up to ``pilot_pitch`` data symbols followed by the
+``pilot_length`` pilot symbols that close them. A chunk is one or more whole
+segments, and the first chunk of a burst always holds the UW and the first
+period. Every chunk therefore contains data symbols and ends on a pilot symbol.
+
+The chunk scheduler dispatches the burst with the earliest ``end_time``
+(wrap-safe, lower context first on a tie) among the bursts that are ready. A
+burst is ready when all of these hold:
+
+* its initial state (``burst_init_t``) has been accepted,
+* it holds an LLR buffer (``o_llr_request`` was sent after the initial state
+  and ``i_llr_grant`` answered it),
+* its previous chunk has left rate recovery (``i_chunk_done`` for that context),
+* it has not been aborted,
+* the pool holds every word of its next segment.
+
+The samples needed by segment *g* end at word
+``(start_sample + 2*n_last + 11) >> 2``, where ``n_last`` is the last symbol of
+the segment. The 11 samples cover one sample of timing offset, two of
+interpolation and eight of filter. The scheduler compares that word with the last ``pool_fill_t``
+for the context. ``words`` is taken as the number of words of the burst
+written so far (words ``0 .. words-1`` can be read), and ``complete`` as all
+``sample_count`` samples stored. The reader then extends the chunk segment by
+segment, as long as the next segment's words are in the pool when it finishes
+reading the current one. The selection is a five-level pipelined tree, so a
+burst that becomes ready is seen about six cycles later.
+
+A burst that has no LLR buffer is never dispatched. Its samples wait in its
+pages and the other bursts go on. Requests leave one at a time, lowest context
+first. Note that a request held by a low ``i_llr_request_ready`` also holds the
+requests behind it, so rate recovery should take requests at once and answer
+them when a buffer is free.
+
+Pages are released with ``o_release`` at the end of each chunk. ``word_limit``
+is the first word that the next chunk of the burst will read,
+``(start_sample + 2*n_next - 12) >> 2``. After the burst's last chunk has been
+read, ``release_all`` is sent instead.
+
+Aborts
+~~~~~~
+
+The datapath owns a burst from the acceptance of its initial state until its
+last chunk has been read. When ``i_aborted[ctx]`` is seen for an owned burst,
+no further chunk is dispatched and a running chunk of that burst ends with
+the segment that is being read. Once no chunk of the burst is in flight (its last
+``i_chunk_done`` has arrived) and no LLR request of it is waiting for a grant,
+the datapath starts, in the same cycle, ``release_all`` for the burst, an
+``o_outcome`` with ``STATUS_OVERRUN`` (with the carrier, tag and descriptor
+index of the burst) and, if the burst held a buffer, an ``o_llr_abort`` pulse.
+``i_aborted`` is sampled as a level. An abort of a burst whose initial state
+has not been accepted is left to the unit that owns the burst at that time,
+and an abort that arrives after the last chunk was read is ignored, since the
+burst then completes normally.
+
+Datapath arithmetic
+-------------------
+
+All arithmetic is exact integer arithmetic. ``>>`` is an arithmetic shift that
+rounds towards minus infinity, and ``sat16`` saturates to 16 bits.
+
+.. list-table:: Datapath steps
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Definition
+   * - Phase table
+     - ``T[k] = floor(16384*cos(2*pi*k/1024) + 0.5)`` for k = 0..256. The
+       rotation by a 24-bit phase *p* (2^-24 cycles) uses index
+       ``i = ((p + 8192) >> 14) & 1023``, quadrant ``i >> 8`` and offset
+       ``r = i & 255`` to give (cos, sin) = (T[r], T[256-r]),
+       (-T[256-r], T[r]), (-T[r], -T[256-r]) or (T[256-r], -T[r]).
+   * - Derotation
+     - ``x' = ((xi*c + xq*s + 8192) >> 14) + j((xq*c - xi*s + 8192) >> 14)``
+       with ``p = ((phase << 8) + frequency*(s - start_sample)) mod 2^24``
+       for burst sample *s*.
+   * - Matched filter
+     - ``y[m] = sat16((sum over k = -8..8 of tap[|k|]*x'[m+k]) >> 15)``.
+   * - Symbol position
+     - ``P(n) = (start_sample << 16) + (timing_fraction << 8) + (n << 17) + O``
+       in 2^-16 samples, where *O* is the timing offset of the segment.
+       ``m = P >> 16`` and ``mu = (P >> 8) & 255``.
+   * - Interpolation
+     - Cubic Lagrange on ``y[m-1..m+2]``:
+       ``a3 = -y[m-1] + 3y[m] - 3y[m+1] + y[m+2]``,
+       ``a2 = 3(y[m-1] - 2y[m] + y[m+1])``,
+       ``a1 = -2y[m-1] - 3y[m] + 6y[m+1] - y[m+2]``,
+       ``v = ((a1 + ((a2 + ((a3*mu) >> 8))*mu >> 8))*mu) >> 8``,
+       ``z = y[m] + ((v*10923) >> 16)``. The half sample uses ``y[m-2..m+1]``
+       with the same ``mu`` (position ``P - 65536``).
+   * - Gain
+     - ``symbol = sat16((z*gain) >> 8)``, and the same for the half sample.
+
+The timing offset *O* starts at 0 and is clamped to -65536..65535 (one sample
+either way). This is what the 12 history and 12 tail samples of a burst allow.
+
+Timing loop
+~~~~~~~~~~~
+
+For each segment *g*, tracking sums the Gardner error over the pairs of
+consecutive symbols inside the segment,
+``e(n) = ((yi(n) - yi(n-1))*hi(n) + (yq(n) - yq(n-1))*hq(n)) >> 12``, where *h*
+is the half sample carried with symbol *n*. The step
+``sat16(-((S*gardner_gain) >> 10))`` is sent as ``timing_update_t`` with
+``period = g + 2`` (8 bits), unless ``g + 2`` is past the last segment. The
+datapath adds the step to *O* at the start of segment ``g + 2`` of the same
+burst, and waits there until the step has arrived. Steps are stored per
+context and segment parity, so a step that arrives after its burst's chunk has
+ended is applied in the burst's next chunk. Because each correction is tied to
+a segment of its own burst, the symbols do not depend on the chunk cuts or on
+other bursts.
+
+Pilot phase
+~~~~~~~~~~~
+
+Tracking correlates the UW and each pilot block with their known symbols (the
+UW entry selected by ``uw_index`` and ``(1+j)/sqrt(2)`` for pilots, both with
+±1 arithmetic), and measures the angle of the sum with a 16-step vectoring
+CORDIC. Angles are in 2^-20 cycles inside the CORDIC (step *i* uses
+``floor(atan(2^-i)/(2*pi)*2^20 + 0.5)``, and a negative real part first adds
+half a cycle) and the result is rounded to 2^-16 cycles.
+
+Block centres *c* are counted in half symbols: ``uw_length - 1`` for the UW and
+``2*s + pilot_length - 1`` for a pilot block starting at symbol *s*. For a
+pilot block at distance ``L = c_b - c_a`` from the previous estimate
+``(phi_a, c_a, slope)``:
+
+* ``pred = (slope*L) >> 8`` (2^-16 cycles),
+* ``delta = pred + wrap16(phi_b - phi_a - pred)``, the unwrapped change,
+* ``slope' = clamp24((delta*floor(2^20/L)) >> 12)`` in 2^-24 cycles per half
+  symbol,
+* every symbol *n* of the segment (its data and its closing pilots) is
+  derotated by ``((phi_a << 8) + slope'*(2n - c_a)) mod 2^24`` with the
+  rotation above, then saturated to 16 bits.
+
+UW symbols are derotated by the UW phase alone, and the UW starts the estimate
+with a slope of 0. The reciprocal ``floor(2^20/L)`` is computed by a
+shift-subtract divider (21 cycles) that starts with the first symbol of the
+period, since the layout already fixes where the closing block lies.
+
+16APSK refinement
+~~~~~~~~~~~~~~~~~
+
+For 16APSK bursts a decision-directed loop refines the phase after the pilot
+interpolation. Both rings share the twelve directions at 15 + 30k degrees, so
+the decision takes the angle alone and needs neither the ring ratio nor the
+labels. Within each pilot period, symbol *q* (counted from 0 at the start of
+the period) is derotated by ``acc(q)``, the sum of the updates of symbols
+``0 .. q-32``, and saturated to 16 bits. For every 16APSK data symbol the
+angle *a* of the refined symbol is measured with the CORDIC above and the
+update is ``(wrap16(12*a - 32768)*dd_gain) >> 8`` in 2^-24 cycles. Other
+symbols give an update of 0. The loop therefore has a fixed delay of 32
+symbols, which covers its pipeline, and it restarts at every pilot period, so
+the result does not depend on the chunk cuts. For other modulations the
+rotation is by 0 and the symbols pass unchanged.
+
+Symbol buffer
+~~~~~~~~~~~~~
+
+Symbols wait in the symbol buffer until the closing block of their segment
+has been measured. The buffer is one 1,024-entry RAM used as a ring of
+segments rather than two fixed halves, because the estimator takes about 28
+cycles per block. With halves, every period after the first would wait that
+long for the previous period to drain. The ring holds at least three periods
+of 271 symbols.
+
+Stream conventions
+------------------
+
+``chunk_last`` is always on a pilot symbol, and every chunk has at least one
+data symbol. The demapper must therefore attach the chunk end to the last data
+symbol it sees before the marker. The datapath's ``half`` is the half-symbol
+sample before tracking. Tracking outputs ``half`` as zero.
+
+Ports
+-----
+
+The port lists are fixed by ``rtl/top/pbd_top.sv``. The table names only what
+each unit does with its ports.
+
+.. list-table:: ``pbd_symdp``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port group
+     - Use
+   * - ``i_burst_valid``, ``i_burst``
+     - layout, end time, carrier, tag and descriptor index of the burst
+   * - ``i_init_*``
+     - initial state, one beat per burst; ``uw_metric`` is not used
+   * - ``i_fill_*``
+     - always ready one cycle after reset
+   * - ``i_aborted``
+     - level per context
+   * - ``o_read_*``, ``i_data_*``
+     - in-order reads, at most 16 words in flight or buffered
+   * - ``o_release_*``
+     - one release per chunk, ``release_all`` at the end or after an abort
+   * - ``o_llr_request_*``, ``i_llr_grant_*``, ``o_llr_abort_*``,
+       ``i_chunk_done_*``
+     - LLR buffer ownership as described above
+   * - ``i_timing_*``
+     - always ready one cycle after reset
+   * - ``o_symbol_*``
+     - symbols with half samples
+   * - ``o_outcome_*``
+     - overrun outcomes
+
+.. list-table:: ``pbd_track``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port group
+     - Use
+   * - ``i_burst_*``
+     - UW index and length, pilot pitch and length, data symbols, pilot block
+       count and modulation
+   * - ``i_uw_symbols``, ``i_gardner_gain``
+     - UW table and loop gain (unsigned, 8 bits)
+   * - ``i_dd_gain``
+     - 16APSK refinement gain (unsigned, 8 bits)
+   * - ``i_apsk_*``
+     - not used (the angle decision needs no ring tables)
+   * - ``i_symbol_*``, ``o_timing_*``, ``o_symbol_*``
+     - as above
+
+Every valid and ready output is low during reset, including its first cycle.
+The ready outputs of ``pbd_symdp`` rise in the second cycle after reset ends,
+so a transfer offered in the first cycle waits one cycle. The symbol input of
+``pbd_track`` is ready in the first cycle. A reset drops every burst, chunk and
+symbol in the unit.
+
+Performance
+-----------
+
+The figures below were measured by the unit testbench.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Cycles
+   * - Chunk overhead, dispatch to first symbol issued
+     - 48
+   * - Chunk overhead, last symbol issued to the next dispatch
+     - 6
+   * - Tracking estimator per segment (block end to rotation start)
+     - about 30
+   * - Last needed sample of a burst (last period of 256 data and 15 pilot
+       symbols, 2.34 Mbaud) to its last symbol out of tracking
+     - 670
+   * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
+       (last periods of 2 to 271 symbols), worst of the eight from last sample
+       to last tracked symbol
+     - 1,316
+   * - Eight bursts whose last periods of 271 symbols end in the same cycle at
+       2.34 Mbaud, first and last of the eight from last sample to last tracked
+       symbol
+     - 670 and 2,928
+   * - Two long bursts back to back (2,050 symbols, pitch 256)
+     - 0.94 symbols per cycle
+   * - One burst of 304 symbols with pitch 32, including its chunk overhead
+     - 0.80 symbols per cycle
+   * - One burst of 208 symbols with pitch 1, including its chunk overhead
+     - 0.087 symbols per cycle
+
+Inside a chunk the datapath issues one symbol a cycle. Each segment start
+costs one cycle in the datapath, plus a wait for the step of segment ``g - 2``
+when segment ``g - 1`` is shorter than the timing loop. Tracking takes the
+first symbol of a segment only after the previous block has gone to the phase
+estimator, which costs about three cycles a segment, or more when the
+estimator is still busy with a period shorter than about 30 symbols. Short
+pilot pitches are therefore slower, as the table shows. With a pitch of 1 the
+wait for the timing step of segment ``g - 2`` takes most of the time.
+
+With idle decoders at 2.34 Mbaud the latency budget becomes:
+
+.. list-table:: Latency with idle decoders
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Samples after the last symbol (11 samples of 128 cycles)
+     - 1,408
+   * - Last chunk through the datapath and tracking
+     - 670
+   * - One worst-case decode, load and CRC
+     - 2,400
+   * - Total before demapping and rate recovery
+     - 4,478
+
+The tail is counted here as the 11 samples that the datapath waits for after
+the last symbol. This leaves about 320 cycles against the
+4,800-cycle target for the demapper, rate recovery and the report, which is
+tighter than the plan's figure of about 4,000. When eight bursts end together
+with last periods of 271 symbols each, a burst leaves tracking every 323
+cycles, against 264 in the plan. The first one is out after 1,408 + 670 =
+2,078 cycles, so the two engines start about 500 cycles later than the plan's
+1,600 and 1,900 cycles. Four decodes of 2,400 cycles each on the later
+engine then end near 12,100 cycles, within the 15,000-cycle target. That end
+figure is worked out from the plan's decode time and has not been run at the
+top level.
+
+Verification
+------------
+
+The testbench in ``dv/unit/symdp`` chains ``pbd_symdp`` and ``pbd_track`` with
+models of the pool, rate recovery and the LLR buffer owner. Its ``prepare``
+script generates bursts with ``make_bursts.py`` (root-raised cosine with
+roll-off 0.25 at two samples per symbol, frequency, timing and phase offsets
+and AWGN, quantized to 12 bits) and runs the reference chain in
+``symdp_model.py``, written from the definitions above. Datapath symbols,
+half samples and kinds must match the model exactly. Tracked symbols are
+compared with a tolerance of 0 LSB. ``prepare`` also prints the error vector
+magnitude of the model's output against the transmitted symbols, so you can see
+that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``basic``
+     - Seven QPSK layouts (pitch 1 to 256, UW 32 to 128, pilots 1 to 15, one
+       burst at an Es/N0 of 6 dB) in one chunk each.
+   * - ``cuts``, ``cuts_stall``
+     - The same bursts again with slow sample arrival (many chunk cuts), other
+       contexts and random stalls, compared bit for bit with the first run.
+   * - ``r3``, ``r3_stall``
+     - Two pitch-32 bursts alone, then together with real-time arrival so that
+       their chunks alternate, compared bit for bit with the single runs.
+   * - ``abort_in_flight``
+     - An abort while a chunk of the burst is in flight: one overrun outcome,
+       one ``release_all`` and one LLR abort, all after the chunk has left
+       rate recovery, and no further read of the burst.
+   * - ``backpressure``
+     - Random ready on every output.
+   * - ``reset_mid_chunk``
+     - Reset in the middle of a chunk, no valid or ready output during reset,
+       then every burst again, the first one accepted in the first cycle after
+       reset.
+   * - ``no_buffer``
+     - A burst whose LLR grant is held back until all others have finished.
+   * - ``edf``
+     - Four bursts become ready while a long chunk runs, and must then start
+       in end-time order, one end time lying across the 32-bit wrap.
+   * - ``apsk_refinement``
+     - Two 16APSK bursts with the refinement loop, in one chunk and in
+       several chunks with stalls.
+   * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
+       ``latency``, ``eight_ends``, ``eight_worst``
+     - The figures in the performance table.
+
+Every test also checks reads against the fill and against released words,
+``burst_last`` and ``chunk_last`` placement, monotonic releases and the
+assertions in the RTL (among them the dispatch rule: a chunk goes only to a
+burst that owns a buffer, is not aborted and has no chunk in flight).
+
+Limitations
+-----------
+
+* 8PSK bursts get the pilot-aided phase correction only.
+* The 16APSK refinement takes angle decisions only, so noise on the inner ring
+  is judged against 15-degree rather than 45-degree margins.
+* Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
+  burst may have at most 255 pilot blocks.
+* The phase estimator handles one pilot block at a time, so bursts with pilot
+  periods shorter than about 30 symbols stall the input of tracking, and a
+  pitch of 1 runs at under 0.1 symbols per cycle.
+* The datapath waits for the samples up to 11 past the last symbol of a
+  segment, although the last of them is needed only when the timing offset
+  has reached +1 sample. This adds up to one sample (128 cycles at the slowest
+  rate) to the latency.

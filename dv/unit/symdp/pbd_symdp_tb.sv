@@ -1,0 +1,949 @@
+// Symbol datapath and tracking testbench
+
+module pbd_symdp_tb;
+
+  import pbd_pkg::*;
+
+  localparam int MAX_BURSTS = 12;
+  localparam int MAX_WORDS = 4096;
+  localparam int MAX_SYMBOLS = 2048;
+  localparam int MAX_JOBS = 16;
+  localparam int FIELDS = 17;
+  localparam int TOLERANCE = 0;
+  localparam int CASES = 10;
+
+  // Burst fields in the order of bursts.hex
+  localparam int F_UW = 0;
+  localparam int F_PITCH = 1;
+  localparam int F_PILOTS = 2;
+  localparam int F_DATA = 3;
+  localparam int F_BLOCKS = 4;
+  localparam int F_TOTAL = 5;
+  localparam int F_SAMPLES = 6;
+  localparam int F_START = 7;
+  localparam int F_FRACTION = 8;
+  localparam int F_FREQUENCY = 9;
+  localparam int F_PHASE = 10;
+  localparam int F_GAIN = 11;
+  localparam int F_UW_INDEX = 12;
+  localparam int F_END_TIME = 13;
+  localparam int F_RATE = 14;
+  localparam int F_WORDS = 15;
+  localparam int F_MODULATION = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Stimulus memories
+  logic [31:0] burst_mem[MAX_BURSTS*FIELDS];
+  logic [95:0] word_mem[MAX_BURSTS*MAX_WORDS];
+  logic [71:0] dp_mem[MAX_BURSTS*MAX_SYMBOLS];
+  logic [31:0] tr_mem[MAX_BURSTS*MAX_SYMBOLS];
+  logic [255:0] config_mem[32];
+
+  // Configuration
+  logic [MF_UNIQUE_TAPS-1:0][MF_TAP_W-1:0] mf_taps;
+  logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_symbols;
+  logic [7:0] gardner_gain;
+  logic [7:0] dd_gain;
+
+  // Design ports
+  logic burst_valid;
+  burst_t burst;
+  logic init_valid, init_ready;
+  burst_init_t init;
+  logic fill_valid, fill_ready;
+  pool_fill_t fill;
+  logic [NUM_CONTEXTS-1:0] aborted;
+  logic read_valid, read_ready;
+  pool_read_t read;
+  logic data_valid;
+  logic [POOL_DATA_W-1:0] data;
+  logic release_valid, release_ready;
+  pool_release_t release_beat;
+  logic llr_request_valid, llr_request_ready;
+  ctx_t llr_request;
+  logic llr_grant_valid;
+  llr_grant_t llr_grant;
+  logic llr_abort_valid;
+  ctx_t llr_abort;
+  logic chunk_done_valid;
+  ctx_t chunk_done;
+  logic timing_valid, timing_ready;
+  timing_update_t timing;
+  logic dp_valid, dp_ready;
+  symbol_beat_t dp_beat;
+  logic tr_valid, tr_ready;
+  symbol_beat_t tr_beat;
+  logic outcome_valid, outcome_ready;
+  outcome_t outcome;
+  logic symdp_idle, track_idle;
+
+  pbd_symdp u_symdp (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_burst_valid      (burst_valid),
+      .i_burst            (burst),
+      .i_mf_taps          (mf_taps),
+      .i_init_valid       (init_valid),
+      .o_init_ready       (init_ready),
+      .i_init             (init),
+      .i_fill_valid       (fill_valid),
+      .o_fill_ready       (fill_ready),
+      .i_fill             (fill),
+      .i_aborted          (aborted),
+      .o_read_valid       (read_valid),
+      .i_read_ready       (read_ready),
+      .o_read             (read),
+      .i_data_valid       (data_valid),
+      .i_data             (data),
+      .o_release_valid    (release_valid),
+      .i_release_ready    (release_ready),
+      .o_release          (release_beat),
+      .o_llr_request_valid(llr_request_valid),
+      .i_llr_request_ready(llr_request_ready),
+      .o_llr_request      (llr_request),
+      .i_llr_grant_valid  (llr_grant_valid),
+      .i_llr_grant        (llr_grant),
+      .o_llr_abort_valid  (llr_abort_valid),
+      .o_llr_abort        (llr_abort),
+      .i_chunk_done_valid (chunk_done_valid),
+      .i_chunk_done       (chunk_done),
+      .i_timing_valid     (timing_valid),
+      .o_timing_ready     (timing_ready),
+      .i_timing           (timing),
+      .o_symbol_valid     (dp_valid),
+      .i_symbol_ready     (dp_ready),
+      .o_symbol           (dp_beat),
+      .o_outcome_valid    (outcome_valid),
+      .i_outcome_ready    (outcome_ready),
+      .o_outcome          (outcome),
+      .o_idle             (symdp_idle)
+  );
+
+  pbd_track u_track (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_burst_valid (burst_valid),
+      .i_burst       (burst),
+      .i_uw_symbols  (uw_symbols),
+      .i_gardner_gain(gardner_gain),
+      .i_dd_gain     (dd_gain),
+      .i_apsk_ratio  ('0),
+      .i_apsk_labels ('0),
+      .i_symbol_valid(dp_valid),
+      .o_symbol_ready(dp_ready),
+      .i_symbol      (dp_beat),
+      .o_timing_valid(timing_valid),
+      .i_timing_ready(timing_ready),
+      .o_timing      (timing),
+      .o_symbol_valid(tr_valid),
+      .i_symbol_ready(tr_ready),
+      .o_symbol      (tr_beat),
+      .o_idle        (track_idle)
+  );
+
+  // Scenario
+  string test_name;
+  string cases_dir;
+  int seed;
+  int single_burst;
+  int last_needed;
+  int stall_percent;
+  longint cycle;
+  longint max_cycles;
+  int errors;
+
+  int job_count;
+  int job_burst[MAX_JOBS];
+  int job_ctx[MAX_JOBS];
+  longint job_start[MAX_JOBS];
+  int job_fill_period[MAX_JOBS];
+  int job_abort_at[MAX_JOBS];
+  int job_phase[MAX_JOBS];
+  int job_reference[MAX_JOBS];
+
+  // Per-job progress
+  bit job_accepted[MAX_JOBS];
+  bit job_init_sent[MAX_JOBS];
+  longint job_init_time[MAX_JOBS];
+  int job_fill_words[MAX_JOBS];
+  bit job_fill_complete[MAX_JOBS];
+  bit job_fill_reported[MAX_JOBS];
+  longint job_fill_next[MAX_JOBS];
+  longint job_last_fill_time[MAX_JOBS];
+  int job_dp_count[MAX_JOBS];
+  int job_tr_count[MAX_JOBS];
+  int job_chunks[MAX_JOBS];
+  bit job_aborted[MAX_JOBS];
+  int job_outcomes[MAX_JOBS];
+  int job_release_all[MAX_JOBS];
+  int job_llr_aborts[MAX_JOBS];
+  int job_word_limit[MAX_JOBS];
+  int job_chunks_open[MAX_JOBS];
+  bit job_in_chunk[MAX_JOBS];
+  longint job_last_sample_time[MAX_JOBS];
+  longint job_done_time[MAX_JOBS];
+  int job_max_error[MAX_JOBS];
+  logic [31:0] job_record[MAX_JOBS][MAX_SYMBOLS];
+  int ctx_job[NUM_CONTEXTS];
+
+  // Pool read model
+  typedef struct {
+    int job;
+    int word;
+    longint due;
+  } pending_read_t;
+  pending_read_t read_queue[$];
+
+  // LLR model
+  int grant_queue[$];
+  longint grant_due[$];
+  int done_queue[$];
+  longint done_due[$];
+
+  int start_order[$];
+
+  // Measurements
+  longint busy_cycles;
+  longint dp_symbols;
+  longint dispatches;
+  longint first_dp_cycle;
+  longint last_dp_cycle;
+  int last_chunk_ctx;
+  int chunk_switches;
+
+  function automatic logic [31:0] field(int b, int f);
+    return burst_mem[b*FIELDS+f];
+  endfunction
+
+  // End times in an order unlike the context numbers, one of them across the 32-bit wrap
+  function automatic logic [31:0] edf_end_time(int j);
+    case (j)
+      0: return 32'hFFFF_FF00;
+      1: return 32'h0000_0300;
+      2: return 32'hFFFF_FFF0;
+      3: return 32'h0000_0100;
+      default: return 32'h0000_0200;
+    endcase
+  endfunction
+
+  function automatic bit stall();
+    return stall_percent > 0 && ($urandom_range(99) < stall_percent);
+  endfunction
+
+  task automatic add_job(int b, int ctx, longint start, int fill_period, int phase, int reference);
+    job_burst[job_count]       = b;
+    job_ctx[job_count]         = ctx;
+    job_start[job_count]       = start;
+    job_fill_period[job_count] = fill_period;
+    job_abort_at[job_count]    = -1;
+    job_phase[job_count]       = phase;
+    job_reference[job_count]   = reference;
+    job_count++;
+  endtask
+
+  task automatic clear_job(int j);
+    job_accepted[j]         = 0;
+    job_init_sent[j]        = 0;
+    job_fill_words[j]       = 0;
+    job_fill_complete[j]    = 0;
+    job_fill_reported[j]    = 0;
+    job_fill_next[j]        = 0;
+    job_dp_count[j]         = 0;
+    job_tr_count[j]         = 0;
+    job_chunks[j]           = 0;
+    job_aborted[j]          = 0;
+    job_outcomes[j]         = 0;
+    job_release_all[j]      = 0;
+    job_llr_aborts[j]       = 0;
+    job_word_limit[j]       = 0;
+    job_chunks_open[j]      = 0;
+    job_in_chunk[j]         = 0;
+    job_last_sample_time[j] = -1;
+    job_done_time[j]        = -1;
+    job_max_error[j]        = 0;
+  endtask
+
+  // Load the stimulus
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/symdp/cases";
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
+    $display("symdp tb: test %s, cases from %s", test_name, cases_dir);
+    $readmemh({cases_dir, "/bursts.hex"}, burst_mem);
+    $readmemh({cases_dir, "/config.hex"}, config_mem);
+    for (int b = 0; b < CASES; b++) begin
+      $readmemh($sformatf("%s/words_%0d.hex", cases_dir, b), word_mem, b * MAX_WORDS);
+      $readmemh($sformatf("%s/dp_%0d.hex", cases_dir, b), dp_mem, b * MAX_SYMBOLS);
+      $readmemh($sformatf("%s/tr_%0d.hex", cases_dir, b), tr_mem, b * MAX_SYMBOLS);
+    end
+    if ($isunknown(burst_mem[0]) || $isunknown(config_mem[0])) begin
+      $display("ERROR: stimulus files missing in %s", cases_dir);
+      $fatal(1);
+    end
+    for (int k = 0; k < MF_UNIQUE_TAPS; k++) mf_taps[k] = config_mem[k][15:0];
+    for (int e = 0; e < UW_ENTRIES; e++) uw_symbols[e] = config_mem[MF_UNIQUE_TAPS+e];
+    gardner_gain = config_mem[MF_UNIQUE_TAPS+UW_ENTRIES][7:0];
+    dd_gain = config_mem[MF_UNIQUE_TAPS+UW_ENTRIES+1][7:0];
+  end
+
+  // Build the scenario
+  initial begin
+    #0;
+    job_count = 0;
+    case (test_name)
+      "basic": begin
+        for (int b = 0; b < 7; b++) add_job(b, 3 * b + 1, 20 + 40 * b, 0, 0, -1);
+      end
+      "apsk": begin
+        add_job(8, 2, 20, 0, 0, -1);
+        add_job(9, 6, 30, 0, 0, -1);
+        add_job(8, 9, 10, 7, 1, 0);
+        add_job(9, 17, 10, 9, 1, 1);
+      end
+      "cuts": begin
+        for (int b = 0; b < 7; b++) add_job(b, b, 20 + 10 * b, 0, 0, -1);
+        for (int b = 0; b < 7; b++) add_job(b, 31 - b, 10 + 30 * b, 8 + 3 * b, 1, b);
+      end
+      "r3": begin
+        add_job(1, 4, 20, 0, 0, -1);
+        add_job(2, 5, 20, 0, 0, -1);
+        add_job(1, 9, 0, 16, 1, 0);
+        add_job(2, 10, 0, 16, 1, 1);
+      end
+      "abort": begin
+        add_job(0, 2, 20, 12, 0, -1);
+        add_job(6, 7, 20, 12, 0, -1);
+        job_abort_at[1] = 300;
+        add_job(3, 8, 40, 0, 0, -1);
+      end
+      "backpressure": begin
+        for (int b = 0; b < 7; b++) add_job(b, 2 * b + 3, 20 + 5 * b, (b % 2 == 0) ? 0 : 6, 0, -1);
+      end
+      "reset": begin
+        for (int b = 0; b < 7; b++) add_job(b, b + 12, 20 + 5 * b, 6, 0, -1);
+      end
+      "no_buffer": begin
+        add_job(0, 3, 300, 0, 0, -1);
+        for (int b = 1; b < 7; b++) add_job(b, b + 20, 20 + 20 * b, 4, 0, -1);
+      end
+      "single": begin
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
+        add_job(single_burst, 1, 20, 0, 0, -1);
+      end
+      "edf": begin
+        add_job(6, 0, 5, 0, 0, -1);
+        add_job(1, 11, 40, 0, 0, -1);
+        add_job(4, 12, 45, 0, 0, -1);
+        add_job(5, 13, 50, 0, 0, -1);
+        add_job(2, 14, 55, 0, 0, -1);
+      end
+      "eight_ends": begin
+        // Time the bursts so that their last needed samples arrive together at 2.34 Mbaud
+        for (int b = 0; b < 8; b++) begin
+          int last_word;
+          last_word = (int'(field(b, F_START)) + 2 * (int'(field(b, F_TOTAL)) - 1) + 11) / 4;
+          add_job(b, 2 * b + 1, longint'(700 - last_word) * 512, 512, 0, -1);
+        end
+      end
+      "eight_worst": begin
+        for (int j = 0; j < 8; j++) add_job(7, 4 * j + 2, 20 + j, 512, 0, -1);
+      end
+      "throughput": begin
+        add_job(6, 1, 20, 0, 0, -1);
+        add_job(0, 2, 20, 0, 0, -1);
+      end
+      "latency": begin
+        add_job(7, 6, 20, 512, 0, -1);
+      end
+      default: begin
+        $display("ERROR: unknown test %s", test_name);
+        $fatal(1);
+      end
+    endcase
+    for (int j = 0; j < job_count; j++) clear_job(j);
+  end
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $display("ERROR: watchdog at cycle %0d", cycle);
+      for (int j = 0; j < job_count; j++) begin
+        $display("  job %0d: burst %0d ctx %0d dp %0d tr %0d chunks %0d", j, job_burst[j],
+                 job_ctx[j], job_dp_count[j], job_tr_count[j], job_chunks[j]);
+      end
+      $fatal(1);
+    end
+  end
+
+  function automatic bit phase_open(int phase);
+    for (int j = 0; j < job_count; j++) begin
+      if (job_phase[j] < phase && job_done_time[j] < 0 && !job_aborted[j]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Drive bursts, inits and fills
+  longint phase_base[4];
+  always @(posedge clk) begin
+    burst_valid <= 1'b0;
+    if (!rst_n) begin
+      init_valid <= 1'b0;
+      fill_valid <= 1'b0;
+    end else begin
+      // Accept bursts in their phase
+      for (int j = 0; j < job_count; j++) begin
+        if (!job_accepted[j] && phase_open(job_phase[j]) && !burst_valid) begin
+          if (phase_base[job_phase[j]] < 0) phase_base[job_phase[j]] = cycle;
+          if (cycle >= phase_base[job_phase[j]] + job_start[j]) begin
+            int b;
+            b = job_burst[j];
+            burst <= '0;
+            burst.ctx <= CTX_W'(job_ctx[j]);
+            burst.carrier <= CARRIER_W'(j);
+            burst.tag <= 16'(j + 100);
+            burst.desc_index <= 32'(j + 1000);
+            burst.rate_k <= 3'(field(b, F_RATE));
+            burst.end_time <= (test_name == "edf") ? edf_end_time(
+                j
+            ) : field(
+                b, F_END_TIME
+            ) + 32'(job_start[j] * 7);
+            burst.sample_count <= 16'(field(b, F_SAMPLES));
+            burst.modulation <= modulation_e'(field(b, F_MODULATION));
+            burst.uw_index <= UW_INDEX_W'(field(b, F_UW_INDEX));
+            burst.uw_length <= 8'(field(b, F_UW));
+            burst.pilot_pitch <= 9'(field(b, F_PITCH));
+            burst.pilot_length <= 4'(field(b, F_PILOTS));
+            burst.data_symbols <= 14'(field(b, F_DATA));
+            burst.pilot_blocks <= 8'(field(b, F_BLOCKS));
+            burst.total_symbols <= 16'(field(b, F_TOTAL));
+            burst_valid <= 1'b1;
+            job_accepted[j]     = 1;
+            job_init_time[j]    = cycle + 10 + $urandom_range(20);
+            job_fill_next[j]    = cycle + 2;
+            ctx_job[job_ctx[j]] = j;
+            break;
+          end
+        end
+      end
+
+      // Present the initial state
+      if (init_valid && init_ready) init_valid <= 1'b0;
+      if (!init_valid || init_ready) begin
+        for (int j = 0; j < job_count; j++) begin
+          if (job_accepted[j] && !job_init_sent[j] && cycle >= job_init_time[j]) begin
+            int b;
+            b = job_burst[j];
+            init.ctx             <= CTX_W'(job_ctx[j]);
+            init.start_sample    <= 16'(field(b, F_START));
+            init.timing_fraction <= 8'(field(b, F_FRACTION));
+            init.frequency       <= 24'(field(b, F_FREQUENCY));
+            init.phase           <= 16'(field(b, F_PHASE));
+            init.gain            <= 16'(field(b, F_GAIN));
+            init.uw_metric       <= '0;
+            init_valid           <= 1'b1;
+            job_init_sent[j] = 1;
+            break;
+          end
+        end
+      end
+
+      // Grow the fill and report it
+      for (int j = 0; j < job_count; j++) begin
+        if (job_accepted[j] && !job_fill_complete[j] && cycle >= job_fill_next[j]) begin
+          if (job_fill_period[j] == 0) begin
+            job_fill_words[j] = int'(field(job_burst[j], F_WORDS));
+          end else begin
+            job_fill_words[j]++;
+          end
+          if (job_fill_words[j] >= int'(field(job_burst[j], F_WORDS))) job_fill_complete[j] = 1;
+          job_fill_reported[j] = 0;
+          // The last sample a burst needs lies 11 past its last symbol
+          last_needed = int'(field(job_burst[j], F_START)) +
+              2 * (int'(field(job_burst[j], F_TOTAL)) - 1) + 11;
+          if (job_last_sample_time[j] < 0 && job_fill_words[j] * 4 > last_needed) begin
+            job_last_sample_time[j] = cycle;
+          end
+          job_fill_next[j] = cycle + job_fill_period[j];
+          job_last_fill_time[j] = cycle;
+        end
+      end
+      if (fill_valid && fill_ready) fill_valid <= 1'b0;
+      if (!fill_valid || fill_ready) begin
+        for (int j = 0; j < job_count; j++) begin
+          if (job_accepted[j] && !job_fill_reported[j] && !job_aborted[j]) begin
+            fill.ctx      <= CTX_W'(job_ctx[j]);
+            fill.words    <= 16'(job_fill_words[j]);
+            fill.complete <= job_fill_complete[j];
+            fill_valid    <= 1'b1;
+            job_fill_reported[j] = 1;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Serve pool reads in order with a random latency
+  always @(posedge clk) begin
+    data_valid <= 1'b0;
+    if (!rst_n) begin
+      read_queue.delete();
+      read_ready <= 1'b0;
+    end else begin
+      if (read_valid && read_ready) begin
+        pending_read_t entry;
+        entry.job  = ctx_job[read.ctx];
+        entry.word = int'(read.word);
+        entry.due  = cycle + 2 + $urandom_range(stall_percent > 0 ? 6 : 1);
+        if (read_queue.size() > 0 && read_queue[$].due > entry.due) entry.due = read_queue[$].due;
+        if (job_aborted[entry.job] && job_chunks_open[entry.job] == 0) begin
+          $display("ERROR: read of aborted ctx %0d with no chunk open", read.ctx);
+          errors++;
+        end
+        if (entry.word >= int'(field(
+                job_burst[entry.job], F_WORDS
+            )) || (entry.word >= job_fill_words[entry.job] && !job_fill_complete[entry.job])) begin
+          $display("ERROR: read of word %0d of ctx %0d beyond the fill %0d", entry.word, read.ctx,
+                   job_fill_words[entry.job]);
+          errors++;
+        end
+        if (entry.word < job_word_limit[entry.job]) begin
+          $display("ERROR: read of released word %0d of ctx %0d", entry.word, read.ctx);
+          errors++;
+        end
+        read_queue.push_back(entry);
+      end
+      if (read_queue.size() > 0 && read_queue[0].due <= cycle) begin
+        pending_read_t head;
+        head = read_queue.pop_front();
+        data_valid <= 1'b1;
+        data <= word_mem[job_burst[head.job]*MAX_WORDS+head.word];
+      end
+      read_ready <= !stall();
+    end
+  end
+
+  function automatic bit others_done();
+    for (int j = 1; j < job_count; j++) begin
+      if (job_done_time[j] < 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Grant LLR buffers and report chunks that left rate recovery
+  always @(posedge clk) begin
+    llr_grant_valid  <= 1'b0;
+    chunk_done_valid <= 1'b0;
+    if (!rst_n) begin
+      grant_queue.delete();
+      grant_due.delete();
+      done_queue.delete();
+      done_due.delete();
+      llr_request_ready <= 1'b0;
+    end else begin
+      if (llr_request_valid && llr_request_ready) begin
+        grant_queue.push_back(int'(llr_request));
+        grant_due.push_back(cycle + 3 + $urandom_range(stall_percent > 0 ? 40 : 2));
+      end
+      // Hold back the first job's buffer until every other burst is through
+      if (test_name == "no_buffer" && grant_queue.size() > 0 && grant_queue[0] == job_ctx[0]
+          && !others_done()) begin
+        grant_due[0] = cycle + 1;
+      end
+      if (grant_queue.size() > 0 && grant_due[0] <= cycle) begin
+        llr_grant_valid  <= 1'b1;
+        llr_grant.ctx    <= CTX_W'(grant_queue.pop_front());
+        llr_grant.buffer <= '0;
+        void'(grant_due.pop_front());
+      end
+      if (tr_valid && tr_ready && tr_beat.chunk_last) begin
+        done_queue.push_back(int'(tr_beat.ctx));
+        done_due.push_back(cycle + 4 + $urandom_range(stall_percent > 0 ? 30 : 2));
+      end
+      if (done_queue.size() > 0 && done_due[0] <= cycle) begin
+        chunk_done_valid <= 1'b1;
+        chunk_done       <= CTX_W'(done_queue[0]);
+        job_chunks_open[ctx_job[done_queue[0]]]--;
+        void'(done_queue.pop_front());
+        void'(done_due.pop_front());
+      end
+      llr_request_ready <= !stall();
+    end
+  end
+
+  // Check the datapath symbols exactly against the reference
+  always @(posedge clk) begin
+    if (rst_n && dp_valid && dp_ready) begin
+      int j, b, n;
+      logic [71:0] expect_line;
+      j = ctx_job[dp_beat.ctx];
+      b = job_burst[j];
+      n = job_dp_count[j];
+      expect_line = dp_mem[b*MAX_SYMBOLS+n];
+      if (n >= int'(field(b, F_TOTAL))) begin
+        $display("ERROR: ctx %0d sent symbol %0d past the end", dp_beat.ctx, n);
+        errors++;
+      end else if (dp_beat.symbol.i !== expect_line[15:0] || dp_beat.symbol.q !== expect_line[31:16]
+          || dp_beat.half.i !== expect_line[47:32] || dp_beat.half.q !== expect_line[63:48]
+          || dp_beat.kind !== symbol_kind_e'(expect_line[65:64])) begin
+        if (errors < 20) begin
+          $display(
+              "ERROR: datapath ctx %0d symbol %0d: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
+              dp_beat.ctx, n, $signed(dp_beat.symbol.i), $signed(dp_beat.symbol.q),
+              $signed(dp_beat.half.i), $signed(dp_beat.half.q), dp_beat.kind,
+              $signed(expect_line[15:0]), $signed(expect_line[31:16]), $signed(expect_line[47:32]),
+              $signed(expect_line[63:48]), expect_line[65:64]);
+        end
+        errors++;
+      end
+      if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
+        $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last, n);
+        errors++;
+      end
+      if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
+        $display("ERROR: ctx %0d chunk ends on a %0d symbol", dp_beat.ctx, dp_beat.kind);
+        errors++;
+      end
+      if (dp_beat.burst_last && !dp_beat.chunk_last) begin
+        $display("ERROR: ctx %0d burst_last without chunk_last", dp_beat.ctx);
+        errors++;
+      end
+      if (job_dp_count[j] == 0) begin
+        start_order.push_back(j);
+      end
+      if (!job_in_chunk[j]) begin
+        job_in_chunk[j] = 1;
+        job_chunks_open[j]++;
+      end
+      if (dp_beat.chunk_last) begin
+        job_in_chunk[j] = 0;
+        job_chunks[j]++;
+        if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
+        last_chunk_ctx = int'(dp_beat.ctx);
+      end
+      if (first_dp_cycle < 0) first_dp_cycle = cycle;
+      last_dp_cycle = cycle;
+      dp_symbols++;
+      job_dp_count[j]++;
+    end
+  end
+
+  // Check the tracked symbols against the reference within the tolerance
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tr_ready <= 1'b0;
+    end else begin
+      if (tr_valid && tr_ready) begin
+        int j, b, n, error_i, error_q, got_i, got_q, expect_i, expect_q;
+        logic [31:0] expect_word;
+        j = ctx_job[tr_beat.ctx];
+        b = job_burst[j];
+        n = job_tr_count[j];
+        expect_word = tr_mem[b*MAX_SYMBOLS+n];
+        got_i = int'(shortint'(tr_beat.symbol.i));
+        got_q = int'(shortint'(tr_beat.symbol.q));
+        expect_i = int'(shortint'(expect_word[15:0]));
+        expect_q = int'(shortint'(expect_word[31:16]));
+        error_i = got_i - expect_i;
+        error_q = got_q - expect_q;
+        if (error_i < 0) error_i = -error_i;
+        if (error_q < 0) error_q = -error_q;
+        if (error_i > job_max_error[j]) job_max_error[j] = error_i;
+        if (error_q > job_max_error[j]) job_max_error[j] = error_q;
+        if (error_i > TOLERANCE || error_q > TOLERANCE) begin
+          if (errors < 20) begin
+            $display("ERROR: tracking ctx %0d symbol %0d: got %0d %0d, expected %0d %0d",
+                     tr_beat.ctx, n, got_i, got_q, expect_i, expect_q);
+          end
+          errors++;
+        end
+        if (job_reference[j] >= 0) begin
+          if (tr_beat.symbol !== job_record[job_reference[j]][n]) begin
+            if (errors < 20) begin
+              $display("ERROR: ctx %0d symbol %0d differs from the run with other chunk cuts",
+                       tr_beat.ctx, n);
+            end
+            errors++;
+          end
+        end
+        job_record[j][n] = tr_beat.symbol;
+        if (tr_beat.burst_last) begin
+          job_done_time[j] = cycle;
+          $display("cycle %0d: job %0d (burst %0d, ctx %0d) done after %0d chunks", cycle, j,
+                   job_burst[j], tr_beat.ctx, job_chunks[j]);
+        end
+        job_tr_count[j]++;
+      end
+      tr_ready <= !stall();
+    end
+  end
+
+  // Take releases and outcomes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_ready <= 1'b0;
+      outcome_ready <= 1'b0;
+    end else begin
+      if (release_valid && release_ready) begin
+        int j;
+        j = ctx_job[release_beat.ctx];
+        if (release_beat.release_all) begin
+          job_release_all[j]++;
+          if (job_chunks_open[j] != 0 && job_aborted[j]) begin
+            $display("ERROR: ctx %0d released while a chunk is in flight", release_beat.ctx);
+            errors++;
+          end
+        end else begin
+          if (int'(release_beat.word_limit) < job_word_limit[j]) begin
+            $display("ERROR: ctx %0d release went back to %0d", release_beat.ctx,
+                     release_beat.word_limit);
+            errors++;
+          end
+          job_word_limit[j] = int'(release_beat.word_limit);
+        end
+      end
+      if (outcome_valid && outcome_ready) begin
+        int j;
+        j = ctx_job[outcome.ctx];
+        job_outcomes[j]++;
+        if (outcome.status != STATUS_OVERRUN || !outcome.has_ctx || outcome.tag != 16'(j + 100)
+            || outcome.desc_index != 32'(j + 1000) || outcome.carrier != CARRIER_W'(j)) begin
+          $display("ERROR: bad outcome for ctx %0d", outcome.ctx);
+          errors++;
+        end
+        if (!job_aborted[j] || job_chunks_open[j] != 0) begin
+          $display("ERROR: outcome for ctx %0d with %0d chunks open, aborted %0d", outcome.ctx,
+                   job_chunks_open[j], job_aborted[j]);
+          errors++;
+        end
+      end
+      if (llr_abort_valid) begin
+        job_llr_aborts[ctx_job[llr_abort]]++;
+      end
+      release_ready <= !stall();
+      outcome_ready <= !stall();
+    end
+  end
+
+  // Abort a burst once it has sent enough symbols
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborted <= '0;
+    end else begin
+      for (int j = 0; j < job_count; j++) begin
+        if (job_abort_at[j] >= 0 && !job_aborted[j] && job_dp_count[j] >= job_abort_at[j]
+            && job_in_chunk[j]) begin
+          job_aborted[j] = 1;
+          aborted[job_ctx[j]] <= 1'b1;
+          $display("cycle %0d: abort ctx %0d after %0d symbols, %0d chunks open", cycle,
+                   job_ctx[j], job_dp_count[j], job_chunks_open[j]);
+        end
+      end
+    end
+  end
+
+  // Measure the chunk overhead
+  longint stall_track, stall_window, stall_credit, stall_step;
+  longint dispatch_cycle, lead_cycles, tail_cycles, last_symbol_cycle;
+  bit waiting_first, waiting_idle;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_symdp.dispatch) begin
+        dispatch_cycle = cycle;
+        waiting_first  = 1;
+      end
+      if (waiting_first && u_symdp.issue) begin
+        lead_cycles += cycle - dispatch_cycle;
+        waiting_first = 0;
+      end
+      if (u_symdp.generator_done) begin
+        last_symbol_cycle = cycle;
+        waiting_idle = 1;
+      end
+      if (waiting_idle && u_symdp.state_r == u_symdp.CHUNK_IDLE) begin
+        tail_cycles += cycle - last_symbol_cycle;
+        waiting_idle = 0;
+      end
+      if (dp_valid && !dp_ready) stall_track++;
+      if (u_symdp.u_symgen.cand_valid_r && !u_symdp.u_symgen.cand_issue && u_symdp.issue_allowed)
+        stall_window++;
+      if (u_symdp.u_symgen.cand_valid_r && !u_symdp.issue_allowed) stall_credit++;
+      if (u_symdp.u_symgen.state_r == u_symdp.u_symgen.GEN_SEGMENT) stall_step++;
+      if (u_symdp.state_r != u_symdp.CHUNK_IDLE) busy_cycles++;
+      if (u_symdp.dispatch) dispatches++;
+    end
+  end
+
+  // Check that nothing leaves or is accepted in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2 && (init_ready || fill_ready || timing_ready || dp_ready)) begin
+      $display("ERROR: a ready is high in reset at cycle %0d", cycle);
+      errors++;
+    end
+    if (!rst_n && cycle > 2 && (dp_valid || tr_valid || read_valid || release_valid || outcome_valid
+        || llr_request_valid || timing_valid)) begin
+      $display("ERROR: output valid in reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
+  function automatic bit all_done();
+    for (int j = 0; j < job_count; j++) begin
+      if (job_aborted[j]) begin
+        if (job_outcomes[j] == 0) return 0;
+      end else if (job_done_time[j] < 0) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Run the test
+  initial begin
+    longint reset_at;
+    errors = 0;
+    cycle = 0;
+    busy_cycles = 0;
+    lead_cycles = 0;
+    tail_cycles = 0;
+    waiting_first = 0;
+    waiting_idle = 0;
+    dp_symbols = 0;
+    dispatches = 0;
+    first_dp_cycle = -1;
+    last_dp_cycle = -1;
+    last_chunk_ctx = -1;
+    chunk_switches = 0;
+    for (int p = 0; p < 4; p++) phase_base[p] = -1;
+    for (int c = 0; c < NUM_CONTEXTS; c++) ctx_job[c] = 0;
+    burst_valid = 0;
+    init_valid = 0;
+    fill_valid = 0;
+    chunk_done_valid = 0;
+    llr_grant_valid = 0;
+    data_valid = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset in the middle of a chunk, then replay every burst
+    if (test_name == "reset") begin
+      reset_at = 3000 + $urandom_range(500);
+      while (!(cycle >= reset_at && u_symdp.state_r == u_symdp.CHUNK_RUN)) @(posedge clk);
+      $display("cycle %0d: reset in mid-chunk of ctx %0d", cycle, u_symdp.active_ctx_r);
+      rst_n <= 1'b0;
+      repeat (6) @(posedge clk);
+      for (int j = 0; j < job_count; j++) begin
+        clear_job(j);
+        job_start[j] = j;
+      end
+      for (int p = 0; p < 4; p++) phase_base[p] = -1;
+      rst_n <= 1'b1;
+      @(posedge clk);
+      $display("cycle %0d: replaying all bursts after reset", cycle);
+    end
+
+    while (!all_done()) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // Check completeness of every burst
+    for (int j = 0; j < job_count; j++) begin
+      int total;
+      total = int'(field(job_burst[j], F_TOTAL));
+      $display("job %0d: burst %0d ctx %0d, %0d symbols, %0d chunks, max tracking error %0d LSB",
+               j, job_burst[j], job_ctx[j], job_tr_count[j], job_chunks[j], job_max_error[j]);
+      if (!job_aborted[j]) begin
+        if (job_tr_count[j] != total || job_dp_count[j] != total) begin
+          $display("ERROR: job %0d got %0d/%0d symbols of %0d", j, job_dp_count[j],
+                   job_tr_count[j], total);
+          errors++;
+        end
+        if (job_release_all[j] != 1) begin
+          $display("ERROR: job %0d released all %0d times", j, job_release_all[j]);
+          errors++;
+        end
+        if (job_outcomes[j] != 0) begin
+          $display("ERROR: job %0d has an outcome without an abort", j);
+          errors++;
+        end
+      end else begin
+        if (job_outcomes[j] != 1 || job_release_all[j] != 1 || job_llr_aborts[j] != 1) begin
+          $display("ERROR: aborted job %0d: %0d outcomes, %0d release_all, %0d llr aborts", j,
+                   job_outcomes[j], job_release_all[j], job_llr_aborts[j]);
+          errors++;
+        end
+        if (job_dp_count[j] >= int'(field(job_burst[j], F_TOTAL))) begin
+          $display("ERROR: aborted job %0d still sent every symbol", j);
+          errors++;
+        end
+      end
+    end
+    if (!symdp_idle || !track_idle) begin
+      $display("ERROR: not idle at the end (datapath %0d, tracking %0d)", symdp_idle, track_idle);
+      errors++;
+    end
+
+    // Report the measurements
+    $display("measure: %0d symbols in %0d chunks, %0d busy cycles, %.3f symbols per busy cycle",
+             dp_symbols, dispatches, busy_cycles, real'(dp_symbols) / real'(busy_cycles));
+    $display("measure: busy cycles beyond one a symbol %.1f per chunk",
+             real'(busy_cycles - dp_symbols) / real'(dispatches));
+    $display(
+        "measure: chunk overhead %.1f cycles (dispatch to first symbol %.1f, last symbol to next dispatch %.1f)",
+        real'(lead_cycles + tail_cycles) / real'(dispatches),
+        real'(lead_cycles) / real'(dispatches), real'(tail_cycles) / real'(dispatches));
+    $display("measure: %0d switches between bursts at chunk ends", chunk_switches);
+    $display(
+        "measure: stalls by tracking %0d, by samples %0d, by output credit %0d, segment starts %0d",
+        stall_track, stall_window, stall_credit, stall_step);
+    if (test_name == "no_buffer" && job_done_time[0] < job_done_time[job_count-1]) begin
+      $display("ERROR: the burst without a buffer finished before the others");
+      errors++;
+    end
+    if (test_name == "edf") begin
+      int expected_order[5] = '{0, 2, 3, 4, 1};
+      for (int k = 0; k < 5; k++) begin
+        if (k >= start_order.size() || start_order[k] != expected_order[k]) begin
+          $display("ERROR: place %0d of the start order went to job %0d, expected job %0d", k,
+                   k < start_order.size() ? start_order[k] : -1, expected_order[k]);
+          errors++;
+        end
+      end
+      $display("measure: start order %p", start_order);
+    end
+    if (test_name == "r3" && chunk_switches < 4) begin
+      $display("ERROR: the chunks of the two bursts did not alternate");
+      errors++;
+    end
+    if (test_name == "eight_ends" || test_name == "eight_worst") begin
+      longint worst;
+      worst = 0;
+      for (int j = 0; j < job_count; j++) begin
+        $display("measure: job %0d last sample to last tracked symbol %0d cycles", j,
+                 job_done_time[j] - job_last_sample_time[j]);
+        if (job_done_time[j] - job_last_sample_time[j] > worst) begin
+          worst = job_done_time[j] - job_last_sample_time[j];
+        end
+      end
+      $display("measure: eight bursts, worst last sample to last tracked symbol %0d cycles", worst);
+    end
+    if (test_name == "latency") begin
+      $display("measure: last sample of the burst to its last tracked symbol %0d cycles",
+               job_done_time[0] - job_last_sample_time[0]);
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("ERROR: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,226 @@
+# Reference model of the symbol datapath and tracking
+
+import math
+
+import numpy as np
+
+PI = 3.141592653589793
+SYMBOL_ONE = 4096
+TIMING_DELAY_PERIODS = 2
+GARDNER_SHIFT = 10
+RECIPROCAL_BITS = 20
+DD_DELAY = 32
+DD_SHIFT = 8
+OFFSET_LIMIT = 65536
+MF_TAPS = 17
+HISTORY = 12
+TAIL = 12
+
+# Build the quarter-wave cosine table
+QUARTER = np.array([math.floor(16384.0 * math.cos(2.0 * PI * k / 1024.0) + 0.5) for k in range(257)],
+                   dtype=np.int64)
+
+
+def cos_sin(index):
+    index = np.asarray(index, dtype=np.int64) & 1023
+    quadrant = index >> 8
+    r = index & 255
+    a = QUARTER[r]
+    b = QUARTER[256 - r]
+    c = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [a, -b, -a], b)
+    s = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [b, a, -b], -a)
+    return c, s
+
+
+def rotate(xi, xq, theta24):
+    # Derotate by theta (2^-24 cycles), rounding to the nearest table entry
+    index = ((np.asarray(theta24, dtype=np.int64) + 8192) >> 14) & 1023
+    c, s = cos_sin(index)
+    ri = (xi * c + xq * s + 8192) >> 14
+    rq = (xq * c - xi * s + 8192) >> 14
+    return ri, rq
+
+
+def sat(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return np.clip(value, -top - 1, top)
+
+
+def wrap(value, bits):
+    value = int(value) & ((1 << bits) - 1)
+    return value - (1 << bits) if value >= (1 << (bits - 1)) else value
+
+
+def layout(uw_length, pilot_pitch, pilot_length, data_symbols):
+    """Return the symbol kinds (0 UW, 1 data, 2 pilot) and the segments."""
+    kinds = [0] * uw_length
+    segments = [dict(first=0, last=uw_length - 1, pilot_first=None)]
+    remaining = data_symbols
+    while remaining > 0:
+        data = min(pilot_pitch, remaining)
+        remaining -= data
+        first = len(kinds)
+        kinds += [1] * data
+        pilot_first = len(kinds)
+        kinds += [2] * pilot_length
+        segments.append(dict(first=first, last=len(kinds) - 1, pilot_first=pilot_first))
+    return np.array(kinds), segments
+
+
+def farrow(y_m1, y0, y1, y2, mu):
+    a3 = -y_m1 + 3 * y0 - 3 * y1 + y2
+    a2 = 3 * (y_m1 - 2 * y0 + y1)
+    a1 = -2 * y_m1 - 3 * y0 + 6 * y1 - y2
+    v = (a3 * mu) >> 8
+    v = ((a2 + v) * mu) >> 8
+    v = ((a1 + v) * mu) >> 8
+    return y0 + ((v * 10923) >> 16)
+
+
+def matched_filter(samples_i, samples_q, burst, taps):
+    count = len(samples_i)
+    s = np.arange(count, dtype=np.int64)
+    theta = ((burst["phase"] << 8) + burst["frequency"] * (s - burst["start_sample"])) & 0xFFFFFF
+    xi, xq = rotate(samples_i.astype(np.int64), samples_q.astype(np.int64), theta)
+    yi = np.zeros(count, dtype=np.int64)
+    yq = np.zeros(count, dtype=np.int64)
+    for k in range(-8, 9):
+        h = int(taps[abs(k)])
+        lo, hi = max(0, -k), min(count, count - k)
+        yi[lo:hi] += h * xi[lo + k:hi + k]
+        yq[lo:hi] += h * xq[lo + k:hi + k]
+    return sat(yi >> 15, 16), sat(yq >> 15, 16)
+
+
+def datapath(samples_i, samples_q, burst, taps, gardner_gain):
+    """Symbols with half samples before tracking, and the timing steps."""
+    kinds, segments = layout(burst["uw_length"], burst["pilot_pitch"], burst["pilot_length"],
+                             burst["data_symbols"])
+    yi, yq = matched_filter(samples_i, samples_q, burst, taps)
+    gain = burst["gain"]
+    base = (burst["start_sample"] << 16) + (burst["timing_fraction"] << 8)
+    total = len(kinds)
+    out = np.zeros((total, 4), dtype=np.int64)
+    steps = {}
+    offset = 0
+    for g, seg in enumerate(segments):
+        if g >= TIMING_DELAY_PERIODS:
+            offset = int(np.clip(offset + steps[g], -OFFSET_LIMIT, OFFSET_LIMIT - 1))
+        for n in range(seg["first"], seg["last"] + 1):
+            position = base + (n << 17) + offset
+            m = position >> 16
+            mu = (position >> 8) & 255
+            for col, centre in ((0, m), (2, m - 1)):
+                vi = farrow(yi[centre - 1], yi[centre], yi[centre + 1], yi[centre + 2], mu)
+                vq = farrow(yq[centre - 1], yq[centre], yq[centre + 1], yq[centre + 2], mu)
+                out[n, col] = sat((vi * gain) >> 8, 16)
+                out[n, col + 1] = sat((vq * gain) >> 8, 16)
+        # Gardner error over the pairs inside the segment
+        total_error = 0
+        for n in range(seg["first"] + 1, seg["last"] + 1):
+            e = ((out[n, 0] - out[n - 1, 0]) * out[n, 2] + (out[n, 1] - out[n - 1, 1]) * out[n, 3]) >> 12
+            total_error += int(e)
+        step = int(sat(-((total_error * gardner_gain) >> GARDNER_SHIFT), 16))
+        steps[g + TIMING_DELAY_PERIODS] = step
+    return kinds, segments, out
+
+
+def uw_reference(uw_bits, n):
+    bits = (uw_bits >> (2 * n)) & 3
+    return 1 - 2 * (bits & 1), 1 - 2 * ((bits >> 1) & 1)
+
+
+CORDIC_ANGLES = [math.floor(math.atan(1.0 / (1 << i)) / (2.0 * PI) * 1048576.0 + 0.5) for i in range(16)]
+
+
+def cordic_phase(re, im):
+    """Phase in 2^-16 cycles by a 16-step vectoring CORDIC with 2^-20 angle steps."""
+    x, y, z = (re, im, 0) if re >= 0 else (-re, -im, 1 << 19)
+    for i, angle in enumerate(CORDIC_ANGLES):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + angle
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - angle
+    return (((z + 8) & 0xFFFFF) >> 4) & 0xFFFF
+
+
+def measure(symbols, first, last, refs):
+    re = 0
+    im = 0
+    for n in range(first, last + 1):
+        a, b = refs(n)
+        si, sq = int(symbols[n, 0]), int(symbols[n, 1])
+        re += si * a + sq * b
+        im += sq * a - si * b
+    return cordic_phase(re, im)
+
+
+def tracking(dp, kinds, segments, burst, uw_bits):
+    total = len(kinds)
+    out = np.zeros((total, 2), dtype=np.int64)
+    phase_a = 0
+    centre_a = 0
+    slope = 0
+    pl = burst["pilot_length"]
+    for g, seg in enumerate(segments):
+        n = np.arange(seg["first"], seg["last"] + 1, dtype=np.int64)
+        if g == 0:
+            phase = measure(dp, seg["first"], seg["last"], lambda k: uw_reference(uw_bits, k))
+            theta = np.full(len(n), phase << 8, dtype=np.int64)
+            phase_a, centre_a, slope = phase, burst["uw_length"] - 1, 0
+        else:
+            phase = measure(dp, seg["pilot_first"], seg["last"], lambda k: (1, 1))
+            centre_b = 2 * seg["pilot_first"] + pl - 1
+            distance = centre_b - centre_a
+            reciprocal = (1 << RECIPROCAL_BITS) // distance
+            predicted = (slope * distance) >> 8
+            delta = predicted + wrap(phase - phase_a - predicted, 16)
+            slope_new = int(np.clip((delta * reciprocal) >> 12, -(1 << 23), (1 << 23) - 1))
+            theta = ((phase_a << 8) + slope_new * (2 * n - centre_a)) & 0xFFFFFF
+            phase_a, centre_a, slope = phase, centre_b, slope_new
+        ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
+        out[n, 0] = sat(ri, 16)
+        out[n, 1] = sat(rq, 16)
+    return out
+
+
+def decision_directed(tr, kinds, segments, gain):
+    """16APSK phase refinement: angle decisions on the 12 directions shared by both rings."""
+    out = tr.copy()
+    for seg in segments[1:]:
+        acc = 0
+        updates = []
+        for q, n in enumerate(range(seg["first"], seg["last"] + 1)):
+            if q >= DD_DELAY:
+                acc = (acc + updates[q - DD_DELAY]) & 0xFFFFFF
+            ri, rq = rotate(np.int64(tr[n, 0]), np.int64(tr[n, 1]), acc)
+            out[n, 0] = sat(ri, 16)
+            out[n, 1] = sat(rq, 16)
+            update = 0
+            if kinds[n] == 1:
+                error = wrap(12 * cordic_phase(int(out[n, 0]), int(out[n, 1])) - 32768, 16)
+                update = (error * gain) >> DD_SHIFT
+            updates.append(update)
+    return out
+
+
+def rrc(t, beta):
+    """Root-raised cosine pulse, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    for i, x in enumerate(t.flat):
+        if abs(x) < 1e-9:
+            v = 1.0 - beta + 4.0 * beta / math.pi
+        elif abs(abs(x) - 1.0 / (4.0 * beta)) < 1e-9:
+            v = beta / math.sqrt(2.0) * ((1 + 2 / math.pi) * math.sin(math.pi / (4 * beta)) +
+                                         (1 - 2 / math.pi) * math.cos(math.pi / (4 * beta)))
+        else:
+            v = (math.sin(math.pi * x * (1 - beta)) + 4 * beta * x * math.cos(math.pi * x * (1 + beta))) / \
+                (math.pi * x * (1 - (4 * beta * x) ** 2))
+        out.flat[i] = v
+    return out
+
+
+def mf_taps(beta=0.25):
+    h = rrc(np.arange(9) / 2.0, beta)
+    return np.round(h / h[0] * 16384).astype(np.int64)

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/symdp/symdp.f
+dv/unit/symdp/pbd_symdp_tb.sv

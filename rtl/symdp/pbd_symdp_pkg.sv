@@ -1,0 +1,167 @@
+// Symbol datapath and tracking types
+
+package pbd_symdp_pkg;
+
+  // The datapath and tracking share this package, so either top alone leaves some of it unused
+  /* verilator lint_off UNUSEDPARAM */
+
+  import pbd_pkg::*;
+
+  // Fixed-point formats
+  localparam int PHASE_W = 24;
+  localparam int TRIG_INDEX_W = 10;
+  localparam int TRIG_W = 16;
+  localparam int TRIG_SHIFT = 14;
+  localparam int ROTATED_W = 14;
+  localparam int POSITION_W = 32;
+  localparam int OFFSET_W = 18;
+  localparam int OFFSET_LIMIT = 65536;
+  localparam int STEP_W = 16;
+  localparam int MU_W = 8;
+  localparam int SEGMENT_W = 9;
+  localparam int SYMBOL_INDEX_W = 16;
+
+  // Loop constants
+  localparam int TIMING_DELAY_PERIODS = 2;
+  localparam int GARDNER_SHIFT = 10;
+  localparam int RECIPROCAL_BITS = 20;
+  localparam int SLOPE_W = 24;
+  localparam int DD_DELAY = 32;
+  localparam int DD_SHIFT = 8;
+
+  // Sample margins around a symbol, in samples. The last symbol of a segment needs at most 11 samples
+  // after its nominal position (one of timing offset, two of interpolation, eight of filter), so the
+  // datapath waits for 11 of the 12 tail samples that the pool stores.
+  localparam int HISTORY_MARGIN = FILTER_HISTORY_SAMPLES;
+  localparam int TAIL_MARGIN = FILTER_TAIL_SAMPLES - 1;
+  localparam int NEED_ROUND = TAIL_MARGIN + SAMPLES_PER_WORD;
+
+  localparam int QUARTER_ENTRIES = 257;
+
+  typedef logic signed [TRIG_W-1:0] trig_table_t[QUARTER_ENTRIES];
+
+  // Quarter-wave cosine in Q2.14, entry k at 2*pi*k/1024
+  function automatic trig_table_t make_quarter_table();
+    trig_table_t table_values;
+    for (int k = 0; k < QUARTER_ENTRIES; k++) begin
+      table_values[k] =
+          TRIG_W'($rtoi($floor(16384.0 * $cos(2.0 * 3.141592653589793 * k / 1024.0) + 0.5)));
+    end
+    return table_values;
+  endfunction
+
+  localparam trig_table_t QUARTER_TABLE = make_quarter_table();
+
+  // Static fields of a burst kept by the datapath
+  typedef struct packed {
+    carrier_t carrier;
+    logic [15:0] tag;
+    logic [31:0] desc_index;
+    logic [7:0] uw_length;
+    logic [8:0] pilot_pitch;
+    logic [3:0] pilot_length;
+    logic [13:0] data_symbols;
+    logic [15:0] sample_count;
+  } burst_static_t;
+
+  // Initial state from the coarse estimator
+  typedef struct packed {
+    logic [15:0] start_sample;
+    logic [7:0] timing_fraction;
+    logic signed [23:0] frequency;
+    logic [15:0] phase;
+    logic [15:0] gain;
+  } burst_start_t;
+
+  // Position of a burst between chunks
+  typedef struct packed {
+    logic [SYMBOL_INDEX_W-1:0] next_symbol;
+    logic [SEGMENT_W-1:0] next_segment;
+    logic [13:0] data_left;
+    logic signed [OFFSET_W-1:0] offset;
+  } burst_progress_t;
+
+  // One symbol request from the generator to the interpolators
+  typedef struct packed {
+    ctx_t ctx;
+    symbol_kind_e kind;
+    logic chunk_last;
+    logic burst_last;
+  } symbol_tag_t;
+
+  // Tracking view of a burst
+  typedef struct packed {
+    logic [UW_INDEX_W-1:0] uw_index;
+    logic [7:0] uw_length;
+    logic [3:0] pilot_length;
+    logic [7:0] pilot_blocks;
+    logic [8:0] pilot_pitch;
+    logic [13:0] data_symbols;
+    modulation_e modulation;
+  } track_static_t;
+
+  typedef struct packed {
+    logic [SEGMENT_W-1:0] segment;
+    logic [SYMBOL_INDEX_W-1:0] next_symbol;
+    logic [13:0] data_left;
+    logic [15:0] phase;
+    logic [SYMBOL_INDEX_W:0] centre;
+    logic signed [SLOPE_W-1:0] slope;
+  } track_progress_t;
+
+  // Pilot block measurement handed to the phase estimator
+  localparam int CORR_W = 26;
+  localparam int HALF_INDEX_W = 9;
+  localparam int RING_W = 10;
+  localparam int DISTANCE_W = 11;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic [RING_W-1:0] start;
+    logic [HALF_INDEX_W:0] count;
+    logic is_uw;
+    logic signed [CORR_W-1:0] corr_real;
+    logic signed [CORR_W-1:0] corr_imag;
+    logic [SYMBOL_INDEX_W:0] centre;
+    logic [SYMBOL_INDEX_W-1:0] first_symbol;
+    logic [SEGMENT_W-1:0] segment;
+    logic [13:0] data_left;
+    logic chunk_last;
+    logic refine;
+    logic load_state;
+    logic [15:0] phase;
+    logic [SYMBOL_INDEX_W:0] centre_before;
+    logic signed [SLOPE_W-1:0] slope;
+  } close_job_t;
+
+  // Rotation of one buffered segment
+  typedef struct packed {
+    ctx_t ctx;
+    logic [RING_W-1:0] start;
+    logic [HALF_INDEX_W:0] count;
+    logic [PHASE_W-1:0] phase_first;
+    logic [PHASE_W-1:0] phase_step;
+    logic refine;
+  } readout_t;
+
+  // Buffered symbol
+  typedef struct packed {
+    symbol_kind_e kind;
+    logic chunk_last;
+    logic burst_last;
+    symbol_t symbol;
+  } buffered_t;
+
+  // Saturation helper
+  function automatic logic signed [SYMBOL_W-1:0] saturate_symbol(input logic signed [39:0] value);
+    if (value > 40'sd32767) begin
+      return 16'sd32767;
+    end else if (value < -40'sd32768) begin
+      return -16'sd32768;
+    end
+    return value[SYMBOL_W-1:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

@@ -1,0 +1,411 @@
+// Pool reader, segment planner and sample unpacker
+
+module pbd_symdp_reader
+  import pbd_pkg::*;
+  import pbd_symdp_pkg::*;
+#(
+    parameter int FIFO_DEPTH = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // Chunk start
+    input logic                             i_start,
+    input ctx_t                             i_ctx,
+    input logic        [              15:0] i_start_sample,
+    input logic        [              15:0] i_first_word,
+    input logic        [SYMBOL_INDEX_W-1:0] i_first_symbol,
+    input logic        [     SEGMENT_W-1:0] i_first_segment,
+    input logic        [              13:0] i_data_left,
+    input logic        [               7:0] i_uw_length,
+    input logic        [               8:0] i_pilot_pitch,
+    input logic        [               3:0] i_pilot_length,
+    input logic        [       PHASE_W-1:0] i_phase,
+    input logic signed [              23:0] i_frequency,
+
+    // Live fill state of the running burst
+    input logic [15:0] i_fill_words,
+    input logic        i_fill_complete,
+    input logic        i_abort,
+
+    // Pool read port
+    output logic                         o_read_valid,
+    input  logic                         i_read_ready,
+    output pool_read_t                   o_read,
+    input  logic                         i_data_valid,
+    input  logic       [POOL_DATA_W-1:0] i_data,
+
+    // Segment decisions toward the symbol generator
+    output logic [SEGMENT_W-1:0] o_head_segment,
+    output logic                 o_end_valid,
+    output logic [SEGMENT_W-1:0] o_end_segment,
+
+    // Sample pairs toward the derotator
+    input  logic    [       15:0] i_sample_limit,
+    output logic                  o_pair_valid,
+    output sample_t               o_pair        [2],
+    output logic    [PHASE_W-1:0] o_pair_phase  [2],
+    output logic                  o_busy
+);
+
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int PLAN_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_RUN,
+    READ_DONE
+  } read_state_e;
+
+  typedef enum logic [2:0] {
+    PLAN_IDLE,
+    PLAN_COUNT,
+    PLAN_END,
+    PLAN_WORD,
+    PLAN_PUSH
+  } plan_state_e;
+
+  read_state_e read_state_r, read_state_nxt;
+  plan_state_e plan_state_r, plan_state_nxt;
+
+  // Chunk constants
+  ctx_t ctx_r;
+  logic [15:0] tail_base_r;
+  logic [7:0] uw_length_r;
+  logic [8:0] pilot_pitch_r;
+  logic [3:0] pilot_length_r;
+
+  // Planner registers
+  logic [SEGMENT_W-1:0] plan_segment_r, plan_segment_nxt;
+  logic [SYMBOL_INDEX_W-1:0] plan_first_r, plan_first_nxt;
+  logic [13:0] plan_data_left_r, plan_data_left_nxt;
+  logic [8:0] plan_data_r, plan_data_nxt;
+  logic [SYMBOL_INDEX_W-1:0] plan_end_r, plan_end_nxt;
+  logic [15:0] plan_word_r, plan_word_nxt;
+  logic plan_last_r, plan_last_nxt;
+
+  // Planned segments, oldest first
+  logic [15:0] queue_word_r[PLAN_DEPTH];
+  logic [SEGMENT_W-1:0] queue_segment_r[PLAN_DEPTH];
+  logic queue_last_r[PLAN_DEPTH];
+  logic [1:0] queue_count_r, queue_count_nxt;
+  logic queue_push;
+  logic queue_pop;
+
+  // Read issue
+  logic [15:0] word_r, word_nxt;
+  logic read_valid_r, read_valid_nxt;
+  pool_read_t read_r, read_nxt;
+  logic [COUNT_W-1:0] outstanding_r, outstanding_nxt;
+  logic [SEGMENT_W-1:0] head_segment_r, head_segment_nxt;
+  logic end_valid_r, end_valid_nxt;
+  logic [SEGMENT_W-1:0] end_segment_r, end_segment_nxt;
+  logic credit;
+  logic next_filled;
+
+  // Data FIFO and unpacker
+  logic fifo_ready;
+  logic fifo_valid;
+  logic [POOL_DATA_W-1:0] fifo_data;
+  logic [COUNT_W-1:0] fifo_count;
+  logic fifo_pop;
+  logic half_r, half_nxt;
+  logic [15:0] pair_index_r, pair_index_nxt;
+  logic [PHASE_W-1:0] phase_r, phase_nxt;
+  logic [PHASE_W-1:0] phase_step_r;
+  logic [PHASE_W-1:0] frequency_r;
+  logic pair_valid_r;
+  sample_t pair_r[2];
+  logic [PHASE_W-1:0] pair_phase_r[2];
+  logic pair_go;
+
+  // Latch the chunk constants
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      ctx_r          <= i_ctx;
+      tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
+      uw_length_r    <= i_uw_length;
+      pilot_pitch_r  <= i_pilot_pitch;
+      pilot_length_r <= i_pilot_length;
+      frequency_r    <= PHASE_W'(i_frequency);
+      phase_step_r   <= PHASE_W'(i_frequency) << 1;
+    end
+  end
+
+  // Plan one segment at a time: its data count, last symbol and last word
+  always_comb begin
+    plan_state_nxt     = plan_state_r;
+    plan_segment_nxt   = plan_segment_r;
+    plan_first_nxt     = plan_first_r;
+    plan_data_left_nxt = plan_data_left_r;
+    plan_data_nxt      = plan_data_r;
+    plan_end_nxt       = plan_end_r;
+    plan_word_nxt      = plan_word_r;
+    plan_last_nxt      = plan_last_r;
+    queue_push         = 1'b0;
+
+    case (plan_state_r)
+      PLAN_COUNT: begin
+        if (plan_segment_r == '0) begin
+          plan_data_nxt = '0;
+        end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
+          plan_data_nxt = pilot_pitch_r;
+        end else begin
+          plan_data_nxt = 9'(plan_data_left_r);
+        end
+        plan_state_nxt = PLAN_END;
+      end
+      PLAN_END: begin
+        if (plan_segment_r == '0) begin
+          plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(uw_length_r) - 1'b1;
+        end else begin
+          plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(plan_data_r) + SYMBOL_INDEX_W'(pilot_length_r) - 1'b1;
+        end
+        plan_data_left_nxt = plan_data_left_r - 14'(plan_data_r);
+        plan_last_nxt = (plan_segment_r != '0) && (plan_data_left_r == 14'(plan_data_r));
+        plan_state_nxt = PLAN_WORD;
+      end
+      PLAN_WORD: begin
+        plan_word_nxt  = 16'((tail_base_r + (plan_end_r << 1)) >> 2);
+        plan_state_nxt = PLAN_PUSH;
+      end
+      PLAN_PUSH: begin
+        if (queue_count_r != 2'(PLAN_DEPTH) || queue_pop) begin
+          queue_push       = 1'b1;
+          plan_first_nxt   = plan_end_r + 1'b1;
+          plan_segment_nxt = plan_segment_r + 1'b1;
+          plan_state_nxt   = plan_last_r ? PLAN_IDLE : PLAN_COUNT;
+        end
+      end
+      default: ;
+    endcase
+
+    if (i_start) begin
+      plan_state_nxt     = PLAN_COUNT;
+      plan_segment_nxt   = i_first_segment;
+      plan_first_nxt     = i_first_symbol;
+      plan_data_left_nxt = i_data_left;
+    end
+
+    if (i_flush) begin
+      plan_state_nxt = PLAN_IDLE;
+    end
+  end
+
+  // Keep the planned segments in order
+  always_comb begin
+    queue_count_nxt = queue_count_r;
+    if (queue_push && !queue_pop) begin
+      queue_count_nxt = queue_count_r + 1'b1;
+    end else if (queue_pop && !queue_push) begin
+      queue_count_nxt = queue_count_r - 1'b1;
+    end
+    if (i_flush) begin
+      queue_count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      queue_word_r[0]    <= queue_word_r[1];
+      queue_segment_r[0] <= queue_segment_r[1];
+      queue_last_r[0]    <= queue_last_r[1];
+    end
+    if (queue_push) begin
+      logic [0:0] slot;
+      slot = (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) ? 1'b0 : 1'b1;
+      queue_word_r[slot]    <= plan_word_r;
+      queue_segment_r[slot] <= plan_segment_r;
+      queue_last_r[slot]    <= plan_last_r;
+    end
+  end
+
+  // Issue reads for the head segment and decide whether to go on
+  assign credit = (32'(outstanding_r) + 32'(fifo_count) + 32'(read_valid_r)) < FIFO_DEPTH;
+  assign next_filled = i_fill_complete || (queue_word_r[1] < i_fill_words);
+
+  always_comb begin
+    read_state_nxt   = read_state_r;
+    word_nxt         = word_r;
+    read_valid_nxt   = read_valid_r;
+    read_nxt         = read_r;
+    head_segment_nxt = head_segment_r;
+    end_valid_nxt    = end_valid_r;
+    end_segment_nxt  = end_segment_r;
+    queue_pop        = 1'b0;
+
+    if (read_valid_r && i_read_ready) begin
+      read_valid_nxt = 1'b0;
+    end
+
+    case (read_state_r)
+      READ_RUN: begin
+        if (queue_count_r != '0) begin
+          if (word_r <= queue_word_r[0]) begin
+            if (credit && (!read_valid_r || i_read_ready)) begin
+              read_valid_nxt = 1'b1;
+              read_nxt.ctx   = ctx_r;
+              read_nxt.word  = word_r;
+              word_nxt       = word_r + 1'b1;
+            end
+          end else if (queue_last_r[0]) begin
+            queue_pop       = 1'b1;
+            end_valid_nxt   = 1'b1;
+            end_segment_nxt = queue_segment_r[0];
+            read_state_nxt  = READ_DONE;
+          end else if (queue_count_r == 2'd2) begin
+            // The first segment of a chunk always carries on into its first period
+            if (queue_segment_r[0] == '0 || (next_filled && !i_abort)) begin
+              queue_pop        = 1'b1;
+              head_segment_nxt = queue_segment_r[1];
+            end else begin
+              queue_pop       = 1'b1;
+              end_valid_nxt   = 1'b1;
+              end_segment_nxt = queue_segment_r[0];
+              read_state_nxt  = READ_DONE;
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+
+    if (i_start) begin
+      read_state_nxt   = READ_RUN;
+      word_nxt         = i_first_word;
+      head_segment_nxt = i_first_segment;
+      end_valid_nxt    = 1'b0;
+    end
+
+    if (i_flush) begin
+      read_state_nxt = READ_IDLE;
+      end_valid_nxt  = 1'b0;
+    end
+  end
+
+  // Count reads in flight
+  always_comb begin
+    outstanding_nxt = outstanding_r;
+    if (read_valid_r && i_read_ready && !i_data_valid) begin
+      outstanding_nxt = outstanding_r + 1'b1;
+    end else if (!(read_valid_r && i_read_ready) && i_data_valid) begin
+      outstanding_nxt = outstanding_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_state_r  <= READ_IDLE;
+      plan_state_r  <= PLAN_IDLE;
+      queue_count_r <= '0;
+      read_valid_r  <= 1'b0;
+      outstanding_r <= '0;
+      end_valid_r   <= 1'b0;
+    end else begin
+      read_state_r  <= read_state_nxt;
+      plan_state_r  <= plan_state_nxt;
+      queue_count_r <= queue_count_nxt;
+      read_valid_r  <= read_valid_nxt;
+      outstanding_r <= outstanding_nxt;
+      end_valid_r   <= end_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    plan_segment_r   <= plan_segment_nxt;
+    plan_first_r     <= plan_first_nxt;
+    plan_data_left_r <= plan_data_left_nxt;
+    plan_data_r      <= plan_data_nxt;
+    plan_end_r       <= plan_end_nxt;
+    plan_word_r      <= plan_word_nxt;
+    plan_last_r      <= plan_last_nxt;
+    word_r           <= word_nxt;
+    read_r           <= read_nxt;
+    head_segment_r   <= head_segment_nxt;
+    end_segment_r    <= end_segment_nxt;
+  end
+
+  // Hold returned words
+  pbd_fifo #(
+      .WIDTH(POOL_DATA_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_data_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_valid(i_data_valid),
+      .o_ready(fifo_ready),
+      .i_data (i_data),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_pop),
+      .o_data (fifo_data),
+      .o_count(fifo_count)
+  );
+
+  // Unpack two samples a cycle while the filter buffer has room
+  assign pair_go  = fifo_valid && (pair_index_r < i_sample_limit);
+  assign fifo_pop = pair_go && half_r;
+
+  always_comb begin
+    half_nxt       = half_r;
+    pair_index_nxt = pair_index_r;
+    phase_nxt      = phase_r;
+    if (pair_go) begin
+      half_nxt       = !half_r;
+      pair_index_nxt = pair_index_r + 16'd2;
+      phase_nxt      = phase_r + phase_step_r;
+    end
+    if (i_start) begin
+      half_nxt       = 1'b0;
+      pair_index_nxt = i_first_word << 2;
+      phase_nxt      = i_phase;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      half_r       <= 1'b0;
+      pair_valid_r <= 1'b0;
+    end else begin
+      half_r       <= half_nxt;
+      pair_valid_r <= pair_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_index_r <= pair_index_nxt;
+    phase_r      <= phase_nxt;
+    if (pair_go) begin
+      pair_r[0]       <= half_r ? fifo_data[2*24+:24] : fifo_data[0+:24];
+      pair_r[1]       <= half_r ? fifo_data[3*24+:24] : fifo_data[1*24+:24];
+      pair_phase_r[0] <= phase_r;
+      pair_phase_r[1] <= phase_r + frequency_r;
+    end
+  end
+
+  assign o_read_valid   = read_valid_r && i_rst_n;
+  assign o_read         = read_r;
+  assign o_head_segment = head_segment_r;
+  assign o_end_valid    = end_valid_r;
+  assign o_end_segment  = end_segment_r;
+  assign o_pair_valid   = pair_valid_r;
+  assign o_pair         = pair_r;
+  assign o_pair_phase   = pair_phase_r;
+  assign o_busy         = (outstanding_r != '0) || read_valid_r;
+
+`ifndef SYNTHESIS
+  a_read_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_read_valid && !i_read_ready |=> o_read_valid && $stable(
+      o_read
+  ));
+
+  a_no_fifo_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> fifo_ready);
+
+  a_no_unexpected_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_data_valid |-> outstanding_r != '0 || (read_valid_r && i_read_ready));
+`endif
+
+endmodule

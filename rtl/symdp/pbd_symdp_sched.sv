@@ -1,0 +1,312 @@
+// Chunk scheduler and per-burst flags
+
+module pbd_symdp_sched
+  import pbd_pkg::*;
+  import pbd_symdp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Burst acceptance and initial state
+    input logic i_burst_valid,
+    // Only the layout and the end time of the burst matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_t i_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_init,
+    input ctx_t i_init_ctx,
+    input logic [15:0] i_init_start_sample,
+    output logic o_init_busy,
+
+    // Pool fill and abort notices
+    input logic                          i_fill,
+    input pool_fill_t                    i_fill_data,
+    input logic       [NUM_CONTEXTS-1:0] i_aborted,
+
+    // LLR buffer ownership
+    output logic       o_llr_request_valid,
+    input  logic       i_llr_request_ready,
+    output ctx_t       o_llr_request,
+    input  logic       i_llr_grant_valid,
+    // The buffer number belongs to rate recovery
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  llr_grant_t i_llr_grant,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       i_chunk_done_valid,
+    input  ctx_t       i_chunk_done,
+
+    // Dispatch of the earliest ready burst
+    output logic o_pick_valid,
+    output ctx_t o_pick,
+    output logic o_pick_started,
+    input  logic i_dispatch,
+
+    // Running burst
+    input  ctx_t        i_active_ctx,
+    output logic [15:0] o_active_fill_words,
+    output logic        o_active_fill_complete,
+    output logic        o_active_abort,
+
+    // Chunk end
+    input logic        i_save,
+    input ctx_t        i_save_ctx,
+    input logic [15:0] i_save_need_words,
+    input logic        i_save_burst_done,
+
+    // Aborted bursts ready to be closed
+    output logic o_abort_valid,
+    output ctx_t o_abort_ctx,
+    output logic o_abort_llr,
+    input  logic i_abort_taken,
+
+    output logic o_any_owned
+);
+
+  localparam int LEVELS = CTX_W;
+
+  typedef enum logic [1:0] {
+    LLR_NONE,
+    LLR_REQUESTED,
+    LLR_GRANTED
+  } llr_state_e;
+
+  // Per-burst registers
+  stime_t end_time_r[NUM_CONTEXTS];
+  logic [15:0] need_symbol_r[NUM_CONTEXTS];
+  logic [15:0] need_words_r[NUM_CONTEXTS];
+  logic [15:0] fill_words_r[NUM_CONTEXTS];
+  logic [NUM_CONTEXTS-1:0] fill_complete_r;
+  logic [NUM_CONTEXTS-1:0] owned_r;
+  logic [NUM_CONTEXTS-1:0] started_r;
+  logic [NUM_CONTEXTS-1:0] in_flight_r;
+  logic [NUM_CONTEXTS-1:0] abort_seen_r;
+  llr_state_e llr_state_r[NUM_CONTEXTS];
+  logic [NUM_CONTEXTS-1:0] ready;
+  logic [NUM_CONTEXTS-1:0] ready_r;
+  logic [NUM_CONTEXTS-1:0] request_candidate;
+  logic [NUM_CONTEXTS-1:0] abort_candidate;
+  logic request_any;
+  ctx_t request_pick;
+  logic abort_any;
+  ctx_t abort_pick;
+
+  // Acceptance pipeline
+  logic accept_r;
+  ctx_t accept_ctx_r;
+  logic [8:0] accept_data_r;
+  logic [15:0] accept_fixed_r;
+
+  // Init pipeline
+  logic init_stage_r;
+  ctx_t init_ctx_r;
+  logic [16:0] init_sum_r;
+
+  // Request and abort selection
+  logic request_valid_r;
+  ctx_t request_r;
+  logic abort_valid_r;
+  ctx_t abort_ctx_r;
+  logic abort_llr_r;
+
+  // Tree of earliest end times
+  logic tree_valid_r[LEVELS+1][NUM_CONTEXTS];
+  ctx_t tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
+  stime_t tree_time_r[LEVELS+1][NUM_CONTEXTS];
+
+  // A burst is ready when it owns a buffer, has no chunk in flight and its next period has arrived
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      ready[c] = owned_r[c] && (llr_state_r[c] == LLR_GRANTED) && !in_flight_r[c] && !abort_seen_r[c]
+          && (fill_complete_r[c] || fill_words_r[c] >= need_words_r[c]);
+      request_candidate[c] = owned_r[c] && (llr_state_r[c] == LLR_NONE) && !abort_seen_r[c];
+      abort_candidate[c] = owned_r[c] && abort_seen_r[c] && !in_flight_r[c]
+          && (llr_state_r[c] != LLR_REQUESTED);
+    end
+  end
+
+  // Find the lowest candidate of each kind
+  always_comb begin
+    request_any  = 1'b0;
+    request_pick = '0;
+    abort_any    = 1'b0;
+    abort_pick   = '0;
+    for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
+      if (request_candidate[c]) begin
+        request_any  = 1'b1;
+        request_pick = CTX_W'(c);
+      end
+      if (abort_candidate[c]) begin
+        abort_any  = 1'b1;
+        abort_pick = CTX_W'(c);
+      end
+    end
+  end
+
+  // Take the earliest end time, lower context on a tie
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      tree_valid_r[0][c] <= ready[c];
+      ready_r[c]         <= ready[c] && i_rst_n;
+      tree_ctx_r[0][c]   <= CTX_W'(c);
+      tree_time_r[0][c]  <= end_time_r[c];
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int k = 0; k < (NUM_CONTEXTS >> (level + 1)); k++) begin
+        logic take_first;
+        take_first = tree_valid_r[level][2*k] &&
+            (!tree_valid_r[level][2*k+1] ||
+             $signed(tree_time_r[level][2*k] - tree_time_r[level][2*k+1]) <= 0);
+        tree_valid_r[level+1][k] <= tree_valid_r[level][2*k] || tree_valid_r[level][2*k+1];
+        tree_ctx_r[level+1][k] <= take_first ? tree_ctx_r[level][2*k] : tree_ctx_r[level][2*k+1];
+        tree_time_r[level+1][k] <= take_first ? tree_time_r[level][2*k] : tree_time_r[level][2*k+1];
+      end
+    end
+  end
+
+  assign o_pick = tree_ctx_r[LEVELS][0];
+  assign o_pick_valid   = tree_valid_r[LEVELS][0] && ready_r[tree_ctx_r[LEVELS][0]]
+      && !abort_seen_r[tree_ctx_r[LEVELS][0]] && i_rst_n;
+  assign o_pick_started = started_r[tree_ctx_r[LEVELS][0]];
+
+  // Work out the first period end at acceptance
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_r <= 1'b0;
+    end else begin
+      accept_r <= i_burst_valid;
+    end
+    accept_ctx_r <= i_burst.ctx;
+    accept_data_r  <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ? i_burst.pilot_pitch : 9'(i_burst.data_symbols);
+    accept_fixed_r <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
+  end
+
+  // Work out the words the first chunk needs once the start sample is known
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_stage_r <= 1'b0;
+    end else begin
+      init_stage_r <= i_init;
+    end
+    init_ctx_r <= i_init_ctx;
+    init_sum_r <= 17'(i_init_start_sample) + {need_symbol_r[i_init_ctx], 1'b0};
+  end
+
+  assign o_init_busy = init_stage_r;
+
+  // Keep the per-burst registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        end_time_r[c]    <= '0;
+        need_symbol_r[c] <= '0;
+        need_words_r[c]  <= '0;
+        fill_words_r[c]  <= '0;
+        llr_state_r[c]   <= LLR_NONE;
+      end
+      fill_complete_r <= '0;
+      owned_r         <= '0;
+      started_r       <= '0;
+      in_flight_r     <= '0;
+      abort_seen_r    <= '0;
+      request_valid_r <= 1'b0;
+      abort_valid_r   <= 1'b0;
+    end else begin
+      if (i_burst_valid) begin
+        end_time_r[i_burst.ctx]      <= i_burst.end_time;
+        fill_words_r[i_burst.ctx]    <= '0;
+        fill_complete_r[i_burst.ctx] <= 1'b0;
+        owned_r[i_burst.ctx]         <= 1'b0;
+        started_r[i_burst.ctx]       <= 1'b0;
+        abort_seen_r[i_burst.ctx]    <= 1'b0;
+        llr_state_r[i_burst.ctx]     <= LLR_NONE;
+      end
+      if (accept_r) begin
+        need_symbol_r[accept_ctx_r] <= 16'(accept_data_r) + accept_fixed_r;
+      end
+      if (i_fill) begin
+        fill_words_r[i_fill_data.ctx]    <= i_fill_data.words;
+        fill_complete_r[i_fill_data.ctx] <= i_fill_data.complete;
+      end
+      if (init_stage_r) begin
+        need_words_r[init_ctx_r] <= 16'((init_sum_r + 17'(NEED_ROUND)) >> 2);
+        owned_r[init_ctx_r]      <= 1'b1;
+      end
+
+      // Latch aborts of owned bursts
+      abort_seen_r <= abort_seen_r | (i_aborted & owned_r);
+
+      // Send the lowest context that still needs a buffer
+      if (request_valid_r && i_llr_request_ready) begin
+        request_valid_r <= 1'b0;
+      end else if (!request_valid_r && request_any) begin
+        request_valid_r           <= 1'b1;
+        request_r                 <= request_pick;
+        llr_state_r[request_pick] <= LLR_REQUESTED;
+      end
+      if (i_llr_grant_valid) begin
+        llr_state_r[i_llr_grant.ctx] <= LLR_GRANTED;
+      end
+
+      // Mark chunks in flight until rate recovery has them
+      if (i_chunk_done_valid) begin
+        in_flight_r[i_chunk_done] <= 1'b0;
+      end
+      if (i_dispatch) begin
+        in_flight_r[o_pick] <= 1'b1;
+        started_r[o_pick]   <= 1'b1;
+      end
+      if (i_save) begin
+        need_words_r[i_save_ctx] <= i_save_need_words;
+        if (i_save_burst_done) begin
+          owned_r[i_save_ctx] <= 1'b0;
+        end
+      end
+
+      // Offer one aborted burst at a time
+      abort_valid_r <= abort_any;
+      abort_ctx_r   <= abort_pick;
+      abort_llr_r   <= llr_state_r[abort_pick] == LLR_GRANTED;
+      if (i_abort_taken) begin
+        owned_r[o_abort_ctx] <= 1'b0;
+        abort_valid_r        <= 1'b0;
+      end
+    end
+  end
+
+  // Show the running burst
+  always_ff @(posedge i_clk) begin
+    o_active_fill_words    <= fill_words_r[i_active_ctx];
+    o_active_fill_complete <= fill_complete_r[i_active_ctx];
+    o_active_abort         <= abort_seen_r[i_active_ctx] || i_aborted[i_active_ctx];
+  end
+
+  assign o_llr_request_valid = request_valid_r && i_rst_n;
+  assign o_llr_request       = request_r;
+  assign o_abort_valid       = abort_valid_r;
+  assign o_abort_ctx         = abort_ctx_r;
+  assign o_abort_llr         = abort_llr_r;
+  assign o_any_owned         = owned_r != '0;
+
+`ifndef SYNTHESIS
+  // A chunk goes out only for a burst with a buffer and no chunk in flight
+  a_dispatch_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dispatch |-> owned_r[o_pick] && !in_flight_r[o_pick] && (llr_state_r[o_pick] == LLR_GRANTED)
+        && !abort_seen_r[o_pick]);
+
+  a_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_request_valid && !i_llr_request_ready |=> o_llr_request_valid && $stable(
+      o_llr_request
+  ));
+
+  a_grant_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_llr_grant_valid |-> llr_state_r[i_llr_grant.ctx] == LLR_REQUESTED);
+
+  a_chunk_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chunk_done_valid |-> in_flight_r[i_chunk_done]);
+`endif
+
+endmodule
