@@ -1,0 +1,336 @@
+Sample ingest and buffer manager
+================================
+
+Unit 1 takes the channelizer's sample stream, gives every sample an absolute time stamp and
+stores the samples of every accepted burst in the shared sample pool, where the detector, the
+coarse estimator and the symbol datapath read them. ``pbd_ingest`` stamps the samples.
+``pbd_pool`` gathers them into pool words, owns the 128 pages and the per-burst page tables,
+and arbitrates the four pool banks. The file list is ``rtl/ingest/ingest.f``, with the internal
+types in ``pbd_ingest_pkg``.
+
+Sample ingest
+-------------
+
+Time stamps
+~~~~~~~~~~~
+
+After ``i_enable`` rises, every carrier is disabled and the ingest waits for the first
+``i_frame_pulse``. The value of ``i_sample_count`` in that cycle is the reference ``T_ref``
+(``o_frame_reference``). The first frame marker (``tuser[0]``) ingested in a later cycle, on any
+carrier, carries the reference frame number ``N_ref`` in ``tuser[16:1]``. A marker ingested in
+the same cycle as the pulse belongs to the time before the reference and is ignored.
+
+Each marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its own
+carrier, or, for the first marker of a carrier, against the newest marker of any carrier. Frame
+``n`` starts at ``T_ref + (n - N_ref) * i_frame_period``. Sample ``i`` after a carrier's marker is
+stamped ``frame_start + i * 2^k``, with ``k`` the carrier's rate in that frame. Markers are
+followed on every carrier, enabled or not, so a carrier that is enabled late starts from the
+right frame.
+
+The frame start is not computed with a long multiply. A frame step ``d`` is measured against an
+anchor, the newest marker whose start is already known, and ``pbd_ingest_frame_start`` forms
+``anchor_start + d * period`` from two 17 by 17 bit partial products, each with two register
+stages, in five cycles. ``d`` is normally 0 or 1 and must lie within ``±65535`` frames of the
+anchor, which holds whenever any carrier sends markers. A carrier whose own previous marker is
+more than 32,767 frames old is unwrapped wrongly, so such a carrier needs a new enable of the
+instance.
+
+Later frame pulses are only checked. Pulse ``m`` after the reference must fall on
+``T_ref + m * period``, and a pulse elsewhere gives a one-cycle ``o_frame_mismatch``. Stamps never
+depend on when a sample or a pulse arrives, so holding the stream for any length changes no
+stamp.
+
+Carriers and rate changes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rate change (``i_rate``) names a carrier, an enable, a rate ``k`` and an effective time, which
+is a frame start. Each carrier holds two pending changes. A change is applied at the first marker
+of its carrier whose frame start is at or after the effective time, and the marker's own sample
+already uses the new setting. If both pending changes are due at one marker, the later one wins.
+The time plan engine sends a change only when its effective time lies ahead of the carrier's
+stream time, and an assertion checks this on arrival. A change must reach the ingest at least
+12 cycles before the marker of its frame, which the setup margin of the time plan engine covers.
+Changes that arrive while ``i_enable`` is low are discarded.
+
+A sample is dropped, with a one-cycle ``o_sample_dropped``, when its carrier is disabled or has
+had no marker since the reference.
+
+Stream time
+~~~~~~~~~~~
+
+``o_stream_time[c]`` is the 64-bit stamp of the latest sample of carrier ``c`` that was passed to
+the pool. Until the carrier has such a sample after enable, and again from the marker at which it
+is disabled, it follows the newest frame start of any carrier. ``o_time_valid`` rises when the
+first marker after the reference has been resolved.
+
+Flow control
+~~~~~~~~~~~~
+
+A sample reaches the output queue 13 cycles after its input beat. The queue has 16 entries, and
+an input beat is accepted only while the pipeline and the queue together hold fewer than 16
+samples, so ``tready`` stays high while the pool takes one sample a cycle. ``tready`` and
+``o_rate_ready`` are low in reset.
+
+Sample pool
+-----------
+
+Organization
+~~~~~~~~~~~~
+
+The pool holds 8,192 words of four samples (96 bits) in four single-port banks of 2,048 words.
+Word address ``a`` is in bank ``a[1:0]``. The pool is divided into 128 pages of 64 words, handed
+out by a free list (a counter for pages never used, then a RAM queue of returned pages with a
+four-entry prefetch buffer). Every burst context has a page table of 16 entries, used as a ring:
+burst page ``p`` (burst words ``64p`` to ``64p + 63``) is entry ``p mod 16``. A burst can hold at
+most 16 pages at a time, so a long burst wraps its table, and as pages return to the free list it
+also wraps the pool's address space.
+
+Filling a burst
+~~~~~~~~~~~~~~~
+
+The pool learns a burst from the one-cycle ``i_burst_valid`` broadcast and queues it on its
+carrier. Every carrier has two open slots, which is enough because bursts of one carrier do not
+overlap and are at least 128 symbols long, so at most two windows of a carrier are open at once.
+A waiting burst is loaded into a free slot about four cycles after the broadcast, and it must be
+loaded before its first window sample reaches the pool (an assertion checks this). The setup
+margin of the time plan engine must therefore cover at least eight samples of the carrier,
+because after a stall the ingest can pass them one a cycle.
+
+For every sample of carrier ``c``, both slots of ``c`` compute ``s = (stamp - window_start) >> k``
+and take the sample if ``0 <= s < sample_count``. Overlapping windows of two bursts therefore
+both store the shared samples. Four samples form word ``s / 4``, sample ``j`` at bits
+``24j + 23:24j``. In the last word, positions past ``sample_count`` are zero.
+
+Words are written one a cycle, with priority over reads. The first word of a page takes a page
+from the free list and writes its page-table entry. The window opens at the burst's first
+stored word.
+
+.. list-table:: Page shortages
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - No free page at window open
+     - ``o_outcome`` with ``STATUS_OVER_CAPACITY``. Nothing is stored and no notice is sent.
+   * - No free page later, or 16 pages held, before the window notice
+     - ``o_outcome`` with ``STATUS_OVERRUN``. The pool stops storing the burst and frees its
+       pages itself.
+   * - The same after the window notice
+     - The pool stops storing the burst and sets ``o_aborted[ctx]``. The unit that holds the
+       burst must release it with ``release_all``. The flag clears when the release is done.
+
+A page that is on its way back from the free-list RAM is waited for with a short stall of the
+writer and is never reported as missing. The four-entry prefetch queue refills faster than one
+page a cycle, so no test has reached this wait.
+
+Notices
+~~~~~~~
+
+The window notice (``o_window``, the context) is sent once, when the words up to burst sample
+``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written.
+Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
+is written. They are merged, so a notice always reports the current count, and contexts are
+served round robin. A fill notice can still be delivered shortly after a burst was released,
+and you must ignore notices for a burst you no longer hold.
+
+Reads
+~~~~~
+
+Each read port takes a request ``{ctx, word}``, with ``word`` the word index in the burst, and
+returns 96-bit data in request order, with no ready on the data. Without contention the data
+arrives 6 cycles after the request. The request must name a word that has been written and that
+lies on a page not yet released (an assertion checks both). Each port translates through its
+own copy of the page tables and keeps up to eight requests in flight. Every bank serves the
+write first and the read ports round robin.
+
+Releases
+~~~~~~~~
+
+``word_limit`` frees every page of the burst that lies wholly below that word.
+``release_all`` frees all its pages and closes the burst. The release engine frees one page a
+cycle. You must not release a page while your reads of it are outstanding. A release of a
+context that is not open is ignored.
+
+``o_pages_in_use`` counts the pages out of the free list. ``o_idle`` is set when no burst is open
+and no word, read, release or outcome is in flight.
+
+Ports
+-----
+
+.. list-table:: pbd_ingest
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Width
+     - Description
+   * - ``i_enable``, ``i_frame_period``
+     - 1, 32
+     - Instance enable and frame period in ticks (a multiple of 128).
+   * - ``s_axis_sample_*``
+     - 24, 3, 17
+     - ``tdata`` ``{Q, I}``, ``tid`` carrier, ``tuser`` ``{frame number, marker}``.
+   * - ``i_sample_count``, ``i_frame_pulse``
+     - 64, 1
+     - System time and frame pulse. Pulses must be at least 8 cycles apart.
+   * - ``i_rate_*``, ``o_rate_ready``
+     - ``rate_change_t``
+     - Rate changes from the time plan engine.
+   * - ``o_sample_*``
+     - ``stamped_sample_t``
+     - Stamped samples to the pool (low 32 bits of the stamp).
+   * - ``o_stream_time``
+     - 8 x 64
+     - Stream time per carrier.
+   * - ``o_time_valid``, ``o_frame_reference``
+     - 1, 64
+     - Time base valid, and ``T_ref``.
+   * - ``o_frame_mismatch``, ``o_sample_dropped``
+     - 1, 1
+     - One-cycle events for the register file.
+   * - ``o_idle``
+     - 1
+     - No sample or rate change in flight.
+
+.. list-table:: pbd_pool
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Width
+     - Description
+   * - ``i_burst_valid``, ``i_burst``
+     - ``burst_t``
+     - Accepted burst, one cycle.
+   * - ``i_sample_*``, ``o_sample_ready``
+     - ``stamped_sample_t``
+     - Samples from the ingest.
+   * - ``o_window_*``
+     - ``ctx_t``
+     - Window notice to the detector.
+   * - ``o_fill_*``
+     - ``pool_fill_t``
+     - Fill notices to the datapath.
+   * - ``i_det_read_*``, ``i_coarse_read_*``, ``i_dp_read_*``
+     - ``pool_read_t``
+     - Read requests of the detector, estimator and datapath.
+   * - ``o_det_data_*``, ``o_coarse_data_*``, ``o_dp_data_*``
+     - 96
+     - Read data, in request order.
+   * - ``i_det_release_*``, ``i_dp_release_*``
+     - ``pool_release_t``
+     - Page releases.
+   * - ``o_aborted``
+     - 32
+     - Burst aborted after its window notice, per context.
+   * - ``o_outcome_*``
+     - ``outcome_t``
+     - Over capacity or overrun of a burst the pool ended itself.
+   * - ``o_pages_in_use``, ``o_idle``
+     - 8, 1
+     - Status for the register file.
+
+Verification
+------------
+
+The testbenches are ``dv/unit/ingest`` and ``dv/unit/pool``. Both check every output against a
+reference written in the testbench from the rules above, with random stalls on fixed seeds.
+
+.. list-table:: Ingest tests
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``rate_change``
+     - Carriers 0 to 3 fill every cycle at k = 2, carriers 4 to 7 send nothing, and at frame 10
+       all move to k = 3 while carrier 4 starts. Frame numbers wrap from 65535 to 0 and the low
+       32 bits of time wrap during the run.
+   * - ``late_enable``
+     - Six carriers at k = 2 to 7, one enabled at frame 3, one disabled at frame 5, one whose
+       first marker comes at frame 4.
+   * - ``mismatch``
+     - Two pulses off the computed frame starts give exactly two mismatch events.
+   * - ``reset``
+     - Reset in mid-traffic, a beat offered in the first cycle after reset, a new reference.
+   * - ``hold``
+     - The stream is held for two and a half frames, and every stamp is unchanged.
+   * - ``gap``
+     - No carrier sends in frames 6 to 8, so the next markers are four frames from the anchor.
+   * - ``long_frame``
+     - The ``gap`` case with a frame period of 65,664 ticks, which uses the upper half of the
+       period in the product.
+
+Every test compares each stamped sample (carrier, stamp and data), the drop count, the
+mismatch count, and, at quiet points, every stream time and ``o_frame_reference``.
+
+.. list-table:: Pool tests
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``overlap``
+     - Back-to-back bursts of one carrier with overlapping windows, on two carriers.
+   * - ``wrap``
+     - A filler burst takes fresh pages 0 to 126 through its wrapping table. The burst under
+       test starts on page 127 and continues on a returned page, so its unique word crosses the
+       pool's wrap, and its 21 pages wrap its table.
+   * - ``capacity``
+     - Seven bursts that are never released are aborted at 16 pages, and all 128 pages are
+       held. Then over capacity, an overrun before the window notice, an abort right after the
+       notice, and late releases that clear every abort flag.
+   * - ``table_full``
+     - One unreleased burst is aborted at 16 pages while 112 pages are free.
+   * - ``storm``
+     - With every page held, one burst returns its 16 pages and eight bursts open in the same
+       tick. Every one of them must get its pages.
+   * - ``random``, ``random_seed5``
+     - Chains of random bursts on eight carriers (about 350 bursts, 0.46 samples a cycle), one
+       in seven ending as no-detect after a release past its written words, checked against a
+       sample-accurate scoreboard.
+   * - ``random_heavy``
+     - The same at 0.81 samples a cycle, with the datapath starting 1,500 cycles late.
+   * - ``reset``
+     - Reset in mid-traffic, and a burst broadcast and a release offered in the first cycle
+       after reset.
+   * - ``review``
+     - Eight carriers at k = 3, each with a 1,600-symbol burst, a burst of 100 data symbols and a
+       400-symbol burst back to back. The datapath starts each burst 3,000 cycles after its
+       estimate. No burst may be ended by the pool.
+   * - ``bandwidth``
+     - Read rate of one port alone and of all three ports together while three bursts fill.
+
+A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
+port), then reads every word as it fills (datapath port) and releases pages behind itself. Every
+read is compared with the sample values the source sent. Each test ends with all pages returned
+and ``o_idle`` set.
+
+.. list-table:: Measured figures (seed 1)
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Peak pages in use, review plan
+     - 32 of 128
+   * - One read port alone, with 0.19 writes a cycle
+     - 0.85 words a cycle
+   * - Three read ports together, same writes
+     - 0.80 to 0.81 words a cycle each
+   * - Read latency without contention
+     - 6 cycles
+   * - Ingest latency, input to output queue
+     - 13 cycles
+
+A port that reads consecutive words visits the banks in turn, so it loses one cycle whenever a
+write takes the bank it needs next. Its sustained rate is therefore about one word a cycle less
+the write rate.
+
+The ownership rule is an assertion in ``pbd_pool``: the free pages, the pages held in the page
+tables and the pages being returned always add up to 128. Other assertions cover the table bound
+of 16 pages, reads of written and unreleased words only, bursts loaded before their window
+starts, queue bounds and the stability of every handshake. The testbench also checks that each
+burst gets one window notice, only after its window samples were sent, and that fill counts
+never run ahead of the samples sent.

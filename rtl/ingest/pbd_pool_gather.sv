@@ -1,0 +1,390 @@
+// Pool sample gather per burst
+
+module pbd_pool_gather
+  import pbd_pkg::*;
+  import pbd_ingest_pkg::*;
+#(
+    parameter int WORD_QUEUE_DEPTH = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic   i_burst_valid,
+    // Only the fields that place samples are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_t i_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic            i_sample_valid,
+    output logic            o_sample_ready,
+    input  stamped_sample_t i_sample,
+
+    input logic i_end_valid[2],
+    input ctx_t i_end_ctx  [2],
+
+    output logic       o_word_valid[SLOTS],
+    input  logic       i_word_ready[SLOTS],
+    output pool_word_t o_word      [SLOTS],
+
+    output logic o_busy
+);
+
+  localparam int QUEUE_COUNT_W = $clog2(WORD_QUEUE_DEPTH + 1);
+  localparam int PENDING_W = CTX_W + 1;
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  typedef struct packed {
+    stime_t window_start;
+    logic [15:0] sample_count;
+    logic [2:0] rate_k;
+  } burst_params_t;
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE,
+    LOAD_WAIT,
+    LOAD_WRITE
+  } load_state_e;
+
+  // Bursts waiting for a slot, one list per carrier
+  ctx_t head_r[NUM_CARRIERS];
+  ctx_t tail_r[NUM_CARRIERS];
+  logic [PENDING_W-1:0] pending_r[NUM_CARRIERS];
+  ctx_t next_r[NUM_CONTEXTS];
+
+  // Open slots, two per carrier
+  logic slot_valid_r[NUM_CARRIERS][SLOTS];
+  ctx_t slot_ctx_r[NUM_CARRIERS][SLOTS];
+  stime_t slot_start_r[NUM_CARRIERS][SLOTS];
+  logic [15:0] slot_last_r[NUM_CARRIERS][SLOTS];
+  logic [2:0] slot_k_r[NUM_CARRIERS][SLOTS];
+  sample_t slot_partial_r[NUM_CARRIERS][SLOTS][SAMPLES_PER_WORD-1];
+
+  // Slot loader
+  load_state_e load_state_r;
+  carrier_t load_carrier_r;
+  logic [SLOT_W-1:0] load_slot_r;
+  ctx_t load_ctx_r;
+  logic pick_valid;
+  carrier_t pick_carrier;
+  logic [SLOT_W-1:0] pick_slot;
+  burst_params_t params_write;
+  burst_params_t params_read;
+
+  assign params_write.window_start = i_burst.window_start;
+  assign params_write.sample_count = i_burst.sample_count;
+  assign params_write.rate_k = i_burst.rate_k;
+
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH($bits(burst_params_t))
+  ) u_params (
+      .i_clk          (i_clk),
+      .i_write        (i_burst_valid),
+      .i_write_address(i_burst.ctx),
+      .i_write_data   (params_write),
+      .i_read         (pick_valid),
+      .i_read_address (head_r[pick_carrier]),
+      .o_read_data    (params_read)
+  );
+
+  // Pick a carrier with a waiting burst and a free slot
+  always_comb begin
+    pick_valid   = 1'b0;
+    pick_carrier = '0;
+    pick_slot    = '0;
+    if (load_state_r == LOAD_IDLE) begin
+      for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
+        if (pending_r[c] != '0 && (!slot_valid_r[c][0] || !slot_valid_r[c][1])) begin
+          pick_valid   = 1'b1;
+          pick_carrier = carrier_t'(c);
+          pick_slot    = slot_valid_r[c][0] ? SLOT_W'(1) : SLOT_W'(0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_state_r <= LOAD_IDLE;
+    end else begin
+      case (load_state_r)
+        LOAD_IDLE: if (pick_valid) load_state_r <= LOAD_WAIT;
+        LOAD_WAIT: load_state_r <= LOAD_WRITE;
+        default:   load_state_r <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      load_carrier_r <= pick_carrier;
+      load_slot_r    <= pick_slot;
+      load_ctx_r     <= head_r[pick_carrier];
+    end
+  end
+
+  // Append accepted bursts and pop loaded ones
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        pending_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        logic push;
+        logic pop;
+        push = i_burst_valid && i_burst.carrier == carrier_t'(c);
+        pop  = pick_valid && pick_carrier == carrier_t'(c);
+        pending_r[c] <= pending_r[c] + PENDING_W'(push) - PENDING_W'(pop);
+        if (push) begin
+          tail_r[c] <= i_burst.ctx;
+          if (pending_r[c] == '0 || (pending_r[c] == PENDING_W'(1) && pop)) begin
+            head_r[c] <= i_burst.ctx;
+          end
+        end
+        if (pop && pending_r[c] > PENDING_W'(1)) begin
+          head_r[c] <= next_r[head_r[c]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_burst_valid && pending_r[i_burst.carrier] != '0) begin
+      next_r[tail_r[i_burst.carrier]] <= i_burst.ctx;
+    end
+  end
+
+  // Input stage and credit
+  logic accept;
+  logic ready_r;
+  logic g0_valid_r;
+  stamped_sample_t g0_sample_r;
+  logic [QUEUE_COUNT_W-1:0] queue_count[SLOTS];
+
+  assign accept = i_sample_valid && ready_r;
+  assign o_sample_ready = ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g0_valid_r <= 1'b0;
+      ready_r    <= 1'b0;
+    end else begin
+      g0_valid_r <= accept;
+      ready_r    <= (queue_count[0] <= QUEUE_COUNT_W'(WORD_QUEUE_DEPTH - 6)) &&
+          (queue_count[1] <= QUEUE_COUNT_W'(WORD_QUEUE_DEPTH - 6));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      g0_sample_r <= i_sample;
+    end
+  end
+
+  // Measure the stamp against both slots of the carrier
+  logic g1_valid_r;
+  carrier_t g1_carrier_r;
+  sample_t g1_data_r;
+  logic g1_slot_valid_r[SLOTS];
+  ctx_t g1_ctx_r[SLOTS];
+  logic [2:0] g1_k_r[SLOTS];
+  logic [15:0] g1_last_r[SLOTS];
+  stime_t g1_delta_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g1_valid_r <= 1'b0;
+    end else begin
+      g1_valid_r <= g0_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    g1_carrier_r <= g0_sample_r.carrier;
+    g1_data_r    <= g0_sample_r.sample;
+    for (int j = 0; j < SLOTS; j++) begin
+      g1_slot_valid_r[j] <= slot_valid_r[g0_sample_r.carrier][j];
+      g1_ctx_r[j]        <= slot_ctx_r[g0_sample_r.carrier][j];
+      g1_k_r[j]          <= slot_k_r[g0_sample_r.carrier][j];
+      g1_last_r[j]       <= slot_last_r[g0_sample_r.carrier][j];
+      g1_delta_r[j]      <= g0_sample_r.stamp - slot_start_r[g0_sample_r.carrier][j];
+    end
+  end
+
+  // Convert to a burst sample index
+  logic g2_valid_r;
+  carrier_t g2_carrier_r;
+  sample_t g2_data_r;
+  logic g2_hit_r[SLOTS];
+  logic g2_passed_r[SLOTS];
+  logic g2_is_last_r[SLOTS];
+  ctx_t g2_ctx_r[SLOTS];
+  logic [15:0] g2_index_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g2_valid_r <= 1'b0;
+    end else begin
+      g2_valid_r <= g1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    g2_carrier_r <= g1_carrier_r;
+    g2_data_r    <= g1_data_r;
+    for (int j = 0; j < SLOTS; j++) begin
+      stime_t shifted;
+      logic   in_window;
+      shifted = g1_delta_r[j] >> g1_k_r[j];
+      in_window = !g1_delta_r[j][STIME_W-1] && shifted[STIME_W-1:16] == '0 &&
+          shifted[15:0] <= g1_last_r[j];
+      g2_hit_r[j]     <= g1_slot_valid_r[j] && in_window;
+      g2_passed_r[j]  <= g1_slot_valid_r[j] && !g1_delta_r[j][STIME_W-1] && !in_window;
+      g2_is_last_r[j] <= shifted[15:0] == g1_last_r[j];
+      g2_ctx_r[j]     <= g1_ctx_r[j];
+      g2_index_r[j]   <= shifted[15:0];
+    end
+  end
+
+  // Gather four samples into a word
+  logic live[SLOTS];
+  logic emit[SLOTS];
+  logic [1:0] position[SLOTS];
+  pool_word_t word[SLOTS];
+  logic queue_ready[SLOTS];
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      live[j] = g2_valid_r && slot_valid_r[g2_carrier_r][j] &&
+          slot_ctx_r[g2_carrier_r][j] == g2_ctx_r[j];
+      position[j] = g2_index_r[j][1:0];
+      emit[j] = live[j] && g2_hit_r[j] && (position[j] == 2'd3 || g2_is_last_r[j]);
+      word[j].ctx = g2_ctx_r[j];
+      word[j].word = g2_index_r[j][15:2];
+      word[j].last = g2_is_last_r[j];
+      for (int p = 0; p < SAMPLES_PER_WORD; p++) begin
+        if (p < int'(position[j])) begin
+          word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = slot_partial_r[g2_carrier_r][j][p];
+        end else if (p == int'(position[j])) begin
+          word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = g2_data_r;
+        end else begin
+          word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = '0;
+        end
+      end
+    end
+  end
+
+  // Load, end and advance the slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int j = 0; j < SLOTS; j++) begin
+          slot_valid_r[c][j] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        for (int j = 0; j < SLOTS; j++) begin
+          if (load_state_r == LOAD_WRITE && load_carrier_r == carrier_t'(c) &&
+              load_slot_r == SLOT_W'(j)) begin
+            slot_valid_r[c][j] <= 1'b1;
+          end else if ((i_end_valid[0] && slot_ctx_r[c][j] == i_end_ctx[0]) ||
+                       (i_end_valid[1] && slot_ctx_r[c][j] == i_end_ctx[1])) begin
+            slot_valid_r[c][j] <= 1'b0;
+          end else if (g2_carrier_r == carrier_t'(c) && live[j] &&
+                       ((g2_hit_r[j] && g2_is_last_r[j]) || g2_passed_r[j])) begin
+            slot_valid_r[c][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        if (load_state_r == LOAD_WRITE && load_carrier_r == carrier_t'(c) &&
+            load_slot_r == SLOT_W'(j)) begin
+          slot_ctx_r[c][j]   <= load_ctx_r;
+          slot_start_r[c][j] <= params_read.window_start;
+          slot_last_r[c][j]  <= params_read.sample_count - 1'b1;
+          slot_k_r[c][j]     <= params_read.rate_k;
+          for (int p = 0; p < SAMPLES_PER_WORD - 1; p++) begin
+            slot_partial_r[c][j][p] <= '0;
+          end
+        end else if (g2_carrier_r == carrier_t'(c) && live[j] && g2_hit_r[j]) begin
+          for (int p = 0; p < SAMPLES_PER_WORD - 1; p++) begin
+            if (emit[j]) begin
+              slot_partial_r[c][j][p] <= '0;
+            end else if (int'(position[j]) == p) begin
+              slot_partial_r[c][j][p] <= g2_data_r;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Queue gathered words, one queue per slot
+  for (genvar j = 0; j < SLOTS; j++) begin : g_queue
+    pbd_fifo #(
+        .WIDTH($bits(pool_word_t)),
+        .DEPTH(WORD_QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(emit[j]),
+        .o_ready(queue_ready[j]),
+        .i_data (word[j]),
+        .o_valid(o_word_valid[j]),
+        .i_ready(i_word_ready[j]),
+        .o_data (o_word[j]),
+        .o_count(queue_count[j])
+    );
+  end
+
+  // Samples in the compare stages are left out of busy. Once every slot has closed they belong
+  // to no burst, and the input never stops while the carriers run.
+  assign o_busy = (load_state_r != LOAD_IDLE) || (queue_count[0] != '0) || (queue_count[1] != '0);
+
+`ifndef SYNTHESIS
+  for (genvar j = 0; j < SLOTS; j++) begin : g_check
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) emit[j] |-> queue_ready[j]);
+  end
+
+  // A burst loaded after its first sample passed would lose samples without notice
+  stime_t last_stamp[NUM_CARRIERS];
+  logic   seen_stamp[NUM_CARRIERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) seen_stamp[c] <= 1'b0;
+    end else if (g0_valid_r) begin
+      last_stamp[g0_sample_r.carrier] <= g0_sample_r.stamp;
+      seen_stamp[g0_sample_r.carrier] <= 1'b1;
+    end
+  end
+
+  a_loaded_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_state_r == LOAD_WRITE && seen_stamp[load_carrier_r] |->
+      $signed(
+      params_read.window_start - last_stamp[load_carrier_r]
+  ) > 0)
+  else $error("pbd_pool_gather: ctx %0d loaded after its window started", load_ctx_r);
+
+  a_sample_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sample_valid && !ready_r |=> i_sample_valid && $stable(
+      i_sample
+  ))
+  else $error("pbd_pool_gather: sample withdrawn or changed before acceptance");
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_burst_valid |-> 32'(pending_r[i_burst.carrier]) < NUM_CONTEXTS);
+`endif
+
+endmodule
