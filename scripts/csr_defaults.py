@@ -71,9 +71,7 @@ def main():
         " unit energy, Q1.15, tap 0 at the centre",
         "  localparam logic [MF_UNIQUE_TAPS-1:0][MF_TAP_W-1:0] MF_TAPS_RESET = {",
     ]
-    for m in reversed(range(len(taps))):
-        separator = "," if m else ""
-        lines.append(f"      16'h{taps[m] & 0xFFFF:04X}{separator}")
+    lines.append("    " + ", ".join(f"16'h{taps[m] & 0xFFFF:04X}" for m in reversed(range(len(taps)))))
     lines += [
         "  };",
         "",

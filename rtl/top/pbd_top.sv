@@ -211,6 +211,7 @@ module pbd_top
   logic ingest_frame_mismatch;
   logic ingest_sample_dropped;
   logic out_report_valid;
+  logic out_report_discarded;
   status_e out_report_status;
   logic [31:0] out_report_latency;
   logic [10+NUM_ENGINES:0] unit_idle;
@@ -555,6 +556,7 @@ module pbd_top
       .i_report_base         (config_r.report_base),
       .i_report_size_log2    (config_r.report_size_log2),
       .o_report_producer     (status.report_producer),
+      .i_sample_count        (i_sample_count),
       .i_burst_valid         (tp_burst_valid),
       .i_burst               (tp_burst),
       .i_outcome_valid       (outcome_valid),
@@ -607,6 +609,7 @@ module pbd_top
       .o_report_valid        (out_report_valid),
       .o_report_status       (out_report_status),
       .o_report_latency      (out_report_latency),
+      .o_report_discarded    (out_report_discarded),
       .o_idle                (unit_idle[10])
   );
 
@@ -634,6 +637,7 @@ module pbd_top
       .i_report_valid  (out_report_valid),
       .i_report_status (out_report_status),
       .i_report_latency(out_report_latency),
+      .i_report_discarded(out_report_discarded),
       .o_irq           (o_irq)
   );
 

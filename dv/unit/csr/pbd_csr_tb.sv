@@ -1,0 +1,599 @@
+// Register file testbench
+
+module pbd_csr_tb;
+  import pbd_pkg::*;
+
+  localparam int UNIT_IDLE_W = 11 + NUM_ENGINES;
+  localparam int MAX_REGISTERS = 256;
+  localparam longint WATCHDOG_CYCLES = 200_000;
+
+  // Clock and reset
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  config_t config_out;
+  status_t status_in;
+  logic [UNIT_IDLE_W-1:0] unit_idle;
+  logic read_error = 1'b0;
+  logic write_error = 1'b0;
+  logic frame_mismatch = 1'b0;
+  logic sample_dropped = 1'b0;
+  logic report_valid = 1'b0;
+  status_e report_status = STATUS_CRC_PASS;
+  logic [31:0] report_latency = '0;
+  logic report_discarded = 1'b0;
+  logic irq;
+
+  pbd_csr dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .s_apb_psel        (psel),
+      .s_apb_penable     (penable),
+      .s_apb_pwrite      (pwrite),
+      .s_apb_paddr       (paddr),
+      .s_apb_pwdata      (pwdata),
+      .s_apb_pstrb       (pstrb),
+      .s_apb_pprot       (pprot),
+      .s_apb_pready      (pready),
+      .s_apb_prdata      (prdata),
+      .s_apb_pslverr     (pslverr),
+      .o_config          (config_out),
+      .i_status          (status_in),
+      .i_unit_idle       (unit_idle),
+      .i_read_error      (read_error),
+      .i_write_error     (write_error),
+      .i_frame_mismatch  (frame_mismatch),
+      .i_sample_dropped  (sample_dropped),
+      .i_report_valid    (report_valid),
+      .i_report_status   (report_status),
+      .i_report_latency  (report_latency),
+      .i_report_discarded(report_discarded),
+      .o_irq             (irq)
+  );
+
+  // Register list from the register map
+  int register_count;
+  string reg_name[MAX_REGISTERS];
+  logic [15:0] reg_address[MAX_REGISTERS];
+  string reg_reset[MAX_REGISTERS];
+  string reg_access[MAX_REGISTERS];
+  logic [31:0] reg_mask[MAX_REGISTERS];
+  logic [31:0] shadow[int];
+  bit defined_address[int];
+
+  string test_name;
+  bit bus_reset = 1'b0;
+  int errors = 0;
+  int accesses = 0;
+
+  function automatic void fail(input string message);
+    $display("ERROR: %s (cycle %0d)", message, cycle);
+    errors++;
+  endfunction
+
+  task automatic load_map();
+    string path;
+    int file;
+    int count;
+    if (!$value$plusargs("cases=%s", path)) path = "build/output/csr";
+    path = {path, "/registers.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("ERROR: cannot open %s, run dv/unit/csr/prepare first", path);
+      $fatal(1);
+    end
+    count = $fscanf(file, "%d\n", register_count);
+    if (count != 1 || register_count < 1 || register_count > MAX_REGISTERS) begin
+      $display("ERROR: bad register count in %s", path);
+      $fatal(1);
+    end
+    for (int index = 0; index < register_count; index++) begin
+      count = $fscanf(
+          file,
+          "%s %h %s %s %h\n",
+          reg_name[index],
+          reg_address[index],
+          reg_reset[index],
+          reg_access[index],
+          reg_mask[index]
+      );
+      if (count != 5) begin
+        $display("ERROR: register line %0d unreadable", index);
+        $fatal(1);
+      end
+      defined_address[int'(reg_address[index])] = 1'b1;
+    end
+    $fclose(file);
+    $display("loaded %0d registers from %s", register_count, path);
+  endtask
+
+  // One APB transfer, driven on the falling edge
+  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobe : 4'b0000;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready || bus_reset) break;
+    end
+    read_data = prdata;
+    error = pslverr || bus_reset;
+    accesses++;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic read_register(input logic [15:0] address, output logic [31:0] value);
+    bit error;
+    apb(1'b0, address, '0, 4'b0000, value, error);
+    if (error) fail($sformatf("pslverr on read of defined address %h", address));
+  endtask
+
+  task automatic write_register(input logic [15:0] address, input logic [31:0] value,
+                                input logic [3:0] strobe);
+    logic [31:0] unused;
+    bit error;
+    apb(1'b1, address, value, strobe, unused, error);
+    if (error) fail($sformatf("pslverr on write of defined address %h", address));
+  endtask
+
+  // Value a register shows when it mirrors an input
+  function automatic logic [31:0] input_value(input logic [15:0] address);
+    case (address)
+      16'h000C: return {3'd0, unit_idle, 12'd0, 3'b000, &unit_idle};
+      16'h0020: return status_in.frame_reference[31:0];
+      16'h0024: return status_in.frame_reference[63:32];
+      16'h0040: return status_in.desc_consumer;
+      16'h005C: return status_in.report_producer;
+      16'h034C: return 32'(status_in.pages_in_use);
+      default:  return 32'hDEAD_BEEF;
+    endcase
+  endfunction
+
+  // Apply the write rules of the register map
+  function automatic logic [31:0] written_value(input int index, input logic [31:0] old_value,
+                                                input logic [31:0] data, input logic [3:0] strobe);
+    logic [31:0] value;
+    for (int lane = 0; lane < 4; lane++) begin
+      value[8*lane+:8] = strobe[lane] ? data[8*lane+:8] : old_value[8*lane+:8];
+    end
+    value = value & reg_mask[index];
+    if (reg_name[index] == "ITERATION_LIMIT") begin
+      if (value == 0) value = 1;
+      if (value > 10) value = 10;
+    end
+    if (reg_name[index] == "DESC_SIZE_LOG2" || reg_name[index] == "REPORT_SIZE_LOG2") begin
+      if (value > 16) value = 16;
+    end
+    return value;
+  endfunction
+
+  // Fill the shadow with reset values
+  task automatic reset_shadow();
+    shadow.delete();
+    for (int index = 0; index < register_count; index++) begin
+      if (reg_reset[index] != "-") shadow[int'(reg_address[index])] = reg_reset[index].atohex();
+    end
+  endtask
+
+  // Read every register and compare with the shadow or the inputs
+  task automatic check_all(input string phase);
+    for (int index = 0; index < register_count; index++) begin
+      logic [31:0] value;
+      logic [31:0] expected;
+      read_register(reg_address[index], value);
+      if (reg_reset[index] == "-") begin
+        expected = input_value(reg_address[index]);
+        if (reg_name[index] == "STATUS") expected[3:1] = shadow_sticky;
+      end else begin
+        expected = shadow[int'(reg_address[index])];
+      end
+      if (value !== expected) begin
+        fail($sformatf(
+             "%s: %s at %h reads %h, expected %h",
+             phase,
+             reg_name[index],
+             reg_address[index],
+             value,
+             expected
+             ));
+      end
+    end
+    $display("%s: %0d registers checked", phase, register_count);
+  endtask
+
+  logic [2:0] shadow_sticky = '0;
+
+  // Expected configuration from the shadow registers
+  task automatic check_config(input string phase);
+    config_t expected;
+    expected = '0;
+    expected.enable = shadow[16'h0008][0];
+    expected.early_stop_disable = shadow[16'h0008][1];
+    expected.frame_period = shadow[16'h0018];
+    expected.desc_base = {shadow[16'h0034], shadow[16'h0030]};
+    expected.desc_size_log2 = shadow[16'h0038][4:0];
+    expected.desc_producer = shadow[16'h003C];
+    expected.report_base = {shadow[16'h0054], shadow[16'h0050]};
+    expected.report_size_log2 = shadow[16'h0058][4:0];
+    expected.report_consumer = shadow[16'h0060];
+    expected.setup_margin = shadow[16'h0070];
+    expected.detect_threshold = shadow[16'h0074][15:0];
+    expected.noise_shift = shadow[16'h0074][19:16];
+    expected.iteration_limit = shadow[16'h0078][3:0];
+    expected.gardner_gain = shadow[16'h007C][7:0];
+    expected.dd_gain = shadow[16'h007C][15:8];
+    for (int entry = 0; entry < UW_ENTRIES; entry++) begin
+      expected.uw_length[entry] = shadow[16'h0080+4*entry][7:0];
+      for (int word = 0; word < 8; word++) begin
+        expected.uw_symbols[entry][32*word+:32] = shadow[16'h0100+32*entry+4*word];
+      end
+    end
+    for (int tap = 0; tap < MF_UNIQUE_TAPS; tap++) begin
+      expected.mf_taps[tap] = shadow[16'h00A0+4*tap][15:0];
+    end
+    for (int rate = 0; rate < APSK_TABLES; rate++) begin
+      expected.apsk_ratio[rate]  = shadow[16'h0200+4*rate][15:0];
+      expected.apsk_labels[rate] = {shadow[16'h0284+8*rate], shadow[16'h0280+8*rate]};
+    end
+    if (config_out !== expected) begin
+      fail($sformatf("%s: configuration output differs from the registers", phase));
+      if (config_out.mf_taps !== expected.mf_taps) $display("  matched filter taps differ");
+      if (config_out.uw_symbols !== expected.uw_symbols) $display("  UW symbols differ");
+      if (config_out.apsk_labels !== expected.apsk_labels) $display("  APSK labels differ");
+    end
+  endtask
+
+  // Write every register once with random data and strobes
+  task automatic write_all(input bit random_strobes);
+    for (int index = 0; index < register_count; index++) begin
+      logic [31:0] data;
+      logic [3:0] strobe;
+      int address;
+      address = int'(reg_address[index]);
+      data = $urandom;
+      strobe = random_strobes ? 4'($urandom) : 4'b1111;
+      if (reg_name[index] == "CTRL") data[0] = 1'b0;
+      write_register(reg_address[index], data, strobe);
+      if (reg_access[index] == "RW") begin
+        shadow[address] = written_value(index, shadow[address], data, strobe);
+      end
+    end
+  endtask
+
+  // Pulse one event input for a cycle
+  task automatic pulse(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Bus never ready and interrupt low in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      if (pready) fail("pready high in reset");
+      if (irq) fail("irq high in reset");
+    end
+  end
+
+  task automatic test_irq();
+    logic [31:0] value;
+    // Events latch whether or not they are enabled
+    pulse(report_valid);
+    pulse(write_error);
+    read_register(16'h0010, value);
+    if (value !== 32'h5) fail($sformatf("IRQ_STATUS %h after two events, expected 5", value));
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq raised with no bit enabled");
+
+    // Enable one bit and see the level
+    write_register(16'h0014, 32'h4, 4'b0001);
+    repeat (3) @(posedge clk);
+    if (!irq) fail("irq low with an enabled event pending");
+    read_register(16'h000C, value);
+    if (value[3:1] !== 3'b010) fail($sformatf("STATUS sticky bits %b, expected 010", value[3:1]));
+
+    // Clear without the strobe does nothing, with it clears
+    write_register(16'h0010, 32'h4, 4'b0010);
+    read_register(16'h0010, value);
+    if (value !== 32'h5) fail("IRQ_STATUS cleared by a write without the byte strobe");
+    write_register(16'h0010, 32'h4, 4'b0001);
+    read_register(16'h0010, value);
+    if (value !== 32'h1) fail($sformatf("IRQ_STATUS %h after clearing bit 2, expected 1", value));
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq still high after its bit was cleared");
+    write_register(16'h000C, 32'hE, 4'b0001);
+    read_register(16'h000C, value);
+    if (value[3:1] !== 3'b000) fail("STATUS sticky bits not cleared by writing ones");
+
+    // An event in the clearing cycle wins
+    fork
+      write_register(16'h0010, 32'hF, 4'b1111);
+      begin
+        // The write takes effect at the end of the access phase, two cycles after it starts
+        @(negedge clk);
+        @(negedge clk);
+        frame_mismatch = 1'b1;
+        @(negedge clk);
+        frame_mismatch = 1'b0;
+      end
+    join
+    read_register(16'h0010, value);
+    if (value !== 32'h8)
+      fail($sformatf("IRQ_STATUS %h, expected the same-cycle event to stay set", value));
+    write_register(16'h0014, 32'h8, 4'b0001);
+    repeat (3) @(posedge clk);
+    if (!irq) fail("irq low for an enabled frame mismatch");
+    write_register(16'h0010, 32'h8, 4'b0001);
+    repeat (3) @(posedge clk);
+    if (irq) fail("irq high after the last bit was cleared");
+    pulse(read_error);
+    read_register(16'h000C, value);
+    if (value[1] !== 1'b1) fail("descriptor read error not sticky in STATUS");
+    shadow_sticky = 3'b101;
+    shadow[16'h0010] = 32'h2;
+    shadow[16'h0014] = 32'h8;
+    shadow[16'h0300] = 32'h1;
+    $display("irq: events, enable, write-one-to-clear and the same-cycle rule checked");
+  endtask
+
+  task automatic test_stats();
+    logic [31:0] value;
+    int expected_count[9];
+    longint expected_max;
+    int discards;
+    int drops;
+    expected_max = 0;
+    discards = 0;
+    drops = 0;
+    for (int status = 0; status < 9; status++) expected_count[status] = 0;
+    for (int index = 0; index < 300; index++) begin
+      int status;
+      @(negedge clk);
+      status = $urandom_range(0, 8);
+      report_status = status_e'(status);
+      report_latency = $urandom_range(0, 20000);
+      report_valid = ($urandom_range(0, 2) != 0);
+      report_discarded = ($urandom_range(0, 4) == 0);
+      sample_dropped = ($urandom_range(0, 3) == 0);
+      if (report_valid) begin
+        expected_count[status]++;
+        if (report_latency > expected_max) expected_max = report_latency;
+      end
+      if (report_discarded) discards++;
+      if (sample_dropped) drops++;
+    end
+    @(negedge clk);
+    report_valid = 1'b0;
+    report_discarded = 1'b0;
+    sample_dropped = 1'b0;
+    shadow[16'h0010] = (expected_count.sum() != 0) ? 32'h1 : 32'h0;
+    for (int status = 0; status < 9; status++) begin
+      read_register(16'h0300 + 16'(4 * status), value);
+      if (value !== 32'(expected_count[status])) begin
+        fail($sformatf("REPORT_COUNT[%0d] %0d, expected %0d", status, value, expected_count[status]
+             ));
+      end
+      shadow[16'h0300+4*status] = value;
+    end
+    read_register(16'h0340, value);
+    if (value !== 32'(discards))
+      fail($sformatf("REPORTS_DISCARDED %0d, expected %0d", value, discards));
+    shadow[16'h0340] = value;
+    read_register(16'h0344, value);
+    if (value !== 32'(drops)) fail($sformatf("DROPPED_SAMPLES %0d, expected %0d", value, drops));
+    shadow[16'h0344] = value;
+    read_register(16'h0348, value);
+    if (value !== 32'(expected_max))
+      fail($sformatf("MAX_LATENCY %0d, expected %0d", value, expected_max));
+    shadow[16'h0348] = value;
+    $display("stats: 300 cycles of events counted, largest latency %0d", expected_max);
+  endtask
+
+  task automatic test_slverr();
+    logic [31:0] value;
+    bit error;
+    int probes;
+    probes = 0;
+    while (probes < 300) begin
+      logic [15:0] address;
+      bit write;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: address = 16'h0800 + 16'($urandom_range(0, 16'h07FF));
+        1: address = 16'($urandom) | 16'h0001;
+        default: address = 16'($urandom) & 16'hFFFC;
+      endcase
+      if (defined_address.exists(int'(address))) continue;
+      write = $urandom_range(0, 1);
+      apb(write, address, $urandom, 4'b1111, value, error);
+      if (!error) fail($sformatf("no pslverr for undefined address %h", address));
+      if (!write && value !== '0)
+        fail($sformatf("read of undefined address %h returned %h", address, value));
+      probes++;
+    end
+    $display("slverr: %0d undefined or unaligned accesses refused", probes);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    bit error;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    $display("csr test %s", test_name);
+    load_map();
+    status_in.desc_consumer = 32'h1357_9BDF;
+    status_in.report_producer = 32'h0246_8ACE;
+    status_in.frame_reference = 64'h0123_4567_89AB_CDEF;
+    status_in.pages_in_use = 8'd77;
+    unit_idle = '1;
+    reset_shadow();
+
+    // Leave reset and read in the very first cycle after it
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n  = 1'b1;
+    psel   = 1'b1;
+    paddr  = 16'h0000;
+    pwrite = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+    end
+    if (prdata !== 32'h5042_444D || pslverr)
+      fail($sformatf("first read after reset gave %h", prdata));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    $display("first access after reset returned ID %h", prdata);
+
+    case (test_name)
+      "reset_values": begin
+        check_all("reset values");
+        check_config("reset values");
+        unit_idle = UNIT_IDLE_W'(13'h0AAA);
+        check_all("idle inputs changed");
+      end
+      "access": begin
+        write_all(1'b0);
+        check_all("after full writes");
+        check_config("after full writes");
+        $display("clamp rules: iteration limit and ring sizes");
+        foreach (reg_name[index]) begin
+          if (index < register_count && reg_name[index] == "ITERATION_LIMIT") begin
+            logic [31:0] probe[4] = '{32'h0, 32'hB, 32'hF, 32'h5};
+            for (int trial = 0; trial < 4; trial++) begin
+              write_register(reg_address[index], probe[trial], 4'b1111);
+              shadow[int'(reg_address[index])] = written_value(index, 0, probe[trial], 4'b1111);
+              read_register(reg_address[index], value);
+              if (value !== shadow[int'(reg_address[index])]) begin
+                fail($sformatf("ITERATION_LIMIT write %h reads %h", probe[trial], value));
+              end
+            end
+          end
+        end
+        write_register(16'h0058, 32'h1F, 4'b1111);
+        read_register(16'h0058, value);
+        if (value !== 32'd16) fail($sformatf("REPORT_SIZE_LOG2 write 31 reads %0d", value));
+        shadow[16'h0058] = value;
+        check_config("after clamps");
+      end
+      "strobe": begin
+        for (int round = 0; round < 3; round++) begin
+          write_all(1'b1);
+          check_all($sformatf("strobe round %0d", round));
+        end
+        check_config("after strobed writes");
+      end
+      "slverr": begin
+        write_all(1'b0);
+        test_slverr();
+        check_all("after refused accesses");
+        check_config("after refused accesses");
+      end
+      "irq": begin
+        test_irq();
+        check_all("after interrupts");
+      end
+      "stats": begin
+        test_stats();
+        check_all("after statistics");
+      end
+      "reset": begin
+        // Reset in the middle of random writes, then access in the first cycle
+        bit stop;
+        stop = 1'b0;
+        fork
+          while (!stop) begin
+            int index;
+            logic [31:0] unused;
+            bit refused;
+            index = $urandom_range(0, register_count - 1);
+            apb(1'b1, reg_address[index], $urandom, 4'($urandom), unused, refused);
+          end
+        join_none
+        repeat (301) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        stop = 1'b1;
+        bus_reset = 1'b1;
+        repeat (4) @(negedge clk);
+        if (pready) fail("pready high in reset");
+        wait (!psel);
+        bus_reset = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        paddr = 16'h0078;
+        @(negedge clk);
+        penable = 1'b1;
+        forever begin
+          @(posedge clk);
+          if (pready) break;
+        end
+        if (prdata !== 32'hA || pslverr) begin
+          fail($sformatf("first read after the second reset gave %h", prdata));
+        end
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+        reset_shadow();
+        shadow_sticky = '0;
+        check_all("after reset in traffic");
+        check_config("after reset in traffic");
+      end
+      default: begin
+        $display("ERROR: unknown test %s", test_name);
+        $fatal(1);
+      end
+    endcase
+
+    $display("%0d APB accesses", accesses);
+    if (errors != 0) begin
+      $display("ERROR: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/output/output.f
+dv/unit/decsched/pbd_decsched_tb.sv

@@ -1,0 +1,371 @@
+// APB register file
+
+module pbd_csr
+  import pbd_pkg::*;
+  import pbd_csr_pkg::*;
+  import pbd_csr_defaults_pkg::*;
+#(
+    parameter int UNIT_IDLE_W = 11 + NUM_ENGINES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        s_apb_psel,
+    input  logic        s_apb_penable,
+    input  logic        s_apb_pwrite,
+    input  logic [15:0] s_apb_paddr,
+    input  logic [31:0] s_apb_pwdata,
+    input  logic [ 3:0] s_apb_pstrb,
+    // Every access is allowed whatever its protection
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ 2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        s_apb_pready,
+    output logic [31:0] s_apb_prdata,
+    output logic        s_apb_pslverr,
+
+    output config_t                   o_config,
+    input  status_t                   i_status,
+    input  logic    [UNIT_IDLE_W-1:0] i_unit_idle,
+    input  logic                      i_read_error,
+    input  logic                      i_write_error,
+    input  logic                      i_frame_mismatch,
+    input  logic                      i_sample_dropped,
+    input  logic                      i_report_valid,
+    input  status_e                   i_report_status,
+    input  logic    [           31:0] i_report_latency,
+    input  logic                      i_report_discarded,
+    output logic                      o_irq
+);
+
+  localparam logic [ITER_W-1:0] ITERATION_LIMIT_MIN = ITER_W'(1);
+  localparam logic [ITER_W-1:0] ITERATION_LIMIT_MAX = ITER_W'(MAX_ITERATIONS);
+
+  // Register state
+  config_t config_r;
+  logic [IRQ_EVENTS-1:0] irq_status_r, irq_status_nxt;
+  logic [IRQ_EVENTS-1:0] irq_enable_r;
+  logic [IRQ_EVENTS-1:0] events;
+  logic [IRQ_EVENTS-1:1] sticky_r, sticky_nxt;
+  logic irq_r;
+
+  // APB phases
+  logic ready_r;
+  logic [31:0] read_data_r;
+  logic error_r;
+  logic setup;
+  logic write;
+  logic [31:0] read_value;
+  logic defined;
+
+  // Statistics
+  logic [31:0] report_count[REPORT_COUNTERS];
+  logic [31:0] discarded_count;
+  logic [31:0] dropped_count;
+  logic [31:0] max_latency;
+
+  // Apply byte strobes to a register word
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                        input logic [3:0] strobe);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [4:0] clamp_size(input logic [4:0] value);
+    return (32'(value) > RING_SIZE_LOG2_MAX) ? 5'(RING_SIZE_LOG2_MAX) : value;
+  endfunction
+
+  function automatic logic [ITER_W-1:0] clamp_iterations(input logic [ITER_W-1:0] value);
+    if (value < ITERATION_LIMIT_MIN) return ITERATION_LIMIT_MIN;
+    if (value > ITERATION_LIMIT_MAX) return ITERATION_LIMIT_MAX;
+    return value;
+  endfunction
+
+  pbd_csr_stats u_stats (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_report_valid    (i_report_valid),
+      .i_report_status   (i_report_status),
+      .i_report_latency  (i_report_latency),
+      .i_report_discarded(i_report_discarded),
+      .i_sample_dropped  (i_sample_dropped),
+      .o_report_count    (report_count),
+      .o_discarded       (discarded_count),
+      .o_dropped         (dropped_count),
+      .o_max_latency     (max_latency)
+  );
+
+  assign setup = s_apb_psel && !s_apb_penable;
+  assign write = s_apb_psel && s_apb_penable && s_apb_pwrite && ready_r && !error_r;
+
+  // Decode the address and select the read value
+  always_comb begin
+    logic [15:0] address;
+    logic [ 3:0] index;
+    address = s_apb_paddr;
+    read_value = '0;
+    defined = 1'b1;
+    index = '0;
+
+    case (address)
+      ADDR_ID: read_value = ID_VALUE;
+      ADDR_VERSION: read_value = VERSION_VALUE;
+      ADDR_CTRL: begin
+        read_value[CTRL_ENABLE] = config_r.enable;
+        read_value[CTRL_EARLY_STOP_DISABLE] = config_r.early_stop_disable;
+      end
+      ADDR_STATUS: begin
+        read_value[STATUS_IDLE] = &i_unit_idle;
+        read_value[STATUS_FRAME_MISMATCH:STATUS_DESC_READ_ERROR] = sticky_r;
+        read_value[STATUS_UNIT_IDLE+:UNIT_IDLE_W] = i_unit_idle;
+      end
+      ADDR_IRQ_STATUS: read_value[IRQ_EVENTS-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE: read_value[IRQ_EVENTS-1:0] = irq_enable_r;
+      ADDR_FRAME_PERIOD: read_value = config_r.frame_period;
+      ADDR_FRAME_REF_LO: read_value = i_status.frame_reference[31:0];
+      ADDR_FRAME_REF_HI: read_value = i_status.frame_reference[63:32];
+      ADDR_DESC_BASE_LO: read_value = config_r.desc_base[31:0];
+      ADDR_DESC_BASE_HI: read_value = config_r.desc_base[63:32];
+      ADDR_DESC_SIZE_LOG2: read_value[4:0] = config_r.desc_size_log2;
+      ADDR_DESC_PRODUCER: read_value = config_r.desc_producer;
+      ADDR_DESC_CONSUMER: read_value = i_status.desc_consumer;
+      ADDR_REPORT_BASE_LO: read_value = config_r.report_base[31:0];
+      ADDR_REPORT_BASE_HI: read_value = config_r.report_base[63:32];
+      ADDR_REPORT_SIZE_LOG2: read_value[4:0] = config_r.report_size_log2;
+      ADDR_REPORT_PRODUCER: read_value = i_status.report_producer;
+      ADDR_REPORT_CONSUMER: read_value = config_r.report_consumer;
+      ADDR_SETUP_MARGIN: read_value = config_r.setup_margin;
+      ADDR_DETECT: read_value = {12'd0, config_r.noise_shift, config_r.detect_threshold};
+      ADDR_ITERATION_LIMIT: read_value[ITER_W-1:0] = config_r.iteration_limit;
+      ADDR_LOOP_GAINS: read_value = {16'd0, config_r.dd_gain, config_r.gardner_gain};
+      ADDR_REPORTS_DISCARDED: read_value = discarded_count;
+      ADDR_DROPPED_SAMPLES: read_value = dropped_count;
+      ADDR_MAX_LATENCY: read_value = max_latency;
+      ADDR_PAGES_IN_USE: read_value = 32'(i_status.pages_in_use);
+      default: begin
+        defined = 1'b0;
+        if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          read_value[7:0] = config_r.uw_length[address[4:2]];
+        end else if (address >= ADDR_MF_TAP && address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS) &&
+                     address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          index = 4'(address[7:2] - ADDR_MF_TAP[7:2]);
+          read_value[MF_TAP_W-1:0] = config_r.mf_taps[index];
+        end else if (address[15:8] == ADDR_UW_SYMBOLS[15:8] && address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          read_value = config_r.uw_symbols[address[7:5]][32*address[4:2]+:32];
+        end else if (address[15:6] == ADDR_APSK_RATIO[15:6] && address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          read_value[15:0] = config_r.apsk_ratio[address[5:2]];
+        end else if (address[15:7] == ADDR_APSK_LABELS[15:7] && address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          read_value = config_r.apsk_labels[address[6:3]][32*address[2]+:32];
+        end else if (address >= ADDR_REPORT_COUNT &&
+                     address < ADDR_REPORT_COUNT + 16'(4 * REPORT_COUNTERS) &&
+                     address[1:0] == 2'b00) begin
+          defined = 1'b1;
+          read_value = report_count[address[5:2]];
+        end
+      end
+    endcase
+  end
+
+  // Capture read data and the error in the setup phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+      read_data_r <= '0;
+      error_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      if (setup) begin
+        read_data_r <= s_apb_pwrite ? '0 : read_value;
+        error_r <= !defined;
+      end else if (s_apb_psel && s_apb_penable && ready_r) begin
+        error_r <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the bus off from the first cycle of a reset
+  assign s_apb_pready  = ready_r && i_rst_n;
+  assign s_apb_prdata  = read_data_r;
+  assign s_apb_pslverr = error_r;
+
+  // Write configuration registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r <= '0;
+      config_r.frame_period <= FRAME_PERIOD_RESET;
+      config_r.desc_size_log2 <= RING_SIZE_LOG2_RESET;
+      config_r.report_size_log2 <= RING_SIZE_LOG2_RESET;
+      config_r.setup_margin <= SETUP_MARGIN_RESET;
+      config_r.detect_threshold <= DETECT_THRESHOLD_RESET;
+      config_r.noise_shift <= NOISE_SHIFT_RESET;
+      config_r.iteration_limit <= ITERATION_LIMIT_MAX;
+      config_r.gardner_gain <= GARDNER_GAIN_RESET;
+      config_r.dd_gain <= DD_GAIN_RESET;
+      config_r.mf_taps <= MF_TAPS_RESET;
+      for (int table_index = 0; table_index < APSK_TABLES; table_index++) begin
+        config_r.apsk_ratio[table_index]  <= APSK_RATIO_RESET;
+        config_r.apsk_labels[table_index] <= APSK_LABELS_RESET;
+      end
+      irq_enable_r <= '0;
+    end else if (write) begin
+      logic [15:0] address;
+      logic [31:0] value;
+      logic [ 3:0] index;
+      address = s_apb_paddr;
+      index   = '0;
+      case (address)
+        ADDR_CTRL: begin
+          value = merge({30'd0, config_r.early_stop_disable, config_r.enable}, s_apb_pwdata,
+                        s_apb_pstrb);
+          config_r.enable <= value[CTRL_ENABLE];
+          config_r.early_stop_disable <= value[CTRL_EARLY_STOP_DISABLE];
+        end
+        ADDR_IRQ_ENABLE: begin
+          value = merge(32'(irq_enable_r), s_apb_pwdata, s_apb_pstrb);
+          irq_enable_r <= value[IRQ_EVENTS-1:0];
+        end
+        ADDR_FRAME_PERIOD: begin
+          value = merge(config_r.frame_period, s_apb_pwdata, s_apb_pstrb);
+          config_r.frame_period <= {value[31:FRAME_PERIOD_ALIGN], FRAME_PERIOD_ALIGN'(0)};
+        end
+        ADDR_DESC_BASE_LO: begin
+          value = merge(config_r.desc_base[31:0], s_apb_pwdata, s_apb_pstrb);
+          config_r.desc_base[31:0] <= {value[31:RING_BASE_ALIGN], RING_BASE_ALIGN'(0)};
+        end
+        ADDR_DESC_BASE_HI: begin
+          config_r.desc_base[63:32] <= merge(config_r.desc_base[63:32], s_apb_pwdata, s_apb_pstrb);
+        end
+        ADDR_DESC_SIZE_LOG2: begin
+          value = merge(32'(config_r.desc_size_log2), s_apb_pwdata, s_apb_pstrb);
+          config_r.desc_size_log2 <= clamp_size(value[4:0]);
+        end
+        ADDR_DESC_PRODUCER: begin
+          config_r.desc_producer <= merge(config_r.desc_producer, s_apb_pwdata, s_apb_pstrb);
+        end
+        ADDR_REPORT_BASE_LO: begin
+          value = merge(config_r.report_base[31:0], s_apb_pwdata, s_apb_pstrb);
+          config_r.report_base[31:0] <= {value[31:RING_BASE_ALIGN], RING_BASE_ALIGN'(0)};
+        end
+        ADDR_REPORT_BASE_HI: begin
+          config_r.report_base[63:32] <=
+              merge(config_r.report_base[63:32], s_apb_pwdata, s_apb_pstrb);
+        end
+        ADDR_REPORT_SIZE_LOG2: begin
+          value = merge(32'(config_r.report_size_log2), s_apb_pwdata, s_apb_pstrb);
+          config_r.report_size_log2 <= clamp_size(value[4:0]);
+        end
+        ADDR_REPORT_CONSUMER: begin
+          config_r.report_consumer <= merge(config_r.report_consumer, s_apb_pwdata, s_apb_pstrb);
+        end
+        ADDR_SETUP_MARGIN: begin
+          config_r.setup_margin <= merge(config_r.setup_margin, s_apb_pwdata, s_apb_pstrb);
+        end
+        ADDR_DETECT: begin
+          value = merge({12'd0, config_r.noise_shift, config_r.detect_threshold}, s_apb_pwdata,
+                        s_apb_pstrb);
+          config_r.detect_threshold <= value[15:0];
+          config_r.noise_shift <= value[19:16];
+        end
+        ADDR_ITERATION_LIMIT: begin
+          value = merge(32'(config_r.iteration_limit), s_apb_pwdata, s_apb_pstrb);
+          config_r.iteration_limit <= clamp_iterations(value[ITER_W-1:0]);
+        end
+        ADDR_LOOP_GAINS: begin
+          value =
+              merge({16'd0, config_r.dd_gain, config_r.gardner_gain}, s_apb_pwdata, s_apb_pstrb);
+          config_r.gardner_gain <= value[7:0];
+          config_r.dd_gain <= value[15:8];
+        end
+        default: begin
+          if (address[15:5] == ADDR_UW_LENGTH[15:5]) begin
+            value = merge(32'(config_r.uw_length[address[4:2]]), s_apb_pwdata, s_apb_pstrb);
+            config_r.uw_length[address[4:2]] <= value[7:0];
+          end else if (address >= ADDR_MF_TAP &&
+                       address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS)) begin
+            index = 4'(address[7:2] - ADDR_MF_TAP[7:2]);
+            value = merge(32'(config_r.mf_taps[index]), s_apb_pwdata, s_apb_pstrb);
+            config_r.mf_taps[index] <= value[MF_TAP_W-1:0];
+          end else if (address[15:8] == ADDR_UW_SYMBOLS[15:8]) begin
+            config_r.uw_symbols[address[7:5]][32*address[4:2]+:32] <= merge(
+                config_r.uw_symbols[address[7:5]][32*address[4:2]+:32], s_apb_pwdata, s_apb_pstrb);
+          end else if (address[15:6] == ADDR_APSK_RATIO[15:6]) begin
+            value = merge(32'(config_r.apsk_ratio[address[5:2]]), s_apb_pwdata, s_apb_pstrb);
+            config_r.apsk_ratio[address[5:2]] <= value[15:0];
+          end else if (address[15:7] == ADDR_APSK_LABELS[15:7]) begin
+            config_r.apsk_labels[address[6:3]][32*address[2]+:32] <= merge(
+                config_r.apsk_labels[address[6:3]][32*address[2]+:32], s_apb_pwdata, s_apb_pstrb);
+          end
+        end
+      endcase
+    end
+  end
+
+  assign o_config = config_r;
+
+  // Raise events, clear on a written one, events win
+  assign events[IRQ_REPORT_WRITTEN] = i_report_valid;
+  assign events[IRQ_DESC_READ_ERROR] = i_read_error;
+  assign events[IRQ_REPORT_WRITE_ERROR] = i_write_error;
+  assign events[IRQ_FRAME_MISMATCH] = i_frame_mismatch;
+
+  always_comb begin
+    irq_status_nxt = irq_status_r;
+    sticky_nxt = sticky_r;
+    if (write && s_apb_pstrb[0]) begin
+      if (s_apb_paddr == ADDR_IRQ_STATUS) begin
+        irq_status_nxt = irq_status_r & ~s_apb_pwdata[IRQ_EVENTS-1:0];
+      end
+      if (s_apb_paddr == ADDR_STATUS) begin
+        sticky_nxt = sticky_r & ~s_apb_pwdata[IRQ_EVENTS-1:1];
+      end
+    end
+    irq_status_nxt = irq_status_nxt | events;
+    sticky_nxt = sticky_nxt | events[IRQ_EVENTS-1:1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      sticky_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      sticky_r <= sticky_nxt;
+      irq_r <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+`ifndef SYNTHESIS
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  a_address_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ));
+
+  a_iteration_limit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    config_r.iteration_limit >= ITERATION_LIMIT_MIN &&
+      config_r.iteration_limit <= ITERATION_LIMIT_MAX);
+
+  a_ring_size_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(config_r.report_size_log2) <= RING_SIZE_LOG2_MAX &&
+      32'(config_r.desc_size_log2) <= RING_SIZE_LOG2_MAX);
+`endif
+
+endmodule

@@ -1,0 +1,439 @@
+// Per-carrier report order and report assembly
+
+module pbd_output_order
+  import pbd_pkg::*;
+  import pbd_output_pkg::*;
+#(
+    parameter int REPORT_DEPTH = 4,
+    parameter int STREAM_DEPTH = NUM_PAYLOAD_BUFFERS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic   i_burst_valid,
+    // Acquisition and code fields of the broadcast are used by other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_t i_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic            i_coarse_valid,
+    input coarse_metrics_t i_coarse,
+    input logic            i_esn0_valid,
+    input esn0_metrics_t   i_esn0,
+
+    input logic     i_verdict_valid,
+    input verdict_t i_verdict,
+
+    input  logic     i_reject_valid,
+    output logic     o_reject_ready,
+    input  outcome_t i_reject,
+
+    output logic          o_report_valid,
+    input  logic          i_report_ready,
+    output report_entry_t o_report,
+
+    output logic        o_stream_valid,
+    input  logic        i_stream_ready,
+    output stream_job_t o_stream,
+
+    output logic o_idle
+);
+
+  localparam int COUNT_W = CTX_W + 1;
+  localparam int BURST_FIELDS_W = CARRIER_W + 16 + 16 + 32 + KPRIME_W;
+  localparam int COARSE_FIELDS_W = 32 + 32 + 16;
+  localparam int VERDICT_FIELDS_W = $bits(status_e) + ITER_W + PAYBUF_W + 32;
+
+  typedef struct packed {
+    carrier_t carrier;
+    logic [15:0] seq_number;
+    logic [15:0] tag;
+    logic [31:0] desc_index;
+    logic [KPRIME_W-1:0] payload_bits;
+  } burst_fields_t;
+
+  typedef struct packed {
+    logic [31:0] frequency_offset;
+    logic [31:0] timing_offset;
+    logic [15:0] uw_metric;
+  } coarse_fields_t;
+
+  typedef struct packed {
+    status_e status;
+    logic [ITER_W-1:0] iterations;
+    paybuf_t payload_buffer;
+    logic [31:0] latency;
+  } verdict_fields_t;
+
+  // Context state
+  logic [NUM_CONTEXTS-1:0] done_r;
+  logic [NUM_CONTEXTS-1:0] coarse_seen_r;
+  logic [NUM_CONTEXTS-1:0] esn0_seen_r;
+  burst_fields_t burst_read;
+  coarse_fields_t coarse_read;
+  logic [15:0] esn0_read;
+  verdict_fields_t verdict_read;
+
+  // Carrier lists
+  ctx_t head_r[NUM_CARRIERS];
+  ctx_t tail_r[NUM_CARRIERS];
+  logic [COUNT_W-1:0] count_r[NUM_CARRIERS];
+  ctx_t next_r[NUM_CONTEXTS];
+  logic [NUM_CARRIERS-1:0] ready_r;
+  logic [NUM_CARRIERS-1:0] popped_r;
+  logic [NUM_CARRIERS-1:0] eligible;
+  logic [CARRIER_W-1:0] pointer_r;
+  logic retire_found;
+  carrier_t retire_carrier;
+  ctx_t retire_ctx;
+
+  // Selection and assembly
+  logic prefer_reject_r;
+  logic report_space;
+  logic stream_space;
+  logic take_reject;
+  logic take_retire;
+  logic stage_valid_r;
+  logic stage_is_burst_r;
+  ctx_t stage_ctx_r;
+  // A rejection has no context, so its context field is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  outcome_t stage_reject_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic stage_coarse_seen_r;
+  logic stage_esn0_seen_r;
+  report_t report;
+  logic detected;
+  report_entry_t entry;
+  stream_job_t stream_job;
+  logic push_stream;
+  logic report_ready;
+  logic stream_ready;
+  logic [$clog2(REPORT_DEPTH+1)-1:0] report_count;
+  logic [$clog2(STREAM_DEPTH+1)-1:0] stream_count;
+  logic lists_empty;
+  logic idle_r;
+
+  // Context fields, one writer each
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH(BURST_FIELDS_W),
+      .READ_LATENCY(1)
+  ) u_burst_ram (
+      .i_clk(i_clk),
+      .i_write(i_burst_valid),
+      .i_write_address(i_burst.ctx),
+      .i_write_data({
+        i_burst.carrier,
+        i_burst.seq_number,
+        i_burst.tag,
+        i_burst.desc_index,
+        i_burst.code.payload_bits
+      }),
+      .i_read(take_retire),
+      .i_read_address(retire_ctx),
+      .o_read_data(burst_read)
+  );
+
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH(COARSE_FIELDS_W),
+      .READ_LATENCY(1)
+  ) u_coarse_ram (
+      .i_clk          (i_clk),
+      .i_write        (i_coarse_valid),
+      .i_write_address(i_coarse.ctx),
+      .i_write_data   ({i_coarse.frequency_offset, i_coarse.timing_offset, i_coarse.uw_metric}),
+      .i_read         (take_retire),
+      .i_read_address (retire_ctx),
+      .o_read_data    (coarse_read)
+  );
+
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH(16),
+      .READ_LATENCY(1)
+  ) u_esn0_ram (
+      .i_clk          (i_clk),
+      .i_write        (i_esn0_valid),
+      .i_write_address(i_esn0.ctx),
+      .i_write_data   (i_esn0.esn0_db),
+      .i_read         (take_retire),
+      .i_read_address (retire_ctx),
+      .o_read_data    (esn0_read)
+  );
+
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH(VERDICT_FIELDS_W),
+      .READ_LATENCY(1)
+  ) u_verdict_ram (
+      .i_clk(i_clk),
+      .i_write(i_verdict_valid),
+      .i_write_address(i_verdict.ctx),
+      .i_write_data({
+        i_verdict.status, i_verdict.iterations, i_verdict.payload_buffer, i_verdict.latency
+      }),
+      .i_read(take_retire),
+      .i_read_address(retire_ctx),
+      .o_read_data(verdict_read)
+  );
+
+  // Track which contexts have results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= '0;
+      coarse_seen_r <= '0;
+      esn0_seen_r <= '0;
+    end else begin
+      if (i_burst_valid) begin
+        done_r[i_burst.ctx] <= 1'b0;
+        coarse_seen_r[i_burst.ctx] <= 1'b0;
+        esn0_seen_r[i_burst.ctx] <= 1'b0;
+      end
+      if (i_verdict_valid) done_r[i_verdict.ctx] <= 1'b1;
+      if (i_coarse_valid) coarse_seen_r[i_coarse.ctx] <= 1'b1;
+      if (i_esn0_valid) esn0_seen_r[i_esn0.ctx] <= 1'b1;
+    end
+  end
+
+  // Skip a carrier for one cycle after its head moved, because its ready bit is stale
+  assign eligible = ready_r & ~popped_r;
+
+  always_comb begin
+    retire_found   = 1'b0;
+    retire_carrier = pointer_r;
+    for (int offset = NUM_CARRIERS - 1; offset >= 0; offset--) begin
+      int carrier;
+      carrier = 32'(pointer_r) + offset;
+      if (carrier >= NUM_CARRIERS) carrier = carrier - NUM_CARRIERS;
+      if (eligible[carrier]) begin
+        retire_found   = 1'b1;
+        retire_carrier = CARRIER_W'(carrier);
+      end
+    end
+  end
+
+  assign retire_ctx = head_r[retire_carrier];
+
+  // Leave room in both queues for the entry in assembly
+  assign report_space = 32'(report_count) + 32'(stage_valid_r) < REPORT_DEPTH;
+  assign stream_space = 32'(stream_count) + 32'(stage_valid_r) < STREAM_DEPTH;
+  assign take_reject = report_space && i_reject_valid && (prefer_reject_r || !retire_found);
+  assign take_retire = report_space && stream_space && retire_found && !take_reject;
+  assign o_reject_ready = take_reject;
+
+  // Maintain the carrier lists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        count_r[carrier] <= '0;
+      end
+      ready_r <= '0;
+      popped_r <= '0;
+      pointer_r <= '0;
+      prefer_reject_r <= 1'b0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        logic pop;
+        logic append;
+        pop = take_retire && (32'(retire_carrier) == carrier);
+        append = i_burst_valid && (32'(i_burst.carrier) == carrier);
+        if (append && !pop) begin
+          count_r[carrier] <= count_r[carrier] + 1'b1;
+        end else if (pop && !append) begin
+          count_r[carrier] <= count_r[carrier] - 1'b1;
+        end
+        ready_r[carrier]  <= (count_r[carrier] != '0) && done_r[head_r[carrier]];
+        popped_r[carrier] <= pop;
+      end
+      if (take_retire) begin
+        pointer_r <= (32'(retire_carrier) == NUM_CARRIERS - 1) ? '0 : retire_carrier + 1'b1;
+      end
+      if (take_reject) begin
+        prefer_reject_r <= 1'b0;
+      end else if (take_retire) begin
+        prefer_reject_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      logic pop;
+      logic append;
+      logic [COUNT_W-1:0] left;
+      pop = take_retire && (32'(retire_carrier) == carrier);
+      append = i_burst_valid && (32'(i_burst.carrier) == carrier);
+      left = count_r[carrier] - COUNT_W'(pop);
+      if (pop) head_r[carrier] <= next_r[head_r[carrier]];
+      if (append) begin
+        if (left == '0) begin
+          head_r[carrier] <= i_burst.ctx;
+        end else begin
+          next_r[tail_r[carrier]] <= i_burst.ctx;
+        end
+        tail_r[carrier] <= i_burst.ctx;
+      end
+    end
+  end
+
+  // Hold the selected entry while the context fields are read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= take_reject || take_retire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_reject || take_retire) begin
+      stage_is_burst_r <= take_retire;
+      stage_ctx_r <= retire_ctx;
+      stage_reject_r <= i_reject;
+      stage_coarse_seen_r <= coarse_seen_r[retire_ctx];
+      stage_esn0_seen_r <= esn0_seen_r[retire_ctx];
+    end
+  end
+
+  // Only bursts that were detected carry metrics and a latency
+  assign detected = (verdict_read.status == STATUS_CRC_PASS) ||
+      (verdict_read.status == STATUS_CRC_FAIL) ||
+      ((verdict_read.status == STATUS_OVERRUN) && stage_coarse_seen_r);
+
+  // Assemble the report
+  always_comb begin
+    report = '0;
+    entry = '0;
+    stream_job = '0;
+    if (stage_is_burst_r) begin
+      report.desc_type = DESC_BURST;
+      report.status = 8'(verdict_read.status);
+      report.carrier = 8'(burst_read.carrier);
+      report.iterations = 8'(verdict_read.iterations);
+      report.tag = burst_read.tag;
+      report.seq_number = burst_read.seq_number;
+      report.desc_index = burst_read.desc_index;
+      if (detected && stage_esn0_seen_r) report.esn0_db = esn0_read;
+      if (detected && stage_coarse_seen_r) begin
+        report.uw_metric = coarse_read.uw_metric;
+        report.frequency_offset = coarse_read.frequency_offset;
+        report.timing_offset = coarse_read.timing_offset;
+      end
+      report.latency = detected ? verdict_read.latency : '0;
+      if (verdict_read.status == STATUS_CRC_PASS) begin
+        report.payload_bytes = (16'(burst_read.payload_bits) + 16'd7) >> 3;
+      end
+      entry.has_ctx = 1'b1;
+      entry.ctx = stage_ctx_r;
+      entry.status = verdict_read.status;
+      entry.latency = report.latency;
+    end else begin
+      report.desc_type = stage_reject_r.desc_type;
+      report.status = 8'(stage_reject_r.status);
+      report.carrier = 8'(stage_reject_r.carrier);
+      report.tag = stage_reject_r.tag;
+      report.desc_index = stage_reject_r.desc_index;
+      entry.status = stage_reject_r.status;
+    end
+    entry.data = report;
+
+    stream_job.payload_buffer = verdict_read.payload_buffer;
+    stream_job.carrier = burst_read.carrier;
+    stream_job.tag = burst_read.tag;
+    stream_job.seq_number = burst_read.seq_number;
+    stream_job.payload_bits = burst_read.payload_bits;
+  end
+
+  assign push_stream = stage_valid_r && stage_is_burst_r && (verdict_read.status == STATUS_CRC_PASS);
+
+  pbd_fifo #(
+      .WIDTH($bits(report_entry_t)),
+      .DEPTH(REPORT_DEPTH)
+  ) u_report_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stage_valid_r),
+      .o_ready(report_ready),
+      .i_data (entry),
+      .o_valid(o_report_valid),
+      .i_ready(i_report_ready),
+      .o_data (o_report),
+      .o_count(report_count)
+  );
+
+  pbd_fifo #(
+      .WIDTH($bits(stream_job_t)),
+      .DEPTH(STREAM_DEPTH)
+  ) u_stream_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push_stream),
+      .o_ready(stream_ready),
+      .i_data (stream_job),
+      .o_valid(o_stream_valid),
+      .i_ready(i_stream_ready),
+      .o_data (o_stream),
+      .o_count(stream_count)
+  );
+
+  // Report idle when no context waits and both queues are empty
+  always_comb begin
+    lists_empty = 1'b1;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      lists_empty = lists_empty && (count_r[carrier] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b0;
+    end else begin
+      idle_r <= lists_empty && !stage_valid_r && !o_report_valid && !o_stream_valid;
+    end
+  end
+
+  assign o_idle = idle_r;
+
+`ifndef SYNTHESIS
+  logic [15:0] last_seq_r[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] seen_carrier_r;
+  logic [15:0] expected_seq;
+  logic order_check;
+
+  // Follow the sequence number of every carrier's last report
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_carrier_r <= '0;
+    end else if (stage_valid_r && stage_is_burst_r) begin
+      seen_carrier_r[burst_read.carrier] <= 1'b1;
+      last_seq_r[burst_read.carrier] <= burst_read.seq_number;
+    end
+  end
+
+  assign expected_seq = last_seq_r[burst_read.carrier] + 16'd1;
+  assign order_check  = stage_valid_r && stage_is_burst_r && seen_carrier_r[burst_read.carrier];
+
+  a_sequence_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    order_check |-> burst_read.seq_number == expected_seq);
+
+  a_report_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> report_ready);
+
+  a_stream_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_stream |-> stream_ready);
+
+  a_single_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid |-> !done_r[i_verdict.ctx]);
+
+  a_retire_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_retire |-> done_r[retire_ctx]);
+
+  a_reject_without_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reject_valid |-> !i_reject.has_ctx);
+`endif
+
+endmodule
