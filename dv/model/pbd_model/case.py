@@ -1,0 +1,503 @@
+"""Build the files of one top-level test case from its definition."""
+
+import json
+import math
+import os
+
+import numpy as np
+
+from . import channel, code, modem, plan, ring, spec
+
+DEFAULTS = {
+    "seed": 1,
+    "counter_start": 0x0000_0000_FFFF_0000,
+    "frame_period": 32768,
+    "reference_delay": 8192,
+    "first_frame_number": 0,
+    "channel_delay": 24,
+    "setup_margin": 2048,
+    "noise_rms": 40.0,
+    "tail_ticks": 8192,
+    "desc_base": 0x0001_0000,
+    "desc_log2": 5,
+    "report_base": 0x0002_0000,
+    "report_log2": 6,
+    "post_delay": 512,
+    "check_allowance": 8192,
+    "uw_lengths": [64, 32, 128, 96, 64, 48, 80, 112],
+    "iteration_limit": 10,
+    "latency_limit": spec.LATENCY_FULL_LOAD,
+    "esn0_tolerance_db": 1.5,
+    "frequency_tolerance": 0.004,
+    "timing_tolerance": 0.5,
+    "watchdog": 400000,
+    "backpressure": 0,
+    "axi_read_latency": 8,
+    "axi_write_latency": 8,
+    "axi_ready_max": 3,
+    "reset_at": 0,
+    "reset_length": 16,
+    "statistics": 0,
+    "read_error_index": -1,
+    "write_error_index": -1,
+    "strict_reset": 0,
+    "max_missed": 0,
+    "max_false": 0,
+    "stream_only": False,
+    "early_stop_disable": False,
+}
+
+BURST_DEFAULTS = {
+    "modulation": "QPSK",
+    "rate_index": 0,
+    "uw_index": 0,
+    "pilot_length": 4,
+    "pilot_pitch": 64,
+    "payload_bits": 400,
+    "code_rate": 0.5,
+    "esn0_db": 12.0,
+    "frequency": 0.0,
+    "timing": 0.0,
+    "phase": 0.0,
+    "transmit": True,
+}
+
+# Range in which the Es/N0 report must be accurate; outside it only one side is checked
+ESN0_RANGE = (0.0, 15.0)
+ESN0_FLOOR = -127.0
+
+
+class CaseError(Exception):
+    """A case definition whose descriptors do not get the outcome it states."""
+
+
+class Case:
+    def __init__(self, definition):
+        self.definition = definition
+        self.settings = dict(DEFAULTS)
+        self.settings.update(definition.get("settings", {}))
+        self.rng = np.random.default_rng(self.settings["seed"])
+        settings = self.settings
+        self.frame_period = settings["frame_period"]
+        assert self.frame_period % 128 == 0
+        self.frame_reference = settings["counter_start"] + settings["reference_delay"]
+        self.uw_lengths = settings["uw_lengths"]
+        self.uw = modem.uw_table(self.rng, self.uw_lengths)
+        self.apsk_ratio = list(modem.APSK_RATIO_DEFAULT)
+        self.apsk_labels = [modem.default_apsk_labels() for _ in range(spec.APSK_TABLES)]
+        self.timeplan = plan.TimePlan(self.frame_reference, self.frame_period, settings["setup_margin"], self.uw_lengths)
+        self.rate_plan = {int(carrier): sorted(entries) for carrier, entries in definition["carriers"].items()}
+        self.descriptors = []
+        self.expected_reports = []
+        self.expected_payloads = []
+        self.transmissions = []
+
+    def frame_start(self, frame):
+        return self.frame_reference + frame * self.frame_period
+
+    def channel_rate(self, carrier, frame):
+        rate = 0
+        for first_frame, new_rate in self.rate_plan.get(carrier, []):
+            if first_frame <= frame:
+                rate = new_rate
+        return rate
+
+    def post_tick(self, entry):
+        return self.frame_reference + entry.get("post", self.settings["post_delay"])
+
+    def add_rate_changes(self):
+        if self.settings["stream_only"]:
+            return
+        for carrier, entries in sorted(self.rate_plan.items()):
+            for first_frame, rate in entries:
+                if first_frame == 0:
+                    first_frame = 1
+                self.descriptors.append(
+                    {
+                        "kind": "rate_change",
+                        "carrier": carrier,
+                        "rate": rate,
+                        "frame": first_frame,
+                        "tag": 0x8000 + 16 * carrier + first_frame % 16,
+                        "post": self.settings["post_delay"],
+                        "planned": True,
+                    }
+                )
+
+    def burst_descriptor(self, entry):
+        entry = {**BURST_DEFAULTS, **entry}
+        carrier = entry["carrier"]
+        bits_per_symbol = spec.BITS_PER_SYMBOL[entry["modulation"]]
+        data_symbols = entry.get("data_symbols") or code.data_symbols_for_rate(
+            entry["payload_bits"], entry["code_rate"], bits_per_symbol
+        )
+        rate = self.channel_rate(carrier, entry["frame"])
+        start_time = self.frame_start(entry["frame"]) + entry["offset_samples"] * spec.sample_ticks(max(rate, 2))
+        start_time += entry.get("start_adjust", 0)
+        descriptor = ring.BurstDescriptor(
+            carrier=carrier,
+            tag=entry["tag"],
+            modulation=entry.get("modulation_code", spec.MODULATIONS[entry["modulation"]]),
+            rate_index=entry["rate_index"],
+            uw_index=entry["uw_index"],
+            pilot_length=entry["pilot_length"],
+            pilot_pitch=entry["pilot_pitch"],
+            payload_bits=entry["payload_bits"],
+            data_symbols=data_symbols,
+            start_time=start_time,
+            reserved=entry.get("reserved", 0),
+        )
+        return entry, descriptor
+
+    def build_plan(self):
+        self.add_rate_changes()
+        for change in self.definition.get("rate_changes", []):
+            self.descriptors.append({"kind": "rate_change", **change})
+        for burst in self.definition.get("bursts", []):
+            self.descriptors.append({"kind": "burst", **burst})
+        self.descriptors.sort(key=lambda item: item.get("post", self.settings["post_delay"]))
+        for index, entry in enumerate(self.descriptors):
+            if entry["kind"] == "rate_change":
+                descriptor = ring.RateChangeDescriptor(
+                    entry["carrier"], entry["tag"], entry["rate"], self.frame_start(entry["frame"])
+                )
+                burst = None
+            else:
+                burst, descriptor = self.burst_descriptor(entry)
+            post = self.post_tick(entry)
+            entry["descriptor"] = descriptor
+            entry["post_tick"] = post
+            entry["index"] = index
+
+            # Fetching halts at a descriptor read error, so later descriptors get no report
+            if 0 <= self.settings["read_error_index"] <= index:
+                continue
+            earliest = max(self.frame_reference, post - self.frame_period - self.settings["channel_delay"])
+            latest = post + self.settings["check_allowance"]
+            outcome, detail = self.timeplan.check(descriptor, earliest, latest)
+            intended = entry.get("rejected", "rate_change" if entry["kind"] == "rate_change" else "accepted")
+            if outcome != intended:
+                raise CaseError(f"descriptor {entry.get('tag')} is {outcome}, the case intends {intended}")
+            self.expect_outcome(entry, burst, descriptor, outcome, detail)
+        self.apply_write_error()
+
+    def apply_write_error(self):
+        """Reports from the failing slot on are never published, and their payloads may or may not leave."""
+        first = self.settings["write_error_index"]
+        if first < 0:
+            return
+        self.expected_reports = [report for report in self.expected_reports if report["index"] < first]
+        for payload in self.expected_payloads:
+            if payload["index"] >= first:
+                payload["optional"] = True
+
+    def expect_outcome(self, entry, burst, descriptor, outcome, detail):
+        report = {
+            "index": entry["index"],
+            "kind": descriptor.kind,
+            "carrier": descriptor.carrier,
+            "tag": descriptor.tag,
+            "sequence": -1,
+            "payload_bytes": 0,
+            "statuses": [spec.STATUS[outcome]] if outcome != "accepted" else [],
+            "measured": False,
+        }
+        if outcome == "accepted":
+            times, sequence = detail
+            report["sequence"] = sequence
+            status = entry.get("expect", "crc_pass")
+            report["statuses"] = [spec.STATUS[name] for name in status.split("|")]
+            if burst["transmit"]:
+                self.transmit(burst, descriptor, times, report)
+        self.expected_reports.append(report)
+
+    def transmit(self, burst, descriptor, times, report):
+        modulation = burst["modulation"]
+        bits_per_symbol = spec.BITS_PER_SYMBOL[modulation]
+        params = code.code_params(descriptor.payload_bits, descriptor.data_symbols, bits_per_symbol)
+        payload = self.rng.integers(0, 2, descriptor.payload_bits)
+        _, _, bits = code.encode_payload(payload, params)
+        data = modem.map_bits(
+            bits, modulation, self.apsk_ratio[descriptor.rate_index], self.apsk_labels[descriptor.rate_index]
+        )
+        uw = modem.uw_points(self.uw[descriptor.uw_index])
+        symbols = modem.assemble(uw, data, descriptor.pilot_pitch, descriptor.pilot_length)
+        assert len(symbols) == times.total_symbols
+        sample = spec.sample_ticks(times.rate)
+        first_symbol = descriptor.start_time + burst["timing"] * sample
+        last_symbol = first_symbol + (times.total_symbols - 1) * 2 * sample
+        self.transmissions.append(
+            {
+                "carrier": descriptor.carrier,
+                "rate": times.rate,
+                "symbols": symbols,
+                "first_symbol_tick": first_symbol,
+                "amplitude": self.settings["noise_rms"] * 10 ** (burst["esn0_db"] / 20),
+                "frequency": burst["frequency"],
+                "phase": burst["phase"],
+                "payload": payload,
+                "descriptor": descriptor,
+                "modulation": modulation,
+            }
+        )
+        tolerance = self.settings
+        report.update(
+            {
+                "measured": True,
+                "esn0": self.esn0_bounds(burst["esn0_db"]),
+                "frequency": (burst["frequency"] - tolerance["frequency_tolerance"], burst["frequency"] + tolerance["frequency_tolerance"]),
+                "timing": (burst["timing"] - tolerance["timing_tolerance"], burst["timing"] + tolerance["timing_tolerance"]),
+                "last_symbol_tick": descriptor.start_time + (math.ceil(burst["timing"]) + 2 * (times.total_symbols - 1)) * sample,
+                "last_stored_tick": times.sample_end,
+                "latency_limit": burst.get("latency_limit", self.settings["latency_limit"]),
+            }
+        )
+        if spec.STATUS["crc_pass"] in report["statuses"]:
+            report["payload_bytes"] = len(code.payload_bytes(payload))
+            self.expected_payloads.append(
+                {
+                    "carrier": descriptor.carrier,
+                    "tag": descriptor.tag,
+                    "sequence": report["sequence"],
+                    "index": report["index"],
+                    "data": code.payload_bytes(payload),
+                    "optional": len(report["statuses"]) > 1 or bool(self.settings["statistics"]),
+                }
+            )
+
+    def esn0_bounds(self, esn0_db):
+        """Report bounds in dB, clamped to the range of the accuracy target."""
+        tolerance = self.settings["esn0_tolerance_db"]
+        low = min(esn0_db, ESN0_RANGE[1]) - tolerance if esn0_db >= ESN0_RANGE[0] else ESN0_FLOOR
+        return low, max(esn0_db, ESN0_RANGE[0]) + tolerance
+
+    def stream_end(self):
+        ends = [self.frame_start(1)]
+        for entry in self.descriptors:
+            if entry["kind"] == "rate_change" and "descriptor" in entry:
+                ends.append(self.frame_start(entry["frame"]))
+        for burst in self.transmissions:
+            sample = spec.sample_ticks(burst["rate"])
+            last = burst["first_symbol_tick"] + 2 * sample * (len(burst["symbols"]) - 1)
+            ends.append(int(math.ceil(last)) + (spec.window_tail_samples() + 2 * channel.PULSE_HALF_SPAN) * sample)
+        return max(ends) + self.settings["tail_ticks"]
+
+    def build_stream(self):
+        """Every carrier's samples with markers, merged in tick order."""
+        end = self.stream_end()
+        frames = -(-(end - self.frame_reference) // self.frame_period)
+        columns = {"tick": [], "carrier": [], "tuser": [], "i": [], "q": []}
+        for carrier in sorted(self.rate_plan):
+            ticks, users = [], []
+            for frame in range(frames):
+                rate = self.channel_rate(carrier, frame)
+                if frame == 0 and rate == 0:
+                    rate = self.channel_rate(carrier, 1)
+                if rate == 0:
+                    continue
+                count = self.frame_period >> rate
+                frame_ticks = self.frame_start(frame) + (np.arange(count, dtype=np.int64) << rate)
+                user = np.zeros(count, dtype=np.int64)
+                number = (self.settings["first_frame_number"] + frame) & 0xFFFF
+                user[0] = 1 | (number << 1)
+                ticks.append(frame_ticks)
+                users.append(user)
+            ticks = np.concatenate(ticks)
+            users = np.concatenate(users)
+            keep = ticks < end
+            ticks, users = ticks[keep], users[keep]
+            signal = channel.awgn(self.rng, len(ticks), self.settings["noise_rms"])
+            for burst in self.transmissions:
+                if burst["carrier"] == carrier:
+                    self.add_burst(signal, ticks, burst)
+            real, imag = channel.quantize(signal)
+            columns["tick"].append(ticks)
+            columns["carrier"].append(np.full(len(ticks), carrier))
+            columns["tuser"].append(users)
+            columns["i"].append(real)
+            columns["q"].append(imag)
+        if not columns["tick"]:
+            return {name: np.zeros(0, dtype=np.int64) for name in columns}
+        merged = {name: np.concatenate(parts) for name, parts in columns.items()}
+        order = np.lexsort((merged["carrier"], merged["tick"]))
+        return {name: values[order] for name, values in merged.items()}
+
+    def add_burst(self, signal, ticks, burst):
+        sample = spec.sample_ticks(burst["rate"])
+        span = (channel.PULSE_HALF_SPAN + 2) * 2 * sample
+        last = burst["first_symbol_tick"] + 2 * sample * (len(burst["symbols"]) - 1)
+        inside = np.nonzero((ticks >= burst["first_symbol_tick"] - span) & (ticks <= last + span))[0]
+        assert np.all(np.diff(ticks[inside]) == sample), "burst pulse crosses a rate change"
+        first = (burst["first_symbol_tick"] - ticks[inside[0]]) / sample
+        shaped = channel.shape(burst["symbols"], first, len(inside))
+        signal[inside] += channel.impair(shaped, first, burst["amplitude"], burst["frequency"], burst["phase"])
+
+    def register_program(self, registers):
+        settings = self.settings
+        program = registers.program()
+        program.check("ID", 0x5042444D)
+        program.error(0x07FC)
+        program.write("CONTROL", 0)
+        program.write("FRAME_PERIOD", self.frame_period)
+        program.write("SETUP_MARGIN", settings["setup_margin"])
+        program.write("DESC_BASE_LO", settings["desc_base"] & 0xFFFFFFFF)
+        program.write("DESC_BASE_HI", settings["desc_base"] >> 32)
+        program.write("DESC_SIZE_LOG2", settings["desc_log2"])
+        program.write("REPORT_BASE_LO", settings["report_base"] & 0xFFFFFFFF)
+        program.write("REPORT_BASE_HI", settings["report_base"] >> 32)
+        program.write("REPORT_SIZE_LOG2", settings["report_log2"])
+        program.write("ITERATION_LIMIT", settings["iteration_limit"])
+        for entry, values in enumerate(self.uw):
+            program.write("UW_LENGTH", len(values), entry)
+            for word, value in enumerate(modem.uw_words(values)):
+                program.write("UW_SYMBOLS", value, *registers.uw_word_index(entry, word))
+        for table in range(spec.APSK_TABLES):
+            program.write("APSK_RATIO", self.apsk_ratio[table], table)
+            labels = modem.labels_word(self.apsk_labels[table])
+            program.write("APSK_LABELS_LO", labels & 0xFFFFFFFF, table)
+            program.write("APSK_LABELS_HI", labels >> 32, table)
+        program.check("DESC_SIZE_LOG2", settings["desc_log2"])
+        program.check("UW_LENGTH", len(self.uw[-1]), 0xFF, spec.UW_ENTRIES - 1)
+        program.write("IRQ_ENABLE", 0xF)
+        control = registers.field("CONTROL", "ENABLE")
+        if settings["early_stop_disable"]:
+            control |= registers.field("CONTROL", "EARLY_STOP_DISABLE")
+        program.write("CONTROL", control)
+        return program
+
+    def final_program(self, registers, stream):
+        """Register checks after the last report: counters, reference and error bits."""
+        program = registers.program()
+
+        # Clearing ENABLE after a write error may drop the reference, which the map leaves open
+        if self.settings["write_error_index"] < 0:
+            program.check("FRAME_REFERENCE_LO", self.frame_reference & 0xFFFFFFFF)
+            program.check("FRAME_REFERENCE_HI", self.frame_reference >> 32)
+        idle = registers.field("STATUS", "IDLE")
+        errors = 0
+        for name in ("DESC_READ_ERROR", "REPORT_WRITE_ERROR", "FRAME_MISMATCH"):
+            errors |= registers.field("STATUS", name)
+        status = idle
+        if self.settings["read_error_index"] >= 0:
+            status |= registers.field("STATUS", "DESC_READ_ERROR")
+        if self.settings["write_error_index"] >= 0:
+            status |= registers.field("STATUS", "REPORT_WRITE_ERROR")
+        program.check("STATUS", status, idle | errors)
+        program.check("PAGES_IN_USE", 0)
+        exact = all(len(report["statuses"]) == 1 for report in self.expected_reports)
+        if self.settings["write_error_index"] < 0:
+            program.check("REPORTS_DISCARDED", 0)
+        if exact and not self.settings["statistics"] and self.settings["write_error_index"] < 0:
+            for status in range(9):
+                count = sum(report["statuses"] == [status] for report in self.expected_reports)
+                program.check("REPORT_COUNT", count, 0xFFFFFFFF, status)
+        program.check("SAMPLES_DROPPED", self.dropped_samples(stream))
+        return program
+
+    def dropped_samples(self, stream):
+        """Samples of carriers that the accepted rate schedule leaves disabled at their tick."""
+        dropped = 0
+        for carrier in range(spec.NUM_CARRIERS):
+            ticks = stream["tick"][stream["carrier"] == carrier]
+            state = self.timeplan.carriers[carrier]
+            enabled = np.zeros(len(ticks), dtype=bool)
+            for effective, rate in state.changes:
+                enabled[ticks >= effective] = rate != 0
+            dropped += int(np.count_nonzero(~enabled))
+        return dropped
+
+    def write(self, outdir, registers):
+        os.makedirs(outdir, exist_ok=True)
+        settings = self.settings
+        stream = self.build_stream()
+        with open(os.path.join(outdir, "samples.txt"), "w") as handle:
+            for tick, carrier, user, real, imag in zip(
+                stream["tick"], stream["carrier"], stream["tuser"], stream["i"], stream["q"]
+            ):
+                value = ((int(imag) & 0xFFF) << 12) | (int(real) & 0xFFF)
+                handle.write(f"{int(tick):x} {int(carrier)} {int(user):x} {value:06x}\n")
+        with open(os.path.join(outdir, "descriptors.txt"), "w") as handle:
+            for entry in self.descriptors:
+                blob = entry["descriptor"].pack()
+                handle.write(f"{entry['index']} {entry['post_tick']:x} {blob[:16][::-1].hex()} {blob[16:][::-1].hex()}\n")
+        with open(os.path.join(outdir, "expect.txt"), "w") as handle:
+            for report in self.expected_reports:
+                mask = sum(1 << status for status in report["statuses"])
+                line = [
+                    "R",
+                    report["index"],
+                    report["kind"],
+                    f"{mask:x}",
+                    report["carrier"],
+                    report["tag"],
+                    report["sequence"],
+                    report["payload_bytes"],
+                    int(report["measured"]),
+                ]
+                if report["measured"]:
+                    esn0 = [round(value * 256) for value in report["esn0"]]
+                    frequency = [round(value * (1 << 24)) for value in report["frequency"]]
+                    timing = [math.floor(report["timing"][0] * 256), math.ceil(report["timing"][1] * 256)]
+                    line += esn0 + frequency + timing
+                    line += [f"{report['last_symbol_tick']:x}", f"{report['last_stored_tick']:x}", report["latency_limit"]]
+                handle.write(" ".join(str(item) for item in line) + "\n")
+            for payload in self.expected_payloads:
+                data = payload["data"]
+                handle.write(f"P {payload['carrier']} {payload['tag']} {payload['sequence']} {int(payload['optional'])} {len(data)} {data.hex() or '-'}\n")
+        with open(os.path.join(outdir, "apb.txt"), "w") as handle:
+            handle.write(self.register_program(registers).text())
+        with open(os.path.join(outdir, "final.txt"), "w") as handle:
+            handle.write(self.final_program(registers, stream).text())
+        with open(os.path.join(outdir, "regmap.txt"), "w") as handle:
+            handle.write(registers.tb_names())
+        with open(os.path.join(outdir, "config.txt"), "w") as handle:
+            values = {
+                "counter_start": settings["counter_start"],
+                "frame_reference": self.frame_reference,
+                "frame_period": self.frame_period,
+                "channel_delay": settings["channel_delay"],
+                "desc_base": settings["desc_base"],
+                "desc_log2": settings["desc_log2"],
+                "report_base": settings["report_base"],
+                "report_log2": settings["report_log2"],
+                "descriptors": len(self.descriptors),
+                "reports": len(self.expected_reports),
+                "payloads": len(self.expected_payloads),
+                "samples": len(stream["tick"]),
+                "watchdog": settings["watchdog"],
+                "backpressure": settings["backpressure"],
+                "axi_read_latency": settings["axi_read_latency"],
+                "axi_write_latency": settings["axi_write_latency"],
+                "axi_ready_max": settings["axi_ready_max"],
+                "reset_at": settings["reset_at"],
+                "reset_length": settings["reset_length"],
+                "statistics": settings["statistics"],
+                "read_error_index": settings["read_error_index"] + 1,
+                "write_error_index": settings["write_error_index"] + 1,
+                "strict_reset": settings["strict_reset"],
+                "irq_expected": (1 if self.expected_reports else 0)
+                | (2 if settings["read_error_index"] >= 0 else 0)
+                | (4 if settings["write_error_index"] >= 0 else 0),
+                "max_missed": settings["max_missed"],
+                "max_false": settings["max_false"],
+                "seed": settings["seed"],
+            }
+            for name, value in values.items():
+                handle.write(f"{name} {value:x}\n" if isinstance(value, int) else f"{name} {value}\n")
+        summary = {
+            "name": self.definition.get("name"),
+            "descriptors": len(self.descriptors),
+            "reports": len(self.expected_reports),
+            "payloads": len(self.expected_payloads),
+            "samples": len(stream["tick"]),
+            "last_tick": int(stream["tick"][-1]) if len(stream["tick"]) else 0,
+        }
+        with open(os.path.join(outdir, "summary.json"), "w") as handle:
+            json.dump(summary, handle, indent=1)
+        return summary
+
+
+def build(definition, outdir, registers):
+    case = Case(definition)
+    case.build_plan()
+    return case.write(outdir, registers)

@@ -1,0 +1,902 @@
+// Top-level testbench classes
+
+package pbd_tb_pkg;
+
+  typedef longint unsigned u64_t;
+  typedef bit [127:0] word_t;
+
+  function automatic void fail(string message);
+    $display("ERROR: %s", message);
+    $fatal(1);
+  endfunction
+
+  // Key-value files written by the model
+  class KeyValues;
+    u64_t values[string];
+
+    function void load(string path);
+      int handle;
+      string line;
+      string key;
+      u64_t value;
+      handle = $fopen(path, "r");
+      if (handle == 0) fail({"cannot open ", path});
+      while ($fgets(
+          line, handle
+      ) > 0) begin
+        if (line.len() < 2) continue;
+        if ($sscanf(line, "%s %h", key, value) != 2) fail({"cannot parse ", path, ": ", line});
+        values[key] = value;
+      end
+      $fclose(handle);
+    endfunction
+
+    function u64_t get(string key);
+      if (!values.exists(key)) fail({"missing key ", key});
+      return values[key];
+    endfunction
+  endclass
+
+  // APB4 requester
+  class ApbDriver;
+    virtual pbd_tb_apb_if vif;
+    semaphore lock;
+    int unsigned accesses;
+    bit abandoned;
+
+    function new(virtual pbd_tb_apb_if vif);
+      this.vif = vif;
+      lock = new(1);
+    endfunction
+
+    function void idle();
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      vif.paddr <= '0;
+      vif.pwdata <= '0;
+      vif.pstrb <= '0;
+      vif.pprot <= '0;
+    endfunction
+
+    // Run one transfer; with aligned set the caller is already at a clock edge
+    task access (input bit write, input bit [15:0] address, input bit [31:0] wdata,
+                 output bit [31:0] rdata, output bit slverr, input bit aligned = 0);
+      int wait_cycles;
+      lock.get();
+      if (!aligned) @(posedge vif.clk);
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= address;
+      vif.pwdata <= write ? wdata : 32'h0;
+      vif.pstrb <= write ? 4'hf : 4'h0;
+      vif.pprot <= 3'b000;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      wait_cycles = 0;
+      abandoned   = 0;
+      do begin
+        @(posedge vif.clk);
+        wait_cycles++;
+        if (wait_cycles > 1000) fail($sformatf("APB access to %h never completed", address));
+
+        // A link reset ends the transfer without a response
+        if (!vif.rst_n) begin
+          abandoned = 1;
+          break;
+        end
+      end while (!vif.pready);
+
+      // Every access completes in its first access cycle
+      if (!abandoned && wait_cycles != 1)
+        fail($sformatf("APB access to %h took %0d wait states", address, wait_cycles - 1));
+      rdata  = abandoned ? 32'h0 : vif.prdata;
+      slverr = abandoned ? 1'b0 : vif.pslverr;
+      idle();
+      accesses++;
+      lock.put();
+    endtask
+
+    task write(bit [15:0] address, bit [31:0] data, bit aligned = 0);
+      bit [31:0] unused;
+      bit slverr;
+      access (1'b1, address, data, unused, slverr, aligned);
+      if (slverr) fail($sformatf("APB write %h = %h answered with pslverr", address, data));
+    endtask
+
+    task read(bit [15:0] address, output bit [31:0] data, input bit aligned = 0);
+      bit slverr;
+      access (1'b0, address, 32'h0, data, slverr, aligned);
+      if (slverr) fail($sformatf("APB read %h answered with pslverr", address));
+    endtask
+
+    // Play a register program: W addr data, R addr value mask
+    task play(string path);
+      int handle;
+      string line;
+      string operation;
+      bit [31:0] address;
+      bit [31:0] value;
+      bit [31:0] mask;
+      bit [31:0] data;
+      int count;
+      handle = $fopen(path, "r");
+      if (handle == 0) fail({"cannot open ", path});
+      while ($fgets(
+          line, handle
+      ) > 0) begin
+        if (line.len() < 2) continue;
+        void'($sscanf(line, "%s", operation));
+        if (operation == "W") count = $sscanf(line, "W %h %h", address, value);
+        else if (operation == "E") count = $sscanf(line, "E %h", address);
+        else count = $sscanf(line, "R %h %h %h", address, value, mask);
+        if (operation == "W" && count == 2) write(address[15:0], value);
+        else if (operation == "E" && count == 1) begin
+          bit slverr;
+          access (1'b0, address[15:0], 32'h0, data, slverr);
+          if (!slverr || data != 0)
+            fail($sformatf(
+                 "read of undefined address %h gave pslverr %0d data %h", address, slverr, data));
+        end else if (operation == "R" && count == 3) begin
+          read(address[15:0], data);
+          if ((data & mask) != (value & mask))
+            fail($sformatf(
+                 "register %h reads %h, expected %h under mask %h", address, data, value, mask));
+        end else fail({"cannot parse ", path, ": ", line});
+      end
+      $fclose(handle);
+    endtask
+  endclass
+
+  // AXI4 memory slave holding both rings
+  class AxiMemory;
+    virtual pbd_tb_axi_if vif;
+    word_t memory[u64_t];
+    u64_t write_cycle[u64_t];
+    u64_t response_cycle[u64_t];
+    int read_latency;
+    int write_latency;
+    int ready_max;
+    u64_t error_base;
+    u64_t error_limit;
+    u64_t read_low;
+    u64_t read_high;
+    u64_t write_low;
+    u64_t write_high;
+    u64_t cycle;
+    int unsigned read_bursts;
+    int unsigned write_bursts;
+
+    typedef struct {
+      bit [3:0]  id;
+      bit [63:0] address;
+      bit [7:0]  length;
+      bit [2:0]  size;
+      bit [1:0]  burst;
+      u64_t      due;
+    } request_t;
+
+    typedef struct {
+      word_t     data;
+      bit [15:0] strobe;
+      bit        last;
+    } beat_t;
+
+    typedef struct {
+      bit [3:0] id;
+      bit [1:0] response;
+      bit [63:0] first;
+      bit [63:0] last;
+      u64_t due;
+    } response_t;
+
+    request_t write_requests[$];
+    beat_t write_beats[$];
+    response_t responses[$];
+    request_t read_requests[$];
+    int read_beat;
+    int read_gap;
+
+    function new(virtual pbd_tb_axi_if vif, int read_latency, int write_latency, int ready_max);
+      this.vif = vif;
+      this.read_latency = read_latency;
+      this.write_latency = write_latency;
+      this.ready_max = ready_max;
+      error_base = 64'hffff_ffff_ffff_ffff;
+      error_limit = 0;
+      read_low = 0;
+      read_high = 64'hffff_ffff_ffff_ffff;
+      write_low = 0;
+      write_high = 64'hffff_ffff_ffff_ffff;
+      reset();
+    endfunction
+
+    // Drop every transaction in flight, as a link reset does
+    function void reset();
+      write_requests.delete();
+      write_beats.delete();
+      responses.delete();
+      read_requests.delete();
+      read_beat = 0;
+      read_gap  = 0;
+      vif.awready <= 1'b0;
+      vif.wready <= 1'b0;
+      vif.bvalid <= 1'b0;
+      vif.bid <= '0;
+      vif.bresp <= '0;
+      vif.arready <= 1'b0;
+      vif.rvalid <= 1'b0;
+      vif.rid <= '0;
+      vif.rdata <= '0;
+      vif.rresp <= '0;
+      vif.rlast <= 1'b0;
+    endfunction
+
+    function bit ready_now();
+      return ready_max == 0 || $urandom_range(ready_max, 0) == 0;
+    endfunction
+
+    function word_t peek(u64_t address);
+      u64_t key = address >> 4;
+      return memory.exists(key) ? memory[key] : '0;
+    endfunction
+
+    function void poke(u64_t address, word_t data);
+      memory[address>>4] = data;
+    endfunction
+
+    function bit in_error_range(u64_t address);
+      return address >= error_base && address < error_limit;
+    endfunction
+
+    function u64_t beat_address(request_t request, int beat);
+      if (request.burst == 2'b00) return request.address;
+      return request.address + 64'(beat) * 16;
+    endfunction
+
+    function void check_request(request_t request, string channel);
+      u64_t last;
+      if (request.size != 3'd4)
+        fail($sformatf("AXI %s size %0d, the bus is 16 bytes", channel, request.size));
+      if (request.burst != 2'b01) fail($sformatf("AXI %s burst type %0d", channel, request.burst));
+      if (request.address[3:0] != 0)
+        fail($sformatf("AXI %s unaligned %h", channel, request.address));
+      last = request.address + (u64_t'(request.length) + 1) * 16 - 1;
+      if ((last >> 12) != (request.address >> 12))
+        fail($sformatf("AXI %s burst at %h crosses 4 KB", channel, request.address));
+      if (channel == "read" && (request.address < read_low || last >= read_high))
+        fail($sformatf("AXI read at %h outside the descriptor ring", request.address));
+      if (channel == "write" && (request.address < write_low || last >= write_high))
+        fail($sformatf("AXI write at %h outside the report ring", request.address));
+    endfunction
+
+    // Apply a complete write burst
+    function void commit_write();
+      request_t request;
+      response_t response;
+      bit error;
+      request = write_requests.pop_front();
+      error   = 0;
+      for (int beat = 0; beat <= request.length; beat++) begin
+        beat_t data;
+        u64_t  address;
+        word_t merged;
+        data = write_beats.pop_front();
+        address = beat_address(request, beat);
+        if (data.last != (beat == request.length))
+          fail($sformatf("AXI wlast on beat %0d of a %0d-beat burst", beat, request.length + 1));
+        if (in_error_range(address)) begin
+          error = 1;
+          continue;
+        end
+        merged = peek(address);
+        for (int lane = 0; lane < 16; lane++)
+        if (data.strobe[lane]) merged[8*lane+:8] = data.data[8*lane+:8];
+        poke(address, merged);
+        write_cycle[address>>4] = cycle;
+      end
+      response.id = request.id;
+      response.response = error ? 2'b10 : 2'b00;
+      response.first = request.address;
+      response.last = beat_address(request, request.length);
+      response.due = cycle + write_latency;
+      responses.push_back(response);
+      write_bursts++;
+    endfunction
+
+    // Advance every channel by one clock edge
+    function void step(bit in_reset);
+      request_t request;
+      if (in_reset) begin
+        reset();
+        return;
+      end
+
+      // Accept write addresses and data
+      if (vif.awvalid && vif.awready) begin
+        request.id = vif.awid;
+        request.address = vif.awaddr;
+        request.length = vif.awlen;
+        request.size = vif.awsize;
+        request.burst = vif.awburst;
+        request.due = cycle;
+        check_request(request, "write");
+        write_requests.push_back(request);
+      end
+      if (vif.wvalid && vif.wready) begin
+        beat_t beat;
+        beat.data   = vif.wdata;
+        beat.strobe = vif.wstrb;
+        beat.last   = vif.wlast;
+        write_beats.push_back(beat);
+      end
+      while (write_requests.size() > 0 && write_beats.size() > write_requests[0].length)
+      commit_write();
+      vif.awready <= ready_now();
+      vif.wready  <= ready_now();
+
+      // Return write responses in order
+      if (vif.bvalid && vif.bready) begin
+        response_t done;
+        done = responses.pop_front();
+        for (u64_t address = done.first; address <= done.last; address += 16)
+        response_cycle[address>>4] = cycle;
+      end
+      if (responses.size() > 0 && responses[0].due <= cycle && ready_now()) begin
+        vif.bvalid <= 1'b1;
+        vif.bid <= responses[0].id;
+        vif.bresp <= responses[0].response;
+      end else if (!(vif.bvalid && !vif.bready)) begin
+        vif.bvalid <= 1'b0;
+      end
+
+      // Accept read addresses
+      if (vif.arvalid && vif.arready) begin
+        request.id = vif.arid;
+        request.address = vif.araddr;
+        request.length = vif.arlen;
+        request.size = vif.arsize;
+        request.burst = vif.arburst;
+        request.due = cycle + read_latency;
+        check_request(request, "read");
+        read_requests.push_back(request);
+        read_bursts++;
+      end
+      vif.arready <= ready_now();
+
+      // Return read data in order with random gaps
+      if (vif.rvalid && !vif.rready) return;
+      if (vif.rvalid && vif.rready) begin
+        if (read_beat == read_requests[0].length) begin
+          void'(read_requests.pop_front());
+          read_beat = 0;
+        end else read_beat++;
+      end
+      if (read_requests.size() > 0 && read_requests[0].due <= cycle && ready_now()) begin
+        u64_t address;
+        address = beat_address(read_requests[0], read_beat);
+        vif.rvalid <= 1'b1;
+        vif.rid <= read_requests[0].id;
+        vif.rdata <= peek(address);
+        vif.rresp <= in_error_range(address) ? 2'b10 : 2'b00;
+        vif.rlast <= read_beat == read_requests[0].length;
+      end else begin
+        vif.rvalid <= 1'b0;
+        vif.rlast  <= 1'b0;
+      end
+    endfunction
+  endclass
+
+  // Channelizer: plays the sample file, one sample a cycle at most
+  class SampleDriver;
+    virtual pbd_tb_sample_if vif;
+    int handle;
+    u64_t channel_delay;
+    bit have_next;
+    bit presenting;
+    u64_t next_tick;
+    int next_carrier;
+    bit [16:0] next_user;
+    bit [23:0] next_data;
+    u64_t accepted;
+    u64_t stall_cycles;
+    u64_t max_lag;
+    u64_t watched[u64_t];
+    u64_t accept_cycle[u64_t];
+    bit finished;
+
+    function new(virtual pbd_tb_sample_if vif);
+      this.vif = vif;
+      handle   = 0;
+      finished = 1;
+      reset();
+    endfunction
+
+    function void open(string path, u64_t channel_delay);
+      if (handle != 0) $fclose(handle);
+      handle = $fopen(path, "r");
+      if (handle == 0) fail({"cannot open ", path});
+      this.channel_delay = channel_delay;
+      finished = 0;
+      have_next = 0;
+      presenting = 0;
+      accepted = 0;
+      watched.delete();
+      accept_cycle.delete();
+      read_next();
+    endfunction
+
+    function void close();
+      if (handle != 0) $fclose(handle);
+      handle = 0;
+      finished = 1;
+      have_next = 0;
+    endfunction
+
+    function void reset();
+      presenting = 0;
+      vif.tvalid <= 1'b0;
+      vif.tdata <= '0;
+      vif.tid <= '0;
+      vif.tuser <= '0;
+    endfunction
+
+    static function u64_t key(int carrier, u64_t tick);
+      return (tick << 3) | u64_t'(carrier);
+    endfunction
+
+    function void watch(int carrier, u64_t tick);
+      watched[key(carrier, tick)] = 1;
+    endfunction
+
+    function void read_next();
+      string line;
+      int carrier;
+      have_next = 0;
+      if (handle == 0) return;
+      if ($fgets(line, handle) <= 0) begin
+        finished = 1;
+        return;
+      end
+      if ($sscanf(line, "%h %d %h %h", next_tick, next_carrier, next_user, next_data) != 4)
+        fail({"cannot parse sample line ", line});
+      have_next = 1;
+    endfunction
+
+    // One clock edge: retire an accepted sample, then offer the next one when due
+    function void step(u64_t cycle, u64_t sample_count, bit in_reset);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (presenting && vif.tvalid && vif.tready) begin
+        u64_t sample_key;
+        sample_key = key(next_carrier, next_tick);
+        if (watched.exists(sample_key)) accept_cycle[sample_key] = cycle;
+        if (sample_count - next_tick > max_lag) max_lag = sample_count - next_tick;
+        accepted++;
+        presenting = 0;
+        read_next();
+      end else if (presenting) stall_cycles++;
+      if (!presenting && have_next && sample_count >= next_tick + channel_delay) begin
+        presenting = 1;
+        vif.tvalid <= 1'b1;
+        vif.tdata <= next_data;
+        vif.tid <= 3'(next_carrier);
+        vif.tuser <= next_user;
+      end else if (!presenting) begin
+        vif.tvalid <= 1'b0;
+      end
+    endfunction
+
+    function bit done();
+      return finished && !presenting;
+    endfunction
+  endclass
+
+  typedef struct {
+    int carrier;
+    int unsigned tag;
+    int unsigned sequence_number;
+    byte unsigned data[$];
+    u64_t cycle;
+  } packet_t;
+
+  // Payload stream receiver with random back-pressure
+  class PayloadSink;
+    virtual pbd_tb_payload_if vif;
+    int backpressure;
+    mailbox #(packet_t) packets;
+    packet_t current;
+    bit open;
+
+    function new(virtual pbd_tb_payload_if vif, int backpressure);
+      this.vif = vif;
+      this.backpressure = backpressure;
+      packets = new();
+      reset();
+    endfunction
+
+    function void reset();
+      open = 0;
+      current.data.delete();
+      vif.tready <= 1'b0;
+    endfunction
+
+    function void step(u64_t cycle, bit in_reset);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      if (vif.tvalid && vif.tready) begin
+        int bytes;
+        if (!open) begin
+          current.carrier = vif.tid;
+          current.tag = vif.tuser[15:0];
+          current.sequence_number = vif.tuser[31:16];
+          current.data.delete();
+          open = 1;
+        end else if (current.carrier != vif.tid || current.tag != vif.tuser[15:0] ||
+                     current.sequence_number != vif.tuser[31:16])
+          fail("payload tid or tuser changed inside a packet");
+        bytes = 0;
+        for (int lane = 0; lane < 8; lane++) if (vif.tkeep[lane]) bytes = lane + 1;
+        if (vif.tkeep != 8'((16'h1 << bytes) - 1))
+          fail($sformatf("tkeep %b not contiguous", vif.tkeep));
+        if (!vif.tlast && vif.tkeep != 8'hff) fail("partial tkeep before tlast");
+        for (int lane = 0; lane < bytes; lane++) current.data.push_back(vif.tdata[8*lane+:8]);
+        if (vif.tlast) begin
+          current.cycle = cycle;
+          void'(packets.try_put(current));
+          open = 0;
+        end
+      end
+      vif.tready <= backpressure == 0 || $urandom_range(99, 0) >= backpressure;
+    endfunction
+  endclass
+
+  typedef struct {
+    int index;
+    int kind;
+    int unsigned status_mask;
+    int carrier;
+    int unsigned tag;
+    int sequence_number;
+    int payload_bytes;
+    bit measured;
+    int esn0_low;
+    int esn0_high;
+    longint frequency_low;
+    longint frequency_high;
+    int timing_low;
+    int timing_high;
+    u64_t last_symbol_tick;
+    u64_t last_stored_tick;
+    int latency_limit;
+    bit seen;
+  } expected_report_t;
+
+  typedef struct {
+    int carrier;
+    int unsigned tag;
+    int unsigned sequence_number;
+    bit optional;
+    byte unsigned data[$];
+  } expected_payload_t;
+
+  // Checks reports and payloads against the model
+  class Scoreboard;
+    expected_report_t reports[int];
+    expected_payload_t payloads[8][$];
+    int burst_order[8][$];
+    int rejection_order[$];
+    int received_reports;
+    int received_payloads;
+    int mandatory_payloads;
+    u64_t latency_max;
+    u64_t latency_sum;
+    int latency_count;
+    int unsigned latency_field_max;
+    int errors;
+    bit statistics;
+    u64_t counter_start;
+    int missed;
+    int false_detections;
+    int bound_misses;
+
+    function void load(string path);
+      int handle;
+      string line;
+      string kind;
+      expected_report_t report;
+      expected_payload_t payload;
+      reports.delete();
+      foreach (payloads[carrier]) begin
+        payloads[carrier].delete();
+        burst_order[carrier].delete();
+      end
+      rejection_order.delete();
+      received_reports = 0;
+      received_payloads = 0;
+      mandatory_payloads = 0;
+      handle = $fopen(path, "r");
+      if (handle == 0) fail({"cannot open ", path});
+      while ($fgets(
+          line, handle
+      ) > 0) begin
+        if (line.len() < 2) continue;
+        void'($sscanf(line, "%s", kind));
+        if (kind == "R") begin
+          int fields;
+          report = '{default: 0};
+          fields = $sscanf(
+              line,
+              "R %d %d %h %d %d %d %d %d",
+              report.index,
+              report.kind,
+              report.status_mask,
+              report.carrier,
+              report.tag,
+              report.sequence_number,
+              report.payload_bytes,
+              report.measured
+          );
+          if (fields == 8 && report.measured)
+            fields = $sscanf(
+                line,
+                "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+                report.index,
+                report.kind,
+                report.status_mask,
+                report.carrier,
+                report.tag,
+                report.sequence_number,
+                report.payload_bytes,
+                report.measured,
+                report.esn0_low,
+                report.esn0_high,
+                report.frequency_low,
+                report.frequency_high,
+                report.timing_low,
+                report.timing_high,
+                report.last_symbol_tick,
+                report.last_stored_tick,
+                report.latency_limit
+            );
+          if (fields != (report.measured ? 17 : 8)) fail({"cannot parse expectation ", line});
+          reports[report.index] = report;
+          if (report.sequence_number >= 0) burst_order[report.carrier].push_back(report.index);
+          else rejection_order.push_back(report.index);
+        end else if (kind == "P") begin
+          string hex;
+          int count;
+          int optional;
+          if ($sscanf(
+                  line,
+                  "P %d %d %d %d %d %s",
+                  payload.carrier,
+                  payload.tag,
+                  payload.sequence_number,
+                  optional,
+                  count,
+                  hex
+              ) != 6)
+            fail({"cannot parse expectation ", line});
+          payload.optional = optional[0];
+          payload.data.delete();
+          for (int index = 0; index < count; index++) begin
+            bit [7:0] value;
+            void'($sscanf(hex.substr(2 * index, 2 * index + 1), "%h", value));
+            payload.data.push_back(value);
+          end
+          if (!payload.optional) mandatory_payloads++;
+          payloads[payload.carrier].push_back(payload);
+        end else fail({"cannot parse expectation ", line});
+      end
+      $fclose(handle);
+    endfunction
+
+    function void check_field(string name, longint value, longint low, longint high,
+                              expected_report_t report);
+      if (statistics) begin
+        $display("STAT report %0d %s %0d expected %0d", report.index, name, value,
+                 (low + high) / 2);
+        if (value < low || value > high) bound_misses++;
+      end else if (value < low || value > high) begin
+        $display("ERROR: report %0d %s %0d outside [%0d, %0d]", report.index, name, value, low,
+                 high);
+        errors++;
+      end
+    endfunction
+
+    // Check one report from the ring; cycles give the verdict and the watched samples
+    function void check_report(bit [255:0] raw, u64_t verdict_cycle, SampleDriver samples);
+      int kind = raw[7:0];
+      int status = raw[15:8];
+      int carrier = raw[23:16];
+      int iterations = raw[31:24];
+      int unsigned tag = raw[47:32];
+      int unsigned sequence_number = raw[63:48];
+      int index = raw[95:64];
+      int esn0 = $signed(raw[111:96]);
+      int unsigned uw_metric = raw[127:112];
+      longint frequency = $signed(raw[159:128]);
+      int timing = $signed(raw[191:160]);
+      int unsigned latency = raw[223:192];
+      int unsigned payload_bytes = raw[239:224];
+      expected_report_t expected;
+
+      received_reports++;
+      if (latency > latency_field_max) latency_field_max = latency;
+      $display(
+          "[%0d] report %0d type %0d status %0d carrier %0d tag %h seq %0d iter %0d esn0 %0d uw %0d freq %0d timing %0d latency %0d bytes %0d",
+          verdict_cycle, index, kind, status, carrier, tag, sequence_number, iterations, esn0,
+          uw_metric, frequency, timing, latency, payload_bytes);
+      if (!reports.exists(index)) fail($sformatf("report for unknown descriptor %0d", index));
+      expected = reports[index];
+      if (expected.seen) fail($sformatf("second report for descriptor %0d", index));
+      reports[index].seen = 1;
+      if (kind != expected.kind || carrier != expected.carrier || tag != expected.tag)
+        fail($sformatf(
+             "report %0d identifies type %0d carrier %0d tag %h, expected %0d %0d %h",
+             index,
+             kind,
+             carrier,
+             tag,
+             expected.kind,
+             expected.carrier,
+             expected.tag
+             ));
+      // Count acquisition outcomes in statistics runs, fail on them otherwise
+      if (statistics && expected.status_mask[0] && status == 2) missed++;
+      else if (statistics && expected.status_mask == 32'h4 && status <= 1) false_detections++;
+      else if (status > 31 || !expected.status_mask[status])
+        fail($sformatf(
+             "report %0d status %0d, expected mask %b", index, status, expected.status_mask));
+      if (raw[255:240] != 0) fail($sformatf("report %0d reserved bytes not zero", index));
+
+      // Check per-carrier order of burst outcomes and the order of rejections
+      if (expected.sequence_number >= 0) begin
+        if (burst_order[carrier].size() == 0 || burst_order[carrier][0] != index)
+          fail($sformatf("report %0d out of sequence order on carrier %0d", index, carrier));
+        void'(burst_order[carrier].pop_front());
+        if (sequence_number != expected.sequence_number)
+          fail($sformatf(
+               "report %0d sequence number %0d, expected %0d",
+               index,
+               sequence_number,
+               expected.sequence_number
+               ));
+      end else begin
+        if (rejection_order.size() == 0 || rejection_order[0] != index)
+          fail($sformatf("rejection %0d out of descriptor order", index));
+        void'(rejection_order.pop_front());
+      end
+
+      // Check decoded results against the model's bounds
+      if (status <= 1) begin
+        if (iterations < 1 || iterations > 10)
+          fail($sformatf("report %0d iterations %0d", index, iterations));
+        if (expected.measured) begin
+          check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
+          check_field("frequency", frequency, expected.frequency_low, expected.frequency_high,
+                      expected);
+          check_field("timing", timing, expected.timing_low, expected.timing_high, expected);
+          check_latency(expected, verdict_cycle, latency, samples);
+        end
+        if (uw_metric == 0) fail($sformatf("report %0d detected with UW metric 0", index));
+      end else if (status != 4 && raw[223:96] != 0)
+        fail($sformatf("report %0d status %0d has measurements", index, status));
+      if (status == 0 && expected.payload_bytes != 0 && payload_bytes != expected.payload_bytes)
+        fail($sformatf(
+             "report %0d payload bytes %0d, expected %0d",
+             index,
+             payload_bytes,
+             expected.payload_bytes
+             ));
+      if (status != 0 && payload_bytes != 0)
+        fail($sformatf("report %0d status %0d with payload bytes %0d", index, status, payload_bytes
+             ));
+      if (errors != 0) fail($sformatf("report %0d outside the model's bounds", index));
+    endfunction
+
+    function void check_latency(expected_report_t expected, u64_t verdict_cycle,
+                                int unsigned reported, SampleDriver samples);
+      u64_t symbol_key;
+      u64_t stamp_cycle;
+      u64_t measured;
+      symbol_key = SampleDriver::key(expected.carrier, expected.last_symbol_tick);
+      if (!samples.accept_cycle.exists(symbol_key))
+        fail($sformatf("report %0d before its last symbol was sent", expected.index));
+      measured = verdict_cycle - samples.accept_cycle[symbol_key];
+      $display("  latency from last symbol %0d cycles (limit %0d)", measured,
+               expected.latency_limit);
+      if (measured > u64_t'(expected.latency_limit))
+        fail($sformatf(
+             "report %0d verdict %0d cycles after its last symbol, limit %0d",
+             expected.index,
+             measured,
+             expected.latency_limit
+             ));
+      // Bound the report's own field by the time from the last stored sample's stamp, since
+      // the instance counts from the stamp, which is earlier than the input cycle. A verdict
+      // that comes before that sample is expected to report zero.
+      stamp_cycle = expected.last_stored_tick - counter_start;
+      if (verdict_cycle < stamp_cycle) begin
+        if (reported != 0)
+          fail($sformatf(
+               "report %0d latency field %0d for a verdict before the last stored sample",
+               expected.index,
+               reported
+               ));
+      end else if (u64_t'(reported) > verdict_cycle - stamp_cycle)
+        fail($sformatf(
+             "report %0d latency field %0d exceeds %0d cycles from the last stored sample",
+             expected.index,
+             reported,
+             verdict_cycle - stamp_cycle
+             ));
+      if (measured > latency_max) latency_max = measured;
+      latency_sum += measured;
+      latency_count++;
+    endfunction
+
+    function void check_packet(packet_t packet);
+      expected_payload_t expected;
+      received_payloads++;
+      $display("[%0d] payload carrier %0d tag %h seq %0d bytes %0d", packet.cycle, packet.carrier,
+               packet.tag, packet.sequence_number, packet.data.size());
+      forever begin
+        if (payloads[packet.carrier].size() == 0)
+          fail($sformatf(
+               "unexpected payload on carrier %0d seq %0d", packet.carrier, packet.sequence_number
+               ));
+        expected = payloads[packet.carrier][0];
+        if (expected.optional && expected.sequence_number != packet.sequence_number) begin
+          void'(payloads[packet.carrier].pop_front());
+          continue;
+        end
+        break;
+      end
+      void'(payloads[packet.carrier].pop_front());
+      if (expected.tag != packet.tag || expected.sequence_number != packet.sequence_number)
+        fail($sformatf(
+             "payload on carrier %0d is tag %h seq %0d, expected tag %h seq %0d",
+             packet.carrier,
+             packet.tag,
+             packet.sequence_number,
+             expected.tag,
+             expected.sequence_number
+             ));
+      if (expected.data.size() != packet.data.size())
+        fail($sformatf(
+             "payload seq %0d has %0d bytes, expected %0d",
+             packet.sequence_number,
+             packet.data.size(),
+             expected.data.size()
+             ));
+      foreach (expected.data[index])
+      if (expected.data[index] != packet.data[index])
+        fail($sformatf(
+             "payload seq %0d byte %0d is %h, expected %h",
+             packet.sequence_number,
+             index,
+             packet.data[index],
+             expected.data[index]
+             ));
+      if (!expected.optional) mandatory_payloads--;
+    endfunction
+
+    function bit complete();
+      return received_reports == reports.size() && mandatory_payloads == 0;
+    endfunction
+
+    function void summary();
+      $display("scoreboard: %0d reports, %0d payloads, latency max %0d mean %0d cycles",
+               received_reports, received_payloads, latency_max,
+               latency_count ? latency_sum / u64_t'(latency_count) : 0);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,534 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+`ifndef PBD_TB_DUT
+`define PBD_TB_DUT pbd_top
+`endif
+
+module pbd_top_tb;
+  import pbd_tb_pkg::*;
+
+  localparam word_t POISON_WORD = {4{32'ha5a5_a5a5}};
+  localparam int DRAIN_CYCLES = 3000;
+
+  logic clk;
+  logic rst_n;
+  logic reset_settled;
+  logic strict_reset;
+  logic quiet;
+  logic [63:0] sample_count;
+  logic frame_pulse;
+  logic debug_event_in;
+  logic debug_event_out;
+  logic irq;
+  u64_t cycle;
+
+  pbd_tb_apb_if apb_if (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quiet(quiet)
+  );
+  pbd_tb_axi_if axi_if (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quiet(quiet)
+  );
+  pbd_tb_sample_if sample_if (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quiet(quiet)
+  );
+  pbd_tb_payload_if payload_if (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quiet(quiet)
+  );
+
+
+  `PBD_TB_DUT dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .s_axis_sample_tvalid(sample_if.tvalid),
+      .s_axis_sample_tready(sample_if.tready),
+      .s_axis_sample_tdata(sample_if.tdata),
+      .s_axis_sample_tid(sample_if.tid),
+      .s_axis_sample_tuser(sample_if.tuser),
+      .i_sample_count(sample_count),
+      .i_frame_pulse(frame_pulse),
+      .m_axi_awvalid(axi_if.awvalid),
+      .m_axi_awready(axi_if.awready),
+      .m_axi_awid(axi_if.awid),
+      .m_axi_awaddr(axi_if.awaddr),
+      .m_axi_awlen(axi_if.awlen),
+      .m_axi_awsize(axi_if.awsize),
+      .m_axi_awburst(axi_if.awburst),
+      .m_axi_awlock(),
+      .m_axi_awcache(),
+      .m_axi_awprot(),
+      .m_axi_awqos(),
+      .m_axi_wvalid(axi_if.wvalid),
+      .m_axi_wready(axi_if.wready),
+      .m_axi_wdata(axi_if.wdata),
+      .m_axi_wstrb(axi_if.wstrb),
+      .m_axi_wlast(axi_if.wlast),
+      .m_axi_bvalid(axi_if.bvalid),
+      .m_axi_bready(axi_if.bready),
+      .m_axi_bid(axi_if.bid),
+      .m_axi_bresp(axi_if.bresp),
+      .m_axi_arvalid(axi_if.arvalid),
+      .m_axi_arready(axi_if.arready),
+      .m_axi_arid(axi_if.arid),
+      .m_axi_araddr(axi_if.araddr),
+      .m_axi_arlen(axi_if.arlen),
+      .m_axi_arsize(axi_if.arsize),
+      .m_axi_arburst(axi_if.arburst),
+      .m_axi_arlock(),
+      .m_axi_arcache(),
+      .m_axi_arprot(),
+      .m_axi_arqos(),
+      .m_axi_rvalid(axi_if.rvalid),
+      .m_axi_rready(axi_if.rready),
+      .m_axi_rid(axi_if.rid),
+      .m_axi_rdata(axi_if.rdata),
+      .m_axi_rresp(axi_if.rresp),
+      .m_axi_rlast(axi_if.rlast),
+      .m_axis_payload_tvalid(payload_if.tvalid),
+      .m_axis_payload_tready(payload_if.tready),
+      .m_axis_payload_tdata(payload_if.tdata),
+      .m_axis_payload_tkeep(payload_if.tkeep),
+      .m_axis_payload_tlast(payload_if.tlast),
+      .m_axis_payload_tid(payload_if.tid),
+      .m_axis_payload_tuser(payload_if.tuser),
+      .s_apb_psel(apb_if.psel),
+      .s_apb_penable(apb_if.penable),
+      .s_apb_pwrite(apb_if.pwrite),
+      .s_apb_paddr(apb_if.paddr),
+      .s_apb_pwdata(apb_if.pwdata),
+      .s_apb_pstrb(apb_if.pstrb),
+      .s_apb_pprot(apb_if.pprot),
+      .s_apb_pready(apb_if.pready),
+      .s_apb_prdata(apb_if.prdata),
+      .s_apb_pslverr(apb_if.pslverr),
+      .o_irq(irq),
+      .i_debug_event(debug_event_in),
+      .o_debug_event(debug_event_out)
+  );
+
+  // Check the interrupt and debug outputs in reset
+  property p_quiet_in_reset;
+    @(posedge clk) quiet |-> !irq && !debug_event_out;
+  endproperty
+  assert property (p_quiet_in_reset)
+  else begin
+    $display("ERROR: o_irq or o_debug_event high in reset");
+    $fatal(1);
+  end
+
+  KeyValues config_values;
+  KeyValues registers;
+  ApbDriver apb;
+  AxiMemory memory;
+  SampleDriver samples;
+  PayloadSink sink;
+  Scoreboard scoreboard;
+  string case_dir;
+  int phase;
+  bit stream_started;
+  u64_t frame_reference;
+  u64_t frame_period;
+  u64_t report_consumer;
+
+  // Require quiet outputs from the second reset cycle on, or from the first cycle of a
+  // mid-traffic reset in strict cases. A registered output still shows its old value in the
+  // first cycle of a synchronous reset, and a random one at power-up.
+  always @(posedge clk) reset_settled <= !rst_n;
+  assign quiet = !rst_n && (strict_reset || reset_settled);
+
+  // Generate clock
+  initial begin
+    clk = 1'b0;
+    forever #0.833 clk = ~clk;
+  end
+
+  // Advance time, frame pulses and the link models once a cycle
+  always @(posedge clk) begin
+    longint offset;
+    cycle <= cycle + 1;
+    sample_count <= sample_count + 1;
+    offset = longint'(sample_count + 1 - frame_reference);
+    frame_pulse <= frame_period != 0 && offset % longint'(frame_period) == 0;
+    if (memory != null) begin
+      memory.cycle = cycle;
+      memory.step(!rst_n);
+      samples.step(cycle, sample_count, !rst_n);
+      sink.step(cycle, !rst_n);
+      if (rst_n && stream_started && sample_if.tvalid && !sample_if.tready)
+        fail($sformatf("sample tready low at cycle %0d outside reset", cycle));
+    end
+  end
+
+  function automatic bit aborted(int own_phase);
+    return phase != own_phase;
+  endfunction
+
+  function automatic string case_file(string name);
+    return {case_dir, "/", name};
+  endfunction
+
+  // Write descriptors into their ring slots and publish them
+  task automatic post_descriptors(u64_t base, int log2_size, int own_phase);
+    int handle;
+    string line;
+    int index;
+    u64_t post_tick;
+    u64_t slot;
+    word_t low;
+    word_t high;
+    bit [31:0] consumer;
+    handle = $fopen(case_file("descriptors.txt"), "r");
+    if (handle == 0) fail("cannot open descriptors.txt");
+    forever begin
+      if ($fgets(line, handle) <= 0 || aborted(own_phase)) break;
+      if ($sscanf(line, "%d %h %h %h", index, post_tick, low, high) != 4)
+        fail({"cannot parse descriptor ", line});
+      while (sample_count < post_tick) @(posedge clk);
+
+      // Wait for a free slot
+      apb.read(16'(registers.get("DESC_CONSUMER")), consumer);
+      while (index - int'(consumer) >= (1 << log2_size)) begin
+        if (aborted(own_phase)) break;
+        repeat (64) @(posedge clk);
+        apb.read(16'(registers.get("DESC_CONSUMER")), consumer);
+      end
+      if (aborted(own_phase)) break;
+
+      // Place and publish
+      slot = base + u64_t'(index % (1 << log2_size)) * 32;
+      if (index + 1 == int'(config_values.get("read_error_index"))) begin
+        memory.error_base  = slot;
+        memory.error_limit = slot + 32;
+      end
+      memory.poke(slot, low);
+      memory.poke(slot + 16, high);
+      apb.write(16'(registers.get("DESC_PRODUCER")), 32'(index + 1));
+      $display("[%0d] descriptor %0d posted", cycle, index);
+    end
+    $fclose(handle);
+  endtask
+
+  // Poll the report ring, check each report, then free its slot
+  task automatic collect_reports(u64_t base, int log2_size, int own_phase);
+    bit [31:0] producer;
+    u64_t slot;
+    bit [255:0] raw;
+    bit responded;
+    forever begin
+      repeat (100) @(posedge clk);
+      if (aborted(own_phase)) break;
+      apb.read(16'(registers.get("REPORT_PRODUCER")), producer);
+      if (u64_t'(producer - 32'(report_consumer)) > (1 << log2_size))
+        fail($sformatf("report producer %0d runs ahead of consumer %0d", producer, report_consumer
+             ));
+      while (32'(report_consumer) != producer) begin
+        if (aborted(own_phase)) break;
+        slot = base + u64_t'(report_consumer % (1 << log2_size)) * 32;
+        raw  = {memory.peek(slot + 16), memory.peek(slot)};
+        if (raw[127:0] == POISON_WORD || raw[255:128] == POISON_WORD)
+          fail($sformatf("report %0d published before its data was written", report_consumer));
+        responded = memory.response_cycle.exists(slot >> 4);
+        responded &= memory.response_cycle.exists((slot + 16) >> 4);
+        if (!responded)
+          fail($sformatf("report %0d published before its write response", report_consumer));
+        scoreboard.check_report(raw, memory.write_cycle[slot>>4], samples);
+
+        // Poison the slot again and free it
+        memory.poke(slot, POISON_WORD);
+        memory.poke(slot + 16, POISON_WORD);
+        memory.response_cycle.delete(slot >> 4);
+        memory.response_cycle.delete((slot + 16) >> 4);
+        report_consumer++;
+        apb.write(16'(registers.get("REPORT_CONSUMER")), 32'(report_consumer));
+      end
+    end
+  endtask
+
+  // Check payload packets as they arrive
+  task automatic collect_payloads(int own_phase);
+    packet_t packet;
+    forever begin
+      if (aborted(own_phase)) break;
+      if (sink.packets.try_get(packet)) scoreboard.check_packet(packet);
+      else @(posedge clk);
+    end
+  endtask
+
+  // Register the samples whose input cycles the latency checks need
+  task automatic watch_samples();
+    foreach (scoreboard.reports[index]) begin
+      if (scoreboard.reports[index].measured) begin
+        samples.watch(scoreboard.reports[index].carrier,
+                      scoreboard.reports[index].last_symbol_tick);
+      end
+    end
+  endtask
+
+  // Run one case folder from configuration to the last report
+  task automatic run_case();
+    u64_t start;
+    bit [31:0] status;
+    int idle_wait;
+    int own_phase;
+    config_values = new();
+    config_values.load(case_file("config.txt"));
+    registers = new();
+    registers.load(case_file("regmap.txt"));
+    scoreboard = new();
+    scoreboard.load(case_file("expect.txt"));
+    scoreboard.statistics = config_values.get("statistics") != 0;
+    scoreboard.counter_start = sample_count - cycle;
+    frame_reference = config_values.get("frame_reference");
+    frame_period = config_values.get("frame_period");
+    report_consumer = 0;
+    stream_started = 0;
+    sink.packets = new();
+    memory.read_low = config_values.get("desc_base");
+    memory.read_high = memory.read_low + (u64_t'(32) << config_values.get("desc_log2"));
+    memory.write_low = config_values.get("report_base");
+    memory.write_high = memory.write_low + (u64_t'(32) << config_values.get("report_log2"));
+    memory.error_base = 64'hffff_ffff_ffff_ffff;
+    memory.error_limit = 0;
+    if (config_values.get("write_error_index") != 0) begin
+      memory.error_base = config_values.get("report_base") +
+          ((config_values.get("write_error_index") - 1) % (1 << config_values.get("report_log2"))) *
+          32;
+      memory.error_limit = memory.error_base + 32;
+    end
+    for (u64_t slot = 0; slot < (1 << config_values.get("report_log2")); slot++) begin
+      memory.poke(config_values.get("report_base") + (slot << 5), POISON_WORD);
+      memory.poke(config_values.get("report_base") + (slot << 5) + 16, POISON_WORD);
+    end
+    $display("[%0d] case %s: %0d descriptors, %0d reports, %0d payloads, %0d samples", cycle,
+             case_dir, config_values.get("descriptors"), config_values.get("reports"),
+             config_values.get("payloads"), config_values.get("samples"));
+
+    // Configure and enable
+    apb.play(case_file("apb.txt"));
+    $display("[%0d] registers programmed with %0d accesses", cycle, apb.accesses);
+    if (sample_count >= frame_reference) fail("configuration ran past the first frame pulse");
+    samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
+    watch_samples();
+    stream_started = 1;
+
+    // Run traffic until every report and payload is in
+    start = cycle;
+    own_phase = phase;
+    fork
+      post_descriptors(config_values.get("desc_base"), int'(config_values.get("desc_log2")),
+                       own_phase);
+      collect_reports(config_values.get("report_base"), int'(config_values.get("report_log2")),
+                      own_phase);
+      collect_payloads(own_phase);
+    join_none
+    forever begin
+      if (aborted(own_phase) || (scoreboard.complete() && samples.done())) break;
+      repeat (1000) @(posedge clk);
+      if (cycle - start > config_values.get("watchdog"))
+        fail($sformatf(
+             "watchdog: %0d of %0d reports, %0d payloads, %0d samples sent",
+             scoreboard.received_reports,
+             scoreboard.reports.size(),
+             scoreboard.received_payloads,
+             samples.accepted
+             ));
+      if ((cycle - start) % 20000 < 1000)
+        $display(
+            "[%0d] progress: %0d samples, %0d reports, %0d payloads",
+            cycle,
+            samples.accepted,
+            scoreboard.received_reports,
+            scoreboard.received_payloads
+        );
+    end
+    if (aborted(own_phase)) return;
+
+    // Drain and check that nothing more arrives and the instance goes idle
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    if (config_values.get("write_error_index") != 0) check_write_error();
+    idle_wait = 0;
+    do begin
+      apb.read(16'(registers.get("STATUS")), status);
+      idle_wait++;
+      if (idle_wait > 100)
+        fail($sformatf("STATUS.IDLE never set after the last report, STATUS %h", status));
+      repeat (100) @(posedge clk);
+    end while ((status & 32'(registers.get(
+        "STATUS_IDLE"
+    ))) == 0);
+    phase++;
+    repeat (200) @(posedge clk);
+    if (sink.packets.num() != 0 || sink.open) fail("payload after the last expected one");
+
+    // Check counters, error bits, the latency statistic and the interrupt
+    apb.play(case_file("final.txt"));
+    apb.read(16'(registers.get("MAX_LATENCY")), status);
+    if (status != scoreboard.latency_field_max)
+      fail($sformatf(
+           "MAX_LATENCY %0d, largest report field %0d", status, scoreboard.latency_field_max));
+    apb.read(16'(registers.get("IRQ_STATUS")), status);
+    if (status != 32'(config_values.get("irq_expected")))
+      fail($sformatf(
+           "IRQ_STATUS %h at the end, expected %h", status, config_values.get("irq_expected")));
+    if (irq != (status != 0)) fail($sformatf("o_irq %0d with IRQ_STATUS %h enabled", irq, status));
+    apb.write(16'(registers.get("IRQ_STATUS")), status);
+    repeat (3) @(posedge clk);
+    if (irq) fail("o_irq still high after IRQ_STATUS was cleared");
+    $display("[%0d] final register checks done", cycle);
+    scoreboard.summary();
+    if (scoreboard.statistics) begin
+      $display("statistics: %0d missed, %0d false detections, %0d reports outside bounds",
+               scoreboard.missed, scoreboard.false_detections, scoreboard.bound_misses);
+      if (scoreboard.missed > int'(config_values.get("max_missed")))
+        fail($sformatf(
+             "%0d missed bursts, at most %0d allowed",
+             scoreboard.missed,
+             config_values.get(
+                 "max_missed"
+             )
+             ));
+      if (scoreboard.false_detections > int'(config_values.get("max_false")))
+        fail($sformatf(
+             "%0d false detections, at most %0d allowed",
+             scoreboard.false_detections,
+             config_values.get(
+                 "max_false"
+             )
+             ));
+    end
+    $display("channelizer: %0d samples, max lag %0d cycles, %0d stall cycles", samples.accepted,
+             samples.max_lag, samples.stall_cycles);
+    $display("memory: %0d read bursts, %0d write bursts", memory.read_bursts, memory.write_bursts);
+  endtask
+
+  // Wait for the report write error, then disable and check what was discarded
+  task automatic check_write_error();
+    bit [31:0] status;
+    bit [31:0] consumer;
+    bit [31:0] producer;
+    bit [31:0] discarded;
+    int polls;
+    polls = 0;
+    do begin
+      apb.read(16'(registers.get("STATUS")), status);
+      polls++;
+      if (polls > 200) fail("STATUS.REPORT_WRITE_ERROR never set");
+      repeat (100) @(posedge clk);
+    end while ((status & 32'(registers.get(
+        "STATUS_REPORT_WRITE_ERROR_MASK"
+    ))) == 0);
+    apb.write(16'(registers.get("CONTROL")), 32'h0);
+    polls = 0;
+    do begin
+      apb.read(16'(registers.get("STATUS")), status);
+      polls++;
+      if (polls > 2000)
+        fail($sformatf("STATUS.IDLE never set after ENABLE was cleared, STATUS %h", status));
+      repeat (100) @(posedge clk);
+    end while ((status & 32'(registers.get(
+        "STATUS_IDLE"
+    ))) == 0);
+    apb.read(16'(registers.get("REPORT_PRODUCER")), producer);
+    apb.read(16'(registers.get("DESC_CONSUMER")), consumer);
+    apb.read(16'(registers.get("REPORTS_DISCARDED")), discarded);
+    $display("[%0d] write error: producer %0d, fetched %0d, discarded %0d", cycle, producer,
+             consumer, discarded);
+    if (producer != 32'(config_values.get("write_error_index") - 1))
+      fail($sformatf("REPORT_PRODUCER %0d moved past the failed report", producer));
+    if (discarded + producer + 1 < consumer || discarded + producer > consumer)
+      fail($sformatf(
+           "%0d reports discarded of %0d fetched and %0d published", discarded, consumer, producer
+           ));
+  endtask
+
+  // Reset the instance and every link model, then access APB in the first cycle after it
+  task automatic reset_in_traffic(int length);
+    bit [31:0] value;
+    strict_reset = config_values.get("strict_reset") != 0;
+    phase++;
+    stream_started = 0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    samples.close();
+    rst_n <= 1'b1;
+    apb.read(16'(registers.get("ID")), value, 1'b1);
+    if (value != 32'h5042_444d)
+      fail($sformatf("ID reads %h in the first cycle after reset", value));
+    apb.read(16'(registers.get("DESC_CONSUMER")), value);
+    if (value != 0) fail($sformatf("DESC_CONSUMER reads %0d after reset", value));
+    apb.read(16'(registers.get("REPORT_PRODUCER")), value);
+    if (value != 0) fail($sformatf("REPORT_PRODUCER reads %0d after reset", value));
+    $display("[%0d] reset done, first-cycle APB access completed", cycle);
+  endtask
+
+  initial begin
+    string root;
+    string name;
+    u64_t reset_at;
+    bit [31:0] value;
+    if (!$value$plusargs("cases=%s", root)) fail("no +cases folder given");
+    if (!$value$plusargs("case=%s", name)) fail("no +case given");
+    case_dir = {root, "/", name};
+    config_values = new();
+    config_values.load(case_file("config.txt"));
+
+    // Start from reset with the counter at the case's value
+    cycle = 0;
+    rst_n = 1'b0;
+    sample_count = config_values.get("counter_start");
+    frame_reference = config_values.get("frame_reference");
+    frame_period = config_values.get("frame_period");
+    frame_pulse = 1'b0;
+    debug_event_in = 1'b0;
+    reset_settled = 1'b0;
+    strict_reset = 1'b0;
+    apb = new(apb_if);
+    apb.idle();
+    memory = new(
+        axi_if,
+        int'(config_values.get(
+            "axi_read_latency"
+        )),
+        int'(config_values.get(
+            "axi_write_latency"
+        )),
+        int'(config_values.get(
+            "axi_ready_max"
+        ))
+    );
+    samples = new(sample_if);
+    sink = new(payload_if, int'(config_values.get("backpressure")));
+    repeat (config_values.get("reset_length")) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_at = config_values.get("reset_at");
+
+    if (reset_at != 0) begin
+      // Interrupted first run, then the full case again after reset
+      fork
+        run_case();
+      join_none
+      while (cycle < reset_at) @(posedge clk);
+      $display("[%0d] reset in mid-traffic", cycle);
+      reset_in_traffic(int'(config_values.get("reset_length")));
+      case_dir = {root, "/", name, "/after_reset"};
+      config_values.load(case_file("config.txt"));
+      if (sample_count >= config_values.get("counter_start"))
+        fail("reset took longer than the case allows");
+      while (sample_count < config_values.get("counter_start")) @(posedge clk);
+    end
+    run_case();
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

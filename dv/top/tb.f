@@ -1,0 +1,4 @@
+-f rtl/top/top.f
+dv/top/pbd_tb_if.sv
+dv/top/pbd_tb_pkg.sv
+dv/top/pbd_top_tb.sv
