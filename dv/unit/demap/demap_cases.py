@@ -1,0 +1,184 @@
+"""Demapper test cases: bursts with AWGN, expected LLRs and Es/N0 from the fixed-point model."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from demap_model import Burst
+
+UW_LENGTH = 64
+PILOT_PITCH = 128
+PILOT_LENGTH = 4
+KIND_UW, KIND_DATA, KIND_PILOT = 0, 1, 2
+
+
+GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
+APSK_RATIO = {3: 11674, 9: 10650}
+APSK_LABELS = {3: [12, 14, 15, 13, 4, 0, 8, 10, 2, 6, 7, 3, 11, 9, 1, 5],
+               9: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11]}
+
+
+def apsk_points(ratio):
+    gamma = ratio / 4096
+    inner = 4 / np.sqrt(4 + 12 * gamma ** 2)
+    points = [inner * np.exp(1j * (np.pi / 4 + p * np.pi / 2)) for p in range(4)]
+    points += [gamma * inner * np.exp(1j * (np.pi / 12 + p * np.pi / 6)) for p in range(12)]
+    return np.array(points)
+
+
+def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3):
+    kinds = [KIND_UW] * UW_LENGTH
+    ends = []
+    remaining = data_symbols
+    while remaining > 0:
+        period = min(PILOT_PITCH, remaining)
+        kinds += [KIND_DATA] * period + [KIND_PILOT] * PILOT_LENGTH
+        remaining -= period
+        ends.append(len(kinds) - 1)
+    kinds = np.array(kinds)
+    bits = rng.integers(0, 2, (len(kinds), 2))
+    points = ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
+    if modulation == 1:
+        labels = rng.integers(0, 8, len(kinds))
+        psk8 = np.exp(1j * np.pi / 4 * np.array(GRAY8)[labels])
+        points = np.where(kinds == KIND_DATA, psk8, points)
+    if modulation == 2:
+        values = rng.integers(0, 16, len(kinds))
+        apsk = apsk_points(APSK_RATIO[rate_index])[np.array(APSK_LABELS[rate_index])[values]]
+        points = np.where(kinds == KIND_DATA, apsk, points)
+    points[kinds == KIND_PILOT] = (1 + 1j) / np.sqrt(2)
+    n0 = 10 ** (-esn0_db / 10)
+    noise = np.sqrt(n0 / 2) * (rng.normal(size=len(kinds)) + 1j * rng.normal(size=len(kinds)))
+    received = (gain * points + gain * noise) * 4096
+    i = np.clip(np.rint(received.real), -32768, 32767).astype(int)
+    q = np.clip(np.rint(received.imag), -32768, 32767).astype(int)
+    # Chunks of one to three pilot periods
+    chunk_ends = []
+    position = 0
+    while position < len(ends):
+        position = min(len(ends), position + int(rng.integers(1, 4)))
+        chunk_ends.append(ends[position - 1])
+    return kinds, i, q, chunk_ends
+
+
+def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
+    """Floating-point max-log LLRs in quarter nats, with N0 from the same unique-word error sum."""
+    if modulation == 0:
+        points = np.array([1 + 1j, -1 + 1j, 1 - 1j, -1 - 1j]) / np.sqrt(2)
+        values = [0, 2, 1, 3]
+        bits = 2
+    elif modulation == 1:
+        points = np.exp(1j * np.pi / 4 * np.array(GRAY8))
+        values = list(range(8))
+        bits = 3
+    else:
+        points = apsk_points(ratio)[np.array(labels)]
+        values = list(range(16))
+        bits = 4
+    n0 = 256 * max(uw_error, 512) / uw_count / 4096 ** 2
+    r = (i + 1j * q) / 4096
+    distance = np.abs(r - points) ** 2
+    result = []
+    for bit in range(bits):
+        mask = np.array([(v >> (bits - 1 - bit)) & 1 for v in values])
+        llr = 4 * (distance[mask == 1].min() - distance[mask == 0].min()) / n0
+        result.append(float(np.clip(llr, -31, 31)))
+    return result
+
+
+REFERENCE_ERRORS = {0: [], 1: [], 2: []}
+
+
+def write_case(folder, name, plan, rng, data_symbols=1000):
+    """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate."""
+    stimulus = []
+    llr_lines = []
+    esn0_lines = []
+    errors = []
+    for index, ratio in APSK_RATIO.items():
+        word = sum(label << (4 * v) for v, label in enumerate(APSK_LABELS[index]))
+        stimulus.append(f"T {index} {ratio} {word:016x}")
+    for group in plan:
+        bursts = []
+        for ctx, esn0_db, modulation, *rest in group:
+            rate_index = rest[0] if rest else 3
+            gain = float(rng.uniform(0.9, 1.1))
+            kinds, i, q, chunk_ends = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index)
+            stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH}")
+            model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index])
+            bursts.append(dict(ctx=ctx, db=esn0_db, kinds=kinds, i=i, q=q, ends=chunk_ends,
+                               model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
+                               rate_index=rate_index))
+        active = list(bursts)
+        while active:
+            for burst in list(active):
+                end = burst["ends"][burst["chunk"]]
+                pending = None
+                for index in range(burst["next"], end + 1):
+                    kind = int(burst["kinds"][index])
+                    chunk_last = int(index == end)
+                    burst_last = int(index == len(burst["kinds"]) - 1)
+                    stimulus.append(f"S {burst['ctx']} {kind} {burst['i'][index]} {burst['q'][index]} "
+                                    f"{chunk_last} {burst_last}")
+                    llrs = burst["model"].symbol(kind, int(burst["i"][index]), int(burst["q"][index]))
+                    if llrs is not None and len(REFERENCE_ERRORS[burst["qm"] - 2]) < 20000:
+                        model = burst["model"]
+                        reference = float_llrs(int(burst["i"][index]), int(burst["q"][index]), model.modulation,
+                                               APSK_RATIO[burst["rate_index"]], APSK_LABELS[burst["rate_index"]],
+                                               model.uw_error, model.uw_count)
+                        REFERENCE_ERRORS[model.modulation] += [abs(a - b) for a, b in zip(llrs, reference)]
+                    if llrs is not None:
+                        if pending is not None:
+                            llr_lines.append(f"L {burst['ctx']} {pending} 0 0")
+                        pending = " ".join(str(v) for v in llrs + [0] * (4 - len(llrs)))
+                llr_lines.append(f"L {burst['ctx']} {pending} 1 {burst_last}")
+                burst["next"] = end + 1
+                burst["chunk"] += 1
+                if burst["chunk"] == len(burst["ends"]):
+                    active.remove(burst)
+                    value = burst["model"].esn0()
+                    tolerance = 2 if burst["qm"] == 2 else 51
+                    esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
+                    errors.append((burst["db"], value / 256 - burst["db"]))
+    stimulus.append("E")
+    (folder / f"{name}.txt").write_text("\n".join(stimulus) + "\n")
+    (folder / f"{name}.llr").write_text("\n".join(llr_lines) + "\nE\n")
+    (folder / f"{name}.esn0").write_text("\n".join(esn0_lines) + "\nE\n")
+    print(f"{name}: {len(stimulus)} symbols, {len(llr_lines)} LLR beats, {len(esn0_lines)} bursts")
+    return errors
+
+
+def main():
+    folder = Path(sys.argv[1])
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(7)
+    write_case(folder, "qpsk_pair", [[(3, 3.0, 0), (12, 10.0, 0)], [(3, 0.0, 0), (20, 15.0, 0)]], rng)
+    write_case(folder, "qpsk_low", [[(1, -2.0, 0), (2, 1.0, 0)]], rng, data_symbols=300)
+    write_case(folder, "apsk16_mixed", [[(8, 12.0, 2, 3), (9, 8.0, 0)], [(10, 16.0, 2, 9), (8, 20.0, 2, 3)],
+                                        [(11, 9.0, 1), (12, 14.0, 2, 9)]], rng)
+    write_case(folder, "psk8_mixed", [[(5, 6.0, 1), (6, 4.0, 0)], [(7, 12.0, 1), (5, 18.0, 1)]], rng)
+    failed = False
+    for modulation, label in enumerate(("QPSK", "8PSK", "16APSK")):
+        errors = np.array(REFERENCE_ERRORS[modulation])
+        print(f"{label}: fixed-point model against floating-point max-log over {len(errors)} LLRs: "
+              f"max |error| {errors.max():.2f}, within 1.0 for {np.mean(errors <= 1.0) * 100:.2f}%")
+        if len(errors) == 0 or errors.max() > 2.0 or np.mean(errors <= 1.0) < 0.99:
+            failed = True
+    if failed:
+        sys.exit("fixed-point model disagrees with the floating-point max-log reference")
+    for modulation, name in ((0, "esn0_sweep"), (1, "esn0_sweep_8psk"), (2, "esn0_sweep_16apsk")):
+        sweep = []
+        for step in range(16):
+            for pair in range(20):
+                sweep.append([(2 * pair % 32, float(step), modulation),
+                              ((2 * pair + 1) % 32, float(step), modulation)])
+        errors = write_case(folder, name, sweep, rng)
+        print(f"{name}: model Es/N0 error (dB): point, mean, 95th percentile of |error|")
+        for step in range(16):
+            values = np.array([e for db, e in errors if db == step])
+            print(f"  {step:2d} dB  mean {values.mean():+.3f}  p95 {np.percentile(abs(values), 95):.3f}")
+
+
+if __name__ == "__main__":
+    main()

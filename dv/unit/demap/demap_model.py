@@ -1,0 +1,218 @@
+"""Fixed-point model of the demapper and Es/N0 estimator, written from the unit specification."""
+
+import math
+
+import numpy as np
+
+SYMBOL_ONE = 4096
+QPSK_AMPLITUDE = 2896
+LLR_GAIN = 181
+LLR_MAX = 31
+ERROR_FLOOR = 512
+DB_PER_OCTAVE = 49321
+MASK34 = (1 << 34) - 1
+
+
+def reciprocal(index):
+    return round(2 ** 23 / (256 + index))
+
+
+LOG2_FRACTION = [round(math.log2(1 + k / 256) * 65536) for k in range(256)]
+
+
+def qpsk_correction_table():
+    """True Es/N0 (Q8.8) against measured decision-directed Es/N0 in 1/16 dB steps."""
+    true_db = np.linspace(-6, 40, 46001)
+    n0 = 10 ** (-true_db / 10)
+    sigma = np.sqrt(n0 / 2)
+    amplitude = 1 / np.sqrt(2)
+    ratio = amplitude / sigma
+    erf = np.vectorize(math.erf)
+    folded = sigma * np.sqrt(2 / np.pi) * np.exp(-ratio ** 2 / 2) + amplitude * erf(ratio / np.sqrt(2))
+    signal = 2 * folded ** 2
+    measured = 10 * np.log10(signal / (1 + n0 - signal))
+    x = (np.arange(512) + 0.5) / 16
+    table = np.interp(x, measured, true_db, left=true_db[0])
+    table = np.where(x > measured[-1], x, table)
+    return [int(round(v * 256)) for v in table]
+
+
+QPSK_TABLE = qpsk_correction_table()
+
+
+def apsk16_unit_points(ratio=11674):
+    gamma = ratio / 4096
+    inner = 4 / np.sqrt(4 + 12 * gamma ** 2)
+    points = [inner * np.exp(1j * (np.pi / 4 + p * np.pi / 2)) for p in range(4)]
+    points += [gamma * inner * np.exp(1j * (np.pi / 12 + p * np.pi / 6)) for p in range(12)]
+    return np.array(points)
+
+
+def simulated_table(points, seed=99, symbols=100_000):
+    """Independent simulation of a decision-directed curve; it matches the design's to about 0.1 dB."""
+    rng = np.random.default_rng(seed)
+    grid = np.arange(-6.0, 40.05, 0.1)
+    measured = []
+    for true_db in grid:
+        n0 = 10 ** (-true_db / 10)
+        received = points[rng.integers(0, len(points), symbols)] + np.sqrt(n0 / 2) * (
+            rng.normal(size=symbols) + 1j * rng.normal(size=symbols))
+        distance = np.abs(received[:, None] - points[None, :]) ** 2
+        decided = points[np.argmin(distance, axis=1)]
+        corr = np.sqrt(2) * np.real(received * np.conj(decided)).sum()
+        power = np.sum(np.abs(received) ** 2)
+        energy = np.sum(np.abs(decided) ** 2)
+        measured.append(10 * np.log10(corr ** 2 / (2 * energy * power - corr ** 2)))
+    measured = np.maximum.accumulate(np.array(measured))
+    x = (np.arange(512) + 0.5) / 16
+    table = np.where(x > measured[-1], x, np.interp(x, measured, grid, left=grid[0]))
+    return [int(round(v * 256)) for v in table]
+
+
+PSK8_TABLE = simulated_table(np.exp(1j * np.pi / 4 * np.arange(8)))
+APSK16_TABLE = simulated_table(apsk16_unit_points())
+GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
+PSK8_ZERO = [(0, 1, 2, 3), (0, 1, 6, 7), (0, 3, 4, 7)]
+
+
+def symbol_terms(i, q):
+    correlation = abs(i) + abs(q)
+    power = (i * i + q * q) >> 8
+    error = min(((abs(i) - QPSK_AMPLITUDE) ** 2 + (abs(q) - QPSK_AMPLITUDE) ** 2) >> 8, 0xFFFF)
+    return correlation, power, error
+
+
+def llr_scale(uw_error, uw_count):
+    value = max(uw_error, ERROR_FLOOR)
+    msb = value.bit_length() - 1
+    mantissa = (value >> (msb - 8)) & 0xFF
+    product = ((uw_count * LLR_GAIN) & 0xFFFF) * reciprocal(mantissa)
+    scale = 0xFFFF if (product >> 15) > 0xFFFF else (product >> 15)
+    return scale, msb - 8 + 8
+
+
+def qpsk_llr(value, scale, shift):
+    return max(-LLR_MAX, min(LLR_MAX, (value * scale + (1 << (shift - 1))) >> shift))
+
+
+def log2_fixed(value):
+    msb = value.bit_length() - 1
+    shifted = (value << (33 - msb)) & MASK34
+    return msb * 65536 + LOG2_FRACTION[(shifted >> 25) & 0xFF]
+
+
+def normalise(value, msb):
+    return ((value >> (msb - 15)) if msb >= 15 else (value << (15 - msb))) & 0xFFFF
+
+
+def psk8_metrics(i, q):
+    """Bit metrics of 8PSK and the decision-directed correlation."""
+    a = (i * QPSK_AMPLITUDE) >> 12
+    b = (q * QPSK_AMPLITUDE) >> 12
+    c = (i + q) >> 1
+    d = (q - i) >> 1
+    projection = [a, c, b, d, -a, -c, -b, -d]
+    metrics = []
+    for zero in PSK8_ZERO:
+        best_zero = max(projection[p] for p in zero)
+        best_one = max(projection[p] for p in range(8) if p not in zero)
+        metrics.append(best_zero - best_one)
+    return metrics, 2 * max(projection)
+
+
+def apsk_shape(ratio):
+    """Ring constants of 16APSK from the outer-to-inner radius ratio (Q4.12)."""
+    inner = 0
+    for bit in range(12, -1, -1):
+        trial = inner | (1 << bit)
+        outer = (ratio * trial) >> 12
+        if 12 * outer * outer + 4 * trial * trial <= 16 << 24:
+            inner = trial
+    outer = (ratio * inner) >> 12
+    return dict(inner_half=inner >> 1, outer_half=outer >> 1, outer_cos=(outer * 2798) >> 12,
+                outer_sin=(outer * 750) >> 12, inner_offset=(((inner * inner) >> 12) * 1448) >> 12,
+                outer_offset=(((outer * outer) >> 12) * 1448) >> 12,
+                inner_energy=(inner * inner) >> 12, outer_energy=(outer * outer) >> 12)
+
+
+def apsk_metrics(i, q, shape, labels):
+    """Bit metrics of 16APSK; labels[v] is the point that carries bit value v."""
+    h1, c, a, b = shape["inner_half"], shape["outer_half"], shape["outer_cos"], shape["outer_sin"]
+    k1, k2 = shape["inner_offset"], shape["outer_offset"]
+    s, d = i + q, q - i
+    u, w = (s * h1) >> 12, (d * h1) >> 12
+    terms = [(i * a + q * b) >> 12, (s * c) >> 12, (i * b + q * a) >> 12,
+             (q * a - i * b) >> 12, (d * c) >> 12, (q * b - i * a) >> 12]
+    metric = [u - k1, w - k1, -u - k1, -w - k1] + [t - k2 for t in terms] + [-t - k2 for t in terms]
+    result = []
+    for bit in range(4):
+        zero = [metric[labels[v]] for v in range(16) if not (v >> (3 - bit)) & 1]
+        one = [metric[labels[v]] for v in range(16) if (v >> (3 - bit)) & 1]
+        result.append(max(zero) - max(one))
+    inner_wins = max(metric[:4]) >= max(metric[4:])
+    total = max(metric[:4]) + k1 if inner_wins else max(metric[4:]) + k2
+    correlation = min(max(2 * total, 0), (1 << 18) - 1)
+    energy = shape["inner_energy"] if inner_wins else shape["outer_energy"]
+    return result, correlation, energy
+
+
+def esn0_q88(correlation, power, energy, table=None):
+    msb_c = max(correlation.bit_length() - 1, 0)
+    msb_p = max(power.bit_length() - 1, 0)
+    msb_n = max(energy.bit_length() - 1, 0)
+    x = normalise(correlation, msb_c) ** 2
+    y = normalise(energy, msb_n) * normalise(power, msb_p)
+    offset = (msb_p + msb_n - 33) - 2 * (msb_c - 15)
+    if offset < 0:
+        aligned = MASK34 if offset < -1 else (x << 1) & MASK34
+    elif offset > 33:
+        aligned = 0
+    else:
+        aligned = x >> offset
+    noise = y - aligned if y > aligned else 1
+    ratio = log2_fixed(x) - log2_fixed(noise) - offset * 65536
+    decibel = ratio * DB_PER_OCTAVE
+    index = 0 if decibel < 0 else min(511, decibel >> 26)
+    return (table or QPSK_TABLE)[index]
+
+
+class Burst:
+    """Runs one burst's symbols through the model in arrival order."""
+
+    def __init__(self, modulation=0, ratio=0, labels=None):
+        self.modulation = modulation
+        self.shape = apsk_shape(ratio) if modulation == 2 else None
+        self.labels = labels
+        self.uw_error = 0
+        self.uw_count = 0
+        self.correlation = 0
+        self.power = 0
+        self.count = 0
+        self.scale = None
+
+    def symbol(self, kind, i, q):
+        correlation, power, error = symbol_terms(i, q)
+        llrs = None
+        if kind == 1:
+            if self.scale is None:
+                self.scale = llr_scale(self.uw_error, self.uw_count)
+            scale, shift = self.scale
+            energy = 4096
+            if self.modulation == 1:
+                metrics, correlation = psk8_metrics(i, q)
+            elif self.modulation == 2:
+                metrics, correlation, energy = apsk_metrics(i, q, self.shape, self.labels)
+            else:
+                metrics = [i, q]
+            llrs = [qpsk_llr(m, scale, shift) for m in metrics]
+            self.correlation += correlation
+            self.power += power
+            self.count += energy
+        if kind == 0:
+            self.uw_error = min(self.uw_error + error, (1 << 24) - 1)
+            self.uw_count = min(self.uw_count + 1, 255)
+        return llrs
+
+    def esn0(self):
+        table = [QPSK_TABLE, PSK8_TABLE, APSK16_TABLE][self.modulation]
+        return esn0_q88(self.correlation, self.power, self.count, table)

@@ -1,0 +1,327 @@
+// Demapper and Es/N0 estimator testbench
+
+module pbd_demap_tb;
+
+  import pbd_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int POINTS = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic burst_valid;
+  burst_t burst;
+  logic [APSK_TABLES-1:0][15:0] apsk_ratio;
+  logic [APSK_TABLES-1:0][63:0] apsk_labels;
+  logic symbol_valid;
+  logic symbol_ready;
+  symbol_beat_t symbol;
+  logic llr_valid;
+  logic llr_ready;
+  llr_beat_t llr;
+  logic esn0_valid;
+  logic esn0_ready;
+  esn0_metrics_t esn0;
+  logic idle;
+
+  pbd_demap dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_burst_valid (burst_valid),
+      .i_burst       (burst),
+      .i_apsk_ratio  (apsk_ratio),
+      .i_apsk_labels (apsk_labels),
+      .i_symbol_valid(symbol_valid),
+      .o_symbol_ready(symbol_ready),
+      .i_symbol      (symbol),
+      .o_llr_valid   (llr_valid),
+      .i_llr_ready   (llr_ready),
+      .o_llr         (llr),
+      .o_esn0_valid  (esn0_valid),
+      .i_esn0_ready  (esn0_ready),
+      .o_esn0        (esn0),
+      .o_idle        (idle)
+  );
+
+  always #1 clk = ~clk;
+
+  string cases;
+  string name;
+  int stall_percent = 0;
+  int out_stall_percent = 0;
+  int reset_at = -1;
+  bit accuracy = 1'b0;
+  int errors = 0;
+  int cycle = 0;
+  int symbols_sent = 0;
+  int held_cycles = 0;
+  int llr_checked = 0;
+  int esn0_checked = 0;
+  int first_cycle = -1;
+  int last_cycle = 0;
+  bit checking = 1'b0;
+
+  int llr_fd;
+  int esn0_fd;
+  real error_sum[POINTS];
+  real error_list[POINTS][$];
+
+  task automatic fail(input string message);
+    $display("ERROR: %s (cycle %0d)", message, cycle);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "ERROR: watchdog expired at cycle %0d", cycle);
+    if (rst_n && symbol_valid && !symbol_ready) held_cycles <= held_cycles + 1;
+  end
+
+  // Ports closed in reset
+  always @(negedge clk) begin
+    if (!rst_n && (symbol_ready || llr_valid || esn0_valid)) fail("port active while in reset");
+  end
+
+  // Random downstream backpressure
+  always @(negedge clk) begin
+    llr_ready  = ($urandom_range(99) >= out_stall_percent);
+    esn0_ready = ($urandom_range(99) >= out_stall_percent);
+  end
+
+  // Compare every LLR beat with the model, in order
+  always @(posedge clk) begin
+    if (rst_n && checking && llr_valid && llr_ready) begin
+      string command;
+      int fields[7];
+      if ($fscanf(llr_fd, " %s", command) != 1 || command != "L") begin
+        fail("LLR beat beyond the expected list");
+      end else begin
+        for (int f = 0; f < 7; f++) void'($fscanf(llr_fd, " %d", fields[f]));
+        if (llr.ctx != ctx_t'(fields[0]) || llr.chunk_last != fields[5][0]
+            || llr.burst_last != fields[6][0]) begin
+          fail($sformatf(
+               "beat %0d: ctx %0d flags %0d%0d, expected ctx %0d flags %0d%0d",
+               llr_checked,
+               llr.ctx,
+               llr.chunk_last,
+               llr.burst_last,
+               fields[0],
+               fields[5],
+               fields[6]
+               ));
+        end
+        for (int m = 0; m < QM_MAX; m++) begin
+          llr_t got;
+          logic [QM_MAX*LLR_W-1:0] lanes;
+          lanes = llr.llr;
+          got   = lanes[LLR_W*m+:LLR_W];
+          if (got != llr_t'(fields[1+m])) begin
+            fail($sformatf(
+                 "beat %0d ctx %0d LLR %0d is %0d, expected %0d",
+                 llr_checked,
+                 llr.ctx,
+                 m,
+                 got,
+                 fields[1+m]
+                 ));
+          end
+        end
+      end
+      llr_checked++;
+      last_cycle <= cycle;
+    end
+  end
+
+  // Compare every Es/N0 report with the model and record the error against truth
+  always @(posedge clk) begin
+    if (rst_n && checking && esn0_valid && esn0_ready) begin
+      string command;
+      int ctx;
+      int value;
+      int tolerance;
+      real truth;
+      if ($fscanf(
+              esn0_fd, " %s %d %d %f %d", command, ctx, value, truth, tolerance
+          ) != 5 || command != "N") begin
+        fail("Es/N0 report beyond the expected list");
+      end else begin
+        if (esn0.ctx != ctx_t'(ctx))
+          fail($sformatf("Es/N0 for ctx %0d, expected %0d", esn0.ctx, ctx));
+        if (int'(esn0.esn0_db) > value + tolerance || int'(esn0.esn0_db) < value - tolerance) begin
+          fail($sformatf("ctx %0d Es/N0 %0d/256 dB, model %0d/256 dB", ctx, esn0.esn0_db, value));
+        end
+        if (truth >= 0 && truth < POINTS && truth == $floor(truth)) begin
+          error_list[int'(truth)].push_back(real'(esn0.esn0_db) / 256.0 - truth);
+          error_sum[int'(truth)] += real'(esn0.esn0_db) / 256.0 - truth;
+        end
+        if (esn0_checked < 8) begin
+          $display("ctx %0d Es/N0 %.3f dB, truth %.1f dB", ctx, real'(esn0.esn0_db) / 256.0, truth);
+        end
+      end
+      esn0_checked++;
+    end
+  end
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    repeat (6) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Note each transfer at the clock edge that makes it
+  bit symbol_taken;
+  always @(posedge clk) symbol_taken <= symbol_valid && symbol_ready;
+
+  task automatic send_symbol(input symbol_beat_t beat);
+    if ($urandom_range(99) < stall_percent) begin
+      symbol_valid = 1'b0;
+      repeat ($urandom_range(3, 1)) @(negedge clk);
+    end
+    symbol_valid = 1'b1;
+    symbol = beat;
+    do @(negedge clk); while (!symbol_taken);
+    symbol_valid = 1'b0;
+    if (first_cycle < 0) first_cycle = cycle;
+    symbols_sent++;
+  endtask
+
+  task automatic run_case(output bit interrupted);
+    int fd;
+    string command;
+    int fields[6];
+    symbol_beat_t beat;
+    interrupted = 1'b0;
+    fd = $fopen({cases, "/", name, ".txt"}, "r");
+    llr_fd = $fopen({cases, "/", name, ".llr"}, "r");
+    esn0_fd = $fopen({cases, "/", name, ".esn0"}, "r");
+    if (fd == 0 || llr_fd == 0 || esn0_fd == 0) $fatal(1, "ERROR: case %s missing", name);
+    checking = 1'b1;
+    forever begin
+      if ($fscanf(fd, " %s", command) != 1) begin
+        fail("case file ended without E");
+        break;
+      end
+      if (command == "E") break;
+      if (command == "T") begin
+        logic [63:0] labels;
+        for (int f = 0; f < 2; f++) void'($fscanf(fd, " %d", fields[f]));
+        void'($fscanf(fd, " %h", labels));
+        apsk_ratio[fields[0]]  = 16'(fields[1]);
+        apsk_labels[fields[0]] = labels;
+      end else if (command == "B") begin
+        for (int f = 0; f < 4; f++) void'($fscanf(fd, " %d", fields[f]));
+        burst = '0;
+        burst.ctx = ctx_t'(fields[0]);
+        burst.modulation = modulation_e'(fields[1]);
+        burst.rate_index = RATE_INDEX_W'(fields[2]);
+        burst.uw_length = 8'(fields[3]);
+        burst_valid = 1'b1;
+        @(negedge clk);
+        burst_valid = 1'b0;
+      end else if (command == "S") begin
+        for (int f = 0; f < 6; f++) void'($fscanf(fd, " %d", fields[f]));
+        beat = '0;
+        beat.ctx = ctx_t'(fields[0]);
+        beat.kind = symbol_kind_e'(fields[1]);
+        beat.symbol.i = SYMBOL_W'(fields[2]);
+        beat.symbol.q = SYMBOL_W'(fields[3]);
+        beat.chunk_last = fields[4][0];
+        beat.burst_last = fields[5][0];
+        send_symbol(beat);
+        if (symbols_sent == reset_at) begin
+          $display("reset in mid-burst after %0d symbols", symbols_sent);
+          checking = 1'b0;
+          apply_reset();
+          interrupted = 1'b1;
+          reset_at = -1;
+          break;
+        end
+        if (symbols_sent % 100000 == 0) $display("%0d symbols sent", symbols_sent);
+      end else begin
+        fail($sformatf("unknown command %s", command));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (!interrupted) begin
+      int wait_cycles = 0;
+      while (!idle || wait_cycles < 20) begin
+        @(negedge clk);
+        if (++wait_cycles > 20000) begin
+          fail("unit never went idle");
+          break;
+        end
+      end
+      if ($fscanf(llr_fd, " %s", command) != 1 || command != "E")
+        fail("expected LLR beats missing");
+      if ($fscanf(esn0_fd, " %s", command) != 1 || command != "E")
+        fail("expected Es/N0 reports missing");
+    end
+    $fclose(llr_fd);
+    $fclose(esn0_fd);
+  endtask
+
+  // Mean error and 95th percentile of the absolute error at each point
+  task automatic report_accuracy();
+    $display("Es/N0 error against truth: point, bursts, mean, 95th percentile of |error|");
+    for (int point = 0; point < POINTS; point++) begin
+      real magnitudes[$];
+      real mean;
+      real p95;
+      int  count;
+      count = error_list[point].size();
+      if (count == 0) begin
+        if (accuracy) fail($sformatf("no bursts at %0d dB", point));
+        continue;
+      end
+      foreach (error_list[point][k])
+      magnitudes.push_back(error_list[point][k] < 0 ? -error_list[point][k] : error_list[point][k]);
+      magnitudes.sort();
+      mean = error_sum[point] / count;
+      p95  = magnitudes[(95*count+99)/100-1];
+      $display("  %2d dB  %0d bursts  mean %.3f  p95 %.3f", point, count, mean, p95);
+      if (accuracy && (mean > 0.5 || mean < -0.5)) fail($sformatf("mean error at %0d dB", point));
+      if (accuracy && p95 > 0.5) fail($sformatf("95th percentile of |error| at %0d dB", point));
+    end
+  endtask
+
+  initial begin
+    bit interrupted;
+    burst_valid = 1'b0;
+    symbol_valid = 1'b0;
+    burst = '0;
+    symbol = '0;
+    apsk_ratio = '0;
+    apsk_labels = '0;
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "ERROR: +cases missing");
+    if (!$value$plusargs("case=%s", name)) $fatal(1, "ERROR: +case missing");
+    void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("out_stall=%d", out_stall_percent));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    accuracy = $test$plusargs("accuracy");
+    $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
+             out_stall_percent);
+
+    @(negedge clk);
+    apply_reset();
+    run_case(interrupted);
+    if (interrupted) begin
+      $display("replaying the case after reset");
+      llr_checked  = 0;
+      esn0_checked = 0;
+      run_case(interrupted);
+    end
+
+    $display("symbols %0d, LLR beats checked %0d, Es/N0 reports checked %0d, cycles held %0d",
+             symbols_sent, llr_checked, esn0_checked, held_cycles);
+    $display("cycles from first symbol to last LLR %0d", last_cycle - first_cycle);
+    report_accuracy();
+    if (llr_checked == 0 || esn0_checked == 0) fail("nothing was checked");
+    if (errors != 0) $fatal(1, "ERROR: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

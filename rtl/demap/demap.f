@@ -1,0 +1,12 @@
+rtl/demap/pbd_demap_pkg.sv
+rtl/demap/pbd_demap_tables_pkg.sv
+rtl/demap/pbd_demap_symbol.sv
+rtl/demap/pbd_demap_scale.sv
+rtl/demap/pbd_demap_apsk.sv
+rtl/demap/pbd_demap_esn0.sv
+rtl/demap/pbd_demap.sv
+rtl/demap/pbd_raterec_divider.sv
+rtl/demap/pbd_raterec_owner.sv
+rtl/demap/pbd_raterec_stream.sv
+rtl/demap/pbd_raterec_bank.sv
+rtl/demap/pbd_raterec.sv

@@ -1,0 +1,434 @@
+// Es/N0 estimator and demapper
+
+module pbd_demap
+  import pbd_pkg::*;
+  import pbd_demap_pkg::*;
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_burst_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the modulation, code rate and unique-word length of a burst are used
+    input  burst_t                                i_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [APSK_TABLES-1:0][15:0] i_apsk_ratio,
+    input  logic          [APSK_TABLES-1:0][63:0] i_apsk_labels,
+    input  logic                                  i_symbol_valid,
+    output logic                                  o_symbol_ready,
+    input  symbol_beat_t                          i_symbol,
+    output logic                                  o_llr_valid,
+    input  logic                                  i_llr_ready,
+    output llr_beat_t                             o_llr,
+    output logic                                  o_esn0_valid,
+    input  logic                                  i_esn0_ready,
+    output esn0_metrics_t                         o_esn0,
+    output logic                                  o_idle
+);
+
+  localparam int FIFO_DEPTH = 32;
+  localparam int FIFO_SLACK = 16;
+
+  typedef enum logic [3:0] {
+    DEMAP_IDLE,
+    DEMAP_LOAD,
+    DEMAP_RUN,
+    DEMAP_APSK,
+    DEMAP_SCALE_WAIT,
+    DEMAP_SCALE_RUN,
+    DEMAP_DRAIN,
+    DEMAP_SAVE
+  } demap_state_e;
+
+  demap_state_e state_r, state_nxt;
+  ctx_t ctx_r, ctx_nxt;
+  modulation_e modulation_r, modulation_nxt;
+  demap_context_t context_r, context_nxt;
+  logic burst_end_r, burst_end_nxt;
+  logic pending_valid_r, pending_valid_nxt;
+  llr_beat_t pending_r, pending_nxt;
+
+  modulation_e burst_modulation_r[CONTEXTS];
+  logic [RATE_INDEX_W-1:0] burst_rate_index_r[CONTEXTS];
+  logic [15:0] ratio_r;
+  logic [63:0] labels_r;
+  logic [APSK_POINTS-1:0] apsk_zero_r[APSK_BITS], apsk_zero_nxt[APSK_BITS];
+  logic [APSK_POINTS-1:0] apsk_one_r[APSK_BITS], apsk_one_nxt[APSK_BITS];
+  logic apsk_start;
+  logic apsk_done;
+  apsk_shape_t apsk_shape;
+  logic accumulate;
+  logic [UW_COUNT_W-1:0] burst_uw_length_r[CONTEXTS];
+  logic [UW_COUNT_W-1:0] uw_length_r, uw_length_nxt;
+  logic [UW_COUNT_W-1:0] uw_accepted_r, uw_accepted_nxt;
+  logic [CONTEXTS-1:0] fresh_r;
+
+  demap_context_t context_read;
+  logic symbol_accept;
+  logic waiting_for_scale;
+
+  logic pipe_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The symbol values come back for the flags only
+  symbol_beat_t pipe_symbol;
+  /* verilator lint_on UNUSEDSIGNAL */
+  llr_t [QM_MAX-1:0] pipe_llr;
+  logic [17:0] pipe_correlation;
+  logic [23:0] pipe_power;
+  logic [15:0] pipe_error;
+  logic [RADIUS_W-1:0] pipe_energy;
+  logic pipe_busy;
+
+  logic scale_start;
+  logic scale_done;
+  logic [SCALE_W-1:0] scale_value;
+  logic [SHIFT_W-1:0] shift_value;
+
+  logic fifo_push;
+  llr_beat_t fifo_in;
+  logic fifo_ready;
+  logic fifo_valid;
+  logic fifo_pop;
+  llr_beat_t fifo_out;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic out_valid_r;
+  llr_beat_t out_r;
+
+  logic esn0_push;
+  logic esn0_ready;
+  esn0_sums_t esn0_sums;
+
+  // Note each accepted burst's modulation
+  always_ff @(posedge i_clk) begin
+    if (i_burst_valid) begin
+      burst_modulation_r[i_burst.ctx] <= i_burst.modulation;
+      burst_uw_length_r[i_burst.ctx]  <= i_burst.uw_length;
+      burst_rate_index_r[i_burst.ctx] <= i_burst.rate_index;
+    end
+  end
+
+  // Fetch the 16APSK tables of the arriving burst's code rate
+  always_ff @(posedge i_clk) begin
+    if (state_r == DEMAP_IDLE) begin
+      ratio_r  <= i_apsk_ratio[burst_rate_index_r[i_symbol.ctx]];
+      labels_r <= i_apsk_labels[burst_rate_index_r[i_symbol.ctx]];
+    end
+  end
+
+  // List the points of each bit value from the labels
+  always_comb begin
+    for (int bit_index = 0; bit_index < APSK_BITS; bit_index++) begin
+      apsk_zero_nxt[bit_index] = '0;
+      apsk_one_nxt[bit_index]  = '0;
+      for (int value = 0; value < APSK_POINTS; value++) begin
+        if (value[APSK_BITS-1-bit_index]) apsk_one_nxt[bit_index][labels_r[4*value+:4]] = 1'b1;
+        else apsk_zero_nxt[bit_index][labels_r[4*value+:4]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == DEMAP_LOAD) begin
+      apsk_zero_r <= apsk_zero_nxt;
+      apsk_one_r  <= apsk_one_nxt;
+    end
+  end
+
+  pbd_demap_apsk u_apsk (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(apsk_start),
+      .i_ratio(ratio_r),
+      .o_done (apsk_done),
+      .o_shape(apsk_shape)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else begin
+      if (state_r == DEMAP_LOAD) fresh_r[ctx_r] <= 1'b0;
+      if (i_burst_valid) fresh_r[i_burst.ctx] <= 1'b1;
+    end
+  end
+
+  pbd_ram_1r1w #(
+      .DEPTH       (CONTEXTS),
+      .WIDTH       ($bits(demap_context_t)),
+      .READ_LATENCY(1)
+  ) u_context_ram (
+      .i_clk          (i_clk),
+      .i_write        (state_r == DEMAP_SAVE),
+      .i_write_address(ctx_r),
+      .i_write_data   (context_r),
+      .i_read         (state_r == DEMAP_IDLE && i_symbol_valid),
+      .i_read_address (i_symbol.ctx),
+      .o_read_data    (context_read)
+  );
+
+  // Estimate from the data symbols
+  assign accumulate = pipe_valid && (pipe_symbol.kind == SYM_DATA);
+
+  // Stop after the unique word until its estimate has set the scale
+  assign waiting_for_scale = !context_r.scale_valid && (uw_accepted_r == uw_length_r);
+  assign o_symbol_ready = i_rst_n && (state_r == DEMAP_RUN) && !waiting_for_scale
+      && (fifo_count <= ($bits(
+      fifo_count
+  ))'(FIFO_DEPTH - FIFO_SLACK));
+  assign symbol_accept = i_symbol_valid && o_symbol_ready;
+
+  pbd_demap_symbol u_symbol (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (symbol_accept),
+      .i_symbol     (i_symbol),
+      .i_modulation (modulation_r),
+      .i_scale      (context_r.scale),
+      .i_shift      (context_r.shift),
+      .i_apsk       (context_r.apsk),
+      .i_apsk_zero  (apsk_zero_r),
+      .i_apsk_one   (apsk_one_r),
+      .o_valid      (pipe_valid),
+      .o_symbol     (pipe_symbol),
+      .o_llr        (pipe_llr),
+      .o_correlation(pipe_correlation),
+      .o_power      (pipe_power),
+      .o_error      (pipe_error),
+      .o_energy     (pipe_energy),
+      .o_busy       (pipe_busy)
+  );
+
+  pbd_demap_scale u_scale (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(scale_start),
+      .i_error(context_r.uw_error),
+      .i_count(context_r.uw_count),
+      .o_done (scale_done),
+      .o_scale(scale_value),
+      .o_shift(shift_value)
+  );
+
+  // Walk each chunk through load, run, drain and save
+  always_comb begin
+    state_nxt = state_r;
+    ctx_nxt = ctx_r;
+    modulation_nxt = modulation_r;
+    uw_length_nxt = uw_length_r;
+    uw_accepted_nxt = uw_accepted_r;
+    context_nxt = context_r;
+    burst_end_nxt = burst_end_r;
+    pending_valid_nxt = pending_valid_r;
+    pending_nxt = pending_r;
+    scale_start = 1'b0;
+    apsk_start = 1'b0;
+    fifo_push = 1'b0;
+    fifo_in = pending_r;
+    esn0_push = 1'b0;
+
+    // Accumulate the estimator sums
+    if (accumulate) begin
+      context_nxt.correlation = context_r.correlation + CORRELATION_W'(pipe_correlation);
+      context_nxt.power = context_r.power + POWER_W'(pipe_power);
+      context_nxt.energy = context_r.energy + ENERGY_SUM_W'(pipe_energy);
+    end
+    if (pipe_valid) begin
+      if (pipe_symbol.kind == SYM_UW) begin
+        context_nxt.uw_error = (context_r.uw_error > UW_ERROR_W'({UW_ERROR_W{1'b1}} - 24'(pipe_error)))
+            ? '1 : context_r.uw_error + UW_ERROR_W'(pipe_error);
+        if (context_r.uw_count != '1) context_nxt.uw_count = context_r.uw_count + 1'b1;
+      end
+    end
+
+    // Hold back one data LLR so it can carry the chunk end
+    if (pipe_valid && pipe_symbol.kind == SYM_DATA) begin
+      fifo_push = pending_valid_r;
+      pending_valid_nxt = 1'b1;
+      pending_nxt.ctx = pipe_symbol.ctx;
+      pending_nxt.llr = pipe_llr;
+      pending_nxt.chunk_last = pipe_symbol.chunk_last;
+      pending_nxt.burst_last = pipe_symbol.burst_last;
+    end else if (pipe_valid && pipe_symbol.chunk_last) begin
+      pending_nxt.chunk_last = 1'b1;
+      pending_nxt.burst_last = pipe_symbol.burst_last;
+    end
+
+    case (state_r)
+      DEMAP_IDLE: begin
+        if (i_symbol_valid) begin
+          ctx_nxt   = i_symbol.ctx;
+          state_nxt = DEMAP_LOAD;
+        end
+      end
+
+      DEMAP_LOAD: begin
+        context_nxt = fresh_r[ctx_r] ? '0 : context_read;
+        modulation_nxt = burst_modulation_r[ctx_r];
+        uw_length_nxt = burst_uw_length_r[ctx_r];
+        uw_accepted_nxt = fresh_r[ctx_r] ? '0 : context_read.uw_count;
+        burst_end_nxt = 1'b0;
+        if (burst_modulation_r[ctx_r] == MOD_16APSK && (fresh_r[ctx_r] || !context_read.apsk_valid)) begin
+          apsk_start = 1'b1;
+          state_nxt  = DEMAP_APSK;
+        end else begin
+          state_nxt = DEMAP_RUN;
+        end
+      end
+
+      DEMAP_APSK: begin
+        if (apsk_done) begin
+          context_nxt.apsk = apsk_shape;
+          context_nxt.apsk_valid = 1'b1;
+          state_nxt = DEMAP_RUN;
+        end
+      end
+
+      DEMAP_RUN: begin
+        if (symbol_accept && i_symbol.kind == SYM_UW && uw_accepted_r != '1) begin
+          uw_accepted_nxt = uw_accepted_r + 1'b1;
+        end
+        if (symbol_accept && i_symbol.chunk_last) begin
+          burst_end_nxt = i_symbol.burst_last;
+          state_nxt = DEMAP_DRAIN;
+        end else if (waiting_for_scale) begin
+          state_nxt = DEMAP_SCALE_WAIT;
+        end
+      end
+
+      DEMAP_SCALE_WAIT: begin
+        if (!pipe_busy) begin
+          scale_start = 1'b1;
+          state_nxt   = DEMAP_SCALE_RUN;
+        end
+      end
+
+      DEMAP_SCALE_RUN: begin
+        if (scale_done) begin
+          context_nxt.scale = scale_value;
+          context_nxt.shift = shift_value;
+          context_nxt.scale_valid = 1'b1;
+          state_nxt = DEMAP_RUN;
+        end
+      end
+
+      DEMAP_DRAIN: begin
+        if (!pipe_busy) begin
+          fifo_push = pending_valid_r;
+          pending_valid_nxt = 1'b0;
+          state_nxt = DEMAP_SAVE;
+        end
+      end
+
+      DEMAP_SAVE: begin
+        esn0_push = burst_end_r;
+        if (!burst_end_r || esn0_ready) state_nxt = DEMAP_IDLE;
+      end
+
+      default: state_nxt = DEMAP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= DEMAP_IDLE;
+      pending_valid_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      pending_valid_r <= pending_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_r <= ctx_nxt;
+    modulation_r <= modulation_nxt;
+    uw_length_r <= uw_length_nxt;
+    uw_accepted_r <= uw_accepted_nxt;
+    context_r <= context_nxt;
+    burst_end_r <= burst_end_nxt;
+    pending_r <= pending_nxt;
+  end
+
+  // Queue LLR beats and register the output
+  pbd_fifo #(
+      .WIDTH($bits(llr_beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_llr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_push),
+      .o_ready(fifo_ready),
+      .i_data (fifo_in),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_pop),
+      .o_data (fifo_out),
+      .o_count(fifo_count)
+  );
+
+  assign fifo_pop = fifo_valid && (!out_valid_r || i_llr_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (fifo_pop) begin
+      out_valid_r <= 1'b1;
+    end else if (i_llr_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_pop) out_r <= fifo_out;
+  end
+
+  // Close the outputs in the first cycle of a reset as well
+  assign o_llr_valid = out_valid_r && i_rst_n;
+  assign o_llr = out_r;
+
+  // Estimate Es/N0 once the burst's last chunk has drained
+  always_comb begin
+    esn0_sums.ctx = ctx_r;
+    esn0_sums.modulation = modulation_r;
+    esn0_sums.correlation = context_r.correlation;
+    esn0_sums.power = context_r.power;
+    esn0_sums.energy = context_r.energy;
+  end
+
+  pbd_demap_esn0 u_esn0 (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (esn0_push),
+      .o_ready     (esn0_ready),
+      .i_sums      (esn0_sums),
+      .o_esn0_valid(o_esn0_valid),
+      .i_esn0_ready(i_esn0_ready),
+      .o_esn0      (o_esn0)
+  );
+
+  assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && esn0_ready;
+
+`ifndef SYNTHESIS
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
+
+  a_llr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
+      o_llr
+  ));
+
+  a_symbol_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_symbol_valid && !o_symbol_ready |=> i_symbol_valid && $stable(
+      i_symbol
+  ));
+
+  a_chunk_ends_on_pilot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    symbol_accept && i_symbol.chunk_last |-> i_symbol.kind != SYM_DATA);
+
+  a_one_burst_per_chunk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) symbol_accept |-> i_symbol.ctx == ctx_r);
+`endif
+
+endmodule

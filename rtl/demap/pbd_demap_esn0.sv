@@ -1,0 +1,158 @@
+// Final Es/N0 estimate
+
+module pbd_demap_esn0
+  import pbd_pkg::*;
+  import pbd_demap_pkg::*;
+  import pbd_demap_tables_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_valid,
+    output logic          o_ready,
+    input  esn0_sums_t    i_sums,
+    output logic          o_esn0_valid,
+    input  logic          i_esn0_ready,
+    output esn0_metrics_t o_esn0
+);
+
+  localparam int STEPS = 12;
+  localparam int WIDE_W = 34;
+  localparam int LOG_W = 24;
+  localparam int EXPONENT_W = 8;
+  localparam int DB_PER_OCTAVE = 49321;
+
+  logic [STEPS-1:0] step_r;
+  logic busy_r;
+  logic esn0_valid_r;
+  esn0_metrics_t esn0_r;
+  esn0_sums_t sums_r;
+
+  logic [5:0] msb_correlation_r;
+  logic [5:0] msb_power_r;
+  logic [5:0] msb_count_r;
+  logic [15:0] correlation_norm_r;
+  logic [15:0] power_norm_r;
+  logic [15:0] count_norm_r;
+  logic signed [EXPONENT_W-1:0] exponent_x_r;
+  logic signed [EXPONENT_W-1:0] exponent_y_r;
+  logic [31:0] product_x_r[2];
+  logic [31:0] product_y_r[2];
+  logic signed [EXPONENT_W-1:0] offset_r;
+  logic [WIDE_W-1:0] aligned_x_r;
+  logic [WIDE_W-1:0] noise_r;
+  logic signed [LOG_W-1:0] log_x_r;
+  logic signed [LOG_W-1:0] log_noise_r;
+  logic signed [LOG_W-1:0] log_ratio_r;
+  logic signed [LOG_W+16:0] decibel_r[2];
+  logic [8:0] index_r;
+
+  // Leading one and log2 of a wide value
+  function automatic logic [5:0] leading_one(input logic [WIDE_W+5:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < WIDE_W + 6; bit_index++) begin
+      if (value[bit_index]) position = 6'(bit_index);
+    end
+    return position;
+  endfunction
+
+  function automatic logic [15:0] normalise(input logic [WIDE_W+5:0] value, input logic [5:0] msb);
+    if (msb >= 6'd15) return 16'(value >> (msb - 6'd15));
+    return 16'(value << (6'd15 - msb));
+  endfunction
+
+  function automatic logic signed [LOG_W-1:0] log2_of(input logic [WIDE_W-1:0] value);
+    logic [5:0] msb;
+    logic [7:0] fraction;
+    msb = leading_one((WIDE_W + 6)'(value));
+    fraction = 8'((value << (6'(WIDE_W - 1) - msb)) >> (WIDE_W - 9));
+    return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
+  endfunction
+
+  assign o_ready = i_rst_n && !busy_r && !esn0_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+      busy_r <= 1'b0;
+      esn0_valid_r <= 1'b0;
+    end else begin
+      step_r <= {step_r[STEPS-2:0], i_valid && o_ready};
+      if (i_valid && o_ready) busy_r <= 1'b1;
+      if (step_r[STEPS-1]) begin
+        busy_r <= 1'b0;
+        esn0_valid_r <= 1'b1;
+      end else if (i_esn0_ready) begin
+        esn0_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Normalise the sums to 16-bit mantissas
+  // The sums hold for the whole estimate, so each stage settles one cycle after the one before.
+  always_ff @(posedge i_clk) begin
+    if (i_valid && o_ready) sums_r <= i_sums;
+    msb_correlation_r <= leading_one((WIDE_W + 6)'(sums_r.correlation));
+    msb_power_r <= leading_one((WIDE_W + 6)'(sums_r.power));
+    msb_count_r <= leading_one((WIDE_W + 6)'(sums_r.energy));
+    correlation_norm_r <= normalise((WIDE_W + 6)'(sums_r.correlation), msb_correlation_r);
+    power_norm_r <= normalise((WIDE_W + 6)'(sums_r.power), msb_power_r);
+    count_norm_r <= normalise((WIDE_W + 6)'(sums_r.energy), msb_count_r);
+    exponent_x_r <= EXPONENT_W'({msb_correlation_r, 1'b0}) - EXPONENT_W'(30);
+    exponent_y_r <= EXPONENT_W'(msb_power_r) + EXPONENT_W'(msb_count_r) - EXPONENT_W'(33);
+  end
+
+  // Square the correlation and scale the power, two register stages each
+  always_ff @(posedge i_clk) begin
+    product_x_r[0] <= correlation_norm_r * correlation_norm_r;
+    product_y_r[0] <= count_norm_r * power_norm_r;
+    product_x_r[1] <= product_x_r[0];
+    product_y_r[1] <= product_y_r[0];
+    offset_r <= exponent_y_r - exponent_x_r;
+  end
+
+  // Subtract the signal from the total power
+  always_ff @(posedge i_clk) begin
+    if (offset_r < 0) aligned_x_r <= (offset_r < -1) ? '1 : WIDE_W'(product_x_r[1]) << 1;
+    else if (offset_r > EXPONENT_W'(WIDE_W - 1)) aligned_x_r <= '0;
+    else aligned_x_r <= WIDE_W'(product_x_r[1]) >> offset_r;
+    noise_r <= (WIDE_W'(product_y_r[1]) > aligned_x_r) ? WIDE_W'(product_y_r[1]) - aligned_x_r
+        : WIDE_W'(1);
+  end
+
+  // Take the log ratio and convert it to decibels
+  always_ff @(posedge i_clk) begin
+    log_x_r <= log2_of(WIDE_W'(product_x_r[1]));
+    log_noise_r <= log2_of(noise_r);
+    log_ratio_r <= log_x_r - log_noise_r - LOG_W'({offset_r, 16'd0});
+    decibel_r[0] <= log_ratio_r * signed'(17'(DB_PER_OCTAVE));
+    decibel_r[1] <= decibel_r[0];
+  end
+
+  // Remove the decision-directed bias
+  always_ff @(posedge i_clk) begin
+    if (decibel_r[1] < 0) index_r <= '0;
+    else if (decibel_r[1][LOG_W+16:35] != '0) index_r <= '1;
+    else index_r <= decibel_r[1][34:26];
+    if (step_r[STEPS-1]) begin
+      esn0_r.ctx <= sums_r.ctx;
+      case (sums_r.modulation)
+        MOD_8PSK: esn0_r.esn0_db <= psk8_esn0(index_r);
+        MOD_16APSK: esn0_r.esn0_db <= apsk16_esn0(index_r);
+        default: esn0_r.esn0_db <= qpsk_esn0(index_r);
+      endcase
+    end
+  end
+
+  assign o_esn0_valid = esn0_valid_r && i_rst_n;
+  assign o_esn0 = esn0_r;
+
+`ifndef SYNTHESIS
+  a_esn0_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_esn0_valid && !i_esn0_ready |=> o_esn0_valid && $stable(
+      o_esn0
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,133 @@
+// Demapper and rate recovery types
+
+package pbd_demap_pkg;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // Both units share these constants and each module uses a subset
+
+  import pbd_pkg::*;
+
+  // Rate recovery
+  localparam int INFO_BUFFER_COLUMNS = BG2_INFO_COLUMNS - 2;
+  localparam int DIVIDER_W = 16;
+
+  typedef enum logic [2:0] {
+    BUF_FREE   = 3'd0,
+    BUF_SETUP  = 3'd1,
+    BUF_WRITE  = 3'd2,
+    BUF_QUEUED = 3'd3,
+    BUF_DECODE = 3'd4
+  } buffer_state_e;
+
+  typedef struct packed {
+    logic [COLUMN_W-1:0] column;
+    logic [ZC_W-1:0] lane;
+  } row_position_t;
+
+  typedef struct packed {
+    logic [ZC_W-1:0] zc;
+    logic has_filler;
+    logic [COLUMN_W-1:0] filler_column;
+    logic [ZC_W-1:0] filler_lane;
+  } buffer_shape_t;
+
+  typedef struct packed {
+    llrbuf_t buffer;
+    logic [2:0] qm;
+    buffer_shape_t shape;
+    row_position_t [QM_MAX-1:0] row;
+  } raterec_context_t;
+
+  typedef struct packed {
+    logic [KPRIME_W-1:0] kprime;
+    logic [ZC_W-1:0] zc;
+    logic [KPRIME_W-1:0] filler;
+    logic [NCB_W-1:0] ncb;
+    logic [2:0] qm;
+    logic [13:0] data_symbols;
+  } code_shape_t;
+
+  typedef struct packed {
+    stime_t end_time;
+    carrier_t carrier;
+    code_t code;
+  } job_info_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    llrbuf_t buffer;
+    logic chunk_end;
+    logic burst_end;
+    logic discard;
+  } marker_t;
+
+  typedef struct packed {
+    logic marker;
+    marker_t tag;
+    logic [COLUMN_W-1:0] column;
+    logic [LANES-1:0] mask;
+    logic [LANES-1:0][LLR_W-1:0] data;
+  } column_word_t;
+
+  // Demapper
+  localparam int UW_COUNT_W = 8;
+  localparam int UW_ERROR_W = 24;
+  localparam int CORRELATION_W = 32;
+  localparam int POWER_W = 40;
+  localparam int ENERGY_SUM_W = 28;
+  localparam int UNIT_ENERGY = 4096;
+  localparam int SCALE_W = 16;
+  localparam int SHIFT_W = 5;
+  localparam int QPSK_AMPLITUDE = 2896;
+  localparam int LLR_GAIN = 181;
+  localparam int ERROR_FLOOR = 512;
+
+  localparam int APSK_POINTS = 16;
+  localparam int APSK_BITS = 4;
+  localparam int RADIUS_W = 13;
+  localparam int OFFSET_W = 12;
+
+  typedef struct packed {
+    logic [RADIUS_W-1:0] inner_half;
+    logic [RADIUS_W-1:0] outer_cos;
+    logic [RADIUS_W-1:0] outer_sin;
+    logic [RADIUS_W-1:0] outer_half;
+    logic [OFFSET_W-1:0] inner_offset;
+    logic [OFFSET_W-1:0] outer_offset;
+    logic [RADIUS_W-1:0] inner_energy;
+    logic [RADIUS_W-1:0] outer_energy;
+  } apsk_shape_t;
+
+  typedef struct packed {
+    logic apsk_valid;
+    apsk_shape_t apsk;
+    logic scale_valid;
+    logic [UW_COUNT_W-1:0] uw_count;
+    logic [UW_ERROR_W-1:0] uw_error;
+    logic [SCALE_W-1:0] scale;
+    logic [SHIFT_W-1:0] shift;
+    logic [CORRELATION_W-1:0] correlation;
+    logic [POWER_W-1:0] power;
+    logic [ENERGY_SUM_W-1:0] energy;
+  } demap_context_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    modulation_e modulation;
+    logic [CORRELATION_W-1:0] correlation;
+    logic [POWER_W-1:0] power;
+    logic [ENERGY_SUM_W-1:0] energy;
+  } esn0_sums_t;
+
+  // Saturated sum of two LLRs
+  function automatic llr_t llr_add(input llr_t a, input llr_t b);
+    logic signed [LLR_W:0] sum;
+    sum = {a[LLR_W-1], a} + {b[LLR_W-1], b};
+    if (sum > (LLR_W + 1)'(signed'(LLR_MAX))) return llr_t'(LLR_MAX);
+    if (sum < -(LLR_W + 1)'(signed'(LLR_MAX))) return llr_t'(-LLR_MAX);
+    return sum[LLR_W-1:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
