@@ -132,6 +132,10 @@ had no sample since enable takes the newest frame start seen on any carrier. Eve
 that depends on time uses the stream time of the carrier concerned and never the arrival
 cycle of a sample, so a stall of the input changes no decision.
 
+Descriptors are fetched only once a frame marker has been ingested after the reference pulse,
+because every check needs a stream time. ``FRAME_REF`` holds the reference taken after the
+latest enable and reads zero while the instance is disabled.
+
 All carriers are disabled after enable. A rate-change descriptor enables, changes or
 disables a carrier from a given frame start on. Samples of a disabled carrier, and samples
 of a carrier before its first marker, are dropped and counted in ``DROPPED_SAMPLES``.
@@ -386,7 +390,8 @@ where it was.
      - Timing offset, signed, in 1/256 sample: detected minus nominal start
    * - 24
      - 4
-     - Latency in cycles from the burst's last stored sample to its CRC verdict
+     - Latency in cycles from the nominal centre of the burst's last symbol (its end time) to
+       its CRC verdict, by ``i_sample_count``, clamped at zero
    * - 28
      - 2
      - Payload length in bytes, 0 when no payload was sent
@@ -438,8 +443,9 @@ Ordering
 Reports of accepted bursts are written in sequence order per carrier, whatever their status.
 Reports of rejected descriptors and rate-change acknowledgements are written in descriptor
 order as the descriptors are checked. The order between carriers, and between a rejection and
-the burst reports of other descriptors, is free. Report fields depend only on the samples and
-the descriptors, so a run that is stopped and continued writes the same reports.
+the burst reports of other descriptors, is free. Every report field except the latency depends
+only on the samples and the descriptors, so a run that is stopped and continued writes the
+same reports apart from that field.
 
 Payload stream
 --------------

@@ -151,8 +151,8 @@ Metrics must arrive before the burst's outcome or result.
      - Zero
 
 The latency is the low 32 bits of ``i_sample_count`` when the verdict is settled, less the
-burst's ``sample_end``, so it counts from the burst's last stored sample. It is clamped at zero
-if the verdict comes before that sample. It is the
+burst's ``end_time``, so it counts from the nominal centre of the burst's last symbol. It is
+clamped at zero if the verdict comes before that time. It is the
 only report field that depends on timing rather than on the data, so a run that was stopped and
 continued writes the same reports except for this field.
 

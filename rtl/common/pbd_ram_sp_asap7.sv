@@ -38,17 +38,25 @@ module pbd_ram_sp_asap7 #(
     endcase
   endfunction
 
-  // Choose the macro that wastes the fewest bits
+  // Each macro instance is charged as 16K bits of periphery and routing, so a wide array is
+  // not split into dozens of narrow macros to save a few bits.
+  localparam longint MACRO_OVERHEAD_BITS = 16384;
+
+  // Choose the cheapest tiling
   function automatic int choose_macro();
     int best = 0;
-    longint best_bits = 64'h7fff_ffff_ffff;
+    longint best_cost = 64'h7fff_ffff_ffff;
     for (int index = 0; index < CANDIDATES; index++) begin
       longint rows = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
       longint columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      longint bits = rows * columns * macro_depth(index) * macro_width(index);
-      if (bits < best_bits) begin
+      longint cost = rows * columns * (macro_depth(
+          index
+      ) * macro_width(
+          index
+      ) + MACRO_OVERHEAD_BITS);
+      if (cost < best_cost) begin
         best = index;
-        best_bits = bits;
+        best_cost = cost;
       end
     end
     return best;

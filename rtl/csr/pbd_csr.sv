@@ -343,7 +343,7 @@ module pbd_csr
     end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq = irq_r && i_rst_n;
 
 `ifndef SYNTHESIS
   a_access_after_setup :

@@ -67,7 +67,7 @@ module pbd_output_verdict
   logic stage_valid_r;
   verdict_t stage_r;
   logic stage_release_r;
-  stime_t sample_end;
+  stime_t end_time;
   logic signed [STIME_W-1:0] latency;
   logic verdict_valid_r;
   verdict_t verdict_r;
@@ -183,23 +183,23 @@ module pbd_output_verdict
   assign o_reject_valid = reject_valid_r;
   assign o_reject = reject_r;
 
-  // Keep the last stored sample per context
+  // Keep the last symbol's time per context
   pbd_ram_1r1w #(
       .DEPTH(NUM_CONTEXTS),
       .WIDTH(STIME_W),
       .READ_LATENCY(1)
-  ) u_sample_end_ram (
+  ) u_end_time_ram (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
       .i_write_address(i_burst.ctx),
-      .i_write_data   (i_burst.sample_end),
+      .i_write_data   (i_burst.end_time),
       .i_read         (grant_found),
       .i_read_address (candidate.ctx),
-      .o_read_data    (sample_end)
+      .o_read_data    (end_time)
   );
 
-  // Measure latency from the last stored sample, never below zero
-  assign latency = $signed(i_sample_count[STIME_W-1:0] - sample_end);
+  // Measure latency from the last symbol, never below zero
+  assign latency = $signed(i_sample_count[STIME_W-1:0] - end_time);
 
   always_comb begin
     settled = stage_r;
