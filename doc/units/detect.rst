@@ -1,0 +1,384 @@
+Preamble detector and coarse estimator
+======================================
+
+The preamble detector (``pbd_detect``) finds the unique word (UW) of a burst in its search
+window, and the coarse estimator (``pbd_coarse``) measures the burst's timing phase, carrier
+frequency, carrier phase and amplitude from that UW. Together they turn a complete window into
+the datapath's initial state (``burst_init_t``) and the report's acquisition metrics
+(``coarse_metrics_t``). Bursts whose UW is not found end here with status no-detect.
+
+The files are listed in ``rtl/detect/detect.f``. Internal types and sizes are in
+``pbd_detect_pkg``. Both units read the pool through their own copy of ``pbd_detect_reader``,
+which keeps at most ``READ_OUTSTANDING`` (8) word requests in flight. A word is requested only
+when a place for its response is free in the reader's queue, so every response is taken in the
+cycle it arrives, whatever the pool's latency.
+
+Detection
+---------
+
+When ``i_window_valid`` names a context, the detector looks up the burst's carrier, UW entry,
+tag and descriptor index (stored from ``i_burst`` at acceptance) and reads the window. It
+streams two samples a cycle through a filter with taps 1, 2, 1, which spans one symbol at two
+samples per symbol, and correlates the result against the UW at every lag *l* from -64 to +64
+at once. Lag *l* places the first UW symbol at burst sample ``S0 + l`` (``S0 = 76``).
+
+The correlation works on coherent segments of 8 UW symbols. For lag *l* and segment *k*,
+
+``S(l, k) = sum over n in segment k of conj(c_n) * f(S0 + l + 2n)``
+
+where ``f`` is the filtered sample and ``c_n`` the UW symbol. Because the UW is QPSK, the
+product is a quarter turn and a sign, so each of the 129 lag accumulators needs one complex
+adder. Each segment sum is cut to 14 bits and multiplied by the conjugate of the previous
+segment of the same lag, and the products are summed:
+
+``D(l) = sum over k >= 1 of S(l, k) * conj(S(l, k - 1))``
+
+Eight symbols at 2.5% of the symbol rate turn the carrier by 72 degrees, which costs about
+0.6 dB of segment energy, and the differential product removes the rest of the frequency
+offset. Seventeen complex multipliers are shared by the 129 lags: each finished segment is
+handed to a bank that rotates one group of 17 lags a cycle through them, so all lags are done
+before the next segment ends. The metric of a lag is ``max(|Re D|, |Im D|) + 3/8 min(|Re D|,
+|Im D|)``. Only whole segments are used, so a UW of ``uw_length`` symbols contributes its first
+``8 * floor(uw_length / 8)`` symbols. A setting under 16 or over 128 symbols is treated as 16 or
+128, so that the search always ends.
+
+The peak is the largest metric (the lower lag wins a tie). The window's noise level is the mean
+metric over the 129 lags (the sum is divided by 128). The detector keeps one running noise
+estimate per carrier:
+
+* The first window of a carrier after reset sets the estimate to its own mean.
+* After that, a window is compared with the estimate as it stands, and only a window without a
+  detection moves it: ``noise += (mean - noise) >>> NOISE_SHIFT``.
+
+Windows that hold a burst are kept out of the average because the burst's own data raises the
+mean metric by about 1.65 times at -3 dB, which would cost the margin that the threshold needs.
+The burst is detected when ``256 * peak > DETECT_THRESHOLD * noise``, with ``DETECT_THRESHOLD``
+unsigned Q8.8. A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = peak
+/ noise`` in Q8.8 (saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the
+estimate, saturated to 16 bits). A burst that is not detected gets an outcome with status
+``STATUS_NO_DETECT`` on ``o_outcome`` and a ``release_all`` of its pages on ``o_release``. Both
+are presented together, and the next window is taken when every output has been accepted.
+
+Choice of the correlation form
+------------------------------
+
+The form and its constants were chosen from the study in ``dv/unit/detect/detect_study.py``
+(QPSK UW of 128 symbols, Es/N0 of -3 dB, root-raised cosine pulses with roll-off 0.25 at two
+samples per symbol, timing uniform over the window, frequency uniform within 2.5% of the symbol
+rate, 3,000 bursts and 3,000 empty slots per form). The noise estimate is the mean metric of
+the empty slots, as the running estimate settles to it. A burst counts as missed when its peak
+is under the threshold or more than one sample away from the true start.
+
+.. list-table:: Miss and false-detection rates at -3 dB, UW of 128 symbols
+   :header-rows: 1
+
+   * - Form
+     - Threshold 4.5
+     - Threshold 5.5
+     - Threshold 6.5
+     - Threshold 7.5
+   * - Symbol-spaced differential, unfiltered
+     - 0.81, 0.0003
+     - 0.96, 0
+     - 0.99, 0
+     - 1.0, 0
+   * - Filtered, 4-symbol segments
+     - 0, 0.0023
+     - 0.0007, 0
+     - 0.010, 0
+     - 0.037, 0
+   * - Filtered, 8-symbol segments
+     - 0, 0.0063
+     - 0, 0
+     - 0, 0
+     - 0.0013, 0
+   * - Filtered, 16-symbol segments
+     - 0, 0.040
+     - 0, 0.0030
+     - 0.0017, 0.0007
+     - 0.0033, 0
+   * - 8-symbol segments, fixed point as built
+     - 0, 0.0063
+     - 0, 0
+     - 0, 0
+     - 0.0013, 0
+
+Each cell gives the miss rate, then the false-detection rate. Eight-symbol segments leave the
+widest threshold range with neither misses nor false detections in 3,000 trials (5.5 to 6.5),
+so the design uses them, with a threshold of 6.5 (``DETECT_THRESHOLD = 0x0680``). The
+acquisition test uses a UW of 128 symbols. With a 32-symbol UW at -3 dB the same form misses
+about 38% of bursts at that threshold, so short UWs need a higher Es/N0.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value used in the tests
+     - Notes
+   * - ``DETECT_THRESHOLD``
+     - 0x0680 (6.5)
+     - From the study above. Lower values raise false detections quickly: at 4.5 about 0.6% of
+       empty slots are taken for bursts.
+   * - ``NOISE_SHIFT``
+     - 2
+     - The estimate moves by a quarter of the difference per window without a detection.
+
+Coarse estimation
+-----------------
+
+The estimator takes a detection and reads the UW again, from 9 or 10 samples before the first
+symbol (the start is rounded down to an even sample). Its front half filters the samples with
+the matched filter (``i_mf_taps``, 17 symmetric taps, two outputs a cycle, output ``(sum tap *
+x) >>> 15`` as in the datapath) and forms, for each 8-symbol segment, the UW-stripped sums at
+the sample before the nominal symbol, on it and after it (``Z-``, ``Z0`` and ``Z+``). Then it
+runs these steps:
+
+#. Timing. ``A`` is the sum over segments of the approximate magnitude of each of the three
+   sums. The fractional offset is ``d = (A+ - A-) / (2 * (2*A0 - A+ - A-))`` samples, clipped to
+   -1..+1 and kept in 1/256 sample. The division uses the reciprocal table.
+#. Interpolation. Each segment is interpolated at ``d`` with quadratic weights ``d(d-1)/2``,
+   ``1 - d^2`` and ``d(d+1)/2``.
+#. Frequency. ``R1`` is the sum of the products of each interpolated segment with the conjugate
+   of the previous one, and ``RL`` the same with the segment ``L = K/2`` back (``K`` segments).
+   The angle of ``R1`` gives a coarse estimate without ambiguity up to 6.25% of the symbol rate.
+   ``RL`` is rotated back by ``L`` times that angle, and its remaining angle refines it, so
+   ``theta = L * angle(R1) + angle(RL * exp(-j L angle(R1)))`` and the frequency is ``theta /
+   (2 pi 8 L)`` cycles per symbol.
+#. Phase and amplitude. Each segment is rotated back by the estimated frequency and the results
+   are summed. The angle of the sum, less pi/4 (the quarter-turn correlation adds it), is the
+   carrier phase at the centre of the first segment, which is moved back to ``start_sample``.
+   The magnitude divided by the number of symbols is the matched filter output ``A`` of a
+   unit-energy symbol, and ``gain = 2^20 / A``.
+
+The back half (``pbd_coarse_back``) holds the frequency, phase and gain steps, so that it works
+on one burst while the front half streams the next. One pipelined CORDIC of 18 stages does all
+angle and rotation work. Vectors are normalised to 26 bits before it so that small signals keep
+their angle precision.
+
+.. list-table:: Outputs of the coarse estimator
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``start_sample``
+     - ``S0 + lag + floor(d)``
+   * - ``timing_fraction``
+     - ``d - floor(d)`` in 1/256 sample
+   * - ``frequency``
+     - Cycles per sample times 2^24 (half the per-symbol value)
+   * - ``phase``
+     - Carrier phase at ``start_sample``, 2 pi / 65536 units
+   * - ``gain``
+     - Unsigned Q8.8, saturated at 0xFFFF
+   * - ``uw_metric``
+     - The detector's ``metric``
+   * - ``frequency_offset`` (metrics)
+     - Cycles per symbol times 2^24
+   * - ``timing_offset`` (metrics)
+     - ``256 * lag + d`` in 1/256 sample, detected minus nominal start
+
+The gain and phase assume that the datapath's interpolator reproduces the matched filter
+output at the optimum instant. The quadratic interpolation used here loses up to about 5% of
+amplitude between samples, so the gain can be up to that much high.
+
+Ports
+-----
+
+.. list-table:: ``pbd_detect``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``i_burst_valid``, ``i_burst``
+     - in
+     - Context broadcast at acceptance. Carrier, UW entry, tag and descriptor index are kept.
+   * - ``i_uw_length``, ``i_uw_symbols``, ``i_threshold``, ``i_noise_shift``
+     - in
+     - Register settings, read when a window is taken.
+   * - ``i_window_valid``, ``o_window_ready``, ``i_window``
+     - in, out, in
+     - Context whose search window and UW are in the pool. Ready only while idle. The pool must
+       hold burst samples 0 to ``151 + 2 * uw_length`` by then, because the estimator reads words up
+       to ``(148 + 2 * uw_length) / 4`` without checking the fill level.
+   * - ``o_read_valid``, ``i_read_ready``, ``o_read``
+     - out, in, out
+     - Word requests ``{ctx, word}``, words 2 to ``2 + ceil((134 + 2U) / 4) - 1`` for ``U``
+       used UW symbols.
+   * - ``i_data_valid``, ``i_data``
+     - in
+     - Responses in request order, always taken.
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - Detected burst (``detect_t``) to the estimator.
+   * - ``o_release_valid``, ``i_release_ready``, ``o_release``
+     - out, in, out
+     - ``release_all`` of a missed burst's pages.
+   * - ``o_outcome_valid``, ``i_outcome_ready``, ``o_outcome``
+     - out, in, out
+     - No-detect outcome of a missed burst.
+   * - ``o_idle``
+     - out
+     - No burst in progress.
+
+.. list-table:: ``pbd_coarse``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``i_burst_valid``, ``i_burst``
+     - in
+     - Context broadcast. The UW entry is kept.
+   * - ``i_uw_length``, ``i_uw_symbols``, ``i_mf_taps``
+     - in
+     - Register settings.
+   * - ``i_result_valid``, ``o_result_ready``, ``i_result``
+     - in, out, in
+     - Detected burst. Ready while the front half is idle.
+   * - ``o_read_valid``, ``i_read_ready``, ``o_read``, ``i_data_valid``, ``i_data``
+     - out, in, out, in, in
+     - Pool reads of the UW, as for the detector.
+   * - ``o_init_valid``, ``i_init_ready``, ``o_init``
+     - out, in, out
+     - Initial state of the burst for the datapath.
+   * - ``o_metrics_valid``, ``i_metrics_ready``, ``o_metrics``
+     - out, in, out
+     - Acquisition metrics for the report. Presented with ``o_init``, and the back half waits
+       until both are accepted.
+   * - ``o_idle``
+     - out
+     - No burst in either half.
+
+Every output is registered, holds its payload until accepted and is low in reset. A reset in
+the middle of a burst drops it without an outcome, as the rest of the instance is reset with it.
+
+Throughput
+----------
+
+The minimum burst of 128 symbols allows one burst per 256 cycles on average over all carriers,
+and a burst with a UW of ``U`` symbols is at least ``U + 2`` symbols long, which allows
+``2U + 4`` cycles. The detector reads ``67 + U`` sample pairs at one pair a cycle and then needs
+about 40 cycles for the last products, the peak search and the decision. The estimator's front
+half reads ``9 + U`` pairs and then spends about 40 cycles on timing and interpolation, while its
+back half takes about 140 cycles and overlaps the next burst.
+
+.. list-table:: Measured cycles per burst (no stalls, pool latency 2 to 3 cycles)
+   :header-rows: 1
+
+   * - Unit
+     - UW of 128 symbols
+     - Budget at the minimum burst
+   * - Detector, window to next window
+     - 237
+     - 256 (260 with a 128-symbol UW)
+   * - Estimator, detection to next detection
+     - 197
+     - 256
+
+With 30% of cycles stalled on every handshake and pool latency up to 12 cycles, the detector's
+mean over mixed UW lengths rose from 203 to 228 cycles and its worst burst took 279.
+
+Implementation
+--------------
+
+Every multiply goes through ``pbd_detect_mult``, which multiplies by the two halves of its
+second operand in one register stage and adds the shifted halves in the next, so no stage
+holds a full multiply. Register settings that feed arithmetic (``i_mf_taps``, ``i_threshold``,
+``i_noise_shift``) are registered on entry. The reciprocal table has 128 entries of 17 bits, so
+it stays under the size at which synthesis needs a RAM macro, and it overstates a reciprocal by
+at most 0.8%. Large register banks are packed arrays for the same reason.
+
+.. list-table:: Synthesis on ASAP7 before placement (slow corner, data pins only)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area
+     - Worst setup slack at 600 MHz
+   * - ``pbd_detect``
+     - 312,132
+     - 41,780 um^2
+     - +234 ps (lag magnitude)
+   * - ``pbd_coarse``
+     - 178,153
+     - 23,209 um^2
+     - +44 ps (CORDIC fold stage)
+
+Most of the detector's area is the 129 lag accumulators, the segment banks and the 68
+multipliers of the correlator. Layout has not been run.
+
+Verification
+------------
+
+Both testbenches play bursts written by their own NumPy scripts (``prepare``), with a pool model
+that answers in order with random latency and random ``i_read_ready``, and random back-pressure
+on every output. The detector's expected values come from a bit-true model of the algorithm
+above (``detect_model.py``) and from the impairments themselves. The estimator's come from a
+floating-point model (``coarse_model.py``) and from the impairments.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``detect: basic``
+     - 56 slots, UW lengths 32 to 128, 4 to 9 dB: every verdict, lag, metric and noise equal to
+       the model, lag within one sample of the true start
+     - pass, no miss, no false detection
+   * - ``detect: edge_lags``
+     - UW starts at -64, +64, -63.7 and +63.6 samples
+     - pass
+   * - ``detect: backpressure``
+     - as basic, 30% stalls, pool latency up to 12
+     - pass
+   * - ``detect: reset_mid_burst``
+     - reset 120 cycles into a burst, then the whole run
+     - pass
+   * - ``detect: acquisition``
+     - 2,000 bursts and 2,000 empty slots at -3 dB, UW of 128 symbols, frequency within 2.5%:
+       at most 2 misses and 2 false detections
+     - pass, 1 miss and 0 false detections
+   * - ``detect: ties``
+     - a silent window (noise estimate of zero, never detected) and two constant windows with
+       equal metrics on every lag at a threshold of 0.5: the lowest lag wins
+     - pass
+   * - ``coarse: basic``
+     - 40 bursts at 3 to 15 dB, a quarter of them with the lag one sample off: timing within
+       0.02 sample, frequency within 5e-5 cycles per symbol, phase within 2 degrees and gain
+       within 2% of the model
+     - pass
+   * - ``coarse: truth_and_edges``
+     - 24 bursts at 25 dB, starts at -64, +64 and anywhere: within 0.1 sample, 5e-4 cycles per
+       symbol, 5 degrees and 8% of the impairments
+     - pass
+   * - ``coarse: backpressure``, ``coarse: reset_mid_burst``
+     - as basic with stalls, or a reset 90 cycles into a burst
+     - pass
+   * - ``coarse: low_snr_frequency``
+     - 300 bursts at -3 dB, UW of 128 symbols: frequency error rms at most 1.5 times the
+       Cramer-Rao bound (5.7e-4 cycles per symbol)
+     - pass, 4.9e-4 against a bound of 3.8e-4
+   * - ``coarse: short_uw_frequency``
+     - 200 bursts at 3 dB, UW of 32 symbols: frequency error rms at most 1.5 times the bound
+       (2.3e-3 cycles per symbol)
+     - pass, 1.8e-3 against a bound of 1.5e-3
+
+The largest differences from the estimator model were 2/256 sample in timing, 0.6 degrees in
+phase and 0.9% in gain. At 25 dB the frequency error was 2.7e-5 cycles per symbol rms. The reader
+asserts that no response arrives without room in its queue and that requests in flight plus
+queued words never exceed ``READ_OUTSTANDING``. Every output carries a stability assertion.
+
+Limitations
+-----------
+
+* The noise estimate follows only windows without a detection. A carrier whose first window
+  after reset holds a strong burst starts with a high estimate, and it comes down only through
+  empty slots or missed bursts. Short UWs at low Es/N0 can be missed until then.
+* The quadratic interpolation between matched filter outputs can leave the gain up to about 5%
+  high when the symbol instant falls half way between samples.
+* Only whole 8-symbol segments of the UW are used.

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+# Burst generator and bit-true detector reference
+
+import numpy as np
+
+S0 = 76
+LAG_MAX = 64
+NUM_LAGS = 129
+SEGMENT = 8
+WORD_SAMPLES = 4
+SLOT_WORDS = 128
+METRIC_W = 26
+
+
+def rrc(t, beta=0.25):
+    """Root-raised cosine pulse, t in symbols, unit energy over one symbol period."""
+    t = np.asarray(t, float)
+    out = np.empty_like(t)
+    zero = np.abs(t) < 1e-9
+    sing = np.abs(np.abs(t) - 1 / (4 * beta)) < 1e-9
+    rest = ~(zero | sing)
+    out[zero] = 1 - beta + 4 * beta / np.pi
+    out[sing] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    x = t[rest]
+    out[rest] = (np.sin(np.pi * x * (1 - beta)) + 4 * beta * x * np.cos(np.pi * x * (1 + beta))) / (
+        np.pi * x * (1 - (4 * beta * x) ** 2))
+    return out
+
+
+def uw_points(bits, length):
+    s = np.array([(bits >> (2 * n)) & 3 for n in range(length)])
+    return ((1 - 2 * (s & 1)) + 1j * (1 - 2 * (s >> 1))) / np.sqrt(2), s
+
+
+def make_slot(rng, uw_bits, uw_length, esn0_db, present, start=None, freq=None, phase=None,
+              scale=424.0, samples=SLOT_WORDS * WORD_SAMPLES, span=10):
+    """Return int I and Q arrays of one slot, and the impairments used.
+
+    The noise has unit variance per complex sample before scaling, so a carrier keeps its
+    noise floor when only the signal level changes.
+    """
+    noise = (rng.standard_normal(samples) + 1j * rng.standard_normal(samples)) * np.sqrt(0.5)
+    wave = np.zeros(samples, complex)
+    info = {}
+    if present:
+        uw, _ = uw_points(uw_bits, uw_length)
+        data_count = (samples // 2) + span
+        data = ((1 - 2 * rng.integers(0, 2, data_count)) + 1j * (1 - 2 * rng.integers(0, 2, data_count))) / np.sqrt(2)
+        symbols = np.concatenate([uw, data])
+        start = rng.uniform(-LAG_MAX, LAG_MAX) if start is None else start
+        freq = rng.uniform(-0.02, 0.02) if freq is None else freq
+        phase = rng.uniform(-np.pi, np.pi) if phase is None else phase
+        t0 = S0 + start
+        s = np.arange(samples)
+        positions = t0 + 2 * np.arange(len(symbols))
+        keep = positions < samples + 2 * span
+        positions = positions[keep]
+        symbols = symbols[keep]
+        offset = (s[:, None] - positions[None, :]) / 2.0
+        pulse = np.where(np.abs(offset) <= span, rrc(offset), 0.0) / np.sqrt(2)
+        wave = pulse @ symbols
+        wave *= np.sqrt(10 ** (esn0_db / 10)) * np.exp(1j * (2 * np.pi * freq * (s - t0) / 2 + phase))
+        info = {"start": start, "freq": freq, "phase": phase}
+    x = (wave + noise) * scale
+    xi = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
+    xq = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
+    info["scale"] = scale
+    return xi, xq, info
+
+
+RECIP_INDEX_W = 7
+RECIP = [((1 << (16 + RECIP_INDEX_W)) + ((1 << RECIP_INDEX_W) + m) // 2) // ((1 << RECIP_INDEX_W) + m)
+         for m in range(1 << RECIP_INDEX_W)]
+
+
+def reciprocal(value, width=METRIC_W):
+    lead = value.bit_length() - 1 if value > 0 else 0
+    shifted = (value << (width - 1 - lead)) & ((1 << width) - 1)
+    index = (shifted >> (width - 1 - RECIP_INDEX_W)) & ((1 << RECIP_INDEX_W) - 1)
+    return RECIP[index], lead
+
+
+class Detector:
+    """Bit-true model of the detector, written from the unit specification."""
+
+    def __init__(self, threshold, noise_shift):
+        self.threshold = threshold
+        self.noise_shift = noise_shift
+        self.noise = {}
+
+    def lag_metrics(self, xi, xq, uw_bits, uw_length):
+        used = min(max((uw_length // SEGMENT) * SEGMENT, 2 * SEGMENT), 128)
+        fi = np.zeros_like(xi)
+        fq = np.zeros_like(xq)
+        fi[1:-1] = xi[:-2] + 2 * xi[1:-1] + xi[2:]
+        fq[1:-1] = xq[:-2] + 2 * xq[1:-1] + xq[2:]
+        _, s = uw_points(uw_bits, used)
+        j = np.arange(NUM_LAGS)[:, None]
+        n = np.arange(used)[None, :]
+        idx = S0 - LAG_MAX + j + 2 * n
+        vi = fi[idx]
+        vq = fq[idx]
+        # Conjugate symbol as a quarter turn: 0 -> 1, 1 -> -j, 2 -> j, 3 -> -1
+        q = np.array([0, 3, 1, 2])[s][None, :]
+        ri = np.select([q == 0, q == 1, q == 2, q == 3], [vi, -vq, -vi, vq])
+        rq = np.select([q == 0, q == 1, q == 2, q == 3], [vq, vi, -vq, -vi])
+        k = used // SEGMENT
+        si = ri.reshape(NUM_LAGS, k, SEGMENT).sum(axis=2) >> 3
+        sq = rq.reshape(NUM_LAGS, k, SEGMENT).sum(axis=2) >> 3
+        di = ((si[:, 1:] * si[:, :-1] + sq[:, 1:] * sq[:, :-1]) >> 8).sum(axis=1)
+        dq = ((sq[:, 1:] * si[:, :-1] - si[:, 1:] * sq[:, :-1]) >> 8).sum(axis=1)
+        a = np.abs(di)
+        b = np.abs(dq)
+        big = np.maximum(a, b)
+        small = np.minimum(a, b)
+        return big + (small >> 2) + (small >> 3)
+
+    def run(self, xi, xq, uw_bits, uw_length, carrier):
+        metric = self.lag_metrics(xi, xq, uw_bits, uw_length)
+        index = int(np.argmax(metric))
+        peak = int(metric[index])
+        total = int(np.sum(metric >> 2))
+        mean = (total >> 5) & ((1 << METRIC_W) - 1)
+        known = carrier in self.noise
+        if known:
+            old = self.noise[carrier]
+            use = old
+            new = (old + ((mean - old) >> self.noise_shift)) & ((1 << METRIC_W) - 1)
+        else:
+            use = new = mean
+        accept = (peak << 8) > use * self.threshold and use != 0
+        if not (known and accept):
+            self.noise[carrier] = new
+        mantissa, lead = reciprocal(use)
+        ratio = min((peak * mantissa) >> (lead + 8), 0xFFFF)
+        return {"accept": bool(accept), "lag": index - LAG_MAX, "metric": ratio,
+                "noise": min(use, 0xFFFF), "peak": peak, "mean": mean, "ratio": peak / max(use, 1)}
+
+
+def pack_words(xi, xq):
+    words = []
+    for w in range(len(xi) // WORD_SAMPLES):
+        value = 0
+        for j in range(WORD_SAMPLES):
+            s = w * WORD_SAMPLES + j
+            sample = ((int(xq[s]) & 0xFFF) << 12) | (int(xi[s]) & 0xFFF)
+            value |= sample << (24 * j)
+        words.append(value)
+    return words

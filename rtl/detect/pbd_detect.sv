@@ -1,0 +1,392 @@
+// Preamble detector
+
+module pbd_detect
+  import pbd_pkg::*;
+  import pbd_detect_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Burst contexts and settings
+    input logic                                          i_burst_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only a few fields of the broadcast context are kept
+    input burst_t                                        i_burst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [UW_ENTRIES-1:0][                 7:0] i_uw_length,
+    input logic   [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] i_uw_symbols,
+    input logic   [          15:0]                       i_threshold,
+    input logic   [           3:0]                       i_noise_shift,
+
+    // Complete windows
+    input  logic i_window_valid,
+    output logic o_window_ready,
+    input  ctx_t i_window,
+
+    // Pool read port
+    output logic                         o_read_valid,
+    input  logic                         i_read_ready,
+    output pool_read_t                   o_read,
+    input  logic                         i_data_valid,
+    input  logic       [POOL_DATA_W-1:0] i_data,
+
+    // Detected bursts
+    output logic    o_result_valid,
+    input  logic    i_result_ready,
+    output detect_t o_result,
+
+    // Missed bursts
+    output logic          o_release_valid,
+    input  logic          i_release_ready,
+    output pool_release_t o_release,
+    output logic          o_outcome_valid,
+    input  logic          i_outcome_ready,
+    output outcome_t      o_outcome,
+
+    output logic o_idle
+);
+
+  localparam int DECIDE_CYCLES = 9;
+  localparam int ENTRY_W = $bits(context_entry_t);
+  localparam int PRODUCT_W_FULL = METRIC_W + 16;
+  localparam int RATIO_W = METRIC_W + RECIP_W;
+  localparam int EXP_W = $clog2(METRIC_W);
+
+  typedef enum logic [2:0] {
+    IDLE,
+    LOOKUP,
+    START,
+    RUN,
+    DECIDE,
+    REPORT
+  } state_e;
+
+  state_e state_r, state_nxt;
+  ctx_t ctx_r;
+  context_entry_t entry;
+  context_entry_t entry_r;
+  logic [2*UW_MAX_SYMBOLS-1:0] uw_symbols;
+  logic [7:0] uw_length;
+  logic [7:0] uw_used;
+
+  // Reader and correlator
+  logic job_valid;
+  logic job_ready;
+  read_job_t job;
+  logic pair_valid;
+  sample_pair_t pair;
+  logic reader_busy;
+  logic group_valid;
+  logic [SEGMENT_W-1:0] group_index;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_metric;
+  logic group_last;
+  logic peak_valid;
+  logic [METRIC_W-1:0] peak;
+  logic [LAG_INDEX_W-1:0] peak_index;
+  logic [METRIC_SUM_W-1:0] peak_sum;
+
+  // Decision pipeline
+  logic [DECIDE_CYCLES-1:0] decide_r;
+  logic [METRIC_W-1:0] peak_r;
+  logic [LAG_INDEX_W-1:0] peak_index_r;
+  logic [METRIC_W-1:0] mean_r;
+  logic [METRIC_W-1:0] noise_r[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] noise_known_r;
+  logic [METRIC_W-1:0] noise_old_r;
+  logic noise_known_old_r;
+  logic signed [METRIC_W:0] delta_r;
+  logic [METRIC_W-1:0] noise_new_r;
+  logic [METRIC_W-1:0] noise_use_r;
+  logic [15:0] threshold_r;
+  logic [3:0] noise_shift_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Both products are of positive operands, so their top bits are zero
+  logic signed [METRIC_W+17:0] limit;
+  logic signed [METRIC_W+RECIP_W+1:0] ratio;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic accept_r;
+  logic [RECIP_W-1:0] recip_mantissa;
+  logic [EXP_W-1:0] recip_exponent;
+  logic [EXP_W-1:0] ratio_exponent_r[2];
+  logic [15:0] metric_r;
+
+  // Output registers
+  logic result_valid_r;
+  detect_t result_r;
+  logic release_valid_r;
+  logic outcome_valid_r;
+  outcome_t outcome_r;
+
+  // Remember each context
+  pbd_ram_1r1w #(
+      .DEPTH       (NUM_CONTEXTS),
+      .WIDTH       (ENTRY_W),
+      .READ_LATENCY(1)
+  ) u_contexts (
+      .i_clk          (i_clk),
+      .i_write        (i_burst_valid),
+      .i_write_address(i_burst.ctx),
+      .i_write_data   ({i_burst.carrier, i_burst.uw_index, i_burst.tag, i_burst.desc_index}),
+      .i_read         (i_window_valid && o_window_ready),
+      .i_read_address (i_window),
+      .o_read_data    (entry)
+  );
+
+  assign o_window_ready = i_rst_n && (state_r == IDLE);
+  assign uw_symbols = i_uw_symbols[entry_r.uw_index];
+  assign uw_length = i_uw_length[entry_r.uw_index];
+
+  // Use whole segments only, and at least two so that a bad setting cannot stall the search
+  always_comb begin
+    if (uw_length < 8'(UW_MIN_USED)) begin
+      uw_used = 8'(UW_MIN_USED);
+    end else if (uw_length > 8'(UW_MAX_SYMBOLS)) begin
+      uw_used = 8'(UW_MAX_SYMBOLS);
+    end else begin
+      uw_used = uw_length & ~8'(SEGMENT_SYMBOLS - 1);
+    end
+  end
+
+  // Step through one burst
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      IDLE: if (i_window_valid) state_nxt = LOOKUP;
+      LOOKUP: state_nxt = START;
+      START: if (job_ready) state_nxt = RUN;
+      RUN: if (peak_valid) state_nxt = DECIDE;
+      DECIDE: if (decide_r[DECIDE_CYCLES-1]) state_nxt = REPORT;
+      REPORT:
+      if (!result_valid_r && !release_valid_r && !outcome_valid_r) begin
+        state_nxt = IDLE;
+      end
+      default: state_nxt = IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_window_valid && o_window_ready) begin
+      ctx_r <= i_window;
+    end
+    if (state_r == LOOKUP) begin
+      entry_r <= entry;
+    end
+  end
+
+  // Start the read and the correlator together
+  assign job_valid = (state_r == START);
+  assign job.ctx = ctx_r;
+  assign job.first_word = 16'(DETECT_FIRST_SAMPLE / SAMPLES_PER_WORD);
+  assign job.skip_half = 1'b0;
+  assign job.pairs = PAIR_COUNT_W'(DETECT_LEAD_PAIRS + LAG_MAX) + PAIR_COUNT_W'(uw_used);
+
+  pbd_detect_reader u_reader (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (job_valid),
+      .o_job_ready (job_ready),
+      .i_job       (job),
+      .o_read_valid(o_read_valid),
+      .i_read_ready(i_read_ready),
+      .o_read      (o_read),
+      .i_data_valid(i_data_valid),
+      .i_data      (i_data),
+      .o_pair_valid(pair_valid),
+      .i_pair_ready(1'b1),
+      .o_pair      (pair),
+      .o_busy      (reader_busy)
+  );
+
+  pbd_detect_correlator u_correlator (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (job_valid && job_ready),
+      .i_uw_symbols  (uw_symbols),
+      .i_uw_used     (uw_used),
+      .i_pair_valid  (pair_valid),
+      .i_pair        (pair),
+      .o_group_valid (group_valid),
+      .o_group_index (group_index),
+      .o_group_metric(group_metric),
+      .o_group_last  (group_last)
+  );
+
+  pbd_detect_peak u_peak (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_group_valid (group_valid),
+      .i_group_index (group_index),
+      .i_group_metric(group_metric),
+      .i_group_last  (group_last),
+      .o_valid       (peak_valid),
+      .o_peak        (peak),
+      .o_peak_index  (peak_index),
+      .o_sum         (peak_sum)
+  );
+
+  // Update the carrier noise, then test the peak against it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_r <= '0;
+    end else begin
+      decide_r <= {decide_r[DECIDE_CYCLES-2:0], peak_valid && (state_r == RUN)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (peak_valid) begin
+      peak_r <= peak;
+      peak_index_r <= peak_index;
+      mean_r <= METRIC_W'(peak_sum >> (LAG_INDEX_W - 1 - SUM_DROP));
+      noise_old_r <= noise_r[entry_r.carrier];
+      noise_known_old_r <= noise_known_r[entry_r.carrier];
+    end
+    noise_use_r <= noise_known_old_r ? noise_old_r : mean_r;
+    delta_r <= $signed({1'b0, mean_r}) - $signed({1'b0, noise_old_r});
+    noise_new_r <= noise_known_old_r ? METRIC_W'($signed(
+        {1'b0, noise_old_r}
+    ) + (delta_r >>> noise_shift_r)) : mean_r;
+    accept_r <= (PRODUCT_W_FULL'({peak_r, 8'd0}) > PRODUCT_W_FULL'(limit)) && (noise_use_r != '0);
+    ratio_exponent_r[0] <= recip_exponent;
+    ratio_exponent_r[1] <= ratio_exponent_r[0];
+    threshold_r <= i_threshold;
+    noise_shift_r <= i_noise_shift;
+  end
+
+  pbd_detect_mult #(
+      .A_W(METRIC_W + 1),
+      .B_W(17)
+  ) u_limit (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, noise_use_r})),
+      .i_b  ($signed({1'b0, threshold_r})),
+      .o_p  (limit)
+  );
+
+  pbd_detect_mult #(
+      .A_W(METRIC_W + 1),
+      .B_W(RECIP_W + 1)
+  ) u_ratio (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, peak_r})),
+      .i_b  ($signed({1'b0, recip_mantissa})),
+      .o_p  (ratio)
+  );
+
+  // Average only windows without a burst, so that the unique word does not raise the noise
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_known_r <= '0;
+    end else if (decide_r[DECIDE_CYCLES-1]) begin
+      noise_known_r[entry_r.carrier] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_r[DECIDE_CYCLES-1] && !(noise_known_old_r && accept_r)) begin
+      noise_r[entry_r.carrier] <= noise_new_r;
+    end
+  end
+
+  pbd_detect_recip #(
+      .WIDTH(METRIC_W)
+  ) u_recip (
+      .i_clk     (i_clk),
+      .i_value   (noise_use_r),
+      .o_mantissa(recip_mantissa),
+      .o_exponent(recip_exponent)
+  );
+
+  // Scale the ratio to Q8.8 and saturate
+  logic [RATIO_W-1:0] ratio_shifted;
+
+  assign ratio_shifted = RATIO_W'(ratio) >> ((EXP_W + 1)'(ratio_exponent_r[1]) + (EXP_W + 1)'(8));
+
+  always_ff @(posedge i_clk) begin
+    metric_r <= (ratio_shifted > RATIO_W'(16'hffff)) ? 16'hffff : ratio_shifted[15:0];
+  end
+
+  // Present the result or the miss
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r  <= 1'b0;
+      release_valid_r <= 1'b0;
+      outcome_valid_r <= 1'b0;
+    end else begin
+      if (state_r == DECIDE && decide_r[DECIDE_CYCLES-1]) begin
+        result_valid_r  <= accept_r;
+        release_valid_r <= !accept_r;
+        outcome_valid_r <= !accept_r;
+      end else begin
+        if (i_result_ready) result_valid_r <= 1'b0;
+        if (i_release_ready) release_valid_r <= 1'b0;
+        if (i_outcome_ready) outcome_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == DECIDE && decide_r[DECIDE_CYCLES-1]) begin
+      result_r.ctx <= ctx_r;
+      result_r.lag <= 8'($signed({1'b0, peak_index_r}) - LAG_MAX);
+      result_r.metric <= metric_r;
+      result_r.noise <= (noise_use_r > METRIC_W'(16'hffff)) ? 16'hffff : noise_use_r[15:0];
+      outcome_r.ctx <= ctx_r;
+      outcome_r.has_ctx <= 1'b1;
+      outcome_r.status <= STATUS_NO_DETECT;
+      outcome_r.desc_type <= DESC_BURST;
+      outcome_r.carrier <= entry_r.carrier;
+      outcome_r.tag <= entry_r.tag;
+      outcome_r.desc_index <= entry_r.desc_index;
+    end
+  end
+
+  assign o_result_valid = result_valid_r;
+  assign o_result = result_r;
+  assign o_release_valid = release_valid_r;
+  assign o_release.ctx = outcome_r.ctx;
+  assign o_release.word_limit = '0;
+  assign o_release.release_all = 1'b1;
+  assign o_outcome_valid = outcome_valid_r;
+  assign o_outcome = outcome_r;
+  assign o_idle = (state_r == IDLE) && !reader_busy;
+
+`ifndef SYNTHESIS
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
+
+  a_release_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_release_valid && !i_release_ready |=> o_release_valid && $stable(
+      o_release
+  ));
+
+  a_outcome_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_outcome_valid && !i_outcome_ready |=> o_outcome_valid && $stable(
+      o_outcome
+  ));
+
+  a_one_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_result_valid && (o_release_valid || o_outcome_valid)));
+
+  a_pairs_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid |-> state_r == RUN);
+
+  a_peak_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peak_valid |-> state_r == RUN);
+`endif
+
+endmodule

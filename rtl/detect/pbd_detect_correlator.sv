@@ -1,0 +1,447 @@
+// Segmented differential correlator bank
+
+module pbd_detect_correlator
+  import pbd_pkg::*;
+  import pbd_detect_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Burst start and unique word
+    input logic                        i_start,
+    input logic [2*UW_MAX_SYMBOLS-1:0] i_uw_symbols,
+    input logic [                 7:0] i_uw_used,
+
+    // Raw sample pairs from the first detector sample on
+    input logic         i_pair_valid,
+    input sample_pair_t i_pair,
+
+    // Lag metrics, one group of lags a cycle after the last segment
+    output logic                                o_group_valid,
+    output logic [ SEGMENT_W-1:0]               o_group_index,
+    output logic [GROUP_LAGS-1:0][METRIC_W-1:0] o_group_metric,
+    output logic                                o_group_last
+);
+
+  localparam int TAPS = NUM_LAGS + 1;
+
+  typedef logic signed [SEGMENT_SUM_W-1:0] acc_t;
+  typedef logic signed [PRODUCT_IN_W-1:0] seg_t;
+  typedef logic signed [2*PRODUCT_IN_W-1:0] prod_t;
+  typedef logic signed [PRODUCT_W-1:0] term_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // Burst counters
+  logic [2*UW_MAX_SYMBOLS-1:0] uw_r, uw_nxt;
+  logic [7:0] uw_used_r;
+  logic [PAIR_COUNT_W-1:0] pair_count_r, pair_count_nxt;
+  logic [7:0] symbol_r, symbol_nxt;
+  logic [5:0] segment_r, segment_nxt;
+
+  // Prefilter history
+  raw_t [2:0] hist_i_r;
+  raw_t [2:0] hist_q_r;
+  filtered_t [1:0] filt_i;
+  filtered_t [1:0] filt_q;
+  logic push;
+
+  // Filtered window
+  filtered_t [TAPS-1:0] win_i_r;
+  filtered_t [TAPS-1:0] win_q_r;
+
+  // Correlation step
+  logic step_valid_r, step_valid_nxt;
+  logic step_load_r, step_load_nxt;
+  logic step_end_r, step_end_nxt;
+  logic step_last_r, step_last_nxt;
+  logic [1:0] step_rotation_r, step_rotation_nxt;
+  acc_t [NUM_LAGS-1:0] acc_i_r;
+  acc_t [NUM_LAGS-1:0] acc_q_r;
+
+  // Segment banks
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] cur_i_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] cur_q_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] prev_i_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] prev_q_r;
+  logic pass_active_r;
+  logic [SEGMENT_W-1:0] pass_count_r;
+  logic pass_multiply_r;
+  logic pass_last_r;
+  logic load_bank;
+
+  // Product pipeline
+  logic [2:0] mul_valid_r;
+  logic [2:0] mul_last_r;
+  logic [2:0][SEGMENT_W-1:0] mul_group_r;
+  prod_t [GROUP_LAGS-1:0] rr;
+  prod_t [GROUP_LAGS-1:0] qq;
+  prod_t [GROUP_LAGS-1:0] qr;
+  prod_t [GROUP_LAGS-1:0] rq;
+  term_t [GROUP_LAGS-1:0] term_i_r;
+  term_t [GROUP_LAGS-1:0] term_q_r;
+  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] diff_i_r;
+  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] diff_q_r;
+  diff_t [GROUP_LAGS-1:0] sum_i;
+  diff_t [GROUP_LAGS-1:0] sum_q;
+
+  // Magnitude pipeline
+  logic [2:0] mag_valid_r;
+  logic [2:0] mag_last_r;
+  logic [2:0][SEGMENT_W-1:0] mag_group_r;
+  diff_t [GROUP_LAGS-1:0] final_i_r;
+  diff_t [GROUP_LAGS-1:0] final_q_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_i_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_q_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] big_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] small_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude;
+
+  // Count pairs, symbols and segments
+  always_comb begin
+    uw_nxt = uw_r;
+    pair_count_nxt = pair_count_r;
+    symbol_nxt = symbol_r;
+    segment_nxt = segment_r;
+    step_valid_nxt = 1'b0;
+    step_load_nxt = 1'b0;
+    step_end_nxt = 1'b0;
+    step_last_nxt = 1'b0;
+    step_rotation_nxt = step_rotation_r;
+    push = 1'b0;
+
+    if (i_start) begin
+      uw_nxt = i_uw_symbols;
+      pair_count_nxt = '0;
+      symbol_nxt = '0;
+      segment_nxt = '0;
+    end else if (i_pair_valid) begin
+      pair_count_nxt = pair_count_r + 1'b1;
+      push = (pair_count_r >= PAIR_COUNT_W'(DETECT_LEAD_PAIRS));
+      if (pair_count_r >= PAIR_COUNT_W'(DETECT_LEAD_PAIRS + LAG_MAX) && symbol_r < uw_used_r) begin
+        step_valid_nxt = 1'b1;
+        step_load_nxt = (symbol_r[SEGMENT_W-1:0] == '0);
+        step_end_nxt = &symbol_r[SEGMENT_W-1:0];
+        step_last_nxt = (symbol_r == uw_used_r - 1'b1);
+        symbol_nxt = symbol_r + 1'b1;
+        uw_nxt = uw_r >> 2;
+
+        // Map the conjugate symbol to a quarter turn
+        case (uw_r[1:0])
+          2'd0: step_rotation_nxt = 2'd0;
+          2'd1: step_rotation_nxt = 2'd3;
+          2'd2: step_rotation_nxt = 2'd1;
+          default: step_rotation_nxt = 2'd2;
+        endcase
+      end
+    end
+
+    if (step_valid_r && step_end_r) begin
+      segment_nxt = segment_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+    end else begin
+      step_valid_r <= step_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    uw_r <= uw_nxt;
+    pair_count_r <= pair_count_nxt;
+    symbol_r <= symbol_nxt;
+    segment_r <= segment_nxt;
+    step_load_r <= step_load_nxt;
+    step_end_r <= step_end_nxt;
+    step_last_r <= step_last_nxt;
+    step_rotation_r <= step_rotation_nxt;
+    if (i_start) begin
+      uw_used_r <= i_uw_used;
+    end
+  end
+
+  // Filter over one symbol with taps 1, 2, 1
+  always_comb begin
+    filt_i[0] = FILTERED_W'(hist_i_r[2]) + (FILTERED_W'(hist_i_r[1]) <<< 1) + FILTERED_W'(hist_i_r[0]);
+    filt_q[0] = FILTERED_W'(hist_q_r[2]) + (FILTERED_W'(hist_q_r[1]) <<< 1) + FILTERED_W'(hist_q_r[0]);
+    filt_i[1] = FILTERED_W'(hist_i_r[1]) + (FILTERED_W'(hist_i_r[0]) <<< 1) + FILTERED_W'(i_pair.first.i);
+    filt_q[1] = FILTERED_W'(hist_q_r[1]) + (FILTERED_W'(hist_q_r[0]) <<< 1) + FILTERED_W'(i_pair.first.q);
+  end
+
+  // Shift history and window
+  always_ff @(posedge i_clk) begin
+    if (i_pair_valid) begin
+      hist_i_r[2] <= hist_i_r[0];
+      hist_q_r[2] <= hist_q_r[0];
+      hist_i_r[1] <= i_pair.first.i;
+      hist_q_r[1] <= i_pair.first.q;
+      hist_i_r[0] <= i_pair.second.i;
+      hist_q_r[0] <= i_pair.second.q;
+    end
+    if (push) begin
+      for (int tap = 0; tap < TAPS - 2; tap++) begin
+        win_i_r[tap] <= win_i_r[tap+2];
+        win_q_r[tap] <= win_q_r[tap+2];
+      end
+      win_i_r[TAPS-2] <= filt_i[0];
+      win_q_r[TAPS-2] <= filt_q[0];
+      win_i_r[TAPS-1] <= filt_i[1];
+      win_q_r[TAPS-1] <= filt_q[1];
+    end
+  end
+
+  // Accumulate one symbol into every lag
+  for (genvar lag = 0; lag < NUM_LAGS; lag++) begin : g_lag
+    logic swap;
+    logic neg_i;
+    logic neg_q;
+    acc_t add_i;
+    acc_t add_q;
+    acc_t base_i;
+    acc_t base_q;
+
+    assign swap   = step_rotation_r[0];
+    assign neg_i  = (step_rotation_r == 2'd1) || (step_rotation_r == 2'd2);
+    assign neg_q  = step_rotation_r[1];
+    assign add_i  = swap ? SEGMENT_SUM_W'(win_q_r[lag]) : SEGMENT_SUM_W'(win_i_r[lag]);
+    assign add_q  = swap ? SEGMENT_SUM_W'(win_i_r[lag]) : SEGMENT_SUM_W'(win_q_r[lag]);
+    assign base_i = step_load_r ? '0 : acc_i_r[lag];
+    assign base_q = step_load_r ? '0 : acc_q_r[lag];
+
+    always_ff @(posedge i_clk) begin
+      if (step_valid_r) begin
+        acc_i_r[lag] <= neg_i ? base_i - add_i : base_i + add_i;
+        acc_q_r[lag] <= neg_q ? base_q - add_q : base_q + add_q;
+      end
+    end
+  end
+
+  // Hand each finished segment to the product bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_bank <= 1'b0;
+    end else begin
+      load_bank <= step_valid_r && step_end_r;
+    end
+  end
+
+  logic load_first_r;
+  logic load_last_r;
+
+  always_ff @(posedge i_clk) begin
+    load_first_r <= (segment_r == '0);
+    load_last_r  <= step_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_active_r <= 1'b0;
+      pass_count_r  <= '0;
+    end else if (load_bank) begin
+      pass_active_r <= 1'b1;
+      pass_count_r  <= '0;
+    end else if (pass_active_r) begin
+      pass_count_r <= pass_count_r + 1'b1;
+      if (&pass_count_r) begin
+        pass_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_bank) begin
+      pass_multiply_r <= !load_first_r;
+      pass_last_r <= load_last_r;
+    end
+  end
+
+  // Rotate the banks by one group a cycle
+  always_ff @(posedge i_clk) begin
+    if (load_bank) begin
+      for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
+        for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+          if (group * GROUP_LAGS + lane < NUM_LAGS) begin
+            cur_i_r[group][lane] <= seg_t'(acc_i_r[group*GROUP_LAGS+lane] >>> SEGMENT_DROP);
+            cur_q_r[group][lane] <= seg_t'(acc_q_r[group*GROUP_LAGS+lane] >>> SEGMENT_DROP);
+          end else begin
+            cur_i_r[group][lane] <= '0;
+            cur_q_r[group][lane] <= '0;
+          end
+        end
+      end
+    end else if (pass_active_r) begin
+      for (int group = 0; group < SEGMENT_SYMBOLS - 1; group++) begin
+        cur_i_r[group] <= cur_i_r[group+1];
+        cur_q_r[group] <= cur_q_r[group+1];
+      end
+    end
+
+    if (pass_active_r) begin
+      for (int group = 0; group < SEGMENT_SYMBOLS - 1; group++) begin
+        prev_i_r[group] <= prev_i_r[group+1];
+        prev_q_r[group] <= prev_q_r[group+1];
+      end
+      prev_i_r[SEGMENT_SYMBOLS-1] <= cur_i_r[0];
+      prev_q_r[SEGMENT_SYMBOLS-1] <= cur_q_r[0];
+    end
+  end
+
+  // Multiply the head group by the previous segment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_valid_r <= '0;
+    end else begin
+      mul_valid_r <= {mul_valid_r[1:0], pass_active_r && pass_multiply_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_last_r <= {mul_last_r[1:0], pass_last_r};
+    mul_group_r[0] <= pass_count_r;
+    for (int stage = 1; stage < 3; stage++) begin
+      mul_group_r[stage] <= mul_group_r[stage-1];
+    end
+    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+      term_i_r[lane] <= term_t'(((2 * PRODUCT_IN_W + 1)'(rr[lane]) + (2 * PRODUCT_IN_W + 1)'(qq[lane])) >>> PRODUCT_DROP);
+      term_q_r[lane] <= term_t'(((2 * PRODUCT_IN_W + 1)'(qr[lane]) - (2 * PRODUCT_IN_W + 1)'(rq[lane])) >>> PRODUCT_DROP);
+    end
+  end
+
+  for (genvar lane = 0; lane < GROUP_LAGS; lane++) begin : g_product
+    pbd_detect_mult #(
+        .A_W(PRODUCT_IN_W),
+        .B_W(PRODUCT_IN_W)
+    ) u_rr (
+        .i_clk(i_clk),
+        .i_a  (cur_i_r[0][lane]),
+        .i_b  (prev_i_r[0][lane]),
+        .o_p  (rr[lane])
+    );
+
+    pbd_detect_mult #(
+        .A_W(PRODUCT_IN_W),
+        .B_W(PRODUCT_IN_W)
+    ) u_qq (
+        .i_clk(i_clk),
+        .i_a  (cur_q_r[0][lane]),
+        .i_b  (prev_q_r[0][lane]),
+        .o_p  (qq[lane])
+    );
+
+    pbd_detect_mult #(
+        .A_W(PRODUCT_IN_W),
+        .B_W(PRODUCT_IN_W)
+    ) u_qr (
+        .i_clk(i_clk),
+        .i_a  (cur_q_r[0][lane]),
+        .i_b  (prev_i_r[0][lane]),
+        .o_p  (qr[lane])
+    );
+
+    pbd_detect_mult #(
+        .A_W(PRODUCT_IN_W),
+        .B_W(PRODUCT_IN_W)
+    ) u_rq (
+        .i_clk(i_clk),
+        .i_a  (cur_i_r[0][lane]),
+        .i_b  (prev_q_r[0][lane]),
+        .o_p  (rq[lane])
+    );
+  end
+
+  // Accumulate products into the rotating sum bank
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+      sum_i[lane] = diff_i_r[0][lane] + DIFF_W'(term_i_r[lane]);
+      sum_q[lane] = diff_q_r[0][lane] + DIFF_W'(term_q_r[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
+        for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+          diff_i_r[group][lane] <= '0;
+          diff_q_r[group][lane] <= '0;
+        end
+      end
+    end else if (mul_valid_r[2]) begin
+      for (int group = 0; group < SEGMENT_SYMBOLS - 1; group++) begin
+        diff_i_r[group] <= diff_i_r[group+1];
+        diff_q_r[group] <= diff_q_r[group+1];
+      end
+      diff_i_r[SEGMENT_SYMBOLS-1] <= sum_i;
+      diff_q_r[SEGMENT_SYMBOLS-1] <= sum_q;
+    end
+  end
+
+  // Take the magnitude of the final sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mag_valid_r <= '0;
+    end else begin
+      mag_valid_r <= {mag_valid_r[1:0], mul_valid_r[2] && mul_last_r[2]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mag_group_r[0] <= mul_group_r[2];
+    mag_group_r[1] <= mag_group_r[0];
+    mag_group_r[2] <= mag_group_r[1];
+    mag_last_r <= {mag_last_r[1:0], &mul_group_r[2]};
+    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+      final_i_r[lane] <= sum_i[lane];
+      final_q_r[lane] <= sum_q[lane];
+      abs_i_r[lane] <= final_i_r[lane][DIFF_W-1] ? -METRIC_W'(final_i_r[lane]) : METRIC_W'(final_i_r[lane]);
+      abs_q_r[lane] <= final_q_r[lane][DIFF_W-1] ? -METRIC_W'(final_q_r[lane]) : METRIC_W'(final_q_r[lane]);
+      big_r[lane] <= (abs_i_r[lane] > abs_q_r[lane]) ? abs_i_r[lane] : abs_q_r[lane];
+      small_r[lane] <= (abs_i_r[lane] > abs_q_r[lane]) ? abs_q_r[lane] : abs_i_r[lane];
+    end
+  end
+
+  // Approximate the magnitude as max plus three eighths of min
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+      magnitude[lane] = big_r[lane] + (small_r[lane] >> 2) + (small_r[lane] >> 3);
+    end
+  end
+
+  logic out_valid_r;
+  logic out_last_r;
+  logic [SEGMENT_W-1:0] out_group_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] out_metric_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= mag_valid_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_last_r  <= mag_last_r[2];
+    out_group_r <= mag_group_r[2];
+    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+      out_metric_r[lane] <= magnitude[lane];
+    end
+  end
+
+  assign o_group_valid  = out_valid_r;
+  assign o_group_index  = out_group_r;
+  assign o_group_metric = out_metric_r;
+  assign o_group_last   = out_last_r;
+
+`ifndef SYNTHESIS
+  a_pass_fits_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_bank |-> !pass_active_r || (&pass_count_r));
+
+  a_start_when_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> !pass_active_r && !step_valid_r && (mul_valid_r == '0) && (mag_valid_r == '0));
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// Detector and coarse estimator types
+
+package pbd_detect_pkg;
+
+  // The detector and the estimator each use part of this package
+  /* verilator lint_off UNUSEDPARAM */
+
+  import pbd_pkg::*;
+
+  // Search geometry
+  localparam int NOMINAL_START = 2 * SEARCH_SYMBOLS + FILTER_HISTORY_SAMPLES;
+  localparam int LAG_MAX = 2 * SEARCH_SYMBOLS;
+  localparam int NUM_LAGS = SEARCH_LAGS;
+  localparam int LAG_INDEX_W = $clog2(NUM_LAGS);
+
+  // Correlator form
+  localparam int SEGMENT_SYMBOLS = 8;
+  localparam int SEGMENT_W = $clog2(SEGMENT_SYMBOLS);
+  localparam int UW_MIN_USED = 2 * SEGMENT_SYMBOLS;
+  localparam int GROUP_LAGS = (NUM_LAGS + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS;
+  localparam int FILTERED_W = SAMPLE_W + 2;
+  localparam int SEGMENT_SUM_W = FILTERED_W + SEGMENT_W;
+  localparam int SEGMENT_DROP = 3;
+  localparam int PRODUCT_IN_W = SEGMENT_SUM_W - SEGMENT_DROP;
+  localparam int PRODUCT_DROP = 8;
+  localparam int PRODUCT_W = 2 * PRODUCT_IN_W + 1 - PRODUCT_DROP;
+  localparam int DIFF_W = PRODUCT_W + 4;
+  localparam int METRIC_W = DIFF_W + 1;
+  localparam int SUM_DROP = 2;
+  localparam int METRIC_SUM_W = METRIC_W - SUM_DROP + LAG_INDEX_W;
+
+  // Read geometry, in pairs of samples
+  localparam int PAIR_COUNT_W = 9;
+  localparam int READ_OUTSTANDING = 8;
+
+  // First raw sample the detector reads, even and word aligned
+  localparam int DETECT_FIRST_SAMPLE = ((NOMINAL_START - LAG_MAX - 1) / SAMPLES_PER_WORD) * SAMPLES_PER_WORD;
+  localparam int DETECT_LEAD_PAIRS = (NOMINAL_START - LAG_MAX - DETECT_FIRST_SAMPLE + 2) / 2;
+
+  // Coarse estimator
+  localparam int MF_OUT_W = 18;
+  localparam int ZSEG_W = MF_OUT_W + SEGMENT_W;
+  localparam int AMP_W = ZSEG_W + 1 + 4;
+  localparam int CORDIC_W = 30;
+  localparam int CORDIC_STAGES = 18;
+  localparam int ANGLE_W = 20;
+  localparam int NORM_TOP = 26;
+  localparam int COARSE_LEAD_PAIRS = 9;
+  localparam int COARSE_SEGMENTS = UW_MAX_SYMBOLS / SEGMENT_SYMBOLS;
+  localparam int SEGMENT_INDEX_W = $clog2(COARSE_SEGMENTS);
+
+  // Reciprocal table
+  localparam int RECIP_INDEX_W = 7;
+  localparam int RECIP_W = 17;
+
+  typedef logic signed [SAMPLE_W-1:0] raw_t;
+  typedef logic signed [FILTERED_W-1:0] filtered_t;
+
+  typedef struct packed {
+    sample_t second;
+    sample_t first;
+  } sample_pair_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic [15:0] first_word;
+    logic skip_half;
+    logic [PAIR_COUNT_W-1:0] pairs;
+  } read_job_t;
+
+  typedef logic signed [ZSEG_W-1:0] zseg_t;
+
+  // Burst handed from the estimator's front half to its back half
+  typedef struct packed {
+    ctx_t ctx;
+    logic signed [7:0] lag;
+    logic [15:0] metric;
+    logic [15:0] nominal;
+    logic signed [9:0] offset;
+    logic [SEGMENT_INDEX_W:0] segments;
+    logic [SEGMENT_INDEX_W-1:0] span;
+  } coarse_job_t;
+
+  typedef struct packed {
+    carrier_t carrier;
+    logic [UW_INDEX_W-1:0] uw_index;
+    logic [15:0] tag;
+    logic [31:0] desc_index;
+  } context_entry_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
