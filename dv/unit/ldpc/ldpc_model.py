@@ -1,0 +1,70 @@
+"""Fixed-point model of the LDPC engine's layered normalized min-sum decoder."""
+
+import numpy as np
+from py3gpp.nrLDPCEncode import _load_basegraph
+
+APP_MAX = 127
+MAGNITUDE_MAX = 63
+COLUMNS = 52
+INFO_COLUMNS = 10
+
+
+def scale(magnitude):
+    """Multiply by 0.75, rounding to nearest with halves up."""
+    return (3 * magnitude + 2) >> 2
+
+
+def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows):
+    """Decode one job.
+
+    app_columns: int array (52, zc) of initial APP values (channel LLRs, 0 for the
+    punctured and untransmitted columns). layer_rows: base graph rows in layer order.
+    Returns (hard bits of the 10 information columns as a (10, zc) array,
+    iterations used, converged).
+    """
+    base = _load_basegraph(ils, 2).astype(int)
+    app = np.array(app_columns, dtype=np.int32)
+    layers = [row for row in layer_rows if row < rows]
+    edges = {row: [c for c in range(COLUMNS) if base[row, c] >= 0] for row in layers}
+    messages = {row: np.zeros((len(edges[row]), zc), dtype=np.int32) for row in layers}
+
+    converged = False
+    iteration = 0
+    for iteration in range(limit):
+        failed = False
+        for row in layers:
+            columns = edges[row]
+            shifts = [int(base[row, c]) % zc for c in columns]
+            value = np.stack([np.roll(app[c], -s) for c, s in zip(columns, shifts)])
+            hard_before = value < 0
+
+            # Row parity of the hard decisions as read
+            if np.any(np.bitwise_xor.reduce(hard_before, axis=0)):
+                failed = True
+
+            q = np.clip(value - messages[row], -APP_MAX, APP_MAX)
+            magnitude = np.minimum(np.abs(q), MAGNITUDE_MAX)
+            negative = q < 0
+            order = np.argsort(magnitude, axis=0, kind="stable")
+            min1 = np.take_along_axis(magnitude, order[:1], axis=0)[0]
+            min2 = np.take_along_axis(magnitude, order[1:2], axis=0)[0]
+            parity = np.bitwise_xor.reduce(negative, axis=0)
+            selected = np.where(np.arange(len(columns))[:, None] == order[0][None, :], min2, min1)
+            sign_negative = np.logical_xor(negative, parity[None, :])
+            new_message = np.where(sign_negative, -scale(selected), scale(selected))
+            updated = np.clip(q + new_message, -APP_MAX, APP_MAX)
+            messages[row] = new_message
+
+            # A changed hard decision means the iteration has not settled
+            if np.any((updated < 0) != hard_before):
+                failed = True
+
+            for index, (column, shift) in enumerate(zip(columns, shifts)):
+                app[column] = np.roll(updated[index], shift)
+
+        converged = not failed
+        if early_stop and converged:
+            break
+
+    hard = (app[:INFO_COLUMNS] < 0).astype(np.uint8)
+    return hard, iteration + 1, converged

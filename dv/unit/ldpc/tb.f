@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/ldpc/ldpc.f
+dv/unit/ldpc/pbd_ldpc_tb.sv

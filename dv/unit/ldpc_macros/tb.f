@@ -1,0 +1,5 @@
++define+PBD_ASAP7_MACROS
+-f rtl/common/common.f
+-f syn/asap7/models/models.f
+-f rtl/ldpc/ldpc.f
+dv/unit/ldpc/pbd_ldpc_tb.sv

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/ldpc/ldpc.f
+dv/unit/ldpc/pbd_ldpc_tb.sv
+dv/unit/ldpc_slots/pbd_ldpc_slots_tb.sv

@@ -1,0 +1,613 @@
+// Layered min-sum decoder core
+
+module pbd_ldpc_decoder
+  import pbd_pkg::*;
+  import pbd_ldpc_pkg::*;
+#(
+    parameter  int SLOTS      = STATE_SLOTS,
+    localparam int SLOT_W     = $clog2(SLOTS),
+    localparam int QBUF_DEPTH = SLOTS * SLOT_WORDS
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_start,
+    input  logic      [    ZC_W-1:0] i_zc,
+    input  logic      [   ILS_W-1:0] i_ils,
+    input  logic      [  ROWS_W-1:0] i_rows,
+    input  logic      [  ITER_W-1:0] i_iteration_limit,
+    input  logic                     i_early_stop,
+    input  logic      [   LANES-1:0] i_lane_mask,
+    input  logic                     i_go,
+    input  logic                     i_load_write,
+    input  logic      [COLUMN_W-1:0] i_load_column,
+    input  app_word_t                i_load_word,
+    input  logic                     i_hard_request,
+    input  logic      [COLUMN_W-1:0] i_hard_column,
+    output logic                     o_done,
+    output logic      [  ITER_W-1:0] o_iterations,
+    output logic                     o_converged,
+    output logic                     o_hard_valid,
+    output logic      [COLUMN_W-1:0] o_hard_column,
+    output logic      [   LANES-1:0] o_hard_bits
+);
+
+  // Pipeline position of a circulant
+  typedef struct packed {
+    logic                  hard;
+    logic [COLUMN_W-1:0]   column;
+    logic [ROWS_W-1:0]     row;
+    logic [POSITION_W-1:0] position;
+    logic                  first;
+    logic                  last;
+    logic [ITER_W-1:0]     iteration;
+    logic [SLOT_W-1:0]     slot;
+  } stage_t;
+
+  // Write-back position of a circulant
+  typedef struct packed {
+    logic [COLUMN_W-1:0] column;
+    logic [SHIFT_W-1:0]  shift;
+    logic [ITER_W-1:0]   iteration;
+    logic                iteration_end;
+  } writeback_t;
+
+  localparam int FORWARD_RAM = 0;
+  localparam int FORWARD_WRITE = 1;
+  localparam int FORWARD_WRITE_1 = 2;
+  localparam int FORWARD_WRITE_2 = 3;
+
+  logic decoding_r;
+  logic go_r;
+  logic halt;
+
+  // Schedule head and issue
+  logic head_valid;
+  entry_t head;
+  logic issue;
+  logic hard_issue;
+  logic [SLOT_W-1:0] head_slot;
+  logic [COLUMN_W-1:0] read_column;
+  logic [SHIFT_W-1:0] target_shift;
+  logic [BG2_COLUMNS-1:0] pending_r;
+  logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] domain_r;
+  logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] written_domain_r;
+
+  // State slots
+  logic [SLOTS-1:0] slot_busy_r;
+  logic [SLOTS-1:0] slot_ready_r;
+  logic [SLOT_W-1:0] alloc_slot_r;
+  logic [SLOT_W-1:0] issue_slot_r;
+  logic [SLOTS-1:0][POSITION_W-1:0] slot_degree_r;
+  logic [SLOTS-1:0][ROWS_W-1:0] slot_row_r;
+  logic [SLOTS-1:0] slot_iteration_last_r;
+  logic [SLOTS-1:0][ITER_W-1:0] slot_iteration_r;
+  logic [SLOTS-1:0][MAX_DEGREE-1:0][POSITION_W-1:0] slot_order_r;
+  logic [SLOTS-1:0][MAX_DEGREE-1:0][COLUMN_W-1:0] slot_column_r;
+  logic [SLOTS-1:0][MAX_DEGREE-1:0][SHIFT_W-1:0] slot_shift_r;
+  // Slot states are registers because the write-back reads a slot in the cycle after its load
+  check_word_t [SLOTS-1:0] slot_state_r;
+
+  // Read pipeline
+  logic [5:1] valid_r;
+  stage_t stage_r[5:1];
+  logic signed [SHIFT_W:0] difference_r;
+  logic [SHIFT_W-1:0] delta_r;
+  logic [ZC_W-1:0] boundary_r;
+  logic [1:0] forward_select_r;
+  app_word_t app_read_data;
+  app_word_t shifter_input;
+  app_word_t shifted;
+  check_word_t check_read_data;
+  check_word_t held_state_r;
+  logic [LANES-1:0] parity_r;
+  app_word_t q;
+  logic [LANES-1:0] hard_before;
+  check_word_t final_state;
+
+  // Check memory write
+  logic check_write_r;
+  logic [SLOT_W-1:0] check_write_slot_r;
+  check_word_t check_write_data;
+
+  // Write-back pipeline
+  logic [SLOT_W-1:0] p2_slot_r;
+  logic [POSITION_W-1:0] p2_step_r;
+  logic p2_gap_r;
+  logic p2_fire;
+  logic p2_row_final;
+  logic [SLOTS-1:0][MAX_DEGREE-1:0] q_written_r;
+  logic [POSITION_W-1:0] p2_position;
+  logic [COLUMN_W-1:0] p2_column;
+  logic p2_layer_end;
+  logic select_valid_r;
+  writeback_t select_r;
+  logic [SLOT_W-1:0] select_slot_r;
+  logic [POSITION_W-1:0] select_position_r;
+  logic [SLOT_W-1:0] add_slot_r;
+  logic [POSITION_W-1:0] add_position_r;
+  logic add_valid_r;
+  writeback_t add_r;
+  qbuf_word_t qbuf_read_data;
+  logic wb_valid_r;
+  writeback_t wb_r;
+  app_word_t wb_word;
+  logic [LANES-1:0] wb_flip;
+  logic wb_1_valid_r;
+  logic [COLUMN_W-1:0] wb_1_column_r;
+  app_word_t wb_1_word_r;
+  app_word_t wb_2_word_r;
+
+  // APP memory ports
+  logic app_write;
+  logic [COLUMN_W-1:0] app_write_column;
+  app_word_t app_write_data;
+
+  // Verdict
+  logic verdict_valid;
+  logic verdict_converged;
+  logic [ITER_W-1:0] verdict_iteration;
+
+  // Hold the run state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decoding_r <= 1'b0;
+      go_r <= 1'b0;
+    end else if (halt) begin
+      decoding_r <= 1'b0;
+      go_r <= 1'b0;
+    end else begin
+      if (i_start) begin
+        decoding_r <= 1'b1;
+      end
+      if (i_go) begin
+        go_r <= 1'b1;
+      end
+    end
+  end
+
+  assign halt = verdict_valid
+             && ((i_early_stop && verdict_converged) || (verdict_iteration + 1'b1 == i_iteration_limit));
+
+  pbd_ldpc_schedule u_schedule (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_start),
+      .i_flush          (halt),
+      .i_rows           (i_rows),
+      .i_ils            (i_ils),
+      .i_zc             (i_zc),
+      .i_iteration_limit(i_iteration_limit),
+      .i_take           (issue),
+      .o_head_valid     (head_valid),
+      .o_head           (head)
+  );
+
+  // Issue a circulant when its column has no write-back outstanding
+  assign head_slot = head.first ? alloc_slot_r : issue_slot_r;
+  assign issue = decoding_r && go_r && head_valid && !pending_r[head.column]
+              && !(head.first && slot_busy_r[alloc_slot_r]);
+  assign hard_issue = !decoding_r && i_hard_request;
+  assign read_column = decoding_r ? head.column : i_hard_column;
+  assign target_shift = decoding_r ? head.shift : '0;
+
+  // Track the shift each column is stored in. Circulants issued after the final
+  // verdict are dropped, so the read-out goes back to the shifts actually written.
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int column = 0; column < BG2_COLUMNS; column++) begin
+        domain_r[column] <= '0;
+        written_domain_r[column] <= '0;
+      end
+    end else begin
+      if (halt) begin
+        domain_r <= written_domain_r;
+      end else if (issue) begin
+        domain_r[head.column] <= head.shift;
+      end
+      if (app_write && go_r) begin
+        written_domain_r[wb_r.column] <= wb_r.shift;
+      end
+    end
+  end
+
+  // Track column hazards
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      pending_r <= '0;
+    end else begin
+      if (p2_fire) begin
+        pending_r[p2_column] <= 1'b0;
+      end
+      if (issue) begin
+        pending_r[head.column] <= 1'b1;
+      end
+    end
+  end
+
+  // Allocate and free state slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      slot_busy_r  <= '0;
+      slot_ready_r <= '0;
+      alloc_slot_r <= '0;
+      issue_slot_r <= '0;
+    end else begin
+      if (issue && head.first) begin
+        slot_busy_r[alloc_slot_r] <= 1'b1;
+        alloc_slot_r <= alloc_slot_r + 1'b1;
+        issue_slot_r <= alloc_slot_r;
+      end
+      if (valid_r[5] && stage_r[5].last) begin
+        slot_ready_r[stage_r[5].slot] <= 1'b1;
+      end
+      if (p2_fire && p2_layer_end) begin
+        slot_busy_r[p2_slot_r]  <= 1'b0;
+        slot_ready_r[p2_slot_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      slot_order_r[head_slot][head.position]  <= head.writeback;
+      slot_column_r[head_slot][head.position] <= head.column;
+      slot_shift_r[head_slot][head.position]  <= head.shift;
+      if (head.first) begin
+        slot_degree_r[head_slot] <= head.degree;
+        slot_row_r[head_slot] <= head.row;
+        slot_iteration_r[head_slot] <= head.iteration;
+        slot_iteration_last_r[head_slot] <= 1'b0;
+      end
+      if (head.iteration_last) begin
+        slot_iteration_last_r[head_slot] <= 1'b1;
+      end
+    end
+    if (valid_r[5] && stage_r[5].last) begin
+      slot_state_r[stage_r[5].slot] <= scale_state(final_state);
+    end
+  end
+
+  // Move circulants down the read pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt) begin
+      valid_r <= '0;
+    end else begin
+      valid_r[1] <= issue || hard_issue;
+      valid_r[2] <= valid_r[1];
+      valid_r[3] <= valid_r[2];
+      valid_r[4] <= valid_r[3];
+      valid_r[5] <= valid_r[4] && !stage_r[4].hard;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r[1].hard <= !decoding_r;
+    stage_r[1].column <= read_column;
+    stage_r[1].row <= head.row;
+    stage_r[1].position <= head.position;
+    stage_r[1].first <= head.first;
+    stage_r[1].last <= head.last;
+    stage_r[1].iteration <= head.iteration;
+    stage_r[1].slot <= head_slot;
+    for (int stage = 2; stage <= 5; stage++) begin
+      stage_r[stage] <= stage_r[stage-1];
+    end
+  end
+
+  // Work out the rotation from the stored word's shift to the layer's shift
+  always_ff @(posedge i_clk) begin
+    difference_r <= $signed({1'b0, target_shift}) - $signed({1'b0, domain_r[read_column]});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (difference_r < 0) begin
+      delta_r <= SHIFT_W'(difference_r) + SHIFT_W'(i_zc);
+      boundary_r <= ZC_W'(-difference_r);
+    end else begin
+      delta_r <= SHIFT_W'(difference_r);
+      boundary_r <= i_zc - ZC_W'(difference_r);
+    end
+  end
+
+  // Pick the forwarded word for writes the RAM read has missed. The word being
+  // added now is written two cycles after this read was issued.
+  always_ff @(posedge i_clk) begin
+    if (add_valid_r && (add_r.column == stage_r[1].column)) begin
+      forward_select_r <= 2'(FORWARD_WRITE);
+    end else if (wb_valid_r && (wb_r.column == stage_r[1].column)) begin
+      forward_select_r <= 2'(FORWARD_WRITE_1);
+    end else if (wb_1_valid_r && (wb_1_column_r == stage_r[1].column)) begin
+      forward_select_r <= 2'(FORWARD_WRITE_2);
+    end else begin
+      forward_select_r <= 2'(FORWARD_RAM);
+    end
+  end
+
+  always_comb begin
+    case (forward_select_r)
+      2'(FORWARD_WRITE): shifter_input = wb_word;
+      2'(FORWARD_WRITE_1): shifter_input = wb_1_word_r;
+      2'(FORWARD_WRITE_2): shifter_input = wb_2_word_r;
+      default: shifter_input = app_read_data;
+    endcase
+  end
+
+  // Every RAM enable is gated with reset because the control registers hold random
+  // values until the first clock edge of reset
+  pbd_ram_1r1w #(
+      .DEPTH       (BG2_COLUMNS),
+      .WIDTH       ($bits(app_word_t)),
+      .READ_LATENCY(2)
+  ) u_app_memory (
+      .i_clk          (i_clk),
+      .i_write        (app_write && i_rst_n),
+      .i_write_address(app_write_column),
+      .i_write_data   (app_write_data),
+      .i_read         ((issue || hard_issue) && i_rst_n),
+      .i_read_address (read_column),
+      .o_read_data    (app_read_data)
+  );
+
+  pbd_ldpc_shifter u_shifter (
+      .i_clk      (i_clk),
+      .i_data     (shifter_input),
+      .i_shift    (delta_r),
+      .i_boundary (boundary_r),
+      .i_lane_mask(i_lane_mask),
+      .o_data     (shifted)
+  );
+
+  // Read the row's old check messages with its first circulant and hold them for the
+  // row, loading one stage ahead of the subtraction to keep the mux off that stage
+  pbd_ram_1r1w #(
+      .DEPTH       (BG2_ROWS),
+      .WIDTH       ($bits(check_word_t)),
+      .READ_LATENCY(2)
+  ) u_check_memory (
+      .i_clk          (i_clk),
+      .i_write        (check_write_r && i_rst_n),
+      .i_write_address(slot_row_r[check_write_slot_r]),
+      .i_write_data   (check_write_data),
+      .i_read         (valid_r[1] && !stage_r[1].hard && stage_r[1].first && i_rst_n),
+      .i_read_address (stage_r[1].row),
+      .o_read_data    (check_read_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3] && stage_r[3].first) begin
+      held_state_r <= check_read_data;
+    end
+  end
+
+  // Subtract the old message and keep the row's parity
+  pbd_ldpc_subtract u_subtract (
+      .i_clk            (i_clk),
+      .i_app            (shifted),
+      .i_state          (held_state_r),
+      .i_position       (stage_r[4].position),
+      .i_first_iteration(stage_r[4].iteration == '0),
+      .o_q              (q),
+      .o_hard           (hard_before)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[4] && !stage_r[4].hard) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        parity_r[lane] <= (stage_r[4].first ? 1'b0 : parity_r[lane]) ^ shifted[lane][APP_W-1];
+      end
+    end
+  end
+
+  // Hand out hard decisions in the output phase
+  assign o_hard_valid  = valid_r[4] && stage_r[4].hard;
+  assign o_hard_column = stage_r[4].column;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_hard_bits[lane] = shifted[lane][APP_W-1] && i_lane_mask[lane];
+    end
+  end
+
+  // Find the two minima and keep Q until the row's messages are known
+  pbd_ldpc_cnu u_cnu (
+      .i_clk     (i_clk),
+      .i_valid   (valid_r[5]),
+      .i_first   (stage_r[5].first),
+      .i_position(stage_r[5].position),
+      .i_q       (q),
+      .o_final   (final_state)
+  );
+
+  pbd_ram_1r1w #(
+      .DEPTH       (QBUF_DEPTH),
+      .WIDTH       ($bits(qbuf_word_t)),
+      .READ_LATENCY(2)
+  ) u_q_buffer (
+      .i_clk          (i_clk),
+      .i_write        (valid_r[5] && i_rst_n),
+      .i_write_address({stage_r[5].slot, stage_r[5].position}),
+      .i_write_data   ({hard_before, q}),
+      .i_read         (p2_fire && i_rst_n),
+      .i_read_address ({p2_slot_r, p2_position}),
+      .o_read_data    (qbuf_read_data)
+  );
+
+  // Store the row's new messages, scaled, for the next iteration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt) begin
+      check_write_r <= 1'b0;
+    end else begin
+      check_write_r <= valid_r[5] && stage_r[5].last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_write_slot_r <= stage_r[5].slot;
+  end
+
+  assign check_write_data = slot_state_r[check_write_slot_r];
+
+  // Start a row's write-back when its last circulant has reached the subtract stage,
+  // because the add two cycles later then finds the final minima in the slot. Each Q
+  // word is read back only after the cycle it was written in.
+  assign p2_position = slot_order_r[p2_slot_r][p2_step_r];
+  assign p2_column = slot_column_r[p2_slot_r][p2_position];
+  assign p2_layer_end = (p2_step_r == slot_degree_r[p2_slot_r] - 1'b1);
+  assign p2_row_final = slot_ready_r[p2_slot_r]
+                     || (valid_r[5] && stage_r[5].last && (stage_r[5].slot == p2_slot_r))
+                     || (valid_r[4] && !stage_r[4].hard && stage_r[4].last
+                         && (stage_r[4].slot == p2_slot_r));
+  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && q_written_r[p2_slot_r][p2_position]
+                && !p2_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      q_written_r <= '0;
+    end else begin
+      if (issue && head.first) begin
+        q_written_r[alloc_slot_r] <= '0;
+      end
+      if (valid_r[5]) begin
+        q_written_r[stage_r[5].slot][stage_r[5].position] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      p2_slot_r <= '0;
+      p2_step_r <= '0;
+      p2_gap_r  <= 1'b0;
+    end else begin
+      p2_gap_r <= p2_fire && p2_layer_end && slot_iteration_last_r[p2_slot_r];
+      if (p2_fire) begin
+        if (p2_layer_end) begin
+          p2_step_r <= '0;
+          p2_slot_r <= p2_slot_r + 1'b1;
+        end else begin
+          p2_step_r <= p2_step_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt) begin
+      select_valid_r <= 1'b0;
+      add_valid_r <= 1'b0;
+      wb_valid_r <= 1'b0;
+      wb_1_valid_r <= 1'b0;
+    end else begin
+      select_valid_r <= p2_fire;
+      add_valid_r <= select_valid_r;
+      wb_valid_r <= add_valid_r;
+      wb_1_valid_r <= wb_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    select_r.column <= p2_column;
+    select_r.shift <= slot_shift_r[p2_slot_r][p2_position];
+    select_slot_r <= p2_slot_r;
+    select_position_r <= p2_position;
+    select_r.iteration <= slot_iteration_r[p2_slot_r];
+    select_r.iteration_end <= p2_layer_end && slot_iteration_last_r[p2_slot_r];
+    add_r <= select_r;
+    add_slot_r <= select_slot_r;
+    add_position_r <= select_position_r;
+    wb_r <= add_r;
+    wb_1_column_r <= wb_r.column;
+    wb_1_word_r <= wb_word;
+    wb_2_word_r <= wb_1_word_r;
+  end
+
+  pbd_ldpc_update u_update (
+      .i_clk      (i_clk),
+      .i_state    (slot_state_r[add_slot_r]),
+      .i_position (add_position_r),
+      .i_qword    (qbuf_read_data),
+      .i_lane_mask(i_lane_mask),
+      .o_app      (wb_word),
+      .o_flip     (wb_flip)
+  );
+
+  // Write back, or load the channel LLRs before decoding
+  assign app_write = go_r ? (wb_valid_r && !halt) : i_load_write;
+  assign app_write_column = go_r ? wb_r.column : i_load_column;
+  assign app_write_data = go_r ? wb_word : i_load_word;
+
+  pbd_ldpc_syndrome u_syndrome (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_flush             (halt || i_start),
+      .i_lane_mask         (i_lane_mask),
+      .i_row_valid         (valid_r[5] && stage_r[5].last),
+      .i_row_parity        (parity_r),
+      .i_row_odd           (stage_r[5].iteration[0]),
+      .i_flip_valid        (wb_valid_r),
+      .i_flip              (wb_flip),
+      .i_flip_iteration_end(wb_r.iteration_end),
+      .i_flip_iteration    (wb_r.iteration),
+      .o_verdict_valid     (verdict_valid),
+      .o_verdict_converged (verdict_converged),
+      .o_verdict_iteration (verdict_iteration)
+  );
+
+  assign o_done = halt;
+  assign o_iterations = verdict_iteration + 1'b1;
+  assign o_converged = verdict_converged;
+
+`ifndef SYNTHESIS
+  // A row's old messages are read only after its previous pass has left its slot, so
+  // the check memory write of that pass is done
+  logic row_in_flight;
+
+  always_comb begin
+    row_in_flight = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_busy_r[slot] && (SLOT_W'(slot) != stage_r[1].slot)
+          && (slot_row_r[slot] == stage_r[1].row)) begin
+        row_in_flight = 1'b1;
+      end
+    end
+  end
+
+  a_row_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r[1] && !stage_r[1].hard && stage_r[1].first) |-> !row_in_flight);
+
+  // A read must never be issued while a write-back to its column is outstanding
+  // outside the forwarding window.
+  a_no_missed_writeback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r[2] && !stage_r[2].hard)
+    |-> !(select_valid_r && select_r.column == stage_r[2].column)
+     && !(add_valid_r && add_r.column == stage_r[2].column));
+
+  a_issue_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !pending_r[head.column]);
+
+  a_q_written_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (p2_fire && valid_r[5]) |-> ({p2_slot_r, p2_position} != {stage_r[5].slot, stage_r[5].position}));
+
+  a_slot_loaded_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (valid_r[5] && stage_r[5].last) |-> slot_busy_r[stage_r[5].slot] && !slot_ready_r[stage_r[5].slot]);
+
+  a_check_read_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (check_write_r && valid_r[1] && !stage_r[1].hard && stage_r[1].first)
+    |-> (slot_row_r[check_write_slot_r] != stage_r[1].row));
+
+  a_no_load_while_decoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !i_load_write);
+
+  a_no_hard_while_decoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);
+
+  a_writeback_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_fire |-> slot_busy_r[p2_slot_r]);
+`endif
+
+endmodule

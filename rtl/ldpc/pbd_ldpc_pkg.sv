@@ -1,0 +1,73 @@
+// LDPC engine types
+
+package pbd_ldpc_pkg;
+
+  // Fixed-point formats
+  localparam int APP_W = 8;
+  localparam int APP_MAX = 127;
+  localparam int MAG_W = 6;
+  localparam int MAG_MAX = 63;
+
+  // Layer and schedule sizes
+  localparam int MAX_DEGREE = 10;
+  localparam int POSITION_W = 4;
+  localparam int SHIFT_W = 8;
+  localparam int LAYER_W = 6;
+  localparam int ENTRY_W = 8;
+
+  // State slots, a power of two, and a block of 16 Q buffer words per slot
+  localparam int STATE_SLOTS = 4;
+  localparam int SLOT_WORDS = 16;
+
+  typedef logic signed [APP_W-1:0] app_t;
+  typedef app_t [pbd_pkg::LANES-1:0] app_word_t;
+
+  // Compressed check-node state of one lane
+  typedef struct packed {
+    logic [MAX_DEGREE-1:0] sign;
+    logic [POSITION_W-1:0] index;
+    logic [MAG_W-1:0]      min2;
+    logic [MAG_W-1:0]      min1;
+  } check_state_t;
+
+  typedef check_state_t [pbd_pkg::LANES-1:0] check_word_t;
+
+  // Q buffer word, holding Q and the hard decision before the update
+  typedef struct packed {
+    logic [pbd_pkg::LANES-1:0] hard;
+    app_word_t q;
+  } qbuf_word_t;
+
+  // Schedule entry at the head of the prefetch pipeline
+  typedef struct packed {
+    logic [pbd_pkg::COLUMN_W-1:0] column;
+    logic [SHIFT_W-1:0]           shift;
+    logic [pbd_pkg::ROWS_W-1:0]   row;
+    logic [POSITION_W-1:0]        position;
+    logic [POSITION_W-1:0]        writeback;
+    logic [POSITION_W-1:0]        degree;
+    logic                         first;
+    logic                         last;
+    logic                         iteration_last;
+    logic [pbd_pkg::ITER_W-1:0]   iteration;
+  } entry_t;
+
+  // Scale a min-sum magnitude by 0.75, rounding to nearest with halves up
+  function automatic logic [MAG_W-1:0] scale_magnitude(input logic [MAG_W-1:0] magnitude);
+    logic [MAG_W+1:0] triple;
+    triple = {2'b00, magnitude} + {1'b0, magnitude, 1'b0} + (MAG_W + 2)'(2);
+    return MAG_W'(triple >> 2);
+  endfunction
+
+  // Scale both minima of every lane
+  function automatic check_word_t scale_state(input check_word_t state);
+    check_word_t scaled;
+    for (int lane = 0; lane < pbd_pkg::LANES; lane++) begin
+      scaled[lane] = state[lane];
+      scaled[lane].min1 = scale_magnitude(state[lane].min1);
+      scaled[lane].min2 = scale_magnitude(state[lane].min2);
+    end
+    return scaled;
+  endfunction
+
+endpackage

@@ -1,0 +1,50 @@
+// APP update
+
+module pbd_ldpc_update
+  import pbd_pkg::*;
+  import pbd_ldpc_pkg::*;
+(
+    input  logic                         i_clk,
+    input  check_word_t                  i_state,
+    input  logic        [POSITION_W-1:0] i_position,
+    input  qbuf_word_t                   i_qword,
+    input  logic        [     LANES-1:0] i_lane_mask,
+    output app_word_t                    o_app,
+    output logic        [     LANES-1:0] o_flip
+);
+
+  app_word_t app_nxt;
+  logic [LANES-1:0] flip_nxt;
+
+  // Add the new check message to Q and saturate
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [MAG_W-1:0] magnitude;
+      logic negative;
+      logic signed [APP_W:0] wide_q;
+      logic signed [APP_W:0] wide_magnitude;
+      logic signed [APP_W:0] sum;
+      magnitude = (i_position == i_state[lane].index) ? i_state[lane].min2 : i_state[lane].min1;
+      negative = i_state[lane].sign[i_position];
+      wide_q = (APP_W + 1)'($signed(i_qword.q[lane]));
+      wide_magnitude = $signed({(APP_W + 1 - MAG_W)'(0), magnitude});
+      sum = negative ? wide_q - wide_magnitude : wide_q + wide_magnitude;
+
+      if (sum > (APP_W + 1)'(APP_MAX)) begin
+        app_nxt[lane] = APP_W'(APP_MAX);
+      end else if (sum < -(APP_W + 1)'(APP_MAX)) begin
+        app_nxt[lane] = -APP_W'(APP_MAX);
+      end else begin
+        app_nxt[lane] = APP_W'(sum);
+      end
+
+      flip_nxt[lane] = (app_nxt[lane][APP_W-1] != i_qword.hard[lane]) && i_lane_mask[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_app  <= app_nxt;
+    o_flip <= flip_nxt;
+  end
+
+endmodule
