@@ -12,26 +12,27 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 cd "$root"
 
-# Fixed operator list: old text and new text
+# Fixed operator list, old text and new text separated by "@"; a leading "!" only matches
+# a negation, never part of "!="
 operators=(
-  " == | != "
-  " != | == "
-  " && | || "
-  " || | && "
-  " < | <= "
-  " > | >= "
-  " >= | > "
-  " + 1'b1| - 1'b1"
-  " - 1'b1| + 1'b1"
-  " + 1| + 2"
-  " - 1| - 2"
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  "!|"
-  " & | | "
-  " | | & "
-  " ^ | & "
-  ">>>|>>"
+  " == @ != "
+  " != @ == "
+  " && @ || "
+  " || @ && "
+  " < @ <= "
+  " > @ >= "
+  " >= @ > "
+  " + 1'b1@ - 1'b1"
+  " - 1'b1@ + 1'b1"
+  " + 1@ + 2"
+  " - 1@ - 2"
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  "!@"
+  " & @ | "
+  " | @ & "
+  " ^ @ & "
+  ">>>@>>"
 )
 control_pattern='valid|ready|state|count|full|empty|free|owner|grant|release|pending|busy|done|enable|last|abort|stop'
 
@@ -63,8 +64,17 @@ pick_operator() {
   # Only the right-hand side of an assignment is mutated.
   rhs=${text#*=}
   for entry in $(printf '%s\n' "${!operators[@]}" | shuf); do
-    old=${operators[$entry]%%|*}
-    if [[ "$rhs" == *"$old"* ]]; then
+    old=${operators[$entry]%%@*}
+    if [ "$old" = "!" ]; then
+      if echo "$rhs" | grep -Eq '![^=]'; then
+        echo "$entry"
+        return 0
+      fi
+    elif [ "$old" = " + 1" ] || [ "$old" = " - 1" ]; then
+      if echo "$rhs" | grep -Eq " [-+] 1([^0-9']|\$)"; then
+        [[ "$rhs" == *"$old"[^0-9\']* || "$rhs" == *"$old" ]] && echo "$entry" && return 0
+      fi
+    elif [[ "$rhs" == *"$old"* ]]; then
       echo "$entry"
       return 0
     fi
@@ -72,11 +82,42 @@ pick_operator() {
   return 1
 }
 
+# Apply an operator to the first match on the right-hand side
+apply_operator() {
+  local text=$1 entry=$2 old new prefix rhs
+  old=${operators[$entry]%%@*}
+  new=${operators[$entry]#*@}
+  prefix=${text%%=*}
+  rhs=${text#*=}
+  if [ "$old" = "!" ]; then
+    rhs=$(echo "$rhs" | sed -E 's/!([^=])/\1/')
+  elif [ "$old" = " + 1" ] || [ "$old" = " - 1" ]; then
+    rhs=$(echo "$rhs" | sed -E "s/ ([-+]) 1([^0-9']|\$)/ \1 2\2/")
+  else
+    rhs=${rhs/"$old"/"$new"}
+  fi
+  echo "$prefix=$rhs"
+}
+
+# Testbench of a file: dv/unit/<second word of the module name>, else the unit's own
+bench_of() {
+  local file=$1 unit=$2 word
+  word=$(basename "$file" .sv | cut -d_ -f2)
+  if [ -d "dv/unit/$word" ]; then
+    echo "dv/unit/$word"
+  else
+    echo "dv/unit/$unit"
+  fi
+}
+
 draw() {
-  local unit=$1 count=$2 class want drawn file number text entry old new prefix rhs
-  [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\tbench\tkilled_by\n' > "$table"
+  local unit=$1 count=$2 class want drawn file number text entry
+  if [ ! -f "$table" ]; then
+    echo "# Deliberate test bugs: one-line RTL faults, each applied to a copy by scripts/mutants.sh" > "$table"
+    printf 'id\tunit\tfile\tline\tclass\told\tnew\tbench\tkilled_by\n' >> "$table"
+  fi
   local next
-  next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next=$(($(grep -c -P '^M[0-9]+\t' "$table") + 1))
   for class in control data; do
     if [ "$class" = control ]; then
       want=$(((count + 1) / 2))
@@ -89,12 +130,8 @@ draw() {
       grep -q -P "\t$file\t$number\t" "$table" && continue
       text=$(sed -n "${number}p" "$file")
       entry=$(pick_operator "$text") || continue
-      old=${operators[$entry]%%|*}
-      new=${operators[$entry]#*|}
-      prefix=${text%%=*}
-      rhs=${text#*=}
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\tdv/unit/%s\t-\n' "$next" "$unit" "$file" "$number" \
-        "$class" "$text" "$prefix=${rhs/"$old"/"$new"}" "$unit" >> "$table"
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$next" "$unit" "$file" "$number" \
+        "$class" "$text" "$(apply_operator "$text" "$entry")" "$(bench_of "$file" "$unit")" >> "$table"
       next=$((next + 1))
       drawn=$((drawn + 1))
     done < <(candidates "$unit" | awk -F'\t' -v class="$class" '$3 == class' | shuf)
@@ -108,11 +145,17 @@ run_one() {
   work=$root/build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv scripts "$work/"
+  cp -r rtl dv scripts syn "$work/"
   current=$(sed -n "${number}p" "$work/$file")
   if [ "$current" != "$old" ]; then
-    echo "MISSING $id: line $file:$number has changed, the row must leave the table"
-    return 2
+    # A line that only moved is found again by its text when it is unique
+    local matches
+    matches=$(grep -nxF -- "$old" "$work/$file" | cut -d: -f1)
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "MISSING $id: line $file:$number is gone, the row must leave the table"
+      return 2
+    fi
+    number=$matches
   fi
   python3 - "$work/$file" "$number" "$new" <<'PY'
 import sys
@@ -121,7 +164,8 @@ lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-  scripts/run_tests.sh --sources "$work" --only "$bench" --jobs 1 > "$work/run.log" 2>&1
+  STOP_ON_FAIL=1 REUSE_CASES_FROM=$root/build/tests \
+    scripts/run_tests.sh --sources "$work" --only "$bench" --jobs 1 > "$work/run.log" 2>&1
   if grep -q "(broken)" "$work/run.log"; then
     echo "NOBUILD $id: the mutant does not build, the row must leave the table"
     return 2
@@ -146,14 +190,24 @@ run() {
       echo "0 killed, 0 survived"
       return 1
     fi
-    mapfile -t ids < <(tail -n +2 "$table" | awk -F'\t' -v units="^($active)\$" '$2 ~ units {print $1}')
+    mapfile -t ids < <(grep -P '^M[0-9]+\t' "$table" | awk -F'\t' -v units="^($active)\$" '$2 ~ units {print $1}')
   fi
   local waived
   waived=$(grep -v '^#' dv/mutants/waived 2> /dev/null | awk '{print $1}' | tr '\n' ' ')
+  local jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+  [ "$jobs" -ge 1 ] || jobs=1
+  mkdir -p build/mutants
   for id in "${ids[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      sleep 2
+    done
     echo "mutants: running $id"
-    run_one "$id"
-    status=$?
+    (run_one "$id" > "build/mutants/$id.result" 2>&1; echo $? > "build/mutants/$id.status") &
+  done
+  wait
+  for id in "${ids[@]}"; do
+    cat "build/mutants/$id.result"
+    status=$(cat "build/mutants/$id.status")
     case $status in
       0) killed=$((killed + 1)) ;;
       1)

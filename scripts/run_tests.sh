@@ -49,7 +49,10 @@ run_bench() {
   done < "$dir/tests"
 
   local broken=""
-  if [ -x "$dir/prepare" ]; then
+  if [ -n "${REUSE_CASES_FROM:-}" ] && [ -d "$REUSE_CASES_FROM/$name/cases" ]; then
+    echo "[$name] reusing prepared inputs"
+    cp -r "$REUSE_CASES_FROM/$name/cases/." "$out/cases/"
+  elif [ -x "$dir/prepare" ]; then
     echo "[$name] preparing inputs"
     if ! "$dir/prepare" "$out/cases" > "$out/prepare.log" 2>&1; then
       broken="prepare failed, see $out/prepare.log"
@@ -98,6 +101,9 @@ run_bench() {
       fi
     fi
     echo "$name:$test $verdict $xfail" >> "$results"
+    if [ -n "${STOP_ON_FAIL:-}" ] && [ "$verdict" != pass ] && [ "$xfail" = 0 ]; then
+      break
+    fi
   done
 }
 
