@@ -67,7 +67,7 @@ REPORT_SIZE_LOG2    0x0058  1      4       0x00000008  RW      0x0000001F
 REPORT_PRODUCER     0x005C  1      4       input       RO      0x00000000
 REPORT_CONSUMER     0x0060  1      4       0x00000000  RW      0xFFFFFFFF
 SETUP_MARGIN        0x0070  1      4       0x00001770  RW      0xFFFFFFFF
-DETECT              0x0074  1      4       0x00040300  RW      0x000FFFFF
+DETECT              0x0074  1      4       0x00020680  RW      0x000FFFFF
 ITERATION_LIMIT     0x0078  1      4       0x0000000A  RW      0x0000000F
 LOOP_GAINS          0x007C  1      4       0x00002010  RW      0x0000FFFF
 UW_LENGTH           0x0080  8      4       0x00000000  RW      0x000000FF

@@ -63,8 +63,8 @@ package pbd_csr_pkg;
   localparam int FRAME_PERIOD_ALIGN = 7;
   localparam logic [4:0] RING_SIZE_LOG2_RESET = 5'd8;
   localparam logic [31:0] SETUP_MARGIN_RESET = 32'd6_000;
-  localparam logic [15:0] DETECT_THRESHOLD_RESET = 16'h0300;
-  localparam logic [3:0] NOISE_SHIFT_RESET = 4'd4;
+  localparam logic [15:0] DETECT_THRESHOLD_RESET = 16'h0680;
+  localparam logic [3:0] NOISE_SHIFT_RESET = 4'd2;
   localparam logic [7:0] GARDNER_GAIN_RESET = 8'h10;
   localparam logic [7:0] DD_GAIN_RESET = 8'h20;
 

@@ -194,6 +194,10 @@ module pbd_output_tb;
   logic [15:0] b_uw[MAX_BURSTS];
   logic [15:0] b_esn0[MAX_BURSTS];
   logic [31:0] b_sample_end[MAX_BURSTS];
+
+  function automatic logic [31:0] b_end_time(input int id);
+    return b_sample_end[id] - 32'd100;
+  endfunction
   longint b_done_cycle[MAX_BURSTS];
   int b_paybuf[MAX_BURSTS];
   bit b_reported[MAX_BURSTS];
@@ -350,7 +354,7 @@ module pbd_output_tb;
     item.tag = 16'(b_tag[id]);
     item.desc_index = b_desc[id];
     item.sample_end = b_sample_end[id];
-    item.end_time = b_sample_end[id] - 32'd100;
+    item.end_time = b_end_time(id);
     if (kind == KIND_DECODE) begin
       item.code.payload_bits = KPRIME_W'(case_payload_bits[case_index]);
       item.code.kprime = KPRIME_W'(case_kprime[case_index]);
@@ -656,9 +660,9 @@ module pbd_output_tb;
       fail($sformatf("burst %0d report %h, expected %h", id, data & ~latency_mask, expected));
     end
 
-    // Latency lies between the verdict hand-over and the write
-    low  = longint'($signed(SAMPLE_COUNT_START[31:0] + 32'(b_done_cycle[id]) - b_sample_end[id]));
-    high = longint'($signed(SAMPLE_COUNT_START[31:0] + 32'(write_cycle) - b_sample_end[id]));
+    // Latency from the end time lies between the verdict hand-over and the write
+    low  = longint'($signed(SAMPLE_COUNT_START[31:0] + 32'(b_done_cycle[id]) - b_end_time(id)));
+    high = longint'($signed(SAMPLE_COUNT_START[31:0] + 32'(write_cycle) - b_end_time(id)));
     if (low < 0) low = 0;
     if (high < 0) high = 0;
     latency = longint'(data[223:192]);
