@@ -572,7 +572,7 @@ package pbd_tb_pkg;
     int timing_low;
     int timing_high;
     u64_t last_symbol_tick;
-    u64_t last_stored_tick;
+    u64_t end_tick;
     int latency_limit;
     bit seen;
   } expected_report_t;
@@ -661,7 +661,7 @@ package pbd_tb_pkg;
                 report.timing_low,
                 report.timing_high,
                 report.last_symbol_tick,
-                report.last_stored_tick,
+                report.end_tick,
                 report.latency_limit
             );
           if (fields != (report.measured ? 17 : 8)) fail({"cannot parse expectation ", line});
@@ -819,20 +819,20 @@ package pbd_tb_pkg;
              measured,
              expected.latency_limit
              ));
-      // Bound the report's own field by the time from the last stored sample's stamp, since
-      // the instance counts from the stamp, which is earlier than the input cycle. A verdict
-      // that comes before that sample is expected to report zero.
-      stamp_cycle = expected.last_stored_tick - counter_start;
+      // Bound the report's own field by the time from the burst's end time, since the
+      // instance counts from that stamp rather than from an input cycle. A verdict that comes
+      // before the end time is expected to report zero.
+      stamp_cycle = expected.end_tick - counter_start;
       if (verdict_cycle < stamp_cycle) begin
         if (reported != 0)
           fail($sformatf(
-               "report %0d latency field %0d for a verdict before the last stored sample",
+               "report %0d latency field %0d for a verdict before the end time",
                expected.index,
                reported
                ));
       end else if (u64_t'(reported) > verdict_cycle - stamp_cycle)
         fail($sformatf(
-             "report %0d latency field %0d exceeds %0d cycles from the last stored sample",
+             "report %0d latency field %0d exceeds %0d cycles from the end time",
              expected.index,
              reported,
              verdict_cycle - stamp_cycle

@@ -107,7 +107,7 @@ module pbd_ingest
   logic dropped_r;
 
   assign accept = s_axis_sample_tvalid && tready_r;
-  assign s_axis_sample_tready = tready_r;
+  assign s_axis_sample_tready = tready_r && i_rst_n;
 
   // Register the input beat
   always_ff @(posedge i_clk) begin

@@ -248,7 +248,7 @@ class Case:
                 "frequency": (burst["frequency"] - tolerance["frequency_tolerance"], burst["frequency"] + tolerance["frequency_tolerance"]),
                 "timing": (burst["timing"] - tolerance["timing_tolerance"], burst["timing"] + tolerance["timing_tolerance"]),
                 "last_symbol_tick": descriptor.start_time + (math.ceil(burst["timing"]) + 2 * (times.total_symbols - 1)) * sample,
-                "last_stored_tick": times.sample_end,
+                "end_tick": times.end,
                 "latency_limit": burst.get("latency_limit", self.settings["latency_limit"]),
             }
         )
@@ -439,7 +439,7 @@ class Case:
                     frequency = [round(value * (1 << 24)) for value in report["frequency"]]
                     timing = [math.floor(report["timing"][0] * 256), math.ceil(report["timing"][1] * 256)]
                     line += esn0 + frequency + timing
-                    line += [f"{report['last_symbol_tick']:x}", f"{report['last_stored_tick']:x}", report["latency_limit"]]
+                    line += [f"{report['last_symbol_tick']:x}", f"{report['end_tick']:x}", report["latency_limit"]]
                 handle.write(" ".join(str(item) for item in line) + "\n")
             for payload in self.expected_payloads:
                 data = payload["data"]
