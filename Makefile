@@ -6,7 +6,7 @@ TOP_FILES := rtl/top/top.f
 export PYTHON
 export TMPDIR ?= /tmp
 
-.PHONY: check lint lint-verilator lint-slang elab test mutants mutants-draw synth pnr clean
+.PHONY: check lint lint-verilator lint-slang elab test long mutants mutants-draw synth clean
 
 check:
 	scripts/check.sh
@@ -30,6 +30,11 @@ elab:
 
 test:
 	scripts/run_tests.sh
+
+# Long measurement runs kept out of CI: latency at full load and with idle decoders,
+# acquisition over 2,000 bursts and empty slots, Es/N0 sweep
+long:
+	TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top
 
 mutants:
 	scripts/mutants.sh run

@@ -2,7 +2,8 @@
 # Build and run the registered simulation tests
 #
 # Usage: run_tests.sh [--jobs N] [--only DIR[:TEST]] [--sources ROOT]
-# Every folder under dv/ with a `tests` file is one testbench. Each line of that file is
+# Every folder under dv/ with a `tests` file (or the file named by TESTS_FILE, such as
+# `long_tests`) is one testbench. Each line of that file is
 # `<name> <plusargs...>`, or `xfail <name> <plusargs...>` for a failing test that is listed
 # in doc/known_issues.rst. A test passes when the simulation exits 0, prints `TEST PASSED`
 # and prints no line starting with `ERROR`.
@@ -21,6 +22,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 
+tests_file=${TESTS_FILE:-tests}
 build=${BUILD_DIR:-$root/build}/tests
 [ "$sources" != "$root" ] && build=$sources/build/tests
 python=${PYTHON:-python3}
@@ -46,7 +48,7 @@ run_bench() {
     line=${line%%#*}
     [ -z "${line// /}" ] && continue
     lines+=("$line")
-  done < "$dir/tests"
+  done < "$dir/$tests_file"
 
   local broken=""
   if [ -n "${REUSE_CASES_FROM:-}" ] && [ -d "$REUSE_CASES_FROM/$name/cases" ]; then
@@ -111,7 +113,7 @@ cd "$sources"
 benches=()
 while IFS= read -r file; do
   benches+=("$(dirname "$file")")
-done < <(find dv -name tests -type f | sort)
+done < <(find dv -name "$tests_file" -type f | sort)
 
 filter_dir=""
 filter_test=""
