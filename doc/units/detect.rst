@@ -44,20 +44,29 @@ before the next segment ends. The metric of a lag is ``max(|Re D|, |Im D|) + 3/8
 
 The peak is the largest metric (the lower lag wins a tie). The window's noise level is the mean
 metric over the 129 lags (the sum is divided by 128). The detector keeps one running noise
-estimate per carrier:
+estimate per carrier, and it is formed from windows without a detection only:
 
-* The first window of a carrier after reset sets the estimate to its own mean.
-* After that, a window is compared with the estimate as it stands, and only a window without a
-  detection moves it: ``noise += (mean - noise) >>> NOISE_SHIFT``.
+* Until a carrier has had a window without a detection, each of its windows is tested against
+  its own mean. A carrier enters this state at reset.
+* The first window without a detection sets the estimate to its mean.
+* After that, every window is tested against the estimate as it stands, and each window without
+  a detection then moves it: ``noise += (mean - noise) >>> NOISE_SHIFT``.
 
-Windows that hold a burst are kept out of the average because the burst's own data raises the
-mean metric by about 1.65 times at -3 dB, which would cost the margin that the threshold needs.
+A window with a detection never sets or moves the estimate, because the burst's own data raise
+the mean metric, by about 1.65 times at -3 dB and roughly in proportion to Es/N0 above a few
+dB. An estimate taken from a strong burst would therefore hide every weaker burst of that
+carrier until enough empty slots had brought it down. Consecutive bursts of one carrier have
+unrelated Es/N0 under adaptive coding, so this would miss ordinary traffic.
+
 The burst is detected when ``256 * peak > DETECT_THRESHOLD * noise``, with ``DETECT_THRESHOLD``
-unsigned Q8.8. A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = peak
-/ noise`` in Q8.8 (saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the
-estimate, saturated to 16 bits). A burst that is not detected gets an outcome with status
-``STATUS_NO_DETECT`` on ``o_outcome`` and a ``release_all`` of its pages on ``o_release``. Both
-are presented together, and the next window is taken when every output has been accepted.
+unsigned Q8.8 and ``noise`` the estimate, or the window's own mean while the carrier has none.
+
+A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = peak / noise`` in
+Q8.8 (saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the value the peak
+was tested against, saturated to 16 bits). A burst that is not detected gets an outcome with
+status ``STATUS_NO_DETECT`` on ``o_outcome`` and a ``release_all`` of its pages on
+``o_release``. Both are presented together, and the next window is taken when every output has
+been accepted.
 
 Choice of the correlation form
 ------------------------------
@@ -102,12 +111,21 @@ is under the threshold or more than one sample away from the true start.
      - 0, 0
      - 0, 0
      - 0.0013, 0
+   * - As built, each window against its own mean
+     - 0, 0.0027
+     - 0.0013, 0
+     - 0.017, 0
+     - 0.081, 0
 
 Each cell gives the miss rate, then the false-detection rate. Eight-symbol segments leave the
 widest threshold range with neither misses nor false detections in 3,000 trials (5.5 to 6.5),
 so the design uses them, with a threshold of 6.5 (``DETECT_THRESHOLD = 0x0680``). The
 acquisition test uses a UW of 128 symbols. With a 32-symbol UW at -3 dB the same form misses
 about 38% of bursts at that threshold, so short UWs need a higher Es/N0.
+
+The last row tests every window against the mean metric of its own lags, as a carrier without a
+noise estimate does. It misses about 1.7% of bursts at the chosen threshold, which is far from
+the acquisition target, so the target holds only for carriers that have had an empty slot.
 
 Settings
 --------
@@ -280,7 +298,7 @@ back half takes about 140 cycles and overlaps the next burst.
      - 256
 
 With 30% of cycles stalled on every handshake and pool latency up to 12 cycles, the detector's
-mean over mixed UW lengths rose from 203 to 228 cycles and its worst burst took 279.
+mean over mixed UW lengths rose from 203 to 229 cycles and its worst burst took 277.
 
 Implementation
 --------------
@@ -343,9 +361,23 @@ floating-point model (``coarse_model.py``) and from the impairments.
      - 2,000 bursts and 2,000 empty slots at -3 dB, UW of 128 symbols, frequency within 2.5%:
        at most 2 misses and 2 false detections
      - pass, 1 miss and 0 false detections
+   * - ``detect: strong_then_weak``
+     - 24 slots on carriers 2, 4 and 7, UW of 64 symbols. 16APSK bursts at 20 dB are followed by
+       QPSK bursts at 12 and 6 dB on the same carrier, and by empty slots. The first window of
+       carrier 7 after reset holds a strong burst, and its next burst is at 12 dB with -1.1
+       samples and 0.012 cycles per symbol. Every burst must be detected and no empty slot, and
+       every verdict must match the model
+     - pass, no miss, no false detection
+   * - ``detect: strong_tail``
+     - 8 slots on one carrier, UW of 64 symbols. After three empty slots, the data of a 16APSK
+       burst at 20 dB end 30, 20, 10 or 4 symbols before the nominal start of an empty slot or of
+       a QPSK burst at 12 dB. Every burst must be detected and no empty slot
+     - fails, known issue: both empty slots with a tail 20 symbols away are detected, as in the
+       model
    * - ``detect: ties``
      - a silent window (noise estimate of zero, never detected) and two constant windows with
-       equal metrics on every lag at a threshold of 0.5: the lowest lag wins
+       equal metrics on every lag at a threshold of 0.5. Both constant windows are detected,
+       because their carrier has no estimate yet, and the lowest lag wins in each
      - pass
    * - ``coarse: basic``
      - 40 bursts at 3 to 15 dB, a quarter of them with the lag one sample off: timing within
@@ -376,9 +408,16 @@ queued words never exceed ``READ_OUTSTANDING``. Every output carries a stability
 Limitations
 -----------
 
-* The noise estimate follows only windows without a detection. A carrier whose first window
-  after reset holds a strong burst starts with a high estimate, and it comes down only through
-  empty slots or missed bursts. Short UWs at low Es/N0 can be missed until then.
+* A carrier has no noise estimate until one of its windows holds no detection. Until then each
+  window is tested against its own mean, which the burst raises, so bursts near -3 dB are missed
+  more often (see the study above). A carrier with a burst in every slot after reset stays in
+  this state.
+* A missed burst moves the estimate like an empty slot does, and raises it slightly.
+* The detector reads from 34 symbols before the nominal start, so the window holds the tail of
+  the previous burst of its carrier when the gap between them is under about 40 symbols. The
+  tail is not removed, and a strong tail raises the metrics of the early lags. An empty slot
+  that follows a 20 dB burst ending 20 symbols before its nominal start is detected
+  (``detect: strong_tail``).
 * The quadratic interpolation between matched filter outputs can leave the gain up to about 5%
   high when the symbol instant falls half way between samples.
 * Only whole 8-symbol segments of the UW are used.

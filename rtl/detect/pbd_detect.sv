@@ -281,17 +281,19 @@ module pbd_detect
       .o_p  (ratio)
   );
 
-  // Average only windows without a burst, so that the unique word does not raise the noise
+  // Seed and average the estimate from windows without a detection only. A carrier whose
+  // windows so far all held bursts keeps testing each window against its own mean, because a
+  // strong burst would otherwise set a floor that hides the weaker bursts after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       noise_known_r <= '0;
-    end else if (decide_r[DECIDE_CYCLES-1]) begin
+    end else if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
       noise_known_r[entry_r.carrier] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (decide_r[DECIDE_CYCLES-1] && !(noise_known_old_r && accept_r)) begin
+    if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
       noise_r[entry_r.carrier] <= noise_new_r;
     end
   end

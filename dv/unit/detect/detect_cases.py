@@ -101,6 +101,36 @@ def main():
     slots.append((flat, flat, {}, 4, 1))
     write_case(folder, "ties", uws, slots, threshold=0x0080)
 
+    # Strong bursts followed by weaker bursts and by empty slots on the same carrier
+    strong_rng = np.random.default_rng(316)
+    slots = []
+    sequence = [
+        (7, "apsk", 20.0, None, None), (2, "apsk", 20.0, None, None), (4, None, 0, None, None),
+        (7, "qpsk", 12.0, -1.1, 0.012), (2, None, 0, None, None), (4, None, 0, None, None),
+        (7, "apsk", 20.0, None, None), (2, None, 0, None, None), (4, "apsk", 20.0, None, None),
+        (7, "qpsk", 12.0, None, None), (2, None, 0, None, None), (4, "qpsk", 12.0, None, None),
+        (7, "qpsk", 6.0, None, None), (2, "qpsk", 12.0, 30.4, -0.02), (4, None, 0, None, None),
+        (7, None, 0, None, None), (2, None, 0, None, None), (4, None, 0, None, None),
+        (7, "qpsk", 12.0, None, None), (2, "apsk", 20.0, -40.2, None), (4, "qpsk", 6.0, None, None),
+        (7, None, 0, None, None), (2, None, 0, None, None), (4, None, 0, None, None),
+    ]
+    for carrier, kind, esn0, start, freq in sequence:
+        xi, xq, info = dm.make_slot(strong_rng, uws[1], UW_LENGTHS[1], esn0, kind is not None, start=start,
+                                    freq=freq, scale=40.0, apsk=(kind == "apsk"))
+        slots.append((xi, xq, info, carrier, 1))
+    write_case(folder, "strong_then_weak", uws, slots)
+
+    # Tails of strong bursts inside the next window of the carrier
+    tail_rng = np.random.default_rng(317)
+    slots = []
+    sequence = [(None, False), (None, False), (None, False), ((20, 20.0), False), ((10, 20.0), True),
+                ((30, 20.0), False), ((4, 20.0), True), ((20, 20.0), False)]
+    for tail, present in sequence:
+        xi, xq, info = dm.make_slot(tail_rng, uws[1], UW_LENGTHS[1], 12.0, present, start=0.3 if present else None,
+                                    scale=40.0, tail=tail)
+        slots.append((xi, xq, info, 5, 1))
+    write_case(folder, "strong_tail", uws, slots)
+
     # Acquisition at the rate-1/5 point
     slots = []
     order = rng.permutation(np.r_[np.ones(2000, bool), np.zeros(2000, bool)])

@@ -33,20 +33,42 @@ def uw_points(bits, length):
     return ((1 - 2 * (s & 1)) + 1j * (1 - 2 * (s >> 1))) / np.sqrt(2), s
 
 
+def apsk16_points(count, rng, gamma=2.85):
+    """Random 4+12 APSK symbols of unit average energy."""
+    inner = np.sqrt(16 / (4 + 12 * gamma ** 2))
+    index = rng.integers(0, 16, count)
+    ring = np.where(index < 4, inner, gamma * inner)
+    angle = np.where(index < 4, np.pi / 4 + index * np.pi / 2, np.pi / 12 + (index - 4) * np.pi / 6)
+    return ring * np.exp(1j * angle)
+
+
 def make_slot(rng, uw_bits, uw_length, esn0_db, present, start=None, freq=None, phase=None,
-              scale=424.0, samples=SLOT_WORDS * WORD_SAMPLES, span=10):
+              scale=424.0, samples=SLOT_WORDS * WORD_SAMPLES, span=10, apsk=False, tail=None):
     """Return int I and Q arrays of one slot, and the impairments used.
 
     The noise has unit variance per complex sample before scaling, so a carrier keeps its
-    noise floor when only the signal level changes.
+    noise floor when only the signal level changes. A tail (gap in symbols, Es/N0 in dB) adds
+    the 16APSK data of a previous burst whose last symbol lies that many symbols before S0.
     """
     noise = (rng.standard_normal(samples) + 1j * rng.standard_normal(samples)) * np.sqrt(0.5)
     wave = np.zeros(samples, complex)
     info = {}
+    if tail is not None:
+        gap, tail_db = tail
+        s = np.arange(samples)
+        positions = S0 - 2 * gap - 2 * np.arange(S0 // 2 + span)[::-1]
+        offset = (s[:, None] - positions[None, :]) / 2.0
+        pulse = np.where(np.abs(offset) <= span, rrc(offset), 0.0) / np.sqrt(2)
+        previous = pulse @ apsk16_points(len(positions), rng) * np.sqrt(10 ** (tail_db / 10))
+    else:
+        previous = np.zeros(samples, complex)
     if present:
         uw, _ = uw_points(uw_bits, uw_length)
         data_count = (samples // 2) + span
-        data = ((1 - 2 * rng.integers(0, 2, data_count)) + 1j * (1 - 2 * rng.integers(0, 2, data_count))) / np.sqrt(2)
+        if apsk:
+            data = apsk16_points(data_count, rng)
+        else:
+            data = ((1 - 2 * rng.integers(0, 2, data_count)) + 1j * (1 - 2 * rng.integers(0, 2, data_count))) / np.sqrt(2)
         symbols = np.concatenate([uw, data])
         start = rng.uniform(-LAG_MAX, LAG_MAX) if start is None else start
         freq = rng.uniform(-0.02, 0.02) if freq is None else freq
@@ -62,7 +84,7 @@ def make_slot(rng, uw_bits, uw_length, esn0_db, present, start=None, freq=None, 
         wave = pulse @ symbols
         wave *= np.sqrt(10 ** (esn0_db / 10)) * np.exp(1j * (2 * np.pi * freq * (s - t0) / 2 + phase))
         info = {"start": start, "freq": freq, "phase": phase}
-    x = (wave + noise) * scale
+    x = (wave + previous + noise) * scale
     xi = np.clip(np.round(x.real), -2048, 2047).astype(np.int64)
     xq = np.clip(np.round(x.imag), -2048, 2047).astype(np.int64)
     info["scale"] = scale
@@ -130,7 +152,7 @@ class Detector:
         else:
             use = new = mean
         accept = (peak << 8) > use * self.threshold and use != 0
-        if not (known and accept):
+        if not accept:
             self.noise[carrier] = new
         mantissa, lead = reciprocal(use)
         ratio = min((peak * mantissa) >> (lead + 8), 0xFFFF)

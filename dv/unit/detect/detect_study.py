@@ -59,6 +59,7 @@ def main():
     }
     peaks = {name: {"empty": [], "burst": []} for name in forms}
     means = {name: [] for name in forms}
+    own = {"empty": [], "burst": []}
     for trial in range(args.trials):
         for present in (False, True):
             xi, xq, info = dm.make_slot(rng, bits, args.uw, args.esn0, present,
@@ -73,6 +74,12 @@ def main():
                 else:
                     peaks[name]["empty"].append(m[index])
                     means[name].append(m.mean())
+                if name.endswith("fixed point"):
+                    ratio = m[index] / max(m.mean(), 1.0)
+                    if present:
+                        own["burst"].append(ratio if near else 0.0)
+                    else:
+                        own["empty"].append(ratio)
         if trial % 500 == 0:
             print(f"trial {trial}", file=sys.stderr, flush=True)
 
@@ -86,6 +93,12 @@ def main():
         burst = np.array(peaks[name]["burst"]) / noise
         cells = [f"{np.mean(burst <= t):.4f}, {np.mean(empty > t):.4f}" for t in thresholds]
         print(f"{name} | " + " | ".join(cells))
+
+    # Test each window against its own mean, as a carrier does before its first empty slot
+    empty = np.array(own["empty"])
+    burst = np.array(own["burst"])
+    cells = [f"{np.mean(burst <= t):.4f}, {np.mean(empty > t):.4f}" for t in thresholds]
+    print("8-symbol segments, fixed point, own window mean | " + " | ".join(cells))
 
 
 if __name__ == "__main__":
