@@ -26,7 +26,7 @@ First review
      - high
      - A payload buffer is reserved before a job is dispatched, and jobs go out in end-time
        order, so the oldest burst of a carrier always holds one. Eight payload buffers.
-     - @R1@
+     - ``dv/unit/decsched`` ``long_burst``, the scheduler proof in ``dv/formal/decsched``; the top-level sequence is to be written
    * - R2
      - A rate change and the next frame's bursts are fetched during the current frame, the
        bursts capture the old rate, a burst on a carrier being disabled never opens, and an
@@ -35,91 +35,91 @@ First review
      - Per-carrier rate schedule in the time plan engine, rate taken at the window start,
        bursts on a disabled carrier invalid, the later of two conflicting descriptors rejected,
        a report for every rate change.
-     - @R2@
+     - ``dv/unit/timeplan`` ``rate``, ``rate_many`` and ``checks``; ``dv/top`` ``one_carrier_qpsk`` (rate change with a burst in flight)
    * - R3
      - A burst's state was saved at chunk end while tracking still held its last pilot period,
        so after another burst's chunk the period was rotated with a stale estimate.
      - high
      - Units 5 to 8 keep their own per-burst state, saved as the chunk end passes each of them,
        and a burst is not dispatched again until its previous chunk has left rate recovery.
-     - @R3@
+     - ``dv/unit/symdp`` ``r3`` and ``r3_stall``, bit for bit, with an assertion on the dispatch rule
    * - R4
      - Eight carriers, each with a long burst, a 100-symbol burst and a third burst: fixed
        regions run out and six third bursts are lost as over capacity.
      - medium
      - The pool is 128 pages of 256 samples, given to bursts as they fill and returned as the
        datapath consumes them.
-     - @R4@
+     - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); the top-level plan is to be written
    * - R5
      - Four fast carriers with back-to-back short bursts: a detector that meets a per-carrier
        rule falls 2,000 cycles further behind every slot.
      - medium
      - A minimum burst length bounds the aggregate burst rate, and every per-burst cost is
        summed over all carriers.
-     - @R5@
+     - ``dv/unit/detect`` cycle count (237 cycles a burst at UW 128 against 256); the top-level run at minimum length is to be written
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
        applied early and a frame-time table overflows, so stamps are wrong after continue.
      - high
      - Frame period in a register, frame starts computed from the frame numbers carried by
        the stream, pulses only checked.
-     - @R6@
+     - ``dv/unit/ingest`` ``hold`` (stream held 2.5 frames, stamps unchanged); the top-level debug stop is to be written with the debug unit
    * - R7
      - Reset after a report write's first beat: the interconnect takes the next write's beat
        as the missing one and a late response publishes a report never written.
      - high
      - The links take the instance's reset. Before a reset while the interconnect runs,
        software clears enable and waits for idle.
-     - @R7@
+     - ``dv/top`` ``reset_mid_bursts``, ``reset_mid_traffic``, ``reset_rejections`` and ``desc_write_error`` (disable, then idle)
    * - R8
      - A single step opens only the chosen gate, so nothing reaches it, and opening the
        upstream gates too lets other carriers overrun.
      - medium
      - A single step continues every gate with a one-time trigger on the chosen gate, which
        stops every gate again through the event network.
-     - @R8@
+     - To be written with the debug unit, which is not built
    * - R9
      - A carrier re-enabled after five seconds looks late from its stale 32-bit time, and a
        descriptor 7.2 s ahead wraps to "now".
      - medium
      - 64-bit descriptor checks, stream time from the newest frame start for a carrier with no
        sample, a start more than 2^30 ticks ahead invalid.
-     - @R9@
+     - ``dv/unit/timeplan`` ``far``
    * - R10
      - With idle decoders at 2.34 Mbaud the filter tail and two passes over a 520-symbol pilot
        period put the verdict at about 5,200 cycles against 4,800.
      - high
      - Pilot periods of at most 256 data symbols, rotation of one period overlapped with the
        next, filter tail counted in the budget.
-     - @R10@
+     - ``dv/unit/symdp`` ``latency``; ``dv/top`` ``idle_latency_slowest`` (``make long``)
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.
      - high
      - APP words forwarded to the shifter input and a constant layer order, at most about 20
        hazard cycles an iteration and 2,400 cycles a worst-case decode.
-     - @R11@
+     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,224 a job); ``dv/top`` ``full_load_latency`` (``make long``)
    * - R12
      - After eight long bursts end together, each carrier's next two bursts need 18 LLR
        buffers against 12, and rate recovery would stall the shared datapath.
      - high
      - Sixteen LLR buffers reserved before a burst's first data chunk. A burst without one
        waits in its pages.
-     - @R12@
+     - ``dv/unit/symdp`` ``no_buffer``; the top-level plan with two more bursts a carrier is to be written
    * - R13
      - A symbol-spaced differential correlation of a 128-symbol UW misses about 2.6% of bursts
        at -3 dB against at most 2 in 2,000.
      - high
      - The detector's form is chosen from the model's miss and false-alarm curves at the
        rate-1/5 operating point, and the UW length of that test is stated.
-     - @R13@
+     - ``dv/unit/detect`` ``acquisition`` (UW 128); ``dv/top`` ``acquisition_run`` (``make long``)
    * - R14
      - Decision-directed Es/N0 is biased by +3.3 dB at 0 dB, pilots alone spread by about 1 dB,
        and an ideal estimator still puts 4% of reports outside ±0.5 dB.
      - high
      - An estimate over all data symbols with a bias table per modulation, and the statistic
        for ±0.5 dB stated before measurement.
-     - @R14@
+     - ``dv/unit/demap`` ``esn0_accuracy_*`` (failing, see known issues); ``dv/top`` ``esn0_sweep_qpsk`` (``make long``)
 
 Second set of cases
 -------------------
@@ -141,7 +141,7 @@ Second set of cases
      - Each marker carries its frame number in ``tuser``. A carrier's first marker is placed
        against the newest marker of any carrier, and a carrier with no sample takes its stream
        time from that marker.
-     - @S1@
+     - ``dv/unit/ingest`` ``rate_change`` and ``late_enable``
    * - S2
      - A 32-symbol UW with 256-symbol pilot pitch at about 1.3 dB: the phase error at the first
        pilot exceeds pi in about a third of bursts and the first period is rotated by a full
@@ -149,14 +149,14 @@ Second set of cases
      - high
      - The pilot pitch may not exceed twice the UW length, and a longer pitch is rejected as
        invalid.
-     - @S2@
+     - ``dv/unit/timeplan`` ``checks``
    * - S3
      - Gardner corrections from burst A's last symbols reach the datapath while it processes
        burst B, so they disturb B or make A depend on where its chunks were cut.
      - high
      - Each correction is applied at a fixed later pilot period of its own burst, and pending
        corrections are saved with the burst's state.
-     - @S3@
+     - ``dv/unit/symdp`` ``cuts``, ``cuts_stall`` and ``r3``, bit-identical whatever the chunk cuts
    * - S4
      - An overrun abort frees a burst's pages and LLR buffer while its chunk still reads them,
        so another burst's page or buffer gets two owners.
@@ -164,18 +164,18 @@ Second set of cases
      - Only the unit holding the burst ends it. After the window notice the pool only flags the
        abort, and the datapath releases pages and buffer once the last dispatched chunk has left
        rate recovery.
-     - @S4@
+     - ``dv/unit/symdp`` ``abort_in_flight``, ``dv/unit/pool`` ``capacity``, ``dv/unit/raterec`` ``abort`` and ``abort_sweep``, the ownership proof in ``dv/formal/raterec``
    * - S5
      - A rate change fetched after its frame's marker was ingested is acknowledged but never
        applied, so every later window of the carrier is misplaced.
      - high
      - A rate change is late unless its effective time is ahead of the carrier's stream time by
        the setup margin.
-     - @S5@
+     - ``dv/unit/timeplan`` ``checks`` and ``rate``
    * - S6
      - After a report write error the contexts stay held, so idle never comes and the instance
        cannot be reset safely while the interconnect runs.
      - high
      - When enable is cleared after a write error, bursts in flight finish, their reports are
        discarded and counted, and their contexts are released, so idle is reached.
-     - @S6@
+     - ``dv/unit/output`` ``write_error``; ``dv/top`` ``desc_write_error`` and ``write_error_rejections``

@@ -34,7 +34,8 @@ The outcome of each kind of access is fixed:
    * - Access to an undefined or unaligned address, including the reserved debug window
      - ``pslverr`` is high, a read returns zero and a write changes nothing.
 
-``pprot`` is ignored. A read never has a side effect.
+``pprot`` is ignored. A read never has a side effect. ``pslverr`` is low in every cycle that is
+not the access phase of a transfer.
 
 Register summary
 ----------------

@@ -145,7 +145,7 @@ run_one() {
   work=$root/build/mutants/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv scripts syn "$work/"
+  cp -r rtl dv scripts syn doc sw "$work/"
   current=$(sed -n "${number}p" "$work/$file")
   if [ "$current" != "$old" ]; then
     # A line that only moved is found again by its text when it is unique

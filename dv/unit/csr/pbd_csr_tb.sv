@@ -311,6 +311,13 @@ module pbd_csr_tb;
     end
   end
 
+  // Error response only in the access phase of a transfer
+  always @(posedge clk) begin
+    if (rst_n && cycle > 1 && !(psel && penable) && pslverr) begin
+      fail("pslverr high outside the access phase of a transfer");
+    end
+  end
+
   task automatic test_irq();
     logic [31:0] value;
     // Events latch whether or not they are enabled

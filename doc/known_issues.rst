@@ -1,0 +1,136 @@
+Known issues
+============
+
+This list holds every failing test, missed target, feature not yet built and weakness found so
+far, one line and a reason each. A test marked ``xfail`` in a ``tests`` file runs in every
+``make test`` and is reported as a known failure, and it must be removed from this list when
+it passes.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Reason
+   * - ``dv/unit/demap`` ``esn0_accuracy_qpsk``
+     - The 95th percentile of the Es/N0 error stays within 0.5 dB only from about 6 dB up (1.09 dB
+       at 0 dB), because a blind estimate over 1,000 symbols is too noisy at low Es/N0.
+   * - ``dv/unit/demap`` ``esn0_accuracy_8psk``
+     - As above, within 0.5 dB only from about 7 dB (1.52 dB at 0 dB).
+   * - ``dv/unit/demap`` ``esn0_accuracy_16apsk``
+     - As above, within 0.5 dB only from about 9 dB (1.50 dB at 0 dB).
+   * - ``dv/unit/detect`` ``strong_tail``
+     - An empty slot whose window holds the tail of a 20 dB burst that ended 20 symbols before
+       the slot's nominal start is detected. The detector does not mask a previous burst's tail.
+   * - ``dv/top`` ``long_then_short``
+     - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
+       sanity bound. The requirement covers bursts of 1,000 symbols or more only.
+   * - ``dv/top`` ``reset_mid_traffic``
+     - @RESET_MID_TRAFFIC@
+
+Targets not met or not yet measured
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Target
+     - State
+   * - Es/N0 within ±0.5 dB from 0 to 15 dB (bursts of 1,000 symbols or more)
+     - Missed below about 6 dB (QPSK) for the 95th-percentile statistic. A decoder-aided
+       re-estimate after LDPC is the planned second attempt.
+   * - Implementation loss within 0.4 dB at 1% packet error rate
+     - Not measured yet. The LDPC engine's fixed-point model decodes about as many frames as the
+       floating-point decoder at two points (60 frames each), which is no loss measurement.
+   * - Acquisition at the QPSK rate-1/5 operating point
+     - Met at the detector's own testbench (1 miss in 2,000 bursts, 0 false detections in 2,000
+       empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) has not
+       been run. A carrier that has had no empty slot since reset misses about 1.7% of bursts
+       at -3 dB, because its threshold then comes from each window's own mean.
+   * - Timing at 600 MHz
+     - Not closed. Some units were synthesized alone before layout (see the unit pages). The
+       whole design has not been synthesized (``make synth``) and no layout has been run.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Feature
+     - State
+   * - Debug run control (monitors, event network, stop gates, single step)
+     - Not built. ``o_debug_event`` is tied low and ``i_debug_event`` is unused. The debug
+       register window returns ``pslverr``. The stop-and-continue corner case is untested.
+   * - Formal proofs of the time plan engine, buffer manager and debug gating
+     - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
+       and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
+   * - Coverage target (90% of lines and branches)
+     - Not measured.
+   * - Gate-level check from X in Icarus
+     - Not run.
+   * - 8PSK decision-directed refinement
+     - Not built. The 16APSK loop uses angle decisions only, so the ring ratio does not enter it.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Unit
+     - Weakness
+   * - Pool
+     - Fill notices can reach the datapath after a burst was released. They are ignored for
+       bursts it does not hold, but a context reused while a stale notice waits could see it.
+   * - Pool
+     - The path that waits for a free page inside a burst is never reached by the tests, because
+       the free-list prefetch refills faster than one page a cycle.
+   * - Pool
+     - Only two windows a carrier can be open at once. This relies on the time plan's rules.
+   * - Ingest
+     - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
+   * - Time plan
+     - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
+       is released within 3,200 cycles of the burst's last symbol.
+   * - Time plan and ingest
+     - The ingest clears its rate state while disabled, the time plan engine only at reset.
+   * - Datapath
+     - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
+       burst (8-bit field), so longer bursts are rejected as invalid.
+   * - Datapath
+     - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
+       estimate of about 530. The idle-decoder budget still holds (measured 4,134 cycles).
+   * - Coarse estimator
+     - The gain can be up to about 5% high because the interpolation loses amplitude between
+       samples.
+   * - Demapper
+     - The 16APSK Es/N0 bias table is built for ring ratio 2.85 only, and the LLR scale comes
+       from a blind estimate that runs high at low Es/N0.
+   * - Rate recovery
+     - An abort after a burst's last chunk is ignored and its job is still offered. The engine
+       read path has a 16-to-1 multiplexer before its output register.
+   * - LDPC engine
+     - The converged flag can miss a codeword reached in the last iteration.
+   * - Output
+     - About half of its area is per-context report fields in registers, because each array is
+       below the macro threshold.
+   * - Reports
+     - The latency field depends on timing, so a stopped and continued run differs there only.
+   * - Tests
+     - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
+       wrap test assumes pages are handed out in order, which is not visible at the ports.
+   * - Continuous integration
+     - ``make check`` takes longer than the ten minutes aimed at, mainly the top-level testbench
+       build and the mutant runs.
+
+Mutants
+-------
+
+@MUTANTS@
