@@ -28,8 +28,6 @@ Failing tests
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
-   * - ``dv/top`` ``reset_mid_traffic``
-     - @RESET_MID_TRAFFIC@
 
 Targets not met or not yet measured
 -----------------------------------
