@@ -92,6 +92,10 @@ Weaknesses
        the free-list prefetch refills faster than one page a cycle.
    * - Pool
      - Only two windows a carrier can be open at once. This relies on the time plan's rules.
+   * - Pool
+     - A burst released before its gather slot was loaded still gets a live slot. Reusing its
+       context while that slot is live could write the old window's words into the new burst.
+       No unit releases a burst before its window notice today, and no test covers it.
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Time plan

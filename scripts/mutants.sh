@@ -181,7 +181,7 @@ PY
 }
 
 run() {
-  local ids=("$@") active id status killed=0 survived=0 other=0
+  local ids=("$@") active id status killed=0 survived=0 other=0 equivalent=0
   if [ ${#ids[@]} -eq 0 ]; then
     active=$(cat dv/mutants/active_units 2> /dev/null | grep -v '^#' | tr '\n' '|')
     active=${active%|}
@@ -194,10 +194,22 @@ run() {
   fi
   local waived
   waived=$(grep -v '^#' dv/mutants/waived 2> /dev/null | awk '{print $1}' | tr '\n' ' ')
+  if [ "$(echo $waived | wc -w)" -gt 2 ]; then
+    echo "mutants: more than two waivers in dv/mutants/waived"
+    return 1
+  fi
   local jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
   [ "$jobs" -ge 1 ] || jobs=1
   mkdir -p build/mutants
+  local proof
   for id in "${ids[@]}"; do
+    # Rows proved equivalent are not simulated; their proofs run with scripts/mutants_equiv.sh
+    proof=$(grep -P "^$id\tEQUIVALENT" dv/mutants/outcomes 2> /dev/null | cut -f2)
+    if [ -n "$proof" ]; then
+      echo "$proof" | sed "s/^/EQUIVALENT $id: /" > "build/mutants/$id.result"
+      echo 3 > "build/mutants/$id.status"
+      continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       sleep 2
     done
@@ -210,6 +222,7 @@ run() {
     status=$(cat "build/mutants/$id.status")
     case $status in
       0) killed=$((killed + 1)) ;;
+      3) equivalent=$((equivalent + 1)) ;;
       1)
         if [[ " $waived " == *" $id "* ]]; then
           echo "WAIVED $id (reason in dv/mutants/waived)"
@@ -220,7 +233,7 @@ run() {
       *) other=$((other + 1)) ;;
     esac
   done
-  echo "mutants: $killed killed, $survived survived, $other not runnable"
+  echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $other not runnable"
   [ $survived -eq 0 ] && [ $other -eq 0 ]
 }
 

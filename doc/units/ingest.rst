@@ -301,6 +301,10 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
        estimate. No burst may be ended by the pool.
    * - ``bandwidth``
      - Read rate of one port alone and of all three ports together while three bursts fill.
+   * - ``release_race``
+     - Eight no-detect bursts at k = 2, each closed with ``release_all`` a different number of
+       cycles (0 to 7) after the first word of a new page was sent. A word that arrives while
+       the burst closes must not take a page, so every page comes back.
 
 A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
 port), then reads every word as it fills (datapath port) and releases pages behind itself. Every

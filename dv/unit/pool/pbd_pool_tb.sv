@@ -27,6 +27,7 @@ module pbd_pool_tb;
     bit no_detect;
     bit hold;
     expect_e expect_kind;
+    int race_delay;
   } plan_t;
 
   typedef struct {
@@ -216,6 +217,7 @@ module pbd_pool_tb;
     p.no_detect = no_detect;
     p.hold = hold;
     p.expect_kind = expect_kind;
+    p.race_delay = -1;
     plans.push_back(p);
     plan_ctx.push_back(-1);
     plan_outcome.push_back(-1);
@@ -316,6 +318,20 @@ module pbd_pool_tb;
     while (release_accepted[port] < target && epoch == e) tick();
   endtask
 
+  // Close the burst as the first word of its next page enters the pool
+  task automatic race_release(int ctx, int delay, int e);
+    int boundary;
+    boundary = ((record[ctx].delivered / 4 + 2) / PAGE_WORDS + 1) * PAGE_WORDS;
+    if (4 * boundary + 3 >= record[ctx].sample_count) begin
+      $display("ERROR: ctx %0d ends before word %0d", ctx, boundary);
+      errors++;
+    end
+    while (record[ctx].delivered < 4 * boundary + 4 && record[ctx].live && epoch == e) tick();
+    repeat (delay) tick();
+    $display("ctx %0d: release all %0d cycles after word %0d was sent", ctx, delay, boundary);
+    release_and_wait(0, ctx, 0, 1, e);
+  endtask
+
   task automatic finish_burst(int ctx, int e);
     if (epoch != e) return;
     record[ctx].live = 0;
@@ -345,7 +361,8 @@ module pbd_pool_tb;
     if (p.no_detect) begin
       // A limit past the written words may free only the pages already taken
       release_and_wait(0, ctx, 16'hFFFF, 0, e);
-      release_and_wait(0, ctx, 0, 1, e);
+      if (p.race_delay >= 0) race_release(ctx, p.race_delay, e);
+      else release_and_wait(0, ctx, 0, 1, e);
       finish_burst(ctx, e);
       return;
     end
@@ -723,6 +740,21 @@ module pbd_pool_tb;
     end
   endtask
 
+  task automatic plan_release_race();
+    int last;
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 2;
+    sample_gap_percent = 0;
+    // Each burst ends as no-detect, closed at a different delay after a page's first word
+    last = -1;
+    for (int delay = 0; delay < 8; delay++) begin
+      if (last < 0) add_plan(0, grid_start(0, 1000), 400, 32, 1);
+      else add_plan(0, next_start(last, 200), 400, 32, 1);
+      last = plans.size() - 1;
+      plans[last].race_delay = delay;
+    end
+  endtask
+
   // Watchdog
   initial begin
     int limit = 400000;
@@ -989,6 +1021,10 @@ module pbd_pool_tb;
       end
       run_plan_from(1);
       check_drained("reset");
+    end else if (test_name == "release_race") begin
+      plan_release_race();
+      run_plan();
+      check_drained("release_race");
     end else if (test_name == "review") begin
       plan_review();
       run_plan();

@@ -1,0 +1,22 @@
+# Decision-directed tracking, original against mutant M17
+
+[gold]
+read_slang -D SYNTHESIS gold/rtl/common/pbd_pkg.sv gold/rtl/symdp/pbd_symdp_pkg.sv gold/rtl/symdp/pbd_symdp_mult.sv gold/rtl/symdp/pbd_symdp_rotate.sv gold/rtl/symdp/pbd_track_cordic.sv gold/rtl/symdp/pbd_track_dd.sv --top pbd_track_dd
+prep -top pbd_track_dd
+flatten
+memory_map
+splitcells
+opt_clean -purge
+
+[gate]
+read_slang -D SYNTHESIS gate/rtl/common/pbd_pkg.sv gate/rtl/symdp/pbd_symdp_pkg.sv gate/rtl/symdp/pbd_symdp_mult.sv gate/rtl/symdp/pbd_symdp_rotate.sv gate/rtl/symdp/pbd_track_cordic.sv gate/rtl/symdp/pbd_track_dd.sv --top pbd_track_dd
+prep -top pbd_track_dd
+flatten
+memory_map
+splitcells
+opt_clean -purge
+
+[strategy sby]
+use sby
+engine smtbmc bitwuzla
+depth 5
