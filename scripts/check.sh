@@ -20,18 +20,18 @@ else
   status=1
 fi
 
+echo "check: tests"
+make --no-print-directory test 2>&1 | tee build/test.log
+test_status=${PIPESTATUS[0]}
+[ $test_status -eq 0 ] || status=1
+
 echo "check: mutants"
-if make --no-print-directory mutants; then
+if REUSE_CASES_FROM=$root/build/tests make --no-print-directory mutants; then
   mutants=ok
 else
   mutants=failed
   status=1
 fi
-
-echo "check: tests"
-make --no-print-directory test 2>&1 | tee build/test.log
-test_status=${PIPESTATUS[0]}
-[ $test_status -eq 0 ] || status=1
 
 echo "check: waiting for elab"
 if wait $elab_pid; then
