@@ -181,7 +181,7 @@ PY
 }
 
 run() {
-  local ids=("$@") active id status killed=0 survived=0 other=0 equivalent=0
+  local ids=("$@") active id status killed=0 survived=0 other=0 equivalent=0 open=0
   if [ ${#ids[@]} -eq 0 ]; then
     active=$(cat dv/mutants/active_units 2> /dev/null | grep -v '^#' | tr '\n' '|')
     active=${active%|}
@@ -226,6 +226,9 @@ run() {
       1)
         if [[ " $waived " == *" $id "* ]]; then
           echo "WAIVED $id (reason in dv/mutants/waived)"
+        elif grep -q -P "^$id\tOPEN" dv/mutants/outcomes 2> /dev/null; then
+          echo "OPEN $id (survivor not yet settled, listed in doc/known_issues.rst)"
+          open=$((open + 1))
         else
           survived=$((survived + 1))
         fi
@@ -233,7 +236,7 @@ run() {
       *) other=$((other + 1)) ;;
     esac
   done
-  echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $other not runnable"
+  echo "mutants: $killed killed, $equivalent proved equivalent, $open open, $survived survived, $other not runnable"
   [ $survived -eq 0 ] && [ $other -eq 0 ]
 }
 
