@@ -29,6 +29,23 @@ Failing tests
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
 
+Long runs (``make long``)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Reason
+   * - ``dv/top`` ``full_load_latency``
+     - The first burst of carrier 7 at -2.5 dB reports no-detect. A carrier that has had no empty
+       slot since reset tests its first window against that window's own mean, which misses
+       about 1.7% of bursts at the acquisition operating point.
+   * - ``dv/top`` ``acquisition_run``
+     - A burst of carrier 6 is rejected as over capacity, so the plan or the capacity rule needs
+       a second look before the miss and false-detection counts can be read at the top level.
+
 Targets not met or not yet measured
 -----------------------------------
 
@@ -46,9 +63,9 @@ Targets not met or not yet measured
        floating-point decoder at two points (60 frames each), which is no loss measurement.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (1 miss in 2,000 bursts, 0 false detections in 2,000
-       empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) has not
-       been run. A carrier that has had no empty slot since reset misses about 1.7% of bursts
-       at -3 dB, because its threshold then comes from each window's own mean.
+       empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) fails
+       as listed above. A carrier that has had no empty slot since reset misses about 1.7% of
+       bursts at -3 dB, because its threshold then comes from each window's own mean.
    * - Timing at 600 MHz
      - Not closed. Some units were synthesized alone before layout (see the unit pages). The
        whole design has not been synthesized (``make synth``) and no layout has been run.
@@ -108,7 +125,8 @@ Weaknesses
        burst (8-bit field), so longer bursts are rejected as invalid.
    * - Datapath
      - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
-       estimate of about 530. The idle-decoder budget still holds (measured 4,134 cycles).
+       estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
+       ``idle_latency_slowest``, ``make long``).
    * - Coarse estimator
      - The gain can be up to about 5% high because the interpolation loses amplitude between
        samples.
@@ -129,10 +147,34 @@ Weaknesses
      - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
        wrap test assumes pages are handed out in order, which is not visible at the ports.
    * - Continuous integration
-     - ``make check`` takes longer than the ten minutes aimed at, mainly the top-level testbench
-       build and the mutant runs.
+     - ``make check`` took about 12 minutes on an 8-core machine, against the ten aimed at,
+       mainly the top-level testbench build and the mutant runs. A 2-core machine will take
+       several times longer.
 
 Mutants
 -------
 
-@MUTANTS@
+The 30 mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, each applied to a copy
+by ``make mutants``. In the latest run 22 were killed by their unit's tests and 3 were proved
+equivalent (``dv/mutants/outcomes`` names each proof). Two are waived with their reasons in
+``dv/mutants/waived`` (M02, M28). Three survivors are not settled yet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - State
+   * - M11
+     - An out-of-range loop iteration in the detector's correlator, expected to be equivalent. The
+       eqy proof splits the module into about 7,900 partitions and has not finished.
+   * - M12
+     - A maximum that picks either of two equal magnitudes in the coarse estimator, expected to be
+       equivalent. The eqy proof splits the module into about 61,000 partitions and has not
+       finished.
+   * - M17
+     - A register of the 16APSK decision-directed loop that feeds only an assertion, so no output
+       depends on it. The eqy proof has not finished.
+
+The equivalence proofs run with ``scripts/mutants_equiv.sh ID`` and are not part of ``make
+check`` yet.

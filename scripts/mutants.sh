@@ -206,7 +206,7 @@ run() {
     # Rows proved equivalent are not simulated; their proofs run with scripts/mutants_equiv.sh
     proof=$(grep -P "^$id\tEQUIVALENT" dv/mutants/outcomes 2> /dev/null | cut -f2)
     if [ -n "$proof" ]; then
-      echo "$proof" | sed "s/^/EQUIVALENT $id: /" > "build/mutants/$id.result"
+      echo "$proof" | sed "s/^EQUIVALENT by /EQUIVALENT $id by /" > "build/mutants/$id.result"
       echo 3 > "build/mutants/$id.status"
       continue
     fi

@@ -83,6 +83,26 @@ items is in `doc/known_issues.rst`.
 
 ## Measured results
 
-@RESULTS@
+Figures from the simulation targets on the current design. Targets are the requirements'.
+
+| Figure | Target | Measured | Make target (test) |
+| --- | --- | --- | --- |
+| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
+| Verdict after the last symbol, full load (eight bursts ending together) | 15,000 cycles | not measured, the run fails (see known issues) | `make long` (`full_load_latency`) |
+| Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
+| LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
+| Worst-case LDPC decode, load to result | 2,400 cycles | 2,224 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
+| Acquisition at -3 dB, UW 128, detector alone | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make test` (`unit_detect:acquisition`) |
+| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 237 | `make test` (`unit_detect:acquisition`) |
+| Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
+| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
+| Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
+| Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
+| Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
+| Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
+
+`make check` on an 8-core machine took about 12 minutes: lint and elaboration clean,
+141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
+3 proved equivalent, 2 waived and 3 left open.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
