@@ -53,7 +53,8 @@ make check PYTHON=build/venv/bin/python
 `make check` runs `lint`, `elab`, `mutants` and `test`, and is what continuous integration
 runs (`.ci/run`). The test runner prints one line a test and ends with `N passed, N failed`.
 `make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
-one testbench. `make synth` synthesizes the design with the OpenROAD flow on ASAP7
+one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
+latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweep). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
 (`FLOW_HOME` must point to the flow) and reports its timing at the slow corner.
 
 ## Features
