@@ -147,9 +147,9 @@ Weaknesses
      - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
        wrap test assumes pages are handed out in order, which is not visible at the ports.
    * - Continuous integration
-     - ``make check`` took about 12 minutes on an 8-core machine, against the ten aimed at,
-       mainly the top-level testbench build and the mutant runs. A 2-core machine will take
-       several times longer.
+     - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
+       aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
+       will take several times longer.
 
 Mutants
 -------

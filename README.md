@@ -102,7 +102,7 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
-`make check` on an 8-core machine took about 12 minutes: lint and elaboration clean,
+`make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
 141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
 3 proved equivalent, 2 waived and 3 left open.
 
