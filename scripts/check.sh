@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run lint, elaboration, mutants and tests, with elaboration in the background
+# Run lint, tests, mutants and elaboration, with elaboration in the background
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -26,7 +26,7 @@ test_status=${PIPESTATUS[0]}
 [ $test_status -eq 0 ] || status=1
 
 echo "check: mutants"
-if REUSE_CASES_FROM=$root/build/tests make --no-print-directory mutants; then
+if make --no-print-directory mutants; then
   mutants=ok
 else
   mutants=failed

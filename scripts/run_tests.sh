@@ -29,11 +29,17 @@ python=${PYTHON:-python3}
 export PYTHON=$python
 mkdir -p "$build"
 
+# Name of a testbench folder in the build tree and in results
+bench_name() {
+  local name=${1#dv/}
+  echo "${name//\//_}"
+}
+
 # Run one testbench folder and write one result line per test
 run_bench() {
   local dir=$1 filter=$2
-  local name=${dir#dv/}
-  name=${name//\//_}
+  local name
+  name=$(bench_name "$dir")
   local out=$build/$name
   local top
   top=pbd_$(basename "$dir")_tb
@@ -122,14 +128,12 @@ if [ -n "$only" ]; then
   [ "$only" != "$filter_dir" ] && filter_test=${only#*:}
 fi
 
-pids=()
 for dir in "${benches[@]}"; do
   [ -n "$filter_dir" ] && [ "$filter_dir" != "$dir" ] && continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     sleep 1
   done
   run_bench "$dir" "$filter_test" &
-  pids+=($!)
 done
 wait
 
@@ -138,8 +142,7 @@ failed=0
 known=0
 for dir in "${benches[@]}"; do
   [ -n "$filter_dir" ] && [ "$filter_dir" != "$dir" ] && continue
-  name=${dir#dv/}
-  name=${name//\//_}
+  name=$(bench_name "$dir")
   results=$build/$name/results.txt
   if [ ! -s "$results" ]; then
     echo "FAIL $name: no result recorded"
