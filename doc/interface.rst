@@ -87,7 +87,7 @@ Ports
    * - ``i_debug_event``, ``o_debug_event``
      - in, out
      - 1
-     - Chip-level debug stop events between instances.
+     - Chip-level debug events between instances, see debug run control below.
 
 Reset
 -----
@@ -515,6 +515,233 @@ Requests that meet on one resource are resolved as follows.
        the written value stands.
    * - Two bursts ending together
      - Decoded in end-time order, ties broken by the lower carrier number.
+
+Debug run control
+-----------------
+
+You can stop the whole instance in a consistent state, read its state over APB, and then
+continue or single-step it. The method is the communication-centric run/stop debug of the
+CSAR debug chapter in *Multi-Core Embedded Systems* (section 5.6.2, Monitors, to section 5.6.5,
+Event Distribution Interconnect). Monitors watch the streams between units and raise
+events. An event network carries every event to every stop gate with one fixed latency. A stop
+gate sits on every valid/ready stream between units and on the external ports, and stops the
+stream by holding its handshake. Every unit keeps computing until it is idle or waits on a
+closed gate, so a stopped instance holds still and its state can be read. The registers are
+described in :doc:`registers` (debug registers).
+
+Stop gates
+~~~~~~~~~~
+
+Each gate has a number, which selects it in ``DBG_GRANULARITY``, ``DBG_CTRL.STEP_GATE`` and
+``DBG_GATE_STOPPED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 36 32
+
+   * - Gate
+     - Name
+     - Stream
+     - Burst and transaction
+   * - 0
+     - SAMPLE_IN
+     - ``s_axis_sample`` into the ingest
+     - element only
+   * - 1
+     - DESC_READ
+     - AXI read channels (descriptor fetch)
+     - transaction only
+   * - 2
+     - REPORT_WRITE
+     - AXI write channels (report writes)
+     - transaction only
+   * - 3
+     - PAYLOAD_OUT
+     - ``m_axis_payload``
+     - packet
+   * - 4
+     - RATE
+     - rate changes, time plan to ingest
+     - element
+   * - 5
+     - POOL_SAMPLE
+     - stamped samples, ingest to pool
+     - element
+   * - 6
+     - WINDOW
+     - window notices, pool to detector
+     - element
+   * - 7
+     - FILL
+     - fill notices, pool to datapath
+     - element
+   * - 8
+     - DETECT_READ
+     - pool read requests of the detector
+     - element
+   * - 9
+     - COARSE_READ
+     - pool read requests of the coarse estimator
+     - element
+   * - 10
+     - DATAPATH_READ
+     - pool read requests of the datapath
+     - element
+   * - 11
+     - DETECT_RELEASE
+     - page releases, detector to pool
+     - element
+   * - 12
+     - DATAPATH_RELEASE
+     - page releases, datapath to pool
+     - element
+   * - 13
+     - DETECT_RESULT
+     - detector results, detector to coarse estimator
+     - element
+   * - 14
+     - COARSE_INIT
+     - initial burst state, coarse estimator to datapath
+     - element
+   * - 15
+     - COARSE_METRICS
+     - report metrics, coarse estimator to output
+     - element
+   * - 16
+     - DATAPATH_SYMBOL
+     - symbols, datapath to tracking
+     - burst, chunk
+   * - 17
+     - TRACK_TIMING
+     - timing updates, tracking to datapath
+     - element
+   * - 18
+     - TRACK_SYMBOL
+     - symbols, tracking to demapper
+     - burst, chunk
+   * - 19
+     - DEMAP_LLR
+     - LLRs, demapper to rate recovery
+     - burst, chunk
+   * - 20
+     - DEMAP_ESN0
+     - Es/N0 metrics, demapper to output
+     - element
+   * - 21
+     - LLR_REQUEST
+     - LLR buffer requests, datapath to rate recovery
+     - element
+   * - 22
+     - DECODE_JOB
+     - decode jobs, rate recovery to decoder scheduler
+     - element
+   * - 23, 24
+     - ENGINE_JOB0, ENGINE_JOB1
+     - jobs, decoder scheduler to engine 0 and 1
+     - element
+   * - 25, 26
+     - HARD0, HARD1
+     - hard decisions, engine 0 and 1 to output
+     - burst (one decode), transaction the same
+   * - 27, 28
+     - RESULT0, RESULT1
+     - decode results, engine 0 and 1 to output
+     - element
+   * - 29 to 32
+     - OUTCOME_TIMEPLAN, OUTCOME_POOL, OUTCOME_DETECT, OUTCOME_DATAPATH
+     - outcomes of the four sources to the output
+     - element
+
+Signals that answer a transfer already accepted are not gated, because holding them would cut
+that transfer: pool read data, LLR buffer grants, chunk-done and abort notices, LLR buffer
+reads and releases by the engines, payload buffer and context releases, and the burst context
+broadcast of the time plan engine. They drain while the instance stops.
+
+Granularity
+~~~~~~~~~~~
+
+Each gate stops at the granularity set for it in ``DBG_GRANULARITY``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Granularity
+     - The gate closes
+   * - element
+     - before the next beat. A beat that the gate already presents and that has not been
+       taken is still offered, unchanged, until it is taken, and the gate closes after it.
+   * - burst
+     - after the beat that ends the burst in progress (``burst_last`` on symbol and LLR
+       streams, the engine's last hard-decision beat, ``tlast`` on the payload stream), or at
+       once when no burst is in progress.
+   * - transaction
+     - after the chunk in progress on symbol and LLR streams (its ``chunk_last`` beat), after
+       the packet on the payload stream, and after the AXI transaction on the AXI gates.
+
+A gate whose stream has no burst or transaction structure treats those settings as element,
+as the table of gates says. A closed gate holds the consumer's ready low and the producer's
+valid low toward the consumer, so nothing passes. It never withdraws or changes a beat that it
+has presented and that was not taken.
+
+An AXI transaction is never cut between address, data and response. DESC_READ closes by
+issuing no further read address; the data of every read already issued is still accepted.
+REPORT_WRITE closes by issuing no further write address; the data and the response of a write
+whose address was issued still complete. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is
+low. Frame pulses and ``i_sample_count`` keep running and are only checked, as the time base
+requires, so a stop of any length changes no decision.
+
+A gate set to burst or transaction granularity can wait on data that a closed gate upstream
+holds back, and the instance then never reaches the stopped state. ``DBG_STATUS.STOP_PENDING``
+shows this, and a continue or a change of granularity ends it.
+
+Events
+~~~~~~
+
+Events come from five kinds of source: a monitor hit, the APB stop command, the APB continue
+and step commands, the end of a single step, and ``i_debug_event`` when
+``DBG_CTRL.EXT_STOP_ENABLE`` is set. Every event reaches every gate exactly
+``EVENT_LATENCY`` = 4 cycles after its source cycle: the handshake cycle of the matching beat
+for a monitor, the access cycle of the APB write for a command, the cycle in which a step's
+last beat passes its gate, and the cycle in which ``i_debug_event`` is sampled high. A stop
+that reaches the gates in cycle t lets no beat start through an element gate from cycle t on.
+A continue that reaches the gates in cycle t opens every gate in cycle t, all in the same
+cycle. When a stop and a continue reach the gates in the same cycle, the stop wins.
+
+``o_debug_event`` is high for one cycle, one cycle after the source cycle of any event whose
+source is selected in ``DBG_EVENT_OUT``. Wire it to ``i_debug_event`` of the other instances
+(through an OR and any number of register stages) so that sixteen instances stop together.
+
+Stopped state
+~~~~~~~~~~~~~
+
+``DBG_STATUS.STOPPED`` is set when a stop is in force, every gate is closed, and every unit is
+idle or waits on a closed gate. An engine in the middle of a decode finishes it first and waits
+on its HARD or RESULT gate. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the
+instance, and ``IRQ_STATUS.DEBUG_STOPPED`` is set when STOPPED rises. While stopped, you can read
+the burst context table, every carrier's rate state and stream time, the pool page counts, the
+owners of the LLR and payload buffers, the decoder scheduler's queue and each unit's state
+through ``DBG_READ_SELECT`` and ``DBG_READ_DATA``. Reads have no side effect, and reading
+while running returns a snapshot that may be inconsistent.
+
+A continue opens every gate. A single step is a continue with a one-time trigger armed on the
+gate in ``DBG_CTRL.STEP_GATE``: when one more unit of that gate's granularity (a beat, a burst
+or a transaction) has passed it, the gate raises a step event and the network stops every gate
+again. ``DBG_STEP_COUNT`` counts completed steps and ``DBG_PASS_COUNT`` counts the units of the
+step gate's granularity that passed it.
+
+What a stop changes
+~~~~~~~~~~~~~~~~~~~
+
+A stopped and continued run writes the same payloads, bit for bit, and the same reports as a
+run that is never stopped, with two exceptions. The latency field (bytes 24 to 27) grows by the
+time the burst was held, and so can ``MAX_LATENCY``. The order between carriers, which is free,
+can differ. Statistics other than ``MAX_LATENCY`` end with the same values.
+
+A reset while stopped clears the debug state with everything else: every gate is open after
+reset, no monitor is enabled, and an APB access in the first cycle after reset completes
+normally. Clearing ``CTRL.ENABLE`` while stopped takes effect in the units, but the gates stay
+closed, so ``STATUS.IDLE`` is reached only after a continue.
 
 Performance
 -----------

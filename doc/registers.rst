@@ -31,7 +31,7 @@ The outcome of each kind of access is fixed:
    * - Write to a W1C field
      - A one in a byte with its ``pstrb`` bit set clears the bit. An event that sets the same bit
        in the same cycle wins, so the bit stays set.
-   * - Access to an undefined or unaligned address, including the reserved debug window
+   * - Access to an undefined or unaligned address
      - ``pslverr`` is high, a read returns zero and a write changes nothing.
 
 ``pprot`` is ignored. A read never has a side effect. ``pslverr`` is low in every cycle that is
@@ -52,8 +52,8 @@ ID                  0x0000  1      4       0x5042444D  RO      0x00000000
 VERSION             0x0004  1      4       0x00010000  RO      0x00000000
 CTRL                0x0008  1      4       0x00000000  RW      0x00000003
 STATUS              0x000C  1      4       input       W1C     0x0000000E
-IRQ_STATUS          0x0010  1      4       0x00000000  W1C     0x0000000F
-IRQ_ENABLE          0x0014  1      4       0x00000000  RW      0x0000000F
+IRQ_STATUS          0x0010  1      4       0x00000000  W1C     0x0000001F
+IRQ_ENABLE          0x0014  1      4       0x00000000  RW      0x0000001F
 FRAME_PERIOD        0x0018  1      4       0x00092800  RW      0xFFFFFF80
 FRAME_REF_LO        0x0020  1      4       input       RO      0x00000000
 FRAME_REF_HI        0x0024  1      4       input       RO      0x00000000
@@ -92,8 +92,7 @@ MAX_LATENCY         0x0348  1      4       0x00000000  RO      0x00000000
 PAGES_IN_USE        0x034C  1      4       input       RO      0x00000000
 ==================  ======  =====  ======  ==========  ======  ==========
 
-The window from 0x0800 to 0x0FFF is reserved for the debug registers. Until they are built, every
-access to it gets ``pslverr``.
+The debug registers from 0x0800 to 0x0FFF are listed under debug registers below.
 
 Control and status
 ------------------
@@ -157,6 +156,8 @@ one cycle after the bits change.
      - REPORT_WRITE_ERROR
    * - 3
      - FRAME_MISMATCH
+   * - 4
+     - DEBUG_STOPPED: the instance reached the stopped state (``DBG_STATUS.STOPPED`` rose).
 
 Rings
 -----
@@ -230,3 +231,250 @@ Every counter wraps at 2^32 and clears only at reset.
      - Largest latency field of a written report, in cycles.
    * - PAGES_IN_USE
      - Sample pool pages currently owned by bursts.
+
+Debug registers
+---------------
+
+The debug registers sit in the window from 0x0800 to 0x0FFF. Their behaviour is described in
+:doc:`interface` (debug run control). Every access to an undefined address in the window gets
+``pslverr``. The command bits of ``DBG_CTRL`` read as zero and act once per write.
+
+==================  ======  =====  ======  ==========  ======  ==========
+Register            Offset  Count  Stride  Reset       Access  Write mask
+==================  ======  =====  ======  ==========  ======  ==========
+DBG_CTRL            0x0800  1      4       0x00000000  RW      0x003F0107
+DBG_STATUS          0x0804  1      4       0x00000000  W1C     0x00007F00
+DBG_EVENT_OUT       0x0808  1      4       0x00000000  RW      0x0000007F
+DBG_STEP_COUNT      0x080C  1      4       0x00000000  RO      0x00000000
+DBG_PASS_COUNT      0x0810  1      4       0x00000000  RO      0x00000000
+DBG_GATE_STOPPED    0x0820  2      4       0x00000000  RO      0x00000000
+DBG_GRANULARITY     0x0830  3      4       0x00000000  RW      0xFFFFFFFF
+MON_CTRL            0x0900  4      32      0x00000000  RW      0x00001371
+MON_MATCH           0x0904  4      32      0x00000000  RW      0x0000FF77
+MON_TAG             0x0908  4      32      0x00000000  RW      0xFFFFFFFF
+MON_THRESHOLD       0x090C  4      32      0x00000000  RW      0xFFFFFFFF
+MON_HITS            0x0910  4      32      0x00000000  RO      0x00000000
+DBG_READ_SELECT     0x0A00  1      4       0x00000000  RW      0x00001F07
+DBG_READ_DATA       0x0A20  8      4       0x00000000  RO      0x00000000
+==================  ======  =====  ======  ==========  ======  ==========
+
+A write of any value to ``DBG_STEP_COUNT``, ``DBG_PASS_COUNT`` or ``MON_HITS[m]`` clears it, and
+the write completes without ``pslverr``.
+
+Run control
+~~~~~~~~~~~
+
+.. list-table:: DBG_CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - STOP
+     - Write 1 to raise a stop event. Reads as zero.
+   * - 1
+     - CONTINUE
+     - Write 1 to open every gate. Reads as zero. Ignored when STOP or STEP is written as 1 in
+       the same write.
+   * - 2
+     - STEP
+     - Write 1 to continue with a one-time trigger on STEP_GATE. Reads as zero. Ignored when
+       STOP is written as 1 in the same write.
+   * - 8
+     - EXT_STOP_ENABLE
+     - ``i_debug_event`` raises a stop event.
+   * - 21:16
+     - STEP_GATE
+     - Gate number of the single-step trigger, 0 to 32. A write of a larger value stores 32.
+
+.. list-table:: DBG_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 0
+     - STOPPED
+     - RO
+     - Every gate is closed and every unit is idle or waits on a closed gate.
+   * - 1
+     - STOP_PENDING
+     - RO
+     - A stop is in force and the instance has not reached the stopped state yet.
+   * - 11:8
+     - CAUSE_MONITOR
+     - W1C
+     - Monitor m raised a stop event (bit 8+m).
+   * - 12
+     - CAUSE_COMMAND
+     - W1C
+     - The APB stop command raised a stop event.
+   * - 13
+     - CAUSE_EXTERNAL
+     - W1C
+     - ``i_debug_event`` raised a stop event.
+   * - 14
+     - CAUSE_STEP
+     - W1C
+     - A single step ended.
+
+``DBG_EVENT_OUT`` selects the sources that drive ``o_debug_event``, with the same bit order as
+CAUSE moved down to bit 0: bits 3:0 monitors 0 to 3, bit 4 the APB stop command, bit 5
+``i_debug_event`` (to pass an event on), and bit 6 the end of a single step.
+
+``DBG_GATE_STOPPED[n]`` bit b is set while gate 32n+b is closed. ``DBG_GRANULARITY[n]`` holds
+two bits for each gate, gate g in register g/16 at bits 2(g mod 16)+1:2(g mod 16), with 0 for
+element, 1 for burst and 2 for transaction. A write of 3 stores 0.
+
+Monitors
+~~~~~~~~
+
+Four monitors, m = 0 to 3, each at 0x0900 + 32m, watch one source each. A monitor hits on a
+beat of its source when every enabled comparison matches. A hit increments ``MON_HITS[m]`` and,
+when STOP is set, raises a stop event.
+
+.. list-table:: MON_CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ENABLE
+     - The monitor watches its source.
+   * - 6:4
+     - SOURCE
+     - Source, see the table of sources.
+   * - 9:8
+     - METRIC_MODE
+     - 0 ignores the metric, 1 hits when metric >= MON_THRESHOLD, 2 hits when metric <
+       MON_THRESHOLD (both signed). A write of 3 stores 0.
+   * - 12
+     - STOP
+     - A hit raises a stop event.
+
+.. list-table:: MON_MATCH and MON_TAG
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - MON_MATCH
+     - 2:0, 6:4
+     - CARRIER and CARRIER_MASK
+   * - MON_MATCH
+     - 11:8, 15:12
+     - STATUS and STATUS_MASK
+   * - MON_TAG
+     - 15:0, 31:16
+     - TAG and TAG_MASK
+
+A mask bit of 1 compares that bit, so a zero mask matches every value.
+
+.. list-table:: Monitor sources
+   :header-rows: 1
+   :widths: 8 22 30 12 28
+
+   * - Source
+     - Name
+     - Beats
+     - Status
+     - Metric
+   * - 0
+     - DETECT
+     - every detector verdict: a detection (DETECT_RESULT) or a no-detect outcome
+     - 0 detected, 2 no detect
+     - UW metric, peak over noise, unsigned Q8.8 (0 for no detect)
+   * - 1
+     - COARSE
+     - coarse estimator report metrics (COARSE_METRICS)
+     - 0
+     - frequency offset in 2^-24 cycles per symbol, as in the report
+   * - 2
+     - ESN0
+     - Es/N0 metrics (DEMAP_ESN0)
+     - 0
+     - Es/N0 in dB, signed Q8.8, as in the report
+   * - 3
+     - DECODE_JOB
+     - decode jobs (DECODE_JOB)
+     - 0
+     - E, the number of rate-matched bits
+   * - 4
+     - RESULT
+     - decode results of both engines (RESULT0, RESULT1)
+     - 0 converged, 1 not converged
+     - LDPC iterations used
+   * - 5
+     - REPORT
+     - every report written (its write response received)
+     - report status code
+     - latency field
+   * - 6
+     - PAYLOAD
+     - the first beat of every payload packet
+     - 0
+     - payload length in bytes
+
+Carrier, tag and status are compared on every source. For sources that carry only a burst
+context, the monitor takes carrier and tag from its own copy of the context's descriptor,
+recorded when the burst was accepted.
+
+State readout
+~~~~~~~~~~~~~
+
+Write an object and an index to ``DBG_READ_SELECT`` (bits 2:0 OBJECT, bits 12:8 INDEX) and read
+the object's 256 bits from ``DBG_READ_DATA[0]`` (bits 31:0) to ``DBG_READ_DATA[7]`` (bits
+255:224). The data shows the selected object from the eighth cycle after the write. Bits that
+the layout below does not name read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 66
+
+   * - Object
+     - Name
+     - Index
+     - Content
+   * - 0
+     - CONTEXT
+     - context
+     - The burst context as accepted: bit 0 valid (the context is in use), bits 3:1 carrier,
+       bits 19:4 sequence number, bits 35:20 tag, bits 67:36 descriptor index, bits 70:68
+       rate k, bits 72:71 modulation, bits 76:73 rate index, bits 108:77 start time, bits
+       140:109 end time (low 32 bits), bits 148:141 lifting size Zc, bits 162:149 K', bits
+       178:163 E.
+   * - 1
+     - CARRIER
+     - carrier
+     - Bit 0 enabled in the time plan engine, bits 3:1 its rate k, bits 5:4 pending rate
+       changes, bit 6 enabled in the ingest, bits 9:7 its rate k, bits 127:64 the carrier's
+       stream time.
+   * - 2
+     - POOL
+     - context
+     - Bits 7:0 pages in use in the pool, bits 15:8 free pages, bits 23:16 pages held by the
+       indexed context.
+   * - 3
+     - BUFFERS
+     - none
+     - LLR buffer b: bit 8b valid, bits 8b+5:8b+1 owning context, for b = 0 to 15 (bits
+       127:0). Payload buffer p: bit 128+8p valid, bits 128+8p+5:128+8p+1 owning context, for
+       p = 0 to 7 (bits 191:128).
+   * - 4
+     - QUEUE
+     - none
+     - Bits 4:0 jobs waiting in the decoder scheduler, and waiting job j in bits 8+8j+5:8+8j
+       (its context, bit 8+8j+7 valid), j = 0 to 15 in queue slot order.
+   * - 5
+     - UNITS
+     - none
+     - Bits 12:0 the idle flags in the order of STATUS.UNIT_IDLE. Bits 13+8u+7:13+8u, the main
+       state register of unit u in the same order, as each unit page lists its states.
+   * - 6
+     - ENGINE
+     - engine
+     - Bit 0 busy, bits 5:1 context, bits 8:6 payload buffer, bits 12:9 iteration, bits
+       15:13 state.
