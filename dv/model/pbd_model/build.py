@@ -7,7 +7,7 @@ import os
 import sys
 import time
 
-from . import case, randomplan, regmap
+from . import case, randomplan, reenable, regmap
 
 
 def load(path):
@@ -21,7 +21,15 @@ def build_one(definition, outdir, registers):
         definition = randomplan.expand(definition)
     if "slots" in definition:
         definition = randomplan.expand_slots(definition)
-    summary = case.build(definition, outdir, registers)
+    if "after_enable" in definition:
+        definition = reenable.place_pending_changes(definition)
+        definition.setdefault("settings", {})["reenable"] = 1
+        first, summary = case.build_case(definition, outdir, registers)
+        second, frames = reenable.second_definition(definition, first)
+        case.build(second, os.path.join(outdir, "after_enable"), registers)
+        print(f"  {definition['name']}: re-enabled {frames} frames after the first reference", flush=True)
+    else:
+        summary = case.build(definition, outdir, registers)
     settings = definition.get("settings", {})
     if settings.get("reset_at"):
         # The second run starts after the reset with its own frame reference

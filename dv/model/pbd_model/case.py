@@ -45,6 +45,13 @@ DEFAULTS = {
     "max_false": 0,
     "stream_only": False,
     "early_stop_disable": False,
+    "apsk_ratio": {},
+    "apsk_labels": {},
+    "index_base": 0,
+    "sequence_base": {},
+    "report_count_base": [0] * 9,
+    "dropped_base": 0,
+    "reenable": 0,
 }
 
 BURST_DEFAULTS = {
@@ -85,12 +92,25 @@ class Case:
         self.uw = modem.uw_table(self.rng, self.uw_lengths)
         self.apsk_ratio = list(modem.APSK_RATIO_DEFAULT)
         self.apsk_labels = [modem.default_apsk_labels() for _ in range(spec.APSK_TABLES)]
+        self.program_apsk_tables()
         self.timeplan = plan.TimePlan(self.frame_reference, self.frame_period, settings["setup_margin"], self.uw_lengths)
+        for carrier, sequence in settings["sequence_base"].items():
+            self.timeplan.sequence[int(carrier)] = sequence & 0xFFFF
         self.rate_plan = {int(carrier): sorted(entries) for carrier, entries in definition["carriers"].items()}
         self.descriptors = []
         self.expected_reports = []
         self.expected_payloads = []
         self.transmissions = []
+
+    def program_apsk_tables(self):
+        """Replace ring ratios (as gamma) and label tables of the rate indices the settings name."""
+        for index, gamma in self.settings["apsk_ratio"].items():
+            self.apsk_ratio[int(index)] = round(gamma * 4096)
+        for index, labels in self.settings["apsk_labels"].items():
+            if isinstance(labels, dict):
+                labels = modem.relabel_apsk(modem.default_apsk_labels(), labels["bit_order"], labels.get("invert", 0))
+            assert sorted(labels) == list(range(16)), "a label table must use every point once"
+            self.apsk_labels[int(index)] = list(labels)
 
     def frame_start(self, frame):
         return self.frame_reference + frame * self.frame_period
@@ -108,10 +128,18 @@ class Case:
     def add_rate_changes(self):
         if self.settings["stream_only"]:
             return
+        # A listed rate change that replaces a plan entry takes its ring position instead
+        replaced = {
+            (change["carrier"], change["frame"], change["rate"])
+            for change in self.definition.get("rate_changes", [])
+            if change.get("replaces_plan")
+        }
         for carrier, entries in sorted(self.rate_plan.items()):
             for first_frame, rate in entries:
                 if first_frame == 0:
                     first_frame = 1
+                if (carrier, first_frame, rate) in replaced:
+                    continue
                 self.descriptors.append(
                     {
                         "kind": "rate_change",
@@ -167,10 +195,10 @@ class Case:
             post = self.post_tick(entry)
             entry["descriptor"] = descriptor
             entry["post_tick"] = post
-            entry["index"] = index
+            entry["index"] = self.settings["index_base"] + index
 
             # Fetching halts at a descriptor read error, so later descriptors get no report
-            if 0 <= self.settings["read_error_index"] <= index:
+            if 0 <= self.settings["read_error_index"] <= entry["index"]:
                 continue
             earliest = max(self.frame_reference, post - self.frame_period - self.settings["channel_delay"])
             latest = post + self.settings["check_allowance"]
@@ -274,7 +302,7 @@ class Case:
     def stream_end(self):
         ends = [self.frame_start(1)]
         for entry in self.descriptors:
-            if entry["kind"] == "rate_change" and "descriptor" in entry:
+            if entry["kind"] == "rate_change" and "descriptor" in entry and not entry.get("pending_at_end"):
                 ends.append(self.frame_start(entry["frame"]))
         for burst in self.transmissions:
             sample = spec.sample_ticks(burst["rate"])
@@ -385,13 +413,15 @@ class Case:
         program.check("STATUS", status, idle | errors)
         program.check("PAGES_IN_USE", 0)
         exact = all(len(report["statuses"]) == 1 for report in self.expected_reports)
+        count_base = self.settings["report_count_base"]
         if self.settings["write_error_index"] < 0:
             program.check("REPORTS_DISCARDED", 0)
         if exact and not self.settings["statistics"] and self.settings["write_error_index"] < 0:
             for status in range(9):
                 count = sum(report["statuses"] == [status] for report in self.expected_reports)
-                program.check("REPORT_COUNT", count, 0xFFFFFFFF, status)
-        program.check("SAMPLES_DROPPED", self.dropped_samples(stream))
+                program.check("REPORT_COUNT", count_base[status] + count, 0xFFFFFFFF, status)
+        self.dropped = self.dropped_samples(stream)
+        program.check("SAMPLES_DROPPED", self.settings["dropped_base"] + self.dropped)
         return program
 
     def dropped_samples(self, stream):
@@ -481,6 +511,9 @@ class Case:
                 "max_missed": settings["max_missed"],
                 "max_false": settings["max_false"],
                 "seed": settings["seed"],
+                "iterations_expected": settings["iteration_limit"] if settings["early_stop_disable"] else 0,
+                "reenable": settings["reenable"],
+                "report_start": settings["index_base"],
             }
             for name, value in values.items():
                 handle.write(f"{name} {value:x}\n" if isinstance(value, int) else f"{name} {value}\n")
@@ -498,6 +531,11 @@ class Case:
 
 
 def build(definition, outdir, registers):
+    return build_case(definition, outdir, registers)[1]
+
+
+def build_case(definition, outdir, registers):
+    """Build and write one case, returning the built case with its summary."""
     case = Case(definition)
     case.build_plan()
-    return case.write(outdir, registers)
+    return case, case.write(outdir, registers)

@@ -9,14 +9,14 @@ import numpy as np
 from . import code, modem, spec
 
 
-def packet_errors(modulation, payload_bits, code_rate, esn0_db, packets, seed, rate_index=7):
+def packet_errors(modulation, payload_bits, code_rate, esn0_db, packets, seed, rate_index=7, ratio_q12=None, labels=None):
     """Count failed packets with exact symbols, max-log LLRs and py3gpp's layered decoder."""
     rng = np.random.default_rng(seed)
     bits_per_symbol = spec.BITS_PER_SYMBOL[modulation]
     data_symbols = code.data_symbols_for_rate(payload_bits, code_rate, bits_per_symbol)
     params = code.code_params(payload_bits, data_symbols, bits_per_symbol)
-    ratio = modem.APSK_RATIO_DEFAULT[rate_index]
-    labels = modem.default_apsk_labels()
+    ratio = modem.APSK_RATIO_DEFAULT[rate_index] if ratio_q12 is None else ratio_q12
+    labels = modem.default_apsk_labels() if labels is None else labels
     noise_variance = 10 ** (-esn0_db / 10)
     errors = 0
     for _ in range(packets):

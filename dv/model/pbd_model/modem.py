@@ -128,3 +128,20 @@ def assemble(uw, data, pilot_pitch, pilot_length):
         pieces.append(data[first : first + pilot_pitch])
         pieces.append(np.full(pilot_length, PILOT_SYMBOL))
     return np.concatenate(pieces)
+
+
+def relabel_apsk(labels, bit_order, invert=0):
+    """Label table whose bit pattern v maps where the pattern with reordered, inverted bits did.
+
+    Bit i of the new pattern (bit 3 first) takes bit bit_order[i] of the old one, then invert is
+    XORed in. Reordering and inverting bits keeps every Hamming distance, so a Gray table stays
+    Gray.
+    """
+    assert sorted(bit_order) == [0, 1, 2, 3]
+    relabelled = [0] * 16
+    for value in range(16):
+        old = 0
+        for position, source in enumerate(bit_order):
+            old |= ((value >> (3 - position)) & 1) << (3 - source)
+        relabelled[value] = labels[old ^ invert]
+    return relabelled

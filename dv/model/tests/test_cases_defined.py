@@ -3,7 +3,7 @@ import os
 
 import pytest
 
-from pbd_model import case, randomplan
+from pbd_model import case, randomplan, reenable
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
 NAMES = sorted(name[:-5] for name in os.listdir(CASES) if name.endswith(".json"))
@@ -17,6 +17,8 @@ def test_case_outcomes_match_intent(name):
         definition = randomplan.expand(definition)
     if "slots" in definition:
         pytest.skip("long statistical run, built by its own target")
+    if "after_enable" in definition:
+        definition = reenable.place_pending_changes(definition)
     built = case.Case(definition)
     built.build_plan()
     error_index = built.settings["read_error_index"]
