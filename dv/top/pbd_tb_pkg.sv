@@ -604,6 +604,7 @@ package pbd_tb_pkg;
     int missed;
     int false_detections;
     int bound_misses;
+    int iterations_expected;
 
     function void load(string path);
       int handle;
@@ -778,6 +779,13 @@ package pbd_tb_pkg;
       if (status <= 1) begin
         if (iterations < 1 || iterations > 10)
           fail($sformatf("report %0d iterations %0d", index, iterations));
+        if (iterations_expected != 0 && iterations != iterations_expected)
+          fail($sformatf(
+               "report %0d iterations %0d with early stop disabled, expected %0d",
+               index,
+               iterations,
+               iterations_expected
+               ));
         if (expected.measured) begin
           check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
           check_field("frequency", frequency, expected.frequency_low, expected.frequency_high,

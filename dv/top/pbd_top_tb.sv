@@ -138,6 +138,7 @@ module pbd_top_tb;
   u64_t frame_reference;
   u64_t frame_period;
   u64_t report_consumer;
+  int unsigned latency_field_carry;
 
   // Require quiet outputs from the second reset cycle on, or from the first cycle of a
   // mid-traffic reset in strict cases. A registered output still shows its old value in the
@@ -287,9 +288,11 @@ module pbd_top_tb;
     scoreboard.load(case_file("expect.txt"));
     scoreboard.statistics = config_values.get("statistics") != 0;
     scoreboard.counter_start = sample_count - cycle;
+    scoreboard.iterations_expected = int'(config_values.get("iterations_expected"));
+    scoreboard.latency_field_max = latency_field_carry;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
-    report_consumer = 0;
+    report_consumer = config_values.get("report_start");
     stream_started = 0;
     sink.packets = new();
     memory.read_low = config_values.get("desc_base");
@@ -450,6 +453,38 @@ module pbd_top_tb;
            ));
   endtask
 
+  // Clear ENABLE after a finished part, wait for idle and check what stays and what clears
+  task automatic disable_until_idle();
+    bit [31:0] value;
+    bit [31:0] reference;
+    int polls;
+    apb.write(16'(registers.get("CONTROL")), 32'h0);
+    $display("[%0d] ENABLE cleared", cycle);
+    polls = 0;
+    do begin
+      apb.read(16'(registers.get("STATUS")), value);
+      polls++;
+      if (polls > 200)
+        fail($sformatf("STATUS.IDLE never set after ENABLE was cleared, STATUS %h", value));
+      repeat (100) @(posedge clk);
+    end while ((value & 32'(registers.get(
+        "STATUS_IDLE"
+    ))) == 0);
+    apb.read(16'(registers.get("FRAME_REFERENCE_LO")), reference);
+    apb.read(16'(registers.get("FRAME_REFERENCE_HI")), value);
+    if (reference != 0 || value != 0)
+      fail($sformatf("FRAME_REF reads %h%h while disabled", value, reference));
+    apb.read(16'(registers.get("DESC_CONSUMER")), value);
+    if (value != 32'(config_values.get("descriptors") + config_values.get("report_start")))
+      fail($sformatf("DESC_CONSUMER reads %0d after disable", value));
+    apb.read(16'(registers.get("REPORT_PRODUCER")), value);
+    if (value != 32'(report_consumer))
+      fail($sformatf(
+           "REPORT_PRODUCER reads %0d after disable, %0d reports seen", value, report_consumer));
+    latency_field_carry = scoreboard.latency_field_max;
+    $display("[%0d] idle after disable, rings and statistics kept", cycle);
+  endtask
+
   // Reset the instance and every link model, then access APB in the first cycle after it
   task automatic reset_in_traffic(int length);
     bit [31:0] value;
@@ -490,6 +525,7 @@ module pbd_top_tb;
     frame_period = config_values.get("frame_period");
     frame_pulse = 1'b0;
     debug_event_in = 1'b0;
+    latency_field_carry = 0;
     reset_settled = 1'b0;
     strict_reset = 1'b0;
     apb = new(apb_if);
@@ -527,6 +563,18 @@ module pbd_top_tb;
       while (sample_count < config_values.get("counter_start")) @(posedge clk);
     end
     run_case();
+
+    // Second part after ENABLE is cleared and set again, without a reset
+    if (config_values.get("reenable") != 0) begin
+      disable_until_idle();
+      case_dir = {root, "/", name, "/after_enable"};
+      config_values.load(case_file("config.txt"));
+      if (sample_count >= config_values.get("counter_start"))
+        fail("disable and idle took longer than the case allows");
+      while (sample_count < config_values.get("counter_start")) @(posedge clk);
+      $display("[%0d] enabling again", cycle);
+      run_case();
+    end
     $display("TEST PASSED");
     $finish;
   end
