@@ -35,7 +35,7 @@ First review
      - Per-carrier rate schedule in the time plan engine, rate taken at the window start,
        bursts on a disabled carrier invalid, the later of two conflicting descriptors rejected,
        a report for every rate change.
-     - ``dv/unit/timeplan`` ``rate``, ``rate_many`` and ``checks``; ``dv/top`` ``one_carrier_qpsk`` (rate change with a burst in flight)
+     - ``dv/unit/timeplan`` ``rate``, ``rate_many`` and ``checks``; ``dv/top`` ``one_carrier_qpsk`` (rate change with a burst in flight), ``rate_change_ring_before`` and ``rate_change_ring_after`` (next frame's bursts fetched ahead, both ring orders, the later of a conflicting pair rejected)
    * - R3
      - A burst's state was saved at chunk end while tracking still held its last pilot period,
        so after another burst's chunk the period was rotated with a stale estimate.
@@ -98,7 +98,7 @@ First review
      - high
      - APP words forwarded to the shifter input and a constant layer order, at most about 20
        hazard cycles an iteration and 2,400 cycles a worst-case decode.
-     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,224 a job); ``dv/top`` ``full_load_latency`` (``make long``)
+     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,224 a job); ``dv/top`` ``full_load_latency`` (``make long``); ``dv/top`` ``eight_ends_ci`` (the same plan at rate 3 with every decode at 10 iterations, in ``make test``)
    * - R12
      - After eight long bursts end together, each carrier's next two bursts need 18 LLR
        buffers against 12, and rate recovery would stall the shared datapath.

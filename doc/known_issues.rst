@@ -28,6 +28,25 @@ Failing tests
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
+   * - ``dv/top`` ``uw_window_edges``
+     - A burst that arrives exactly 32 symbols early (timing -64 samples, the first lag of the
+       window) stops the instance: no burst of any carrier is reported after the rate-change
+       acknowledgements, and the watchdog ends the run. The same plan at -63.5 and -63 samples,
+       and at +64, passes.
+   * - ``dv/top`` ``apsk_operating_points``
+     - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
+       fail after 10 iterations. The floating-point chain failed none of 100 packets at that
+       point. The same burst with the default ratio and labels fails as well, so the programmed
+       tables are not the cause. The other seven bursts decode with programmed tables.
+   * - ``dv/top`` ``neighbour_tail_empty_slot``
+     - An empty slot whose window holds the tail of a 16 dB burst that ended 20 symbols before
+       its start is detected at lag -64 (CRC fail) instead of reporting no-detect. The detector
+       does not yet mask a stronger previous burst's tail.
+   * - ``dv/top`` ``enable_toggle``
+     - After ``ENABLE`` is cleared and set again, a new rate change of carrier 1 is rejected as
+       overlap, because a change accepted before the disable is still pending. The case follows
+       the expected rule that clearing ``ENABLE`` returns every carrier to disabled with no
+       pending change, which is not yet written in the interface specification.
 
 Long runs (``make long``)
 -------------------------
@@ -144,8 +163,12 @@ Weaknesses
    * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Tests
-     - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
-       wrap test assumes pages are handed out in order, which is not visible at the ports.
+     - Every simulation starts from one fixed random initial state (seed 7).
+   * - Tests
+     - ``context_reuse`` allows ±3 dB on the Es/N0 report instead of ±1.5 dB, because its
+       160-symbol bursts read up to 2.2 dB low (see ``long_then_short``). The model does not
+       predict over-capacity rejections, so no top-level case ends a burst as over capacity, and
+       only no-detect is used to free a context before reuse.
    * - Continuous integration
      - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine

@@ -113,6 +113,13 @@ Checks
    * - Idle
      - ``STATUS.IDLE`` is set after the last report, and nothing arrives in the 3,000
        cycles after it.
+   * - Iterations
+     - In a case with ``EARLY_STOP_DISABLE`` set, every decoded report shows the iteration limit.
+   * - Re-enable
+     - In a case with a second part, ``ENABLE`` is cleared after the first part's checks.
+       ``STATUS.IDLE`` must follow, ``FRAME_REF`` must read zero, and ``DESC_CONSUMER`` and
+       ``REPORT_PRODUCER`` must keep their counts. The second part is then checked like a case
+       of its own, with ring indices, sequence numbers and the statistics counted on.
    * - Registers
      - ``ID`` reads its value and an undefined address answers with ``pslverr``. Every
        access completes without wait states. After the run, ``FRAME_REFERENCE`` equals the
@@ -179,8 +186,9 @@ Test plan
        windows overlap.
      - shared samples written to two bursts
    * - ``pool_wrap``
-     - Three bursts of 42, 42 and 43 pages, then a burst with a 128-symbol UW, so that the
-       fourth burst's UW falls where the pool's pages are reused.
+     - Four carriers at rate 2 with two bursts of 42 to 44 pages each, then a burst with a
+       128-symbol UW. The bursts take 345 pages in all, 2.7 times the pool, so pages are reused
+       whatever order the pool hands them out in, and every burst must decode bit for bit.
      - page reuse, page table wrap within a long burst, E larger than N
    * - ``payload_backpressure``
      - Six long bursts on two carriers with ``tready`` high in 8% of cycles.
@@ -222,6 +230,65 @@ Test plan
        descriptors before it and for no later one, ``STATUS.DESC_READ_ERROR`` and its
        interrupt are set.
      - descriptor read error, fetching halted
+   * - ``uw_window_edges``
+     - Eight bursts on four carriers whose UW arrives exactly 32 symbols early or late (timing
+       -64 or +64 samples, and ±63.6 on one carrier) at a frequency offset of ±2.5% of the
+       symbol rate, all four sign pairs, UW of 32, 64 and 128 symbols at 4 to 12 dB.
+     - both window edges, largest frequency offset of both signs
+   * - ``uw_window_near_edges``
+     - The same plan at ±63.5 samples, half a sample inside the window.
+     - peak lag at the window edge with a fractional timing
+   * - ``rate_change_ring_before``, ``rate_change_ring_after``
+     - Four carriers at rates 3 and 4. Carrier 0 changes from rate 3 to 4 at the start of frame
+       2 while its last frame-1 burst, which ends 90 symbols before the boundary, is still being
+       decoded, and bursts of the other carriers cross the boundary. Every descriptor is fetched
+       during frame 0. In the first case the change precedes the next frame's bursts in the
+       ring, and carrier 3 also changes from rate 4 to 3. In the second the change of carrier 0
+       follows the other carriers' frame-2 bursts and precedes its own, and carrier 3's change
+       follows its own frame-2 burst, so it is rejected as overlap and the burst decodes at the
+       old rate.
+     - rate change with bursts in flight, bursts fetched a frame ahead, both ring orders,
+       the later of a conflicting pair rejected
+   * - ``eight_ends_ci``
+     - The full-load plan at rate 3 instead of 7: eight QPSK rate-0.2 bursts with Zc = 192 that
+       end in the same symbol, with ``EARLY_STOP_DISABLE`` set so that every decode runs 10
+       iterations. Every report must show 10 iterations and its verdict must come within 15,000
+       cycles of the burst's last symbol.
+     - eight ends together, both engines busy for four decodes each, capacity load 18,960
+   * - ``apsk_operating_points``
+     - 8PSK at rates 0.6 and 0.75 and 16APSK at rates 0.67, 0.75 and 0.9, each about 1 dB above
+       the Es/N0 at which the floating-point chain failed none of 100 packets (8, 10.5, 11.5,
+       12.5 and 15.5 dB). Rate indices 4, 9 and 12 are programmed with ring ratios 2.70, 2.60
+       and 2.50 and with label tables made by reordering and inverting the bits of the default
+       table, all different from the reset values.
+     - programmed ring ratios and labels, 8PSK and 16APSK near their thresholds
+   * - ``neighbour_tail_empty_slot``
+     - On two carriers an empty slot starts 20 symbols after the last symbol of a 16 dB burst,
+       so its window holds that burst's tail, between 6 dB bursts. Carrier 0 has an empty slot
+       first, carrier 1 has none. The empty slots must report no-detect.
+     - tail of a 10 dB stronger burst in an empty window, with and without a noise estimate
+   * - ``neighbour_strong_both_sides``
+     - A 6 dB burst whose window holds the last 22 symbols of a 16 dB burst before it and the
+       first 22 symbols of a 16 dB burst after it, on two carriers. It must decode with its
+       timing within the bounds.
+     - a weak burst between two 10 dB stronger neighbours
+   * - ``enable_toggle``
+     - Three bursts and an accepted rate change of carrier 1 that is still pending. Then
+       ``ENABLE`` is cleared, the testbench waits for ``STATUS.IDLE`` and checks that
+       ``FRAME_REF`` reads zero and the ring indices are kept. Seven frames later the registers
+       are programmed again and ``ENABLE`` is set, the channelizer numbers its frames from 0
+       again, and new rate changes and bursts follow. A burst on carrier 0 before its new rate
+       change must be invalid, carrier 1's bursts around the stale change's time must decode,
+       and ``FRAME_REF`` must hold the new reference. Sequence numbers, ring indices and the
+       statistics run on from the first part.
+     - disable with a pending rate change, carriers disabled and a new frame reference after
+       enable
+   * - ``context_reuse``
+     - Thirty-two short bursts on carriers 0 to 3, posted at once, take every burst context.
+       The first is an empty slot, so its no-detect report frees the only context, and the
+       first burst of carrier 4, waiting in the ring, takes it at once. A second empty slot
+       follows on carrier 2. Every payload is checked bit for bit.
+     - context reused right after a no-detect, fetching paused on full contexts
    * - ``desc_write_error``, ``write_error_rejections``
      - The third (sixth) report's slot answers with SLVERR. The producer index stops before
        it, ``STATUS.REPORT_WRITE_ERROR`` and its interrupt are set, and after ``ENABLE`` is
@@ -296,6 +363,14 @@ run.
        every generated burst from the quantized stream.
    * - ``regmap``
      - Reads register offsets and fields from ``sw/pbd_regs.h``.
+   * - ``reenable``
+     - The second part of a case that clears ``ENABLE`` and sets it again: its frame reference
+       on the first part's grid after the first part's stream, its ring index, sequence and
+       statistics bases, and the placement of a rate change left pending at the disable.
+   * - ``capacity``
+     - The decode capacity rule of the time plan engine as an upper bound, counting every
+       earlier accepted burst as live. The self-checks keep the corner cases under its limit,
+       because the model does not predict over-capacity rejections.
    * - ``floatref``
      - Packet error rate of the floating-point chain for the loss comparison.
 
@@ -307,8 +382,14 @@ symbol and phase in radians. A descriptor the case expects to be rejected carrie
 ``rejected`` with the status name, and the model refuses to build a case whose checks give
 another outcome or depend on when the instance fetches. ``settings`` overrides the defaults
 in ``case.py`` (frame period, counter start, ring sizes, link latencies, back-pressure,
-bounds, watchdog, error slots, strict reset). With ``stream_only`` the carriers stream
-samples but no rate change enables them.
+bounds, watchdog, error slots, strict reset, ``early_stop_disable``, and 16APSK ring ratios
+``apsk_ratio`` and label tables ``apsk_labels`` per rate index). With ``stream_only`` the
+carriers stream samples but no rate change enables them. A listed rate change with
+``replaces_plan`` takes the ring position given by its ``post`` instead of the automatic
+descriptor of the same plan entry. A definition with ``after_enable`` holds a second part that
+runs after ``ENABLE`` is cleared and set again. A rate change of the first part marked
+``pending_at_end`` names its frame as ``frame_after_enable``, counted in the second part, and
+does not lengthen the first part's stream.
 
 .. list-table::
    :header-rows: 1
@@ -349,9 +430,11 @@ implementation-loss comparison at the instance. The latency, acquisition and Es/
 are covered only by the long runs, which have not been run to completion on the design.
 
 The cover points in the test plan are reached by the construction of each case. The
-testbench does not yet collect functional coverage, so none of them is measured. The
-pool-wrap case assumes that free pages are handed out in page order, which the ports cannot
-show.
+testbench does not yet collect functional coverage, so none of them is measured. The rule for
+what clearing ``ENABLE`` does to carrier rates is not yet written in :doc:`interface`.
+``enable_toggle`` assumes that every carrier returns to disabled with no pending change, that
+the next enable takes a new frame reference, and that sequence numbers, ring indices and
+statistics are kept, because only a reset is specified to clear them.
 
 py3gpp's encoder and decoder pick the lifting set from Kb, which is wrong for base graph 2
 below K = 640. The model therefore calls py3gpp's row encoder with the right base graph,
