@@ -256,11 +256,10 @@ Test plan
        cycles of the burst's last symbol.
      - eight ends together, both engines busy for four decodes each, capacity load 18,960
    * - ``apsk_operating_points``
-     - 8PSK at rates 0.6 and 0.75 and 16APSK at rates 0.67, 0.75 and 0.9, each about 1 dB above
-       the Es/N0 at which the floating-point chain failed none of 100 packets (8, 10.5, 11.5,
-       12.5 and 15.5 dB). Rate indices 4, 9 and 12 are programmed with ring ratios 2.70, 2.60
-       and 2.50 and with label tables made by reordering and inverting the bits of the default
-       table, all different from the reset values.
+     - 8PSK at rates 0.6 and 0.75 and 16APSK at rates 0.67, 0.75 and 0.9, at the Es/N0 of the
+       table below. Rate indices 4, 9 and 12 are programmed with ring ratios 2.70, 2.60 and 2.50
+       and with label tables made by reordering and inverting the bits of the default table,
+       all different from the reset values.
      - programmed ring ratios and labels, 8PSK and 16APSK near their thresholds
    * - ``neighbour_tail_empty_slot``
      - On two carriers an empty slot starts 20 symbols after the last symbol of a 16 dB burst,
@@ -294,6 +293,46 @@ Test plan
        it, ``STATUS.REPORT_WRITE_ERROR`` and its interrupt are set, and after ``ENABLE`` is
        cleared the instance goes idle with every later report discarded and counted.
      - report write error, discarding after disable
+
+The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
+(``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
+ratio). It lies 1 to 2 dB above a point where that chain still loses packets, and the chain
+lost none of 100 packets (seed 9) at the chosen point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 24 22
+
+   * - Burst
+     - Ratio
+     - Chosen
+     - Losses 1 to 2 dB lower (60 packets, seed 5)
+     - Losses at the chosen point
+   * - 8PSK, A = 600, rate 0.6
+     - 
+     - 8.0 dB
+     - 34 at 6.0 dB
+     - 0 of 100
+   * - 8PSK, A = 900, rate 0.75
+     - 
+     - 10.5 dB
+     - 7 at 9.0 dB
+     - 0 of 100
+   * - 16APSK, A = 700, rate 0.67
+     - 2.70
+     - 11.5 dB
+     - 10 at 10.0 dB
+     - 0 of 100
+   * - 16APSK, A = 900, rate 0.75
+     - 2.60
+     - 12.5 dB
+     - 3 at 11.5 dB
+     - 0 of 100
+   * - 16APSK, A = 1200, rate 0.9
+     - 2.50
+     - 15.5 dB
+     - 24 at 13.5 dB
+     - 0 of 100
 
 Long runs
 ---------

@@ -38,10 +38,13 @@ def main(argv=None):
     parser.add_argument("--rate", type=float, default=0.5)
     parser.add_argument("--packets", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ratio", type=float, help="16APSK ring ratio, default that of rate index 7")
     parser.add_argument("esn0", type=float, nargs="+", help="Es/N0 points in dB")
     arguments = parser.parse_args(argv)
     for esn0_db in arguments.esn0:
-        errors = packet_errors(arguments.modulation, arguments.payload, arguments.rate, esn0_db, arguments.packets, arguments.seed)
+        ratio = round(arguments.ratio * 4096) if arguments.ratio else None
+        errors = packet_errors(arguments.modulation, arguments.payload, arguments.rate, esn0_db, arguments.packets,
+                               arguments.seed, ratio_q12=ratio)
         print(f"{arguments.modulation} rate {arguments.rate} A={arguments.payload} Es/N0 {esn0_db:5.2f} dB: "
               f"{errors}/{arguments.packets} packets failed", flush=True)
     return 0
