@@ -90,7 +90,8 @@ Figures from the simulation targets on the current design. Targets are the requi
 | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
 | Verdict after the last symbol, full load (eight bursts ending together) | 15,000 cycles | not measured, the run fails (see known issues) | `make long` (`full_load_latency`) |
-| Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
+| Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 9,900 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,224 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make test` (`unit_detect:acquisition`) |
