@@ -40,13 +40,17 @@ Failing tests
        tables are not the cause. The other seven bursts decode with programmed tables.
    * - ``dv/top`` ``neighbour_tail_empty_slot``
      - An empty slot whose window holds the tail of a 16 dB burst that ended 20 symbols before
-       its start is detected at lag -64 (CRC fail) instead of reporting no-detect. The detector
-       does not yet mask a stronger previous burst's tail.
+       its start is detected near lag -64 (CRC fail) instead of reporting no-detect, on both
+       carriers, with and without an earlier empty slot. The detector does not yet mask a
+       stronger previous burst's tail.
    * - ``dv/top`` ``enable_toggle``
      - After ``ENABLE`` is cleared and set again, a new rate change of carrier 1 is rejected as
-       overlap, because a change accepted before the disable is still pending. The case follows
-       the expected rule that clearing ``ENABLE`` returns every carrier to disabled with no
-       pending change, which is not yet written in the interface specification.
+       overlap, because a change accepted before the disable is still pending. Without that
+       pending change, a burst on carrier 0 before its new rate change is not reported as
+       invalid and no report of carrier 0 follows, which fits the time plan engine keeping the
+       carrier's old rate across the disable. The case follows the expected rule that clearing
+       ``ENABLE`` returns every carrier to disabled with no pending change, which is not yet
+       written in the interface specification.
 
 Long runs (``make long``)
 -------------------------
