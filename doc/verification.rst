@@ -465,8 +465,10 @@ Limits
 The following are not covered by the tests above: debug stop, continue and single step,
 the frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
 running, the R12 buffer plan, the over-capacity rule, the overrun outcome and the
-implementation-loss comparison at the instance. The latency, acquisition and Es/N0 targets
-are covered only by the long runs, which have not been run to completion on the design.
+implementation-loss comparison at the instance. The latency target at the slowest rate and the
+acquisition and Es/N0 targets are covered only by the long runs, which have not been run to
+completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3 only, where
+the filter tail is 16 times shorter than at rate 7.
 
 The cover points in the test plan are reached by the construction of each case. The
 testbench does not yet collect functional coverage, so none of them is measured. The rule for
