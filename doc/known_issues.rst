@@ -37,7 +37,9 @@ Failing tests
      - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
        fail after 10 iterations. The floating-point chain failed none of 100 packets at that
        point. The same burst with the default ratio and labels fails as well, so the programmed
-       tables are not the cause. The other seven bursts decode with programmed tables.
+       tables are not the cause. The other seven bursts decode with programmed tables. In a
+       probe of 16 more such bursts at 15.5 dB with frequency offsets up to 2% of the symbol
+       rate, one failed, and none of 8 failed without a frequency offset.
    * - ``dv/top`` ``neighbour_tail_empty_slot``
      - An empty slot whose window holds the tail of a 16 dB burst that ended 20 symbols before
        its start is detected near lag -64 (CRC fail) instead of reporting no-detect, on both
