@@ -140,6 +140,31 @@ All carriers are disabled after enable. A rate-change descriptor enables, change
 disables a carrier from a given frame start on. Samples of a disabled carrier, and samples
 of a carrier before its first marker, are dropped and counted in ``DROPPED_SAMPLES``.
 
+Clearing enable
+~~~~~~~~~~~~~~~
+
+Clearing ``CTRL.ENABLE`` returns the time base and the carrier schedule to their state after
+reset, in the ingest and in the time plan engine alike. While the bit is clear:
+
+* every carrier is disabled, and every pending rate change is discarded, including one that was
+  acknowledged and whose effective frame start has not come yet;
+* the frame reference is dropped, ``FRAME_REF`` reads zero, stream times are not valid and no
+  descriptor is fetched;
+* the engine forgets the last accepted burst of every carrier, so the order and overlap checks
+  of the next schedule do not look at bursts of the old one;
+* a descriptor that the engine decides (one fetched before the clear) is reported with status
+  invalid, whatever its type, and no rate change reaches the ingest.
+
+Samples keep being accepted and are dropped and counted. Per-carrier sequence numbers are kept.
+When you set ``CTRL.ENABLE`` again, the next frame pulse gives a new reference as described
+above, and every carrier must be enabled again by a rate-change descriptor. Set the bit again
+only once ``STATUS.IDLE`` is set, because a descriptor still under check would otherwise be
+decided against the old schedule.
+
+The schedule is cleared rather than kept because its effective times and burst ends belong to
+the old reference, and because both units then agree on every carrier's rate without exchanging
+state.
+
 Burst format
 ------------
 

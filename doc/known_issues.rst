@@ -118,8 +118,6 @@ Weaknesses
    * - Time plan
      - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
        is released within 3,200 cycles of the burst's last symbol.
-   * - Time plan and ingest
-     - The ingest clears its rate state while disabled, the time plan engine only at reset.
    * - Datapath
      - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
        burst (8-bit field), so longer bursts are rejected as invalid.

@@ -106,8 +106,10 @@ Control and status
      - Description
    * - 0
      - ENABLE
-     - Fetch descriptors and process bursts. Clear it and wait for STATUS.IDLE before you reset
-       the instance while the interconnect keeps running.
+     - Fetch descriptors and process bursts. Clearing it disables every carrier, discards the
+       pending rate changes and drops the frame reference (interface specification, section
+       Clearing enable). Clear it and wait for STATUS.IDLE before you set it again, and before
+       you reset the instance while the interconnect keeps running.
    * - 1
      - EARLY_STOP_DISABLE
      - Run every decode to ITERATION_LIMIT instead of stopping on a zero syndrome.

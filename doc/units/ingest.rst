@@ -50,7 +50,10 @@ already uses the new setting. If both pending changes are due at one marker, the
 The time plan engine sends a change only when its effective time lies ahead of the carrier's
 stream time, and an assertion checks this on arrival. A change must reach the ingest at least
 12 cycles before the marker of its frame, which the setup margin of the time plan engine covers.
-Changes that arrive while ``i_enable`` is low are discarded.
+Changes that arrive while ``i_enable`` is low are discarded. Clearing ``i_enable`` also disables
+every carrier, empties both pending slots and drops the reference and the stream times, so the
+ingest starts from the state after reset when the bit is set again. The time plan engine clears
+its own schedule in the same way.
 
 A sample is dropped, with a one-cycle ``o_sample_dropped``, when its carrier is disabled or has
 had no marker since the reference.
@@ -261,6 +264,10 @@ reference written in the testbench from the rules above, with random stalls on f
    * - ``long_frame``
      - The ``gap`` case with a frame period of 65,664 ticks, which uses the upper half of the
        period in the product.
+   * - ``reenable``
+     - Enable cleared in frame 5 with a change pending for frame 9, idle, enable set again in
+       frame 6 with the stream running. Frame 7 gives the new reference, the pending change never
+       applies and new changes enable three carriers.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
 mismatch count, and, at quiet points, every stream time and ``o_frame_reference``.

@@ -109,6 +109,11 @@ and no descriptor is ever dropped.
 ``i_enable`` stops new requests, and descriptors already requested are still read and decided.
 Fetching also waits for ``i_time_valid``.
 
+While ``i_enable`` is low the carrier schedule is held clear: every carrier is disabled, with no
+pending change and no last burst, exactly as the ingest clears its own rate state. A descriptor
+decided in that time is reported invalid, so neither a burst nor a rate change is accepted.
+Sequence numbers are kept, because the output unit orders reports by them across the clear.
+
 A beat with ``rresp`` SLVERR or DECERR sets a sticky halt and pulses ``o_read_error``. Nothing of
 the failed beat is used. The descriptor it belongs to and every later one are dropped and are not
 consumed, remaining beats of requests already issued are accepted and discarded, and no further
@@ -297,7 +302,9 @@ contexts         40 bursts with no release: fetch stops at 32, resumes by exactl
 read_error       SLVERR on the second beat of descriptor 11: one error pulse, consumer
                  stops at 11, no further requests
 disable          enable cleared with descriptors in flight: no new request, fetched
-                 descriptors still decided
+                 descriptors still decided, invalid once enable is clear
+reenable         a burst and a change ahead, enable cleared, idle, new reference: every
+                 carrier disabled, new changes and bursts not blocked by the old schedule
 code             every A from 24 to 1896 and 4,127 random A and E values in all
                  modulations, all code fields compared
 capacity         the eight-burst plan in three groups, then a ninth end in the window,
@@ -306,7 +313,7 @@ reset            one-cycle reset in mid-traffic, then a fresh ring from index 0
 throughput       back-to-back bursts and rate changes with no back-pressure
 ================ ==========================================================================
 
-All fifteen tests pass. In every test the engine must be idle with all contexts free at the end,
+All sixteen tests pass. In every test the engine must be idle with all contexts free at the end,
 and from the second cycle of any reset the testbench requires ``arvalid``, ``rready`` and every
 valid output to be low. The link model is reset with the engine. No formal proof, coverage run or
 synthesis of this unit has been done yet.

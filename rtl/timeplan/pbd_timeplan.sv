@@ -136,6 +136,7 @@ module pbd_timeplan
   pbd_timeplan_decide u_decide (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_enable       (i_enable),
       .i_setup_margin (i_setup_margin),
       .i_reference_low(i_frame_reference[6:0]),
       .i_stream_time  (i_stream_time),

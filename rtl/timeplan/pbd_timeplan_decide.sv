@@ -6,6 +6,7 @@ module pbd_timeplan_decide
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_enable,
 
     input logic  [31:0] i_setup_margin,
     input logic  [ 6:0] i_reference_low,
@@ -315,7 +316,7 @@ module pbd_timeplan_decide
     accept_rate = 1'b0;
     case (rec_r.kind)
       KIND_BURST: begin
-        if (rec_r.field_invalid || !rate_r.enable || !grid_ok_r || far_r) begin
+        if (!i_enable || rec_r.field_invalid || !rate_r.enable || !grid_ok_r || far_r) begin
           status = STATUS_INVALID;
         end else if (late_r) begin
           status = STATUS_LATE;
@@ -328,7 +329,7 @@ module pbd_timeplan_decide
         end
       end
       KIND_RATE: begin
-        if (rec_r.field_invalid || far_r) begin
+        if (!i_enable || rec_r.field_invalid || far_r) begin
           status = STATUS_INVALID;
         end else if (late_r) begin
           status = STATUS_LATE;
@@ -355,6 +356,13 @@ module pbd_timeplan_decide
         pending_count_r[carrier] <= '0;
         last_valid_r[carrier] <= 1'b0;
         sequence_r[carrier] <= '0;
+      end
+    end else if (!i_enable) begin
+      // Disable every carrier and drop its schedule, as the ingest does
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        base_rate_r[carrier] <= '0;
+        pending_count_r[carrier] <= '0;
+        last_valid_r[carrier] <= 1'b0;
       end
     end else if (deciding && rec_r.kind != KIND_OTHER) begin
       pending_count_r[rec_r.carrier] <= kept_count + PENDING_W'(accept_rate);
@@ -478,6 +486,17 @@ module pbd_timeplan_decide
   a_one_result_per_descriptor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     deciding |-> (2'(accept_burst) + 2'(status != STATUS_CRC_PASS)) == 2'd1);
+
+  a_nothing_accepted_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_enable |-> !(deciding && (accept_burst || accept_rate)));
+
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_cleared
+    a_schedule_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_enable |=> !base_rate_r[carrier].enable && pending_count_r[carrier] == '0 &&
+        !last_valid_r[carrier]);
+  end
 
   a_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -97,6 +97,7 @@ module pbd_ingest_tb;
   int busy_percent;
   int reset_frame;
   int hold_frame;
+  int disable_frame;
   int shifted_pulse_frame[2];
   int shifted_pulse_ticks[2];
   change_t changes[$];
@@ -232,6 +233,7 @@ module pbd_ingest_tb;
     busy_percent = 5;
     reset_frame = -1;
     hold_frame = -1;
+    disable_frame = -1;
     shifted_pulse_frame = '{-1, -1};
     shifted_pulse_ticks = '{0, 0};
     if (test_name == "rate_change") begin
@@ -271,6 +273,16 @@ module pbd_ingest_tb;
       end else if (test_name == "gap") begin
         // No carrier sends in frames 6 to 8, so the next markers step four frames at once
         for (int c = 0; c < NUM_CARRIERS; c++) plan_fill(c, 6, 8, 0);
+      end else if (test_name == "reenable") begin
+        // Enable is cleared in frame 5 and set again in frame 6, so frame 7 gives the reference.
+        // Carrier 3's change was pending at the clear and must never apply.
+        disable_frame = 5;
+        add_change(4, 3, 1, 4, 9);
+        plan_fill(3, 9, FRAMES - 1, 4);
+        plan_fill(0, 8, FRAMES - 1, 3);
+        add_change(7, 0, 1, 3, 8);
+        add_change(7, 1, 1, 4, 8);
+        add_change(7, 5, 1, 3, 9);
       end else if (test_name == "hold") begin
         // The source holds the stream for two and a half frames, as a debug stop would
         hold_frame = 5;
@@ -504,6 +516,34 @@ module pbd_ingest_tb;
         force_beat = 1'b0;
         $display("reset done, first beat offered in the first cycle after reset and accepted");
         continue;
+      end
+      if (f == disable_frame) begin
+        // Drain, clear enable and wait for idle while the stream is quiet
+        quiet = 1'b1;
+        repeat (QUIET_CYCLES) @(posedge clk);
+        while (expected.size() != 0) @(posedge clk);
+        @(negedge clk);
+        enable = 1'b0;
+        model_reset();
+        rate_queue.delete();
+        repeat (4) @(posedge clk);
+        while (!idle) @(posedge clk);
+        if (time_valid !== 1'b0 || frame_reference !== '0) begin
+          $display("ERROR: time valid %0b, frame reference %016h with enable clear", time_valid,
+                   frame_reference);
+          errors++;
+        end
+        $display("enable cleared at cycle %0d, ingest idle", cycle);
+        @(negedge clk);
+        channel.delete();
+        quiet = 1'b0;
+      end
+      if (f == disable_frame + 1) begin
+        // Enable again in mid-frame, with the stream running
+        while (BASE_TICK + cycle < frame_tick(f) + frame_period / 2) @(posedge clk);
+        @(negedge clk);
+        enable = 1'b1;
+        $display("enable set again at cycle %0d", cycle);
       end
       send_changes(f);
       if (f == hold_frame) begin

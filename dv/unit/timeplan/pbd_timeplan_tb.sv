@@ -187,6 +187,7 @@ module pbd_timeplan_tb;
   int live_cost[int];
   int bg2_weight[42];
   int carrier_k[NUM_CARRIERS];
+  int decisions[$];
 
   function automatic void fail(input string message);
     $display("ERROR: %s", message);
@@ -244,7 +245,8 @@ module pbd_timeplan_tb;
   endfunction
 
   // Reference: the decision for one descriptor
-  function automatic expect_t reference_decide(input logic [255:0] d, input int index);
+  function automatic expect_t reference_decide(input logic [255:0] d, input int index,
+                                               input bit enabled_at_decision);
     expect_t result;
     logic [7:0] b[32];
     int carrier, retired, k, total, pilot_blocks, uw, qm, load, cost;
@@ -263,6 +265,9 @@ module pbd_timeplan_tb;
     result.rate = '0;
     result.cost = 0;
     if (b[0] != 8'h01 && b[0] != 8'h02) return result;
+
+    // Decided with enable clear: every carrier is disabled and the state stays clear
+    if (!enabled_at_decision) return result;
 
     retired = 0;
     for (int j = 0; j < ref_count[carrier]; j++) begin
@@ -425,14 +430,32 @@ module pbd_timeplan_tb;
     return result;
   endfunction
 
+  // Return every carrier to disabled with no pending change and no previous burst
+  function automatic void clear_schedule();
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      ref_base_enable[carrier] = 1'b0;
+      ref_base_k[carrier] = 0;
+      ref_count[carrier] = 0;
+      ref_last_valid[carrier] = 1'b0;
+    end
+  endfunction
+
   // Compare one result with the reference
   function automatic void take_result(input bit is_burst);
     expect_t expected;
     int index;
+    bit enabled_at_decision;
     index = results_seen;
     if (!desc_store.exists(index))
       fail($sformatf("result for descriptor %0d that was never written", index));
-    expected = reference_decide(desc_store[index], index);
+    while (decisions.size() != 0 && decisions[0] == 2) begin
+      clear_schedule();
+      void'(decisions.pop_front());
+    end
+    if (decisions.size() == 0)
+      fail($sformatf("result for descriptor %0d without a decision", index));
+    enabled_at_decision = decisions.pop_front() == 0;
+    expected = reference_decide(desc_store[index], index, enabled_at_decision);
     if (intent.exists(
             index
         ) && intent[index] != (expected.accept ? STATUS_CRC_PASS : expected.status)) begin
@@ -506,6 +529,8 @@ module pbd_timeplan_tb;
         if (cycle > 2) fail("output valid or rready high after a reset edge");
       end
     end else begin
+      if (enable_before && !enable) decisions.push_back(2);
+      if (u_dut.retire) decisions.push_back(enable ? 0 : 1);
       if (outcome_valid && outcome_ready) take_result(1'b0);
       if (burst_valid) take_result(1'b1);
       if (rate_valid && rate_ready) rate_sent.push_back(rate);
@@ -671,6 +696,7 @@ module pbd_timeplan_tb;
     held.delete();
     rate_queue.delete();
     rate_sent.delete();
+    decisions.delete();
     desc_store.delete();
     intent.delete();
     results_seen = 0;
@@ -703,7 +729,8 @@ module pbd_timeplan_tb;
   endtask
 
   // Write valid bursts over six carriers, far enough apart to be accepted
-  task automatic run_valid_bursts(input int count, input longint unsigned first_start);
+  task automatic run_valid_bursts(input int count, input longint unsigned first_start,
+                                  input status_e intended = STATUS_CRC_PASS);
     longint unsigned start[NUM_CARRIERS];
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       start[carrier] = first_start - (first_start - FRAME_ZERO) % 128;
@@ -715,7 +742,7 @@ module pbd_timeplan_tb;
       write_desc(
           burst_desc(
           carrier, n, n % 3, 0, 2, 2, 64, 24 + int'($urandom_range(150)), symbols, start[carrier]),
-          STATUS_CRC_PASS);
+          intended);
       start[carrier] += longint'(burst_span_ticks(64, symbols, 64, 2, k)) + (longint'(40000) << k);
     end
   endtask
@@ -1130,17 +1157,60 @@ module pbd_timeplan_tb;
   task automatic test_disable();
     int stopped;
     start_carriers(0, 5, 2, 3);
-    run_valid_bursts(20, stream_time[0] + 64'd100000);
+    run_valid_bursts(20, stream_time[0] + 64'd100000, STATUS_NO_DETECT);
     enable <= 1'b0;
     repeat (10) @(negedge clk);
     stopped = fetched;
-    run_valid_bursts(10, stream_time[0] + 64'd90000000);
+    run_valid_bursts(10, stream_time[0] + 64'd90000000, STATUS_INVALID);
     repeat (2000) @(negedge clk);
     if (fetched != stopped) fail("fetching continued with enable clear");
     if (results_seen != fetched)
       fail($sformatf("%0d fetched but %0d decided", fetched, results_seen));
     $display("disable: fetching stopped at %0d descriptors, all decided", fetched);
     enable <= 1'b1;
+    wait_quiet();
+    release_oldest(NUM_CONTEXTS);
+  endtask
+
+  // Clear enable, wait for idle, enable again and start a new schedule
+  task automatic test_reenable();
+    longint unsigned restart;
+    int waited;
+    start_carriers(0, 5, 2, 3);
+    $display("reenable: a burst and a rate change far ahead, then enable cleared");
+    write_desc(burst_desc(2, 1, 0, 0, 2, 2, 64, 200, 300, frame_start(12)), STATUS_CRC_PASS);
+    write_desc(rate_desc(1, 2, 4, frame_start(15)), STATUS_RATE_ACK);
+    wait_quiet();
+    release_oldest(NUM_CONTEXTS);
+    enable <= 1'b0;
+    time_valid <= 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1000) fail("not idle after enable was cleared");
+    end while (!idle);
+    $display("reenable: idle %0d cycles after enable was cleared", waited);
+
+    // Take a new reference and enable again
+    restart = frame_start(8);
+    frame_reference <= restart;
+    set_stream(restart + 64'd500);
+    repeat (20) @(negedge clk);
+    enable <= 1'b1;
+    time_valid <= 1'b1;
+
+    $display("reenable: every carrier disabled, no pending change, no previous burst");
+    write_desc(burst_desc(0, 3, 0, 0, 2, 2, 64, 200, 300, restart + 64'd200000), STATUS_INVALID);
+    write_desc(rate_desc(1, 4, 3, frame_start(10)), STATUS_RATE_ACK);
+    write_desc(rate_desc(2, 5, 5, frame_start(10)), STATUS_RATE_ACK);
+    wait_quiet();
+    set_stream(frame_start(10) + 64'd1024);
+    write_desc(burst_desc(1, 6, 0, 0, 2, 2, 64, 200, 300, frame_start(10) + 64'd6400),
+               STATUS_CRC_PASS);
+    write_desc(burst_desc(2, 7, 0, 0, 2, 2, 64, 200, 300, frame_start(11)), STATUS_CRC_PASS);
+    write_desc(burst_desc(0, 8, 0, 0, 2, 2, 64, 200, 300, frame_start(11)), STATUS_INVALID);
+    write_desc(rate_desc(1, 9, 6, frame_start(16)), STATUS_RATE_ACK);
     wait_quiet();
     release_oldest(NUM_CONTEXTS);
   endtask
@@ -1396,6 +1466,7 @@ module pbd_timeplan_tb;
       "contexts": test_contexts();
       "read_error": test_read_error();
       "disable": test_disable();
+      "reenable": test_reenable();
       "code": test_code(count);
       "capacity": test_capacity();
       "reset": test_reset();
