@@ -102,17 +102,15 @@ Weaknesses
    * - Unit
      - Weakness
    * - Pool
-     - Fill notices can reach the datapath after a burst was released. They are ignored for
-       bursts it does not hold, but a context reused while a stale notice waits could see it.
-   * - Pool
      - The path that waits for a free page inside a burst is never reached by the tests, because
        the free-list prefetch refills faster than one page a cycle.
    * - Pool
      - Only two windows a carrier can be open at once. This relies on the time plan's rules.
    * - Pool
-     - A burst released before its gather slot was loaded still gets a live slot. Reusing its
-       context while that slot is live could write the old window's words into the new burst.
-       No unit releases a burst before its window notice today, and no test covers it.
+     - A carrier's queue of bursts waiting for a slot holds 32 entries. An entry of a burst
+       that ended before its slot was loaded stays until it reaches the head, so many such
+       bursts on one carrier behind a burst that waits for a slot could fill it. An assertion
+       checks the room, and no unit ends a burst that early today.
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Time plan

@@ -94,9 +94,24 @@ Filling a burst
 The pool learns a burst from the one-cycle ``i_burst_valid`` broadcast and queues it on its
 carrier. Every carrier has two open slots, which is enough because bursts of one carrier do not
 overlap and are at least 128 symbols long, so at most two windows of a carrier are open at once.
-A waiting burst is loaded into a free slot about four cycles after the broadcast, and it must be
-loaded before its first window sample reaches the pool (an assertion checks this). The setup
-margin of the time plan engine must therefore cover at least eight samples of the carrier,
+A waiting burst is loaded into a free slot about six cycles after the broadcast, and it must be
+loaded before its first window sample reaches the pool (an assertion checks this).
+
+Each carrier's waiting bursts are kept in their own queue of 32 entries in one RAM, and an entry
+holds the context and the low six bits of the burst's sequence number. A context also holds a
+waiting flag, set by the broadcast and cleared when its slot is loaded or when the burst ends.
+A queue entry loads a slot only if its context still waits for that carrier with that sequence
+number. A burst that is released before its slot was loaded, and the context that takes its
+number afterwards, therefore never receive the old entry's slot. The bursts that a carrier
+broadcasts while the entry waits all queue behind it, so the six bits tell the two bursts of a
+context apart.
+
+Every burst also carries a two-bit context generation (``burst_t.gen``), which the time plan
+engine advances at each allocation of the context. A slot keeps the generation it was loaded
+with and every gathered word carries it. The pool writes a word only when its generation matches
+the context's, so a word of an ended burst is never written into the burst that reuses the
+context. The setup
+margin of the time plan engine must therefore cover at least ten samples of the carrier,
 because after a stall the ingest can pass them one a cycle.
 
 For every sample of carrier ``c``, both slots of ``c`` compute ``s = (stamp - window_start) >> k``
@@ -134,8 +149,11 @@ The window notice (``o_window``, the context) is sent once, when the words up to
 ``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written.
 Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
 is written. They are merged, so a notice always reports the current count, and contexts are
-served round robin. A fill notice can still be delivered shortly after a burst was released,
-and you must ignore notices for a burst you no longer hold.
+served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
+still be delivered after its burst was released and its context taken again, and you must
+ignore a notice whose generation differs from that of the burst you hold. Such a notice can
+only be late by one burst of the context, because the next one needs its own notices, so two
+bits are enough.
 
 Reads
 ~~~~~
@@ -312,6 +330,13 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - Eight no-detect bursts at k = 2, each closed with ``release_all`` a different number of
        cycles (0 to 7) after the first word of a new page was sent. A word that arrives while
        the burst closes must not take a page, so every page comes back.
+   * - ``reuse_slot``
+     - Two open windows on carrier 0 and a third burst waiting behind them, released before its
+       slot was loaded. Its context is taken at once by a long burst on carrier 1, which must
+       read back only its own samples, and the old entry must never load a slot.
+   * - ``reuse_notice``
+     - A fill notice is held while its no-detect burst ends and the context is taken by the next
+       burst. The notice then arrives with the old generation and is ignored.
 
 A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
 port), then reads every word as it fills (datapath port) and releases pages behind itself. Every

@@ -39,7 +39,8 @@ The samples needed by segment *g* end at word
 ``(start_sample + 2*n_last + 11) >> 2``, where ``n_last`` is the last symbol of
 the segment. The 11 samples cover one sample of timing offset, two of
 interpolation and eight of filter. The scheduler compares that word with the last ``pool_fill_t``
-for the context. ``words`` is taken as the number of words of the burst
+for the context. A notice whose generation differs from the one in the burst's broadcast belongs
+to an earlier burst of the context and is ignored. ``words`` is taken as the number of words of the burst
 written so far (words ``0 .. words-1`` can be read), and ``complete`` as all
 ``sample_count`` samples stored. The reader then extends the chunk segment by
 segment, as long as the next segment's words are in the pool when it finishes
@@ -357,6 +358,9 @@ that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
      - An abort while a chunk of the burst is in flight: one overrun outcome,
        one ``release_all`` and one LLR abort, all after the chunk has left
        rate recovery, and no further read of the burst.
+   * - ``stale_fill``
+     - The second burst of a context gets a complete fill notice of the first one, with the
+       first one's generation, after its initial state. It must not read past its own fill.
    * - ``backpressure``
      - Random ready on every output.
    * - ``reset_mid_chunk``

@@ -5,6 +5,8 @@ The time plan engine (``pbd_timeplan``) reads burst and rate-change descriptors 
 memory, checks each one against the carrier schedule and the decode capacity, and either turns it
 into an accepted burst or reports why it was rejected. Accepted bursts get one of the 32 burst
 contexts and the next sequence number of their carrier, and are broadcast once to every unit.
+The broadcast also carries the context's generation, a two-bit count of its allocations, which
+lets the pool and the datapath tell a reused context from its previous burst.
 Rate changes are kept in a per-carrier schedule and passed to the ingest, which applies them at
 the frame marker whose start equals the effective time.
 

@@ -90,6 +90,10 @@ package pbd_pkg;
 
   typedef logic [CARRIER_W-1:0] carrier_t;
   typedef logic [CTX_W-1:0] ctx_t;
+
+  // Context generation, advanced at every allocation of a context
+  localparam int GEN_W = 2;
+  typedef logic [GEN_W-1:0] gen_t;
   typedef logic [PAGE_W-1:0] page_t;
   typedef logic [LLRBUF_W-1:0] llrbuf_t;
   typedef logic [PAYBUF_W-1:0] paybuf_t;
@@ -175,6 +179,7 @@ package pbd_pkg;
     logic [7:0] pilot_blocks;
     logic [15:0] total_symbols;
     code_t code;
+    gen_t gen;
   } burst_t;
 
   // Stamped sample from the ingest to the buffer manager
@@ -219,6 +224,7 @@ package pbd_pkg;
     ctx_t ctx;
     logic [15:0] words;
     logic complete;
+    gen_t gen;
   } pool_fill_t;
 
   // Detector result

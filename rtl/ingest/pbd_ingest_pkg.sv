@@ -31,6 +31,7 @@ package pbd_ingest_pkg;
   // Gathered word on its way to the bank writer
   typedef struct packed {
     ctx_t ctx;
+    gen_t gen;
     logic [BURST_WORD_W-1:0] word;
     logic last;
     pool_data_t data;

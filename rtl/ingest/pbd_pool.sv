@@ -91,6 +91,7 @@ module pbd_pool
   page_index_t base_r[NUM_CONTEXTS];
   page_t current_r[NUM_CONTEXTS];
   logic [THRESHOLD_W-1:0] threshold_r[NUM_CONTEXTS];
+  gen_t gen_r[NUM_CONTEXTS];
 
   // Gather samples into words
   logic word_valid[SLOTS];
@@ -220,6 +221,7 @@ module pbd_pool
   // Place the word in its page, taking a new page where it starts one
   ctx_t i2_ctx;
   page_index_t page_index;
+  logic current;
   logic writing;
   logic need_page;
   logic same_page;
@@ -233,7 +235,10 @@ module pbd_pool
 
   assign i2_ctx = i2_word_r.ctx;
   assign page_index = page_index_t'(i2_word_r.word[BURST_WORD_W-1:PAGE_OFFSET_W]);
-  assign writing = i2_valid_r && writing_r[i2_ctx] && !(closing_valid && closing_ctx == i2_ctx);
+  // A word gathered for an earlier burst of the context is dropped
+  assign current = i2_word_r.gen == gen_r[i2_ctx];
+  assign writing = i2_valid_r && current && writing_r[i2_ctx] &&
+      !(closing_valid && closing_ctx == i2_ctx);
   assign need_page = !started_r[i2_ctx] || page_index == allocated_r[i2_ctx];
   assign same_page = started_r[i2_ctx] && page_index == allocated_r[i2_ctx] - 1'b1;
   assign table_full = started_r[i2_ctx] &&
@@ -369,6 +374,7 @@ module pbd_pool
       fill_r.ctx      <= fill_pick;
       fill_r.words    <= words_r[fill_pick];
       fill_r.complete <= complete_r[fill_pick];
+      fill_r.gen      <= gen_r[fill_pick];
     end
   end
 
@@ -481,6 +487,7 @@ module pbd_pool
     if (i_burst_valid) begin
       words_r[i_burst.ctx]     <= '0;
       threshold_r[i_burst.ctx] <= window_words;
+      gen_r[i_burst.ctx]       <= i_burst.gen;
     end
   end
 
@@ -692,6 +699,14 @@ module pbd_pool
   a_ending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     over_capacity || overrun |-> ending_ready);
+
+  a_written_word_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write |-> i2_word_r.gen == gen_r[i2_ctx] && open_r[i2_ctx]);
+
+  a_notice_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_take && fill_pick_valid |-> open_r[fill_pick]);
 
   a_words_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

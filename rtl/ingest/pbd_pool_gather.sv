@@ -32,24 +32,38 @@ module pbd_pool_gather
   localparam int QUEUE_COUNT_W = $clog2(WORD_QUEUE_DEPTH + 1);
   localparam int PENDING_W = CTX_W + 1;
   localparam int SLOT_W = $clog2(SLOTS);
+  localparam int ORDER_W = CTX_W + 1;
 
   typedef struct packed {
     stime_t window_start;
     logic [15:0] sample_count;
     logic [2:0] rate_k;
+    gen_t gen;
   } burst_params_t;
 
-  typedef enum logic [1:0] {
+  // Queue entry: the context and the low bits of its carrier sequence number
+  typedef struct packed {
+    ctx_t ctx;
+    logic [ORDER_W-1:0] order;
+  } waiting_t;
+
+  typedef enum logic [2:0] {
     LOAD_IDLE,
+    LOAD_ENTRY,
+    LOAD_CHECK,
     LOAD_WAIT,
     LOAD_WRITE
   } load_state_e;
 
-  // Bursts waiting for a slot, one list per carrier
+  // Bursts waiting for a slot, one queue per carrier
   ctx_t head_r[NUM_CARRIERS];
   ctx_t tail_r[NUM_CARRIERS];
   logic [PENDING_W-1:0] pending_r[NUM_CARRIERS];
-  ctx_t next_r[NUM_CONTEXTS];
+
+  // The burst that each context holds while it waits
+  logic waiting_r[NUM_CONTEXTS];
+  carrier_t waiting_carrier_r[NUM_CONTEXTS];
+  logic [ORDER_W-1:0] waiting_order_r[NUM_CONTEXTS];
 
   // Open slots, two per carrier
   logic slot_valid_r[NUM_CARRIERS][SLOTS];
@@ -57,6 +71,7 @@ module pbd_pool_gather
   stime_t slot_start_r[NUM_CARRIERS][SLOTS];
   logic [15:0] slot_last_r[NUM_CARRIERS][SLOTS];
   logic [2:0] slot_k_r[NUM_CARRIERS][SLOTS];
+  gen_t slot_gen_r[NUM_CARRIERS][SLOTS];
   sample_t slot_partial_r[NUM_CARRIERS][SLOTS][SAMPLES_PER_WORD-1];
 
   // Slot loader
@@ -64,6 +79,10 @@ module pbd_pool_gather
   carrier_t load_carrier_r;
   logic [SLOT_W-1:0] load_slot_r;
   ctx_t load_ctx_r;
+  logic [ORDER_W-1:0] load_order_r;
+  logic load_live;
+  waiting_t entry_write;
+  waiting_t entry_read;
   logic pick_valid;
   carrier_t pick_carrier;
   logic [SLOT_W-1:0] pick_slot;
@@ -73,6 +92,9 @@ module pbd_pool_gather
   assign params_write.window_start = i_burst.window_start;
   assign params_write.sample_count = i_burst.sample_count;
   assign params_write.rate_k = i_burst.rate_k;
+  assign params_write.gen = i_burst.gen;
+  assign entry_write.ctx = i_burst.ctx;
+  assign entry_write.order = i_burst.seq_number[ORDER_W-1:0];
 
   pbd_ram_1r1w #(
       .DEPTH(NUM_CONTEXTS),
@@ -82,9 +104,24 @@ module pbd_pool_gather
       .i_write        (i_burst_valid),
       .i_write_address(i_burst.ctx),
       .i_write_data   (params_write),
-      .i_read         (pick_valid),
-      .i_read_address (head_r[pick_carrier]),
+      .i_read         (load_state_r == LOAD_CHECK),
+      .i_read_address (entry_read.ctx),
       .o_read_data    (params_read)
+  );
+
+  // Queue entries are not linked through the context, so a context that is reused while an
+  // old entry of it still waits leaves every queue intact.
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CARRIERS * NUM_CONTEXTS),
+      .WIDTH($bits(waiting_t))
+  ) u_waiting (
+      .i_clk          (i_clk),
+      .i_write        (i_burst_valid),
+      .i_write_address({i_burst.carrier, tail_r[i_burst.carrier]}),
+      .i_write_data   (entry_write),
+      .i_read         (pick_valid),
+      .i_read_address ({pick_carrier, head_r[pick_carrier]}),
+      .o_read_data    (entry_read)
   );
 
   // Pick a carrier with a waiting burst and a free slot
@@ -108,9 +145,11 @@ module pbd_pool_gather
       load_state_r <= LOAD_IDLE;
     end else begin
       case (load_state_r)
-        LOAD_IDLE: if (pick_valid) load_state_r <= LOAD_WAIT;
-        LOAD_WAIT: load_state_r <= LOAD_WRITE;
-        default:   load_state_r <= LOAD_IDLE;
+        LOAD_IDLE:  if (pick_valid) load_state_r <= LOAD_ENTRY;
+        LOAD_ENTRY: load_state_r <= LOAD_CHECK;
+        LOAD_CHECK: load_state_r <= LOAD_WAIT;
+        LOAD_WAIT:  load_state_r <= LOAD_WRITE;
+        default:    load_state_r <= LOAD_IDLE;
       endcase
     end
   end
@@ -119,15 +158,54 @@ module pbd_pool_gather
     if (pick_valid) begin
       load_carrier_r <= pick_carrier;
       load_slot_r    <= pick_slot;
-      load_ctx_r     <= head_r[pick_carrier];
+    end
+    if (load_state_r == LOAD_CHECK) begin
+      load_ctx_r   <= entry_read.ctx;
+      load_order_r <= entry_read.order;
     end
   end
 
-  // Append accepted bursts and pop loaded ones
+  // Load only the burst that the entry was written for, if it still waits
+  assign load_live = load_state_r == LOAD_WRITE && waiting_r[load_ctx_r] &&
+      waiting_carrier_r[load_ctx_r] == load_carrier_r &&
+      waiting_order_r[load_ctx_r] == load_order_r &&
+      !(i_end_valid[0] && i_end_ctx[0] == load_ctx_r) &&
+      !(i_end_valid[1] && i_end_ctx[1] == load_ctx_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+        waiting_r[x] <= 1'b0;
+      end
+    end else begin
+      if (load_live) begin
+        waiting_r[load_ctx_r] <= 1'b0;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (i_end_valid[e]) begin
+          waiting_r[i_end_ctx[e]] <= 1'b0;
+        end
+      end
+      if (i_burst_valid) begin
+        waiting_r[i_burst.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_burst_valid) begin
+      waiting_carrier_r[i_burst.ctx] <= i_burst.carrier;
+      waiting_order_r[i_burst.ctx]   <= i_burst.seq_number[ORDER_W-1:0];
+    end
+  end
+
+  // Append accepted bursts and pop picked ones
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         pending_r[c] <= '0;
+        head_r[c]    <= '0;
+        tail_r[c]    <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -137,21 +215,12 @@ module pbd_pool_gather
         pop  = pick_valid && pick_carrier == carrier_t'(c);
         pending_r[c] <= pending_r[c] + PENDING_W'(push) - PENDING_W'(pop);
         if (push) begin
-          tail_r[c] <= i_burst.ctx;
-          if (pending_r[c] == '0 || (pending_r[c] == PENDING_W'(1) && pop)) begin
-            head_r[c] <= i_burst.ctx;
-          end
+          tail_r[c] <= tail_r[c] + 1'b1;
         end
-        if (pop && pending_r[c] > PENDING_W'(1)) begin
-          head_r[c] <= next_r[head_r[c]];
+        if (pop) begin
+          head_r[c] <= head_r[c] + 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_burst_valid && pending_r[i_burst.carrier] != '0) begin
-      next_r[tail_r[i_burst.carrier]] <= i_burst.ctx;
     end
   end
 
@@ -190,6 +259,7 @@ module pbd_pool_gather
   ctx_t g1_ctx_r[SLOTS];
   logic [2:0] g1_k_r[SLOTS];
   logic [15:0] g1_last_r[SLOTS];
+  gen_t g1_gen_r[SLOTS];
   stime_t g1_delta_r[SLOTS];
 
   always_ff @(posedge i_clk) begin
@@ -208,6 +278,7 @@ module pbd_pool_gather
       g1_ctx_r[j]        <= slot_ctx_r[g0_sample_r.carrier][j];
       g1_k_r[j]          <= slot_k_r[g0_sample_r.carrier][j];
       g1_last_r[j]       <= slot_last_r[g0_sample_r.carrier][j];
+      g1_gen_r[j]        <= slot_gen_r[g0_sample_r.carrier][j];
       g1_delta_r[j]      <= g0_sample_r.stamp - slot_start_r[g0_sample_r.carrier][j];
     end
   end
@@ -220,6 +291,7 @@ module pbd_pool_gather
   logic g2_passed_r[SLOTS];
   logic g2_is_last_r[SLOTS];
   ctx_t g2_ctx_r[SLOTS];
+  gen_t g2_gen_r[SLOTS];
   logic [15:0] g2_index_r[SLOTS];
 
   always_ff @(posedge i_clk) begin
@@ -243,6 +315,7 @@ module pbd_pool_gather
       g2_passed_r[j]  <= g1_slot_valid_r[j] && !g1_delta_r[j][STIME_W-1] && !in_window;
       g2_is_last_r[j] <= shifted[15:0] == g1_last_r[j];
       g2_ctx_r[j]     <= g1_ctx_r[j];
+      g2_gen_r[j]     <= g1_gen_r[j];
       g2_index_r[j]   <= shifted[15:0];
     end
   end
@@ -257,10 +330,11 @@ module pbd_pool_gather
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       live[j] = g2_valid_r && slot_valid_r[g2_carrier_r][j] &&
-          slot_ctx_r[g2_carrier_r][j] == g2_ctx_r[j];
+          slot_ctx_r[g2_carrier_r][j] == g2_ctx_r[j] && slot_gen_r[g2_carrier_r][j] == g2_gen_r[j];
       position[j] = g2_index_r[j][1:0];
       emit[j] = live[j] && g2_hit_r[j] && (position[j] == 2'd3 || g2_is_last_r[j]);
       word[j].ctx = g2_ctx_r[j];
+      word[j].gen = g2_gen_r[j];
       word[j].word = g2_index_r[j][15:2];
       word[j].last = g2_is_last_r[j];
       for (int p = 0; p < SAMPLES_PER_WORD; p++) begin
@@ -286,8 +360,7 @@ module pbd_pool_gather
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         for (int j = 0; j < SLOTS; j++) begin
-          if (load_state_r == LOAD_WRITE && load_carrier_r == carrier_t'(c) &&
-              load_slot_r == SLOT_W'(j)) begin
+          if (load_live && load_carrier_r == carrier_t'(c) && load_slot_r == SLOT_W'(j)) begin
             slot_valid_r[c][j] <= 1'b1;
           end else if ((i_end_valid[0] && slot_ctx_r[c][j] == i_end_ctx[0]) ||
                        (i_end_valid[1] && slot_ctx_r[c][j] == i_end_ctx[1])) begin
@@ -304,9 +377,9 @@ module pbd_pool_gather
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       for (int j = 0; j < SLOTS; j++) begin
-        if (load_state_r == LOAD_WRITE && load_carrier_r == carrier_t'(c) &&
-            load_slot_r == SLOT_W'(j)) begin
+        if (load_live && load_carrier_r == carrier_t'(c) && load_slot_r == SLOT_W'(j)) begin
           slot_ctx_r[c][j]   <= load_ctx_r;
+          slot_gen_r[c][j]   <= params_read.gen;
           slot_start_r[c][j] <= params_read.window_start;
           slot_last_r[c][j]  <= params_read.sample_count - 1'b1;
           slot_k_r[c][j]     <= params_read.rate_k;
@@ -369,7 +442,7 @@ module pbd_pool_gather
 
   a_loaded_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_state_r == LOAD_WRITE && seen_stamp[load_carrier_r] |->
+    load_live && seen_stamp[load_carrier_r] |->
       $signed(
       params_read.window_start - last_stamp[load_carrier_r]
   ) > 0)
@@ -385,6 +458,25 @@ module pbd_pool_gather
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_burst_valid |-> 32'(pending_r[i_burst.carrier]) < NUM_CONTEXTS);
+
+  // Slots are loaded only for a waiting burst, with the generation it was accepted with
+  gen_t generation_r[NUM_CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    if (i_burst_valid) generation_r[i_burst.ctx] <= i_burst.gen;
+  end
+
+  a_slot_for_waiting_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_live |-> params_read.gen == generation_r[load_ctx_r]);
+
+  a_slot_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_live |=> !waiting_r[$past(
+      load_ctx_r
+  )] || $past(
+      i_burst_valid && i_burst.ctx == load_ctx_r
+  ));
+
 `endif
 
 endmodule

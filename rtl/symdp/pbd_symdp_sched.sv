@@ -78,6 +78,14 @@ module pbd_symdp_sched
   logic [NUM_CONTEXTS-1:0] fill_complete_r;
   logic [NUM_CONTEXTS-1:0] owned_r;
   logic [NUM_CONTEXTS-1:0] started_r;
+  gen_t gen_r[NUM_CONTEXTS];
+  gen_t fill_gen;
+  logic fill_current;
+
+  // Take a fill notice only for the burst that the context holds now
+  assign fill_gen = (i_burst_valid && i_burst.ctx == i_fill_data.ctx) ? i_burst.gen :
+      gen_r[i_fill_data.ctx];
+  assign fill_current = i_fill && i_fill_data.gen == fill_gen;
   logic [NUM_CONTEXTS-1:0] in_flight_r;
   logic [NUM_CONTEXTS-1:0] abort_seen_r;
   llr_state_e llr_state_r[NUM_CONTEXTS];
@@ -201,6 +209,7 @@ module pbd_symdp_sched
         need_symbol_r[c] <= '0;
         need_words_r[c]  <= '0;
         fill_words_r[c]  <= '0;
+        gen_r[c]         <= '0;
         llr_state_r[c]   <= LLR_NONE;
       end
       fill_complete_r <= '0;
@@ -213,6 +222,7 @@ module pbd_symdp_sched
     end else begin
       if (i_burst_valid) begin
         end_time_r[i_burst.ctx]      <= i_burst.end_time;
+        gen_r[i_burst.ctx]           <= i_burst.gen;
         fill_words_r[i_burst.ctx]    <= '0;
         fill_complete_r[i_burst.ctx] <= 1'b0;
         owned_r[i_burst.ctx]         <= 1'b0;
@@ -223,7 +233,7 @@ module pbd_symdp_sched
       if (accept_r) begin
         need_symbol_r[accept_ctx_r] <= 16'(accept_data_r) + accept_fixed_r;
       end
-      if (i_fill) begin
+      if (fill_current) begin
         fill_words_r[i_fill_data.ctx]    <= i_fill_data.words;
         fill_complete_r[i_fill_data.ctx] <= i_fill_data.complete;
       end
@@ -303,6 +313,25 @@ module pbd_symdp_sched
   a_grant_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_llr_grant_valid |-> llr_state_r[i_llr_grant.ctx] == LLR_REQUESTED);
+
+  // A notice of an earlier burst of the context changes nothing
+  logic stale_fill_r;
+  ctx_t stale_ctx_r;
+  logic [16:0] stale_before_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_fill_r <= 1'b0;
+    end else begin
+      stale_fill_r <= i_fill && !fill_current && !(i_burst_valid && i_burst.ctx == i_fill_data.ctx);
+    end
+    stale_ctx_r    <= i_fill_data.ctx;
+    stale_before_r <= {fill_complete_r[i_fill_data.ctx], fill_words_r[i_fill_data.ctx]};
+  end
+
+  a_stale_fill_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stale_fill_r |-> {fill_complete_r[stale_ctx_r], fill_words_r[stale_ctx_r]} == stale_before_r);
 
   a_chunk_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,6 +66,7 @@ module pbd_timeplan
   checked_t checked;
   logic allocate;
   ctx_t next_context;
+  gen_t next_gen;
   logic [CTX_W:0] free_contexts;
   logic all_free;
   logic retire;
@@ -145,6 +146,7 @@ module pbd_timeplan
       .i_checked      (checked),
       .o_allocate     (allocate),
       .i_next_context (next_context),
+      .i_next_gen     (next_gen),
       .o_query_valid  (query_valid),
       .o_query_end    (query_end),
       .o_query_cost   (query_cost),
@@ -168,6 +170,7 @@ module pbd_timeplan
       .i_rst_n        (i_rst_n),
       .i_allocate     (allocate),
       .o_next_context (next_context),
+      .o_next_gen     (next_gen),
       .o_free_count   (free_contexts),
       .o_all_free     (all_free),
       .i_release_valid(i_ctx_release_valid),

@@ -8,6 +8,7 @@ module pbd_timeplan_contexts
 
     input  logic           i_allocate,
     output ctx_t           o_next_context,
+    output gen_t           o_next_gen,
     output logic [CTX_W:0] o_free_count,
     output logic           o_all_free,
 
@@ -19,6 +20,7 @@ module pbd_timeplan_contexts
   logic [CTX_W:0] count_r, count_nxt;
   ctx_t next_r, next_nxt;
   logic allocate_d_r;
+  gen_t gen_r[NUM_CONTEXTS];
 
   // Update the free map
   always_comb begin
@@ -57,7 +59,19 @@ module pbd_timeplan_contexts
     end
   end
 
+  // Advance the generation of every allocated context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CONTEXTS; index++) begin
+        gen_r[index] <= '0;
+      end
+    end else if (i_allocate) begin
+      gen_r[next_r] <= gen_r[next_r] + 1'b1;
+    end
+  end
+
   assign o_next_context = next_r;
+  assign o_next_gen = gen_r[next_r];
   assign o_free_count = count_r;
   assign o_all_free = count_r == (CTX_W + 1)'(NUM_CONTEXTS);
 

@@ -18,6 +18,7 @@ module pbd_timeplan_decide
 
     output logic o_allocate,
     input  ctx_t i_next_context,
+    input  gen_t i_next_gen,
 
     output logic                o_query_valid,
     output stime_t              o_query_end,
@@ -441,6 +442,7 @@ module pbd_timeplan_decide
       burst_r.pilot_blocks <= rec_r.pilot_blocks;
       burst_r.total_symbols <= rec_r.total_symbols;
       burst_r.code <= rec_r.code;
+      burst_r.gen <= i_next_gen;
       burst_cost_r <= rec_r.cost;
     end
     if (deciding && accept_rate) begin

@@ -28,6 +28,7 @@ module pbd_pool_tb;
     bit hold;
     expect_e expect_kind;
     int race_delay;
+    bit early_release;
   } plan_t;
 
   typedef struct {
@@ -48,6 +49,7 @@ module pbd_pool_tb;
     bit aborted_seen;
     int released_below;
     bit release_now;
+    int gen;
   } record_t;
 
   typedef struct {
@@ -155,6 +157,9 @@ module pbd_pool_tb;
   int datapath_lag = 0;
   int seed = 0;
   bit sources_on = 1'b1;
+  int quarantine_cycles = QUARANTINE_CYCLES;
+  bit reuse_first = 1'b0;
+  bit hold_fill = 1'b0;
 
   plan_t plans[$];
   int plan_ctx[$];
@@ -163,6 +168,7 @@ module pbd_pool_tb;
   int outstanding[NUM_CONTEXTS];
   int free_contexts[$];
   int quarantine_until[NUM_CONTEXTS];
+  int allocations[NUM_CONTEXTS];
 
   source_t source_queue[$];
   read_t read_pending[PORTS][$];
@@ -218,6 +224,7 @@ module pbd_pool_tb;
     p.hold = hold;
     p.expect_kind = expect_kind;
     p.race_delay = -1;
+    p.early_release = 0;
     plans.push_back(p);
     plan_ctx.push_back(-1);
     plan_outcome.push_back(-1);
@@ -260,7 +267,11 @@ module pbd_pool_tb;
     b.sample_count = 16'(HISTORY_SAMPLES + 2 * (p.total_symbols - 1) + 1 + TAIL_SAMPLES);
     b.uw_length = 8'(p.uw_length);
     b.total_symbols = 16'(p.total_symbols);
+    b.seq_number = 16'(plan_index);
+    b.gen = gen_t'(allocations[ctx]);
+    allocations[ctx]++;
     record[ctx] = '{default: 0};
+    record[ctx].gen = int'(b.gen);
     record[ctx].live = 1;
     record[ctx].plan = plan_index;
     record[ctx].carrier = p.carrier;
@@ -335,8 +346,9 @@ module pbd_pool_tb;
   task automatic finish_burst(int ctx, int e);
     if (epoch != e) return;
     record[ctx].live = 0;
-    quarantine_until[ctx] = int'(cycle) + QUARANTINE_CYCLES;
-    free_contexts.push_back(ctx);
+    quarantine_until[ctx] = int'(cycle) + quarantine_cycles;
+    if (reuse_first) free_contexts.push_front(ctx);
+    else free_contexts.push_back(ctx);
     bursts_done++;
   endtask
 
@@ -344,6 +356,14 @@ module pbd_pool_tb;
     plan_t p = plans[record[ctx].plan];
     int position;
     int last_word;
+
+    // Released before its gather slot can have been loaded
+    if (p.early_release) begin
+      release_and_wait(0, ctx, 0, 1, e);
+      $display("ctx %0d: released before its slot was loaded", ctx);
+      finish_burst(ctx, e);
+      return;
+    end
 
     while (!record[ctx].notice && !record[ctx].pool_ended && epoch == e) tick();
     if (epoch != e) return;
@@ -529,7 +549,7 @@ module pbd_pool_tb;
         if (record[x].live && plans[record[x].plan].expect_kind == EXPECT_OVER_CAPACITY) begin
           $display("ERROR: fill notice for ctx %0d not expected", x);
           errors++;
-        end else if (!record[x].live) begin
+        end else if (!record[x].live || int'(fill.gen) != record[x].gen) begin
           late_fills++;
         end else begin
           if (int'(fill.words) < record[x].fill_words ||
@@ -612,7 +632,7 @@ module pbd_pool_tb;
       end
     end
     window_ready <= ($urandom % 100) >= busy_percent;
-    fill_ready <= ($urandom % 100) >= busy_percent;
+    fill_ready <= !hold_fill && ($urandom % 100) >= busy_percent;
     outcome_ready <= ($urandom % 100) >= busy_percent;
   end
 
@@ -755,6 +775,71 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Reuse a context as soon as the pool has closed it, as the lowest-free allocator does
+  task automatic setup_reuse();
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 2;
+    carrier_rate[1] = 2;
+    sample_gap_percent = 0;
+    quarantine_cycles = 20;
+    reuse_first = 1'b1;
+  endtask
+
+  // Reuse the context of a burst released before its gather slot was loaded
+  task automatic test_reuse_slot();
+    int a1, a2, z, w, held_ctx;
+    setup_reuse();
+
+    // Two open windows on carrier 0, a third burst queued behind them and released at once
+    add_plan(0, grid_start(0, 1000), 600, 64);
+    a1 = plans.size() - 1;
+    add_plan(0, next_start(a1, 1), 600, 64);
+    a2 = plans.size() - 1;
+    add_plan(0, next_start(a2, 1), 300, 64);
+    z = plans.size() - 1;
+    plans[z].early_release = 1;
+    add_plan(1, grid_start(1, 2500), 1500, 64);
+    w = plans.size() - 1;
+    open_burst(a1);
+    open_burst(a2);
+    open_burst(z);
+    held_ctx = plan_ctx[z];
+    while (record[held_ctx].live) tick();
+    open_burst(w);
+    while (!record[plan_ctx[w]].notice) tick();
+    $display("reuse: plan %0d took ctx %0d of the released plan %0d", w, plan_ctx[w], z);
+    if (plan_ctx[w] != held_ctx) begin
+      $display("ERROR: ctx %0d not reused", held_ctx);
+      errors++;
+    end
+    check_drained("reuse_slot");
+  endtask
+
+  // Reuse a context while a fill notice of its previous burst waits
+  task automatic test_reuse_notice();
+    int p, q, held_ctx;
+    setup_reuse();
+    add_plan(0, grid_start(0, now - FIRST_TICK + 600), 300, 64, 1);
+    p = plans.size() - 1;
+    add_plan(0, next_start(p, 400), 300, 64);
+    q = plans.size() - 1;
+    hold_fill = 1'b1;
+    open_burst(p);
+    held_ctx = plan_ctx[p];
+    while (!(fill_valid && fill.ctx == ctx_t'(held_ctx))) tick();
+    while (record[held_ctx].live) tick();
+    open_burst(q);
+    $display("reuse: plan %0d took ctx %0d with the notice of plan %0d waiting (%0d words)", q,
+             plan_ctx[q], p, fill.words);
+    if (plan_ctx[q] != held_ctx) begin
+      $display("ERROR: ctx %0d not reused", held_ctx);
+      errors++;
+    end
+    repeat (20) tick();
+    hold_fill = 1'b0;
+    check_drained("reuse_notice");
+  endtask
+
   // Watchdog
   initial begin
     int limit = 400000;
@@ -779,6 +864,7 @@ module pbd_pool_tb;
       record[x] = '{default: 0};
       outstanding[x] = 0;
       quarantine_until[x] = 0;
+      allocations[x] = 0;
     end
   end
 
@@ -1021,6 +1107,10 @@ module pbd_pool_tb;
       end
       run_plan_from(1);
       check_drained("reset");
+    end else if (test_name == "reuse_slot") begin
+      test_reuse_slot();
+    end else if (test_name == "reuse_notice") begin
+      test_reuse_notice();
     end else if (test_name == "release_race") begin
       plan_release_race();
       run_plan();

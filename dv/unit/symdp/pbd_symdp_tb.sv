@@ -188,6 +188,9 @@ module pbd_symdp_tb;
   int job_max_error[MAX_JOBS];
   logic [31:0] job_record[MAX_JOBS][MAX_SYMBOLS];
   int ctx_job[NUM_CONTEXTS];
+  int ctx_allocations[NUM_CONTEXTS];
+  int job_gen[MAX_JOBS];
+  bit stale_sent = 0;
 
   // Pool read model
   typedef struct {
@@ -326,6 +329,11 @@ module pbd_symdp_tb;
       "reset": begin
         for (int b = 0; b < 7; b++) add_job(b, b + 12, 20 + 5 * b, 6, 0, -1);
       end
+      "stale_fill": begin
+        // The second burst reuses the first one's context while a notice of the first waits
+        add_job(0, 5, 20, 0, 0, -1);
+        add_job(1, 5, 10, 200, 1, -1);
+      end
       "no_buffer": begin
         add_job(0, 3, 300, 0, 0, -1);
         for (int b = 1; b < 7; b++) add_job(b, b + 20, 20 + 20 * b, 4, 0, -1);
@@ -422,6 +430,9 @@ module pbd_symdp_tb;
             burst.data_symbols <= 14'(field(b, F_DATA));
             burst.pilot_blocks <= 8'(field(b, F_BLOCKS));
             burst.total_symbols <= 16'(field(b, F_TOTAL));
+            job_gen[j] = ctx_allocations[job_ctx[j]];
+            ctx_allocations[job_ctx[j]]++;
+            burst.gen   <= gen_t'(job_gen[j]);
             burst_valid <= 1'b1;
             job_accepted[j]     = 1;
             job_init_time[j]    = cycle + 10 + $urandom_range(20);
@@ -474,12 +485,23 @@ module pbd_symdp_tb;
         end
       end
       if (fill_valid && fill_ready) fill_valid <= 1'b0;
-      if (!fill_valid || fill_ready) begin
+      if ((!fill_valid || fill_ready) && test_name == "stale_fill" && !stale_sent &&
+          job_init_sent[1] && cycle >= job_init_time[1] + 30) begin
+        // Repeat the first burst's last notice once the context holds the second burst
+        fill.ctx      <= CTX_W'(job_ctx[0]);
+        fill.words    <= 16'(field(job_burst[0], F_WORDS));
+        fill.complete <= 1'b1;
+        fill.gen      <= gen_t'(job_gen[0]);
+        fill_valid    <= 1'b1;
+        $display("stale notice for ctx %0d sent at cycle %0d", job_ctx[0], cycle);
+        stale_sent = 1;
+      end else if (!fill_valid || fill_ready) begin
         for (int j = 0; j < job_count; j++) begin
           if (job_accepted[j] && !job_fill_reported[j] && !job_aborted[j]) begin
             fill.ctx      <= CTX_W'(job_ctx[j]);
             fill.words    <= 16'(job_fill_words[j]);
             fill.complete <= job_fill_complete[j];
+            fill.gen      <= gen_t'(job_gen[j]);
             fill_valid    <= 1'b1;
             job_fill_reported[j] = 1;
             break;

@@ -188,6 +188,7 @@ module pbd_timeplan_tb;
   int bg2_weight[42];
   int carrier_k[NUM_CARRIERS];
   int decisions[$];
+  int allocations[NUM_CONTEXTS];
 
   function automatic void fail(input string message);
     $display("ERROR: %s", message);
@@ -474,6 +475,8 @@ module pbd_timeplan_tb;
       end
       if (live.exists(int'(got.ctx))) fail($sformatf("context %0d allocated twice", got.ctx));
       expected.burst.ctx = got.ctx;
+      expected.burst.gen = gen_t'(allocations[int'(got.ctx)]);
+      allocations[int'(got.ctx)] += 1;
       if (got != expected.burst) begin
         $display("got      %p", got);
         $display("expected %p", expected.burst);
@@ -697,6 +700,7 @@ module pbd_timeplan_tb;
     rate_queue.delete();
     rate_sent.delete();
     decisions.delete();
+    foreach (allocations[index]) allocations[index] = 0;
     desc_store.delete();
     intent.delete();
     results_seen = 0;
