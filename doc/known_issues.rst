@@ -130,8 +130,14 @@ Weaknesses
      - The 16APSK Es/N0 bias table is built for ring ratio 2.85 only, and the LLR scale comes
        from a blind estimate that runs high at low Es/N0.
    * - Rate recovery
-     - An abort after a burst's last chunk is ignored and its job is still offered. The engine
-       read path has a 16-to-1 multiplexer before its output register.
+     - The engine read path has a 16-to-1 multiplexer before its output register.
+   * - Rate recovery and datapath
+     - Rate recovery drops the job of a burst aborted after its last chunk only until the job
+       is offered, which is about three cycles after the chunk's end marker, and the decoder
+       scheduler takes it at once. The datapath issues its abort later than that, and not at
+       all when the pool's abort comes while the burst's last chunk is in flight, because the
+       burst is no longer owned once that chunk is saved. Such a burst is decoded and reported
+       with its CRC verdict instead of overrun.
    * - LDPC engine
      - The converged flag can miss a codeword reached in the last iteration.
    * - Output

@@ -154,7 +154,7 @@ State        Owner                            Left by
 free         nobody                           an accepted ``i_llr_request``
 setup        rate recovery, deriving offsets  the grant (or an abort during setup)
 write        rate recovery, writing LLRs      the burst's last write, or ``i_llr_abort``
-queued       decoder scheduler, job offered   the ``o_job`` handshake
+queued       decoder scheduler, job offered   the ``o_job`` handshake, or an abort first
 decode       an LDPC engine                   ``i_release_*`` from that engine
 ===========  ===============================  ============================================
 
@@ -165,7 +165,10 @@ buffer. After the burst's last chunk the buffer is offered on ``o_job`` with the
 carrier and code. An abort frees the burst's buffer at once if none of its chunks is in the unit,
 or at the end of the chunk in flight (an abort in the cycle in which that chunk ends frees it at
 once). An abort during setup, up to and including the grant cycle, frees the buffer and suppresses
-the grant. An abort after the burst's last chunk is ignored, and the job is still offered. A
+the grant. An abort after the burst's last chunk, up to the cycle before its job is offered,
+frees the buffer and drops the job, so no job is offered for it (``a_no_job_for_aborted``). An
+abort in the cycle of the marker that ends the burst is taken the same way. Once the job is on
+``o_job`` it is not withdrawn, and a later abort is ignored. A
 ``ctx`` must not be accepted again before its job has been taken, because the job fields are read
 from a table indexed by ``ctx`` when the job is offered.
 
@@ -291,6 +294,8 @@ Test                    Checks
 ``reset_mid_burst``     reset after 700 beats, then the whole case again
 ``reset_after_abort``   reset after an abort, then the whole case again
 ``abort_sweep``         aborts at each of 140 delays around the grant and 24 around a chunk end
+``abort_after_last``    aborts at each of 40 delays after a burst's last beat while its job waits
+                        behind another job: never offered, buffer returned
 ======================  ======================================================================
 
 Every rate recovery test ends by requesting all 16 buffers again and checking that a seventeenth

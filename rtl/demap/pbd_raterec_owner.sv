@@ -316,8 +316,15 @@ module pbd_raterec_owner
 
   // Queue finished bursts for the decoder scheduler
   assign job_push = i_marker_valid && i_marker.burst_end && !i_marker.discard
-      && !aborted_r[i_marker.buffer] && state_r[i_marker.buffer] == BUF_WRITE;
+      && !aborted_r[i_marker.buffer] && state_r[i_marker.buffer] == BUF_WRITE
+      && !(i_llr_abort_valid && i_llr_abort == i_marker.ctx);
   assign job_pop = job_fifo_valid && !job_valid_r && !job_read_r;
+
+  // Drop a job whose burst was aborted after its last chunk, before it is offered
+  logic job_dropped;
+
+  assign job_dropped = aborted_r[job_entry_r[LLRBUF_W-1:0]] || (i_llr_abort_valid &&
+      i_llr_abort == job_entry_r[JOB_ENTRY_W-1-:CTX_W]);
 
   pbd_fifo #(
       .WIDTH(JOB_ENTRY_W),
@@ -365,6 +372,10 @@ module pbd_raterec_owner
             state_nxt[b] = BUF_FREE;
           end
         end
+        if (state_r[b] == BUF_QUEUED && owner_r[b] == i_llr_abort &&
+            !(job_valid_r && job_r.buffer == LLRBUF_W'(b))) begin
+          aborted_nxt[b] = 1'b1;
+        end
       end
     end
 
@@ -384,7 +395,11 @@ module pbd_raterec_owner
       job_entry_nxt = job_fifo_data;
     end
 
-    if (job_read_r) begin
+    if (job_read_r && job_dropped) begin
+      job_read_nxt = 1'b0;
+      state_nxt[job_entry_r[LLRBUF_W-1:0]] = BUF_FREE;
+      aborted_nxt[job_entry_r[LLRBUF_W-1:0]] = 1'b0;
+    end else if (job_read_r) begin
       job_read_nxt = 1'b0;
       job_valid_nxt = 1'b1;
       job_nxt.ctx = job_entry_r[JOB_ENTRY_W-1-:CTX_W];
@@ -506,6 +521,29 @@ module pbd_raterec_owner
     o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
+
+  // No job is offered for a burst aborted before the offer
+  logic [CONTEXTS-1:0] aborted_burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborted_burst_r <= '0;
+    end else begin
+      if (i_llr_abort_valid) aborted_burst_r[i_llr_abort] <= 1'b1;
+      if (i_burst_valid) aborted_burst_r[i_burst.ctx] <= 1'b0;
+    end
+  end
+
+  a_no_job_for_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid && !$past(
+      o_job_valid
+  ) |-> !aborted_burst_r[o_job.ctx]);
+
+  a_queued_abort_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_read_r && job_dropped |=> state_r[$past(
+      job_entry_r[LLRBUF_W-1:0]
+  )] == BUF_FREE);
 
   a_job_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> job_fifo_ready);

@@ -78,6 +78,7 @@ module pbd_raterec_tb;
   bit granted[NUM_CONTEXTS];
   llrbuf_t granted_buffer[NUM_CONTEXTS];
   bit job_seen[NUM_CONTEXTS];
+  bit hold_jobs = 1'b0;
   bit aborted[NUM_CONTEXTS];
   decode_job_t job_of[NUM_CONTEXTS];
   int chunks_sent[NUM_CONTEXTS];
@@ -134,7 +135,7 @@ module pbd_raterec_tb;
 
   // Random decoder scheduler backpressure
   always @(negedge clk) begin
-    job_ready = ($urandom_range(99) >= job_stall_percent);
+    job_ready = !hold_jobs && ($urandom_range(99) >= job_stall_percent);
   end
 
   // Check engine reads two cycles after each request
@@ -327,6 +328,54 @@ module pbd_raterec_tb;
     $display("abort sweep: 24 aborts after a chunk end");
   endtask
 
+  // Send a whole burst of 100 beats and request its buffer first
+  task automatic send_short_burst(input int ctx);
+    llr_beat_t beat;
+    granted[ctx]  = 1'b0;
+    job_seen[ctx] = 1'b0;
+    send_burst(ctx, 2, 96, 900, 60, 4800, 500, 1000 + ctx, ctx % 8, 1000);
+    send_request(ctx);
+    beat = '0;
+    beat.ctx = ctx_t'(ctx);
+    for (int j = 0; j < 100; j++) begin
+      beat.llr[0] = llr_t'(j % 31);
+      beat.chunk_last = (j == 99);
+      beat.burst_last = (j == 99);
+      send_beat(beat);
+    end
+  endtask
+
+  // Abort a burst at every delay after its last beat while its job waits behind another one
+  // that the decoder scheduler has not taken: the aborted job is never offered and its buffer
+  // comes back
+  task automatic abort_after_last();
+    int dropped = 0;
+    for (int delay = 0; delay < 40; delay++) begin
+      hold_jobs = 1'b1;
+      send_short_burst(27);
+      repeat (20) @(negedge clk);
+      send_short_burst(28);
+      repeat (delay) @(negedge clk);
+      send_abort(28);
+      repeat (5) @(negedge clk);
+      hold_jobs = 1'b0;
+      repeat (60) @(negedge clk);
+      if (!job_seen[27]) fail("job of ctx 27 not taken");
+      if (job_seen[28]) begin
+        fail($sformatf("job offered for ctx 28 aborted %0d cycles after its last beat", delay));
+      end else begin
+        dropped++;
+      end
+      release_valid[0]  = 1'b1;
+      release_buffer[0] = granted_buffer[27];
+      @(negedge clk);
+      release_valid[0] = 1'b0;
+      repeat (5) @(negedge clk);
+    end
+    $display("abort after last: %0d of 40 aborted jobs kept from the decoder", dropped);
+    if (dropped != 40) fail("an aborted job was offered");
+  endtask
+
   // Every buffer must be free again at the end
   task automatic check_all_free();
     for (int c = 16; c < 16 + NUM_LLR_BUFFERS; c++) begin
@@ -436,6 +485,7 @@ module pbd_raterec_tb;
       if (aborted[c] && job_seen[c]) fail($sformatf("aborted ctx %0d reached the decoder", c));
     end
     if ($test$plusargs("abort_sweep")) abort_sweep();
+    if ($test$plusargs("abort_after_last")) abort_after_last();
     check_all_free();
 
     $display("beats %0d, cycles held by the unit %0d, column reads %0d, lanes %0d", beats_sent,
