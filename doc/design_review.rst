@@ -164,7 +164,7 @@ Second set of cases
      - Only the unit holding the burst ends it. After the window notice the pool only flags the
        abort, and the datapath releases pages and buffer once the last dispatched chunk has left
        rate recovery.
-     - ``dv/unit/symdp`` ``abort_in_flight``, ``dv/unit/pool`` ``capacity``, ``dv/unit/raterec`` ``abort`` and ``abort_sweep``, the ownership proof in ``dv/formal/raterec``
+     - ``dv/unit/symdp`` ``abort_in_flight``, ``dv/unit/pool`` ``capacity``, ``dv/unit/raterec`` ``abort``, ``abort_sweep`` and ``abort_after_last``, the ownership proof in ``dv/formal/raterec``
    * - S5
      - A rate change fetched after its frame's marker was ingested is acknowledged but never
        applied, so every later window of the carrier is misplaced.
