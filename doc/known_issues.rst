@@ -139,7 +139,10 @@ Weaknesses
        burst is no longer owned once that chunk is saved. Such a burst is decoded and reported
        with its CRC verdict instead of overrun.
    * - LDPC engine
-     - The converged flag can miss a codeword reached in the last iteration.
+     - A decode that first reaches a codeword in its tenth iteration without settling runs a
+       full check pass and takes about 2,438 cycles at Zc = 192 with 42 rows, over the
+       2,400-cycle budget, and the capacity rule still counts 2,224. The figure is the sum of
+       the two measured by ``zc192_full_rows``.
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.

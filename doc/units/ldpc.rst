@@ -68,15 +68,20 @@ Step                                             Cycles
 ================================================ ==========
 Acceptance to ``o_release_valid`` (42 rows)      53
 One iteration, Zc = 192, 42 rows                 214
-Acceptance to result, 1 iteration, 42 rows       298
 Acceptance to result, 10 iterations, 42 rows     2,224
+Check pass that finds a codeword, 42 rows        214
 ================================================ ==========
+
+A decode that reaches a codeword in its tenth iteration without settling in it runs the full
+check pass and takes about 2,438 cycles (2,224 + 214), over the 2,400-cycle budget. A decode
+that ends unsettled without a codeword stops the pass at its first odd row (2,224 to 2,228
+cycles measured).
 
 An iteration costs 197 circulant cycles and 17 hazard cycles at 42 rows. With fewer
 rows an iteration costs fewer cycles in total but more hazard cycles, because the
 layer order is tuned for 42 rows. The 10-iteration decode time grows with rows and
 never exceeds the 42-row figure, so 2,224 cycles is the bound that the capacity rule
-can use for every job. The table gives the decode-phase cycle model for 10 iterations,
+uses for every job, apart from the check pass above. The table gives the decode-phase cycle model for 10 iterations,
 without load and read-out (about 90 cycles).
 
 ===== ====== ====== ====== ====== ====== ====== ====== ======
@@ -109,10 +114,17 @@ Hard decision                 1 when APP < 0
 
 An iteration has converged when every decoded row had even parity of the hard
 decisions as its layer read them, and no layer update of that iteration changed a hard
-decision. The syndrome of the final hard decisions is then zero. The result reports
-the verdict of the last iteration run. With ``early_stop`` clear, every job runs to its
-limit and the converged flag still reports that verdict. The rule can miss a codeword
-reached by an update in the last iteration, and then reports not converged.
+decision. The syndrome of the final hard decisions is then zero. A decode stops at the
+first converged iteration when ``early_stop`` is set. With ``early_stop`` clear, every job
+runs to its limit.
+
+When the last iteration allowed has not converged by that rule, its updates may still have
+reached a codeword. The engine then runs one check pass over the decoded rows, which reads
+every circulant and checks each row's parity but writes nothing, so it sees exactly the final
+hard decisions. The pass ends at its first row with odd parity in any lane. The converged flag
+is therefore always the syndrome test of the hard decisions sent, and the iteration count
+reports the limit. The pass takes up to one iteration's cycles, and only decodes that end
+unsettled at the limit run it.
 
 A magnitude limit of 31 was tried first. A message of at most 24 cannot overturn a
 channel LLR of +/-31 on the degree-1 parity columns, and such frames never converged.
@@ -228,6 +240,9 @@ zc96_rates              Zc 96 at 12, 20, 30 and 42 rows, early stop on and off  
 small_lifting_sizes     Zc 2, 8, 15, 20, 36, 44, 52, 60 (all eight sets)             pass
 lifting_sets            Zc 64, 104, 112, 120, 128, 144, 160, 176                     pass
 iteration_limit         limits 1 to 10 on one noisy frame, early stop off and on     pass
+last_iteration          two frames whose decode first reaches a codeword in the      pass
+                        fifth iteration without settling, limit 5, early stop on
+                        and off: converged, 5 iterations
 back_to_back            12 jobs of six sizes with no gap                             pass
 backpressure            as back_to_back with 70% hard and 60% result stalls          pass
 reset_mid_decode        reset 700 cycles into a decode, then the job again           pass

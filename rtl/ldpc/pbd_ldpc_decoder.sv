@@ -134,6 +134,7 @@ module pbd_ldpc_decoder
   logic [LANES-1:0] wb_flip;
   logic wb_1_valid_r;
   logic [COLUMN_W-1:0] wb_1_column_r;
+  logic wb_1_check_r;
   app_word_t wb_1_word_r;
   app_word_t wb_2_word_r;
 
@@ -165,8 +166,44 @@ module pbd_ldpc_decoder
     end
   end
 
-  assign halt = verdict_valid
-             && ((i_early_stop && verdict_converged) || (verdict_iteration + 1'b1 == i_iteration_limit));
+  // A decode that reaches the limit unsettled runs one more pass over its rows that only
+  // checks parity. Nothing is written in that pass, so its verdict is the syndrome of the
+  // final hard decisions and a codeword reached in the last iteration is not missed.
+  logic head_check;
+  logic add_check;
+  logic wb_check;
+  logic verdict_check;
+  logic check_fail_r;
+  logic last_verdict_r;
+  logic check_stop;
+
+  assign head_check = head.iteration == i_iteration_limit;
+  assign add_check = add_r.iteration == i_iteration_limit;
+  assign wb_check = wb_r.iteration == i_iteration_limit;
+  assign verdict_check = verdict_iteration == i_iteration_limit;
+
+  assign halt = check_stop || (verdict_valid && ((i_early_stop && verdict_converged)
+             || verdict_check || (verdict_converged && (verdict_iteration + 1'b1 == i_iteration_limit))));
+
+  // End the check pass at its first odd row, since the decode has then not converged. The
+  // last iteration's verdict is waited for first, because it comes after that iteration's
+  // last write-back.
+  assign check_stop = check_fail_r && (last_verdict_r || verdict_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      check_fail_r   <= 1'b0;
+      last_verdict_r <= 1'b0;
+    end else begin
+      if (valid_r[5] && stage_r[5].last && (stage_r[5].iteration == i_iteration_limit)
+          && |(parity_r & i_lane_mask)) begin
+        check_fail_r <= 1'b1;
+      end
+      if (verdict_valid && (verdict_iteration + 1'b1 == i_iteration_limit)) begin
+        last_verdict_r <= 1'b1;
+      end
+    end
+  end
 
   pbd_ldpc_schedule u_schedule (
       .i_clk            (i_clk),
@@ -176,7 +213,7 @@ module pbd_ldpc_decoder
       .i_rows           (i_rows),
       .i_ils            (i_ils),
       .i_zc             (i_zc),
-      .i_iteration_limit(i_iteration_limit),
+      .i_iteration_limit(i_iteration_limit + 1'b1),
       .i_take           (issue),
       .o_head_valid     (head_valid),
       .o_head           (head)
@@ -201,7 +238,7 @@ module pbd_ldpc_decoder
     end else begin
       if (halt) begin
         domain_r <= written_domain_r;
-      end else if (issue) begin
+      end else if (issue && !head_check) begin
         domain_r[head.column] <= head.shift;
       end
       if (app_write && go_r) begin
@@ -312,11 +349,11 @@ module pbd_ldpc_decoder
   // Pick the forwarded word for writes the RAM read has missed. The word being
   // added now is written two cycles after this read was issued.
   always_ff @(posedge i_clk) begin
-    if (add_valid_r && (add_r.column == stage_r[1].column)) begin
+    if (add_valid_r && !add_check && (add_r.column == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE);
-    end else if (wb_valid_r && (wb_r.column == stage_r[1].column)) begin
+    end else if (wb_valid_r && !wb_check && (wb_r.column == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE_1);
-    end else if (wb_1_valid_r && (wb_1_column_r == stage_r[1].column)) begin
+    end else if (wb_1_valid_r && !wb_1_check_r && (wb_1_column_r == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE_2);
     end else begin
       forward_select_r <= 2'(FORWARD_RAM);
@@ -517,6 +554,7 @@ module pbd_ldpc_decoder
     add_position_r <= select_position_r;
     wb_r <= add_r;
     wb_1_column_r <= wb_r.column;
+    wb_1_check_r <= wb_check;
     wb_1_word_r <= wb_word;
     wb_2_word_r <= wb_1_word_r;
   end
@@ -532,7 +570,7 @@ module pbd_ldpc_decoder
   );
 
   // Write back, or load the channel LLRs before decoding
-  assign app_write = go_r ? (wb_valid_r && !halt) : i_load_write;
+  assign app_write = go_r ? (wb_valid_r && !halt && !wb_check) : i_load_write;
   assign app_write_column = go_r ? wb_r.column : i_load_column;
   assign app_write_data = go_r ? wb_word : i_load_word;
 
@@ -545,7 +583,7 @@ module pbd_ldpc_decoder
       .i_row_parity        (parity_r),
       .i_row_odd           (stage_r[5].iteration[0]),
       .i_flip_valid        (wb_valid_r),
-      .i_flip              (wb_flip),
+      .i_flip              (wb_check ? '0 : wb_flip),
       .i_flip_iteration_end(wb_r.iteration_end),
       .i_flip_iteration    (wb_r.iteration),
       .o_verdict_valid     (verdict_valid),
@@ -554,8 +592,9 @@ module pbd_ldpc_decoder
   );
 
   assign o_done = halt;
-  assign o_iterations = verdict_iteration + 1'b1;
-  assign o_converged = verdict_converged;
+  assign o_iterations = (check_stop || verdict_check) ? i_iteration_limit :
+      verdict_iteration + 1'b1;
+  assign o_converged = !check_stop && verdict_converged;
 
 `ifndef SYNTHESIS
   // A row's old messages are read only after its previous pass has left its slot, so
@@ -605,6 +644,26 @@ module pbd_ldpc_decoder
 
   a_no_hard_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);
+
+  // The check pass changes no APP word and its verdict ends the decode
+  a_check_pass_writes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r && wb_valid_r && wb_check |-> !app_write);
+
+  a_check_pass_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_valid && verdict_check |-> halt);
+
+  a_check_fail_unconverged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_stop |-> halt && !o_converged);
+
+  // The last iteration's verdict is unconverged whenever a check row fails
+  a_check_fail_after_unsettled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_fail_r && verdict_valid && (verdict_iteration + 1'b1 == i_iteration_limit)
+      |-> !verdict_converged);
+
+  a_limit_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> i_iteration_limit != '0 && 32'(i_iteration_limit) <= MAX_ITERATIONS);
 
   a_writeback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_fire |-> slot_busy_r[p2_slot_r]);

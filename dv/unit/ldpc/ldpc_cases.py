@@ -148,6 +148,10 @@ def main():
             make_job(rng, 192, 42, 1900, 0.0, 10, False, noiseless=True)]
     for snr_db in (-5.0, -5.5, -5.75):
         jobs.append(make_job(rng, 192, 42, 1900, snr_db, 10, True))
+    # Two iterations, the second one settled, so no check pass follows. Its own generator
+    # leaves the channels of the other cases as they were.
+    jobs.append(make_job(np.random.default_rng(192), 192, 42, 1900, 0.0, 2, False,
+                         noiseless=True))
     cases["zc192"] = jobs
 
     # Rate 1/5 near the decoding threshold
@@ -187,6 +191,22 @@ def main():
             job_rng = np.random.default_rng(77)
             jobs.append(make_job(job_rng, 48, 24, 470, -3.5, limit, early_stop))
     cases["iteration_limit"] = jobs
+
+    # Channels whose decode first reaches a codeword in iteration 5 without settling in it, run
+    # with a limit of 5 so that the codeword comes in the last iteration, early stop on and off
+    jobs = []
+    for seed in range(400):
+        # Stopping early at 6 of 7 means iteration 6 found the codeword left by iteration 5
+        probe = make_job(np.random.default_rng(seed), 48, 24, 470, -3.0, 7, True)
+        if probe["converged"] and probe["iterations"] == 6:
+            for early_stop in (True, False):
+                job = make_job(np.random.default_rng(seed), 48, 24, 470, -3.0, 5, early_stop)
+                assert job["converged"] and job["iterations"] == 5
+                jobs.append(job)
+        if len(jobs) == 4:
+            break
+    assert len(jobs) == 4, "no channel converges exactly at the limit"
+    cases["last_iteration"] = jobs
 
     # Back-to-back jobs, also used under backpressure and reset
     jobs = []

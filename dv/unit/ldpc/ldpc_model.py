@@ -66,5 +66,19 @@ def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows):
         if early_stop and converged:
             break
 
+    # A decode that ends at the limit without a settled iteration is judged by the syndrome of
+    # its final hard decisions, so a codeword reached in the last iteration counts
+    if not converged:
+        converged = syndrome_zero(app, base, zc, layers, edges)
+
     hard = (app[:INFO_COLUMNS] < 0).astype(np.uint8)
     return hard, iteration + 1, converged
+
+
+def syndrome_zero(app, base, zc, layers, edges):
+    """True when every decoded row's parity of the hard decisions is even."""
+    for row in layers:
+        value = np.stack([np.roll(app[c], -(int(base[row, c]) % zc)) for c in edges[row]])
+        if np.any(np.bitwise_xor.reduce(value < 0, axis=0)):
+            return False
+    return True

@@ -426,16 +426,20 @@ module pbd_ldpc_tb #(
     job.early_stop <= jobs[index].early_stop != 0;
   endtask
 
-  // Report the cost of an iteration at Zc = 192 with all 42 rows, from a 1-iteration and
-  // a 10-iteration decode of the same size without early stop
+  // Report the cost of an iteration at Zc = 192 with all 42 rows, from a 2-iteration and
+  // a 10-iteration decode of the same size without early stop, and the cost of the check
+  // pass from a 1-iteration decode whose only iteration changes hard decisions
   task automatic report_timing();
     int single;
+    int double;
     int full;
     single = -1;
+    double = -1;
     full   = -1;
     for (int index = 0; index < job_count; index++) begin
       if (jobs[index].zc == ZC_MAX && jobs[index].rows == BG2_ROWS && jobs[index].early_stop == 0) begin
         if (jobs[index].limit == 1) single = decode_cycles[index];
+        if (jobs[index].limit == 2) double = decode_cycles[index];
         if (jobs[index].limit == MAX_ITERATIONS) full = decode_cycles[index];
       end
     end
@@ -450,10 +454,15 @@ module pbd_ldpc_tb #(
         errors++;
       end
     end
-    if (single >= 0 && full >= 0) begin
+    if (double >= 0 && full >= 0) begin
       $display(
           "tb: %0.1f cycles an iteration at Zc 192 with 42 rows (197 circulants, %0.1f hazard cycles)",
-          real'(full - single) / 9.0, real'(full - single) / 9.0 - 197.0);
+          real'(full - double) / 8.0, real'(full - double) / 8.0 - 197.0);
+      if (single >= 0) begin
+        $display(
+            "tb: check pass after an unsettled last iteration at Zc 192 with 42 rows: %0.1f cycles",
+            real'(single - double) + real'(full - double) / 8.0);
+      end
     end
   endtask
 
