@@ -127,24 +127,20 @@ Weaknesses
    * - Unit
      - Weakness
    * - Pool
-     - Fill notices can reach the datapath after a burst was released. They are ignored for
-       bursts it does not hold, but a context reused while a stale notice waits could see it.
-   * - Pool
      - The path that waits for a free page inside a burst is never reached by the tests, because
        the free-list prefetch refills faster than one page a cycle.
    * - Pool
      - Only two windows a carrier can be open at once. This relies on the time plan's rules.
    * - Pool
-     - A burst released before its gather slot was loaded still gets a live slot. Reusing its
-       context while that slot is live could write the old window's words into the new burst.
-       No unit releases a burst before its window notice today, and no test covers it.
+     - A carrier's queue of bursts waiting for a slot holds 32 entries. An entry of a burst
+       that ended before its slot was loaded stays until it reaches the head, so many such
+       bursts on one carrier behind a burst that waits for a slot could fill it. An assertion
+       checks the room, and no unit ends a burst that early today.
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Time plan
      - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
        is released within 3,200 cycles of the burst's last symbol.
-   * - Time plan and ingest
-     - The ingest clears its rate state while disabled, the time plan engine only at reset.
    * - Datapath
      - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
        burst (8-bit field), so longer bursts are rejected as invalid.
@@ -159,10 +155,19 @@ Weaknesses
      - The 16APSK Es/N0 bias table is built for ring ratio 2.85 only, and the LLR scale comes
        from a blind estimate that runs high at low Es/N0.
    * - Rate recovery
-     - An abort after a burst's last chunk is ignored and its job is still offered. The engine
-       read path has a 16-to-1 multiplexer before its output register.
+     - The engine read path has a 16-to-1 multiplexer before its output register.
+   * - Rate recovery and datapath
+     - Rate recovery drops the job of a burst aborted after its last chunk only until the job
+       is offered, which is about three cycles after the chunk's end marker, and the decoder
+       scheduler takes it at once. The datapath issues its abort later than that, and not at
+       all when the pool's abort comes while the burst's last chunk is in flight, because the
+       burst is no longer owned once that chunk is saved. Such a burst is decoded and reported
+       with its CRC verdict instead of overrun.
    * - LDPC engine
-     - The converged flag can miss a codeword reached in the last iteration.
+     - A decode that first reaches a codeword in its tenth iteration without settling runs a
+       full check pass and takes about 2,438 cycles at Zc = 192 with 42 rows, over the
+       2,400-cycle budget, and the capacity rule still counts 2,224. The figure is the sum of
+       the two measured by ``zc192_full_rows``.
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.
