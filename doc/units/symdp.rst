@@ -114,6 +114,10 @@ rounds towards minus infinity, and ``sat16`` saturates to 16 bits.
 
 The timing offset *O* starts at 0 and is clamped to -65536..65535 (one sample
 either way). This is what the 12 history and 12 tail samples of a burst allow.
+A burst found at the first lag can have a ``start_sample`` of 11, one sample
+before the window start, when its estimated timing lies just before that lag.
+Its first chunk then reads from burst sample 0, which still holds the 11
+samples that the filter and interpolator need before the first symbol.
 
 Timing loop
 ~~~~~~~~~~~

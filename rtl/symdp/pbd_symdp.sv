@@ -115,6 +115,7 @@ module pbd_symdp
   /* verilator lint_on UNUSEDSIGNAL */
   burst_start_t start_r;
   burst_progress_t progress_r;
+  logic [16:0] history_start;
   logic [15:0] history_r;
   logic [15:0] first_word_r;
   logic signed [16:0] phase_offset_r;
@@ -408,6 +409,10 @@ module pbd_symdp
     end
   end
 
+  // Find the first sample of the filter history
+  assign history_start = {1'b0, start_r.start_sample} + {progress_r.next_symbol, 1'b0}
+      - 17'(HISTORY_MARGIN);
+
   // Capture the burst state and set up the chunk
   always_ff @(posedge i_clk) begin
     if (dispatch) begin
@@ -432,9 +437,11 @@ module pbd_symdp
       end
     end
 
-    // First word of the filter history and the nominal position
+    // First word of the filter history and the nominal position. A burst found at the first lag
+    // can start up to one sample before the window, so its history is cut at the first stored
+    // sample, which still holds the 11 samples that the filter and interpolator need.
     if (state_r == CHUNK_WORD) begin
-      history_r <= start_r.start_sample - 16'(HISTORY_MARGIN) + (progress_r.next_symbol << 1);
+      history_r <= history_start[16] ? '0 : history_start[15:0];
       position_r <= {start_r.start_sample, start_r.timing_fraction, 8'd0}
           + {progress_r.next_symbol[14:0], 17'd0};
     end

@@ -23,6 +23,7 @@ CASES = [
     dict(uw=64, pitch=256, pilots=15, data=768, esn0=15.0, freq=0.015, seed=18),
     dict(uw=64, pitch=128, pilots=4, data=600, esn0=18.0, freq=0.01, seed=19, apsk=True),
     dict(uw=32, pitch=200, pilots=2, data=400, esn0=22.0, freq=-0.02, seed=20, apsk=True, residual=4e-4),
+    dict(uw=64, pitch=64, pilots=4, data=200, esn0=15.0, freq=0.025, seed=21, lag=-65, tau=0.9),
 ]
 
 GAMMA = 2.75
@@ -64,8 +65,11 @@ def make_burst(case, uw_table, taps, index):
 
     # Place the burst in its window
     lag = int(rng.integers(-64, 65))
-    start_sample = S0 + lag
     tau = float(rng.uniform(0.0, 1.0))
+    # Take a fixed place where the case gives one, such as a start just before the first lag
+    lag = case.get("lag", lag)
+    tau = case.get("tau", tau)
+    start_sample = S0 + lag
     sample_count = S0 + 2 * (total - 1) + 2 * 32 + 12 + 1
     amplitude = 400.0
     freq_sample = case["freq"] / 2.0

@@ -10,7 +10,7 @@ module pbd_symdp_tb;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 10;
+  localparam int CASES = 11;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
