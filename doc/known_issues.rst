@@ -28,11 +28,6 @@ Failing tests
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
-   * - ``dv/top`` ``uw_window_edges``
-     - A burst that arrives exactly 32 symbols early (timing -64 samples, the first lag of the
-       window) stops the instance: no burst of any carrier is reported after the rate-change
-       acknowledgements, and the watchdog ends the run. The same plan at -63.5 and -63 samples,
-       and at +64, passes.
    * - ``dv/top`` ``apsk_operating_points``
      - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
        fail after 10 iterations. The floating-point chain failed none of 100 packets at that
