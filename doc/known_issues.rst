@@ -30,11 +30,20 @@ Failing tests
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
    * - ``dv/top`` ``apsk_operating_points``
      - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
-       fail after 10 iterations. The floating-point chain failed none of 100 packets at that
-       point. The same burst with the default ratio and labels fails as well, so the programmed
-       tables are not the cause. The other seven bursts decode with programmed tables. In a
-       probe of 16 more such bursts at 15.5 dB with frequency offsets up to 2% of the symbol
-       rate, one failed, and none of 8 failed without a frequency offset.
+       fail after 10 iterations. The expected outcome comes from the model's receiver, which
+       derotates with the true phase. The tracked symbols of this burst match those of a
+       floating-point pilot-aided receiver (UW and 4-symbol pilot blocks, linear
+       interpolation), and both are about 0.7 dB worse in error vector magnitude than the
+       true-phase symbols. Both still decode with py3gpp's belief-propagation decoder but fail
+       in the engine's fixed-point model (normalized min-sum with factor 0.75, 10 iterations),
+       which needs 9 iterations even for the true-phase symbols. The testbench's model of the
+       decision-directed loop left the error vector magnitude unchanged with ``DD_GAIN`` at
+       32, 64, 128 and 255. These figures come from a one-off comparison that no make target
+       repeats. The burst fails with the default ratio and labels as well, and one of 16 probe
+       bursts at 15.5 dB with frequency offsets up to 2% failed. A fix needs a redesign, either
+       a feed-forward phase refinement over each held pilot period or another normalization
+       factor in the engine (0.875 decodes this burst), to be checked against the loss targets
+       first.
    * - ``dv/top`` ``neighbour_tail_empty_slot``
      - An empty slot whose window holds the tail of a 16 dB burst that ended 20 symbols before
        its start is detected near lag -64 (CRC fail) instead of reporting no-detect, on both
@@ -147,6 +156,10 @@ Weaknesses
      - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
        estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
        ``idle_latency_slowest``, ``make long``).
+   * - Tracking
+     - The 16APSK decision-directed loop restarts every pilot period and applies an update 32
+       symbols after its symbol, so at a pitch of 64 it corrects only the second half of each
+       period and leaves the pilot estimation error in place.
    * - Coarse estimator
      - The gain can be up to about 5% high because the interpolation loses amplitude between
        samples.
@@ -165,6 +178,10 @@ Weaknesses
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Tests
      - Every simulation starts from one fixed random initial state (seed 7).
+   * - Tests
+     - The model's floating-point receiver and packet error counts use the true phase and
+       frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
+       loss decides whether a top-level case passes.
    * - Tests
      - ``context_reuse`` allows ±3 dB on the Es/N0 report instead of ±1.5 dB, because its
        160-symbol bursts read up to 2.2 dB low (see ``long_then_short``). The model does not
