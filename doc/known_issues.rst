@@ -36,7 +36,9 @@ Failing tests
        interpolation), and both are about 0.7 dB worse in error vector magnitude than the
        true-phase symbols. Both still decode with py3gpp's belief-propagation decoder but fail
        in the engine's fixed-point model (normalized min-sum with factor 0.75, 10 iterations),
-       which needs 9 iterations even for the true-phase symbols. The testbench's model of the
+       which needs 9 iterations even for the true-phase symbols. The demapper's LLRs of this
+       burst agree with a floating-point max-log demapper on the same symbols to 0.3 LLR units
+       rms, so the demapper and its scale are not the cause. The testbench's model of the
        decision-directed loop left the error vector magnitude unchanged with ``DD_GAIN`` at
        32, 64, 128 and 255. These figures come from a one-off comparison that no make target
        repeats. The burst fails with the default ratio and labels as well, and one of 16 probe
