@@ -378,7 +378,7 @@ where it was.
      - Descriptor index (the ring index the descriptor was read from)
    * - 12
      - 2
-     - Es/N0 in dB, signed Q8.8
+     - Es/N0 in dB, signed Q8.8 (see below)
    * - 14
      - 2
      - UW metric, peak over noise, unsigned Q8.8
@@ -400,7 +400,19 @@ where it was.
      - Zero
 
 Bytes 12 to 27 are meaningful only for bursts that were detected (status 0 or 1, and 4 when
-the overrun happened after detection). Other reports hold zero there.
+the overrun happened after detection). Other reports hold zero there. An overrun burst
+reports Es/N0 as zero, because its estimate needs a decoder result.
+
+The Es/N0 of a decoded burst whose codeword converged is decoder-aided: the correlation of
+the data symbols is corrected with every channel LLR whose sign disagrees with the decoded
+codeword, so that it is close to a data-aided estimate over all data symbols. Where the
+codeword did not converge, the field holds the blind estimate over the data symbols with a
+decision-directed bias table. The accuracy target (within ±0.5 dB from 0 to 15 dB for bursts
+of 1,000 data symbols or more) applies to converged bursts, for two statistics at each integer
+Es/N0: the mean error within ±0.5 dB, and the 95th percentile of the absolute error at most
+0.5 dB. It is measured at code rate 1/5, for QPSK over the whole range and for 8PSK and
+16APSK from the lowest integer Es/N0 at which that rate decodes. The 16APSK figure assumes a
+ring ratio of 2.85 and the default labels.
 
 .. list-table::
    :header-rows: 1

@@ -28,7 +28,8 @@ its first chunk (about 220 cycles), and keeps them in the context.
 Only data symbols produce LLR beats. Because a chunk always ends on a pilot symbol, the unit holds
 the latest data LLR beat back until the next symbol of the chunk is known, and sets ``chunk_last``
 and ``burst_last`` on the last data beat of the chunk. When the burst's last chunk has drained,
-the Es/N0 estimate is computed (12 cycles) and presented on ``o_esn0``.
+its Es/N0 sums are stored, and the estimate is presented on ``o_esn0`` after the engine that
+decodes the burst has reported its result (see Es/N0 estimate).
 
 Ports
 ~~~~~
@@ -42,6 +43,7 @@ Port               Direction  Description
 ``i_apsk_labels``  in         16APSK point of each bit value per rate index
 ``i_symbol_*``     in         ``symbol_beat_t`` stream from tracking (valid/ready)
 ``o_llr_*``        out        ``llr_beat_t`` stream to rate recovery (valid/ready)
+``i_decoded_*``    in         per engine, ``engine_result_t`` taken by the output unit
 ``o_esn0_*``       out        ``esn0_metrics_t`` per burst, Es/N0 in dB, signed Q8.8
 ``o_idle``         out        no chunk, LLR beat or estimate in flight
 =================  =========  ======================================================
@@ -96,49 +98,69 @@ max-log demapper using the same noise estimate to within 0.64 LLR units for all 
 Es/N0 estimate
 ~~~~~~~~~~~~~~
 
-The estimate is decision-directed over the data symbols. Each data symbol adds to three sums:
-the correlation with its decided point ``c = sqrt(2) Re(r conj(s))`` to ``C`` (32 bits), its
-power ``(I^2 + Q^2) >> 8`` to ``P`` (40 bits) and the decided point's energy ``|s|^2`` in Q.12 to
-``E`` (28 bits). For QPSK ``c = |I| + |Q|``, for 8PSK ``c = 2 max(a, b, c, d, -a, -b, -c, -d)``
-and ``|s|^2`` is 4096. For 16APSK the nearest point is the larger of the best inner and best outer
-metric, ``c`` is twice that metric plus its ring's ``K``, and ``|s|^2`` is ``(R R) >> 12`` of its
-ring. The measured ratio is ``C^2 / (512 P E / 4096 - C^2)``, which is exact for a noise-free
-burst of any constellation.
+The reported Es/N0 is decoder-aided. The demapper accumulates blind sums over the data
+symbols of a burst, and the LDPC engine that decodes the burst later tells it how far the
+channel LLRs disagree with the decoded codeword. The demapper then corrects its sums to the
+correlation with the transmitted symbols and converts the result to dB.
 
-The ratio is computed with 16-bit mantissas, a 256-entry log2 table and a multiplication by
-10 log10(2). The measured value in 1/16 dB steps then indexes a 512-entry correction table per
-modulation, which removes the decision-directed bias. The QPSK table is the exact inverse of the
-curve for an infinite burst. The 8PSK and 16APSK curves have no closed form, so their tables come
-from a seeded NumPy simulation (100,000 symbols a point). The 16APSK table is built for a ring
-ratio of 2.85, so at other ratios the low Es/N0 end is less accurate. All tables are written by
-``rtl/demap/pbd_demap_tables.py`` into ``pbd_demap_tables_pkg.sv`` (run it with a Python that has
-NumPy).
+Blind sums. Each data symbol adds to three sums: the correlation with its decided point
+``c = sqrt(2) Re(r conj(s))`` to ``C`` (32 bits), its power ``(I^2 + Q^2) >> 8`` to ``P`` (40
+bits) and the decided point's energy ``|s|^2`` in Q.12 to ``E`` (28 bits). For QPSK
+``c = |I| + |Q|``, for 8PSK ``c = 2 max(a, b, c, d, -a, -b, -c, -d)`` and ``|s|^2`` is 4096. For
+16APSK the nearest point is the larger of the best inner and best outer metric, ``c`` is twice
+that metric plus its ring's ``K``, and ``|s|^2`` is ``(R R) >> 12`` of its ring. When the
+burst's last chunk has drained, ``C``, ``P``, ``E``, the modulation and the burst's LLR
+``scale`` and ``shift`` are written to a 32-entry final-estimate memory indexed by ``ctx``.
 
-The requirement's ±0.5 dB is evaluated with two statistics at every integer Es/N0 from 0 to 15 dB,
-over bursts of 1,000 data symbols with gain errors up to ±10 %:
+Disagreement sum. Each engine keeps a copy of the channel LLR columns that it loads (50 x
+1152 bits, ``pbd_ram_sp``). After the last iteration it reads the hard decision ``x`` of every
+codeword column together with the stored column and adds, over all lanes and columns,
+``D = sum |L| for every position with (L < 0) != x``. Punctured, untransmitted and filler
+positions hold 0 or +31 and add nothing to a converged codeword. ``D`` (19 bits) travels with
+the engine result (``engine_result_t``).
+
+Correction. A bit metric ``M`` and its LLR are related by ``L = M scale / 2^shift``. For a bit
+whose channel decision was wrong, the correlation with the sent point is lower than that with
+the decided point by ``2 |M|`` (QPSK exactly, 8PSK and Gray-labelled 16APSK for an error to a
+neighbouring point). The corrected correlation is therefore
+
+``C' = max(C - D R(t) 2^(shift - m - 14), 1)``,
+
+where ``m`` is the leading one of ``scale`` and ``t`` the 8 bits below it, and ``R`` is the
+reciprocal table of the LLR scale. The measured ratio is ``C'^2 / (512 P E / 4096 - C'^2)``,
+computed with 16-bit mantissas, a 256-entry log2 table and a multiplication by 10 log10(2), as
+``m_dB``. The index ``16 (m_dB + 8)``, limited to 0 to 511, reads a 512-entry decoder-aided table
+per modulation. The QPSK table is the identity, because the correction is exact there. The 8PSK
+and 16APSK tables remove the bias of multi-bit errors and ring changes and come from a seeded
+NumPy simulation (200,000 symbols a point) of exactly this correction with 6-bit saturation.
+The 16APSK table is built for a ring ratio of 2.85 and the default labels of :doc:`../interface`.
+
+If the engine reports that the codeword did not converge, ``D`` is not used, and the blind
+ratio ``C^2 / (512 P E / 4096 - C^2)`` indexes, at ``16 m_dB``, the decision-directed table of
+the modulation instead. That table is the exact inverse of the blind curve of an infinite QPSK
+burst, or a seeded simulation for 8PSK and 16APSK. The LLR scale of every burst comes from the
+unique word as described above, and nothing here changes it.
+
+An engine result must not arrive for a ``ctx`` before the burst's sums were written, which the
+decode order guarantees. The estimate takes about 20 cycles from the engine result and is
+presented on ``o_esn0``. The output unit waits for it before it retires a decoded burst.
+
+The moments of the saturated LLRs themselves, ``m = mean((1 - 2x) L)`` and ``q = mean(L^2)``
+with ``m^2 / (q - m^2)``, were rejected in the model. The LLRs saturate at ±31 from about
+2 dB for QPSK, so that form reads 0.6 dB high at 0 dB and more than 3 dB high from 6 dB on,
+and for 8PSK and 16APSK the spread between the bit positions' means never vanishes. The
+disagreement sum only uses the LLRs of wrong bits, which are small and rarely saturated.
+
+Accuracy. The requirement's ±0.5 dB is evaluated with two statistics at every integer Es/N0
+from 0 to 15 dB, over bursts of 1,000 data symbols with gain errors up to ±10 %:
 
 * the mean error must lie within ±0.5 dB, and
 * the 95th percentile of the absolute error must not exceed 0.5 dB.
 
-The table gives, for QPSK and 8PSK, the NumPy model of the fixed-point estimator over 200 bursts a
-point, and for 16APSK (ratio 2.85) the RTL over 40 bursts a point. The RTL reproduces the model on
-40 bursts a point for all three orders (tests ``esn0_sweep_*``). The mean meets the target
-everywhere. The 95th percentile misses it below about 5 dB for QPSK, 7 dB for 8PSK and 9 dB for
-16APSK, because a blind decision-directed estimate over 1,000 symbols is too noisy there.
-
-========  ==========  ==========  ==========  ==========  ==========  ==========
-Es/N0     QPSK mean   QPSK p95    8PSK mean   8PSK p95    16APSK      16APSK
-                                                          mean        p95
-========  ==========  ==========  ==========  ==========  ==========  ==========
-0 dB      -0.01       1.09        -0.06       1.52        0.27        1.50
-2 dB      -0.01       0.63        0.00        0.92        0.00        1.31
-4 dB      0.01        0.47        0.03        0.64        0.01        1.15
-6 dB      -0.01       0.30        -0.01       0.53        0.12        0.96
-8 dB      0.01        0.28        0.02        0.37        0.03        0.81
-10 dB     0.00        0.30        -0.02       0.38        -0.08       0.48
-12 dB     0.01        0.28        -0.01       0.33        0.01        0.46
-15 dB     0.00        0.28        -0.02       0.25        0.02        0.40
-========  ==========  ==========  ==========  ==========  ==========  ==========
+The estimate is meant for bursts whose codeword converges. The measurement conditions are code
+rate 1/5 (``K'`` close to ``Nd Qm / 5``) for every modulation, QPSK over 0 to 15 dB, and 8PSK
+and 16APSK from the lowest integer Es/N0 at which that rate decodes in the floating-point
+model. In the unit testbench every bit is decoded as sent, so ``D`` comes from the sent bits.
 
 Rate recovery
 -------------

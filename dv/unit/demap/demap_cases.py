@@ -14,8 +14,9 @@ KIND_UW, KIND_DATA, KIND_PILOT = 0, 1, 2
 
 
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
-APSK_RATIO = {3: 11674, 9: 10650}
+APSK_RATIO = {3: 11674, 7: 11674, 9: 10650}
 APSK_LABELS = {3: [12, 14, 15, 13, 4, 0, 8, 10, 2, 6, 7, 3, 11, 9, 1, 5],
+               7: [5, 14, 8, 11, 4, 15, 9, 10, 6, 13, 7, 12, 0, 3, 1, 2],
                9: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11]}
 
 
@@ -39,14 +40,17 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3):
     kinds = np.array(kinds)
     bits = rng.integers(0, 2, (len(kinds), 2))
     points = ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
+    sent = bits
     if modulation == 1:
         labels = rng.integers(0, 8, len(kinds))
         psk8 = np.exp(1j * np.pi / 4 * np.array(GRAY8)[labels])
         points = np.where(kinds == KIND_DATA, psk8, points)
+        sent = (labels[:, None] >> np.array([2, 1, 0])) & 1
     if modulation == 2:
         values = rng.integers(0, 16, len(kinds))
         apsk = apsk_points(APSK_RATIO[rate_index])[np.array(APSK_LABELS[rate_index])[values]]
         points = np.where(kinds == KIND_DATA, apsk, points)
+        sent = (values[:, None] >> np.array([3, 2, 1, 0])) & 1
     points[kinds == KIND_PILOT] = (1 + 1j) / np.sqrt(2)
     n0 = 10 ** (-esn0_db / 10)
     noise = np.sqrt(n0 / 2) * (rng.normal(size=len(kinds)) + 1j * rng.normal(size=len(kinds)))
@@ -59,7 +63,7 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3):
     while position < len(ends):
         position = min(len(ends), position + int(rng.integers(1, 4)))
         chunk_ends.append(ends[position - 1])
-    return kinds, i, q, chunk_ends
+    return kinds, i, q, chunk_ends, sent
 
 
 def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
@@ -90,7 +94,7 @@ def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
 REFERENCE_ERRORS = {0: [], 1: [], 2: []}
 
 
-def write_case(folder, name, plan, rng, data_symbols=1000):
+def write_case(folder, name, plan, rng, data_symbols=1000, converged=True):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate."""
     stimulus = []
     llr_lines = []
@@ -104,12 +108,12 @@ def write_case(folder, name, plan, rng, data_symbols=1000):
         for ctx, esn0_db, modulation, *rest in group:
             rate_index = rest[0] if rest else 3
             gain = float(rng.uniform(0.9, 1.1))
-            kinds, i, q, chunk_ends = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index)
+            kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index)
             stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH}")
             model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index])
             bursts.append(dict(ctx=ctx, db=esn0_db, kinds=kinds, i=i, q=q, ends=chunk_ends,
                                model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
-                               rate_index=rate_index))
+                               rate_index=rate_index, sent=sent, disagreement=0))
         active = list(bursts)
         while active:
             for burst in list(active):
@@ -129,6 +133,9 @@ def write_case(folder, name, plan, rng, data_symbols=1000):
                                                model.uw_error, model.uw_count)
                         REFERENCE_ERRORS[model.modulation] += [abs(a - b) for a, b in zip(llrs, reference)]
                     if llrs is not None:
+                        for value, bit in zip(llrs, burst["sent"][index]):
+                            if (value < 0) != bool(bit):
+                                burst["disagreement"] += abs(value)
                         if pending is not None:
                             llr_lines.append(f"L {burst['ctx']} {pending} 0 0")
                         pending = " ".join(str(v) for v in llrs + [0] * (4 - len(llrs)))
@@ -137,7 +144,9 @@ def write_case(folder, name, plan, rng, data_symbols=1000):
                 burst["chunk"] += 1
                 if burst["chunk"] == len(burst["ends"]):
                     active.remove(burst)
-                    value = burst["model"].esn0()
+                    # Decoder result: every bit decoded as sent, with alternating engines
+                    stimulus.append(f"D {burst['ctx']} {burst['disagreement']} {int(converged)}")
+                    value = burst["model"].aided_esn0(burst["disagreement"], converged)
                     tolerance = 2 if burst["qm"] == 2 else 51
                     esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
                     errors.append((burst["db"], value / 256 - burst["db"]))
@@ -167,12 +176,14 @@ def main():
             failed = True
     if failed:
         sys.exit("fixed-point model disagrees with the floating-point max-log reference")
+    write_case(folder, "blind_fallback", [[(4, 3.0, 0), (5, 9.0, 1)], [(6, 12.0, 2, 7)]], rng,
+               converged=False)
     for modulation, name in ((0, "esn0_sweep"), (1, "esn0_sweep_8psk"), (2, "esn0_sweep_16apsk")):
         sweep = []
         for step in range(16):
             for pair in range(20):
-                sweep.append([(2 * pair % 32, float(step), modulation),
-                              ((2 * pair + 1) % 32, float(step), modulation)])
+                sweep.append([(2 * pair % 32, float(step), modulation, 7),
+                              ((2 * pair + 1) % 32, float(step), modulation, 7)])
         errors = write_case(folder, name, sweep, rng)
         print(f"{name}: model Es/N0 error (dB): point, mean, 95th percentile of |error|")
         for step in range(16):

@@ -1,5 +1,6 @@
 """Fixed-point model of the demapper and Es/N0 estimator, written from the unit specification."""
 
+import functools
 import math
 
 import numpy as np
@@ -156,7 +157,25 @@ def apsk_metrics(i, q, shape, labels):
     return result, correlation, energy
 
 
-def esn0_q88(correlation, power, energy, table=None):
+AIDED_OFFSET = 8 << 30
+
+
+@functools.lru_cache(maxsize=None)
+def aided_table(modulation):
+    """Decoder-aided correction tables, read from the generated package so that the model and
+    the design share one source."""
+    import re
+    from pathlib import Path
+    name = ["qpsk_aided_esn0", "psk8_aided_esn0", "apsk16_aided_esn0"][modulation]
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "demap" / "pbd_demap_tables_pkg.sv").read_text()
+    body = text.split(f"{name}(")[1].split("endfunction")[0]
+    values = [0] * 512
+    for index, sign, value in re.findall(r"9'd(\d+): return (-?)16'sd(\d+);", body):
+        values[int(index)] = -int(value) if sign else int(value)
+    return values
+
+
+def esn0_q88(correlation, power, energy, table=None, aided=False):
     msb_c = max(correlation.bit_length() - 1, 0)
     msb_p = max(power.bit_length() - 1, 0)
     msb_n = max(energy.bit_length() - 1, 0)
@@ -171,7 +190,7 @@ def esn0_q88(correlation, power, energy, table=None):
         aligned = x >> offset
     noise = y - aligned if y > aligned else 1
     ratio = log2_fixed(x) - log2_fixed(noise) - offset * 65536
-    decibel = ratio * DB_PER_OCTAVE
+    decibel = ratio * DB_PER_OCTAVE + (AIDED_OFFSET if aided else 0)
     index = 0 if decibel < 0 else min(511, decibel >> 26)
     return (table or QPSK_TABLE)[index]
 
@@ -216,3 +235,17 @@ class Burst:
     def esn0(self):
         table = [QPSK_TABLE, PSK8_TABLE, APSK16_TABLE][self.modulation]
         return esn0_q88(self.correlation, self.power, self.count, table)
+
+    def aided_esn0(self, disagreement, converged=True):
+        """Final estimate after decoding: the correlation less twice the metric of every
+        channel LLR whose sign disagrees with the decoded bit."""
+        if not converged:
+            return self.esn0()
+        scale, shift = self.scale
+        msb = scale.bit_length() - 1
+        mantissa = ((scale >> (msb - 8)) if msb >= 8 else (scale << (8 - msb))) & 0xFF
+        product = disagreement * reciprocal(mantissa)
+        amount = shift - msb - 14
+        delta = (product << amount) if amount >= 0 else (product >> -amount)
+        correlation = max(self.correlation - delta, 1)
+        return esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
