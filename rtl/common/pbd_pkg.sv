@@ -71,6 +71,9 @@ package pbd_pkg;
   localparam int COLUMN_W = 6;
   localparam int ROWS_W = 6;
   localparam int LLR_WORD_W = LANES * LLR_W;
+
+  // Sum of channel LLR magnitudes that disagree with the decoded codeword
+  localparam int DISAGREEMENT_W = 19;
   localparam int MAX_ITERATIONS = 10;
   localparam int ITER_W = 4;
   localparam int CRC_W = 24;
@@ -320,6 +323,7 @@ package pbd_pkg;
     paybuf_t payload_buffer;
     logic [ITER_W-1:0] iterations;
     logic converged;
+    logic [DISAGREEMENT_W-1:0] disagreement;
   } engine_result_t;
 
   // Configuration from the register file

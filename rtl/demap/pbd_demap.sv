@@ -6,25 +6,27 @@ module pbd_demap
 #(
     parameter int CONTEXTS = NUM_CONTEXTS
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_burst_valid,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_burst_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the modulation, code rate and unique-word length of a burst are used
-    input  burst_t                                i_burst,
+    input  burst_t                                 i_burst,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [APSK_TABLES-1:0][15:0] i_apsk_ratio,
-    input  logic          [APSK_TABLES-1:0][63:0] i_apsk_labels,
-    input  logic                                  i_symbol_valid,
-    output logic                                  o_symbol_ready,
-    input  symbol_beat_t                          i_symbol,
-    output logic                                  o_llr_valid,
-    input  logic                                  i_llr_ready,
-    output llr_beat_t                             o_llr,
-    output logic                                  o_esn0_valid,
-    input  logic                                  i_esn0_ready,
-    output esn0_metrics_t                         o_esn0,
-    output logic                                  o_idle
+    input  logic           [APSK_TABLES-1:0][15:0] i_apsk_ratio,
+    input  logic           [APSK_TABLES-1:0][63:0] i_apsk_labels,
+    input  logic                                   i_symbol_valid,
+    output logic                                   o_symbol_ready,
+    input  symbol_beat_t                           i_symbol,
+    output logic                                   o_llr_valid,
+    input  logic                                   i_llr_ready,
+    output llr_beat_t                              o_llr,
+    input  logic                                   i_decoded_valid[NUM_ENGINES],
+    input  engine_result_t                         i_decoded      [NUM_ENGINES],
+    output logic                                   o_esn0_valid,
+    input  logic                                   i_esn0_ready,
+    output esn0_metrics_t                          o_esn0,
+    output logic                                   o_idle
 );
 
   localparam int FIFO_DEPTH = 32;
@@ -97,6 +99,7 @@ module pbd_demap
 
   logic esn0_push;
   logic esn0_ready;
+  logic final_idle;
   esn0_sums_t esn0_sums;
 
   // Note each accepted burst's modulation
@@ -385,27 +388,35 @@ module pbd_demap
   assign o_llr_valid = out_valid_r && i_rst_n;
   assign o_llr = out_r;
 
-  // Estimate Es/N0 once the burst's last chunk has drained
+  // Store the Es/N0 sums once the burst's last chunk has drained
   always_comb begin
     esn0_sums.ctx = ctx_r;
     esn0_sums.modulation = modulation_r;
+    esn0_sums.aided = 1'b0;
+    esn0_sums.scale = context_r.scale;
+    esn0_sums.shift = context_r.shift;
     esn0_sums.correlation = context_r.correlation;
     esn0_sums.power = context_r.power;
     esn0_sums.energy = context_r.energy;
   end
 
-  pbd_demap_esn0 u_esn0 (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (esn0_push),
-      .o_ready     (esn0_ready),
-      .i_sums      (esn0_sums),
-      .o_esn0_valid(o_esn0_valid),
-      .i_esn0_ready(i_esn0_ready),
-      .o_esn0      (o_esn0)
+  pbd_demap_final #(
+      .CONTEXTS(CONTEXTS)
+  ) u_final (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sums_valid   (esn0_push),
+      .o_sums_ready   (esn0_ready),
+      .i_sums         (esn0_sums),
+      .i_decoded_valid(i_decoded_valid),
+      .i_decoded      (i_decoded),
+      .o_esn0_valid   (o_esn0_valid),
+      .i_esn0_ready   (i_esn0_ready),
+      .o_esn0         (o_esn0),
+      .o_idle         (final_idle)
   );
 
-  assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && esn0_ready;
+  assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && final_idle;
 
 `ifndef SYNTHESIS
   a_fifo_room :

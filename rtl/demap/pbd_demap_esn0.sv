@@ -15,11 +15,12 @@ module pbd_demap_esn0
     output esn0_metrics_t o_esn0
 );
 
-  localparam int STEPS = 12;
+  localparam int STEPS = 13;
   localparam int WIDE_W = 34;
   localparam int LOG_W = 24;
   localparam int EXPONENT_W = 8;
   localparam int DB_PER_OCTAVE = 49321;
+  localparam logic signed [LOG_W+16:0] AIDED_OFFSET = (LOG_W + 17)'(8) <<< 30;
 
   logic [STEPS-1:0] step_r;
   logic busy_r;
@@ -43,7 +44,7 @@ module pbd_demap_esn0
   logic signed [LOG_W-1:0] log_x_r;
   logic signed [LOG_W-1:0] log_noise_r;
   logic signed [LOG_W-1:0] log_ratio_r;
-  logic signed [LOG_W+16:0] decibel_r[2];
+  logic signed [LOG_W+16:0] decibel_r[3];
   logic [8:0] index_r;
 
   // Leading one and log2 of a wide value
@@ -129,16 +130,26 @@ module pbd_demap_esn0
     decibel_r[1] <= decibel_r[0];
   end
 
-  // Remove the decision-directed bias
+  // Move a decoder-aided value onto its table, which starts at -8 dB
   always_ff @(posedge i_clk) begin
-    if (decibel_r[1] < 0) index_r <= '0;
-    else if (decibel_r[1][LOG_W+16:35] != '0) index_r <= '1;
-    else index_r <= decibel_r[1][34:26];
+    decibel_r[2] <= decibel_r[1] + (sums_r.aided ? AIDED_OFFSET : '0);
+  end
+
+  // Remove the bias of the estimate
+  always_ff @(posedge i_clk) begin
+    if (decibel_r[2] < 0) index_r <= '0;
+    else if (decibel_r[2][LOG_W+16:35] != '0) index_r <= '1;
+    else index_r <= decibel_r[2][34:26];
     if (step_r[STEPS-1]) begin
       esn0_r.ctx <= sums_r.ctx;
-      case (sums_r.modulation)
-        MOD_8PSK: esn0_r.esn0_db <= psk8_esn0(index_r);
-        MOD_16APSK: esn0_r.esn0_db <= apsk16_esn0(index_r);
+      case ({
+        sums_r.aided, sums_r.modulation
+      })
+        {1'b1, MOD_8PSK} : esn0_r.esn0_db <= psk8_aided_esn0(index_r);
+        {1'b1, MOD_16APSK} : esn0_r.esn0_db <= apsk16_aided_esn0(index_r);
+        {1'b1, MOD_QPSK} : esn0_r.esn0_db <= qpsk_aided_esn0(index_r);
+        {1'b0, MOD_8PSK} : esn0_r.esn0_db <= psk8_esn0(index_r);
+        {1'b0, MOD_16APSK} : esn0_r.esn0_db <= apsk16_esn0(index_r);
         default: esn0_r.esn0_db <= qpsk_esn0(index_r);
       endcase
     end

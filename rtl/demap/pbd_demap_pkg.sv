@@ -114,6 +114,9 @@ package pbd_demap_pkg;
   typedef struct packed {
     ctx_t ctx;
     modulation_e modulation;
+    logic aided;
+    logic [SCALE_W-1:0] scale;
+    logic [SHIFT_W-1:0] shift;
     logic [CORRELATION_W-1:0] correlation;
     logic [POWER_W-1:0] power;
     logic [ENERGY_SUM_W-1:0] energy;

@@ -8,4 +8,5 @@ rtl/ldpc/pbd_ldpc_cnu.sv
 rtl/ldpc/pbd_ldpc_update.sv
 rtl/ldpc/pbd_ldpc_syndrome.sv
 rtl/ldpc/pbd_ldpc_decoder.sv
+rtl/ldpc/pbd_ldpc_esn0.sv
 rtl/ldpc/pbd_ldpc.sv

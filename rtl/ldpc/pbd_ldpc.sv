@@ -98,6 +98,13 @@ module pbd_ldpc
   logic result_valid_r;
   engine_result_t result_r;
 
+  // Es/N0 support
+  logic [COLUMN_W-1:0] hard_last_r;
+  logic hard_sent_r;
+  logic disagreement_done;
+  logic disagreement_done_r;
+  logic [DISAGREEMENT_W-1:0] disagreement;
+
   assign start = i_job_valid && o_job_ready;
   assign hard_accept = o_hard_valid && i_hard_ready;
 
@@ -121,7 +128,8 @@ module pbd_ldpc
         end
       end
       STATE_OUTPUT: begin
-        if (hard_accept && hard_r.last) begin
+        if ((hard_sent_r || (hard_accept && hard_r.last))
+            && (disagreement_done_r || disagreement_done)) begin
           state_nxt = STATE_RESULT;
         end
       end
@@ -263,10 +271,43 @@ module pbd_ldpc
     end
   end
 
-  // Read the information columns back while the FIFO has room
-  assign hard_request = (state_r == STATE_OUTPUT)
-                     && (hard_column_r < COLUMN_W'(BG2_INFO_COLUMNS))
-                     && (32'(fifo_count) + 32'(hard_in_flight_r) < HARD_FIFO_DEPTH);
+  // Read every column back, the information columns only while the FIFO has room
+  assign hard_request = (state_r == STATE_OUTPUT) && (hard_column_r <= hard_last_r)
+                     && ((hard_column_r >= COLUMN_W'(BG2_INFO_COLUMNS))
+                     || (32'(fifo_count) + 32'(hard_in_flight_r) < HARD_FIFO_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (start) hard_last_r <= COLUMN_W'(i_job.rows) + COLUMN_W'(BG2_INFO_COLUMNS - 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hard_sent_r <= 1'b0;
+      disagreement_done_r <= 1'b0;
+    end else if (start) begin
+      hard_sent_r <= 1'b0;
+      disagreement_done_r <= 1'b0;
+    end else begin
+      if (hard_accept && hard_r.last) hard_sent_r <= 1'b1;
+      if (disagreement_done) disagreement_done_r <= 1'b1;
+    end
+  end
+
+  pbd_ldpc_esn0 u_esn0 (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (start),
+      .i_lane_mask   (lane_mask_r),
+      .i_load_valid  (data_valid_r),
+      .i_load_column (data_column_r - COLUMN_W'(2)),
+      .i_load_data   (data_r),
+      .i_hard_valid  (decoder_hard_valid),
+      .i_hard_column (decoder_hard_column),
+      .i_hard_bits   (decoder_hard_bits),
+      .i_hard_last   (decoder_hard_column == hard_last_r),
+      .o_done        (disagreement_done),
+      .o_disagreement(disagreement)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,7 +329,7 @@ module pbd_ldpc
   ) u_hard_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(decoder_hard_valid),
+      .i_valid(decoder_hard_valid && (decoder_hard_column < COLUMN_W'(BG2_INFO_COLUMNS))),
       .o_ready(fifo_ready),
       .i_data ({decoder_hard_column, decoder_hard_bits}),
       .o_valid(fifo_valid),
@@ -336,6 +377,7 @@ module pbd_ldpc
       result_r.payload_buffer <= job_r.payload_buffer;
       result_r.iterations <= iterations_r;
       result_r.converged <= converged_r;
+      result_r.disagreement <= disagreement;
     end
   end
 
@@ -367,7 +409,8 @@ module pbd_ldpc
   ));
 
   a_fifo_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decoder_hard_valid |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decoder_hard_valid && (decoder_hard_column < COLUMN_W'(BG2_INFO_COLUMNS)) |-> fifo_ready);
 
   a_job_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,6 +69,7 @@ module pbd_output_order
   logic [NUM_CONTEXTS-1:0] done_r;
   logic [NUM_CONTEXTS-1:0] coarse_seen_r;
   logic [NUM_CONTEXTS-1:0] esn0_seen_r;
+  logic [NUM_CONTEXTS-1:0] esn0_awaited_r;
   burst_fields_t burst_read;
   coarse_fields_t coarse_read;
   logic [15:0] esn0_read;
@@ -185,13 +186,20 @@ module pbd_output_order
       done_r <= '0;
       coarse_seen_r <= '0;
       esn0_seen_r <= '0;
+      esn0_awaited_r <= '0;
     end else begin
       if (i_burst_valid) begin
         done_r[i_burst.ctx] <= 1'b0;
         coarse_seen_r[i_burst.ctx] <= 1'b0;
         esn0_seen_r[i_burst.ctx] <= 1'b0;
+        esn0_awaited_r[i_burst.ctx] <= 1'b0;
       end
       if (i_verdict_valid) done_r[i_verdict.ctx] <= 1'b1;
+      // A decoded burst's Es/N0 follows its engine result, so its report waits for it
+      if (i_verdict_valid && ((i_verdict.status == STATUS_CRC_PASS)
+          || (i_verdict.status == STATUS_CRC_FAIL))) begin
+        esn0_awaited_r[i_verdict.ctx] <= 1'b1;
+      end
       if (i_coarse_valid) coarse_seen_r[i_coarse.ctx] <= 1'b1;
       if (i_esn0_valid) esn0_seen_r[i_esn0.ctx] <= 1'b1;
     end
@@ -244,7 +252,8 @@ module pbd_output_order
         end else if (pop && !append) begin
           count_r[carrier] <= count_r[carrier] - 1'b1;
         end
-        ready_r[carrier]  <= (count_r[carrier] != '0) && done_r[head_r[carrier]];
+        ready_r[carrier] <= (count_r[carrier] != '0) && done_r[head_r[carrier]]
+            && (!esn0_awaited_r[head_r[carrier]] || esn0_seen_r[head_r[carrier]]);
         popped_r[carrier] <= pop;
       end
       if (take_retire) begin

@@ -197,6 +197,7 @@ module pbd_top
   logic ldpc_result_valid[NUM_ENGINES];
   logic out_result_ready[NUM_ENGINES];
   engine_result_t ldpc_result[NUM_ENGINES];
+  logic ldpc_result_taken[NUM_ENGINES];
   logic out_paybuf_release_valid;
   paybuf_t out_paybuf_release;
 
@@ -457,24 +458,30 @@ module pbd_top
       .o_idle        (unit_idle[6])
   );
 
-  // Es/N0 estimator and demapper
+  // Es/N0 estimator and demapper, which sees every engine result the output unit takes
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_result_taken
+    assign ldpc_result_taken[engine] = ldpc_result_valid[engine] && out_result_ready[engine];
+  end
+
   pbd_demap u_demap (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_burst_valid (tp_burst_valid),
-      .i_burst       (tp_burst),
-      .i_apsk_ratio  (config_r.apsk_ratio),
-      .i_apsk_labels (config_r.apsk_labels),
-      .i_symbol_valid(track_symbol_valid),
-      .o_symbol_ready(demap_symbol_ready),
-      .i_symbol      (track_symbol),
-      .o_llr_valid   (demap_llr_valid),
-      .i_llr_ready   (rr_llr_ready),
-      .o_llr         (demap_llr),
-      .o_esn0_valid  (demap_esn0_valid),
-      .i_esn0_ready  (out_esn0_ready),
-      .o_esn0        (demap_esn0),
-      .o_idle        (unit_idle[7])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_burst_valid  (tp_burst_valid),
+      .i_burst        (tp_burst),
+      .i_apsk_ratio   (config_r.apsk_ratio),
+      .i_apsk_labels  (config_r.apsk_labels),
+      .i_symbol_valid (track_symbol_valid),
+      .o_symbol_ready (demap_symbol_ready),
+      .i_symbol       (track_symbol),
+      .o_llr_valid    (demap_llr_valid),
+      .i_llr_ready    (rr_llr_ready),
+      .o_llr          (demap_llr),
+      .i_decoded_valid(ldpc_result_taken),
+      .i_decoded      (ldpc_result),
+      .o_esn0_valid   (demap_esn0_valid),
+      .i_esn0_ready   (out_esn0_ready),
+      .o_esn0         (demap_esn0),
+      .o_idle         (unit_idle[7])
   );
 
   // Rate recovery and LLR buffers

@@ -20,28 +20,32 @@ module pbd_demap_tb;
   logic llr_valid;
   logic llr_ready;
   llr_beat_t llr;
+  logic decoded_valid[NUM_ENGINES];
+  engine_result_t decoded[NUM_ENGINES];
   logic esn0_valid;
   logic esn0_ready;
   esn0_metrics_t esn0;
   logic idle;
 
   pbd_demap dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_burst_valid (burst_valid),
-      .i_burst       (burst),
-      .i_apsk_ratio  (apsk_ratio),
-      .i_apsk_labels (apsk_labels),
-      .i_symbol_valid(symbol_valid),
-      .o_symbol_ready(symbol_ready),
-      .i_symbol      (symbol),
-      .o_llr_valid   (llr_valid),
-      .i_llr_ready   (llr_ready),
-      .o_llr         (llr),
-      .o_esn0_valid  (esn0_valid),
-      .i_esn0_ready  (esn0_ready),
-      .o_esn0        (esn0),
-      .o_idle        (idle)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_burst_valid  (burst_valid),
+      .i_burst        (burst),
+      .i_apsk_ratio   (apsk_ratio),
+      .i_apsk_labels  (apsk_labels),
+      .i_symbol_valid (symbol_valid),
+      .o_symbol_ready (symbol_ready),
+      .i_symbol       (symbol),
+      .o_llr_valid    (llr_valid),
+      .i_llr_ready    (llr_ready),
+      .o_llr          (llr),
+      .i_decoded_valid(decoded_valid),
+      .i_decoded      (decoded),
+      .o_esn0_valid   (esn0_valid),
+      .i_esn0_ready   (esn0_ready),
+      .o_esn0         (esn0),
+      .o_idle         (idle)
   );
 
   always #1 clk = ~clk;
@@ -52,6 +56,7 @@ module pbd_demap_tb;
   int out_stall_percent = 0;
   int reset_at = -1;
   bit accuracy = 1'b0;
+  int accuracy_from = 0;
   int errors = 0;
   int cycle = 0;
   int symbols_sent = 0;
@@ -63,6 +68,8 @@ module pbd_demap_tb;
   bit checking = 1'b0;
 
   int llr_fd;
+  int decoded_count = 0;
+  bit burst_drained[NUM_CONTEXTS];
   int esn0_fd;
   real error_sum[POINTS];
   real error_list[POINTS][$];
@@ -131,6 +138,7 @@ module pbd_demap_tb;
       end
       llr_checked++;
       last_cycle <= cycle;
+      if (llr.burst_last) burst_drained[llr.ctx] = 1'b1;
     end
   end
 
@@ -165,6 +173,7 @@ module pbd_demap_tb;
   end
 
   task automatic apply_reset();
+    foreach (burst_drained[c]) burst_drained[c] = 1'b0;
     rst_n = 1'b0;
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
@@ -220,6 +229,27 @@ module pbd_demap_tb;
         burst_valid = 1'b1;
         @(negedge clk);
         burst_valid = 1'b0;
+      end else if (command == "D") begin
+        int wait_cycles;
+        engine_result_t result;
+        for (int f = 0; f < 3; f++) void'($fscanf(fd, " %d", fields[f]));
+        // Give the result only after the burst's last LLR left, as a decoder would
+        wait_cycles = 0;
+        while (!burst_drained[fields[0]] && wait_cycles < 100000) begin
+          @(negedge clk);
+          wait_cycles++;
+        end
+        repeat (40) @(negedge clk);
+        burst_drained[fields[0]] = 1'b0;
+        result = '0;
+        result.ctx = ctx_t'(fields[0]);
+        result.disagreement = DISAGREEMENT_W'(fields[1]);
+        result.converged = fields[2][0];
+        decoded[decoded_count%NUM_ENGINES] = result;
+        decoded_valid[decoded_count%NUM_ENGINES] = 1'b1;
+        @(negedge clk);
+        decoded_valid[decoded_count%NUM_ENGINES] = 1'b0;
+        decoded_count++;
       end else if (command == "S") begin
         for (int f = 0; f < 6; f++) void'($fscanf(fd, " %d", fields[f]));
         beat = '0;
@@ -273,7 +303,7 @@ module pbd_demap_tb;
       int  count;
       count = error_list[point].size();
       if (count == 0) begin
-        if (accuracy) fail($sformatf("no bursts at %0d dB", point));
+        if (accuracy && point >= accuracy_from) fail($sformatf("no bursts at %0d dB", point));
         continue;
       end
       foreach (error_list[point][k])
@@ -281,16 +311,24 @@ module pbd_demap_tb;
       magnitudes.sort();
       mean = error_sum[point] / count;
       p95  = magnitudes[(95*count+99)/100-1];
-      $display("  %2d dB  %0d bursts  mean %.3f  p95 %.3f", point, count, mean, p95);
-      if (accuracy && (mean > 0.5 || mean < -0.5)) fail($sformatf("mean error at %0d dB", point));
-      if (accuracy && p95 > 0.5) fail($sformatf("95th percentile of |error| at %0d dB", point));
+      $display(
+          "  %2d dB  %0d bursts  mean %.3f  p95 %.3f%s", point, count, mean, p95,
+          (accuracy && point < accuracy_from) ? "  (below the decoding threshold, not judged)" : "");
+      if (accuracy && point >= accuracy_from) begin
+        if (mean > 0.5 || mean < -0.5) fail($sformatf("mean error at %0d dB", point));
+        if (p95 > 0.5) fail($sformatf("95th percentile of |error| at %0d dB", point));
+      end
     end
   endtask
 
   initial begin
     bit interrupted;
-    burst_valid = 1'b0;
+    burst_valid  = 1'b0;
     symbol_valid = 1'b0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      decoded_valid[engine] = 1'b0;
+      decoded[engine] = '0;
+    end
     burst = '0;
     symbol = '0;
     apsk_ratio = '0;
@@ -301,6 +339,7 @@ module pbd_demap_tb;
     void'($value$plusargs("out_stall=%d", out_stall_percent));
     void'($value$plusargs("reset_at=%d", reset_at));
     accuracy = $test$plusargs("accuracy");
+    void'($value$plusargs("accuracy_from=%d", accuracy_from));
     $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
              out_stall_percent);
 

@@ -334,7 +334,7 @@ module pbd_output_tb;
     b_iterations[id] = $urandom_range(1, 10);
     b_converged[id] = ($urandom_range(0, 9) != 0);
     b_has_coarse[id] = ($urandom_range(0, 5) != 0);
-    b_has_esn0[id] = ($urandom_range(0, 5) != 0);
+    b_has_esn0[id] = (kind == KIND_DECODE) || ($urandom_range(0, 5) != 0);
     b_frequency[id] = $urandom;
     b_timing[id] = $urandom;
     b_uw[id] = 16'($urandom);

@@ -1,0 +1,190 @@
+// Decoder-aided Es/N0 correction
+
+module pbd_demap_final
+  import pbd_pkg::*;
+  import pbd_demap_pkg::*;
+  import pbd_demap_tables_pkg::*;
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS
+) (
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_sums_valid,
+    output logic           o_sums_ready,
+    input  esn0_sums_t     i_sums,
+    input  logic           i_decoded_valid[NUM_ENGINES],
+    input  engine_result_t i_decoded      [NUM_ENGINES],
+    output logic           o_esn0_valid,
+    input  logic           i_esn0_ready,
+    output esn0_metrics_t  o_esn0,
+    output logic           o_idle
+);
+
+  localparam int STEPS = 6;
+  localparam int PRODUCT_W = DISAGREEMENT_W + 16;
+  localparam int DELTA_W = 64;
+  localparam int AMOUNT_W = 8;
+  localparam int RAM_ADDR_W = $clog2(CONTEXTS);
+
+  logic held_valid_r[NUM_ENGINES];
+  engine_result_t held_r[NUM_ENGINES];
+  logic launch;
+  logic launch_engine;
+  logic busy_r;
+  logic [STEPS-1:0] step_r;
+  logic push_valid_r;
+  logic push_ready;
+
+  logic converged_r;
+  logic [DISAGREEMENT_W-1:0] disagreement_r;
+  esn0_sums_t record;
+  esn0_sums_t record_r;
+  logic [3:0] scale_msb_r;
+  logic [15:0] reciprocal_r;
+  logic signed [AMOUNT_W-1:0] amount_r;
+  logic [PRODUCT_W-1:0] product_r[2];
+  logic [DELTA_W-1:0] delta_r;
+  logic [CORRELATION_W:0] difference;
+  esn0_sums_t push_r;
+
+  // Leading one of the 16-bit scale
+  function automatic logic [3:0] scale_msb(input logic [SCALE_W-1:0] value);
+    logic [3:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < SCALE_W; bit_index++) begin
+      if (value[bit_index]) position = 4'(bit_index);
+    end
+    return position;
+  endfunction
+
+  // Store the blind sums of every finished burst
+  pbd_ram_1r1w #(
+      .DEPTH       (CONTEXTS),
+      .WIDTH       ($bits(esn0_sums_t)),
+      .READ_LATENCY(1)
+  ) u_sums_ram (
+      .i_clk          (i_clk),
+      .i_write        (i_sums_valid && o_sums_ready),
+      .i_write_address(RAM_ADDR_W'(i_sums.ctx)),
+      .i_write_data   (i_sums),
+      .i_read         (launch),
+      .i_read_address (RAM_ADDR_W'(held_r[launch_engine].ctx)),
+      .o_read_data    (record)
+  );
+
+  assign o_sums_ready = i_rst_n;
+
+  // Hold one result per engine until the pipeline is free
+  assign launch_engine = !held_valid_r[0];
+  assign launch = !busy_r && (held_valid_r[0] || held_valid_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) held_valid_r[engine] <= 1'b0;
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (i_decoded_valid[engine]) held_valid_r[engine] <= 1'b1;
+        else if (launch && (32'(launch_engine) == engine)) held_valid_r[engine] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (i_decoded_valid[engine]) held_r[engine] <= i_decoded[engine];
+    end
+  end
+
+  // Sequence one correction at a time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      step_r <= '0;
+      push_valid_r <= 1'b0;
+    end else begin
+      step_r <= {step_r[STEPS-2:0], launch};
+      if (launch) busy_r <= 1'b1;
+      if (step_r[STEPS-1]) push_valid_r <= 1'b1;
+      else if (push_ready) push_valid_r <= 1'b0;
+      if (push_valid_r && push_ready) busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      converged_r <= held_r[launch_engine].converged;
+      disagreement_r <= held_r[launch_engine].disagreement;
+    end
+  end
+
+  // Find the reciprocal of the LLR scale
+  always_ff @(posedge i_clk) begin
+    if (step_r[0]) begin
+      record_r <= record;
+      scale_msb_r <= scale_msb(record.scale);
+    end
+    if (step_r[1]) begin
+      logic [SCALE_W+7:0] aligned;
+      aligned = {record_r.scale, 8'd0} >> scale_msb_r;
+      reciprocal_r <= reciprocal(aligned[7:0]);
+      amount_r <= AMOUNT_W'(record_r.shift) - AMOUNT_W'(scale_msb_r) - AMOUNT_W'(14);
+    end
+  end
+
+  // Convert the disagreement to correlation units, two register stages
+  always_ff @(posedge i_clk) begin
+    product_r[0] <= disagreement_r * reciprocal_r;
+    product_r[1] <= product_r[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[4]) begin
+      if (amount_r >= 0) delta_r <= DELTA_W'(product_r[1]) << amount_r;
+      else delta_r <= DELTA_W'(product_r[1]) >> (-amount_r);
+    end
+  end
+
+  // Correct the correlation, or keep the blind sums when the decode failed
+  assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
+
+  always_ff @(posedge i_clk) begin
+    if (step_r[5]) begin
+      push_r <= record_r;
+      push_r.aided <= converged_r;
+      if (converged_r) begin
+        if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
+            || (difference == '0)) begin
+          push_r.correlation <= CORRELATION_W'(1);
+        end else begin
+          push_r.correlation <= difference[CORRELATION_W-1:0];
+        end
+      end
+    end
+  end
+
+  pbd_demap_esn0 u_esn0 (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (push_valid_r),
+      .o_ready     (push_ready),
+      .i_sums      (push_r),
+      .o_esn0_valid(o_esn0_valid),
+      .i_esn0_ready(i_esn0_ready),
+      .o_esn0      (o_esn0)
+  );
+
+  assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid && push_ready;
+
+`ifndef SYNTHESIS
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_checks
+    a_held_not_lost :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_decoded_valid[engine] |-> !held_valid_r[engine]
+        || (launch && (32'(launch_engine) == engine)));
+  end
+
+  a_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !busy_r);
+`endif
+
+endmodule
