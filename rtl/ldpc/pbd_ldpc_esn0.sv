@@ -38,8 +38,10 @@ module pbd_ldpc_esn0
   logic [DISAGREEMENT_W-1:0] sum_r;
   logic done_r;
 
-  // Copy each loaded column, and read it back beside its hard decisions
-  assign ram_enable  = i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2)));
+  // Copy each loaded column, and read it back beside its hard decisions. The enable is gated
+  // with reset because the engine's control registers are random until the first reset edge.
+  assign ram_enable = i_rst_n
+      && (i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2))));
   assign ram_address = i_load_valid ? i_load_column : i_hard_column - COLUMN_W'(2);
 
   pbd_ram_sp #(
@@ -88,15 +90,13 @@ module pbd_ldpc_esn0
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       llr_t value;
+      logic [MAGNITUDE_W-1:0] magnitude;
       logic disagrees;
       value = ram_read_data[lane*LLR_W+:LLR_W];
+      magnitude = value[LLR_W-1] ? MAGNITUDE_W'(-value) : MAGNITUDE_W'(value);
       disagrees = i_lane_mask[lane] && !pending_punctured_r[READ_LATENCY-1]
           && (value[LLR_W-1] != pending_bits_r[READ_LATENCY-1][lane]);
-      if (disagrees) begin
-        tree_r[0][lane] <= TREE_W'(value[LLR_W-1] ? MAGNITUDE_W'(-value) : MAGNITUDE_W'(value));
-      end else begin
-        tree_r[0][lane] <= '0;
-      end
+      tree_r[0][lane] <= disagrees ? TREE_W'(magnitude) : '0;
     end
   end
 
@@ -148,6 +148,10 @@ module pbd_ldpc_esn0
 `ifndef SYNTHESIS
   a_no_load_during_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load_valid && i_hard_valid));
+
+  a_column_sum_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tree_valid_r[LEVELS] |-> 32'(tree_r[LEVELS][0]) <= LANES * LLR_MAX);
 
   a_load_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
