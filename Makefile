@@ -6,7 +6,7 @@ TOP_FILES := rtl/top/top.f
 export PYTHON
 export TMPDIR ?= /tmp
 
-.PHONY: check lint lint-verilator lint-slang elab test long mutants mutants-draw synth clean
+.PHONY: check lint lint-verilator lint-slang elab test long loss mutants mutants-draw synth clean
 
 check:
 	scripts/check.sh
@@ -35,6 +35,15 @@ test:
 # acquisition over 2,000 bursts and empty slots, Es/N0 sweep
 long:
 	TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top
+	$(PYTHON) scripts/esn0_stats.py $(BUILD_DIR)/tests/top/esn0_sweep_qpsk.log
+	$(PYTHON) scripts/esn0_stats.py --from-db 2 $(BUILD_DIR)/tests/top/esn0_sweep_8psk.log
+	$(PYTHON) scripts/esn0_stats.py --from-db 5 $(BUILD_DIR)/tests/top/esn0_sweep_16apsk.log
+
+# Implementation loss at 1% packet error rate against the floating-point model, outside CI
+# (LOSS_ARGS, for example --jobs 2 --packets 2000)
+LOSS_ARGS ?=
+loss:
+	$(PYTHON) scripts/loss.py $(LOSS_ARGS)
 
 mutants:
 	scripts/mutants.sh run

@@ -249,9 +249,13 @@ Long runs
      - 2,000 bursts and 2,000 empty slots at Es/N0 of -2.5 dB with a 128-symbol UW, timing
        uniform over ±31 symbols and frequency over ±2% of the symbol rate. At most 2 missed
        bursts and 2 false detections.
-   * - ``esn0_sweep_qpsk``
-     - 192 QPSK bursts of 1,000 data symbols from 0 to 15 dB. The log's ``STAT`` lines give
-       every reported Es/N0 against the true value for the statistic of the specification.
+   * - ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
+     - 192 bursts of 1,000 data symbols at code rate 1/5, 12 at each integer Es/N0 from 0 to
+       15 dB, with frequency, timing and phase drawn per burst. The log's ``STAT`` lines give
+       every reported Es/N0 against the true value. ``make long`` then runs
+       ``scripts/esn0_stats.py``, which prints the mean error and the 95th percentile of the
+       absolute error of the CRC-passing bursts at each point and fails on a miss from 0 dB
+       (QPSK), 2 dB (8PSK) or 5 dB (16APSK) on.
 
 In these runs the testbench counts missed bursts, false detections and values outside the
 bounds instead of failing on the first one, and compares the counts with the case's limits.
@@ -260,6 +264,19 @@ for a free burst context long enough to make a descriptor late.
 The floating-point reference for the implementation-loss target comes from
 ``python -m pbd_model.floatref``, which runs exact symbols with AWGN through the max-log
 demapper and py3gpp's layered decoder and prints the packet error rate at each Es/N0.
+
+``make loss`` measures the implementation loss outside CI with ``scripts/loss.py``. For each
+curve (QPSK rate 1/2 and 16APSK rate 3/4, payload 976 bits, that is 1,000 and 334 data
+symbols) and each Es/N0 point it writes a case of bursts on six carriers with frequency
+uniform over ±2% of the symbol rate, timing uniform over ±31 symbols and random phase, has
+the model build it, plays it through the top-level testbench and counts every burst without
+a CRC pass as a packet error. The floating-point model decodes the same number of packets at
+the same Es/N0 with py3gpp's decoder at 10 iterations. The 1% point of each curve is
+interpolated in the logarithm of the packet error rate between the two points that bracket
+it, and the loss is the difference. The full measurement uses 2,000 packets a point and
+steps of 0.2 dB (``--packets``, ``--qpsk-points``, ``--apsk-points``), which gives about 20
+errors at the 1% point and a 95% interval of about 0.6% to 1.5%. ``--jobs`` sets the number of
+simulations run side by side.
 
 Reference model
 ---------------

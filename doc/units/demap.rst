@@ -160,7 +160,13 @@ from 0 to 15 dB, over bursts of 1,000 data symbols with gain errors up to ±10 %
 The estimate is meant for bursts whose codeword converges. The measurement conditions are code
 rate 1/5 (``K'`` close to ``Nd Qm / 5``) for every modulation, QPSK over 0 to 15 dB, and 8PSK
 and 16APSK from the lowest integer Es/N0 at which that rate decodes in the floating-point
-model. In the unit testbench every bit is decoded as sent, so ``D`` comes from the sent bits.
+model, that is, with at most 1 failed packet in 100 (``python -m pbd_model.floatref``). That
+is 2 dB for 8PSK (3 failures at 1 dB, 0 at 2 dB) and 5 dB for 16APSK (7 at 4 dB, 0 at 5 dB),
+with 1,000 data symbols. In the unit testbench every bit is decoded as sent, so ``D`` comes
+from the sent bits.
+
+The correction adds the pass over all codeword columns to every decode: about 42 cycles for the
+extra columns and 12 for the lane tree at ``Zc = 192``, before the engine presents its result.
 
 Rate recovery
 -------------
@@ -289,8 +295,10 @@ Test                          Checks
 ``psk8_mixed``                8PSK and QPSK bursts interleaved
 ``apsk16_mixed``              16APSK with two rate-index tables, 8PSK and QPSK interleaved
 ``reset_mid_burst``           reset after 2,500 symbols, then the whole case again
+``blind_fallback``            bursts reported as not converged get the blind estimate
 ``esn0_sweep_*``              640 bursts for each order: RTL estimate equals the model
-``esn0_accuracy_*``           the two statistics above against truth (fail, see above)
+``esn0_accuracy_*``           the two statistics above against truth, from 2 dB (8PSK) and
+                              5 dB (16APSK) on
 ============================  ===============================================================
 
 Rate recovery (``dv/unit/raterec``). Codewords come from py3gpp's LDPC encoder (base graph 2) and
@@ -329,8 +337,12 @@ The ``bmc`` task (smtbmc with yices) checks them to a depth of 40 cycles in abou
 Limitations
 -----------
 
-* The Es/N0 95th percentile misses ±0.5 dB at low Es/N0 (see above).
-* The 16APSK correction table assumes a ring ratio of 2.85.
+* A burst whose codeword does not converge reports the blind estimate, whose 95th percentile
+  misses ±0.5 dB below about 6 dB (QPSK), 7 dB (8PSK) and 9 dB (16APSK). The unique word and
+  pilots are not used for a data-aided estimate of such bursts.
+* The 16APSK correction tables assume a ring ratio of 2.85 and the default labels.
+* Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
+  counted once with the sum. The measurement conditions have no repetition.
 * The UW symbols are not known to the demapper, so the LLR scale is decision-directed and is
   biased upward at low Es/N0. Min-sum decoding is insensitive to the scale, but saturation at ±31
   is reached earlier.
