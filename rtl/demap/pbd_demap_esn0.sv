@@ -26,7 +26,10 @@ module pbd_demap_esn0
   logic busy_r;
   logic esn0_valid_r;
   esn0_metrics_t esn0_r;
+  // The LLR scale fields were used by the correction before this stage
+  /* verilator lint_off UNUSEDSIGNAL */
   esn0_sums_t sums_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [5:0] msb_correlation_r;
   logic [5:0] msb_power_r;

@@ -124,9 +124,7 @@ module pbd_demap_final
       scale_msb_r <= scale_msb(record.scale);
     end
     if (step_r[1]) begin
-      logic [SCALE_W+7:0] aligned;
-      aligned = {record_r.scale, 8'd0} >> scale_msb_r;
-      reciprocal_r <= reciprocal(aligned[7:0]);
+      reciprocal_r <= reciprocal(8'({record_r.scale, 8'd0} >> scale_msb_r));
       amount_r <= AMOUNT_W'(record_r.shift) - AMOUNT_W'(scale_msb_r) - AMOUNT_W'(14);
     end
   end
