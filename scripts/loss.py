@@ -61,10 +61,10 @@ def build_simulator(out):
         sys.exit(f"loss: build failed, see {out / 'build.log'}")
 
 
-def simulate(out, name):
+def simulate(out, simulator, name):
     """Play one case and count its packet errors: every burst without a CRC pass is one."""
     log = out / f"{name}.log"
-    rc = run([str(out / "obj" / "sim"), "+verilator+rand+reset+2", "+verilator+seed+7", f"+case={name}",
+    rc = run([str(simulator), "+verilator+rand+reset+2", "+verilator+seed+7", f"+case={name}",
               f"+cases={out / 'cases'}"], log, cwd=out)
     text = log.read_text()
     statuses = [int(m.group(2)) for m in REPORT.finditer(text)]
@@ -97,12 +97,13 @@ def main(argv=None):
     parser.add_argument("--curve", action="append", choices=sorted(CURVES),
                         help="curve to run (repeat); both when omitted")
     parser.add_argument("--points", type=float, nargs="+", help="Es/N0 points in dB, the same for every curve")
-    parser.add_argument("--qpsk-points", type=float, nargs="+", default=[1.4 + 0.2 * k for k in range(6)])
-    parser.add_argument("--apsk-points", type=float, nargs="+", default=[7.6 + 0.2 * k for k in range(6)])
+    parser.add_argument("--qpsk-points", type=float, nargs="+", default=[2.4 + 0.2 * k for k in range(6)])
+    parser.add_argument("--apsk-points", type=float, nargs="+", default=[11.0 + 0.2 * k for k in range(6)])
     parser.add_argument("--packets", type=int, default=2000, help="packets a point, for each chain")
     parser.add_argument("--jobs", type=int, default=2, help="simulations run side by side")
     parser.add_argument("--seed", type=int, default=500)
     parser.add_argument("--out", default=str(ROOT / "build" / "loss"))
+    parser.add_argument("--simulator", help="top-level testbench already built from these sources")
     arguments = parser.parse_args(argv)
 
     out = Path(arguments.out)
@@ -123,11 +124,13 @@ def main(argv=None):
             "--cases", str(out / "defs"), "--out", str(out / "cases")] + [p[2] for p in plan],
            out / "model.log", cwd=ROOT / "dv" / "model") != 0:
         sys.exit(f"loss: the model failed, see {out / 'model.log'}")
-    build_simulator(out)
+    simulator = Path(arguments.simulator).resolve() if arguments.simulator else out / "obj" / "sim"
+    if not arguments.simulator:
+        build_simulator(out)
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(simulate, out, name): (curve, esn0_db) for curve, esn0_db, name, _ in plan}
+        futures = {pool.submit(simulate, out, simulator, name): (curve, esn0_db) for curve, esn0_db, name, _ in plan}
         for future in concurrent.futures.as_completed(futures):
             curve, esn0_db = futures[future]
             packets, errors = future.result()

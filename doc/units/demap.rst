@@ -165,6 +165,33 @@ is 2 dB for 8PSK (3 failures at 1 dB, 0 at 2 dB) and 5 dB for 16APSK (7 at 4 dB,
 with 1,000 data symbols. In the unit testbench every bit is decoded as sent, so ``D`` comes
 from the sent bits.
 
+The table gives the RTL's figures from ``make test`` (``esn0_accuracy_*`` in
+``dv/unit/demap``), 40 bursts a point with gain errors up to ±10 %, in dB. Figures marked (*)
+lie below the decoding threshold of rate 1/5 and are not judged. Every judged point meets both
+statistics.
+
+========  ==========  ==========  ==========  ==========  ==========  ==========
+Es/N0     QPSK mean   QPSK p95    8PSK mean   8PSK p95    16APSK      16APSK
+                                                          mean        p95
+========  ==========  ==========  ==========  ==========  ==========  ==========
+0 dB      -0.02       0.34        +0.04       0.47 (*)    -0.01       0.42 (*)
+1 dB      -0.00       0.34        -0.01       0.50 (*)    -0.06       0.54 (*)
+2 dB      +0.07       0.34        +0.05       0.35        -0.00       0.43 (*)
+3 dB      +0.02       0.41        -0.09       0.40        -0.03       0.38 (*)
+4 dB      +0.05       0.28        -0.03       0.35        -0.07       0.52 (*)
+5 dB      +0.00       0.34        -0.02       0.34        -0.04       0.48
+6 dB      -0.02       0.34        +0.03       0.27        -0.01       0.41
+7 dB      +0.06       0.28        +0.05       0.20        -0.03       0.30
+8 dB      +0.01       0.28        -0.02       0.29        -0.02       0.30
+9 dB      +0.01       0.28        -0.02       0.29        -0.05       0.35
+10 dB     -0.01       0.22        -0.01       0.28        -0.07       0.35
+11 dB     -0.03       0.41        +0.00       0.29        -0.02       0.46
+12 dB     +0.02       0.28        -0.04       0.28        -0.07       0.30
+13 dB     +0.03       0.22        +0.03       0.27        -0.03       0.23
+14 dB     -0.03       0.28        -0.03       0.22        -0.06       0.27
+15 dB     +0.03       0.22        -0.01       0.28        +0.01       0.35
+========  ==========  ==========  ==========  ==========  ==========  ==========
+
 The correction adds the pass over all codeword columns to every decode: about 42 cycles for the
 extra columns and 12 for the lane tree at ``Zc = 192``, before the engine presents its result.
 
