@@ -15,19 +15,23 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dv/unit/demap`` ``esn0_accuracy_qpsk``
-     - The 95th percentile of the Es/N0 error stays within 0.5 dB only from about 6 dB up (1.09 dB
-       at 0 dB), because a blind estimate over 1,000 symbols is too noisy at low Es/N0.
-   * - ``dv/unit/demap`` ``esn0_accuracy_8psk``
-     - As above, within 0.5 dB only from about 7 dB (1.52 dB at 0 dB).
-   * - ``dv/unit/demap`` ``esn0_accuracy_16apsk``
-     - As above, within 0.5 dB only from about 9 dB (1.50 dB at 0 dB).
    * - ``dv/unit/detect`` ``strong_tail``
      - An empty slot whose window holds the tail of a 20 dB burst that ended 20 symbols before
        the slot's nominal start is detected. The detector does not mask a previous burst's tail.
+   * - ``dv/top`` ``descriptor_rejections``
+     - A 274-symbol QPSK burst at 12 dB reports 10.47 dB, 0.03 dB below the testbench's
+       ±1.5 dB sanity bound. The decoder-aided estimate is lower than the blind one wherever a
+       channel decision was wrong, and the symbols of this burst reach the demapper about
+       1.5 dB worse than the channel, like the top-level sweeps below.
    * - ``dv/top`` ``long_then_short``
-     - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
-       sanity bound. The requirement covers bursts of 1,000 symbols or more only.
+     - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
+       136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
+       100 data symbols with 2-symbol pilot blocks every 50 symbols gives, in a NumPy model of an
+       ideal pilot-interpolating receiver, a mean of -0.5 dB (phase noise of the interpolated
+       pilot estimates) and a standard deviation of 0.7 dB at 14 dB, so one of ten bursts
+       outside ±1.5 dB is expected. The run reports 13.41, 14.41, 13.72, 13.03 and 12.09 dB for
+       the first five short bursts (mean -0.67 dB), in line with that. The requirement covers bursts of 1,000 symbols or more, and
+       the bound for short bursts needs to widen with the burst length.
 
 Long runs (``make long``)
 -------------------------
@@ -56,11 +60,33 @@ Targets not met or not yet measured
    * - Target
      - State
    * - Es/N0 within ±0.5 dB from 0 to 15 dB (bursts of 1,000 symbols or more)
-     - Missed below about 6 dB (QPSK) for the 95th-percentile statistic. A decoder-aided
-       re-estimate after LDPC is the planned second attempt.
+     - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
+       ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
+       5 dB, the lowest points at which that rate decodes.
+       Missed at the top level (``make long``, ``esn0_sweep_*``, 11 to 12 CRC-passing bursts a
+       point with frequency, timing and phase offsets): QPSK mean error -0.35 to -0.80 dB and
+       95th percentile 0.72 to 2.22 dB from 0 to 15 dB, 8PSK -0.31 to -0.66 dB and 0.65 to
+       1.83 dB from 2 to 15 dB, and 16APSK -0.33 to -0.52 dB and 0.57 to 1.28 dB from 5 to 15
+       dB. 185 of the 191 QPSK errors are negative, the largest
+       is +0.16 dB, and the same estimator is unbiased on ideal symbols, so the symbols reach
+       the demapper with a lower Es/N0 than the channel's, by a different amount per burst.
+       That loss comes from the synchronisation chain and is not found yet. A NumPy check rules
+       out the 17-tap matched filter (intersymbol interference -49 dB). Pilot phase
+       interpolation over 200 symbols with 4-symbol pilot blocks costs about 0.3 dB at 14 dB in
+       a model of an ideal receiver, which is part of the loss at high Es/N0 only.
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Not measured yet. The LDPC engine's fixed-point model decodes about as many frames as the
-       floating-point decoder at two points (60 frames each), which is no loss measurement.
+     - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
+       simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
+       packets at 2.6 dB (95% interval 3.6% to 18%) and 2/60 at 3.0 dB (0.9% to 11%) in the
+       RTL, against 0/60 at both in the floating-point model. 16APSK rate 3/4 failed 14/60 at
+       11.4 dB (14% to 35%) and 1/60 at 12.0 dB (0.3% to 8.9%), against 0/60 at both. Separate
+       model runs of 200 packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200
+       at 3.0 dB) and 11.3 dB (33/200 at 11.0 dB). The RTL's 1% points therefore lie above
+       about 3.0 dB and 12.0 dB, a loss that is probably larger than 0.4 dB for both curves.
+       It agrees with the symbol Es/N0 deficit of 0.3 to 0.8 dB that the Es/N0 sweeps measure
+       (above), so the search for its source starts in the synchronisation chain. The full
+       measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
+       been run.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (1 miss in 2,000 bursts, 0 false detections in 2,000
        empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) fails
@@ -131,8 +157,17 @@ Weaknesses
      - The gain can be up to about 5% high because the interpolation loses amplitude between
        samples.
    * - Demapper
-     - The 16APSK Es/N0 bias table is built for ring ratio 2.85 only, and the LLR scale comes
-       from a blind estimate that runs high at low Es/N0.
+     - The 16APSK Es/N0 tables are built for ring ratio 2.85 and the default labels only, and
+       the LLR scale comes from a blind estimate that runs high at low Es/N0.
+   * - Demapper
+     - A burst whose codeword does not converge reports the blind estimate, which misses the
+       95th-percentile statistic below about 6 dB (QPSK), 7 dB (8PSK) and 9 dB (16APSK). A
+       data-aided estimate over the unique word and pilots for such bursts is not built.
+   * - LDPC engine and demapper
+     - The disagreement sum counts a repeated position (``E > N - F``) once, with the sum of its
+       two LLRs, which biases the Es/N0 of such bursts slightly high at low Es/N0. The engine
+       testbench does not check the sum; it is covered only through the Es/N0 reports at the
+       top level.
    * - Rate recovery
      - An abort after a burst's last chunk is ignored and its job is still offered. The engine
        read path has a 16-to-1 multiplexer before its output register.

@@ -170,6 +170,10 @@ The table gives the RTL's figures from ``make test`` (``esn0_accuracy_*`` in
 lie below the decoding threshold of rate 1/5 and are not judged. Every judged point meets both
 statistics.
 
+At the top level (``make long``) the same estimator misses both statistics, because the
+symbols reach the demapper with a lower Es/N0 than the channel's. The figures and what is
+known of the cause are in :doc:`../known_issues`.
+
 ========  ==========  ==========  ==========  ==========  ==========  ==========
 Es/N0     QPSK mean   QPSK p95    8PSK mean   8PSK p95    16APSK      16APSK
                                                           mean        p95

@@ -54,7 +54,9 @@ make check PYTHON=build/venv/bin/python
 runs (`.ci/run`). The test runner prints one line a test and ends with `N passed, N failed`.
 `make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
-latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweep). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
+latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their statistic),
+and `make loss` measures the implementation loss against the floating-point model
+(`LOSS_ARGS="--jobs 2 --packets 2000"`). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
 (`FLOW_HOME` must point to the flow) and reports its timing at the slow corner.
 
 ## Features
@@ -98,8 +100,9 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
-| Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
-| Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
+| Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
+| Es/N0 at the top level, same bursts with frequency, timing and phase offsets (12 bursts a point) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.35 to -0.80 dB, p95 0.72 to 2.22 dB; 8PSK from 2 dB -0.31 to -0.66 dB, 0.65 to 1.83 dB; 16APSK from 5 dB -0.33 to -0.52 dB, 0.57 to 1.28 dB (symbols arrive with a lower Es/N0, see known issues) | `make long` (`esn0_sweep_*`) |
+| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4 | within 0.4 dB | not placed: reduced run of 60 packets a point; RTL QPSK 5/60 failed at 2.6 dB and 2/60 at 3.0 dB, 16APSK 14/60 at 11.4 dB and 1/60 at 12.0 dB, model 0/60 at all four; probably above 0.4 dB (see known issues) | `make loss` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
 `make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
