@@ -5,7 +5,7 @@ The LDPC engine (``pbd_ldpc``) decodes one NR base graph 2 codeword at a time wi
 layered normalized min-sum. The top level contains two engines. Each engine has 192
 lanes and processes one circulant of the base graph a cycle, and consecutive layers
 overlap in its pipeline. A full iteration over the 42 rows of BG2 (197 circulants)
-takes 214 cycles, and a worst-case job (Zc = 192, 42 rows, 10 iterations) takes 2,224
+takes 214 cycles, and a worst-case job (Zc = 192, 42 rows, 10 iterations) takes 2,276
 cycles from acceptance to the result, load and read-out included.
 
 Operation
@@ -23,7 +23,11 @@ then works through four phases:
 3. It sends the ten information columns as hard beats, column 0 first, with ``last``
    on column 9. Bit l of column c is codeword bit c*Zc + l, and lanes at or above Zc
    are zero.
-4. It sends one result beat with the number of iterations used and the converged flag.
+   It reads the remaining columns up to rows+9 as well and, against a copy of the loaded
+   LLRs, sums the magnitudes of the channel LLRs that disagree with the decisions
+   (``pbd_ldpc_esn0``, described with the Es/N0 estimate in :doc:`demap`).
+4. It sends one result beat with the number of iterations used, the converged flag and
+   that disagreement sum.
 
 The next job is accepted only after the result beat has been taken. ``o_idle`` is
 high exactly when no job is held. The engine decodes all 10*Zc information bits, so
@@ -69,15 +73,16 @@ Step                                             Cycles
 Acceptance to ``o_release_valid`` (42 rows)      53
 One iteration, Zc = 192, 42 rows                 214
 Acceptance to result, 1 iteration, 42 rows       298
-Acceptance to result, 10 iterations, 42 rows     2,224
+Acceptance to result, 10 iterations, 42 rows     2,276
 ================================================ ==========
 
 An iteration costs 197 circulant cycles and 17 hazard cycles at 42 rows. With fewer
 rows an iteration costs fewer cycles in total but more hazard cycles, because the
 layer order is tuned for 42 rows. The 10-iteration decode time grows with rows and
-never exceeds the 42-row figure, so 2,224 cycles is the bound that the capacity rule
+never exceeds the 42-row figure, so 2,276 cycles is the bound that the capacity rule
 can use for every job. The table gives the decode-phase cycle model for 10 iterations,
-without load and read-out (about 90 cycles).
+without load and read-out (about 140 cycles, including the pass over all columns for the
+Es/N0 disagreement sum).
 
 ===== ====== ====== ====== ====== ====== ====== ====== ======
 Rows  4      8      12     16     20     26     32     42

@@ -94,7 +94,7 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Verdict after the last symbol, full load (eight bursts ending together) | 15,000 cycles | not measured, the run fails (see known issues) | `make long` (`full_load_latency`) |
 | Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
-| Worst-case LDPC decode, load to result | 2,400 cycles | 2,224 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
+| Worst-case LDPC decode, load to result | 2,400 cycles | 2,276 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make test` (`unit_detect:acquisition`) |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 237 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
