@@ -298,6 +298,8 @@ LLR buffers                       16 x 50 x 1152   ``pbd_ram_sp``, one per buffe
 Rate recovery context             32 x 86          ``pbd_ram_1r1w``
 Code parameters, job fields       32 x 61, 118     ``pbd_ram_1r1w``
 Demapper context                  32 x 219         ``pbd_ram_1r1w``
+Es/N0 final-estimate sums         32 x 129         ``pbd_ram_1r1w``
+LLR copy in each LDPC engine      50 x 1152        ``pbd_ram_sp``
 ================================  ===============  ==========================================
 
 Throughput
