@@ -114,7 +114,10 @@ The report is assembled from the burst broadcast, the coarse metrics, the Es/N0 
 verdict and, for rejections, the outcome itself. Bytes 12 to 27 are filled only for bursts that
 were detected, which means CRC pass, CRC fail, or an overrun that came after the coarse metrics.
 They are zero in every other report, and a metric that never arrived also reads as zero.
-Metrics must arrive before the burst's outcome or result.
+The coarse metrics must arrive before the burst's outcome or result. The Es/N0 metric of a
+decoded burst is computed after its engine result, so a report with status CRC pass or CRC
+fail is held until that burst's Es/N0 has arrived. Every decoded burst must therefore get
+one.
 
 .. list-table:: Report layout, little-endian, byte 0 in bits 7:0 of the first beat
    :header-rows: 1
