@@ -70,10 +70,16 @@ Targets not met or not yet measured
        dB. 185 of the 191 QPSK errors are negative, the largest
        is +0.16 dB, and the same estimator is unbiased on ideal symbols, so the symbols reach
        the demapper with a lower Es/N0 than the channel's, by a different amount per burst.
-       That loss comes from the synchronisation chain and is not found yet. A NumPy check rules
-       out the 17-tap matched filter (intersymbol interference -49 dB). Pilot phase
-       interpolation over 200 symbols with 4-symbol pilot blocks costs about 0.3 dB at 14 dB in
-       a model of an ideal receiver, which is part of the loss at high Es/N0 only.
+       The errors do not depend on the frequency offset or the timing fraction of the burst. A
+       NumPy model of an ideal pilot-aided receiver with the sweep's burst format (128-symbol
+       UW, 4-symbol pilot blocks every 200 data symbols, phase interpolated linearly between
+       pilot estimates, data-aided Es/N0 over the data symbols) gives -0.76, -0.42, -0.35 and
+       -0.30 dB with standard deviations of 0.57, 0.31, 0.26 and 0.25 dB at 0, 5, 10 and 15
+       dB. The interpolated phase carries noise in proportion to N0 (about N0 / (3 L) for
+       L-symbol pilot blocks), so the demapper's symbols are worse than the channel by a
+       roughly constant amount, which matches the top-level means. The 17-tap matched filter is
+       ruled out (intersymbol interference -49 dB). Smoothing the pilot phase over several
+       pilot blocks in tracking would reduce both this error and the implementation loss.
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
        simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
@@ -84,7 +90,8 @@ Targets not met or not yet measured
        at 3.0 dB) and 11.3 dB (33/200 at 11.0 dB). The RTL's 1% points therefore lie above
        about 3.0 dB and 12.0 dB, a loss that is probably larger than 0.4 dB for both curves.
        It agrees with the symbol Es/N0 deficit of 0.3 to 0.8 dB that the Es/N0 sweeps measure
-       (above), so the search for its source starts in the synchronisation chain. The full
+       and that the model above puts on the pilot phase interpolation, which the floating-point
+       chain (exact phase) does not have. The full
        measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
        been run.
    * - Acquisition at the QPSK rate-1/5 operating point
