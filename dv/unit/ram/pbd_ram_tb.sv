@@ -108,6 +108,8 @@ module pbd_ram_tb;
     rf_read = 1'b0;
 
     // Initialize every word
+    // Drive inputs only after a falling edge, because a change in the rising edge's time step
+    // races the RAM's sampling and loses the write of word 0.
     for (int index = 0; index < SP_DEPTH; index++) begin
       sp_address = index[$clog2(SP_DEPTH)-1:0];
       sp_write_data = '0;
@@ -115,7 +117,7 @@ module pbd_ram_tb;
       wide_write_data = '0;
       rf_write_address = index[$clog2(RF_DEPTH)-1:0] % RF_DEPTH;
       rf_write_data = '0;
-      @(posedge clk);
+      @(negedge clk);
     end
 
     $display("ram: running %0d random operations", OPERATIONS);
