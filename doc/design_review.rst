@@ -163,8 +163,10 @@ Second set of cases
      - high
      - Only the unit holding the burst ends it. After the window notice the pool only flags the
        abort, and the datapath releases pages and buffer once the last dispatched chunk has left
-       rate recovery.
-     - ``dv/unit/symdp`` ``abort_in_flight``, ``dv/unit/pool`` ``capacity``, ``dv/unit/raterec`` ``abort``, ``abort_sweep`` and ``abort_after_last``, the ownership proof in ``dv/formal/raterec``
+       rate recovery. The datapath decides once, when it takes up the burst's last period, which
+       needs every word of that period stored. A later abort is moot and the burst is decoded, so
+       a burst gets one outcome and no LLR abort follows its last symbol.
+     - ``dv/unit/symdp`` ``abort_in_flight`` and ``abort_end_*``, ``dv/unit/pool`` ``capacity``, ``dv/unit/raterec`` ``abort``, ``abort_sweep`` and ``abort_after_last``, the ownership proof in ``dv/formal/raterec``
    * - S5
      - A rate change fetched after its frame's marker was ingested is acknowledged but never
        applied, so every later window of the carrier is misplaced.

@@ -501,7 +501,8 @@ Errors and their outcomes
    * - Decode demand over the bound, or no free page at window open
      - Report with status over capacity, no sample stored
    * - No free page or page-table entry later
-     - Burst aborted, report with status overrun, its pages and buffer released
+     - Burst aborted, report with status overrun, its pages and buffer released, unless the
+       datapath has taken up the burst's last period (see below)
    * - UW not found
      - Report with status no detect
    * - Decoder not converged or CRC failed
@@ -516,6 +517,14 @@ Errors and their outcomes
      - Dropped and counted
    * - Payload back-pressure
      - Payload buffers fill, then decode jobs wait, nothing lost
+
+A burst gets exactly one report. The symbol datapath alone decides whether a page failure after
+the window notice ends the burst, and it decides once, when it takes up the burst's last pilot
+period (a chunk starts in that period, or a running chunk carries on into it). The datapath does
+that only when every sample word of the period is stored. A failure seen before that point ends
+the burst with status overrun. A failure after it is moot, because every sample the burst needs
+is stored, so the burst is decoded and reported with its CRC verdict. Either way the pages, the
+LLR buffer, the payload buffer and the context are released once.
 
 Shared resources
 ----------------

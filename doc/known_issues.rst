@@ -156,13 +156,12 @@ Weaknesses
        from a blind estimate that runs high at low Es/N0.
    * - Rate recovery
      - The engine read path has a 16-to-1 multiplexer before its output register.
-   * - Rate recovery and datapath
-     - Rate recovery drops the job of a burst aborted after its last chunk only until the job
-       is offered, which is about three cycles after the chunk's end marker, and the decoder
-       scheduler takes it at once. The datapath issues its abort later than that, and not at
-       all when the pool's abort comes while the burst's last chunk is in flight, because the
-       burst is no longer owned once that chunk is saved. Such a burst is decoded and reported
-       with its CRC verdict instead of overrun.
+   * - Datapath
+     - The rule that a pool abort after the datapath has taken up a burst's last period is moot
+       is swept only in the datapath testbench (``abort_end_*``). No top-level test makes the
+       pool run out of pages while a burst's trailing words are stored. The withdrawal of an abort
+       offer at the save of a finished burst is not shown to be needed, because the sweep also
+       passes without it.
    * - LDPC engine
      - A decode that first reaches a codeword in its tenth iteration without settling runs a
        full check pass and takes about 2,438 cycles at Zc = 192 with 42 rows, over the

@@ -168,7 +168,9 @@ once). An abort during setup, up to and including the grant cycle, frees the buf
 the grant. An abort after the burst's last chunk, up to the cycle before its job is offered,
 frees the buffer and drops the job, so no job is offered for it (``a_no_job_for_aborted``). An
 abort in the cycle of the marker that ends the burst is taken the same way. Once the job is on
-``o_job`` it is not withdrawn, and a later abort is ignored. A
+``o_job`` it is not withdrawn, and a later abort is ignored. The datapath never aborts a burst
+after its last chunk (a later pool abort is moot there), so this drop only guards the
+ownership rule. A
 ``ctx`` must not be accepted again before its job has been taken, because the job fields are read
 from a table indexed by ``ctx`` when the job is offered.
 

@@ -137,6 +137,8 @@ stored word.
    * - The same after the window notice
      - The pool stops storing the burst and sets ``o_aborted[ctx]``. The unit that holds the
        burst must release it with ``release_all``. The flag clears when the release is done.
+       If the datapath has already taken up the burst's last period, the abort is moot and its
+       ordinary ``release_all`` clears the flag.
 
 A page that is on its way back from the free-list RAM is waited for with a short stall of the
 writer and is never reported as missing. The four-entry prefetch queue refills faster than one

@@ -62,17 +62,23 @@ Aborts
 ~~~~~~
 
 The datapath owns a burst from the acceptance of its initial state until its
-last chunk has been read. When ``i_aborted[ctx]`` is seen for an owned burst,
-no further chunk is dispatched and a running chunk of that burst ends with
-the segment that is being read. Once no chunk of the burst is in flight (its last
+last chunk has been read. When ``i_aborted[ctx]`` is seen for an owned burst
+before the burst's last period is taken up, no further chunk is dispatched and
+a running chunk of that burst ends with the segment that is being read. The
+last period is taken up when a chunk that starts in it is dispatched, or when
+the reader carries a running chunk on into it. Both need every word of the
+period stored, and from then on the burst completes whatever ``i_aborted``
+does. Once no chunk of the burst is in flight (its last
 ``i_chunk_done`` has arrived) and no LLR request of it is waiting for a grant,
 the datapath starts, in the same cycle, ``release_all`` for the burst, an
 ``o_outcome`` with ``STATUS_OVERRUN`` (with the carrier, tag and descriptor
 index of the burst) and, if the burst held a buffer, an ``o_llr_abort`` pulse.
 ``i_aborted`` is sampled as a level. An abort of a burst whose initial state
 has not been accepted is left to the unit that owns the burst at that time,
-and an abort that arrives after the last chunk was read is ignored, since the
-burst then completes normally.
+and an abort that arrives after the last period was taken up is ignored, since the
+burst then completes normally. An abort offer that is already registered when
+the burst's last chunk is saved is withdrawn, so a finished burst never gets an
+``o_llr_abort``, an overrun outcome or a second ``release_all``.
 
 Datapath arithmetic
 -------------------
@@ -358,6 +364,15 @@ that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
      - An abort while a chunk of the burst is in flight: one overrun outcome,
        one ``release_all`` and one LLR abort, all after the chunk has left
        rate recovery, and no further read of the burst.
+   * - ``abort_end_*``
+     - An abort of a burst with slow sample arrival, ``abort_delay`` cycles after the fill
+       reaches four words before its last needed sample: every delay from 40 to 72 (across the
+       notice of the last words and the dispatch of the last chunk), every 50th from 100 to 600
+       (through the last chunk), and ten delays with random stalls. No abort is sent once the
+       fill is complete. An abort before the notice of the last words must end the burst with
+       one overrun outcome, one ``release_all`` and one LLR abort, no chunk may be dispatched
+       after the abort is seen, and a burst that sends its last symbol must get no outcome, no
+       LLR abort and one ``release_all``.
    * - ``stale_fill``
      - The second burst of a context gets a complete fill notice of the first one, with the
        first one's generation, after its initial state. It must not read past its own fill.

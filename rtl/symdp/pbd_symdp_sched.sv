@@ -292,7 +292,8 @@ module pbd_symdp_sched
 
   assign o_llr_request_valid = request_valid_r && i_rst_n;
   assign o_llr_request       = request_r;
-  assign o_abort_valid       = abort_valid_r;
+  // Drop an offer whose burst was saved as finished in the meantime, because its abort is moot
+  assign o_abort_valid       = abort_valid_r && owned_r[abort_ctx_r];
   assign o_abort_ctx         = abort_ctx_r;
   assign o_abort_llr         = abort_llr_r;
   assign o_any_owned         = owned_r != '0;

@@ -192,6 +192,15 @@ module pbd_symdp_tb;
   int job_gen[MAX_JOBS];
   bit stale_sent = 0;
 
+  // Abort sweep around the last period
+  int sweep_job = -1;
+  int abort_delay;
+  longint sweep_reference = -1;
+  longint sweep_abort_time = -1;
+  longint sweep_notice_time = -1;
+  longint sweep_dispatch_time = -1;
+  bit sweep_release_open = 0;
+
   // Pool read model
   typedef struct {
     int job;
@@ -275,6 +284,7 @@ module pbd_symdp_tb;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/symdp/cases";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
     $display("symdp tb: test %s, cases from %s", test_name, cases_dir);
     $readmemh({cases_dir, "/bursts.hex"}, burst_mem);
     $readmemh({cases_dir, "/config.hex"}, config_mem);
@@ -322,6 +332,12 @@ module pbd_symdp_tb;
         add_job(6, 7, 20, 12, 0, -1);
         job_abort_at[1] = 300;
         add_job(3, 8, 40, 0, 0, -1);
+      end
+      "abort_end": begin
+        add_job(0, 2, 20, 12, 0, -1);
+        add_job(6, 7, 20, 12, 0, -1);
+        add_job(3, 8, 40, 0, 0, -1);
+        sweep_job = 1;
       end
       "backpressure": begin
         for (int b = 0; b < 7; b++) add_job(b, 2 * b + 3, 20 + 5 * b, (b % 2 == 0) ? 0 : 6, 0, -1);
@@ -524,7 +540,8 @@ module pbd_symdp_tb;
         entry.word = int'(read.word);
         entry.due  = cycle + 2 + $urandom_range(stall_percent > 0 ? 6 : 1);
         if (read_queue.size() > 0 && read_queue[$].due > entry.due) entry.due = read_queue[$].due;
-        if (job_aborted[entry.job] && job_chunks_open[entry.job] == 0) begin
+        if (job_aborted[entry.job] && job_chunks_open[entry.job] == 0 && entry.job != sweep_job)
+        begin
           $display("ERROR: read of aborted ctx %0d with no chunk open", read.ctx);
           errors++;
         end
@@ -717,7 +734,9 @@ module pbd_symdp_tb;
         j = ctx_job[release_beat.ctx];
         if (release_beat.release_all) begin
           job_release_all[j]++;
-          if (job_chunks_open[j] != 0 && job_aborted[j]) begin
+          if (j == sweep_job) begin
+            sweep_release_open = job_chunks_open[j] != 0;
+          end else if (job_chunks_open[j] != 0 && job_aborted[j]) begin
             $display("ERROR: ctx %0d released while a chunk is in flight", release_beat.ctx);
             errors++;
           end
@@ -758,6 +777,38 @@ module pbd_symdp_tb;
     if (!rst_n) begin
       aborted <= '0;
     end else begin
+      // Sweep the abort from four words before the last needed sample is stored
+      if (sweep_job >= 0) begin
+        int j, last_needed;
+        j = sweep_job;
+        last_needed = int'(field(job_burst[j], F_START)) +
+            2 * (int'(field(job_burst[j], F_TOTAL)) - 1) + 11;
+        if (sweep_reference < 0 && job_fill_words[j] * 4 > last_needed - 16) begin
+          sweep_reference = cycle;
+        end
+        if (sweep_notice_time < 0 && fill_valid && fill_ready && int'(fill.ctx) == job_ctx[j]
+            && int'(fill.words) * 4 > last_needed) begin
+          sweep_notice_time = cycle;
+        end
+        if (u_symdp.dispatch && int'(u_symdp.sched_pick) == job_ctx[j]) begin
+          sweep_dispatch_time = cycle;
+          // The datapath sees the abort one cycle after it is driven
+          if (job_aborted[j] && cycle > sweep_abort_time + 1) begin
+            $display("ERROR: ctx %0d dispatched at cycle %0d after its abort at cycle %0d",
+                     job_ctx[j], cycle, sweep_abort_time);
+            errors++;
+          end
+        end
+        // The pool can abort a burst only while it still stores the burst's words
+        if (sweep_reference >= 0 && !job_aborted[j] && !job_fill_complete[j]
+            && cycle == sweep_reference + abort_delay) begin
+          job_aborted[j] = 1;
+          aborted[job_ctx[j]] <= 1'b1;
+          sweep_abort_time = cycle;
+          $display("cycle %0d: sweep abort of ctx %0d, %0d cycles after the reference", cycle,
+                   job_ctx[j], abort_delay);
+        end
+      end
       for (int j = 0; j < job_count; j++) begin
         if (job_abort_at[j] >= 0 && !job_aborted[j] && job_dp_count[j] >= job_abort_at[j]
             && job_in_chunk[j]) begin
@@ -818,7 +869,7 @@ module pbd_symdp_tb;
   function automatic bit all_done();
     for (int j = 0; j < job_count; j++) begin
       if (job_aborted[j]) begin
-        if (job_outcomes[j] == 0) return 0;
+        if (job_outcomes[j] == 0 && job_done_time[j] < 0) return 0;
       end else if (job_done_time[j] < 0) begin
         return 0;
       end
@@ -873,6 +924,11 @@ module pbd_symdp_tb;
     while (!all_done()) @(posedge clk);
     repeat (200) @(posedge clk);
 
+    if (sweep_job >= 0 && sweep_abort_time < 0) begin
+      $display("sweep: fill complete before the abort %0d cycles after the reference, none sent",
+               abort_delay);
+    end
+
     // Check completeness of every burst
     for (int j = 0; j < job_count; j++) begin
       int total;
@@ -893,14 +949,36 @@ module pbd_symdp_tb;
           $display("ERROR: job %0d has an outcome without an abort", j);
           errors++;
         end
+      end else if (job_dp_count[j] >= int'(field(job_burst[j], F_TOTAL))) begin
+        // An abort after the commit to the last period is moot
+        $display(
+            "job %0d: abort at cycle %0d is moot, last words notified at cycle %0d, last dispatch at cycle %0d",
+            j, sweep_abort_time, sweep_notice_time, sweep_dispatch_time);
+        if (j != sweep_job || sweep_abort_time < sweep_notice_time) begin
+          $display("ERROR: job %0d aborted before its last words were stored still finished", j);
+          errors++;
+        end
+        if (job_tr_count[j] != job_dp_count[j] || job_outcomes[j] != 0
+            || job_release_all[j] != 1 || job_llr_aborts[j] != 0) begin
+          $display(
+              "ERROR: finished job %0d: %0d/%0d symbols, %0d outcomes, %0d release_all, %0d llr aborts",
+              j, job_tr_count[j], job_dp_count[j], job_outcomes[j], job_release_all[j],
+              job_llr_aborts[j]);
+          errors++;
+        end
       end else begin
+        if (j == sweep_job) begin
+          $display(
+              "job %0d: abort at cycle %0d ends it with overrun, last words notified at cycle %0d, last dispatch at cycle %0d",
+              j, sweep_abort_time, sweep_notice_time, sweep_dispatch_time);
+        end
+        if (j == sweep_job && sweep_release_open) begin
+          $display("ERROR: overrun job %0d released while a chunk was in flight", j);
+          errors++;
+        end
         if (job_outcomes[j] != 1 || job_release_all[j] != 1 || job_llr_aborts[j] != 1) begin
           $display("ERROR: aborted job %0d: %0d outcomes, %0d release_all, %0d llr aborts", j,
                    job_outcomes[j], job_release_all[j], job_llr_aborts[j]);
-          errors++;
-        end
-        if (job_dp_count[j] >= int'(field(job_burst[j], F_TOTAL))) begin
-          $display("ERROR: aborted job %0d still sent every symbol", j);
           errors++;
         end
       end
