@@ -28,7 +28,6 @@ module pbd_track_dd
   typedef struct packed {
     symbol_beat_t beat;
     logic [SLOT_W-1:0] slot;
-    logic segment;
     logic refine;
   } entry_t;
 
@@ -36,16 +35,13 @@ module pbd_track_dd
   typedef struct packed {
     logic valid;
     logic [SLOT_W-1:0] slot;
-    logic segment;
     logic refine;
   } update_tag_t;
 
   logic [SYMBOL_INDEX_W-1:0] count_r;
-  logic segment_r;
   logic [PHASE_W-1:0] phase_r;
   logic [PHASE_W-1:0] phase_next;
   logic signed [UPDATE_W-1:0] slot_r[SLOTS];
-  logic slot_segment_r[SLOTS];
   logic enter_r;
   entry_t enter_entry_r;
   logic [PHASE_W-1:0] enter_phase_r;
@@ -76,26 +72,23 @@ module pbd_track_dd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r   <= '0;
-      segment_r <= 1'b0;
-      phase_r   <= '0;
-      enter_r   <= 1'b0;
+      count_r <= '0;
+      phase_r <= '0;
+      enter_r <= 1'b0;
     end else begin
       enter_r <= i_valid;
       if (i_valid) begin
-        phase_r   <= phase_next;
-        count_r   <= i_first ? SYMBOL_INDEX_W'(1) : count_r + 1'b1;
-        segment_r <= i_first ? !segment_r : segment_r;
+        phase_r <= phase_next;
+        count_r <= i_first ? SYMBOL_INDEX_W'(1) : count_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    enter_entry_r.beat    <= i_beat;
-    enter_entry_r.slot    <= i_first ? '0 : read_slot;
-    enter_entry_r.segment <= i_first ? !segment_r : segment_r;
-    enter_entry_r.refine  <= i_refine && (i_beat.kind == SYM_DATA);
-    enter_phase_r         <= phase_next;
+    enter_entry_r.beat   <= i_beat;
+    enter_entry_r.slot   <= i_first ? '0 : read_slot;
+    enter_entry_r.refine <= i_refine && (i_beat.kind == SYM_DATA);
+    enter_phase_r        <= phase_next;
   end
 
   // Rotate by the refinement phase
@@ -128,7 +121,6 @@ module pbd_track_dd
     out_beat_r.symbol.q <= saturate_symbol(40'(rotated_imag));
     out_tag_r.valid     <= rotated_valid && i_rst_n;
     out_tag_r.slot      <= rotated_entry.slot;
-    out_tag_r.segment   <= rotated_entry.segment;
     out_tag_r.refine    <= rotated_entry.refine;
   end
 
@@ -180,8 +172,7 @@ module pbd_track_dd
     update_tag_t tag;
     tag = tag_r[ERROR_LATENCY-1];
     if (tag.valid) begin
-      slot_r[tag.slot]         <= tag.refine ? UPDATE_W'(update_product >>> DD_SHIFT) : '0;
-      slot_segment_r[tag.slot] <= tag.segment;
+      slot_r[tag.slot] <= tag.refine ? UPDATE_W'(update_product >>> DD_SHIFT) : '0;
     end
   end
 
@@ -189,9 +180,42 @@ module pbd_track_dd
   assign o_beat  = out_beat_r;
 
 `ifndef SYNTHESIS
+  localparam int SEGMENT_QUEUE_DEPTH = 64;
+  localparam int SEGMENT_QUEUE_W = $clog2(SEGMENT_QUEUE_DEPTH);
+
+  logic segment_r;
+  logic segment_queue_r[SEGMENT_QUEUE_DEPTH];
+  logic [SEGMENT_QUEUE_W-1:0] segment_write_r;
+  logic [SEGMENT_QUEUE_W-1:0] segment_read_r;
+  logic slot_segment_r[SLOTS];
+
+  // Follow each symbol's segment in order to the store of its update, which keeps the
+  // segment bit out of the datapath
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      segment_r       <= 1'b0;
+      segment_write_r <= '0;
+      segment_read_r  <= '0;
+    end else begin
+      if (i_valid) begin
+        segment_r <= i_first ? !segment_r : segment_r;
+        segment_queue_r[segment_write_r] <= i_first ? !segment_r : segment_r;
+        segment_write_r <= segment_write_r + 1'b1;
+      end
+      if (tag_r[ERROR_LATENCY-1].valid) begin
+        slot_segment_r[tag_r[ERROR_LATENCY-1].slot] <= segment_queue_r[segment_read_r];
+        segment_read_r <= segment_read_r + 1'b1;
+      end
+    end
+  end
+
   a_update_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !i_first && count_r >= SYMBOL_INDEX_W'(SLOTS) |-> slot_segment_r[read_slot] == segment_r);
+
+  a_segment_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> segment_write_r + 1'b1 != segment_read_r);
 
   a_error_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_r[17].valid == phase_valid);
