@@ -5,7 +5,9 @@ module pbd_output_order
   import pbd_output_pkg::*;
 #(
     parameter int REPORT_DEPTH = 4,
-    parameter int STREAM_DEPTH = NUM_PAYLOAD_BUFFERS
+    parameter int STREAM_DEPTH = NUM_PAYLOAD_BUFFERS,
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int CARRIERS = NUM_CARRIERS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -66,22 +68,22 @@ module pbd_output_order
   } verdict_fields_t;
 
   // Context state
-  logic [NUM_CONTEXTS-1:0] done_r;
-  logic [NUM_CONTEXTS-1:0] coarse_seen_r;
-  logic [NUM_CONTEXTS-1:0] esn0_seen_r;
+  logic [CONTEXTS-1:0] done_r;
+  logic [CONTEXTS-1:0] coarse_seen_r;
+  logic [CONTEXTS-1:0] esn0_seen_r;
   burst_fields_t burst_read;
   coarse_fields_t coarse_read;
   logic [15:0] esn0_read;
   verdict_fields_t verdict_read;
 
   // Carrier lists
-  ctx_t head_r[NUM_CARRIERS];
-  ctx_t tail_r[NUM_CARRIERS];
-  logic [COUNT_W-1:0] count_r[NUM_CARRIERS];
-  ctx_t next_r[NUM_CONTEXTS];
-  logic [NUM_CARRIERS-1:0] ready_r;
-  logic [NUM_CARRIERS-1:0] popped_r;
-  logic [NUM_CARRIERS-1:0] eligible;
+  ctx_t head_r[CARRIERS];
+  ctx_t tail_r[CARRIERS];
+  logic [COUNT_W-1:0] count_r[CARRIERS];
+  ctx_t next_r[CONTEXTS];
+  logic [CARRIERS-1:0] ready_r;
+  logic [CARRIERS-1:0] popped_r;
+  logic [CARRIERS-1:0] eligible;
   logic [CARRIER_W-1:0] pointer_r;
   logic retire_found;
   carrier_t retire_carrier;
@@ -116,7 +118,7 @@ module pbd_output_order
 
   // Context fields, one writer each
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(BURST_FIELDS_W),
       .READ_LATENCY(1)
   ) u_burst_ram (
@@ -136,7 +138,7 @@ module pbd_output_order
   );
 
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(COARSE_FIELDS_W),
       .READ_LATENCY(1)
   ) u_coarse_ram (
@@ -150,7 +152,7 @@ module pbd_output_order
   );
 
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(16),
       .READ_LATENCY(1)
   ) u_esn0_ram (
@@ -164,7 +166,7 @@ module pbd_output_order
   );
 
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(VERDICT_FIELDS_W),
       .READ_LATENCY(1)
   ) u_verdict_ram (
@@ -203,10 +205,10 @@ module pbd_output_order
   always_comb begin
     retire_found   = 1'b0;
     retire_carrier = pointer_r;
-    for (int offset = NUM_CARRIERS - 1; offset >= 0; offset--) begin
+    for (int offset = CARRIERS - 1; offset >= 0; offset--) begin
       int carrier;
       carrier = 32'(pointer_r) + offset;
-      if (carrier >= NUM_CARRIERS) carrier = carrier - NUM_CARRIERS;
+      if (carrier >= CARRIERS) carrier = carrier - CARRIERS;
       if (eligible[carrier]) begin
         retire_found   = 1'b1;
         retire_carrier = CARRIER_W'(carrier);
@@ -226,7 +228,7 @@ module pbd_output_order
   // Maintain the carrier lists
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         count_r[carrier] <= '0;
       end
       ready_r <= '0;
@@ -234,7 +236,7 @@ module pbd_output_order
       pointer_r <= '0;
       prefer_reject_r <= 1'b0;
     end else begin
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         logic pop;
         logic append;
         pop = take_retire && (32'(retire_carrier) == carrier);
@@ -248,7 +250,7 @@ module pbd_output_order
         popped_r[carrier] <= pop;
       end
       if (take_retire) begin
-        pointer_r <= (32'(retire_carrier) == NUM_CARRIERS - 1) ? '0 : retire_carrier + 1'b1;
+        pointer_r <= (32'(retire_carrier) == CARRIERS - 1) ? '0 : retire_carrier + 1'b1;
       end
       if (take_reject) begin
         prefer_reject_r <= 1'b0;
@@ -259,7 +261,7 @@ module pbd_output_order
   end
 
   always_ff @(posedge i_clk) begin
-    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
       logic pop;
       logic append;
       logic [COUNT_W-1:0] left;
@@ -381,7 +383,7 @@ module pbd_output_order
   // Report idle when no context waits and both queues are empty
   always_comb begin
     lists_empty = 1'b1;
-    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
       lists_empty = lists_empty && (count_r[carrier] == '0);
     end
   end
@@ -397,8 +399,8 @@ module pbd_output_order
   assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
-  logic [15:0] last_seq_r[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] seen_carrier_r;
+  logic [15:0] last_seq_r[CARRIERS];
+  logic [CARRIERS-1:0] seen_carrier_r;
   logic [15:0] expected_seq;
   logic order_check;
 
