@@ -6,7 +6,8 @@ TOP_FILES := rtl/top/top.f
 export PYTHON
 export TMPDIR ?= /tmp
 
-.PHONY: check lint lint-verilator lint-slang elab test long mutants mutants-draw synth clean
+.PHONY: check lint lint-verilator lint-slang elab test coverage coverage-report formal long mutants \
+	mutants-draw synth clean
 
 check:
 	scripts/check.sh
@@ -30,6 +31,19 @@ elab:
 
 test:
 	scripts/run_tests.sh
+
+# Run the tests built with coverage, then merge and report
+coverage:
+	COVERAGE=1 scripts/run_tests.sh; status=$$?; scripts/coverage.sh; cover=$$?; \
+	[ $$status -eq 0 ] && [ $$cover -eq 0 ]
+
+# Report the coverage files of the last coverage run without running the tests again
+coverage-report:
+	scripts/coverage.sh
+
+# SymbiYosys proofs under dv/formal, each with a time limit
+formal:
+	scripts/formal.sh
 
 # Long measurement runs kept out of CI: latency at full load and with idle decoders,
 # acquisition over 2,000 bursts and empty slots, Es/N0 sweep

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Run lint, tests, mutants and elaboration, with elaboration in the background
+# Run lint, elaboration, the tests with coverage, the coverage report, the proofs and the mutants
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 mkdir -p build
 status=0
+start=$(date +%s)
 
 # Start the elaboration check, which runs on one core for a few minutes
 echo "check: starting elab in the background"
@@ -20,10 +21,25 @@ else
   status=1
 fi
 
-echo "check: tests"
-make --no-print-directory test 2>&1 | tee build/test.log
+# Build the tests once with coverage, so the coverage report needs no second run
+echo "check: tests with coverage"
+COVERAGE=1 make --no-print-directory test 2>&1 | tee build/test.log
 test_status=${PIPESTATUS[0]}
 [ $test_status -eq 0 ] || status=1
+
+echo "check: coverage"
+if make --no-print-directory coverage-report > build/coverage.log 2>&1; then
+  coverage=ok
+else
+  coverage=failed
+  status=1
+fi
+tail -n 40 build/coverage.log
+
+# Run the proofs beside the mutants, each with its own time limit
+echo "check: starting formal in the background"
+FORMAL_JOBS=${FORMAL_JOBS:-2} make --no-print-directory formal > build/formal.log 2>&1 &
+formal_pid=$!
 
 echo "check: mutants"
 if make --no-print-directory mutants; then
@@ -32,6 +48,15 @@ else
   mutants=failed
   status=1
 fi
+
+echo "check: waiting for formal"
+if wait $formal_pid; then
+  formal=ok
+else
+  formal=failed
+  status=1
+fi
+grep '^formal:' build/formal.log
 
 echo "check: waiting for elab"
 if wait $elab_pid; then
@@ -42,6 +67,7 @@ else
   tail -n 40 build/elab.log
 fi
 
-echo "check: lint $lint, elab $elab, mutants $mutants"
+echo "check: lint $lint, elab $elab, coverage $coverage, formal $formal, mutants $mutants"
+echo "check: $(($(date +%s) - start)) s"
 grep -E '^[0-9]+ passed, [0-9]+ failed' build/test.log | tail -n 1
 exit $status

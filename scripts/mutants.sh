@@ -117,7 +117,8 @@ draw() {
     printf 'id\tunit\tfile\tline\tclass\told\tnew\tbench\tkilled_by\n' >> "$table"
   fi
   local next
-  next=$(($(grep -c -P '^M[0-9]+\t' "$table") + 1))
+  # Number after the highest id, because rows whose line is gone leave the table
+  next=$(($(grep -oP '^M\K[0-9]+(?=\t)' "$table" | sed 's/^0*//' | sort -n | tail -n 1) + 1))
   for class in control data; do
     if [ "$class" = control ]; then
       want=$(((count + 1) / 2))
@@ -164,7 +165,7 @@ lines = open(path).read().split("\n")
 lines[number - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
-  STOP_ON_FAIL=1 REUSE_CASES_FROM=$root/build/tests \
+  COVERAGE=0 STOP_ON_FAIL=1 REUSE_CASES_FROM=$root/build/tests \
     scripts/run_tests.sh --sources "$work" --only "$bench" --jobs 1 > "$work/run.log" 2>&1
   if grep -q "(broken)" "$work/run.log"; then
     echo "NOBUILD $id: the mutant does not build, the row must leave the table"
@@ -203,11 +204,29 @@ run() {
   mkdir -p build/mutants
   local proof
   for id in "${ids[@]}"; do
-    # Rows proved equivalent are not simulated; their proofs run with scripts/mutants_equiv.sh
+    # Rows proved equivalent are not simulated. A recorded proof stands while the proof and the
+    # sources it reads are unchanged, and is run again within its time limit otherwise.
     proof=$(grep -P "^$id\tEQUIVALENT" dv/mutants/outcomes 2> /dev/null | cut -f2)
     if [ -n "$proof" ]; then
-      echo "$proof" | sed "s/^EQUIVALENT by /EQUIVALENT $id by /" > "build/mutants/$id.result"
-      echo 3 > "build/mutants/$id.status"
+      if [ -z "${MUTANT_REPROVE:-}" ] && scripts/mutants_equiv.sh --check "$id"; then
+        echo "$proof" | sed "s/^EQUIVALENT by /EQUIVALENT $id by /;s/\$/ (recorded proof, sources unchanged)/" \
+          > "build/mutants/$id.result"
+        echo 3 > "build/mutants/$id.status"
+        continue
+      fi
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        sleep 2
+      done
+      echo "mutants: proving $id"
+      (
+        if EQUIV_TIMEOUT=${EQUIV_TIMEOUT:-1800} scripts/mutants_equiv.sh "$id" > "build/mutants/$id.proof.log" 2>&1; then
+          echo "$proof" | sed "s/^EQUIVALENT by /EQUIVALENT $id by /" > "build/mutants/$id.result"
+          echo 3 > "build/mutants/$id.status"
+        else
+          echo "UNPROVED $id: the proof did not pass, see build/mutants/$id.proof.log" > "build/mutants/$id.result"
+          echo 2 > "build/mutants/$id.status"
+        fi
+      ) &
       continue
     fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do

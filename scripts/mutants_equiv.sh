@@ -1,17 +1,41 @@
 #!/usr/bin/env bash
 # Prove a surviving mutant equivalent
 #
-# Usage: mutants_equiv.sh ID
-# The proof in dv/mutants/equiv/ID/ (ID.eqy or ID.sby) reads the original sources from gold/
-# and the mutated copy from gate/, both made here under the build folder. EQY_JOBS sets
-# how many eqy partitions are proved at once.
+# Usage: mutants_equiv.sh ID          run the proof
+#        mutants_equiv.sh --check ID  exit 0 when the recorded proof still applies
+# The proof in dv/mutants/equiv/ID/ (ID.eqy, ID.sby or a Yosys equivalence script ID.ys)
+# reads the original sources from gold/ and the mutated copy from gate/, both made here under
+# the build folder. EQY_JOBS sets how many eqy partitions are proved at once, and
+# EQUIV_TIMEOUT limits the wall-clock time of the proof in seconds.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-id=${1:?usage: mutants_equiv.sh ID}
+check_only=0
+if [ "${1:-}" = --check ]; then
+  check_only=1
+  shift
+fi
+id=${1:?usage: mutants_equiv.sh [--check] ID}
 proof=$root/dv/mutants/equiv/$id
 work=${BUILD_DIR:-$root/build}/equiv/$id
+record=$proof/proof.record
+
+# Hash the proof files and the design sources that the proof reads
+fingerprint() {
+  local files
+  files=$( (ls "$proof"/*.eqy "$proof"/*.sby "$proof"/*.ys "$proof"/*.sv 2> /dev/null
+    grep -ohE 'gold/rtl/[A-Za-z0-9_/]+\.sv' "$proof"/* 2> /dev/null | sed 's|^gold/||' | sort -u) |
+    sed "s|^$root/||")
+  (cd "$root" && sha256sum $files)
+}
+
+if [ $check_only = 1 ]; then
+  if [ -f "$record" ] && diff -q <(grep -v '^#' "$record") <(fingerprint) > /dev/null; then
+    exit 0
+  fi
+  exit 1
+fi
 
 if [ ! -d "$proof" ]; then
   echo "ERROR: no proof folder dv/mutants/equiv/$id"
@@ -49,27 +73,43 @@ print(f"equiv: mutated line {number} of {path.split('/gate/')[-1]}")
 PY
 
 # Run the proof
+proved=0
 cd "$work" || exit 2
 export TMPDIR=/tmp
 if [ -f "$id.eqy" ]; then
   echo "equiv $id: running eqy on $id.eqy"
-  eqy -f ${EQY_JOBS:+-j "$EQY_JOBS"} -d eqy "$id.eqy" > eqy.log 2>&1
+  timeout "${EQUIV_TIMEOUT:-3600}" eqy -f ${EQY_JOBS:+-j "$EQY_JOBS"} -d eqy "$id.eqy" > eqy.log 2>&1
   tail -n 3 eqy.log
   if grep -q "Successfully proved designs equivalent" eqy.log && grep -q "DONE (PASS" eqy.log; then
-    echo "EQUIVALENT $id"
-    exit 0
+    proved=1
   fi
 elif [ -f "$id.sby" ]; then
   echo "equiv $id: running sby on $id.sby"
-  sby -f -d sby "$id.sby" > sby.log 2>&1
+  timeout "${EQUIV_TIMEOUT:-3600}" sby -f -d sby "$id.sby" > sby.log 2>&1
   tail -n 3 sby.log
   if [ "$(awk '{print $1}' sby/status 2> /dev/null)" = PASS ]; then
-    echo "EQUIVALENT $id"
-    exit 0
+    proved=1
+  fi
+elif [ -f "$id.ys" ]; then
+  echo "equiv $id: running yosys on $id.ys"
+  timeout "${EQUIV_TIMEOUT:-3600}" yosys -q -l yosys.log -s "$id.ys" > /dev/null 2>&1
+  status=$?
+  grep -E "equivalent|unproven" yosys.log | tail -n 3
+  if [ $status -eq 0 ] && grep -q "Equivalence successfully proven" yosys.log; then
+    proved=1
   fi
 else
-  echo "ERROR: no $id.eqy or $id.sby in dv/mutants/equiv/$id"
+  echo "ERROR: no $id.eqy, $id.sby or $id.ys in dv/mutants/equiv/$id"
   exit 2
+fi
+if [ $proved = 1 ]; then
+  # Record what was proved, so that make mutants re-runs the proof only when it changes
+  {
+    echo "# Written by scripts/mutants_equiv.sh after a passing proof of $id"
+    fingerprint
+  } > "$record"
+  echo "EQUIVALENT $id"
+  exit 0
 fi
 echo "NOT PROVED $id, see $work"
 exit 1

@@ -1,15 +1,9 @@
-[tasks]
-prove
-bmc
-
+# Decoder scheduler at 4 queue slots and 2 payload buffers, unbounded
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 16
+mode prove
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS pbd_pkg.sv pbd_decsched.sv pbd_decsched_formal.sv --top pbd_decsched_formal

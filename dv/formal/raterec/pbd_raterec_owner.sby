@@ -1,15 +1,10 @@
-[tasks]
-prove
-bmc
-
+# LLR buffer ownership at 4 buffers and 4 contexts, bounded: abc pdr did not finish in 15 minutes
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+mode bmc
+depth 40
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS pbd_pkg.sv pbd_ram_1r1w.sv pbd_fifo.sv pbd_demap_pkg.sv pbd_raterec_divider.sv pbd_raterec_owner.sv pbd_raterec_owner_formal.sv --top pbd_raterec_owner_formal
