@@ -82,11 +82,9 @@ Features not yet built
    * - Debug run control (monitors, event network, stop gates, single step)
      - Not built. ``o_debug_event`` is tied low and ``i_debug_event`` is unused. The debug
        register window returns ``pslverr``. The stop-and-continue corner case is untested.
-   * - Formal proofs of the time plan engine, buffer manager and debug gating
-     - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
-       and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
-   * - Coverage target (90% of lines and branches)
-     - Not measured.
+   * - Proof of the debug stop gates
+     - Not written here. ``make formal`` runs every ``.sby`` file under ``dv/formal``, so the gate
+       proof joins the target when it is added in ``dv/formal/debug``.
    * - Gate-level check from X in Icarus
      - Not run.
    * - 8PSK decision-directed refinement
@@ -144,12 +142,38 @@ Weaknesses
    * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Tests
-     - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
-       wrap test assumes pages are handed out in order, which is not visible at the ports.
+     - The top-level pool wrap test assumes pages are handed out in order, which is not visible
+       at the ports.
    * - Continuous integration
      - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
        will take several times longer.
+
+Formal proofs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Proof
+     - Weakness
+   * - Output order (``dv/formal/output``)
+     - Bounded at OUTPUT_DEPTH cycles from reset, which is enough for two bursts of one carrier to
+       be accepted, decided and reported, but not for a context to be reused. abc pdr did not
+       finish within 15 minutes, and deeper bounded runs slow down steeply.
+   * - Time plan engine
+     - Exactly one report per accepted burst and their order are proved where reports are made,
+       in the output unit. That every fetched descriptor becomes exactly one accepted burst or
+       one rejection inside the time plan engine has no proof, only the unit's tests.
+   * - Buffer manager (``dv/formal/pool``)
+     - Only the free list is proved, bounded at POOL_DEPTH cycles with 8 pages. The page tables
+       and the release walk of ``pbd_pool`` have no proof, because its sizes are package
+       constants and not parameters. That a released context's pages all return is checked in
+       simulation only, by the page count assertion of ``pbd_pool`` and the free-list properties
+       bound into every test that holds the pool.
+   * - Rate recovery (``dv/formal/raterec``)
+     - Bounded at RATEREC_DEPTH cycles. abc pdr did not finish within the target's time limit.
 
 Mutants
 -------

@@ -26,6 +26,12 @@ and are never committed. You can run one case by hand from the repository root::
 A test passes when the simulation prints ``TEST PASSED`` and exits 0. Every failed check
 prints a line that starts with ``ERROR:`` and ends the run with ``$fatal``.
 
+Every simulation starts from its own random initial state. The runner passes
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, where N is the CRC (``cksum``) of
+``<bench>:<test>`` (for example ``top:one_carrier_qpsk``), and prints N in the test's line, so
+you can repeat a failing run by hand with the same seed. The testbench's own ``$urandom``
+choices follow the same seed.
+
 ``dv/top/selftest`` builds the same testbench around ``pbd_tb_stub``, a behavioural stand-in
 with the ports of ``pbd_top`` that acknowledges rate changes and rejects every burst as
 invalid. It checks the testbench's own APB driver, AXI memory, ring handling, sample driver
@@ -261,6 +267,91 @@ The floating-point reference for the implementation-loss target comes from
 ``python -m pbd_model.floatref``, which runs exact symbols with AWGN through the max-log
 demapper and py3gpp's layered decoder and prints the packet error rate at each Es/N0.
 
+Make targets
+------------
+
+``make check`` runs the targets below in this order and is what continuous integration runs.
+``make long``, ``make loss`` and ``make synth`` are kept out of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it runs
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on ``pbd_top``, waivers in ``rtl/lint/waivers.vlt``.
+   * - ``elab``
+     - Yosys reads the whole design and rejects latches, loops, undriven and multiply driven
+       nets (in the background during the check).
+   * - ``test``
+     - Every testbench under ``dv`` with its ``tests`` file. With ``COVERAGE=1`` the
+       testbenches are built with line and user coverage and every simulation writes its own
+       coverage file. ``make check`` runs the tests once this way.
+   * - ``coverage``
+     - ``make test`` with coverage, then ``scripts/coverage.sh``, which merges the files with
+       ``verilator_coverage``, reports lines and branches over ``rtl/`` with ``lcov`` and lists
+       every cover point hit or missed. ``make coverage-report`` reports the files of the last
+       coverage run without running the tests again.
+   * - ``formal``
+     - Every ``.sby`` file under ``dv/formal`` with all its tasks, several at once, each with
+       a time limit of 900 s (``FORMAL_TIMEOUT``). A proof that fails, times out or ends
+       undecided fails the target. A new proof joins the target by being placed in a folder
+       of ``dv/formal``.
+   * - ``mutants``
+     - The mutant table, as described under Mutants below.
+
+Properties shared by proofs and simulations
+-------------------------------------------
+
+Each proof property is written once in a property module (``dv/formal/<unit>/*_props.sv``)
+that sees only the ports of its unit. Under ``FORMAL`` the macros of
+``dv/formal/pbd_formal_defs.svh`` turn every property into an immediate assertion at the clock
+edge, which is the form that SymbiYosys takes through ``read_slang``. Otherwise they become
+concurrent assertions, and the assumptions about the neighbouring units become assertions
+too. ``dv/formal/checkers.txt`` binds each property module to its unit in every testbench
+that holds the unit, so the same properties run in every unit and top-level simulation. The
+cover points of the test plan are bound the same way from ``dv/coverage``.
+
+Formal proofs
+-------------
+
+The proofs run at reduced sizes set through the units' parameters and, where a unit's size is
+a package constant, through assumptions that keep the inputs within the reduced range. A
+bounded proof holds for every input sequence up to its depth in cycles from reset. The
+figures below come from ``make formal`` on a shared 8-core machine.
+
+FORMAL_TABLE
+
+Coverage
+--------
+
+Line and branch coverage is measured with Verilator's line coverage, which counts every
+statement block and both arms of every branch, over the files in ``rtl/``. Exclusions are
+listed, each with its reason, in ``dv/coverage/exclusions.vlt``. The target is 90% of lines
+and of branches.
+
+COVERAGE_FIGURES
+
+The cover points of the test plan are cover properties bound to the units, and
+``scripts/coverage.sh`` reads their counts from the merged coverage database.
+
+COVER_TABLE
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the one-line faults, each with its old and new text and the
+test that catches it. ``make mutants`` applies each active row to a copy of the sources in
+``build/mutants`` and runs its testbench until the first failing test. A row proved
+equivalent is not simulated: its proof in ``dv/mutants/equiv/<row>`` was recorded by
+``scripts/mutants_equiv.sh`` together with the hashes of the proof and of the sources it reads,
+and ``make mutants`` runs the proof again, with a limit of 1,800 s (``EQUIV_TIMEOUT``), when
+any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
+are waived, each with its reason in ``dv/mutants/waived``.
+
+MUTANT_TABLE
+
 Reference model
 ---------------
 
@@ -348,10 +439,9 @@ running, the R12 buffer plan, the over-capacity rule, the overrun outcome and th
 implementation-loss comparison at the instance. The latency, acquisition and Es/N0 targets
 are covered only by the long runs, which have not been run to completion on the design.
 
-The cover points in the test plan are reached by the construction of each case. The
-testbench does not yet collect functional coverage, so none of them is measured. The
-pool-wrap case assumes that free pages are handed out in page order, which the ports cannot
-show.
+Cover points of the test plan that have no cover property yet are listed under Coverage.
+The pool-wrap case assumes that free pages are handed out in page order, which the ports
+cannot show.
 
 py3gpp's encoder and decoder pick the lifting set from Kb, which is wrong for base graph 2
 below K = 640. The model therefore calls py3gpp's row encoder with the right base graph,

@@ -287,8 +287,20 @@ unbounded) covers the scheduler at 4 queue slots and 2 payload buffers. It shows
 buffer is never given to a job while another owns it, that a job appears at an engine only when
 one was queued, that only one engine gets a new job in a cycle, and that a job leaves within 5
 cycles once a job is queued, a buffer is free and an engine is idle. The environment only
-assumes reset in the first cycle and that released buffers are owned. Task ``bmc`` checks the
-same properties to depth 16. Run it from that folder with ``sby -f pbd_decsched.sby``.
+assumes reset in the first cycle and that released buffers are owned. The 5-cycle bound is the
+dispatch bound that verification holds the scheduler to at that size, counted from the first
+cycle in which a job, a free payload buffer and an idle engine meet. ``make formal`` runs the
+proof with the others (see :doc:`../verification`).
+
+A second proof (``dv/formal/output/pbd_output_order.sby``) covers ``pbd_output_order`` at 3
+contexts, 2 carriers, 2 payload buffers and a report queue of 2. It shows that a report leaves
+only for an accepted burst that has its verdict and has not been reported, that the unit is
+never idle while an accepted burst waits for its report, that a payload leaves only for a
+payload buffer that holds a passed burst, and that the reports and payloads of two bursts of one
+carrier leave in the order in which the bursts were accepted. The environment assumes that a
+context is reused only after its report, that every burst gets one verdict, and that a payload
+buffer holds one payload at a time. The same properties run as concurrent assertions, bound to
+the unit, in every simulation that holds it.
 
 Concurrent assertions in the RTL check handshake stability, buffer ownership, single verdicts,
 queue room and dispatch progress within 6 cycles of it becoming possible. Two of them watch the

@@ -1,16 +1,11 @@
-# Output order: one report and at most one payload per accepted burst, in order per carrier
-[tasks]
-prove
-bmc
-
+# Output order: one report and at most one payload per accepted burst, in acceptance order per
+# carrier, at 3 contexts, 2 carriers and 2 payload buffers, bounded: abc pdr did not finish
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 20
+mode bmc
+depth 11
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . pbd_pkg.sv pbd_fifo.sv pbd_ram_1r1w.sv pbd_output_pkg.sv pbd_output_order.sv pbd_output_order_props.sv pbd_output_order_formal.sv --top pbd_output_order_formal

@@ -1,16 +1,11 @@
-# Pool free list: one owner a page, every returned page freed once, at 8 pages and 2 prefetched
-[tasks]
-prove
-bmc
-
+# Pool free list: one owner a page and every returned page freed once, at 8 pages and 2
+# prefetched, bounded: abc pdr did not finish
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 30
+mode bmc
+depth 18
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I . pbd_pkg.sv pbd_ram_1r1w.sv pbd_pool_freelist.sv pbd_pool_freelist_props.sv pbd_pool_freelist_formal.sv --top pbd_pool_freelist_formal

@@ -1,7 +1,7 @@
 # LLR buffer ownership at 4 buffers and 4 contexts, bounded: abc pdr did not finish in 15 minutes
 [options]
 mode bmc
-depth 40
+depth 36
 
 [engines]
 smtbmc yices

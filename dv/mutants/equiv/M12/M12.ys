@@ -15,10 +15,12 @@ rename pbd_coarse gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-# Pair every register and output by name, prove each pair, then prove them together by induction
+# Pair every register and output by name, prove each pair on cones cut at shared logic first,
+# then on whole cones, then all pairs together by induction
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
+equiv_simple -short
 equiv_simple -seq 4
 equiv_induct -seq 4
 equiv_status -assert

@@ -33,16 +33,17 @@ base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a 
 | Folder | Content |
 | --- | --- |
 | `rtl/` | Design, one folder a unit, each with its `.f` file list. `rtl/top/top.f` lists the whole design. |
-| `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`) and the mutant table (`dv/mutants/`). |
+| `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`), proofs and their properties (`dv/formal/`), cover points and coverage exclusions (`dv/coverage/`) and the mutant table (`dv/mutants/`). |
 | `doc/` | Interface and register specification, design specification, unit pages, verification plan, design review record and known issues, in reStructuredText. |
 | `syn/` | Elaboration script, ASAP7 flow configuration, constraints and macro models. |
 | `sw/` | C register header `pbd_regs.h`. |
-| `scripts/` | Test runner, mutant runner and synthesis wrapper. |
+| `scripts/` | Test, coverage, proof and mutant runners, the check and the synthesis wrapper. |
 
 ## Running the checks
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, GNU make and Python 3.11
-with the packages in `dv/model/requirements.txt` (NumPy, SciPy, py3gpp, pytest).
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
+abc, eqy, lcov, GNU make and Python 3.11 with the packages in `dv/model/requirements.txt`
+(NumPy, SciPy, py3gpp, pytest).
 
 ``
 python3 -m venv build/venv
@@ -50,8 +51,12 @@ build/venv/bin/pip install -r dv/model/requirements.txt
 make check PYTHON=build/venv/bin/python
 ``
 
-`make check` runs `lint`, `elab`, `mutants` and `test`, and is what continuous integration
-runs (`.ci/run`). The test runner prints one line a test and ends with `N passed, N failed`.
+`make check` runs `lint`, `elab`, `test` (built once with coverage), `coverage`, `formal` and
+`mutants`, and is what continuous integration runs (`.ci/run`). The test runner prints one
+line a test, with the test's seed, and ends with `N passed, N failed`. `make coverage` runs the
+tests with coverage and reports lines, branches and cover points, `make formal` runs the
+SymbiYosys proofs in `dv/formal`, and `make mutants` runs the mutant table. What each target
+runs is described in `doc/verification.rst`.
 `make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
 latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweep). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
