@@ -167,12 +167,12 @@ open(path, "w").write("\n".join(lines))
 PY
   COVERAGE=0 STOP_ON_FAIL=1 REUSE_CASES_FROM=$root/build/tests \
     scripts/run_tests.sh --sources "$work" --only "$bench" --jobs 1 > "$work/run.log" 2>&1
-  if grep -q "(broken)" "$work/run.log"; then
+  if grep -q "(broken" "$work/run.log"; then
     echo "NOBUILD $id: the mutant does not build, the row must leave the table"
     return 2
   fi
   local killer
-  killer=$(grep -E '^FAIL .*\((fail)\)' "$work/run.log" | head -n 1 | awk '{print $2}')
+  killer=$(grep -E '^FAIL .*\(fail[,)]' "$work/run.log" | head -n 1 | awk '{print $2}')
   if [ -n "$killer" ]; then
     echo "KILLED $id by $killer"
     return 0
