@@ -25,6 +25,12 @@ Failing tests
    * - ``dv/unit/detect`` ``strong_tail``
      - An empty slot whose window holds the tail of a 20 dB burst that ended 20 symbols before
        the slot's nominal start is detected. The detector does not mask a previous burst's tail.
+   * - ``dv/unit/ram`` ``random_access``
+     - Fails with its own seed (1755946828): one single-port read at cycle 14046 differs from the
+       testbench's array. It passed with the former common seed 7. Not yet analysed, so the fault
+       may lie in the wrapper or in the testbench's timing.
+   * - ``dv/unit/ram_macros`` ``random_access_macros``
+     - The same check on the macro models fails with its own seed (14658147). Not yet analysed.
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
