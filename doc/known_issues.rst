@@ -165,7 +165,7 @@ Formal proofs
    * - Proof
      - Weakness
    * - Output order (``dv/formal/output``)
-     - Bounded at OUTPUT_DEPTH cycles from reset, which is enough for two bursts of one carrier to
+     - Bounded at 11 cycles from reset, which is enough for two bursts of one carrier to
        be accepted, decided and reported, but not for a context to be reused. abc pdr did not
        finish within 15 minutes, and deeper bounded runs slow down steeply.
    * - Time plan engine
@@ -173,13 +173,13 @@ Formal proofs
        in the output unit. That every fetched descriptor becomes exactly one accepted burst or
        one rejection inside the time plan engine has no proof, only the unit's tests.
    * - Buffer manager (``dv/formal/pool``)
-     - Only the free list is proved, bounded at POOL_DEPTH cycles with 8 pages. The page tables
+     - Only the free list is proved, bounded at 18 cycles with 8 pages. The page tables
        and the release walk of ``pbd_pool`` have no proof, because its sizes are package
        constants and not parameters. That a released context's pages all return is checked in
        simulation only, by the page count assertion of ``pbd_pool`` and the free-list properties
        bound into every test that holds the pool.
    * - Rate recovery (``dv/formal/raterec``)
-     - Bounded at RATEREC_DEPTH cycles. abc pdr did not finish within the target's time limit.
+     - Bounded at 36 cycles. abc pdr did not finish within the target's time limit.
 
 Mutants
 -------

@@ -321,7 +321,58 @@ a package constant, through assumptions that keep the inputs within the reduced 
 bounded proof holds for every input sequence up to its depth in cycles from reset. The
 figures below come from ``make formal`` on a shared 8-core machine.
 
-FORMAL_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 18 14 14
+
+   * - Proof
+     - Properties
+     - Size
+     - Depth, engine
+     - Result, time
+   * - ``decsched/pbd_decsched``
+     - A payload buffer is never given to a job while another owns it. A job appears at an
+       engine only when one was queued, and only one engine gets a new job in a cycle. A job
+       leaves within 5 cycles once a job is queued, a buffer is free and an engine is idle.
+     - 4 queue slots, 2 payload buffers
+     - unbounded, abc pdr
+     - pass, 135 s
+   * - ``output/pbd_output_order``
+     - A report leaves only for an accepted burst that has its verdict and no report yet, and
+       the unit is never idle while such a burst waits. A payload leaves only for a payload
+       buffer that holds a passed burst. Reports and payloads of two bursts of one carrier
+       leave in acceptance order.
+     - 3 contexts, 2 carriers, 2 payload buffers, report queue of 2
+     - 11 cycles, smtbmc yices
+     - pass, 128 s
+   * - ``pool/pbd_pool_freelist``
+     - A page is never handed out while it is owned. The free count always equals the pages
+       not held, and while any page is not held one is available or on its way back. Ownership
+       is followed for one arbitrary page, which stands for every page.
+     - 8 pages, 2 prefetched
+     - 18 cycles, smtbmc yices
+     - pass, 98 s
+   * - ``raterec/pbd_raterec_owner``
+     - No burst holds two LLR buffers before decoding. A grant names a buffer in write owned by
+       its burst, and an offered job names a queued buffer owned by its burst.
+     - 4 buffers, 4 contexts
+     - 36 cycles, smtbmc yices
+     - pass, 346 s
+
+The times are wall-clock times of one ``make formal`` run with the four proofs in parallel on a
+machine shared with other jobs (load average about 50 on 8 cores), so an idle machine is
+faster. abc pdr did not finish within 15 minutes on the output order, the free list or the LLR
+buffer owner, and the bounded runs slow down steeply past the depths above (the output order
+took over six minutes for its twelfth cycle), so those three stay bounded. Each proof's
+environment assumes reset in its first cycle and only the contract of the neighbouring units,
+which the simulations check as assertions. Which properties are not proved at all is listed in
+:doc:`known_issues`.
+
+A bound only counts if the events it is about fit inside it. Probe runs, made once by hand
+with an extra assertion that the event never happens, failed at cycle 9 for the report and the
+payload of the second burst of a carrier, and at cycle 10 for a returned page being handed out
+again. The order and single-owner properties are therefore exercised within their bounds, if
+only for the shortest sequences.
 
 Coverage
 --------
@@ -350,7 +401,29 @@ and ``make mutants`` runs the proof again, with a limit of 1,800 s (``EQUIV_TIME
 any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
 are waived, each with its reason in ``dv/mutants/waived``.
 
-MUTANT_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Outcome
+     - Rows
+     - Rows by id
+   * - killed by a test
+     - 23
+     - M01, M04 to M07, M09, M10, M13 to M15, M18 to M27, M29 to M31
+   * - proved equivalent
+     - EQUIV_COUNT
+     - EQUIV_ROWS
+   * - waived
+     - 2
+     - M02, M28
+   * - not settled
+     - OPEN_COUNT
+     - OPEN_ROWS
+
+M17 left the table because its line is gone: the register it mutated fed only an assertion and
+now lives in the assertion section of ``pbd_track_dd``. M31 was drawn in its place with
+``scripts/mutants.sh draw symdp 1`` from the same unit.
 
 Reference model
 ---------------

@@ -301,7 +301,7 @@ The ownership rules are also proved on ``pbd_raterec_owner`` with 4 buffers and 
 releases only buffers in decode, and sends markers only for buffers it writes. The properties say
 that no ``ctx`` holds two buffers before decoding, that a grant names a buffer in write owned by
 its ``ctx``, and that an offered job names a buffer in queued owned by its ``ctx``.
-``make formal`` checks them with smtbmc and yices to a depth of 40 cycles from reset. An
+``make formal`` checks them with smtbmc and yices to a depth of 36 cycles from reset. An
 unbounded proof with abc pdr did not finish within the target's 15-minute limit, so it is not
 part of the target.
 
