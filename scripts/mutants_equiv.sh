@@ -21,21 +21,15 @@ proof=$root/dv/mutants/equiv/$id
 work=${BUILD_DIR:-$root/build}/equiv/$id
 record=$proof/proof.record
 
-# Hash the proof files and the design sources that the proof reads
+# Hash the table row, the proof files, the mutated file and the design sources the proof reads
 fingerprint() {
   local files
   files=$( (ls "$proof"/*.eqy "$proof"/*.sby "$proof"/*.ys "$proof"/*.sv 2> /dev/null
-    grep -ohE 'gold/rtl/[A-Za-z0-9_/]+\.sv' "$proof"/* 2> /dev/null | sed 's|^gold/||' | sort -u) |
-    sed "s|^$root/||")
+    (echo "$file"; grep -ohE 'gold/rtl/[A-Za-z0-9_/]+\.sv' "$proof"/* 2> /dev/null |
+      sed 's|^gold/||') | sort -u) | sed "s|^$root/||")
+  printf '%s\n' "$row" | sha256sum | sed 's/-$/table row/'
   (cd "$root" && sha256sum $files)
 }
-
-if [ $check_only = 1 ]; then
-  if [ -f "$record" ] && diff -q <(grep -v '^#' "$record") <(fingerprint) > /dev/null; then
-    exit 0
-  fi
-  exit 1
-fi
 
 if [ ! -d "$proof" ]; then
   echo "ERROR: no proof folder dv/mutants/equiv/$id"
@@ -48,13 +42,20 @@ if [ -z "$row" ]; then
 fi
 IFS=$'\t' read -r _ _ file number _ old new _ _ <<< "$row"
 
+if [ $check_only = 1 ]; then
+  if [ -f "$record" ] && diff -q <(grep -v '^#' "$record") <(fingerprint) > /dev/null; then
+    exit 0
+  fi
+  exit 1
+fi
+
 # Copy the sources twice
 echo "equiv $id: copying sources to $work"
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r "$root/rtl" "$work/gold/"
 cp -r "$root/rtl" "$work/gate/"
-cp "$proof"/* "$work/"
+cp "$proof"/*.{eqy,sby,ys,sv} "$work/" 2> /dev/null
 
 # Apply the mutant to the gate copy, finding a moved line by its text
 python3 - "$work/gate/$file" "$number" "$old" "$new" << 'PY' || exit 2
