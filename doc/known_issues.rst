@@ -31,6 +31,11 @@ Failing tests
        may lie in the wrapper or in the testbench's timing.
    * - ``dv/unit/ram_macros`` ``random_access_macros``
      - The same check on the macro models fails with its own seed (14658147). Not yet analysed.
+   * - ``dv/unit/raterec`` ``apsk8_rows``
+     - Fails with its own seed (420562724) in the first cycle, before reset takes effect: an LLR
+       buffer RAM (``g_buffer[5]``) is enabled with an address out of range, which
+       ``a_address_in_range`` of ``pbd_ram_sp`` rejects. The enable comes from the random initial
+       state, and the assertion is not held off during reset.
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.

@@ -4,7 +4,8 @@
 # Line and branch figures are taken over rtl/ with lcov. Exclusions, each with its reason,
 # are in dv/coverage/exclusions.vlt. Cover points are read from the merged database and are
 # reported hit or missed by name. The target fails below COVERAGE_TARGET percent (90) of lines
-# or branches, or when no coverage file exists.
+# or branches, or when no coverage file or no cover point exists. A missed cover point is
+# reported and listed in doc/known_issues.rst.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -64,6 +65,10 @@ PY
 cat "$out/cover_points.txt"
 hit=$(grep -c '^HIT' "$out/cover_points.txt")
 missed=$(grep -c '^MISSED' "$out/cover_points.txt")
+if [ $((hit + missed)) -eq 0 ]; then
+  echo "coverage: no cover point in the coverage database"
+  exit 1
+fi
 
 echo "coverage: lines ${lines}%, branches ${branches}% (target ${target}%), cover points ${hit} hit, ${missed} missed"
 echo "coverage: per-file figures in $out/files.txt"
