@@ -190,26 +190,22 @@ Mutants
 -------
 
 The 30 mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, each applied to a copy
-by ``make mutants``. In the latest run 22 were killed by their unit's tests and 3 were proved
-equivalent (``dv/mutants/outcomes`` names each proof). Two are waived with their reasons in
-``dv/mutants/waived`` (M02, M28). Three survivors are not settled yet:
+by ``make mutants``. None is open: 23 are killed by their unit's tests, 5 are proved
+equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with their reasons in
+``dv/mutants/waived`` (M02, M28). Two of the proofs are weaker than the others:
 
 .. list-table::
    :header-rows: 1
    :widths: 12 88
 
    * - Row
-     - State
-   * - M11
-     - An out-of-range loop iteration in the detector's correlator, expected to be equivalent. The
-       eqy proof splits the module into about 7,900 partitions and has not finished.
-   * - M12
-     - A maximum that picks either of two equal magnitudes in the coarse estimator, expected to be
-       equivalent. The eqy proof splits the module into about 61,000 partitions and has not
-       finished.
-   * - M17
-     - A register of the 16APSK decision-directed loop that feeds only an assertion, so no output
-       depends on it. The eqy proof has not finished.
+     - Weakness
+   * - M11, M12
+     - Proved on the mutated statement alone, with the unit's own types and constants, rather
+       than on the whole module. That every other line is unchanged follows from how a mutant
+       is made. A whole-module proof with eqy or with Yosys equivalence checking did not finish
+       within 40 minutes.
 
-The equivalence proofs run with ``scripts/mutants_equiv.sh ID`` and are not part of ``make
-check`` yet.
+The last run of ``make mutants`` as a whole was before M17 left the table and M31 was added.
+M31 was run alone (killed by ``unit_symdp:basic``, whose cycle watchdog stops the hung run), and
+the proofs of M03, M08, M11, M12 and M16 were run again with ``scripts/mutants_equiv.sh``.

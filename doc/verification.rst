@@ -382,7 +382,31 @@ statement block and both arms of every branch, over the files in ``rtl/``. Exclu
 listed, each with its reason, in ``dv/coverage/exclusions.vlt``. The target is 90% of lines
 and of branches.
 
-COVERAGE_FIGURES
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines in ``rtl/``
+     - 90%
+     - 98.9% (5,837 of 5,899)
+     - ``make coverage``
+   * - Branches in ``rtl/``
+     - 90%
+     - 98.0% (17,081 of 17,429)
+     - ``make coverage``
+
+The figures come from one run of every testbench with coverage (140 coverage files from 146
+simulations over 76 design files). A simulation that stops on a failed assertion writes no
+coverage file, so the known failures add nothing. The least covered files are the ASAP7
+macro wrapper of the single-port RAM (8.6% of lines, used only by the macro test, which is a
+known failure), ``pbd_symdp_pkg`` (25%), ``pbd_detect_recip`` (70.6%) and
+``pbd_track_cordic`` (82.4%). These have not been analysed further.
+``scripts/coverage.sh`` writes the per-file list to ``build/coverage/files.txt``. Apart from
+the simulator's own library, nothing is excluded.
 
 The cover points of the test plan are cover properties bound to the units, and
 ``scripts/coverage.sh`` reads their counts from the merged coverage database.
@@ -396,9 +420,9 @@ Mutants
 test that catches it. ``make mutants`` applies each active row to a copy of the sources in
 ``build/mutants`` and runs its testbench until the first failing test. A row proved
 equivalent is not simulated: its proof in ``dv/mutants/equiv/<row>`` was recorded by
-``scripts/mutants_equiv.sh`` together with the hashes of the proof and of the sources it reads,
-and ``make mutants`` runs the proof again, with a limit of 1,800 s (``EQUIV_TIMEOUT``), when
-any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
+``scripts/mutants_equiv.sh`` together with the hashes of its table row, the proof, the mutated
+file and the sources the proof reads, and ``make mutants`` runs the proof again, with a limit
+of 1,800 s (``EQUIV_TIMEOUT``), when any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
 are waived, each with its reason in ``dv/mutants/waived``.
 
 .. list-table::
@@ -412,14 +436,12 @@ are waived, each with its reason in ``dv/mutants/waived``.
      - 23
      - M01, M04 to M07, M09, M10, M13 to M15, M18 to M27, M29 to M31
    * - proved equivalent
-     - EQUIV_COUNT
-     - EQUIV_ROWS
+     - 5
+     - M03 (sby, abc pdr on a miter at 16 pages), M08 and M16 (eqy), M11 and M12 (sby on
+       the mutated statement, see :doc:`known_issues`)
    * - waived
      - 2
      - M02, M28
-   * - not settled
-     - OPEN_COUNT
-     - OPEN_ROWS
 
 M17 left the table because its line is gone: the register it mutated fed only an assertion and
 now lives in the assertion section of ``pbd_track_dd``. M31 was drawn in its place with

@@ -105,10 +105,18 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
+| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.0% | `make coverage` |
+| Cover points of the test plan | all hit | COVER_SUMMARY | `make coverage` |
+| Proofs (scheduler, output order, free list, LLR buffers) | proved at reduced size | 4 pass: the scheduler unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
-`make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
-141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
-3 proved equivalent, 2 waived and 3 left open.
+`make check` was not run as a whole on the current design. Its parts were run one at a time
+on a shared 8-core machine: the tests with coverage took 55 minutes at two testbenches at a
+time (138 passed, 8 known failures), `make formal` 6 minutes, and lint 1 minute. From these
+and the earlier 9 to 12 minutes of the whole check without coverage and proofs, the check is
+estimated at about 20 to 30 minutes on an idle 8-core machine, and within CI's 120 minutes on
+2 cores.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
