@@ -185,6 +185,9 @@ Formal proofs
        bound into every test that holds the pool.
    * - Rate recovery (``dv/formal/raterec``)
      - Bounded at 36 cycles. abc pdr did not finish within the target's time limit.
+   * - Scheduler and rate recovery harnesses
+     - Their properties live in the harness and are not bound into the simulations. The units'
+       own assertions check related rules, not the same properties.
 
 Mutants
 -------

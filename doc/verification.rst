@@ -313,6 +313,12 @@ too. ``dv/formal/checkers.txt`` binds each property module to its unit in every 
 that holds the unit, so the same properties run in every unit and top-level simulation. The
 cover points of the test plan are bound the same way from ``dv/coverage``.
 
+The older harnesses of the decoder scheduler and of rate recovery keep their properties inside
+the harness, so they are not bound into the simulations. Related rules are checked there by
+the units' own assertions (``a_release_owned`` and ``a_progress`` in ``pbd_decsched``,
+``a_one_buffer_per_burst`` and ``a_grant_buffer_owned`` in ``pbd_raterec_owner``), which are
+close to the proved properties but not written from the same text.
+
 Formal proofs
 -------------
 
