@@ -160,6 +160,32 @@ Weaknesses
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
        will take several times longer.
 
+Coverage
+--------
+
+Line and branch coverage meet the 90% target (98.9% and 98.0%, ``make coverage``). The test
+plan's cover points do not all pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - State
+   * - Payload buffers full, decode jobs waiting
+     - Missed (``c_jobs_wait_for_payload_buffer``). ``payload_backpressure`` holds the payload
+       stream back, but no decode job was seen waiting for a payload buffer, so the case does not
+       reach what it is meant to cover.
+   * - Report statuses 1 to 4
+     - Missed at the top level (CRC fail, no-detect, over capacity, overrun). The one top-level
+       test that can end with CRC fail or no-detect, ``long_then_short``, is a known failure and
+       writes no coverage.
+   * - Nine further points of the plan
+     - No cover property yet (listed under Coverage in :doc:`verification`).
+   * - Unit testbenches
+     - Not run again since the cover properties were added, so the points their units reach
+       (page reuse in ``dv/unit/pool``, for example) count only from the top-level tests.
+
 Formal proofs
 -------------
 

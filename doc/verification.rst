@@ -417,7 +417,66 @@ the simulator's own library, nothing is excluded.
 The cover points of the test plan are cover properties bound to the units, and
 ``scripts/coverage.sh`` reads their counts from the merged coverage database.
 
-COVER_TABLE
+The results below come from the top-level tests alone, run once with coverage after the cover
+properties were added (16 passing tests, 36 cover properties, 31 hit). The unit testbenches
+were not run again with them. The ``c_status_*`` properties cover every report status, more
+than the plan's statuses 5 to 8, which are all hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Cover point of the test plan
+     - Cover properties
+     - Result
+   * - Zc from 8 to 192
+     - ``c_zc_8, c_zc_192``
+     - hit
+   * - repetition in rate matching, E larger than N
+     - ``c_repetition``
+     - hit
+   * - both UW lengths 32 and 128
+     - ``c_uw_32, c_uw_128``
+     - hit
+   * - every carrier
+     - ``c_carrier_0 to c_carrier_7``
+     - hit
+   * - every modulation
+     - ``c_qpsk, c_8psk, c_16apsk``
+     - hit
+   * - both engines busy
+     - ``c_both_engines_busy``
+     - hit
+   * - 16 bursts in flight
+     - ``c_16_in_flight``
+     - hit
+   * - page reuse
+     - ``c_page_reuse``
+     - hit
+   * - payload buffers full, decode jobs waiting
+     - ``c_jobs_wait_for_payload_buffer, c_payload_backpressure``
+     - missed: c_jobs_wait_for_payload_buffer
+   * - reset with AXI and stream transfers in flight
+     - ``c_reset_with_read, c_reset_with_write, c_reset_with_samples``
+     - hit
+   * - access in the first cycle after reset
+     - ``c_access_after_reset``
+     - hit
+   * - every report status (statuses 5 to 8 among them)
+     - ``c_status_crc_pass to c_status_rate_ack``
+     - missed: c_status_crc_fail, c_status_no_detect, c_status_over_capacity, c_status_overrun
+   * - descriptor read error
+     - ``c_descriptor_read_error``
+     - hit
+   * - report write error
+     - ``c_report_write_error``
+     - hit
+
+These cover points of the test plan have no cover property yet, so they are not measured:
+a rate change with a burst in flight, shared samples written to two bursts, a page table
+wrapping within a long burst, mixed rates with gaps down to two symbols, sequence numbers
+skipping rejections, every invalid rule, both rings wrapping, fetching paused on a full report
+ring, and reports discarded after disable.
 
 Mutants
 -------

@@ -107,7 +107,7 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
 | Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.0% | `make coverage` |
-| Cover points of the test plan | all hit | COVER_SUMMARY | `make coverage` |
+| Cover points of the test plan | all hit | 31 of 36 cover properties hit in the top-level tests, 9 plan points without a property | `make coverage` |
 | Proofs (scheduler, output order, free list, LLR buffers) | proved at reduced size | 4 pass: the scheduler unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
