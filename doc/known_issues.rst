@@ -177,9 +177,9 @@ plan's cover points do not all pass:
        stream back, but no decode job was seen waiting for a payload buffer, so the case does not
        reach what it is meant to cover.
    * - Report statuses 1 to 4
-     - Missed at the top level (CRC fail, no-detect, over capacity, overrun). The one top-level
-       test that can end with CRC fail or no-detect, ``long_then_short``, is a known failure and
-       writes no coverage.
+     - Missed at the top level (CRC fail, no-detect, over capacity, overrun). No passing
+       top-level test produces them. ``long_then_short``, whose long burst sits near its
+       threshold, is a known failure and writes no coverage.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
    * - Unit testbenches
