@@ -271,7 +271,7 @@ Make targets
 ------------
 
 ``make check`` runs the targets below in this order and is what continuous integration runs.
-``make long``, ``make loss`` and ``make synth`` are kept out of it.
+``make long`` and ``make synth`` are kept out of it.
 
 .. list-table::
    :header-rows: 1
