@@ -235,6 +235,9 @@ equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with thei
        is made. A whole-module proof with eqy or with Yosys equivalence checking did not finish
        within 40 minutes.
 
-The last run of ``make mutants`` as a whole was before M17 left the table and M31 was added.
-M31 was run alone (killed by ``unit_symdp:basic``, whose cycle watchdog stops the hung run), and
-the proofs of M03, M08, M11, M12 and M16 were run again with ``scripts/mutants_equiv.sh``.
+With the per-test seeds, the 25 simulated rows were run once with ``scripts/mutants.sh run``:
+23 were killed (M31 by the cycle watchdog of ``unit_symdp:basic``), and M02 and M28 survived
+as waived. The proofs of M08, M11, M12 and M16 were run again and their records committed.
+The proof of M03 (abc pdr on a miter at 16 pages) did not finish within 30 minutes on the
+shared machine, so it has no record and ``make mutants`` runs it again, within its
+1,800-second limit, until one is committed.
