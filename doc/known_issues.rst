@@ -238,7 +238,7 @@ equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with thei
 With the per-test seeds, the 25 simulated rows were run once with ``scripts/mutants.sh run``:
 23 were killed (M31 by the cycle watchdog of ``unit_symdp:basic``), and M02 and M28 survived
 as waived. The proofs of M03, M08, M11, M12 and M16 were run again and their records committed. The
-proof of M03 (abc pdr on a miter at 16 pages) took 24 minutes on the shared machine, which is
-above the 1,800-second limit that ``make mutants`` gives a proof whose record no longer
-matches, so a change to the free list may need that proof run by hand with a longer
-``EQUIV_TIMEOUT``.
+proof of M03 (abc pdr on a miter at 16 pages) took 24 minutes on the shared machine, and a
+first attempt was cut off at the 1,800-second limit that ``make mutants`` gives a proof whose
+record no longer matches. A change to the free list may therefore need that proof run by hand
+with a longer ``EQUIV_TIMEOUT``.
