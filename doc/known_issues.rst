@@ -23,6 +23,11 @@ Failing tests
        ±1.5 dB sanity bound. The decoder-aided estimate is lower than the blind one wherever a
        channel decision was wrong, and the symbols of this burst reach the demapper about
        1.5 dB worse than the channel, like the top-level sweeps below.
+   * - ``dv/unit/raterec`` ``apsk8_rows``
+     - Fails with its own seed (420562724) in the first cycle, before reset takes effect: an LLR
+       buffer RAM (``g_buffer[5]``) is enabled with an address out of range, which
+       ``a_address_in_range`` of ``pbd_ram_sp`` rejects. The enable comes from the random initial
+       state, and the assertion is not held off during reset.
    * - ``dv/top`` ``long_then_short``
      - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
        136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
@@ -146,11 +151,9 @@ Features not yet built
    * - Debug run control (monitors, event network, stop gates, single step)
      - Not built. ``o_debug_event`` is tied low and ``i_debug_event`` is unused. The debug
        register window returns ``pslverr``. The stop-and-continue corner case is untested.
-   * - Formal proofs of the time plan engine, buffer manager and debug gating
-     - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
-       and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
-   * - Coverage target (90% of lines and branches)
-     - Not measured.
+   * - Proof of the debug stop gates
+     - Not written here. ``make formal`` runs every ``.sby`` file under ``dv/formal``, so the gate
+       proof joins the target when it is added in ``dv/formal/debug``.
    * - Gate-level check from X in Icarus
      - Not run.
    * - 8PSK decision-directed refinement
@@ -225,8 +228,6 @@ Weaknesses
    * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Tests
-     - Every simulation starts from one fixed random initial state (seed 7).
-   * - Tests
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
        loss decides whether a top-level case passes.
@@ -240,30 +241,85 @@ Weaknesses
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
        will take several times longer.
 
+Coverage
+--------
+
+Line and branch coverage meet the 90% target (98.9% and 98.0%, ``make coverage``). The test
+plan's cover points do not all pass:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - State
+   * - Payload buffers full, decode jobs waiting
+     - Missed (``c_jobs_wait_for_payload_buffer``). ``payload_backpressure`` holds the payload
+       stream back, but no decode job was seen waiting for a payload buffer, so the case does not
+       reach what it is meant to cover.
+   * - Report statuses 1 to 4
+     - Missed at the top level (CRC fail, no-detect, over capacity, overrun). No passing
+       top-level test produces them. ``long_then_short``, whose long burst sits near its
+       threshold, is a known failure and writes no coverage.
+   * - Nine further points of the plan
+     - No cover property yet (listed under Coverage in :doc:`verification`).
+   * - Unit testbenches
+     - Not run again since the cover properties were added, so the points their units reach
+       (page reuse in ``dv/unit/pool``, for example) count only from the top-level tests.
+
+Formal proofs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Proof
+     - Weakness
+   * - Output order (``dv/formal/output``)
+     - Bounded at 11 cycles from reset, which is enough for two bursts of one carrier to
+       be accepted, decided and reported, but not for a context to be reused. abc pdr did not
+       finish within 15 minutes, and deeper bounded runs slow down steeply.
+   * - Time plan engine
+     - Exactly one report per accepted burst and their order are proved where reports are made,
+       in the output unit. That every fetched descriptor becomes exactly one accepted burst or
+       one rejection inside the time plan engine has no proof, only the unit's tests.
+   * - Buffer manager (``dv/formal/pool``)
+     - Only the free list is proved, bounded at 18 cycles with 8 pages. The page tables
+       and the release walk of ``pbd_pool`` have no proof, because its sizes are package
+       constants and not parameters. That a released context's pages all return is checked in
+       simulation only, by the page count assertion of ``pbd_pool`` and the free-list properties
+       bound into every test that holds the pool.
+   * - Rate recovery (``dv/formal/raterec``)
+     - Bounded at 36 cycles. abc pdr did not finish within the target's time limit.
+   * - Scheduler and rate recovery harnesses
+     - Their properties live in the harness and are not bound into the simulations. The units'
+       own assertions check related rules, not the same properties.
+
 Mutants
 -------
 
 The 30 mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, each applied to a copy
-by ``make mutants``. In the latest run 22 were killed by their unit's tests and 3 were proved
-equivalent (``dv/mutants/outcomes`` names each proof). Two are waived with their reasons in
-``dv/mutants/waived`` (M02, M28). Three survivors are not settled yet:
+by ``make mutants``. None is open: 23 are killed by their unit's tests, 5 are proved
+equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with their reasons in
+``dv/mutants/waived`` (M02, M28). Two of the proofs are weaker than the others:
 
 .. list-table::
    :header-rows: 1
    :widths: 12 88
 
    * - Row
-     - State
-   * - M11
-     - An out-of-range loop iteration in the detector's correlator, expected to be equivalent. The
-       eqy proof splits the module into about 7,900 partitions and has not finished.
-   * - M12
-     - A maximum that picks either of two equal magnitudes in the coarse estimator, expected to be
-       equivalent. The eqy proof splits the module into about 61,000 partitions and has not
-       finished.
-   * - M17
-     - A register of the 16APSK decision-directed loop that feeds only an assertion, so no output
-       depends on it. The eqy proof has not finished.
+     - Weakness
+   * - M11, M12
+     - Proved on the mutated statement alone, with the unit's own types and constants, rather
+       than on the whole module. That every other line is unchanged follows from how a mutant
+       is made. A whole-module proof with eqy or with Yosys equivalence checking did not finish
+       within 40 minutes.
 
-The equivalence proofs run with ``scripts/mutants_equiv.sh ID`` and are not part of ``make
-check`` yet.
+With the per-test seeds, the 25 simulated rows were run once with ``scripts/mutants.sh run``:
+23 were killed (M31 by the cycle watchdog of ``unit_symdp:basic``), and M02 and M28 survived
+as waived. The proofs of M03, M08, M11, M12 and M16 were run again and their records committed. The
+proof of M03 (abc pdr on a miter at 16 pages) took 24 minutes on the shared machine, and a
+first attempt was cut off at the 1,800-second limit that ``make mutants`` gives a proof whose
+record no longer matches. A change to the free list may therefore need that proof run by hand
+with a longer ``EQUIV_TIMEOUT``.

@@ -26,6 +26,12 @@ and are never committed. You can run one case by hand from the repository root::
 A test passes when the simulation prints ``TEST PASSED`` and exits 0. Every failed check
 prints a line that starts with ``ERROR:`` and ends the run with ``$fatal``.
 
+Every simulation starts from its own random initial state. The runner passes
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, where N is the CRC (``cksum``) of
+``<bench>:<test>`` (for example ``top:one_carrier_qpsk``), and prints N in the test's line, so
+you can repeat a failing run by hand with the same seed. The testbench's own ``$urandom``
+choices follow the same seed.
+
 ``dv/top/selftest`` builds the same testbench around ``pbd_tb_stub``, a behavioural stand-in
 with the ports of ``pbd_top`` that acknowledges rate changes and rejects every burst as
 invalid. It checks the testbench's own APB driver, AXI memory, ring handling, sample driver
@@ -384,6 +390,251 @@ steps of 0.2 dB (``--packets``, ``--qpsk-points``, ``--apsk-points``), which giv
 errors at the 1% point and a 95% interval of about 0.6% to 1.5%. ``--jobs`` sets the number of
 simulations run side by side.
 
+Make targets
+------------
+
+``make check`` runs the targets below in this order and is what continuous integration runs.
+``make long`` and ``make synth`` are kept out of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it runs
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on ``pbd_top``, waivers in ``rtl/lint/waivers.vlt``.
+   * - ``elab``
+     - Yosys reads the whole design and rejects latches, loops, undriven and multiply driven
+       nets (in the background during the check).
+   * - ``test``
+     - Every testbench under ``dv`` with its ``tests`` file. With ``COVERAGE=1`` the
+       testbenches are built with line and user coverage and every simulation writes its own
+       coverage file. ``make check`` runs the tests once this way.
+   * - ``coverage``
+     - ``make test`` with coverage, then ``scripts/coverage.sh``, which merges the files with
+       ``verilator_coverage``, reports lines and branches over ``rtl/`` with ``lcov`` and lists
+       every cover point hit or missed. ``make coverage-report`` reports the files of the last
+       coverage run without running the tests again.
+   * - ``formal``
+     - Every ``.sby`` file under ``dv/formal`` with all its tasks, several at once, each with
+       a time limit of 900 s (``FORMAL_TIMEOUT``). A proof that fails, times out or ends
+       undecided fails the target. A new proof joins the target by being placed in a folder
+       of ``dv/formal``.
+   * - ``mutants``
+     - The mutant table, as described under Mutants below.
+
+Properties shared by proofs and simulations
+-------------------------------------------
+
+Each proof property is written once in a property module (``dv/formal/<unit>/*_props.sv``)
+that sees only the ports of its unit. Under ``FORMAL`` the macros of
+``dv/formal/pbd_formal_defs.svh`` turn every property into an immediate assertion at the clock
+edge, which is the form that SymbiYosys takes through ``read_slang``. Otherwise they become
+concurrent assertions, and the assumptions about the neighbouring units become assertions
+too. ``dv/formal/checkers.txt`` binds each property module to its unit in every testbench
+that holds the unit, so the same properties run in every unit and top-level simulation. The
+cover points of the test plan are bound the same way from ``dv/coverage``.
+
+The older harnesses of the decoder scheduler and of rate recovery keep their properties inside
+the harness, so they are not bound into the simulations. Related rules are checked there by
+the units' own assertions (``a_release_owned`` and ``a_progress`` in ``pbd_decsched``,
+``a_one_buffer_per_burst`` and ``a_grant_buffer_owned`` in ``pbd_raterec_owner``), which are
+close to the proved properties but not written from the same text.
+
+Formal proofs
+-------------
+
+The proofs run at reduced sizes set through the units' parameters and, where a unit's size is
+a package constant, through assumptions that keep the inputs within the reduced range. A
+bounded proof holds for every input sequence up to its depth in cycles from reset. The
+figures below come from ``make formal`` on a shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 18 14 14
+
+   * - Proof
+     - Properties
+     - Size
+     - Depth, engine
+     - Result, time
+   * - ``decsched/pbd_decsched``
+     - A payload buffer is never given to a job while another owns it. A job appears at an
+       engine only when one was queued, and only one engine gets a new job in a cycle. A job
+       leaves within 5 cycles once a job is queued, a buffer is free and an engine is idle.
+     - 4 queue slots, 2 payload buffers
+     - unbounded, abc pdr
+     - pass, 135 s
+   * - ``output/pbd_output_order``
+     - A report leaves only for an accepted burst that has its verdict and no report yet, and
+       the unit is never idle while such a burst waits. A payload leaves only for a payload
+       buffer that holds a passed burst. Reports and payloads of two bursts of one carrier
+       leave in acceptance order.
+     - 3 contexts, 2 carriers, 2 payload buffers, report queue of 2
+     - 11 cycles, smtbmc yices
+     - pass, 128 s
+   * - ``pool/pbd_pool_freelist``
+     - A page is never handed out while it is owned. The free count always equals the pages
+       not held, and while any page is not held one is available or on its way back. Ownership
+       is followed for one arbitrary page, which stands for every page.
+     - 8 pages, 2 prefetched
+     - 18 cycles, smtbmc yices
+     - pass, 98 s
+   * - ``raterec/pbd_raterec_owner``
+     - No burst holds two LLR buffers before decoding. A grant names a buffer in write owned by
+       its burst, and an offered job names a queued buffer owned by its burst.
+     - 4 buffers, 4 contexts
+     - 36 cycles, smtbmc yices
+     - pass, 346 s
+
+The times are wall-clock times of one ``make formal`` run with the four proofs in parallel on a
+machine shared with other jobs (load average about 50 on 8 cores), so an idle machine is
+faster. abc pdr did not finish within 15 minutes on the output order, the free list or the LLR
+buffer owner, and the bounded runs slow down steeply past the depths above (the output order
+took over six minutes for its twelfth cycle), so those three stay bounded. Each proof's
+environment assumes reset in its first cycle and only the contract of the neighbouring units,
+which the simulations check as assertions. Which properties are not proved at all is listed in
+:doc:`known_issues`.
+
+A bound only counts if the events it is about fit inside it. Probe runs, made once by hand
+with an extra assertion that the event never happens, failed at cycle 9 for the report and the
+payload of the second burst of a carrier, and at cycle 10 for a returned page being handed out
+again. The order and single-owner properties are therefore exercised within their bounds, if
+only for the shortest sequences.
+
+Coverage
+--------
+
+Line and branch coverage is measured with Verilator's line coverage, which counts every
+statement block and both arms of every branch, over the files in ``rtl/``. Exclusions are
+listed, each with its reason, in ``dv/coverage/exclusions.vlt``. The target is 90% of lines
+and of branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines in ``rtl/``
+     - 90%
+     - 98.9% (5,837 of 5,899)
+     - ``make coverage``
+   * - Branches in ``rtl/``
+     - 90%
+     - 98.0% (17,081 of 17,429)
+     - ``make coverage``
+
+The figures come from one run of every testbench with coverage (140 coverage files from 146
+simulations over 76 design files). A simulation that stops on a failed assertion writes no
+coverage file, so the known failures add nothing. The least covered files are the ASAP7
+macro wrapper of the single-port RAM (8.6% of lines, used only by the macro test, which is a
+known failure), ``pbd_symdp_pkg`` (25%), ``pbd_detect_recip`` (70.6%) and
+``pbd_track_cordic`` (82.4%). These have not been analysed further.
+``scripts/coverage.sh`` writes the per-file list to ``build/coverage/files.txt``. Apart from
+the simulator's own library, nothing is excluded.
+
+The cover points of the test plan are cover properties bound to the units, and
+``scripts/coverage.sh`` reads their counts from the merged coverage database.
+
+The results below come from the top-level tests alone, run once with coverage after the cover
+properties were added (16 passing tests, 36 cover properties, 31 hit). The unit testbenches
+were not run again with them. The ``c_status_*`` properties cover every report status, more
+than the plan's statuses 5 to 8, which are all hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Cover point of the test plan
+     - Cover properties
+     - Result
+   * - Zc from 8 to 192
+     - ``c_zc_8, c_zc_192``
+     - hit
+   * - repetition in rate matching, E larger than N
+     - ``c_repetition``
+     - hit
+   * - both UW lengths 32 and 128
+     - ``c_uw_32, c_uw_128``
+     - hit
+   * - every carrier
+     - ``c_carrier_0 to c_carrier_7``
+     - hit
+   * - every modulation
+     - ``c_qpsk, c_8psk, c_16apsk``
+     - hit
+   * - both engines busy
+     - ``c_both_engines_busy``
+     - hit
+   * - 16 bursts in flight
+     - ``c_16_in_flight``
+     - hit
+   * - page reuse
+     - ``c_page_reuse``
+     - hit
+   * - payload buffers full, decode jobs waiting
+     - ``c_jobs_wait_for_payload_buffer, c_payload_backpressure``
+     - missed: c_jobs_wait_for_payload_buffer
+   * - reset with AXI and stream transfers in flight
+     - ``c_reset_with_read, c_reset_with_write, c_reset_with_samples``
+     - hit
+   * - access in the first cycle after reset
+     - ``c_access_after_reset``
+     - hit
+   * - every report status (statuses 5 to 8 among them)
+     - ``c_status_crc_pass to c_status_rate_ack``
+     - missed: c_status_crc_fail, c_status_no_detect, c_status_over_capacity, c_status_overrun
+   * - descriptor read error
+     - ``c_descriptor_read_error``
+     - hit
+   * - report write error
+     - ``c_report_write_error``
+     - hit
+
+These cover points of the test plan have no cover property yet, so they are not measured:
+a rate change with a burst in flight, shared samples written to two bursts, a page table
+wrapping within a long burst, mixed rates with gaps down to two symbols, sequence numbers
+skipping rejections, every invalid rule, both rings wrapping, fetching paused on a full report
+ring, and reports discarded after disable.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the one-line faults, each with its old and new text and the
+test that catches it. ``make mutants`` applies each active row to a copy of the sources in
+``build/mutants`` and runs its testbench until the first failing test. A row proved
+equivalent is not simulated: its proof in ``dv/mutants/equiv/<row>`` was recorded by
+``scripts/mutants_equiv.sh`` together with the hashes of its table row, the proof, the mutated
+file and the sources the proof reads, and ``make mutants`` runs the proof again, with a limit
+of 1,800 s (``EQUIV_TIMEOUT``), when any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
+are waived, each with its reason in ``dv/mutants/waived``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Outcome
+     - Rows
+     - Rows by id
+   * - killed by a test
+     - 23
+     - M01, M04 to M07, M09, M10, M13 to M15, M18 to M27, M29 to M31
+   * - proved equivalent
+     - 5
+     - M03 (sby, abc pdr on a miter at 16 pages), M08 and M16 (eqy), M11 and M12 (sby on
+       the mutated statement, see :doc:`known_issues`)
+   * - waived
+     - 2
+     - M02, M28
+
+M17 left the table because its line is gone: the register it mutated fed only an assertion and
+now lives in the assertion section of ``pbd_track_dd``. M31 was drawn in its place with
+``scripts/mutants.sh draw symdp 1`` from the same unit.
+
 Reference model
 ---------------
 
@@ -487,12 +738,10 @@ acquisition and Es/N0 targets are covered only by the long runs, which have not 
 completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3 only, where
 the filter tail is 16 times shorter than at rate 7.
 
-The cover points in the test plan are reached by the construction of each case. The
-testbench does not yet collect functional coverage, so none of them is measured. The rule for
-what clearing ``ENABLE`` does to carrier rates is not yet written in :doc:`interface`.
-``enable_toggle`` assumes that every carrier returns to disabled with no pending change, that
-the next enable takes a new frame reference, and that sequence numbers, ring indices and
-statistics are kept, because only a reset is specified to clear them.
+Cover points of the test plan that have no cover property yet are listed under Coverage.
+``enable_toggle`` follows the rule for clearing ``ENABLE`` in :doc:`interface`, and assumes
+that sequence numbers, ring indices and statistics are kept, because only a reset is specified
+to clear them.
 
 py3gpp's encoder and decoder pick the lifting set from Kb, which is wrong for base graph 2
 below K = 640. The model therefore calls py3gpp's row encoder with the right base graph,

@@ -33,16 +33,17 @@ base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a 
 | Folder | Content |
 | --- | --- |
 | `rtl/` | Design, one folder a unit, each with its `.f` file list. `rtl/top/top.f` lists the whole design. |
-| `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`) and the mutant table (`dv/mutants/`). |
+| `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`), proofs and their properties (`dv/formal/`), cover points and coverage exclusions (`dv/coverage/`) and the mutant table (`dv/mutants/`). |
 | `doc/` | Interface and register specification, design specification, unit pages, verification plan, design review record and known issues, in reStructuredText. |
 | `syn/` | Elaboration script, ASAP7 flow configuration, constraints and macro models. |
 | `sw/` | C register header `pbd_regs.h`. |
-| `scripts/` | Test runner, mutant runner and synthesis wrapper. |
+| `scripts/` | Test, coverage, proof and mutant runners, the check and the synthesis wrapper. |
 
 ## Running the checks
 
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, GNU make and Python 3.11
-with the packages in `dv/model/requirements.txt` (NumPy, SciPy, py3gpp, pytest).
+The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
+abc, eqy, lcov, GNU make and Python 3.11 with the packages in `dv/model/requirements.txt`
+(NumPy, SciPy, py3gpp, pytest).
 
 ``
 python3 -m venv build/venv
@@ -50,8 +51,12 @@ build/venv/bin/pip install -r dv/model/requirements.txt
 make check PYTHON=build/venv/bin/python
 ``
 
-`make check` runs `lint`, `elab`, `mutants` and `test`, and is what continuous integration
-runs (`.ci/run`). The test runner prints one line a test and ends with `N passed, N failed`.
+`make check` runs `lint`, `elab`, `test` (built once with coverage), `coverage`, `formal` and
+`mutants`, and is what continuous integration runs (`.ci/run`). The test runner prints one
+line a test, with the test's seed, and ends with `N passed, N failed`. `make coverage` runs the
+tests with coverage and reports lines, branches and cover points, `make formal` runs the
+SymbiYosys proofs in `dv/formal`, and `make mutants` runs the mutant table. What each target
+runs is described in `doc/verification.rst`.
 `make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
 latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their statistic),
@@ -104,10 +109,18 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, same bursts with frequency, timing and phase offsets (12 bursts a point) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.35 to -0.80 dB, p95 0.72 to 2.22 dB; 8PSK from 2 dB -0.31 to -0.66 dB, 0.65 to 1.83 dB; 16APSK from 5 dB -0.33 to -0.52 dB, 0.57 to 1.28 dB (symbols arrive with a lower Es/N0, see known issues) | `make long` (`esn0_sweep_*`) |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4 | within 0.4 dB | not placed: reduced run of 60 packets a point; RTL QPSK 5/60 failed at 2.6 dB and 2/60 at 3.0 dB, 16APSK 14/60 at 11.4 dB and 1/60 at 12.0 dB, model 0/60 at all four; probably above 0.4 dB (see known issues) | `make loss` |
+| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.0% | `make coverage` |
+| Cover points of the test plan | all hit | 31 of 36 cover properties hit in the top-level tests, 9 plan points without a property | `make coverage` |
+| Proofs (scheduler, output order, free list, LLR buffers) | proved at reduced size | 4 pass: the scheduler unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
-`make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
-141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
-3 proved equivalent, 2 waived and 3 left open.
+`make check` was not run as a whole on the current design. Its parts were run one at a time
+on a shared 8-core machine: the tests with coverage took 55 minutes at two testbenches at a
+time (138 passed, 8 known failures), `make formal` 6 minutes, and lint 1 minute. From these
+and the earlier 9 to 12 minutes of the whole check without coverage and proofs, the check is
+estimated at about 20 to 30 minutes on an idle 8-core machine, and within CI's 120 minutes on
+2 cores.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
