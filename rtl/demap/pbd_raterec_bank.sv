@@ -173,7 +173,7 @@ module pbd_raterec_bank
         .READ_LATENCY(1)
     ) u_buffer (
         .i_clk       (i_clk),
-        .i_enable    (ram_enable[b]),
+        .i_enable    (ram_enable[b] && i_rst_n),
         .i_write     (ram_write[b]),
         .i_address   (ram_address[b]),
         .i_write_data(w3_merged_r),
