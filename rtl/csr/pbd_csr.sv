@@ -35,7 +35,13 @@ module pbd_csr
     input  status_e                   i_report_status,
     input  logic    [           31:0] i_report_latency,
     input  logic                      i_report_discarded,
-    output logic                      o_irq
+    output logic                      o_irq,
+
+    // Debug register window
+    output logic        o_debug_write,
+    input  logic [31:0] i_debug_read_value,
+    input  logic        i_debug_read_defined,
+    input  logic        i_debug_stopped
 );
 
   localparam logic [ITER_W-1:0] ITERATION_LIMIT_MIN = ITER_W'(1);
@@ -46,7 +52,7 @@ module pbd_csr
   logic [IRQ_EVENTS-1:0] irq_status_r, irq_status_nxt;
   logic [IRQ_EVENTS-1:0] irq_enable_r;
   logic [IRQ_EVENTS-1:0] events;
-  logic [IRQ_EVENTS-1:1] sticky_r, sticky_nxt;
+  logic [STICKY_EVENTS-1:1] sticky_r, sticky_nxt;
   logic irq_r;
 
   // APB phases
@@ -147,7 +153,10 @@ module pbd_csr
       ADDR_PAGES_IN_USE: read_value = 32'(i_status.pages_in_use);
       default: begin
         defined = 1'b0;
-        if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
+        if (address[15:11] == ADDR_DEBUG_WINDOW[15:11]) begin
+          defined = i_debug_read_defined;
+          read_value = i_debug_read_value;
+        end else if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
           defined = 1'b1;
           read_value[7:0] = config_r.uw_length[address[4:2]];
         end else if (address >= ADDR_MF_TAP && address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS) &&
@@ -309,12 +318,14 @@ module pbd_csr
   end
 
   assign o_config = config_r;
+  assign o_debug_write = write && s_apb_paddr[15:11] == ADDR_DEBUG_WINDOW[15:11];
 
   // Raise events, clear on a written one, events win
   assign events[IRQ_REPORT_WRITTEN] = i_report_valid;
   assign events[IRQ_DESC_READ_ERROR] = i_read_error;
   assign events[IRQ_REPORT_WRITE_ERROR] = i_write_error;
   assign events[IRQ_FRAME_MISMATCH] = i_frame_mismatch;
+  assign events[IRQ_DEBUG_STOPPED] = i_debug_stopped;
 
   always_comb begin
     irq_status_nxt = irq_status_r;
@@ -324,11 +335,11 @@ module pbd_csr
         irq_status_nxt = irq_status_r & ~s_apb_pwdata[IRQ_EVENTS-1:0];
       end
       if (s_apb_paddr == ADDR_STATUS) begin
-        sticky_nxt = sticky_r & ~s_apb_pwdata[IRQ_EVENTS-1:1];
+        sticky_nxt = sticky_r & ~s_apb_pwdata[STICKY_EVENTS-1:1];
       end
     end
     irq_status_nxt = irq_status_nxt | events;
-    sticky_nxt = sticky_nxt | events[IRQ_EVENTS-1:1];
+    sticky_nxt = sticky_nxt | events[STICKY_EVENTS-1:1];
   end
 
   always_ff @(posedge i_clk) begin

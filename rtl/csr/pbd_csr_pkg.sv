@@ -54,7 +54,10 @@ package pbd_csr_pkg;
   localparam int IRQ_DESC_READ_ERROR = 1;
   localparam int IRQ_REPORT_WRITE_ERROR = 2;
   localparam int IRQ_FRAME_MISMATCH = 3;
-  localparam int IRQ_EVENTS = 4;
+  localparam int IRQ_DEBUG_STOPPED = 4;
+  localparam int IRQ_EVENTS = 5;
+  localparam int STICKY_EVENTS = 4;
+  localparam logic [15:0] ADDR_DEBUG_WINDOW = 16'h0800;
   localparam int RING_SIZE_LOG2_MAX = 16;
   localparam int RING_BASE_ALIGN = 5;
 

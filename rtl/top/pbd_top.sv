@@ -2,6 +2,7 @@
 
 module pbd_top
   import pbd_pkg::*;
+  import pbd_debug_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -216,24 +217,101 @@ module pbd_top
   logic [31:0] out_report_latency;
   logic [10+NUM_ENGINES:0] unit_idle;
 
+  // Consumer sides of the stop gates
+  logic sample_in_valid;
+  logic sample_in_ready;
+  logic tp_arvalid;
+  logic tp_arready;
+  logic out_awvalid;
+  logic out_awready;
+  logic out_wvalid;
+  logic out_wready;
+  logic out_payload_valid;
+  logic out_payload_ready;
+  logic tp_rate_valid_gated;
+  logic ingest_rate_ready_gated;
+  logic ingest_sample_valid_gated;
+  logic pool_sample_ready_gated;
+  logic pool_window_valid_gated;
+  logic det_window_ready_gated;
+  logic pool_fill_valid_gated;
+  logic dp_fill_ready_gated;
+  logic det_read_valid_gated;
+  logic pool_det_read_ready_gated;
+  logic coarse_read_valid_gated;
+  logic pool_coarse_read_ready_gated;
+  logic dp_read_valid_gated;
+  logic pool_dp_read_ready_gated;
+  logic det_release_valid_gated;
+  logic pool_det_release_ready_gated;
+  logic dp_release_valid_gated;
+  logic pool_dp_release_ready_gated;
+  logic det_result_valid_gated;
+  logic coarse_result_ready_gated;
+  logic coarse_init_valid_gated;
+  logic dp_init_ready_gated;
+  logic coarse_metrics_valid_gated;
+  logic out_coarse_ready_gated;
+  logic dp_symbol_valid_gated;
+  logic track_symbol_ready_gated;
+  logic track_timing_valid_gated;
+  logic dp_timing_ready_gated;
+  logic track_symbol_valid_gated;
+  logic demap_symbol_ready_gated;
+  logic demap_llr_valid_gated;
+  logic rr_llr_ready_gated;
+  logic demap_esn0_valid_gated;
+  logic out_esn0_ready_gated;
+  logic dp_llr_request_valid_gated;
+  logic rr_llr_request_ready_gated;
+  logic rr_job_valid_gated;
+  logic ds_job_ready_gated;
+  logic ds_engine_job_valid_gated[NUM_ENGINES];
+  logic ldpc_job_ready_gated[NUM_ENGINES];
+  logic ldpc_hard_valid_gated[NUM_ENGINES];
+  logic out_hard_ready_gated[NUM_ENGINES];
+  logic ldpc_result_valid_gated[NUM_ENGINES];
+  logic out_result_ready_gated[NUM_ENGINES];
+  logic outcome_valid_gated[OUTCOME_SOURCES];
+  logic outcome_ready_gated[OUTCOME_SOURCES];
+
+  // Debug run control
+  logic [NUM_GATES-1:0] gate_stop;
+  logic [NUM_GATES-1:0] gate_continue;
+  logic [NUM_GATES-1:0] gate_step;
+  granularity_e granularity[NUM_GATES];
+  logic [NUM_GATES-1:0] gate_closed;
+  logic [NUM_GATES-1:0] gate_held;
+  logic [NUM_GATES-1:0] gate_passed;
+  logic [NUM_GATES-1:0] gate_unit_passed;
+  logic [NUM_GATES-1:0] gate_step_event;
+  logic desc_read_quiet;
+  logic report_write_quiet;
+  logic report_data_passed;
+  logic report_response_passed;
+  logic debug_write;
+  logic [31:0] debug_read_value;
+  logic debug_read_defined;
+  logic debug_stopped;
+
   // Sample ingest
   pbd_ingest u_ingest (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_enable            (config_r.enable),
       .i_frame_period      (config_r.frame_period),
-      .s_axis_sample_tvalid(s_axis_sample_tvalid),
-      .s_axis_sample_tready(s_axis_sample_tready),
+      .s_axis_sample_tvalid(sample_in_valid),
+      .s_axis_sample_tready(sample_in_ready),
       .s_axis_sample_tdata (s_axis_sample_tdata),
       .s_axis_sample_tid   (s_axis_sample_tid),
       .s_axis_sample_tuser (s_axis_sample_tuser),
       .i_sample_count      (i_sample_count),
       .i_frame_pulse       (i_frame_pulse),
-      .i_rate_valid        (tp_rate_valid),
+      .i_rate_valid        (tp_rate_valid_gated),
       .o_rate_ready        (ingest_rate_ready),
       .i_rate              (tp_rate),
       .o_sample_valid      (ingest_sample_valid),
-      .i_sample_ready      (pool_sample_ready),
+      .i_sample_ready      (pool_sample_ready_gated),
       .o_sample            (ingest_sample),
       .o_stream_time       (ingest_stream_time),
       .o_time_valid        (ingest_time_valid),
@@ -249,39 +327,39 @@ module pbd_top
       .i_rst_n            (i_rst_n),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
-      .i_sample_valid     (ingest_sample_valid),
+      .i_sample_valid     (ingest_sample_valid_gated),
       .o_sample_ready     (pool_sample_ready),
       .i_sample           (ingest_sample),
       .o_window_valid     (pool_window_valid),
-      .i_window_ready     (det_window_ready),
+      .i_window_ready     (det_window_ready_gated),
       .o_window           (pool_window),
       .o_fill_valid       (pool_fill_valid),
-      .i_fill_ready       (dp_fill_ready),
+      .i_fill_ready       (dp_fill_ready_gated),
       .o_fill             (pool_fill),
-      .i_det_read_valid   (det_read_valid),
+      .i_det_read_valid   (det_read_valid_gated),
       .o_det_read_ready   (pool_det_read_ready),
       .i_det_read         (det_read),
       .o_det_data_valid   (pool_det_data_valid),
       .o_det_data         (pool_det_data),
-      .i_coarse_read_valid(coarse_read_valid),
+      .i_coarse_read_valid(coarse_read_valid_gated),
       .o_coarse_read_ready(pool_coarse_read_ready),
       .i_coarse_read      (coarse_read),
       .o_coarse_data_valid(pool_coarse_data_valid),
       .o_coarse_data      (pool_coarse_data),
-      .i_dp_read_valid    (dp_read_valid),
+      .i_dp_read_valid    (dp_read_valid_gated),
       .o_dp_read_ready    (pool_dp_read_ready),
       .i_dp_read          (dp_read),
       .o_dp_data_valid    (pool_dp_data_valid),
       .o_dp_data          (pool_dp_data),
-      .i_det_release_valid(det_release_valid),
+      .i_det_release_valid(det_release_valid_gated),
       .o_det_release_ready(pool_det_release_ready),
       .i_det_release      (det_release),
-      .i_dp_release_valid (dp_release_valid),
+      .i_dp_release_valid (dp_release_valid_gated),
       .o_dp_release_ready (pool_dp_release_ready),
       .i_dp_release       (dp_release),
       .o_aborted          (pool_aborted),
       .o_outcome_valid    (outcome_valid[1]),
-      .i_outcome_ready    (outcome_ready[1]),
+      .i_outcome_ready    (outcome_ready_gated[1]),
       .o_outcome          (outcome[1]),
       .o_pages_in_use     (status.pages_in_use),
       .o_idle             (unit_idle[1])
@@ -302,8 +380,8 @@ module pbd_top
       .i_frame_period     (config_r.frame_period),
       .i_frame_reference  (status.frame_reference),
       .i_uw_length        (config_r.uw_length),
-      .m_axi_arvalid      (m_axi_arvalid),
-      .m_axi_arready      (m_axi_arready),
+      .m_axi_arvalid      (tp_arvalid),
+      .m_axi_arready      (tp_arready),
       .m_axi_arid         (m_axi_arid),
       .m_axi_araddr       (m_axi_araddr),
       .m_axi_arlen        (m_axi_arlen),
@@ -324,10 +402,10 @@ module pbd_top
       .o_burst_valid      (tp_burst_valid),
       .o_burst            (tp_burst),
       .o_rate_valid       (tp_rate_valid),
-      .i_rate_ready       (ingest_rate_ready),
+      .i_rate_ready       (ingest_rate_ready_gated),
       .o_rate             (tp_rate),
       .o_outcome_valid    (outcome_valid[0]),
-      .i_outcome_ready    (outcome_ready[0]),
+      .i_outcome_ready    (outcome_ready_gated[0]),
       .o_outcome          (outcome[0]),
       .i_ctx_release_valid(out_ctx_release_valid),
       .i_ctx_release      (out_ctx_release),
@@ -345,22 +423,22 @@ module pbd_top
       .i_uw_symbols   (config_r.uw_symbols),
       .i_threshold    (config_r.detect_threshold),
       .i_noise_shift  (config_r.noise_shift),
-      .i_window_valid (pool_window_valid),
+      .i_window_valid (pool_window_valid_gated),
       .o_window_ready (det_window_ready),
       .i_window       (pool_window),
       .o_read_valid   (det_read_valid),
-      .i_read_ready   (pool_det_read_ready),
+      .i_read_ready   (pool_det_read_ready_gated),
       .o_read         (det_read),
       .i_data_valid   (pool_det_data_valid),
       .i_data         (pool_det_data),
       .o_result_valid (det_result_valid),
-      .i_result_ready (coarse_result_ready),
+      .i_result_ready (coarse_result_ready_gated),
       .o_result       (det_result),
       .o_release_valid(det_release_valid),
-      .i_release_ready(pool_det_release_ready),
+      .i_release_ready(pool_det_release_ready_gated),
       .o_release      (det_release),
       .o_outcome_valid(outcome_valid[2]),
-      .i_outcome_ready(outcome_ready[2]),
+      .i_outcome_ready(outcome_ready_gated[2]),
       .o_outcome      (outcome[2]),
       .o_idle         (unit_idle[3])
   );
@@ -374,19 +452,19 @@ module pbd_top
       .i_uw_length    (config_r.uw_length),
       .i_uw_symbols   (config_r.uw_symbols),
       .i_mf_taps      (config_r.mf_taps),
-      .i_result_valid (det_result_valid),
+      .i_result_valid (det_result_valid_gated),
       .o_result_ready (coarse_result_ready),
       .i_result       (det_result),
       .o_read_valid   (coarse_read_valid),
-      .i_read_ready   (pool_coarse_read_ready),
+      .i_read_ready   (pool_coarse_read_ready_gated),
       .o_read         (coarse_read),
       .i_data_valid   (pool_coarse_data_valid),
       .i_data         (pool_coarse_data),
       .o_init_valid   (coarse_init_valid),
-      .i_init_ready   (dp_init_ready),
+      .i_init_ready   (dp_init_ready_gated),
       .o_init         (coarse_init),
       .o_metrics_valid(coarse_metrics_valid),
-      .i_metrics_ready(out_coarse_ready),
+      .i_metrics_ready(out_coarse_ready_gated),
       .o_metrics      (coarse_metrics),
       .o_idle         (unit_idle[4])
   );
@@ -398,23 +476,23 @@ module pbd_top
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
       .i_mf_taps          (config_r.mf_taps),
-      .i_init_valid       (coarse_init_valid),
+      .i_init_valid       (coarse_init_valid_gated),
       .o_init_ready       (dp_init_ready),
       .i_init             (coarse_init),
-      .i_fill_valid       (pool_fill_valid),
+      .i_fill_valid       (pool_fill_valid_gated),
       .o_fill_ready       (dp_fill_ready),
       .i_fill             (pool_fill),
       .i_aborted          (pool_aborted),
       .o_read_valid       (dp_read_valid),
-      .i_read_ready       (pool_dp_read_ready),
+      .i_read_ready       (pool_dp_read_ready_gated),
       .o_read             (dp_read),
       .i_data_valid       (pool_dp_data_valid),
       .i_data             (pool_dp_data),
       .o_release_valid    (dp_release_valid),
-      .i_release_ready    (pool_dp_release_ready),
+      .i_release_ready    (pool_dp_release_ready_gated),
       .o_release          (dp_release),
       .o_llr_request_valid(dp_llr_request_valid),
-      .i_llr_request_ready(rr_llr_request_ready),
+      .i_llr_request_ready(rr_llr_request_ready_gated),
       .o_llr_request      (dp_llr_request),
       .i_llr_grant_valid  (rr_llr_grant_valid),
       .i_llr_grant        (rr_llr_grant),
@@ -422,14 +500,14 @@ module pbd_top
       .o_llr_abort        (dp_llr_abort),
       .i_chunk_done_valid (rr_chunk_done_valid),
       .i_chunk_done       (rr_chunk_done),
-      .i_timing_valid     (track_timing_valid),
+      .i_timing_valid     (track_timing_valid_gated),
       .o_timing_ready     (dp_timing_ready),
       .i_timing           (track_timing),
       .o_symbol_valid     (dp_symbol_valid),
-      .i_symbol_ready     (track_symbol_ready),
+      .i_symbol_ready     (track_symbol_ready_gated),
       .o_symbol           (dp_symbol),
       .o_outcome_valid    (outcome_valid[3]),
-      .i_outcome_ready    (outcome_ready[3]),
+      .i_outcome_ready    (outcome_ready_gated[3]),
       .o_outcome          (outcome[3]),
       .o_idle             (unit_idle[5])
   );
@@ -445,14 +523,14 @@ module pbd_top
       .i_dd_gain     (config_r.dd_gain),
       .i_apsk_ratio  (config_r.apsk_ratio),
       .i_apsk_labels (config_r.apsk_labels),
-      .i_symbol_valid(dp_symbol_valid),
+      .i_symbol_valid(dp_symbol_valid_gated),
       .o_symbol_ready(track_symbol_ready),
       .i_symbol      (dp_symbol),
       .o_timing_valid(track_timing_valid),
-      .i_timing_ready(dp_timing_ready),
+      .i_timing_ready(dp_timing_ready_gated),
       .o_timing      (track_timing),
       .o_symbol_valid(track_symbol_valid),
-      .i_symbol_ready(demap_symbol_ready),
+      .i_symbol_ready(demap_symbol_ready_gated),
       .o_symbol      (track_symbol),
       .o_idle        (unit_idle[6])
   );
@@ -465,14 +543,14 @@ module pbd_top
       .i_burst       (tp_burst),
       .i_apsk_ratio  (config_r.apsk_ratio),
       .i_apsk_labels (config_r.apsk_labels),
-      .i_symbol_valid(track_symbol_valid),
+      .i_symbol_valid(track_symbol_valid_gated),
       .o_symbol_ready(demap_symbol_ready),
       .i_symbol      (track_symbol),
       .o_llr_valid   (demap_llr_valid),
-      .i_llr_ready   (rr_llr_ready),
+      .i_llr_ready   (rr_llr_ready_gated),
       .o_llr         (demap_llr),
       .o_esn0_valid  (demap_esn0_valid),
-      .i_esn0_ready  (out_esn0_ready),
+      .i_esn0_ready  (out_esn0_ready_gated),
       .o_esn0        (demap_esn0),
       .o_idle        (unit_idle[7])
   );
@@ -483,7 +561,7 @@ module pbd_top
       .i_rst_n            (i_rst_n),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
-      .i_llr_request_valid(dp_llr_request_valid),
+      .i_llr_request_valid(dp_llr_request_valid_gated),
       .o_llr_request_ready(rr_llr_request_ready),
       .i_llr_request      (dp_llr_request),
       .o_llr_grant_valid  (rr_llr_grant_valid),
@@ -492,11 +570,11 @@ module pbd_top
       .i_llr_abort        (dp_llr_abort),
       .o_chunk_done_valid (rr_chunk_done_valid),
       .o_chunk_done       (rr_chunk_done),
-      .i_llr_valid        (demap_llr_valid),
+      .i_llr_valid        (demap_llr_valid_gated),
       .o_llr_ready        (rr_llr_ready),
       .i_llr              (demap_llr),
       .o_job_valid        (rr_job_valid),
-      .i_job_ready        (ds_job_ready),
+      .i_job_ready        (ds_job_ready_gated),
       .o_job              (rr_job),
       .i_read_valid       (ldpc_read_valid),
       .i_read_buffer      (ldpc_read_buffer),
@@ -513,11 +591,11 @@ module pbd_top
       .i_rst_n               (i_rst_n),
       .i_iteration_limit     (config_r.iteration_limit),
       .i_early_stop_disable  (config_r.early_stop_disable),
-      .i_job_valid           (rr_job_valid),
+      .i_job_valid           (rr_job_valid_gated),
       .o_job_ready           (ds_job_ready),
       .i_job                 (rr_job),
       .o_engine_job_valid    (ds_engine_job_valid),
-      .i_engine_job_ready    (ldpc_job_ready),
+      .i_engine_job_ready    (ldpc_job_ready_gated),
       .o_engine_job          (ds_engine_job),
       .i_paybuf_release_valid(out_paybuf_release_valid),
       .i_paybuf_release      (out_paybuf_release),
@@ -529,7 +607,7 @@ module pbd_top
     pbd_ldpc u_ldpc (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
-        .i_job_valid     (ds_engine_job_valid[engine]),
+        .i_job_valid     (ds_engine_job_valid_gated[engine]),
         .o_job_ready     (ldpc_job_ready[engine]),
         .i_job           (ds_engine_job[engine]),
         .o_read_valid    (ldpc_read_valid[engine]),
@@ -539,10 +617,10 @@ module pbd_top
         .o_release_valid (ldpc_release_valid[engine]),
         .o_release_buffer(ldpc_release_buffer[engine]),
         .o_hard_valid    (ldpc_hard_valid[engine]),
-        .i_hard_ready    (out_hard_ready[engine]),
+        .i_hard_ready    (out_hard_ready_gated[engine]),
         .o_hard          (ldpc_hard[engine]),
         .o_result_valid  (ldpc_result_valid[engine]),
-        .i_result_ready  (out_result_ready[engine]),
+        .i_result_ready  (out_result_ready_gated[engine]),
         .o_result        (ldpc_result[engine]),
         .o_idle          (unit_idle[11+engine])
     );
@@ -559,27 +637,27 @@ module pbd_top
       .i_sample_count        (i_sample_count),
       .i_burst_valid         (tp_burst_valid),
       .i_burst               (tp_burst),
-      .i_outcome_valid       (outcome_valid),
+      .i_outcome_valid       (outcome_valid_gated),
       .o_outcome_ready       (outcome_ready),
       .i_outcome             (outcome),
-      .i_coarse_valid        (coarse_metrics_valid),
+      .i_coarse_valid        (coarse_metrics_valid_gated),
       .o_coarse_ready        (out_coarse_ready),
       .i_coarse              (coarse_metrics),
-      .i_esn0_valid          (demap_esn0_valid),
+      .i_esn0_valid          (demap_esn0_valid_gated),
       .o_esn0_ready          (out_esn0_ready),
       .i_esn0                (demap_esn0),
-      .i_hard_valid          (ldpc_hard_valid),
+      .i_hard_valid          (ldpc_hard_valid_gated),
       .o_hard_ready          (out_hard_ready),
       .i_hard                (ldpc_hard),
-      .i_result_valid        (ldpc_result_valid),
+      .i_result_valid        (ldpc_result_valid_gated),
       .o_result_ready        (out_result_ready),
       .i_result              (ldpc_result),
       .o_paybuf_release_valid(out_paybuf_release_valid),
       .o_paybuf_release      (out_paybuf_release),
       .o_ctx_release_valid   (out_ctx_release_valid),
       .o_ctx_release         (out_ctx_release),
-      .m_axi_awvalid         (m_axi_awvalid),
-      .m_axi_awready         (m_axi_awready),
+      .m_axi_awvalid         (out_awvalid),
+      .m_axi_awready         (out_awready),
       .m_axi_awid            (m_axi_awid),
       .m_axi_awaddr          (m_axi_awaddr),
       .m_axi_awlen           (m_axi_awlen),
@@ -589,8 +667,8 @@ module pbd_top
       .m_axi_awcache         (m_axi_awcache),
       .m_axi_awprot          (m_axi_awprot),
       .m_axi_awqos           (m_axi_awqos),
-      .m_axi_wvalid          (m_axi_wvalid),
-      .m_axi_wready          (m_axi_wready),
+      .m_axi_wvalid          (out_wvalid),
+      .m_axi_wready          (out_wready),
       .m_axi_wdata           (m_axi_wdata),
       .m_axi_wstrb           (m_axi_wstrb),
       .m_axi_wlast           (m_axi_wlast),
@@ -598,8 +676,8 @@ module pbd_top
       .m_axi_bready          (m_axi_bready),
       .m_axi_bid             (m_axi_bid),
       .m_axi_bresp           (m_axi_bresp),
-      .m_axis_payload_tvalid (m_axis_payload_tvalid),
-      .m_axis_payload_tready (m_axis_payload_tready),
+      .m_axis_payload_tvalid (out_payload_valid),
+      .m_axis_payload_tready (out_payload_ready),
       .m_axis_payload_tdata  (m_axis_payload_tdata),
       .m_axis_payload_tkeep  (m_axis_payload_tkeep),
       .m_axis_payload_tlast  (m_axis_payload_tlast),
@@ -615,33 +693,824 @@ module pbd_top
 
   // Register file
   pbd_csr u_csr (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .s_apb_psel      (s_apb_psel),
-      .s_apb_penable   (s_apb_penable),
-      .s_apb_pwrite    (s_apb_pwrite),
-      .s_apb_paddr     (s_apb_paddr),
-      .s_apb_pwdata    (s_apb_pwdata),
-      .s_apb_pstrb     (s_apb_pstrb),
-      .s_apb_pprot     (s_apb_pprot),
-      .s_apb_pready    (s_apb_pready),
-      .s_apb_prdata    (s_apb_prdata),
-      .s_apb_pslverr   (s_apb_pslverr),
-      .o_config        (config_r),
-      .i_status        (status),
-      .i_unit_idle     (unit_idle),
-      .i_read_error    (tp_read_error),
-      .i_write_error   (out_write_error),
-      .i_frame_mismatch(ingest_frame_mismatch),
-      .i_sample_dropped(ingest_sample_dropped),
-      .i_report_valid  (out_report_valid),
-      .i_report_status (out_report_status),
-      .i_report_latency(out_report_latency),
-      .i_report_discarded(out_report_discarded),
-      .o_irq           (o_irq)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .s_apb_psel          (s_apb_psel),
+      .s_apb_penable       (s_apb_penable),
+      .s_apb_pwrite        (s_apb_pwrite),
+      .s_apb_paddr         (s_apb_paddr),
+      .s_apb_pwdata        (s_apb_pwdata),
+      .s_apb_pstrb         (s_apb_pstrb),
+      .s_apb_pprot         (s_apb_pprot),
+      .s_apb_pready        (s_apb_pready),
+      .s_apb_prdata        (s_apb_prdata),
+      .s_apb_pslverr       (s_apb_pslverr),
+      .o_config            (config_r),
+      .i_status            (status),
+      .i_unit_idle         (unit_idle),
+      .i_read_error        (tp_read_error),
+      .i_write_error       (out_write_error),
+      .i_frame_mismatch    (ingest_frame_mismatch),
+      .i_sample_dropped    (ingest_sample_dropped),
+      .i_report_valid      (out_report_valid),
+      .i_report_status     (out_report_status),
+      .i_report_latency    (out_report_latency),
+      .i_report_discarded  (out_report_discarded),
+      .o_irq               (o_irq),
+      .o_debug_write       (debug_write),
+      .i_debug_read_value  (debug_read_value),
+      .i_debug_read_defined(debug_read_defined),
+      .i_debug_stopped     (debug_stopped)
   );
 
-  // The debug event network is not built yet, so no event leaves the instance
-  assign o_debug_event = 1'b0;
+  // Channelizer samples
+  pbd_debug_gate #(
+      .DATA_W   (2 * SAMPLE_W + CARRIER_W + SAMPLE_TUSER_W),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_sample_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_SAMPLE_IN]),
+      .i_continue   (gate_continue[GATE_SAMPLE_IN]),
+      .i_step       (gate_step[GATE_SAMPLE_IN]),
+      .i_granularity(granularity[GATE_SAMPLE_IN]),
+      .i_valid      (s_axis_sample_tvalid),
+      .o_ready      (s_axis_sample_tready),
+      .i_data       ({s_axis_sample_tuser, s_axis_sample_tid, s_axis_sample_tdata}),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (sample_in_valid),
+      .i_ready      (sample_in_ready),
+      .o_closed     (gate_closed[GATE_SAMPLE_IN]),
+      .o_held       (gate_held[GATE_SAMPLE_IN]),
+      .o_passed     (gate_passed[GATE_SAMPLE_IN]),
+      .o_unit_passed(gate_unit_passed[GATE_SAMPLE_IN]),
+      .o_step_event (gate_step_event[GATE_SAMPLE_IN])
+  );
+
+  // Payload packets
+  pbd_debug_gate #(
+      .DATA_W   (64 + 8 + CARRIER_W + PAYLOAD_TUSER_W),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_payload_out (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stop(gate_stop[GATE_PAYLOAD_OUT]),
+      .i_continue(gate_continue[GATE_PAYLOAD_OUT]),
+      .i_step(gate_step[GATE_PAYLOAD_OUT]),
+      .i_granularity(granularity[GATE_PAYLOAD_OUT]),
+      .i_valid(out_payload_valid),
+      .o_ready(out_payload_ready),
+      .i_data({
+        m_axis_payload_tuser, m_axis_payload_tid, m_axis_payload_tkeep, m_axis_payload_tdata
+      }),
+      .i_burst_last(m_axis_payload_tlast),
+      .i_chunk_last(m_axis_payload_tlast),
+      .o_valid(m_axis_payload_tvalid),
+      .i_ready(m_axis_payload_tready),
+      .o_closed(gate_closed[GATE_PAYLOAD_OUT]),
+      .o_held(gate_held[GATE_PAYLOAD_OUT]),
+      .o_passed(gate_passed[GATE_PAYLOAD_OUT]),
+      .o_unit_passed(gate_unit_passed[GATE_PAYLOAD_OUT]),
+      .o_step_event(gate_step_event[GATE_PAYLOAD_OUT])
+  );
+
+  // Descriptor reads, closed by holding the read address
+  pbd_debug_read_gate #(
+      .DATA_W(AXI_ID_W + AXI_ADDR_W + 8)
+  ) u_gate_desc_read (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stop         (gate_stop[GATE_DESC_READ]),
+      .i_continue     (gate_continue[GATE_DESC_READ]),
+      .i_step         (gate_step[GATE_DESC_READ]),
+      .i_granularity  (granularity[GATE_DESC_READ]),
+      .i_address_valid(tp_arvalid),
+      .o_address_ready(tp_arready),
+      .i_address      ({m_axi_arid, m_axi_araddr, m_axi_arlen}),
+      .o_address_valid(m_axi_arvalid),
+      .i_address_ready(m_axi_arready),
+      .i_data_valid   (m_axi_rvalid),
+      .i_data_ready   (m_axi_rready),
+      .i_data_last    (m_axi_rlast),
+      .o_closed       (gate_closed[GATE_DESC_READ]),
+      .o_quiet        (desc_read_quiet),
+      .o_held         (gate_held[GATE_DESC_READ]),
+      .o_passed       (gate_passed[GATE_DESC_READ]),
+      .o_unit_passed  (gate_unit_passed[GATE_DESC_READ]),
+      .o_step_event   (gate_step_event[GATE_DESC_READ])
+  );
+
+  // Report writes, closed by holding the write address
+  pbd_debug_write_gate #(
+      .DATA_W(AXI_ID_W + AXI_ADDR_W + 8)
+  ) u_gate_report_write (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stop           (gate_stop[GATE_REPORT_WRITE]),
+      .i_continue       (gate_continue[GATE_REPORT_WRITE]),
+      .i_step           (gate_step[GATE_REPORT_WRITE]),
+      .i_granularity    (granularity[GATE_REPORT_WRITE]),
+      .i_address_valid  (out_awvalid),
+      .o_address_ready  (out_awready),
+      .i_address        ({m_axi_awid, m_axi_awaddr, m_axi_awlen}),
+      .o_address_valid  (m_axi_awvalid),
+      .i_address_ready  (m_axi_awready),
+      .i_data_valid     (out_wvalid),
+      .o_data_ready     (out_wready),
+      .i_data_last      (m_axi_wlast),
+      .o_data_valid     (m_axi_wvalid),
+      .i_data_ready     (m_axi_wready),
+      .i_response_valid (m_axi_bvalid),
+      .i_response_ready (m_axi_bready),
+      .o_closed         (gate_closed[GATE_REPORT_WRITE]),
+      .o_quiet          (report_write_quiet),
+      .o_held           (gate_held[GATE_REPORT_WRITE]),
+      .o_passed         (gate_passed[GATE_REPORT_WRITE]),
+      .o_unit_passed    (gate_unit_passed[GATE_REPORT_WRITE]),
+      .o_step_event     (gate_step_event[GATE_REPORT_WRITE]),
+      .o_data_passed    (report_data_passed),
+      .o_response_passed(report_response_passed)
+  );
+
+  // Rate changes into the ingest
+  pbd_debug_gate #(
+      .DATA_W   ($bits(rate_change_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_rate (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_RATE]),
+      .i_continue   (gate_continue[GATE_RATE]),
+      .i_step       (gate_step[GATE_RATE]),
+      .i_granularity(granularity[GATE_RATE]),
+      .i_valid      (tp_rate_valid),
+      .o_ready      (ingest_rate_ready_gated),
+      .i_data       (tp_rate),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (tp_rate_valid_gated),
+      .i_ready      (ingest_rate_ready),
+      .o_closed     (gate_closed[GATE_RATE]),
+      .o_held       (gate_held[GATE_RATE]),
+      .o_passed     (gate_passed[GATE_RATE]),
+      .o_unit_passed(gate_unit_passed[GATE_RATE]),
+      .o_step_event (gate_step_event[GATE_RATE])
+  );
+
+  // Stamped samples into the pool
+  pbd_debug_gate #(
+      .DATA_W   ($bits(stamped_sample_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_pool_sample (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_POOL_SAMPLE]),
+      .i_continue   (gate_continue[GATE_POOL_SAMPLE]),
+      .i_step       (gate_step[GATE_POOL_SAMPLE]),
+      .i_granularity(granularity[GATE_POOL_SAMPLE]),
+      .i_valid      (ingest_sample_valid),
+      .o_ready      (pool_sample_ready_gated),
+      .i_data       (ingest_sample),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (ingest_sample_valid_gated),
+      .i_ready      (pool_sample_ready),
+      .o_closed     (gate_closed[GATE_POOL_SAMPLE]),
+      .o_held       (gate_held[GATE_POOL_SAMPLE]),
+      .o_passed     (gate_passed[GATE_POOL_SAMPLE]),
+      .o_unit_passed(gate_unit_passed[GATE_POOL_SAMPLE]),
+      .o_step_event (gate_step_event[GATE_POOL_SAMPLE])
+  );
+
+  // Window notices
+  pbd_debug_gate #(
+      .DATA_W   ($bits(ctx_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_window (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_WINDOW]),
+      .i_continue   (gate_continue[GATE_WINDOW]),
+      .i_step       (gate_step[GATE_WINDOW]),
+      .i_granularity(granularity[GATE_WINDOW]),
+      .i_valid      (pool_window_valid),
+      .o_ready      (det_window_ready_gated),
+      .i_data       (pool_window),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (pool_window_valid_gated),
+      .i_ready      (det_window_ready),
+      .o_closed     (gate_closed[GATE_WINDOW]),
+      .o_held       (gate_held[GATE_WINDOW]),
+      .o_passed     (gate_passed[GATE_WINDOW]),
+      .o_unit_passed(gate_unit_passed[GATE_WINDOW]),
+      .o_step_event (gate_step_event[GATE_WINDOW])
+  );
+
+  // Fill notices
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_fill_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_fill (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_FILL]),
+      .i_continue   (gate_continue[GATE_FILL]),
+      .i_step       (gate_step[GATE_FILL]),
+      .i_granularity(granularity[GATE_FILL]),
+      .i_valid      (pool_fill_valid),
+      .o_ready      (dp_fill_ready_gated),
+      .i_data       (pool_fill),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (pool_fill_valid_gated),
+      .i_ready      (dp_fill_ready),
+      .o_closed     (gate_closed[GATE_FILL]),
+      .o_held       (gate_held[GATE_FILL]),
+      .o_passed     (gate_passed[GATE_FILL]),
+      .o_unit_passed(gate_unit_passed[GATE_FILL]),
+      .o_step_event (gate_step_event[GATE_FILL])
+  );
+
+  // Detector pool reads
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_read_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_detect_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DETECT_READ]),
+      .i_continue   (gate_continue[GATE_DETECT_READ]),
+      .i_step       (gate_step[GATE_DETECT_READ]),
+      .i_granularity(granularity[GATE_DETECT_READ]),
+      .i_valid      (det_read_valid),
+      .o_ready      (pool_det_read_ready_gated),
+      .i_data       (det_read),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (det_read_valid_gated),
+      .i_ready      (pool_det_read_ready),
+      .o_closed     (gate_closed[GATE_DETECT_READ]),
+      .o_held       (gate_held[GATE_DETECT_READ]),
+      .o_passed     (gate_passed[GATE_DETECT_READ]),
+      .o_unit_passed(gate_unit_passed[GATE_DETECT_READ]),
+      .o_step_event (gate_step_event[GATE_DETECT_READ])
+  );
+
+  // Coarse estimator pool reads
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_read_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_coarse_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_COARSE_READ]),
+      .i_continue   (gate_continue[GATE_COARSE_READ]),
+      .i_step       (gate_step[GATE_COARSE_READ]),
+      .i_granularity(granularity[GATE_COARSE_READ]),
+      .i_valid      (coarse_read_valid),
+      .o_ready      (pool_coarse_read_ready_gated),
+      .i_data       (coarse_read),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (coarse_read_valid_gated),
+      .i_ready      (pool_coarse_read_ready),
+      .o_closed     (gate_closed[GATE_COARSE_READ]),
+      .o_held       (gate_held[GATE_COARSE_READ]),
+      .o_passed     (gate_passed[GATE_COARSE_READ]),
+      .o_unit_passed(gate_unit_passed[GATE_COARSE_READ]),
+      .o_step_event (gate_step_event[GATE_COARSE_READ])
+  );
+
+  // Datapath pool reads
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_read_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_datapath_read (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DATAPATH_READ]),
+      .i_continue   (gate_continue[GATE_DATAPATH_READ]),
+      .i_step       (gate_step[GATE_DATAPATH_READ]),
+      .i_granularity(granularity[GATE_DATAPATH_READ]),
+      .i_valid      (dp_read_valid),
+      .o_ready      (pool_dp_read_ready_gated),
+      .i_data       (dp_read),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (dp_read_valid_gated),
+      .i_ready      (pool_dp_read_ready),
+      .o_closed     (gate_closed[GATE_DATAPATH_READ]),
+      .o_held       (gate_held[GATE_DATAPATH_READ]),
+      .o_passed     (gate_passed[GATE_DATAPATH_READ]),
+      .o_unit_passed(gate_unit_passed[GATE_DATAPATH_READ]),
+      .o_step_event (gate_step_event[GATE_DATAPATH_READ])
+  );
+
+  // Detector page releases
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_release_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_detect_release (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DETECT_RELEASE]),
+      .i_continue   (gate_continue[GATE_DETECT_RELEASE]),
+      .i_step       (gate_step[GATE_DETECT_RELEASE]),
+      .i_granularity(granularity[GATE_DETECT_RELEASE]),
+      .i_valid      (det_release_valid),
+      .o_ready      (pool_det_release_ready_gated),
+      .i_data       (det_release),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (det_release_valid_gated),
+      .i_ready      (pool_det_release_ready),
+      .o_closed     (gate_closed[GATE_DETECT_RELEASE]),
+      .o_held       (gate_held[GATE_DETECT_RELEASE]),
+      .o_passed     (gate_passed[GATE_DETECT_RELEASE]),
+      .o_unit_passed(gate_unit_passed[GATE_DETECT_RELEASE]),
+      .o_step_event (gate_step_event[GATE_DETECT_RELEASE])
+  );
+
+  // Datapath page releases
+  pbd_debug_gate #(
+      .DATA_W   ($bits(pool_release_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_datapath_release (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DATAPATH_RELEASE]),
+      .i_continue   (gate_continue[GATE_DATAPATH_RELEASE]),
+      .i_step       (gate_step[GATE_DATAPATH_RELEASE]),
+      .i_granularity(granularity[GATE_DATAPATH_RELEASE]),
+      .i_valid      (dp_release_valid),
+      .o_ready      (pool_dp_release_ready_gated),
+      .i_data       (dp_release),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (dp_release_valid_gated),
+      .i_ready      (pool_dp_release_ready),
+      .o_closed     (gate_closed[GATE_DATAPATH_RELEASE]),
+      .o_held       (gate_held[GATE_DATAPATH_RELEASE]),
+      .o_passed     (gate_passed[GATE_DATAPATH_RELEASE]),
+      .o_unit_passed(gate_unit_passed[GATE_DATAPATH_RELEASE]),
+      .o_step_event (gate_step_event[GATE_DATAPATH_RELEASE])
+  );
+
+  // Detector results
+  pbd_debug_gate #(
+      .DATA_W   ($bits(detect_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_detect_result (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DETECT_RESULT]),
+      .i_continue   (gate_continue[GATE_DETECT_RESULT]),
+      .i_step       (gate_step[GATE_DETECT_RESULT]),
+      .i_granularity(granularity[GATE_DETECT_RESULT]),
+      .i_valid      (det_result_valid),
+      .o_ready      (coarse_result_ready_gated),
+      .i_data       (det_result),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (det_result_valid_gated),
+      .i_ready      (coarse_result_ready),
+      .o_closed     (gate_closed[GATE_DETECT_RESULT]),
+      .o_held       (gate_held[GATE_DETECT_RESULT]),
+      .o_passed     (gate_passed[GATE_DETECT_RESULT]),
+      .o_unit_passed(gate_unit_passed[GATE_DETECT_RESULT]),
+      .o_step_event (gate_step_event[GATE_DETECT_RESULT])
+  );
+
+  // Initial burst state
+  pbd_debug_gate #(
+      .DATA_W   ($bits(burst_init_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_coarse_init (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_COARSE_INIT]),
+      .i_continue   (gate_continue[GATE_COARSE_INIT]),
+      .i_step       (gate_step[GATE_COARSE_INIT]),
+      .i_granularity(granularity[GATE_COARSE_INIT]),
+      .i_valid      (coarse_init_valid),
+      .o_ready      (dp_init_ready_gated),
+      .i_data       (coarse_init),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (coarse_init_valid_gated),
+      .i_ready      (dp_init_ready),
+      .o_closed     (gate_closed[GATE_COARSE_INIT]),
+      .o_held       (gate_held[GATE_COARSE_INIT]),
+      .o_passed     (gate_passed[GATE_COARSE_INIT]),
+      .o_unit_passed(gate_unit_passed[GATE_COARSE_INIT]),
+      .o_step_event (gate_step_event[GATE_COARSE_INIT])
+  );
+
+  // Coarse report metrics
+  pbd_debug_gate #(
+      .DATA_W   ($bits(coarse_metrics_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_coarse_metrics (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_COARSE_METRICS]),
+      .i_continue   (gate_continue[GATE_COARSE_METRICS]),
+      .i_step       (gate_step[GATE_COARSE_METRICS]),
+      .i_granularity(granularity[GATE_COARSE_METRICS]),
+      .i_valid      (coarse_metrics_valid),
+      .o_ready      (out_coarse_ready_gated),
+      .i_data       (coarse_metrics),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (coarse_metrics_valid_gated),
+      .i_ready      (out_coarse_ready),
+      .o_closed     (gate_closed[GATE_COARSE_METRICS]),
+      .o_held       (gate_held[GATE_COARSE_METRICS]),
+      .o_passed     (gate_passed[GATE_COARSE_METRICS]),
+      .o_unit_passed(gate_unit_passed[GATE_COARSE_METRICS]),
+      .o_step_event (gate_step_event[GATE_COARSE_METRICS])
+  );
+
+  // Datapath symbols
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_datapath_symbol (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DATAPATH_SYMBOL]),
+      .i_continue   (gate_continue[GATE_DATAPATH_SYMBOL]),
+      .i_step       (gate_step[GATE_DATAPATH_SYMBOL]),
+      .i_granularity(granularity[GATE_DATAPATH_SYMBOL]),
+      .i_valid      (dp_symbol_valid),
+      .o_ready      (track_symbol_ready_gated),
+      .i_data       (dp_symbol),
+      .i_burst_last (dp_symbol.burst_last),
+      .i_chunk_last (dp_symbol.chunk_last),
+      .o_valid      (dp_symbol_valid_gated),
+      .i_ready      (track_symbol_ready),
+      .o_closed     (gate_closed[GATE_DATAPATH_SYMBOL]),
+      .o_held       (gate_held[GATE_DATAPATH_SYMBOL]),
+      .o_passed     (gate_passed[GATE_DATAPATH_SYMBOL]),
+      .o_unit_passed(gate_unit_passed[GATE_DATAPATH_SYMBOL]),
+      .o_step_event (gate_step_event[GATE_DATAPATH_SYMBOL])
+  );
+
+  // Timing updates
+  pbd_debug_gate #(
+      .DATA_W   ($bits(timing_update_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_track_timing (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_TRACK_TIMING]),
+      .i_continue   (gate_continue[GATE_TRACK_TIMING]),
+      .i_step       (gate_step[GATE_TRACK_TIMING]),
+      .i_granularity(granularity[GATE_TRACK_TIMING]),
+      .i_valid      (track_timing_valid),
+      .o_ready      (dp_timing_ready_gated),
+      .i_data       (track_timing),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (track_timing_valid_gated),
+      .i_ready      (dp_timing_ready),
+      .o_closed     (gate_closed[GATE_TRACK_TIMING]),
+      .o_held       (gate_held[GATE_TRACK_TIMING]),
+      .o_passed     (gate_passed[GATE_TRACK_TIMING]),
+      .o_unit_passed(gate_unit_passed[GATE_TRACK_TIMING]),
+      .o_step_event (gate_step_event[GATE_TRACK_TIMING])
+  );
+
+  // Tracked symbols
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_track_symbol (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_TRACK_SYMBOL]),
+      .i_continue   (gate_continue[GATE_TRACK_SYMBOL]),
+      .i_step       (gate_step[GATE_TRACK_SYMBOL]),
+      .i_granularity(granularity[GATE_TRACK_SYMBOL]),
+      .i_valid      (track_symbol_valid),
+      .o_ready      (demap_symbol_ready_gated),
+      .i_data       (track_symbol),
+      .i_burst_last (track_symbol.burst_last),
+      .i_chunk_last (track_symbol.chunk_last),
+      .o_valid      (track_symbol_valid_gated),
+      .i_ready      (demap_symbol_ready),
+      .o_closed     (gate_closed[GATE_TRACK_SYMBOL]),
+      .o_held       (gate_held[GATE_TRACK_SYMBOL]),
+      .o_passed     (gate_passed[GATE_TRACK_SYMBOL]),
+      .o_unit_passed(gate_unit_passed[GATE_TRACK_SYMBOL]),
+      .o_step_event (gate_step_event[GATE_TRACK_SYMBOL])
+  );
+
+  // LLRs
+  pbd_debug_gate #(
+      .DATA_W   ($bits(llr_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_demap_llr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DEMAP_LLR]),
+      .i_continue   (gate_continue[GATE_DEMAP_LLR]),
+      .i_step       (gate_step[GATE_DEMAP_LLR]),
+      .i_granularity(granularity[GATE_DEMAP_LLR]),
+      .i_valid      (demap_llr_valid),
+      .o_ready      (rr_llr_ready_gated),
+      .i_data       (demap_llr),
+      .i_burst_last (demap_llr.burst_last),
+      .i_chunk_last (demap_llr.chunk_last),
+      .o_valid      (demap_llr_valid_gated),
+      .i_ready      (rr_llr_ready),
+      .o_closed     (gate_closed[GATE_DEMAP_LLR]),
+      .o_held       (gate_held[GATE_DEMAP_LLR]),
+      .o_passed     (gate_passed[GATE_DEMAP_LLR]),
+      .o_unit_passed(gate_unit_passed[GATE_DEMAP_LLR]),
+      .o_step_event (gate_step_event[GATE_DEMAP_LLR])
+  );
+
+  // Es/N0 metrics
+  pbd_debug_gate #(
+      .DATA_W   ($bits(esn0_metrics_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_demap_esn0 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DEMAP_ESN0]),
+      .i_continue   (gate_continue[GATE_DEMAP_ESN0]),
+      .i_step       (gate_step[GATE_DEMAP_ESN0]),
+      .i_granularity(granularity[GATE_DEMAP_ESN0]),
+      .i_valid      (demap_esn0_valid),
+      .o_ready      (out_esn0_ready_gated),
+      .i_data       (demap_esn0),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (demap_esn0_valid_gated),
+      .i_ready      (out_esn0_ready),
+      .o_closed     (gate_closed[GATE_DEMAP_ESN0]),
+      .o_held       (gate_held[GATE_DEMAP_ESN0]),
+      .o_passed     (gate_passed[GATE_DEMAP_ESN0]),
+      .o_unit_passed(gate_unit_passed[GATE_DEMAP_ESN0]),
+      .o_step_event (gate_step_event[GATE_DEMAP_ESN0])
+  );
+
+  // LLR buffer requests
+  pbd_debug_gate #(
+      .DATA_W   ($bits(ctx_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_llr_request (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_LLR_REQUEST]),
+      .i_continue   (gate_continue[GATE_LLR_REQUEST]),
+      .i_step       (gate_step[GATE_LLR_REQUEST]),
+      .i_granularity(granularity[GATE_LLR_REQUEST]),
+      .i_valid      (dp_llr_request_valid),
+      .o_ready      (rr_llr_request_ready_gated),
+      .i_data       (dp_llr_request),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (dp_llr_request_valid_gated),
+      .i_ready      (rr_llr_request_ready),
+      .o_closed     (gate_closed[GATE_LLR_REQUEST]),
+      .o_held       (gate_held[GATE_LLR_REQUEST]),
+      .o_passed     (gate_passed[GATE_LLR_REQUEST]),
+      .o_unit_passed(gate_unit_passed[GATE_LLR_REQUEST]),
+      .o_step_event (gate_step_event[GATE_LLR_REQUEST])
+  );
+
+  // Decode jobs
+  pbd_debug_gate #(
+      .DATA_W   ($bits(decode_job_t)),
+      .HAS_BURST(1'b0),
+      .HAS_CHUNK(1'b0)
+  ) u_gate_decode_job (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stop       (gate_stop[GATE_DECODE_JOB]),
+      .i_continue   (gate_continue[GATE_DECODE_JOB]),
+      .i_step       (gate_step[GATE_DECODE_JOB]),
+      .i_granularity(granularity[GATE_DECODE_JOB]),
+      .i_valid      (rr_job_valid),
+      .o_ready      (ds_job_ready_gated),
+      .i_data       (rr_job),
+      .i_burst_last (1'b0),
+      .i_chunk_last (1'b0),
+      .o_valid      (rr_job_valid_gated),
+      .i_ready      (ds_job_ready),
+      .o_closed     (gate_closed[GATE_DECODE_JOB]),
+      .o_held       (gate_held[GATE_DECODE_JOB]),
+      .o_passed     (gate_passed[GATE_DECODE_JOB]),
+      .o_unit_passed(gate_unit_passed[GATE_DECODE_JOB]),
+      .o_step_event (gate_step_event[GATE_DECODE_JOB])
+  );
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_gates
+    // Jobs into the engine
+    pbd_debug_gate #(
+        .DATA_W   ($bits(engine_job_t)),
+        .HAS_BURST(1'b0),
+        .HAS_CHUNK(1'b0)
+    ) u_gate_engine_job (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_stop       (gate_stop[GATE_ENGINE_JOB+engine]),
+        .i_continue   (gate_continue[GATE_ENGINE_JOB+engine]),
+        .i_step       (gate_step[GATE_ENGINE_JOB+engine]),
+        .i_granularity(granularity[GATE_ENGINE_JOB+engine]),
+        .i_valid      (ds_engine_job_valid[engine]),
+        .o_ready      (ldpc_job_ready_gated[engine]),
+        .i_data       (ds_engine_job[engine]),
+        .i_burst_last (1'b0),
+        .i_chunk_last (1'b0),
+        .o_valid      (ds_engine_job_valid_gated[engine]),
+        .i_ready      (ldpc_job_ready[engine]),
+        .o_closed     (gate_closed[GATE_ENGINE_JOB+engine]),
+        .o_held       (gate_held[GATE_ENGINE_JOB+engine]),
+        .o_passed     (gate_passed[GATE_ENGINE_JOB+engine]),
+        .o_unit_passed(gate_unit_passed[GATE_ENGINE_JOB+engine]),
+        .o_step_event (gate_step_event[GATE_ENGINE_JOB+engine])
+    );
+
+    // Hard decisions of the engine
+    pbd_debug_gate #(
+        .DATA_W   ($bits(hard_beat_t)),
+        .HAS_BURST(1'b1),
+        .HAS_CHUNK(1'b1)
+    ) u_gate_hard (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_stop       (gate_stop[GATE_HARD+engine]),
+        .i_continue   (gate_continue[GATE_HARD+engine]),
+        .i_step       (gate_step[GATE_HARD+engine]),
+        .i_granularity(granularity[GATE_HARD+engine]),
+        .i_valid      (ldpc_hard_valid[engine]),
+        .o_ready      (out_hard_ready_gated[engine]),
+        .i_data       (ldpc_hard[engine]),
+        .i_burst_last (ldpc_hard[engine].last),
+        .i_chunk_last (ldpc_hard[engine].last),
+        .o_valid      (ldpc_hard_valid_gated[engine]),
+        .i_ready      (out_hard_ready[engine]),
+        .o_closed     (gate_closed[GATE_HARD+engine]),
+        .o_held       (gate_held[GATE_HARD+engine]),
+        .o_passed     (gate_passed[GATE_HARD+engine]),
+        .o_unit_passed(gate_unit_passed[GATE_HARD+engine]),
+        .o_step_event (gate_step_event[GATE_HARD+engine])
+    );
+
+    // Decode results of the engine
+    pbd_debug_gate #(
+        .DATA_W   ($bits(engine_result_t)),
+        .HAS_BURST(1'b0),
+        .HAS_CHUNK(1'b0)
+    ) u_gate_result (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_stop       (gate_stop[GATE_RESULT+engine]),
+        .i_continue   (gate_continue[GATE_RESULT+engine]),
+        .i_step       (gate_step[GATE_RESULT+engine]),
+        .i_granularity(granularity[GATE_RESULT+engine]),
+        .i_valid      (ldpc_result_valid[engine]),
+        .o_ready      (out_result_ready_gated[engine]),
+        .i_data       (ldpc_result[engine]),
+        .i_burst_last (1'b0),
+        .i_chunk_last (1'b0),
+        .o_valid      (ldpc_result_valid_gated[engine]),
+        .i_ready      (out_result_ready[engine]),
+        .o_closed     (gate_closed[GATE_RESULT+engine]),
+        .o_held       (gate_held[GATE_RESULT+engine]),
+        .o_passed     (gate_passed[GATE_RESULT+engine]),
+        .o_unit_passed(gate_unit_passed[GATE_RESULT+engine]),
+        .o_step_event (gate_step_event[GATE_RESULT+engine])
+    );
+  end
+
+  for (genvar source = 0; source < OUTCOME_SOURCES; source++) begin : g_outcome_gates
+    // Outcomes toward the report writer
+    pbd_debug_gate #(
+        .DATA_W   ($bits(outcome_t)),
+        .HAS_BURST(1'b0),
+        .HAS_CHUNK(1'b0)
+    ) u_gate_outcome (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_stop       (gate_stop[GATE_OUTCOME+source]),
+        .i_continue   (gate_continue[GATE_OUTCOME+source]),
+        .i_step       (gate_step[GATE_OUTCOME+source]),
+        .i_granularity(granularity[GATE_OUTCOME+source]),
+        .i_valid      (outcome_valid[source]),
+        .o_ready      (outcome_ready_gated[source]),
+        .i_data       (outcome[source]),
+        .i_burst_last (1'b0),
+        .i_chunk_last (1'b0),
+        .o_valid      (outcome_valid_gated[source]),
+        .i_ready      (outcome_ready[source]),
+        .o_closed     (gate_closed[GATE_OUTCOME+source]),
+        .o_held       (gate_held[GATE_OUTCOME+source]),
+        .o_passed     (gate_passed[GATE_OUTCOME+source]),
+        .o_unit_passed(gate_unit_passed[GATE_OUTCOME+source]),
+        .o_step_event (gate_step_event[GATE_OUTCOME+source])
+    );
+  end
+
+  // Debug run control, monitors and readout
+  pbd_debug #(
+      .UNGATED(16)
+  ) u_debug (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_address(s_apb_paddr),
+      .i_write_data(s_apb_pwdata),
+      .i_strobe(s_apb_pstrb),
+      .i_write(debug_write),
+      .o_read_value(debug_read_value),
+      .o_read_defined(debug_read_defined),
+      .o_stopped_event(debug_stopped),
+      .i_debug_event(i_debug_event),
+      .o_debug_event(o_debug_event),
+      .o_gate_stop(gate_stop),
+      .o_gate_continue(gate_continue),
+      .o_gate_step(gate_step),
+      .o_granularity(granularity),
+      .i_gate_closed(gate_closed),
+      .i_gate_held(gate_held),
+      .i_gate_passed(gate_passed),
+      .i_gate_unit_passed(gate_unit_passed),
+      .i_gate_step_event(gate_step_event),
+      .i_links_quiet({desc_read_quiet, report_write_quiet}),
+      .i_ungated_valid({
+        pool_det_data_valid,
+        pool_coarse_data_valid,
+        pool_dp_data_valid,
+        rr_llr_grant_valid,
+        dp_llr_abort_valid,
+        rr_chunk_done_valid,
+        ldpc_read_valid[0],
+        ldpc_read_valid[1],
+        ldpc_release_valid[0],
+        ldpc_release_valid[1],
+        out_paybuf_release_valid,
+        out_ctx_release_valid,
+        tp_burst_valid,
+        m_axi_rvalid,
+        m_axi_bvalid,
+        m_axi_wvalid
+      }),
+      .i_unit_idle(unit_idle),
+      .i_burst_valid(tp_burst_valid),
+      .i_burst(tp_burst),
+      .i_detect(det_result),
+      .i_detect_outcome(outcome[2]),
+      .i_coarse(coarse_metrics),
+      .i_esn0(demap_esn0),
+      .i_job(rr_job),
+      .i_result(ldpc_result),
+      .i_report_data_valid(report_data_passed),
+      .i_report_data_last(m_axi_wlast),
+      .i_report_data(m_axi_wdata),
+      .i_report_response_valid(report_response_passed),
+      .i_report_response(m_axi_bresp),
+      .i_payload_last(m_axis_payload_tlast),
+      .i_payload_keep(m_axis_payload_tkeep),
+      .i_payload_carrier(m_axis_payload_tid),
+      .i_payload_user(m_axis_payload_tuser),
+      .i_context_release_valid(out_ctx_release_valid),
+      .i_context_release(out_ctx_release),
+      .i_stream_time(ingest_stream_time),
+      .i_pages_in_use(status.pages_in_use),
+      .i_llr_grant_valid(rr_llr_grant_valid),
+      .i_llr_grant(rr_llr_grant),
+      .i_llr_abort_valid(dp_llr_abort_valid),
+      .i_llr_abort(dp_llr_abort),
+      .i_llr_release_valid(ldpc_release_valid),
+      .i_llr_release_buffer(ldpc_release_buffer),
+      .i_engine_job(ds_engine_job),
+      .i_paybuf_release_valid(out_paybuf_release_valid),
+      .i_paybuf_release(out_paybuf_release)
+  );
 
 endmodule

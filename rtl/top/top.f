@@ -7,4 +7,5 @@
 -f rtl/ldpc/ldpc.f
 -f rtl/output/output.f
 -f rtl/csr/csr.f
+-f rtl/debug/debug.f
 rtl/top/pbd_top.sv

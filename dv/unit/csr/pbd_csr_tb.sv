@@ -39,6 +39,8 @@ module pbd_csr_tb;
   logic [31:0] report_latency = '0;
   logic report_discarded = 1'b0;
   logic irq;
+  logic debug_write;
+  logic debug_stopped = 1'b0;
 
   pbd_csr dut (
       .i_clk             (clk),
@@ -64,7 +66,11 @@ module pbd_csr_tb;
       .i_report_status   (report_status),
       .i_report_latency  (report_latency),
       .i_report_discarded(report_discarded),
-      .o_irq             (irq)
+      .o_irq             (irq),
+      .o_debug_write     (debug_write),
+      .i_debug_read_value('0),
+      .i_debug_read_defined(1'b0),
+      .i_debug_stopped   (debug_stopped)
   );
 
   // Register list from the register map

@@ -1,0 +1,1213 @@
+// Debug run control testbench
+
+module pbd_debug_tb;
+  import pbd_pkg::*;
+  import pbd_debug_pkg::*;
+
+  localparam int GATES = 33;
+  localparam int LATENCY = 4;
+  localparam int QUIET = 256;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+
+  // Register map of the debug window: address, reset value, read mask after a write of ones
+  localparam int MAP_ROWS = 33;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string test_name;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    $display("ERROR: %s (cycle %0d)", message, cycle);
+    errors++;
+  endfunction
+
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  config_t config_out;
+  status_t status_in = '0;
+
+  // Register window between the register file and the debug unit
+  logic debug_write;
+  logic [31:0] debug_read_value;
+  logic debug_read_defined;
+  logic debug_stopped;
+  logic debug_event_in = 1'b0;
+  logic debug_event_out;
+
+  // Gates and their streams
+  logic [GATES-1:0] gate_stop;
+  logic [GATES-1:0] gate_continue;
+  logic [GATES-1:0] gate_step;
+  granularity_e granularity[GATES];
+  logic [GATES-1:0] gate_closed;
+  logic [GATES-1:0] gate_held;
+  logic [GATES-1:0] gate_passed;
+  logic [GATES-1:0] gate_unit_passed;
+  logic [GATES-1:0] gate_step_event;
+  logic [GATES-1:0] producer_valid;
+  logic [GATES-1:0] producer_ready;
+  logic [15:0] producer_data[GATES];
+  logic [GATES-1:0] producer_burst_last;
+  logic [GATES-1:0] producer_chunk_last;
+  logic [GATES-1:0] consumer_valid;
+  logic [GATES-1:0] consumer_ready;
+  logic [15:0] ungated = '0;
+  logic [NUM_UNITS-1:0] unit_idle = '1;
+
+  // Monitored beats
+  logic burst_valid = 1'b0;
+  burst_t burst = '0;
+  detect_t detect = '0;
+  outcome_t detect_outcome = '0;
+  coarse_metrics_t coarse = '0;
+  esn0_metrics_t esn0 = '0;
+  decode_job_t job = '0;
+  engine_result_t result[NUM_ENGINES];
+  logic report_data_valid = 1'b0;
+  logic report_data_last = 1'b0;
+  logic [AXI_DATA_W-1:0] report_data = '0;
+  logic report_response_valid = 1'b0;
+  logic [1:0] report_response = '0;
+  logic [7:0] payload_keep = '1;
+  logic [CARRIER_W-1:0] payload_carrier = '0;
+  logic [PAYLOAD_TUSER_W-1:0] payload_user = '0;
+
+  // Snooped state for the readout
+  logic context_release_valid = 1'b0;
+  ctx_t context_release = '0;
+  time_t stream_time[NUM_CARRIERS];
+  logic llr_grant_valid = 1'b0;
+  llr_grant_t llr_grant = '0;
+  logic llr_abort_valid = 1'b0;
+  ctx_t llr_abort = '0;
+  logic llr_release_valid[NUM_ENGINES];
+  llrbuf_t llr_release_buffer[NUM_ENGINES];
+  engine_job_t engine_job[NUM_ENGINES];
+  logic paybuf_release_valid = 1'b0;
+  paybuf_t paybuf_release = '0;
+
+  initial begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      result[engine] = '0;
+      llr_release_valid[engine] = 1'b0;
+      llr_release_buffer[engine] = '0;
+      engine_job[engine] = '0;
+    end
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      stream_time[carrier] = {32'h1000_0000 * carrier, 32'h0ABC_0000 + carrier};
+    end
+  end
+
+  pbd_csr u_csr (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .s_apb_psel          (psel),
+      .s_apb_penable       (penable),
+      .s_apb_pwrite        (pwrite),
+      .s_apb_paddr         (paddr),
+      .s_apb_pwdata        (pwdata),
+      .s_apb_pstrb         (pstrb),
+      .s_apb_pprot         (3'd0),
+      .s_apb_pready        (pready),
+      .s_apb_prdata        (prdata),
+      .s_apb_pslverr       (pslverr),
+      .o_config            (config_out),
+      .i_status            (status_in),
+      .i_unit_idle         (unit_idle),
+      .i_read_error        (1'b0),
+      .i_write_error       (1'b0),
+      .i_frame_mismatch    (1'b0),
+      .i_sample_dropped    (1'b0),
+      .i_report_valid      (1'b0),
+      .i_report_status     (STATUS_CRC_PASS),
+      .i_report_latency    ('0),
+      .i_report_discarded  (1'b0),
+      .o_irq               (irq),
+      .o_debug_write       (debug_write),
+      .i_debug_read_value  (debug_read_value),
+      .i_debug_read_defined(debug_read_defined),
+      .i_debug_stopped     (debug_stopped)
+  );
+
+  pbd_debug #(
+      .UNGATED(16)
+  ) dut (
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_address              (paddr),
+      .i_write_data           (pwdata),
+      .i_strobe               (pstrb),
+      .i_write                (debug_write),
+      .o_read_value           (debug_read_value),
+      .o_read_defined         (debug_read_defined),
+      .o_stopped_event        (debug_stopped),
+      .i_debug_event          (debug_event_in),
+      .o_debug_event          (debug_event_out),
+      .o_gate_stop            (gate_stop),
+      .o_gate_continue        (gate_continue),
+      .o_gate_step            (gate_step),
+      .o_granularity          (granularity),
+      .i_gate_closed          (gate_closed),
+      .i_gate_held            (gate_held),
+      .i_gate_passed          (gate_passed),
+      .i_gate_unit_passed     (gate_unit_passed),
+      .i_gate_step_event      (gate_step_event),
+      .i_links_quiet          (2'b11),
+      .i_ungated_valid        (ungated),
+      .i_unit_idle            (unit_idle),
+      .i_burst_valid          (burst_valid),
+      .i_burst                (burst),
+      .i_detect               (detect),
+      .i_detect_outcome       (detect_outcome),
+      .i_coarse               (coarse),
+      .i_esn0                 (esn0),
+      .i_job                  (job),
+      .i_result               (result),
+      .i_report_data_valid    (report_data_valid),
+      .i_report_data_last     (report_data_last),
+      .i_report_data          (report_data),
+      .i_report_response_valid(report_response_valid),
+      .i_report_response      (report_response),
+      .i_payload_last         (producer_burst_last[GATE_PAYLOAD_OUT]),
+      .i_payload_keep         (payload_keep),
+      .i_payload_carrier      (payload_carrier),
+      .i_payload_user         (payload_user),
+      .i_context_release_valid(context_release_valid),
+      .i_context_release      (context_release),
+      .i_stream_time          (stream_time),
+      .i_pages_in_use         (8'd77),
+      .i_llr_grant_valid      (llr_grant_valid),
+      .i_llr_grant            (llr_grant),
+      .i_llr_abort_valid      (llr_abort_valid),
+      .i_llr_abort            (llr_abort),
+      .i_llr_release_valid    (llr_release_valid),
+      .i_llr_release_buffer   (llr_release_buffer),
+      .i_engine_job           (engine_job),
+      .i_paybuf_release_valid (paybuf_release_valid),
+      .i_paybuf_release       (paybuf_release)
+  );
+
+  for (genvar gate = 0; gate < GATES; gate++) begin : g_gate
+    pbd_debug_gate #(
+        .DATA_W   (16),
+        .HAS_BURST(1'b1),
+        .HAS_CHUNK(1'b1)
+    ) u_gate (
+        .i_clk        (clk),
+        .i_rst_n      (rst_n),
+        .i_stop       (gate_stop[gate]),
+        .i_continue   (gate_continue[gate]),
+        .i_step       (gate_step[gate]),
+        .i_granularity(granularity[gate]),
+        .i_valid      (producer_valid[gate]),
+        .o_ready      (producer_ready[gate]),
+        .i_data       (producer_data[gate]),
+        .i_burst_last (producer_burst_last[gate]),
+        .i_chunk_last (producer_chunk_last[gate]),
+        .o_valid      (consumer_valid[gate]),
+        .i_ready      (consumer_ready[gate]),
+        .o_closed     (gate_closed[gate]),
+        .o_held       (gate_held[gate]),
+        .o_passed     (gate_passed[gate]),
+        .o_unit_passed(gate_unit_passed[gate]),
+        .o_step_event (gate_step_event[gate])
+    );
+  end
+
+  // Producers: numbered beats in bursts of 1 to 8 beats and chunks inside them
+  bit traffic_on = 1'b0;
+  int valid_percent = 70;
+  int ready_percent = 70;
+  int burst_left[GATES];
+  int chunk_left[GATES];
+  logic [15:0] expected_data[GATES];
+  longint received[GATES];
+  longint bursts_received[GATES];
+  longint chunks_received[GATES];
+
+  function automatic void next_markers(input int gate);
+    if (burst_left[gate] == 0) begin
+      burst_left[gate] = $urandom_range(1, 8);
+      chunk_left[gate] = 0;
+    end
+    if (chunk_left[gate] == 0) chunk_left[gate] = $urandom_range(1, 3);
+    producer_burst_last[gate] = (burst_left[gate] == 1);
+    producer_chunk_last[gate] = (chunk_left[gate] == 1) || (burst_left[gate] == 1);
+  endfunction
+
+  function automatic void advance_markers(input int gate);
+    burst_left[gate]--;
+    chunk_left[gate] = producer_chunk_last[gate] ? 0 : chunk_left[gate] - 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int gate = 0; gate < GATES; gate++) begin
+        producer_valid[gate] <= 1'b0;
+        producer_data[gate]  <= '0;
+        burst_left[gate] = 0;
+        chunk_left[gate] = 0;
+        next_markers(gate);
+        consumer_ready[gate] <= 1'b0;
+      end
+    end else begin
+      for (int gate = 0; gate < GATES; gate++) begin
+        if (producer_valid[gate] && producer_ready[gate]) begin
+          producer_data[gate] <= producer_data[gate] + 1'b1;
+          advance_markers(gate);
+          next_markers(gate);
+          producer_valid[gate] <= traffic_on && ($urandom_range(0, 99) < valid_percent);
+        end else if (!producer_valid[gate]) begin
+          producer_valid[gate] <= traffic_on && ($urandom_range(0, 99) < valid_percent);
+        end
+        consumer_ready[gate] <= $urandom_range(0, 99) < ready_percent;
+      end
+    end
+  end
+
+  // Scoreboard: every beat arrives once, in order and unchanged
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int gate = 0; gate < GATES; gate++) begin
+        expected_data[gate] = '0;
+        received[gate] = 0;
+        bursts_received[gate] = 0;
+        chunks_received[gate] = 0;
+      end
+    end else begin
+      for (int gate = 0; gate < GATES; gate++) begin
+        if (consumer_valid[gate] && consumer_ready[gate]) begin
+          if (consumer_valid[gate] && !producer_valid[gate]) fail("beat without producer");
+          if (producer_data[gate] !== expected_data[gate]) begin
+            fail($sformatf(
+                 "gate %0d delivered beat %0d, expected %0d",
+                 gate,
+                 producer_data[gate],
+                 expected_data[gate]
+                 ));
+          end
+          expected_data[gate] = producer_data[gate] + 1'b1;
+          received[gate]++;
+          if (producer_burst_last[gate]) bursts_received[gate]++;
+          if (producer_chunk_last[gate]) chunks_received[gate]++;
+        end
+      end
+    end
+  end
+
+  // Model of the gates: record the cycle of each command and check every beat against it
+  longint command_cycle = -1;
+  bit command_stop = 1'b0;
+  bit command_continue = 1'b0;
+  bit command_step = 1'b0;
+  longint stop_due = -1;
+  longint continue_due = -1;
+  bit model_stopping = 1'b0;
+  bit model_closed[GATES];
+  bit in_unit[GATES];
+  bit was_presented[GATES];
+  logic [1:0] model_granularity[GATES];
+  int step_gate = 0;
+  bit step_armed = 1'b0;
+  longint step_units = 0;
+  longint step_end_cycle = -1;
+  longint stop_seen_cycle = -1;
+  longint continue_seen_cycle = -1;
+  longint event_out_cycle = -1;
+  bit check_gates = 1'b1;
+
+  // Catch the access cycle of every DBG_CTRL command write
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pwrite && pready && !pslverr && paddr == 16'h0800 &&
+        pstrb[0]) begin
+      command_cycle = cycle;
+      command_stop = pwdata[0];
+      command_step = pwdata[2] && !pwdata[0];
+      command_continue = pwdata[1] && !pwdata[0] && !pwdata[2];
+      if (command_stop) stop_due = cycle + LATENCY;
+      if (command_continue || command_step) continue_due = cycle + LATENCY;
+    end
+    if (rst_n && |gate_stop) stop_seen_cycle = cycle;
+    if (rst_n && |gate_continue || |gate_step) continue_seen_cycle = cycle;
+    if (rst_n && debug_event_out) event_out_cycle = cycle;
+    if (rst_n && |gate_step_event) begin
+      step_end_cycle = cycle;
+      stop_due = cycle + LATENCY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int gate = 0; gate < GATES; gate++) begin
+        model_closed[gate] = 1'b0;
+        in_unit[gate] = 1'b0;
+        was_presented[gate] = 1'b0;
+      end
+      model_stopping = 1'b0;
+    end else begin
+      bit stop_now;
+      bit resume_now;
+      stop_now   = (cycle == stop_due);
+      resume_now = (cycle == continue_due) && !stop_now;
+      if (stop_now && !(&gate_stop)) fail("stop did not reach every gate in its cycle");
+      if (resume_now && !((&(gate_continue | gate_step)) && (|gate_step) == step_armed)) begin
+        fail("continue did not reach every gate in its cycle");
+      end
+      if (resume_now) begin
+        for (int gate = 0; gate < GATES; gate++) model_closed[gate] = 1'b0;
+        model_stopping = 1'b0;
+      end
+      if (stop_now) model_stopping = 1'b1;
+      for (int gate = 0; gate < GATES; gate++) begin
+        bit handshake;
+        bit unit_end;
+        handshake = consumer_valid[gate] && consumer_ready[gate];
+        case (model_granularity[gate])
+          2'd1: unit_end = producer_burst_last[gate];
+          2'd2: unit_end = producer_chunk_last[gate];
+          default: unit_end = 1'b1;
+        endcase
+        if (stop_now && !in_unit[gate]) model_closed[gate] = 1'b1;
+        if (check_gates && handshake && model_closed[gate] && !was_presented[gate]) begin
+          fail($sformatf("gate %0d passed a new beat while closed", gate));
+        end
+        if (check_gates && stop_now && model_granularity[gate] == 2'd0 && consumer_valid[gate] &&
+            !was_presented[gate]) begin
+          fail($sformatf("element gate %0d started a beat in the stop cycle", gate));
+        end
+        if (was_presented[gate] && producer_valid[gate] && !consumer_valid[gate]) begin
+          fail($sformatf("gate %0d withdrew a presented beat", gate));
+        end
+        if (handshake) begin
+          if (model_granularity[gate] == 2'd1) in_unit[gate] = !producer_burst_last[gate];
+          if (model_granularity[gate] == 2'd2) in_unit[gate] = !producer_chunk_last[gate];
+          if (model_granularity[gate] == 2'd0) in_unit[gate] = 1'b0;
+          if (model_stopping && unit_end) model_closed[gate] = 1'b1;
+          if (step_armed && gate == step_gate && unit_end) begin
+            step_units++;
+            model_closed[gate] = 1'b1;
+          end
+        end
+        was_presented[gate] = consumer_valid[gate] && !consumer_ready[gate];
+      end
+    end
+  end
+
+  // Follow the granularity the bench wrote
+  function automatic void set_model_granularity(input int gate, input logic [1:0] value);
+    model_granularity[gate] = (value == 2'd3) ? 2'd0 : value;
+  endfunction
+
+  // One APB transfer, driven on the falling edge
+  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobe : 4'b0000;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+    end
+    read_data = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic read_register(input logic [15:0] address, output logic [31:0] value);
+    bit error;
+    apb(1'b0, address, '0, 4'b0000, value, error);
+    if (error) fail($sformatf("pslverr on read of %h", address));
+  endtask
+
+  task automatic write_register(input logic [15:0] address, input logic [31:0] value);
+    logic [31:0] unused;
+    bit error;
+    apb(1'b1, address, value, 4'b1111, unused, error);
+    if (error) fail($sformatf("pslverr on write of %h", address));
+  endtask
+
+  task automatic expect_register(input logic [15:0] address, input logic [31:0] expected,
+                                 input string what);
+    logic [31:0] value;
+    read_register(address, value);
+    if (value !== expected) begin
+      fail($sformatf("%s: %h reads %h, expected %h", what, address, value, expected));
+    end
+  endtask
+
+  task automatic set_granularity(input int gate, input logic [1:0] value);
+    logic [31:0] word;
+    read_register(16'h0830 + 16'(4 * (gate / 16)), word);
+    word[2*(gate%16)+:2] = value;
+    write_register(16'h0830 + 16'(4 * (gate / 16)), word);
+    set_model_granularity(gate, value);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    stop_due = -1;
+    continue_due = -1;
+    step_armed = 1'b0;
+    for (int gate = 0; gate < GATES; gate++) model_granularity[gate] = 2'd0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // Wait for DBG_STATUS.STOPPED, counting the cycles
+  task automatic wait_stopped(input int limit, output int waited);
+    logic [31:0] value;
+    waited = 0;
+    forever begin
+      read_register(16'h0804, value);
+      if (value[0]) break;
+      waited += 4;
+      if (waited > limit) begin
+        fail($sformatf("STOPPED not reached after %0d cycles, DBG_STATUS %h", waited, value));
+        break;
+      end
+    end
+  endtask
+
+  // Drain the streams with the gates open and check nothing was lost
+  task automatic drain_and_check(input string what);
+    traffic_on = 1'b0;
+    wait_cycles(200);
+    for (int gate = 0; gate < GATES; gate++) begin
+      if (producer_valid[gate]) fail($sformatf("%s: gate %0d still holds a beat", what, gate));
+      if (expected_data[gate] !== producer_data[gate]) begin
+        fail($sformatf(
+             "%s: gate %0d delivered %0d of %0d beats",
+             what,
+             gate,
+             expected_data[gate],
+             producer_data[gate]
+             ));
+      end
+    end
+  endtask
+
+  // Stop, reach STOPPED, continue, at one granularity on every gate
+  task automatic test_gates(input logic [1:0] value, input string what);
+    int waited;
+    logic [31:0] status;
+    longint previous[GATES];
+    for (int gate = 0; gate < GATES; gate++) set_model_granularity(gate, value);
+    for (int word = 0; word < 3; word++) begin
+      write_register(16'h0830 + 16'(4 * word), {16{value}});
+    end
+    for (int round = 0; round < 6; round++) begin
+      valid_percent = $urandom_range(20, 100);
+      ready_percent = $urandom_range(20, 100);
+      traffic_on = 1'b1;
+      wait_cycles($urandom_range(20, 300));
+      write_register(16'h0800, 32'h1);
+      wait_stopped(5000, waited);
+      expect_register(16'h0820, 32'hFFFF_FFFF, "stopped gates 0 to 31");
+      expect_register(16'h0824, 32'h1, "stopped gate 32");
+      for (int gate = 0; gate < GATES; gate++) previous[gate] = received[gate];
+      wait_cycles(300);
+      for (int gate = 0; gate < GATES; gate++) begin
+        if (received[gate] != previous[gate]) fail($sformatf("gate %0d moved while stopped", gate));
+      end
+      read_register(16'h0804, status);
+      if (status[1:0] !== 2'b01 || !status[12]) begin
+        fail($sformatf("%s: DBG_STATUS %h while stopped", what, status));
+      end
+      write_register(16'h0800, 32'h2);
+      wait_cycles(10);
+      read_register(16'h0804, status);
+      if (status[1:0] !== 2'b00) fail($sformatf("%s: DBG_STATUS %h after continue", what, status));
+      if (continue_seen_cycle != command_cycle + LATENCY) begin
+        fail($sformatf(
+             "continue reached the gates %0d cycles after the write",
+             continue_seen_cycle - command_cycle
+             ));
+      end
+    end
+    drain_and_check(what);
+    $display("%s: 6 stops and continues on %0d gates, %0d beats and %0d bursts through gate 16",
+             what, GATES, received[16], bursts_received[16]);
+  endtask
+
+  // Event latency of every source and the event output
+  task automatic test_latency();
+    logic [31:0] value;
+    write_register(16'h0808, 32'h7F);
+
+    // APB stop and continue
+    write_register(16'h0800, 32'h1);
+    wait_cycles(8);
+    if (stop_seen_cycle - command_cycle != LATENCY) begin
+      fail($sformatf("stop latency %0d", stop_seen_cycle - command_cycle));
+    end
+    if (event_out_cycle - command_cycle != 1) begin
+      fail($sformatf("o_debug_event %0d cycles after the command", event_out_cycle - command_cycle
+           ));
+    end
+    $display("latency: APB stop reached every gate %0d cycles after its write",
+             stop_seen_cycle - command_cycle);
+    write_register(16'h0800, 32'h2);
+    wait_cycles(8);
+    if (continue_seen_cycle - command_cycle != LATENCY) begin
+      fail($sformatf("continue latency %0d", continue_seen_cycle - command_cycle));
+    end
+
+    // Stop and continue in one write: the stop wins
+    continue_seen_cycle = -1;
+    write_register(16'h0800, 32'h3);
+    wait_cycles(8);
+    if (continue_seen_cycle != -1) fail("continue acted beside a stop in the same write");
+    write_register(16'h0800, 32'h2);
+    wait_cycles(8);
+
+    // External event, first ignored then enabled
+    stop_seen_cycle = -1;
+    @(negedge clk);
+    debug_event_in = 1'b1;
+    @(negedge clk);
+    debug_event_in = 1'b0;
+    wait_cycles(8);
+    if (stop_seen_cycle != -1) fail("i_debug_event stopped the gates without EXT_STOP_ENABLE");
+    write_register(16'h0800, 32'h100);
+    begin
+      longint source;
+      @(negedge clk);
+      debug_event_in = 1'b1;
+      @(posedge clk);
+      source = cycle;
+      @(negedge clk);
+      debug_event_in = 1'b0;
+      wait_cycles(8);
+      if (stop_seen_cycle - source != LATENCY) begin
+        fail($sformatf("external stop latency %0d", stop_seen_cycle - source));
+      end
+      if (event_out_cycle - source != 1) begin
+        fail($sformatf("external event passed on after %0d cycles", event_out_cycle - source));
+      end
+      $display("latency: i_debug_event reached every gate %0d cycles after it was sampled",
+               stop_seen_cycle - source);
+    end
+    read_register(16'h0804, value);
+    if (value[14:8] !== 7'b0110000)
+      fail($sformatf("CAUSE %b, expected command and external", value[14:8]));
+    write_register(16'h0804, 32'h7F00);
+    read_register(16'h0804, value);
+    if (value[14:8] !== '0) fail("CAUSE not cleared by writing ones");
+    write_register(16'h0800, 32'h2);
+    wait_cycles(8);
+  endtask
+
+  // Single step of one burst on a chosen gate
+  task automatic test_step();
+    int waited;
+    logic [31:0] value;
+    for (int round = 0; round < 8; round++) begin
+      longint previous;
+      longint units_before;
+      step_gate = $urandom_range(0, GATES - 1);
+      set_granularity(step_gate, 2'($urandom_range(0, 2)));
+      traffic_on = 1'b1;
+      valid_percent = 80;
+      ready_percent = 80;
+      wait_cycles($urandom_range(20, 200));
+      write_register(16'h0800, 32'h1);
+      wait_stopped(5000, waited);
+      write_register(16'h0810, 32'h0);
+      write_register(16'h0800, 32'(step_gate) << 16);
+      previous = step_units;
+      units_before = (model_granularity[step_gate] == 2'd1) ? bursts_received[step_gate] :
+          (model_granularity[step_gate] == 2'd2) ? chunks_received[step_gate] :
+          received[step_gate];
+      step_armed = 1'b1;
+      write_register(16'h0800, (32'(step_gate) << 16) | 32'h4);
+      wait_cycles(LATENCY + 4);
+      wait_stopped(5000, waited);
+      step_armed = 1'b0;
+      begin
+        longint units_after;
+        units_after = (model_granularity[step_gate] == 2'd1) ? bursts_received[step_gate] :
+            (model_granularity[step_gate] == 2'd2) ? chunks_received[step_gate] :
+            received[step_gate];
+        if (units_after - units_before != 1) begin
+          fail($sformatf("step on gate %0d passed %0d units", step_gate, units_after - units_before
+               ));
+        end
+      end
+      if (stop_seen_cycle - step_end_cycle != LATENCY) begin
+        fail($sformatf(
+             "step end reached the gates after %0d cycles", stop_seen_cycle - step_end_cycle));
+      end
+      expect_register(16'h0810, 32'h1, "DBG_PASS_COUNT after one step");
+      read_register(16'h0804, value);
+      if (!value[14]) fail("CAUSE_STEP not set after a step");
+      write_register(16'h0800, 32'h2);
+    end
+    expect_register(16'h080C, 32'd8, "DBG_STEP_COUNT");
+    write_register(16'h080C, 32'h0);
+    expect_register(16'h080C, 32'd0, "DBG_STEP_COUNT after a write");
+    drain_and_check("step");
+    $display("step: 8 single steps, each let exactly one unit through its gate");
+  endtask
+
+  // STOPPED waits for ungated transfers and for an engine in mid-decode
+  task automatic test_stopped();
+    int waited;
+    logic [31:0] value;
+    traffic_on = 1'b1;
+    wait_cycles(100);
+    traffic_on = 1'b0;
+    wait_cycles(200);
+    unit_idle[11] = 1'b0;
+    write_register(16'h0800, 32'h1);
+    wait_cycles(QUIET + 100);
+    read_register(16'h0804, value);
+    if (value[1:0] !== 2'b10) fail($sformatf("DBG_STATUS %h with an engine busy", value));
+    unit_idle[11] = 1'b1;
+    for (int index = 0; index < 100; index++) begin
+      @(negedge clk);
+      ungated[index%16] = 1'b1;
+      @(negedge clk);
+      ungated = '0;
+    end
+    read_register(16'h0804, value);
+    if (value[0]) fail("STOPPED while ungated transfers drain");
+    wait_stopped(QUIET + 100, waited);
+    read_register(16'h0010, value);
+    if (!value[4]) fail("IRQ_STATUS.DEBUG_STOPPED not set");
+    write_register(16'h0014, 32'h10);
+    wait_cycles(3);
+    if (!irq) fail("irq low with DEBUG_STOPPED enabled");
+    write_register(16'h0010, 32'h10);
+    wait_cycles(3);
+    if (irq) fail("irq high after clearing DEBUG_STOPPED");
+    write_register(16'h0800, 32'h2);
+    drain_and_check("stopped");
+    $display("stopped: STOPPED waited for the engine and %0d quiet cycles", QUIET);
+  endtask
+
+  // Monitors: random settings and beats against a model of the matching rule
+  carrier_t context_carrier[NUM_CONTEXTS];
+  logic [15:0] context_tag[NUM_CONTEXTS];
+  longint model_hits[4];
+  bit monitor_stop_seen;
+  logic [31:0] mon_ctrl[4];
+  logic [31:0] mon_match[4];
+  logic [31:0] mon_tag[4];
+  logic [31:0] mon_threshold[4];
+  longint payload_bytes = 0;
+
+  typedef struct {
+    int source;
+    bit valid;
+    carrier_t carrier;
+    logic [15:0] tag;
+    logic [3:0] status;
+    logic signed [31:0] metric;
+  } model_beat_t;
+
+  function automatic bit model_match(input int monitor, input model_beat_t beat);
+    logic signed [31:0] threshold;
+    threshold = mon_threshold[monitor];
+    if (!mon_ctrl[monitor][0] || !beat.valid || beat.source != int'(mon_ctrl[monitor][6:4]))
+      return 0;
+    if (((beat.carrier ^ mon_match[monitor][2:0]) & mon_match[monitor][6:4]) != 0) return 0;
+    if (((beat.status ^ mon_match[monitor][11:8]) & mon_match[monitor][15:12]) != 0) return 0;
+    if (((beat.tag ^ mon_tag[monitor][15:0]) & mon_tag[monitor][31:16]) != 0) return 0;
+    if (mon_ctrl[monitor][9:8] == 2'd1 && !(beat.metric >= threshold)) return 0;
+    if (mon_ctrl[monitor][9:8] == 2'd2 && !(beat.metric < threshold)) return 0;
+    return 1;
+  endfunction
+
+  // Randomize the beat fields every cycle
+  bit monitors_on = 1'b0;
+  logic [15:0] report_tag_pending[$];
+  logic [3:0] report_status_pending[$];
+  carrier_t report_carrier_pending[$];
+  logic [31:0] report_latency_pending[$];
+  int report_phase = 0;
+
+  always @(negedge clk) begin
+    if (monitors_on) begin
+      burst_valid = ($urandom_range(0, 9) == 0);
+      burst.ctx = ctx_t'($urandom);
+      burst.carrier = carrier_t'($urandom);
+      burst.tag = 16'($urandom_range(0, 3));
+      detect.ctx = ctx_t'($urandom);
+      detect.metric = 16'($urandom);
+      detect_outcome.carrier = carrier_t'($urandom);
+      detect_outcome.tag = 16'($urandom_range(0, 3));
+      detect_outcome.status = ($urandom_range(0, 1) == 0) ? STATUS_NO_DETECT : STATUS_OVERRUN;
+      coarse.ctx = ctx_t'($urandom);
+      coarse.frequency_offset = 32'($signed(16'($urandom)));
+      esn0.ctx = ctx_t'($urandom);
+      esn0.esn0_db = 16'($urandom);
+      job.ctx = ctx_t'($urandom);
+      job.carrier = carrier_t'($urandom);
+      job.code.e_bits = 16'($urandom);
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        result[engine].ctx = ctx_t'($urandom);
+        result[engine].iterations = 4'($urandom_range(1, 10));
+        result[engine].converged = 1'($urandom);
+      end
+      payload_keep = producer_burst_last[GATE_PAYLOAD_OUT] ? 8'($urandom_range(1, 255)) : 8'hFF;
+      payload_carrier = carrier_t'($urandom);
+      payload_user = 32'($urandom_range(0, 3));
+
+      // One report in three phases: two data beats, then the response
+      report_data_valid = 1'b0;
+      report_data_last = 1'b0;
+      report_response_valid = 1'b0;
+      if ($urandom_range(0, 3) == 0) begin
+        case (report_phase)
+          0: begin
+            report_data = {$urandom, $urandom, $urandom, $urandom};
+            report_data[47:32] = 16'($urandom_range(0, 3));
+            report_data_valid = 1'b1;
+            report_phase = 1;
+          end
+          1: begin
+            report_data = {$urandom, $urandom, $urandom, $urandom};
+            report_data_valid = 1'b1;
+            report_data_last = 1'b1;
+            report_phase = 2;
+          end
+          default: begin
+            report_response_valid = 1'b1;
+            report_response = 2'b00;
+            report_phase = 0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Count the model's hits from the beats that pass
+  always @(posedge clk) begin
+    if (rst_n) begin
+      model_beat_t beats[9];
+      for (int index = 0; index < 9; index++) beats[index].valid = 0;
+      beats[0] = '{
+          0,
+          gate_passed[GATE_DETECT_RESULT],
+          context_carrier[detect.ctx],
+          context_tag[detect.ctx],
+          4'd0,
+          32'(detect.metric)
+      };
+      beats[1] = '{
+          0,
+          gate_passed[GATE_OUTCOME+2] && detect_outcome.status == STATUS_NO_DETECT,
+          detect_outcome.carrier,
+          detect_outcome.tag,
+          4'd2,
+          32'd0
+      };
+      beats[2] = '{
+          1,
+          gate_passed[GATE_COARSE_METRICS],
+          context_carrier[coarse.ctx],
+          context_tag[coarse.ctx],
+          4'd0,
+          coarse.frequency_offset
+      };
+      beats[3] = '{
+          2,
+          gate_passed[GATE_DEMAP_ESN0],
+          context_carrier[esn0.ctx],
+          context_tag[esn0.ctx],
+          4'd0,
+          32'(esn0.esn0_db)
+      };
+      beats[4] = '{
+          3,
+          gate_passed[GATE_DECODE_JOB],
+          job.carrier,
+          context_tag[job.ctx],
+          4'd0,
+          32'(job.code.e_bits)
+      };
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        beats[5+engine] = '{
+            4,
+            gate_passed[GATE_RESULT+engine],
+            context_carrier[result[engine].ctx],
+            context_tag[result[engine].ctx],
+            {3'd0, !result[engine].converged},
+            32'(result[engine].iterations)
+        };
+      end
+      if (report_response_valid) begin
+        beats[7] = '{
+            5,
+            1,
+            report_carrier_pending[0],
+            report_tag_pending[0],
+            report_status_pending[0],
+            report_latency_pending[0]
+        };
+        void'(report_carrier_pending.pop_front());
+        void'(report_tag_pending.pop_front());
+        void'(report_status_pending.pop_front());
+        void'(report_latency_pending.pop_front());
+      end
+      if (report_data_valid && !report_data_last) begin
+        report_carrier_pending.push_back(report_data[18:16]);
+        report_tag_pending.push_back(report_data[47:32]);
+        report_status_pending.push_back(report_data[11:8]);
+      end
+      if (report_data_valid && report_data_last)
+        report_latency_pending.push_back(report_data[95:64]);
+      if (gate_passed[GATE_PAYLOAD_OUT]) begin
+        int count;
+        count = $countones(payload_keep);
+        if (producer_burst_last[GATE_PAYLOAD_OUT]) begin
+          beats[8] = '{6, 1, payload_carrier, payload_user[15:0], 4'd0, 32'(payload_bytes + count)};
+          payload_bytes = 0;
+        end else begin
+          payload_bytes += count;
+        end
+      end
+      for (int monitor = 0; monitor < 4; monitor++) begin
+        for (int index = 0; index < 9; index++) begin
+          if (model_match(monitor, beats[index])) begin
+            model_hits[monitor]++;
+            if (mon_ctrl[monitor][12]) monitor_stop_seen = 1'b1;
+          end
+        end
+      end
+      if (burst_valid) begin
+        context_carrier[burst.ctx] = burst.carrier;
+        context_tag[burst.ctx] = burst.tag;
+      end
+    end
+  end
+
+  // Hold the side signals of the monitors low after a round
+  task automatic quiet_beats();
+    @(negedge clk);
+    burst_valid = 1'b0;
+    report_data_valid = 1'b0;
+    report_response_valid = 1'b0;
+  endtask
+
+  task automatic test_monitors();
+    logic [31:0] value;
+    for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
+      context_carrier[context_index] = '0;
+      context_tag[context_index] = '0;
+    end
+    for (int round = 0; round < 12; round++) begin
+      for (int monitor = 0; monitor < 4; monitor++) begin
+        mon_ctrl[monitor] = {
+          19'd0,
+          1'b0,
+          2'd0,
+          2'($urandom_range(0, 2)),
+          1'b0,
+          3'($urandom_range(0, 6)),
+          3'd0,
+          1'($urandom_range(0, 7) != 0)
+        };
+        mon_match[monitor] = {
+          16'd0, 4'($urandom), 4'($urandom), 1'b0, 3'($urandom), 1'b0, 3'($urandom)
+        };
+        mon_tag[monitor] = {16'($urandom_range(0, 1) ? 16'h0003 : 16'h0000), 16'($urandom)};
+        mon_threshold[monitor] = ($urandom_range(0, 1) == 0) ? 32'($signed(16'($urandom))) :
+            32'($urandom_range(0, 10));
+        write_register(16'h0900 + 16'(32 * monitor), mon_ctrl[monitor]);
+        write_register(16'h0904 + 16'(32 * monitor), mon_match[monitor]);
+        write_register(16'h0908 + 16'(32 * monitor), mon_tag[monitor]);
+        write_register(16'h090C + 16'(32 * monitor), mon_threshold[monitor]);
+        write_register(16'h0910 + 16'(32 * monitor), 32'h0);
+        model_hits[monitor] = 0;
+      end
+      valid_percent = 60;
+      ready_percent = 60;
+      traffic_on = 1'b1;
+      monitors_on = 1'b1;
+      wait_cycles(2000);
+      monitors_on = 1'b0;
+      traffic_on  = 1'b0;
+      wait_cycles(20);
+      for (int monitor = 0; monitor < 4; monitor++) begin
+        read_register(16'h0910 + 16'(32 * monitor), value);
+        if (value !== 32'(model_hits[monitor])) begin
+          fail($sformatf(
+               "round %0d: MON_HITS[%0d] %0d, model %0d (MON_CTRL %h)",
+               round,
+               monitor,
+               value,
+               model_hits[monitor],
+               mon_ctrl[monitor]
+               ));
+        end
+      end
+      if (round == 0) begin
+        $display("monitors: hits of round 0: %0d %0d %0d %0d", model_hits[0], model_hits[1],
+                 model_hits[2], model_hits[3]);
+      end
+    end
+
+    // A monitor with STOP set stops the instance and names itself as the cause
+    monitor_stop_seen = 1'b0;
+    mon_ctrl[2] = 32'h0000_1001 | (32'(MON_SOURCE_ESN0) << 4);
+    mon_match[2] = '0;
+    mon_tag[2] = '0;
+    write_register(16'h0940, mon_ctrl[2]);
+    write_register(16'h0944, 32'h0);
+    write_register(16'h0948, 32'h0);
+    write_register(16'h0804, 32'h7F00);
+    traffic_on  = 1'b1;
+    monitors_on = 1'b1;
+    wait_cycles(500);
+    monitors_on = 1'b0;
+    traffic_on  = 1'b0;
+    read_register(16'h0804, value);
+    if (!value[10]) fail($sformatf("CAUSE_MONITOR bit 2 not set, DBG_STATUS %h", value));
+    write_register(16'h0940, 32'h0);
+    write_register(16'h0800, 32'h2);
+    drain_and_check("monitors");
+    $display("monitors: 12 rounds of random settings matched the model, a STOP hit stopped");
+  endtask
+
+  // Register map of the debug window from the specification
+  task automatic test_register_map();
+    logic [15:0] address[$];
+    logic [31:0] reset_value[$];
+    logic [31:0] value;
+    bit error;
+    address = {
+      16'h0800,
+      16'h0804,
+      16'h0808,
+      16'h080C,
+      16'h0810,
+      16'h0820,
+      16'h0824,
+      16'h0830,
+      16'h0834,
+      16'h0838,
+      16'h0A00
+    };
+    for (int monitor = 0; monitor < 4; monitor++) begin
+      for (int offset = 0; offset < 20; offset += 4)
+      address.push_back(16'h0900 + 16'(32 * monitor + offset));
+    end
+    for (int word = 0; word < 8; word++) address.push_back(16'h0A20 + 16'(4 * word));
+
+    // Reset values are zero
+    foreach (address[index]) begin
+      read_register(address[index], value);
+      if (value !== 32'h0) fail($sformatf("reset value of %h is %h", address[index], value));
+    end
+
+    // Plain read-write fields keep what the write mask allows
+    write_register(16'h0808, 32'hFFFF_FFFF);
+    expect_register(16'h0808, 32'h7F, "DBG_EVENT_OUT mask");
+    write_register(16'h0808, 32'h0);
+    write_register(16'h0800, 32'hFFFF_FEF8);
+    expect_register(16'h0800, 32'h0020_0000, "DBG_CTRL STEP_GATE clamp");
+    write_register(16'h0800, 32'h0015_0100);
+    expect_register(16'h0800, 32'h0015_0100, "DBG_CTRL fields");
+    write_register(16'h0800, 32'h0);
+    write_register(16'h0830, 32'hE4E4_E4E4);
+    expect_register(16'h0830, 32'h2424_2424, "DBG_GRANULARITY with a value of 3");
+    write_register(16'h0838, 32'hFFFF_FFFE);
+    expect_register(16'h0838, 32'h0000_0002, "DBG_GRANULARITY of gate 32");
+    for (int word = 0; word < 3; word++) write_register(16'h0830 + 16'(4 * word), 32'h0);
+    write_register(16'h0900, 32'hFFFF_FFFF);
+    expect_register(16'h0900, 32'h0000_1071, "MON_CTRL with METRIC_MODE 3");
+    write_register(16'h0900, 32'h0000_1271);
+    expect_register(16'h0900, 32'h0000_1271, "MON_CTRL");
+    write_register(16'h0900, 32'h0);
+    write_register(16'h0924, 32'hFFFF_FFFF);
+    expect_register(16'h0924, 32'h0000_FF77, "MON_MATCH mask");
+    write_register(16'h0948, 32'hA5A5_5A5A);
+    expect_register(16'h0948, 32'hA5A5_5A5A, "MON_TAG");
+    write_register(16'h096C, 32'h8000_0001);
+    expect_register(16'h096C, 32'h8000_0001, "MON_THRESHOLD");
+    write_register(16'h0A00, 32'hFFFF_FFFF);
+    expect_register(16'h0A00, 32'h0000_1F07, "DBG_READ_SELECT mask");
+    write_register(16'h0A00, 32'h0);
+
+    // Read-only registers ignore writes, DBG_STATUS clears only CAUSE
+    write_register(16'h0820, 32'hFFFF_FFFF);
+    expect_register(16'h0820, 32'h0, "DBG_GATE_STOPPED after a write");
+    write_register(16'h0804, 32'hFFFF_FFFF);
+    expect_register(16'h0804, 32'h0, "DBG_STATUS after a write");
+
+    // Undefined and unaligned addresses in the window
+    for (int probe = 0; probe < 200; probe++) begin
+      logic [15:0] target;
+      bit defined;
+      target  = 16'h0800 + 16'($urandom_range(0, 16'h07FF));
+      defined = 1'b0;
+      foreach (address[index]) if (address[index] == target) defined = 1'b1;
+      if (defined) continue;
+      apb($urandom_range(0, 1), target, $urandom, 4'b1111, value, error);
+      if (!error) fail($sformatf("no pslverr at undefined debug address %h", target));
+      if (value !== '0) fail($sformatf("undefined debug address %h read %h", target, value));
+    end
+    $display("register_map: %0d debug registers, masks, clamps and pslverr checked",
+             address.size());
+  endtask
+
+  // Readout of a burst context, the buffers and the unit flags
+  task automatic test_readout();
+    logic [255:0] expected;
+    logic [31:0] value;
+    burst_t sample;
+    sample = '0;
+    sample.ctx = 5'd9;
+    sample.carrier = 3'd5;
+    sample.seq_number = 16'h1234;
+    sample.tag = 16'hBEEF;
+    sample.desc_index = 32'hCAFE_0042;
+    sample.rate_k = 3'd6;
+    sample.modulation = MOD_16APSK;
+    sample.rate_index = 4'd11;
+    sample.start_time = 32'h0102_0304;
+    sample.end_time = 32'h0506_0708;
+    sample.code.zc = 8'd192;
+    sample.code.kprime = 11'd1920;
+    sample.code.e_bits = 16'hABCD;
+    @(negedge clk);
+    burst = sample;
+    burst_valid = 1'b1;
+    @(negedge clk);
+    burst_valid = 1'b0;
+    expected = '0;
+    expected[0] = 1'b1;
+    expected[3:1] = 3'd5;
+    expected[19:4] = 16'h1234;
+    expected[35:20] = 16'hBEEF;
+    expected[67:36] = 32'hCAFE_0042;
+    expected[70:68] = 3'd6;
+    expected[72:71] = 2'd2;
+    expected[76:73] = 4'd11;
+    expected[108:77] = 32'h0102_0304;
+    expected[140:109] = 32'h0506_0708;
+    expected[148:141] = 8'd192;
+    expected[162:149] = 14'd1920;
+    expected[178:163] = 16'hABCD;
+    write_register(16'h0A00, 32'h0000_0900);
+    wait_cycles(8);
+    for (int word = 0; word < 8; word++) begin
+      read_register(16'h0A20 + 16'(4 * word), value);
+      if (value !== expected[32*word+:32]) begin
+        fail($sformatf("CONTEXT word %0d reads %h, expected %h", word, value, expected[32*word+:32]
+             ));
+      end
+    end
+
+    // A released context reads as zero
+    @(negedge clk);
+    context_release = 5'd9;
+    context_release_valid = 1'b1;
+    @(negedge clk);
+    context_release_valid = 1'b0;
+    wait_cycles(8);
+    for (int word = 0; word < 8; word++) begin
+      expect_register(16'h0A20 + 16'(4 * word), 32'h0, "CONTEXT after release");
+    end
+
+    // Buffer owners from grants and releases
+    @(negedge clk);
+    llr_grant = '{ctx: 5'd17, buffer: 4'd3};
+    llr_grant_valid = 1'b1;
+    @(negedge clk);
+    llr_grant_valid = 1'b0;
+    write_register(16'h0A00, 32'h3);
+    wait_cycles(8);
+    expect_register(16'h0A20, 32'h23 << 24, "BUFFERS word 0 after a grant");
+    @(negedge clk);
+    llr_release_buffer[1] = 4'd3;
+    llr_release_valid[1]  = 1'b1;
+    @(negedge clk);
+    llr_release_valid[1] = 1'b0;
+    wait_cycles(8);
+    expect_register(16'h0A20, 32'h22 << 24, "BUFFERS word 0 after the release");
+
+    // Stream time of a carrier and the idle flags
+    write_register(16'h0A00, 32'h0000_0301);
+    wait_cycles(8);
+    expect_register(16'h0A28, stream_time[3][31:0], "CARRIER stream time low");
+    expect_register(16'h0A2C, stream_time[3][63:32], "CARRIER stream time high");
+    unit_idle = 13'h1ABC;
+    write_register(16'h0A00, 32'h5);
+    wait_cycles(8);
+    expect_register(16'h0A20, 32'h1ABC, "UNITS idle flags");
+    unit_idle = '1;
+    $display("readout: context, buffer owners, stream time and idle flags read back");
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    for (int monitor = 0; monitor < 4; monitor++) begin
+      mon_ctrl[monitor] = '0;
+      mon_match[monitor] = '0;
+      mon_tag[monitor] = '0;
+      mon_threshold[monitor] = '0;
+      model_hits[monitor] = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "gate_element";
+    $display("debug test %s", test_name);
+    reset_dut();
+    case (test_name)
+      "gate_element": test_gates(2'd0, "gate_element");
+      "gate_burst": test_gates(2'd1, "gate_burst");
+      "gate_transaction": test_gates(2'd2, "gate_transaction");
+      "latency": test_latency();
+      "step": test_step();
+      "stopped": test_stopped();
+      "monitors": test_monitors();
+      "register_map": test_register_map();
+      "readout": test_readout();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(10);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("ERROR: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
