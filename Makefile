@@ -6,7 +6,8 @@ TOP_FILES := rtl/top/top.f
 export PYTHON
 export TMPDIR ?= /tmp
 
-.PHONY: check lint lint-verilator lint-slang elab test long mutants mutants-draw synth clean
+.PHONY: check lint lint-verilator lint-slang elab test long mutants mutants-draw synth clean \
+	formal-debug
 
 check:
 	scripts/check.sh
@@ -35,6 +36,11 @@ test:
 # acquisition over 2,000 bursts and empty slots, Es/N0 sweep
 long:
 	TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top
+
+# Stop gate proof, unbounded with abc pdr
+formal-debug:
+	@mkdir -p $(BUILD_DIR)/formal
+	cd dv/formal/debug && sby -f -d $(abspath $(BUILD_DIR))/formal/debug_gate pbd_debug_gate.sby prove
 
 mutants:
 	scripts/mutants.sh run

@@ -14,6 +14,7 @@ Petropolis-BDM
    units/demap
    units/ldpc
    units/output
+   units/debug
    verification
    design_review
    known_issues

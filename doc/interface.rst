@@ -687,7 +687,8 @@ has presented and that was not taken.
 An AXI transaction is never cut between address, data and response. DESC_READ closes by
 issuing no further read address; the data of every read already issued is still accepted.
 REPORT_WRITE closes by issuing no further write address; the data and the response of a write
-whose address was issued still complete. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is
+whose address was issued still complete. Write data passes REPORT_WRITE only beside its
+presented address or after it, so no data beat leaves for an address that the gate holds. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is
 low. Frame pulses and ``i_sample_count`` keep running and are only checked, as the time base
 requires, so a stop of any length changes no decision.
 
@@ -709,7 +710,9 @@ A continue that reaches the gates in cycle t opens every gate in cycle t, all in
 cycle. When a stop and a continue reach the gates in the same cycle, the stop wins.
 
 ``o_debug_event`` is high for one cycle, one cycle after the source cycle of any event whose
-source is selected in ``DBG_EVENT_OUT``. Wire it to ``i_debug_event`` of the other instances
+source is selected in ``DBG_EVENT_OUT``. Every hit of a selected monitor drives it, whether or
+not the monitor's STOP bit is set, and so does ``i_debug_event`` whether or not
+``EXT_STOP_ENABLE`` is set. Wire it to ``i_debug_event`` of the other instances
 (through an OR and any number of register stages) so that sixteen instances stop together.
 
 Stopped state
@@ -717,18 +720,27 @@ Stopped state
 
 ``DBG_STATUS.STOPPED`` is set when a stop is in force, every gate is closed, and every unit is
 idle or waits on a closed gate. An engine in the middle of a decode finishes it first and waits
-on its HARD or RESULT gate. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the
+on its HARD or RESULT gate. The instance decides this from what it sees between the units:
+STOPPED is set after ``QUIET_CYCLES`` = 256 consecutive cycles in which a stop is in force,
+every gate is closed, no AXI transaction is in flight, each engine is idle or holds a beat at
+its HARD or RESULT gate, and none of the ungated signals listed above (with the burst context
+broadcast and the AXI read data and write response channels) moves. No unit other than an
+engine works longer than that between two of these signals. STOPPED falls with the next
+continue or step. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the
 instance, and ``IRQ_STATUS.DEBUG_STOPPED`` is set when STOPPED rises. While stopped, you can read
 the burst context table, every carrier's rate state and stream time, the pool page counts, the
 owners of the LLR and payload buffers, the decoder scheduler's queue and each unit's state
 through ``DBG_READ_SELECT`` and ``DBG_READ_DATA``. Reads have no side effect, and reading
-while running returns a snapshot that may be inconsistent.
+while running returns a snapshot that may be inconsistent. A context that is not in use reads as
+zero.
 
 A continue opens every gate. A single step is a continue with a one-time trigger armed on the
 gate in ``DBG_CTRL.STEP_GATE``: when one more unit of that gate's granularity (a beat, a burst
-or a transaction) has passed it, the gate raises a step event and the network stops every gate
-again. ``DBG_STEP_COUNT`` counts completed steps and ``DBG_PASS_COUNT`` counts the units of the
-step gate's granularity that passed it.
+or a transaction) has passed it, the gate closes at once and raises a step event, and the
+network stops every other gate again. Exactly one unit therefore passes the step gate in a step.
+A stop that arrives before the unit has passed cancels the trigger. ``DBG_STEP_COUNT`` counts
+completed steps. ``DBG_PASS_COUNT`` counts every unit of its granularity that passes the gate
+named in ``STEP_GATE``, running or stepping, until it is cleared.
 
 What a stop changes
 ~~~~~~~~~~~~~~~~~~~

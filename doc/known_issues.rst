@@ -79,12 +79,22 @@ Features not yet built
 
    * - Feature
      - State
-   * - Debug run control (monitors, event network, stop gates, single step)
-     - Not built. ``o_debug_event`` is tied low and ``i_debug_event`` is unused. The debug
-       register window returns ``pslverr``. The stop-and-continue corner case is untested.
-   * - Formal proofs of the time plan engine, buffer manager and debug gating
+      * - Debug state readout, part of the objects
+     - Built from the wires between units only. These fields read as zero: CARRIER bits 9:0
+       (rate state of the time plan engine and the ingest), POOL bits 23:16 (pages of one
+       context), the waiting jobs of QUEUE (only the count is built), the unit states of UNITS
+       (no unit has a debug state port yet, only the idle flags are shown), and the state field
+       of ENGINE.
+   * - Debug stop and continue at the top level
+     - The stop-and-continue corner case and single steps are not run at the top level yet.
+       Only the unit testbench (``dv/unit/debug``) and the top-level tests with every gate open
+       have run.
+
+      * - Formal proofs of the time plan engine and buffer manager
      - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
        and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
+       The stop gate proof runs with ``make formal-debug``. The AXI gates and the event network
+       have no proof, only assertions and the unit testbench.
    * - Coverage target (90% of lines and branches)
      - Not measured.
    * - Gate-level check from X in Icarus
@@ -141,8 +151,21 @@ Weaknesses
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.
-   * - Reports
+      * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
+   * - Debug
+     - STOPPED is decided from the wires between units: 256 quiet cycles with every gate closed
+       and each engine idle or held. A unit that worked longer than that without any ungated
+       transfer would be reported stopped too early. The bound is argued from the units' cycle
+       budgets, not proved.
+   * - Debug
+     - A monitor hit is combinational from the stream handshake through the context copy
+       lookup and the comparisons to the first network register. Its timing has not been
+       checked by synthesis.
+   * - Debug
+     - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
+       symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
+       only by the top-level tests with every gate open.
    * - Tests
      - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
        wrap test assumes pages are handed out in order, which is not visible at the ports.

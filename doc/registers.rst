@@ -326,7 +326,8 @@ CAUSE moved down to bit 0: bits 3:0 monitors 0 to 3, bit 4 the APB stop command,
 
 ``DBG_GATE_STOPPED[n]`` bit b is set while gate 32n+b is closed. ``DBG_GRANULARITY[n]`` holds
 two bits for each gate, gate g in register g/16 at bits 2(g mod 16)+1:2(g mod 16), with 0 for
-element, 1 for burst and 2 for transaction. A write of 3 stores 0.
+element, 1 for burst and 2 for transaction. A write of 3 stores 0. The fields of gates 33 to 47
+do not exist and read as zero.
 
 Monitors
 ~~~~~~~~
@@ -412,15 +413,16 @@ A mask bit of 1 compares that bit, so a zero mask matches every value.
      - every report written (its write response received)
      - report status code
      - latency field
-   * - 6
+      * - 6
      - PAYLOAD
-     - the first beat of every payload packet
+     - the last beat of every payload packet
      - 0
-     - payload length in bytes
+     - payload length in bytes, counted over the packet's ``tkeep``
 
 Carrier, tag and status are compared on every source. For sources that carry only a burst
 context, the monitor takes carrier and tag from its own copy of the context's descriptor,
-recorded when the burst was accepted.
+recorded when the burst was accepted. The REPORT source takes carrier, tag, status and latency
+from the report's own bytes, for rejections as well, and counts only an OKAY response.
 
 State readout
 ~~~~~~~~~~~~~

@@ -342,7 +342,8 @@ ideal receiver and the floating-point decoder.
 Limits
 ------
 
-The following are not covered by the tests above: debug stop, continue and single step,
+The following are not covered by the tests above: debug stop, continue and single step at the
+top level (the gates and the event network have their own testbench, ``dv/unit/debug``),
 the frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
 running, the R12 buffer plan, the over-capacity rule, the overrun outcome and the
 implementation-loss comparison at the instance. The latency, acquisition and Es/N0 targets

@@ -1,0 +1,181 @@
+Debug run control
+=================
+
+Debug run control lets you stop the whole instance between two beats, look at its state over
+APB, and continue or step it. A stop gate sits on every stream between units and on the
+external ports, an event network carries stop, continue and step events to every gate with the
+same latency, and four monitors watch the streams for the bursts or metrics you are looking
+for. What you see at the ports and in the registers is specified in :doc:`../interface` (debug
+run control) and :doc:`../registers` (debug registers). This page describes how it is built
+and how to use it. The files are listed in ``rtl/debug/debug.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Role
+   * - ``pbd_debug_gate``
+     - Stop gate on one valid/ready stream, with optional burst and chunk markers.
+   * - ``pbd_debug_read_gate``, ``pbd_debug_write_gate``
+     - Stop gates on the AXI read and write channels. They hold only the address channel and
+       count the transactions in flight.
+   * - ``pbd_debug_net``
+     - Event network, four register stages from a source to every gate.
+   * - ``pbd_debug_monitor``, ``pbd_debug_monitors``
+     - One monitor, and the four monitors with the beats they watch and their context copy.
+   * - ``pbd_debug_readout``
+     - State objects read through ``DBG_READ_DATA``.
+   * - ``pbd_debug``
+     - Debug registers, stop status and the interrupt event, with the network, monitors and
+       readout inside.
+
+``pbd_top`` places the gates on its wires and ``pbd_debug`` beside the register file.
+``pbd_csr`` decodes the window from 0x0800 to 0x0FFF and passes the read value, the address
+check and the write strobe to and from ``pbd_debug``, so an access in the window behaves like
+any other register access.
+
+Using it
+--------
+
+A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
+``DEBUG_STOPPED`` interrupt), reads what it needs and continues:
+
+#. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the
+   default and stops fastest. Burst on ``DEMAP_LLR`` stops between the bursts of rate recovery.
+#. Write ``DBG_CTRL.STOP``, or let a monitor with its STOP bit hit.
+#. Poll ``DBG_STATUS`` until STOPPED is set. STOP_PENDING that stays set means a gate at burst or
+   transaction granularity waits for a beat that another closed gate holds back. Change that
+   gate to element, or continue.
+#. Read the objects you need. Write ``DBG_READ_SELECT`` and read ``DBG_READ_DATA`` eight cycles
+   later.
+#. Write ``DBG_CTRL.CONTINUE``, or ``DBG_CTRL.STEP`` with ``STEP_GATE`` set to step one unit
+   through one gate.
+
+To stop sixteen instances together, select the sources in ``DBG_EVENT_OUT``, OR every
+``o_debug_event`` into every ``i_debug_event`` and set ``EXT_STOP_ENABLE`` in each instance.
+
+Stop gates
+----------
+
+A gate passes valid toward the consumer and ready toward the producer only while it is open,
+so a closed gate holds both sides of the handshake and touches no data. Once a beat has been
+presented to the consumer, the gate keeps it presented until it is taken, whatever events
+arrive. At element granularity a stop closes the gate in the cycle it arrives. At burst or
+transaction granularity the gate stays open while a burst or chunk is in progress (the last
+beat that passed did not carry the marker) and closes after the beat that carries it. Streams
+without a marker treat both settings as element.
+
+The AXI gates hold only the address channels. ``DESC_READ`` counts read addresses against last
+read beats and ``REPORT_WRITE`` counts write addresses against write responses, so the stopped
+state waits for every issued transaction to finish. Write data passes only beside or after its
+address, because the report writer raises address and data together.
+
+A step opens every gate and arms the step gate. When one unit of that gate's granularity has
+passed, the gate closes itself and raises the step event, and the network closes the others
+four cycles later. The gate closes itself so that exactly one unit passes it, whatever arrives
+in those four cycles.
+
+Event network
+-------------
+
+Every source enters the network in its source cycle and reaches every gate in the fourth cycle
+after it (``EVENT_LATENCY``). The first stage merges the sources, with a stop cancelling a
+continue or step of the same cycle, and registers the causes and ``o_debug_event``. Two stages
+carry the merged event, and the last stage is one register per gate. The step event at the
+last stage is a continue at every gate but the chosen one, where it is a step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Cycles
+   * - APB stop or continue write (access cycle) to every gate
+     - 4, measured by ``unit_debug:latency``
+   * - ``i_debug_event`` sampled to every gate
+     - 4, measured by ``unit_debug:latency``
+   * - Step unit through its gate to every other gate closed
+     - 4, checked by ``unit_debug:step``
+   * - Any selected source to ``o_debug_event``
+     - 1
+
+Stopped state
+-------------
+
+No unit reports whether it could still advance, so ``pbd_debug`` decides from the wires
+between units. The instance counts as stopped after 256 cycles (``QUIET_CYCLES``) in which a
+stop is in force, every gate is closed, no AXI transaction is in flight, each engine is idle or
+holds a beat at its HARD or RESULT gate, and no ungated signal moves (pool read data, LLR
+buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
+and context releases, the burst context broadcast, and the AXI read data, write data and write
+responses). An engine in mid-decode is the only unit that works for long without any of these
+signals, so it is named on its own. Every other unit finishes its work between two of them in
+far fewer cycles, the detector's 237 cycles a burst being the longest.
+
+Monitors
+--------
+
+Each monitor compares every beat of its source with its carrier, status and tag masks and its
+metric threshold. The beats are taken at the consumer side of their gates, so a beat counts
+once, in the cycle it is taken. For sources that carry only a burst context, the carrier and
+tag come from a copy of both, written from the time plan engine's broadcast at acceptance.
+Reports are matched when their write response arrives, with the fields taken from the two
+data beats of that report. Payloads are matched on their last beat, where the byte count of
+the packet is known. A hit path is combinational from the handshake to the first network
+register.
+
+State readout
+-------------
+
+The readout builds its objects from the wires it can see, and registers the selected one. A
+context is copied into a small RAM when the time plan engine broadcasts it, and its valid bit
+is cleared by the output unit's release. LLR buffer owners follow grants, aborts and engine
+releases. Payload buffer owners and each engine's context and payload buffer follow the
+dispatched jobs, and the iteration count is that of the engine's last result. The queue length
+is the count of decode jobs taken by the scheduler less the jobs dispatched.
+
+Not every field of the objects is built yet. The ones that read as zero are listed in
+:doc:`../known_issues`.
+
+Verification
+------------
+
+``dv/unit/debug`` runs ``pbd_csr`` and ``pbd_debug`` together over APB, with 33 gates on
+random streams of numbered beats in bursts and chunks, random valid and ready, and a
+scoreboard that checks every beat arrives once, in order and unchanged. A model of the
+specified gate behaviour checks each handshake against the cycle in which the bench expects
+each event at the gates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``gate_element``, ``gate_burst``, ``gate_transaction``
+     - Six stops and continues at one granularity on every gate: no new beat through a closed
+       gate, burst and chunk closing after their marker, STOPPED and ``DBG_GATE_STOPPED``,
+       nothing moving while stopped, continue reaching every gate in one cycle.
+   * - ``latency``
+     - Stop and continue latency, stop winning over continue, ``i_debug_event`` with and
+       without ``EXT_STOP_ENABLE``, ``o_debug_event`` one cycle after its source, CAUSE.
+   * - ``step``
+     - Eight single steps on random gates and granularities: exactly one unit passes,
+       ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
+   * - ``stopped``
+     - STOPPED waits for a busy engine and for ungated transfers, the interrupt.
+   * - ``monitors``
+     - Twelve rounds of random monitor settings on random beats of every source, hit counts
+       against the bench's model of the matching rule, a stop from a monitor.
+   * - ``register_map``
+     - Reset values, write masks, clamps, read-only registers and ``pslverr`` in the window.
+   * - ``readout``
+     - Context layout, release, buffer owners, stream time and idle flags.
+
+``dv/formal/debug`` proves the stop gate with abc pdr, unbounded, at a payload of four bits
+with burst and chunk markers and every granularity (``make formal-debug``, about one second).
+The proof shows that a beat is taken on one side exactly when it is taken on the other, that
+a presented beat is neither withdrawn nor changed, that a closed gate passes nothing, that no
+beat starts through an element gate in a stop cycle, and that a step lets one unit through
+and closes. The same properties are concurrent assertions at the end of ``pbd_debug_gate``.

@@ -78,9 +78,12 @@ What is built and runs end to end at the top level (`make test`):
 - Earliest-deadline-first decoder scheduling with payload-buffer reservation, CRC24A,
   per-carrier ordering, the report ring writer and the payload stream.
 - APB4 register file with the level interrupt and statistics, and a C register header.
+- Debug run control: a stop gate on each of the 33 streams between units and at the ports,
+  at element, burst or transaction granularity, a four-cycle event network, stop, continue
+  and single step over APB or `i_debug_event`, four monitors on burst metadata and metrics,
+  and state readout over APB.
 
-Not built yet: debug run control (monitors, event network, stop gates). The full list of open
-items is in `doc/known_issues.rst`.
+The full list of open items is in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -100,6 +103,8 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
+| Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
+| Stop gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 1 s) | `make formal-debug` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
 `make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
