@@ -723,8 +723,8 @@ idle or waits on a closed gate. An engine in the middle of a decode finishes it 
 on its HARD or RESULT gate. The instance decides this from what it sees between the units:
 STOPPED is set after ``QUIET_CYCLES`` = 256 consecutive cycles in which a stop is in force,
 every gate is closed, no AXI transaction is in flight, each engine is idle or holds a beat at
-its HARD or RESULT gate, and none of the ungated signals listed above (with the burst context
-broadcast and the AXI read data and write response channels) moves. No unit other than an
+its HARD or RESULT gate, none of the ungated signals listed above (with the burst context broadcast and the AXI read
+data and write response channels) moves, and no unit's main state register changes. No unit other than an
 engine works longer than that between two of these signals. STOPPED falls with the next
 continue or step. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the
 instance, and ``IRQ_STATUS.DEBUG_STOPPED`` is set when STOPPED rises. While stopped, you can read

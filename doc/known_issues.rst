@@ -82,9 +82,9 @@ Features not yet built
       * - Debug state readout, part of the objects
      - Built from the wires between units only. These fields read as zero: CARRIER bits 9:0
        (rate state of the time plan engine and the ingest), POOL bits 23:16 (pages of one
-       context), the waiting jobs of QUEUE (only the count is built), the unit states of UNITS
-       (no unit has a debug state port yet, only the idle flags are shown), and the state field
-       of ENGINE.
+       context), the waiting jobs of QUEUE (only the count is built), and the unit states of UNITS for the
+ingest, time plan engine, rate recovery, decoder scheduler and output, which have no single
+main state register.
    * - Debug stop and continue at the top level
      - The stop-and-continue corner case and single steps are not run at the top level yet.
        Only the unit testbench (``dv/unit/debug``) and the top-level tests with every gate open

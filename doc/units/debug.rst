@@ -106,10 +106,10 @@ Stopped state
 No unit reports whether it could still advance, so ``pbd_debug`` decides from the wires
 between units. The instance counts as stopped after 256 cycles (``QUIET_CYCLES``) in which a
 stop is in force, every gate is closed, no AXI transaction is in flight, each engine is idle or
-holds a beat at its HARD or RESULT gate, and no ungated signal moves (pool read data, LLR
+holds a beat at its HARD or RESULT gate, no ungated signal moves (pool read data, LLR
 buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
 and context releases, the burst context broadcast, and the AXI read data, write data and write
-responses). An engine in mid-decode is the only unit that works for long without any of these
+responses), and no unit's main state register changes. An engine in mid-decode is the only unit that works for long without any of these
 signals, so it is named on its own. Every other unit finishes its work between two of them in
 far fewer cycles, the detector's 237 cycles a burst being the longest.
 
@@ -135,8 +135,35 @@ releases. Payload buffer owners and each engine's context and payload buffer fol
 dispatched jobs, and the iteration count is that of the engine's last result. The queue length
 is the count of decode jobs taken by the scheduler less the jobs dispatched.
 
-Not every field of the objects is built yet. The ones that read as zero are listed in
-:doc:`../known_issues`.
+Seven units bring their main state register out on ``o_debug_state``. The UNITS object shows
+it in the unit's byte, and ENGINE shows the engine's state in bits 15:13. The encodings are
+the units' own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit (byte)
+     - States, from 0
+   * - Pool (1)
+     - Outcome sender: idle, wait, load, show
+   * - Detector (3)
+     - idle, lookup, start, run, decide, report
+   * - Coarse estimator (4)
+     - idle, setup, start, stream, timing, hold, first pass
+   * - Datapath (5)
+     - Chunk scheduler: idle, wait, load, word, offset, product, product wait, phase, start,
+       run, drain, save count, save end, save need, save, abort wait, abort load, abort send
+   * - Tracking (6)
+     - Input: idle, wait, load, run
+   * - Demapper (7)
+     - idle, load, run, APSK, scale wait, scale run, drain, save
+   * - Engines (11, 12)
+     - idle, load, decode, output, result
+
+The ingest, time plan engine, rate recovery, decoder scheduler and output have no single main
+state register, and their bytes read as zero. The other fields that are not built yet are
+listed in :doc:`../known_issues`.
 
 Verification
 ------------

@@ -35,6 +35,7 @@ module pbd_debug
     input  logic         [          1:0] i_links_quiet,
     input  logic         [  UNGATED-1:0] i_ungated_valid,
     input  logic         [NUM_UNITS-1:0] i_unit_idle,
+    input  logic         [          7:0] i_unit_state      [NUM_UNITS],
 
     // Monitored streams
     input logic                                  i_burst_valid,
@@ -92,6 +93,8 @@ module pbd_debug
   logic stopped;
   logic stopped_r;
   logic [NUM_ENGINES-1:0] engine_settled;
+  logic [7:0] unit_state_r[NUM_UNITS];
+  logic state_moved;
 
   // Events
   logic command_write;
@@ -211,7 +214,8 @@ module pbd_debug
       .i_result               (i_result),
       .i_paybuf_release_valid (i_paybuf_release_valid),
       .i_paybuf_release       (i_paybuf_release),
-      .i_unit_idle            (i_unit_idle)
+      .i_unit_idle            (i_unit_idle),
+      .i_unit_state           (i_unit_state)
   );
 
   // Treat an engine as settled when idle or held at its output gates
@@ -220,9 +224,23 @@ module pbd_debug
         i_gate_held[GATE_HARD+engine] || i_gate_held[GATE_RESULT+engine];
   end
 
+  // Watch the main state register of every unit that has one
+  always_ff @(posedge i_clk) begin
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      unit_state_r[unit] <= i_rst_n ? i_unit_state[unit] : '0;
+    end
+  end
+
+  always_comb begin
+    state_moved = 1'b0;
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      if (unit_state_r[unit] != i_unit_state[unit]) state_moved = 1'b1;
+    end
+  end
+
   // Count quiet cycles while every gate is closed and nothing drains
   assign settled = stop_in_force_r && (&i_gate_closed) && (&engine_settled) && (&i_links_quiet) &&
-      !(|i_ungated_valid) && !stop_status && !continue_status;
+      !(|i_ungated_valid) && !state_moved && !stop_status && !continue_status;
   assign stopped = (quiet_count_r == QUIET_W'(QUIET_CYCLES));
 
   always_ff @(posedge i_clk) begin

@@ -34,7 +34,8 @@ module pbd_debug_readout
     input engine_result_t                 i_result               [ NUM_ENGINES],
     input logic                           i_paybuf_release_valid,
     input paybuf_t                        i_paybuf_release,
-    input logic           [NUM_UNITS-1:0] i_unit_idle
+    input logic           [NUM_UNITS-1:0] i_unit_idle,
+    input logic           [          7:0] i_unit_state           [   NUM_UNITS]
 );
 
   localparam int CONTEXT_W = 178;
@@ -190,6 +191,9 @@ module pbd_debug_readout
         end
         OBJECT_UNITS: begin
           data_r[NUM_UNITS-1:0] <= i_unit_idle;
+          for (int unit = 0; unit < NUM_UNITS; unit++) begin
+            data_r[NUM_UNITS+8*unit+:8] <= i_unit_state[unit];
+          end
         end
         OBJECT_ENGINE: begin
           for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -198,6 +202,7 @@ module pbd_debug_readout
               data_r[5:1] <= engine_ctx_r[engine];
               data_r[8:6] <= engine_paybuf_r[engine];
               data_r[12:9] <= engine_iterations_r[engine];
+              data_r[15:13] <= i_unit_state[11+engine][2:0];
             end
           end
         end

@@ -24,7 +24,8 @@ module pbd_demap
     output logic                                  o_esn0_valid,
     input  logic                                  i_esn0_ready,
     output esn0_metrics_t                         o_esn0,
-    output logic                                  o_idle
+    output logic                                  o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int FIFO_DEPTH = 32;
@@ -406,6 +407,7 @@ module pbd_demap
   );
 
   assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && esn0_ready;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_fifo_room :

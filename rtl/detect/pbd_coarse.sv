@@ -40,7 +40,8 @@ module pbd_coarse
     input  logic            i_metrics_ready,
     output coarse_metrics_t o_metrics,
 
-    output logic o_idle
+    output logic o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int WEIGHT_W = 12;
@@ -521,6 +522,7 @@ module pbd_coarse
   );
 
   assign o_idle = (state_r == IDLE) && !back_busy && !reader_busy;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_pairs_in_stream :

@@ -43,7 +43,8 @@ module pbd_detect
     input  logic          i_outcome_ready,
     output outcome_t      o_outcome,
 
-    output logic o_idle
+    output logic o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int DECIDE_CYCLES = 9;
@@ -360,6 +361,7 @@ module pbd_detect
   assign o_outcome_valid = outcome_valid_r;
   assign o_outcome = outcome_r;
   assign o_idle = (state_r == IDLE) && !reader_busy;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_result_stable :

@@ -54,7 +54,8 @@ module pbd_pool
     output outcome_t o_outcome,
 
     output logic [PAGE_W:0] o_pages_in_use,
-    output logic            o_idle
+    output logic            o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int THRESHOLD_W = 8;
@@ -659,6 +660,7 @@ module pbd_pool
 
   assign o_pages_in_use = pages_in_use_r;
   assign o_idle = idle_r;
+  assign o_debug_state = 8'(out_state_r);
 
 `ifndef SYNTHESIS
   // Count the pages held by bursts

@@ -23,7 +23,8 @@ module pbd_ldpc
     output logic                            o_result_valid,
     input  logic                            i_result_ready,
     output engine_result_t                  o_result,
-    output logic                            o_idle
+    output logic                            o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int READ_LATENCY = 2;
@@ -352,6 +353,7 @@ module pbd_ldpc
   assign o_result_valid = result_valid_r && i_rst_n;
   assign o_result = result_r;
   assign o_idle = idle_r;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_hard_stable :

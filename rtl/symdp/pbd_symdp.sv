@@ -59,7 +59,8 @@ module pbd_symdp
     output logic     o_outcome_valid,
     input  logic     i_outcome_ready,
     output outcome_t o_outcome,
-    output logic     o_idle
+    output logic     o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int OUTPUT_DEPTH = 32;
@@ -789,6 +790,7 @@ module pbd_symdp
   assign o_llr_abort = abort_ctx_r;
   assign o_idle = (state_r == CHUNK_IDLE) && !any_owned && !queue_valid && !o_symbol_valid
       && (in_flight_r == '0) && !o_release_valid && !o_outcome_valid;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_symbol_stable :

@@ -33,7 +33,8 @@ module pbd_track
     output logic         o_symbol_valid,
     input  logic         i_symbol_ready,
     output symbol_beat_t o_symbol,
-    output logic         o_idle
+    output logic         o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int STATIC_W = $bits(track_static_t);
@@ -500,6 +501,7 @@ module pbd_track
   assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
       && !readout_busy && (write_pointer_r == read_pointer) && !o_timing_valid;
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_chunk_of_one_burst :

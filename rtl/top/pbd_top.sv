@@ -293,6 +293,8 @@ module pbd_top
   logic [31:0] debug_read_value;
   logic debug_read_defined;
   logic debug_stopped;
+  logic [7:0] unit_state[NUM_UNITS];
+  logic [15:0] ungated_valid;
 
   // Sample ingest
   pbd_ingest u_ingest (
@@ -362,7 +364,8 @@ module pbd_top
       .i_outcome_ready    (outcome_ready_gated[1]),
       .o_outcome          (outcome[1]),
       .o_pages_in_use     (status.pages_in_use),
-      .o_idle             (unit_idle[1])
+      .o_idle             (unit_idle[1]),
+      .o_debug_state      (unit_state[1])
   );
 
   // Time plan engine
@@ -440,7 +443,8 @@ module pbd_top
       .o_outcome_valid(outcome_valid[2]),
       .i_outcome_ready(outcome_ready_gated[2]),
       .o_outcome      (outcome[2]),
-      .o_idle         (unit_idle[3])
+      .o_idle         (unit_idle[3]),
+      .o_debug_state  (unit_state[3])
   );
 
   // Coarse estimator
@@ -466,7 +470,8 @@ module pbd_top
       .o_metrics_valid(coarse_metrics_valid),
       .i_metrics_ready(out_coarse_ready_gated),
       .o_metrics      (coarse_metrics),
-      .o_idle         (unit_idle[4])
+      .o_idle         (unit_idle[4]),
+      .o_debug_state  (unit_state[4])
   );
 
   // Symbol datapath and chunk scheduler
@@ -509,7 +514,8 @@ module pbd_top
       .o_outcome_valid    (outcome_valid[3]),
       .i_outcome_ready    (outcome_ready_gated[3]),
       .o_outcome          (outcome[3]),
-      .o_idle             (unit_idle[5])
+      .o_idle             (unit_idle[5]),
+      .o_debug_state      (unit_state[5])
   );
 
   // Tracking
@@ -532,7 +538,8 @@ module pbd_top
       .o_symbol_valid(track_symbol_valid),
       .i_symbol_ready(demap_symbol_ready_gated),
       .o_symbol      (track_symbol),
-      .o_idle        (unit_idle[6])
+      .o_idle        (unit_idle[6]),
+      .o_debug_state (unit_state[6])
   );
 
   // Es/N0 estimator and demapper
@@ -552,7 +559,8 @@ module pbd_top
       .o_esn0_valid  (demap_esn0_valid),
       .i_esn0_ready  (out_esn0_ready_gated),
       .o_esn0        (demap_esn0),
-      .o_idle        (unit_idle[7])
+      .o_idle        (unit_idle[7]),
+      .o_debug_state (unit_state[7])
   );
 
   // Rate recovery and LLR buffers
@@ -622,7 +630,8 @@ module pbd_top
         .o_result_valid  (ldpc_result_valid[engine]),
         .i_result_ready  (out_result_ready_gated[engine]),
         .o_result        (ldpc_result[engine]),
-        .o_idle          (unit_idle[11+engine])
+        .o_idle          (unit_idle[11+engine]),
+        .o_debug_state   (unit_state[11+engine])
     );
   end
 
@@ -1437,6 +1446,33 @@ module pbd_top
     );
   end
 
+  // Answers to accepted transfers, never gated
+  assign ungated_valid = {
+    pool_det_data_valid,
+    pool_coarse_data_valid,
+    pool_dp_data_valid,
+    rr_llr_grant_valid,
+    dp_llr_abort_valid,
+    rr_chunk_done_valid,
+    ldpc_read_valid[0],
+    ldpc_read_valid[1],
+    ldpc_release_valid[0],
+    ldpc_release_valid[1],
+    out_paybuf_release_valid,
+    out_ctx_release_valid,
+    tp_burst_valid,
+    m_axi_rvalid,
+    m_axi_bvalid,
+    m_axi_wvalid
+  };
+
+  // Units without a single main state register show zero
+  assign unit_state[0] = '0;
+  assign unit_state[2] = '0;
+  assign unit_state[8] = '0;
+  assign unit_state[9] = '0;
+  assign unit_state[10] = '0;
+
   // Debug run control, monitors and readout
   pbd_debug #(
       .UNGATED(16)
@@ -1462,25 +1498,9 @@ module pbd_top
       .i_gate_unit_passed(gate_unit_passed),
       .i_gate_step_event(gate_step_event),
       .i_links_quiet({desc_read_quiet, report_write_quiet}),
-      .i_ungated_valid({
-        pool_det_data_valid,
-        pool_coarse_data_valid,
-        pool_dp_data_valid,
-        rr_llr_grant_valid,
-        dp_llr_abort_valid,
-        rr_chunk_done_valid,
-        ldpc_read_valid[0],
-        ldpc_read_valid[1],
-        ldpc_release_valid[0],
-        ldpc_release_valid[1],
-        out_paybuf_release_valid,
-        out_ctx_release_valid,
-        tp_burst_valid,
-        m_axi_rvalid,
-        m_axi_bvalid,
-        m_axi_wvalid
-      }),
+      .i_ungated_valid(ungated_valid),
       .i_unit_idle(unit_idle),
+      .i_unit_state(unit_state),
       .i_burst_valid(tp_burst_valid),
       .i_burst(tp_burst),
       .i_detect(det_result),

@@ -69,6 +69,7 @@ module pbd_debug_tb;
   logic [GATES-1:0] consumer_ready;
   logic [15:0] ungated = '0;
   logic [NUM_UNITS-1:0] unit_idle = '1;
+  logic [7:0] unit_state[NUM_UNITS];
 
   // Monitored beats
   logic burst_valid = 1'b0;
@@ -109,6 +110,7 @@ module pbd_debug_tb;
       llr_release_buffer[engine] = '0;
       engine_job[engine] = '0;
     end
+    for (int unit = 0; unit < NUM_UNITS; unit++) unit_state[unit] = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       stream_time[carrier] = {32'h1000_0000 * carrier, 32'h0ABC_0000 + carrier};
     end
@@ -171,6 +173,7 @@ module pbd_debug_tb;
       .i_links_quiet          (2'b11),
       .i_ungated_valid        (ungated),
       .i_unit_idle            (unit_idle),
+      .i_unit_state           (unit_state),
       .i_burst_valid          (burst_valid),
       .i_burst                (burst),
       .i_detect               (detect),
@@ -703,6 +706,13 @@ module pbd_debug_tb;
     end
     read_register(16'h0804, value);
     if (value[0]) fail("STOPPED while ungated transfers drain");
+    for (int index = 0; index < 100; index++) begin
+      @(negedge clk);
+      unit_state[5] = 8'(index % 3);
+      wait_cycles(3);
+    end
+    read_register(16'h0804, value);
+    if (value[0]) fail("STOPPED while a unit state moves");
     wait_stopped(QUIET + 100, waited);
     read_register(16'h0010, value);
     if (!value[4]) fail("IRQ_STATUS.DEBUG_STOPPED not set");
@@ -1165,11 +1175,19 @@ module pbd_debug_tb;
     wait_cycles(8);
     expect_register(16'h0A28, stream_time[3][31:0], "CARRIER stream time low");
     expect_register(16'h0A2C, stream_time[3][63:32], "CARRIER stream time high");
-    unit_idle = 13'h1ABC;
+    unit_idle = 13'h0ABC;
+    unit_state[0] = 8'h5A;
+    unit_state[12] = 8'h03;
     write_register(16'h0A00, 32'h5);
     wait_cycles(8);
-    expect_register(16'h0A20, 32'h1ABC, "UNITS idle flags");
+    expect_register(16'h0A20, 32'h000B_4ABC, "UNITS idle flags and unit 0 state");
+    expect_register(16'h0A2C, 32'h0000_6000, "UNITS state of unit 12");
+    write_register(16'h0A00, 32'h0000_0106);
+    wait_cycles(8);
+    expect_register(16'h0A20, 32'h0000_6001, "ENGINE 1 busy flag and state");
     unit_idle = '1;
+    unit_state[0] = '0;
+    unit_state[12] = '0;
     $display("readout: context, buffer owners, stream time and idle flags read back");
   endtask
 
