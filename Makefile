@@ -37,10 +37,11 @@ test:
 long:
 	TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top
 
-# Stop gate proof, unbounded with abc pdr
+# Stop gate proofs, unbounded with abc pdr
 formal-debug:
 	@mkdir -p $(BUILD_DIR)/formal
 	cd dv/formal/debug && sby -f -d $(abspath $(BUILD_DIR))/formal/debug_gate pbd_debug_gate.sby prove
+	cd dv/formal/debug && sby -f -d $(abspath $(BUILD_DIR))/formal/debug_write_gate pbd_debug_gate.sby write_prove
 
 mutants:
 	scripts/mutants.sh run

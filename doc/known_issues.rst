@@ -93,8 +93,8 @@ main state register.
       * - Formal proofs of the time plan engine and buffer manager
      - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
        and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
-       The stop gate proof runs with ``make formal-debug``. The AXI gates and the event network
-       have no proof, only assertions and the unit testbench.
+       The stop gate and write gate proofs run with ``make formal-debug``. The read gate and the
+event network have no proof, only assertions and the unit testbench.
    * - Coverage target (90% of lines and branches)
      - Not measured.
    * - Gate-level check from X in Icarus
@@ -201,3 +201,8 @@ equivalent (``dv/mutants/outcomes`` names each proof). Two are waived with their
 
 The equivalence proofs run with ``scripts/mutants_equiv.sh ID`` and are not part of ``make
 check`` yet.
+
+Rows M31 to M34 were drawn later for the debug unit and run once with ``scripts/mutants.sh
+run``. M31, M33 and M34 were killed by ``dv/unit/debug``. M32, which lets a second stop reopen
+a gate that an element stop closed in mid-burst, survived the first run, and the ``restop``
+test was added for it.

@@ -184,6 +184,9 @@ each event at the gates.
      - Six stops and continues at one granularity on every gate: no new beat through a closed
        gate, burst and chunk closing after their marker, STOPPED and ``DBG_GATE_STOPPED``,
        nothing moving while stopped, continue reaching every gate in one cycle.
+      * - ``restop``
+     - A second stop at burst or transaction granularity on gates already closed in mid-burst at
+       element granularity keeps them closed.
    * - ``latency``
      - Stop and continue latency, stop winning over continue, ``i_debug_event`` with and
        without ``EXT_STOP_ENABLE``, ``o_debug_event`` one cycle after its source, CAUSE.
@@ -200,9 +203,15 @@ each event at the gates.
    * - ``readout``
      - Context layout, release, buffer owners, stream time and idle flags.
 
-``dv/formal/debug`` proves the stop gate with abc pdr, unbounded, at a payload of four bits
-with burst and chunk markers and every granularity (``make formal-debug``, about one second).
-The proof shows that a beat is taken on one side exactly when it is taken on the other, that
-a presented beat is neither withdrawn nor changed, that a closed gate passes nothing, that no
-beat starts through an element gate in a stop cycle, and that a step lets one unit through
-and closes. The same properties are concurrent assertions at the end of ``pbd_debug_gate``.
+``dv/formal/debug`` holds two proofs, both unbounded with abc pdr (``make formal-debug``,
+about 20 seconds for both). The first takes the stop gate at a payload of four bits with burst
+and chunk markers and every granularity. It shows that a beat is taken on one side exactly
+when it is taken on the other, that a presented beat is neither withdrawn nor changed, that a
+closed gate passes nothing, that no beat starts through an element gate in a stop cycle, and
+that a step lets one unit through and closes the gate. The second takes the write gate with a
+master that raises a write's data with or after its address, as the report writer does, and
+keeps at most three writes without data. It shows that no data beat is dropped, duplicated or
+withdrawn, that no data leaves while the gate holds its address, and that the gate reports
+quiet only with no write in flight. The same properties are concurrent assertions at the end of
+``pbd_debug_gate`` and ``pbd_debug_write_gate``. The read gate and the event network have no
+proof.

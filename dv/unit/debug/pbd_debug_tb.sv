@@ -323,7 +323,8 @@ module pbd_debug_tb;
   longint continue_due = -1;
   bit model_stopping = 1'b0;
   bit model_closed[GATES];
-  bit in_unit[GATES];
+  bit in_burst[GATES];
+  bit in_chunk[GATES];
   bit was_presented[GATES];
   logic [1:0] model_granularity[GATES];
   int step_gate = 0;
@@ -359,7 +360,8 @@ module pbd_debug_tb;
     if (!rst_n) begin
       for (int gate = 0; gate < GATES; gate++) begin
         model_closed[gate] = 1'b0;
-        in_unit[gate] = 1'b0;
+        in_burst[gate] = 1'b0;
+        in_chunk[gate] = 1'b0;
         was_presented[gate] = 1'b0;
       end
       model_stopping = 1'b0;
@@ -380,13 +382,19 @@ module pbd_debug_tb;
       for (int gate = 0; gate < GATES; gate++) begin
         bit handshake;
         bit unit_end;
+        bit unit_open;
         handshake = consumer_valid[gate] && consumer_ready[gate];
         case (model_granularity[gate])
           2'd1: unit_end = producer_burst_last[gate];
           2'd2: unit_end = producer_chunk_last[gate];
           default: unit_end = 1'b1;
         endcase
-        if (stop_now && !in_unit[gate]) model_closed[gate] = 1'b1;
+        case (model_granularity[gate])
+          2'd1: unit_open = in_burst[gate];
+          2'd2: unit_open = in_chunk[gate];
+          default: unit_open = 1'b0;
+        endcase
+        if (stop_now && !unit_open) model_closed[gate] = 1'b1;
         if (check_gates && handshake && model_closed[gate] && !was_presented[gate]) begin
           fail($sformatf("gate %0d passed a new beat while closed", gate));
         end
@@ -398,9 +406,8 @@ module pbd_debug_tb;
           fail($sformatf("gate %0d withdrew a presented beat", gate));
         end
         if (handshake) begin
-          if (model_granularity[gate] == 2'd1) in_unit[gate] = !producer_burst_last[gate];
-          if (model_granularity[gate] == 2'd2) in_unit[gate] = !producer_chunk_last[gate];
-          if (model_granularity[gate] == 2'd0) in_unit[gate] = 1'b0;
+          in_burst[gate] = !producer_burst_last[gate];
+          in_chunk[gate] = !producer_chunk_last[gate];
           if (model_stopping && unit_end) model_closed[gate] = 1'b1;
           if (step_armed && gate == step_gate && unit_end) begin
             step_units++;
@@ -562,6 +569,40 @@ module pbd_debug_tb;
     drain_and_check(what);
     $display("%s: 6 stops and continues on %0d gates, %0d beats and %0d bursts through gate 16",
              what, GATES, received[16], bursts_received[16]);
+  endtask
+
+  // A second stop on a gate already closed in mid-burst keeps it closed
+  task automatic test_restop();
+    int waited;
+    longint previous[GATES];
+    for (int round = 0; round < 4; round++) begin
+      for (int word = 0; word < 3; word++) write_register(16'h0830 + 16'(4 * word), 32'h0);
+      for (int gate = 0; gate < GATES; gate++) set_model_granularity(gate, 2'd0);
+      traffic_on = 1'b1;
+      wait_cycles($urandom_range(50, 300));
+      write_register(16'h0800, 32'h1);
+      wait_stopped(5000, waited);
+      for (int word = 0; word < 3; word++) begin
+        write_register(16'h0830 + 16'(4 * word), (round % 2 == 0) ? 32'h5555_5555 : 32'hAAAA_AAAA);
+      end
+      for (int gate = 0; gate < GATES; gate++) begin
+        set_model_granularity(gate, (round % 2 == 0) ? 2'd1 : 2'd2);
+        previous[gate] = received[gate];
+      end
+      write_register(16'h0800, 32'h1);
+      wait_cycles(300);
+      for (int gate = 0; gate < GATES; gate++) begin
+        if (received[gate] != previous[gate]) begin
+          fail(
+              $sformatf(
+              "gate %0d passed %0d beats after a second stop", gate, received[gate] - previous[gate]
+              ));
+        end
+      end
+      write_register(16'h0800, 32'h2);
+    end
+    drain_and_check("restop");
+    $display("restop: a second stop at a coarser granularity kept every closed gate closed");
   endtask
 
   // Event latency of every source and the event output
@@ -1215,6 +1256,7 @@ module pbd_debug_tb;
       "gate_burst": test_gates(2'd1, "gate_burst");
       "gate_transaction": test_gates(2'd2, "gate_transaction");
       "latency": test_latency();
+      "restop": test_restop();
       "step": test_step();
       "stopped": test_stopped();
       "monitors": test_monitors();

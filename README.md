@@ -104,7 +104,7 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
-| Stop gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 1 s) | `make formal-debug` |
+| Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 20 s for both) | `make formal-debug` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
 `make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
