@@ -25,7 +25,7 @@ module pbd_demap
     input  logic                                  i_esn0_ready,
     output esn0_metrics_t                         o_esn0,
     output logic                                  o_idle,
-    output logic [7:0] o_debug_state
+    output logic          [            7:0]       o_debug_state
 );
 
   localparam int FIFO_DEPTH = 32;

@@ -55,7 +55,7 @@ module pbd_pool
 
     output logic [PAGE_W:0] o_pages_in_use,
     output logic            o_idle,
-    output logic [7:0] o_debug_state
+    output logic [     7:0] o_debug_state
 );
 
   localparam int THRESHOLD_W = 8;

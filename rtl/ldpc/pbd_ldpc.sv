@@ -24,7 +24,7 @@ module pbd_ldpc
     input  logic                            i_result_ready,
     output engine_result_t                  o_result,
     output logic                            o_idle,
-    output logic [7:0] o_debug_state
+    output logic           [           7:0] o_debug_state
 );
 
   localparam int READ_LATENCY = 2;

@@ -56,11 +56,11 @@ module pbd_symdp
     output symbol_beat_t o_symbol,
 
     // Overrun outcomes
-    output logic     o_outcome_valid,
-    input  logic     i_outcome_ready,
-    output outcome_t o_outcome,
-    output logic     o_idle,
-    output logic [7:0] o_debug_state
+    output logic           o_outcome_valid,
+    input  logic           i_outcome_ready,
+    output outcome_t       o_outcome,
+    output logic           o_idle,
+    output logic     [7:0] o_debug_state
 );
 
   localparam int OUTPUT_DEPTH = 32;

@@ -30,11 +30,11 @@ module pbd_track
     output timing_update_t o_timing,
 
     // Phase-corrected symbols toward the demapper
-    output logic         o_symbol_valid,
-    input  logic         i_symbol_ready,
-    output symbol_beat_t o_symbol,
-    output logic         o_idle,
-    output logic [7:0] o_debug_state
+    output logic               o_symbol_valid,
+    input  logic               i_symbol_ready,
+    output symbol_beat_t       o_symbol,
+    output logic               o_idle,
+    output logic         [7:0] o_debug_state
 );
 
   localparam int STATIC_W = $bits(track_static_t);
