@@ -204,5 +204,5 @@ check`` yet.
 
 Rows M31 to M34 were drawn later for the debug unit and run once with ``scripts/mutants.sh
 run``. M31, M33 and M34 were killed by ``dv/unit/debug``. M32, which lets a second stop reopen
-a gate that an element stop closed in mid-burst, survived the first run, and the ``restop``
-test was added for it.
+a gate that an element stop closed in mid-burst, survived the first run. The ``restop`` test
+was added for it and kills it.
