@@ -41,8 +41,8 @@ Using it
 A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 ``DEBUG_STOPPED`` interrupt), reads what it needs and continues:
 
-#. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the
-   default and stops fastest. Burst on ``DEMAP_LLR`` stops between the bursts of rate recovery.
+#. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the default and stops fastest. Burst on ``DEMAP_LLR`` stops after the next burst
+   end that reaches rate recovery.
 #. Write ``DBG_CTRL.STOP``, or let a monitor with its STOP bit hit.
 #. Poll ``DBG_STATUS`` until STOPPED is set. STOP_PENDING that stays set means a gate at burst or
    transaction granularity waits for a beat that another closed gate holds back. Change that
@@ -54,6 +54,8 @@ A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 
 To stop sixteen instances together, select the sources in ``DBG_EVENT_OUT``, OR every
 ``o_debug_event`` into every ``i_debug_event`` and set ``EXT_STOP_ENABLE`` in each instance.
+Leave bit 5 (pass ``i_debug_event`` on) clear in that wiring, because an event that returns to
+the instance that passed it on would circulate for ever. Bit 5 is meant for a chain.
 
 Stop gates
 ----------
@@ -109,9 +111,9 @@ stop is in force, every gate is closed, no AXI transaction is in flight, each en
 holds a beat at its HARD or RESULT gate, no ungated signal moves (pool read data, LLR
 buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
 and context releases, the burst context broadcast, and the AXI read data, write data and write
-responses), and no unit's main state register changes. An engine in mid-decode is the only unit that works for long without any of these
-signals, so it is named on its own. Every other unit finishes its work between two of them in
-far fewer cycles, the detector's 237 cycles a burst being the longest.
+responses), and no unit's main state register changes. An engine in mid-decode is the only
+unit that works for long without any of these signals, so it is named on its own. Every other
+unit finishes its work between two of them in far fewer cycles.
 
 Monitors
 --------
@@ -184,7 +186,7 @@ each event at the gates.
      - Six stops and continues at one granularity on every gate: no new beat through a closed
        gate, burst and chunk closing after their marker, STOPPED and ``DBG_GATE_STOPPED``,
        nothing moving while stopped, continue reaching every gate in one cycle.
-      * - ``restop``
+   * - ``restop``
      - A second stop at burst or transaction granularity on gates already closed in mid-burst at
        element granularity keeps them closed.
    * - ``latency``
@@ -194,7 +196,8 @@ each event at the gates.
      - Eight single steps on random gates and granularities: exactly one unit passes,
        ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
    * - ``stopped``
-     - STOPPED waits for a busy engine and for ungated transfers, the interrupt.
+     - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
+       changes, and raises the interrupt.
    * - ``monitors``
      - Twelve rounds of random monitor settings on random beats of every source, hit counts
        against the bench's model of the matching rule, a stop from a monitor.
