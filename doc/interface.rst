@@ -722,11 +722,12 @@ Stopped state
 idle or waits on a closed gate. An engine in the middle of a decode finishes it first and waits
 on its HARD or RESULT gate. The instance decides this from what it sees between the units:
 STOPPED is set after ``QUIET_CYCLES`` = 256 consecutive cycles in which a stop is in force,
-every gate is closed, no AXI transaction is in flight, each engine is idle or holds a beat at
+every gate is closed or still offers a beat that its consumer does not take (that consumer
+waits on another closed gate), no beat passes any gate, no AXI transaction is in flight, each engine is idle or holds a beat at
 its HARD or RESULT gate, none of the ungated signals listed above (with the AXI read data and
 write response channels) moves, and no unit's main state register changes. No unit other than
-an engine works longer than that between two of these signals. STOPPED falls with the next
-continue or step. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the instance, and
+an engine works longer than that between two of these signals. STOPPED falls in the cycle in which any of this changes, at the latest when a continue or step
+reaches the gates. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the instance, and
 ``IRQ_STATUS.DEBUG_STOPPED`` is set when STOPPED rises. While stopped, you can read
 the burst context table, every carrier's rate state and stream time, the pool page counts, the
 owners of the LLR and payload buffers, the decoder scheduler's queue and each unit's state

@@ -298,7 +298,8 @@ Run control
    * - 0
      - STOPPED
      - RO
-     - Every gate is closed and every unit is idle or waits on a closed gate.
+          - Every gate is closed and every unit is idle or waits on a closed gate, as decided by the
+       rule in the interface specification.
    * - 1
      - STOP_PENDING
      - RO

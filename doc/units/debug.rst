@@ -107,13 +107,17 @@ Stopped state
 
 No unit reports whether it could still advance, so ``pbd_debug`` decides from the wires
 between units. The instance counts as stopped after 256 cycles (``QUIET_CYCLES``) in which a
-stop is in force, every gate is closed, no AXI transaction is in flight, each engine is idle or
+stop is in force, every gate is closed or still offers a beat that its consumer does not take,
+no beat passes any gate, no AXI transaction is in flight, each engine is idle or
 holds a beat at its HARD or RESULT gate, no ungated signal moves (pool read data, LLR
 buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
 and context releases, the burst context broadcast, and the AXI read data, write data and write
-responses), and no unit's main state register changes. An engine in mid-decode is the only
-unit that works for long without any of these signals, so it is named on its own. Every other
-unit finishes its work between two of them in far fewer cycles.
+responses), and no unit's main state register changes. An engine in mid-decode is the only unit that works for long without any of these signals,
+so it is named on its own. Every other unit finishes its work between two of them in far fewer
+cycles. A gate that offered a beat before the stop cannot close until its consumer takes the
+beat, and that consumer may itself wait on a closed gate further on. This happens after a
+single step, because the step gate closes four cycles before the others, so such a gate counts
+as stopped while its beat waits. ``DBG_GATE_STOPPED`` still shows it as open.
 
 Monitors
 --------
@@ -196,8 +200,8 @@ each event at the gates.
      - Eight single steps on random gates and granularities: exactly one unit passes,
        ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
    * - ``stopped``
-     - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
-       changes, and raises the interrupt.
+          - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
+       changes, is reached with a beat offered to a stuck consumer, and raises the interrupt.
    * - ``monitors``
      - Twelve rounds of random monitor settings on random beats of every source, hit counts
        against the bench's model of the matching rule, a stop from a monitor.

@@ -29,6 +29,7 @@ module pbd_debug
     output granularity_e                 o_granularity     [NUM_GATES],
     input  logic         [NUM_GATES-1:0] i_gate_closed,
     input  logic         [NUM_GATES-1:0] i_gate_held,
+    input  logic         [NUM_GATES-1:0] i_gate_waiting,
     input  logic         [NUM_GATES-1:0] i_gate_passed,
     input  logic         [NUM_GATES-1:0] i_gate_unit_passed,
     input  logic         [NUM_GATES-1:0] i_gate_step_event,
@@ -238,10 +239,12 @@ module pbd_debug
     end
   end
 
-  // Count quiet cycles while every gate is closed and nothing drains
-  assign settled = stop_in_force_r && (&i_gate_closed) && (&engine_settled) && (&i_links_quiet) &&
+  // Count quiet cycles while every gate is closed and nothing drains. A gate that still offers a
+  // beat its consumer does not take counts as closed, because that consumer waits on another
+  // closed gate.
+  assign settled = stop_in_force_r && (&(i_gate_closed | i_gate_waiting)) && !(|i_gate_passed) && (&engine_settled) && (&i_links_quiet) &&
       !(|i_ungated_valid) && !state_moved && !stop_status && !continue_status;
-  assign stopped = (quiet_count_r == QUIET_W'(QUIET_CYCLES));
+  assign stopped = settled && (quiet_count_r == QUIET_W'(QUIET_CYCLES));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -455,7 +458,8 @@ module pbd_debug
 
 `ifndef SYNTHESIS
   a_stopped_gates_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stopped |-> &i_gate_closed);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stopped |-> &(i_gate_closed | i_gate_waiting));
 
   a_stopped_in_force :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopped |-> stop_in_force_r);

@@ -30,6 +30,7 @@ module pbd_debug_gate
     // Gate status
     output logic o_closed,
     output logic o_held,
+    output logic o_waiting,
     output logic o_passed,
     output logic o_unit_passed,
     output logic o_step_event
@@ -113,6 +114,7 @@ module pbd_debug_gate
 
   assign o_closed = !open_r && !draining_r && !presented_r;
   assign o_held = i_valid && !pass;
+  assign o_waiting = presented_r && o_valid && !i_ready;
   assign o_passed = handshake;
   assign o_unit_passed = handshake && unit_end;
   assign o_step_event = armed && handshake && unit_end;

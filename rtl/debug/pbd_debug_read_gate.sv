@@ -30,6 +30,7 @@ module pbd_debug_read_gate
     output logic o_closed,
     output logic o_quiet,
     output logic o_held,
+    output logic o_waiting,
     output logic o_passed,
     output logic o_unit_passed,
     output logic o_step_event
@@ -60,6 +61,7 @@ module pbd_debug_read_gate
       .i_ready      (i_address_ready),
       .o_closed     (o_closed),
       .o_held       (o_held),
+      .o_waiting    (o_waiting),
       .o_passed     (address_passed),
       .o_unit_passed(o_unit_passed),
       .o_step_event (o_step_event)

@@ -282,6 +282,7 @@ module pbd_top
   granularity_e granularity[NUM_GATES];
   logic [NUM_GATES-1:0] gate_closed;
   logic [NUM_GATES-1:0] gate_held;
+  logic [NUM_GATES-1:0] gate_waiting;
   logic [NUM_GATES-1:0] gate_passed;
   logic [NUM_GATES-1:0] gate_unit_passed;
   logic [NUM_GATES-1:0] gate_step_event;
@@ -753,6 +754,7 @@ module pbd_top
       .i_ready      (sample_in_ready),
       .o_closed     (gate_closed[GATE_SAMPLE_IN]),
       .o_held       (gate_held[GATE_SAMPLE_IN]),
+      .o_waiting    (gate_waiting[GATE_SAMPLE_IN]),
       .o_passed     (gate_passed[GATE_SAMPLE_IN]),
       .o_unit_passed(gate_unit_passed[GATE_SAMPLE_IN]),
       .o_step_event (gate_step_event[GATE_SAMPLE_IN])
@@ -781,6 +783,7 @@ module pbd_top
       .i_ready(m_axis_payload_tready),
       .o_closed(gate_closed[GATE_PAYLOAD_OUT]),
       .o_held(gate_held[GATE_PAYLOAD_OUT]),
+      .o_waiting(gate_waiting[GATE_PAYLOAD_OUT]),
       .o_passed(gate_passed[GATE_PAYLOAD_OUT]),
       .o_unit_passed(gate_unit_passed[GATE_PAYLOAD_OUT]),
       .o_step_event(gate_step_event[GATE_PAYLOAD_OUT])
@@ -807,6 +810,7 @@ module pbd_top
       .o_closed       (gate_closed[GATE_DESC_READ]),
       .o_quiet        (desc_read_quiet),
       .o_held         (gate_held[GATE_DESC_READ]),
+      .o_waiting      (gate_waiting[GATE_DESC_READ]),
       .o_passed       (gate_passed[GATE_DESC_READ]),
       .o_unit_passed  (gate_unit_passed[GATE_DESC_READ]),
       .o_step_event   (gate_step_event[GATE_DESC_READ])
@@ -837,6 +841,7 @@ module pbd_top
       .o_closed         (gate_closed[GATE_REPORT_WRITE]),
       .o_quiet          (report_write_quiet),
       .o_held           (gate_held[GATE_REPORT_WRITE]),
+      .o_waiting        (gate_waiting[GATE_REPORT_WRITE]),
       .o_passed         (gate_passed[GATE_REPORT_WRITE]),
       .o_unit_passed    (gate_unit_passed[GATE_REPORT_WRITE]),
       .o_step_event     (gate_step_event[GATE_REPORT_WRITE]),
@@ -865,6 +870,7 @@ module pbd_top
       .i_ready      (ingest_rate_ready),
       .o_closed     (gate_closed[GATE_RATE]),
       .o_held       (gate_held[GATE_RATE]),
+      .o_waiting    (gate_waiting[GATE_RATE]),
       .o_passed     (gate_passed[GATE_RATE]),
       .o_unit_passed(gate_unit_passed[GATE_RATE]),
       .o_step_event (gate_step_event[GATE_RATE])
@@ -891,6 +897,7 @@ module pbd_top
       .i_ready      (pool_sample_ready),
       .o_closed     (gate_closed[GATE_POOL_SAMPLE]),
       .o_held       (gate_held[GATE_POOL_SAMPLE]),
+      .o_waiting    (gate_waiting[GATE_POOL_SAMPLE]),
       .o_passed     (gate_passed[GATE_POOL_SAMPLE]),
       .o_unit_passed(gate_unit_passed[GATE_POOL_SAMPLE]),
       .o_step_event (gate_step_event[GATE_POOL_SAMPLE])
@@ -917,6 +924,7 @@ module pbd_top
       .i_ready      (det_window_ready),
       .o_closed     (gate_closed[GATE_WINDOW]),
       .o_held       (gate_held[GATE_WINDOW]),
+      .o_waiting    (gate_waiting[GATE_WINDOW]),
       .o_passed     (gate_passed[GATE_WINDOW]),
       .o_unit_passed(gate_unit_passed[GATE_WINDOW]),
       .o_step_event (gate_step_event[GATE_WINDOW])
@@ -943,6 +951,7 @@ module pbd_top
       .i_ready      (dp_fill_ready),
       .o_closed     (gate_closed[GATE_FILL]),
       .o_held       (gate_held[GATE_FILL]),
+      .o_waiting    (gate_waiting[GATE_FILL]),
       .o_passed     (gate_passed[GATE_FILL]),
       .o_unit_passed(gate_unit_passed[GATE_FILL]),
       .o_step_event (gate_step_event[GATE_FILL])
@@ -969,6 +978,7 @@ module pbd_top
       .i_ready      (pool_det_read_ready),
       .o_closed     (gate_closed[GATE_DETECT_READ]),
       .o_held       (gate_held[GATE_DETECT_READ]),
+      .o_waiting    (gate_waiting[GATE_DETECT_READ]),
       .o_passed     (gate_passed[GATE_DETECT_READ]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_READ]),
       .o_step_event (gate_step_event[GATE_DETECT_READ])
@@ -995,6 +1005,7 @@ module pbd_top
       .i_ready      (pool_coarse_read_ready),
       .o_closed     (gate_closed[GATE_COARSE_READ]),
       .o_held       (gate_held[GATE_COARSE_READ]),
+      .o_waiting    (gate_waiting[GATE_COARSE_READ]),
       .o_passed     (gate_passed[GATE_COARSE_READ]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_READ]),
       .o_step_event (gate_step_event[GATE_COARSE_READ])
@@ -1021,6 +1032,7 @@ module pbd_top
       .i_ready      (pool_dp_read_ready),
       .o_closed     (gate_closed[GATE_DATAPATH_READ]),
       .o_held       (gate_held[GATE_DATAPATH_READ]),
+      .o_waiting    (gate_waiting[GATE_DATAPATH_READ]),
       .o_passed     (gate_passed[GATE_DATAPATH_READ]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_READ]),
       .o_step_event (gate_step_event[GATE_DATAPATH_READ])
@@ -1047,6 +1059,7 @@ module pbd_top
       .i_ready      (pool_det_release_ready),
       .o_closed     (gate_closed[GATE_DETECT_RELEASE]),
       .o_held       (gate_held[GATE_DETECT_RELEASE]),
+      .o_waiting    (gate_waiting[GATE_DETECT_RELEASE]),
       .o_passed     (gate_passed[GATE_DETECT_RELEASE]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_RELEASE]),
       .o_step_event (gate_step_event[GATE_DETECT_RELEASE])
@@ -1073,6 +1086,7 @@ module pbd_top
       .i_ready      (pool_dp_release_ready),
       .o_closed     (gate_closed[GATE_DATAPATH_RELEASE]),
       .o_held       (gate_held[GATE_DATAPATH_RELEASE]),
+      .o_waiting    (gate_waiting[GATE_DATAPATH_RELEASE]),
       .o_passed     (gate_passed[GATE_DATAPATH_RELEASE]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_RELEASE]),
       .o_step_event (gate_step_event[GATE_DATAPATH_RELEASE])
@@ -1099,6 +1113,7 @@ module pbd_top
       .i_ready      (coarse_result_ready),
       .o_closed     (gate_closed[GATE_DETECT_RESULT]),
       .o_held       (gate_held[GATE_DETECT_RESULT]),
+      .o_waiting    (gate_waiting[GATE_DETECT_RESULT]),
       .o_passed     (gate_passed[GATE_DETECT_RESULT]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_RESULT]),
       .o_step_event (gate_step_event[GATE_DETECT_RESULT])
@@ -1125,6 +1140,7 @@ module pbd_top
       .i_ready      (dp_init_ready),
       .o_closed     (gate_closed[GATE_COARSE_INIT]),
       .o_held       (gate_held[GATE_COARSE_INIT]),
+      .o_waiting    (gate_waiting[GATE_COARSE_INIT]),
       .o_passed     (gate_passed[GATE_COARSE_INIT]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_INIT]),
       .o_step_event (gate_step_event[GATE_COARSE_INIT])
@@ -1151,6 +1167,7 @@ module pbd_top
       .i_ready      (out_coarse_ready),
       .o_closed     (gate_closed[GATE_COARSE_METRICS]),
       .o_held       (gate_held[GATE_COARSE_METRICS]),
+      .o_waiting    (gate_waiting[GATE_COARSE_METRICS]),
       .o_passed     (gate_passed[GATE_COARSE_METRICS]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_METRICS]),
       .o_step_event (gate_step_event[GATE_COARSE_METRICS])
@@ -1177,6 +1194,7 @@ module pbd_top
       .i_ready      (track_symbol_ready),
       .o_closed     (gate_closed[GATE_DATAPATH_SYMBOL]),
       .o_held       (gate_held[GATE_DATAPATH_SYMBOL]),
+      .o_waiting    (gate_waiting[GATE_DATAPATH_SYMBOL]),
       .o_passed     (gate_passed[GATE_DATAPATH_SYMBOL]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_SYMBOL]),
       .o_step_event (gate_step_event[GATE_DATAPATH_SYMBOL])
@@ -1203,6 +1221,7 @@ module pbd_top
       .i_ready      (dp_timing_ready),
       .o_closed     (gate_closed[GATE_TRACK_TIMING]),
       .o_held       (gate_held[GATE_TRACK_TIMING]),
+      .o_waiting    (gate_waiting[GATE_TRACK_TIMING]),
       .o_passed     (gate_passed[GATE_TRACK_TIMING]),
       .o_unit_passed(gate_unit_passed[GATE_TRACK_TIMING]),
       .o_step_event (gate_step_event[GATE_TRACK_TIMING])
@@ -1229,6 +1248,7 @@ module pbd_top
       .i_ready      (demap_symbol_ready),
       .o_closed     (gate_closed[GATE_TRACK_SYMBOL]),
       .o_held       (gate_held[GATE_TRACK_SYMBOL]),
+      .o_waiting    (gate_waiting[GATE_TRACK_SYMBOL]),
       .o_passed     (gate_passed[GATE_TRACK_SYMBOL]),
       .o_unit_passed(gate_unit_passed[GATE_TRACK_SYMBOL]),
       .o_step_event (gate_step_event[GATE_TRACK_SYMBOL])
@@ -1255,6 +1275,7 @@ module pbd_top
       .i_ready      (rr_llr_ready),
       .o_closed     (gate_closed[GATE_DEMAP_LLR]),
       .o_held       (gate_held[GATE_DEMAP_LLR]),
+      .o_waiting    (gate_waiting[GATE_DEMAP_LLR]),
       .o_passed     (gate_passed[GATE_DEMAP_LLR]),
       .o_unit_passed(gate_unit_passed[GATE_DEMAP_LLR]),
       .o_step_event (gate_step_event[GATE_DEMAP_LLR])
@@ -1281,6 +1302,7 @@ module pbd_top
       .i_ready      (out_esn0_ready),
       .o_closed     (gate_closed[GATE_DEMAP_ESN0]),
       .o_held       (gate_held[GATE_DEMAP_ESN0]),
+      .o_waiting    (gate_waiting[GATE_DEMAP_ESN0]),
       .o_passed     (gate_passed[GATE_DEMAP_ESN0]),
       .o_unit_passed(gate_unit_passed[GATE_DEMAP_ESN0]),
       .o_step_event (gate_step_event[GATE_DEMAP_ESN0])
@@ -1307,6 +1329,7 @@ module pbd_top
       .i_ready      (rr_llr_request_ready),
       .o_closed     (gate_closed[GATE_LLR_REQUEST]),
       .o_held       (gate_held[GATE_LLR_REQUEST]),
+      .o_waiting    (gate_waiting[GATE_LLR_REQUEST]),
       .o_passed     (gate_passed[GATE_LLR_REQUEST]),
       .o_unit_passed(gate_unit_passed[GATE_LLR_REQUEST]),
       .o_step_event (gate_step_event[GATE_LLR_REQUEST])
@@ -1333,6 +1356,7 @@ module pbd_top
       .i_ready      (ds_job_ready),
       .o_closed     (gate_closed[GATE_DECODE_JOB]),
       .o_held       (gate_held[GATE_DECODE_JOB]),
+      .o_waiting    (gate_waiting[GATE_DECODE_JOB]),
       .o_passed     (gate_passed[GATE_DECODE_JOB]),
       .o_unit_passed(gate_unit_passed[GATE_DECODE_JOB]),
       .o_step_event (gate_step_event[GATE_DECODE_JOB])
@@ -1360,6 +1384,7 @@ module pbd_top
         .i_ready      (ldpc_job_ready[engine]),
         .o_closed     (gate_closed[GATE_ENGINE_JOB+engine]),
         .o_held       (gate_held[GATE_ENGINE_JOB+engine]),
+        .o_waiting    (gate_waiting[GATE_ENGINE_JOB+engine]),
         .o_passed     (gate_passed[GATE_ENGINE_JOB+engine]),
         .o_unit_passed(gate_unit_passed[GATE_ENGINE_JOB+engine]),
         .o_step_event (gate_step_event[GATE_ENGINE_JOB+engine])
@@ -1386,6 +1411,7 @@ module pbd_top
         .i_ready      (out_hard_ready[engine]),
         .o_closed     (gate_closed[GATE_HARD+engine]),
         .o_held       (gate_held[GATE_HARD+engine]),
+        .o_waiting    (gate_waiting[GATE_HARD+engine]),
         .o_passed     (gate_passed[GATE_HARD+engine]),
         .o_unit_passed(gate_unit_passed[GATE_HARD+engine]),
         .o_step_event (gate_step_event[GATE_HARD+engine])
@@ -1412,6 +1438,7 @@ module pbd_top
         .i_ready      (out_result_ready[engine]),
         .o_closed     (gate_closed[GATE_RESULT+engine]),
         .o_held       (gate_held[GATE_RESULT+engine]),
+        .o_waiting    (gate_waiting[GATE_RESULT+engine]),
         .o_passed     (gate_passed[GATE_RESULT+engine]),
         .o_unit_passed(gate_unit_passed[GATE_RESULT+engine]),
         .o_step_event (gate_step_event[GATE_RESULT+engine])
@@ -1440,6 +1467,7 @@ module pbd_top
         .i_ready      (outcome_ready[source]),
         .o_closed     (gate_closed[GATE_OUTCOME+source]),
         .o_held       (gate_held[GATE_OUTCOME+source]),
+        .o_waiting    (gate_waiting[GATE_OUTCOME+source]),
         .o_passed     (gate_passed[GATE_OUTCOME+source]),
         .o_unit_passed(gate_unit_passed[GATE_OUTCOME+source]),
         .o_step_event (gate_step_event[GATE_OUTCOME+source])
@@ -1494,6 +1522,7 @@ module pbd_top
       .o_granularity(granularity),
       .i_gate_closed(gate_closed),
       .i_gate_held(gate_held),
+      .i_gate_waiting(gate_waiting),
       .i_gate_passed(gate_passed),
       .i_gate_unit_passed(gate_unit_passed),
       .i_gate_step_event(gate_step_event),

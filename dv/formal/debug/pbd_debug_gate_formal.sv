@@ -22,6 +22,7 @@ module pbd_debug_gate_formal
   logic o_valid;
   logic closed;
   logic held;
+  logic waiting;
   logic passed;
   logic unit_passed;
   logic step_event;
@@ -49,6 +50,7 @@ module pbd_debug_gate_formal
       .i_ready      (i_ready),
       .o_closed     (closed),
       .o_held       (held),
+      .o_waiting    (waiting),
       .o_passed     (passed),
       .o_unit_passed(unit_passed),
       .o_step_event (step_event)

@@ -26,6 +26,7 @@ module pbd_debug_write_gate_formal
   logic closed;
   logic quiet;
   logic held;
+  logic waiting;
   logic passed;
   logic unit_passed;
   logic step_event;
@@ -56,6 +57,7 @@ module pbd_debug_write_gate_formal
       .o_closed         (closed),
       .o_quiet          (quiet),
       .o_held           (held),
+      .o_waiting        (waiting),
       .o_passed         (passed),
       .o_unit_passed    (unit_passed),
       .o_step_event     (step_event),

@@ -57,6 +57,7 @@ module pbd_debug_tb;
   granularity_e granularity[GATES];
   logic [GATES-1:0] gate_closed;
   logic [GATES-1:0] gate_held;
+  logic [GATES-1:0] gate_waiting;
   logic [GATES-1:0] gate_passed;
   logic [GATES-1:0] gate_unit_passed;
   logic [GATES-1:0] gate_step_event;
@@ -167,6 +168,7 @@ module pbd_debug_tb;
       .o_granularity          (granularity),
       .i_gate_closed          (gate_closed),
       .i_gate_held            (gate_held),
+      .i_gate_waiting         (gate_waiting),
       .i_gate_passed          (gate_passed),
       .i_gate_unit_passed     (gate_unit_passed),
       .i_gate_step_event      (gate_step_event),
@@ -227,6 +229,7 @@ module pbd_debug_tb;
         .i_ready      (consumer_ready[gate]),
         .o_closed     (gate_closed[gate]),
         .o_held       (gate_held[gate]),
+        .o_waiting    (gate_waiting[gate]),
         .o_passed     (gate_passed[gate]),
         .o_unit_passed(gate_unit_passed[gate]),
         .o_step_event (gate_step_event[gate])
@@ -235,6 +238,7 @@ module pbd_debug_tb;
 
   // Producers: numbered beats in bursts of 1 to 8 beats and chunks inside them
   bit traffic_on = 1'b0;
+  logic [GATES-1:0] consumer_hold = '0;
   int valid_percent = 70;
   int ready_percent = 70;
   int burst_left[GATES];
@@ -279,7 +283,7 @@ module pbd_debug_tb;
         end else if (!producer_valid[gate]) begin
           producer_valid[gate] <= traffic_on && ($urandom_range(0, 99) < valid_percent);
         end
-        consumer_ready[gate] <= $urandom_range(0, 99) < ready_percent;
+        consumer_ready[gate] <= !consumer_hold[gate] && ($urandom_range(0, 99) < ready_percent);
       end
     end
   end
@@ -755,6 +759,23 @@ module pbd_debug_tb;
     read_register(16'h0804, value);
     if (value[0]) fail("STOPPED while a unit state moves");
     wait_stopped(QUIET + 100, waited);
+
+    // A beat offered to a consumer that never takes it does not hold STOPPED off
+    write_register(16'h0800, 32'h2);
+    consumer_hold[7] = 1'b1;
+    traffic_on = 1'b1;
+    wait_cycles(100);
+    traffic_on = 1'b0;
+    if (!consumer_valid[7]) fail("gate 7 offers no beat to its stuck consumer");
+    write_register(16'h0800, 32'h1);
+    wait_stopped(QUIET + 400, waited);
+    read_register(16'h0820, value);
+    if (value !== 32'hFFFF_FF7F)
+      fail($sformatf("DBG_GATE_STOPPED %h with gate 7 offering a beat", value));
+    consumer_hold[7] = 1'b0;
+    wait_cycles(10);
+    read_register(16'h0804, value);
+    if (value[0]) fail("STOPPED still set after the offered beat was taken");
     read_register(16'h0010, value);
     if (!value[4]) fail("IRQ_STATUS.DEBUG_STOPPED not set");
     write_register(16'h0014, 32'h10);
