@@ -86,9 +86,9 @@ Features not yet built
 ingest, time plan engine, rate recovery, decoder scheduler and output, which have no single
 main state register.
    * - Debug stop and continue at the top level
-     - The stop-and-continue corner case and single steps are not run at the top level yet.
-       Only the unit testbench (``dv/unit/debug``) and the top-level tests with every gate open
-       have run.
+          - The repository has no top-level test of a stop, a continue or a single step yet. In
+       ``make test`` only the unit testbench (``dv/unit/debug``) and the top-level tests with
+       every gate open exercise the debug logic.
 
       * - Formal proofs of the time plan engine and buffer manager
      - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
