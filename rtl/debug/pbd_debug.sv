@@ -242,8 +242,9 @@ module pbd_debug
   // Count quiet cycles while every gate is closed and nothing drains. A gate that still offers a
   // beat its consumer does not take counts as closed, because that consumer waits on another
   // closed gate.
-  assign settled = stop_in_force_r && (&(i_gate_closed | i_gate_waiting)) && !(|i_gate_passed) && (&engine_settled) && (&i_links_quiet) &&
-      !(|i_ungated_valid) && !state_moved && !stop_status && !continue_status;
+  assign settled = stop_in_force_r && (&(i_gate_closed | i_gate_waiting)) &&
+      !(|i_gate_passed) && (&engine_settled) && (&i_links_quiet) && !(|i_ungated_valid) &&
+      !state_moved && !stop_status && !continue_status;
   assign stopped = settled && (quiet_count_r == QUIET_W'(QUIET_CYCLES));
 
   always_ff @(posedge i_clk) begin
