@@ -7,7 +7,7 @@ export PYTHON
 export TMPDIR ?= /tmp
 
 .PHONY: check lint lint-verilator lint-slang elab test coverage coverage-report formal long loss \
-	mutants mutants-draw synth clean
+	mutants mutants-draw synth clean formal-debug
 
 check:
 	scripts/check.sh
@@ -58,6 +58,12 @@ long:
 LOSS_ARGS ?=
 loss:
 	$(PYTHON) scripts/loss.py $(LOSS_ARGS)
+
+# Stop gate proofs, unbounded with abc pdr
+formal-debug:
+	@mkdir -p $(BUILD_DIR)/formal
+	cd dv/formal/debug && sby -f -d $(abspath $(BUILD_DIR))/formal/debug_gate pbd_debug_gate.sby prove
+	cd dv/formal/debug && sby -f -d $(abspath $(BUILD_DIR))/formal/debug_write_gate pbd_debug_gate.sby write_prove
 
 mutants:
 	scripts/mutants.sh run

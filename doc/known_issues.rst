@@ -148,12 +148,15 @@ Features not yet built
 
    * - Feature
      - State
-   * - Debug run control (monitors, event network, stop gates, single step)
-     - Not built. ``o_debug_event`` is tied low and ``i_debug_event`` is unused. The debug
-       register window returns ``pslverr``. The stop-and-continue corner case is untested.
-   * - Proof of the debug stop gates
-     - Not written here. ``make formal`` runs every ``.sby`` file under ``dv/formal``, so the gate
-       proof joins the target when it is added in ``dv/formal/debug``.
+   * - Debug state readout, part of the objects
+     - Built from the wires between units only. These fields read as zero: CARRIER bits 9:0
+       (rate state of the time plan engine and the ingest), POOL bits 23:16 (pages of one
+       context), the waiting jobs of QUEUE (only the count is built), and the unit states in
+       UNITS of the ingest, time plan engine, rate recovery, decoder scheduler and output, which
+       have no single main state register.
+   * - Proofs of the debug read gate and event network
+     - The stop gate and write gate proofs run in ``make formal``. The read gate and the event
+       network have no proof, only assertions and the unit testbench.
    * - Gate-level check from X in Icarus
      - Not run.
    * - 8PSK decision-directed refinement
@@ -225,8 +228,21 @@ Weaknesses
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.
-   * - Reports
+      * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
+   * - Debug
+     - STOPPED is decided from the wires between units: 256 quiet cycles with every gate closed
+       and each engine idle or held. A unit that worked longer than that without any ungated
+       transfer would be reported stopped too early. The bound is argued from the units' cycle
+       budgets, not proved.
+   * - Debug
+     - A monitor hit is combinational from the stream handshake through the context copy
+       lookup and the comparisons to the first network register. Its timing has not been
+       checked by synthesis.
+   * - Debug
+     - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
+       symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
+       only by the top-level tests with every gate open.
    * - Tests
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
@@ -323,3 +339,8 @@ proof of M03 (abc pdr on a miter at 16 pages) took 24 minutes on the shared mach
 first attempt was cut off at the 1,800-second limit that ``make mutants`` gives a proof whose
 record no longer matches. A change to the free list may therefore need that proof run by hand
 with a longer ``EQUIV_TIMEOUT``.
+
+Rows M32 to M35 were drawn later for the debug unit and run once with ``scripts/mutants.sh
+run``. M32, M34 and M35 were killed by ``dv/unit/debug``. M33, which lets a second stop reopen
+a gate that an element stop closed in mid-burst, survived the first run. The ``restop`` test
+was added for it and kills it.

@@ -300,7 +300,8 @@ Run control
    * - 0
      - STOPPED
      - RO
-     - Every gate is closed and every unit is idle or waits on a closed gate.
+          - Every gate is closed and every unit is idle or waits on a closed gate, as decided by the
+       rule in the interface specification.
    * - 1
      - STOP_PENDING
      - RO
@@ -328,7 +329,8 @@ CAUSE moved down to bit 0: bits 3:0 monitors 0 to 3, bit 4 the APB stop command,
 
 ``DBG_GATE_STOPPED[n]`` bit b is set while gate 32n+b is closed. ``DBG_GRANULARITY[n]`` holds
 two bits for each gate, gate g in register g/16 at bits 2(g mod 16)+1:2(g mod 16), with 0 for
-element, 1 for burst and 2 for transaction. A write of 3 stores 0.
+element, 1 for burst and 2 for transaction. A write of 3 stores 0. The fields of gates 33 to 47
+do not exist and read as zero.
 
 Monitors
 ~~~~~~~~
@@ -414,15 +416,16 @@ A mask bit of 1 compares that bit, so a zero mask matches every value.
      - every report written (its write response received)
      - report status code
      - latency field
-   * - 6
+      * - 6
      - PAYLOAD
-     - the first beat of every payload packet
+     - the last beat of every payload packet
      - 0
-     - payload length in bytes
+     - payload length in bytes, counted over the packet's ``tkeep``
 
 Carrier, tag and status are compared on every source. For sources that carry only a burst
 context, the monitor takes carrier and tag from its own copy of the context's descriptor,
-recorded when the burst was accepted.
+recorded when the burst was accepted. The REPORT source takes carrier, tag, status and latency
+from the report's own bytes, for rejections as well, and counts only an OKAY response.
 
 State readout
 ~~~~~~~~~~~~~

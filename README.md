@@ -85,9 +85,12 @@ What is built and runs end to end at the top level (`make test`):
 - Earliest-deadline-first decoder scheduling with payload-buffer reservation, CRC24A,
   per-carrier ordering, the report ring writer and the payload stream.
 - APB4 register file with the level interrupt and statistics, and a C register header.
+- Debug run control: a stop gate on each of the 33 streams between units and at the ports,
+  at element, burst or transaction granularity, a four-cycle event network, stop, continue
+  and single step over APB or `i_debug_event`, four monitors on burst metadata and metrics,
+  and state readout over APB.
 
-Not built yet: debug run control (monitors, event network, stop gates). The full list of open
-items is in `doc/known_issues.rst`.
+The full list of open items is in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -114,6 +117,8 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Cover points of the test plan | all hit | 31 of 36 cover properties hit in the top-level tests, 9 plan points without a property | `make coverage` |
 | Proofs (scheduler, output order, free list, LLR buffers) | proved at reduced size | 4 pass: the scheduler unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
+| Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 20 s for both) | `make formal` |
 | Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
 
 `make check` was not run as a whole on the current design. Its parts were run one at a time
