@@ -8,6 +8,7 @@
 
 module pbd_top_tb;
   import pbd_tb_pkg::*;
+  import pbd_tb_debug_pkg::*;
 
   localparam word_t POISON_WORD = {4{32'ha5a5_a5a5}};
   localparam int DRAIN_CYCLES = 3000;
@@ -44,6 +45,14 @@ module pbd_top_tb;
       .rst_n(rst_n),
       .quiet(quiet)
   );
+  pbd_tb_debug_if debug_if (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .sample_count(sample_count)
+  );
+  assign debug_event_in = debug_if.event_in;
+  assign debug_if.event_out = debug_event_out;
 
 
   `PBD_TB_DUT dut (
@@ -132,6 +141,7 @@ module pbd_top_tb;
   SampleDriver samples;
   PayloadSink sink;
   Scoreboard scoreboard;
+  DebugProgram debug;
   string case_dir;
   int phase;
   bit stream_started;
@@ -163,7 +173,8 @@ module pbd_top_tb;
       memory.step(!rst_n);
       samples.step(cycle, sample_count, !rst_n);
       sink.step(cycle, !rst_n);
-      if (rst_n && stream_started && sample_if.tvalid && !sample_if.tready)
+      if (rst_n && stream_started && sample_if.tvalid && !sample_if.tready &&
+          !debug_if.hold_allowed)
         fail($sformatf("sample tready low at cycle %0d outside reset", cycle));
     end
   end
@@ -308,6 +319,8 @@ module pbd_top_tb;
       memory.poke(config_values.get("report_base") + (slot << 5), POISON_WORD);
       memory.poke(config_values.get("report_base") + (slot << 5) + 16, POISON_WORD);
     end
+    debug.load(case_dir, apb, registers, scoreboard, memory, samples, sink,
+               config_values.get("report_base"), int'(config_values.get("report_log2")));
     $display("[%0d] case %s: %0d descriptors, %0d reports, %0d payloads, %0d samples", cycle,
              case_dir, config_values.get("descriptors"), config_values.get("reports"),
              config_values.get("payloads"), config_values.get("samples"));
@@ -329,6 +342,7 @@ module pbd_top_tb;
       collect_reports(config_values.get("report_base"), int'(config_values.get("report_log2")),
                       own_phase);
       collect_payloads(own_phase);
+      debug.run();
     join_none
     forever begin
       if (aborted(own_phase) || (scoreboard.complete() && samples.done())) break;
@@ -383,6 +397,7 @@ module pbd_top_tb;
     apb.write(16'(registers.get("IRQ_STATUS")), status);
     repeat (3) @(posedge clk);
     if (irq) fail("o_irq still high after IRQ_STATUS was cleared");
+    debug.final_check();
     $display("[%0d] final register checks done", cycle);
     scoreboard.summary();
     if (scoreboard.statistics) begin
@@ -461,6 +476,7 @@ module pbd_top_tb;
     repeat (length) @(posedge clk);
     samples.close();
     rst_n <= 1'b1;
+    if (debug.loaded) debug.first_access_after_reset();
     apb.read(16'(registers.get("ID")), value, 1'b1);
     if (value != 32'h5042_444d)
       fail($sformatf("ID reads %h in the first cycle after reset", value));
@@ -489,7 +505,6 @@ module pbd_top_tb;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
     frame_pulse = 1'b0;
-    debug_event_in = 1'b0;
     reset_settled = 1'b0;
     strict_reset = 1'b0;
     apb = new(apb_if);
@@ -508,6 +523,10 @@ module pbd_top_tb;
     );
     samples = new(sample_if);
     sink = new(payload_if, int'(config_values.get("backpressure")));
+    debug = new(debug_if, sample_if, axi_if, payload_if);
+    fork
+      debug.watch();
+    join_none
     repeat (config_values.get("reset_length")) @(posedge clk);
     rst_n <= 1'b1;
     reset_at = config_values.get("reset_at");

@@ -1,4 +1,6 @@
 -f rtl/top/top.f
 dv/top/pbd_tb_if.sv
+dv/top/pbd_tb_debug_if.sv
 dv/top/pbd_tb_pkg.sv
+dv/top/pbd_tb_debug_pkg.sv
 dv/top/pbd_top_tb.sv

@@ -7,7 +7,7 @@ import os
 import sys
 import time
 
-from . import case, randomplan, regmap
+from . import case, debug, randomplan, regmap
 
 
 def load(path):
@@ -21,7 +21,10 @@ def build_one(definition, outdir, registers):
         definition = randomplan.expand(definition)
     if "slots" in definition:
         definition = randomplan.expand_slots(definition)
-    summary = case.build(definition, outdir, registers)
+    if "debug" in definition:
+        summary = debug.build(definition, outdir, registers)
+    else:
+        summary = case.build(definition, outdir, registers)
     settings = definition.get("settings", {})
     if settings.get("reset_at"):
         # The second run starts after the reset with its own frame reference
@@ -30,6 +33,7 @@ def build_one(definition, outdir, registers):
         start = settings.get("counter_start", case.DEFAULTS["counter_start"])
         again_settings["counter_start"] = start + settings["reset_at"] + 4 * case.DEFAULTS["reset_length"] + 4096
         again_settings["reset_at"] = 0
+        again.pop("debug", None)
         case.build(again, os.path.join(outdir, "after_reset"), registers)
     print(f"  {definition['name']}: {summary['descriptors']} descriptors, {summary['payloads']} payloads, "
           f"{summary['samples']} samples in {time.time() - started:.1f} s", flush=True)
@@ -45,7 +49,7 @@ def main(argv=None):
     registers = regmap.RegisterMap(arguments.header)
     names = arguments.names or sorted(name[:-5] for name in os.listdir(arguments.cases) if name.endswith(".json"))
     for name in names:
-        definition = load(os.path.join(arguments.cases, name + ".json"))
+        definition = debug.with_base(load(os.path.join(arguments.cases, name + ".json")), arguments.cases)
         definition.setdefault("name", name)
         build_one(definition, os.path.join(arguments.out, name), registers)
     return 0

@@ -3,7 +3,7 @@ import os
 
 import pytest
 
-from pbd_model import case, randomplan
+from pbd_model import case, debug, randomplan
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
 NAMES = sorted(name[:-5] for name in os.listdir(CASES) if name.endswith(".json"))
@@ -12,7 +12,7 @@ NAMES = sorted(name[:-5] for name in os.listdir(CASES) if name.endswith(".json")
 @pytest.mark.parametrize("name", NAMES)
 def test_case_outcomes_match_intent(name):
     with open(os.path.join(CASES, name + ".json")) as handle:
-        definition = json.load(handle)
+        definition = debug.with_base(json.load(handle), CASES)
     if "random" in definition:
         definition = randomplan.expand(definition)
     if "slots" in definition:

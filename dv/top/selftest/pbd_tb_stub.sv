@@ -117,6 +117,35 @@ module pbd_tb_stub (
   logic [63:0] carrier_enable_time[8];
   logic [31:0] report_count[9];
 
+  // Debug run control stand-in: SAMPLE_IN, DESC_READ and REPORT_WRITE gates only
+  KeyValues debug_names;
+  bit debug_present;
+  logic [2:0] stop_pipe;
+  logic [2:0] continue_pipe;
+  logic gates_closed;
+  logic stopped_r;
+  logic debug_stopped_event;
+  logic [31:0] debug_ctrl;
+  logic [31:0] debug_cause;
+  logic [31:0] event_select;
+  logic [31:0] step_count;
+  logic [31:0] pass_count;
+  logic step_armed;
+  logic [31:0] monitor_ctrl[4];
+  logic [31:0] monitor_match[4];
+  logic [31:0] monitor_tag[4];
+  logic [31:0] monitor_hits[4];
+  logic [31:0] read_select;
+  logic [255:0] read_data;
+  logic event_out_r;
+  logic report_done;
+  logic [7:0] report_status;
+  logic [2:0] carrier_rate[8];
+  logic [63:0] carrier_stamp[8];
+  logic [63:0] pending_time[8][2];
+  logic [2:0] pending_rate[8][2];
+  logic [1:0] pending_count[8];
+
   // Load the register offsets that the testbench uses
   initial begin
     string root;
@@ -125,7 +154,22 @@ module pbd_tb_stub (
     if (!$value$plusargs("cases=%s", root)) fail("no +cases folder given");
     if (!$value$plusargs("case=%s", name)) fail("no +case given");
     names.load({root, "/", name, "/regmap.txt"});
+    debug_names = new();
+    begin
+      int handle;
+      handle = $fopen({root, "/", name, "/debug_regs.txt"}, "r");
+      debug_present = handle != 0;
+      if (debug_present) begin
+        $fclose(handle);
+        debug_names.load({root, "/", name, "/debug_regs.txt"});
+      end
+    end
   end
+
+  // Offset of a debug register, or an address that never matches
+  function automatic int debug_offset(string name, int index = 0, int stride = 4);
+    return debug_present ? int'(debug_names.get(name)) + index * stride : -1;
+  endfunction
 
   function automatic int offset(string name);
     return int'(names.get(name));
@@ -145,7 +189,7 @@ module pbd_tb_stub (
   endfunction
 
   // Gate every handshake output with reset, as the interface requires
-  assign s_axis_sample_tready = i_rst_n;
+  assign s_axis_sample_tready = i_rst_n && !gates_closed;
   assign m_axi_arvalid = read_valid && i_rst_n;
   assign m_axi_awvalid = write_address_valid && i_rst_n;
   assign m_axi_wvalid = write_valid && i_rst_n;
@@ -157,7 +201,7 @@ module pbd_tb_stub (
   assign m_axis_payload_tid = '0;
   assign m_axis_payload_tuser = '0;
   assign o_irq = irq_r && i_rst_n;
-  assign o_debug_event = 1'b0;
+  assign o_debug_event = event_out_r && i_rst_n;
   assign m_axi_awid = 4'd1;
   assign m_axi_awlen = 8'd1;
   assign m_axi_awsize = 3'd4;
@@ -192,7 +236,8 @@ module pbd_tb_stub (
       registers.delete();
       irq_status <= '0;
     end else begin
-      irq_status <= irq_status | {29'h0, write_error_event, read_error_event, report_event};
+      irq_status <= irq_status | {27'h0, debug_stopped_event, 1'b0, write_error_event,
+                                  read_error_event, report_event};
     end
     if (i_rst_n && s_apb_psel && !s_apb_penable) begin
       int address;
@@ -200,9 +245,13 @@ module pbd_tb_stub (
       apb_ready <= 1'b1;
       s_apb_prdata <= 32'h0;
       if (address == offset("UNDEFINED_ADDRESS")) s_apb_pslverr <= 1'b1;
+      else if (debug_present && address >= 'h800 && address < 'h1000)
+        s_apb_prdata <= debug_read(address);
       else if (address == offset("IRQ_STATUS")) begin
         if (s_apb_pwrite)
-          irq_status <= (irq_status & ~s_apb_pwdata) | {29'h0, write_error_event, read_error_event, report_event};
+          irq_status <= (irq_status & ~s_apb_pwdata) | {27'h0, debug_stopped_event, 1'b0,
+                                                         write_error_event, read_error_event,
+                                                         report_event};
         s_apb_prdata <= irq_status;
       end else begin
         if (s_apb_pwrite) registers[address] = s_apb_pwdata;
@@ -291,13 +340,15 @@ module pbd_tb_stub (
       write_valid <= 1'b0;
       m_axi_wlast <= 1'b0;
       beat <= 0;
+      report_done <= 1'b0;
     end else begin
+      report_done <= 1'b0;
       report_event <= 1'b0;
       read_error_event <= 1'b0;
       write_error_event <= 1'b0;
       case (state)
         FETCH_IDLE: begin
-          if (register(
+          if (!gates_closed && register(
                   "DESC_PRODUCER"
               ) != descriptor_consumer && report_producer - register(
                   "REPORT_CONSUMER"
@@ -367,6 +418,8 @@ module pbd_tb_stub (
           write_error_event <= 1'b1;
           state <= HALTED;
         end else if (m_axi_bvalid) begin
+          report_done <= 1'b1;
+          report_status <= descriptor[7:0] == 8'h02 ? 8'd8 : 8'd5;
           descriptor_consumer <= descriptor_consumer + 1;
           report_producer <= report_producer + 1;
           report_event <= 1'b1;
@@ -380,6 +433,192 @@ module pbd_tb_stub (
         HALTED:  state <= HALTED;
         default: state <= FETCH_IDLE;
       endcase
+    end
+  end
+
+  // Read a debug register as sampled in the setup phase
+  function automatic logic [31:0] debug_read(int address);
+    if (address == debug_offset("DBG_CTRL")) return debug_ctrl;
+    if (address == debug_offset("DBG_STATUS"))
+      return debug_cause | {30'h0, gates_closed && !stopped_r, stopped_r};
+    if (address == debug_offset("DBG_EVENT_OUT")) return event_select;
+    if (address == debug_offset("DBG_STEP_COUNT")) return step_count;
+    if (address == debug_offset("DBG_PASS_COUNT")) return pass_count;
+    if (address == debug_offset("DBG_GATE_STOPPED")) return gates_closed ? 32'hffff_ffff : 32'h0;
+    if (address == debug_offset("DBG_GATE_STOPPED", 1)) return {31'h0, gates_closed};
+    if (address == debug_offset("DBG_READ_SELECT")) return read_select;
+    for (int monitor = 0; monitor < 4; monitor++) begin
+      if (address == debug_offset("MON_CTRL", monitor, 32)) return monitor_ctrl[monitor];
+      if (address == debug_offset("MON_MATCH", monitor, 32)) return monitor_match[monitor];
+      if (address == debug_offset("MON_TAG", monitor, 32)) return monitor_tag[monitor];
+      if (address == debug_offset("MON_HITS", monitor, 32)) return monitor_hits[monitor];
+    end
+    for (int part = 0; part < 8; part++)
+    if (address == debug_offset("DBG_READ_DATA", part)) return read_data[32*part+:32];
+    return registers.exists(address) ? registers[address] : 32'h0;
+  endfunction
+
+  // Show the selected readout object: no contexts, an empty pool, carriers as ingested
+  always_ff @(posedge i_clk) begin
+    read_data <= '0;
+    if (read_select[2:0] == 3'd1) begin
+      read_data[0] <= carrier_rate[read_select[10:8]] != 0;
+      read_data[3:1] <= carrier_rate[read_select[10:8]];
+      read_data[5:4] <= pending_count[read_select[10:8]];
+      read_data[6] <= carrier_rate[read_select[10:8]] != 0;
+      read_data[9:7] <= carrier_rate[read_select[10:8]];
+      read_data[127:64] <= carrier_stamp[read_select[10:8]];
+    end else if (read_select[2:0] == 3'd2) read_data[15:8] <= 8'd128;
+  end
+
+  // Track each carrier's rate and stream time as the ingest would
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int carrier = 0; carrier < 8; carrier++) begin
+        carrier_rate[carrier]  <= '0;
+        carrier_stamp[carrier] <= '0;
+        pending_count[carrier] <= '0;
+      end
+    end else begin
+      if (s_axis_sample_tvalid && s_axis_sample_tready) begin
+        logic [ 2:0] rate;
+        logic [63:0] frame_start;
+        logic [ 2:0] carrier;
+        carrier = s_axis_sample_tid;
+        rate = carrier_rate[carrier];
+        if (s_axis_sample_tuser[0]) begin
+          frame_start = !first_number_seen ? frame_reference : frame_reference +
+              64'(s_axis_sample_tuser[16:1] - first_number) * 64'(register("FRAME_PERIOD"));
+          if (pending_count[carrier] != 0 && pending_time[carrier][0] <= frame_start) begin
+            rate = pending_rate[carrier][0];
+            pending_time[carrier][0] <= pending_time[carrier][1];
+            pending_rate[carrier][0] <= pending_rate[carrier][1];
+            pending_count[carrier] <= pending_count[carrier] - 1;
+          end
+          carrier_rate[carrier] <= rate;
+          if (rate != 0) carrier_stamp[carrier] <= frame_start;
+        end else if (rate != 0) carrier_stamp[carrier] <= carrier_stamp[carrier] + (64'h1 << rate);
+      end
+      if (report_done && report_status == 8'd8) begin
+        pending_time[descriptor[10:8]][pending_count[descriptor[10:8]]] <= descriptor[191:128];
+        pending_rate[descriptor[10:8]][pending_count[descriptor[10:8]]] <= descriptor[34:32];
+        pending_count[descriptor[10:8]] <= pending_count[descriptor[10:8]] + 1;
+      end
+    end
+  end
+
+  // Run the event network: commands in their access cycle, gates four cycles later
+  always_ff @(posedge i_clk) begin
+    logic stop_event;
+    logic continue_event;
+    logic step_event;
+    logic [6:0] sources;
+    logic [6:0] causes;
+    logic [31:0] cause_next;
+    if (!i_rst_n) begin
+      stop_pipe <= '0;
+      continue_pipe <= '0;
+      gates_closed <= 1'b0;
+      stopped_r <= 1'b0;
+      debug_stopped_event <= 1'b0;
+      debug_ctrl <= '0;
+      debug_cause <= '0;
+      event_select <= '0;
+      step_count <= '0;
+      pass_count <= '0;
+      step_armed <= 1'b0;
+      read_select <= '0;
+      event_out_r <= 1'b0;
+      for (int monitor = 0; monitor < 4; monitor++) begin
+        monitor_ctrl[monitor]  <= '0;
+        monitor_match[monitor] <= '0;
+        monitor_tag[monitor]   <= '0;
+        monitor_hits[monitor]  <= '0;
+      end
+    end else begin
+      stop_event = 1'b0;
+      continue_event = 1'b0;
+      step_event = 1'b0;
+      sources = '0;
+      causes = '0;
+      cause_next = debug_cause;
+
+      // Take register writes in the access phase
+      if (s_apb_psel && s_apb_penable && s_apb_pwrite && debug_present) begin
+        int address;
+        address = int'(s_apb_paddr);
+        if (address == debug_offset("DBG_CTRL")) begin
+          debug_ctrl <= s_apb_pwdata & 32'h003f_0100;
+          if (s_apb_pwdata[0]) begin
+            stop_event = 1'b1;
+            sources[4] = 1'b1;
+            causes[4] = 1'b1;
+          end else if (s_apb_pwdata[2]) begin
+            continue_event = 1'b1;
+            step_armed <= 1'b1;
+          end else if (s_apb_pwdata[1]) continue_event = 1'b1;
+        end
+        if (address == debug_offset("DBG_STATUS")) cause_next = debug_cause & ~s_apb_pwdata;
+        if (address == debug_offset("DBG_EVENT_OUT")) event_select <= s_apb_pwdata & 32'h7f;
+        if (address == debug_offset("DBG_STEP_COUNT")) step_count <= '0;
+        if (address == debug_offset("DBG_PASS_COUNT")) pass_count <= '0;
+        if (address == debug_offset("DBG_READ_SELECT")) read_select <= s_apb_pwdata & 32'h1f07;
+        for (int monitor = 0; monitor < 4; monitor++) begin
+          if (address == debug_offset("MON_CTRL", monitor, 32))
+            monitor_ctrl[monitor] <= s_apb_pwdata & 32'h1371;
+          if (address == debug_offset("MON_MATCH", monitor, 32))
+            monitor_match[monitor] <= s_apb_pwdata & 32'hff77;
+          if (address == debug_offset("MON_TAG", monitor, 32)) monitor_tag[monitor] <= s_apb_pwdata;
+          if (address == debug_offset("MON_HITS", monitor, 32)) monitor_hits[monitor] <= '0;
+        end
+      end
+
+      // Watch report writes with the monitors and the step trigger
+      if (report_done) begin
+        for (int monitor = 0; monitor < 4; monitor++) begin
+          logic [31:0] control;
+          logic [31:0] match;
+          logic [31:0] tag;
+          control = monitor_ctrl[monitor];
+          match = monitor_match[monitor];
+          tag = monitor_tag[monitor];
+          if (control[0] && control[6:4] == 3'd5 &&
+              ((descriptor[10:8] ^ match[2:0]) & match[6:4]) == 0 &&
+              ((report_status[3:0] ^ match[11:8]) & match[15:12]) == 0 &&
+              ((descriptor[31:16] ^ tag[15:0]) & tag[31:16]) == 0) begin
+            monitor_hits[monitor] <= monitor_hits[monitor] + 1;
+            sources[monitor] = 1'b1;
+            if (control[12]) begin
+              stop_event = 1'b1;
+              causes[monitor] = 1'b1;
+            end
+          end
+        end
+        if (debug_ctrl[21:16] == 6'd2) pass_count <= pass_count + 1;
+        if (step_armed && debug_ctrl[21:16] == 6'd2) begin
+          step_armed <= 1'b0;
+          step_event = 1'b1;
+          stop_event = 1'b1;
+          sources[6] = 1'b1;
+          causes[6] = 1'b1;
+          step_count <= step_count + 1;
+        end
+      end
+      if (i_debug_event && debug_ctrl[8]) begin
+        stop_event = 1'b1;
+        sources[5] = 1'b1;
+        causes[5] = 1'b1;
+      end
+
+      // Deliver events to the gates after the network latency
+      event_out_r <= (sources & event_select[6:0]) != 0;
+      debug_cause <= cause_next | {17'h0, causes, 8'h0};
+      stop_pipe <= {stop_pipe[1:0], stop_event};
+      continue_pipe <= {continue_pipe[1:0], continue_event};
+      if (stop_pipe[2]) gates_closed <= 1'b1;
+      else if (continue_pipe[2]) gates_closed <= 1'b0;
+      stopped_r <= gates_closed && state inside {FETCH_IDLE, HALTED};
+      debug_stopped_event <= gates_closed && state inside {FETCH_IDLE, HALTED} && !stopped_r;
     end
   end
 
