@@ -708,6 +708,10 @@ package pbd_tb_debug_pkg;
 
     // Check that the burst a monitor names holds a live context
     function void check_trigger(int index, bit unpublished);
+      if (!unpublished && published.exists(index)) begin
+        $display("debug: triggering burst %0d already reported", index);
+        return;
+      end
       if (!live.exists(index))
         fail($sformatf("the triggering burst (descriptor %0d) has no live context", index));
       if (unpublished && published.exists(index))

@@ -1,0 +1,133 @@
+import json
+import os
+
+import numpy as np
+import pytest
+
+from pbd_model import case, debug, receiver, regmap, spec
+
+ROOT = os.path.join(os.path.dirname(__file__), "..", "..", "..")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+HEADER = os.path.join(ROOT, "sw", "pbd_regs.h")
+DEBUG_CASES = sorted(
+    name[:-5] for name in os.listdir(CASES) if name.endswith(".json") and "debug" in json.load(open(os.path.join(CASES, name)))
+)
+
+
+def load(name):
+    with open(os.path.join(CASES, name + ".json")) as handle:
+        return debug.with_base(json.load(handle), CASES)
+
+
+def test_debug_registers_fit_the_window_without_overlap():
+    used = {}
+    for name, (offset, count, stride) in debug.REGISTERS.items():
+        for index in range(count):
+            address = offset + stride * index
+            assert 0x0800 <= address <= 0x0FFC and address % 4 == 0
+            assert address not in used, f"{name} overlaps {used.get(address)}"
+            used[address] = name
+
+
+def test_header_agrees_with_the_register_table():
+    registers = regmap.RegisterMap(HEADER)
+    for name, (offset, count, stride) in debug.REGISTERS.items():
+        for index in range(count):
+            assert debug.address(registers, name, index) == offset + stride * index
+    with pytest.raises(IndexError):
+        debug.address(registers, "MON_CTRL", 4)
+
+
+def test_context_layout_is_dense_and_round_trips():
+    bits = set()
+    for _, low, width in debug.CONTEXT_FIELDS:
+        span = set(range(low, low + width))
+        assert not bits & span
+        bits |= span
+    assert bits == set(range(179))
+    fields = {"valid": 1, "carrier": 5, "sequence": 0xBEEF, "tag": 0x1234, "index": 77, "rate": 3, "modulation": 2,
+              "rate_index": 9, "start": 0xDEADBEEF, "end": 0x01234567, "zc": 192, "k_prime": 1920, "e": 4000}
+    value, mask = debug.pack_fields(fields, debug.CONTEXT_FIELDS)
+    assert mask == (1 << 179) - 1
+    for name, low, width in debug.CONTEXT_FIELDS:
+        assert (value >> low) & ((1 << width) - 1) == fields[name]
+
+
+def test_granularity_words():
+    words = debug.granularity_words({"DECODE_JOB": "burst", "PAYLOAD_OUT": "transaction", "OUTCOME_DATAPATH": "burst"})
+    assert words == [2 << 6, 1 << 12, 1]
+
+
+@pytest.mark.parametrize("name", DEBUG_CASES)
+def test_debug_programs_build(name):
+    built = debug.DebugCase(load(name))
+    built.build_plan()
+    lines = built.program_lines(regmap.RegisterMap(HEADER))
+    assert lines and all(line.split()[0] in {"T", "B", "N", "S", "WS", "H", "C", "PE", "SC", "W", "R", "G", "EO",
+                                              "I", "E", "M", "Q", "Z"} for line in lines)
+    contexts = built.context_lines()
+    assert sum(line.startswith("A ") for line in contexts) == len(built.accepted)
+
+
+def test_context_fields_of_eight_carriers():
+    built = debug.DebugCase(load("debug_stop_continue"))
+    built.build_plan()
+    index, burst = built.burst_by_tag(22)
+    fields = burst["fields"]
+    descriptor = burst["descriptor"]
+    assert fields["carrier"] == 6 and fields["sequence"] == 0 and fields["index"] == index
+    assert fields["rate"] == 3 and fields["modulation"] == spec.MODULATIONS["16APSK"] and fields["rate_index"] == 7
+    assert fields["start"] == descriptor.start_time & 0xFFFFFFFF
+    assert fields["end"] == (descriptor.start_time + (burst["times"].total_symbols - 1) * 16) & 0xFFFFFFFF
+    assert fields["k_prime"] == 924 and fields["zc"] == 96 and fields["e"] == descriptor.data_symbols * 4
+
+
+def test_monitor_hits_need_a_clear_margin():
+    built = debug.DebugCase(load("debug_monitor_metadata"))
+    built.build_plan()
+    tag = {index: burst["descriptor"].tag for index, burst in built.accepted.items()}
+
+    # Thresholds well away from every burst's bounds
+    assert [tag[i] for i in built.monitor_hits({"source": "ESN0", "metric_mode": "below", "threshold": 8 * 256})] == [65]
+    frequency = round(0.01 * (1 << 24))
+    assert [tag[i] for i in built.monitor_hits({"source": "COARSE", "metric_mode": "at_least", "threshold": frequency})] == [64]
+    assert [tag[i] for i in built.monitor_hits({"source": "RESULT", "status": 1, "metric_mode": "at_least", "threshold": 8})] == [67]
+    assert [tag[i] for i in built.monitor_hits({"source": "DETECT", "status": 2})] == [68]
+    assert [tag[i] for i in built.monitor_hits({"source": "PAYLOAD", "carrier": 0})] == [64, 69]
+
+    # A threshold inside one burst's bounds has no fixed outcome
+    with pytest.raises(case.CaseError):
+        built.monitor_hits({"source": "ESN0", "metric_mode": "at_least", "threshold": 12 * 256})
+    with pytest.raises(case.CaseError):
+        built.monitor_hits({"source": "RESULT", "metric_mode": "at_least", "threshold": 8})
+
+
+def test_hopeless_burst_fails_and_the_others_decode():
+    built = debug.DebugCase(load("debug_monitor_metadata"))
+    built.build_plan()
+    stream = built.build_stream()
+    for burst in built.transmissions:
+        select = stream["carrier"] == burst["carrier"]
+        ticks = stream["tick"][select]
+        samples = stream["i"][select] + 1j * stream["q"][select]
+        sample = spec.sample_ticks(burst["rate"])
+        first = np.searchsorted(ticks, burst["first_symbol_tick"] - 4096 * sample)
+        position = (burst["first_symbol_tick"] - ticks[first]) / sample
+        symbols = receiver.receive(samples[first:], position, len(burst["symbols"]), burst["amplitude"],
+                                   burst["frequency"], burst["phase"])
+        descriptor = burst["descriptor"]
+        indices = receiver.data_positions(built.uw_lengths[descriptor.uw_index], descriptor.data_symbols,
+                                          descriptor.pilot_pitch, descriptor.pilot_length)
+        noise = (built.settings["noise_rms"] / burst["amplitude"]) ** 2
+        _, ok = receiver.decode_burst(symbols[indices], descriptor, burst["modulation"], noise,
+                                      built.apsk_ratio[descriptor.rate_index], built.apsk_labels[descriptor.rate_index])
+        assert ok == (descriptor.tag != 67), f"burst {descriptor.tag}"
+
+
+def test_single_step_counts_every_decoded_burst():
+    built = debug.DebugCase(load("debug_single_step"))
+    built.build_plan()
+    stop = built.tick_in_burst(16, 0.5)
+    assert built.step_units("DECODE_JOB", stop) == 16
+    with pytest.raises(case.CaseError):
+        built.step_units("DECODE_JOB", built.tick_in_burst(24, 0.9))
