@@ -28,6 +28,10 @@ Failing tests
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
+   * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``, ``debug_single_step``,
+       ``debug_monitor_metadata``, ``debug_monitor_metrics``, ``debug_reset_stopped``
+     - The debug unit is not built, so the first access to a debug register answers with
+       ``pslverr``.
 
 Long runs (``make long``)
 -------------------------

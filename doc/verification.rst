@@ -228,6 +228,145 @@ Test plan
        cleared the instance goes idle with every later report discarded and counted.
      - report write error, discarding after disable
 
+Debug tests
+-----------
+
+A case with a ``debug`` list carries a debug program, which the testbench plays in its own
+process beside the traffic. The expected reports and payloads are those of the same plan
+without the program, because a stopped and continued run must give the same output. The latency
+limit of a debug case is raised by the time the program holds the instance, and only the
+report's latency field may differ. A case can name another case as its ``base`` and take that
+case's plan, so the debug tests reuse ``eight_carriers``, ``one_carrier_qpsk`` and
+``reset_mid_traffic`` unchanged.
+
+The model resolves the program into ``debug.txt`` with register addresses and expected values,
+and writes ``contexts.txt`` (the expected context of every accepted burst and the accepted rate
+changes), ``debug_regs.txt`` (debug register offsets and the event latency) and
+``debug_reset.txt`` (every debug register at its reset value). Register offsets come from the
+register header where it defines them and otherwise from the table of :doc:`registers`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - Action
+   * - ``at_tick``, ``in_burst``
+     - Wait until the sample counter reaches a frame offset, or a fraction of a burst's span
+       from its first to its last symbol.
+   * - ``stop``, ``continue``
+     - Write ``DBG_CTRL.STOP`` or ``CONTINUE``. The access cycle of the write is recorded.
+   * - ``wait_stopped``
+     - Poll ``DBG_STATUS`` until ``STOPPED`` is set, and fail after the step's cycle limit.
+       Then check the stop causes, ``DBG_GATE_STOPPED`` (every gate closed), that no payload
+       packet is left open when ``PAYLOAD_OUT`` stops at packet granularity, and
+       ``IRQ_STATUS.DEBUG_STOPPED``, which is then cleared.
+   * - ``hold``
+     - Wait a number of cycles while the port checks below run.
+   * - ``check_state``
+     - Read the state readout and check it against the model (next table).
+   * - ``step_to_end``
+     - Single-step on a gate until every report is in, counting the steps that end. The number
+       of steps and ``DBG_PASS_COUNT`` must equal the bursts that the model says pass the gate
+       after the stop, and ``DBG_STEP_COUNT`` the steps seen.
+   * - ``monitor``, ``granularity``, ``event_out``, ``external_stop``
+     - Program a monitor, the granularity of named gates, the ``o_debug_event`` sources or
+       ``EXT_STOP_ENABLE``, and read the value back.
+   * - ``event_in``
+     - Pulse ``i_debug_event`` for one cycle.
+   * - ``expect_hit``
+     - Check ``MON_HITS`` after a monitor stop and that the burst the model names as the
+       trigger holds a live context (and has no report yet, where the pipeline rules that out).
+   * - ``hits_total``, ``events``
+     - After the last report, check ``MON_HITS`` against the model's count of hitting bursts,
+       and the number of ``o_debug_event`` pulses against the events of the selected sources.
+
+The model gives a monitor's expected hits only where every burst's value lies clearly on one
+side of the threshold within the testbench's own bounds (Es/N0 ±1.5 dB, frequency ±0.004 cycles
+a symbol). A detected burst's UW metric is at least 1.0, because the peak cannot be below the
+window's mean, and a no-detect verdict carries zero. A burst expected to fail its CRC is marked
+``hopeless``, and a model self-check confirms that the floating-point decoder fails it while it
+decodes every other burst of the plan, so its decode runs to the iteration limit without
+converging. A program that the model cannot resolve to one outcome is refused when the case is
+built.
+
+While the instance is stopped the testbench checks every cycle that ``s_axis_sample_tready`` is
+low, that no AXI read or write address is presented or accepted, and that no payload beat
+passes. After an APB stop the sample check starts exactly ``EVENT_LATENCY`` (4) cycles after the
+access cycle, and after ``i_debug_event`` 4 cycles after the cycle it was sampled high. It ends 4
+cycles after the continue. ``o_debug_event`` must be a one-cycle pulse, never high while no
+source is selected, and high exactly one cycle after an APB stop or an ``i_debug_event`` whose
+source is selected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Readout
+     - Check while stopped
+   * - Contexts
+     - Every valid context holds a descriptor that the model accepts, with carrier, sequence
+       number, tag, descriptor index, rate, modulation, rate index, start and end time, Zc, K'
+       and E as the model derives them, at most once, fetched (below ``DESC_CONSUMER``) and not
+       yet reported. Every such descriptor has a context, except those fetched after an
+       unreported rejection or acknowledgement.
+   * - Reports
+     - The reports already checked plus those waiting in the ring equal ``REPORT_PRODUCER``.
+   * - Carriers
+     - The stream time equals the stamp of the carrier's last accepted sample while it is
+       enabled. Rate and enable in the time plan and the ingest, and the pending count, match
+       the accepted rate changes at that stream time (either side of a change within 1,024
+       ticks of it).
+   * - Pool
+     - Pages in use and free add up to 128, every context that holds pages is live, their sum
+       equals the pages in use, and ``PAGES_IN_USE`` agrees.
+   * - Buffers, queue, engines
+     - Every LLR and payload buffer owner is a live context and owns at most one buffer of each
+       kind. Every queued job and busy engine belongs to a live context, and the queue's count
+       equals its valid entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``debug_stop_continue``
+     - ``eight_carriers`` stopped by APB in the middle of carrier 6's 16APSK burst, with the
+       8PSK and 16APSK bursts of the first eight in flight. The state readout is checked, the
+       stop is held 4,000 cycles, checked again and continued. Every report and payload is
+       checked as in the unstopped case.
+   * - ``debug_stop_frames``
+     - ``one_carrier_qpsk`` stopped in the middle of its frame-3 burst with the rate change of
+       frame 4 pending, and held three frame periods (49,152 cycles). The readout before and
+       after the hold shows the old rate and one pending change. Output as unstopped.
+   * - ``debug_single_step``
+     - ``eight_carriers`` stopped in the middle of its first burst, then single-stepped on
+       ``DECODE_JOB`` until the end: 16 steps, ``DBG_STEP_COUNT`` and ``DBG_PASS_COUNT`` 16,
+       ``o_debug_event`` once a step. Output as unstopped.
+   * - ``debug_monitor_metadata``
+     - Four carriers with a CRC-failing 16APSK burst and an empty slot. A DETECT monitor on
+       carrier and tag stops at element granularity, ``i_debug_event`` stops, a DETECT monitor
+       on the no-detect status and a UW metric below 1 stops with ``PAYLOAD_OUT`` and both
+       ``HARD`` gates at burst granularity. A REPORT monitor on CRC-fail status and a PAYLOAD
+       monitor on carrier 0 only count.
+   * - ``debug_monitor_metrics``
+     - The same plan with ``PAYLOAD_OUT`` and ``HARD`` at transaction granularity. Stops from a
+       COARSE monitor (frequency at least 0.01 cycles a symbol), a RESULT monitor (not
+       converged, at least 8 iterations) and an ESN0 monitor (below 8 dB), each on exactly one
+       burst, and a DETECT monitor that counts carrier 1's detections with a UW metric of at
+       least 1.0.
+   * - ``debug_reset_stopped``
+     - ``reset_mid_traffic`` with monitors, granularity, event sources and the readout select
+       set, stopped mid-burst and reset while stopped. ``DBG_GATE_STOPPED`` is read in the first
+       cycle after reset, then every debug register is read at its reset value, then the whole
+       case runs again and is checked in full.
+
+``dv/top/selftest`` checks the mechanics of these steps against a debug stand-in in
+``pbd_tb_stub`` with three gates (sample input, descriptor fetch and report writes), the event
+latency, commands, ``i_debug_event``, a REPORT monitor, single steps on report writes and an
+empty readout (``stub_debug``, ``stub_debug_reset``).
+
 Long runs
 ---------
 
@@ -342,8 +481,7 @@ ideal receiver and the floating-point decoder.
 Limits
 ------
 
-The following are not covered by the tests above: debug stop, continue and single step,
-the frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
+The following are not covered by the tests above: the frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
 running, the R12 buffer plan, the over-capacity rule, the overrun outcome and the
 implementation-loss comparison at the instance. The latency, acquisition and Es/N0 targets
 are covered only by the long runs, which have not been run to completion on the design.

@@ -12,10 +12,10 @@ package pbd_tb_debug_pkg;
   } context_expect_t;
 
   typedef struct {
-    int index;
-    int carrier;
+    int   index;
+    int   carrier;
     u64_t effective;
-    int rate;
+    int   rate;
   } rate_change_t;
 
   localparam int OBJECT_CONTEXT = 0;
@@ -134,8 +134,8 @@ package pbd_tb_debug_pkg;
       rate_changes.delete();
       next_line = 0;
       clear();
-      handle  = $fopen({case_dir, "/debug.txt"}, "r");
-      loaded  = handle != 0;
+      handle = $fopen({case_dir, "/debug.txt"}, "r");
+      loaded = handle != 0;
       if (!loaded) return;
       while ($fgets(line, handle) > 0) if (line.len() >= 2) lines.push_back(line);
       $fclose(handle);
@@ -151,7 +151,9 @@ package pbd_tb_debug_pkg;
       string kind;
       handle = $fopen(path, "r");
       if (handle == 0) fail({"cannot open ", path});
-      while ($fgets(line, handle) > 0) begin
+      while ($fgets(
+          line, handle
+      ) > 0) begin
         if (line.len() < 2) continue;
         void'($sscanf(line, "%s", kind));
         if (kind == "A") begin
@@ -161,8 +163,9 @@ package pbd_tb_debug_pkg;
           contexts[expected.index] = expected;
         end else if (kind == "K") begin
           rate_change_t change;
-          if ($sscanf(line, "K %h %h %h %h", change.index, change.carrier, change.effective,
-                      change.rate) != 4)
+          if ($sscanf(
+                  line, "K %h %h %h %h", change.index, change.carrier, change.effective, change.rate
+              ) != 4)
             fail({"cannot parse ", line});
           rate_changes.push_back(change);
         end else fail({"cannot parse ", line});
@@ -232,7 +235,7 @@ package pbd_tb_debug_pkg;
             fail($sformatf("payload beat passed at %0d while stopped", now));
         end
         if (strict_until != NEVER && now > strict_until) begin
-          strict_from = NEVER;
+          strict_from  = NEVER;
           stopped_from = NEVER;
           strict_until = NEVER;
           if (!stop_possible) dvif.hold_allowed = 1'b0;
@@ -305,14 +308,14 @@ package pbd_tb_debug_pkg;
         end
         "R": begin
           bit [31:0] value;
-          if ($sscanf(line, "R %h %h %h", first, second, third) != 3)
-            fail({"cannot parse ", line});
+          if ($sscanf(line, "R %h %h %h", first, second, third) != 3) fail({"cannot parse ", line});
           apb.read(16'(first), value);
           $display("[%0d] debug: register %h reads %h", dvif.cycle, first, value);
           if ((value & 32'(third)) != (32'(second) & 32'(third)))
-            fail($sformatf(
-                 "debug register %h reads %h, expected %h under mask %h", first, value, second, third
-                 ));
+            fail(
+                $sformatf(
+                "debug register %h reads %h, expected %h under mask %h", first, value, second, third
+                ));
         end
         "G": begin
           if ($sscanf(line, "G %h", first) != 1) fail({"cannot parse ", line});
@@ -347,8 +350,13 @@ package pbd_tb_debug_pkg;
           dvif.hold_allowed = 1'b1;
         end
       end
-      if (address >= reg_address("MON_CTRL") && address < reg_address("MON_CTRL") + 16'h80 &&
-          (address - reg_address("MON_CTRL")) % 32 == 0 && value[0] && value[12]) begin
+      if (address >= reg_address(
+              "MON_CTRL"
+          ) && address < reg_address(
+              "MON_CTRL"
+          ) + 16'h80 && (address - reg_address(
+              "MON_CTRL"
+          )) % 32 == 0 && value[0] && value[12]) begin
         stop_possible = 1;
         dvif.hold_allowed = 1'b1;
       end
@@ -362,7 +370,7 @@ package pbd_tb_debug_pkg;
       apb.write(reg_address("DBG_CTRL"), ctrl_shadow | CTRL_STOP);
       access_cycle = dvif.cycle;
       $display("[%0d] debug: stop command", access_cycle);
-      strict_from = access_cycle + names.get("EVENT_LATENCY");
+      strict_from  = access_cycle + names.get("EVENT_LATENCY");
       strict_until = NEVER;
       if (event_select & EVENT_COMMAND) expected_pulses.push_back(access_cycle + 1);
     endtask
@@ -452,8 +460,8 @@ package pbd_tb_debug_pkg;
             if (status & STATUS_STOPPED) break;
           end
           if (dvif.cycle - start > limit)
-            fail($sformatf("single step %0d on gate %0d not ended after %0d cycles", steps + 1,
-                           gate, limit));
+            fail($sformatf(
+                 "single step %0d on gate %0d not ended after %0d cycles", steps + 1, gate, limit));
         end
         if (aborted || scoreboard.complete()) break;
         steps++;
@@ -576,7 +584,7 @@ package pbd_tb_debug_pkg;
       end
 
       // Check that pages belong to live bursts and add up
-      pages_held = 0;
+      pages_held   = 0;
       pages_in_use = -1;
       for (int number = 0; number < 32; number++) begin
         read_object(OBJECT_POOL, number, value);
@@ -641,11 +649,11 @@ package pbd_tb_debug_pkg;
     // Compare one carrier's rate state with the accepted rate changes at its stream time
     function void check_carrier(int carrier, object_t value, bit [31:0] fetched);
       u64_t stream_time;
-      int rate_before;
-      int rate_after;
-      int pending_before;
-      int pending_after;
-      bit close;
+      int   rate_before;
+      int   rate_after;
+      int   pending_before;
+      int   pending_after;
+      bit   close;
       stream_time = value[127:64];
 
       // Samples of a disabled carrier are dropped and leave its stream time alone
@@ -685,8 +693,11 @@ package pbd_tb_debug_pkg;
           rate_after = change.rate;
         end
       end
-      if (!check_rates(value, rate_after, pending_after) &&
-          !(close && check_rates(value, rate_before, pending_before)))
+      if (!check_rates(
+              value, rate_after, pending_after
+          ) && !(close && check_rates(
+              value, rate_before, pending_before
+          )))
         fail($sformatf(
              "carrier %0d reads rate state %h at stream time %h, expected rate %0d and %0d pending",
              carrier,
@@ -715,8 +726,8 @@ package pbd_tb_debug_pkg;
       if (!live.exists(index))
         fail($sformatf("the triggering burst (descriptor %0d) has no live context", index));
       if (unpublished && published.exists(index))
-        fail($sformatf("the triggering burst (descriptor %0d) was reported before the stop",
-                       index));
+        fail($sformatf("the triggering burst (descriptor %0d) was reported before the stop", index
+             ));
       $display("debug: triggering burst %0d in context %0d", index, live[index]);
     endfunction
 
@@ -731,8 +742,11 @@ package pbd_tb_debug_pkg;
 
     function void final_check();
       if (loaded && !finished)
-        fail($sformatf("debug program stopped at step %0d: %s", next_line + 1,
-                       next_line < lines.size() ? lines[next_line] : ""));
+        fail($sformatf(
+             "debug program stopped at step %0d: %s",
+             next_line + 1,
+             next_line < lines.size() ? lines[next_line] : ""
+             ));
     endfunction
   endclass
 

@@ -319,8 +319,8 @@ module pbd_top_tb;
       memory.poke(config_values.get("report_base") + (slot << 5), POISON_WORD);
       memory.poke(config_values.get("report_base") + (slot << 5) + 16, POISON_WORD);
     end
-    debug.load(case_dir, apb, registers, scoreboard, memory, samples, sink,
-               config_values.get("report_base"), int'(config_values.get("report_log2")));
+    debug.load(case_dir, apb, registers, scoreboard, memory, samples, sink, config_values.get(
+               "report_base"), int'(config_values.get("report_log2")));
     $display("[%0d] case %s: %0d descriptors, %0d reports, %0d payloads, %0d samples", cycle,
              case_dir, config_values.get("descriptors"), config_values.get("reports"),
              config_values.get("payloads"), config_values.get("samples"));

@@ -157,6 +157,8 @@ def with_base(definition, cases_dir):
             continue
         if key == "settings":
             merged.setdefault("settings", {}).update(value)
+        elif key == "add_bursts":
+            merged.setdefault("bursts", []).extend(copy.deepcopy(value))
         else:
             merged[key] = copy.deepcopy(value)
     return merged

@@ -493,7 +493,7 @@ module pbd_tb_stub (
             rate = pending_rate[carrier][0];
             pending_time[carrier][0] <= pending_time[carrier][1];
             pending_rate[carrier][0] <= pending_rate[carrier][1];
-            pending_count[carrier] <= pending_count[carrier] - 1;
+            pending_count[carrier]   <= pending_count[carrier] - 1;
           end
           carrier_rate[carrier] <= rate;
           if (rate != 0) carrier_stamp[carrier] <= frame_start;
@@ -552,7 +552,7 @@ module pbd_tb_stub (
           if (s_apb_pwdata[0]) begin
             stop_event = 1'b1;
             sources[4] = 1'b1;
-            causes[4] = 1'b1;
+            causes[4]  = 1'b1;
           end else if (s_apb_pwdata[2]) begin
             continue_event = 1'b1;
             step_armed <= 1'b1;
@@ -600,14 +600,14 @@ module pbd_tb_stub (
           step_event = 1'b1;
           stop_event = 1'b1;
           sources[6] = 1'b1;
-          causes[6] = 1'b1;
+          causes[6]  = 1'b1;
           step_count <= step_count + 1;
         end
       end
       if (i_debug_event && debug_ctrl[8]) begin
         stop_event = 1'b1;
         sources[5] = 1'b1;
-        causes[5] = 1'b1;
+        causes[5]  = 1'b1;
       end
 
       // Deliver events to the gates after the network latency
