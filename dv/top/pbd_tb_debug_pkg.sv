@@ -77,6 +77,8 @@ package pbd_tb_debug_pkg;
     bit stop_possible;
     int payload_granularity;
     bit [31:0] event_select;
+    int payload_monitor_carrier;
+    bit payload_open;
     int steps;
 
     // Readout results
@@ -109,6 +111,8 @@ package pbd_tb_debug_pkg;
       stop_possible = 0;
       payload_granularity = 0;
       event_select = 0;
+      payload_monitor_carrier = -1;
+      payload_open = 0;
       steps = 0;
       foreach (tick_seen[carrier]) tick_seen[carrier] = 0;
       dvif.hold_allowed = 1'b0;
@@ -200,6 +204,7 @@ package pbd_tb_debug_pkg;
           strict_from = NEVER;
           stopped_from = NEVER;
           event_out_last = 0;
+          payload_open = 0;
           expected_pulses.delete();
           continue;
         end
@@ -212,6 +217,12 @@ package pbd_tb_debug_pkg;
           events_seen++;
         end
         event_out_last = dvif.event_out;
+
+        // Expect a pulse after the first beat of each packet that the payload monitor watches
+        if (pvif.tvalid && pvif.tready) begin
+          if (!payload_open && int'(pvif.tid) == payload_monitor_carrier) expect_pulse(now + 1);
+          payload_open = !pvif.tlast;
+        end
         while (expected_pulses.size() != 0 && expected_pulses[0] <= now) begin
           if (expected_pulses[0] == now && !dvif.event_out)
             fail($sformatf("o_debug_event low at %0d, one cycle after its source", now));
@@ -317,6 +328,10 @@ package pbd_tb_debug_pkg;
                 "debug register %h reads %h, expected %h under mask %h", first, value, second, third
                 ));
         end
+        "PM": begin
+          if ($sscanf(line, "PM %h", first) != 1) fail({"cannot parse ", line});
+          payload_monitor_carrier = int'(first);
+        end
         "G": begin
           if ($sscanf(line, "G %h", first) != 1) fail({"cannot parse ", line});
           payload_granularity = int'(first);
@@ -372,7 +387,7 @@ package pbd_tb_debug_pkg;
       $display("[%0d] debug: stop command", access_cycle);
       strict_from  = access_cycle + names.get("EVENT_LATENCY");
       strict_until = NEVER;
-      if (event_select & EVENT_COMMAND) expected_pulses.push_back(access_cycle + 1);
+      if (event_select & EVENT_COMMAND) expect_pulse(access_cycle + 1);
     endtask
 
     // Pulse i_debug_event for one cycle
@@ -388,9 +403,17 @@ package pbd_tb_debug_pkg;
       if (ctrl_shadow[8]) begin
         strict_from  = source_cycle + names.get("EVENT_LATENCY");
         strict_until = NEVER;
-        if (event_select & EVENT_EXTERNAL) expected_pulses.push_back(source_cycle + 1);
+        if (event_select & EVENT_EXTERNAL) expect_pulse(source_cycle + 1);
       end
     endtask
+
+    // Keep expected pulse cycles in order
+    function void expect_pulse(u64_t at);
+      int position;
+      position = 0;
+      while (position < expected_pulses.size() && expected_pulses[position] < at) position++;
+      expected_pulses.insert(position, at);
+    endfunction
 
     task automatic continue_command();
       u64_t access_cycle;

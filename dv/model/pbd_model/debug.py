@@ -393,6 +393,9 @@ class DebugCase(case.Case):
                 number = step["number"]
                 monitors[number] = step
                 lines += self.monitor_lines(registers, number, step)
+                plain = not {"tag", "status", "metric_mode"} & set(step)
+                if step["source"] == "PAYLOAD" and "carrier" in step and plain and f"monitor{number}" in selected:
+                    lines.append(f"PM {step['carrier']:x}")
             elif op == "monitor_off":
                 lines.append(f"W {address(registers, 'MON_CTRL', step['number']):x} 0")
             elif op == "expect_hit":

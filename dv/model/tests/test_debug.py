@@ -64,7 +64,7 @@ def test_debug_programs_build(name):
     built.build_plan()
     lines = built.program_lines(regmap.RegisterMap(HEADER))
     assert lines and all(line.split()[0] in {"T", "B", "N", "S", "WS", "H", "C", "PE", "SC", "W", "R", "G", "EO",
-                                              "I", "E", "M", "Q", "Z"} for line in lines)
+                                              "I", "E", "M", "Q", "Z", "PM"} for line in lines)
     contexts = built.context_lines()
     assert sum(line.startswith("A ") for line in contexts) == len(built.accepted)
 
