@@ -295,8 +295,8 @@ low, that no AXI read or write address is presented or accepted, and that no pay
 passes. After an APB stop the sample check starts exactly ``EVENT_LATENCY`` (4) cycles after the
 access cycle, and after ``i_debug_event`` 4 cycles after the cycle it was sampled high. It ends 4
 cycles after the continue. ``o_debug_event`` must be a one-cycle pulse, never high while no
-source is selected, and high exactly one cycle after an APB stop or an ``i_debug_event`` whose
-source is selected.
+source is selected, and high exactly one cycle after an APB stop, an ``i_debug_event`` or the
+first beat of a packet that a selected PAYLOAD monitor watches by carrier.
 
 .. list-table::
    :header-rows: 1
