@@ -78,7 +78,6 @@ package pbd_tb_debug_pkg;
     int payload_granularity;
     bit [31:0] event_select;
     int payload_monitor_carrier;
-    bit payload_open;
     int steps;
 
     // Readout results
@@ -112,7 +111,6 @@ package pbd_tb_debug_pkg;
       payload_granularity = 0;
       event_select = 0;
       payload_monitor_carrier = -1;
-      payload_open = 0;
       steps = 0;
       foreach (tick_seen[carrier]) tick_seen[carrier] = 0;
       dvif.hold_allowed = 1'b0;
@@ -204,7 +202,6 @@ package pbd_tb_debug_pkg;
           strict_from = NEVER;
           stopped_from = NEVER;
           event_out_last = 0;
-          payload_open = 0;
           expected_pulses.delete();
           continue;
         end
@@ -218,11 +215,9 @@ package pbd_tb_debug_pkg;
         end
         event_out_last = dvif.event_out;
 
-        // Expect a pulse after the first beat of each packet that the payload monitor watches
-        if (pvif.tvalid && pvif.tready) begin
-          if (!payload_open && int'(pvif.tid) == payload_monitor_carrier) expect_pulse(now + 1);
-          payload_open = !pvif.tlast;
-        end
+        // Expect a pulse after the last beat of each packet that the payload monitor watches
+        if (pvif.tvalid && pvif.tready && pvif.tlast && int'(pvif.tid) == payload_monitor_carrier)
+          expect_pulse(now + 1);
         while (expected_pulses.size() != 0 && expected_pulses[0] <= now) begin
           if (expected_pulses[0] == now && !dvif.event_out)
             fail($sformatf("o_debug_event low at %0d, one cycle after its source", now));
@@ -400,10 +395,10 @@ package pbd_tb_debug_pkg;
       source_cycle = dvif.cycle;
       dvif.event_in <= 1'b0;
       $display("[%0d] debug: i_debug_event pulse", source_cycle);
+      if (event_select & EVENT_EXTERNAL) expect_pulse(source_cycle + 1);
       if (ctrl_shadow[8]) begin
         strict_from  = source_cycle + names.get("EVENT_LATENCY");
         strict_until = NEVER;
-        if (event_select & EVENT_EXTERNAL) expect_pulse(source_cycle + 1);
       end
     endtask
 
@@ -467,9 +462,14 @@ package pbd_tb_debug_pkg;
       u64_t start;
       stop_possible = 1;
       dvif.hold_allowed = 1'b1;
+
+      // Name the step gate and clear its pass count while stopped
+      ctrl_shadow = (ctrl_shadow & ~32'h003f_0000) | (32'(gate) << 16);
+      apb.write(reg_address("DBG_CTRL"), ctrl_shadow);
+      apb.write(reg_address("DBG_PASS_COUNT"), 32'h0);
       forever begin
         if (scoreboard.complete() || aborted) break;
-        apb.write(reg_address("DBG_CTRL"), ctrl_shadow | CTRL_STEP | (32'(gate) << 16));
+        apb.write(reg_address("DBG_CTRL"), ctrl_shadow | CTRL_STEP);
         strict_until = dvif.cycle + names.get("EVENT_LATENCY") - 1;
         start = dvif.cycle;
         forever begin

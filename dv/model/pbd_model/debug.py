@@ -330,7 +330,6 @@ class DebugCase(case.Case):
         lines = []
         monitors = {}
         selected = set()
-        external = False
         fixed_events = 0
         monitor_events = {}
         stop_tick = None
@@ -377,13 +376,12 @@ class DebugCase(case.Case):
                 lines.append(f"W {address(registers, 'DBG_EVENT_OUT'):x} {value:x}")
                 lines.append(f"EO {value:x}")
             elif op == "external_stop":
-                external = step.get("enable", True)
-                value = CTRL_EXT_STOP_ENABLE if external else 0
+                value = CTRL_EXT_STOP_ENABLE if step.get("enable", True) else 0
                 lines.append(f"W {address(registers, 'DBG_CTRL'):x} {value:x}")
                 lines.append(f"R {address(registers, 'DBG_CTRL'):x} {value:x} ffffffff")
             elif op == "event_in":
                 lines.append("I")
-                if external and "external" in selected:
+                if "external" in selected:
                     fixed_events += 1
             elif op == "events":
                 count = fixed_events + sum(hits for number, hits in monitor_events.items()
