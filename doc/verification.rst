@@ -481,7 +481,9 @@ ideal receiver and the floating-point decoder.
 Limits
 ------
 
-The following are not covered by the tests above: the frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
+The gates and the event network also have their own testbench (``dv/unit/debug``). The
+following are not covered by the tests above: the frame-pulse mismatch error, the
+quiesce-then-reset sequence with the memory left
 running, the R12 buffer plan, the over-capacity rule, the overrun outcome and the
 implementation-loss comparison at the instance. The latency, acquisition and Es/N0 targets
 are covered only by the long runs, which have not been run to completion on the design.
