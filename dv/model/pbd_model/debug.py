@@ -94,14 +94,14 @@ UW_METRIC_SCALE = 256
 
 def address(registers, name, index=0):
     """Offset of a debug register, from the header where it defines one."""
+    offset, count, stride = REGISTERS[name]
+    if not 0 <= index < count:
+        raise IndexError(f"{name}[{index}] outside the register map")
     if registers is not None and registers.has(name):
         parameters = registers.macros[registers.prefix + registers.spelling(name)][0]
         if parameters:
             return registers.value(name, index)
-        return registers.value(name) + REGISTERS[name][2] * index
-    offset, count, stride = REGISTERS[name]
-    if not 0 <= index < count:
-        raise IndexError(f"{name}[{index}] outside the register map")
+        return registers.value(name) + stride * index
     return offset + stride * index
 
 

@@ -604,9 +604,9 @@ module pbd_tb_stub (
           step_count <= step_count + 1;
         end
       end
+      sources[5] = i_debug_event;
       if (i_debug_event && debug_ctrl[8]) begin
         stop_event = 1'b1;
-        sources[5] = 1'b1;
         causes[5]  = 1'b1;
       end
 
