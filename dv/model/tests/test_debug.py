@@ -131,3 +131,19 @@ def test_single_step_counts_every_decoded_burst():
     assert built.step_units("DECODE_JOB", stop) == 16
     with pytest.raises(case.CaseError):
         built.step_units("DECODE_JOB", built.tick_in_burst(24, 0.9))
+
+
+@pytest.mark.parametrize("name", ["debug_stop_continue", "debug_stop_frames", "debug_single_step"])
+def test_debug_cases_keep_their_base_stream(name):
+    definition = load(name)
+    with open(os.path.join(CASES, json.load(open(os.path.join(CASES, name + ".json")))["base"] + ".json")) as handle:
+        base = json.load(handle)
+    stopped = debug.DebugCase(definition)
+    stopped.build_plan()
+    plain = case.Case(base)
+    plain.build_plan()
+    first, second = stopped.build_stream(), plain.build_stream()
+    for column in first:
+        assert np.array_equal(first[column], second[column])
+    payloads = {(p["carrier"], p["tag"]): p["data"] for p in plain.expected_payloads}
+    assert {(p["carrier"], p["tag"]): p["data"] for p in stopped.expected_payloads} == payloads
