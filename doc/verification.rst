@@ -237,7 +237,9 @@ without the program, because a stopped and continued run must give the same outp
 limit of a debug case is raised by the time the program holds the instance, and only the
 report's latency field may differ. A case can name another case as its ``base`` and take that
 case's plan, so the debug tests reuse ``eight_carriers``, ``one_carrier_qpsk`` and
-``reset_mid_traffic`` unchanged.
+``reset_mid_traffic``. Descriptors listed in ``add_bursts`` are added to the base plan. They are
+rejected ones, because a transmitted burst would draw new random numbers, and a model
+self-check confirms that the samples and payloads of these cases equal their base case's.
 
 The model resolves the program into ``debug.txt`` with register addresses and expected values,
 and writes ``contexts.txt`` (the expected context of every accepted burst and the accepted rate
@@ -334,12 +336,14 @@ first beat of a packet that a selected PAYLOAD monitor watches by carrier.
    * - ``debug_stop_continue``
      - ``eight_carriers`` stopped by APB in the middle of carrier 6's 16APSK burst, with the
        8PSK and 16APSK bursts of the first eight in flight. The state readout is checked, the
-       stop is held 4,000 cycles, checked again and continued. Every report and payload is
+       stop is held 4,000 cycles, checked again and continued. A malformed descriptor posted
+       during the hold must not be fetched before the continue. Every report and payload is
        checked as in the unstopped case.
    * - ``debug_stop_frames``
      - ``one_carrier_qpsk`` stopped in the middle of its frame-3 burst with the rate change of
        frame 4 pending, and held three frame periods (49,152 cycles). The readout before and
-       after the hold shows the old rate and one pending change. Output as unstopped.
+       after the hold shows the old rate and one pending change, and a malformed descriptor
+       posted during the hold waits for the continue. Output as unstopped.
    * - ``debug_single_step``
      - ``eight_carriers`` stopped in the middle of its first burst, then single-stepped on
        ``DECODE_JOB`` until the end: 16 steps, ``DBG_STEP_COUNT`` and ``DBG_PASS_COUNT`` 16,
