@@ -258,6 +258,7 @@ register header where it defines them and otherwise from the table of :doc:`regi
        from its first to its last symbol.
    * - ``stop``, ``continue``
      - Write ``DBG_CTRL.STOP`` or ``CONTINUE``. The access cycle of the write is recorded.
+       ``STOPPED`` and ``STOP_PENDING`` must be clear six cycles after a continue.
    * - ``wait_stopped``
      - Poll ``DBG_STATUS`` until ``STOPPED`` is set, and fail after the step's cycle limit.
        Then check the stop causes, ``DBG_GATE_STOPPED`` (every gate closed), that no payload
@@ -266,7 +267,10 @@ register header where it defines them and otherwise from the table of :doc:`regi
    * - ``hold``
      - Wait a number of cycles while the port checks below run.
    * - ``check_state``
-     - Read the state readout and check it against the model (next table).
+     - Read the state readout and check it against the model (next table). A step can name
+       the objects it reads. The contexts are always read. ``debug_stop_continue`` and
+       ``debug_stop_frames`` read every object, the other debug tests the contexts, buffer
+       owners and engines.
    * - ``step_to_end``
      - Single-step on a gate until every report is in, counting the steps that end. The number
        of steps and ``DBG_PASS_COUNT`` must equal the bursts that the model says pass the gate

@@ -346,7 +346,10 @@ package pbd_tb_debug_pkg;
           if ($sscanf(line, "M %h %h", first, second) != 2) fail({"cannot parse ", line});
           check_trigger(int'(first), second != 0);
         end
-        "Q": check_state();
+        "Q": begin
+          if ($sscanf(line, "Q %h", first) != 1) fail({"cannot parse ", line});
+          check_state(int'(first));
+        end
         "Z": while (!aborted) @(posedge dvif.clk);
         default: fail({"unknown debug step ", line});
       endcase
@@ -412,10 +415,17 @@ package pbd_tb_debug_pkg;
 
     task automatic continue_command();
       u64_t access_cycle;
+      bit [31:0] status;
       apb.write(reg_address("DBG_CTRL"), ctrl_shadow | CTRL_CONTINUE);
       access_cycle = dvif.cycle;
       strict_until = access_cycle + names.get("EVENT_LATENCY") - 1;
       $display("[%0d] debug: continue", access_cycle);
+
+      // Check that STOPPED falls once the continue has reached the gates
+      repeat (names.get("EVENT_LATENCY") + 2) @(posedge dvif.clk);
+      apb.read(reg_address("DBG_STATUS"), status);
+      if (status & (STATUS_STOPPED | STATUS_STOP_PENDING))
+        fail($sformatf("DBG_STATUS %h after a continue", status));
     endtask
 
     // Poll until the instance is stopped, then check what a stop must show
@@ -543,7 +553,7 @@ package pbd_tb_debug_pkg;
     endtask
 
     // Check the burst context table, carriers, pages and buffers against the model
-    task automatic check_state();
+    task automatic check_state(int objects);
       bit [31:0] fetched;
       bit [31:0] pages_register;
       int produced;
@@ -601,7 +611,7 @@ package pbd_tb_debug_pkg;
 
       // Check each carrier's stream time and rate state
       for (int carrier = 0; carrier < 8; carrier++) begin
-        if (!tick_seen[carrier]) continue;
+        if (!objects[1] || !tick_seen[carrier]) continue;
         read_object(OBJECT_CARRIER, carrier, value);
         check_carrier(carrier, value, fetched);
       end
@@ -609,7 +619,7 @@ package pbd_tb_debug_pkg;
       // Check that pages belong to live bursts and add up
       pages_held   = 0;
       pages_in_use = -1;
-      for (int number = 0; number < 32; number++) begin
+      for (int number = 0; number < 32 && objects[2]; number++) begin
         read_object(OBJECT_POOL, number, value);
         if (pages_in_use < 0) pages_in_use = int'(value[7:0]);
         if (int'(value[7:0]) != pages_in_use)
@@ -620,14 +630,15 @@ package pbd_tb_debug_pkg;
           fail($sformatf("context %0d holds %0d pages but is not in use", number, value[23:16]));
         pages_held += int'(value[23:16]);
       end
-      if (pages_held != pages_in_use)
+      if (objects[2] && pages_held != pages_in_use)
         fail($sformatf("contexts hold %0d pages, the pool counts %0d", pages_held, pages_in_use));
       apb.read(16'(registers.get("PAGES_IN_USE")), pages_register);
-      if (int'(pages_register) != pages_in_use)
+      if (objects[2] && int'(pages_register) != pages_in_use)
         fail($sformatf("PAGES_IN_USE %0d, readout %0d", pages_register, pages_in_use));
 
       // Check that every buffer has one live owner
-      read_object(OBJECT_BUFFERS, 0, value);
+      if (objects[3]) read_object(OBJECT_BUFFERS, 0, value);
+      else value = '0;
       for (int buffer = 0; buffer < 16; buffer++) begin
         int owner;
         if (!value[8*buffer]) continue;
@@ -648,8 +659,8 @@ package pbd_tb_debug_pkg;
       end
 
       // Check the decoder queue and engines
-      read_object(OBJECT_QUEUE, 0, value);
-      begin
+      if (objects[4]) begin
+        read_object(OBJECT_QUEUE, 0, value);
         int waiting;
         waiting = 0;
         for (int job = 0; job < 16; job++) begin
@@ -661,12 +672,13 @@ package pbd_tb_debug_pkg;
         if (waiting != int'(value[4:0]))
           fail($sformatf("queue counts %0d jobs and shows %0d", value[4:0], waiting));
       end
-      for (int engine = 0; engine < 2; engine++) begin
+      for (int engine = 0; engine < 2 && objects[5]; engine++) begin
         read_object(OBJECT_ENGINE, engine, value);
         if (value[0] && !context_live[value[5:1]])
           fail($sformatf("engine %0d busy on context %0d, not in use", engine, value[5:1]));
       end
-      $display("[%0d] debug: state readout checked, %0d pages in use", dvif.cycle, pages_in_use);
+      $display("[%0d] debug: state readout checked (objects %b), %0d pages in use", dvif.cycle,
+               6'(objects), pages_register);
     endtask
 
     // Compare one carrier's rate state with the accepted rate changes at its stream time

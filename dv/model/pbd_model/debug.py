@@ -64,6 +64,9 @@ METRIC_MODES = {"none": 0, "at_least": 1, "below": 2}
 
 OBJECTS = {"CONTEXT": 0, "CARRIER": 1, "POOL": 2, "BUFFERS": 3, "QUEUE": 4, "UNITS": 5, "ENGINE": 6}
 NUM_CONTEXTS = 32
+
+# Readout checks a program can ask for, in the bit order of its Q line
+READOUT_CHECKS = ["contexts", "carriers", "pool", "buffers", "queue", "engines"]
 NUM_PAGES = 128
 NUM_LLR_BUFFERS = 16
 NUM_PAYLOAD_BUFFERS = 8
@@ -414,7 +417,8 @@ class DebugCase(case.Case):
             elif op == "clear_cause":
                 lines.append(f"W {address(registers, 'DBG_STATUS'):x} {CAUSE_ALL:x}")
             elif op == "check_state":
-                lines.append("Q")
+                objects = step.get("objects", list(READOUT_CHECKS))
+                lines.append(f"Q {sum(1 << READOUT_CHECKS.index(name) for name in objects):x}")
             elif op == "check_carrier":
                 lines.append(f"QC {step['carrier']:x} {step['pending']:x} {step['rate']:x}")
             elif op == "read":
