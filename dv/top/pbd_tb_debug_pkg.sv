@@ -556,6 +556,7 @@ package pbd_tb_debug_pkg;
     task automatic check_state(int objects);
       bit [31:0] fetched;
       bit [31:0] pages_register;
+      int waiting;
       int produced;
       int uncertain_from;
       object_t value;
@@ -661,7 +662,6 @@ package pbd_tb_debug_pkg;
       // Check the decoder queue and engines
       if (objects[4]) begin
         read_object(OBJECT_QUEUE, 0, value);
-        int waiting;
         waiting = 0;
         for (int job = 0; job < 16; job++) begin
           if (!value[8+8*job+7]) continue;
