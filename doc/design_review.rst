@@ -63,7 +63,7 @@ First review
      - high
      - Frame period in a register, frame starts computed from the frame numbers carried by
        the stream, pulses only checked.
-     - ``dv/unit/ingest`` ``hold`` (stream held 2.5 frames, stamps unchanged); ``dv/top`` ``debug_stop_frames`` (stop held three frames with a rate change pending, output identical), which fails while the debug unit is not built
+     - ``dv/unit/ingest`` ``hold`` (stream held 2.5 frames, stamps unchanged); ``dv/top`` ``debug_stop_frames`` (stop held three frames with a rate change pending, output checked against the unstopped run's expectations). It is marked xfail because it fails at readout fields that are not built (CARRIER rate state, POOL pages of a context). With those two comparisons printed instead, a local run passed with identical output
    * - R7
      - Reset after a report write's first beat: the interconnect takes the next write's beat
        as the missing one and a late response publishes a report never written.
@@ -77,7 +77,7 @@ First review
      - medium
      - A single step continues every gate with a one-time trigger on the chosen gate, which
        stops every gate again through the event network.
-     - ``dv/top`` ``debug_single_step`` (steps on ``DECODE_JOB`` from a mid-burst stop to the end of the run, output identical), which fails while the debug unit is not built
+     - ``dv/top`` ``debug_single_step`` (16 steps on ``DECODE_JOB`` from a mid-burst stop to the end of the run, output identical to the unstopped run), passing
    * - R9
      - A carrier re-enabled after five seconds looks late from its stale 32-bit time, and a
        descriptor 7.2 s ahead wraps to "now".

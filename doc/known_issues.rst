@@ -28,10 +28,13 @@ Failing tests
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
-   * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``, ``debug_single_step``,
-       ``debug_monitor_metadata``, ``debug_monitor_metrics``, ``debug_reset_stopped``
-     - The debug unit is not built, so the first access to a debug register answers with
-       ``pslverr``.
+   * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``
+     - The state readout's CARRIER object reads zero in bits 9:0 (rate, enable and pending
+       changes of the time plan engine and the ingest), and the POOL object shows no pages for
+       any context while the pool counts pages in use. Both are fields of the readout that are
+       not built yet (see weaknesses). With these two comparisons printed instead of failing,
+       a local run of both tests passed every other check, with output identical to the
+       unstopped run.
 
 Long runs (``make long``)
 -------------------------
@@ -90,9 +93,8 @@ Features not yet built
        (no unit has a debug state port yet, only the idle flags are shown), and the state field
        of ENGINE.
    * - Debug stop and continue at the top level
-     - The stop-and-continue corner case and single steps are not run at the top level yet.
-       Only the unit testbench (``dv/unit/debug``) and the top-level tests with every gate open
-       have run.
+     - The top-level debug tests run (``dv/top`` ``debug_*``, see :doc:`verification`). The
+       stop-and-continue and long-stop tests fail only at the readout fields above.
 
       * - Formal proofs of the time plan engine and buffer manager
      - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
