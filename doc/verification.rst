@@ -272,7 +272,8 @@ register header where it defines them and otherwise from the table of :doc:`regi
        ``debug_stop_frames`` read every object, the other debug tests the contexts, buffer
        owners and engines.
    * - ``step_to_end``
-     - Single-step on a gate until every report is in, counting the steps that end. The number
+     - Name the gate in ``STEP_GATE`` and clear ``DBG_PASS_COUNT`` while stopped, then
+       single-step on it until every report is in, counting the steps that end. The number
        of steps and ``DBG_PASS_COUNT`` must equal the bursts that the model says pass the gate
        after the stop, and ``DBG_STEP_COUNT`` the steps seen.
    * - ``monitor``, ``granularity``, ``event_out``, ``external_stop``
