@@ -89,9 +89,9 @@ Features not yet built
       * - Debug state readout, part of the objects
      - Built from the wires between units only. These fields read as zero: CARRIER bits 9:0
        (rate state of the time plan engine and the ingest), POOL bits 23:16 (pages of one
-       context), the waiting jobs of QUEUE (only the count is built), the unit states of UNITS
-       (no unit has a debug state port yet, only the idle flags are shown), and the state field
-       of ENGINE.
+       context), the waiting jobs of QUEUE (only the count is built), and the unit states of UNITS for the
+ingest, time plan engine, rate recovery, decoder scheduler and output, which have no single
+main state register.
    * - Debug stop and continue at the top level
      - The top-level debug tests run (``dv/top`` ``debug_*``, see :doc:`verification`). The
        stop-and-continue and long-stop tests fail only at the readout fields above.
@@ -99,8 +99,8 @@ Features not yet built
       * - Formal proofs of the time plan engine and buffer manager
      - Not written. Proof harnesses exist for the decoder scheduler's payload-buffer ownership
        and rate recovery's LLR-buffer ownership (``dv/formal``) but are not run by a make target.
-       The stop gate proof runs with ``make formal-debug``. The AXI gates and the event network
-       have no proof, only assertions and the unit testbench.
+       The stop gate and write gate proofs run with ``make formal-debug``. The read gate and the
+event network have no proof, only assertions and the unit testbench.
    * - Coverage target (90% of lines and branches)
      - Not measured.
    * - Gate-level check from X in Icarus
@@ -207,3 +207,8 @@ equivalent (``dv/mutants/outcomes`` names each proof). Two are waived with their
 
 The equivalence proofs run with ``scripts/mutants_equiv.sh ID`` and are not part of ``make
 check`` yet.
+
+Rows M31 to M34 were drawn later for the debug unit and run once with ``scripts/mutants.sh
+run``. M31, M33 and M34 were killed by ``dv/unit/debug``. M32, which lets a second stop reopen
+a gate that an element stop closed in mid-burst, survived the first run. The ``restop`` test
+was added for it and kills it.

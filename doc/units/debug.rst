@@ -41,8 +41,8 @@ Using it
 A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 ``DEBUG_STOPPED`` interrupt), reads what it needs and continues:
 
-#. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the
-   default and stops fastest. Burst on ``DEMAP_LLR`` stops between the bursts of rate recovery.
+#. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the default and stops fastest. Burst on ``DEMAP_LLR`` stops after the next burst
+   end that reaches rate recovery.
 #. Write ``DBG_CTRL.STOP``, or let a monitor with its STOP bit hit.
 #. Poll ``DBG_STATUS`` until STOPPED is set. STOP_PENDING that stays set means a gate at burst or
    transaction granularity waits for a beat that another closed gate holds back. Change that
@@ -54,6 +54,8 @@ A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 
 To stop sixteen instances together, select the sources in ``DBG_EVENT_OUT``, OR every
 ``o_debug_event`` into every ``i_debug_event`` and set ``EXT_STOP_ENABLE`` in each instance.
+Leave bit 5 (pass ``i_debug_event`` on) clear in that wiring, because an event that returns to
+the instance that passed it on would circulate for ever. Bit 5 is meant for a chain.
 
 Stop gates
 ----------
@@ -106,12 +108,12 @@ Stopped state
 No unit reports whether it could still advance, so ``pbd_debug`` decides from the wires
 between units. The instance counts as stopped after 256 cycles (``QUIET_CYCLES``) in which a
 stop is in force, every gate is closed, no AXI transaction is in flight, each engine is idle or
-holds a beat at its HARD or RESULT gate, and no ungated signal moves (pool read data, LLR
+holds a beat at its HARD or RESULT gate, no ungated signal moves (pool read data, LLR
 buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
 and context releases, the burst context broadcast, and the AXI read data, write data and write
-responses). An engine in mid-decode is the only unit that works for long without any of these
-signals, so it is named on its own. Every other unit finishes its work between two of them in
-far fewer cycles, the detector's 237 cycles a burst being the longest.
+responses), and no unit's main state register changes. An engine in mid-decode is the only
+unit that works for long without any of these signals, so it is named on its own. Every other
+unit finishes its work between two of them in far fewer cycles.
 
 Monitors
 --------
@@ -135,8 +137,35 @@ releases. Payload buffer owners and each engine's context and payload buffer fol
 dispatched jobs, and the iteration count is that of the engine's last result. The queue length
 is the count of decode jobs taken by the scheduler less the jobs dispatched.
 
-Not every field of the objects is built yet. The ones that read as zero are listed in
-:doc:`../known_issues`.
+Seven units bring their main state register out on ``o_debug_state``. The UNITS object shows
+it in the unit's byte, and ENGINE shows the engine's state in bits 15:13. The encodings are
+the units' own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit (byte)
+     - States, from 0
+   * - Pool (1)
+     - Outcome sender: idle, wait, load, show
+   * - Detector (3)
+     - idle, lookup, start, run, decide, report
+   * - Coarse estimator (4)
+     - idle, setup, start, stream, timing, hold, first pass
+   * - Datapath (5)
+     - Chunk scheduler: idle, wait, load, word, offset, product, product wait, phase, start,
+       run, drain, save count, save end, save need, save, abort wait, abort load, abort send
+   * - Tracking (6)
+     - Input: idle, wait, load, run
+   * - Demapper (7)
+     - idle, load, run, APSK, scale wait, scale run, drain, save
+   * - Engines (11, 12)
+     - idle, load, decode, output, result
+
+The ingest, time plan engine, rate recovery, decoder scheduler and output have no single main
+state register, and their bytes read as zero. The other fields that are not built yet are
+listed in :doc:`../known_issues`.
 
 Verification
 ------------
@@ -157,6 +186,9 @@ each event at the gates.
      - Six stops and continues at one granularity on every gate: no new beat through a closed
        gate, burst and chunk closing after their marker, STOPPED and ``DBG_GATE_STOPPED``,
        nothing moving while stopped, continue reaching every gate in one cycle.
+   * - ``restop``
+     - A second stop at burst or transaction granularity on gates already closed in mid-burst at
+       element granularity keeps them closed.
    * - ``latency``
      - Stop and continue latency, stop winning over continue, ``i_debug_event`` with and
        without ``EXT_STOP_ENABLE``, ``o_debug_event`` one cycle after its source, CAUSE.
@@ -164,7 +196,8 @@ each event at the gates.
      - Eight single steps on random gates and granularities: exactly one unit passes,
        ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
    * - ``stopped``
-     - STOPPED waits for a busy engine and for ungated transfers, the interrupt.
+     - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
+       changes, and raises the interrupt.
    * - ``monitors``
      - Twelve rounds of random monitor settings on random beats of every source, hit counts
        against the bench's model of the matching rule, a stop from a monitor.
@@ -173,9 +206,15 @@ each event at the gates.
    * - ``readout``
      - Context layout, release, buffer owners, stream time and idle flags.
 
-``dv/formal/debug`` proves the stop gate with abc pdr, unbounded, at a payload of four bits
-with burst and chunk markers and every granularity (``make formal-debug``, about one second).
-The proof shows that a beat is taken on one side exactly when it is taken on the other, that
-a presented beat is neither withdrawn nor changed, that a closed gate passes nothing, that no
-beat starts through an element gate in a stop cycle, and that a step lets one unit through
-and closes. The same properties are concurrent assertions at the end of ``pbd_debug_gate``.
+``dv/formal/debug`` holds two proofs, both unbounded with abc pdr (``make formal-debug``,
+about 20 seconds for both). The first takes the stop gate at a payload of four bits with burst
+and chunk markers and every granularity. It shows that a beat is taken on one side exactly
+when it is taken on the other, that a presented beat is neither withdrawn nor changed, that a
+closed gate passes nothing, that no beat starts through an element gate in a stop cycle, and
+that a step lets one unit through and closes the gate. The second takes the write gate with a
+master that raises a write's data with or after its address, as the report writer does, and
+keeps at most three writes without data. It shows that no data beat is dropped, duplicated or
+withdrawn, that no data leaves while the gate holds its address, and that the gate reports
+quiet only with no write in flight. The same properties are concurrent assertions at the end of
+``pbd_debug_gate`` and ``pbd_debug_write_gate``. The read gate and the event network have no
+proof.
