@@ -32,9 +32,9 @@ Failing tests
      - The state readout's CARRIER object reads zero in bits 9:0 (rate, enable and pending
        changes of the time plan engine and the ingest), and the POOL object shows no pages for
        any context while the pool counts pages in use. Both are fields of the readout that are
-       not built yet (see weaknesses). With these two comparisons printed instead of failing,
-       a local run of both tests passed every other check, with output identical to the
-       unstopped run.
+       not built yet (see features not yet built). In an earlier run with these two
+       comparisons printed instead of failing, both tests passed every other check, with
+       output identical to the unstopped run.
 
 Long runs (``make long``)
 -------------------------
