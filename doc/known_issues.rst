@@ -68,6 +68,13 @@ Failing tests
        carrier's old rate across the disable. The case follows the expected rule that clearing
        ``ENABLE`` returns every carrier to disabled with no pending change, which is not yet
        written in the interface specification.
+   * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``
+     - The state readout's CARRIER object reads zero in bits 9:0 (rate, enable and pending
+       changes of the time plan engine and the ingest), and the POOL object shows no pages for
+       any context while the pool counts pages in use. Both are fields of the readout that are
+       not built yet (see features not yet built). In an earlier run with these two
+       comparisons printed instead of failing, both tests passed every other check, with
+       output identical to the unstopped run.
 
 Long runs (``make long``)
 -------------------------

@@ -7,7 +7,7 @@ import os
 import sys
 import time
 
-from . import case, randomplan, reenable, regmap
+from . import case, debug, randomplan, reenable, regmap
 
 
 def load(path):
@@ -28,6 +28,8 @@ def build_one(definition, outdir, registers):
         second, frames = reenable.second_definition(definition, first)
         case.build(second, os.path.join(outdir, "after_enable"), registers)
         print(f"  {definition['name']}: re-enabled {frames} frames after the first reference", flush=True)
+    elif "debug" in definition:
+        summary = debug.build(definition, outdir, registers)
     else:
         summary = case.build(definition, outdir, registers)
     settings = definition.get("settings", {})
@@ -38,6 +40,7 @@ def build_one(definition, outdir, registers):
         start = settings.get("counter_start", case.DEFAULTS["counter_start"])
         again_settings["counter_start"] = start + settings["reset_at"] + 4 * case.DEFAULTS["reset_length"] + 4096
         again_settings["reset_at"] = 0
+        again.pop("debug", None)
         case.build(again, os.path.join(outdir, "after_reset"), registers)
     print(f"  {definition['name']}: {summary['descriptors']} descriptors, {summary['payloads']} payloads, "
           f"{summary['samples']} samples in {time.time() - started:.1f} s", flush=True)
@@ -53,7 +56,7 @@ def main(argv=None):
     registers = regmap.RegisterMap(arguments.header)
     names = arguments.names or sorted(name[:-5] for name in os.listdir(arguments.cases) if name.endswith(".json"))
     for name in names:
-        definition = load(os.path.join(arguments.cases, name + ".json"))
+        definition = debug.with_base(load(os.path.join(arguments.cases, name + ".json")), arguments.cases)
         definition.setdefault("name", name)
         build_one(definition, os.path.join(arguments.out, name), registers)
     return 0
