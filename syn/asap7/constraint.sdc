@@ -1,16 +1,68 @@
 # Timing constraints for Petropolis-BDM, ASAP7 units (ps)
 
-set clock_period 1666
-set input_max [expr {0.40 * $clock_period}]
-set input_min 20
-set output_max [expr {0.40 * $clock_period}]
-set output_min 20
+# Set 600 MHz, rounded down so that the check is never looser than the specified clock. The
+# flow reads clk_period by name as the mapping target.
+set clk_period 1666
 
-create_clock -name core_clock -period $clock_period [get_ports i_clk]
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# Margin for clock tree skew and jitter that an ideal clock before placement does not show
 set_clock_uncertainty 30 [get_clocks core_clock]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -clock core_clock -max $input_max $data_inputs
-set_input_delay -clock core_clock -min $input_min $data_inputs
-set_output_delay -clock core_clock -max $output_max [all_outputs]
-set_output_delay -clock core_clock -min $output_min [all_outputs]
+# Port groups
+set sample_inputs [get_ports {s_axis_sample_tvalid s_axis_sample_tdata* s_axis_sample_tid* \
+  s_axis_sample_tuser*}]
+set time_inputs [get_ports {i_sample_count* i_frame_pulse}]
+set axi_inputs [get_ports {m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp* \
+  m_axi_arready m_axi_rvalid m_axi_rid* m_axi_rdata* m_axi_rresp* m_axi_rlast \
+  m_axis_payload_tready}]
+set apb_inputs [get_ports {s_apb_*}]
+set apb_inputs [delete_from_list $apb_inputs [get_ports {s_apb_pready s_apb_prdata* \
+  s_apb_pslverr}]]
+set event_inputs [get_ports i_debug_event]
+set reset_inputs [get_ports i_rst_n]
+
+set data_outputs [get_ports {s_axis_sample_tready m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* \
+  m_axi_rready m_axis_payload_tvalid m_axis_payload_tdata* m_axis_payload_tkeep* \
+  m_axis_payload_tlast m_axis_payload_tid* m_axis_payload_tuser*}]
+set data_outputs [delete_from_list $data_outputs [get_ports {m_axi_awready m_axi_wready \
+  m_axi_arready}]]
+set apb_outputs [get_ports {s_apb_pready s_apb_prdata* s_apb_pslverr o_irq}]
+set event_outputs [get_ports o_debug_event]
+
+# The channelizer and the system timer drive from a register next to the instance. The 40%
+# maximum leaves 60% of the cycle to the input logic. The minimum is the fastest clock-to-output
+# of an ASAP7 flop with no wire, which keeps the hold check honest at the fast corner.
+set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $sample_inputs
+set_input_delay -clock core_clock -min 20 $sample_inputs
+set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $time_inputs
+set_input_delay -clock core_clock -min 20 $time_inputs
+
+# AXI ready and response signals come through the chip interconnect, which may decode them
+# combinationally from its own registers, so half the cycle is given to the outside. The minimum
+# is one flop's clock-to-output, as for every input.
+set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $axi_inputs
+set_input_delay -clock core_clock -min 20 $axi_inputs
+
+# The APB bridge and the debug event network of the payload chip register their outputs, but
+# cross more of the die than the sample path, so they get the same 50% as the interconnect.
+set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $apb_inputs
+set_input_delay -clock core_clock -min 20 $apb_inputs
+set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $event_inputs
+set_input_delay -clock core_clock -min 20 $event_inputs
+
+# The reset comes from a chip-level synchronizer and is distributed as a buffered tree, which
+# takes most of the cycle. Before placement it is not buffered yet, so timing scripts that run
+# on a synthesized netlist set it false (syn/asap7/sta_synth.tcl).
+set_input_delay -clock core_clock -max [expr {0.60 * $clk_period}] $reset_inputs
+set_input_delay -clock core_clock -min 20 $reset_inputs
+
+# Every output of the instance leaves a register or a reset gate. The receiver needs 40% of the
+# cycle for its own routing and setup. The minimum output delay of 0 requires only that the
+# receiving flop's hold is met with no added wire, the usual case for abutted blocks.
+set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $data_outputs
+set_output_delay -clock core_clock -min 0 $data_outputs
+set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $apb_outputs
+set_output_delay -clock core_clock -min 0 $apb_outputs
+set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $event_outputs
+set_output_delay -clock core_clock -min 0 $event_outputs
