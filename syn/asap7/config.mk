@@ -12,6 +12,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# Raise the flow's array limit to cover the constant tables (LDPC schedule, Es/N0 and sine
+# tables, up to 256x64) and register banks at most eight entries deep. Every RAM deeper than
+# that goes through a pbd_ram_* wrapper to a macro, so no RAM is built of flops.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
