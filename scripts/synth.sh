@@ -8,6 +8,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 design=${1:-pbd_top}
 filelist=${2:-rtl/top/top.f}
 build=$root/build/synth/$design
+cores=${NUM_CORES:-$(nproc)}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -31,15 +32,25 @@ expand() {
 mkdir -p "$build"
 cd "$build"
 files=$(expand "$filelist" | tr '\n' ' ')
-echo "synth: $design from $(echo "$files" | wc -w) files"
+echo "synth: $design from $(echo "$files" | wc -w) files on $cores cores"
+# Remove the previous results so that a failed run never reports a stale netlist
+rm -rf results/asap7/"$design" reports/asap7/"$design" logs/asap7/"$design" objects/asap7/"$design"
+status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
   PBD_ROOT="$root" DESIGN_NAME="$design" VERILOG_FILES="$files" \
-  NUM_CORES="$(nproc)" synth 2>&1 | tee synth.log | grep -E "^(Error|ERROR)|Elapsed" || true
+  NUM_CORES="$cores" synth > synth.log 2>&1 || status=$?
+grep -E "^(Error|ERROR)|Elapsed" synth.log || true
+if [ $status -ne 0 ]; then
+  echo "synth: flow failed with status $status, see $build/synth.log" >&2
+  exit $status
+fi
 
-netlist=$(ls results/asap7/"$design"/base/1_synth.v 2> /dev/null || ls results/asap7/"$design"/base/1_2_yosys.v)
+netlist=results/asap7/$design/base/1_2_yosys.v
 echo "synth: netlist $netlist"
-grep -E "Chip area|cells$" reports/asap7/"$design"/base/synth_stat.txt | tail -n 3 || true
 
 # Time data pins of the synthesized netlist at the slow corner
-PBD_NETLIST=$netlist PBD_DESIGN=$design PBD_ROOT=$root \
-  sta -exit "$root/syn/asap7/sta_synth.tcl" 2>&1 | grep -v -E "STA-1212|Warning 1212" | tee sta.log
+PBD_NETLIST=$netlist PBD_DESIGN=$design PBD_ROOT=$root PBD_REPORTS=$build \
+  sta -exit "$root/syn/asap7/sta_synth.tcl" > sta.log 2>&1
+
+# Summarize area and timing from the reports
+"${PYTHON:-python3}" "$root/scripts/synth_report.py" --design "$design" --build "$build"

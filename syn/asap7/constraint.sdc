@@ -30,6 +30,17 @@ set data_outputs [delete_from_list $data_outputs [get_ports {m_axi_awready m_axi
 set apb_outputs [get_ports {s_apb_pready s_apb_prdata* s_apb_pslverr o_irq}]
 set event_outputs [get_ports o_debug_event]
 
+# Ports of a unit synthesized alone, outside the groups above, take the sample path's values
+set unit_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set unit_outputs [all_outputs]
+foreach group [list $sample_inputs $time_inputs $axi_inputs $apb_inputs $event_inputs \
+  $reset_inputs] {
+  set unit_inputs [delete_from_list $unit_inputs $group]
+}
+foreach group [list $data_outputs $apb_outputs $event_outputs] {
+  set unit_outputs [delete_from_list $unit_outputs $group]
+}
+
 # The channelizer and the system timer drive from a register next to the instance. The 40%
 # maximum leaves 60% of the cycle to the input logic. The minimum is the fastest clock-to-output
 # of an ASAP7 flop with no wire, which keeps the hold check honest at the fast corner.
@@ -37,6 +48,8 @@ set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $sample_input
 set_input_delay -clock core_clock -min 20 $sample_inputs
 set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $time_inputs
 set_input_delay -clock core_clock -min 20 $time_inputs
+set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_inputs
+set_input_delay -clock core_clock -min 20 $unit_inputs
 
 # AXI ready and response signals come through the chip interconnect, which may decode them
 # combinationally from its own registers, so half the cycle is given to the outside. The minimum
@@ -66,3 +79,5 @@ set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $apb_outputs
 set_output_delay -clock core_clock -min 0 $apb_outputs
 set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $event_outputs
 set_output_delay -clock core_clock -min 0 $event_outputs
+set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_outputs
+set_output_delay -clock core_clock -min 0 $unit_outputs

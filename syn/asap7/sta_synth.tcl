@@ -1,6 +1,9 @@
 # Static timing of a synthesized netlist at the slow corner
 
 set platform $::env(FLOW_HOME)/platforms/asap7
+set reports $::env(PBD_REPORTS)
+
+# Read the slow-corner cells and the memory macros
 foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
   read_liberty $lib
 }
@@ -11,9 +14,18 @@ read_verilog $::env(PBD_NETLIST)
 link_design $::env(PBD_DESIGN)
 read_sdc $::env(PBD_ROOT)/syn/asap7/constraint.sdc
 
-# Reset is not buffered before placement, so its paths are left to the layout
+# Time data pins only. Before placement the reset is one unbuffered net to every flop, so its
+# delay means nothing until the layout has built its tree. The layout times it with the SDC alone.
 set_false_path -from [get_ports i_rst_n]
 
-report_checks -path_delay max -group_path_count 5 -format end
-report_worst_slack -max
-report_tns
+# Write the constraints as applied, the worst paths and the totals
+puts "sta: writing reports to $reports"
+write_sdc $reports/sta_constraints.sdc
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -format summary > $reports/sta_paths.txt
+report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
+  -format summary > $reports/sta_paths_1000.txt
+report_checks -path_delay max -group_path_count 5 -format full > $reports/sta_worst_full.txt
+report_worst_slack -max > $reports/sta_summary.txt
+report_wns -max >> $reports/sta_summary.txt
+report_tns -max >> $reports/sta_summary.txt

@@ -1,0 +1,281 @@
+#!/usr/bin/env python3
+"""Synthesis summary: area per unit, setup slack and the worst paths."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PATH_COUNT = 20
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_report(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    text = path.read_text()
+    if not text.strip():
+        raise ReportError(f"empty report {path}")
+    return text.splitlines()
+
+
+# Yosys statistics, one section a module and a hierarchy section
+SECTION = re.compile(r"^=== (.+) ===$")
+PREAMBLE = re.compile(r"^(Found gzip magic in file .*|\d+\. Printing statistics\.)$")
+HEADER = re.compile(r"^(\|.*|\+-+.*)$")
+STAT_ROW = re.compile(r"^(\d+|-)\s+([0-9.eE+-]+|-)\s+(\S.*)$")
+AREA_LINE = re.compile(r"^Chip area for (top )?module '\\?(.+)': ([0-9.eE+-]+)$")
+SEQUENTIAL = re.compile(r"^of which used for sequential elements: .*$")
+COUNTS = {
+    "wires",
+    "wire bits",
+    "public wires",
+    "public wire bits",
+    "ports",
+    "port bits",
+    "memories",
+    "memory bits",
+    "processes",
+}
+
+
+def parse_stat(lines):
+    """Return each module's own cells, area and submodules, and the checked totals."""
+    modules = {}
+    totals = {}
+    current = None
+    hierarchy = False
+    in_submodules = False
+    for number, raw in enumerate(lines, 1):
+        line = raw.strip()
+        if not line or HEADER.match(line) or SEQUENTIAL.match(line):
+            continue
+        if current is None and not hierarchy and PREAMBLE.match(line):
+            continue
+        match = SECTION.match(line)
+        if match:
+            name = match.group(1)
+            hierarchy = name == "design hierarchy"
+            current = None if hierarchy else name
+            in_submodules = False
+            if current is not None:
+                modules[current] = {"cells": None, "area": None, "children": {}}
+            continue
+        match = AREA_LINE.match(line)
+        if match and (current is not None or hierarchy):
+            if hierarchy:
+                totals["area"] = float(match.group(3))
+            else:
+                modules[current]["area"] = float(match.group(3))
+            continue
+        match = STAT_ROW.match(line)
+        if match and (current is not None or hierarchy):
+            count, _, words = match.groups()
+            if hierarchy:
+                if words == "cells":
+                    totals["cells"] = int(count)
+                continue
+            module = modules[current]
+            if words == "cells":
+                module["cells"] = int(count)
+                in_submodules = False
+            elif words == "submodules":
+                in_submodules = True
+            elif in_submodules:
+                module["children"][words] = module["children"].get(words, 0) + int(count)
+            elif words not in COUNTS and count == "-":
+                raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
+            continue
+        raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
+    for name, module in modules.items():
+        if module["area"] is None:
+            raise ReportError(f"synth_stat.txt: no area for module {name}")
+        if module["cells"] is None:
+            module["cells"] = 0
+    for key in ("cells", "area"):
+        if key not in totals:
+            raise ReportError(f"synth_stat.txt: no total {key} in the hierarchy section")
+    return modules, totals
+
+
+def subtree(modules, name):
+    """Cells and area of a module and everything below it."""
+    if name not in modules:
+        raise ReportError(f"synth_stat.txt: module {name} is instantiated but not reported")
+    module = modules[name]
+    cells = module["cells"]
+    area = module["area"]
+    for child, count in module["children"].items():
+        child_cells, child_area = subtree(modules, child)
+        cells += count * child_cells
+        area += count * child_area
+    return cells, area
+
+
+# Top-level instances from the netlist
+MODULE_LINE = re.compile(r"^module\s+\\?(\S+)\s*\(")
+INSTANCE_LINE = re.compile(r"^\s*\\?(\S+)\s+\\?(\S+)\s*\($")
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;$")
+
+
+def read_netlist(path, design):
+    """Return the top module's ports (bit names) and its instances by module."""
+    if not path.is_file():
+        raise ReportError(f"missing netlist {path}")
+    ports = {}
+    instances = {}
+    inside = False
+    with path.open() as netlist:
+        for line in netlist:
+            match = MODULE_LINE.match(line)
+            if match:
+                inside = match.group(1) == design
+                continue
+            if not inside:
+                continue
+            if line.startswith("endmodule"):
+                break
+            match = PORT_LINE.match(line)
+            if match:
+                direction, high, low, name = match.groups()
+                if high is None:
+                    ports[name] = direction
+                else:
+                    for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                        ports[f"{name}[{bit}]"] = direction
+                continue
+            match = INSTANCE_LINE.match(line)
+            if match:
+                instances[match.group(2)] = match.group(1)
+    if not ports:
+        raise ReportError(f"netlist {path}: top module {design} not found")
+    return ports, instances
+
+
+# Constraints as applied by the timer
+DELAY_LINE = re.compile(
+    r"^set_(input|output)_delay\s+\S+\s+-clock \[get_clocks \{\S+\}\]\s+(-min|-max)"
+    r"\s+-add_delay \[get_ports \{(.+)\}\]$"
+)
+
+
+def check_port_delays(lines, ports):
+    """Every port but the clock needs its own minimum and maximum delay."""
+    seen = {}
+    for line in lines:
+        match = DELAY_LINE.match(line.strip())
+        if not match:
+            continue
+        kind, bound, names = match.groups()
+        for name in names.split():
+            name = name.strip("{}")
+            targets = [name] if name in ports else [p for p in ports if p.startswith(name + "[")]
+            if not targets:
+                raise ReportError(f"sta_constraints.sdc: delay on unknown port {name}")
+            for target in targets:
+                seen.setdefault(target, set()).add((kind, bound))
+    missing = []
+    for port, direction in ports.items():
+        if port == "i_clk":
+            continue
+        kind = "input" if direction == "input" else "output"
+        if seen.get(port, set()) != {(kind, "-min"), (kind, "-max")}:
+            missing.append(port)
+    if missing:
+        raise ReportError(
+            f"ports without separate minimum and maximum delays: {', '.join(missing[:10])}"
+            + (" ..." if len(missing) > 10 else "")
+        )
+
+
+# Timing summaries
+SLACK_LINE = re.compile(r"^(worst slack|wns|tns) max (-?[0-9.]+)$")
+PATH_ROW = re.compile(r"^(\S+) \(([^()]*)\)\s+(\S+) \(([^()]*)\)\s+(-?[0-9.]+)$")
+
+
+def parse_summary(lines):
+    values = {}
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line:
+            continue
+        match = SLACK_LINE.match(line)
+        if not match:
+            raise ReportError(f"sta_summary.txt line {number}: cannot parse '{line}'")
+        values[match.group(1)] = float(match.group(2))
+    for key in ("worst slack", "wns", "tns"):
+        if key not in values:
+            raise ReportError(f"sta_summary.txt: no {key} line")
+    return values
+
+
+def parse_paths(lines):
+    paths = []
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line or set(line) == {"-"} or line.startswith("Startpoint"):
+            continue
+        match = PATH_ROW.match(line)
+        if not match:
+            raise ReportError(f"sta_paths.txt line {number}: cannot parse '{line}'")
+        paths.append((match.group(1), match.group(3), float(match.group(5))))
+    if not paths:
+        raise ReportError("sta_paths.txt: no paths")
+    return paths
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--design", default="pbd_top")
+    parser.add_argument("--build", required=True, type=Path)
+    args = parser.parse_args()
+
+    build = args.build
+    base = Path("asap7") / args.design / "base"
+    try:
+        print(f"report: reading {build}")
+        modules, totals = parse_stat(read_report(build / "reports" / base / "synth_stat.txt"))
+        ports, instances = read_netlist(build / "results" / base / "1_2_yosys.v", args.design)
+        check_port_delays(read_report(build / "sta_constraints.sdc"), ports)
+        summary = parse_summary(read_report(build / "sta_summary.txt"))
+        paths = parse_paths(read_report(build / "sta_paths.txt"))
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        return 1
+
+    try:
+        total_cells, total_area = subtree(modules, args.design)
+        if total_cells != totals["cells"] or abs(total_area - totals["area"]) > 0.01 * totals["area"]:
+            raise ReportError(
+                f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
+                f" gives {totals['cells']} and {totals['area']:.0f}"
+            )
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        return 1
+    top = modules[args.design]
+    print(f"\nCells and area per unit of {args.design}")
+    print(f"{'Instance':<28} {'Module':<28} {'Cells':>10} {'Area (um^2)':>14}")
+    for instance, module in sorted(instances.items()):
+        if module not in modules:
+            continue
+        cells, area = subtree(modules, module)
+        print(f"{instance:<28} {module.split('$')[0]:<28} {cells:>10,} {area:>14,.0f}")
+    print(f"{'(top-level cells)':<28} {'':<28} {top['cells']:>10,} {top['area']:>14,.0f}")
+    print(f"{'total':<28} {'':<28} {total_cells:>10,} {total_area:>14,.0f}")
+
+    print("\nSetup at the slow corner, data pins only")
+    print(f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps, worst slack {summary['worst slack']:.1f} ps")
+
+    print(f"\nWorst {min(PATH_COUNT, len(paths))} paths")
+    print(f"{'Slack (ps)':>10}  Startpoint -> Endpoint")
+    for start, end, slack in paths[:PATH_COUNT]:
+        print(f"{slack:>10.1f}  {start} -> {end}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
