@@ -67,8 +67,31 @@ Targets not met or not yet measured
        as listed above. A carrier that has had no empty slot since reset misses about 1.7% of
        bursts at -3 dB, because its threshold then comes from each window's own mean.
    * - Timing at 600 MHz
-     - Not closed. Some units were synthesized alone before layout (see the unit pages). The
-       whole design has not been synthesized (``make synth``) and no layout has been run.
+     - Not closed. The whole design has not been synthesized to the end (``make synth``, see
+       below), so no whole-design slack exists. Some units were synthesized alone and meet the
+       clock before placement (see the unit pages). No layout has been run.
+
+Synthesis and timing
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Item
+     - State
+   * - ``make synth`` on ``pbd_top``
+     - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
+       the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
+       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. An earlier run
+       stopped at the flow's 4,096-bit array limit, which ``syn/asap7/config.mk`` now raises
+       for constant tables and shallow register banks.
+   * - Paths of the whole design
+     - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
+       and every unit not synthesized alone have no slack figure yet.
+   * - Size
+     - Rate recovery alone has 254,558 cells and the detector alone 312,132, so the whole
+       design is far past the 40,000 cells at which the layout goes unit by unit.
 
 Features not yet built
 ----------------------
@@ -134,8 +157,7 @@ Weaknesses
      - The 16APSK Es/N0 bias table is built for ring ratio 2.85 only, and the LLR scale comes
        from a blind estimate that runs high at low Es/N0.
    * - Rate recovery
-     - An abort after a burst's last chunk is ignored and its job is still offered. The engine
-       read path has a 16-to-1 multiplexer before its output register.
+     - An abort after a burst's last chunk is ignored and its job is still offered.
    * - LDPC engine
      - The converged flag can miss a codeword reached in the last iteration.
    * - Output

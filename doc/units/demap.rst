@@ -249,6 +249,30 @@ demapper (context load and pipeline drain) and about 10 in rate recovery (flush,
 Rate recovery also holds a beat for a cycle when more than one row finishes a column at once. In
 the unit tests this added 6 % to 10 % for chunks of 40 to 300 symbols and Zc from 72 to 160.
 
+Synthesis
+~~~~~~~~~
+
+Rate recovery was synthesized alone with ``scripts/synth.sh pbd_raterec`` (the OpenROAD flow on
+ASAP7, LLR buffers on ``fakeram7_64x256`` macros) and timed on data pins at the slow corner
+before placement, against the 1.666 ns clock. Its ports take the SDC's default delays for a unit
+synthesized alone. The unit has 254,558 cells and 153,256 um^2, of which the 80 buffer macros
+take 121,393 um^2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Paths
+     - Worst setup slack
+   * - Whole unit
+     - +40 ps, engine read buffer input to the macro address
+   * - Register to register
+     - +665 ps, write merge into the buffer word
+   * - Engine read multiplexer (16 to 1) into the output register
+     - +1,057 ps
+
+The read multiplexer therefore needs no extra register stage.
+
 Verification
 ------------
 

@@ -55,7 +55,9 @@ runs (`.ci/run`). The test runner prints one line a test and ends with `N passed
 `make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
 latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweep). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
-(`FLOW_HOME` must point to the flow) and reports its timing at the slow corner.
+(`FLOW_HOME` must point to the flow, `NUM_CORES` limits its cores) and prints the cells and area
+of each unit, WNS, TNS and the twenty worst paths at the slow corner. It is not part of
+`make check`, and `scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
 
 ## Features
 
@@ -100,10 +102,14 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0, 95th percentile of the error, QPSK, 1,000 symbols | within 0.5 dB from 0 to 15 dB | within 0.5 dB only from about 6 dB (1.09 dB at 0 dB) | `make test` (`unit_demap:esn0_accuracy_qpsk`, failing) |
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
-| Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained, the run did not finish (see known issues) | `make synth` |
+| Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 
 `make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
 141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
 3 proved equivalent, 2 waived and 3 left open.
+
+The layout will go unit by unit, from one flow configuration and one SDC, because rate
+recovery alone has 254,558 cells and the whole design is far past 40,000.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
