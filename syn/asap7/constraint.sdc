@@ -48,6 +48,8 @@ set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $sample_input
 set_input_delay -clock core_clock -min 20 $sample_inputs
 set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $time_inputs
 set_input_delay -clock core_clock -min 20 $time_inputs
+
+# Unit inputs, as the sample path
 set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_inputs
 set_input_delay -clock core_clock -min 20 $unit_inputs
 
@@ -79,5 +81,7 @@ set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $apb_outputs
 set_output_delay -clock core_clock -min 0 $apb_outputs
 set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $event_outputs
 set_output_delay -clock core_clock -min 0 $event_outputs
+
+# Unit outputs, as every other output
 set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_outputs
 set_output_delay -clock core_clock -min 0 $unit_outputs
