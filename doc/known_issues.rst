@@ -83,9 +83,11 @@ Synthesis and timing
    * - ``make synth`` on ``pbd_top``
      - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
        the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
-       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. An earlier run
-       stopped at the flow's 4,096-bit array limit, which ``syn/asap7/config.mk`` now raises
-       for constant tables and shallow register banks.
+       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. Flattening
+       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) would cut
+       that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
+       limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
+       banks.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.
