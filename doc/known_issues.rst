@@ -68,8 +68,9 @@ Targets not met or not yet measured
        bursts at -3 dB, because its threshold then comes from each window's own mean.
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
-       below), so no whole-design slack exists. Some units were synthesized alone and meet the
-       clock before placement (see the unit pages). No layout has been run.
+       below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
+       before placement, and the LDPC engine alone misses it by 1,054 ps (see below and the
+       unit pages). No layout has been run.
 
 Synthesis and timing
 --------------------
@@ -88,6 +89,17 @@ Synthesis and timing
        that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
        limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
        banks.
+   * - LDPC engine, check memory read enable
+     - -1,054 ps in ``pbd_ldpc`` synthesized alone. One gate drives the read enable of all 78
+       register-file tiles of the check memory. Layout buffering may repair it. Otherwise the
+       enable must be decoded a cycle earlier and registered once per group of tiles.
+   * - LDPC engine, shift difference
+     - -255 ps into ``difference_r``. The running or read-out choice of column sits in front
+       of the 52-way lookup of the stored shift and the subtraction. Both lookups can be made
+       before the choice, which keeps the pipeline length. Not changed yet.
+   * - LDPC engine, memory write addresses and column hazards
+     - -134 ps into the write addresses of the macro tiles, -16 ps into ``pending_r``. In all,
+       565 endpoints fail, with a TNS of -126,868 ps.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.

@@ -85,6 +85,37 @@ Rows  4      8      12     16     20     26     32     42
 Model 677    905    1,225  1,465  1,715  1,845  2,025  2,135
 ===== ====== ====== ====== ====== ====== ====== ====== ======
 
+Synthesis
+---------
+
+One engine was synthesized alone with ``scripts/synth.sh pbd_ldpc`` (the OpenROAD flow on
+ASAP7, memories on register-file macros) and timed on data pins at the slow corner before
+placement, against the 1.666 ns clock. It has 382,921 cells and 80,715 um^2, and misses the
+clock: WNS -1,054 ps, TNS -126,868 ps, 565 failing endpoints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Path
+     - Slack
+     - Cause
+   * - Check memory read enable
+     - -1,054 ps
+     - one gate drives the enable of all 78 register-file tiles
+   * - Shift difference (``difference_r``)
+     - -255 ps
+     - the running or read-out choice of column feeds the 52-way lookup of the stored shift
+   * - Macro write addresses
+     - -134 ps
+     - address fanout to every tile
+   * - Column hazards (``pending_r``)
+     - -16 ps
+     - issue decision into the hazard bits
+
+Every path into the shifter, the subtraction and the check-node minimum finder has at least
++489 ps of slack. The failing paths are listed in the known issues.
+
 Fixed-point algorithm
 ---------------------
 

@@ -104,12 +104,14 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Implementation loss at 1% packet error rate | within 0.4 dB | not measured | |
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained, the run did not finish (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
+| One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
 
 `make check` on an 8-core machine took 9 to 12 minutes in two runs: lint and elaboration clean,
 141 simulation tests passed with 5 known failures, and of the 30 mutants 22 were killed,
 3 proved equivalent, 2 waived and 3 left open.
 
 The layout will go unit by unit, from one flow configuration and one SDC, because rate
-recovery alone has 254,558 cells and the whole design is far past 40,000.
+recovery alone has 254,558 cells, one LDPC engine 382,921, and the whole design is far past
+40,000.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
