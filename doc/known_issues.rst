@@ -143,8 +143,45 @@ Targets not met or not yet measured
        as listed above. A carrier that has had no empty slot since reset misses about 1.7% of
        bursts at -3 dB, because its threshold then comes from each window's own mean.
    * - Timing at 600 MHz
-     - Not closed. Some units were synthesized alone before layout (see the unit pages). The
-       whole design has not been synthesized (``make synth``) and no layout has been run.
+     - Not closed. The whole design has not been synthesized to the end (``make synth``, see
+       below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
+       before placement, and the LDPC engine alone misses it by 1,054 ps (see below and the
+       unit pages). No layout has been run.
+
+Synthesis and timing
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Item
+     - State
+   * - ``make synth`` on ``pbd_top``
+     - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
+       the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
+       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. Flattening
+       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) would cut
+       that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
+       limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
+       banks.
+   * - LDPC engine, check memory read enable
+     - -1,054 ps in ``pbd_ldpc`` synthesized alone. One gate drives the read enable of all 78
+       register-file tiles of the check memory. Layout buffering may repair it. Otherwise the
+       enable must be decoded a cycle earlier and registered once per group of tiles.
+   * - LDPC engine, shift difference
+     - -255 ps into ``difference_r``. The running or read-out choice of column sits in front
+       of the 52-way lookup of the stored shift and the subtraction. Both lookups can be made
+       before the choice, which keeps the pipeline length. Not changed yet.
+   * - LDPC engine, memory write addresses and column hazards
+     - -134 ps into the write addresses of the macro tiles, -16 ps into ``pending_r``. In all,
+       565 endpoints fail, with a TNS of -126,868 ps.
+   * - Paths of the whole design
+     - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
+       and every unit not synthesized alone have no slack figure yet.
+   * - Size
+     - Rate recovery alone has 254,558 cells and the detector alone 312,132, so the whole
+       design is far past the 40,000 cells at which the layout goes unit by unit.
 
 Features not yet built
 ----------------------
@@ -219,8 +256,6 @@ Weaknesses
        two LLRs, which biases the Es/N0 of such bursts slightly high at low Es/N0. The engine
        testbench does not check the sum; it is covered only through the Es/N0 reports at the
        top level.
-   * - Rate recovery
-     - The engine read path has a 16-to-1 multiplexer before its output register.
    * - Datapath
      - The rule that a pool abort after the datapath has taken up a burst's last period is moot
        is swept only in the datapath testbench (``abort_end_*``). No top-level test makes the

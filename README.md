@@ -61,8 +61,10 @@ runs is described in `doc/verification.rst`.
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
 latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their statistic),
 and `make loss` measures the implementation loss against the floating-point model
-(`LOSS_ARGS="--jobs 2 --packets 2000"`). `make synth` synthesizes the design with the OpenROAD flow on ASAP7
-(`FLOW_HOME` must point to the flow) and reports its timing at the slow corner.
+(`LOSS_ARGS="--jobs 2 --packets 2000"`). `make synth` synthesizes the design with the OpenROAD
+flow on ASAP7 (`FLOW_HOME` must point to the flow, `NUM_CORES` limits its cores) and prints the
+cells and area of each unit, WNS, TNS and the twenty worst paths at the slow corner. It is not
+part of `make check`, and `scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
 
 ## Features
 
@@ -119,7 +121,9 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
 | Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 20 s for both) | `make formal` |
-| Timing at 600 MHz on ASAP7 | no negative slack | not run for the whole design | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained, the run did not finish (see known issues) | `make synth` |
+| Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
+| One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
 
 `make check` was not run as a whole on the current design. Its parts were run one at a time
 on a shared 8-core machine: the tests with coverage took 55 minutes at two testbenches at a
@@ -127,5 +131,9 @@ time (138 passed, 8 known failures), `make formal` 6 minutes, and lint 1 minute.
 and the earlier 9 to 12 minutes of the whole check without coverage and proofs, the check is
 estimated at about 20 to 30 minutes on an idle 8-core machine, and within CI's 120 minutes on
 2 cores.
+
+The layout will go unit by unit, from one flow configuration and one SDC, because rate
+recovery alone has 254,558 cells, one LDPC engine 382,921, and the whole design is far past
+40,000.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
