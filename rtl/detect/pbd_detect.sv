@@ -16,7 +16,10 @@ module pbd_detect
     input logic   [UW_ENTRIES-1:0][                 7:0] i_uw_length,
     input logic   [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] i_uw_symbols,
     input logic   [          15:0]                       i_threshold,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The register field is kept, but the detector keeps no running estimate to set it
     input logic   [           3:0]                       i_noise_shift,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Complete windows
     input  logic i_window_valid,
@@ -46,11 +49,15 @@ module pbd_detect
     output logic o_idle
 );
 
-  localparam int DECIDE_CYCLES = 9;
+  localparam int DECIDE_CYCLES = 14;
   localparam int ENTRY_W = $bits(context_entry_t);
-  localparam int PRODUCT_W_FULL = METRIC_W + 16;
-  localparam int RATIO_W = METRIC_W + RECIP_W;
-  localparam int EXP_W = $clog2(METRIC_W);
+  localparam int LEAD_W = $clog2(PAIR_W);
+  localparam int SHIFT_W = LEAD_W + 1;
+  localparam int TOP_W = 24;
+  localparam int POWER_SUM_W = 2 * NORMAL_W;
+  localparam int LIMIT_W = TOP_W + 16;
+  localparam int RATIO_W = POWER_SUM_W - 8 + RECIP_W;
+  localparam int EXP_W = $clog2(TOP_W);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -78,32 +85,47 @@ module pbd_detect
   logic reader_busy;
   logic group_valid;
   logic [SEGMENT_W-1:0] group_index;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_metric;
+  logic [GROUP_LAGS-1:0][PEAK_W-1:0] group_metric;
   logic group_last;
   logic peak_valid;
-  logic [METRIC_W-1:0] peak;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the lag of the peak is used, its metric is recomputed exactly
+  logic [PEAK_W-1:0] peak;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LAG_INDEX_W-1:0] peak_index;
-  logic [METRIC_SUM_W-1:0] peak_sum;
+  logic [SEGMENT_W-1:0] select_group;
+  logic [LAG_INDEX_W-1:0] select_lane;
+  logic signed [DIFF_W-1:0] select_i;
+  logic signed [DIFF_W-1:0] select_q;
+  logic [PAIR_W-1:0] select_pairs;
 
   // Decision pipeline
   logic [DECIDE_CYCLES-1:0] decide_r;
-  logic [METRIC_W-1:0] peak_r;
   logic [LAG_INDEX_W-1:0] peak_index_r;
-  logic [METRIC_W-1:0] mean_r;
-  logic [METRIC_W-1:0] noise_r[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] noise_known_r;
-  logic [METRIC_W-1:0] noise_old_r;
-  logic noise_known_old_r;
-  logic signed [METRIC_W:0] delta_r;
-  logic [METRIC_W-1:0] noise_new_r;
-  logic [METRIC_W-1:0] noise_use_r;
-  logic [15:0] threshold_r;
-  logic [3:0] noise_shift_r;
+  logic signed [DIFF_W-1:0] peak_i_r;
+  logic signed [DIFF_W-1:0] peak_q_r;
+  logic [PAIR_W-1:0] peak_pairs_r;
+  logic [LEAD_W-1:0] lead;
+  logic [LEAD_W-1:0] lead_r;
+  logic [LEAD_W-1:0] lead_d_r;
+  logic [SHIFT_W-1:0] right_shift;
+  logic signed [DIFF_W+15-1:0] wide_i;
+  logic signed [DIFF_W+15-1:0] wide_q;
+  logic [PAIR_W+30-1:0] wide_pairs;
+  logic signed [NORMAL_W-1:0] normal_i_r;
+  logic signed [NORMAL_W-1:0] normal_q_r;
+  logic [TOP_W-1:0] top_r;
+  logic top_zero_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Both products are of positive operands, so their top bits are zero
-  logic signed [METRIC_W+17:0] limit;
-  logic signed [METRIC_W+RECIP_W+1:0] ratio;
+  // Squares and products of non-negative values leave their top bits zero
+  logic signed [2*NORMAL_W-1:0] square_i;
+  logic signed [2*NORMAL_W-1:0] square_q;
+  logic signed [LIMIT_W+1:0] limit;
+  logic signed [RATIO_W+1:0] ratio;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [POWER_SUM_W-1:0] power_r;
+  logic [TOP_W-1:0] top_d_r;
+  logic [15:0] threshold_r;
   logic accept_r;
   logic [RECIP_W-1:0] recip_mantissa;
   logic [EXP_W-1:0] recip_exponent;
@@ -216,7 +238,12 @@ module pbd_detect
       .o_group_valid (group_valid),
       .o_group_index (group_index),
       .o_group_metric(group_metric),
-      .o_group_last  (group_last)
+      .o_group_last  (group_last),
+      .i_select_group(select_group),
+      .i_select_lane (select_lane),
+      .o_select_i    (select_i),
+      .o_select_q    (select_q),
+      .o_select_pairs(select_pairs)
   );
 
   pbd_detect_peak u_peak (
@@ -228,11 +255,18 @@ module pbd_detect
       .i_group_last  (group_last),
       .o_valid       (peak_valid),
       .o_peak        (peak),
-      .o_peak_index  (peak_index),
-      .o_sum         (peak_sum)
+      .o_peak_index  (peak_index)
   );
 
-  // Update the carrier noise, then test the peak against it
+  // Split the peak lag into its group and lane
+  always_comb begin
+    select_group = '0;
+    for (int group = 1; group < SEGMENT_SYMBOLS; group++) begin
+      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) select_group = SEGMENT_W'(group);
+    end
+    select_lane = peak_index - LAG_INDEX_W'(32'(select_group) * GROUP_LAGS);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decide_r <= '0;
@@ -243,77 +277,121 @@ module pbd_detect
 
   always_ff @(posedge i_clk) begin
     if (peak_valid) begin
-      peak_r <= peak;
       peak_index_r <= peak_index;
-      mean_r <= METRIC_W'(peak_sum >> (LAG_INDEX_W - 1 - SUM_DROP));
-      noise_old_r <= noise_r[entry_r.carrier];
-      noise_known_old_r <= noise_known_r[entry_r.carrier];
     end
-    noise_use_r <= noise_known_old_r ? noise_old_r : mean_r;
-    delta_r <= $signed({1'b0, mean_r}) - $signed({1'b0, noise_old_r});
-    noise_new_r <= noise_known_old_r ? METRIC_W'($signed(
-        {1'b0, noise_old_r}
-    ) + (delta_r >>> noise_shift_r)) : mean_r;
-    accept_r <= (PRODUCT_W_FULL'({peak_r, 8'd0}) > PRODUCT_W_FULL'(limit)) && (noise_use_r != '0);
-    ratio_exponent_r[0] <= recip_exponent;
-    ratio_exponent_r[1] <= ratio_exponent_r[0];
     threshold_r <= i_threshold;
-    noise_shift_r <= i_noise_shift;
   end
 
+  // Normalise the pair energy at the peak to 31 or 32 bits, and its sums by half that shift
+  always_comb begin
+    lead = '0;
+    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
+      if (select_pairs[bit_index]) lead = LEAD_W'(bit_index);
+    end
+  end
+
+  assign right_shift = SHIFT_W'((SHIFT_W'(lead_r) + SHIFT_W'(2 * 15 - NORMAL_LEAD)) >> 1);
+  assign wide_i = (DIFF_W + 15)'(peak_i_r) <<< 15;
+  assign wide_q = (DIFF_W + 15)'(peak_q_r) <<< 15;
+  assign wide_pairs = (PAIR_W + 30)'(peak_pairs_r) << 30;
+
+  function automatic logic signed [NORMAL_W-1:0] saturate(input logic signed [DIFF_W+15-1:0] value);
+    if (value > (DIFF_W + 15)'(2 ** (NORMAL_W - 1) - 1)) begin
+      return NORMAL_W'(2 ** (NORMAL_W - 1) - 1);
+    end else if (value < -(DIFF_W + 15)'(2 ** (NORMAL_W - 1))) begin
+      return -NORMAL_W'(2 ** (NORMAL_W - 1));
+    end
+    return NORMAL_W'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    peak_i_r <= select_i;
+    peak_q_r <= select_q;
+    peak_pairs_r <= select_pairs;
+    lead_r <= lead;
+    lead_d_r <= lead_r;
+    normal_i_r <= saturate(wide_i >>> right_shift);
+    normal_q_r <= saturate(wide_q >>> right_shift);
+    top_r <= TOP_W'((wide_pairs >> {right_shift, 1'b0}) >> 8);
+    top_zero_r <= (peak_pairs_r == '0);
+  end
+
+  // Square the sums
   pbd_detect_mult #(
-      .A_W(METRIC_W + 1),
+      .A_W(NORMAL_W),
+      .B_W(NORMAL_W)
+  ) u_square_i (
+      .i_clk(i_clk),
+      .i_a  (normal_i_r),
+      .i_b  (normal_i_r),
+      .o_p  (square_i)
+  );
+
+  pbd_detect_mult #(
+      .A_W(NORMAL_W),
+      .B_W(NORMAL_W)
+  ) u_square_q (
+      .i_clk(i_clk),
+      .i_a  (normal_q_r),
+      .i_b  (normal_q_r),
+      .o_p  (square_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    power_r <= POWER_SUM_W'(unsigned'(square_i)) + POWER_SUM_W'(unsigned'(square_q));
+    top_d_r <= top_r;
+  end
+
+  // Test |D|^2 against the threshold times the pair energy
+  pbd_detect_mult #(
+      .A_W(TOP_W + 1),
       .B_W(17)
   ) u_limit (
       .i_clk(i_clk),
-      .i_a  ($signed({1'b0, noise_use_r})),
+      .i_a  ($signed({1'b0, top_d_r})),
       .i_b  ($signed({1'b0, threshold_r})),
       .o_p  (limit)
   );
 
-  pbd_detect_mult #(
-      .A_W(METRIC_W + 1),
-      .B_W(RECIP_W + 1)
-  ) u_ratio (
-      .i_clk(i_clk),
-      .i_a  ($signed({1'b0, peak_r})),
-      .i_b  ($signed({1'b0, recip_mantissa})),
-      .o_p  (ratio)
-  );
-
-  // Seed and average the estimate from windows without a detection only. A carrier whose
-  // windows so far all held bursts keeps testing each window against its own mean, because a
-  // strong burst would otherwise set a floor that hides the weaker bursts after it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      noise_known_r <= '0;
-    end else if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
-      noise_known_r[entry_r.carrier] <= 1'b1;
-    end
+    accept_r <= ((POWER_SUM_W + 2)'(power_r) << 2) > (POWER_SUM_W + 2)'(unsigned'(limit)) && !top_zero_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
-      noise_r[entry_r.carrier] <= noise_new_r;
-    end
-  end
-
+  // Report the ratio the threshold applies to, in Q8.8
   pbd_detect_recip #(
-      .WIDTH(METRIC_W)
+      .WIDTH(TOP_W)
   ) u_recip (
       .i_clk     (i_clk),
-      .i_value   (noise_use_r),
+      .i_value   (top_d_r),
       .o_mantissa(recip_mantissa),
       .o_exponent(recip_exponent)
   );
 
-  // Scale the ratio to Q8.8 and saturate
+  pbd_detect_mult #(
+      .A_W(POWER_SUM_W - 8 + 1),
+      .B_W(RECIP_W + 1)
+  ) u_ratio (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, power_r[POWER_SUM_W-1:8]})),
+      .i_b  ($signed({1'b0, recip_mantissa})),
+      .o_p  (ratio)
+  );
+
   logic [RATIO_W-1:0] ratio_shifted;
 
-  assign ratio_shifted = RATIO_W'(ratio) >> ((EXP_W + 1)'(ratio_exponent_r[1]) + (EXP_W + 1)'(8));
+  always_ff @(posedge i_clk) begin
+    ratio_exponent_r[0] <= recip_exponent;
+    ratio_exponent_r[1] <= ratio_exponent_r[0];
+  end
+
+  assign ratio_shifted = RATIO_W'(ratio) >> ((EXP_W + 1)'(ratio_exponent_r[1]) + (EXP_W + 1)'(6));
 
   always_ff @(posedge i_clk) begin
-    metric_r <= (ratio_shifted > RATIO_W'(16'hffff)) ? 16'hffff : ratio_shifted[15:0];
+    if (top_zero_r) begin
+      metric_r <= '0;
+    end else begin
+      metric_r <= (ratio_shifted > RATIO_W'(16'hffff)) ? 16'hffff : ratio_shifted[15:0];
+    end
   end
 
   // Present the result or the miss
@@ -340,7 +418,7 @@ module pbd_detect
       result_r.ctx <= ctx_r;
       result_r.lag <= 8'($signed({1'b0, peak_index_r}) - LAG_MAX);
       result_r.metric <= metric_r;
-      result_r.noise <= (noise_use_r > METRIC_W'(16'hffff)) ? 16'hffff : noise_use_r[15:0];
+      result_r.noise <= 16'(lead_d_r);
       outcome_r.ctx <= ctx_r;
       outcome_r.has_ctx <= 1'b1;
       outcome_r.status <= STATUS_NO_DETECT;

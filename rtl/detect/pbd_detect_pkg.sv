@@ -26,8 +26,25 @@ package pbd_detect_pkg;
   localparam int PRODUCT_W = 2 * PRODUCT_IN_W + 1 - PRODUCT_DROP;
   localparam int DIFF_W = PRODUCT_W + 4;
   localparam int METRIC_W = DIFF_W + 1;
-  localparam int SUM_DROP = 2;
-  localparam int METRIC_SUM_W = METRIC_W - SUM_DROP + LAG_INDEX_W;
+
+  // Segment energies and their products
+  localparam int POWER_DROP = 8;
+  localparam int POWER_W = 2 * FILTERED_W - POWER_DROP;
+  localparam int ENERGY_SUM_W = POWER_W + SEGMENT_W;
+  localparam int ENERGY_DROP = 2;
+  localparam int ENERGY_W = ENERGY_SUM_W - ENERGY_DROP;
+  localparam int PAIR_TERM_W = 2 * ENERGY_W;
+  localparam int PAIR_W = PAIR_TERM_W + 4;
+
+  // Peak search metric, a log ratio with eight fraction bits
+  localparam int LOG_FRACTION = 8;
+  localparam int LOG_W = $clog2(PAIR_W) + LOG_FRACTION;
+  localparam int PEAK_W = 16;
+  localparam int LOG_OFFSET = 48 << LOG_FRACTION;
+
+  // Decision on the peak lag
+  localparam int NORMAL_LEAD = 30;
+  localparam int NORMAL_W = 19;
 
   // Read geometry, in pairs of samples
   localparam int PAIR_COUNT_W = 9;

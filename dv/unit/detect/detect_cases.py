@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import detect_model as dm  # noqa: E402
 
 UW_LENGTHS = [128, 64, 32, 100, 128, 48, 80, 128]
-THRESHOLD = 0x0680
+THRESHOLD = 0x0099
 NOISE_SHIFT = 2
 
 
@@ -23,7 +23,7 @@ def uw_table(rng):
 def write_case(folder, name, uws, slots, threshold=THRESHOLD, noise_shift=NOISE_SHIFT):
     path = os.path.join(folder, name)
     os.makedirs(path, exist_ok=True)
-    model = dm.Detector(threshold, noise_shift)
+    model = dm.Detector(threshold)
     misses = 0
     false_alarms = 0
     present_count = 0
@@ -99,7 +99,7 @@ def main():
     slots.append((silent, silent, {}, 3, 0))
     slots.append((flat, -flat, {}, 4, 0))
     slots.append((flat, flat, {}, 4, 1))
-    write_case(folder, "ties", uws, slots, threshold=0x0080)
+    write_case(folder, "ties", uws, slots, threshold=0x0001)
 
     # Strong bursts followed by weaker bursts and by empty slots on the same carrier
     strong_rng = np.random.default_rng(316)
@@ -131,9 +131,27 @@ def main():
         slots.append((xi, xq, info, 5, 1))
     write_case(folder, "strong_tail", uws, slots)
 
-    # Acquisition at the rate-1/5 point
+    # Bursts between neighbours 10 dB stronger: a tail before the UW and a head after a short burst
+    neighbour_rng = np.random.default_rng(318)
     slots = []
-    order = rng.permutation(np.r_[np.ones(2000, bool), np.zeros(2000, bool)])
+    for number in range(32):
+        present = number % 4 != 3
+        if present:
+            start = float(neighbour_rng.uniform(-64, 64)) if number % 2 else float(neighbour_rng.uniform(-64, -40))
+            gap = int(neighbour_rng.integers(2, 13))
+            after = int(neighbour_rng.integers(2, 13))
+            options = dict(start=start, freq=float(neighbour_rng.uniform(-0.025, 0.025)), length=132,
+                           tail=(gap - start / 2, 13.0), head=(dm.S0 + start + 2 * (132 + after), 13.0))
+        else:
+            options = dict(tail=(int(neighbour_rng.integers(-4, 33)), 13.0),
+                           head=(dm.S0 + 2 * int(neighbour_rng.integers(100, 160)), 13.0))
+        xi, xq, info = dm.make_slot(neighbour_rng, uws[0], UW_LENGTHS[0], 3.0, present, **options)
+        slots.append((xi, xq, info, 6, 0))
+    write_case(folder, "strong_neighbour", uws, slots)
+
+    # Acquisition at the rate-1/5 point, the first slot of every carrier a burst
+    slots = []
+    order = np.r_[np.ones(8, bool), rng.permutation(np.r_[np.ones(1992, bool), np.zeros(2000, bool)])]
     for number, present in enumerate(order):
         xi, xq, info = dm.make_slot(rng, uws[0], UW_LENGTHS[0], -3.0, bool(present),
                                     freq=rng.uniform(-0.025, 0.025))

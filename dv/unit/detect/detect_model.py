@@ -42,29 +42,46 @@ def apsk16_points(count, rng, gamma=2.85):
     return ring * np.exp(1j * angle)
 
 
+def shaped(samples, positions, symbols, span):
+    """Sum of root-raised cosine pulses at the given sample positions."""
+    s = np.arange(samples)
+    offset = (s[:, None] - positions[None, :]) / 2.0
+    pulse = np.where(np.abs(offset) <= span, rrc(offset), 0.0) / np.sqrt(2)
+    return pulse @ symbols
+
+
 def make_slot(rng, uw_bits, uw_length, esn0_db, present, start=None, freq=None, phase=None,
-              scale=424.0, samples=SLOT_WORDS * WORD_SAMPLES, span=10, apsk=False, tail=None):
+              scale=424.0, samples=SLOT_WORDS * WORD_SAMPLES, span=10, apsk=False, tail=None,
+              head=None, length=None):
     """Return int I and Q arrays of one slot, and the impairments used.
 
     The noise has unit variance per complex sample before scaling, so a carrier keeps its
     noise floor when only the signal level changes. A tail (gap in symbols, Es/N0 in dB) adds
     the 16APSK data of a previous burst whose last symbol lies that many symbols before S0.
+    A head (first sample, Es/N0 in dB) adds the next burst of the carrier, its UW then 16APSK
+    data, from that sample on. A length in symbols ends the burst's data early.
     """
     noise = (rng.standard_normal(samples) + 1j * rng.standard_normal(samples)) * np.sqrt(0.5)
     wave = np.zeros(samples, complex)
     info = {}
+    previous = np.zeros(samples, complex)
     if tail is not None:
         gap, tail_db = tail
-        s = np.arange(samples)
-        positions = S0 - 2 * gap - 2 * np.arange(S0 // 2 + span)[::-1]
-        offset = (s[:, None] - positions[None, :]) / 2.0
-        pulse = np.where(np.abs(offset) <= span, rrc(offset), 0.0) / np.sqrt(2)
-        previous = pulse @ apsk16_points(len(positions), rng) * np.sqrt(10 ** (tail_db / 10))
-    else:
-        previous = np.zeros(samples, complex)
+        count = int(np.ceil((S0 - 2 * gap) / 2)) + span + 1
+        if count > 0:
+            positions = S0 - 2 * gap - 2 * np.arange(count)[::-1]
+            previous += shaped(samples, positions, apsk16_points(count, rng), span) * np.sqrt(10 ** (tail_db / 10))
+    if head is not None:
+        first, head_db = head
+        uw, _ = uw_points(uw_bits, uw_length)
+        count = max(0, int(np.ceil((samples - first) / 2)) + span)
+        symbols = np.concatenate([uw, apsk16_points(max(0, count - len(uw)), rng)])[:count]
+        head_phase = np.exp(1j * rng.uniform(-np.pi, np.pi))
+        previous += (shaped(samples, first + 2 * np.arange(count), symbols, span)
+                     * np.sqrt(10 ** (head_db / 10)) * head_phase)
     if present:
         uw, _ = uw_points(uw_bits, uw_length)
-        data_count = (samples // 2) + span
+        data_count = (samples // 2) + span if length is None else max(0, length - uw_length)
         if apsk:
             data = apsk16_points(data_count, rng)
         else:
@@ -95,6 +112,13 @@ RECIP_INDEX_W = 7
 RECIP = [((1 << (16 + RECIP_INDEX_W)) + ((1 << RECIP_INDEX_W) + m) // 2) // ((1 << RECIP_INDEX_W) + m)
          for m in range(1 << RECIP_INDEX_W)]
 
+POWER_DROP = 8
+ENERGY_DROP = 2
+LOG_FRACTION = 8
+LOG_OFFSET = 48 << LOG_FRACTION
+NORMAL_LEAD = 30
+DN_W = 19
+
 
 def reciprocal(value, width=METRIC_W):
     lead = value.bit_length() - 1 if value > 0 else 0
@@ -103,15 +127,30 @@ def reciprocal(value, width=METRIC_W):
     return RECIP[index], lead
 
 
+def log2_fixed(value):
+    """Leading-one position and the next eight bits, as one fixed-point number."""
+    if value <= 0:
+        return 0
+    lead = value.bit_length() - 1
+    if lead >= LOG_FRACTION:
+        fraction = (value >> (lead - LOG_FRACTION)) & ((1 << LOG_FRACTION) - 1)
+    else:
+        fraction = (value << (LOG_FRACTION - lead)) & ((1 << LOG_FRACTION) - 1)
+    return (lead << LOG_FRACTION) + fraction
+
+
+def saturate(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
 class Detector:
     """Bit-true model of the detector, written from the unit specification."""
 
-    def __init__(self, threshold, noise_shift):
+    def __init__(self, threshold, noise_shift=0):
         self.threshold = threshold
-        self.noise_shift = noise_shift
-        self.noise = {}
 
-    def lag_metrics(self, xi, xq, uw_bits, uw_length):
+    def lag_terms(self, xi, xq, uw_bits, uw_length):
+        """Differential sums and segment energy products of every lag."""
         used = min(max((uw_length // SEGMENT) * SEGMENT, 2 * SEGMENT), 128)
         fi = np.zeros_like(xi)
         fq = np.zeros_like(xq)
@@ -132,32 +171,47 @@ class Detector:
         sq = rq.reshape(NUM_LAGS, k, SEGMENT).sum(axis=2) >> 3
         di = ((si[:, 1:] * si[:, :-1] + sq[:, 1:] * sq[:, :-1]) >> 8).sum(axis=1)
         dq = ((sq[:, 1:] * si[:, :-1] - si[:, 1:] * sq[:, :-1]) >> 8).sum(axis=1)
+        power = (vi * vi + vq * vq) >> POWER_DROP
+        energy = power.reshape(NUM_LAGS, k, SEGMENT).sum(axis=2) >> ENERGY_DROP
+        pairs = (energy[:, 1:] * energy[:, :-1]).sum(axis=1)
+        return di, dq, pairs, k
+
+    def lag_metrics(self, xi, xq, uw_bits, uw_length):
+        """Peak search metric: twice the log of |D| less the log of the pair energy."""
+        di, dq, pairs, _ = self.lag_terms(xi, xq, uw_bits, uw_length)
         a = np.abs(di)
         b = np.abs(dq)
         big = np.maximum(a, b)
         small = np.minimum(a, b)
-        return big + (small >> 2) + (small >> 3)
+        magnitude = big + (small >> 2) + (small >> 3)
+        metric = np.array([0 if int(m) == 0 else 2 * log2_fixed(int(m)) - log2_fixed(int(p)) + LOG_OFFSET
+                           for m, p in zip(magnitude, pairs)])
+        return metric, di, dq, pairs
 
-    def run(self, xi, xq, uw_bits, uw_length, carrier):
-        metric = self.lag_metrics(xi, xq, uw_bits, uw_length)
+    def run(self, xi, xq, uw_bits, uw_length, carrier=0):
+        metric, di, dq, pairs = self.lag_metrics(xi, xq, uw_bits, uw_length)
         index = int(np.argmax(metric))
-        peak = int(metric[index])
-        total = int(np.sum(metric >> 2))
-        mean = (total >> 5) & ((1 << METRIC_W) - 1)
-        known = carrier in self.noise
-        if known:
-            old = self.noise[carrier]
-            use = old
-            new = (old + ((mean - old) >> self.noise_shift)) & ((1 << METRIC_W) - 1)
+        d_i, d_q, p = int(di[index]), int(dq[index]), int(pairs[index])
+
+        # Normalise the pair energy to 31 or 32 bits, and the sums by half the shift
+        lead = p.bit_length() - 1 if p > 0 else 0
+        half = (lead - NORMAL_LEAD) >> 1
+        if half >= 0:
+            pn, dni, dnq = p >> (2 * half), d_i >> half, d_q >> half
         else:
-            use = new = mean
-        accept = (peak << 8) > use * self.threshold and use != 0
-        if not accept:
-            self.noise[carrier] = new
-        mantissa, lead = reciprocal(use)
-        ratio = min((peak * mantissa) >> (lead + 8), 0xFFFF)
-        return {"accept": bool(accept), "lag": index - LAG_MAX, "metric": ratio,
-                "noise": min(use, 0xFFFF), "peak": peak, "mean": mean, "ratio": peak / max(use, 1)}
+            pn, dni, dnq = p << (-2 * half), d_i << (-half), d_q << (-half)
+        dni = saturate(dni, DN_W)
+        dnq = saturate(dnq, DN_W)
+        top = pn >> 8
+        power = dni * dni + dnq * dnq
+        limit = self.threshold * top
+        accept = (power << 2) > limit and top != 0
+
+        # Ratio that the threshold applies to, 4 |D|^2 / pairs, in Q8.8
+        mantissa, exponent = reciprocal(top, 24)
+        ratio = min(((power >> 8) * mantissa) >> (exponent + 6), 0xFFFF) if top != 0 else 0
+        return {"accept": bool(accept), "lag": index - LAG_MAX, "metric": ratio, "noise": lead,
+                "ratio": power / (64 * top) if top else 0.0}
 
 
 def pack_words(xi, xq):

@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import detect_model as dm  # noqa: E402
 
 LAGS = np.arange(-dm.LAG_MAX, dm.LAG_MAX + 1)
+SEGMENT = 8
 
 
 def magnitude(z):
@@ -19,86 +20,107 @@ def magnitude(z):
     return a + 0.375 * b
 
 
-def metric_plain(x, uw):
-    n = np.arange(len(uw))
-    idx = dm.S0 + LAGS[:, None] + 2 * n[None, :]
-    y = x[idx] * np.conj(uw)[None, :]
-    return magnitude(np.sum(y[:, 1:] * np.conj(y[:, :-1]), axis=1))
-
-
-def metric_segments(x, uw, seg):
+def lag_sums(x, uw):
+    """Differential sum and segment energies of every lag, 8-symbol segments."""
     f = np.zeros_like(x)
     f[1:-1] = x[:-2] + 2 * x[1:-1] + x[2:]
-    k = len(uw) // seg
-    n = np.arange(k * seg)
-    idx = dm.S0 + LAGS[:, None] + 2 * n[None, :]
-    y = (f[idx] * np.conj(uw[:k * seg])[None, :]).reshape(len(LAGS), k, seg).sum(axis=2)
-    return magnitude(np.sum(y[:, 1:] * np.conj(y[:, :-1]), axis=1))
+    k = len(uw) // SEGMENT
+    n = np.arange(k * SEGMENT)
+    v = f[dm.S0 + LAGS[:, None] + 2 * n[None, :]]
+    s = (v * np.conj(uw[:k * SEGMENT])[None, :]).reshape(len(LAGS), k, SEGMENT).sum(axis=2)
+    e = (np.abs(v) ** 2).reshape(len(LAGS), k, SEGMENT).sum(axis=2)
+    return np.sum(s[:, 1:] * np.conj(s[:, :-1]), axis=1), e
+
+
+def forms(x, uw):
+    """Peak-selection metric and decision statistic of each candidate form."""
+    d, e = lag_sums(x, uw)
+    m = magnitude(d)
+    span = e.sum(axis=1)
+    pairs = (e[:, 1:] * e[:, :-1]).sum(axis=1)
+    return {
+        "|D| against a noise estimate": (m, m),
+        "|D| against the window mean": (m, m / np.mean(m)),
+        "|D|^2 against span energy squared": (m / span, np.abs(d) ** 2 / span ** 2),
+        "|D|^2 against segment pair energies": (m ** 2 / pairs, np.abs(d) ** 2 / pairs / 64),
+    }
+
+
+def scenario(name, rng, bits, uw_length):
+    """Slot options of one scenario."""
+    frequency = float(rng.uniform(-0.025, 0.025))
+    if name == "empty":
+        return -3.0, False, {}
+    if name == "burst":
+        return -3.0, True, {"freq": frequency}
+    if name.startswith("tail"):
+        return -3.0, False, {"tail": (int(rng.integers(-4, 33)), float(name[4:]))}
+    start = float(rng.uniform(-64, 64))
+    gap = int(rng.integers(2, 13))
+    after = int(rng.integers(2, 13))
+    return -3.0, True, {"freq": frequency, "start": start, "length": 132, "tail": (gap - start / 2, 7.0),
+                        "head": (dm.S0 + start + 2 * (132 + after), 7.0)}
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--trials", type=int, default=3000)
+    parser.add_argument("--trials", type=int, default=1000)
     parser.add_argument("--uw", type=int, default=128)
-    parser.add_argument("--esn0", type=float, default=-3.0)
-    parser.add_argument("--freq", type=float, default=0.025)
+    parser.add_argument("--seed", type=int, default=7)
     args = parser.parse_args()
-    rng = np.random.default_rng(7)
+    rng = np.random.default_rng(args.seed)
     bits = 0
     for n in range(args.uw):
         bits |= int(rng.integers(0, 4)) << (2 * n)
     uw, _ = dm.uw_points(bits, args.uw)
-    fixed = dm.Detector(0x680, 2)
+    model = dm.Detector(0)
+    names = ["empty", "burst", "tail7", "tail20", "neighbours"]
+    peaks = {}
+    means = []
+    for name in names:
+        for trial in range(args.trials):
+            esn0, present, options = scenario(name, rng, bits, args.uw)
+            xi, xq, info = dm.make_slot(rng, bits, args.uw, esn0, present, **options)
+            x = (xi + 1j * xq).astype(complex)
+            found = {}
+            for form, (select, statistic) in forms(x, uw).items():
+                index = int(np.argmax(select))
+                found[form] = (LAGS[index], statistic[index])
+            result = model.run(xi, xq, bits, args.uw)
+            found["as built (bit-true model)"] = (result["lag"], result["ratio"])
+            for form, (lag, value) in found.items():
+                near = "start" not in info or abs(lag - info["start"]) <= 1.0
+                peaks.setdefault(form, {}).setdefault(name, []).append(value if near else -1.0)
+            if name == "empty":
+                means.append(np.mean(forms(x, uw)["|D| against a noise estimate"][0]))
+        print(f"{name}: {args.trials} slots", file=sys.stderr, flush=True)
 
-    forms = {
-        "plain symbol-spaced differential": lambda x, xi, xq: metric_plain(x, uw),
-        "filtered, 4-symbol segments": lambda x, xi, xq: metric_segments(x, uw, 4),
-        "filtered, 8-symbol segments": lambda x, xi, xq: metric_segments(x, uw, 8),
-        "filtered, 16-symbol segments": lambda x, xi, xq: metric_segments(x, uw, 16),
-        "8-symbol segments, fixed point": lambda x, xi, xq: fixed.lag_metrics(xi, xq, bits, args.uw).astype(float),
-    }
-    peaks = {name: {"empty": [], "burst": []} for name in forms}
-    means = {name: [] for name in forms}
-    own = {"empty": [], "burst": []}
-    for trial in range(args.trials):
-        for present in (False, True):
-            xi, xq, info = dm.make_slot(rng, bits, args.uw, args.esn0, present,
-                                        freq=rng.uniform(-args.freq, args.freq) if present else None)
-            x = xi + 1j * xq
-            for name, form in forms.items():
-                m = form(x, xi, xq)
-                index = int(np.argmax(m))
-                if present:
-                    near = abs(LAGS[index] - info["start"]) <= 1.0
-                    peaks[name]["burst"].append(m[index] if near else 0.0)
+    # The running estimate settles to the mean metric of empty slots
+    noise = np.mean(means)
+    for name in names:
+        peaks["|D| against a noise estimate"][name] = [
+            v / noise if v >= 0 else v for v in peaks["|D| against a noise estimate"][name]]
+
+    print(f"UW {args.uw} symbols, Es/N0 -3 dB, frequency within 2.5% of the symbol rate, timing over the "
+          f"window, {args.trials} slots per scenario")
+    print("scenarios: empty slot; burst; empty slot with a tail at 7 dB or 20 dB (10 or 23 dB above the "
+          "operating point); burst between a tail and a head at 7 dB")
+    for form, table in peaks.items():
+        empty = np.array(table["empty"])
+        burst = np.array(table["burst"])
+        low = np.quantile(empty, 0.99)
+        high = np.quantile(burst[burst >= 0], 0.05) if np.any(burst >= 0) else low
+        print(f"\n{form}: empty peak 99.9% {np.quantile(empty, 0.999):.4g}, max {empty.max():.4g}; "
+              f"burst 0.1% {np.quantile(burst, 0.001):.4g}, median {np.median(burst):.4g}")
+        for threshold in np.linspace(low, high, 7):
+            cells = []
+            for name in names:
+                values = np.array(table[name])
+                if name in ("burst", "neighbours"):
+                    cells.append(f"{name} miss {np.mean(values <= threshold):.4f}")
                 else:
-                    peaks[name]["empty"].append(m[index])
-                    means[name].append(m.mean())
-                if name.endswith("fixed point"):
-                    ratio = m[index] / max(m.mean(), 1.0)
-                    if present:
-                        own["burst"].append(ratio if near else 0.0)
-                    else:
-                        own["empty"].append(ratio)
-        if trial % 500 == 0:
-            print(f"trial {trial}", file=sys.stderr, flush=True)
-
-    print(f"UW {args.uw} symbols, Es/N0 {args.esn0} dB, frequency within +-{args.freq} of symbol rate, "
-          f"{args.trials} bursts and {args.trials} empty slots")
-    thresholds = [4.0, 4.5, 5.0, 5.5, 6.0, 6.5, 7.0, 7.5]
-    print("form | " + " | ".join(f"T={t}: miss, false" for t in thresholds))
-    for name in forms:
-        noise = np.mean(means[name])
-        empty = np.array(peaks[name]["empty"]) / noise
-        burst = np.array(peaks[name]["burst"]) / noise
-        cells = [f"{np.mean(burst <= t):.4f}, {np.mean(empty > t):.4f}" for t in thresholds]
-        print(f"{name} | " + " | ".join(cells))
-
-    # Test each window against its own mean, as a carrier does before its first empty slot
-    empty = np.array(own["empty"])
-    burst = np.array(own["burst"])
-    cells = [f"{np.mean(burst <= t):.4f}, {np.mean(empty > t):.4f}" for t in thresholds]
-    print("8-symbol segments, fixed point, own window mean | " + " | ".join(cells))
+                    cells.append(f"{name} false {np.mean(values > threshold):.4f}")
+            print(f"  threshold {threshold:.4g}: " + ", ".join(cells))
 
 
 if __name__ == "__main__":
