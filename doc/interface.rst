@@ -381,7 +381,9 @@ where it was.
      - Es/N0 in dB, signed Q8.8
    * - 14
      - 2
-     - UW metric, peak over noise, unsigned Q8.8
+     - UW metric, unsigned Q8.8: the number of 8-symbol UW segment pairs times the squared
+       correlation coefficient of the UW with the window at the detected lag. It does not
+       depend on the signal level.
    * - 16
      - 4
      - Frequency offset, signed, in 2^-24 cycles per symbol

@@ -37,95 +37,137 @@ Eight symbols at 2.5% of the symbol rate turn the carrier by 72 degrees, which c
 0.6 dB of segment energy, and the differential product removes the rest of the frequency
 offset. Seventeen complex multipliers are shared by the 129 lags: each finished segment is
 handed to a bank that rotates one group of 17 lags a cycle through them, so all lags are done
-before the next segment ends. The metric of a lag is ``max(|Re D|, |Im D|) + 3/8 min(|Re D|,
-|Im D|)``. Only whole segments are used, so a UW of ``uw_length`` symbols contributes its first
-``8 * floor(uw_length / 8)`` symbols. A setting under 16 or over 128 symbols is treated as 16 or
-128, so that the search always ends.
+before the next segment ends. Only whole segments are used, so a UW of ``uw_length`` symbols
+contributes its first ``8 * floor(uw_length / 8)`` symbols, ``K`` segments in all. A setting
+under 16 or over 128 symbols is treated as 16 or 128, so that the search always ends.
 
-The peak is the largest metric (the lower lag wins a tie). The window's noise level is the mean
-metric over the 129 lags (the sum is divided by 128). The detector keeps one running noise
-estimate per carrier, and it is formed from windows without a detection only:
+Level normalization
+~~~~~~~~~~~~~~~~~~~
 
-* Until a carrier has had a window without a detection, each of its windows is tested against
-  its own mean. A carrier enters this state at reset.
+The same window also gives the energy of every segment. Each filtered sample's power
+``p = (f_I^2 + f_Q^2) >> 8`` is summed over the segment, ``e(l, k)``, and the pair energy of a lag
+is
+
+``P(l) = sum over k >= 1 of (e(l, k) >> 2) * (e(l, k - 1) >> 2)``
+
+so that each differential term ``S(l, k) * conj(S(l, k - 1))`` is set against the energies of
+the two segments it multiplies. The normalized statistic is
+
+``lambda(l) = 4 * |D(l)|^2 / P(l)``
+
+which is ``K - 1`` times the squared correlation coefficient of the UW with the window. It does
+not depend on the signal level. On noise alone it has nearly the same distribution for every UW
+length, and a burst's value grows with the UW length. A neighbour's strong data in a few
+segments raise ``P`` with the square of their energy and leave ``lambda`` at the level of noise,
+so such a tail or head neither looks like a UW nor takes the peak from the burst. The detector
+is specified for a neighbour of the same carrier up to 10 dB stronger than the burst searched,
+or up to 10 dB above the acquisition operating point next to an empty slot. Stronger neighbours
+are handled in the same way, and the residual rates are given below.
+
+The squares go through the same two-stage multipliers as the products. The filtered samples
+are delayed by three cycles, so that they reach the window together with their powers.
+
+Peak and decision
+~~~~~~~~~~~~~~~~~
+
+The peak is the lag with the largest ``lambda`` (the lower lag wins a tie). For the search,
+``lambda`` is taken in the log domain, as twice the log of the magnitude ``max(|Re D|, |Im D|)
++ 3/8 min(|Re D|, |Im D|)`` less the log of ``P``, where each log is the leading-one position and
+the eight bits below it. This needs no multiplier or divider per lag, and the log and magnitude
+approximations together stay within about 1 dB of the exact ratio, which only matters when two
+lags are that close.
+
+At the peak lag the detector reads ``D`` and ``P`` back from the correlator's banks and forms
+``lambda`` exactly. ``P`` is shifted by an even amount to 31 or 32 bits and ``D`` by half that
+amount, and the test is ``4 * |D|^2 > T * (P >> 8)``, with both sides from two-stage
+multipliers. The threshold ``T`` depends on whether the carrier has a noise estimate:
+
+* A carrier without an estimate is detected when ``lambda > FIRST_THRESHOLD`` (0.30). This is
+  the test of a carrier's first windows after reset.
+* A carrier with an estimate is detected when ``256 * |D| > DETECT_THRESHOLD * noise`` and
+  ``lambda > GUARD_THRESHOLD`` (0.25), where ``|D|`` is the magnitude above at the peak lag.
+
+The detector keeps one running noise estimate per carrier, the mean magnitude over the 129 lags
+(the sum is divided by 128) of windows without a detection:
+
 * The first window without a detection sets the estimate to its mean.
-* After that, every window is tested against the estimate as it stands, and each window without
-  a detection then moves it: ``noise += (mean - noise) >>> NOISE_SHIFT``.
+* After that, each window without a detection moves it: ``noise += (mean - noise) >>>
+  NOISE_SHIFT``. A window with a detection never sets or moves it, because a burst raises the
+  mean magnitude, by about 1.65 times at -3 dB.
 
-A window with a detection never sets or moves the estimate, because the burst's own data raise
-the mean metric, by about 1.65 times at -3 dB and roughly in proportion to Es/N0 above a few
-dB. An estimate taken from a strong burst would therefore hide every weaker burst of that
-carrier until enough empty slots had brought it down. Consecutive bursts of one carrier have
-unrelated Es/N0 under adaptive coding, so this would miss ordinary traffic.
+The estimate makes the test about 1.5 dB more sensitive than ``lambda`` alone at -3 dB, because
+``P`` holds the burst's own energy while the estimate holds noise only. The guard keeps the
+level independence: a strong neighbour that passes the magnitude test still fails the guard.
 
-The burst is detected when ``256 * peak > DETECT_THRESHOLD * noise``, with ``DETECT_THRESHOLD``
-unsigned Q8.8 and ``noise`` the estimate, or the window's own mean while the carrier has none.
+A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = lambda`` in Q8.8
+(saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the carrier's estimate,
+or the window's mean while it has none, saturated to 16 bits). A burst that is not detected
+gets an outcome with status ``STATUS_NO_DETECT`` on ``o_outcome`` and a ``release_all`` of its
+pages on ``o_release``. Both are presented together, and the next window is taken when every
+output has been accepted.
 
-A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = peak / noise`` in
-Q8.8 (saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the value the peak
-was tested against, saturated to 16 bits). A burst that is not detected gets an outcome with
-status ``STATUS_NO_DETECT`` on ``o_outcome`` and a ``release_all`` of its pages on
-``o_release``. Both are presented together, and the next window is taken when every output has
-been accepted.
-
-Choice of the correlation form
-------------------------------
+Choice of the detector form
+---------------------------
 
 The form and its constants were chosen from the study in ``dv/unit/detect/detect_study.py``
 (QPSK UW of 128 symbols, Es/N0 of -3 dB, root-raised cosine pulses with roll-off 0.25 at two
 samples per symbol, timing uniform over the window, frequency uniform within 2.5% of the symbol
-rate, 3,000 bursts and 3,000 empty slots per form). The noise estimate is the mean metric of
-the empty slots, as the running estimate settles to it. A burst counts as missed when its peak
-is under the threshold or more than one sample away from the true start.
+rate). Every form uses the filtered 8-symbol segments. A burst counts as missed when its peak is
+under the threshold or more than one sample away from the true start.
 
-.. list-table:: Miss and false-detection rates at -3 dB, UW of 128 symbols
+Each row gives the rates at the lowest threshold of the study's grid with no false detection
+among 1,000 empty slots. The tail scenarios are empty slots whose window holds the 16APSK data of
+a previous burst at 7 dB or 20 dB (10 or 23 dB above the operating point) ending between 4
+symbols after and 32 symbols before the nominal start. The neighbour scenario is a burst at
+-3 dB between the tail and the head of bursts at 7 dB.
+
+.. list-table:: Rates at -3 dB, UW of 128 symbols, 1,000 slots per scenario (``detect_study.py``)
    :header-rows: 1
 
    * - Form
-     - Threshold 4.5
-     - Threshold 5.5
-     - Threshold 6.5
-     - Threshold 7.5
-   * - Symbol-spaced differential, unfiltered
-     - 0.81, 0.0003
-     - 0.96, 0
-     - 0.99, 0
-     - 1.0, 0
-   * - Filtered, 4-symbol segments
-     - 0, 0.0023
-     - 0.0007, 0
-     - 0.010, 0
-     - 0.037, 0
-   * - Filtered, 8-symbol segments
-     - 0, 0.0063
-     - 0, 0
-     - 0, 0
-     - 0.0013, 0
-   * - Filtered, 16-symbol segments
-     - 0, 0.040
-     - 0, 0.0030
-     - 0.0017, 0.0007
-     - 0.0033, 0
-   * - 8-symbol segments, fixed point as built
-     - 0, 0.0063
-     - 0, 0
-     - 0, 0
-     - 0.0013, 0
-   * - As built, each window against its own mean
-     - 0, 0.0027
-     - 0.0013, 0
-     - 0.017, 0
-     - 0.081, 0
+     - Threshold
+     - Burst miss
+     - Tail 7 dB false
+     - Tail 20 dB false
+     - Neighbours miss
+   * - Magnitude against a settled noise estimate
+     - 5.4
+     - 0
+     - 0.278
+     - 0.773
+     - 0.013
+   * - Magnitude against the window's own mean
+     - 5.7
+     - 0.004
+     - 0.060
+     - 0.737
+     - 0.126
+   * - ``|D|^2`` against the span energy squared
+     - 1.10
+     - 0
+     - 0.017
+     - 0.261
+     - 0
+   * - ``lambda``, ``|D|^2`` against the pair energy
+     - 0.29
+     - 0
+     - 0.005
+     - 0.009
+     - 0
+AS_BUILT
 
-Each cell gives the miss rate, then the false-detection rate. Eight-symbol segments leave the
-widest threshold range with neither misses nor false detections in 3,000 trials (5.5 to 6.5),
-so the design uses them, with a threshold of 6.5 (``DETECT_THRESHOLD = 0x0680``). The
-acquisition test uses a UW of 128 symbols. With a 32-symbol UW at -3 dB the same form misses
-about 38% of bursts at that threshold, so short UWs need a higher Es/N0.
+The magnitude against a settled noise estimate is the most sensitive form, but a carrier has no
+estimate until it has seen an empty slot, and a strong tail passes it. The window's own mean
+misses about 1.7% of bursts. Normalizing by the span energy squared keeps most of the
+sensitivity but lets a strong tail through, because the tail's energy in one or two segments
+counts against the whole span. The pair energy rejects the tail and costs about 1.5 dB at -3 dB.
+The design therefore uses the pair-energy statistic alone for a carrier's first windows and as
+the guard, and the estimate for sensitivity once a carrier has one. ``FIRST_THRESHOLD`` (0.30)
+balances misses and false detections of first windows, which are at most one per carrier after
+reset. ``GUARD_THRESHOLD`` (0.25) costs under 0.1% of bursts at -3 dB and passes about 0.3% of
+empty slots whose window holds a neighbour 10 dB above the operating point.
 
-The last row tests every window against the mean metric of its own lags, as a carrier without a
-noise estimate does. It misses about 1.7% of bursts at the chosen threshold, which is far from
-the acquisition target, so the target holds only for carriers that have had an empty slot.
+The acquisition test uses a UW of 128 symbols. Shorter UWs need a higher Es/N0.
 
 Settings
 --------
@@ -138,11 +180,14 @@ Settings
      - Notes
    * - ``DETECT_THRESHOLD``
      - 0x0680 (6.5)
-     - From the study above. Lower values raise false detections quickly: at 4.5 about 0.6% of
-       empty slots are taken for bursts.
+     - Magnitude over the carrier's estimate, unsigned Q8.8. Lower values raise false
+       detections quickly: at 4.5 about 0.6% of empty slots are taken for bursts.
    * - ``NOISE_SHIFT``
      - 2
      - The estimate moves by a quarter of the difference per window without a detection.
+   * - ``FIRST_THRESHOLD``, ``GUARD_THRESHOLD``
+     - 0.30, 0.25
+     - Constants in ``pbd_detect_pkg``, unsigned Q8.8 on ``lambda``.
 
 Coarse estimation
 -----------------
@@ -280,7 +325,7 @@ Throughput
 The minimum burst of 128 symbols allows one burst per 256 cycles on average over all carriers,
 and a burst with a UW of ``U`` symbols is at least ``U + 2`` symbols long, which allows
 ``2U + 4`` cycles. The detector reads ``67 + U`` sample pairs at one pair a cycle and then needs
-about 40 cycles for the last products, the peak search and the decision. The estimator's front
+about 50 cycles for the last products, the log metric, the peak search and the decision. The estimator's front
 half reads ``9 + U`` pairs and then spends about 40 cycles on timing and interpolation, while its
 back half takes about 140 cycles and overlaps the next burst.
 
@@ -327,7 +372,10 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
      - +44 ps (CORDIC fold stage)
 
 Most of the detector's area is the 129 lag accumulators, the segment banks and the 68
-multipliers of the correlator. Layout has not been run.
+multipliers of the correlator. The detector's row was measured before the level normalization
+was added, which brings 129 energy accumulators, an energy bank, 21 more multipliers in the
+correlator and 3 in the decision. The present detector has not been synthesized, and layout has
+not been run.
 
 Verification
 ------------
@@ -408,16 +456,17 @@ queued words never exceed ``READ_OUTSTANDING``. Every output carries a stability
 Limitations
 -----------
 
-* A carrier has no noise estimate until one of its windows holds no detection. Until then each
-  window is tested against its own mean, which the burst raises, so bursts near -3 dB are missed
-  more often (see the study above). A carrier with a burst in every slot after reset stays in
-  this state.
-* A missed burst moves the estimate like an empty slot does, and raises it slightly.
-* The detector reads from 34 symbols before the nominal start, so the window holds the tail of
-  the previous burst of its carrier when the gap between them is under about 40 symbols. The
-  tail is not removed, and a strong tail raises the metrics of the early lags. An empty slot
-  that follows a 20 dB burst ending 20 symbols before its nominal start is detected
-  (``detect: strong_tail``).
+* A carrier has no noise estimate until one of its windows holds no detection. Until then its
+  windows take the normalized test alone, which misses about 0.1% of bursts at -3 dB against
+  none in 2,000 with a settled estimate. A carrier with a burst in every slot after reset stays
+  in this state.
+* A missed burst moves the estimate like an empty slot does, and raises it slightly. So does a
+  strong neighbour in an empty slot's window, because the mean magnitude includes the lags that
+  hold it. The following windows of that carrier are then less sensitive until the estimate
+  settles again.
+* The guard passes about 0.3% of empty slots whose window holds the tail of a neighbour 10 dB
+  above the acquisition operating point, and the magnitude test passes such a tail, so those
+  slots are taken for bursts.
 * The quadratic interpolation between matched filter outputs can leave the gain up to about 5%
   high when the symbol instant falls half way between samples.
 * Only whole 8-symbol segments of the UW are used.

@@ -16,10 +16,7 @@ module pbd_detect
     input logic   [UW_ENTRIES-1:0][                 7:0] i_uw_length,
     input logic   [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] i_uw_symbols,
     input logic   [          15:0]                       i_threshold,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The register field is kept, but the detector keeps no running estimate to set it
     input logic   [           3:0]                       i_noise_shift,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Complete windows
     input  logic i_window_valid,
@@ -87,12 +84,14 @@ module pbd_detect
   logic [SEGMENT_W-1:0] group_index;
   logic [GROUP_LAGS-1:0][PEAK_W-1:0] group_metric;
   logic group_last;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_magnitude;
   logic peak_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the lag of the peak is used, its metric is recomputed exactly
   logic [PEAK_W-1:0] peak;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LAG_INDEX_W-1:0] peak_index;
+  logic [METRIC_SUM_W-1:0] peak_sum;
   logic [SEGMENT_W-1:0] select_group;
   logic [LAG_INDEX_W-1:0] select_lane;
   logic signed [DIFF_W-1:0] select_i;
@@ -107,7 +106,6 @@ module pbd_detect
   logic [PAIR_W-1:0] peak_pairs_r;
   logic [LEAD_W-1:0] lead;
   logic [LEAD_W-1:0] lead_r;
-  logic [LEAD_W-1:0] lead_d_r;
   logic [SHIFT_W-1:0] right_shift;
   logic signed [DIFF_W+15-1:0] wide_i;
   logic signed [DIFF_W+15-1:0] wide_q;
@@ -131,6 +129,28 @@ module pbd_detect
   logic [EXP_W-1:0] recip_exponent;
   logic [EXP_W-1:0] ratio_exponent_r[2];
   logic [15:0] metric_r;
+
+  // Carrier noise estimate and the test against it
+  logic [METRIC_W-1:0] mean_r;
+  logic [METRIC_W-1:0] noise_r[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] noise_known_r;
+  logic [METRIC_W-1:0] noise_old_r;
+  logic noise_known_old_r;
+  logic signed [METRIC_W:0] delta_r;
+  logic [METRIC_W-1:0] noise_new_r;
+  logic [METRIC_W-1:0] noise_use_r;
+  logic [3:0] noise_shift_r;
+  logic [15:0] normal_threshold_r;
+  logic [METRIC_W-1:0] raw_abs_i_r;
+  logic [METRIC_W-1:0] raw_abs_q_r;
+  logic [METRIC_W-1:0] raw_big_r;
+  logic [METRIC_W-1:0] raw_small_r;
+  logic [METRIC_W-1:0] raw_magnitude_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The product of two non-negative values leaves its top bits zero
+  logic signed [METRIC_W+17:0] raw_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic raw_pass_r;
 
   // Output registers
   logic result_valid_r;
@@ -228,34 +248,37 @@ module pbd_detect
   );
 
   pbd_detect_correlator u_correlator (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (job_valid && job_ready),
-      .i_uw_symbols  (uw_symbols),
-      .i_uw_used     (uw_used),
-      .i_pair_valid  (pair_valid),
-      .i_pair        (pair),
-      .o_group_valid (group_valid),
-      .o_group_index (group_index),
-      .o_group_metric(group_metric),
-      .o_group_last  (group_last),
-      .i_select_group(select_group),
-      .i_select_lane (select_lane),
-      .o_select_i    (select_i),
-      .o_select_q    (select_q),
-      .o_select_pairs(select_pairs)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (job_valid && job_ready),
+      .i_uw_symbols     (uw_symbols),
+      .i_uw_used        (uw_used),
+      .i_pair_valid     (pair_valid),
+      .i_pair           (pair),
+      .o_group_valid    (group_valid),
+      .o_group_index    (group_index),
+      .o_group_metric   (group_metric),
+      .o_group_last     (group_last),
+      .o_group_magnitude(group_magnitude),
+      .i_select_group   (select_group),
+      .i_select_lane    (select_lane),
+      .o_select_i       (select_i),
+      .o_select_q       (select_q),
+      .o_select_pairs   (select_pairs)
   );
 
   pbd_detect_peak u_peak (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_group_valid (group_valid),
-      .i_group_index (group_index),
-      .i_group_metric(group_metric),
-      .i_group_last  (group_last),
-      .o_valid       (peak_valid),
-      .o_peak        (peak),
-      .o_peak_index  (peak_index)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_group_valid    (group_valid),
+      .i_group_index    (group_index),
+      .i_group_metric   (group_metric),
+      .i_group_last     (group_last),
+      .i_group_magnitude(group_magnitude),
+      .o_valid          (peak_valid),
+      .o_peak           (peak),
+      .o_peak_index     (peak_index),
+      .o_sum            (peak_sum)
   );
 
   // Split the peak lag into its group and lane
@@ -278,8 +301,56 @@ module pbd_detect
   always_ff @(posedge i_clk) begin
     if (peak_valid) begin
       peak_index_r <= peak_index;
+      mean_r <= METRIC_W'(peak_sum >> (LAG_INDEX_W - 1 - SUM_DROP));
+      noise_old_r <= noise_r[entry_r.carrier];
+      noise_known_old_r <= noise_known_r[entry_r.carrier];
     end
     threshold_r <= i_threshold;
+    noise_shift_r <= i_noise_shift;
+    normal_threshold_r <= noise_known_old_r ? GUARD_THRESHOLD : FIRST_THRESHOLD;
+  end
+
+  // Test the peak's magnitude against the carrier's estimate, once it has one
+  always_ff @(posedge i_clk) begin
+    noise_use_r <= noise_known_old_r ? noise_old_r : mean_r;
+    delta_r <= $signed({1'b0, mean_r}) - $signed({1'b0, noise_old_r});
+    noise_new_r <= noise_known_old_r ? METRIC_W'($signed(
+        {1'b0, noise_old_r}
+    ) + (delta_r >>> noise_shift_r)) : mean_r;
+    raw_abs_i_r <= peak_i_r[DIFF_W-1] ? -METRIC_W'(peak_i_r) : METRIC_W'(peak_i_r);
+    raw_abs_q_r <= peak_q_r[DIFF_W-1] ? -METRIC_W'(peak_q_r) : METRIC_W'(peak_q_r);
+    raw_big_r <= (raw_abs_i_r > raw_abs_q_r) ? raw_abs_i_r : raw_abs_q_r;
+    raw_small_r <= (raw_abs_i_r > raw_abs_q_r) ? raw_abs_q_r : raw_abs_i_r;
+    raw_magnitude_r <= raw_big_r + (raw_small_r >> 2) + (raw_small_r >> 3);
+    raw_pass_r <= ((METRIC_W + 18)'({raw_magnitude_r, 8'd0}) > (METRIC_W + 18)'(unsigned'(raw_limit)))
+        && (noise_use_r != '0);
+  end
+
+  pbd_detect_mult #(
+      .A_W(METRIC_W + 1),
+      .B_W(17)
+  ) u_raw_limit (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, noise_use_r})),
+      .i_b  ($signed({1'b0, threshold_r})),
+      .o_p  (raw_limit)
+  );
+
+  // Seed and average the estimate from windows without a detection only. A carrier whose
+  // windows so far all held bursts has no estimate, and its windows take the normalised test
+  // alone, because an estimate taken from a burst would hide the weaker bursts after it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_known_r <= '0;
+    end else if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
+      noise_known_r[entry_r.carrier] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
+      noise_r[entry_r.carrier] <= noise_new_r;
+    end
   end
 
   // Normalise the pair energy at the peak to 31 or 32 bits, and its sums by half that shift
@@ -309,7 +380,6 @@ module pbd_detect
     peak_q_r <= select_q;
     peak_pairs_r <= select_pairs;
     lead_r <= lead;
-    lead_d_r <= lead_r;
     normal_i_r <= saturate(wide_i >>> right_shift);
     normal_q_r <= saturate(wide_q >>> right_shift);
     top_r <= TOP_W'((wide_pairs >> {right_shift, 1'b0}) >> 8);
@@ -342,19 +412,20 @@ module pbd_detect
     top_d_r <= top_r;
   end
 
-  // Test |D|^2 against the threshold times the pair energy
+  // Test |D|^2 against the threshold times the pair energy, and combine with the estimate's test
   pbd_detect_mult #(
       .A_W(TOP_W + 1),
       .B_W(17)
   ) u_limit (
       .i_clk(i_clk),
       .i_a  ($signed({1'b0, top_d_r})),
-      .i_b  ($signed({1'b0, threshold_r})),
+      .i_b  ($signed({1'b0, normal_threshold_r})),
       .o_p  (limit)
   );
 
   always_ff @(posedge i_clk) begin
-    accept_r <= ((POWER_SUM_W + 2)'(power_r) << 2) > (POWER_SUM_W + 2)'(unsigned'(limit)) && !top_zero_r;
+    accept_r <= ((POWER_SUM_W + 2)'(power_r) << 2) > (POWER_SUM_W + 2)'(unsigned'(limit)) && !top_zero_r
+        && (!noise_known_old_r || raw_pass_r);
   end
 
   // Report the ratio the threshold applies to, in Q8.8
@@ -418,7 +489,7 @@ module pbd_detect
       result_r.ctx <= ctx_r;
       result_r.lag <= 8'($signed({1'b0, peak_index_r}) - LAG_MAX);
       result_r.metric <= metric_r;
-      result_r.noise <= 16'(lead_d_r);
+      result_r.noise <= (noise_use_r > METRIC_W'(16'hffff)) ? 16'hffff : noise_use_r[15:0];
       outcome_r.ctx <= ctx_r;
       outcome_r.has_ctx <= 1'b1;
       outcome_r.status <= STATUS_NO_DETECT;

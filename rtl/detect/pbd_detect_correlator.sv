@@ -17,10 +17,11 @@ module pbd_detect_correlator
     input sample_pair_t i_pair,
 
     // Lag metrics, one group of lags a cycle after the last segment
-    output logic                              o_group_valid,
-    output logic [ SEGMENT_W-1:0]             o_group_index,
-    output logic [GROUP_LAGS-1:0][PEAK_W-1:0] o_group_metric,
-    output logic                              o_group_last,
+    output logic                                o_group_valid,
+    output logic [ SEGMENT_W-1:0]               o_group_index,
+    output logic [GROUP_LAGS-1:0][  PEAK_W-1:0] o_group_metric,
+    output logic                                o_group_last,
+    output logic [GROUP_LAGS-1:0][METRIC_W-1:0] o_group_magnitude,
 
     // Sums of one lag, read back after the search
     input  logic        [  SEGMENT_W-1:0] i_select_group,
@@ -127,6 +128,7 @@ module pbd_detect_correlator
   pair_t [2:0][GROUP_LAGS-1:0] final_pair_r;
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_r;
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_d_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_e_r;
   pair_t [GROUP_LAGS-1:0] pair_d_r;
   pair_t [GROUP_LAGS-1:0] pair_e_r;
   logic [GROUP_LAGS-1:0][LOG_LEAD_W-1:0] lead_magnitude_r;
@@ -559,6 +561,7 @@ module pbd_detect_correlator
       lead_magnitude_r[lane] <= leading_one(PAIR_W'(magnitude_r[lane]));
       lead_pair_r[lane] <= leading_one(pair_d_r[lane]);
       magnitude_d_r[lane] <= magnitude_r[lane];
+      magnitude_e_r[lane] <= magnitude_d_r[lane];
       pair_e_r[lane] <= pair_d_r[lane];
       zero_magnitude_r[lane] <= (magnitude_r[lane] == '0);
       log_magnitude_r[lane] <= log_of(PAIR_W'(magnitude_d_r[lane]), lead_magnitude_r[lane]);
@@ -572,6 +575,7 @@ module pbd_detect_correlator
   logic out_last_r;
   logic [SEGMENT_W-1:0] out_group_r;
   logic [GROUP_LAGS-1:0][PEAK_W-1:0] out_metric_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] out_magnitude_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -587,13 +591,15 @@ module pbd_detect_correlator
     for (int lane = 0; lane < GROUP_LAGS; lane++) begin
       out_metric_r[lane] <= zero_log_r[lane] ? '0 : PEAK_W'((PEAK_W'(log_magnitude_r[lane]) << 1)
                                                               + PEAK_W'(LOG_OFFSET) - PEAK_W'(log_pair_r[lane]));
+      out_magnitude_r[lane] <= magnitude_e_r[lane];
     end
   end
 
-  assign o_group_valid  = out_valid_r;
-  assign o_group_index  = out_group_r;
+  assign o_group_valid = out_valid_r;
+  assign o_group_index = out_group_r;
   assign o_group_metric = out_metric_r;
-  assign o_group_last   = out_last_r;
+  assign o_group_last = out_last_r;
+  assign o_group_magnitude = out_magnitude_r;
 
   // Read back one lag's sums from the banks, which hold until the next start
   diff_t [GROUP_LAGS-1:0] select_row_i_r;

@@ -1,4 +1,4 @@
-// Peak over lag groups
+// Peak and sum over lag groups
 
 module pbd_detect_peak
   import pbd_pkg::*;
@@ -7,18 +7,21 @@ module pbd_detect_peak
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                              i_group_valid,
-    input logic [ SEGMENT_W-1:0]             i_group_index,
-    input logic [GROUP_LAGS-1:0][PEAK_W-1:0] i_group_metric,
-    input logic                              i_group_last,
+    input logic                                i_group_valid,
+    input logic [ SEGMENT_W-1:0]               i_group_index,
+    input logic [GROUP_LAGS-1:0][  PEAK_W-1:0] i_group_metric,
+    input logic                                i_group_last,
+    input logic [GROUP_LAGS-1:0][METRIC_W-1:0] i_group_magnitude,
 
-    output logic                   o_valid,
-    output logic [     PEAK_W-1:0] o_peak,
-    output logic [LAG_INDEX_W-1:0] o_peak_index
+    output logic                    o_valid,
+    output logic [      PEAK_W-1:0] o_peak,
+    output logic [ LAG_INDEX_W-1:0] o_peak_index,
+    output logic [METRIC_SUM_W-1:0] o_sum
 );
 
   localparam int LEVELS = $clog2(GROUP_LAGS);
   localparam int WIDTH = 1 << LEVELS;
+  localparam int PART_W = METRIC_W - SUM_DROP + LEVELS;
 
   typedef logic [LAG_INDEX_W-1:0] index_t;
 
@@ -26,10 +29,12 @@ module pbd_detect_peak
   logic [LEVELS:0] last_r;
   logic [LEVELS:0][WIDTH-1:0][PEAK_W-1:0] best_r;
   index_t [LEVELS:0][WIDTH-1:0] where_r;
+  logic [LEVELS:0][WIDTH-1:0][PART_W-1:0] part_r;
 
   logic run_valid_r;
   logic [PEAK_W-1:0] run_peak_r;
   index_t run_index_r;
+  logic [METRIC_SUM_W-1:0] run_sum_r;
   logic first_r;
 
   // Load the group with its lag numbers
@@ -38,9 +43,11 @@ module pbd_detect_peak
       if (lane < GROUP_LAGS) begin
         best_r[0][lane]  <= i_group_metric[lane];
         where_r[0][lane] <= index_t'(32'(i_group_index) * GROUP_LAGS + lane);
+        part_r[0][lane]  <= PART_W'(i_group_magnitude[lane] >> SUM_DROP);
       end else begin
         best_r[0][lane]  <= '0;
         where_r[0][lane] <= '0;
+        part_r[0][lane]  <= '0;
       end
     end
   end
@@ -56,6 +63,7 @@ module pbd_detect_peak
           best_r[level][lane]  <= best_r[level-1][2*lane];
           where_r[level][lane] <= where_r[level-1][2*lane];
         end
+        part_r[level][lane] <= part_r[level-1][2*lane] + part_r[level-1][2*lane+1];
       end
     end
   end
@@ -88,12 +96,14 @@ module pbd_detect_peak
         run_peak_r  <= best_r[LEVELS][0];
         run_index_r <= where_r[LEVELS][0];
       end
+      run_sum_r <= (first_r ? '0 : run_sum_r) + METRIC_SUM_W'(part_r[LEVELS][0]);
     end
   end
 
   assign o_valid = run_valid_r;
   assign o_peak = run_peak_r;
   assign o_peak_index = run_index_r;
+  assign o_sum = run_sum_r;
 
 `ifndef SYNTHESIS
   a_result_after_last :

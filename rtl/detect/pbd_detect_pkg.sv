@@ -26,6 +26,8 @@ package pbd_detect_pkg;
   localparam int PRODUCT_W = 2 * PRODUCT_IN_W + 1 - PRODUCT_DROP;
   localparam int DIFF_W = PRODUCT_W + 4;
   localparam int METRIC_W = DIFF_W + 1;
+  localparam int SUM_DROP = 2;
+  localparam int METRIC_SUM_W = METRIC_W - SUM_DROP + LAG_INDEX_W;
 
   // Segment energies and their products
   localparam int POWER_DROP = 8;
@@ -45,6 +47,11 @@ package pbd_detect_pkg;
   // Decision on the peak lag
   localparam int NORMAL_LEAD = 30;
   localparam int NORMAL_W = 19;
+
+  // Normalised thresholds, Q8.8 on 4 |D|^2 / pair energy: a carrier's first windows, and the
+  // guard that every detection must also pass
+  localparam logic [15:0] FIRST_THRESHOLD = 16'h004d;
+  localparam logic [15:0] GUARD_THRESHOLD = 16'h0040;
 
   // Read geometry, in pairs of samples
   localparam int PAIR_COUNT_W = 9;

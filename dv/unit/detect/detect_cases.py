@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import detect_model as dm  # noqa: E402
 
 UW_LENGTHS = [128, 64, 32, 100, 128, 48, 80, 128]
-THRESHOLD = 0x0099
+THRESHOLD = 0x0680
 NOISE_SHIFT = 2
 
 
@@ -23,7 +23,7 @@ def uw_table(rng):
 def write_case(folder, name, uws, slots, threshold=THRESHOLD, noise_shift=NOISE_SHIFT):
     path = os.path.join(folder, name)
     os.makedirs(path, exist_ok=True)
-    model = dm.Detector(threshold)
+    model = dm.Detector(threshold, noise_shift)
     misses = 0
     false_alarms = 0
     present_count = 0
@@ -92,14 +92,15 @@ def main():
         slots.append((xi, xq, info, 1, entry))
     write_case(folder, "edge", uws, slots)
 
-    # Equal metrics on every lag, and a silent window
+    # Equal metrics on every lag, and a silent window. A UW of one repeated symbol matches a
+    # constant window at every lag, so both constant windows are detected.
     slots = []
     flat = np.full(dm.SLOT_WORDS * dm.WORD_SAMPLES, 300, dtype=np.int64)
     silent = np.zeros(dm.SLOT_WORDS * dm.WORD_SAMPLES, dtype=np.int64)
     slots.append((silent, silent, {}, 3, 0))
     slots.append((flat, -flat, {}, 4, 0))
-    slots.append((flat, flat, {}, 4, 1))
-    write_case(folder, "ties", uws, slots, threshold=0x0001)
+    slots.append((flat, flat, {}, 5, 0))
+    write_case(folder, "ties", [0] + uws[1:], slots, threshold=0x0080)
 
     # Strong bursts followed by weaker bursts and by empty slots on the same carrier
     strong_rng = np.random.default_rng(316)
@@ -131,7 +132,8 @@ def main():
         slots.append((xi, xq, info, 5, 1))
     write_case(folder, "strong_tail", uws, slots)
 
-    # Bursts between neighbours 10 dB stronger: a tail before the UW and a head after a short burst
+    # Bursts between neighbours 10 dB stronger: a tail before the UW and a head after a short
+    # burst. Empty slots get the same neighbours 10 dB above the acquisition operating point.
     neighbour_rng = np.random.default_rng(318)
     slots = []
     for number in range(32):
@@ -143,8 +145,8 @@ def main():
             options = dict(start=start, freq=float(neighbour_rng.uniform(-0.025, 0.025)), length=132,
                            tail=(gap - start / 2, 13.0), head=(dm.S0 + start + 2 * (132 + after), 13.0))
         else:
-            options = dict(tail=(int(neighbour_rng.integers(-4, 33)), 13.0),
-                           head=(dm.S0 + 2 * int(neighbour_rng.integers(100, 160)), 13.0))
+            options = dict(tail=(int(neighbour_rng.integers(-4, 33)), 7.0),
+                           head=(dm.S0 + 2 * int(neighbour_rng.integers(100, 160)), 7.0))
         xi, xq, info = dm.make_slot(neighbour_rng, uws[0], UW_LENGTHS[0], 3.0, present, **options)
         slots.append((xi, xq, info, 6, 0))
     write_case(folder, "strong_neighbour", uws, slots)

@@ -118,6 +118,8 @@ LOG_FRACTION = 8
 LOG_OFFSET = 48 << LOG_FRACTION
 NORMAL_LEAD = 30
 DN_W = 19
+FIRST_THRESHOLD = 0x004D
+GUARD_THRESHOLD = 0x0040
 
 
 def reciprocal(value, width=METRIC_W):
@@ -146,8 +148,10 @@ def saturate(value, width):
 class Detector:
     """Bit-true model of the detector, written from the unit specification."""
 
-    def __init__(self, threshold, noise_shift=0):
+    def __init__(self, threshold, noise_shift):
         self.threshold = threshold
+        self.noise_shift = noise_shift
+        self.noise = {}
 
     def lag_terms(self, xi, xq, uw_bits, uw_length):
         """Differential sums and segment energy products of every lag."""
@@ -186,11 +190,23 @@ class Detector:
         magnitude = big + (small >> 2) + (small >> 3)
         metric = np.array([0 if int(m) == 0 else 2 * log2_fixed(int(m)) - log2_fixed(int(p)) + LOG_OFFSET
                            for m, p in zip(magnitude, pairs)])
-        return metric, di, dq, pairs
+        return metric, di, dq, pairs, magnitude
 
-    def run(self, xi, xq, uw_bits, uw_length, carrier=0):
-        metric, di, dq, pairs = self.lag_metrics(xi, xq, uw_bits, uw_length)
+    def run(self, xi, xq, uw_bits, uw_length, carrier):
+        metric, di, dq, pairs, magnitude = self.lag_metrics(xi, xq, uw_bits, uw_length)
         index = int(np.argmax(metric))
+
+        # Carrier estimate from the mean magnitude of windows without a detection
+        total = int(np.sum(magnitude >> 2))
+        mean = (total >> 5) & ((1 << METRIC_W) - 1)
+        known = carrier in self.noise
+        if known:
+            old = self.noise[carrier]
+            use = old
+            new = (old + ((mean - old) >> self.noise_shift)) & ((1 << METRIC_W) - 1)
+        else:
+            use = new = mean
+        raw_pass = (int(magnitude[index]) << 8) > use * self.threshold and use != 0
         d_i, d_q, p = int(di[index]), int(dq[index]), int(pairs[index])
 
         # Normalise the pair energy to 31 or 32 bits, and the sums by half the shift
@@ -204,13 +220,15 @@ class Detector:
         dnq = saturate(dnq, DN_W)
         top = pn >> 8
         power = dni * dni + dnq * dnq
-        limit = self.threshold * top
-        accept = (power << 2) > limit and top != 0
+        limit = (GUARD_THRESHOLD if known else FIRST_THRESHOLD) * top
+        accept = (power << 2) > limit and top != 0 and (raw_pass or not known)
+        if not accept:
+            self.noise[carrier] = new
 
         # Ratio that the threshold applies to, 4 |D|^2 / pairs, in Q8.8
         mantissa, exponent = reciprocal(top, 24)
         ratio = min(((power >> 8) * mantissa) >> (exponent + 6), 0xFFFF) if top != 0 else 0
-        return {"accept": bool(accept), "lag": index - LAG_MAX, "metric": ratio, "noise": lead,
+        return {"accept": bool(accept), "lag": index - LAG_MAX, "metric": ratio, "noise": min(use, 0xFFFF),
                 "ratio": power / (64 * top) if top else 0.0}
 
 

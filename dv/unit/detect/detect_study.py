@@ -73,10 +73,12 @@ def main():
     for n in range(args.uw):
         bits |= int(rng.integers(0, 4)) << (2 * n)
     uw, _ = dm.uw_points(bits, args.uw)
-    model = dm.Detector(0)
     names = ["empty", "burst", "tail7", "tail20", "neighbours"]
     peaks = {}
     means = []
+    model_means = []
+    built = {"first window": {}, "with an estimate": {}}
+    settled = None
     for name in names:
         for trial in range(args.trials):
             esn0, present, options = scenario(name, rng, bits, args.uw)
@@ -86,13 +88,25 @@ def main():
             for form, (select, statistic) in forms(x, uw).items():
                 index = int(np.argmax(select))
                 found[form] = (LAGS[index], statistic[index])
-            result = model.run(xi, xq, bits, args.uw)
-            found["as built (bit-true model)"] = (result["lag"], result["ratio"])
+            # As built: a carrier's first window, and a carrier whose estimate has settled
+            first = dm.Detector(0x0680, 2).run(xi, xq, bits, args.uw, 0)
+            found["as built (bit-true model)"] = (first["lag"], first["ratio"])
+            if name == "empty":
+                means.append(np.mean(forms(x, uw)["|D| against a noise estimate"][0]))
+                model_means.append(first["noise"])
+                built["first window"].setdefault(name, []).append(first["accept"])
+            else:
+                known = dm.Detector(0x0680, 2)
+                known.noise[0] = settled
+                result = known.run(xi, xq, bits, args.uw, 0)
+                for label, outcome in (("first window", first), ("with an estimate", result)):
+                    near = "start" not in info or abs(outcome["lag"] - info["start"]) <= 1.0
+                    built[label].setdefault(name, []).append(outcome["accept"] and near)
             for form, (lag, value) in found.items():
                 near = "start" not in info or abs(lag - info["start"]) <= 1.0
                 peaks.setdefault(form, {}).setdefault(name, []).append(value if near else -1.0)
-            if name == "empty":
-                means.append(np.mean(forms(x, uw)["|D| against a noise estimate"][0]))
+        if name == "empty":
+            settled = int(np.mean(model_means))
         print(f"{name}: {args.trials} slots", file=sys.stderr, flush=True)
 
     # The running estimate settles to the mean metric of empty slots
@@ -121,6 +135,16 @@ def main():
                 else:
                     cells.append(f"{name} false {np.mean(values > threshold):.4f}")
             print(f"  threshold {threshold:.4g}: " + ", ".join(cells))
+
+    print(f"\nas built at FIRST_THRESHOLD {dm.FIRST_THRESHOLD / 256:.3f}, GUARD_THRESHOLD "
+          f"{dm.GUARD_THRESHOLD / 256:.3f}, DETECT_THRESHOLD 6.5 (empty slots set the estimate, so they are shown as first windows only)")
+    for label, table in built.items():
+        cells = []
+        for name, values in table.items():
+            rate = np.mean(values)
+            cells.append(f"{name} {'miss' if name in ('burst', 'neighbours') else 'false'} "
+                         f"{1 - rate if name in ('burst', 'neighbours') else rate:.4f}")
+        print(f"  {label}: " + ", ".join(cells))
 
 
 if __name__ == "__main__":
