@@ -22,9 +22,6 @@ Failing tests
      - As above, within 0.5 dB only from about 7 dB (1.52 dB at 0 dB).
    * - ``dv/unit/demap`` ``esn0_accuracy_16apsk``
      - As above, within 0.5 dB only from about 9 dB (1.50 dB at 0 dB).
-   * - ``dv/unit/detect`` ``strong_tail``
-     - An empty slot whose window holds the tail of a 20 dB burst that ended 20 symbols before
-       the slot's nominal start is detected. The detector does not mask a previous burst's tail.
    * - ``dv/top`` ``long_then_short``
      - Es/N0 reads 12.1 dB for a 136-symbol burst at 14 dB, outside the testbench's own ±1.5 dB
        sanity bound. The requirement covers bursts of 1,000 symbols or more only.
@@ -127,6 +124,20 @@ Weaknesses
      - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
        estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
        ``idle_latency_slowest``, ``make long``).
+   * - Detector
+     - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
+       acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from
+       ``detect_study.py``), because the normalized guard is set low to keep bursts at -3 dB.
+       An undetected slot with such a neighbour also raises the carrier's noise estimate for the
+       next few windows.
+   * - Detector
+     - A carrier's first windows after reset, before it has seen an empty slot, are tested on
+       the normalized statistic alone, which misses about 0.1% of bursts at -3 dB.
+   * - Time plan
+     - The capacity rule counts live bursts on both sides of a new burst's end, so a plan
+       fetched well ahead may hold at most 21,200 worst-case decode cycles in any 36,400 ticks,
+       about 30% of the two engines. A plan posted in end-time order may hold that much in any
+       18,200 ticks.
    * - Coarse estimator
      - The gain can be up to about 5% high because the interpolation loses amplitude between
        samples.

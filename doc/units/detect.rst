@@ -154,7 +154,21 @@ symbols after and 32 symbols before the nominal start. The neighbour scenario is
      - 0.005
      - 0.009
      - 0
-AS_BUILT
+   * - As built, a carrier's first window (``lambda`` over 0.30)
+     - 0.30
+     - 0
+     - 0.004
+     - 0.008
+     - 0.001
+   * - As built, with a settled estimate (magnitude over 6.5 and ``lambda`` over 0.25)
+     - 6.5, 0.25
+     - 0
+     - 0.008
+     - 0.016
+     - 0
+
+No empty slot without a neighbour was detected in either as-built row.
+
 
 The magnitude against a settled noise estimate is the most sensitive form, but a carrier has no
 estimate until it has seen an empty slot, and a strong tail passes it. The window's own mean
@@ -164,8 +178,10 @@ counts against the whole span. The pair energy rejects the tail and costs about 
 The design therefore uses the pair-energy statistic alone for a carrier's first windows and as
 the guard, and the estimate for sensitivity once a carrier has one. ``FIRST_THRESHOLD`` (0.30)
 balances misses and false detections of first windows, which are at most one per carrier after
-reset. ``GUARD_THRESHOLD`` (0.25) costs under 0.1% of bursts at -3 dB and passes about 0.3% of
-empty slots whose window holds a neighbour 10 dB above the operating point.
+reset. ``GUARD_THRESHOLD`` (0.25) is set low so that it costs almost no bursts at -3 dB, which
+the acquisition target needs. It then passes 0.8% of empty slots whose window holds a
+neighbour 10 dB above the operating point. A guard of 0.30 would halve that and miss about
+0.1% more bursts, about two in the 2,000 of the acquisition test.
 
 The acquisition test uses a UW of 128 symbols. Shorter UWs need a higher Es/N0.
 
@@ -336,14 +352,14 @@ back half takes about 140 cycles and overlaps the next burst.
      - UW of 128 symbols
      - Budget at the minimum burst
    * - Detector, window to next window
-     - 237
+     - 248
      - 256 (260 with a 128-symbol UW)
    * - Estimator, detection to next detection
      - 197
      - 256
 
 With 30% of cycles stalled on every handshake and pool latency up to 12 cycles, the detector's
-mean over mixed UW lengths rose from 203 to 229 cycles and its worst burst took 277.
+mean over mixed UW lengths rose from 214 to 240 cycles and its worst burst took 285.
 
 Implementation
 --------------
@@ -406,9 +422,11 @@ floating-point model (``coarse_model.py``) and from the impairments.
      - reset 120 cycles into a burst, then the whole run
      - pass
    * - ``detect: acquisition``
-     - 2,000 bursts and 2,000 empty slots at -3 dB, UW of 128 symbols, frequency within 2.5%:
-       at most 2 misses and 2 false detections
-     - pass, 1 miss and 0 false detections
+     - 2,000 bursts and 2,000 empty slots at -3 dB on eight carriers, UW of 128 symbols,
+       frequency within 2.5%, timing over the window. The first slot of every carrier is a
+       burst. At most 2 misses and 2 false detections
+     - pass, 2 misses and 0 false detections. One miss is carrier 5's first burst (``lambda``
+       of 0.29 against 0.30), the other a burst at -63 samples that fails the estimate's test
    * - ``detect: strong_then_weak``
      - 24 slots on carriers 2, 4 and 7, UW of 64 symbols. 16APSK bursts at 20 dB are followed by
        QPSK bursts at 12 and 6 dB on the same carrier, and by empty slots. The first window of
@@ -420,12 +438,18 @@ floating-point model (``coarse_model.py``) and from the impairments.
      - 8 slots on one carrier, UW of 64 symbols. After three empty slots, the data of a 16APSK
        burst at 20 dB end 30, 20, 10 or 4 symbols before the nominal start of an empty slot or of
        a QPSK burst at 12 dB. Every burst must be detected and no empty slot
-     - fails, known issue: both empty slots with a tail 20 symbols away are detected, as in the
-       model
+     - pass, no miss, no false detection
+   * - ``detect: strong_neighbour``
+     - 32 slots on one carrier, UW of 128 symbols. 24 QPSK bursts at 3 dB of 132 symbols, half of
+       them early in the window, each between the tail of a 13 dB burst ending 2 to 12 symbols
+       before it and the head of a 13 dB burst starting 2 to 12 symbols after it. 8 empty slots
+       with a 7 dB tail and a 7 dB head at the window's far edge. Every burst must be found
+       within one sample of its start and no empty slot detected
+     - pass, no miss, no false detection
    * - ``detect: ties``
-     - a silent window (noise estimate of zero, never detected) and two constant windows with
-       equal metrics on every lag at a threshold of 0.5. Both constant windows are detected,
-       because their carrier has no estimate yet, and the lowest lag wins in each
+     - a silent window (never detected) and two constant windows with equal metrics on every
+       lag, searched with a UW of one repeated symbol. Both constant windows are detected on
+       their carrier's first window, and the lowest lag wins in each
      - pass
    * - ``coarse: basic``
      - 40 bursts at 3 to 15 dB, a quarter of them with the lag one sample off: timing within
@@ -457,16 +481,16 @@ Limitations
 -----------
 
 * A carrier has no noise estimate until one of its windows holds no detection. Until then its
-  windows take the normalized test alone, which misses about 0.1% of bursts at -3 dB against
-  none in 2,000 with a settled estimate. A carrier with a burst in every slot after reset stays
+  windows take the normalized test alone, which misses about 0.1% of bursts at -3 dB. A carrier with a burst in every slot after reset stays
   in this state.
 * A missed burst moves the estimate like an empty slot does, and raises it slightly. So does a
   strong neighbour in an empty slot's window, because the mean magnitude includes the lags that
   hold it. The following windows of that carrier are then less sensitive until the estimate
   settles again.
-* The guard passes about 0.3% of empty slots whose window holds the tail of a neighbour 10 dB
-  above the acquisition operating point, and the magnitude test passes such a tail, so those
-  slots are taken for bursts.
+* The guard passes 0.8% of empty slots whose window holds the tail of a neighbour 10 dB above
+  the acquisition operating point (1.6% at 23 dB), and the magnitude test passes such a tail,
+  so those slots are taken for bursts. The level independence is therefore complete for the
+  peak but not for empty slots next to a strong neighbour.
 * The quadratic interpolation between matched filter outputs can leave the gain up to about 5%
   high when the symbol instant falls half way between samples.
 * Only whole 8-symbol segments of the UW are used.

@@ -235,6 +235,18 @@ The eight-burst plan
    fall outside the window, so a plan of such groups on every carrier also passes. A ninth
    worst-case end within H of the group gives 21,330 and is rejected.
 
+Plans on every carrier
+   The rule counts live bursts on both sides of B's end, including bursts fetched ahead of time.
+   When descriptors are posted in end-time order, a burst is checked before any later one is
+   live, so a plan passes when no interval of length H that ends at a burst's end holds more
+   than L of cost. For rate-1/5 bursts of 26 rows (cost 1,750) that is at most 12 ends in any
+   18,200 ticks, one end every 1,517 ticks on average over all carriers, or about 1.16 times
+   one engine's worst-case throughput. Descriptors posted out of end-time order can be rejected
+   earlier, because their later neighbours are already live. A plan whose worst-case decode
+   demand exceeds the two engines, such as eight rate-1/5 bursts of 292 symbols ending together
+   every 6,016 ticks (14,000 cycles of decoding every 6,016 ticks), is rejected whatever the
+   order, and rightly so.
+
 Note that the rule does not bound the datapath's own queueing. It relies on P, which the
 datapath and tracking budgets must hold for every plan the rule accepts. The 16 LLR buffers and 8
 payload buffers are not tracked here.
