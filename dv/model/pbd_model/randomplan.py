@@ -68,7 +68,11 @@ def expand(definition):
 
 
 def expand_slots(definition):
-    """Fill a definition with alternating burst and empty slots for the acquisition run."""
+    """Fill a definition with alternating burst and empty slots for the acquisition run.
+
+    Carrier n's slots are delayed by n/8 of the slot pitch, so that burst ends are spread evenly
+    over time, and timing is drawn in samples over +-timing_max.
+    """
     definition = copy.deepcopy(definition)
     options = definition.pop("slots")
     rng = np.random.default_rng(options["seed"])
@@ -77,10 +81,14 @@ def expand_slots(definition):
     total = modem.total_symbols(uw_length, burst["data_symbols"], burst["pilot_pitch"], burst.get("pilot_length", 4))
     pitch_samples = 2 * total + 2 * spec.window_lead_samples() + 2 * options.get("gap_symbols", 8)
     frame_period = definition.get("settings", {}).get("frame_period", 32768)
+    frequency_max = options.get("frequency_max", 0.02)
+    timing_max = options.get("timing_max", 31.0)
+    carriers = sorted(definition["carriers"], key=int)
     bursts = []
     tag = 0
-    for carrier in sorted(definition["carriers"], key=int):
+    for order, carrier in enumerate(carriers):
         rate_ticks = 1 << definition["carriers"][carrier][0][1]
+        stagger = (order * pitch_samples // len(carriers)) if options.get("stagger", False) else 0
         for slot in range(options["slots_per_carrier"]):
             transmit = slot % 2 == 0 or not options.get("empty_slots", True)
             levels = options["esn0_db"] if isinstance(options["esn0_db"], list) else [options["esn0_db"]]
@@ -89,16 +97,16 @@ def expand_slots(definition):
                 {
                     "carrier": int(carrier),
                     "frame": 1,
-                    "offset_samples": spec.window_lead_samples() + 8 + slot * pitch_samples,
+                    "offset_samples": spec.window_lead_samples() + 8 + stagger + slot * pitch_samples,
                     "tag": tag,
                     "esn0_db": float(levels[slot % len(levels)]),
-                    "frequency": float(rng.uniform(-0.02, 0.02)),
-                    "timing": float(rng.uniform(-31.0, 31.0)),
+                    "frequency": float(rng.uniform(-frequency_max, frequency_max)),
+                    "timing": float(rng.uniform(-timing_max, timing_max)),
                     "phase": float(rng.uniform(-math.pi, math.pi)),
                     "transmit": transmit,
                     "post": max(
                         512,
-                        frame_period + (spec.window_lead_samples() + 8 + slot * pitch_samples) * rate_ticks
+                        frame_period + (spec.window_lead_samples() + 8 + stagger + slot * pitch_samples) * rate_ticks
                         - options.get("post_lead_ticks", 40000),
                     ),
                     "expect": burst.get("expect", "crc_pass|crc_fail") if transmit else "no_detect",
