@@ -91,14 +91,14 @@ First review
      - high
      - Pilot periods of at most 256 data symbols, rotation of one period overlapped with the
        next, filter tail counted in the budget.
-     - ``dv/unit/symdp`` ``latency``; ``dv/top`` ``idle_latency_slowest`` (``make long``)
+     - ``dv/unit/symdp`` ``latency``; ``dv/top`` ``idle_latency_slowest`` (``make long``, 4,134 cycles against 4,800)
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.
      - high
      - APP words forwarded to the shifter input and a constant layer order, at most about 20
        hazard cycles an iteration and 2,400 cycles a worst-case decode.
-     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,224 a job); ``dv/top`` ``full_load_latency`` (``make long``)
+     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,224 a job); ``dv/top`` ``full_load_latency`` (``make long``, 11,013 cycles against 15,000)
    * - R12
      - After eight long bursts end together, each carrier's next two bursts need 18 LLR
        buffers against 12, and rate recovery would stall the shared datapath.
@@ -112,7 +112,7 @@ First review
      - high
      - The detector's form is chosen from the model's miss and false-alarm curves at the
        rate-1/5 operating point, and the UW length of that test is stated.
-     - ``dv/unit/detect`` ``acquisition`` (UW 128); ``dv/top`` ``acquisition_run`` (``make long``)
+     - ``dv/unit/detect`` ``acquisition`` (UW 128, 2 misses and 0 false detections); ``dv/top`` ``acquisition_run`` (``make long``, ACQ_FIG)
    * - R14
      - Decision-directed Es/N0 is biased by +3.3 dB at 0 dB, pilots alone spread by about 1 dB,
        and an ideal estimator still puts 4% of reports outside ±0.5 dB.

@@ -35,10 +35,6 @@ Long runs (``make long``)
 
    * - Test
      - Reason
-   * - ``dv/top`` ``full_load_latency``
-     - The first burst of carrier 7 at -2.5 dB reports no-detect. A carrier that has had no empty
-       slot since reset tests its first window against that window's own mean, which misses
-       about 1.7% of bursts at the acquisition operating point.
    * - ``dv/top`` ``acquisition_run``
      - A burst of carrier 6 is rejected as over capacity, so the plan or the capacity rule needs
        a second look before the miss and false-detection counts can be read at the top level.

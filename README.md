@@ -67,7 +67,8 @@ What is built and runs end to end at the top level (`make test`):
 - Descriptor fetch over AXI4 with every check of the specification (invalid, late, overlap,
   rate-change conflicts, capacity), NR code parameters without a divider, and a report for
   every descriptor.
-- Unique-word detection over all 129 half-symbol lags with a per-carrier noise estimate, and
+- Unique-word detection over all 129 half-symbol lags, with the peak chosen on a correlation
+  normalized by segment energies and a per-carrier noise estimate for sensitivity, and
   data-aided timing, frequency, phase and gain estimation.
 - One shared symbol datapath in chunks (NCO, 17-tap matched filter, Farrow interpolator),
   Gardner timing, pilot-aided phase interpolation and a 16APSK decision-directed loop.
@@ -89,12 +90,13 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
-| Verdict after the last symbol, full load (eight bursts ending together) | 15,000 cycles | not measured, the run fails (see known issues) | `make long` (`full_load_latency`) |
+| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, 10 iterations) | 15,000 cycles | 11,013 cycles | `make long` (`full_load_latency`) |
 | Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,224 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
-| Acquisition at -3 dB, UW 128, detector alone | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make test` (`unit_detect:acquisition`) |
-| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 237 | `make test` (`unit_detect:acquisition`) |
+| Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
+| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | ACQ_TOP | `make long` (`acquisition_run`) |
+| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 248 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
