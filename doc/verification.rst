@@ -246,8 +246,10 @@ Long runs
    * - ``idle_latency_slowest``
      - One such burst alone, checked against 4,800 cycles.
    * - ``acquisition_run``
-     - 2,000 bursts and 2,000 empty slots at Es/N0 of -2.5 dB with a 128-symbol UW, timing
-       uniform over ±31 symbols and frequency over ±2% of the symbol rate. At most 2 missed
+     - 2,000 bursts and 2,000 empty slots on eight carriers at Es/N0 of -3 dB with a 128-symbol
+       UW, timing uniform over the whole ±32-symbol window and frequency over ±2.5% of the
+       symbol rate. Every carrier's first slot holds a burst. Slot ends are spread 1,520 ticks
+       apart over all carriers, so that the plan meets the capacity rule. At most 2 missed
        bursts and 2 false detections.
    * - ``esn0_sweep_qpsk``
      - 192 QPSK bursts of 1,000 data symbols from 0 to 15 dB. The log's ``STAT`` lines give
