@@ -36,8 +36,10 @@ Long runs (``make long``)
    * - Test
      - Reason
    * - ``dv/top`` ``acquisition_run``
-     - A burst of carrier 6 is rejected as over capacity, so the plan or the capacity rule needs
-       a second look before the miss and false-detection counts can be read at the top level.
+     - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
+       rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took about 35
+       minutes, longer than the runner's 900-second limit, so ``make long`` reports it as timed
+       out. Its figures were read from the same test binary and inputs run without that limit.
 
 Targets not met or not yet measured
 -----------------------------------
@@ -55,10 +57,10 @@ Targets not met or not yet measured
      - Not measured yet. The LDPC engine's fixed-point model decodes about as many frames as the
        floating-point decoder at two points (60 frames each), which is no loss measurement.
    * - Acquisition at the QPSK rate-1/5 operating point
-     - Met at the detector's own testbench (1 miss in 2,000 bursts, 0 false detections in 2,000
-       empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) fails
-       as listed above. A carrier that has had no empty slot since reset misses about 1.7% of
-       bursts at -3 dB, because its threshold then comes from each window's own mean.
+     - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
+       2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
+       level (1 missed burst in 2,000 and 0 false detections in 1,999 empty slots, ``acquisition_run``, run outside the ``make long`` time limit as listed
+       above). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
      - Not closed. Some units were synthesized alone before layout (see the unit pages). The
        whole design has not been synthesized (``make synth``) and no layout has been run.
@@ -153,6 +155,10 @@ Weaknesses
    * - Tests
      - Every simulation starts from one fixed random initial state (seed 7). The top-level pool
        wrap test assumes pages are handed out in order, which is not visible at the ports.
+   * - Tests
+     - The model ends a case's sample stream a fixed tail (``tail_ticks``) after the last
+       transmitted burst, so a plan that ends in empty slots must set a longer tail, as
+       ``acquisition_run`` does, or its last windows never complete.
    * - Continuous integration
      - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
