@@ -112,7 +112,7 @@ First review
      - high
      - The detector's form is chosen from the model's miss and false-alarm curves at the
        rate-1/5 operating point, and the UW length of that test is stated.
-     - ``dv/unit/detect`` ``acquisition`` (UW 128, 2 misses and 0 false detections); ``dv/top`` ``acquisition_run`` (``make long``, 1 missed burst in 2,000 and 0 false detections in 1,999 empty slots)
+     - ``dv/unit/detect`` ``acquisition`` (UW 128, 2 misses and 0 false detections); ``dv/top`` ``acquisition_run`` (``make long``, 1 missed burst in 2,000 and 0 false detections in 2,000 empty slots)
    * - R14
      - Decision-directed Es/N0 is biased by +3.3 dB at 0 dB, pilots alone spread by about 1 dB,
        and an ideal estimator still puts 4% of reports outside ±0.5 dB.

@@ -37,9 +37,11 @@ Long runs (``make long``)
      - Reason
    * - ``dv/top`` ``acquisition_run``
      - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
-       rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took about 35
-       minutes, longer than the runner's 900-second limit, so ``make long`` reports it as timed
-       out. Its figures were read from the same test binary and inputs run without that limit.
+       rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took 1,410
+       seconds, longer than the runner's 900-second limit, so ``make long`` reports it as timed
+       out. Its figures were read from the same test binary and inputs run without that limit
+       (the testbench passed). It also counted 49 reports outside the model's bounds, which a
+       statistics run counts rather than fails, and these have not been examined.
 
 Targets not met or not yet measured
 -----------------------------------
@@ -59,7 +61,7 @@ Targets not met or not yet measured
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
-       level (1 missed burst in 2,000 and 0 false detections in 1,999 empty slots, ``acquisition_run``, run outside the ``make long`` time limit as listed
+       level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots, ``acquisition_run``, run outside the ``make long`` time limit as listed
        above). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
      - Not closed. Some units were synthesized alone before layout (see the unit pages). The
