@@ -91,7 +91,7 @@ Figures from the simulation targets on the current design. Targets are the requi
 | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, 10 iterations) | 15,000 cycles | 11,013 cycles | `make long` (`full_load_latency`) |
-| Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
+| Verdict after the last symbol in the CI top-level tests | 15,000 cycles | at most 2,045 cycles | `make test` (`dv/top`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,224 cycles | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
