@@ -48,7 +48,7 @@ formal:
 # Long measurement runs kept out of CI: latency at full load and with idle decoders,
 # acquisition over 2,000 bursts and empty slots, Es/N0 sweep
 long:
-	TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top
+	TESTS_FILE=long_tests TEST_TIMEOUT=7200 scripts/run_tests.sh --only dv/top
 	$(PYTHON) scripts/esn0_stats.py $(BUILD_DIR)/tests/top/esn0_sweep_qpsk.log
 	$(PYTHON) scripts/esn0_stats.py --from-db 2 $(BUILD_DIR)/tests/top/esn0_sweep_8psk.log
 	$(PYTHON) scripts/esn0_stats.py --from-db 5 $(BUILD_DIR)/tests/top/esn0_sweep_16apsk.log

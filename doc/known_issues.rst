@@ -15,19 +15,11 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dv/unit/detect`` ``strong_tail``
-     - An empty slot whose window holds the tail of a 20 dB burst that ended 20 symbols before
-       the slot's nominal start is detected. The detector does not mask a previous burst's tail.
    * - ``dv/top`` ``descriptor_rejections``
      - A 274-symbol QPSK burst at 12 dB reports 10.47 dB, 0.03 dB below the testbench's
        ±1.5 dB sanity bound. The decoder-aided estimate is lower than the blind one wherever a
        channel decision was wrong, and the symbols of this burst reach the demapper about
        1.5 dB worse than the channel, like the top-level sweeps below.
-   * - ``dv/unit/raterec`` ``apsk8_rows``
-     - Fails with its own seed (420562724) in the first cycle, before reset takes effect: an LLR
-       buffer RAM (``g_buffer[5]``) is enabled with an address out of range, which
-       ``a_address_in_range`` of ``pbd_ram_sp`` rejects. The enable comes from the random initial
-       state, and the assertion is not held off during reset.
    * - ``dv/top`` ``long_then_short``
      - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
        136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
@@ -85,13 +77,15 @@ Long runs (``make long``)
 
    * - Test
      - Reason
-   * - ``dv/top`` ``full_load_latency``
-     - The first burst of carrier 7 at -2.5 dB reports no-detect. A carrier that has had no empty
-       slot since reset tests its first window against that window's own mean, which misses
-       about 1.7% of bursts at the acquisition operating point.
    * - ``dv/top`` ``acquisition_run``
-     - A burst of carrier 6 is rejected as over capacity, so the plan or the capacity rule needs
-       a second look before the miss and false-detection counts can be read at the top level.
+     - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
+       rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took 1,410
+       seconds, so ``make long`` now gives each long test 7,200 seconds (``TEST_TIMEOUT``). The
+       figures in the README were read from a run of the same test binary and inputs without a
+       limit (the testbench passed), before that change and before the last merges of other
+       units, and ``make long`` has not been run since. The run also counted 49 reports outside
+       the model's bounds, which a statistics run counts rather than fails, and these have not
+       been examined.
 
 Targets not met or not yet measured
 -----------------------------------
@@ -138,10 +132,10 @@ Targets not met or not yet measured
        measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
        been run.
    * - Acquisition at the QPSK rate-1/5 operating point
-     - Met at the detector's own testbench (1 miss in 2,000 bursts, 0 false detections in 2,000
-       empty slots, ``make test``). The top-level run ``acquisition_run`` (``make long``) fails
-       as listed above. A carrier that has had no empty slot since reset misses about 1.7% of
-       bursts at -3 dB, because its threshold then comes from each window's own mean.
+     - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
+       2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
+       level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots, ``acquisition_run``, run outside the ``make long`` time limit as listed
+       above). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
        below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
@@ -241,6 +235,20 @@ Weaknesses
      - The 16APSK decision-directed loop restarts every pilot period and applies an update 32
        symbols after its symbol, so at a pitch of 64 it corrects only the second half of each
        period and leaves the pilot estimation error in place.
+   * - Detector
+     - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
+       acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from
+       ``detect_study.py``), because the normalized guard is set low to keep bursts at -3 dB.
+       An undetected slot with such a neighbour also raises the carrier's noise estimate for the
+       next few windows.
+   * - Detector
+     - A carrier's first windows after reset, before it has seen an empty slot, are tested on
+       the normalized statistic alone, which misses about 0.1% of bursts at -3 dB.
+   * - Time plan
+     - The capacity rule counts live bursts on both sides of a new burst's end, so a plan
+       fetched well ahead may hold at most 21,200 worst-case decode cycles in any 36,400 ticks,
+       about 30% of the two engines. A plan posted in end-time order may hold that much in any
+       18,200 ticks.
    * - Coarse estimator
      - The gain can be up to about 5% high because the interpolation loses amplitude between
        samples.
@@ -294,6 +302,10 @@ Weaknesses
        160-symbol bursts read up to 2.2 dB low (see ``long_then_short``). The model does not
        predict over-capacity rejections, so no top-level case ends a burst as over capacity, and
        only no-detect is used to free a context before reuse.
+   * - Tests
+     - The model ends a case's sample stream a fixed tail (``tail_ticks``) after the last
+       transmitted burst, so a plan that ends in empty slots must set a longer tail, as
+       ``acquisition_run`` does, or its last windows never complete.
    * - Continuous integration
      - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
        aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine

@@ -148,7 +148,7 @@ run_bench() {
         coverage_file=(+verilator+coverage+file+"$out/coverage/$test.dat")
       fi
       echo "[$name] running $test (seed $seed)"
-      (cd "$out" && timeout 900 ./obj/sim +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      (cd "$out" && timeout "${TEST_TIMEOUT:-900}" ./obj/sim +verilator+rand+reset+2 +verilator+seed+"$seed" \
         "${coverage_file[@]}" "${args[@]}" +cases="$out/cases" > "$out/$test.log" 2>&1)
       rc=$?
       if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$out/$test.log" \

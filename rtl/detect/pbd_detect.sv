@@ -47,11 +47,15 @@ module pbd_detect
     output logic [7:0] o_debug_state
 );
 
-  localparam int DECIDE_CYCLES = 9;
+  localparam int DECIDE_CYCLES = 14;
   localparam int ENTRY_W = $bits(context_entry_t);
-  localparam int PRODUCT_W_FULL = METRIC_W + 16;
-  localparam int RATIO_W = METRIC_W + RECIP_W;
-  localparam int EXP_W = $clog2(METRIC_W);
+  localparam int LEAD_W = $clog2(PAIR_W);
+  localparam int SHIFT_W = LEAD_W + 1;
+  localparam int TOP_W = 24;
+  localparam int POWER_SUM_W = 2 * NORMAL_W;
+  localparam int LIMIT_W = TOP_W + 16;
+  localparam int RATIO_W = POWER_SUM_W - 8 + RECIP_W;
+  localparam int EXP_W = $clog2(TOP_W);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -79,17 +83,55 @@ module pbd_detect
   logic reader_busy;
   logic group_valid;
   logic [SEGMENT_W-1:0] group_index;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_metric;
+  logic [GROUP_LAGS-1:0][PEAK_W-1:0] group_metric;
   logic group_last;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_magnitude;
   logic peak_valid;
-  logic [METRIC_W-1:0] peak;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the lag of the peak is used, its metric is recomputed exactly
+  logic [PEAK_W-1:0] peak;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LAG_INDEX_W-1:0] peak_index;
   logic [METRIC_SUM_W-1:0] peak_sum;
+  logic [SEGMENT_W-1:0] select_group;
+  logic [LAG_INDEX_W-1:0] select_lane;
+  logic signed [DIFF_W-1:0] select_i;
+  logic signed [DIFF_W-1:0] select_q;
+  logic [PAIR_W-1:0] select_pairs;
 
   // Decision pipeline
   logic [DECIDE_CYCLES-1:0] decide_r;
-  logic [METRIC_W-1:0] peak_r;
   logic [LAG_INDEX_W-1:0] peak_index_r;
+  logic signed [DIFF_W-1:0] peak_i_r;
+  logic signed [DIFF_W-1:0] peak_q_r;
+  logic [PAIR_W-1:0] peak_pairs_r;
+  logic [LEAD_W-1:0] lead;
+  logic [LEAD_W-1:0] lead_r;
+  logic [SHIFT_W-1:0] right_shift;
+  logic signed [DIFF_W+15-1:0] wide_i;
+  logic signed [DIFF_W+15-1:0] wide_q;
+  logic [PAIR_W+30-1:0] wide_pairs;
+  logic signed [NORMAL_W-1:0] normal_i_r;
+  logic signed [NORMAL_W-1:0] normal_q_r;
+  logic [TOP_W-1:0] top_r;
+  logic top_zero_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Squares and products of non-negative values leave their top bits zero
+  logic signed [2*NORMAL_W-1:0] square_i;
+  logic signed [2*NORMAL_W-1:0] square_q;
+  logic signed [LIMIT_W+1:0] limit;
+  logic signed [RATIO_W+1:0] ratio;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POWER_SUM_W-1:0] power_r;
+  logic [TOP_W-1:0] top_d_r;
+  logic [15:0] threshold_r;
+  logic accept_r;
+  logic [RECIP_W-1:0] recip_mantissa;
+  logic [EXP_W-1:0] recip_exponent;
+  logic [EXP_W-1:0] ratio_exponent_r[2];
+  logic [15:0] metric_r;
+
+  // Carrier noise estimate and the test against it
   logic [METRIC_W-1:0] mean_r;
   logic [METRIC_W-1:0] noise_r[NUM_CARRIERS];
   logic [NUM_CARRIERS-1:0] noise_known_r;
@@ -98,18 +140,18 @@ module pbd_detect
   logic signed [METRIC_W:0] delta_r;
   logic [METRIC_W-1:0] noise_new_r;
   logic [METRIC_W-1:0] noise_use_r;
-  logic [15:0] threshold_r;
   logic [3:0] noise_shift_r;
+  logic [15:0] normal_threshold_r;
+  logic [METRIC_W-1:0] raw_abs_i_r;
+  logic [METRIC_W-1:0] raw_abs_q_r;
+  logic [METRIC_W-1:0] raw_big_r;
+  logic [METRIC_W-1:0] raw_small_r;
+  logic [METRIC_W-1:0] raw_magnitude_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Both products are of positive operands, so their top bits are zero
-  logic signed [METRIC_W+17:0] limit;
-  logic signed [METRIC_W+RECIP_W+1:0] ratio;
+  // The product of two non-negative values leaves its top bits zero
+  logic signed [METRIC_W+17:0] raw_limit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic accept_r;
-  logic [RECIP_W-1:0] recip_mantissa;
-  logic [EXP_W-1:0] recip_exponent;
-  logic [EXP_W-1:0] ratio_exponent_r[2];
-  logic [15:0] metric_r;
+  logic raw_pass_r;
 
   // Output registers
   logic result_valid_r;
@@ -207,33 +249,48 @@ module pbd_detect
   );
 
   pbd_detect_correlator u_correlator (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (job_valid && job_ready),
-      .i_uw_symbols  (uw_symbols),
-      .i_uw_used     (uw_used),
-      .i_pair_valid  (pair_valid),
-      .i_pair        (pair),
-      .o_group_valid (group_valid),
-      .o_group_index (group_index),
-      .o_group_metric(group_metric),
-      .o_group_last  (group_last)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (job_valid && job_ready),
+      .i_uw_symbols     (uw_symbols),
+      .i_uw_used        (uw_used),
+      .i_pair_valid     (pair_valid),
+      .i_pair           (pair),
+      .o_group_valid    (group_valid),
+      .o_group_index    (group_index),
+      .o_group_metric   (group_metric),
+      .o_group_last     (group_last),
+      .o_group_magnitude(group_magnitude),
+      .i_select_group   (select_group),
+      .i_select_lane    (select_lane),
+      .o_select_i       (select_i),
+      .o_select_q       (select_q),
+      .o_select_pairs   (select_pairs)
   );
 
   pbd_detect_peak u_peak (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_group_valid (group_valid),
-      .i_group_index (group_index),
-      .i_group_metric(group_metric),
-      .i_group_last  (group_last),
-      .o_valid       (peak_valid),
-      .o_peak        (peak),
-      .o_peak_index  (peak_index),
-      .o_sum         (peak_sum)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_group_valid    (group_valid),
+      .i_group_index    (group_index),
+      .i_group_metric   (group_metric),
+      .i_group_last     (group_last),
+      .i_group_magnitude(group_magnitude),
+      .o_valid          (peak_valid),
+      .o_peak           (peak),
+      .o_peak_index     (peak_index),
+      .o_sum            (peak_sum)
   );
 
-  // Update the carrier noise, then test the peak against it
+  // Split the peak lag into its group and lane
+  always_comb begin
+    select_group = '0;
+    for (int group = 1; group < SEGMENT_SYMBOLS; group++) begin
+      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) select_group = SEGMENT_W'(group);
+    end
+    select_lane = peak_index - LAG_INDEX_W'(32'(select_group) * GROUP_LAGS);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decide_r <= '0;
@@ -244,47 +301,45 @@ module pbd_detect
 
   always_ff @(posedge i_clk) begin
     if (peak_valid) begin
-      peak_r <= peak;
       peak_index_r <= peak_index;
       mean_r <= METRIC_W'(peak_sum >> (LAG_INDEX_W - 1 - SUM_DROP));
       noise_old_r <= noise_r[entry_r.carrier];
       noise_known_old_r <= noise_known_r[entry_r.carrier];
     end
+    threshold_r <= i_threshold;
+    noise_shift_r <= i_noise_shift;
+    normal_threshold_r <= noise_known_old_r ? GUARD_THRESHOLD : FIRST_THRESHOLD;
+  end
+
+  // Test the peak's magnitude against the carrier's estimate, once it has one
+  always_ff @(posedge i_clk) begin
     noise_use_r <= noise_known_old_r ? noise_old_r : mean_r;
     delta_r <= $signed({1'b0, mean_r}) - $signed({1'b0, noise_old_r});
     noise_new_r <= noise_known_old_r ? METRIC_W'($signed(
         {1'b0, noise_old_r}
     ) + (delta_r >>> noise_shift_r)) : mean_r;
-    accept_r <= (PRODUCT_W_FULL'({peak_r, 8'd0}) > PRODUCT_W_FULL'(limit)) && (noise_use_r != '0);
-    ratio_exponent_r[0] <= recip_exponent;
-    ratio_exponent_r[1] <= ratio_exponent_r[0];
-    threshold_r <= i_threshold;
-    noise_shift_r <= i_noise_shift;
+    raw_abs_i_r <= peak_i_r[DIFF_W-1] ? -METRIC_W'(peak_i_r) : METRIC_W'(peak_i_r);
+    raw_abs_q_r <= peak_q_r[DIFF_W-1] ? -METRIC_W'(peak_q_r) : METRIC_W'(peak_q_r);
+    raw_big_r <= (raw_abs_i_r > raw_abs_q_r) ? raw_abs_i_r : raw_abs_q_r;
+    raw_small_r <= (raw_abs_i_r > raw_abs_q_r) ? raw_abs_q_r : raw_abs_i_r;
+    raw_magnitude_r <= raw_big_r + (raw_small_r >> 2) + (raw_small_r >> 3);
+    raw_pass_r <= ((METRIC_W + 18)'({raw_magnitude_r, 8'd0}) > (METRIC_W + 18)'(unsigned'(raw_limit)))
+        && (noise_use_r != '0);
   end
 
   pbd_detect_mult #(
       .A_W(METRIC_W + 1),
       .B_W(17)
-  ) u_limit (
+  ) u_raw_limit (
       .i_clk(i_clk),
       .i_a  ($signed({1'b0, noise_use_r})),
       .i_b  ($signed({1'b0, threshold_r})),
-      .o_p  (limit)
-  );
-
-  pbd_detect_mult #(
-      .A_W(METRIC_W + 1),
-      .B_W(RECIP_W + 1)
-  ) u_ratio (
-      .i_clk(i_clk),
-      .i_a  ($signed({1'b0, peak_r})),
-      .i_b  ($signed({1'b0, recip_mantissa})),
-      .o_p  (ratio)
+      .o_p  (raw_limit)
   );
 
   // Seed and average the estimate from windows without a detection only. A carrier whose
-  // windows so far all held bursts keeps testing each window against its own mean, because a
-  // strong burst would otherwise set a floor that hides the weaker bursts after it.
+  // windows so far all held bursts has no estimate, and its windows take the normalised test
+  // alone, because an estimate taken from a burst would hide the weaker bursts after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       noise_known_r <= '0;
@@ -299,22 +354,116 @@ module pbd_detect
     end
   end
 
+  // Normalise the pair energy at the peak to 31 or 32 bits, and its sums by half that shift
+  always_comb begin
+    lead = '0;
+    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
+      if (select_pairs[bit_index]) lead = LEAD_W'(bit_index);
+    end
+  end
+
+  assign right_shift = SHIFT_W'((SHIFT_W'(lead_r) + SHIFT_W'(2 * 15 - NORMAL_LEAD)) >> 1);
+  assign wide_i = (DIFF_W + 15)'(peak_i_r) <<< 15;
+  assign wide_q = (DIFF_W + 15)'(peak_q_r) <<< 15;
+  assign wide_pairs = (PAIR_W + 30)'(peak_pairs_r) << 30;
+
+  function automatic logic signed [NORMAL_W-1:0] saturate(input logic signed [DIFF_W+15-1:0] value);
+    if (value > (DIFF_W + 15)'(2 ** (NORMAL_W - 1) - 1)) begin
+      return NORMAL_W'(2 ** (NORMAL_W - 1) - 1);
+    end else if (value < -(DIFF_W + 15)'(2 ** (NORMAL_W - 1))) begin
+      return -NORMAL_W'(2 ** (NORMAL_W - 1));
+    end
+    return NORMAL_W'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    peak_i_r <= select_i;
+    peak_q_r <= select_q;
+    peak_pairs_r <= select_pairs;
+    lead_r <= lead;
+    normal_i_r <= saturate(wide_i >>> right_shift);
+    normal_q_r <= saturate(wide_q >>> right_shift);
+    top_r <= TOP_W'((wide_pairs >> {right_shift, 1'b0}) >> 8);
+    top_zero_r <= (peak_pairs_r == '0);
+  end
+
+  // Square the sums
+  pbd_detect_mult #(
+      .A_W(NORMAL_W),
+      .B_W(NORMAL_W)
+  ) u_square_i (
+      .i_clk(i_clk),
+      .i_a  (normal_i_r),
+      .i_b  (normal_i_r),
+      .o_p  (square_i)
+  );
+
+  pbd_detect_mult #(
+      .A_W(NORMAL_W),
+      .B_W(NORMAL_W)
+  ) u_square_q (
+      .i_clk(i_clk),
+      .i_a  (normal_q_r),
+      .i_b  (normal_q_r),
+      .o_p  (square_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    power_r <= POWER_SUM_W'(unsigned'(square_i)) + POWER_SUM_W'(unsigned'(square_q));
+    top_d_r <= top_r;
+  end
+
+  // Test |D|^2 against the threshold times the pair energy, and combine with the estimate's test
+  pbd_detect_mult #(
+      .A_W(TOP_W + 1),
+      .B_W(17)
+  ) u_limit (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, top_d_r})),
+      .i_b  ($signed({1'b0, normal_threshold_r})),
+      .o_p  (limit)
+  );
+
+  always_ff @(posedge i_clk) begin
+    accept_r <= ((POWER_SUM_W + 2)'(power_r) << 2) > (POWER_SUM_W + 2)'(unsigned'(limit)) && !top_zero_r
+        && (!noise_known_old_r || raw_pass_r);
+  end
+
+  // Report the ratio the threshold applies to, in Q8.8
   pbd_detect_recip #(
-      .WIDTH(METRIC_W)
+      .WIDTH(TOP_W)
   ) u_recip (
       .i_clk     (i_clk),
-      .i_value   (noise_use_r),
+      .i_value   (top_d_r),
       .o_mantissa(recip_mantissa),
       .o_exponent(recip_exponent)
   );
 
-  // Scale the ratio to Q8.8 and saturate
+  pbd_detect_mult #(
+      .A_W(POWER_SUM_W - 8 + 1),
+      .B_W(RECIP_W + 1)
+  ) u_ratio (
+      .i_clk(i_clk),
+      .i_a  ($signed({1'b0, power_r[POWER_SUM_W-1:8]})),
+      .i_b  ($signed({1'b0, recip_mantissa})),
+      .o_p  (ratio)
+  );
+
   logic [RATIO_W-1:0] ratio_shifted;
 
-  assign ratio_shifted = RATIO_W'(ratio) >> ((EXP_W + 1)'(ratio_exponent_r[1]) + (EXP_W + 1)'(8));
+  always_ff @(posedge i_clk) begin
+    ratio_exponent_r[0] <= recip_exponent;
+    ratio_exponent_r[1] <= ratio_exponent_r[0];
+  end
+
+  assign ratio_shifted = RATIO_W'(ratio) >> ((EXP_W + 1)'(ratio_exponent_r[1]) + (EXP_W + 1)'(6));
 
   always_ff @(posedge i_clk) begin
-    metric_r <= (ratio_shifted > RATIO_W'(16'hffff)) ? 16'hffff : ratio_shifted[15:0];
+    if (top_zero_r) begin
+      metric_r <= '0;
+    end else begin
+      metric_r <= (ratio_shifted > RATIO_W'(16'hffff)) ? 16'hffff : ratio_shifted[15:0];
+    end
   end
 
   // Present the result or the miss

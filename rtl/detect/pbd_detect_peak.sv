@@ -9,11 +9,12 @@ module pbd_detect_peak
 
     input logic                                i_group_valid,
     input logic [ SEGMENT_W-1:0]               i_group_index,
-    input logic [GROUP_LAGS-1:0][METRIC_W-1:0] i_group_metric,
+    input logic [GROUP_LAGS-1:0][  PEAK_W-1:0] i_group_metric,
     input logic                                i_group_last,
+    input logic [GROUP_LAGS-1:0][METRIC_W-1:0] i_group_magnitude,
 
     output logic                    o_valid,
-    output logic [    METRIC_W-1:0] o_peak,
+    output logic [      PEAK_W-1:0] o_peak,
     output logic [ LAG_INDEX_W-1:0] o_peak_index,
     output logic [METRIC_SUM_W-1:0] o_sum
 );
@@ -26,12 +27,12 @@ module pbd_detect_peak
 
   logic [LEVELS:0] valid_r;
   logic [LEVELS:0] last_r;
-  logic [LEVELS:0][WIDTH-1:0][METRIC_W-1:0] best_r;
+  logic [LEVELS:0][WIDTH-1:0][PEAK_W-1:0] best_r;
   index_t [LEVELS:0][WIDTH-1:0] where_r;
   logic [LEVELS:0][WIDTH-1:0][PART_W-1:0] part_r;
 
   logic run_valid_r;
-  logic [METRIC_W-1:0] run_peak_r;
+  logic [PEAK_W-1:0] run_peak_r;
   index_t run_index_r;
   logic [METRIC_SUM_W-1:0] run_sum_r;
   logic first_r;
@@ -42,7 +43,7 @@ module pbd_detect_peak
       if (lane < GROUP_LAGS) begin
         best_r[0][lane]  <= i_group_metric[lane];
         where_r[0][lane] <= index_t'(32'(i_group_index) * GROUP_LAGS + lane);
-        part_r[0][lane]  <= PART_W'(i_group_metric[lane] >> SUM_DROP);
+        part_r[0][lane]  <= PART_W'(i_group_magnitude[lane] >> SUM_DROP);
       end else begin
         best_r[0][lane]  <= '0;
         where_r[0][lane] <= '0;

@@ -29,6 +29,30 @@ package pbd_detect_pkg;
   localparam int SUM_DROP = 2;
   localparam int METRIC_SUM_W = METRIC_W - SUM_DROP + LAG_INDEX_W;
 
+  // Segment energies and their products
+  localparam int POWER_DROP = 8;
+  localparam int POWER_W = 2 * FILTERED_W - POWER_DROP;
+  localparam int ENERGY_SUM_W = POWER_W + SEGMENT_W;
+  localparam int ENERGY_DROP = 2;
+  localparam int ENERGY_W = ENERGY_SUM_W - ENERGY_DROP;
+  localparam int PAIR_TERM_W = 2 * ENERGY_W;
+  localparam int PAIR_W = PAIR_TERM_W + 4;
+
+  // Peak search metric, a log ratio with eight fraction bits
+  localparam int LOG_FRACTION = 8;
+  localparam int LOG_W = $clog2(PAIR_W) + LOG_FRACTION;
+  localparam int PEAK_W = 16;
+  localparam int LOG_OFFSET = 48 << LOG_FRACTION;
+
+  // Decision on the peak lag
+  localparam int NORMAL_LEAD = 30;
+  localparam int NORMAL_W = 19;
+
+  // Normalised thresholds, Q8.8 on 4 |D|^2 / pair energy: a carrier's first windows, and the
+  // guard that every detection must also pass
+  localparam logic [15:0] FIRST_THRESHOLD = 16'h004d;
+  localparam logic [15:0] GUARD_THRESHOLD = 16'h0040;
+
   // Read geometry, in pairs of samples
   localparam int PAIR_COUNT_W = 9;
   localparam int READ_OUTSTANDING = 8;

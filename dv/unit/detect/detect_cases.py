@@ -92,14 +92,15 @@ def main():
         slots.append((xi, xq, info, 1, entry))
     write_case(folder, "edge", uws, slots)
 
-    # Equal metrics on every lag, and a silent window
+    # Equal metrics on every lag, and a silent window. A UW of one repeated symbol matches a
+    # constant window at every lag, so both constant windows are detected.
     slots = []
     flat = np.full(dm.SLOT_WORDS * dm.WORD_SAMPLES, 300, dtype=np.int64)
     silent = np.zeros(dm.SLOT_WORDS * dm.WORD_SAMPLES, dtype=np.int64)
     slots.append((silent, silent, {}, 3, 0))
     slots.append((flat, -flat, {}, 4, 0))
-    slots.append((flat, flat, {}, 4, 1))
-    write_case(folder, "ties", uws, slots, threshold=0x0080)
+    slots.append((flat, flat, {}, 5, 0))
+    write_case(folder, "ties", [0] + uws[1:], slots, threshold=0x0080)
 
     # Strong bursts followed by weaker bursts and by empty slots on the same carrier
     strong_rng = np.random.default_rng(316)
@@ -131,9 +132,28 @@ def main():
         slots.append((xi, xq, info, 5, 1))
     write_case(folder, "strong_tail", uws, slots)
 
-    # Acquisition at the rate-1/5 point
+    # Bursts between neighbours 10 dB stronger: a tail before the UW and a head after a short
+    # burst. Empty slots get the same neighbours 10 dB above the acquisition operating point.
+    neighbour_rng = np.random.default_rng(318)
     slots = []
-    order = rng.permutation(np.r_[np.ones(2000, bool), np.zeros(2000, bool)])
+    for number in range(32):
+        present = number % 4 != 3
+        if present:
+            start = float(neighbour_rng.uniform(-64, 64)) if number % 2 else float(neighbour_rng.uniform(-64, -40))
+            gap = int(neighbour_rng.integers(2, 13))
+            after = int(neighbour_rng.integers(2, 13))
+            options = dict(start=start, freq=float(neighbour_rng.uniform(-0.025, 0.025)), length=132,
+                           tail=(gap - start / 2, 13.0), head=(dm.S0 + start + 2 * (132 + after), 13.0))
+        else:
+            options = dict(tail=(int(neighbour_rng.integers(-4, 33)), 7.0),
+                           head=(dm.S0 + 2 * int(neighbour_rng.integers(100, 160)), 7.0))
+        xi, xq, info = dm.make_slot(neighbour_rng, uws[0], UW_LENGTHS[0], 3.0, present, **options)
+        slots.append((xi, xq, info, 6, 0))
+    write_case(folder, "strong_neighbour", uws, slots)
+
+    # Acquisition at the rate-1/5 point, the first slot of every carrier a burst
+    slots = []
+    order = np.r_[np.ones(8, bool), rng.permutation(np.r_[np.ones(1992, bool), np.zeros(2000, bool)])]
     for number, present in enumerate(order):
         xi, xq, info = dm.make_slot(rng, uws[0], UW_LENGTHS[0], -3.0, bool(present),
                                     freq=rng.uniform(-0.025, 0.025))
