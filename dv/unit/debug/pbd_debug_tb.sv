@@ -882,6 +882,11 @@ module pbd_debug_tb;
           end
         endcase
       end
+    end else begin
+      // Drop the report handshakes between rounds, so that no beat or response repeats
+      report_data_valid = 1'b0;
+      report_data_last = 1'b0;
+      report_response_valid = 1'b0;
     end
   end
 
