@@ -52,14 +52,6 @@ Failing tests
        its start is detected near lag -64 (CRC fail) instead of reporting no-detect, on both
        carriers, with and without an earlier empty slot. The detector does not yet mask a
        stronger previous burst's tail.
-   * - ``dv/top`` ``enable_toggle``
-     - After ``ENABLE`` is cleared and set again, a new rate change of carrier 1 is rejected as
-       overlap, because a change accepted before the disable is still pending. Without that
-       pending change, a burst on carrier 0 before its new rate change is not reported as
-       invalid and no report of carrier 0 follows, which fits the time plan engine keeping the
-       carrier's old rate across the disable. The case follows the expected rule that clearing
-       ``ENABLE`` returns every carrier to disabled with no pending change, which is not yet
-       written in the interface specification.
    * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``
      - The state readout's CARRIER object reads zero in bits 9:0 (rate, enable and pending
        changes of the time plan engine and the ingest), and the POOL object shows no pages for
