@@ -395,20 +395,74 @@ module pbd_ldpc_decoder
   );
 
   // Read the row's old check messages with its first circulant and hold them for the
-  // row, loading one stage ahead of the subtraction to keep the mux off that stage
-  pbd_ram_1r1w #(
-      .DEPTH       (BG2_ROWS),
-      .WIDTH       ($bits(check_word_t)),
-      .READ_LATENCY(2)
-  ) u_check_memory (
-      .i_clk          (i_clk),
-      .i_write        (check_write_r && i_rst_n),
-      .i_write_address(slot_row_r[check_write_slot_r]),
-      .i_write_data   (check_write_data),
-      .i_read         (valid_r[1] && !stage_r[1].hard && stage_r[1].first && i_rst_n),
-      .i_read_address (stage_r[1].row),
-      .o_read_data    (check_read_data)
-  );
+  // row, loading one stage ahead of the subtraction to keep the mux off that stage.
+  // The memory is split into groups of six tiles, and each group has its own copy of
+  // the enables and addresses, registered from the issue stage, because one net
+  // cannot drive every tile within the clock. The copies are kept apart in synthesis.
+  localparam int CHECK_W = $bits(check_word_t);
+  localparam int CHECK_GROUP_W = 384;
+  localparam int CHECK_GROUPS = (CHECK_W + CHECK_GROUP_W - 1) / CHECK_GROUP_W;
+
+  logic [CHECK_W-1:0] check_write_bits;
+  logic [CHECK_W-1:0] check_read_bits;
+
+  assign check_write_bits = check_write_data;
+  assign check_read_data  = check_read_bits;
+
+  for (genvar group = 0; group < CHECK_GROUPS; group++) begin : g_check_group
+    localparam int LOW = group * CHECK_GROUP_W;
+    localparam int WIDTH = (CHECK_W - LOW < CHECK_GROUP_W) ? CHECK_W - LOW : CHECK_GROUP_W;
+
+    logic read_r;
+    logic [ROWS_W-1:0] read_row_r;
+    logic write_r;
+    logic [ROWS_W-1:0] write_row_r;
+
+    // Copy the read request of the issue stage
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || halt) begin
+        read_r <= 1'b0;
+      end else begin
+        read_r <= issue && head.first;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      read_row_r <= head.row;
+    end
+
+    // Copy the write request of the last read stage
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || halt) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= valid_r[5] && stage_r[5].last;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      write_row_r <= slot_row_r[stage_r[5].slot];
+    end
+
+    pbd_ram_1r1w #(
+        .DEPTH       (BG2_ROWS),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(2)
+    ) u_check_memory (
+        .i_clk          (i_clk),
+        .i_write        (write_r && i_rst_n),
+        .i_write_address(write_row_r),
+        .i_write_data   (check_write_bits[LOW+:WIDTH]),
+        .i_read         (read_r && i_rst_n),
+        .i_read_address (read_row_r),
+        .o_read_data    (check_read_bits[LOW+:WIDTH])
+    );
+
+  end
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3] && stage_r[3].first) begin
@@ -667,6 +721,19 @@ module pbd_ldpc_decoder
 
   a_writeback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_fire |-> slot_busy_r[p2_slot_r]);
+
+  // Every tile group sees the same requests as the single memory did
+  for (genvar group = 0; group < CHECK_GROUPS; group++) begin : g_check_copy
+    a_read_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_check_group[group].read_r == (valid_r[1] && !stage_r[1].hard && stage_r[1].first)
+      && (!g_check_group[group].read_r || g_check_group[group].read_row_r == stage_r[1].row));
+
+    a_write_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_check_group[group].write_r == check_write_r
+      && (!check_write_r || g_check_group[group].write_row_r == slot_row_r[check_write_slot_r]));
+  end
 `endif
 
 endmodule
