@@ -67,7 +67,6 @@ module pbd_ldpc_decoder
   logic hard_issue;
   logic [SLOT_W-1:0] head_slot;
   logic [COLUMN_W-1:0] read_column;
-  logic [SHIFT_W-1:0] target_shift;
   logic [BG2_COLUMNS-1:0] pending_r;
   logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] domain_r;
   logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] written_domain_r;
@@ -90,6 +89,8 @@ module pbd_ldpc_decoder
   // Read pipeline
   logic [5:1] valid_r;
   stage_t stage_r[5:1];
+  logic signed [SHIFT_W:0] running_difference;
+  logic signed [SHIFT_W:0] readout_difference;
   logic signed [SHIFT_W:0] difference_r;
   logic [SHIFT_W-1:0] delta_r;
   logic [ZC_W-1:0] boundary_r;
@@ -225,7 +226,6 @@ module pbd_ldpc_decoder
               && !(head.first && slot_busy_r[alloc_slot_r]);
   assign hard_issue = !decoding_r && i_hard_request;
   assign read_column = decoding_r ? head.column : i_hard_column;
-  assign target_shift = decoding_r ? head.shift : '0;
 
   // Track the shift each column is stored in. Circulants issued after the final
   // verdict are dropped, so the read-out goes back to the shifts actually written.
@@ -332,8 +332,13 @@ module pbd_ldpc_decoder
   end
 
   // Work out the rotation from the stored word's shift to the layer's shift
+  // Look up both candidate columns before the running or read-out choice, so that
+  // the choice is the last gate in front of the register
+  assign running_difference = $signed({1'b0, head.shift}) - $signed({1'b0, domain_r[head.column]});
+  assign readout_difference = -$signed({1'b0, domain_r[i_hard_column]});
+
   always_ff @(posedge i_clk) begin
-    difference_r <= $signed({1'b0, target_shift}) - $signed({1'b0, domain_r[read_column]});
+    difference_r <= decoding_r ? running_difference : readout_difference;
   end
 
   always_ff @(posedge i_clk) begin
