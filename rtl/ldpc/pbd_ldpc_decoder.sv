@@ -119,6 +119,8 @@ module pbd_ldpc_decoder
   logic [SLOTS-1:0][MAX_DEGREE-1:0] q_written_r;
   logic [POSITION_W-1:0] p2_position;
   logic [COLUMN_W-1:0] p2_column;
+  logic [SLOTS-1:0][COLUMN_W-1:0] slot_p2_column;
+  logic [SLOTS-1:0] slot_p2_written;
   logic p2_layer_end;
   logic select_valid_r;
   writeback_t select_r;
@@ -547,13 +549,23 @@ module pbd_ldpc_decoder
   // because the add two cycles later then finds the final minima in the slot. Each Q
   // word is read back only after the cycle it was written in.
   assign p2_position = slot_order_r[p2_slot_r][p2_step_r];
-  assign p2_column = slot_column_r[p2_slot_r][p2_position];
+
+  // Look up the column and the Q flag of every slot before choosing the slot, to keep
+  // the slot choice off the front of the hazard update
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_p2_column[slot]  = slot_column_r[slot][slot_order_r[slot][p2_step_r]];
+      slot_p2_written[slot] = q_written_r[slot][slot_order_r[slot][p2_step_r]];
+    end
+  end
+
+  assign p2_column = slot_p2_column[p2_slot_r];
   assign p2_layer_end = (p2_step_r == slot_degree_r[p2_slot_r] - 1'b1);
   assign p2_row_final = slot_ready_r[p2_slot_r]
                      || (valid_r[5] && stage_r[5].last && (stage_r[5].slot == p2_slot_r))
                      || (valid_r[4] && !stage_r[4].hard && stage_r[4].last
                          && (stage_r[4].slot == p2_slot_r));
-  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && q_written_r[p2_slot_r][p2_position]
+  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && slot_p2_written[p2_slot_r]
                 && !p2_gap_r;
 
   always_ff @(posedge i_clk) begin
