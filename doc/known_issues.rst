@@ -145,7 +145,7 @@ Targets not met or not yet measured
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
        below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
-       before placement, and the LDPC engine alone misses it by 1,054 ps (see below and the
+       before placement, and the LDPC decoder alone misses it by 486 ps (see below and the
        unit pages). No layout has been run.
 
 Synthesis and timing
@@ -166,16 +166,27 @@ Synthesis and timing
        limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
        banks.
    * - LDPC engine, check memory read enable
-     - -1,054 ps in ``pbd_ldpc`` synthesized alone. One gate drives the read enable of all 78
-       register-file tiles of the check memory. Layout buffering may repair it. Otherwise the
-       enable must be decoded a cycle earlier and registered once per group of tiles.
+     - -1,054 ps in ``pbd_ldpc`` synthesized alone, where one gate drove the read enable of
+       all 78 register-file tiles of the check memory. The memory is now split into 13 groups
+       of six tiles, each with its own registered enables and row addresses. The decoder
+       synthesized alone (``scripts/synth.sh pbd_ldpc_decoder``) now has more than +335 ps
+       of slack on these pins.
    * - LDPC engine, shift difference
-     - -255 ps into ``difference_r``. The running or read-out choice of column sits in front
-       of the 52-way lookup of the stored shift and the subtraction. Both lookups can be made
-       before the choice, which keeps the pipeline length. Not changed yet.
-   * - LDPC engine, memory write addresses and column hazards
-     - -134 ps into the write addresses of the macro tiles, -16 ps into ``pending_r``. In all,
-       565 endpoints fail, with a TNS of -126,868 ps.
+     - -255 ps into ``difference_r``. Both stored-shift lookups are now made before the
+       running or read-out choice, with the same pipeline length. The decoder synthesized
+       alone now has +314 ps of slack there.
+   * - LDPC engine, write-back slot paths
+     - The decoder synthesized alone misses the clock by 486 ps (TNS -19,919 ps, 168
+       endpoints). From ``p2_slot_r`` the write-back shift (``select_r``, -486 ps, +101 ps
+       before) and the Q buffer read address (-155 ps, +293 ps before) now fail, through a
+       single inverter on the write-back position with a 932 ps delay. The slot lookup
+       change that cleared ``pending_r`` (-16 ps before) is the likely cause, and it was not
+       timed on its own. The hard-decision column and iteration limit ports fail too
+       (-332 ps and -176 ps), but only because the decoder was the top of that run.
+   * - LDPC engine synthesized whole
+     - ``scripts/synth.sh pbd_ldpc`` with the Es/N0 unit included stops at the flow's array
+       limit (``SYNTH_MEMORY_MAX_BITS``), because ``pbd_ldpc_esn0`` holds a 16 x 1,728 array
+       (27,648 bits) that no RAM wrapper maps. The engine figures above predate that unit.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.

@@ -99,8 +99,9 @@ Synthesis
 
 One engine was synthesized alone with ``scripts/synth.sh pbd_ldpc`` (the OpenROAD flow on
 ASAP7, memories on register-file macros) and timed on data pins at the slow corner before
-placement, against the 1.666 ns clock. It has 382,921 cells and 80,715 um^2, and misses the
-clock: WNS -1,054 ps, TNS -126,868 ps, 565 failing endpoints.
+placement, against the 1.666 ns clock. That run predates the Es/N0 unit. It has 382,921
+cells and 80,715 um^2, and misses the clock: WNS -1,054 ps, TNS -126,868 ps, 565 failing
+endpoints.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +124,68 @@ clock: WNS -1,054 ps, TNS -126,868 ps, 565 failing endpoints.
      - issue decision into the hazard bits
 
 Every path into the shifter, the subtraction and the check-node minimum finder has at least
-+489 ps of slack. The failing paths are listed in the known issues.
++489 ps of slack.
+
+The decoder has since been changed on each of these paths, with no change to its cycle
+counts or results:
+
+* The check memory is split into 13 groups of six tiles (384 bits each). Every group has
+  its own read and write enables and row addresses, registered one cycle earlier from the
+  same terms. The copies carry a ``keep`` attribute, because synthesis would otherwise
+  merge identical registers back into one.
+* The stored shift of the running column and of the read-out column are looked up and
+  subtracted in parallel, and the choice between them is the last step before
+  ``difference_r``.
+* The write-back column and its Q flag are looked up in every state slot, and the slot is
+  chosen afterwards.
+
+The decoder with these changes was synthesized alone (``scripts/synth.sh pbd_ldpc_decoder``
+with the common and engine file lists), because ``pbd_ldpc`` with the Es/N0 unit stops at
+the flow's array limit. Its ports are then timed with the SDC's port delays, which adds
+port paths that lie inside the engine in a whole-engine run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15
+
+   * - Figure
+     - ``pbd_ldpc``, before
+     - ``pbd_ldpc_decoder``, after
+   * - Cells
+     - 382,921
+     - 369,716
+   * - WNS
+     - -1,054 ps
+     - -486 ps
+   * - TNS
+     - -126,868 ps
+     - -19,919 ps
+   * - Failing endpoints
+     - 565
+     - 168
+   * - Check memory enables and addresses
+     - -1,054 ps
+     - above +335 ps
+   * - Shift difference (``difference_r``)
+     - -255 ps
+     - +314 ps
+   * - Column hazards (``pending_r``)
+     - -16 ps
+     - above +335 ps
+   * - Write-back shift (``select_r``)
+     - +101 ps
+     - -486 ps
+   * - Q buffer read address
+     - +293 ps
+     - -155 ps
+   * - Hard-decision column port (``i_hard_column``)
+     - not a port
+     - -332 ps
+
+The write-back shift and the Q buffer read address are new failures. Both start at
+``p2_slot_r`` and run through the write-back position, and the worst path has a single
+inverter that takes 932 ps to drive its load. The slot lookup change is the likely cause
+and has not been separated from the other changes by a run of its own.
 
 Fixed-point algorithm
 ---------------------
