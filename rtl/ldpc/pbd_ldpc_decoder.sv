@@ -67,7 +67,6 @@ module pbd_ldpc_decoder
   logic hard_issue;
   logic [SLOT_W-1:0] head_slot;
   logic [COLUMN_W-1:0] read_column;
-  logic [SHIFT_W-1:0] target_shift;
   logic [BG2_COLUMNS-1:0] pending_r;
   logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] domain_r;
   logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] written_domain_r;
@@ -90,6 +89,8 @@ module pbd_ldpc_decoder
   // Read pipeline
   logic [5:1] valid_r;
   stage_t stage_r[5:1];
+  logic signed [SHIFT_W:0] running_difference;
+  logic signed [SHIFT_W:0] readout_difference;
   logic signed [SHIFT_W:0] difference_r;
   logic [SHIFT_W-1:0] delta_r;
   logic [ZC_W-1:0] boundary_r;
@@ -118,6 +119,8 @@ module pbd_ldpc_decoder
   logic [SLOTS-1:0][MAX_DEGREE-1:0] q_written_r;
   logic [POSITION_W-1:0] p2_position;
   logic [COLUMN_W-1:0] p2_column;
+  logic [SLOTS-1:0][COLUMN_W-1:0] slot_p2_column;
+  logic [SLOTS-1:0] slot_p2_written;
   logic p2_layer_end;
   logic select_valid_r;
   writeback_t select_r;
@@ -225,7 +228,6 @@ module pbd_ldpc_decoder
               && !(head.first && slot_busy_r[alloc_slot_r]);
   assign hard_issue = !decoding_r && i_hard_request;
   assign read_column = decoding_r ? head.column : i_hard_column;
-  assign target_shift = decoding_r ? head.shift : '0;
 
   // Track the shift each column is stored in. Circulants issued after the final
   // verdict are dropped, so the read-out goes back to the shifts actually written.
@@ -332,8 +334,13 @@ module pbd_ldpc_decoder
   end
 
   // Work out the rotation from the stored word's shift to the layer's shift
+  // Look up both candidate columns before the running or read-out choice, so that
+  // the choice is the last gate in front of the register
+  assign running_difference = $signed({1'b0, head.shift}) - $signed({1'b0, domain_r[head.column]});
+  assign readout_difference = -$signed({1'b0, domain_r[i_hard_column]});
+
   always_ff @(posedge i_clk) begin
-    difference_r <= $signed({1'b0, target_shift}) - $signed({1'b0, domain_r[read_column]});
+    difference_r <= decoding_r ? running_difference : readout_difference;
   end
 
   always_ff @(posedge i_clk) begin
@@ -395,20 +402,74 @@ module pbd_ldpc_decoder
   );
 
   // Read the row's old check messages with its first circulant and hold them for the
-  // row, loading one stage ahead of the subtraction to keep the mux off that stage
-  pbd_ram_1r1w #(
-      .DEPTH       (BG2_ROWS),
-      .WIDTH       ($bits(check_word_t)),
-      .READ_LATENCY(2)
-  ) u_check_memory (
-      .i_clk          (i_clk),
-      .i_write        (check_write_r && i_rst_n),
-      .i_write_address(slot_row_r[check_write_slot_r]),
-      .i_write_data   (check_write_data),
-      .i_read         (valid_r[1] && !stage_r[1].hard && stage_r[1].first && i_rst_n),
-      .i_read_address (stage_r[1].row),
-      .o_read_data    (check_read_data)
-  );
+  // row, loading one stage ahead of the subtraction to keep the mux off that stage.
+  // The memory is split into groups of six tiles, and each group has its own copy of
+  // the enables and addresses, registered from the issue stage, because one net
+  // cannot drive every tile within the clock. The copies are kept apart in synthesis.
+  localparam int CHECK_W = $bits(check_word_t);
+  localparam int CHECK_GROUP_W = 384;
+  localparam int CHECK_GROUPS = (CHECK_W + CHECK_GROUP_W - 1) / CHECK_GROUP_W;
+
+  logic [CHECK_W-1:0] check_write_bits;
+  logic [CHECK_W-1:0] check_read_bits;
+
+  assign check_write_bits = check_write_data;
+  assign check_read_data  = check_read_bits;
+
+  for (genvar group = 0; group < CHECK_GROUPS; group++) begin : g_check_group
+    localparam int LOW = group * CHECK_GROUP_W;
+    localparam int WIDTH = (CHECK_W - LOW < CHECK_GROUP_W) ? CHECK_W - LOW : CHECK_GROUP_W;
+
+    logic read_r;
+    logic [ROWS_W-1:0] read_row_r;
+    logic write_r;
+    logic [ROWS_W-1:0] write_row_r;
+
+    // Copy the read request of the issue stage
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || halt) begin
+        read_r <= 1'b0;
+      end else begin
+        read_r <= issue && head.first;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      read_row_r <= head.row;
+    end
+
+    // Copy the write request of the last read stage
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || halt) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= valid_r[5] && stage_r[5].last;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      write_row_r <= slot_row_r[stage_r[5].slot];
+    end
+
+    pbd_ram_1r1w #(
+        .DEPTH       (BG2_ROWS),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(2)
+    ) u_check_memory (
+        .i_clk          (i_clk),
+        .i_write        (write_r && i_rst_n),
+        .i_write_address(write_row_r),
+        .i_write_data   (check_write_bits[LOW+:WIDTH]),
+        .i_read         (read_r && i_rst_n),
+        .i_read_address (read_row_r),
+        .o_read_data    (check_read_bits[LOW+:WIDTH])
+    );
+
+  end
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3] && stage_r[3].first) begin
@@ -488,13 +549,23 @@ module pbd_ldpc_decoder
   // because the add two cycles later then finds the final minima in the slot. Each Q
   // word is read back only after the cycle it was written in.
   assign p2_position = slot_order_r[p2_slot_r][p2_step_r];
-  assign p2_column = slot_column_r[p2_slot_r][p2_position];
+
+  // Look up the column and the Q flag of every slot before choosing the slot, to keep
+  // the slot choice off the front of the hazard update
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_p2_column[slot]  = slot_column_r[slot][slot_order_r[slot][p2_step_r]];
+      slot_p2_written[slot] = q_written_r[slot][slot_order_r[slot][p2_step_r]];
+    end
+  end
+
+  assign p2_column = slot_p2_column[p2_slot_r];
   assign p2_layer_end = (p2_step_r == slot_degree_r[p2_slot_r] - 1'b1);
   assign p2_row_final = slot_ready_r[p2_slot_r]
                      || (valid_r[5] && stage_r[5].last && (stage_r[5].slot == p2_slot_r))
                      || (valid_r[4] && !stage_r[4].hard && stage_r[4].last
                          && (stage_r[4].slot == p2_slot_r));
-  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && q_written_r[p2_slot_r][p2_position]
+  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && slot_p2_written[p2_slot_r]
                 && !p2_gap_r;
 
   always_ff @(posedge i_clk) begin
@@ -667,6 +738,19 @@ module pbd_ldpc_decoder
 
   a_writeback_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_fire |-> slot_busy_r[p2_slot_r]);
+
+  // Every tile group sees the same requests as the single memory did
+  for (genvar group = 0; group < CHECK_GROUPS; group++) begin : g_check_copy
+    a_read_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_check_group[group].read_r == (valid_r[1] && !stage_r[1].hard && stage_r[1].first)
+      && (!g_check_group[group].read_r || g_check_group[group].read_row_r == stage_r[1].row));
+
+    a_write_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_check_group[group].write_r == check_write_r
+      && (!check_write_r || g_check_group[group].write_row_r == slot_row_r[check_write_slot_r]));
+  end
 `endif
 
 endmodule
