@@ -34,7 +34,8 @@ module pbd_ldpc_esn0
 
   logic [LEVELS:0] tree_valid_r;
   logic [LEVELS:0] tree_last_r;
-  logic [TREE_W-1:0] tree_r[LEVELS+1][LANES];
+  logic [LANES-1:0][TREE_W-1:0] leaf_r;
+  logic [TREE_W-1:0] column_sum;
   logic [DISAGREEMENT_W-1:0] sum_r;
   logic done_r;
 
@@ -96,13 +97,24 @@ module pbd_ldpc_esn0
       magnitude = value[LLR_W-1] ? MAGNITUDE_W'(-value) : MAGNITUDE_W'(value);
       disagrees = i_lane_mask[lane] && !pending_punctured_r[READ_LATENCY-1]
           && (value[LLR_W-1] != pending_bits_r[READ_LATENCY-1][lane]);
-      tree_r[0][lane] <= disagrees ? TREE_W'(magnitude) : '0;
+      leaf_r[lane] <= disagrees ? TREE_W'(magnitude) : '0;
     end
   end
 
-  // Add the lanes in a pipelined tree, one level a cycle
+  // Add the lanes in a pipelined tree, one level a cycle. Each level is a packed register, so
+  // that synthesis keeps the tree in flops instead of inferring a memory.
   for (genvar level = 1; level <= LEVELS; level++) begin : g_tree
     localparam int INPUTS = (LANES + (1 << (level - 1)) - 1) >> (level - 1);
+    localparam int NODES = (INPUTS + 1) / 2;
+
+    logic [INPUTS-1:0][TREE_W-1:0] previous;
+    logic [ NODES-1:0][TREE_W-1:0] node_r;
+
+    if (level == 1) begin : g_leaves
+      assign previous = leaf_r;
+    end else begin : g_nodes
+      assign previous = g_tree[level-1].node_r;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -115,17 +127,17 @@ module pbd_ldpc_esn0
     end
 
     always_ff @(posedge i_clk) begin
-      for (int node = 0; node < LANES; node++) begin
+      for (int node = 0; node < NODES; node++) begin
         if (2 * node + 1 < INPUTS) begin
-          tree_r[level][node] <= tree_r[level-1][2*node] + tree_r[level-1][2*node+1];
-        end else if (2 * node < INPUTS) begin
-          tree_r[level][node] <= tree_r[level-1][2*node];
+          node_r[node] <= previous[2*node] + previous[2*node+1];
         end else begin
-          tree_r[level][node] <= '0;
+          node_r[node] <= previous[2*node];
         end
       end
     end
   end
+
+  assign column_sum = g_tree[LEVELS].node_r[0];
 
   // Accumulate the columns of one decode
   always_ff @(posedge i_clk) begin
@@ -137,7 +149,7 @@ module pbd_ldpc_esn0
       if (i_start) begin
         sum_r <= '0;
       end else if (tree_valid_r[LEVELS]) begin
-        sum_r <= sum_r + DISAGREEMENT_W'(tree_r[LEVELS][0]);
+        sum_r <= sum_r + DISAGREEMENT_W'(column_sum);
       end
     end
   end
@@ -151,7 +163,7 @@ module pbd_ldpc_esn0
 
   a_column_sum_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tree_valid_r[LEVELS] |-> 32'(tree_r[LEVELS][0]) <= LANES * LLR_MAX);
+    tree_valid_r[LEVELS] |-> 32'(column_sum) <= LANES * LLR_MAX);
 
   a_load_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
