@@ -29,7 +29,8 @@ module pbd_raterec
     output logic        [LLR_WORD_W-1:0] o_read_data        [NUM_ENGINES],
     input  logic                         i_release_valid    [NUM_ENGINES],
     input  llrbuf_t                      i_release_buffer   [NUM_ENGINES],
-    output logic                         o_idle
+    output logic                         o_idle,
+    output logic [                  7:0] o_debug_state
 );
 
   logic context_valid;
@@ -49,6 +50,8 @@ module pbd_raterec
   logic word_ready;
   column_word_t word;
   logic owner_idle;
+  logic [3:0] owner_state;
+  logic [3:0] stream_state;
   logic bank_idle;
 
   pbd_raterec_owner u_owner (
@@ -83,7 +86,8 @@ module pbd_raterec
       .i_marker           (marker),
       .o_buffer_state     (buffer_state),
       .o_buffer_owner     (buffer_owner),
-      .o_idle             (owner_idle)
+      .o_idle             (owner_idle),
+      .o_debug_state      (owner_state)
   );
 
   pbd_raterec_stream u_stream (
@@ -103,7 +107,8 @@ module pbd_raterec
       .o_word         (word),
       .i_marker_done  (marker_valid),
       .o_active       (stream_active),
-      .o_active_ctx   (stream_ctx)
+      .o_active_ctx   (stream_ctx),
+      .o_debug_state  (stream_state)
   );
 
   pbd_raterec_bank u_bank (
@@ -126,6 +131,7 @@ module pbd_raterec
   );
 
   assign o_idle = owner_idle && bank_idle && !stream_active;
+  assign o_debug_state = {stream_state, owner_state};
 
 `ifndef SYNTHESIS
   a_llr_stable :

@@ -44,7 +44,8 @@ module pbd_raterec_owner
     /* verilator lint_on UNUSEDSIGNAL */
     output buffer_state_e    o_buffer_state     [    BUFFERS],
     output ctx_t             o_buffer_owner     [    BUFFERS],
-    output logic             o_idle
+    output logic             o_idle,
+    output logic [      3:0] o_debug_state
 );
 
   localparam int JOB_ENTRY_W = CTX_W + LLRBUF_W;
@@ -471,6 +472,8 @@ module pbd_raterec_owner
   assign o_buffer_state = state_r;
   assign o_buffer_owner = owner_r;
   assign o_idle = (setup_r == SETUP_IDLE) && !job_fifo_valid && !job_read_r && !job_valid_r;
+
+  assign o_debug_state = 4'(setup_r);
 
 `ifndef SYNTHESIS
   logic request_outstanding_r;

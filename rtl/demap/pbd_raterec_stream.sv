@@ -23,7 +23,8 @@ module pbd_raterec_stream
     output column_word_t     o_word,
     input  logic             i_marker_done,
     output logic             o_active,
-    output ctx_t             o_active_ctx
+    output ctx_t             o_active_ctx,
+    output logic [      3:0] o_debug_state
 );
 
   localparam int LAST_COLUMN = LLR_COLUMNS - 1;
@@ -297,6 +298,8 @@ module pbd_raterec_stream
 
   assign o_active = (state_r != STREAM_IDLE);
   assign o_active_ctx = ctx_r;
+
+  assign o_debug_state = 4'(state_r);
 
 `ifndef SYNTHESIS
   a_word_stable :

@@ -33,7 +33,10 @@ module pbd_ingest
     output time_t o_frame_reference,
     output logic  o_frame_mismatch,
     output logic  o_sample_dropped,
-    output logic  o_idle
+    output logic  o_idle,
+
+    output logic [3:0] o_debug_carrier[NUM_CARRIERS],
+    output logic [7:0] o_debug_state
 );
 
   localparam int INDEX_W = 32;
@@ -676,6 +679,16 @@ module pbd_ingest
   end
 
   assign o_idle = idle_r;
+
+  // Show the applied carrier rates
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_debug_carrier
+    assign o_debug_carrier[carrier] = {rate_k_r[carrier], enabled_r[carrier]};
+  end
+
+  // Pack the time and rate flags as the state byte
+  assign o_debug_state = {
+    3'd0, occupancy_r != '0, rate_held_r, anchor_valid_r, reference_valid_r, time_valid_r
+  };
 
 `ifndef SYNTHESIS
   logic [15:0] pulse_gap_r;

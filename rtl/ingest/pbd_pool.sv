@@ -55,7 +55,9 @@ module pbd_pool
 
     output logic [PAGE_W:0] o_pages_in_use,
     output logic            o_idle,
-    output logic [     7:0] o_debug_state
+    output logic [     7:0] o_debug_state,
+    input  ctx_t            i_debug_context,
+    output logic [     7:0] o_debug_pages
 );
 
   localparam int THRESHOLD_W = 8;
@@ -668,6 +670,19 @@ module pbd_pool
   assign o_pages_in_use = pages_in_use_r;
   assign o_idle = idle_r;
   assign o_debug_state = 8'(out_state_r);
+
+  // Register the pages held by the context the readout selects
+  logic [7:0] debug_pages_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debug_pages_r <= '0;
+    end else begin
+      debug_pages_r <= 8'(page_index_t'(allocated_r[i_debug_context] - base_r[i_debug_context]));
+    end
+  end
+
+  assign o_debug_pages = debug_pages_r;
 
 `ifndef SYNTHESIS
   // Count the pages held by bursts

@@ -26,7 +26,11 @@ module pbd_decsched
     input logic    i_paybuf_release_valid,
     input paybuf_t i_paybuf_release,
 
-    output logic o_idle
+    output logic o_idle,
+
+    output logic [QUEUE_DEPTH-1:0] o_debug_queue_valid,
+    output ctx_t                   o_debug_queue_ctx  [QUEUE_DEPTH],
+    output logic [            7:0] o_debug_state
 );
 
   typedef struct packed {
@@ -249,6 +253,15 @@ module pbd_decsched
   end
 
   assign o_idle = idle_r;
+
+  // Show the waiting jobs and the dispatch state
+  assign o_debug_queue_valid = queue_valid_r;
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_debug_queue
+    assign o_debug_queue_ctx[slot] = queue_job_r[slot].ctx;
+  end
+  assign o_debug_state = {
+    2'd0, 3'(settle_r), engine_valid_r[1], engine_valid_r[0], job_ready_r
+  };
 
 `ifndef SYNTHESIS
   localparam int PROGRESS_LIMIT = LEVELS + 2;

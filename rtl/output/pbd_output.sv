@@ -76,7 +76,8 @@ module pbd_output
     output status_e        o_report_status,
     output logic    [31:0] o_report_latency,
     output logic           o_report_discarded,
-    output logic           o_idle
+    output logic           o_idle,
+    output logic [    7:0] o_debug_state
 );
 
   // Intake to verdicts
@@ -117,6 +118,7 @@ module pbd_output
   paybuf_t release_r;
   logic metrics_ready_r;
   logic intake_idle;
+  logic [1:0] intake_state;
   logic verdict_idle;
   logic order_idle;
   logic writer_idle;
@@ -141,7 +143,8 @@ module pbd_output
       .o_decoded_valid(decoded_valid),
       .i_decoded_ready(decoded_ready),
       .o_decoded      (decoded),
-      .o_idle         (intake_idle)
+      .o_idle         (intake_idle),
+      .o_debug_state  (intake_state)
   );
 
   pbd_ram_1r1w #(
@@ -307,6 +310,7 @@ module pbd_output
   assign o_coarse_ready = metrics_ready_r && i_rst_n;
   assign o_esn0_ready = metrics_ready_r && i_rst_n;
   assign o_idle = idle_r;
+  assign o_debug_state = 8'(intake_state);
 
 `ifndef SYNTHESIS
   a_release_sources_differ :

@@ -29,7 +29,8 @@ module pbd_output_intake
     input  logic     i_decoded_ready[NUM_ENGINES],
     output decoded_t o_decoded      [NUM_ENGINES],
 
-    output logic o_idle
+    output logic o_idle,
+    output logic [1:0] o_debug_state
 );
 
   localparam int ENGINE_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
@@ -366,6 +367,8 @@ module pbd_output_intake
   end
 
   assign o_idle = idle_r;
+
+  assign o_debug_state = state_r;
 
 `ifndef SYNTHESIS
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_check

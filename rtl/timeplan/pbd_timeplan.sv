@@ -55,7 +55,10 @@ module pbd_timeplan
     input ctx_t i_ctx_release,
 
     output logic o_read_error,
-    output logic o_idle
+    output logic o_idle,
+
+    output logic [5:0] o_debug_carrier[NUM_CARRIERS],
+    output logic [7:0] o_debug_state
 );
 
   logic desc_valid;
@@ -162,7 +165,9 @@ module pbd_timeplan
       .i_outcome_ready(i_outcome_ready),
       .o_outcome      (o_outcome),
       .o_retire       (retire),
-      .o_idle         (decide_idle)
+      .o_idle         (decide_idle),
+      .o_debug_carrier(o_debug_carrier),
+      .o_debug_state  (o_debug_state)
   );
 
   pbd_timeplan_contexts u_contexts (

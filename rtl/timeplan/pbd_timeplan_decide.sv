@@ -39,7 +39,10 @@ module pbd_timeplan_decide
     output outcome_t o_outcome,
 
     output logic o_retire,
-    output logic o_idle
+    output logic o_idle,
+
+    output logic [5:0] o_debug_carrier[NUM_CARRIERS],
+    output logic [7:0] o_debug_state
 );
 
   typedef enum logic [3:0] {
@@ -471,6 +474,14 @@ module pbd_timeplan_decide
   assign o_outcome = outcome_r;
   assign o_retire = deciding;
   assign o_idle = state_r == ST_IDLE && !rate_valid_r && !outcome_valid_r && !burst_valid_r;
+
+  // Show the carrier rate schedule and the decision state
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_debug_carrier
+    assign o_debug_carrier[carrier] = {
+      2'(pending_count_r[carrier]), base_rate_r[carrier].rate_k, base_rate_r[carrier].enable
+    };
+  end
+  assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_rate_stable :

@@ -136,7 +136,8 @@ module pbd_pool_tb;
       .i_outcome_ready    (outcome_ready),
       .o_outcome          (outcome),
       .o_pages_in_use     (pages_in_use),
-      .o_idle             (idle)
+      .o_idle             (idle),
+      .i_debug_context    (5'd0)
   );
 
   // Test state
