@@ -70,7 +70,15 @@ module pbd_debug
     input llrbuf_t                i_llr_release_buffer   [ NUM_ENGINES],
     input engine_job_t            i_engine_job           [ NUM_ENGINES],
     input logic                   i_paybuf_release_valid,
-    input paybuf_t                i_paybuf_release
+    input paybuf_t                i_paybuf_release,
+
+    // State brought out by the units
+    input  logic [                5:0] i_timeplan_carrier[   NUM_CARRIERS],
+    input  logic [                3:0] i_ingest_carrier  [   NUM_CARRIERS],
+    output ctx_t                       o_read_index,
+    input  logic [                7:0] i_context_pages,
+    input  logic [NUM_LLR_BUFFERS-1:0] i_queue_valid,
+    input  ctx_t                       i_queue_ctx       [NUM_LLR_BUFFERS]
 );
 
   localparam int STEP_GATE_MAX = NUM_GATES - 1;
@@ -216,8 +224,15 @@ module pbd_debug
       .i_paybuf_release_valid (i_paybuf_release_valid),
       .i_paybuf_release       (i_paybuf_release),
       .i_unit_idle            (i_unit_idle),
-      .i_unit_state           (i_unit_state)
+      .i_unit_state           (i_unit_state),
+      .i_timeplan_carrier     (i_timeplan_carrier),
+      .i_ingest_carrier       (i_ingest_carrier),
+      .i_context_pages        (i_context_pages),
+      .i_queue_valid          (i_queue_valid),
+      .i_queue_ctx            (i_queue_ctx)
   );
+
+  assign o_read_index = read_index_r;
 
   // Treat an engine as settled when idle or held at its output gates
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine

@@ -35,7 +35,14 @@ module pbd_debug_readout
     input logic                           i_paybuf_release_valid,
     input paybuf_t                        i_paybuf_release,
     input logic           [NUM_UNITS-1:0] i_unit_idle,
-    input logic           [          7:0] i_unit_state           [   NUM_UNITS]
+    input logic           [          7:0] i_unit_state           [   NUM_UNITS],
+
+    // State brought out by the units
+    input logic [                5:0] i_timeplan_carrier[   NUM_CARRIERS],
+    input logic [                3:0] i_ingest_carrier  [   NUM_CARRIERS],
+    input logic [                7:0] i_context_pages,
+    input logic [NUM_LLR_BUFFERS-1:0] i_queue_valid,
+    input ctx_t                       i_queue_ctx       [NUM_LLR_BUFFERS]
 );
 
   localparam int CONTEXT_W = 178;
@@ -172,11 +179,14 @@ module pbd_debug_readout
           if (context_valid_r[index_r[1]]) data_r[CONTEXT_W:0] <= {context_read, 1'b1};
         end
         OBJECT_CARRIER: begin
+          data_r[5:0] <= i_timeplan_carrier[index_r[1][CARRIER_W-1:0]];
+          data_r[9:6] <= i_ingest_carrier[index_r[1][CARRIER_W-1:0]];
           data_r[127:64] <= i_stream_time[index_r[1][CARRIER_W-1:0]];
         end
         OBJECT_POOL: begin
-          data_r[7:0]  <= 8'(i_pages_in_use);
-          data_r[15:8] <= 8'(NUM_PAGES) - 8'(i_pages_in_use);
+          data_r[7:0]   <= 8'(i_pages_in_use);
+          data_r[15:8]  <= 8'(NUM_PAGES) - 8'(i_pages_in_use);
+          data_r[23:16] <= i_context_pages;
         end
         OBJECT_BUFFERS: begin
           for (int buffer = 0; buffer < NUM_LLR_BUFFERS; buffer++) begin
@@ -188,6 +198,9 @@ module pbd_debug_readout
         end
         OBJECT_QUEUE: begin
           data_r[QUEUE_W-1:0] <= queue_count_r;
+          for (int slot = 0; slot < NUM_LLR_BUFFERS; slot++) begin
+            if (i_queue_valid[slot]) data_r[8+8*slot+:8] <= {3'b100, i_queue_ctx[slot]};
+          end
         end
         OBJECT_UNITS: begin
           data_r[NUM_UNITS-1:0] <= i_unit_idle;

@@ -296,6 +296,12 @@ module pbd_top
   logic debug_read_defined;
   logic debug_stopped;
   logic [7:0] unit_state[NUM_UNITS];
+  logic [5:0] tp_debug_carrier[NUM_CARRIERS];
+  logic [3:0] ingest_debug_carrier[NUM_CARRIERS];
+  ctx_t debug_read_index;
+  logic [7:0] pool_debug_pages;
+  logic [NUM_LLR_BUFFERS-1:0] ds_debug_queue_valid;
+  ctx_t ds_debug_queue_ctx[NUM_LLR_BUFFERS];
   logic [15:0] ungated_valid;
 
   // Sample ingest
@@ -322,7 +328,9 @@ module pbd_top
       .o_frame_reference   (status.frame_reference),
       .o_frame_mismatch    (ingest_frame_mismatch),
       .o_sample_dropped    (ingest_sample_dropped),
-      .o_idle              (unit_idle[0])
+      .o_idle              (unit_idle[0]),
+      .o_debug_carrier     (ingest_debug_carrier),
+      .o_debug_state       (unit_state[0])
   );
 
   // Sample pool and buffer manager
@@ -367,7 +375,9 @@ module pbd_top
       .o_outcome          (outcome[1]),
       .o_pages_in_use     (status.pages_in_use),
       .o_idle             (unit_idle[1]),
-      .o_debug_state      (unit_state[1])
+      .o_debug_state      (unit_state[1]),
+      .i_debug_context    (debug_read_index),
+      .o_debug_pages      (pool_debug_pages)
   );
 
   // Time plan engine
@@ -415,7 +425,9 @@ module pbd_top
       .i_ctx_release_valid(out_ctx_release_valid),
       .i_ctx_release      (out_ctx_release),
       .o_read_error       (tp_read_error),
-      .o_idle             (unit_idle[2])
+      .o_idle             (unit_idle[2]),
+      .o_debug_carrier    (tp_debug_carrier),
+      .o_debug_state      (unit_state[2])
   );
 
   // Preamble detector
@@ -598,7 +610,8 @@ module pbd_top
       .o_read_data        (rr_read_data),
       .i_release_valid    (ldpc_release_valid),
       .i_release_buffer   (ldpc_release_buffer),
-      .o_idle             (unit_idle[8])
+      .o_idle             (unit_idle[8]),
+      .o_debug_state      (unit_state[8])
   );
 
   // Decoder scheduler
@@ -615,7 +628,10 @@ module pbd_top
       .o_engine_job          (ds_engine_job),
       .i_paybuf_release_valid(out_paybuf_release_valid),
       .i_paybuf_release      (out_paybuf_release),
-      .o_idle                (unit_idle[9])
+      .o_idle                (unit_idle[9]),
+      .o_debug_queue_valid   (ds_debug_queue_valid),
+      .o_debug_queue_ctx     (ds_debug_queue_ctx),
+      .o_debug_state         (unit_state[9])
   );
 
   // LDPC engines
@@ -705,7 +721,8 @@ module pbd_top
       .o_report_status       (out_report_status),
       .o_report_latency      (out_report_latency),
       .o_report_discarded    (out_report_discarded),
-      .o_idle                (unit_idle[10])
+      .o_idle                (unit_idle[10]),
+      .o_debug_state         (unit_state[10])
   );
 
   // Register file
@@ -1501,12 +1518,6 @@ module pbd_top
     m_axi_wvalid
   };
 
-  // Units without a single main state register show zero
-  assign unit_state[0] = '0;
-  assign unit_state[2] = '0;
-  assign unit_state[8] = '0;
-  assign unit_state[9] = '0;
-  assign unit_state[10] = '0;
 
   // Debug run control, monitors and readout
   pbd_debug #(
@@ -1566,7 +1577,13 @@ module pbd_top
       .i_llr_release_buffer(ldpc_release_buffer),
       .i_engine_job(ds_engine_job),
       .i_paybuf_release_valid(out_paybuf_release_valid),
-      .i_paybuf_release(out_paybuf_release)
+      .i_paybuf_release(out_paybuf_release),
+      .i_timeplan_carrier(tp_debug_carrier),
+      .i_ingest_carrier(ingest_debug_carrier),
+      .o_read_index(debug_read_index),
+      .i_context_pages(pool_debug_pages),
+      .i_queue_valid(ds_debug_queue_valid),
+      .i_queue_ctx(ds_debug_queue_ctx)
   );
 
 endmodule

@@ -104,6 +104,17 @@ module pbd_debug_tb;
   logic paybuf_release_valid = 1'b0;
   paybuf_t paybuf_release = '0;
 
+  // Unit state for the readout, page counts looked up by the read index
+  logic [5:0] timeplan_carrier[NUM_CARRIERS];
+  logic [3:0] ingest_carrier[NUM_CARRIERS];
+  ctx_t read_index;
+  logic [7:0] context_pages;
+  logic [7:0] pages_model[NUM_CONTEXTS];
+  logic [NUM_LLR_BUFFERS-1:0] queue_valid = '0;
+  ctx_t queue_ctx[NUM_LLR_BUFFERS];
+
+  always_ff @(posedge clk) context_pages <= pages_model[read_index];
+
   initial begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       result[engine] = '0;
@@ -112,6 +123,14 @@ module pbd_debug_tb;
       engine_job[engine] = '0;
     end
     for (int unit = 0; unit < NUM_UNITS; unit++) unit_state[unit] = '0;
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      timeplan_carrier[carrier] = '0;
+      ingest_carrier[carrier] = '0;
+    end
+    for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
+      pages_model[context_index] = 8'(3 * context_index + 1);
+    end
+    for (int slot = 0; slot < NUM_LLR_BUFFERS; slot++) queue_ctx[slot] = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
       stream_time[carrier] = {32'h1000_0000 * carrier, 32'h0ABC_0000 + carrier};
     end
@@ -205,7 +224,13 @@ module pbd_debug_tb;
       .i_llr_release_buffer   (llr_release_buffer),
       .i_engine_job           (engine_job),
       .i_paybuf_release_valid (paybuf_release_valid),
-      .i_paybuf_release       (paybuf_release)
+      .i_paybuf_release       (paybuf_release),
+      .i_timeplan_carrier     (timeplan_carrier),
+      .i_ingest_carrier       (ingest_carrier),
+      .o_read_index           (read_index),
+      .i_context_pages        (context_pages),
+      .i_queue_valid          (queue_valid),
+      .i_queue_ctx            (queue_ctx)
   );
 
   for (genvar gate = 0; gate < GATES; gate++) begin : g_gate
@@ -1237,6 +1262,47 @@ module pbd_debug_tb;
     wait_cycles(8);
     expect_register(16'h0A28, stream_time[3][31:0], "CARRIER stream time low");
     expect_register(16'h0A2C, stream_time[3][63:32], "CARRIER stream time high");
+
+    // Rate state of both units in CARRIER bits 9:0
+    timeplan_carrier[3] = {2'd2, 3'd5, 1'b1};
+    ingest_carrier[3] = {3'd4, 1'b1};
+    expected = '0;
+    expected[0] = 1'b1;
+    expected[3:1] = 3'd5;
+    expected[5:4] = 2'd2;
+    expected[6] = 1'b1;
+    expected[9:7] = 3'd4;
+    wait_cycles(8);
+    expect_register(16'h0A20, expected[31:0], "CARRIER rate state");
+    timeplan_carrier[3] = '0;
+    ingest_carrier[3] = '0;
+
+    // Pages of the indexed context in POOL bits 23:16
+    write_register(16'h0A00, 32'h0000_1402);
+    wait_cycles(8);
+    expected = '0;
+    expected[7:0] = 8'd77;
+    expected[15:8] = 8'(NUM_PAGES - 77);
+    expected[23:16] = pages_model[20];
+    expect_register(16'h0A20, expected[31:0], "POOL pages of context 20");
+
+    // Waiting jobs in QUEUE slot order
+    queue_valid = 16'h8005;
+    queue_ctx[0] = 5'd7;
+    queue_ctx[1] = 5'd30;
+    queue_ctx[2] = 5'd19;
+    queue_ctx[15] = 5'd31;
+    write_register(16'h0A00, 32'h4);
+    wait_cycles(8);
+    expected = '0;
+    expected[8+:8] = {3'b100, 5'd7};
+    expected[24+:8] = {3'b100, 5'd19};
+    expected[128+:8] = {3'b100, 5'd31};
+    for (int word = 0; word < 8; word++) begin
+      expect_register(16'h0A20 + 16'(4 * word), expected[32*word+:32], "QUEUE waiting jobs");
+    end
+    queue_valid = '0;
+
     unit_idle = 13'h0ABC;
     unit_state[0] = 8'h5A;
     unit_state[12] = 8'h03;
@@ -1250,7 +1316,7 @@ module pbd_debug_tb;
     unit_idle = '1;
     unit_state[0] = '0;
     unit_state[12] = '0;
-    $display("readout: context, buffer owners, stream time and idle flags read back");
+    $display("readout: context, buffer owners, rate state, pages, queue and idle flags read back");
   endtask
 
   // Watchdog
