@@ -134,25 +134,67 @@ register.
 State readout
 -------------
 
-The readout builds its objects from the wires it can see, and registers the selected one. A
-context is copied into a small RAM when the time plan engine broadcasts it, and its valid bit
-is cleared by the output unit's release. LLR buffer owners follow grants, aborts and engine
-releases. Payload buffer owners and each engine's context and payload buffer follow the
-dispatched jobs, and the iteration count is that of the engine's last result. The queue length
-is the count of decode jobs taken by the scheduler less the jobs dispatched.
+The readout registers the selected object once per cycle. Most fields are the units' own
+registers, brought out on ``o_debug_*`` ports, and the rest are built from the wires between
+units.
 
-Seven units bring their main state register out on ``o_debug_state``. The UNITS object shows
-it in the unit's byte, and ENGINE shows the engine's state in bits 15:13. The encodings are
-the units' own:
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Source
+   * - CONTEXT
+     - A copy of the burst context, written into a small RAM when the time plan engine
+       broadcasts it. Its valid bit is cleared by the output unit's context release.
+   * - CARRIER bits 5:0
+     - The rate schedule of ``pbd_timeplan_decide`` for the indexed carrier
+       (``i_debug_carrier``, ``o_debug_carrier``). The engine folds a change into the carrier's
+       rate only when it decides the carrier's next descriptor, so the readout compares the
+       pending changes with the carrier's stream time in three register stages and shows the
+       rate in force and the changes still to come, as that next decision would see them.
+   * - CARRIER bits 9:6
+     - The applied rate of ``pbd_ingest`` (``o_debug_carrier``).
+   * - CARRIER bits 127:64
+     - The stream time of ``pbd_ingest``.
+   * - POOL bits 15:0
+     - The pages in use of ``pbd_pool``.
+   * - POOL bits 23:16
+     - The pages held by the indexed context, from the allocation and base page counters of
+       ``pbd_pool``. The pool registers the count for the index of ``DBG_READ_SELECT``
+       (``i_debug_context``). Pages that are being returned to the free list are counted in
+       neither the context nor the free pages.
+   * - BUFFERS
+     - LLR buffer owners follow grants, aborts and engine releases. Payload buffer owners follow
+       the dispatched jobs and the payload releases.
+   * - QUEUE bits 4:0
+     - The count of decode jobs taken by the scheduler less the jobs dispatched.
+   * - QUEUE bits 135:8
+     - The queue slots of ``pbd_decsched``, their valid bits and the context of each job
+       (``o_debug_queue_valid``, ``o_debug_queue_ctx``).
+   * - UNITS, ENGINE
+     - Each unit's ``o_debug_state``. The engine's context and payload buffer follow its
+       dispatched job, and the iteration count is that of its last result.
+
+Every unit brings a state byte out on ``o_debug_state``. The UNITS object shows it in the
+unit's byte, and ENGINE shows the engine's state in bits 15:13. ``pbd_debug`` also watches these
+bytes to decide the stopped state. Units with one main state register show its state number.
+The ingest, time plan engine, rate recovery and decoder scheduler have no single main state
+register, so their byte packs the registers that show where they wait:
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Unit (byte)
-     - States, from 0
+     - Byte
+   * - Ingest (0)
+     - Bit 0 stream time valid, bit 1 frame reference valid, bit 2 frame anchor valid, bit 3 a
+       rate change is held waiting for room, bit 4 the output buffer holds samples
    * - Pool (1)
      - Outcome sender: idle, wait, load, show
+   * - Time plan engine (2)
+     - Decision state: idle, sum, rate, span low, span high, compare, combine, capacity, decide
    * - Detector (3)
      - idle, lookup, start, run, decide, report
    * - Coarse estimator (4)
@@ -164,12 +206,17 @@ the units' own:
      - Input: idle, wait, load, run
    * - Demapper (7)
      - idle, load, run, APSK, scale wait, scale run, drain, save
+   * - Rate recovery (8)
+     - Bits 3:0 buffer setup: idle, read, filler, filler wait, row modulation, row modulation
+       wait, row column, row column wait, write, grant. Bits 7:4 LLR stream: idle, load, run,
+       flush wait, flush move, flush drain, mark, save, wait mark
+   * - Decoder scheduler (9)
+     - Bit 0 a job can be taken, bits 2:1 a job is offered to engine 0 and 1, bits 5:3 the
+       cycles left for the selection tree to settle after a dispatch (4 to 0)
+   * - Output (10)
+     - Intake: idle, lookup, run, flush
    * - Engines (11, 12)
      - idle, load, decode, output, result
-
-The ingest, time plan engine, rate recovery, decoder scheduler and output have no single main
-state register, and their bytes read as zero. The other fields that are not built yet are
-listed in :doc:`../known_issues`.
 
 Verification
 ------------
@@ -208,7 +255,8 @@ each event at the gates.
    * - ``register_map``
      - Reset values, write masks, clamps, read-only registers and ``pslverr`` in the window.
    * - ``readout``
-     - Context layout, release, buffer owners, stream time and idle flags.
+     - Context layout, release, buffer owners, carrier rate state, stream time, pages of one
+       context, waiting jobs, idle flags and unit states.
 
 ``dv/formal/debug`` holds two proofs, both unbounded with abc pdr (``make formal-debug``,
 about 20 seconds for both). The first takes the stop gate at a payload of four bits with burst

@@ -73,7 +73,7 @@ module pbd_debug
     input paybuf_t                i_paybuf_release,
 
     // State brought out by the units
-    input  logic [                5:0] i_timeplan_carrier[   NUM_CARRIERS],
+    input  logic [                5:0] i_timeplan_carrier,
     input  logic [                3:0] i_ingest_carrier  [   NUM_CARRIERS],
     output ctx_t                       o_read_index,
     input  logic [                7:0] i_context_pages,

@@ -38,7 +38,7 @@ module pbd_debug_readout
     input logic           [          7:0] i_unit_state           [   NUM_UNITS],
 
     // State brought out by the units
-    input logic [                5:0] i_timeplan_carrier[   NUM_CARRIERS],
+    input logic [                5:0] i_timeplan_carrier,
     input logic [                3:0] i_ingest_carrier  [   NUM_CARRIERS],
     input logic [                7:0] i_context_pages,
     input logic [NUM_LLR_BUFFERS-1:0] i_queue_valid,
@@ -179,7 +179,7 @@ module pbd_debug_readout
           if (context_valid_r[index_r[1]]) data_r[CONTEXT_W:0] <= {context_read, 1'b1};
         end
         OBJECT_CARRIER: begin
-          data_r[5:0] <= i_timeplan_carrier[index_r[1][CARRIER_W-1:0]];
+          data_r[5:0] <= i_timeplan_carrier;
           data_r[9:6] <= i_ingest_carrier[index_r[1][CARRIER_W-1:0]];
           data_r[127:64] <= i_stream_time[index_r[1][CARRIER_W-1:0]];
         end

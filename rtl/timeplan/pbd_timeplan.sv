@@ -57,7 +57,8 @@ module pbd_timeplan
     output logic o_read_error,
     output logic o_idle,
 
-    output logic [5:0] o_debug_carrier[NUM_CARRIERS],
+    input  carrier_t   i_debug_carrier,
+    output logic [5:0] o_debug_carrier,
     output logic [7:0] o_debug_state
 );
 
@@ -166,6 +167,7 @@ module pbd_timeplan
       .o_outcome      (o_outcome),
       .o_retire       (retire),
       .o_idle         (decide_idle),
+      .i_debug_carrier(i_debug_carrier),
       .o_debug_carrier(o_debug_carrier),
       .o_debug_state  (o_debug_state)
   );

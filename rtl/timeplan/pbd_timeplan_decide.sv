@@ -41,7 +41,8 @@ module pbd_timeplan_decide
     output logic o_retire,
     output logic o_idle,
 
-    output logic [5:0] o_debug_carrier[NUM_CARRIERS],
+    input carrier_t i_debug_carrier,
+    output logic [5:0] o_debug_carrier,
     output logic [7:0] o_debug_state
 );
 
@@ -475,13 +476,78 @@ module pbd_timeplan_decide
   assign o_retire = deciding;
   assign o_idle = state_r == ST_IDLE && !rate_valid_r && !outcome_valid_r && !burst_valid_r;
 
-  // Show the carrier rate schedule and the decision state
-  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_debug_carrier
-    assign o_debug_carrier[carrier] = {
-      2'(pending_count_r[carrier]), base_rate_r[carrier].rate_k, base_rate_r[carrier].enable
-    };
+  // Select the carrier the readout asks for
+  rate_t debug_base_r;
+  pending_t debug_pending_r[PENDING_CHANGES];
+  logic [PENDING_W-1:0] debug_count_r;
+  time_t debug_stream_r;
+  rate_t debug_rate_r;
+  logic [PENDING_W-1:0] debug_kept_r;
+  compare_t debug_partial_r[PENDING_CHANGES];
+  rate_t debug_change_r[PENDING_CHANGES];
+  logic [5:0] debug_carrier_r;
+  logic [PENDING_W-1:0] debug_retired;
+  rate_t debug_rate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debug_base_r   <= '0;
+      debug_count_r  <= '0;
+      debug_stream_r <= '0;
+      for (int entry = 0; entry < PENDING_CHANGES; entry++) debug_pending_r[entry] <= '0;
+    end else begin
+      debug_base_r   <= base_rate_r[i_debug_carrier];
+      debug_count_r  <= pending_count_r[i_debug_carrier];
+      debug_stream_r <= i_stream_time[i_debug_carrier];
+      for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
+        debug_pending_r[entry] <= pending_r[i_debug_carrier][entry];
+      end
+    end
   end
-  assign o_debug_state = 8'(state_r);
+
+  // Compare its pending changes with its stream time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debug_rate_r <= '0;
+      debug_kept_r <= '0;
+      for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
+        debug_partial_r[entry] <= '0;
+        debug_change_r[entry]  <= '0;
+      end
+    end else begin
+      debug_rate_r <= debug_base_r;
+      debug_kept_r <= debug_count_r;
+      for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
+        debug_partial_r[entry] <= compare_begin(
+            debug_stream_r, debug_pending_r[entry].effective_time
+        );
+        debug_change_r[entry] <= debug_pending_r[entry].rate;
+      end
+    end
+  end
+
+  // Show the rate in force and the changes still to come, as the next decision would see them
+  always_comb begin
+    debug_retired = '0;
+    debug_rate = debug_rate_r;
+    for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
+      if (PENDING_W'(entry) < debug_kept_r && !compare_less(debug_partial_r[entry])) begin
+        debug_retired = PENDING_W'(entry + 1);
+        debug_rate = debug_change_r[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debug_carrier_r <= '0;
+    end else begin
+      debug_carrier_r <= {2'(debug_kept_r - debug_retired), debug_rate.rate_k, debug_rate.enable};
+    end
+  end
+
+  assign o_debug_carrier = debug_carrier_r;
+  assign o_debug_state   = 8'(state_r);
 
 `ifndef SYNTHESIS
   a_rate_stable :

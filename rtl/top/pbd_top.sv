@@ -296,7 +296,7 @@ module pbd_top
   logic debug_read_defined;
   logic debug_stopped;
   logic [7:0] unit_state[NUM_UNITS];
-  logic [5:0] tp_debug_carrier[NUM_CARRIERS];
+  logic [5:0] tp_debug_carrier;
   logic [3:0] ingest_debug_carrier[NUM_CARRIERS];
   ctx_t debug_read_index;
   logic [7:0] pool_debug_pages;
@@ -426,6 +426,7 @@ module pbd_top
       .i_ctx_release      (out_ctx_release),
       .o_read_error       (tp_read_error),
       .o_idle             (unit_idle[2]),
+      .i_debug_carrier    (debug_read_index[CARRIER_W-1:0]),
       .o_debug_carrier    (tp_debug_carrier),
       .o_debug_state      (unit_state[2])
   );

@@ -105,7 +105,8 @@ module pbd_debug_tb;
   paybuf_t paybuf_release = '0;
 
   // Unit state for the readout, page counts looked up by the read index
-  logic [5:0] timeplan_carrier[NUM_CARRIERS];
+  logic [5:0] timeplan_model[NUM_CARRIERS];
+  logic [5:0] timeplan_carrier;
   logic [3:0] ingest_carrier[NUM_CARRIERS];
   ctx_t read_index;
   logic [7:0] context_pages;
@@ -114,6 +115,7 @@ module pbd_debug_tb;
   ctx_t queue_ctx[NUM_LLR_BUFFERS];
 
   always_ff @(posedge clk) context_pages <= pages_model[read_index];
+  always_ff @(posedge clk) timeplan_carrier <= timeplan_model[read_index[CARRIER_W-1:0]];
 
   initial begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -124,7 +126,7 @@ module pbd_debug_tb;
     end
     for (int unit = 0; unit < NUM_UNITS; unit++) unit_state[unit] = '0;
     for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-      timeplan_carrier[carrier] = '0;
+      timeplan_model[carrier] = '0;
       ingest_carrier[carrier] = '0;
     end
     for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
@@ -1264,7 +1266,7 @@ module pbd_debug_tb;
     expect_register(16'h0A2C, stream_time[3][63:32], "CARRIER stream time high");
 
     // Rate state of both units in CARRIER bits 9:0
-    timeplan_carrier[3] = {2'd2, 3'd5, 1'b1};
+    timeplan_model[3] = {2'd2, 3'd5, 1'b1};
     ingest_carrier[3] = {3'd4, 1'b1};
     expected = '0;
     expected[0] = 1'b1;
@@ -1274,7 +1276,7 @@ module pbd_debug_tb;
     expected[9:7] = 3'd4;
     wait_cycles(8);
     expect_register(16'h0A20, expected[31:0], "CARRIER rate state");
-    timeplan_carrier[3] = '0;
+    timeplan_model[3] = '0;
     ingest_carrier[3] = '0;
 
     // Pages of the indexed context in POOL bits 23:16
