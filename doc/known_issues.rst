@@ -68,13 +68,6 @@ Failing tests
        carrier's old rate across the disable. The case follows the expected rule that clearing
        ``ENABLE`` returns every carrier to disabled with no pending change, which is not yet
        written in the interface specification.
-   * - ``dv/top`` ``debug_stop_continue``, ``debug_stop_frames``
-     - The state readout's CARRIER object reads zero in bits 9:0 (rate, enable and pending
-       changes of the time plan engine and the ingest), and the POOL object shows no pages for
-       any context while the pool counts pages in use. Both are fields of the readout that are
-       not built yet (see features not yet built). In an earlier run with these two
-       comparisons printed instead of failing, both tests passed every other check, with
-       output identical to the unstopped run.
 
 Long runs (``make long``)
 -------------------------
@@ -155,12 +148,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - Debug state readout, part of the objects
-     - Built from the wires between units only. These fields read as zero: CARRIER bits 9:0
-       (rate state of the time plan engine and the ingest), POOL bits 23:16 (pages of one
-       context), the waiting jobs of QUEUE (only the count is built), and the unit states in
-       UNITS of the ingest, time plan engine, rate recovery, decoder scheduler and output, which
-       have no single main state register.
    * - Proofs of the debug read gate and event network
      - The stop gate and write gate proofs run in ``make formal``. The read gate and the event
        network have no proof, only assertions and the unit testbench.
