@@ -28,6 +28,11 @@ Failing tests
        buffer RAM (``g_buffer[5]``) is enabled with an address out of range, which
        ``a_address_in_range`` of ``pbd_ram_sp`` rejects. The enable comes from the random initial
        state, and the assertion is not held off during reset.
+   * - ``dv/unit/debug`` ``monitors``
+     - Fails with its own seed (1498592413) at cycle 4133 on ``a_response_has_report`` of
+       ``pbd_debug_monitors``: a report write response is seen without report data recorded for
+       it. The readout changes do not touch the monitors, and the same failure occurs at the same
+       cycle without them. The cause has not been analysed.
    * - ``dv/top`` ``long_then_short``
      - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
        136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
