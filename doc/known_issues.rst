@@ -47,19 +47,6 @@ Failing tests
        a feed-forward phase refinement over each held pilot period or another normalization
        factor in the engine (0.875 decodes this burst), to be checked against the loss targets
        first.
-   * - ``dv/top`` ``neighbour_tail_empty_slot``
-     - An empty slot whose window holds the tail of a 16 dB burst that ended 20 symbols before
-       its start is detected near lag -64 (CRC fail) instead of reporting no-detect, on both
-       carriers, with and without an earlier empty slot. The detector does not yet mask a
-       stronger previous burst's tail.
-
-Long runs (``make long``)
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
    * - Test
      - Reason
    * - ``dv/top`` ``acquisition_run``
