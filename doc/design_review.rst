@@ -56,14 +56,14 @@ First review
      - medium
      - A minimum burst length bounds the aggregate burst rate, and every per-burst cost is
        summed over all carriers.
-     - ``dv/unit/detect`` cycle count (237 cycles a burst at UW 128 against 256); the top-level run at minimum length is to be written
+     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); the top-level run at minimum length is to be written
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
        applied early and a frame-time table overflows, so stamps are wrong after continue.
      - high
      - Frame period in a register, frame starts computed from the frame numbers carried by
        the stream, pulses only checked.
-     - ``dv/unit/ingest`` ``hold`` (stream held 2.5 frames, stamps unchanged); ``dv/top`` ``debug_stop_frames`` (stop held three frames with a rate change pending, output checked against the unstopped run's expectations). It is marked xfail because it fails at readout fields that are not built (CARRIER rate state, POOL pages of a context). With those two comparisons printed instead, a local run passed with identical output
+     - ``dv/unit/ingest`` ``hold`` (stream held 2.5 frames, stamps unchanged); ``dv/top`` ``debug_stop_frames`` (stop held three frames with a rate change pending, output checked against the unstopped run's expectations, state readout checked before and after the hold), passing
    * - R7
      - Reset after a report write's first beat: the interconnect takes the next write's beat
        as the missing one and a late response publishes a report never written.

@@ -47,6 +47,14 @@ Failing tests
        a feed-forward phase refinement over each held pilot period or another normalization
        factor in the engine (0.875 decodes this burst), to be checked against the loss targets
        first.
+
+Long runs (``make long``)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
    * - Test
      - Reason
    * - ``dv/top`` ``acquisition_run``
@@ -58,6 +66,28 @@ Failing tests
        units, and ``make long`` has not been run since. The run also counted 49 reports outside
        the model's bounds, which a statistics run counts rather than fails, and these have not
        been examined.
+
+Tests to be written
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Design review row
+     - Missing top-level test
+   * - R1
+     - The long burst forced to the iteration limit on one engine while four short bursts of
+       its carrier finish on the other. The scheduler proof and ``dv/unit/decsched``
+       ``long_burst`` cover the rule.
+   * - R4
+     - Eight long bursts, each followed by a 100-symbol burst and a third, with no over-capacity
+       report and the peak page count reported.
+   * - R5
+     - All carriers at their minimum burst length back to back, with the detector backlog
+       reported.
+   * - R12
+     - The eight-burst plan followed by two more bursts a carrier, with every latency checked.
 
 Targets not met or not yet measured
 -----------------------------------
@@ -150,9 +180,11 @@ Synthesis and timing
        timed on its own. The hard-decision column and iteration limit ports fail too
        (-332 ps and -176 ps), but only because the decoder was the top of that run.
    * - LDPC engine synthesized whole
-     - ``scripts/synth.sh pbd_ldpc`` with the Es/N0 unit included stops at the flow's array
-       limit (``SYNTH_MEMORY_MAX_BITS``), because ``pbd_ldpc_esn0`` holds a 16 x 1,728 array
-       (27,648 bits) that no RAM wrapper maps. The engine figures above predate that unit.
+     - ``scripts/synth.sh pbd_ldpc`` with the Es/N0 unit included stopped at the flow's array
+       limit (``SYNTH_MEMORY_MAX_BITS``), because the adder tree of ``pbd_ldpc_esn0`` was
+       written as an unpacked array of 9 x 192 registers and was taken for a memory. Each tree
+       level is now a packed register of its own. The engine has not been synthesized whole
+       since, and the engine figures above predate that unit.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.
@@ -249,13 +281,14 @@ Weaknesses
        passes without it.
    * - LDPC engine
      - A decode that first reaches a codeword in its tenth iteration without settling runs a
-       full check pass and takes about 2,438 cycles at Zc = 192 with 42 rows, over the
-       2,400-cycle budget, and the capacity rule still counts 2,224. The figure is the sum of
-       the two measured by ``zc192_full_rows``.
+       full check pass and takes about 2,490 cycles at Zc = 192 with 42 rows, over the
+       2,400-cycle budget and above the 2,370 cycles that the capacity rule counts. The figure
+       is the sum of the 2,276-cycle decode and the 214-cycle pass, each measured by
+       ``zc192_full_rows``, and not measured as one decode.
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.
-      * - Reports
+   * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Debug
      - STOPPED is decided from the wires between units: 256 quiet cycles with every gate closed
