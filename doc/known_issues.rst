@@ -317,15 +317,17 @@ Weaknesses
        transmitted burst, so a plan that ends in empty slots must set a longer tail, as
        ``acquisition_run`` does, or its last windows never complete.
    * - Continuous integration
-     - ``make check`` took 9 to 12 minutes in two runs on an 8-core machine, around the ten
-       aimed at, mainly the top-level testbench build and the mutant runs. A 2-core machine
-       will take several times longer.
+     - ``make check`` took 2,262 seconds on an 8-core machine, about 15 minutes of it for five
+       equivalence proofs run again on changed sources. The tests with coverage took about 25
+       minutes of it. A 2-core machine will take about three times as long, within CI's limit
+       only while the proof records match their sources.
 
 Coverage
 --------
 
-Line and branch coverage meet the 90% target (98.9% and 98.0%, ``make coverage``). The test
-plan's cover points do not all pass:
+Line and branch coverage meet the 90% target (99.0% and 96.8% in ``make check``, over the unit
+and top-level tests). Of the test plan's cover points one is missed and nine have no cover
+property yet:
 
 .. list-table::
    :header-rows: 1
@@ -337,15 +339,8 @@ plan's cover points do not all pass:
      - Missed (``c_jobs_wait_for_payload_buffer``). ``payload_backpressure`` holds the payload
        stream back, but no decode job was seen waiting for a payload buffer, so the case does not
        reach what it is meant to cover.
-   * - Report statuses 1 to 4
-     - Missed at the top level (CRC fail, no-detect, over capacity, overrun). No passing
-       top-level test produces them. ``long_then_short``, whose long burst sits near its
-       threshold, is a known failure and writes no coverage.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
-   * - Unit testbenches
-     - Not run again since the cover properties were added, so the points their units reach
-       (page reuse in ``dv/unit/pool``, for example) count only from the top-level tests.
 
 Formal proofs
 -------------
@@ -379,8 +374,8 @@ Formal proofs
 Mutants
 -------
 
-The 30 mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, each applied to a copy
-by ``make mutants``. None is open: 23 are killed by their unit's tests, 5 are proved
+The 34 mutants in ``dv/mutants/mutants.tsv`` are deliberate test bugs, each applied to a copy
+by ``make mutants``. None is open: 27 are killed by their unit's tests, 5 are proved
 equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with their reasons in
 ``dv/mutants/waived`` (M02, M28). Two of the proofs are weaker than the others:
 
@@ -396,15 +391,12 @@ equivalent (``dv/mutants/outcomes`` names each proof) and 2 are waived with thei
        is made. A whole-module proof with eqy or with Yosys equivalence checking did not finish
        within 40 minutes.
 
-With the per-test seeds, the 25 simulated rows were run once with ``scripts/mutants.sh run``:
-23 were killed (M31 by the cycle watchdog of ``unit_symdp:basic``), and M02 and M28 survived
-as waived. The proofs of M03, M08, M11, M12 and M16 were run again and their records committed. The
-proof of M03 (abc pdr on a miter at 16 pages) took 24 minutes on the shared machine, and a
-first attempt was cut off at the 1,800-second limit that ``make mutants`` gives a proof whose
-record no longer matches. A change to the free list may therefore need that proof run by hand
-with a longer ``EQUIV_TIMEOUT``.
+In the last ``make check`` the five proofs were run again because the shared package they read
+had changed, and passed (M03 took about 8 minutes). Their records are committed. A proof whose
+record no longer matches its sources gets 1,800 seconds in ``make mutants``, and the M03 proof
+has taken up to 24 minutes on a loaded machine, so a change to the free list may need that proof
+run by hand with a longer ``EQUIV_TIMEOUT``.
 
-Rows M32 to M35 were drawn later for the debug unit and run once with ``scripts/mutants.sh
-run``. M32, M34 and M35 were killed by ``dv/unit/debug``. M33, which lets a second stop reopen
-a gate that an element stop closed in mid-burst, survived the first run. The ``restop`` test
-was added for it and kills it.
+Rows M32 to M35 were drawn later for the debug unit. M33, which lets a second stop reopen a gate
+that an element stop closed in mid-burst, survived its first run, and the ``restop`` test was
+added for it and kills it.

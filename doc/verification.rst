@@ -671,29 +671,24 @@ and of branches.
      - Make target
    * - Lines in ``rtl/``
      - 90%
-     - 98.9% (5,837 of 5,899)
+     - 99.0% (6,588 of 6,653)
      - ``make coverage``
    * - Branches in ``rtl/``
      - 90%
-     - 98.0% (17,081 of 17,429)
+     - 96.8% (20,112 of 20,781)
      - ``make coverage``
 
-The figures come from one run of every testbench with coverage (140 coverage files from 146
-simulations over 76 design files). A simulation that stops on a failed assertion writes no
-coverage file, so the known failures add nothing. The least covered files are the ASAP7
-macro wrapper of the single-port RAM (8.6% of lines, used only by the macro test, which is a
-known failure), ``pbd_symdp_pkg`` (25%), ``pbd_detect_recip`` (70.6%) and
-``pbd_track_cordic`` (82.4%). These have not been analysed further.
-``scripts/coverage.sh`` writes the per-file list to ``build/coverage/files.txt``. Apart from
-the simulator's own library, nothing is excluded.
+The figures come from the run of every testbench with coverage in one ``make check`` over 86
+design files. A simulation that stops on a failed assertion writes no coverage file, so the
+known failures add nothing. ``scripts/coverage.sh`` writes the per-file list to
+``build/coverage/files.txt``. Apart from the simulator's own library, nothing is excluded.
 
 The cover points of the test plan are cover properties bound to the units, and
 ``scripts/coverage.sh`` reads their counts from the merged coverage database.
 
-The results below come from the top-level tests alone, run once with coverage after the cover
-properties were added (16 passing tests, 36 cover properties, 31 hit). The unit testbenches
-were not run again with them. The ``c_status_*`` properties cover every report status, more
-than the plan's statuses 5 to 8, which are all hit.
+The results below come from the same run, over the unit and top-level tests (36 cover
+properties, 35 hit). The ``c_status_*`` properties cover every report status, more than the
+plan's statuses 5 to 8.
 
 .. list-table::
    :header-rows: 1
@@ -737,7 +732,7 @@ than the plan's statuses 5 to 8, which are all hit.
      - hit
    * - every report status (statuses 5 to 8 among them)
      - ``c_status_crc_pass to c_status_rate_ack``
-     - missed: c_status_crc_fail, c_status_no_detect, c_status_over_capacity, c_status_overrun
+     - hit
    * - descriptor read error
      - ``c_descriptor_read_error``
      - hit

@@ -97,14 +97,17 @@ The full list of open items is in `doc/known_issues.rst`.
 
 ## Measured results
 
-Figures from the simulation targets on the current design. Targets are the requirements'.
+Targets are the requirements'. Each figure comes from the make target named beside it. The
+`make test` figures hold for the current design. The `make long`, `make loss` and synthesis
+figures were measured on the unit's own state of the design just before it was merged with the
+other units' latest changes, and have not been measured again since.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, 10 iterations) | 15,000 cycles | 11,013 cycles | `make long` (`full_load_latency`) |
 | Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
-| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 9,900 cycles | `make test` (`eight_ends_ci`) |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,025 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,276 cycles for 10 iterations, plus a 214-cycle check pass when the tenth iteration reaches a codeword without settling (see known issues) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
@@ -116,23 +119,24 @@ Figures from the simulation targets on the current design. Targets are the requi
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, same bursts with frequency, timing and phase offsets (12 bursts a point) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.35 to -0.80 dB, p95 0.72 to 2.22 dB; 8PSK from 2 dB -0.31 to -0.66 dB, 0.65 to 1.83 dB; 16APSK from 5 dB -0.33 to -0.52 dB, 0.57 to 1.28 dB (symbols arrive with a lower Es/N0, see known issues) | `make long` (`esn0_sweep_*`) |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4 | within 0.4 dB | not placed: reduced run of 60 packets a point; RTL QPSK 5/60 failed at 2.6 dB and 2/60 at 3.0 dB, 16APSK 14/60 at 11.4 dB and 1/60 at 12.0 dB, model 0/60 at all four; probably above 0.4 dB (see known issues) | `make loss` |
-| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.0% | `make coverage` |
-| Cover points of the test plan | all hit | 31 of 36 cover properties hit in the top-level tests, 9 plan points without a property | `make coverage` |
-| Proofs (scheduler, output order, free list, LLR buffers) | proved at reduced size | 4 pass: the scheduler unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
-| Mutants | every survivor proved equivalent or waived, at most two waivers | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
+| Proofs (scheduler, output order, free list, LLR buffers, stop gates) | proved at reduced size | 5 pass: the scheduler and the stop gates unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived (M15 in a run of its own) | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
-| Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, about 20 s for both) | `make formal` |
+| Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained, the run did not finish (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
 
-`make check` was not run as a whole on the current design. Its parts were run one at a time
-on a shared 8-core machine: the tests with coverage took 55 minutes at two testbenches at a
-time (138 passed, 8 known failures), `make formal` 6 minutes, and lint 1 minute. From these
-and the earlier 9 to 12 minutes of the whole check without coverage and proofs, the check is
-estimated at about 20 to 30 minutes on an idle 8-core machine, and within CI's 120 minutes on
-2 cores.
+`make check` ran as a whole in 2,262 seconds on an 8-core machine, with an empty HOME as
+continuous integration runs it: lint and elaboration clean, 235 simulation tests passed with 3
+known failures, coverage and all five proofs passed, and 33 of the 34 mutant rows settled in that
+run. M15 could not run because its line had moved, and it was killed in a run of its own after
+the table was corrected. The equivalence proofs of five rows were run again because their sources had changed
+(about 15 of those minutes), and their records are now committed, so a check on unchanged
+sources skips them.
 
 The layout will go unit by unit, from one flow configuration and one SDC, because rate
 recovery alone has 254,558 cells, one LDPC engine 382,921, and the whole design is far past
