@@ -574,6 +574,7 @@ package pbd_tb_pkg;
     u64_t last_symbol_tick;
     u64_t end_tick;
     int latency_limit;
+    int iterations;
     bit seen;
   } expected_report_t;
 
@@ -646,7 +647,7 @@ package pbd_tb_pkg;
           if (fields == 8 && report.measured)
             fields = $sscanf(
                 line,
-                "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+                "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
                 report.index,
                 report.kind,
                 report.status_mask,
@@ -663,9 +664,10 @@ package pbd_tb_pkg;
                 report.timing_high,
                 report.last_symbol_tick,
                 report.end_tick,
-                report.latency_limit
+                report.latency_limit,
+                report.iterations
             );
-          if (fields != (report.measured ? 17 : 8)) fail({"cannot parse expectation ", line});
+          if (fields != (report.measured ? 18 : 8)) fail({"cannot parse expectation ", line});
           reports[report.index] = report;
           if (report.sequence_number >= 0) burst_order[report.carrier].push_back(report.index);
           else rejection_order.push_back(report.index);
@@ -786,6 +788,9 @@ package pbd_tb_pkg;
                iterations,
                iterations_expected
                ));
+        if (expected.iterations != 0 && iterations != expected.iterations)
+          fail($sformatf(
+               "report %0d iterations %0d, expected %0d", index, iterations, expected.iterations));
         if (expected.measured) begin
           check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
           check_field("frequency", frequency, expected.frequency_low, expected.frequency_high,

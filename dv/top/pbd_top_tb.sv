@@ -150,6 +150,30 @@ module pbd_top_tb;
   u64_t report_consumer;
   int unsigned latency_field_carry;
 
+  // Register probes of the case
+  typedef struct {
+    string name;
+    bit [15:0] address;
+    int unsigned low;
+    int unsigned high;
+    int unsigned peak;
+  } peak_probe_t;
+  peak_probe_t peak_probes[$];
+  u64_t window_keys[$];
+  bit backlog_on;
+  bit [15:0] backlog_address;
+  int backlog_max;
+  int backlog_peak;
+  bit first_on;
+  bit first_seen;
+  string first_name;
+  bit [15:0] first_when;
+  int unsigned first_reaches;
+  bit [15:0] first_then;
+  int unsigned first_at_least;
+  int probe_period;
+  int probe_polls;
+
   // Require quiet outputs from the second reset cycle on, or from the first cycle of a
   // mid-traffic reset in strict cases. A registered output still shows its old value in the
   // first cycle of a synchronous reset, and a random one at power-up.
@@ -285,6 +309,152 @@ module pbd_top_tb;
     end
   endtask
 
+  // Read the probe file of the case and watch the window samples it names
+  task automatic load_probes();
+    int handle;
+    string line;
+    string kind;
+    string name;
+    int carrier;
+    u64_t tick;
+    int unsigned address;
+    int unsigned low;
+    int unsigned high;
+    int unsigned other;
+    peak_probe_t peak;
+    peak_probes.delete();
+    window_keys.delete();
+    backlog_on = 0;
+    backlog_peak = 0;
+    first_on = 0;
+    first_seen = 0;
+    probe_polls = 0;
+    probe_period = 0;
+    if (config_values.get("probes") == 0) return;
+    handle = $fopen(case_file("probe.txt"), "r");
+    if (handle == 0) fail("cannot open probe.txt");
+    while ($fgets(
+        line, handle
+    ) > 0) begin
+      if (line.len() < 2) continue;
+      void'($sscanf(line, "%s", kind));
+      if (kind == "period" && $sscanf(line, "period %d", probe_period) == 1) continue;
+      if (kind == "window" && $sscanf(line, "window %d %h", carrier, tick) == 2) begin
+        window_keys.push_back(SampleDriver::key(carrier, tick));
+        samples.watch(carrier, tick);
+      end else if (kind == "peak" && $sscanf(
+              line, "peak %h %d %d %s", address, low, high, name
+          ) == 4) begin
+        peak = '{name: name, address: 16'(address), low: low, high: high, peak: 0};
+        peak_probes.push_back(peak);
+      end else if (kind == "backlog" && $sscanf(
+              line, "backlog %h %d %s", address, low, name
+          ) == 3) begin
+        backlog_on = 1;
+        backlog_address = 16'(address);
+        backlog_max = int'(low);
+      end else if (kind == "first" && $sscanf(
+              line, "first %h %d %h %d %s", address, low, other, high, name
+          ) == 5) begin
+        first_on = 1;
+        first_when = 16'(address);
+        first_reaches = low;
+        first_then = 16'(other);
+        first_at_least = high;
+        first_name = name;
+      end else fail({"cannot parse probe line ", line});
+    end
+    $fclose(handle);
+    if (probe_period < 1) fail("probe.txt gives no poll period");
+    $display("[%0d] probes: %0d registers, %0d windows, every %0d cycles", cycle,
+             peak_probes.size(), window_keys.size(), probe_period);
+  endtask
+
+  // Poll the probe registers while traffic runs
+  task automatic run_probes(int own_phase);
+    bit [31:0] value;
+    bit [31:0] other;
+    int arrived;
+    forever begin
+      repeat (probe_period) @(posedge clk);
+      if (aborted(own_phase)) break;
+      probe_polls++;
+      foreach (peak_probes[index]) begin
+        apb.read(peak_probes[index].address, value);
+        if (value > peak_probes[index].peak) begin
+          peak_probes[index].peak = value;
+          $display("[%0d] probe %s new peak %0d", cycle, peak_probes[index].name, value);
+        end
+      end
+
+      // Count windows delivered against detector verdicts
+      if (backlog_on) begin
+        apb.read(backlog_address, value);
+        arrived = 0;
+        foreach (window_keys[index]) if (samples.accept_cycle.exists(window_keys[index])) arrived++;
+        if (int'(value) > arrived)
+          fail($sformatf("%0d detector verdicts after only %0d complete windows", value, arrived));
+        if (arrived - int'(value) > backlog_peak) begin
+          backlog_peak = arrived - int'(value);
+          $display("[%0d] probe detector backlog %0d (%0d windows, %0d verdicts)", cycle,
+                   backlog_peak, arrived, value);
+        end
+      end
+
+      // Read the later count first, so it cannot include events after the trigger
+      if (first_on && !first_seen) begin
+        apb.read(first_then, other);
+        apb.read(first_when, value);
+        if (value >= first_reaches) begin
+          first_seen = 1;
+          $display("[%0d] probe %s: %0d counted when the trigger count reached %0d", cycle,
+                   first_name, other, value);
+          if (other < first_at_least)
+            fail($sformatf(
+                 "probe %s: %0d counted when the trigger count reached %0d, at least %0d expected",
+                 first_name,
+                 other,
+                 value,
+                 first_at_least
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // Check the polled values once the case is done
+  task automatic check_probes();
+    bit [31:0] value;
+    if (config_values.get("probes") == 0) return;
+    if (probe_polls == 0) fail("no probe poll ran");
+    foreach (peak_probes[index]) begin
+      $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", peak_probes[index].name,
+               peak_probes[index].peak, probe_polls, peak_probes[index].low,
+               peak_probes[index].high);
+      if (peak_probes[index].peak < peak_probes[index].low ||
+          peak_probes[index].peak > peak_probes[index].high)
+        fail($sformatf(
+             "probe %s peak %0d outside %0d to %0d",
+             peak_probes[index].name,
+             peak_probes[index].peak,
+             peak_probes[index].low,
+             peak_probes[index].high
+             ));
+    end
+    if (backlog_on) begin
+      apb.read(backlog_address, value);
+      $display("probe detector backlog peak %0d (allowed %0d), %0d verdicts for %0d windows",
+               backlog_peak, backlog_max, value, window_keys.size());
+      if (value != 32'(window_keys.size()))
+        fail($sformatf("%0d detector verdicts for %0d windows", value, window_keys.size()));
+      if (backlog_peak > backlog_max)
+        fail($sformatf(
+             "detector backlog reached %0d, at most %0d allowed", backlog_peak, backlog_max));
+    end
+    if (first_on && !first_seen)
+      fail($sformatf("probe %s: trigger count never reached", first_name));
+  endtask
+
   // Run one case folder from configuration to the last report
   task automatic run_case();
     u64_t start;
@@ -334,6 +504,7 @@ module pbd_top_tb;
     if (sample_count >= frame_reference) fail("configuration ran past the first frame pulse");
     samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
     watch_samples();
+    load_probes();
     stream_started = 1;
 
     // Run traffic until every report and payload is in
@@ -346,6 +517,7 @@ module pbd_top_tb;
                       own_phase);
       collect_payloads(own_phase);
       debug.run();
+      if (probe_period > 0) run_probes(own_phase);
     join_none
     forever begin
       if (aborted(own_phase) || (scoreboard.complete() && samples.done())) break;
@@ -401,6 +573,7 @@ module pbd_top_tb;
     repeat (3) @(posedge clk);
     if (irq) fail("o_irq still high after IRQ_STATUS was cleared");
     debug.final_check();
+    check_probes();
     $display("[%0d] final register checks done", cycle);
     scoreboard.summary();
     if (scoreboard.statistics) begin

@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, code, modem, plan, ring, spec
+from . import channel, code, modem, plan, probe, ring, spec
 
 DEFAULTS = {
     "seed": 1,
@@ -67,6 +67,7 @@ BURST_DEFAULTS = {
     "timing": 0.0,
     "phase": 0.0,
     "transmit": True,
+    "codeword": True,
 }
 
 # Range in which the Es/N0 report must be accurate; outside it only one side is checked
@@ -232,6 +233,7 @@ class Case:
         }
         if outcome == "accepted":
             times, sequence = detail
+            entry["times"] = times
             report["sequence"] = sequence
             status = entry.get("expect", "crc_pass")
             report["statuses"] = [spec.STATUS[name] for name in status.split("|")]
@@ -245,6 +247,10 @@ class Case:
         params = code.code_params(descriptor.payload_bits, descriptor.data_symbols, bits_per_symbol)
         payload = self.rng.integers(0, 2, descriptor.payload_bits)
         _, _, bits = code.encode_payload(payload, params)
+
+        # Send random bits in place of the codeword, so that no decode can converge
+        if not burst["codeword"]:
+            bits = self.rng.integers(0, 2, len(bits)).astype(np.asarray(bits).dtype)
         data = modem.map_bits(
             bits, modulation, self.apsk_ratio[descriptor.rate_index], self.apsk_labels[descriptor.rate_index]
         )
@@ -278,6 +284,7 @@ class Case:
                 "last_symbol_tick": descriptor.start_time + (math.ceil(burst["timing"]) + 2 * (times.total_symbols - 1)) * sample,
                 "end_tick": times.end,
                 "latency_limit": burst.get("latency_limit", self.settings["latency_limit"]),
+                "iterations": burst.get("iterations", 0),
             }
         )
         if spec.STATUS["crc_pass"] in report["statuses"]:
@@ -391,6 +398,8 @@ class Case:
         if settings["early_stop_disable"]:
             control |= registers.field("CONTROL", "EARLY_STOP_DISABLE")
         program.write("CONTROL", control)
+        if "probes" in self.definition:
+            probe.program_monitors(program, self.definition["probes"])
         return program
 
     def final_program(self, registers, stream):
@@ -470,6 +479,7 @@ class Case:
                     timing = [math.floor(report["timing"][0] * 256), math.ceil(report["timing"][1] * 256)]
                     line += esn0 + frequency + timing
                     line += [f"{report['last_symbol_tick']:x}", f"{report['end_tick']:x}", report["latency_limit"]]
+                    line += [report["iterations"]]
                 handle.write(" ".join(str(item) for item in line) + "\n")
             for payload in self.expected_payloads:
                 data = payload["data"]
@@ -480,6 +490,9 @@ class Case:
             handle.write(self.final_program(registers, stream).text())
         with open(os.path.join(outdir, "regmap.txt"), "w") as handle:
             handle.write(registers.tb_names())
+        if "probes" in self.definition:
+            with open(os.path.join(outdir, "probe.txt"), "w") as handle:
+                handle.write(probe.lines(self, registers))
         with open(os.path.join(outdir, "config.txt"), "w") as handle:
             values = {
                 "counter_start": settings["counter_start"],
@@ -514,6 +527,7 @@ class Case:
                 "iterations_expected": settings["iteration_limit"] if settings["early_stop_disable"] else 0,
                 "reenable": settings["reenable"],
                 "report_start": settings["index_base"],
+                "probes": int("probes" in self.definition),
             }
             for name, value in values.items():
                 handle.write(f"{name} {value:x}\n" if isinstance(value, int) else f"{name} {value}\n")
