@@ -4,8 +4,7 @@ Design review record
 The architecture was reviewed before design work by reviewers who had only the requirements
 and the plan, and a second set of cases was later worked through the plan in the same way.
 Each row gives the failing case, its severity, the change made or the reason for none, and the
-test or run that covers it. A test named "to be written" does not exist yet and is listed in
-:doc:`known_issues`.
+test or run that covers it. A failing test is listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -26,7 +25,7 @@ First review
      - high
      - A payload buffer is reserved before a job is dispatched, and jobs go out in end-time
        order, so the oldest burst of a carrier always holds one. Eight payload buffers.
-     - ``dv/unit/decsched`` ``long_burst``, the scheduler proof in ``dv/formal/decsched``; the top-level sequence is to be written
+     - ``dv/unit/decsched`` ``long_burst``, the scheduler proof in ``dv/formal/decsched``; ``dv/top`` ``limit_burst_short_followers`` (the long burst at 10 iterations on one engine while its carrier's four short bursts finish on the other, checked by two RESULT monitors, with order, payloads and latencies), passing
    * - R2
      - A rate change and the next frame's bursts are fetched during the current frame, the
        bursts capture the old rate, a burst on a carrier being disabled never opens, and an
@@ -49,14 +48,14 @@ First review
      - medium
      - The pool is 128 pages of 256 samples, given to bursts as they fill and returned as the
        datapath consumes them.
-     - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); the top-level plan is to be written
+     - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); ``dv/top`` ``long_short_third_pages`` (the plan on eight carriers at k = 3, no over-capacity or overrun report, peak of ``PAGES_IN_USE`` printed), failing on ``tready`` (see known issues)
    * - R5
      - Four fast carriers with back-to-back short bursts: a detector that meets a per-carrier
        rule falls 2,000 cycles further behind every slot.
      - medium
      - A minimum burst length bounds the aggregate burst rate, and every per-burst cost is
        summed over all carriers.
-     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); the top-level run at minimum length is to be written
+     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to back on eight carriers, detector backlog polled from a DETECT monitor, at most 2), failing on ``tready`` (see known issues)
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
        applied early and a frame-time table overflows, so stamps are wrong after continue.
@@ -105,7 +104,7 @@ First review
      - high
      - Sixteen LLR buffers reserved before a burst's first data chunk. A burst without one
        waits in its pages.
-     - ``dv/unit/symdp`` ``no_buffer``; the top-level plan with two more bursts a carrier is to be written
+     - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3 with 10 iterations, then two more bursts a carrier, every latency checked), failing on ``tready`` (see known issues)
    * - R13
      - A symbol-spaced differential correlation of a 128-symbol UW misses about 2.6% of bursts
        at -3 dB against at most 2 in 2,000.

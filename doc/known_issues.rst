@@ -48,6 +48,23 @@ Failing tests
        factor in the engine (0.875 decodes this burst), to be checked against the loss targets
        first.
 
+   * - ``dv/top`` ``minimum_bursts_all_carriers``, ``long_short_third_pages``,
+       ``eight_ends_two_more``
+     - ``s_axis_sample_tready`` falls outside reset and outside a debug stop, at cycles 43,529,
+       81,865 and 121,289. Each case runs all eight carriers at k = 3, the full input rate, and
+       the fall comes 73 cycles after a carrier opens the window of a burst that starts one
+       symbol after its previous burst, while every other carrier has a window open. From then
+       on ``tready`` is low for 3 to 9 cycles in every 37 while the windows overlap, so the pool
+       takes fewer than one sample a cycle, against the one sample a cycle (0.5 word writes for
+       two overlapping windows) that the specification's pool budget gives. At the full input
+       rate the lost cycles are never made up: the channelizer fell 682, 607 and 668 cycles
+       behind. The same plans with only two carriers overlapping, or with the windows kept
+       apart, or with four carriers at k = 3, kept ``tready`` high. With the ``tready`` check
+       turned off in a copy of the testbench, the three cases passed every other check (a peak
+       of 25 pages, a detector backlog of at most 1, verdicts within 1,641, 2,857 and 10,045
+       cycles, no over-capacity or overrun report). These variants were one-off runs that no
+       make target repeats.
+
 Long runs (``make long``)
 -------------------------
 
@@ -66,28 +83,6 @@ Long runs (``make long``)
        units, and ``make long`` has not been run since. The run also counted 49 reports outside
        the model's bounds, which a statistics run counts rather than fails, and these have not
        been examined.
-
-Tests to be written
--------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Design review row
-     - Missing top-level test
-   * - R1
-     - The long burst forced to the iteration limit on one engine while four short bursts of
-       its carrier finish on the other. The scheduler proof and ``dv/unit/decsched``
-       ``long_burst`` cover the rule.
-   * - R4
-     - Eight long bursts, each followed by a 100-symbol burst and a third, with no over-capacity
-       report and the peak page count reported.
-   * - R5
-     - All carriers at their minimum burst length back to back, with the detector backlog
-       reported.
-   * - R12
-     - The eight-burst plan followed by two more bursts a carrier, with every latency checked.
 
 Targets not met or not yet measured
 -----------------------------------

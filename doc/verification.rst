@@ -167,6 +167,33 @@ Checks
 The bounds are per burst and deliberately loose. They catch a wrong sign, unit or scale,
 not the accuracy targets, which need the statistical runs listed under Long runs.
 
+Register probes
+~~~~~~~~~~~~~~~
+
+A case with ``probes`` programs counting monitors (no stop, no metric) after enable and has the
+model write ``probe.txt``. The testbench then reads the named registers over APB every
+``period`` cycles (16 in every case so far) while traffic runs, beside the ring accesses, and
+checks them at the end of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Probe
+     - Check
+   * - ``peaks``
+     - The largest value read from a register (``PAGES_IN_USE``) is printed and must lie
+       within the case's bounds.
+   * - ``backlog``
+     - Windows delivered minus the hits of a DETECT monitor. A window counts as delivered in
+       the cycle in which the sample that completes its notice word (burst sample
+       ``152 + 2 * UW length``, rounded up to the end of its pool word) is accepted. The peak is
+       printed and may not exceed the case's limit, the hits may never exceed the windows, and
+       at the end the hits must equal the accepted bursts.
+   * - ``first``
+     - When one monitor's hits first reach a count, another monitor's hits, read just before,
+       must be at least a given count. The check must have been made by the end of the run.
+
 Test plan
 ---------
 
@@ -299,6 +326,40 @@ Test plan
        it, ``STATUS.REPORT_WRITE_ERROR`` and its interrupt are set, and after ``ENABLE`` is
        cleared the instance goes idle with every later report discarded and counted.
      - report write error, discarding after disable
+   * - ``limit_burst_short_followers``
+     - Carrier 0 at rate 2 sends a 4,800-symbol QPSK burst (Zc = 192, 42 rows) and then four
+       140-symbol bursts at 18 dB. Four 16APSK bursts with 42 rows on carriers 1 to 4 at rate 3
+       end just before the long one. The five long bursts carry random bits instead of a
+       codeword, so each must report CRC fail after exactly 10 iterations. The four forced
+       decodes keep both engines busy until the short bursts are queued, so the long burst
+       starts on one engine and the short ones run on the other. Two RESULT monitors count the
+       converged and the failed decodes of carrier 0, and when the failed count reaches 1 the
+       converged count must already be 4. Reports and payloads follow in sequence order.
+     - a decode at the iteration limit while later bursts of its carrier finish on the other
+       engine and hold payload buffers
+   * - ``long_short_third_pages``
+     - Eight carriers at rate 3, each with a 2,540-symbol burst, a 140-symbol burst (100 data
+       symbols) one symbol after it and a 1,200-symbol burst one symbol after that, aligned
+       across carriers. Every burst must decode, so no over-capacity or overrun report is
+       allowed. ``PAGES_IN_USE`` is polled and its peak printed. The peak must be at least 16,
+       because between the short burst's window start and the long burst's last stored sample
+       both bursts of every carrier hold a page.
+     - overlapping windows on every carrier at full input rate, page table wrap
+   * - ``minimum_bursts_all_carriers``
+     - Eight carriers at rate 3, each with three 128-symbol bursts (UW of 96 symbols, 28 data
+       symbols) back to back, carrier c delayed by 256c ticks, so a window completes every 256
+       cycles, the aggregate rate that the minimum burst length allows. A DETECT monitor counts
+       verdicts, and the testbench polls it against the windows delivered (the input cycle of
+       the sample that completes each window notice). The backlog may never exceed 2, one burst
+       in detection and one waiting, and every burst must decode within 15,000 cycles.
+     - detector and estimator at the aggregate minimum-burst rate
+   * - ``eight_ends_two_more``
+     - The plan of ``eight_ends_ci`` (eight bursts ending together, 10 iterations each), then on
+       every carrier a 1,202-symbol burst one symbol later and a 204-symbol burst after it.
+       The second bursts end 19,232 ticks after the first group, just outside the capacity
+       rule's window. Every verdict must come within 15,000 cycles of the burst's last symbol,
+       and no burst may end as overrun.
+     - LLR buffers reserved for the next bursts while the eight decodes run
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
@@ -841,7 +902,10 @@ carriers stream samples but no rate change enables them. A listed rate change wi
 descriptor of the same plan entry. A definition with ``after_enable`` holds a second part that
 runs after ``ENABLE`` is cleared and set again. A rate change of the first part marked
 ``pending_at_end`` names its frame as ``frame_after_enable``, counted in the second part, and
-does not lengthen the first part's stream.
+does not lengthen the first part's stream. A burst with ``codeword`` set to false carries
+random bits in place of its codeword, so that no decoder can converge, and ``iterations``
+gives the exact iteration count that its report must show. ``probes`` sets up the register
+probes described under Register probes.
 
 .. list-table::
    :header-rows: 1
@@ -865,6 +929,8 @@ does not lengthen the first part's stream.
        size, bounds and watched ticks, and ``P`` lines with each expected payload
    * - ``config.txt``
      - time base, ring placement, link settings, counts and the watchdog
+   * - ``probe.txt``
+     - poll period, watched window samples and the probe checks, for a case with ``probes``
 
 The self-checks compare the CRC with a bitwise reference, check every parity row of each
 codeword, compare rate matching with py3gpp's for QPSK and 16QAM orders, check the
@@ -878,8 +944,10 @@ Limits
 The gates and the event network also have their own testbench (``dv/unit/debug``). The
 following are not covered by the tests above: the frame-pulse mismatch error, the
 quiesce-then-reset sequence with the memory left
-running, the R12 buffer plan, the over-capacity rule, the overrun outcome and the
-implementation-loss comparison at the instance. The latency target at the slowest rate and the
+running, the over-capacity rule, the overrun outcome and the implementation-loss comparison at
+the instance. ``long_short_third_pages``, ``minimum_bursts_all_carriers`` and
+``eight_ends_two_more`` fail on the sample ``tready`` check (see :doc:`known_issues`), so their
+page, backlog and latency checks do not run to the end in ``make test``. The latency target at the slowest rate and the
 acquisition and Es/N0 targets are covered only by the long runs, which have not been run to
 completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3 only, where
 the filter tail is 16 times shorter than at rate 7.
