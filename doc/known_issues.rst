@@ -52,14 +52,17 @@ Failing tests
        ``eight_ends_two_more``
      - ``s_axis_sample_tready`` falls outside reset and outside a debug stop, at cycles 43,529,
        81,865 and 121,289. Each case runs all eight carriers at k = 3, the full input rate, and
-       the fall comes 73 cycles after a carrier opens the window of a burst that starts one
-       symbol after its previous burst, while every other carrier has a window open. From then
+       the fall comes 73 cycles after the window start tick of a burst that starts one symbol
+       after the previous burst of its carrier, while every other carrier has a window open. From then
        on ``tready`` is low for 3 to 9 cycles in every 37 while the windows overlap, so the pool
        takes fewer than one sample a cycle, against the one sample a cycle (0.5 word writes for
        two overlapping windows) that the specification's pool budget gives. At the full input
        rate the lost cycles are never made up: the channelizer fell 682, 607 and 668 cycles
-       behind. The same plans with only two carriers overlapping, or with the windows kept
-       apart, or with four carriers at k = 3, kept ``tready`` high. With the ``tready`` check
+       behind. In variants of ``minimum_bursts_all_carriers`` at the full input rate, ``tready``
+       stayed high with the windows kept apart, with only carriers 0 and 1 carrying bursts, and
+       with only one carrier overlapping, and it fell (cycle 43,593) with carriers 0 and 1
+       overlapping while carriers 2 and 3 had one window open each. Four carriers at k = 3 (half
+       the input rate) with every window overlapping kept it high. With the ``tready`` check
        turned off in a copy of the testbench, the three cases passed every other check (a peak
        of 25 pages, a detector backlog of at most 1, verdicts within 1,641, 2,857 and 10,045
        cycles, no over-capacity or overrun report). These variants were one-off runs that no
