@@ -49,7 +49,7 @@ Failing tests
        first.
 
    * - ``dv/top`` ``minimum_bursts_all_carriers``, ``long_short_third_pages``,
-       ``eight_ends_two_more``
+       ``eight_ends_two_more``, ``full_rate_overlap_ready``
      - ``s_axis_sample_tready`` falls outside reset and outside a debug stop, at cycles 43,529,
        81,865 and 121,289. Each case runs all eight carriers at k = 3, the full input rate, and
        the fall comes 73 cycles after the window start tick of a burst that starts one symbol
@@ -60,8 +60,10 @@ Failing tests
        rate the lost cycles are never made up: the channelizer fell 682, 607 and 668 cycles
        behind. In variants of ``minimum_bursts_all_carriers`` at the full input rate, ``tready``
        stayed high with the windows kept apart, with only carriers 0 and 1 carrying bursts, and
-       with only one carrier overlapping, and it fell (cycle 43,593) with carriers 0 and 1
-       overlapping while carriers 2 and 3 had one window open each. Four carriers at k = 3 (half
+       with only one carrier overlapping. ``full_rate_overlap_ready`` is the smallest plan found
+       that fails: carriers 0 and 1 overlapping while carriers 2 and 3 have one window open
+       each. There ``tready`` is low for one cycle in every 33 from cycle 43,593, 27 cycles in
+       all. Four carriers at k = 3 (half
        the input rate) with every window overlapping kept it high. With the ``tready`` check
        turned off in a copy of the testbench, the three cases passed every other check (a peak
        of 25 pages, a detector backlog of at most 1, verdicts within 1,641, 2,857 and 10,045

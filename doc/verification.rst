@@ -360,6 +360,13 @@ Test plan
        rule's window. Every verdict must come within 15,000 cycles of the burst's last symbol,
        and no burst may end as overrun.
      - LLR buffers reserved for the next bursts while the eight decodes run
+   * - ``full_rate_overlap_ready``
+     - Every carrier at rate 3 (the full input rate). Carriers 0 to 3 each send one 128-symbol
+       burst, and carriers 0 and 1 a second one a symbol later, so two carriers have overlapping
+       windows while two more have a window open. ``s_axis_sample_tready`` must stay high, and
+       every burst must decode.
+     - overlapping windows at the full input rate, in the smallest plan that shows the
+       ``tready`` failure listed in :doc:`known_issues`
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring

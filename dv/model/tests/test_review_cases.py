@@ -12,6 +12,7 @@ REVIEW_CASES = [
     "limit_burst_short_followers",
     "long_short_third_pages",
     "minimum_bursts_all_carriers",
+    "full_rate_overlap_ready",
     "eight_ends_two_more",
 ]
 
