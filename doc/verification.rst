@@ -360,6 +360,13 @@ Test plan
        rule's window. Every verdict must come within 15,000 cycles of the burst's last symbol,
        and no burst may end as overrun.
      - LLR buffers reserved for the next bursts while the eight decodes run
+   * - ``long_short_third_pages_half_rate``, ``eight_ends_two_more_half_rate``
+     - The plans of ``long_short_third_pages`` and ``eight_ends_two_more`` with every carrier at
+       rate 4, half the input rate, and the same checks. The bursts keep their lengths in
+       symbols, except that the second bursts of ``eight_ends_two_more_half_rate`` have 520 data
+       symbols, so that they still end just outside the capacity rule's window around the first
+       eight.
+     - the same plans without the full-rate ``tready`` failure
    * - ``full_rate_overlap_ready``
      - Every carrier at rate 3 (the full input rate). Carriers 0 to 3 each send one 128-symbol
        burst, and carriers 0 and 1 a second one a symbol later, so two carriers have overlapping
@@ -954,7 +961,9 @@ quiesce-then-reset sequence with the memory left
 running, the over-capacity rule, the overrun outcome and the implementation-loss comparison at
 the instance. ``long_short_third_pages``, ``minimum_bursts_all_carriers`` and
 ``eight_ends_two_more`` fail on the sample ``tready`` check (see :doc:`known_issues`), so their
-page, backlog and latency checks do not run to the end in ``make test``. The latency target at the slowest rate and the
+page, backlog and latency checks do not run to the end in ``make test``. The half-rate variants
+of the first and the third run them to the end. The detector backlog at the minimum burst
+length needs the full input rate and has no such variant. The latency target at the slowest rate and the
 acquisition and Es/N0 targets are covered only by the long runs, which have not been run to
 completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3 only, where
 the filter tail is 16 times shorter than at rate 7.

@@ -14,6 +14,8 @@ REVIEW_CASES = [
     "minimum_bursts_all_carriers",
     "full_rate_overlap_ready",
     "eight_ends_two_more",
+    "long_short_third_pages_half_rate",
+    "eight_ends_two_more_half_rate",
 ]
 
 
