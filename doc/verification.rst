@@ -963,10 +963,10 @@ the instance. ``long_short_third_pages``, ``minimum_bursts_all_carriers`` and
 ``eight_ends_two_more`` fail on the sample ``tready`` check (see :doc:`known_issues`), so their
 page, backlog and latency checks do not run to the end in ``make test``. The half-rate variants
 of the first and the third run them to the end. The detector backlog at the minimum burst
-length needs the full input rate and has no such variant. The latency target at the slowest rate and the
-acquisition and Es/N0 targets are covered only by the long runs, which have not been run to
-completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3 only, where
-the filter tail is 16 times shorter than at rate 7.
+length needs the full input rate and has no such variant. The latency target at the slowest
+rate and the acquisition and Es/N0 targets are covered only by the long runs, which have not
+been run to completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3
+only, where the filter tail is 16 times shorter than at rate 7.
 
 Cover points of the test plan that have no cover property yet are listed under Coverage.
 ``enable_toggle`` follows the rule for clearing ``ENABLE`` in :doc:`interface`, and assumes
