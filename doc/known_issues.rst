@@ -59,7 +59,7 @@ Failing tests
        overlap, so the pool takes fewer than one sample a cycle, against the one sample a cycle
        (0.5 word writes for two overlapping windows) that the specification's pool budget gives.
        At the full input rate the lost cycles are never made up, and the channelizer's lag grew
-       to 682, 607, 668 and 59 cycles (31 without a stall). ``full_rate_overlap_ready`` is the smallest plan found that
+       to 682, 607, 668 and 59 cycles (32 in runs without a stall). ``full_rate_overlap_ready`` is the smallest plan found that
        fails: carriers 0 and 1 with overlapping windows while carriers 2 and 3 have one window
        open each. Variants of ``minimum_bursts_all_carriers`` kept ``tready`` high with the
        windows kept apart, with only carriers 0 and 1 carrying bursts, with only one carrier
