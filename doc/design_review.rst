@@ -104,7 +104,7 @@ First review
      - high
      - Sixteen LLR buffers reserved before a burst's first data chunk. A burst without one
        waits in its pages.
-     - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3 with 10 iterations, then two more bursts a carrier, every latency checked), failing on ``tready`` (see known issues); ``eight_ends_two_more_half_rate`` (the same at k = 4, verdicts within 10,082 cycles), passing
+     - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3 with 10 iterations, then two more bursts a carrier, every latency checked), failing on ``tready`` (see known issues); ``eight_ends_two_more_half_rate`` (the same at k = 4, verdicts within 10,081 cycles, at most 12 of 16 LLR buffers in use), passing
    * - R13
      - A symbol-spaced differential correlation of a 128-symbol UW misses about 2.6% of bursts
        at -3 dB against at most 2 in 2,000.

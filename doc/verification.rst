@@ -190,6 +190,11 @@ checks them at the end of the run.
        ``152 + 2 * UW length``, rounded up to the end of its pool word) is accepted. The peak is
        printed and may not exceed the case's limit, the hits may never exceed the windows, and
        at the end the hits must equal the accepted bursts.
+   * - ``llr_buffers``
+     - ``DBG_READ_SELECT`` is set to the BUFFERS object once, and the valid bits of the 16 LLR
+       buffer owners are counted at every poll. A readout while running may be inconsistent,
+       which a peak of valid bits tolerates. The peak is printed and must lie within the case's
+       bounds.
    * - ``first``
      - When one monitor's hits first reach a count, another monitor's hits, read just before,
        must be at least a given count. The check must have been made by the end of the run.
@@ -358,7 +363,9 @@ Test plan
        every carrier a 1,202-symbol burst one symbol later and a 204-symbol burst after it.
        The second bursts end 19,232 ticks after the first group, just outside the capacity
        rule's window. Every verdict must come within 15,000 cycles of the burst's last symbol,
-       and no burst may end as overrun.
+       and no burst may end as overrun. The peak of LLR buffers in use is printed and must be at
+       least 8, because each of the eight long bursts holds one from its first data chunk until
+       an engine loads it.
      - LLR buffers reserved for the next bursts while the eight decodes run
    * - ``long_short_third_pages_half_rate``, ``eight_ends_two_more_half_rate``
      - The plans of ``long_short_third_pages`` and ``eight_ends_two_more`` with every carrier at

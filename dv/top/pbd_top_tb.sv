@@ -159,6 +159,9 @@ module pbd_top_tb;
     int unsigned peak;
   } peak_probe_t;
   peak_probe_t peak_probes[$];
+  peak_probe_t ones_probes[$];
+  int ones_words[$];
+  bit [31:0] ones_masks[$];
   u64_t window_keys[$];
   bit backlog_on;
   bit [15:0] backlog_address;
@@ -321,8 +324,12 @@ module pbd_top_tb;
     int unsigned low;
     int unsigned high;
     int unsigned other;
+    bit [31:0] mask;
     peak_probe_t peak;
     peak_probes.delete();
+    ones_probes.delete();
+    ones_words.delete();
+    ones_masks.delete();
     window_keys.delete();
     backlog_on = 0;
     backlog_peak = 0;
@@ -347,6 +354,13 @@ module pbd_top_tb;
           ) == 4) begin
         peak = '{name: name, address: 16'(address), low: low, high: high, peak: 0};
         peak_probes.push_back(peak);
+      end else if (kind == "ones" && $sscanf(
+              line, "ones %h %d %h %d %d %s", address, other, mask, low, high, name
+          ) == 6) begin
+        peak = '{name: name, address: 16'(address), low: low, high: high, peak: 0};
+        ones_probes.push_back(peak);
+        ones_words.push_back(int'(other));
+        ones_masks.push_back(mask);
       end else if (kind == "backlog" && $sscanf(
               line, "backlog %h %d %s", address, low, name
           ) == 3) begin
@@ -366,8 +380,8 @@ module pbd_top_tb;
     end
     $fclose(handle);
     if (probe_period < 1) fail("probe.txt gives no poll period");
-    $display("[%0d] probes: %0d registers, %0d windows, every %0d cycles", cycle,
-             peak_probes.size(), window_keys.size(), probe_period);
+    $display("[%0d] probes: %0d registers, %0d readouts, %0d windows, every %0d cycles", cycle,
+             peak_probes.size(), ones_probes.size(), window_keys.size(), probe_period);
   endtask
 
   // Poll the probe registers while traffic runs
@@ -384,6 +398,20 @@ module pbd_top_tb;
         if (value > peak_probes[index].peak) begin
           peak_probes[index].peak = value;
           $display("[%0d] probe %s new peak %0d", cycle, peak_probes[index].name, value);
+        end
+      end
+
+      // Count the set bits of a readout, such as the valid LLR buffers
+      foreach (ones_probes[index]) begin
+        int count;
+        count = 0;
+        for (int word = 0; word < ones_words[index]; word++) begin
+          apb.read(ones_probes[index].address + 16'(4 * word), value);
+          count += $countones(value & ones_masks[index]);
+        end
+        if (count > int'(ones_probes[index].peak)) begin
+          ones_probes[index].peak = count;
+          $display("[%0d] probe %s new peak %0d", cycle, ones_probes[index].name, count);
         end
       end
 
@@ -439,6 +467,20 @@ module pbd_top_tb;
              peak_probes[index].peak,
              peak_probes[index].low,
              peak_probes[index].high
+             ));
+    end
+    foreach (ones_probes[index]) begin
+      $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", ones_probes[index].name,
+               ones_probes[index].peak, probe_polls, ones_probes[index].low,
+               ones_probes[index].high);
+      if (ones_probes[index].peak < ones_probes[index].low ||
+          ones_probes[index].peak > ones_probes[index].high)
+        fail($sformatf(
+             "probe %s peak %0d outside %0d to %0d",
+             ones_probes[index].name,
+             ones_probes[index].peak,
+             ones_probes[index].low,
+             ones_probes[index].high
              ));
     end
     if (backlog_on) begin

@@ -9,6 +9,11 @@ CARRIER_MASK_SHIFT = 4
 STATUS_SHIFT = 8
 STATUS_MASK_SHIFT = 12
 
+# State readout of the LLR buffer owners: valid bit of buffer b at bit 8b of words 0 to 3
+BUFFERS_OBJECT = 3
+LLR_BUFFER_WORDS = 4
+LLR_VALID_MASK = 0x01010101
+
 # Burst sample whose pool word completes the window notice, less the UW length term
 NOTICE_SAMPLE_BASE = spec.window_lead_samples() + 2 * spec.SEARCH_SYMBOLS + spec.FILTER_TAIL_SAMPLES
 
@@ -33,6 +38,9 @@ def program_monitors(program, probes):
         program.check("MON_CTRL", control, 0xFFFFFFFF, number)
         program.check("MON_MATCH", match, 0xFFFFFFFF, number)
         program.check("MON_HITS", 0, 0xFFFFFFFF, number)
+    if "llr_buffers" in probes:
+        program.write("DBG_READ_SELECT", BUFFERS_OBJECT)
+        program.check("DBG_READ_SELECT", BUFFERS_OBJECT)
 
 
 def notice_tick(times, uw_length):
@@ -59,6 +67,10 @@ def lines(case, registers):
     for peak in probes.get("peaks", []):
         address = registers.address(peak["register"])
         text.append(f"peak {address:x} {peak['min']} {peak['max']} {peak['register']}")
+    if "llr_buffers" in probes:
+        buffers = probes["llr_buffers"]
+        address = registers.address("DBG_READ_DATA", 0)
+        text.append(f"ones {address:x} {LLR_BUFFER_WORDS} {LLR_VALID_MASK:x} {buffers['min']} {buffers['max']} llr_buffers")
     if "first" in probes:
         first = probes["first"]
         when = registers.address("MON_HITS", first["when_monitor"])
