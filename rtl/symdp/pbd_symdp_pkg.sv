@@ -26,6 +26,10 @@ package pbd_symdp_pkg;
   localparam int GARDNER_SHIFT = 10;
   localparam int RECIPROCAL_BITS = 20;
   localparam int SLOPE_W = 24;
+  localparam int GAIN_BITS = 16;
+  localparam int GAIN_SEGMENTS = 31;
+  localparam int BETA_SHIFT = 8;
+  localparam int SLOPE_SHIFT = 20;
   localparam int DD_DELAY = 32;
   localparam int DD_SHIFT = 8;
 
@@ -51,6 +55,27 @@ package pbd_symdp_pkg;
   endfunction
 
   localparam trig_table_t QUARTER_TABLE = make_quarter_table();
+
+  // Gains of the growing-memory phase and slope tracker, indexed by the segment that a block closes.
+  // The block of segment g is the burst's (g + 1)-th phase measurement, counting the UW. The gains
+  // stop falling at GAIN_SEGMENTS, so the tracker keeps a fading memory on long bursts.
+  typedef logic [GAIN_BITS:0] gain_table_t[GAIN_SEGMENTS+1];
+
+  function automatic gain_table_t make_gain_table(input bit slope_gain);
+    gain_table_t table_values;
+    for (int segment = 0; segment <= GAIN_SEGMENTS; segment++) begin
+      int k;
+      int numerator;
+      k = (segment < 1 ? 1 : segment) + 1;
+      numerator = slope_gain ? 6 : 2 * (2 * k - 1);
+      table_values[segment] =
+          (GAIN_BITS + 1)'((numerator * (1 << GAIN_BITS) * 2 + k * (k + 1)) / (2 * k * (k + 1)));
+    end
+    return table_values;
+  endfunction
+
+  localparam gain_table_t TRACKER_ALPHA = make_gain_table(1'b0);
+  localparam gain_table_t TRACKER_BETA = make_gain_table(1'b1);
 
   // Static fields of a burst kept by the datapath
   typedef struct packed {

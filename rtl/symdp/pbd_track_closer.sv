@@ -31,11 +31,14 @@ module pbd_track_closer
 
   // Cycle of each step after the job is taken
   localparam int AT_PHASE = CORDIC_LATENCY;
-  localparam int AT_DIFF = AT_PHASE + 1;
-  localparam int AT_DELTA = AT_DIFF + 1;
-  localparam int AT_SLOPE = AT_DELTA + 3;
-  localparam int AT_OFFSET = AT_SLOPE + 3;
+  localparam int AT_ERROR = AT_PHASE + 1;
+  localparam int AT_UPDATE = AT_ERROR + 3;
+  localparam int AT_OFFSET = AT_UPDATE + 3;
   localparam int AT_PUSH = AT_OFFSET + 1;
+
+  // Tracker gains, the slope gain taken with the reciprocal distance
+  localparam int GAIN_W = GAIN_BITS + 1;
+  localparam int STEP_W = GAIN_W + RECIPROCAL_BITS + 1 - BETA_SHIFT;
 
   logic busy_r;
   logic [COUNTER_W-1:0] step_r;
@@ -46,10 +49,9 @@ module pbd_track_closer
   logic [DISTANCE_W-1:0] distance_r;
   logic [RECIPROCAL_BITS:0] reciprocal_r;
 
-  // Phase of the previous block, whose centre only matters modulo the distance range
+  // Tracked phase and slope at the previous block
   logic [15:0] phase_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SYMBOL_INDEX_W:0] centre_r;
   logic signed [SLOPE_W-1:0] slope_r;
 
   logic cordic_valid;
@@ -58,9 +60,15 @@ module pbd_track_closer
   logic signed [SLOPE_W+DISTANCE_W:0] predicted;
   logic signed [SLOPE_W+DISTANCE_W+1:0] phase_product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [15:0] diff_r;
-  logic signed [SLOPE_W-1:0] delta_r;
-  logic signed [SLOPE_W+RECIPROCAL_BITS+1:0] slope_product;
+  logic [GAIN_W-1:0] alpha_r;
+  logic [GAIN_W-1:0] beta_r;
+  logic signed [GAIN_W+RECIPROCAL_BITS+2:0] step_product;
+  logic [STEP_W-1:0] step_gain_r;
+  logic signed [15:0] error_r;
+  logic [15:0] base_r;
+  logic signed [GAIN_W+16:0] alpha_product;
+  logic signed [STEP_W+16:0] slope_product;
+  logic [15:0] phase_new_r;
   logic signed [SLOPE_W-1:0] slope_new_r;
   logic signed [DISTANCE_W+1:0] offset_r;
   logic [PHASE_W-1:0] phase_first_r;
@@ -94,14 +102,12 @@ module pbd_track_closer
       distance_r   <= i_distance;
       reciprocal_r <= i_reciprocal;
       if (i_job.load_state) begin
-        phase_r  <= i_job.phase;
-        centre_r <= i_job.centre_before;
-        slope_r  <= i_job.slope;
+        phase_r <= i_job.phase;
+        slope_r <= i_job.slope;
       end
     end else if (push) begin
-      phase_r  <= measured_r;
-      centre_r <= job_r.centre;
-      slope_r  <= job_r.is_uw ? '0 : slope_new_r;
+      phase_r <= phase_new_r;
+      slope_r <= slope_new_r;
     end
   end
 
@@ -130,7 +136,32 @@ module pbd_track_closer
       .o_product(predicted)
   );
 
-  // Unwrap the measurement against the prediction
+  // Look up the gains of the block
+  always_ff @(posedge i_clk) begin
+    alpha_r <= TRACKER_ALPHA[(job_r.segment > SEGMENT_W'(GAIN_SEGMENTS)) ? GAIN_SEGMENTS : job_r.segment];
+    beta_r <= TRACKER_BETA[(job_r.segment>SEGMENT_W'(GAIN_SEGMENTS))?GAIN_SEGMENTS : job_r.segment];
+  end
+
+  // Scale the slope gain by the reciprocal distance while the CORDIC runs
+  pbd_symdp_mult #(
+      .A_W(GAIN_W + 1),
+      .B_W(RECIPROCAL_BITS + 2)
+  ) u_step (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, beta_r})),
+      .i_b      ($signed({1'b0, reciprocal_r})),
+      .o_product(step_product)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge i_clk) begin
+    logic [GAIN_W+RECIPROCAL_BITS+2:0] step_shifted;
+    step_shifted = step_product >> BETA_SHIFT;
+    step_gain_r <= step_shifted[STEP_W-1:0];
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Take the innovation against the predicted phase
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
     logic signed [SLOPE_W+DISTANCE_W:0] predicted_phase;
@@ -138,45 +169,66 @@ module pbd_track_closer
     if (cordic_valid) begin
       measured_r <= cordic_phase;
     end
-    if (32'(step_r) == AT_DIFF) begin
-      diff_r <= $signed(measured_r - phase_r - predicted_phase[15:0]);
-    end
-    if (32'(step_r) == AT_DELTA) begin
-      delta_r <= SLOPE_W'(predicted_phase) + SLOPE_W'(diff_r);
+    if (32'(step_r) == AT_ERROR) begin
+      error_r <= $signed(measured_r - phase_r - predicted_phase[15:0]);
+      base_r  <= phase_r + predicted_phase[15:0];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Turn the phase change into a slope per half symbol
+  // Weight the innovation for the phase and for the slope
   pbd_symdp_mult #(
-      .A_W(SLOPE_W),
-      .B_W(RECIPROCAL_BITS + 2)
+      .A_W(16),
+      .B_W(GAIN_W + 1)
+  ) u_alpha (
+      .i_clk    (i_clk),
+      .i_a      (error_r),
+      .i_b      ($signed({1'b0, alpha_r})),
+      .o_product(alpha_product)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(16),
+      .B_W(STEP_W + 1)
   ) u_slope (
       .i_clk    (i_clk),
-      .i_a      (delta_r),
-      .i_b      ($signed({1'b0, reciprocal_r})),
+      .i_a      (error_r),
+      .i_b      ($signed({1'b0, step_gain_r})),
       .o_product(slope_product)
   );
 
+  // Update the phase and slope at the block, the UW starting with a slope of 0
+  /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
-    logic signed [SLOPE_W+RECIPROCAL_BITS+1:0] scaled;
-    scaled = slope_product >>> 12;
-    if (32'(step_r) == AT_SLOPE) begin
-      if (scaled > (SLOPE_W + RECIPROCAL_BITS + 2)'((1 << (SLOPE_W - 1)) - 1)) begin
-        slope_new_r <= SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
-      end else if (scaled < -(SLOPE_W + RECIPROCAL_BITS + 2)'(1 << (SLOPE_W - 1))) begin
-        slope_new_r <= SLOPE_W'(-(1 << (SLOPE_W - 1)));
+    logic signed [GAIN_W+16:0] phase_change;
+    logic signed [STEP_W+16:0] slope_change;
+    logic signed [STEP_W+16:0] slope_sum;
+    phase_change = alpha_product >>> GAIN_BITS;
+    slope_change = slope_product >>> SLOPE_SHIFT;
+    slope_sum = (STEP_W + 17)'(slope_r) + slope_change;
+    if (32'(step_r) == AT_UPDATE) begin
+      if (job_r.is_uw) begin
+        phase_new_r <= measured_r;
+        slope_new_r <= '0;
       end else begin
-        slope_new_r <= scaled[SLOPE_W-1:0];
+        phase_new_r <= base_r + phase_change[15:0];
+        if (slope_sum > (STEP_W + 17)'((1 << (SLOPE_W - 1)) - 1)) begin
+          slope_new_r <= SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
+        end else if (slope_sum < -(STEP_W + 17)'(1 << (SLOPE_W - 1))) begin
+          slope_new_r <= SLOPE_W'(-(1 << (SLOPE_W - 1)));
+        end else begin
+          slope_new_r <= slope_sum[SLOPE_W-1:0];
+        end
       end
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Phase of the first symbol of the segment, which always lies just after the previous block
+  // Offset of the first symbol of the segment from the closing block, always negative
   always_ff @(posedge i_clk) begin
-    logic [DISTANCE_W-1:0] difference;
-    difference = {job_r.first_symbol[DISTANCE_W-2:0], 1'b0} - centre_r[DISTANCE_W-1:0];
-    offset_r <= $signed({2'b00, difference});
+    logic [DISTANCE_W:0] difference;
+    difference = {job_r.first_symbol[DISTANCE_W-1:0], 1'b0} - job_r.centre[DISTANCE_W:0];
+    offset_r <= $signed({difference[DISTANCE_W], difference});
   end
 
   pbd_symdp_mult #(
@@ -191,7 +243,7 @@ module pbd_track_closer
 
   always_ff @(posedge i_clk) begin
     if (32'(step_r) == AT_OFFSET) begin
-      phase_first_r <= job_r.is_uw ? {measured_r, 8'd0} : {phase_r, 8'd0} + phase_product[PHASE_W-1:0];
+      phase_first_r <= {phase_new_r, 8'd0} + phase_product[PHASE_W-1:0];
     end
   end
 
@@ -200,7 +252,7 @@ module pbd_track_closer
     o_readout.start       = job_r.start;
     o_readout.count       = job_r.count;
     o_readout.phase_first = phase_first_r;
-    o_readout.phase_step  = job_r.is_uw ? '0 : PHASE_W'(slope_new_r) << 1;
+    o_readout.phase_step  = PHASE_W'(slope_new_r) << 1;
     o_readout.refine      = job_r.refine;
   end
 
@@ -211,9 +263,9 @@ module pbd_track_closer
     o_save.segment     = job_r.segment + 1'b1;
     o_save.next_symbol = job_r.first_symbol + SYMBOL_INDEX_W'(job_r.count);
     o_save.data_left   = job_r.data_left;
-    o_save.phase       = measured_r;
+    o_save.phase       = phase_new_r;
     o_save.centre      = job_r.centre;
-    o_save.slope       = job_r.is_uw ? '0 : slope_new_r;
+    o_save.slope       = slope_new_r;
   end
 
   assign o_save_valid = push && job_r.chunk_last;

@@ -9,6 +9,10 @@ SYMBOL_ONE = 4096
 TIMING_DELAY_PERIODS = 2
 GARDNER_SHIFT = 10
 RECIPROCAL_BITS = 20
+GAIN_BITS = 16
+GAIN_SEGMENTS = 31
+BETA_SHIFT = 8
+SLOPE_SHIFT = 20
 DD_DELAY = 32
 DD_SHIFT = 8
 OFFSET_LIMIT = 65536
@@ -155,6 +159,14 @@ def measure(symbols, first, last, refs):
     return cordic_phase(re, im)
 
 
+def tracker_gains(segment):
+    """Gains of the growing-memory phase and slope tracker for the block closing a segment."""
+    k = min(segment, GAIN_SEGMENTS) + 1
+    alpha = (2 * (2 * k - 1) * (1 << GAIN_BITS) * 2 + k * (k + 1)) // (2 * k * (k + 1))
+    beta = (6 * (1 << GAIN_BITS) * 2 + k * (k + 1)) // (2 * k * (k + 1))
+    return alpha, beta
+
+
 def tracking(dp, kinds, segments, burst, uw_bits):
     total = len(kinds)
     out = np.zeros((total, 2), dtype=np.int64)
@@ -173,11 +185,14 @@ def tracking(dp, kinds, segments, burst, uw_bits):
             centre_b = 2 * seg["pilot_first"] + pl - 1
             distance = centre_b - centre_a
             reciprocal = (1 << RECIPROCAL_BITS) // distance
+            alpha, beta = tracker_gains(g)
             predicted = (slope * distance) >> 8
-            delta = predicted + wrap(phase - phase_a - predicted, 16)
-            slope_new = int(np.clip((delta * reciprocal) >> 12, -(1 << 23), (1 << 23) - 1))
-            theta = ((phase_a << 8) + slope_new * (2 * n - centre_a)) & 0xFFFFFF
-            phase_a, centre_a, slope = phase, centre_b, slope_new
+            error = wrap(phase - phase_a - predicted, 16)
+            phase_b = (phase_a + predicted + ((error * alpha) >> GAIN_BITS)) & 0xFFFF
+            step = (beta * reciprocal) >> BETA_SHIFT
+            slope_new = int(np.clip(slope + ((error * step) >> SLOPE_SHIFT), -(1 << 23), (1 << 23) - 1))
+            theta = ((phase_b << 8) + slope_new * (2 * n - centre_b)) & 0xFFFFFF
+            phase_a, centre_a, slope = phase_b, centre_b, slope_new
         ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
         out[n, 0] = sat(ri, 16)
         out[n, 1] = sat(rq, 16)
