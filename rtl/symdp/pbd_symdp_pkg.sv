@@ -77,6 +77,28 @@ package pbd_symdp_pkg;
   localparam gain_table_t TRACKER_ALPHA = make_gain_table(1'b0);
   localparam gain_table_t TRACKER_BETA = make_gain_table(1'b1);
 
+  // Decision-directed correction of a segment: the mean folded angle error over its data symbols,
+  // taken as sum * round(2^24 / count) >> 16 and divided by the decision order
+  localparam int REFINE_COUNT_W = 9;
+  localparam int REFINE_RECIPROCAL_W = 25;
+  localparam int REFINE_MEAN_SHIFT = 16;
+  localparam int REFINE_ORDER_GAIN_4 = 16384;
+  localparam int REFINE_ORDER_GAIN_8 = 8192;
+  localparam int REFINE_ORDER_GAIN_12 = 5461;
+
+  typedef logic [REFINE_RECIPROCAL_W-1:0] refine_table_t[1<<REFINE_COUNT_W];
+
+  function automatic refine_table_t make_refine_table();
+    refine_table_t table_values;
+    for (int count = 0; count < (1 << REFINE_COUNT_W); count++) begin
+      table_values[count] = (count == 0 || count > 256) ? '0 :
+          REFINE_RECIPROCAL_W'(((1 << 25) + count) / (2 * count));
+    end
+    return table_values;
+  endfunction
+
+  localparam refine_table_t REFINE_RECIPROCAL = make_refine_table();
+
   // Static fields of a burst kept by the datapath
   typedef struct packed {
     carrier_t carrier;
@@ -153,6 +175,7 @@ package pbd_symdp_pkg;
     logic [13:0] data_left;
     logic chunk_last;
     logic refine;
+    modulation_e modulation;
     logic load_state;
     logic [15:0] phase;
     logic [SYMBOL_INDEX_W:0] centre_before;
@@ -167,6 +190,7 @@ package pbd_symdp_pkg;
     logic [PHASE_W-1:0] phase_first;
     logic [PHASE_W-1:0] phase_step;
     logic refine;
+    modulation_e modulation;
   } readout_t;
 
   // Buffered symbol

@@ -128,6 +128,10 @@ module pbd_track
   close_job_t job_r;
   logic job_go;
   logic job_ready;
+  logic estimate_valid;
+  logic estimate_ready;
+  readout_t estimate;
+  logic refine_busy;
   logic readout_valid;
   logic readout_ready;
   readout_t readout;
@@ -432,6 +436,7 @@ module pbd_track
       job_r.segment       <= segment_d_r[1];
       job_r.chunk_last    <= chunk_last_d_r[1];
       job_r.refine        <= static_r.modulation == MOD_16APSK;
+      job_r.modulation    <= static_r.modulation;
       job_r.load_state    <= first_job_r;
       job_r.phase         <= loaded_r.phase;
       job_r.centre_before <= loaded_r.centre;
@@ -453,12 +458,28 @@ module pbd_track
       .i_job          (job_r),
       .i_distance     (distance_r),
       .i_reciprocal   (reciprocal),
-      .o_readout_valid(readout_valid),
-      .i_readout_ready(readout_ready),
-      .o_readout      (readout),
+      .o_readout_valid(estimate_valid),
+      .i_readout_ready(estimate_ready),
+      .o_readout      (estimate),
       .o_save_valid   (save_valid),
       .o_save_ctx     (save_ctx),
       .o_save         (save_data)
+  );
+
+  // Correct the segment phase from its own decisions
+  pbd_track_refine u_refine (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (take),
+      .i_write_address(write_pointer_r[RING_W-1:0]),
+      .i_write_data   (write_data),
+      .i_job_valid    (estimate_valid),
+      .o_job_ready    (estimate_ready),
+      .i_job          (estimate),
+      .o_job_valid    (readout_valid),
+      .i_job_ready    (readout_ready),
+      .o_job          (readout),
+      .o_busy         (refine_busy)
   );
 
   // Rotate the buffered segment
@@ -500,7 +521,7 @@ module pbd_track
 
   assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
-      && !readout_busy && (write_pointer_r == read_pointer) && !o_timing_valid;
+      && !refine_busy && !readout_busy && (write_pointer_r == read_pointer) && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS

@@ -38,7 +38,8 @@ module pbd_track_closer
 
   // Tracker gains, the slope gain taken with the reciprocal distance
   localparam int GAIN_W = GAIN_BITS + 1;
-  localparam int STEP_W = GAIN_W + RECIPROCAL_BITS + 1 - BETA_SHIFT;
+  localparam int SLOPE_GAIN_W = GAIN_W + RECIPROCAL_BITS + 1 - BETA_SHIFT;
+  localparam int GAIN_INDEX_W = $clog2(GAIN_SEGMENTS + 1);
 
   logic busy_r;
   logic [COUNTER_W-1:0] step_r;
@@ -63,11 +64,11 @@ module pbd_track_closer
   logic [GAIN_W-1:0] alpha_r;
   logic [GAIN_W-1:0] beta_r;
   logic signed [GAIN_W+RECIPROCAL_BITS+2:0] step_product;
-  logic [STEP_W-1:0] step_gain_r;
+  logic [SLOPE_GAIN_W-1:0] step_gain_r;
   logic signed [15:0] error_r;
   logic [15:0] base_r;
   logic signed [GAIN_W+16:0] alpha_product;
-  logic signed [STEP_W+16:0] slope_product;
+  logic signed [SLOPE_GAIN_W+16:0] slope_product;
   logic [15:0] phase_new_r;
   logic signed [SLOPE_W-1:0] slope_new_r;
   logic signed [DISTANCE_W+1:0] offset_r;
@@ -138,8 +139,11 @@ module pbd_track_closer
 
   // Look up the gains of the block
   always_ff @(posedge i_clk) begin
-    alpha_r <= TRACKER_ALPHA[(job_r.segment > SEGMENT_W'(GAIN_SEGMENTS)) ? GAIN_SEGMENTS : job_r.segment];
-    beta_r <= TRACKER_BETA[(job_r.segment>SEGMENT_W'(GAIN_SEGMENTS))?GAIN_SEGMENTS : job_r.segment];
+    logic [GAIN_INDEX_W-1:0] gain_index;
+    gain_index = (job_r.segment > SEGMENT_W'(GAIN_SEGMENTS)) ? GAIN_INDEX_W'(GAIN_SEGMENTS) :
+        job_r.segment[GAIN_INDEX_W-1:0];
+    alpha_r <= TRACKER_ALPHA[gain_index];
+    beta_r  <= TRACKER_BETA[gain_index];
   end
 
   // Scale the slope gain by the reciprocal distance while the CORDIC runs
@@ -157,7 +161,7 @@ module pbd_track_closer
   always_ff @(posedge i_clk) begin
     logic [GAIN_W+RECIPROCAL_BITS+2:0] step_shifted;
     step_shifted = step_product >> BETA_SHIFT;
-    step_gain_r <= step_shifted[STEP_W-1:0];
+    step_gain_r <= step_shifted[SLOPE_GAIN_W-1:0];
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -189,7 +193,7 @@ module pbd_track_closer
 
   pbd_symdp_mult #(
       .A_W(16),
-      .B_W(STEP_W + 1)
+      .B_W(SLOPE_GAIN_W + 1)
   ) u_slope (
       .i_clk    (i_clk),
       .i_a      (error_r),
@@ -201,20 +205,20 @@ module pbd_track_closer
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
     logic signed [GAIN_W+16:0] phase_change;
-    logic signed [STEP_W+16:0] slope_change;
-    logic signed [STEP_W+16:0] slope_sum;
+    logic signed [SLOPE_GAIN_W+16:0] slope_change;
+    logic signed [SLOPE_GAIN_W+16:0] slope_sum;
     phase_change = alpha_product >>> GAIN_BITS;
     slope_change = slope_product >>> SLOPE_SHIFT;
-    slope_sum = (STEP_W + 17)'(slope_r) + slope_change;
+    slope_sum = (SLOPE_GAIN_W + 17)'(slope_r) + slope_change;
     if (32'(step_r) == AT_UPDATE) begin
       if (job_r.is_uw) begin
         phase_new_r <= measured_r;
         slope_new_r <= '0;
       end else begin
         phase_new_r <= base_r + phase_change[15:0];
-        if (slope_sum > (STEP_W + 17)'((1 << (SLOPE_W - 1)) - 1)) begin
+        if (slope_sum > (SLOPE_GAIN_W + 17)'((1 << (SLOPE_W - 1)) - 1)) begin
           slope_new_r <= SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
-        end else if (slope_sum < -(STEP_W + 17)'(1 << (SLOPE_W - 1))) begin
+        end else if (slope_sum < -(SLOPE_GAIN_W + 17)'(1 << (SLOPE_W - 1))) begin
           slope_new_r <= SLOPE_W'(-(1 << (SLOPE_W - 1)));
         end else begin
           slope_new_r <= slope_sum[SLOPE_W-1:0];
@@ -254,6 +258,7 @@ module pbd_track_closer
     o_readout.phase_first = phase_first_r;
     o_readout.phase_step  = PHASE_W'(slope_new_r) << 1;
     o_readout.refine      = job_r.refine;
+    o_readout.modulation  = job_r.modulation;
   end
 
   assign o_readout_valid = busy_r && (32'(step_r) >= AT_PUSH);

@@ -13,5 +13,6 @@ rtl/symdp/pbd_track_divider.sv
 rtl/symdp/pbd_track_gardner.sv
 rtl/symdp/pbd_track_closer.sv
 rtl/symdp/pbd_track_dd.sv
+rtl/symdp/pbd_track_refine.sv
 rtl/symdp/pbd_track_readout.sv
 rtl/symdp/pbd_track.sv

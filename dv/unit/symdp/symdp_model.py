@@ -13,6 +13,8 @@ GAIN_BITS = 16
 GAIN_SEGMENTS = 31
 BETA_SHIFT = 8
 SLOPE_SHIFT = 20
+REFINE_MEAN_SHIFT = 16
+REFINE_ORDER = {0: (4, 32768, 16384), 1: (8, 0, 8192), 2: (12, 32768, 5461)}
 DD_DELAY = 32
 DD_SHIFT = 8
 OFFSET_LIMIT = 65536
@@ -167,6 +169,24 @@ def tracker_gains(segment):
     return alpha, beta
 
 
+def refine_reciprocal(count):
+    return 0 if count == 0 else ((1 << 25) + count) // (2 * count)
+
+
+def refinement(dp, kinds, n, theta, modulation):
+    """Mean folded angle error of the data symbols rotated by theta, in 2^-24 cycles."""
+    order, offset, order_gain = REFINE_ORDER[modulation]
+    ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
+    total = 0
+    count = 0
+    for k in range(len(n)):
+        if kinds[n[k]] == 1:
+            total += wrap(order * cordic_phase(int(ri[k]), int(rq[k])) - offset, 16)
+            count += 1
+    mean = wrap((total * refine_reciprocal(count)) >> REFINE_MEAN_SHIFT, 24)
+    return (mean * order_gain) >> 16
+
+
 def tracking(dp, kinds, segments, burst, uw_bits):
     total = len(kinds)
     out = np.zeros((total, 2), dtype=np.int64)
@@ -192,6 +212,7 @@ def tracking(dp, kinds, segments, burst, uw_bits):
             step = (beta * reciprocal) >> BETA_SHIFT
             slope_new = int(np.clip(slope + ((error * step) >> SLOPE_SHIFT), -(1 << 23), (1 << 23) - 1))
             theta = ((phase_b << 8) + slope_new * (2 * n - centre_b)) & 0xFFFFFF
+            theta = (theta + refinement(dp, kinds, n, theta, burst.get("modulation", 0))) & 0xFFFFFF
             phase_a, centre_a, slope = phase_b, centre_b, slope_new
         ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
         out[n, 0] = sat(ri, 16)
