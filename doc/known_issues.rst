@@ -15,38 +15,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dv/top`` ``descriptor_rejections``
-     - A 274-symbol QPSK burst at 12 dB reports 10.47 dB, 0.03 dB below the testbench's
-       ±1.5 dB sanity bound. The decoder-aided estimate is lower than the blind one wherever a
-       channel decision was wrong, and the symbols of this burst reach the demapper about
-       1.5 dB worse than the channel, like the top-level sweeps below.
-   * - ``dv/top`` ``long_then_short``
-     - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
-       136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
-       100 data symbols with 2-symbol pilot blocks every 50 symbols gives, in a NumPy model of an
-       ideal pilot-interpolating receiver, a mean of -0.5 dB (phase noise of the interpolated
-       pilot estimates) and a standard deviation of 0.7 dB at 14 dB, so one of ten bursts
-       outside ±1.5 dB is expected. The run reports 13.41, 14.41, 13.72, 13.03 and 12.09 dB for
-       the first five short bursts (mean -0.67 dB), in line with that. The requirement covers bursts of 1,000 symbols or more, and
-       the bound for short bursts needs to widen with the burst length.
    * - ``dv/top`` ``apsk_operating_points``
      - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
        fail after 10 iterations. The expected outcome comes from the model's receiver, which
-       derotates with the true phase. The tracked symbols of this burst match those of a
-       floating-point pilot-aided receiver (UW and 4-symbol pilot blocks, linear
-       interpolation), and both are about 0.7 dB worse in error vector magnitude than the
-       true-phase symbols. Both still decode with py3gpp's belief-propagation decoder but fail
-       in the engine's fixed-point model (normalized min-sum with factor 0.75, 10 iterations),
-       which needs 9 iterations even for the true-phase symbols. The demapper's LLRs of this
-       burst agree with a floating-point max-log demapper on the same symbols to 0.3 LLR units
-       rms, so the demapper and its scale are not the cause. The testbench's model of the
-       decision-directed loop left the error vector magnitude unchanged with ``DD_GAIN`` at
-       32, 64, 128 and 255. These figures come from a one-off comparison that no make target
-       repeats. The burst fails with the default ratio and labels as well, and one of 16 probe
-       bursts at 15.5 dB with frequency offsets up to 2% failed. A fix needs a redesign, either
-       a feed-forward phase refinement over each held pilot period or another normalization
-       factor in the engine (0.875 decodes this burst), to be checked against the loss targets
-       first.
+       derotates with the true phase. Tracking now follows the pilot phase with a
+       growing-memory alpha-beta filter and corrects each held segment by its own decisions,
+       which in the floating-point study ``dv/unit/symdp/phase_study.py`` (300 bursts of this
+       format) cuts the error vector magnitude loss against true-phase symbols from 0.31 dB to
+       0.04 dB. The burst still fails, and the rate-0.9 burst of carrier 3 passes after 8
+       iterations. What the remaining margin is lost to has not been measured. Earlier
+       measurements of this burst found the engine's fixed-point model (normalized min-sum with
+       factor 0.75, 10 iterations) needs 9 iterations even for the true-phase symbols, and the
+       demapper's LLRs agree with a floating-point max-log demapper to 0.3 LLR units rms. Another
+       normalization factor in the engine (0.875 decodes this burst in that model) has not been
+       checked against the loss targets.
 
 Long runs (``make long``)
 -------------------------
@@ -206,8 +188,10 @@ Features not yet built
        network have no proof, only assertions and the unit testbench.
    * - Gate-level check from X in Icarus
      - Not run.
-   * - 8PSK decision-directed refinement
-     - Not built. The 16APSK loop uses angle decisions only, so the ring ratio does not enter it.
+   * - 8PSK decision-directed loop
+     - Not built. 8PSK segments get the pilot tracking and the per-segment decision-directed
+       correction, but not the 16APSK loop. No unit test holds an 8PSK burst, so the 8PSK
+       decision directions of the correction are exercised only by top-level cases.
 
 Weaknesses
 ----------
@@ -241,9 +225,13 @@ Weaknesses
        estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
        ``idle_latency_slowest``, ``make long``).
    * - Tracking
-     - The 16APSK decision-directed loop restarts every pilot period and applies an update 32
-       symbols after its symbol, so at a pitch of 64 it corrects only the second half of each
-       period and leaves the pilot estimation error in place.
+     - The per-segment decision-directed correction removes a constant phase error over each
+       pilot period but not a slope error, and a period's estimate uses no pilot block after
+       its own. The 16APSK loop that follows restarts every pilot period and applies an update
+       32 symbols after its symbol. In ``phase_study.py`` the QPSK rate-1/2 loss format (2.7 dB)
+       keeps 0.15 dB and the 16APSK rate-3/4 format (11.3 dB, two pilot periods) 0.21 dB of
+       error vector magnitude loss against true-phase symbols, above the 0.1 to 0.15 dB aimed
+       for at these points.
    * - Detector
      - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
        acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from

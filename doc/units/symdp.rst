@@ -153,28 +153,105 @@ CORDIC. Angles are in 2^-20 cycles inside the CORDIC (step *i* uses
 half a cycle) and the result is rounded to 2^-16 cycles.
 
 Block centres *c* are counted in half symbols: ``uw_length - 1`` for the UW and
-``2*s + pilot_length - 1`` for a pilot block starting at symbol *s*. For a
-pilot block at distance ``L = c_b - c_a`` from the previous estimate
-``(phi_a, c_a, slope)``:
+``2*s + pilot_length - 1`` for a pilot block starting at symbol *s*. The phase
+and slope are tracked from block to block by an alpha-beta filter whose gains
+fall with the number of blocks seen, so that it fits a straight line through
+all the blocks of the burst so far. The UW sets the phase and a slope of 0.
+For the pilot block that closes segment *g*, at distance ``L = c_b - c_a`` from
+the previous block and with the tracked phase ``phi_a`` (2^-16 cycles) and slope
+``s`` (2^-24 cycles per half symbol), and the measured block phase ``m``:
 
-* ``pred = (slope*L) >> 8`` (2^-16 cycles),
-* ``delta = pred + wrap16(phi_b - phi_a - pred)``, the unwrapped change,
-* ``slope' = clamp24((delta*floor(2^20/L)) >> 12)`` in 2^-24 cycles per half
-  symbol,
+* ``pred = (s*L) >> 8``,
+* ``e = wrap16(m - phi_a - pred)``, the innovation,
+* ``phi_b = (phi_a + pred + ((e*alpha) >> 16)) mod 2^16``,
+* ``s' = clamp24(s + ((e*((beta*floor(2^20/L)) >> 8)) >> 20))``,
 * every symbol *n* of the segment (its data and its closing pilots) is
-  derotated by ``((phi_a << 8) + slope'*(2n - c_a)) mod 2^24`` with the
-  rotation above, then saturated to 16 bits.
+  derotated by ``theta(n) = ((phi_b << 8) + s'*(2n - c_b)) mod 2^24`` with the
+  rotation above, then corrected as described under segment refinement.
 
-UW symbols are derotated by the UW phase alone, and the UW starts the estimate
-with a slope of 0. The reciprocal ``floor(2^20/L)`` is computed by a
-shift-subtract divider (21 cycles) that starts with the first symbol of the
-period, since the layout already fixes where the closing block lies.
+``phi_b`` and ``s'`` become the tracked state. The gains depend on
+``k = min(g, 31) + 1`` only:
 
-16APSK refinement
-~~~~~~~~~~~~~~~~~
+.. list-table:: Tracker gains (16 fraction bits)
+   :header-rows: 1
+   :widths: 20 80
 
-For 16APSK bursts a decision-directed loop refines the phase after the pilot
-interpolation. Both rings share the twelve directions at 15 + 30k degrees, so
+   * - Gain
+     - Value
+   * - ``alpha``
+     - ``(2*(2k-1)*2^17 + k*(k+1)) div (2*k*(k+1))``, the rounded 2(2k-1)/(k(k+1))
+   * - ``beta``
+     - ``(6*2^17 + k*(k+1)) div (2*k*(k+1))``, the rounded 6/(k(k+1))
+
+These are the gains of a growing-memory least-squares line fit to equally spaced
+measurements, counting the UW as the first. Both are 1 for the first pilot block,
+so the first period is rotated along the line from the UW phase to the first
+pilot phase. Later blocks are weighted less and less, and from the 31st pilot
+block on the gains stay fixed, so a long burst is followed with a memory of about
+30 blocks. The estimate of a segment uses its own closing block and the blocks
+before it. A fit that also used the next block would be better, but a segment's
+rotation would then wait for the next chunk of its burst, which the chunk
+handover rule does not allow.
+
+UW symbols are derotated by the UW phase alone. The reciprocal
+``floor(2^20/L)`` is computed by a shift-subtract divider (21 cycles) that starts
+with the first symbol of the period, since the layout already fixes where the
+closing block lies, and the product ``beta*floor(2^20/L)`` is formed while the
+CORDIC measures the block.
+
+Segment refinement
+~~~~~~~~~~~~~~~~~~
+
+Each held segment is then corrected by its own decisions before it is read out.
+A first pass reads the segment from a second copy of the symbol buffer, derotates
+every symbol by ``theta(n)`` (not saturated) and measures its angle *a* with the
+CORDIC above. Every data symbol gives the folded error
+``wrap16(order*a - offset)``, which is the angle to the nearest decision direction
+times the order. With ``S`` the sum of the errors and ``D`` the number of data
+symbols of the segment, the correction is
+
+* ``mean = wrap24((S*R(D)) >> 16)`` with ``R(D) = (2^25 + D) div (2*D)`` and
+  ``R(0) = 0``,
+* ``corr = (mean*order_gain) >> 16`` in 2^-24 cycles,
+
+and the readout rotates symbol *n* by ``(theta(n) + corr) mod 2^24``. The UW
+segment has no data symbols, so its correction is 0.
+
+.. list-table:: Decision directions
+   :header-rows: 1
+   :widths: 20 15 15 20 30
+
+   * - Modulation
+     - ``order``
+     - ``offset``
+     - ``order_gain``
+     - Directions
+   * - QPSK
+     - 4
+     - 32768
+     - 16384
+     - 45 + 90k degrees
+   * - 8PSK
+     - 8
+     - 0
+     - 8192
+     - 45k degrees
+   * - 16APSK
+     - 12
+     - 32768
+     - 5461
+     - 15 + 30k degrees, both rings
+
+The pass runs while the previous segment is read out, so it costs no throughput
+on long periods. It adds about one period plus 36 cycles to the latency of a
+burst's last segment. The two passes hold at most two segments between the phase
+estimator and the readout.
+
+16APSK loop
+~~~~~~~~~~~
+
+For 16APSK bursts a decision-directed loop then refines the phase of the
+symbols that leave the readout. Both rings share the twelve directions at 15 + 30k degrees, so
 the decision takes the angle alone and needs neither the ring ratio nor the
 labels. Within each pilot period, symbol *q* (counted from 0 at the start of
 the period) is derotated by ``acc(q)``, the sum of the updates of symbols
@@ -190,11 +267,14 @@ Symbol buffer
 ~~~~~~~~~~~~~
 
 Symbols wait in the symbol buffer until the closing block of their segment
-has been measured. The buffer is one 1,024-entry RAM used as a ring of
-segments rather than two fixed halves, because the estimator takes about 28
-cycles per block. With halves, every period after the first would wait that
+has been measured and the segment has been refined. The buffer is a 1,024-entry
+ring of segments rather than two fixed halves, because the estimator takes about
+26 cycles per block. With halves, every period after the first would wait that
 long for the previous period to drain. The ring holds at least three periods
-of 271 symbols.
+of 271 symbols: one in the readout, one in the refinement pass and one filling.
+It is kept twice (two ``pbd_ram_1r1w`` instances written together), one copy for
+the refinement pass and one for the readout, so that both passes read a symbol
+a cycle.
 
 Stream conventions
 ------------------
@@ -277,32 +357,34 @@ The figures below were measured by the unit testbench.
      - 48
    * - Chunk overhead, last symbol issued to the next dispatch
      - 6
-   * - Tracking estimator per segment (block end to rotation start)
-     - about 30
+   * - Phase estimator per segment (block end to refinement start)
+     - about 26
+   * - Refinement pass, last symbol of the segment to its correction
+     - about 36
    * - Last needed sample of a burst (last period of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking
-     - 670
+     - 977
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol
-     - 1,316
+     - 1,604
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol
-     - 670 and 2,928
+     - 978 and 3,236
    * - Two long bursts back to back (2,050 symbols, pitch 256)
      - 0.94 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
      - 0.80 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
-     - 0.087 symbols per cycle
+     - 0.088 symbols per cycle
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
 costs one cycle in the datapath, plus a wait for the step of segment ``g - 2``
 when segment ``g - 1`` is shorter than the timing loop. Tracking takes the
 first symbol of a segment only after the previous block has gone to the phase
 estimator, which costs about three cycles a segment, or more when the
-estimator is still busy with a period shorter than about 30 symbols. Short
+estimator is still busy with a period shorter than about 26 symbols. Short
 pilot pitches are therefore slower, as the table shows. With a pitch of 1 the
 wait for the timing step of segment ``g - 2`` takes most of the time.
 
@@ -347,7 +429,74 @@ and AWGN, quantized to 12 bits) and runs the reference chain in
 half samples and kinds must match the model exactly. Tracked symbols are
 compared with a tolerance of 0 LSB. ``prepare`` also prints the error vector
 magnitude of the model's output against the transmitted symbols, so you can see
-that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
+that the chain demodulates (for example -19.4 dB at an Es/N0 of 20 dB).
+The stored bursts are QPSK and 16APSK, so the 8PSK decision directions of the
+segment refinement are checked only at the top level.
+
+The phase estimate was chosen with the floating-point study in
+``dv/unit/symdp/phase_study.py`` (run it with ``python3 phase_study.py`` in that
+folder). It draws bursts of the top-level formats with a frequency offset up to
+±2.5% of the symbol rate, removes the offset estimated on the UW, and measures
+how much worse the data symbols derotated by each estimate are than those
+derotated by the true phase. "Linear" is the former interpolation between block
+phases, "alpha-beta" the tracker alone, "refined" the tracker with the segment
+refinement (what the unit does), "lookahead" a line fit over the blocks up to the
+next one and "whole burst" a line fit over every block, which no causal estimate
+can beat.
+
+.. list-table:: Error vector magnitude loss against the true phase, dB (``phase_study.py``, 300 bursts a point)
+   :header-rows: 1
+   :widths: 34 10 11 11 11 11 12
+
+   * - Format
+     - Es/N0
+     - Linear
+     - Alpha-beta
+     - Refined
+     - Lookahead
+     - Whole burst
+   * - QPSK rate 1/2 of ``make loss`` (UW 128, pitch 200, 1,000 data symbols)
+     - 2.7
+     - 0.34
+     - 0.24
+     - 0.15
+     - 0.13
+     - 0.09
+   * - 16APSK rate 3/4 of ``make loss`` (UW 128, pitch 200, 334 data symbols)
+     - 11.3
+     - 0.30
+     - 0.27
+     - 0.21
+     - 0.17
+     - 0.16
+   * - 16APSK rate 0.9 of ``apsk_operating_points`` (UW 64, pitch 64, 340 data symbols)
+     - 15.5
+     - 0.31
+     - 0.23
+     - 0.04
+     - 0.11
+     - 0.07
+   * - QPSK of ``esn0_sweep_qpsk`` (UW 128, pitch 200, 1,000 data symbols)
+     - 0.0
+     - 0.39
+     - 0.31
+     - 0.28
+     - 0.18
+     - 0.14
+   * - The same
+     - 5.0
+     - 0.32
+     - 0.23
+     - 0.07
+     - 0.12
+     - 0.08
+   * - Short burst of ``long_then_short`` (UW 32, pitch 50, pilots of 2, 100 data symbols)
+     - 14.0
+     - 0.62
+     - 0.54
+     - 0.00
+     - 0.37
+     - 0.36
 
 .. list-table:: Tests
    :header-rows: 1
@@ -406,13 +555,19 @@ burst that owns a buffer, is not aborted and has no chunk in flight).
 Limitations
 -----------
 
-* 8PSK bursts get the pilot-aided phase correction only.
-* The 16APSK refinement takes angle decisions only, so noise on the inner ring
-  is judged against 15-degree rather than 45-degree margins.
+* 8PSK bursts get the pilot-aided phase and the segment refinement, but not the
+  decision-directed loop.
+* The 16APSK decisions take the angle only, so noise on the inner ring is judged
+  against 15-degree rather than 45-degree margins.
+* The segment refinement removes a constant phase error over each segment, not
+  an error in the slope. Near 0 dB (QPSK) wrong decisions pull the correction
+  toward the pilot estimate, so it gains little there.
+* A period's estimate uses only the blocks up to its own closing block, because
+  a segment may not wait for the next chunk of its burst.
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
 * The phase estimator handles one pilot block at a time, so bursts with pilot
-  periods shorter than about 30 symbols stall the input of tracking, and a
+  periods shorter than about 26 symbols stall the input of tracking, and a
   pitch of 1 runs at under 0.1 symbols per cycle.
 * The datapath waits for the samples up to 11 past the last symbol of a
   segment, although the last of them is needed only when the timing offset
