@@ -146,8 +146,8 @@ def run(fmt, constellation, esn0_db, trials, rng, offset):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=400)
+    parser = argparse.ArgumentParser(description="Compare pilot phase estimates on the top-level burst formats")
+    parser.add_argument("--trials", type=int, default=300)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--offset", type=float, default=0.025, help="frequency offset bound, cycles a symbol")
     args = parser.parse_args()
