@@ -221,9 +221,12 @@ Weaknesses
      - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
        burst (8-bit field), so longer bursts are rejected as invalid.
    * - Datapath
-     - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
-       estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
-       ``idle_latency_slowest``, ``make long``).
+     - The last chunk of a slow burst takes 977 cycles to leave tracking (unit test ``latency``),
+       against the plan's estimate of about 530, because the segment refinement reads the last
+       period once more. ``idle_latency_slowest`` (``make long``) measured 3,974 cycles against
+       4,800 for a burst that decoded in 8 iterations. With the plan's 2,400-cycle worst-case
+       decode the budget leaves about 15 cycles for the demapper, rate recovery and the report,
+       so a burst at the iteration limit is not shown to meet it.
    * - Tracking
      - The per-segment decision-directed correction removes a constant phase error over each
        pilot period but not a slope error, and a period's estimate uses no pilot block after

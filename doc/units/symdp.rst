@@ -399,23 +399,26 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
    * - Samples after the last symbol (11 samples of 128 cycles)
      - 1,408
    * - Last chunk through the datapath and tracking
-     - 670
+     - 977
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 4,478
+     - 4,785
 
 The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol. This leaves about 320 cycles against the
-4,800-cycle target for the demapper, rate recovery and the report, which is
-tighter than the plan's figure of about 4,000. When eight bursts end together
-with last periods of 271 symbols each, a burst leaves tracking every 323
-cycles, against 264 in the plan. The first one is out after 1,408 + 670 =
-2,078 cycles, so the two engines start about 500 cycles later than the plan's
-1,600 and 1,900 cycles. Four decodes of 2,400 cycles each on the later
-engine then end near 12,100 cycles, within the 15,000-cycle target. That end
-figure is worked out from the plan's decode time and has not been run at the
-top level.
+the last symbol. The segment refinement reads the last period once more before
+the readout, which adds about 307 cycles to the last chunk. On paper this leaves
+about 15 cycles against the 4,800-cycle target for the demapper, rate recovery
+and the report, so the budget is not shown to hold for a burst at the iteration
+limit. The top-level test ``idle_latency_slowest`` (``make long``) measured 3,974
+cycles from the last symbol to the verdict for its burst, which decoded in 8
+iterations. When eight bursts end together with last periods of 271 symbols
+each, a burst leaves tracking every 323 cycles, against 264 in the plan. The
+first one is out after 1,408 + 977 = 2,385 cycles, so the two engines start about
+800 cycles later than the plan's 1,600 and 1,900 cycles. Four decodes of 2,400
+cycles each on the later engine then end near 12,400 cycles, within the
+15,000-cycle target. That end figure is worked out from the plan's decode time
+and has not been run at the top level.
 
 Verification
 ------------
