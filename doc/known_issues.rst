@@ -84,23 +84,20 @@ Targets not met or not yet measured
      - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
        ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
        5 dB, the lowest points at which that rate decodes.
-       Missed at the top level (``make long``, ``esn0_sweep_*``, 11 to 12 CRC-passing bursts a
-       point with frequency, timing and phase offsets): QPSK mean error -0.35 to -0.80 dB and
-       95th percentile 0.72 to 2.22 dB from 0 to 15 dB, 8PSK -0.31 to -0.66 dB and 0.65 to
-       1.83 dB from 2 to 15 dB, and 16APSK -0.33 to -0.52 dB and 0.57 to 1.28 dB from 5 to 15
-       dB. 185 of the 191 QPSK errors are negative, the largest
-       is +0.16 dB, and the same estimator is unbiased on ideal symbols, so the symbols reach
-       the demapper with a lower Es/N0 than the channel's, by a different amount per burst.
-       The errors do not depend on the frequency offset or the timing fraction of the burst. A
-       NumPy model of an ideal pilot-aided receiver with the sweep's burst format (128-symbol
-       UW, 4-symbol pilot blocks every 200 data symbols, phase interpolated linearly between
-       pilot estimates, data-aided Es/N0 over the data symbols) gives -0.76, -0.42, -0.35 and
-       -0.30 dB with standard deviations of 0.57, 0.31, 0.26 and 0.25 dB at 0, 5, 10 and 15
-       dB. The interpolated phase carries noise in proportion to N0 (about N0 / (3 L) for
-       L-symbol pilot blocks), so the demapper's symbols are worse than the channel by a
-       roughly constant amount, which matches the top-level means. The 17-tap matched filter is
-       ruled out (intersymbol interference -49 dB). Smoothing the pilot phase over several
-       pilot blocks in tracking would reduce both this error and the implementation loss.
+       Missed at the top level for QPSK from 0 to 5 dB and at 8 dB (``make long``,
+       ``esn0_sweep_qpsk``, 12 CRC-passing bursts a point with frequency, timing and phase
+       offsets, read with ``scripts/esn0_stats.py``). With the pilot tracker and the segment
+       refinement in tracking the mean error is -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB
+       from 0 to 5 dB and between -0.03 and -0.21 dB from 6 to 15 dB, and the 95th percentile of
+       the absolute error is 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, 0.59 dB at
+       8 dB and 0.22 to 0.41 dB at the other points. Before that change the means were -0.35 to
+       -0.80 dB and the 95th percentiles 0.72 to 2.22 dB. The low points still read low because
+       the pilot estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after
+       the refinement, whose decisions are unreliable there (``phase_study.py``). The 8PSK and
+       16APSK sweeps have not been run since the change. Before it they gave -0.31 to -0.66 dB
+       and 0.65 to 1.83 dB from 2 to 15 dB (8PSK) and -0.33 to -0.52 dB and 0.57 to 1.28 dB from
+       5 to 15 dB (16APSK). The 17-tap matched filter is ruled out as a cause (intersymbol
+       interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
        simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
