@@ -99,19 +99,23 @@ Targets not met or not yet measured
        5 to 15 dB (16APSK). The 17-tap matched filter is ruled out as a cause (intersymbol
        interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
-       simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
-       packets at 2.6 dB (95% interval 3.6% to 18%) and 2/60 at 3.0 dB (0.9% to 11%) in the
-       RTL, against 0/60 at both in the floating-point model. 16APSK rate 3/4 failed 14/60 at
-       11.4 dB (14% to 35%) and 1/60 at 12.0 dB (0.3% to 8.9%), against 0/60 at both. Separate
-       model runs of 200 packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200
-       at 3.0 dB) and 11.3 dB (33/200 at 11.0 dB). The RTL's 1% points therefore lie above
-       about 3.0 dB and 12.0 dB, a loss that is probably larger than 0.4 dB for both curves.
-       It agrees with the symbol Es/N0 deficit of 0.3 to 0.8 dB that the Es/N0 sweeps measure
-       and that the model above puts on the pilot phase interpolation, which the floating-point
-       chain (exact phase) does not have. The full
-       measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
-       been run.
+     - Only reduced runs of ``make loss`` were made, which cannot place the 1% points. With the
+       pilot tracker and the segment refinement in tracking, 120 packets a point and chain
+       (``LOSS_ARGS="--packets 120 --qpsk-points 2.6 3.0 --apsk-points 11.4 12.0 --jobs 1"``)
+       gave for QPSK rate 1/2 2/120 failed packets at 2.6 dB (95% interval 0.5% to 5.9%) and
+       0/120 at 3.0 dB in the RTL, against 1/120 and 0/120 in the floating-point model. 16APSK
+       rate 3/4 gave 14/120 at 11.4 dB (7.1% to 19%) and 1/120 at 12.0 dB (0.2% to 4.6%),
+       against 1/120 and 0/120. Before that change a run of 60 packets gave 5/60 and 2/60
+       (QPSK) and 14/60 and 1/60 (16APSK) at the same points. Separate model runs of 200
+       packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200 at 3.0 dB) and
+       11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the
+       16APSK rate-3/4 loss is probably still larger than 0.4 dB, and tracking is not its main
+       cause: the phase study leaves about 0.2 dB of error vector magnitude loss at this
+       format, and in a one-off run of the unit's bit-exact chain (12 bursts of this format at
+       11.3 dB, no make target) the tracked symbols came within about 0.1 dB of the channel's
+       Es/N0. The coarse gain, which can be up to 5% high (see weaknesses), and the 16APSK
+       demapping are not ruled out. The full measurement (2,000 packets a point, steps of
+       0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
