@@ -191,8 +191,7 @@ Features not yet built
      - Not run.
    * - 8PSK decision-directed loop
      - Not built. 8PSK segments get the pilot tracking and the per-segment decision-directed
-       correction, but not the 16APSK loop. No unit test holds an 8PSK burst, so the 8PSK
-       decision directions of the correction are exercised only by top-level cases.
+       correction, but not the 16APSK loop.
 
 Weaknesses
 ----------

@@ -433,8 +433,6 @@ half samples and kinds must match the model exactly. Tracked symbols are
 compared with a tolerance of 0 LSB. ``prepare`` also prints the error vector
 magnitude of the model's output against the transmitted symbols, so you can see
 that the chain demodulates (for example -19.4 dB at an Es/N0 of 20 dB).
-The stored bursts are QPSK and 16APSK, so the 8PSK decision directions of the
-segment refinement are checked only at the top level.
 
 The phase estimate was chosen with the floating-point study in
 ``dv/unit/symdp/phase_study.py`` (run it with ``python3 phase_study.py`` in that
@@ -544,8 +542,11 @@ can beat.
      - Four bursts become ready while a long chunk runs, and must then start
        in end-time order, one end time lying across the 32-bit wrap.
    * - ``apsk_refinement``
-     - Two 16APSK bursts with the refinement loop, in one chunk and in
-       several chunks with stalls.
+     - Two 16APSK bursts with the segment refinement and the loop, in one chunk
+       and in several chunks with stalls.
+   * - ``psk8_refinement``
+     - One 8PSK burst (Es/N0 14 dB) with the segment refinement, in one chunk and
+       in several chunks with stalls.
    * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
        ``latency``, ``eight_ends``, ``eight_worst``
      - The figures in the performance table.

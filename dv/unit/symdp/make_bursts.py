@@ -24,6 +24,7 @@ CASES = [
     dict(uw=64, pitch=128, pilots=4, data=600, esn0=18.0, freq=0.01, seed=19, apsk=True),
     dict(uw=32, pitch=200, pilots=2, data=400, esn0=22.0, freq=-0.02, seed=20, apsk=True, residual=4e-4),
     dict(uw=64, pitch=64, pilots=4, data=200, esn0=15.0, freq=0.025, seed=21, lag=-65, tau=0.9),
+    dict(uw=64, pitch=128, pilots=4, data=500, esn0=14.0, freq=-0.012, seed=22, psk8=True),
 ]
 
 GAMMA = 2.75
@@ -54,6 +55,8 @@ def make_burst(case, uw_table, taps, index):
     for n in range(case["uw"], total):
         if kinds[n] != 1:
             symbols[n] = (1 + 1j) / math.sqrt(2)
+        elif case.get("psk8"):
+            symbols[n] = np.exp(1j * math.pi / 4 * int(points[n] & 7))
         elif case.get("apsk"):
             p = int(points[n])
             if p < 4:
@@ -104,7 +107,7 @@ def make_burst(case, uw_table, taps, index):
                  sample_count=sample_count, start_sample=start_sample, timing_fraction=timing_fraction,
                  frequency=frequency, phase=phase, gain=gain, uw_index=uw_index,
                  end_time=1000 * index + total, rate_k=2, words=(sample_count + 3) // 4,
-                 modulation=2 if case.get("apsk") else 0)
+                 modulation=2 if case.get("apsk") else 1 if case.get("psk8") else 0)
     return burst, samples_i, samples_q, symbols
 
 

@@ -10,7 +10,7 @@ module pbd_symdp_tb;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 11;
+  localparam int CASES = 12;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
@@ -316,6 +316,10 @@ module pbd_symdp_tb;
         add_job(9, 6, 30, 0, 0, -1);
         add_job(8, 9, 10, 7, 1, 0);
         add_job(9, 17, 10, 9, 1, 1);
+      end
+      "psk8": begin
+        add_job(11, 3, 20, 0, 0, -1);
+        add_job(11, 12, 10, 9, 1, 0);
       end
       "cuts": begin
         for (int b = 0; b < 7; b++) add_job(b, b, 20 + 10 * b, 0, 0, -1);
