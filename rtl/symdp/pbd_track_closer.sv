@@ -40,6 +40,7 @@ module pbd_track_closer
   localparam int GAIN_W = GAIN_BITS + 1;
   localparam int SLOPE_GAIN_W = GAIN_W + RECIPROCAL_BITS + 1 - BETA_SHIFT;
   localparam int GAIN_INDEX_W = $clog2(GAIN_SEGMENTS + 1);
+  localparam int SLOPE_SUM_W = SLOPE_W + 2;
 
   logic busy_r;
   logic [COUNTER_W-1:0] step_r;
@@ -69,6 +70,9 @@ module pbd_track_closer
   logic [15:0] base_r;
   logic signed [GAIN_W+16:0] alpha_product;
   logic signed [SLOPE_GAIN_W+16:0] slope_product;
+  logic [15:0] phase_change;
+  logic signed [SLOPE_GAIN_W+16:0] slope_change;
+  logic signed [SLOPE_SUM_W-1:0] slope_sum;
   logic [15:0] phase_new_r;
   logic signed [SLOPE_W-1:0] slope_new_r;
   logic signed [DISTANCE_W+1:0] offset_r;
@@ -201,32 +205,38 @@ module pbd_track_closer
       .o_product(slope_product)
   );
 
-  // Update the phase and slope at the block, the UW starting with a slope of 0
+  // Scale the weighted innovations. The slope change stays below 2^21, because the step gain is at
+  // most 2^25 for every layout, so a sum two bits wider than the slope cannot wrap.
   /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    logic signed [GAIN_W+16:0] phase_shifted;
+    logic signed [SLOPE_GAIN_W+16:0] slope_shifted;
+    phase_shifted = alpha_product >>> GAIN_BITS;
+    slope_shifted = slope_product >>> SLOPE_SHIFT;
+    phase_change  = phase_shifted[15:0];
+    slope_change  = slope_shifted;
+    slope_sum     = SLOPE_SUM_W'(slope_r) + slope_shifted[SLOPE_SUM_W-1:0];
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Update the phase and slope at the block, the UW starting with a slope of 0
   always_ff @(posedge i_clk) begin
-    logic signed [GAIN_W+16:0] phase_change;
-    logic signed [SLOPE_GAIN_W+16:0] slope_change;
-    logic signed [SLOPE_GAIN_W+16:0] slope_sum;
-    phase_change = alpha_product >>> GAIN_BITS;
-    slope_change = slope_product >>> SLOPE_SHIFT;
-    slope_sum = (SLOPE_GAIN_W + 17)'(slope_r) + slope_change;
     if (32'(step_r) == AT_UPDATE) begin
       if (job_r.is_uw) begin
         phase_new_r <= measured_r;
         slope_new_r <= '0;
       end else begin
-        phase_new_r <= base_r + phase_change[15:0];
-        if (slope_sum > (SLOPE_GAIN_W + 17)'((1 << (SLOPE_W - 1)) - 1)) begin
-          slope_new_r <= SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
-        end else if (slope_sum < -(SLOPE_GAIN_W + 17)'(1 << (SLOPE_W - 1))) begin
+        phase_new_r <= base_r + phase_change;
+        if (slope_sum[SLOPE_SUM_W-1:SLOPE_W-1] == '0 || slope_sum[SLOPE_SUM_W-1:SLOPE_W-1] == '1) begin
+          slope_new_r <= slope_sum[SLOPE_W-1:0];
+        end else if (slope_sum[SLOPE_SUM_W-1]) begin
           slope_new_r <= SLOPE_W'(-(1 << (SLOPE_W - 1)));
         end else begin
-          slope_new_r <= slope_sum[SLOPE_W-1:0];
+          slope_new_r <= SLOPE_W'((1 << (SLOPE_W - 1)) - 1);
         end
       end
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Offset of the first symbol of the segment from the closing block, always negative
   always_ff @(posedge i_clk) begin
@@ -277,6 +287,11 @@ module pbd_track_closer
   assign o_save_ctx   = job_r.ctx;
 
 `ifndef SYNTHESIS
+  a_slope_change_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && 32'(step_r) == AT_UPDATE && !job_r.is_uw |->
+      slope_change < (SLOPE_GAIN_W + 17)'(1 << 21) && slope_change > -(SLOPE_GAIN_W + 17)'(1 << 21));
+
   a_phase_ready_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cordic_valid |-> busy_r && 32'(step_r) == AT_PHASE);
