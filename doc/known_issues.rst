@@ -300,7 +300,9 @@ Weaknesses
        loss decides whether a top-level case passes.
    * - Tests
      - ``context_reuse`` allows ±3 dB on the Es/N0 report instead of ±1.5 dB, because its
-       160-symbol bursts read up to 2.2 dB low (see ``long_then_short``). The model does not
+       160-symbol bursts read up to 2.2 dB low before tracking got its pilot tracker and segment
+       refinement. Its first 20 reports now read 10.7 to 12.3 dB at 12 dB, so the tighter bound
+       may hold again, but it has not been tried. The model does not
        predict over-capacity rejections, so no top-level case ends a burst as over capacity, and
        only no-detect is used to free a context before reuse.
    * - Tests
