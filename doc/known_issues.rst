@@ -15,38 +15,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``dv/top`` ``descriptor_rejections``
-     - A 274-symbol QPSK burst at 12 dB reports 10.47 dB, 0.03 dB below the testbench's
-       ±1.5 dB sanity bound. The decoder-aided estimate is lower than the blind one wherever a
-       channel decision was wrong, and the symbols of this burst reach the demapper about
-       1.5 dB worse than the channel, like the top-level sweeps below.
-   * - ``dv/top`` ``long_then_short``
-     - A short burst's Es/N0 can fall outside the testbench's ±1.5 dB sanity bound (12.1 dB for a
-       136-symbol burst at 14 dB). This is spread and not a bias of the estimator. A burst of
-       100 data symbols with 2-symbol pilot blocks every 50 symbols gives, in a NumPy model of an
-       ideal pilot-interpolating receiver, a mean of -0.5 dB (phase noise of the interpolated
-       pilot estimates) and a standard deviation of 0.7 dB at 14 dB, so one of ten bursts
-       outside ±1.5 dB is expected. The run reports 13.41, 14.41, 13.72, 13.03 and 12.09 dB for
-       the first five short bursts (mean -0.67 dB), in line with that. The requirement covers bursts of 1,000 symbols or more, and
-       the bound for short bursts needs to widen with the burst length.
    * - ``dv/top`` ``apsk_operating_points``
      - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
        fail after 10 iterations. The expected outcome comes from the model's receiver, which
-       derotates with the true phase. The tracked symbols of this burst match those of a
-       floating-point pilot-aided receiver (UW and 4-symbol pilot blocks, linear
-       interpolation), and both are about 0.7 dB worse in error vector magnitude than the
-       true-phase symbols. Both still decode with py3gpp's belief-propagation decoder but fail
-       in the engine's fixed-point model (normalized min-sum with factor 0.75, 10 iterations),
-       which needs 9 iterations even for the true-phase symbols. The demapper's LLRs of this
-       burst agree with a floating-point max-log demapper on the same symbols to 0.3 LLR units
-       rms, so the demapper and its scale are not the cause. The testbench's model of the
-       decision-directed loop left the error vector magnitude unchanged with ``DD_GAIN`` at
-       32, 64, 128 and 255. These figures come from a one-off comparison that no make target
-       repeats. The burst fails with the default ratio and labels as well, and one of 16 probe
-       bursts at 15.5 dB with frequency offsets up to 2% failed. A fix needs a redesign, either
-       a feed-forward phase refinement over each held pilot period or another normalization
-       factor in the engine (0.875 decodes this burst), to be checked against the loss targets
-       first.
+       derotates with the true phase. Tracking now follows the pilot phase with a
+       growing-memory alpha-beta filter and corrects each held segment by its own decisions,
+       which in the floating-point study ``dv/unit/symdp/phase_study.py`` (300 bursts of this
+       format) cuts the error vector magnitude loss against true-phase symbols from 0.31 dB to
+       0.04 dB. The burst still fails, and the rate-0.9 burst of carrier 3 passes after 8
+       iterations. What the remaining margin is lost to has not been measured. Earlier
+       measurements of this burst found the engine's fixed-point model (normalized min-sum with
+       factor 0.75, 10 iterations) needs 9 iterations even for the true-phase symbols, and the
+       demapper's LLRs agree with a floating-point max-log demapper to 0.3 LLR units rms. Another
+       normalization factor in the engine (0.875 decodes this burst in that model) has not been
+       checked against the loss targets.
 
    * - ``dv/top`` ``minimum_bursts_all_carriers``, ``long_short_third_pages``,
        ``eight_ends_two_more``, ``full_rate_overlap_ready``
@@ -102,37 +84,38 @@ Targets not met or not yet measured
      - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
        ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
        5 dB, the lowest points at which that rate decodes.
-       Missed at the top level (``make long``, ``esn0_sweep_*``, 11 to 12 CRC-passing bursts a
-       point with frequency, timing and phase offsets): QPSK mean error -0.35 to -0.80 dB and
-       95th percentile 0.72 to 2.22 dB from 0 to 15 dB, 8PSK -0.31 to -0.66 dB and 0.65 to
-       1.83 dB from 2 to 15 dB, and 16APSK -0.33 to -0.52 dB and 0.57 to 1.28 dB from 5 to 15
-       dB. 185 of the 191 QPSK errors are negative, the largest
-       is +0.16 dB, and the same estimator is unbiased on ideal symbols, so the symbols reach
-       the demapper with a lower Es/N0 than the channel's, by a different amount per burst.
-       The errors do not depend on the frequency offset or the timing fraction of the burst. A
-       NumPy model of an ideal pilot-aided receiver with the sweep's burst format (128-symbol
-       UW, 4-symbol pilot blocks every 200 data symbols, phase interpolated linearly between
-       pilot estimates, data-aided Es/N0 over the data symbols) gives -0.76, -0.42, -0.35 and
-       -0.30 dB with standard deviations of 0.57, 0.31, 0.26 and 0.25 dB at 0, 5, 10 and 15
-       dB. The interpolated phase carries noise in proportion to N0 (about N0 / (3 L) for
-       L-symbol pilot blocks), so the demapper's symbols are worse than the channel by a
-       roughly constant amount, which matches the top-level means. The 17-tap matched filter is
-       ruled out (intersymbol interference -49 dB). Smoothing the pilot phase over several
-       pilot blocks in tracking would reduce both this error and the implementation loss.
+       Missed at the top level for QPSK from 0 to 5 dB and at 8 dB (``make long``,
+       ``esn0_sweep_qpsk``, 12 CRC-passing bursts a point with frequency, timing and phase
+       offsets, read with ``scripts/esn0_stats.py``). With the pilot tracker and the segment
+       refinement in tracking the mean error is -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB
+       from 0 to 5 dB and between -0.03 and -0.21 dB from 6 to 15 dB, and the 95th percentile of
+       the absolute error is 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, 0.59 dB at
+       8 dB and 0.22 to 0.41 dB at the other points. Before that change the means were -0.35 to
+       -0.80 dB and the 95th percentiles 0.72 to 2.22 dB. The low points still read low because
+       the pilot estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after
+       the refinement, whose decisions are unreliable there (``phase_study.py``). The 8PSK and
+       16APSK sweeps have not been run since the change. Before it they gave -0.31 to -0.66 dB
+       and 0.65 to 1.83 dB from 2 to 15 dB (8PSK) and -0.33 to -0.52 dB and 0.57 to 1.28 dB from
+       5 to 15 dB (16APSK). The 17-tap matched filter is ruled out as a cause (intersymbol
+       interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
-       simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
-       packets at 2.6 dB (95% interval 3.6% to 18%) and 2/60 at 3.0 dB (0.9% to 11%) in the
-       RTL, against 0/60 at both in the floating-point model. 16APSK rate 3/4 failed 14/60 at
-       11.4 dB (14% to 35%) and 1/60 at 12.0 dB (0.3% to 8.9%), against 0/60 at both. Separate
-       model runs of 200 packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200
-       at 3.0 dB) and 11.3 dB (33/200 at 11.0 dB). The RTL's 1% points therefore lie above
-       about 3.0 dB and 12.0 dB, a loss that is probably larger than 0.4 dB for both curves.
-       It agrees with the symbol Es/N0 deficit of 0.3 to 0.8 dB that the Es/N0 sweeps measure
-       and that the model above puts on the pilot phase interpolation, which the floating-point
-       chain (exact phase) does not have. The full
-       measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
-       been run.
+     - Only reduced runs of ``make loss`` were made, which cannot place the 1% points. With the
+       pilot tracker and the segment refinement in tracking, 120 packets a point and chain
+       (``LOSS_ARGS="--packets 120 --qpsk-points 2.6 3.0 --apsk-points 11.4 12.0 --jobs 1"``)
+       gave for QPSK rate 1/2 2/120 failed packets at 2.6 dB (95% interval 0.5% to 5.9%) and
+       0/120 at 3.0 dB in the RTL, against 1/120 and 0/120 in the floating-point model. 16APSK
+       rate 3/4 gave 14/120 at 11.4 dB (7.1% to 19%) and 1/120 at 12.0 dB (0.2% to 4.6%),
+       against 1/120 and 0/120. Before that change a run of 60 packets gave 5/60 and 2/60
+       (QPSK) and 14/60 and 1/60 (16APSK) at the same points. Separate model runs of 200
+       packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200 at 3.0 dB) and
+       11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the
+       16APSK rate-3/4 loss is probably still larger than 0.4 dB, and tracking is not its main
+       cause: the phase study leaves about 0.2 dB of error vector magnitude loss at this
+       format, and in a one-off run of the unit's bit-exact chain (12 bursts of this format at
+       11.3 dB, no make target) the tracked symbols came within about 0.1 dB of the channel's
+       Es/N0. The coarse gain, which can be up to 5% high (see weaknesses), and the 16APSK
+       demapping are not ruled out. The full measurement (2,000 packets a point, steps of
+       0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
@@ -206,8 +189,9 @@ Features not yet built
        network have no proof, only assertions and the unit testbench.
    * - Gate-level check from X in Icarus
      - Not run.
-   * - 8PSK decision-directed refinement
-     - Not built. The 16APSK loop uses angle decisions only, so the ring ratio does not enter it.
+   * - 8PSK decision-directed loop
+     - Not built. 8PSK segments get the pilot tracking and the per-segment decision-directed
+       correction, but not the 16APSK loop.
 
 Weaknesses
 ----------
@@ -237,13 +221,20 @@ Weaknesses
      - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
        burst (8-bit field), so longer bursts are rejected as invalid.
    * - Datapath
-     - The last chunk of a slow burst takes 670 cycles to leave tracking, against the plan's
-       estimate of about 530. The idle-decoder budget still holds (4,134 cycles measured by
-       ``idle_latency_slowest``, ``make long``).
+     - The last chunk of a slow burst takes 977 cycles to leave tracking (unit test ``latency``),
+       against the plan's estimate of about 530, because the segment refinement reads the last
+       period once more. ``idle_latency_slowest`` (``make long``) measured 3,974 cycles against
+       4,800 for a burst that decoded in 8 iterations. With the plan's 2,400-cycle worst-case
+       decode the budget leaves about 15 cycles for the demapper, rate recovery and the report,
+       so a burst at the iteration limit is not shown to meet it.
    * - Tracking
-     - The 16APSK decision-directed loop restarts every pilot period and applies an update 32
-       symbols after its symbol, so at a pitch of 64 it corrects only the second half of each
-       period and leaves the pilot estimation error in place.
+     - The per-segment decision-directed correction removes a constant phase error over each
+       pilot period but not a slope error, and a period's estimate uses no pilot block after
+       its own. The 16APSK loop that follows restarts every pilot period and applies an update
+       32 symbols after its symbol. In ``phase_study.py`` the QPSK rate-1/2 loss format (2.7 dB)
+       keeps 0.15 dB and the 16APSK rate-3/4 format (11.3 dB, two pilot periods) 0.21 dB of
+       error vector magnitude loss against true-phase symbols, above the 0.1 to 0.15 dB aimed
+       for at these points.
    * - Detector
      - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
        acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from
@@ -309,7 +300,9 @@ Weaknesses
        loss decides whether a top-level case passes.
    * - Tests
      - ``context_reuse`` allows ±3 dB on the Es/N0 report instead of ±1.5 dB, because its
-       160-symbol bursts read up to 2.2 dB low (see ``long_then_short``). The model does not
+       160-symbol bursts read up to 2.2 dB low before tracking got its pilot tracker and segment
+       refinement. Its first 20 reports now read 10.7 to 12.3 dB at 12 dB, so the tighter bound
+       may hold again, but it has not been tried. The model does not
        predict over-capacity rejections, so no top-level case ends a burst as over capacity, and
        only no-detect is used to free a context before reuse.
    * - Tests
