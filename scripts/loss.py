@@ -4,13 +4,17 @@ floating-point model, for QPSK rate 1/2 and 16APSK rate 3/4."""
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import math
-import os
+import multiprocessing
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
+
+from scipy import stats
 
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -20,12 +24,20 @@ from pbd_model import code, floatref, spec  # noqa: E402
 PAYLOAD_BITS = 976
 TARGET_PER = 0.01
 LOSS_LIMIT_DB = 0.4
-CURVES = {
-    "qpsk_r12": dict(modulation="QPSK", code_rate=0.5, rate_index=0),
-    "apsk16_r34": dict(modulation="16APSK", code_rate=0.75, rate_index=7),
-}
+CONFIDENCE = 0.95
 CARRIERS = 6
-REPORT = re.compile(r"\] report (\d+) type 1 status (\d+) ")
+CURVES = {
+    "qpsk_r12": dict(modulation="QPSK", code_rate=0.5, rate_index=0,
+                     model_points=[2.2, 2.4, 2.6, 2.8, 3.0], rtl_points=[3.0, 3.2, 3.4, 3.6, 3.8]),
+    "apsk16_r34": dict(modulation="16APSK", code_rate=0.75, rate_index=7,
+                       model_points=[10.8, 11.0, 11.2, 11.4, 11.6], rtl_points=[11.8, 12.0, 12.2, 12.4, 12.6]),
+}
+REPORT = re.compile(r"\] report (\d+) type (\d+) status (\d+) ")
+STATISTICS = re.compile(r"^statistics: (\d+) missed, (\d+) false detections, (\d+) reports outside bounds", re.M)
+
+
+class RunError(Exception):
+    """A simulation or model run whose result cannot be counted."""
 
 
 def case_definition(curve, esn0_db, packets, seed):
@@ -33,13 +45,14 @@ def case_definition(curve, esn0_db, packets, seed):
     options = CURVES[curve]
     bits_per_symbol = spec.BITS_PER_SYMBOL[options["modulation"]]
     data_symbols = code.data_symbols_for_rate(PAYLOAD_BITS, options["code_rate"], bits_per_symbol)
+    assert packets % CARRIERS == 0
     return {
         "carriers": {str(c): [[1, 3]] for c in range(CARRIERS)},
         "settings": {"seed": seed, "frame_period": 32768, "statistics": 1, "max_missed": packets,
                      "max_false": 0, "watchdog": 400000000, "desc_log2": 10, "report_log2": 10},
         "slots": {
-            "seed": seed + 1, "slots_per_carrier": -(-packets // CARRIERS), "empty_slots": False,
-            "esn0_db": [esn0_db], "gap_symbols": 8,
+            "seed": seed + 1, "slots_per_carrier": packets // CARRIERS, "empty_slots": False,
+            "esn0_db": [esn0_db], "gap_symbols": 8, "frequency_max": 0.02, "timing_max": 64.0,
             "burst": {"modulation": options["modulation"], "rate_index": options["rate_index"],
                       "uw_index": 2, "payload_bits": PAYLOAD_BITS, "data_symbols": data_symbols,
                       "pilot_pitch": 200, "pilot_length": 4, "expect": "crc_pass|crc_fail|no_detect"},
@@ -47,8 +60,21 @@ def case_definition(curve, esn0_db, packets, seed):
     }
 
 
-def run(command, log=None, cwd=ROOT):
-    with open(log, "w") if log else open(os.devnull, "w") as output:
+def shard_seed(base, curve, esn0_db, shard):
+    """Seed of one shard, the same for the model and the RTL so that both see the same bursts."""
+    return base + 100000 * sorted(CURVES).index(curve) + 200 * int(round(esn0_db * 10)) + 2 * shard
+
+
+def digest(definition, salt=""):
+    return hashlib.sha1((json.dumps(definition, sort_keys=True) + salt).encode()).hexdigest()[:12]
+
+
+def file_digest(path):
+    return hashlib.sha1(Path(path).read_bytes()).hexdigest()[:12]
+
+
+def run(command, log, cwd=ROOT):
+    with open(log, "w") as output:
         return subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT).returncode
 
 
@@ -61,107 +87,265 @@ def build_simulator(out):
         sys.exit(f"loss: build failed, see {out / 'build.log'}")
 
 
-def simulate(out, simulator, name):
-    """Play one case and count its packet errors: every burst without a CRC pass is one."""
-    log = out / f"{name}.log"
-    rc = run([str(simulator), "+verilator+rand+reset+2", "+verilator+seed+7", f"+case={name}",
-              f"+cases={out / 'cases'}"], log, cwd=out)
-    text = log.read_text()
-    statuses = [int(m.group(2)) for m in REPORT.finditer(text)]
-    if rc != 0 or "TEST PASSED" not in text:
-        sys.exit(f"loss: {name} did not finish cleanly (exit {rc}), see {log}")
-    return len(statuses), sum(1 for s in statuses if s != 0)
+def count_log(text, packets):
+    """Packets and packet errors of one testbench log; a missing or odd line is an error."""
+    if "TEST PASSED" not in text:
+        raise RunError("no TEST PASSED line")
+    if not STATISTICS.search(text):
+        raise RunError("no statistics line")
+    statuses = [int(status) for _, kind, status in REPORT.findall(text) if int(kind) == spec.DESC_BURST]
+    if len(statuses) != packets:
+        raise RunError(f"{len(statuses)} burst reports, expected {packets}")
+    allowed = {spec.STATUS["crc_pass"], spec.STATUS["crc_fail"], spec.STATUS["no_detect"]}
+    if not set(statuses) <= allowed:
+        raise RunError(f"unexpected burst statuses {sorted(set(statuses) - allowed)}")
+    return len(statuses), sum(1 for status in statuses if status != spec.STATUS["crc_pass"])
 
 
-def crossing(points):
-    """Es/N0 of 1% packet error rate, interpolated in log10 of the rate between bracketing points."""
+def simulate(out, simulator, name, definition, packets):
+    """Build one shard's files with the model, play them and count every burst without a CRC pass."""
+    work = out / "rtl" / name
+    work.mkdir(parents=True, exist_ok=True)
+    (work / "defs").mkdir(exist_ok=True)
+    (work / "defs" / f"{name}.json").write_text(json.dumps(definition, indent=1))
+    started = time.time()
+    if run([sys.executable, "-m", "pbd_model.build", "--header", str(ROOT / "sw" / "pbd_regs.h"),
+            "--cases", str(work / "defs"), "--out", str(work / "cases"), name],
+           work / "model.log", cwd=ROOT / "dv" / "model") != 0:
+        raise RunError(f"the model failed to write {name}, see {work / 'model.log'}")
+    built = time.time()
+    log = work / "sim.log"
+    rc = run(["nice", "-n", "5", str(simulator), "+verilator+rand+reset+2", "+verilator+seed+7", f"+case={name}",
+              f"+cases={work / 'cases'}"], log, cwd=work)
+    if rc != 0:
+        raise RunError(f"{name} exited with {rc}, see {log}")
+    try:
+        counted, errors = count_log(log.read_text(), packets)
+    except RunError as error:
+        raise RunError(f"{name}: {error}, see {log}") from None
+    finished = time.time()
+
+    # Keep the log and drop the sample files, which are large
+    for path in (work / "cases" / name).glob("*.txt"):
+        if path.name == "samples.txt":
+            path.unlink()
+    return {"packets": counted, "errors": errors, "build_s": built - started, "sim_s": finished - built}
+
+
+def model_shard(definition, variants):
+    started = time.time()
+    outcomes = floatref.case_outcomes(definition, variants)
+    return {variant: {"packets": len(flags), "errors": int(sum(flags)), "sim_s": time.time() - started}
+            for variant, flags in outcomes.items()}
+
+
+def clopper_pearson(errors, packets, confidence=CONFIDENCE):
+    """Two-sided exact binomial interval of a packet error rate."""
+    alpha = 1 - confidence
+    low = 0.0 if errors == 0 else stats.beta.ppf(alpha / 2, errors, packets - errors + 1)
+    high = 1.0 if errors == packets else stats.beta.ppf(1 - alpha / 2, errors + 1, packets - errors)
+    return float(low), float(high)
+
+
+def crossing(points, target=TARGET_PER):
+    """Es/N0 of the target rate, interpolated in log10 of the rate between the bracketing points.
+
+    points: (Es/N0, rate) pairs. The bracket is the first pair of neighbouring points, in rising
+    Es/N0, whose rates lie on either side of the target. A rate of zero is taken as half an
+    error's worth by the caller, so the logarithm stays finite.
+    """
     points = sorted(points)
-    for (x0, e0, n0), (x1, e1, n1) in zip(points, points[1:]):
-        p0, p1 = max(e0, 0.5) / n0, max(e1, 0.5) / n1
-        if p0 >= TARGET_PER >= p1 and p0 > p1:
-            return x0 + (x1 - x0) * math.log10(p0 / TARGET_PER) / math.log10(p0 / p1)
+    for (x0, p0), (x1, p1) in zip(points, points[1:]):
+        if p0 >= target > p1:
+            return x0 + (x1 - x0) * math.log10(p0 / target) / math.log10(p0 / p1)
     return None
 
 
-def interval(errors, packets):
-    """Two-sided 95% interval of a packet error rate (Wilson)."""
-    z = 1.96
-    p = errors / packets
-    centre = (p + z * z / (2 * packets)) / (1 + z * z / packets)
-    half = z * math.sqrt(p * (1 - p) / packets + z * z / (4 * packets * packets)) / (1 + z * z / packets)
-    return max(0.0, centre - half), centre + half
+def curve_crossing(rows):
+    """1% point of a curve and the interval from the curves of the interval bounds.
+
+    rows: (Es/N0, errors, packets). The low end of the interval is where the curve of lower
+    bounds crosses 1%, the high end where the curve of upper bounds does.
+    """
+    centre = crossing([(x, max(e, 0.5) / n) for x, e, n in rows])
+    low = crossing([(x, max(clopper_pearson(e, n)[0], 0.5 / n)) for x, e, n in rows])
+    high = crossing([(x, clopper_pearson(e, n)[1]) for x, e, n in rows])
+    return centre, low, high
+
+
+def load_result(path, key):
+    """A shard's stored result, if it was counted from the same definition and simulator."""
+    if not path.exists():
+        return None
+    result = json.loads(path.read_text())
+    return result if result.get("digest") == key else None
+
+
+def fmt(value):
+    return "none" if value is None else f"{value:.2f}"
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--curve", action="append", choices=sorted(CURVES),
-                        help="curve to run (repeat); both when omitted")
-    parser.add_argument("--points", type=float, nargs="+", help="Es/N0 points in dB, the same for every curve")
-    parser.add_argument("--qpsk-points", type=float, nargs="+", default=[2.4 + 0.2 * k for k in range(6)])
-    parser.add_argument("--apsk-points", type=float, nargs="+", default=[11.0 + 0.2 * k for k in range(6)])
-    parser.add_argument("--packets", type=int, default=2000, help="packets a point, for each chain")
-    parser.add_argument("--jobs", type=int, default=2, help="simulations run side by side")
+    parser.add_argument("--curve", action="append", choices=sorted(CURVES), help="curve to run (repeat); both when omitted")
+    parser.add_argument("--qpsk-rtl", type=float, nargs="+", help="RTL Es/N0 points of the QPSK curve in dB")
+    parser.add_argument("--qpsk-model", type=float, nargs="+", help="model Es/N0 points of the QPSK curve in dB")
+    parser.add_argument("--apsk-rtl", type=float, nargs="+", help="RTL Es/N0 points of the 16APSK curve in dB")
+    parser.add_argument("--apsk-model", type=float, nargs="+", help="model Es/N0 points of the 16APSK curve in dB")
+    parser.add_argument("--packets", type=int, default=2016, help="most packets a point, in whole shards")
+    parser.add_argument("--shard", type=int, default=252, help="packets a simulation, a multiple of six")
+    parser.add_argument("--stop-errors", type=int, default=100, help="start no further shard of a point once it has this many errors")
+    parser.add_argument("--jobs", type=int, default=4, help="simulations run side by side")
+    parser.add_argument("--model-jobs", type=int, default=2, help="model processes run side by side")
+    parser.add_argument("--variants", nargs="+", default=["ideal"], choices=floatref.VARIANTS,
+                        help="model chains; ideal is the reference, the others attribute the loss")
+    parser.add_argument("--no-rtl", action="store_true", help="run the model chains only")
     parser.add_argument("--seed", type=int, default=500)
     parser.add_argument("--out", default=str(ROOT / "build" / "loss"))
     parser.add_argument("--simulator", help="top-level testbench already built from these sources")
     arguments = parser.parse_args(argv)
+    if arguments.shard % CARRIERS or arguments.packets % arguments.shard:
+        parser.error("--shard must be a multiple of six and divide --packets")
 
-    out = Path(arguments.out)
-    (out / "defs").mkdir(parents=True, exist_ok=True)
+    out = Path(arguments.out).resolve()
+    (out / "results").mkdir(parents=True, exist_ok=True)
     curves = arguments.curve or sorted(CURVES)
-    plan = []
+    shards = arguments.packets // arguments.shard
+    chains = [f"model_{variant}" for variant in arguments.variants] + ([] if arguments.no_rtl else ["rtl"])
+    given = {("qpsk_r12", "rtl"): arguments.qpsk_rtl, ("qpsk_r12", "model"): arguments.qpsk_model,
+             ("apsk16_r34", "rtl"): arguments.apsk_rtl, ("apsk16_r34", "model"): arguments.apsk_model}
+
+    # List every shard, shard 0 of every point first, so that stopping early keeps the points even
+    tasks = []
+    for shard in range(shards):
+        for curve in curves:
+            for chain in chains:
+                kind = "rtl" if chain == "rtl" else "model"
+                for esn0_db in given[(curve, kind)] or CURVES[curve][f"{kind}_points"]:
+                    seed = shard_seed(arguments.seed, curve, esn0_db, shard)
+                    name = f"{chain}_{curve}_{int(round(esn0_db * 100)):04d}_{shard:02d}"
+                    tasks.append(dict(chain=chain, curve=curve, esn0=esn0_db, shard=shard, name=name,
+                                      definition=case_definition(curve, esn0_db, arguments.shard, seed)))
+    print(f"loss: {len(tasks)} shards of {arguments.shard} packets, at most {shards} a point, chains {', '.join(chains)}",
+          flush=True)
+
+    simulator = None
+    simulator_digest = ""
+    if not arguments.no_rtl:
+        simulator = Path(arguments.simulator).resolve() if arguments.simulator else out / "obj" / "sim"
+        if not arguments.simulator:
+            build_simulator(out)
+        simulator_digest = file_digest(simulator)
+
+    counts = {}
+    timing = {"rtl": [0.0, 0], "model": [0.0, 0]}
+
+    def record(task, result):
+        key = (task["chain"], task["curve"], task["esn0"])
+        errors, packets = counts.get(key, (0, 0))
+        counts[key] = (errors + result["errors"], packets + result["packets"])
+        kind = "rtl" if task["chain"] == "rtl" else "model"
+        timing[kind][0] += result["sim_s"]
+        timing[kind][1] += result["packets"]
+        print(f"loss: {task['name']}: {result['errors']}/{result['packets']} failed in {result['sim_s']:.0f} s, "
+              f"point so far {counts[key][0]}/{counts[key][1]}", flush=True)
+
+    def wanted(task):
+        return counts.get((task["chain"], task["curve"], task["esn0"]), (0, 0))[0] < arguments.stop_errors
+
+    started = time.time()
+    pending = list(tasks)
+    running = {}
+    failed = None
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as sims, \
+            concurrent.futures.ProcessPoolExecutor(max_workers=arguments.model_jobs,
+                                                   mp_context=multiprocessing.get_context("spawn")) as models:
+        while pending or running:
+            # Start what the pools can take, skipping shards of points that have enough errors
+            busy = {"rtl": sum(t["chain"] == "rtl" for t in running.values())}
+            busy["model"] = len(running) - busy["rtl"]
+            for task in list(pending):
+                if failed:
+                    break
+                kind = "rtl" if task["chain"] == "rtl" else "model"
+                if busy[kind] >= (arguments.jobs if kind == "rtl" else arguments.model_jobs):
+                    continue
+                pending.remove(task)
+                if not wanted(task):
+                    continue
+                path = out / "results" / f"{task['name']}.json"
+                task["key"] = digest(task["definition"], simulator_digest if kind == "rtl" else "")
+                cached = load_result(path, task["key"])
+                if cached:
+                    record(task, cached)
+                    continue
+                if kind == "rtl":
+                    future = sims.submit(simulate, out, simulator, task["name"], task["definition"], arguments.shard)
+                else:
+                    future = models.submit(model_shard, task["definition"], [task["chain"][len("model_"):]])
+                running[future] = task
+                busy[kind] += 1
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task = running.pop(future)
+                try:
+                    result = future.result()
+                except Exception as error:  # noqa: BLE001
+                    print(f"loss: {task['name']} failed: {error}", flush=True)
+                    failed = failed or str(error)
+                    pending.clear()
+                    continue
+                if task["chain"] != "rtl":
+                    result = result[task["chain"][len("model_"):]]
+                result["digest"] = task["key"]
+                (out / "results" / f"{task['name']}.json").write_text(json.dumps(result))
+                record(task, result)
+    if failed:
+        print(f"loss: stopped, a shard could not be counted ({failed})")
+        return 2
+    elapsed = time.time() - started
+
+    # Summarize every point and each curve's 1% point
+    summary = {"arguments": vars(arguments), "elapsed_s": elapsed, "points": [], "curves": {}}
+    status = 0
     for curve in curves:
-        points = arguments.points or (arguments.qpsk_points if curve.startswith("qpsk") else arguments.apsk_points)
-        for index, esn0_db in enumerate(points):
-            name = f"loss_{curve}_{int(round(esn0_db * 100)):04d}"
-            seed = arguments.seed + 100 * len(plan)
-            (out / "defs" / f"{name}.json").write_text(
-                json.dumps(case_definition(curve, esn0_db, arguments.packets, seed), indent=1))
-            plan.append((curve, esn0_db, name, seed))
-
-    print(f"loss: writing {len(plan)} cases with the model", flush=True)
-    if run([sys.executable, "-m", "pbd_model.build", "--header", str(ROOT / "sw" / "pbd_regs.h"),
-            "--cases", str(out / "defs"), "--out", str(out / "cases")] + [p[2] for p in plan],
-           out / "model.log", cwd=ROOT / "dv" / "model") != 0:
-        sys.exit(f"loss: the model failed, see {out / 'model.log'}")
-    simulator = Path(arguments.simulator).resolve() if arguments.simulator else out / "obj" / "sim"
-    if not arguments.simulator:
-        build_simulator(out)
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(simulate, out, simulator, name): (curve, esn0_db) for curve, esn0_db, name, _ in plan}
-        for future in concurrent.futures.as_completed(futures):
-            curve, esn0_db = futures[future]
-            packets, errors = future.result()
-            results[(curve, esn0_db)] = [packets, errors]
-            print(f"loss: RTL {curve} {esn0_db:.2f} dB: {errors}/{packets} packets failed", flush=True)
-
-    failed = False
-    for curve in curves:
-        options = CURVES[curve]
-        rtl, model = [], []
-        for name_curve, esn0_db, name, seed in plan:
-            if name_curve != curve:
+        crossings = {}
+        for chain in chains:
+            rows = sorted((x, e, n) for (c, k, x), (e, n) in counts.items() if c == chain and k == curve)
+            for x, e, n in rows:
+                low, high = clopper_pearson(e, n)
+                print(f"loss: {curve} {chain:18s} {x:5.2f} dB  {e:4d}/{n:4d}  PER {e / n:.4f}  "
+                      f"95% {low:.4f} to {high:.4f}")
+                summary["points"].append(dict(curve=curve, chain=chain, esn0_db=x, errors=e, packets=n,
+                                              per=e / n, low=low, high=high))
+            crossings[chain] = curve_crossing(rows)
+            centre, low, high = crossings[chain]
+            print(f"loss: {curve} {chain}: 1% at {fmt(centre)} dB (interval {fmt(low)} to {fmt(high)})")
+        summary["curves"][curve] = {chain: dict(zip(("centre", "low", "high"), value)) for chain, value in crossings.items()}
+        for chain in chains:
+            if chain == "model_ideal":
                 continue
-            packets, errors = results[(curve, esn0_db)]
-            reference = floatref.packet_errors(options["modulation"], PAYLOAD_BITS, options["code_rate"],
-                                               esn0_db, packets, seed, options["rate_index"])
-            low, high = interval(errors, packets)
-            print(f"loss: {curve} {esn0_db:.2f} dB  RTL {errors}/{packets} (95% {low:.4f} to {high:.4f})"
-                  f"  model {reference}/{packets}", flush=True)
-            rtl.append((esn0_db, errors, packets))
-            model.append((esn0_db, reference, packets))
-        rtl_point, model_point = crossing(rtl), crossing(model)
-        if rtl_point is None or model_point is None:
-            print(f"loss: {curve}: 1% point not bracketed (RTL {rtl_point}, model {model_point})")
-            failed = True
-            continue
-        loss = rtl_point - model_point
-        print(f"loss: {curve}: 1% at {rtl_point:.2f} dB (RTL) and {model_point:.2f} dB (model), "
-              f"loss {loss:.2f} dB against {LOSS_LIMIT_DB} dB")
-        failed |= loss > LOSS_LIMIT_DB
-    return 1 if failed else 0
+            reference = crossings.get("model_ideal")
+            if reference is None or None in crossings[chain] or None in reference:
+                print(f"loss: {curve} {chain}: 1% point or its interval not bracketed by the points run")
+                status = 1
+                continue
+            loss = crossings[chain][0] - reference[0]
+            low, high = crossings[chain][1] - reference[2], crossings[chain][2] - reference[1]
+            summary["curves"][curve][chain]["loss"] = dict(centre=loss, low=low, high=high)
+            verdict = "within" if loss <= LOSS_LIMIT_DB else "over"
+            print(f"loss: {curve} {chain}: loss {loss:.2f} dB (interval {low:.2f} to {high:.2f}), "
+                  f"{verdict} the {LOSS_LIMIT_DB} dB target")
+            if chain == "rtl" and loss > LOSS_LIMIT_DB:
+                status = 1
+    for kind, (seconds, packets) in timing.items():
+        if packets:
+            print(f"loss: {kind} {seconds / packets:.2f} s a packet in one process ({packets} packets run)")
+    print(f"loss: {elapsed / 60:.1f} minutes")
+    (out / "summary.json").write_text(json.dumps(summary, indent=1))
+    return status
 
 
 if __name__ == "__main__":
