@@ -291,6 +291,48 @@ minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 25
 every per-burst cost (detection, estimation, context switch) is checked against that figure in
 the unit pages.
 
+Implementation loss conditions
+------------------------------
+
+The implementation loss is the distance in Es/N0 between the 1% packet error points of the
+instance and of the floating-point receiver, measured on the bursts below. Both curves use a
+payload of 976 bits, so ``K' = 1,000`` with CRC24A and ``Zc = 104``, a 128-symbol unique word
+and a 4-symbol pilot block after every 200 data symbols, with a block closing the burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Item
+     - QPSK rate 1/2
+     - 16APSK rate 3/4
+   * - Data symbols, rate-matched bits ``E``
+     - 1,000, 2,000 (rate 0.500)
+     - 334, 1,336 (rate 0.749)
+   * - Burst length with UW and pilots
+     - 1,148 symbols
+     - 470 symbols
+   * - Rows decoded
+     - 12
+     - 6
+   * - Ring ratio and labels
+     - 
+     - 2.85 (rate index 7), default labels
+
+Every burst is sent on one of six carriers at 37.5 Mbaud (``k = 3``) with its own draws:
+frequency offset uniform over ±2% of the symbol rate, timing uniform over ±64 samples (the
+whole ±32-symbol search window) and phase uniform over a full turn. The noise is 40 LSB rms
+on each 12-bit sample, and the burst amplitude sets Es/N0. The decoder runs at most 10
+iterations with early termination. A packet error is any burst that does not end with CRC
+pass, so a missed detection counts as one.
+
+The floating-point receiver takes the same samples, derotates them with the true frequency
+and phase, applies the matched filter at the true timing, computes max-log LLRs with the true
+noise variance and decodes with py3gpp's layered decoder at the same limit of 10 iterations.
+Each 1% point is given with a 95% interval, and the target (0.4 dB for both curves) applies
+to the difference of the two points. :doc:`verification` describes how the points and
+intervals are found.
+
 Implementation rules
 --------------------
 

@@ -523,22 +523,50 @@ In these runs the testbench counts missed bursts, false detections and values ou
 bounds instead of failing on the first one, and compares the counts with the case's limits.
 Their descriptors are posted 40,000 ticks ahead of each burst, so that fetching never waits
 for a free burst context long enough to make a descriptor late.
-The floating-point reference for the implementation-loss target comes from
-``python -m pbd_model.floatref``, which runs exact symbols with AWGN through the max-log
-demapper and py3gpp's layered decoder and prints the packet error rate at each Es/N0.
 
-``make loss`` measures the implementation loss outside CI with ``scripts/loss.py``. For each
-curve (QPSK rate 1/2 and 16APSK rate 3/4, payload 976 bits, that is 1,000 and 334 data
-symbols) and each Es/N0 point it writes a case of bursts on six carriers with frequency
-uniform over ±2% of the symbol rate, timing uniform over ±31 symbols and random phase, has
-the model build it, plays it through the top-level testbench and counts every burst without
-a CRC pass as a packet error. The floating-point model decodes the same number of packets at
-the same Es/N0 with py3gpp's decoder at 10 iterations. The 1% point of each curve is
-interpolated in the logarithm of the packet error rate between the two points that bracket
-it, and the loss is the difference. The full measurement uses 2,000 packets a point and
-steps of 0.2 dB (``--packets``, ``--qpsk-points``, ``--apsk-points``), which gives about 20
-errors at the 1% point and a 95% interval of about 0.6% to 1.5%. ``--jobs`` sets the number of
-simulations run side by side.
+Implementation loss
+-------------------
+
+``make loss`` measures the implementation loss outside CI with ``scripts/loss.py``, on the
+bursts and conditions given in :doc:`specification` (Implementation loss conditions). Each
+point of a curve is played in shards of 252 packets, 42 slots on each of six carriers, and
+each shard is one model case and one simulation. A shard's seed is derived from the curve, the
+Es/N0 and the shard number, so a rerun draws the same bursts, and the model and the RTL decode
+the same bursts wherever their points coincide. ``--jobs`` simulations and ``--model-jobs``
+model processes run side by side, and a shard's count is kept in ``build/loss/results`` and
+reused on a rerun while its definition and the simulator binary are unchanged.
+
+The testbench counts every burst report other than CRC pass (CRC fail or no-detect) as a
+packet error and compares every passing payload bit for bit. A shard whose log lacks
+``TEST PASSED`` or the statistics line, holds another number of burst reports than bursts
+sent, or holds any other status stops the run with an error. The floating-point chain builds
+the same case with the model, so it reads exactly the quantized samples that the testbench
+plays, and counts a burst as an error when py3gpp's CRC check fails or the payload differs.
+Note that py3gpp's default layered decoder (version 0.6.0) uses the unscaled min-sum check
+update and always runs its 10 iterations.
+
+A point gets at most 2,016 packets (eight shards), and no further shard is started once the
+point has 100 errors, which only happens well above 1%. Each point's packet error rate is
+given with its 95% Clopper-Pearson interval. The 1% point is interpolated linearly in the
+logarithm of the packet error rate between the first two neighbouring points that bracket
+1% (a point without errors is taken as half an error). Its interval runs from the crossing of
+the curve of lower interval bounds to the crossing of the curve of upper bounds, and the
+loss interval from the RTL interval's ends less the model interval's opposite ends. A binomial
+simulation of this rule (``dv/model/tests/test_loss.py``) shows that the interval covers the
+true point in more than 95% of draws, and with 2,016 packets a point and steps of 0.2 dB its
+half width is about 0.07 dB where the curve falls three decades a dB and 0.1 dB where it falls
+two. This is why a point gets 2,016 packets, about 20 errors at 1%. The run fails when a 1%
+point or its interval is not bracketed by the points run, or when the RTL's loss exceeds
+0.4 dB.
+
+``--variants`` adds model chains that each carry one impairment of the instance, to attribute
+a loss: ``pilot_phase`` rotates the symbols by the phase interpolated linearly between the UW
+and pilot block estimates, as tracking does, ``nms`` decodes with py3gpp's normalized min-sum
+(factor 0.75), ``fixed`` quantizes the LLRs to six bits at four units a natural-log unit and
+decodes with the engine's fixed-point model (``dv/unit/ldpc/ldpc_model.py``, layers in row
+order), and ``pilot_fixed`` combines the first and the last. ``--no-rtl`` runs the model
+chains alone, and ``--qpsk-rtl``, ``--qpsk-model``, ``--apsk-rtl`` and ``--apsk-model`` set
+the points.
 
 Make targets
 ------------
@@ -824,7 +852,8 @@ run.
        earlier accepted burst as live. The self-checks keep the corner cases under its limit,
        because the model does not predict over-capacity rejections.
    * - ``floatref``
-     - Packet error rate of the floating-point chain for the loss comparison.
+     - Floating-point chain of the loss comparison: the ideal receiver on a case's own
+       samples, max-log LLRs and py3gpp's decoder, and the chains that attribute a loss.
 
 A case definition is a JSON file in ``dv/tests/cases``. ``carriers`` gives each carrier's
 rate plan as ``[first frame, k]`` pairs, and the model writes a rate-change descriptor for

@@ -8,6 +8,7 @@ import hashlib
 import json
 import math
 import multiprocessing
+import os
 import re
 import subprocess
 import sys
@@ -200,6 +201,7 @@ def main(argv=None):
     parser.add_argument("--variants", nargs="+", default=["ideal"], choices=floatref.VARIANTS,
                         help="model chains; ideal is the reference, the others attribute the loss")
     parser.add_argument("--no-rtl", action="store_true", help="run the model chains only")
+    parser.add_argument("--time-limit", type=float, help="start no shard after this many minutes")
     parser.add_argument("--seed", type=int, default=500)
     parser.add_argument("--out", default=str(ROOT / "build" / "loss"))
     parser.add_argument("--simulator", help="top-level testbench already built from these sources")
@@ -219,12 +221,12 @@ def main(argv=None):
     tasks = []
     for shard in range(shards):
         for curve in curves:
-            for chain in chains:
-                kind = "rtl" if chain == "rtl" else "model"
+            for kind in ["model"] + ([] if arguments.no_rtl else ["rtl"]):
+                kind_chains = ["rtl"] if kind == "rtl" else [c for c in chains if c != "rtl"]
                 for esn0_db in given[(curve, kind)] or CURVES[curve][f"{kind}_points"]:
                     seed = shard_seed(arguments.seed, curve, esn0_db, shard)
-                    name = f"{chain}_{curve}_{int(round(esn0_db * 100)):04d}_{shard:02d}"
-                    tasks.append(dict(chain=chain, curve=curve, esn0=esn0_db, shard=shard, name=name,
+                    names = {chain: f"{chain}_{curve}_{int(round(esn0_db * 100)):04d}_{shard:02d}" for chain in kind_chains}
+                    tasks.append(dict(kind=kind, chains=kind_chains, curve=curve, esn0=esn0_db, shard=shard, names=names,
                                       definition=case_definition(curve, esn0_db, arguments.shard, seed)))
     print(f"loss: {len(tasks)} shards of {arguments.shard} packets, at most {shards} a point, chains {', '.join(chains)}",
           flush=True)
@@ -240,49 +242,54 @@ def main(argv=None):
     counts = {}
     timing = {"rtl": [0.0, 0], "model": [0.0, 0]}
 
-    def record(task, result):
-        key = (task["chain"], task["curve"], task["esn0"])
+    def record(task, chain, result):
+        key = (chain, task["curve"], task["esn0"])
         errors, packets = counts.get(key, (0, 0))
         counts[key] = (errors + result["errors"], packets + result["packets"])
-        kind = "rtl" if task["chain"] == "rtl" else "model"
-        timing[kind][0] += result["sim_s"]
-        timing[kind][1] += result["packets"]
-        print(f"loss: {task['name']}: {result['errors']}/{result['packets']} failed in {result['sim_s']:.0f} s, "
+        print(f"loss: {task['names'][chain]}: {result['errors']}/{result['packets']} failed in {result['sim_s']:.0f} s, "
               f"point so far {counts[key][0]}/{counts[key][1]}", flush=True)
 
     def wanted(task):
-        return counts.get((task["chain"], task["curve"], task["esn0"]), (0, 0))[0] < arguments.stop_errors
+        return any(counts.get((chain, task["curve"], task["esn0"]), (0, 0))[0] < arguments.stop_errors
+                   for chain in task["chains"])
 
     started = time.time()
     pending = list(tasks)
     running = {}
     failed = None
+    limits = {"rtl": arguments.jobs, "model": arguments.model_jobs}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as sims, \
-            concurrent.futures.ProcessPoolExecutor(max_workers=arguments.model_jobs,
+            concurrent.futures.ProcessPoolExecutor(max_workers=arguments.model_jobs, initializer=os.nice, initargs=(5,),
                                                    mp_context=multiprocessing.get_context("spawn")) as models:
         while pending or running:
-            # Start what the pools can take, skipping shards of points that have enough errors
-            busy = {"rtl": sum(t["chain"] == "rtl" for t in running.values())}
-            busy["model"] = len(running) - busy["rtl"]
+            # Start what the pools can take, skipping points that have enough errors
+            late = arguments.time_limit and time.time() - started > 60 * arguments.time_limit
+            busy = {kind: sum(task["kind"] == kind for task in running.values()) for kind in limits}
+            if late and pending:
+                print(f"loss: time limit reached, {len(pending)} shards not started", flush=True)
             for task in list(pending):
-                if failed:
+                if failed or late:
+                    pending.clear()
                     break
-                kind = "rtl" if task["chain"] == "rtl" else "model"
-                if busy[kind] >= (arguments.jobs if kind == "rtl" else arguments.model_jobs):
+                kind = task["kind"]
+                if busy[kind] >= limits[kind]:
                     continue
                 pending.remove(task)
                 if not wanted(task):
                     continue
-                path = out / "results" / f"{task['name']}.json"
                 task["key"] = digest(task["definition"], simulator_digest if kind == "rtl" else "")
-                cached = load_result(path, task["key"])
-                if cached:
-                    record(task, cached)
+                cached = {chain: load_result(out / "results" / f"{task['names'][chain]}.json", task["key"])
+                          for chain in task["chains"]}
+                if all(cached.values()):
+                    for chain in task["chains"]:
+                        record(task, chain, cached[chain])
                     continue
                 if kind == "rtl":
-                    future = sims.submit(simulate, out, simulator, task["name"], task["definition"], arguments.shard)
+                    future = sims.submit(simulate, out, simulator, task["names"]["rtl"], task["definition"],
+                                         arguments.shard)
                 else:
-                    future = models.submit(model_shard, task["definition"], [task["chain"][len("model_"):]])
+                    future = models.submit(model_shard, task["definition"],
+                                           [chain[len("model_"):] for chain in task["chains"]])
                 running[future] = task
                 busy[kind] += 1
             if not running:
@@ -293,15 +300,17 @@ def main(argv=None):
                 try:
                     result = future.result()
                 except Exception as error:  # noqa: BLE001
-                    print(f"loss: {task['name']} failed: {error}", flush=True)
+                    print(f"loss: {task['names']} failed: {error}", flush=True)
                     failed = failed or str(error)
-                    pending.clear()
                     continue
-                if task["chain"] != "rtl":
-                    result = result[task["chain"][len("model_"):]]
-                result["digest"] = task["key"]
-                (out / "results" / f"{task['name']}.json").write_text(json.dumps(result))
-                record(task, result)
+                results = {"rtl": result} if task["kind"] == "rtl" else \
+                    {f"model_{variant}": value for variant, value in result.items()}
+                for chain, value in results.items():
+                    value["digest"] = task["key"]
+                    (out / "results" / f"{task['names'][chain]}.json").write_text(json.dumps(value))
+                    record(task, chain, value)
+                timing[task["kind"]][0] += next(iter(results.values()))["sim_s"]
+                timing[task["kind"]][1] += next(iter(results.values()))["packets"]
     if failed:
         print(f"loss: stopped, a shard could not be counted ({failed})")
         return 2

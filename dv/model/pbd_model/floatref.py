@@ -110,15 +110,20 @@ def expand(definition):
     return randomplan.expand_slots(definition) if "slots" in definition else definition
 
 
+def case_stream(definition):
+    """The built case and the sample stream that its files hold."""
+    built = case.Case(expand(definition))
+    built.build_plan()
+    return built, built.build_stream()
+
+
 def case_outcomes(definition, variants=("ideal",)):
     """Decode every burst of a case from the samples that the testbench plays.
 
     Returns, per variant, one flag a burst (in transmission order) that is set when the burst
     fails its CRC or decodes to another payload.
     """
-    built = case.Case(expand(definition))
-    built.build_plan()
-    stream = built.build_stream()
+    built, stream = case_stream(definition)
     outcomes = {variant: [] for variant in variants}
     carriers = {}
     for burst in built.transmissions:

@@ -85,3 +85,16 @@ def test_shard_seeds_are_distinct():
              for curve in loss.CURVES for x in range(0, 160, 1) for shard in range(50)}
     assert len(seeds) == len(loss.CURVES) * 160 * 50
     assert math.isclose(loss.shard_seed(500, "qpsk_r12", 2.6, 0), loss.shard_seed(500, "qpsk_r12", 2.6000001, 0))
+
+
+def test_model_chain_reads_the_played_samples(tmp_path):
+    from pbd_model import build, floatref, regmap
+
+    definition = loss.case_definition("apsk16_r34", 12.0, 6, loss.shard_seed(500, "apsk16_r34", 12.0, 0))
+    registers = regmap.RegisterMap(str(loss.ROOT / "sw" / "pbd_regs.h"))
+    build.build_one(dict(definition, name="played"), str(tmp_path), registers)
+    played = np.loadtxt(tmp_path / "samples.txt", dtype=str, usecols=(0, 3))
+    _, stream = floatref.case_stream(definition)
+    words = (stream["q"] & 0xFFF) << 12 | (stream["i"] & 0xFFF)
+    assert list(played[:, 0]) == [f"{tick:x}" for tick in stream["tick"]]
+    assert list(played[:, 1]) == [f"{word:06x}" for word in words]
