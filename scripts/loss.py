@@ -33,7 +33,7 @@ CURVES = {
     "apsk16_r34": dict(modulation="16APSK", code_rate=0.75, rate_index=7,
                        model_points=[10.8, 11.0, 11.2, 11.4, 11.6], rtl_points=[11.8, 12.0, 12.2, 12.4, 12.6]),
 }
-REPORT = re.compile(r"\] report (\d+) type (\d+) status (\d+) ")
+REPORT = re.compile(r"\] report (\d+) type (\d+) status (\d+) carrier (\d+) tag ([0-9a-f]+) ")
 STATISTICS = re.compile(r"^statistics: (\d+) missed, (\d+) false detections, (\d+) reports outside bounds", re.M)
 
 
@@ -94,13 +94,16 @@ def count_log(text, packets):
         raise RunError("no TEST PASSED line")
     if not STATISTICS.search(text):
         raise RunError("no statistics line")
-    statuses = [int(status) for _, kind, status in REPORT.findall(text) if int(kind) == spec.DESC_BURST]
+    bursts = [(int(status), int(tag, 16)) for _, kind, status, _, tag in REPORT.findall(text)
+              if int(kind) == spec.DESC_BURST]
+    statuses = [status for status, _ in bursts]
     if len(statuses) != packets:
         raise RunError(f"{len(statuses)} burst reports, expected {packets}")
     allowed = {spec.STATUS["crc_pass"], spec.STATUS["crc_fail"], spec.STATUS["no_detect"]}
     if not set(statuses) <= allowed:
         raise RunError(f"unexpected burst statuses {sorted(set(statuses) - allowed)}")
-    return len(statuses), sum(1 for status in statuses if status != spec.STATUS["crc_pass"])
+    failed = sorted(tag for status, tag in bursts if status != spec.STATUS["crc_pass"])
+    return len(statuses), len(failed), failed
 
 
 def simulate(out, simulator, name, definition, packets):
@@ -121,7 +124,7 @@ def simulate(out, simulator, name, definition, packets):
     if rc != 0:
         raise RunError(f"{name} exited with {rc}, see {log}")
     try:
-        counted, errors = count_log(log.read_text(), packets)
+        counted, errors, failed = count_log(log.read_text(), packets)
     except RunError as error:
         raise RunError(f"{name}: {error}, see {log}") from None
     finished = time.time()
@@ -130,13 +133,15 @@ def simulate(out, simulator, name, definition, packets):
     for path in (work / "cases" / name).glob("*.txt"):
         if path.name == "samples.txt":
             path.unlink()
-    return {"packets": counted, "errors": errors, "build_s": built - started, "sim_s": finished - built}
+    return {"packets": counted, "errors": errors, "failed_tags": failed, "build_s": built - started,
+            "sim_s": finished - built}
 
 
 def model_shard(definition, variants):
     started = time.time()
-    outcomes = floatref.case_outcomes(definition, variants)
-    return {variant: {"packets": len(flags), "errors": int(sum(flags)), "sim_s": time.time() - started}
+    tags, outcomes = floatref.case_outcomes(definition, variants)
+    return {variant: {"packets": len(flags), "errors": int(sum(flags)), "sim_s": time.time() - started,
+                      "failed_tags": sorted(tag for tag, flag in zip(tags, flags) if flag)}
             for variant, flags in outcomes.items()}
 
 

@@ -120,11 +120,12 @@ def case_stream(definition):
 def case_outcomes(definition, variants=("ideal",)):
     """Decode every burst of a case from the samples that the testbench plays.
 
-    Returns, per variant, one flag a burst (in transmission order) that is set when the burst
-    fails its CRC or decodes to another payload.
+    Returns the burst tags in transmission order and, per variant, one flag a burst that is set
+    when the burst fails its CRC or decodes to another payload.
     """
     built, stream = case_stream(definition)
     outcomes = {variant: [] for variant in variants}
+    tags = [burst["descriptor"].tag for burst in built.transmissions]
     carriers = {}
     for burst in built.transmissions:
         carrier = burst["carrier"]
@@ -164,7 +165,7 @@ def case_outcomes(definition, variants=("ideal",)):
                 block, ok, _ = code.decode_float(llrs, params)
             failed = not ok or not np.array_equal(block[: descriptor.payload_bits], burst["payload"])
             outcomes[variant].append(failed)
-    return outcomes
+    return tags, outcomes
 
 
 def main(argv=None):

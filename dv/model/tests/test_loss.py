@@ -58,15 +58,15 @@ def test_crossing_interval_covers_true_point():
 
 
 def test_count_log_counts_bursts_only():
-    lines = ["[100] report 0 type 2 status 8 carrier 0", "[200] report 1 type 1 status 0 carrier 0",
-             "[300] report 2 type 1 status 1 carrier 1", "[400] report 3 type 1 status 2 carrier 2",
+    lines = ["[100] report 0 type 2 status 8 carrier 0 tag 8010 seq", "[200] report 1 type 1 status 0 carrier 0 tag 0000 seq",
+             "[300] report 2 type 1 status 1 carrier 1 tag 002a seq", "[400] report 3 type 1 status 2 carrier 2 tag 0003 seq",
              "statistics: 1 missed, 0 false detections, 4 reports outside bounds", "TEST PASSED"]
-    assert loss.count_log("\n".join(lines), 3) == (3, 2)
+    assert loss.count_log("\n".join(lines), 3) == (3, 2, [3, 42])
 
 
 @pytest.mark.parametrize("change", ["no_pass", "no_statistics", "short", "status"])
 def test_count_log_refuses_incomplete_logs(change):
-    lines = ["[200] report 1 type 1 status 0 carrier 0", "[300] report 2 type 1 status 1 carrier 1",
+    lines = ["[200] report 1 type 1 status 0 carrier 0 tag 0000 seq", "[300] report 2 type 1 status 1 carrier 1 tag 0001 seq",
              "statistics: 0 missed, 0 false detections, 0 reports outside bounds", "TEST PASSED"]
     if change == "no_pass":
         lines.pop()
@@ -75,7 +75,7 @@ def test_count_log_refuses_incomplete_logs(change):
     elif change == "short":
         lines.pop(0)
     else:
-        lines[0] = "[200] report 1 type 1 status 4 carrier 0"
+        lines[0] = "[200] report 1 type 1 status 4 carrier 0 tag 0000 seq"
     with pytest.raises(loss.RunError):
         loss.count_log("\n".join(lines), 2)
 
