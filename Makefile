@@ -54,7 +54,7 @@ long:
 	$(PYTHON) scripts/esn0_stats.py --from-db 5 $(BUILD_DIR)/tests/top/esn0_sweep_16apsk.log
 
 # Implementation loss at 1% packet error rate against the floating-point model, outside CI
-# (LOSS_ARGS, for example --jobs 2 --packets 2000)
+# (LOSS_ARGS, for example --jobs 4 --model-jobs 2 --time-limit 80)
 LOSS_ARGS ?=
 loss:
 	$(PYTHON) scripts/loss.py $(LOSS_ARGS)

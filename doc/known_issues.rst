@@ -120,19 +120,23 @@ Targets not met or not yet measured
        ruled out (intersymbol interference -49 dB). Smoothing the pilot phase over several
        pilot blocks in tracking would reduce both this error and the implementation loss.
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Only a reduced run of ``make loss`` was made (60 packets a point and chain, one
-       simulation at a time), which cannot place the 1% points: QPSK rate 1/2 failed 5/60
-       packets at 2.6 dB (95% interval 3.6% to 18%) and 2/60 at 3.0 dB (0.9% to 11%) in the
-       RTL, against 0/60 at both in the floating-point model. 16APSK rate 3/4 failed 14/60 at
-       11.4 dB (14% to 35%) and 1/60 at 12.0 dB (0.3% to 8.9%), against 0/60 at both. Separate
-       model runs of 200 packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200
-       at 3.0 dB) and 11.3 dB (33/200 at 11.0 dB). The RTL's 1% points therefore lie above
-       about 3.0 dB and 12.0 dB, a loss that is probably larger than 0.4 dB for both curves.
-       It agrees with the symbol Es/N0 deficit of 0.3 to 0.8 dB that the Es/N0 sweeps measure
-       and that the model above puts on the pilot phase interpolation, which the floating-point
-       chain (exact phase) does not have. The full
-       measurement (2,000 packets a point, steps of 0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not
-       been run.
+     - Missed for both curves, measured by ``make loss`` on the design before the pilot phase
+       change in tracking (arguments, every point and the attribution in :doc:`verification`).
+       QPSK rate 1/2 reaches 1% at 3.32 dB against the model's 2.62 dB, a loss of 0.70 dB
+       (95% interval from 0.45 dB up). 16APSK rate 3/4 reaches 1% at 12.33 dB against
+       11.43 dB, a loss of 0.90 dB (from 0.71 dB up). The run was cut by its time limit on a
+       loaded machine, so the points have 756 to 1,008 packets instead of 2,016 and the upper
+       ends of the RTL intervals are not bounded. The full run has not been made. A model chain
+       with the tracking's linear pilot phase interpolation, 6-bit LLRs and the engine's
+       fixed-point decoder reaches 1% at 3.13 dB and 12.31 dB and fails mostly the same bursts
+       as the RTL, so the pilot phase noise is the main source. The remaining QPSK gap of about
+       0.2 dB is not attributed.
+   * - Reference decoder of the loss comparison
+     - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
+       floating-point reference, uses the unscaled min-sum update. The engine's decoder with
+       6-bit LLRs reaches 1% 0.18 dB lower for 16APSK rate 3/4 and more than 0.2 dB lower for
+       QPSK rate 1/2 with the true phase, so the measured losses understate what tracking
+       costs against a belief-propagation reference.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top

@@ -566,7 +566,195 @@ and pilot block estimates, as tracking does, ``nms`` decodes with py3gpp's norma
 decodes with the engine's fixed-point model (``dv/unit/ldpc/ldpc_model.py``, layers in row
 order), and ``pilot_fixed`` combines the first and the last. ``--no-rtl`` runs the model
 chains alone, and ``--qpsk-rtl``, ``--qpsk-model``, ``--apsk-rtl`` and ``--apsk-model`` set
-the points.
+the points. ``--time-limit`` stops starting shards after the given minutes, so that a run on a
+busy machine ends with fewer packets a point rather than late.
+
+One simulation process takes about 0.75 s of CPU time a QPSK packet and 0.34 s a 16APSK packet
+(4,400 cycles a second), plus about 12 s a shard for reset and setup, and the floating-point
+chain about 0.3 s a packet. The full plan (four RTL and up to four model points a curve, 2,016
+packets each, ``--jobs 4 --model-jobs 2``) therefore takes about 40 minutes on an idle 8-core
+machine.
+
+Implementation loss results
+---------------------------
+
+The figures below come from ``make loss`` with ``LOSS_ARGS="--jobs 4 --model-jobs 2
+--qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6 --qpsk-rtl 3.0 3.2 3.4 3.6 --apsk-rtl
+12.2 12.4 12.6 12.8 --time-limit 68"``, run on the design before the pilot phase change in
+tracking. The machine was shared, with a load of about 20 on 8 cores, so a simulation took 3.6
+to 4.1 s a QPSK packet and 1.7 to 2.4 s a 16APSK packet. The time limit therefore left 756
+packets at most points instead of 2,016, and about 7 errors at 1%, so the upper ends of the RTL
+intervals are not bounded by the points run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 18 18 28
+
+   * - Curve and chain
+     - Es/N0
+     - Failed packets
+     - PER
+     - 95% interval
+   * - QPSK 1/2, model
+     - 2.4 dB
+     - 13 of 756
+     - 1.72%
+     - 0.92% to 2.92%
+   * - QPSK 1/2, model
+     - 2.6 dB
+     - 10 of 756
+     - 1.32%
+     - 0.64% to 2.42%
+   * - QPSK 1/2, model
+     - 2.8 dB
+     - 1 of 756
+     - 0.13%
+     - 0.00% to 0.73%
+   * - QPSK 1/2, model
+     - 3.0 dB
+     - 0 of 756
+     - 0
+     - 0 to 0.49%
+   * - QPSK 1/2, RTL
+     - 3.0 dB
+     - 25 of 756
+     - 3.31%
+     - 2.15% to 4.84%
+   * - QPSK 1/2, RTL
+     - 3.2 dB
+     - 14 of 756
+     - 1.85%
+     - 1.02% to 3.09%
+   * - QPSK 1/2, RTL
+     - 3.4 dB
+     - 5 of 756
+     - 0.66%
+     - 0.22% to 1.54%
+   * - QPSK 1/2, RTL
+     - 3.6 dB
+     - 4 of 756
+     - 0.53%
+     - 0.14% to 1.35%
+   * - 16APSK 3/4, model
+     - 11.2 dB
+     - 76 of 1,008
+     - 7.54%
+     - 5.99% to 9.35%
+   * - 16APSK 3/4, model
+     - 11.4 dB
+     - 15 of 1,008
+     - 1.49%
+     - 0.84% to 2.44%
+   * - 16APSK 3/4, model
+     - 11.6 dB
+     - 1 of 1,008
+     - 0.10%
+     - 0.00% to 0.55%
+   * - 16APSK 3/4, RTL
+     - 12.2 dB
+     - 20 of 1,008
+     - 1.98%
+     - 1.22% to 3.05%
+   * - 16APSK 3/4, RTL
+     - 12.4 dB
+     - 7 of 1,008
+     - 0.69%
+     - 0.28% to 1.43%
+   * - 16APSK 3/4, RTL
+     - 12.6 dB
+     - 3 of 756
+     - 0.40%
+     - 0.08% to 1.16%
+   * - 16APSK 3/4, RTL
+     - 12.8 dB
+     - 3 of 756
+     - 0.40%
+     - 0.08% to 1.16%
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Curve
+     - Model 1% point (95% interval)
+     - RTL 1% point (95% interval)
+     - Loss (95% interval), target 0.4 dB
+   * - QPSK 1/2
+     - 2.62 dB (below 2.4 to 2.75 dB)
+     - 3.32 dB (3.20 dB to above 3.6 dB)
+     - 0.70 dB (0.45 dB and up), missed
+   * - 16APSK 3/4
+     - 11.43 dB (11.38 to 11.52 dB)
+     - 12.33 dB (12.23 dB to above 12.8 dB)
+     - 0.90 dB (0.71 dB and up), missed
+
+An interval end written as below or above a point is not bounded by the points run, because
+the curve of interval bounds does not cross 1% there. ``make loss`` therefore ends with an
+error both for those open ends and for the missed target. At 11.8 and 12.0 dB an earlier run of
+one shard each gave 16 and 11 RTL failures in 252 packets.
+
+The loss was attributed with the model chains of ``--variants`` on the same bursts as the RTL
+(``--no-rtl --model-jobs 1``, 252 or 504 packets a point, seeds as above). The first table
+counts the failures of each chain in the first shard of one point a curve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Chain
+     - QPSK 1/2 at 3.2 dB
+     - 16APSK 3/4 at 12.0 dB
+   * - RTL
+     - 2 of 252
+     - 11 of 252
+   * - ``ideal`` (the model)
+     - 0
+     - 0
+   * - ``pilot_phase``
+     - 9
+     - 13
+   * - ``nms``
+     - 0
+     - 0
+   * - ``fixed``
+     - 0
+     - 0
+   * - ``pilot_fixed``
+     - 1
+     - 9
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Chain, 1% point
+     - QPSK 1/2
+     - 16APSK 3/4
+   * - ``ideal`` (the model)
+     - 2.62 dB
+     - 11.43 dB
+   * - ``fixed`` (true phase, 6-bit LLRs, engine decoder)
+     - below 2.4 dB (0 of 504 at 2.4, 2.6 and 2.8 dB)
+     - 11.25 dB (12 of 504 at 11.2 dB, 0 of 504 at 11.4 dB)
+   * - ``pilot_fixed`` (as ``fixed`` with the pilot phase)
+     - 3.13 dB (12, 3, 2 and 4 of 504 at 3.0 to 3.6 dB)
+     - 12.31 dB (9, 3, 1 and 1 of 504 at 12.2 to 12.8 dB)
+   * - RTL
+     - 3.32 dB
+     - 12.33 dB
+
+The pilot phase interpolation explains most of the loss. With it, the chain that otherwise
+follows the engine reaches 1% within 0.2 dB (QPSK) and 0.02 dB (16APSK) of the RTL, and it
+fails mostly the same bursts. In the shards that both ran, 31 of its 34 failed bursts also
+failed in the RTL, which failed 49. Against the same decoder with the true phase, the pilot
+phase costs about 1.06 dB for 16APSK and more than 0.7 dB for QPSK. The engine's decoder with
+6-bit LLRs is better than the reference, by 0.18 dB for 16APSK and by more than 0.2 dB for
+QPSK, because py3gpp's default decoder uses the unscaled min-sum update. That gain hides part
+of the tracking loss, and a reference with a better decoder would show a larger loss. The
+QPSK gap that the emulated chain leaves (about 0.2 dB) is not attributed. Every RTL packet error
+of the run was a CRC failure after 10 iterations, none a missed detection, and the failed
+bursts are spread over the frequency and timing draws like all bursts, so neither draw explains
+that gap.
 
 Make targets
 ------------

@@ -29,9 +29,9 @@ CONFIDENCE = 0.95
 CARRIERS = 6
 CURVES = {
     "qpsk_r12": dict(modulation="QPSK", code_rate=0.5, rate_index=0,
-                     model_points=[2.2, 2.4, 2.6, 2.8, 3.0], rtl_points=[3.0, 3.2, 3.4, 3.6, 3.8]),
+                     model_points=[2.4, 2.6, 2.8, 3.0], rtl_points=[3.0, 3.2, 3.4, 3.6]),
     "apsk16_r34": dict(modulation="16APSK", code_rate=0.75, rate_index=7,
-                       model_points=[10.8, 11.0, 11.2, 11.4, 11.6], rtl_points=[11.8, 12.0, 12.2, 12.4, 12.6]),
+                       model_points=[11.2, 11.4, 11.6], rtl_points=[12.2, 12.4, 12.6, 12.8]),
 }
 REPORT = re.compile(r"\] report (\d+) type (\d+) status (\d+) carrier (\d+) tag ([0-9a-f]+) ")
 STATISTICS = re.compile(r"^statistics: (\d+) missed, (\d+) false detections, (\d+) reports outside bounds", re.M)

@@ -61,7 +61,7 @@ runs is described in `doc/verification.rst`.
 one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
 latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their statistic),
 and `make loss` measures the implementation loss against the floating-point model
-(`LOSS_ARGS="--jobs 2 --packets 2000"`). `make synth` synthesizes the design with the OpenROAD
+(`LOSS_ARGS="--jobs 4 --model-jobs 2"`, see `doc/verification.rst`). `make synth` synthesizes the design with the OpenROAD
 flow on ASAP7 (`FLOW_HOME` must point to the flow, `NUM_CORES` limits its cores) and prints the
 cells and area of each unit, WNS, TNS and the twenty worst paths at the slow corner. It is not
 part of `make check`, and `scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
@@ -118,7 +118,7 @@ other units' latest changes, and have not been measured again since.
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, same bursts with frequency, timing and phase offsets (12 bursts a point) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.35 to -0.80 dB, p95 0.72 to 2.22 dB; 8PSK from 2 dB -0.31 to -0.66 dB, 0.65 to 1.83 dB; 16APSK from 5 dB -0.33 to -0.52 dB, 0.57 to 1.28 dB (symbols arrive with a lower Es/N0, see known issues) | `make long` (`esn0_sweep_*`) |
-| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4 | within 0.4 dB | not placed: reduced run of 60 packets a point; RTL QPSK 5/60 failed at 2.6 dB and 2/60 at 3.0 dB, 16APSK 14/60 at 11.4 dB and 1/60 at 12.0 dB, model 0/60 at all four; probably above 0.4 dB (see known issues) | `make loss` |
+| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | missed, measured before the pilot phase change in tracking: QPSK 0.70 dB (RTL 3.32 dB, model 2.62 dB, 95% interval of the loss from 0.45 dB up), 16APSK 0.90 dB (12.33 dB against 11.43 dB, from 0.71 dB up), 756 to 1,008 packets a point because a time limit cut the run; mostly pilot phase noise (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 99.0% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` |
 | Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
