@@ -572,7 +572,7 @@ busy machine ends with fewer packets a point rather than late.
 One simulation process takes about 0.75 s of CPU time a QPSK packet and 0.34 s a 16APSK packet
 (4,400 cycles a second), plus about 12 s a shard for reset and setup, and the floating-point
 chain about 0.3 s a packet. The full plan (four RTL and up to four model points a curve, 2,016
-packets each, ``--jobs 4 --model-jobs 2``) therefore takes about 40 minutes on an idle 8-core
+packets each, ``--jobs 4 --model-jobs 2``) is therefore estimated at about 40 minutes on an idle 8-core
 machine.
 
 Implementation loss results
@@ -580,8 +580,9 @@ Implementation loss results
 
 The figures below come from ``make loss`` with ``LOSS_ARGS="--jobs 4 --model-jobs 2
 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6 --qpsk-rtl 3.0 3.2 3.4 3.6 --apsk-rtl
-12.2 12.4 12.6 12.8 --time-limit 68"``, run on the design before the pilot phase change in
-tracking. The machine was shared, with a load of about 20 on 8 cores, so a simulation took 3.6
+12.2 12.4 12.6 12.8 --time-limit 68 --simulator build/loss/obj/sim"``, with the testbench
+built just before by the script's own Verilator command, on the design before the pilot phase
+change in tracking. The machine was shared, with a load of about 20 on 8 cores, so a simulation took 3.6
 to 4.1 s a QPSK packet and 1.7 to 2.4 s a 16APSK packet. The time limit therefore left 756
 packets at most points instead of 2,016, and about 7 errors at 1%, so the upper ends of the RTL
 intervals are not bounded by the points run.
