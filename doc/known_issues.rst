@@ -99,23 +99,27 @@ Targets not met or not yet measured
        5 to 15 dB (16APSK). The 17-tap matched filter is ruled out as a cause (intersymbol
        interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Only reduced runs of ``make loss`` were made, which cannot place the 1% points. With the
-       pilot tracker and the segment refinement in tracking, 120 packets a point and chain
-       (``LOSS_ARGS="--packets 120 --qpsk-points 2.6 3.0 --apsk-points 11.4 12.0 --jobs 1"``)
-       gave for QPSK rate 1/2 2/120 failed packets at 2.6 dB (95% interval 0.5% to 5.9%) and
-       0/120 at 3.0 dB in the RTL, against 1/120 and 0/120 in the floating-point model. 16APSK
-       rate 3/4 gave 14/120 at 11.4 dB (7.1% to 19%) and 1/120 at 12.0 dB (0.2% to 4.6%),
-       against 1/120 and 0/120. Before that change a run of 60 packets gave 5/60 and 2/60
-       (QPSK) and 14/60 and 1/60 (16APSK) at the same points. Separate model runs of 200
-       packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200 at 3.0 dB) and
-       11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the
-       16APSK rate-3/4 loss is probably still larger than 0.4 dB, and tracking is not its main
-       cause: the phase study leaves about 0.2 dB of error vector magnitude loss at this
-       format, and in a one-off run of the unit's bit-exact chain (12 bursts of this format at
-       11.3 dB, no make target) the tracked symbols came within about 0.1 dB of the channel's
-       Es/N0. The coarse gain, which can be up to 5% high (see weaknesses), and the 16APSK
-       demapping are not ruled out. The full measurement (2,000 packets a point, steps of
-       0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.
+     - Missed for both curves, measured by ``make loss`` on the design before the pilot phase
+       change in tracking (arguments, every point and the attribution in :doc:`verification`).
+       QPSK rate 1/2 reaches 1% at 3.32 dB against the model's 2.62 dB, a loss of 0.70 dB
+       (95% interval from 0.45 dB up). 16APSK rate 3/4 reaches 1% at 12.33 dB against
+       11.43 dB, a loss of 0.90 dB (from 0.71 dB up). The run was cut by its time limit on a
+       loaded machine, so the points have 756 to 1,008 packets instead of 2,016 and the upper
+       ends of the RTL intervals are not bounded. A model chain with the tracking's linear
+       pilot phase interpolation, 6-bit LLRs and the engine's fixed-point decoder reaches 1%
+       at 3.13 dB and 12.31 dB and fails mostly the same bursts as the RTL, so the pilot phase
+       noise was the main source. The remaining QPSK gap of about 0.2 dB is not attributed.
+       With the pilot tracker and the segment refinement, a reduced run of 120 packets a point
+       gave for QPSK rate 1/2 2/120 failed packets at 2.6 dB and 0/120 at 3.0 dB in the RTL,
+       against 1/120 and 0/120 in the model, and for 16APSK rate 3/4 14/120 at 11.4 dB and
+       1/120 at 12.0 dB, against 1/120 and 0/120. The 16APSK curve is therefore probably still
+       more than 0.4 dB from the model's.
+   * - Reference decoder of the loss comparison
+     - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
+       floating-point reference, uses the unscaled min-sum update. The engine's decoder with
+       6-bit LLRs reaches 1% 0.18 dB lower for 16APSK rate 3/4 and more than 0.2 dB lower for
+       QPSK rate 1/2 with the true phase, so the measured losses understate what tracking
+       costs against a belief-propagation reference.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
