@@ -4,7 +4,10 @@ module pbd_pool_gather
   import pbd_pkg::*;
   import pbd_ingest_pkg::*;
 #(
-    parameter int WORD_QUEUE_DEPTH = 8
+    // Ten words below the ready threshold, because eight carriers with two open windows can
+    // leave nine words queued at the full input rate. Six more cover the ready register and
+    // the compare stages.
+    parameter int WORD_QUEUE_DEPTH = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,

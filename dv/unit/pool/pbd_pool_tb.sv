@@ -161,6 +161,11 @@ module pbd_pool_tb;
   int quarantine_cycles = QUARANTINE_CYCLES;
   bit reuse_first = 1'b0;
   bit hold_fill = 1'b0;
+  bit watch_ready = 1'b0;
+  int ready_low = 0;
+  int first_ready_low = -1;
+  int peak_source_queue = 0;
+  int peak_waiting_words = 0;
 
   plan_t plans[$];
   int plan_ctx[$];
@@ -597,6 +602,27 @@ module pbd_pool_tb;
     end
   end
 
+  // Count input cycles refused while the stream runs at the full rate
+  always @(posedge clk) begin
+    if (rst_n && watch_ready) begin
+      if (sample_valid && !sample_ready) begin
+        if (first_ready_low < 0) begin
+          first_ready_low = int'(cycle);
+          $display("cycle %0d: first refused sample, word queues hold %0d and %0d, stall %0b",
+                   cycle, u_dut.u_gather.queue_count[0], u_dut.u_gather.queue_count[1],
+                   u_dut.stall);
+        end
+        ready_low++;
+      end
+      if (source_queue.size() > peak_source_queue) peak_source_queue = source_queue.size();
+      if (int'(u_dut.u_gather.queue_count[0]) + int'(u_dut.u_gather.queue_count[1]) >
+          peak_waiting_words) begin
+        peak_waiting_words =
+            int'(u_dut.u_gather.queue_count[0]) + int'(u_dut.u_gather.queue_count[1]);
+      end
+    end
+  end
+
   // Drive the interfaces away from the clock edge
   always @(negedge clk) begin
     if (!sample_valid || sample_taken) begin
@@ -758,6 +784,26 @@ module pbd_pool_tb;
       first[c] = plans.size() - 1;
       add_plan(c, next_start(first[c], 1), 64 + 100 + 2 * 4, 64);
       add_plan(c, next_start(first[c] + 1, 1), 400, 64);
+    end
+  endtask
+
+  // Run every carrier at k = 3, so one sample a cycle, with windows of equal word phase. Each
+  // chain carrier sends bursts one symbol apart, so two of its windows overlap, and the other
+  // burst carriers send one burst each. Starts are spacing ticks apart across carriers.
+  task automatic plan_full_rate(int chain_carriers, int burst_carriers, int chain_length,
+                                int spacing);
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 3;
+    sample_gap_percent = 0;
+    for (int c = 0; c < burst_carriers; c++) begin
+      int last;
+      add_plan(c, grid_start(c, 1000 + spacing * c), 128, 96);
+      last = plans.size() - 1;
+      if (c < chain_carriers) begin
+        for (int i = 1; i < chain_length; i++) begin
+          add_plan(c, next_start(last, 1), 128, 96);
+          last = plans.size() - 1;
+        end
+      end
     end
   endtask
 
@@ -1061,6 +1107,38 @@ module pbd_pool_tb;
       end
       for (int i = 0; i < 4; i++) record[plan_ctx[i]].release_now = 1;
       check_drained("bandwidth");
+    end else if (test_name == "full_rate") begin
+      int chain_carriers = 2;
+      int burst_carriers = 4;
+      int chain_length = 2;
+      int spacing = 256;
+      void'($value$plusargs("chain_carriers=%d", chain_carriers));
+      void'($value$plusargs("spacing=%d", spacing));
+      void'($value$plusargs("burst_carriers=%d", burst_carriers));
+      void'($value$plusargs("chain_length=%d", chain_length));
+      plan_full_rate(chain_carriers, burst_carriers, chain_length, spacing);
+      repeat (2) tick();
+      watch_ready = 1'b1;
+      run_plan();
+      check_drained("full_rate");
+      watch_ready = 1'b0;
+      $display("full_rate: %0d carriers with %0d overlapping bursts, %0d with one", chain_carriers,
+               chain_length, burst_carriers - chain_carriers);
+      $display(
+          "full_rate: sample ready low in %0d cycles (first at cycle %0d), peak input lag %0d samples",
+          ready_low, first_ready_low, peak_source_queue);
+      $display("full_rate: at most %0d gathered words waiting for the bank write",
+               peak_waiting_words);
+      if (ready_low != 0) begin
+        $display("ERROR: sample ready fell %0d times at the full input rate", ready_low);
+        errors++;
+      end
+      foreach (plan_outcome[i]) begin
+        if (plan_outcome[i] >= 0) begin
+          $display("ERROR: plan %0d ended by the pool", i);
+          errors++;
+        end
+      end
     end else if (test_name == "random") begin
       plan_random(400000);
       run_plan();
