@@ -48,14 +48,14 @@ First review
      - medium
      - The pool is 128 pages of 256 samples, given to bursts as they fill and returned as the
        datapath consumes them.
-     - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); ``dv/top`` ``long_short_third_pages`` (the plan on eight carriers at k = 3, no over-capacity or overrun report, peak of ``PAGES_IN_USE`` printed), failing on ``tready`` (see known issues); ``long_short_third_pages_half_rate`` (the same plan at k = 4, peak of 24 pages), passing
+     - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); ``dv/top`` ``long_short_third_pages`` (the plan on eight carriers at k = 3, no over-capacity or overrun report, peak of 26 pages); ``long_short_third_pages_half_rate`` (the same plan at k = 4, peak of 24 pages), passing
    * - R5
      - Four fast carriers with back-to-back short bursts: a detector that meets a per-carrier
        rule falls 2,000 cycles further behind every slot.
      - medium
      - A minimum burst length bounds the aggregate burst rate, and every per-burst cost is
        summed over all carriers.
-     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to back on eight carriers, detector backlog polled from a DETECT monitor, at most 2), failing on ``tready`` (see known issues)
+     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to back on eight carriers, detector backlog polled from a DETECT monitor, peak of 2 against at most 2)
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
        applied early and a frame-time table overflows, so stamps are wrong after continue.
@@ -104,7 +104,7 @@ First review
      - high
      - Sixteen LLR buffers reserved before a burst's first data chunk. A burst without one
        waits in its pages.
-     - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3 with 10 iterations, then two more bursts a carrier, every latency checked), failing on ``tready`` (see known issues); ``eight_ends_two_more_half_rate`` (the same at k = 4, verdicts within 10,081 cycles, at most 12 of 16 LLR buffers in use), passing
+     - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3 with 10 iterations, then two more bursts a carrier, verdicts within 10,030 cycles, at most 14 of 16 LLR buffers in use); ``eight_ends_two_more_half_rate`` (the same at k = 4, verdicts within 10,081 cycles, at most 12 of 16 LLR buffers in use), passing
    * - R13
      - A symbol-spaced differential correlation of a 128-symbol UW misses about 2.6% of bursts
        at -3 dB against at most 2 in 2,000.

@@ -48,28 +48,6 @@ Failing tests
        factor in the engine (0.875 decodes this burst), to be checked against the loss targets
        first.
 
-   * - ``dv/top`` ``minimum_bursts_all_carriers``, ``long_short_third_pages``,
-       ``eight_ends_two_more``, ``full_rate_overlap_ready``
-     - ``s_axis_sample_tready`` falls outside reset and outside a debug stop, at cycles
-       43,529, 81,865, 121,289 and 43,593. Each case runs all eight carriers at k = 3, the
-       full input rate, and the fall comes 73 cycles (137 in the last case) after the window
-       start tick of a burst that starts one symbol after the previous burst of its carrier,
-       while other carriers have windows open. From then on ``tready`` is low for 1 to 9
-       cycles in every 33 to 37 while the windows overlap, so the pool takes fewer than one
-       sample a cycle, against the one sample a cycle (0.5 word writes for two overlapping
-       windows) that the specification's pool budget gives. At the full input rate the lost
-       cycles are never made up, and the channelizer's lag grew to 682, 607, 668 and 59
-       cycles (32 in runs without a stall). ``full_rate_overlap_ready`` is the smallest plan
-       found that fails: carriers 0 and 1 with overlapping windows while carriers 2 and 3
-       have one window open each. Variants of ``minimum_bursts_all_carriers`` kept ``tready``
-       high with the windows kept apart, with only carriers 0 and 1 carrying bursts, with
-       only one carrier overlapping, and with four carriers at k = 3 (half the input rate).
-       With the ``tready`` check turned off in a copy of the testbench, the first three cases
-       passed every other check (a peak of 25 pages, a detector backlog of at most 1,
-       verdicts within 1,641, 2,857 and 10,045 cycles, no over-capacity or overrun report).
-       The variants and the relaxed runs were one-off runs that no make target repeats. The
-       half-rate versions of the page and next-burst plans pass.
-
 Long runs (``make long``)
 -------------------------
 
@@ -223,6 +201,11 @@ Weaknesses
        the free-list prefetch refills faster than one page a cycle.
    * - Pool
      - Only two windows a carrier can be open at once. This relies on the time plan's rules.
+   * - Pool
+     - At the full input rate the word queues keep ``tready`` high with one word to spare. The
+       worst case leaves nine words waiting against a ready threshold of ten, and
+       ``full_rate_all_overlap`` (``dv/unit/pool``) measures nine. A wait for a returning page
+       at that moment would lower ``tready`` for a few cycles, which no test has shown.
    * - Pool
      - A carrier's queue of bursts waiting for a slot holds 32 entries. An entry of a burst
        that ended before its slot was loaded stays until it reaches the head, so many such

@@ -373,14 +373,14 @@ Test plan
        symbols, except that the second bursts of ``eight_ends_two_more_half_rate`` have 520 data
        symbols, so that they still end just outside the capacity rule's window around the first
        eight.
-     - the same plans without the full-rate ``tready`` failure
+     - the same plans at half the input rate
    * - ``full_rate_overlap_ready``
      - Every carrier at rate 3 (the full input rate). Carriers 0 to 3 each send one 128-symbol
        burst, and carriers 0 and 1 a second one a symbol later, so two carriers have overlapping
        windows while two more have a window open. ``s_axis_sample_tready`` must stay high, and
        every burst must decode.
-     - overlapping windows at the full input rate, in the smallest plan that shows the
-       ``tready`` failure listed in :doc:`known_issues`
+     - overlapping windows of two carriers at the full input rate while two more carriers
+       have one window open
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
@@ -966,11 +966,7 @@ The gates and the event network also have their own testbench (``dv/unit/debug``
 following are not covered by the tests above: the frame-pulse mismatch error, the
 quiesce-then-reset sequence with the memory left
 running, the over-capacity rule, the overrun outcome and the implementation-loss comparison at
-the instance. ``long_short_third_pages``, ``minimum_bursts_all_carriers`` and
-``eight_ends_two_more`` fail on the sample ``tready`` check (see :doc:`known_issues`), so their
-page, backlog and latency checks do not run to the end in ``make test``. The half-rate variants
-of the first and the third run them to the end. The detector backlog at the minimum burst
-length needs the full input rate and has no such variant. The latency target at the slowest
+the instance. The latency target at the slowest
 rate and the acquisition and Es/N0 targets are covered only by the long runs, which have not
 been run to completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3
 only, where the filter tail is 16 times shorter than at rate 7.

@@ -144,6 +144,39 @@ A page that is on its way back from the free-list RAM is waited for with a short
 writer and is never reported as missing. The four-entry prefetch queue refills faster than one
 page a cycle, so no test has reached this wait.
 
+Input rate
+~~~~~~~~~~
+
+The pool takes one sample a cycle in every plan that the time plan engine accepts, so
+``o_sample_ready`` (and with it ``tready``) stays high outside reset and debug stops. The
+argument is made on word counts, because a sample only ever completes a word.
+
+At most two windows of a carrier are open at once (see above), so at most 16 windows are open
+over the eight carriers. A sample enters both windows of its carrier, and a window completes a
+word at every fourth sample and at its last one, so the input of one sample a cycle makes at most
+0.5 words a cycle on average. Each slot index has its own word queue, and the writer takes one
+word a cycle from the two queues, twice that average.
+
+The words do not come evenly. When the windows of all eight carriers share a word phase, the
+eight samples of one round of the input can complete 16 words in eight cycles, of which the
+writer has taken seven. Over any run of ``n`` samples of one carrier, its two windows complete at
+most ``2 * ceil(n / 4)`` words, plus one where a window ends, so a carrier adds at most one word
+to the backlog over one word a cycle, and at most nine words wait in the two queues together.
+Each queue holds 16 words and the ready register falls only when a queue holds more than ten.
+The other six entries take the samples that are already accepted when ``o_sample_ready`` falls
+(the ready register and three compare stages), which bounds the queues when the writer stalls.
+
+Nothing else takes the write port. Every bank serves the write before any read, and a write
+needs one bank in a cycle. The four single-port banks give four accesses a cycle against at most
+one write and one request from each of the three read ports. The detector and estimator together
+read at most about one word a cycle and the datapath reads 0.5 (two samples a cycle), so a bank
+conflict only delays a reader, and readers accept any latency. The free list, the slot loader and
+the page tables live in RAMs of their own and share no port with the banks.
+
+The writer stalls only while it waits for a page that is still on its way out of the free-list
+RAM. The prefetch queue refills one page a cycle and the writer takes at most one page a cycle,
+so this needs an almost empty free list, and no test has reached it (see below).
+
 Notices
 ~~~~~~~
 
@@ -339,6 +372,13 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``reuse_notice``
      - A fill notice is held while its no-detect burst ends and the context is taken by the next
        burst. The notice then arrives with the old generation and is ignored.
+   * - ``full_rate_overlap``
+     - All eight carriers at k = 3, so one sample a cycle without gaps. Carriers 0 to 3 each send
+       a 128-symbol burst, 256 ticks apart, and carriers 0 and 1 send a second burst one symbol
+       after the first. ``o_sample_ready`` must never fall.
+   * - ``full_rate_all_overlap``
+     - The same with chains of four bursts one symbol apart on all eight carriers, starting in
+       the same tick, so 16 windows of one word phase are open together.
 
 A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
 port), then reads every word as it fills (datapath port) and releases pages behind itself. Every
@@ -361,6 +401,8 @@ and ``o_idle`` set.
      - 6 cycles
    * - Ingest latency, input to output queue
      - 13 cycles
+   * - Peak words waiting for the writer, ``full_rate_all_overlap``
+     - 9
 
 A port that reads consecutive words visits the banks in turn, so it loses one cycle whenever a
 write takes the bank it needs next. Its sustained rate is therefore about one word a cycle less
