@@ -5,8 +5,8 @@ The LDPC engine (``pbd_ldpc``) decodes one NR base graph 2 codeword at a time wi
 layered normalized min-sum. The top level contains two engines. Each engine has 192
 lanes and processes one circulant of the base graph a cycle, and consecutive layers
 overlap in its pipeline. A full iteration over the 42 rows of BG2 (197 circulants)
-takes 214 cycles, and a worst-case job (Zc = 192, 42 rows, 10 iterations) takes 2,276
-cycles from acceptance to the result, load and read-out included.
+takes 214 cycles, and a worst-case job (Zc = 192, 42 rows, 10 iterations, final parity
+check included) takes 2,344 cycles from acceptance to the result, load and read-out included.
 
 Operation
 ---------
@@ -67,24 +67,26 @@ Timing
 
 The figures below were measured by the engine testbench with no backpressure.
 
-================================================ ==========
-Step                                             Cycles
-================================================ ==========
-Acceptance to ``o_release_valid`` (42 rows)      53
-One iteration, Zc = 192, 42 rows                 214
-Acceptance to result, 10 iterations, 42 rows     2,276
-Check pass that finds a codeword, 42 rows        214
-================================================ ==========
+=================================================== ==========
+Step                                                Cycles
+=================================================== ==========
+Acceptance to ``o_release_valid`` (42 rows)         53
+One iteration, Zc = 192, 42 rows                    214
+Acceptance to result, 10 iterations, 42 rows        2,276
+Final parity check that finds a codeword, 42 rows   68
+Worst-case decode, Zc = 192, 42 rows, 10 iterations 2,344
+=================================================== ==========
 
-A decode that reaches a codeword in its tenth iteration without settling in it runs the full
-check pass and takes about 2,490 cycles (2,276 + 214), over the 2,400-cycle budget. A decode
-that ends unsettled without a codeword stops the pass at its first odd row.
+The worst case is a decode whose tenth iteration reaches a codeword without settling in it, so
+the final parity check runs over every row. It takes 2,344 cycles against the 2,400-cycle
+budget (``zc192_full_rows``). A decode that ends unsettled without a codeword stops the check
+at its first odd row.
 
 An iteration costs 197 circulant cycles and 17 hazard cycles at 42 rows. With fewer
 rows an iteration costs fewer cycles in total but more hazard cycles, because the
 layer order is tuned for 42 rows. The 10-iteration decode time grows with rows and
-never exceeds the 42-row figure, so 2,276 cycles is the bound that the capacity rule
-can use for every job, apart from the check pass above. The table gives the decode-phase
+never exceeds the 42-row figure, so 2,344 cycles, the final check included, is the bound
+for every job. The table gives the decode-phase
 cycle model for 10 iterations, without load and read-out (about 140 cycles, including the
 pass over all columns for the Es/N0 disagreement sum).
 
@@ -216,11 +218,17 @@ first converged iteration when ``early_stop`` is set. With ``early_stop`` clear,
 runs to its limit.
 
 When the last iteration allowed has not converged by that rule, its updates may still have
-reached a codeword. The engine then runs one check pass over the decoded rows, which reads
-every circulant and checks each row's parity but writes nothing, so it sees exactly the final
-hard decisions. The pass ends at its first row with odd parity in any lane. The converged flag
-is therefore always the syndrome test of the hard decisions sent, and the iteration count
-reports the limit. The pass takes up to one iteration's cycles, and only decodes that end
+reached a codeword. The engine then checks the parity of every decoded row on the final hard
+decisions (``pbd_ldpc_check``). The converged flag is therefore always the syndrome test of
+the hard decisions sent, and the iteration count reports the limit.
+
+The check keeps its own copy of the hard decisions in four one-bit memories, written with every
+APP word, so it reads four circulants a cycle without the APP memory's port. During the last
+iteration it records the column and shift of each circulant as it is issued, four to an entry
+with every row starting a new entry (60 entries at 42 rows). It starts once that iteration's
+last update has been written, rotates each column from the shift it was stored in to the row's
+shift with a one-bit copy of the cyclic shifter, and accumulates each row's parity. It ends at
+the first row with odd parity in any lane, or after the last row. Only decodes that end
 unsettled at the limit run it.
 
 A magnitude limit of 31 was tried first. A message of at most 24 cannot overturn a
@@ -302,9 +310,11 @@ APP memory      52 x 1,536     1R1W      8-bit APP of 192 lanes per column
 Check memory    42 x 4,992     1R1W      per row and lane: two scaled minima (6 bits
                                          each), index (4), ten message signs
 Q buffer        64 x 1,728     1R1W      Q and old hard decision, 16 words per slot
+Hard decisions  4 x 52 x 192   1R1W      sign of every APP word, one copy per read
+                                         port of the final check
 =============== ============== ========= ==========================================
 
-All three use a read latency of two cycles. The state slots (4 x 4,992 bits), the row
+All of them use a read latency of two cycles. The state slots (4 x 4,992 bits), the row
 state of the subtract stage and the running minima are registers.
 
 Verification
@@ -329,9 +339,10 @@ decode success must agree with the model on every frame.
 ======================= ============================================================ ======
 Test                    What it checks                                               Result
 ======================= ============================================================ ======
-zc192_full_rows         Zc 192, 42 rows, noiseless and at -5.0 to -5.75 dB, early    pass
+zc192_full_rows         Zc 192, 42 rows, noiseless and at -5.0 to -5.9 dB, early     pass
                         stop on and off, measures cycles per iteration and the
-                        2,400-cycle budget
+                        worst-case decode (a channel whose tenth iteration reaches
+                        a codeword without settling) against the 2,400-cycle budget
 rate_fifth_threshold    rate 1/5 at -6.0 to -6.5 dB, Zc 192 and 96                   pass
 zc96_rates              Zc 96 at 12, 20, 30 and 42 rows, early stop on and off       pass
 small_lifting_sizes     Zc 2, 8, 15, 20, 36, 44, 52, 60 (all eight sets)             pass

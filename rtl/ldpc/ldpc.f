@@ -7,6 +7,7 @@ rtl/ldpc/pbd_ldpc_subtract.sv
 rtl/ldpc/pbd_ldpc_cnu.sv
 rtl/ldpc/pbd_ldpc_update.sv
 rtl/ldpc/pbd_ldpc_syndrome.sv
+rtl/ldpc/pbd_ldpc_check.sv
 rtl/ldpc/pbd_ldpc_decoder.sv
 rtl/ldpc/pbd_ldpc_esn0.sv
 rtl/ldpc/pbd_ldpc.sv

@@ -117,10 +117,14 @@ module pbd_ldpc_decoder
   logic p2_fire;
   logic p2_row_final;
   logic [SLOTS-1:0][MAX_DEGREE-1:0] q_written_r;
-  logic [POSITION_W-1:0] p2_position;
+  logic [POSITION_W-1:0] p2_position_r;
+  logic [POSITION_W-1:0] p2_shift_position_r;
+  logic [POSITION_W-1:0] p2_column_position_r;
+  logic [SLOT_W-1:0] p2_shift_slot_r;
+  logic [SLOT_W-1:0] p2_column_slot_r;
+  logic [POSITION_W-1:0] p2_position_nxt;
   logic [COLUMN_W-1:0] p2_column;
-  logic [SLOTS-1:0][COLUMN_W-1:0] slot_p2_column;
-  logic [SLOTS-1:0] slot_p2_written;
+  logic p2_written;
   logic p2_layer_end;
   logic select_valid_r;
   writeback_t select_r;
@@ -137,7 +141,6 @@ module pbd_ldpc_decoder
   logic [LANES-1:0] wb_flip;
   logic wb_1_valid_r;
   logic [COLUMN_W-1:0] wb_1_column_r;
-  logic wb_1_check_r;
   app_word_t wb_1_word_r;
   app_word_t wb_2_word_r;
 
@@ -145,6 +148,7 @@ module pbd_ldpc_decoder
   logic app_write;
   logic [COLUMN_W-1:0] app_write_column;
   app_word_t app_write_data;
+  logic [LANES-1:0] app_write_hard;
 
   // Verdict
   logic verdict_valid;
@@ -169,44 +173,20 @@ module pbd_ldpc_decoder
     end
   end
 
-  // A decode that reaches the limit unsettled runs one more pass over its rows that only
-  // checks parity. Nothing is written in that pass, so its verdict is the syndrome of the
-  // final hard decisions and a codeword reached in the last iteration is not missed.
-  logic head_check;
-  logic add_check;
-  logic wb_check;
-  logic verdict_check;
-  logic check_fail_r;
-  logic last_verdict_r;
-  logic check_stop;
+  // A decode that ends its last iteration unsettled may still have reached a codeword, so
+  // the parity of its final hard decisions is checked then, four circulants a cycle.
+  logic verdict_last;
+  logic check_begin;
+  logic check_record;
+  logic check_done;
+  logic check_pass;
 
-  assign head_check = head.iteration == i_iteration_limit;
-  assign add_check = add_r.iteration == i_iteration_limit;
-  assign wb_check = wb_r.iteration == i_iteration_limit;
-  assign verdict_check = verdict_iteration == i_iteration_limit;
+  assign verdict_last = verdict_valid && (verdict_iteration + 1'b1 == i_iteration_limit);
+  assign check_begin = verdict_last && !verdict_converged;
+  assign check_record = issue && (head.iteration + 1'b1 == i_iteration_limit);
 
-  assign halt = check_stop || (verdict_valid && ((i_early_stop && verdict_converged)
-             || verdict_check || (verdict_converged && (verdict_iteration + 1'b1 == i_iteration_limit))));
-
-  // End the check pass at its first odd row, since the decode has then not converged. The
-  // last iteration's verdict is waited for first, because it comes after that iteration's
-  // last write-back.
-  assign check_stop = check_fail_r && (last_verdict_r || verdict_valid);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || halt || i_start) begin
-      check_fail_r   <= 1'b0;
-      last_verdict_r <= 1'b0;
-    end else begin
-      if (valid_r[5] && stage_r[5].last && (stage_r[5].iteration == i_iteration_limit)
-          && |(parity_r & i_lane_mask)) begin
-        check_fail_r <= 1'b1;
-      end
-      if (verdict_valid && (verdict_iteration + 1'b1 == i_iteration_limit)) begin
-        last_verdict_r <= 1'b1;
-      end
-    end
-  end
+  assign halt = check_done
+             || (verdict_valid && verdict_converged && (i_early_stop || verdict_last));
 
   pbd_ldpc_schedule u_schedule (
       .i_clk            (i_clk),
@@ -216,7 +196,7 @@ module pbd_ldpc_decoder
       .i_rows           (i_rows),
       .i_ils            (i_ils),
       .i_zc             (i_zc),
-      .i_iteration_limit(i_iteration_limit + 1'b1),
+      .i_iteration_limit(i_iteration_limit),
       .i_take           (issue),
       .o_head_valid     (head_valid),
       .o_head           (head)
@@ -240,7 +220,7 @@ module pbd_ldpc_decoder
     end else begin
       if (halt) begin
         domain_r <= written_domain_r;
-      end else if (issue && !head_check) begin
+      end else if (issue) begin
         domain_r[head.column] <= head.shift;
       end
       if (app_write && go_r) begin
@@ -356,11 +336,11 @@ module pbd_ldpc_decoder
   // Pick the forwarded word for writes the RAM read has missed. The word being
   // added now is written two cycles after this read was issued.
   always_ff @(posedge i_clk) begin
-    if (add_valid_r && !add_check && (add_r.column == stage_r[1].column)) begin
+    if (add_valid_r && (add_r.column == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE);
-    end else if (wb_valid_r && !wb_check && (wb_r.column == stage_r[1].column)) begin
+    end else if (wb_valid_r && (wb_r.column == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE_1);
-    end else if (wb_1_valid_r && !wb_1_check_r && (wb_1_column_r == stage_r[1].column)) begin
+    end else if (wb_1_valid_r && (wb_1_column_r == stage_r[1].column)) begin
       forward_select_r <= 2'(FORWARD_WRITE_2);
     end else begin
       forward_select_r <= 2'(FORWARD_RAM);
@@ -526,7 +506,7 @@ module pbd_ldpc_decoder
       .i_write_address({stage_r[5].slot, stage_r[5].position}),
       .i_write_data   ({hard_before, q}),
       .i_read         (p2_fire && i_rst_n),
-      .i_read_address ({p2_slot_r, p2_position}),
+      .i_read_address ({p2_slot_r, p2_position_r}),
       .o_read_data    (qbuf_read_data)
   );
 
@@ -548,25 +528,47 @@ module pbd_ldpc_decoder
   // Start a row's write-back when its last circulant has reached the subtract stage,
   // because the add two cycles later then finds the final minima in the slot. Each Q
   // word is read back only after the cycle it was written in.
-  assign p2_position = slot_order_r[p2_slot_r][p2_step_r];
-
-  // Look up the column and the Q flag of every slot before choosing the slot, to keep
-  // the slot choice off the front of the hazard update
+  //
+  // The write-back position is looked up a cycle ahead for the three possible next steps
+  // and registered, so the lookups of column, shift and Q buffer address start from
+  // registers. A lookup made a cycle early can miss a slot entry written by the issue in
+  // that cycle, but a row's write-back fires only after its last circulant has reached
+  // the subtract stage, three cycles after its last entry was written. The position
+  // register is copied for each group of lookups because one copy cannot drive them all.
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_p2_column[slot]  = slot_column_r[slot][slot_order_r[slot][p2_step_r]];
-      slot_p2_written[slot] = q_written_r[slot][slot_order_r[slot][p2_step_r]];
+    if (!p2_fire) begin
+      p2_position_nxt = slot_order_r[p2_slot_r][p2_step_r];
+    end else if (p2_layer_end) begin
+      p2_position_nxt = slot_order_r[p2_slot_r+1'b1][0];
+    end else begin
+      p2_position_nxt = slot_order_r[p2_slot_r][p2_step_r+1'b1];
     end
   end
 
-  assign p2_column = slot_p2_column[p2_slot_r];
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    p2_position_r <= p2_position_nxt;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    p2_shift_position_r <= p2_position_nxt;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    p2_column_position_r <= p2_position_nxt;
+  end
+
+  assign p2_column = slot_column_r[p2_column_slot_r][p2_column_position_r];
+  assign p2_written = q_written_r[p2_column_slot_r][p2_column_position_r];
+
   assign p2_layer_end = (p2_step_r == slot_degree_r[p2_slot_r] - 1'b1);
   assign p2_row_final = slot_ready_r[p2_slot_r]
                      || (valid_r[5] && stage_r[5].last && (stage_r[5].slot == p2_slot_r))
                      || (valid_r[4] && !stage_r[4].hard && stage_r[4].last
                          && (stage_r[4].slot == p2_slot_r));
-  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && slot_p2_written[p2_slot_r]
-                && !p2_gap_r;
+  assign p2_fire = slot_busy_r[p2_slot_r] && p2_row_final && p2_written && !p2_gap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || halt || i_start) begin
@@ -599,6 +601,25 @@ module pbd_ldpc_decoder
     end
   end
 
+  // Copy the write-back slot for the lookups
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      p2_shift_slot_r <= '0;
+    end else if (p2_fire && p2_layer_end) begin
+      p2_shift_slot_r <= p2_slot_r + 1'b1;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      p2_column_slot_r <= '0;
+    end else if (p2_fire && p2_layer_end) begin
+      p2_column_slot_r <= p2_slot_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || halt) begin
       select_valid_r <= 1'b0;
@@ -615,9 +636,9 @@ module pbd_ldpc_decoder
 
   always_ff @(posedge i_clk) begin
     select_r.column <= p2_column;
-    select_r.shift <= slot_shift_r[p2_slot_r][p2_position];
+    select_r.shift <= slot_shift_r[p2_shift_slot_r][p2_shift_position_r];
     select_slot_r <= p2_slot_r;
-    select_position_r <= p2_position;
+    select_position_r <= p2_position_r;
     select_r.iteration <= slot_iteration_r[p2_slot_r];
     select_r.iteration_end <= p2_layer_end && slot_iteration_last_r[p2_slot_r];
     add_r <= select_r;
@@ -625,7 +646,6 @@ module pbd_ldpc_decoder
     add_position_r <= select_position_r;
     wb_r <= add_r;
     wb_1_column_r <= wb_r.column;
-    wb_1_check_r <= wb_check;
     wb_1_word_r <= wb_word;
     wb_2_word_r <= wb_1_word_r;
   end
@@ -641,9 +661,15 @@ module pbd_ldpc_decoder
   );
 
   // Write back, or load the channel LLRs before decoding
-  assign app_write = go_r ? (wb_valid_r && !halt && !wb_check) : i_load_write;
+  assign app_write = go_r ? (wb_valid_r && !halt) : i_load_write;
   assign app_write_column = go_r ? wb_r.column : i_load_column;
   assign app_write_data = go_r ? wb_word : i_load_word;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      app_write_hard[lane] = app_write_data[lane][APP_W-1];
+    end
+  end
 
   pbd_ldpc_syndrome u_syndrome (
       .i_clk               (i_clk),
@@ -654,7 +680,7 @@ module pbd_ldpc_decoder
       .i_row_parity        (parity_r),
       .i_row_odd           (stage_r[5].iteration[0]),
       .i_flip_valid        (wb_valid_r),
-      .i_flip              (wb_check ? '0 : wb_flip),
+      .i_flip              (wb_flip),
       .i_flip_iteration_end(wb_r.iteration_end),
       .i_flip_iteration    (wb_r.iteration),
       .o_verdict_valid     (verdict_valid),
@@ -662,10 +688,29 @@ module pbd_ldpc_decoder
       .o_verdict_iteration (verdict_iteration)
   );
 
+  pbd_ldpc_check u_check (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (halt || i_start),
+      .i_zc             (i_zc),
+      .i_lane_mask      (i_lane_mask),
+      .i_write          (app_write),
+      .i_write_column   (app_write_column),
+      .i_write_hard     (app_write_hard),
+      .i_domain         (written_domain_r),
+      .i_record         (check_record),
+      .i_record_column  (head.column),
+      .i_record_shift   (head.shift),
+      .i_record_position(head.position),
+      .i_record_last    (head.last),
+      .i_begin          (check_begin),
+      .o_done           (check_done),
+      .o_pass           (check_pass)
+  );
+
   assign o_done = halt;
-  assign o_iterations = (check_stop || verdict_check) ? i_iteration_limit :
-      verdict_iteration + 1'b1;
-  assign o_converged = !check_stop && verdict_converged;
+  assign o_iterations = check_done ? i_iteration_limit : verdict_iteration + 1'b1;
+  assign o_converged = check_done ? check_pass : verdict_converged;
 
 `ifndef SYNTHESIS
   // A row's old messages are read only after its previous pass has left its slot, so
@@ -699,7 +744,14 @@ module pbd_ldpc_decoder
 
   a_q_written_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (p2_fire && valid_r[5]) |-> ({p2_slot_r, p2_position} != {stage_r[5].slot, stage_r[5].position}));
+    (p2_fire && valid_r[5]) |-> ({p2_slot_r, p2_position_r} != {stage_r[5].slot, stage_r[5].position}));
+
+  // The early lookup of the write-back position matches the slot's order when it fires
+  a_position_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p2_fire |-> p2_position_r == slot_order_r[p2_slot_r][p2_step_r]
+      && p2_shift_position_r == p2_position_r && p2_column_position_r == p2_position_r
+      && p2_shift_slot_r == p2_slot_r && p2_column_slot_r == p2_slot_r);
 
   a_slot_loaded_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -716,21 +768,9 @@ module pbd_ldpc_decoder
   a_no_hard_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);
 
-  // The check pass changes no APP word and its verdict ends the decode
-  a_check_pass_writes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r && wb_valid_r && wb_check |-> !app_write);
-
-  a_check_pass_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_valid && verdict_check |-> halt);
-
-  a_check_fail_unconverged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_stop |-> halt && !o_converged);
-
-  // The last iteration's verdict is unconverged whenever a check row fails
-  a_check_fail_after_unsettled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_fail_r && verdict_valid && (verdict_iteration + 1'b1 == i_iteration_limit)
-      |-> !verdict_converged);
+  // The final check starts only after an unsettled last iteration and decides the decode
+  a_check_after_last_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_begin |-> !head_valid && !issue);
 
   a_limit_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -225,11 +225,10 @@ module pbd_ldpc_schedule
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (i_rows >= ROWS_W'(BG2_CORE_ROWS)) && (i_rows <= ROWS_W'(BG2_ROWS)));
 
-  // The decoder adds its parity check pass to the iteration limit
   a_limit_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (i_iteration_limit >= ITER_W'(2)) &&
-      (i_iteration_limit <= ITER_W'(MAX_ITERATIONS + 1)));
+    i_start |-> (i_iteration_limit >= ITER_W'(1)) &&
+      (i_iteration_limit <= ITER_W'(MAX_ITERATIONS)));
 
   a_layer_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> used_r[layer_r]);

@@ -152,6 +152,13 @@ def main():
     # leaves the channels of the other cases as they were.
     jobs.append(make_job(np.random.default_rng(192), 192, 42, 1900, 0.0, 2, False,
                          noiseless=True))
+    # Worst-case decode: a channel whose tenth iteration reaches a codeword without settling,
+    # so the final parity check runs over every row after the last iteration
+    probe = make_job(np.random.default_rng(10), 192, 42, 1900, -5.9, 12, True)
+    assert probe["converged"] and probe["iterations"] == 11, "worst-case channel settles elsewhere"
+    job = make_job(np.random.default_rng(10), 192, 42, 1900, -5.9, 10, True)
+    assert job["converged"] and job["iterations"] == 10
+    jobs.append(job)
     cases["zc192"] = jobs
 
     # Rate 1/5 near the decoding threshold

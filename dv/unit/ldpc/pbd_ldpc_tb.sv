@@ -427,29 +427,37 @@ module pbd_ldpc_tb #(
   endtask
 
   // Report the cost of an iteration at Zc = 192 with all 42 rows, from a 2-iteration and
-  // a 10-iteration decode of the same size without early stop, and the cost of the check
-  // pass from a 1-iteration decode whose only iteration changes hard decisions
+  // a 10-iteration decode of the same size without early stop, and the cost of the final
+  // check from a 1-iteration decode whose only iteration changes hard decisions. The
+  // worst-case decode is the slowest 10-iteration job at that size.
   task automatic report_timing();
     int single;
     int double;
     int full;
+    int worst;
     single = -1;
     double = -1;
     full   = -1;
+    worst  = -1;
     for (int index = 0; index < job_count; index++) begin
-      if (jobs[index].zc == ZC_MAX && jobs[index].rows == BG2_ROWS && jobs[index].early_stop == 0) begin
-        if (jobs[index].limit == 1) single = decode_cycles[index];
-        if (jobs[index].limit == 2) double = decode_cycles[index];
-        if (jobs[index].limit == MAX_ITERATIONS) full = decode_cycles[index];
+      if (jobs[index].zc == ZC_MAX && jobs[index].rows == BG2_ROWS) begin
+        if (jobs[index].early_stop == 0) begin
+          if (jobs[index].limit == 1 && single < 0) single = decode_cycles[index];
+          if (jobs[index].limit == 2 && double < 0) double = decode_cycles[index];
+          if (jobs[index].limit == MAX_ITERATIONS && full < 0) full = decode_cycles[index];
+        end
+        if (jobs[index].limit == MAX_ITERATIONS && decode_cycles[index] > worst) begin
+          worst = decode_cycles[index];
+        end
       end
     end
-    if (full >= 0) begin
+    if (worst >= 0) begin
       $display(
           "tb: worst-case decode (Zc 192, 42 rows, 10 iterations) %0d cycles from job acceptance to result, budget %0d",
-          full, DECODE_BUDGET);
+          worst, DECODE_BUDGET);
       // The budget applies to the full-size engine only
-      if (full > DECODE_BUDGET && SLOTS == pbd_ldpc_pkg::STATE_SLOTS) begin
-        $display("ERROR: worst-case decode takes %0d cycles, over the budget of %0d", full,
+      if (worst > DECODE_BUDGET && SLOTS == pbd_ldpc_pkg::STATE_SLOTS) begin
+        $display("ERROR: worst-case decode takes %0d cycles, over the budget of %0d", worst,
                  DECODE_BUDGET);
         errors++;
       end
@@ -460,7 +468,7 @@ module pbd_ldpc_tb #(
           real'(full - double) / 8.0, real'(full - double) / 8.0 - 197.0);
       if (single >= 0) begin
         $display(
-            "tb: check pass after an unsettled last iteration at Zc 192 with 42 rows: %0.1f cycles",
+            "tb: final parity check after an unsettled last iteration at Zc 192 with 42 rows: %0.1f cycles",
             real'(single - double) + real'(full - double) / 8.0);
       end
     end
