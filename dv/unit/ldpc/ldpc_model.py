@@ -9,12 +9,23 @@ COLUMNS = 52
 INFO_COLUMNS = 10
 
 
-def scale(magnitude):
-    """Multiply by 0.75, rounding to nearest with halves up."""
-    return (3 * magnitude + 2) >> 2
+# Check-message magnitude rules: normalization with rounding to nearest (halves up), or an
+# offset. The engine uses SCALING, and normalization.py compares the others with it.
+SCALINGS = {
+    "0.75": lambda magnitude: (3 * magnitude + 2) >> 2,
+    "0.8125": lambda magnitude: (13 * magnitude + 8) >> 4,
+    "0.875": lambda magnitude: (7 * magnitude + 4) >> 3,
+    "offset2": lambda magnitude: np.maximum(magnitude - 2, 0),
+}
+SCALING = "0.75"
 
 
-def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows):
+def scale(magnitude, scaling=SCALING):
+    """Scale a min-sum magnitude by the engine's rule or another one of SCALINGS."""
+    return SCALINGS[scaling](magnitude)
+
+
+def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows, scaling=SCALING):
     """Decode one job.
 
     app_columns: int array (52, zc) of initial APP values (channel LLRs, 0 for the
@@ -51,7 +62,8 @@ def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows):
             parity = np.bitwise_xor.reduce(negative, axis=0)
             selected = np.where(np.arange(len(columns))[:, None] == order[0][None, :], min2, min1)
             sign_negative = np.logical_xor(negative, parity[None, :])
-            new_message = np.where(sign_negative, -scale(selected), scale(selected))
+            scaled = scale(selected, scaling)
+            new_message = np.where(sign_negative, -scaled, scaled)
             updated = np.clip(q + new_message, -APP_MAX, APP_MAX)
             messages[row] = new_message
 
