@@ -45,8 +45,10 @@ Failing tests
        repeats. The burst fails with the default ratio and labels as well, and one of 16 probe
        bursts at 15.5 dB with frequency offsets up to 2% failed. A fix needs a redesign, either
        a feed-forward phase refinement over each held pilot period or another normalization
-       factor in the engine (0.875 decodes this burst), to be checked against the loss targets
-       first.
+       factor in the engine (0.875 decodes this burst). The comparison of factors on the LDPC
+       page (``dv/unit/ldpc/normalization.py``) found none better than 0.75 at the loss
+       operating points, and 0.875 moves the QPSK rate-1/2 1% point about 0.25 dB higher, so
+       the engine keeps 0.75 and the phase refinement is the remaining route.
 
 Long runs (``make long``)
 -------------------------
@@ -141,8 +143,8 @@ Targets not met or not yet measured
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
        below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
-       before placement, and the LDPC decoder alone misses it by 486 ps (see below and the
-       unit pages). No layout has been run.
+       before placement, and so does one LDPC engine synthesized alone, with +85 ps of worst slack
+       (see below and the unit pages). No layout has been run.
 
 Synthesis and timing
 --------------------
@@ -161,30 +163,14 @@ Synthesis and timing
        that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
        limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
        banks.
-   * - LDPC engine, check memory read enable
-     - -1,054 ps in ``pbd_ldpc`` synthesized alone, where one gate drove the read enable of
-       all 78 register-file tiles of the check memory. The memory is now split into 13 groups
-       of six tiles, each with its own registered enables and row addresses. The decoder
-       synthesized alone (``scripts/synth.sh pbd_ldpc_decoder``) now has more than +335 ps
-       of slack on these pins.
-   * - LDPC engine, shift difference
-     - -255 ps into ``difference_r``. Both stored-shift lookups are now made before the
-       running or read-out choice, with the same pipeline length. The decoder synthesized
-       alone now has +314 ps of slack there.
-   * - LDPC engine, write-back slot paths
-     - The decoder synthesized alone misses the clock by 486 ps (TNS -19,919 ps, 168
-       endpoints). From ``p2_slot_r`` the write-back shift (``select_r``, -486 ps, +101 ps
-       before) and the Q buffer read address (-155 ps, +293 ps before) now fail, through a
-       single inverter on the write-back position with a 932 ps delay. The slot lookup
-       change that cleared ``pending_r`` (-16 ps before) is the likely cause, and it was not
-       timed on its own. The hard-decision column and iteration limit ports fail too
-       (-332 ps and -176 ps), but only because the decoder was the top of that run.
    * - LDPC engine synthesized whole
-     - ``scripts/synth.sh pbd_ldpc`` with the Es/N0 unit included stopped at the flow's array
-       limit (``SYNTH_MEMORY_MAX_BITS``), because the adder tree of ``pbd_ldpc_esn0`` was
-       written as an unpacked array of 9 x 192 registers and was taken for a memory. Each tree
-       level is now a packed register of its own. The engine has not been synthesized whole
-       since, and the engine figures above predate that unit.
+     - Meets the clock before placement: 454,027 cells, 101,365 um^2, worst slack +85 ps, TNS 0,
+       with the Es/N0 unit included (``SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_ldpc``
+       with a file list of ``rtl/common/common.f`` and ``rtl/ldpc/ldpc.f``). The earlier
+       failures (check memory read enable, shift difference, write-back slot) are closed, as the
+       LDPC page describes. The worst endpoints are the macro write addresses, whose fanout to
+       36 register-file tiles is not yet buffered, so they are the first paths to watch in
+       layout. No layout has been run.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.
@@ -280,11 +266,14 @@ Weaknesses
        offer at the save of a finished burst is not shown to be needed, because the sweep also
        passes without it.
    * - LDPC engine
-     - A decode that first reaches a codeword in its tenth iteration without settling runs a
-       full check pass and takes about 2,490 cycles at Zc = 192 with 42 rows, over the
-       2,400-cycle budget and above the 2,370 cycles that the capacity rule counts. The figure
-       is the sum of the 2,276-cycle decode and the 214-cycle pass, each measured by
-       ``zc192_full_rows``, and not measured as one decode.
+     - py3gpp's floating-point decoder, which ``floatref`` and ``make loss`` use as the
+       reference (layered belief propagation, 10 iterations), fails far more packets on AWGN
+       max-log LLRs than the engine's fixed-point model. For QPSK rate 1/2 (A = 976) at 2.0 dB it
+       failed 158 of 500 packets against 1 for the model (``dv/unit/ldpc/normalization.py``,
+       see the LDPC page). In a one-off comparison of 40 packets at 2.0 dB, which no script in
+       the repository repeats, it failed 14 where py3gpp's own normalized min-sum (factor 0.75)
+       failed none. A loss measured against it understates the loss against a sound
+       floating-point decoder, and the reference needs to be checked.
    * - Output
      - About half of its area is per-context report fields in registers, because each array is
        below the macro threshold.

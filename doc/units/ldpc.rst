@@ -99,95 +99,62 @@ Model 677    905    1,225  1,465  1,715  1,845  2,025  2,135
 Synthesis
 ---------
 
-One engine was synthesized alone with ``scripts/synth.sh pbd_ldpc`` (the OpenROAD flow on
-ASAP7, memories on register-file macros) and timed on data pins at the slow corner before
-placement, against the 1.666 ns clock. That run predates the Es/N0 unit. It has 382,921
-cells and 80,715 um^2, and misses the clock: WNS -1,054 ps, TNS -126,868 ps, 565 failing
-endpoints.
+One engine is synthesized with ``scripts/synth.sh pbd_ldpc FILELIST``, where the file list
+names ``rtl/common/common.f`` and ``rtl/ldpc/ldpc.f``, and with ``SYNTH_MINIMUM_KEEP_SIZE=40000``
+in the environment so that the flow flattens the small modules before mapping. The flow maps
+the memories to ASAP7 register-file macros, and the netlist is timed on data pins at the slow
+corner before placement, against the 1.666 ns clock. Port paths are not failures in this run,
+because every engine output is a register.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 45
-
-   * - Path
-     - Slack
-     - Cause
-   * - Check memory read enable
-     - -1,054 ps
-     - one gate drives the enable of all 78 register-file tiles
-   * - Shift difference (``difference_r``)
-     - -255 ps
-     - the running or read-out choice of column feeds the 52-way lookup of the stored shift
-   * - Macro write addresses
-     - -134 ps
-     - address fanout to every tile
-   * - Column hazards (``pending_r``)
-     - -16 ps
-     - issue decision into the hazard bits
-
-Every path into the shifter, the subtraction and the check-node minimum finder has at least
-+489 ps of slack.
-
-The decoder has since been changed on each of these paths, with no change to its cycle
-counts or results:
-
-* The check memory is split into 13 groups of six tiles (384 bits each). Every group has
-  its own read and write enables and row addresses, registered one cycle earlier from the
-  same terms. The copies carry a ``keep`` attribute, because synthesis would otherwise
-  merge identical registers back into one.
-* The stored shift of the running column and of the read-out column are looked up and
-  subtracted in parallel, and the choice between them is the last step before
-  ``difference_r``.
-* The write-back column and its Q flag are looked up in every state slot, and the slot is
-  chosen afterwards.
-
-The decoder with these changes was synthesized alone (``scripts/synth.sh pbd_ldpc_decoder``
-with the common and engine file lists), because ``pbd_ldpc`` with the Es/N0 unit stops at
-the flow's array limit. Its ports are then timed with the SDC's port delays, which adds
-port paths that lie inside the engine in a whole-engine run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15
+   :widths: 40 30 30
 
    * - Figure
-     - ``pbd_ldpc``, before
-     - ``pbd_ldpc_decoder``, after
+     - Before the write-back changes
+     - Current RTL
    * - Cells
-     - 382,921
-     - 369,716
+     - 391,696
+     - 454,027
+   * - Area
+     - 90,502 um^2
+     - 101,365 um^2
    * - WNS
-     - -1,054 ps
-     - -486 ps
+     - -453 ps
+     - 0 ps (worst slack +85 ps)
    * - TNS
-     - -126,868 ps
-     - -19,919 ps
-   * - Failing endpoints
-     - 565
-     - 168
-   * - Check memory enables and addresses
-     - -1,054 ps
-     - above +335 ps
-   * - Shift difference (``difference_r``)
-     - -255 ps
-     - +314 ps
-   * - Column hazards (``pending_r``)
-     - -16 ps
-     - above +335 ps
-   * - Write-back shift (``select_r``)
-     - +101 ps
-     - -486 ps
-   * - Q buffer read address
-     - +293 ps
-     - -155 ps
-   * - Hard-decision column port (``i_hard_column``)
-     - not a port
-     - -332 ps
+     - -6,694 ps
+     - 0 ps
+   * - Write-back shift (``select_r``) and position
+     - -453 ps
+     - above +563 ps
+   * - Q buffer read address and enable
+     - -106 ps
+     - +289 ps
+   * - APP and hard-decision memory write addresses
+     - above 0 ps
+     - +85 ps
+   * - Worst register-to-register path
+     - -453 ps
+     - +194 ps (schedule head into the read pipeline)
+   * - Disagreement sum (``pbd_ldpc_esn0``)
+     - above 0 ps
+     - above +563 ps
 
-The write-back shift and the Q buffer read address are new failures. Both start at
-``p2_slot_r`` and run through the write-back position, and the worst path has a single
-inverter that takes 932 ps to drive its load. The slot lookup change is the likely cause
-and has not been separated from the other changes by a run of its own.
+Both runs contain the Es/N0 unit with its adder tree in packed registers per level. The
+failures before the changes all started at the write-back slot (``p2_slot_r``), which chose the
+slot's write-back order, then through one heavily loaded inverter (884 ps) the stored shift and
+the Q buffer address. The write-back position is now looked up a cycle ahead for each of the
+three possible next steps (same step, next step, first step of the next slot) and registered,
+with separate register copies of the position and slot for the shift lookup and for the column
+and Q flag lookup, kept apart in synthesis. A lookup made a cycle ahead can miss an order
+entry written by the issue in that cycle, but a row's write-back fires only after its last
+circulant has reached the subtract stage, three cycles after its last entry was written, and
+an assertion checks the looked-up position at every write-back.
+
+The final parity check adds about 62,000 cells, mostly its four one-bit shifters and the
+recorded circulants. The 1,000 worst endpoints are macro write addresses and enables, led by
+the load or write-back choice of the APP and hard-decision memory write ports.
 
 Fixed-point algorithm
 ---------------------
@@ -235,6 +202,48 @@ A magnitude limit of 31 was tried first. A message of at most 24 cannot overturn
 channel LLR of +/-31 on the degree-1 parity columns, and such frames never converged.
 The limit of 63 allows messages up to 47. Rounding to nearest was chosen against
 rounding down and up from the model's frame error counts at rates 0.2, 0.5 and 0.71.
+
+Normalization factor
+~~~~~~~~~~~~~~~~~~~~
+
+The factor 0.75 was compared with 0.8125 (``(13 min + 8) >> 4``), 0.875 (``(7 min + 4) >> 3``)
+and offset min-sum with an offset of 2 units, at the implementation-loss operating points
+(A = 976, 10 iterations, early stop). ``dv/unit/ldpc/normalization.py`` encodes random payloads
+with the model's chain, adds AWGN, computes max-log LLRs, quantizes them as the demapper does
+with an exact noise estimate (4 units a natural-log unit, saturated to +/-31) and decodes every
+packet with each rule of the bit-exact model and with py3gpp's floating-point layered decoder.
+The table gives failed packets of 500 at each point.
+
+========== ======== ======= ====== ====== ====== ========
+Curve      Es/N0    py3gpp  0.75   0.8125 0.875  offset 2
+========== ======== ======= ====== ====== ====== ========
+QPSK 1/2   1.6 dB   401     45     44     111    22
+QPSK 1/2   1.8 dB   313     3      6      27     1
+QPSK 1/2   2.0 dB   158     1      1      6      0
+QPSK 1/2   2.2 dB   60      0      0      0      3
+QPSK 1/2   2.4 dB   18      0      0      0      2
+16APSK 3/4 10.4 dB  390     275    250    287    283
+16APSK 3/4 10.8 dB  172     71     50     67     50
+16APSK 3/4 11.0 dB  69      26     19     26     20
+16APSK 3/4 11.2 dB  27      7      5      4      5
+16APSK 3/4 11.4 dB  6       1      0      1      1
+16APSK 3/4 11.8 dB  1       0      0      0      1
+16APSK 3/4 12.2 dB  0       0      0      0      1
+========== ======== ======= ====== ====== ====== ========
+
+The rows come from these runs, each with ``--packets 500 --jobs 3``: ``--curve qpsk_r12
+--points 1.6 1.8 2.0 2.2 2.4``, ``--curve apsk16_r34 --points 10.4``, ``--curve apsk16_r34
+--points 10.8 11.0 11.2`` and ``--curve apsk16_r34 --points 11.4 11.8 12.2``.
+
+No rule is clearly better than 0.75, so the engine keeps it. Interpolated on a log scale,
+the 1% points of QPSK rate 1/2 lie at 1.76 dB (0.75), 1.82 dB (0.8125) and 2.03 dB (0.875),
+and those of 16APSK rate 3/4 at 11.23, 11.20 and 11.18 dB. 0.8125 thus gains about 0.03 dB on
+16APSK and loses about 0.06 dB on QPSK, within the counting error of 500 packets, and 0.875
+loses about 0.25 dB on QPSK. The offset rule matches the best normalized rule in the waterfall
+but leaves failures at 2.2 dB and above on QPSK and at 11.8 and 12.2 dB on 16APSK, where the
+normalized rules have none. py3gpp's layered decoder fails more packets than every
+fixed-point rule, so it is a weak reference for the implementation loss (see the known
+issues). Its 1% points lie above 2.4 dB and near 11.4 dB.
 
 Pipeline
 --------
@@ -379,11 +388,13 @@ macro models and runs zc192_full_rows and random_jobs as ``macros_zc192`` and
 After a reset the testbench offers the job again from inside the reset, so the first
 cycle after reset carries a valid job. Assertions in the RTL check that no read is
 issued to a pending column, that no write-back falls outside the forwarding window,
-that the Q buffer is never read in the cycle its word is written, and the handshakes.
-The testbench also counts the reads served by each forwarding path (2,553 in
-zc192_full_rows).
+that the Q buffer is never read in the cycle its word is written, that the write-back
+position looked up a cycle ahead matches the slot's order when it fires, that nothing is
+written while the final parity check runs, and the handshakes. The testbench also counts
+the reads served by each forwarding path (3,423 in zc192_full_rows).
 
-Five faults were applied to copies of the RTL. Four made zc192_full_rows fail:
+Five faults were applied to copies of the RTL before the final parity check replaced the
+check pass, and have not been applied again since. Four made zc192_full_rows fail:
 forwarding from the write port removed, the pending check removed, the check that a
 Q word was written removed, and the shift restore after an early stop removed. The
 fifth, the slot stall removed, passes every full-size test and fails two_slots_zc192.
