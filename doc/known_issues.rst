@@ -170,7 +170,10 @@ Synthesis and timing
        failures (check memory read enable, shift difference, write-back slot) are closed, as the
        LDPC page describes. The worst endpoints are the macro write addresses, whose fanout to
        36 register-file tiles is not yet buffered, so they are the first paths to watch in
-       layout. No layout has been run.
+       layout. No layout has been run. The decoder synthesized alone
+       (``scripts/synth.sh pbd_ldpc_decoder``, same file list and setting) fails only on paths
+       from its input ports (WNS -281 ps, TNS -58,444 ps, 271 endpoints), because it is the top
+       of that run.
    * - Paths of the whole design
      - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
        and every unit not synthesized alone have no slack figure yet.

@@ -156,6 +156,13 @@ The final parity check adds about 62,000 cells, mostly its four one-bit shifters
 recorded circulants. The 1,000 worst endpoints are macro write addresses and enables, led by
 the load or write-back choice of the APP and hard-decision memory write ports.
 
+The decoder synthesized alone (``scripts/synth.sh pbd_ldpc_decoder`` with the same file list
+and setting) has 429,187 cells, of which 62,272 are the final check, and reports WNS -281 ps
+and TNS -58,444 ps. Every one of its 271 failing endpoints starts at an input port (the LLR
+load column, the hard-decision read-out column and the iteration limit), which the SDC gives
+an input delay only because the decoder is the top of that run. In the engine these inputs come
+from registers, and the worst path that starts at a register has +244 ps.
+
 Fixed-point algorithm
 ---------------------
 
