@@ -147,7 +147,8 @@ slot's write-back order, then through one heavily loaded inverter (884 ps) the s
 the Q buffer address. The write-back position is now looked up a cycle ahead for each of the
 three possible next steps (same step, next step, first step of the next slot) and registered,
 with separate register copies of the position and slot for the shift lookup and for the column
-and Q flag lookup, kept apart in synthesis. A lookup made a cycle ahead can miss an order
+and Q flag lookup. Synthesis kept the copies, although it merged the write-back slot register
+itself into the shift lookup's copy. A lookup made a cycle ahead can miss an order
 entry written by the issue in that cycle, but a row's write-back fires only after its last
 circulant has reached the subtract stage, three cycles after its last entry was written, and
 an assertion checks the looked-up position at every write-back.
