@@ -97,7 +97,7 @@ First review
      - high
      - APP words forwarded to the shifter input and a constant layer order, at most about 20
        hazard cycles an iteration and 2,400 cycles a worst-case decode.
-     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, 2,276 a job); ``dv/top`` ``full_load_latency`` (``make long``, 11,013 cycles against 15,000); ``dv/top`` ``eight_ends_ci`` (the same plan at rate 3 with every decode at 10 iterations, in ``make test``)
+     - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, at most 2,344 a job with the final parity check); ``dv/top`` ``full_load_latency`` (``make long``, 11,013 cycles against 15,000); ``dv/top`` ``eight_ends_ci`` (the same plan at rate 3 with every decode at 10 iterations, in ``make test``)
    * - R12
      - After eight long bursts end together, each carrier's next two bursts need 18 LLR
        buffers against 12, and rate recovery would stall the shared datapath.

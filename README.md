@@ -109,7 +109,7 @@ other units' latest changes, and have not been measured again since.
 | Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,025 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
-| Worst-case LDPC decode, load to result | 2,400 cycles | 2,276 cycles for 10 iterations, plus a 214-cycle check pass when the tenth iteration reaches a codeword without settling (see known issues) | `make test` (`unit_ldpc:zc192_full_rows`) |
+| Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
 | Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`) |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 248 | `make test` (`unit_detect:acquisition`) |
