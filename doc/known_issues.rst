@@ -23,7 +23,9 @@ Failing tests
        which in the floating-point study ``dv/unit/symdp/phase_study.py`` (300 bursts of this
        format) cuts the error vector magnitude loss against true-phase symbols from 0.31 dB to
        0.04 dB. The burst still fails, and the rate-0.9 burst of carrier 3 passes after 8
-       iterations. What the remaining margin is lost to has not been measured. Earlier
+       iterations. The 16APSK loss study on the demapper page, made at rate 3/4, finds the
+       loss in the common phase error that tracking leaves, not in the gain or the demapper.
+       This burst's own chain was not run through the models. Earlier
        measurements of this burst found the engine's fixed-point model (normalized min-sum with
        factor 0.75, 10 iterations) needs 9 iterations even for the true-phase symbols, and the
        demapper's LLRs agree with a floating-point max-log demapper to 0.3 LLR units rms. Another
@@ -109,12 +111,22 @@ Targets not met or not yet measured
        (QPSK) and 14/60 and 1/60 (16APSK) at the same points. Separate model runs of 200
        packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200 at 3.0 dB) and
        11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the
-       16APSK rate-3/4 loss is probably still larger than 0.4 dB, and tracking is not its main
-       cause: the phase study leaves about 0.2 dB of error vector magnitude loss at this
-       format, and in a one-off run of the unit's bit-exact chain (12 bursts of this format at
-       11.3 dB, no make target) the tracked symbols came within about 0.1 dB of the channel's
-       Es/N0. The coarse gain, which can be up to 5% high (see weaknesses), and the 16APSK
-       demapping are not ruled out. The full measurement (2,000 packets a point, steps of
+       16APSK rate-3/4 loss is probably still larger than 0.4 dB. The phase study leaves about
+       0.2 dB of error vector magnitude loss at this format, and in a one-off run of the unit's
+       bit-exact chain (12 bursts at 11.3 dB, no make target) the tracked symbols came within
+       about 0.1 dB of the channel's Es/N0. The chain of bit-exact unit models in
+       ``dv/unit/demap/apsk_study.py`` (see the demapper page) nevertheless places the loss in
+       tracking, as a phase error common to each burst, which the error vector magnitude hides.
+       With exact symbols the demapper, rate recovery and the engine model fail 11/360 packets
+       at 11.0 dB and 1/360 at 11.4 dB, as many as floating-point max-log LLRs in the engine
+       model, and with a coarse gain 5% high 16/360 and 1/360. Through the datapath and
+       tracking models (loop gains of the unit testbench) the same format fails 105/360 and
+       35/360 (102/360 and 29/360 with the gain 5% high), in line with the RTL's 14/120 at
+       11.4 dB. Dividing each burst by its true
+       phase halves the failures, and its true amplitude changes nothing, so the coarse gain and
+       the demapper were left as they are. py3gpp's decoder, the reference of ``make loss``,
+       fails 53/360 and 5/360 on the floating-point LLRs, so the reference curve is weaker than
+       the engine itself. The full measurement (2,000 packets a point, steps of
        0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in

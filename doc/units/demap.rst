@@ -399,6 +399,100 @@ its ``ctx``, and that an offered job names a buffer in queued owned by its ``ctx
 unbounded proof with abc pdr did not finish within the target's 15-minute limit, so it is not
 part of the target.
 
+16APSK loss study
+-----------------
+
+``dv/unit/demap/apsk_study.py`` decodes 16APSK rate-3/4 packets of the loss measurement (976
+payload bits, 334 data symbols, rate index 7, a UW of 128 symbols, 4 pilots every 200) through
+chains that share the channel model and differ in one step at a time. Every fixed-point step
+is a unit's bit-exact model: the demapper model above, rate recovery's saturation to ±31 and
+the LDPC engine model (``dv/unit/ldpc/ldpc_model.py``, normalized min-sum with factor 0.75, 10
+iterations, early stop). The chains are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Chain
+     - Steps
+   * - ``float``
+     - Exact symbols, floating-point max-log LLRs with the true noise, py3gpp's decoder (the
+       reference of ``make loss``)
+   * - ``float6``
+     - The same LLRs in quarter natural-log units, clipped to 6 bits, engine model
+   * - ``fixed g``
+     - Exact symbols times the gain ``g``, demapper model, engine model
+   * - ``symdp g``
+     - Samples with a random lag, timing fraction, phase and a frequency offset within ±2%
+       through the datapath, tracking and 16APSK loop models, with the coarse gain ``g`` times
+       the exact one, then the demapper and engine models
+
+The table gives failed packets out of 360. The ``float`` to ``fixed`` columns come from
+``apsk_study.py --points 11.0 11.4 --packets 360 --split 3 --jobs 3 --gains 1.0 1.05``,
+which at that time ran the ``symdp`` chains with the unit testbench's loop gains (Gardner 64,
+16APSK loop 48). The ``symdp`` rows with the reset gains (Gardner 16, 16APSK loop 32) come from
+``apsk_study.py --points 11.4 12.0 --packets 240 --split 3 --jobs 3 --no-float --gains``, out
+of 240.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Chain
+     - 11.0 dB
+     - 11.4 dB
+     - 12.0 dB
+   * - ``float``
+     - 53
+     - 5
+     -
+   * - ``float6``
+     - 11
+     - 2
+     -
+   * - ``fixed 1.000``
+     - 11
+     - 1
+     -
+   * - ``fixed 1.050``
+     - 16
+     - 1
+     -
+   * - ``symdp 1.000`` (gains 64, 48)
+     - 105
+     - 35
+     -
+   * - ``symdp 1.050`` (gains 64, 48)
+     - 102
+     - 29
+     -
+   * - ``symdp 1.000`` (gains 16, 32), of 240
+     -
+     - 22
+     - 5
+   * - ``symdp 1.050`` (gains 16, 32), of 240
+     -
+     - 21
+     - 1
+
+The demapper, its LLR scale, the 6-bit LLRs, rate recovery and the engine with factor 0.75
+lose nothing measurable against floating-point max-log LLRs decoded by the same engine model,
+and a coarse gain 5% high costs at most a few packets in 360. Interpolated in the log of the
+packet error rate as ``make loss`` does, exact symbols through the demapper and engine models
+reach 1% near 11.2 dB, while the tracked symbols still fail 2.1% at 12.0 dB, so tracking
+alone costs more than 0.8 dB at this format. Note that py3gpp's decoder fails
+about five times as many packets as the engine model on the same LLRs, so the reference curve
+of ``make loss`` lies to the right of what the engine can reach. Almost all of the loss comes
+from the symbols that tracking delivers, and it is phase, not amplitude. In one-off runs of a
+copy of the study (150 packets at 11.0 dB, no make target), dividing the tracked data symbols
+of each burst by their true complex gain left 25 failures of 45, the phase of that gain alone
+left 26 and its magnitude alone 49, a gain per 200-symbol period left 15, and the 16APSK loop
+gain (0, 16, 32, 48) changed nothing (51, 47, 49, 51 of 150). The tracked symbols of a burst at
+11.4 dB carry a common phase error of up to 5 degrees, which the pilot blocks of 4 symbols
+(about 5 degrees rms each at this Es/N0) and the per-period correction leave. The error vector
+magnitude hides this, because the error is common to the burst and costs the outer ring far
+more than the average.
+
 Limitations
 -----------
 
