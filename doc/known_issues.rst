@@ -122,7 +122,9 @@ Targets not met or not yet measured
        model, and with a coarse gain 5% high 16/360 and 1/360. Through the datapath and
        tracking models (loop gains of the unit testbench) the same format fails 105/360 and
        35/360 (102/360 and 29/360 with the gain 5% high), in line with the RTL's 14/120 at
-       11.4 dB. Dividing each burst by its true
+       11.4 dB, and with the reset loop gains 22/240 at 11.4 dB and 5/240 at 12.0 dB. Exact
+       symbols through the same models reach 1% near 11.2 dB, so tracking alone costs more
+       than 0.8 dB at this format. Dividing each burst by its true
        phase halves the failures, and its true amplitude changes nothing, so the coarse gain and
        the demapper were left as they are. py3gpp's decoder, the reference of ``make loss``,
        fails 53/360 and 5/360 on the floating-point LLRs, so the reference curve is weaker than
