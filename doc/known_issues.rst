@@ -125,8 +125,11 @@ Targets not met or not yet measured
        11.4 dB, and with the reset loop gains 22/240 at 11.4 dB and 5/240 at 12.0 dB. Exact
        symbols through the same models reach 1% near 11.2 dB, so tracking alone costs more
        than 0.8 dB at this format. Dividing each burst by its true
-       phase halves the failures, and its true amplitude changes nothing, so the coarse gain and
-       the demapper were left as they are. py3gpp's decoder, the reference of ``make loss``,
+       phase roughly halves the failures and its true amplitude changes nothing, so the coarse
+       gain and the demapper were left as they are. A true phase line per period still leaves
+       26/120 failures at 11.0 dB against 3/120 for exact points with the same noise level, so
+       part of the loss is not phase, and the datapath's error vector magnitude floor at 40 dB
+       (-23 to -32 dB in three bursts) has not been traced. py3gpp's decoder, the reference of ``make loss``,
        fails 53/360 and 5/360 on the floating-point LLRs, so the reference curve is weaker than
        the engine itself. The full measurement (2,000 packets a point, steps of
        0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.

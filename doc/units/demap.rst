@@ -490,8 +490,13 @@ left 26 and its magnitude alone 49, a gain per 200-symbol period left 15, and th
 gain (0, 16, 32, 48) changed nothing (51, 47, 49, 51 of 150). The tracked symbols of a burst at
 11.4 dB carry a common phase error of up to 5 degrees, which the pilot blocks of 4 symbols
 (about 5 degrees rms each at this Es/N0) and the per-period correction leave. The error vector
-magnitude hides this, because the error is common to the burst and costs the outer ring far
-more than the average.
+magnitude understates this, because the error is common to the burst and costs the outer ring
+far more than the average. Phase is not the whole loss, though. In further one-off runs (120
+packets at 11.0 dB) the tracked chain failed 49 packets, 33 after removing each burst's true
+phase line, 26 after removing a true phase line per period, and 3 when its data symbols were
+replaced by exact points with fresh noise of the channel's level. Bursts at 40 dB showed an
+error vector magnitude floor of -23 to -32 dB and ring radii 1% to 4.5% low, so timing and
+interpolation errors of the datapath are the next suspects, and they were not examined.
 
 Limitations
 -----------
