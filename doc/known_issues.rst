@@ -126,7 +126,7 @@ Targets not met or not yet measured
        symbols through the same models reach 1% near 11.2 dB, so tracking alone costs more
        than 0.8 dB at this format. Dividing each burst by its true
        phase roughly halves the failures and its true amplitude changes nothing, so the coarse
-       gain and the demapper were left as they are. A true phase line per period still leaves
+       gain and the demapper were left as they are. In one-off runs a true phase line per period left
        26/120 failures at 11.0 dB against 3/120 for exact points with the same noise level, so
        part of the loss is not phase, and the datapath's error vector magnitude floor at 40 dB
        (-23 to -32 dB in three bursts) has not been traced. py3gpp's decoder, the reference of ``make loss``,
