@@ -110,29 +110,28 @@ Targets not met or not yet measured
        against 1/120 and 0/120. Before that change a run of 60 packets gave 5/60 and 2/60
        (QPSK) and 14/60 and 1/60 (16APSK) at the same points. Separate model runs of 200
        packets put the model's 1% points near 2.7 dB (5/200 at 2.5 dB, 0/200 at 3.0 dB) and
-       11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the
-       16APSK rate-3/4 loss is probably still larger than 0.4 dB. The phase study leaves about
-       0.2 dB of error vector magnitude loss at this format, and in a one-off run of the unit's
-       bit-exact chain (12 bursts at 11.3 dB, no make target) the tracked symbols came within
-       about 0.1 dB of the channel's Es/N0. The chain of bit-exact unit models in
-       ``dv/unit/demap/apsk_study.py`` (see the demapper page) nevertheless places the loss in
-       tracking, as a phase error common to each burst, which the error vector magnitude hides.
-       With exact symbols the demapper, rate recovery and the engine model fail 11/360 packets
-       at 11.0 dB and 1/360 at 11.4 dB, as many as floating-point max-log LLRs in the engine
-       model, and with a coarse gain 5% high 16/360 and 1/360. Through the datapath and
-       tracking models (loop gains of the unit testbench) the same format fails 105/360 and
-       35/360 (102/360 and 29/360 with the gain 5% high), in line with the RTL's 14/120 at
-       11.4 dB, and with the reset loop gains 22/240 at 11.4 dB and 5/240 at 12.0 dB. Exact
-       symbols through the same models reach 1% near 11.2 dB, so tracking alone costs more
-       than 0.8 dB at this format. Dividing each burst by its true
-       phase roughly halves the failures and its true amplitude changes nothing, so the coarse
-       gain and the demapper were left as they are. In one-off runs a true phase line per period left
-       26/120 failures at 11.0 dB against 3/120 for exact points with the same noise level, so
-       part of the loss is not phase, and the datapath's error vector magnitude floor at 40 dB
-       (-23 to -32 dB in three bursts) has not been traced. py3gpp's decoder, the reference of ``make loss``,
-       fails 53/360 and 5/360 on the floating-point LLRs, so the reference curve is weaker than
-       the engine itself. The full measurement (2,000 packets a point, steps of
-       0.2 dB, ``LOSS_ARGS="--jobs 2"``) has not been run.
+       11.3 dB (33/200 at 11.0 dB). The QPSK curve is now close to the model's, but the 16APSK
+       rate-3/4 loss is probably still larger than 0.4 dB. The phase study leaves about 0.2 dB of
+       error vector magnitude loss at this format, and in a one-off run of the unit's bit-exact
+       chain (12 bursts at 11.3 dB, no make target) the tracked symbols came within about 0.1 dB of
+       the channel's Es/N0. The chain of bit-exact unit models in ``dv/unit/demap/apsk_study.py``
+       (see the demapper page) nevertheless places the loss in tracking, as a phase error common to
+       each burst, which the error vector magnitude hides. With exact symbols the demapper, rate
+       recovery and the engine model fail 11/360 packets at 11.0 dB and 1/360 at 11.4 dB, as many
+       as floating-point max-log LLRs in the engine model, and with a coarse gain 5% high 16/360
+       and 1/360. Through the datapath and tracking models (loop gains of the unit testbench) the
+       same format fails 105/360 and 35/360 (102/360 and 29/360 with the gain 5% high), in line
+       with the RTL's 14/120 at 11.4 dB, and with the reset loop gains 22/240 at 11.4 dB and 5/240
+       at 12.0 dB. Exact symbols through the same models reach 1% near 11.2 dB, so tracking alone
+       costs more than 0.8 dB at this format. Dividing each burst by its true phase roughly halves
+       the failures and its true amplitude changes nothing, so the coarse gain and the demapper
+       were left as they are. In one-off runs a true phase line per period left 26/120 failures at
+       11.0 dB against 3/120 for exact points with the same noise level, so part of the loss is not
+       phase, and the datapath's error vector magnitude floor at 40 dB (-23 to -32 dB in three
+       bursts) has not been traced. py3gpp's decoder, the reference of ``make loss``, fails 53/360
+       and 5/360 on the floating-point LLRs, so the reference curve is weaker than the engine
+       itself. The full measurement (2,000 packets a point, steps of 0.2 dB,
+       ``LOSS_ARGS="--jobs 2"``) has not been run.
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
