@@ -475,28 +475,28 @@ of 240.
      - 21
      - 1
 
-The demapper, its LLR scale, the 6-bit LLRs, rate recovery and the engine with factor 0.75
-lose nothing measurable against floating-point max-log LLRs decoded by the same engine model,
-and a coarse gain 5% high costs at most a few packets in 360. Interpolated in the log of the
-packet error rate as ``make loss`` does, exact symbols through the demapper and engine models
-reach 1% near 11.2 dB, while the tracked symbols still fail 2.1% at 12.0 dB, so tracking
-alone costs more than 0.8 dB at this format. Note that py3gpp's decoder fails
-about five times as many packets as the engine model on the same LLRs, so the reference curve
-of ``make loss`` lies to the right of what the engine can reach. Almost all of the loss comes
-from the symbols that tracking delivers, and it is phase, not amplitude. In one-off runs of a
-copy of the study (150 packets at 11.0 dB, no make target), dividing the tracked data symbols
-of each burst by their true complex gain left 25 failures of 45, the phase of that gain alone
-left 26 and its magnitude alone 49, a gain per 200-symbol period left 15, and the 16APSK loop
-gain (0, 16, 32, 48) changed nothing (51, 47, 49, 51 of 150). The tracked symbols of a burst at
-11.4 dB carry a common phase error of up to 5 degrees, which the pilot blocks of 4 symbols
-(about 5 degrees rms each at this Es/N0) and the per-period correction leave. The error vector
-magnitude understates this, because the error is common to the burst and costs the outer ring
-far more than the average. Phase is not the whole loss, though. In further one-off runs (120
-packets at 11.0 dB) the tracked chain failed 49 packets, 33 after removing each burst's true
-phase line, 26 after removing a true phase line per period, and 3 when its data symbols were
-replaced by exact points with fresh noise of the channel's level. Bursts at 40 dB showed an
-error vector magnitude floor of -23 to -32 dB and ring radii 1% to 4.5% low, so timing and
-interpolation errors of the datapath are the next suspects, and they were not examined.
+The demapper, its LLR scale, the 6-bit LLRs, rate recovery and the engine with factor 0.75 lose
+nothing measurable against floating-point max-log LLRs decoded by the same engine model, and a
+coarse gain 5% high costs at most a few packets in 360. Interpolated in the log of the packet error
+rate as ``make loss`` does, exact symbols through the demapper and engine models reach 1% near 11.2
+dB, while the tracked symbols still fail 2.1% at 12.0 dB, so tracking alone costs more than 0.8 dB
+at this format. Note that py3gpp's decoder fails about five times as many packets as the engine
+model on the same LLRs, so the reference curve of ``make loss`` lies to the right of what the
+engine can reach. Almost all of the loss comes from the symbols that tracking delivers. Amplitude
+plays no part in it, and phase explains about half. In one-off runs of a copy of the study (150
+packets at 11.0 dB, no make target), dividing the tracked data symbols of each burst by their true
+complex gain left 25 of the 45 failures, the phase of that gain alone left 26 and its magnitude
+alone 49, a gain per 200-symbol period left 15, and the 16APSK loop gain (0, 16, 32, 48) changed
+nothing (51, 47, 49, 51 of 150). In the dozen bursts inspected at 11.4 dB the tracked symbols
+carried a common phase error of up to about 5 degrees, which the pilot blocks of 4 symbols (about 5
+degrees rms each at this Es/N0) and the per-period correction leave. The error vector magnitude
+understates this, because the error is common to the burst and costs the outer ring far more than
+the average. Phase is not the whole loss, though. In further one-off runs (120 packets at 11.0 dB)
+the tracked chain failed 49 packets, 33 after removing each burst's true phase line, 26 after
+removing a true phase line per period, and 3 when its data symbols were replaced by exact points
+with fresh noise of the channel's level. Three bursts at 40 dB showed an error vector magnitude
+floor of -23 to -32 dB and ring radii 0.5% to 4.5% low, so timing and interpolation errors of the
+datapath are the next suspects, and they were not examined.
 
 Limitations
 -----------
