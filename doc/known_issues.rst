@@ -23,7 +23,9 @@ Failing tests
        which in the floating-point study ``dv/unit/symdp/phase_study.py`` (300 bursts of this
        format) cuts the error vector magnitude loss against true-phase symbols from 0.31 dB to
        0.04 dB. The burst still fails, and the rate-0.9 burst of carrier 3 passes after 8
-       iterations. What the remaining margin is lost to has not been measured. Earlier
+       iterations. The 16APSK loss study on the demapper page, made at rate 3/4, finds the
+       loss in the common phase error that tracking leaves, not in the gain or the demapper.
+       This burst's own chain was not run through the models. Earlier
        measurements of this burst found the engine's fixed-point model (normalized min-sum with
        factor 0.75, 10 iterations) needs 9 iterations even for the true-phase symbols, and the
        demapper's LLRs agree with a floating-point max-log demapper to 0.3 LLR units rms. The
@@ -94,6 +96,18 @@ Targets not met or not yet measured
        against 1/120 and 0/120 in the model, and for 16APSK rate 3/4 14/120 at 11.4 dB and
        1/120 at 12.0 dB, against 1/120 and 0/120. The 16APSK curve is therefore probably still
        more than 0.4 dB from the model's.
+       The chain of bit-exact unit models in ``dv/unit/demap/apsk_study.py`` (see the
+       demapper page) places the 16APSK loss in the datapath and tracking. With exact symbols
+       the demapper, rate recovery and the engine model fail 11/360 packets at 11.0 dB and
+       1/360 at 11.4 dB, as many as floating-point max-log LLRs in the engine model, and with a
+       coarse gain 5% high 16/360 and 1/360. Through the datapath and tracking models (loop
+       gains of the unit testbench) the same format fails 105/360 and 35/360, in line with the
+       RTL's 14/120 at 11.4 dB, so tracking and the datapath cost more than 0.8 dB at this
+       format against the engine. Dividing each burst by its true phase roughly halves the
+       failures and its true amplitude changes nothing. In one-off runs a true phase line per
+       period left 26/120 failures at 11.0 dB against 3/120 for exact points with the same
+       noise level, so part of the loss is not phase, and the datapath's error vector
+       magnitude floor at 40 dB (-23 to -32 dB in three bursts) has not been traced.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with
