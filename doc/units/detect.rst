@@ -28,7 +28,9 @@ The correlation works on coherent segments of 8 UW symbols. For lag *l* and segm
 
 where ``f`` is the filtered sample and ``c_n`` the UW symbol. Because the UW is QPSK, the
 product is a quarter turn and a sign, so each of the 129 lag accumulators needs one complex
-adder. Each segment sum is cut to 14 bits and multiplied by the conjugate of the previous
+adder. The accumulators are built in banks of 9 lags (``pbd_detect_lag_bank``), and each bank
+registers its own copy of the step controls, because one register could not drive the
+accumulators of all 129 lags within a cycle. Each segment sum is cut to 14 bits and multiplied by the conjugate of the previous
 segment of the same lag, and the products are summed:
 
 ``D(l) = sum over k >= 1 of S(l, k) * conj(S(l, k - 1))``
@@ -64,8 +66,9 @@ is specified for a neighbour of the same carrier up to 10 dB stronger than the b
 or up to 10 dB above the acquisition operating point next to an empty slot. Stronger neighbours
 are handled in the same way, and the residual rates are given below.
 
-The squares go through the same two-stage multipliers as the products. The filtered samples
-are delayed by three cycles, so that they reach the window together with their powers.
+The filter output is registered before it is squared, and the squares go through the same
+two-stage multipliers as the products. The filtered samples are delayed by four cycles, so that
+they reach the window together with their powers.
 
 Peak and decision
 ~~~~~~~~~~~~~~~~~

@@ -32,7 +32,7 @@ module pbd_detect_correlator
 );
 
   localparam int TAPS = NUM_LAGS + 1;
-  localparam int FRONT_DELAY = 3;
+  localparam int FRONT_DELAY = 4;
   localparam int LOG_LEAD_W = $clog2(PAIR_W);
 
   typedef logic signed [SEGMENT_SUM_W-1:0] acc_t;
@@ -78,10 +78,10 @@ module pbd_detect_correlator
 
   // Correlation step
   logic step_valid_r, step_valid_nxt;
-  logic step_load_r, step_load_nxt;
+  logic step_load_nxt;
   logic step_end_r, step_end_nxt;
   logic step_last_r, step_last_nxt;
-  logic [1:0] step_rotation_r, step_rotation_nxt;
+  logic [1:0] step_rotation_nxt;
   acc_t [NUM_LAGS-1:0] acc_i_r;
   acc_t [NUM_LAGS-1:0] acc_q_r;
   energy_sum_t [NUM_LAGS-1:0] acc_energy_r;
@@ -140,7 +140,9 @@ module pbd_detect_correlator
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_i_r;
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_q_r;
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] big_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] small_r;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] eighths_i;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] eighths_q;
+  logic [GROUP_LAGS-1:0][METRIC_W-1:0] small_eighths_r;
   logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude;
 
   // Count pairs, symbols and segments
@@ -209,10 +211,8 @@ module pbd_detect_correlator
     step_end_d_r <= {step_end_d_r[FRONT_DELAY-2:0], step_end_nxt};
     step_last_d_r <= {step_last_d_r[FRONT_DELAY-2:0], step_last_nxt};
     step_rotation_d_r <= {step_rotation_d_r[FRONT_DELAY-2:0], step_rotation_nxt};
-    step_load_r <= step_load_d_r[FRONT_DELAY-1];
     step_end_r <= step_end_d_r[FRONT_DELAY-1];
     step_last_r <= step_last_d_r[FRONT_DELAY-1];
-    step_rotation_r <= step_rotation_d_r[FRONT_DELAY-1];
     if (i_start) begin
       uw_used_r <= i_uw_used;
     end
@@ -226,15 +226,15 @@ module pbd_detect_correlator
     filt_q[1] = FILTERED_W'(hist_q_r[1]) + (FILTERED_W'(hist_q_r[0]) <<< 1) + FILTERED_W'(i_pair.first.q);
   end
 
-  // Square the filtered samples
+  // Square the registered filter outputs
   for (genvar half = 0; half < 2; half++) begin : g_square
     pbd_detect_mult #(
         .A_W(FILTERED_W),
         .B_W(FILTERED_W)
     ) u_square_i (
         .i_clk(i_clk),
-        .i_a  (filt_i[half]),
-        .i_b  (filt_i[half]),
+        .i_a  (delay_i_r[0][half]),
+        .i_b  (delay_i_r[0][half]),
         .o_p  (square_r[half][0])
     );
 
@@ -243,8 +243,8 @@ module pbd_detect_correlator
         .B_W(FILTERED_W)
     ) u_square_q (
         .i_clk(i_clk),
-        .i_a  (filt_q[half]),
-        .i_b  (filt_q[half]),
+        .i_a  (delay_q_r[0][half]),
+        .i_b  (delay_q_r[0][half]),
         .o_p  (square_r[half][1])
     );
   end
@@ -290,33 +290,29 @@ module pbd_detect_correlator
     end
   end
 
-  // Accumulate one symbol into every lag
-  for (genvar lag = 0; lag < NUM_LAGS; lag++) begin : g_lag
-    logic swap;
-    logic neg_i;
-    logic neg_q;
-    acc_t add_i;
-    acc_t add_q;
-    acc_t base_i;
-    acc_t base_q;
-    energy_sum_t base_energy;
+  // Accumulate one symbol into every lag, in banks with their own copies of the step controls
+  localparam int BANK_LAGS = 9;
+  localparam int BANKS = (NUM_LAGS + BANK_LAGS - 1) / BANK_LAGS;
 
-    assign swap = step_rotation_r[0];
-    assign neg_i = (step_rotation_r == 2'd1) || (step_rotation_r == 2'd2);
-    assign neg_q = step_rotation_r[1];
-    assign add_i = swap ? SEGMENT_SUM_W'(win_q_r[lag]) : SEGMENT_SUM_W'(win_i_r[lag]);
-    assign add_q = swap ? SEGMENT_SUM_W'(win_i_r[lag]) : SEGMENT_SUM_W'(win_q_r[lag]);
-    assign base_i = step_load_r ? '0 : acc_i_r[lag];
-    assign base_q = step_load_r ? '0 : acc_q_r[lag];
-    assign base_energy = step_load_r ? '0 : acc_energy_r[lag];
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    localparam int FIRST = bank * BANK_LAGS;
+    localparam int LAGS = (NUM_LAGS - FIRST < BANK_LAGS) ? NUM_LAGS - FIRST : BANK_LAGS;
 
-    always_ff @(posedge i_clk) begin
-      if (step_valid_r) begin
-        acc_i_r[lag] <= neg_i ? base_i - add_i : base_i + add_i;
-        acc_q_r[lag] <= neg_q ? base_q - add_q : base_q + add_q;
-        acc_energy_r[lag] <= base_energy + ENERGY_SUM_W'(win_power_r[lag]);
-      end
-    end
+    pbd_detect_lag_bank #(
+        .LAGS(LAGS)
+    ) u_bank (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_step_valid   (step_valid_d_r[FRONT_DELAY-1]),
+        .i_step_load    (step_load_d_r[FRONT_DELAY-1]),
+        .i_step_rotation(step_rotation_d_r[FRONT_DELAY-1]),
+        .i_win_i        (win_i_r[FIRST+:LAGS]),
+        .i_win_q        (win_q_r[FIRST+:LAGS]),
+        .i_win_power    (win_power_r[FIRST+:LAGS]),
+        .o_acc_i        (acc_i_r[FIRST+:LAGS]),
+        .o_acc_q        (acc_q_r[FIRST+:LAGS]),
+        .o_acc_energy   (acc_energy_r[FIRST+:LAGS])
+    );
   end
 
   // Hand each finished segment to the product bank
@@ -523,14 +519,16 @@ module pbd_detect_correlator
       abs_i_r[lane] <= final_i_r[lane][DIFF_W-1] ? -METRIC_W'(final_i_r[lane]) : METRIC_W'(final_i_r[lane]);
       abs_q_r[lane] <= final_q_r[lane][DIFF_W-1] ? -METRIC_W'(final_q_r[lane]) : METRIC_W'(final_q_r[lane]);
       big_r[lane] <= (abs_i_r[lane] > abs_q_r[lane]) ? abs_i_r[lane] : abs_q_r[lane];
-      small_r[lane] <= (abs_i_r[lane] > abs_q_r[lane]) ? abs_q_r[lane] : abs_i_r[lane];
+      small_eighths_r[lane] <= (abs_i_r[lane] > abs_q_r[lane]) ? eighths_q[lane] : eighths_i[lane];
     end
   end
 
   // Approximate the magnitude as max plus three eighths of min
   always_comb begin
     for (int lane = 0; lane < GROUP_LAGS; lane++) begin
-      magnitude[lane] = big_r[lane] + (small_r[lane] >> 2) + (small_r[lane] >> 3);
+      eighths_i[lane] = (abs_i_r[lane] >> 2) + (abs_i_r[lane] >> 3);
+      eighths_q[lane] = (abs_q_r[lane] >> 2) + (abs_q_r[lane] >> 3);
+      magnitude[lane] = big_r[lane] + small_eighths_r[lane];
     end
   end
 
