@@ -95,6 +95,10 @@ def parse_stat(lines):
             raise ReportError(f"synth_stat.txt: no area for module {name}")
         if module["cells"] is None:
             module["cells"] = 0
+    # A design flattened into one module has no hierarchy section, and its module is the total
+    if not totals and len(modules) == 1:
+        (only,) = modules.values()
+        totals = {"cells": only["cells"], "area": only["area"]}
     for key in ("cells", "area"):
         if key not in totals:
             raise ReportError(f"synth_stat.txt: no total {key} in the hierarchy section")

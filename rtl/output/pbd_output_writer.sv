@@ -85,6 +85,8 @@ module pbd_output_writer
 
   // Responses
   logic b_ready_r;
+  logic b_valid_r;
+  logic [1:0] b_resp_r;
   logic b_fire;
   logic b_ok;
   logic b_error;
@@ -154,9 +156,23 @@ module pbd_output_writer
   assign drain_report = draining && !inflight_valid && i_report_valid;
   assign o_report_ready = load || drain_report;
 
-  assign b_fire = m_axi_bvalid && b_ready_r;
-  assign b_ok = b_fire && !halted_r && (m_axi_bresp == RESP_OKAY);
-  assign b_error = b_fire && !halted_r && (m_axi_bresp != RESP_OKAY);
+  // Register each accepted response before it is used. The response arrives late in the cycle
+  // from the interconnect and would otherwise reach the 32-bit producer increment.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= m_axi_bvalid && b_ready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_resp_r <= m_axi_bresp;
+  end
+
+  assign b_fire = b_valid_r;
+  assign b_ok = b_fire && !halted_r && (b_resp_r == RESP_OKAY);
+  assign b_error = b_fire && !halted_r && (b_resp_r != RESP_OKAY);
   assign inflight_pop = b_ok || drain_inflight;
 
   assign inflight_entry = '{
