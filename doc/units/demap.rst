@@ -339,6 +339,11 @@ take 121,393 um^2.
 
 The read multiplexer therefore needs no extra register stage.
 
+The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 98,294 cells and
+14,322 um^2, and meet the clock with +35 ps of slack, from the symbol magnitude into the error
+register of ``u_symbol``.
+
 Verification
 ------------
 

@@ -254,6 +254,31 @@ Ports
      - 8, 1
      - Status for the register file.
 
+Synthesis
+---------
+
+Both units were synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
+rtl/top/top.f`` and timed before placement (slow corner, data pins only).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area (um^2)
+     - Worst setup slack at 600 MHz
+   * - ``pbd_pool``
+     - 128,196
+     - 57,027 (40,248 in the four bank macros)
+     - +137 ps, debug context port into the page readout
+   * - ``pbd_ingest``
+     - 29,589
+     - 4,298
+     - -177 ps from the ``i_frame_period`` port, +380 ps register to register
+
+The ingest fails only from ``i_frame_period``, which the run gives 40% of the cycle as input
+delay. At the top it comes from the configuration register of ``pbd_csr``.
+
 Verification
 ------------
 

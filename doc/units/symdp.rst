@@ -335,6 +335,19 @@ engine then end near 12,100 cycles, within the 15,000-cycle target. That end
 figure is worked out from the plan's decode time and has not been run at the
 top level.
 
+Synthesis
+---------
+
+The datapath (``pbd_symdp``) synthesized alone with
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_symdp rtl/top/top.f`` has
+267,308 cells and 36,046 um^2. Timed before placement (slow corner, data pins
+only), every path from a register to a register meets 600 MHz with at least
++161 ps, in the matched filter multipliers. Only paths from the
+``i_mf_taps`` and ``i_init`` ports fail (-397 ps and -37 ps), because the run
+gives those ports 40% of the cycle as input delay, while at the top they come
+from registers of ``pbd_csr`` and ``pbd_coarse``. Tracking has not been
+synthesized here.
+
 Verification
 ------------
 

@@ -329,5 +329,10 @@ throughput       back-to-back bursts and rate changes with no back-pressure
 
 All sixteen tests pass. In every test the engine must be idle with all contexts free at the end,
 and from the second cycle of any reset the testbench requires ``arvalid``, ``rready`` and every
-valid output to be low. The link model is reset with the engine. No formal proof, coverage run or
-synthesis of this unit has been done yet.
+valid output to be low. The link model is reset with the engine. No formal proof or coverage run
+of this unit has been done yet.
+
+Synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_timeplan
+rtl/top/top.f``, the unit has 76,255 cells and 11,047 um^2. It meets 600 MHz before placement
+(slow corner, data pins only) with +43 ps of slack, on the path from ``m_axi_rvalid`` into the
+descriptor consumer index. No layout has been run.
