@@ -165,7 +165,8 @@ Report ring
 Reports are written as one AXI burst of two 16-byte beats (``awlen`` 1, ``awsize`` 4, INCR,
 ``awcache`` 0b0010, ID 0) to ``base + 32 * (index mod 2^size)``. The address is added in two
 pipeline stages while the previous report's data beats go out. Up to four writes are
-outstanding. When a write response arrives, in order, the
+outstanding. Each accepted write response is registered before it is used, because it arrives
+late in the cycle from the interconnect. In the cycle after the response, in order, the
 producer index ``o_report_producer`` advances, ``o_report_valid`` pulses with the status and
 latency, and ``o_ctx_release`` returns the burst's context. The producer index therefore never
 names a report that memory has not acknowledged.
@@ -315,9 +316,12 @@ test.
 Synthesis
 ---------
 
-Each module was synthesized alone with ``scripts/synth.sh`` (the OpenROAD flow on ASAP7, RAM
-wrappers mapped to macros) and timed on data pins at the slow corner before placement, against
-the 1.667 ns clock. No layout has been run.
+Each module was synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
+rtl/top/top.f`` (the OpenROAD flow on ASAP7, RAM wrappers mapped to macros) and timed on data
+pins at the slow corner before placement, against the 1.667 ns clock. No layout has been run.
+Before the write response was registered, ``pbd_output`` missed the clock by 71 ps from
+``m_axi_bresp`` into the producer index. The ``pbd_csr`` path ends at a port that feeds
+``pbd_debug`` at the top, and it is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -327,17 +331,17 @@ the 1.667 ns clock. No layout has been run.
      - Worst setup slack
      - Worst path
    * - ``pbd_decsched``
-     - 13,797
+     - 13,363
      - +620 ps
-     - dispatch into the queue slot registers
+     - job input into the queue slot registers
    * - ``pbd_output``
-     - 80,304
-     - +309 ps
-     - increment of the report producer index
+     - 75,742
+     - +170 ps
+     - report base port into the report address adder
    * - ``pbd_csr``
-     - 25,958
-     - +424 ps
-     - APB write into the configuration registers
+     - 27,536
+     - -110 ps
+     - ``s_apb_paddr`` to ``o_debug_write``, through the unit from input to output
 
 About half of the output unit's area is the per-context report fields, held in flops because
 each array is below the macro threshold of the RAM wrappers.
