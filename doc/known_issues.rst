@@ -140,12 +140,102 @@ Targets not met or not yet measured
        above). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
-       below), so no whole-design slack exists. Rate recovery synthesized alone meets the clock
-       before placement, and the LDPC decoder alone misses it by 486 ps (see below and the
-       unit pages). No layout has been run.
+       below), so no whole-design slack exists. Synthesized alone before placement, every unit
+       in the table below and rate recovery meet the clock from register to register, and the
+       LDPC decoder alone misses it by 486 ps. Tracking has not been synthesized. Some units still fail on ports that cross to other units (see
+       below and the unit pages). No layout has been run.
 
 Synthesis and timing
 --------------------
+
+Each unit below was synthesized alone with
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f`` (one core) and timed on
+data pins at the slow corner before placement. The variable flattens every module below
+20,000 NAND2 equivalents into its parent, and the ASAP7 platform's own default is 1,000. WNS and
+TNS are over all paths, ports included. A unit that is the top of its run takes the SDC's
+default port delays (40% of the cycle on unit inputs and outputs, 50% on AXI and APB inputs),
+where the real neighbour drives from a register.
+
+.. list-table:: Units synthesized alone at 600 MHz
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Area (um^2)
+     - WNS (ps)
+     - TNS (ps)
+     - Worst path
+   * - ``pbd_detect``
+     - 551,205
+     - 73,222
+     - +216
+     - 0
+     - segment bank into the product multipliers. Before the changes below: -459 ps, TNS
+       -258,635 ps, 509,486 cells
+   * - ``pbd_coarse``
+     - 167,090
+     - 21,876
+     - +30
+     - 0
+     - CORDIC first stage
+   * - ``pbd_symdp``
+     - 267,308
+     - 36,046
+     - -397
+     - -95,999
+     - ``i_mf_taps`` port into the matched filter multipliers (ports only, +161 ps register
+       to register)
+   * - ``pbd_demap``
+     - 98,294
+     - 14,322
+     - +35
+     - 0
+     - symbol magnitude into the error register of ``u_symbol``
+   * - ``pbd_timeplan``
+     - 76,255
+     - 11,047
+     - +43
+     - 0
+     - ``m_axi_rvalid`` into the descriptor consumer index
+   * - ``pbd_pool``
+     - 128,196
+     - 57,027
+     - +137
+     - 0
+     - debug context port into the page readout
+   * - ``pbd_ingest``
+     - 29,589
+     - 4,298
+     - -177
+     - -2,050
+     - ``i_frame_period`` port into the frame start multiplier (ports only, +380 ps register
+       to register)
+   * - ``pbd_output``
+     - 75,742
+     - 11,354
+     - +170
+     - 0
+     - report base port into the address adder. Before the response register below: -71 ps,
+       TNS -217 ps, from ``m_axi_bresp`` into the producer index
+   * - ``pbd_decsched``
+     - 13,363
+     - 1,750
+     - +620
+     - 0
+     - job input into the queue slots
+   * - ``pbd_csr``
+     - 27,536
+     - 3,643
+     - -110
+     - -110
+     - ``s_apb_paddr`` to ``o_debug_write``, a path through the unit from input to output
+   * - ``pbd_debug``
+     - 24,562
+     - 3,722
+     - -265
+     - -8,752
+     - ``i_address`` to ``o_read_value``, a path through the unit from input to output (ports
+       only, +549 ps register to register)
 
 .. list-table::
    :header-rows: 1
@@ -153,12 +243,46 @@ Synthesis and timing
 
    * - Item
      - State
+   * - Detector correlator
+     - ``pbd_detect`` alone missed by 459 ps (TNS -258,635 ps) on three paths of the
+       correlator: the 1, 2, 1 prefilter straight into the power squares (-459 ps), one
+       register of step controls driving all 129 lag accumulators through a chain of buffers
+       (-175 ps), and a three-term sum after the compare in the magnitude (-173 ps). The
+       filter output is now registered before the squares, the accumulators sit in 15 banks of
+       9 lags (``pbd_detect_lag_bank``, kept as its own module so that synthesis keeps each
+       bank's copy of the controls), and three eighths of both parts are formed beside the
+       compare. The detector meets the clock with +216 ps and 8% more cells. The detector and
+       top-level tests pass (``--only dv/unit/detect``, ``dv/top:one_carrier_qpsk``,
+       ``dv/top:eight_carriers``). The M11 equivalence record no longer matches the changed
+       correlator, so ``make mutants`` proves M11 again, and that has not been run.
+   * - Unit ports
+     - ``pbd_symdp`` fails only from ``i_mf_taps`` (-397 ps) and ``i_init`` (-37 ps), and
+       ``pbd_ingest`` only from ``i_frame_period`` (-177 ps), because those ports take 40% of
+       the cycle as input delay. At the top they come from the configuration register of
+       ``pbd_csr`` and the initial-state register of ``pbd_coarse``, which leave about 550 ps
+       more, so these paths are not counted as failures. They have not been timed in the
+       whole design.
+   * - Debug window writes
+     - ``pbd_csr`` decodes the debug window write from ``s_apb_paddr`` combinationally, and
+       ``pbd_debug`` takes it with the APB address and data straight from the top, so the write
+       path runs from the APB ports through both units into the debug registers, against the
+       architecture's rule that unit outputs are registered. Alone, ``pbd_csr`` misses by
+       110 ps from input to output. Registering the write needs the address, data and strobe
+       registered with it, which changes ``pbd_top``, and it has not been done.
+   * - Debug paths through the unit
+     - ``pbd_debug`` alone fails only on ports: the register read value from ``i_address``
+       (-265 ps, the read half of the debug window path above), ``o_stopped_event`` from
+       ``i_unit_state`` (-170 ps, combinational through the unit), and the monitor hits from
+       the observed stream fields ``i_payload_keep`` (-26 ps) and ``i_esn0`` (-5 ps), with 40%
+       of the cycle as input delay. The last two confirm the weakness listed for the monitor
+       hit path, which is combinational from the stream to the first network register. None
+       of these has been timed in the whole design, and none was changed here.
    * - ``make synth`` on ``pbd_top``
      - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
        the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
        10 to 20 s to map, even the smallest multiplier, and the design keeps 351. Flattening
-       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) would cut
-       that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
+       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) cuts that
+       time, and the unit runs below use it, but the whole design has not been run with it. An earlier run stopped at the flow's 4,096-bit array
        limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
        banks.
    * - LDPC engine, check memory read enable
@@ -186,10 +310,10 @@ Synthesis and timing
        level is now a packed register of its own. The engine has not been synthesized whole
        since, and the engine figures above predate that unit.
    * - Paths of the whole design
-     - Not timed, so paths that cross units, the detector's correlator, the Es/N0 estimator
-       and every unit not synthesized alone have no slack figure yet.
+     - Not timed, so paths that cross units and the units not in the table above (tracking,
+       the LDPC engine whole) have no whole-design slack figure yet.
    * - Size
-     - Rate recovery alone has 254,558 cells and the detector alone 312,132, so the whole
+     - Rate recovery alone has 254,558 cells and the detector alone 551,205, so the whole
        design is far past the 40,000 cells at which the layout goes unit by unit.
 
 Features not yet built
@@ -297,8 +421,9 @@ Weaknesses
        budgets, not proved.
    * - Debug
      - A monitor hit is combinational from the stream handshake through the context copy
-       lookup and the comparisons to the first network register. Its timing has not been
-       checked by synthesis.
+       lookup and the comparisons to the first network register. It has been timed only
+       with ``pbd_debug`` synthesized alone, where it misses by 26 ps with 40% of the cycle as
+       input delay on the stream ports (see Synthesis and timing).
    * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked

@@ -382,19 +382,17 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
      - Area
      - Worst setup slack at 600 MHz
    * - ``pbd_detect``
-     - 312,132
-     - 41,780 um^2
-     - +234 ps (lag magnitude)
+     - 551,205
+     - 73,222 um^2
+     - +216 ps (segment bank into the product multipliers)
    * - ``pbd_coarse``
-     - 178,153
-     - 23,209 um^2
-     - +44 ps (CORDIC fold stage)
+     - 167,090
+     - 21,876 um^2
+     - +30 ps (CORDIC first stage)
 
-Most of the detector's area is the 129 lag accumulators, the segment banks and the 68
-multipliers of the correlator. The detector's row was measured before the level normalization
-was added, which brings 129 energy accumulators, an energy bank, 21 more multipliers in the
-correlator and 3 in the decision. The present detector has not been synthesized, and layout has
-not been run.
+Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``.
+Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
+banks and the 89 multipliers of the correlator. Layout has not been run.
 
 Verification
 ------------
