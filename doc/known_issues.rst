@@ -253,8 +253,8 @@ where the real neighbour drives from a register.
        bank's copy of the controls), and three eighths of both parts are formed beside the
        compare. The detector meets the clock with +216 ps and 8% more cells. The detector and
        top-level tests pass (``--only dv/unit/detect``, ``dv/top:one_carrier_qpsk``,
-       ``dv/top:eight_carriers``). The M11 equivalence record no longer matches the changed
-       correlator, so ``make mutants`` proves M11 again, and that has not been run.
+       ``dv/top:eight_carriers``). The M11 equivalence proof was run again on the changed
+       correlator (``scripts/mutants_equiv.sh M11``) and passed.
    * - Unit ports
      - ``pbd_symdp`` fails only from ``i_mf_taps`` (-397 ps) and ``i_init`` (-37 ps), and
        ``pbd_ingest`` only from ``i_frame_period`` (-177 ps), because those ports take 40% of
