@@ -35,6 +35,7 @@ files=$(expand "$filelist" | tr '\n' ' ')
 echo "synth: $design from $(echo "$files" | wc -w) files on $cores cores"
 # Remove the previous results so that a failed run never reports a stale netlist
 rm -rf results/asap7/"$design" reports/asap7/"$design" logs/asap7/"$design" objects/asap7/"$design"
+rm -f sta.log sta_*.txt sta_constraints.sdc
 status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
   PBD_ROOT="$root" DESIGN_NAME="$design" VERILOG_FILES="$files" \
@@ -49,6 +50,7 @@ netlist=results/asap7/$design/base/1_2_yosys.v
 echo "synth: netlist $netlist"
 
 # Time data pins of the synthesized netlist at the slow corner
+echo "synth: timing at the slow corner, see $build/sta.log"
 PBD_NETLIST=$netlist PBD_DESIGN=$design PBD_ROOT=$root PBD_REPORTS=$build \
   sta -exit "$root/syn/asap7/sta_synth.tcl" > sta.log 2>&1
 

@@ -4,6 +4,7 @@
 import argparse
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 PATH_COUNT = 20
@@ -29,6 +30,7 @@ HEADER = re.compile(r"^(\|.*|\+-+.*)$")
 STAT_ROW = re.compile(r"^(\d+|-)\s+([0-9.eE+-]+|-)\s+(\S.*)$")
 AREA_LINE = re.compile(r"^Chip area for (top )?module '\\?(.+)': ([0-9.eE+-]+)$")
 SEQUENTIAL = re.compile(r"^of which used for sequential elements: .*$")
+MACRO = re.compile(r"^fake(ram|regfile)\S*$")
 COUNTS = {
     "wires",
     "wire bits",
@@ -43,7 +45,7 @@ COUNTS = {
 
 
 def parse_stat(lines):
-    """Return each module's own cells, area and submodules, and the checked totals."""
+    """Return each module's own cells, macros, area and submodules, and the checked totals."""
     modules = {}
     totals = {}
     current = None
@@ -62,7 +64,7 @@ def parse_stat(lines):
             current = None if hierarchy else name
             in_submodules = False
             if current is not None:
-                modules[current] = {"cells": None, "area": None, "children": {}}
+                modules[current] = {"cells": None, "macros": 0, "area": None, "children": {}}
             continue
         match = AREA_LINE.match(line)
         if match and (current is not None or hierarchy):
@@ -88,6 +90,8 @@ def parse_stat(lines):
                 module["children"][words] = module["children"].get(words, 0) + int(count)
             elif words not in COUNTS and count == "-":
                 raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
+            elif MACRO.match(words):
+                module["macros"] += int(count)
             continue
         raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
     for name, module in modules.items():
@@ -102,27 +106,30 @@ def parse_stat(lines):
 
 
 def subtree(modules, name):
-    """Cells and area of a module and everything below it."""
+    """Cells, macros and area of a module and everything below it."""
     if name not in modules:
         raise ReportError(f"synth_stat.txt: module {name} is instantiated but not reported")
     module = modules[name]
     cells = module["cells"]
+    macros = module["macros"]
     area = module["area"]
     for child, count in module["children"].items():
-        child_cells, child_area = subtree(modules, child)
+        child_cells, child_macros, child_area = subtree(modules, child)
         cells += count * child_cells
+        macros += count * child_macros
         area += count * child_area
-    return cells, area
+    return cells, macros, area
 
 
 # Top-level instances from the netlist
 MODULE_LINE = re.compile(r"^module\s+\\?(\S+)\s*\(")
 INSTANCE_LINE = re.compile(r"^\s*\\?(\S+)\s+\\?(\S+)\s*\($")
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;$")
+FLATTENED = re.compile(r"^((?:[A-Za-z_]\w*(?:\[\d+\])?\.)+)")
 
 
 def read_netlist(path, design):
-    """Return the top module's ports (bit names) and its instances by module."""
+    """Return the top module's ports (bit names) and its cells by instance name."""
     if not path.is_file():
         raise ReportError(f"missing netlist {path}")
     ports = {}
@@ -194,6 +201,7 @@ def check_port_delays(lines, ports):
 # Timing summaries
 SLACK_LINE = re.compile(r"^(worst slack|wns|tns) max (-?[0-9.]+)$")
 PATH_ROW = re.compile(r"^(\S+) \(([^()]*)\)\s+(\S+) \(([^()]*)\)\s+(-?[0-9.]+)$")
+NO_PATHS = "No paths found."
 
 
 def parse_summary(lines):
@@ -212,19 +220,120 @@ def parse_summary(lines):
     return values
 
 
-def parse_paths(lines):
+def parse_paths(lines, name, allow_empty=False):
     paths = []
+    empty = False
     for number, line in enumerate(lines, 1):
         line = line.strip()
         if not line or set(line) == {"-"} or line.startswith("Startpoint"):
             continue
+        if line == NO_PATHS and allow_empty:
+            empty = True
+            continue
         match = PATH_ROW.match(line)
         if not match:
-            raise ReportError(f"sta_paths.txt line {number}: cannot parse '{line}'")
+            raise ReportError(f"{name} line {number}: cannot parse '{line}'")
         paths.append((match.group(1), match.group(3), float(match.group(5))))
-    if not paths:
-        raise ReportError("sta_paths.txt: no paths")
+    if not paths and not empty:
+        raise ReportError(f"{name}: no paths")
     return paths
+
+
+# Path ends by unit
+BIT_SUFFIX = re.compile(r"(\[\d+\])*(\$_\w+)?(/\w+)?$")
+
+
+def unit_of(pin, instances):
+    """Top-level instance that holds a pin, or the port group for a port."""
+    if "/" not in pin and "." not in pin:
+        return "(port)"
+    for instance in instances:
+        if pin.startswith(instance + "/") or pin.startswith(instance + "."):
+            return instance
+    return FLATTENED.match(pin).group(1).split(".")[0] if FLATTENED.match(pin) else "(top)"
+
+
+def register_of(pin):
+    """Register name of a path end without its bit index, flop type and pin."""
+    if "/" not in pin and "." not in pin:
+        return BIT_SUFFIX.sub("", pin)
+    return BIT_SUFFIX.sub("", pin) or pin
+
+
+def check_failing(failing, summary):
+    """The failing endpoints must add up to the timer's TNS."""
+    total = sum(slack for _, _, slack in failing)
+    tolerance = 1.0 + 0.01 * len(failing)
+    if abs(total - summary["tns"]) > tolerance:
+        raise ReportError(
+            f"sta_failing.txt: {len(failing)} endpoints add up to {total:.1f} ps,"
+            f" the timer's TNS is {summary['tns']:.1f} ps"
+        )
+    if failing and abs(min(slack for _, _, slack in failing) - summary["wns"]) > 0.01:
+        raise ReportError("sta_failing.txt: worst endpoint differs from the timer's WNS")
+
+
+def print_area(design, modules, totals, instances, flattened):
+    total_cells, total_macros, total_area = subtree(modules, design)
+    if total_cells != totals["cells"] or abs(total_area - totals["area"]) > 0.01 * totals["area"]:
+        raise ReportError(
+            f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
+            f" gives {totals['cells']} and {totals['area']:.0f}"
+        )
+    top = modules[design]
+    print(f"\nCells and area per unit of {design}")
+    print(f"{'Instance':<28} {'Module':<20} {'Cells':>10} {'Macros':>7} {'Area (um^2)':>12}")
+    for instance, module in sorted(instances.items()):
+        if module not in modules:
+            continue
+        cells, macros, area = subtree(modules, module)
+        print(
+            f"{instance:<28} {module.split('$')[0]:<20} {cells:>10,} {macros:>7,}"
+            f" {area:>12,.0f}"
+        )
+    print(
+        f"{'(top level)':<28} {'':<20} {top['cells']:>10,} {top['macros']:>7,}"
+        f" {top['area']:>12,.0f}"
+    )
+    print(f"{'total':<28} {'':<20} {total_cells:>10,} {total_macros:>7,} {total_area:>12,.0f}")
+    if flattened:
+        names = ", ".join(f"{name} ({count:,} named)" for name, count in sorted(flattened.items()))
+        print(f"Top level includes the flattened instances {names}")
+
+
+def print_timing(summary, paths, failing, instances):
+    print("\nSetup at the slow corner, data pins only")
+    print(
+        f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps,"
+        f" worst slack {summary['worst slack']:.1f} ps, {len(failing):,} failing endpoints"
+    )
+
+    paths = sorted(paths, key=lambda path: path[2])[:PATH_COUNT]
+    print(f"\nWorst {len(paths)} paths")
+    print(f"{'Slack (ps)':>10}  {'Start unit':<20} {'End unit':<20} Startpoint -> Endpoint")
+    for start, end, slack in paths:
+        print(
+            f"{slack:>10.1f}  {unit_of(start, instances):<20} {unit_of(end, instances):<20}"
+            f" {start} -> {end}"
+        )
+
+    if not failing:
+        return
+    groups = {}
+    for start, end, slack in failing:
+        groups.setdefault(unit_of(end, instances), []).append((start, end, slack))
+    print("\nFailing endpoints by end unit")
+    print(
+        f"{'End unit':<20} {'WNS (ps)':>9} {'TNS (ps)':>12} {'Endpoints':>9}"
+        "  Most common start -> end"
+    )
+    for unit, group in sorted(groups.items(), key=lambda item: min(p[2] for p in item[1])):
+        pairs = Counter((register_of(start), register_of(end)) for start, end, _ in group)
+        (start, end), count = pairs.most_common(1)[0]
+        print(
+            f"{unit:<20} {min(p[2] for p in group):>9.1f} {sum(p[2] for p in group):>12.1f}"
+            f" {len(group):>9,}  {start} -> {end} ({count:,})"
+        )
 
 
 def main():
@@ -238,42 +347,25 @@ def main():
     try:
         print(f"report: reading {build}")
         modules, totals = parse_stat(read_report(build / "reports" / base / "synth_stat.txt"))
-        ports, instances = read_netlist(build / "results" / base / "1_2_yosys.v", args.design)
+        ports, cells = read_netlist(build / "results" / base / "1_2_yosys.v", args.design)
+        instances = {name: module for name, module in cells.items() if module in modules}
+        flattened = Counter(
+            FLATTENED.match(name).group(1).split(".")[0]
+            for name in cells
+            if name not in instances and FLATTENED.match(name)
+        )
         check_port_delays(read_report(build / "sta_constraints.sdc"), ports)
         summary = parse_summary(read_report(build / "sta_summary.txt"))
-        paths = parse_paths(read_report(build / "sta_paths.txt"))
+        paths = parse_paths(read_report(build / "sta_paths.txt"), "sta_paths.txt")
+        failing = parse_paths(
+            read_report(build / "sta_failing.txt"), "sta_failing.txt", allow_empty=True
+        )
+        check_failing(failing, summary)
+        print_area(args.design, modules, totals, instances, flattened)
+        print_timing(summary, paths, failing, instances)
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
-
-    try:
-        total_cells, total_area = subtree(modules, args.design)
-        if total_cells != totals["cells"] or abs(total_area - totals["area"]) > 0.01 * totals["area"]:
-            raise ReportError(
-                f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
-                f" gives {totals['cells']} and {totals['area']:.0f}"
-            )
-    except ReportError as error:
-        print(f"report: {error}", file=sys.stderr)
-        return 1
-    top = modules[args.design]
-    print(f"\nCells and area per unit of {args.design}")
-    print(f"{'Instance':<28} {'Module':<28} {'Cells':>10} {'Area (um^2)':>14}")
-    for instance, module in sorted(instances.items()):
-        if module not in modules:
-            continue
-        cells, area = subtree(modules, module)
-        print(f"{instance:<28} {module.split('$')[0]:<28} {cells:>10,} {area:>14,.0f}")
-    print(f"{'(top-level cells)':<28} {'':<28} {top['cells']:>10,} {top['area']:>14,.0f}")
-    print(f"{'total':<28} {'':<28} {total_cells:>10,} {total_area:>14,.0f}")
-
-    print("\nSetup at the slow corner, data pins only")
-    print(f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps, worst slack {summary['worst slack']:.1f} ps")
-
-    print(f"\nWorst {min(PATH_COUNT, len(paths))} paths")
-    print(f"{'Slack (ps)':>10}  Startpoint -> Endpoint")
-    for start, end, slack in paths[:PATH_COUNT]:
-        print(f"{slack:>10.1f}  {start} -> {end}")
     return 0
 
 

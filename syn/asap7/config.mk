@@ -10,6 +10,18 @@ export SDC_FILE = $(PBD_ROOT)/syn/asap7/constraint.sdc
 # Hierarchy kept, adders mapped by the flow without abc
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Flatten modules below 40,000 NAND2 equivalents into their parents, because abc maps every
+# kept module in a call of its own and the 351 modules of the whole design took hours
+export SYNTH_MINIMUM_KEEP_SIZE = 40000
+
+# Keep every unit of the top level whatever its size, so that the report gives cells per unit
+UNIT_INSTANCES = ingest pool timeplan detect coarse symdp track demap raterec decsched output \
+                 csr debug
+ifeq ($(DESIGN_NAME),pbd_top)
+export SYNTH_KEEP_MODULES = $(foreach unit,$(UNIT_INSTANCES),pbd_$(unit)$$pbd_top.u_$(unit)) \
+  pbd_ldpc$$pbd_top.g_engine[0].u_ldpc pbd_ldpc$$pbd_top.g_engine[1].u_ldpc
+endif
 export ADDER_MAP_FILE :=
 
 # Raise the flow's array limit to cover the constant tables (LDPC schedule, Es/N0 and sine

@@ -18,14 +18,21 @@ read_sdc $::env(PBD_ROOT)/syn/asap7/constraint.sdc
 # delay means nothing until the layout has built its tree. The layout times it with the SDC alone.
 set_false_path -from [get_ports i_rst_n]
 
-# Write the constraints as applied, the worst paths and the totals
+# Write the constraints as applied
 puts "sta: writing reports to $reports"
 write_sdc $reports/sta_constraints.sdc
+
+# Report the worst paths and every failing endpoint with its worst path
+puts "sta: worst paths"
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format summary > $reports/sta_paths.txt
-report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
-  -format summary > $reports/sta_paths_1000.txt
 report_checks -path_delay max -group_path_count 5 -format full > $reports/sta_worst_full.txt
+puts "sta: failing endpoints"
+report_checks -path_delay max -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0 \
+  -format summary > $reports/sta_failing.txt
+
+# Report the totals
 report_worst_slack -max > $reports/sta_summary.txt
 report_wns -max >> $reports/sta_summary.txt
 report_tns -max >> $reports/sta_summary.txt
+puts "sta: done"
