@@ -52,7 +52,10 @@ echo "synth: netlist $netlist"
 # Time data pins of the synthesized netlist at the slow corner
 echo "synth: timing at the slow corner, see $build/sta.log"
 PBD_NETLIST=$netlist PBD_DESIGN=$design PBD_ROOT=$root PBD_REPORTS=$build \
-  sta -exit "$root/syn/asap7/sta_synth.tcl" > sta.log 2>&1
+  sta -exit "$root/syn/asap7/sta_synth.tcl" > sta.log 2>&1 || {
+  echo "synth: timing failed, see $build/sta.log" >&2
+  exit 1
+}
 
 # Summarize area and timing from the reports
 "${PYTHON:-python3}" "$root/scripts/synth_report.py" --design "$design" --build "$build"
