@@ -15,6 +15,10 @@ export SYNTH_HIERARCHICAL = 1
 # kept module in a call of its own and the 351 modules of the whole design took hours
 export SYNTH_MINIMUM_KEEP_SIZE = 40000
 
+# Map with the flow's area script. Its speed script spent more than 20 minutes of abc on a
+# single large module, and the whole design holds dozens of them.
+export ABC_AREA = 1
+
 # Keep every unit of the top level whatever its size, so that the report gives cells per unit
 UNIT_INSTANCES = ingest pool timeplan detect coarse symdp track demap raterec decsched output \
                  csr debug
