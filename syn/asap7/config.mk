@@ -11,21 +11,8 @@ export SDC_FILE = $(PBD_ROOT)/syn/asap7/constraint.sdc
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# Flatten modules below 40,000 NAND2 equivalents into their parents, because abc maps every
-# kept module in a call of its own and the 351 modules of the whole design took hours
+# Flatten modules under 40,000 NAND2 equivalents, since abc maps each kept module in a call of its own
 export SYNTH_MINIMUM_KEEP_SIZE = 40000
-
-# Map with the flow's area script. Its speed script spent more than 20 minutes of abc on a
-# single large module, and the whole design holds dozens of them.
-export ABC_AREA = 1
-
-# Keep every unit of the top level whatever its size, so that the report gives cells per unit
-UNIT_INSTANCES = ingest pool timeplan detect coarse symdp track demap raterec decsched output \
-                 csr debug
-ifeq ($(DESIGN_NAME),pbd_top)
-export SYNTH_KEEP_MODULES = $(foreach unit,$(UNIT_INSTANCES),pbd_$(unit)$$pbd_top.u_$(unit)) \
-  pbd_ldpc$$pbd_top.g_engine[0].u_ldpc pbd_ldpc$$pbd_top.g_engine[1].u_ldpc
-endif
 export ADDER_MAP_FILE :=
 
 # Raise the flow's array limit to cover the constant tables (LDPC schedule, Es/N0 and sine
