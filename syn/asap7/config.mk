@@ -11,7 +11,7 @@ export SDC_FILE = $(PBD_ROOT)/syn/asap7/constraint.sdc
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# Flatten modules under 40,000 NAND2 equivalents, since abc maps each kept module in a call of its own
+# Flatten modules under 40,000 NAND2 equivalents, because abc maps each kept module alone
 export SYNTH_MINIMUM_KEEP_SIZE = 40000
 export ADDER_MAP_FILE :=
 
