@@ -243,14 +243,22 @@ def parse_paths(lines, name, allow_empty=False):
 BIT_SUFFIX = re.compile(r"(\[\d+\])*(\$_\w+)?(/\w+)?$")
 
 
-def unit_of(pin, instances):
-    """Top-level instance that holds a pin, or the port group for a port."""
-    if "/" not in pin and "." not in pin:
+def unit_name(path):
+    """Top-level unit of a hierarchical name: the first instance, with its generate block."""
+    parts = path.split("/")[0].split(".")
+    for index, part in enumerate(parts):
+        if part.startswith("u_"):
+            return ".".join(parts[: index + 1])
+    return parts[0]
+
+
+def unit_of(pin, ports):
+    """Unit that holds a path end, or the port group for a port."""
+    if pin in ports:
         return "(port)"
-    for instance in instances:
-        if pin.startswith(instance + "/") or pin.startswith(instance + "."):
-            return instance
-    return FLATTENED.match(pin).group(1).split(".")[0] if FLATTENED.match(pin) else "(top)"
+    if "/" not in pin and "." not in pin:
+        return "(top)"
+    return unit_name(pin)
 
 
 def register_of(pin):
@@ -280,28 +288,35 @@ def print_area(design, modules, totals, instances, flattened):
             f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
             f" gives {totals['cells']} and {totals['area']:.0f}"
         )
+    units = {}
+    for instance, module in instances.items():
+        cells, macros, area = subtree(modules, module)
+        unit = units.setdefault(unit_name(instance), {"cells": 0, "macros": 0, "area": 0.0})
+        unit["cells"] += cells
+        unit["macros"] += macros
+        unit["area"] += area
+        if unit_name(instance) != instance:
+            unit.setdefault("parts", []).append(instance)
     top = modules[design]
     print(f"\nCells and area per unit of {design}")
-    print(f"{'Instance':<28} {'Module':<20} {'Cells':>10} {'Macros':>7} {'Area (um^2)':>12}")
-    for instance, module in sorted(instances.items()):
-        if module not in modules:
-            continue
-        cells, macros, area = subtree(modules, module)
+    print(f"{'Unit':<28} {'Cells':>10} {'Macros':>7} {'Area (um^2)':>12}")
+    for name, unit in sorted(units.items()):
+        mark = " *" if name in flattened else ""
         print(
-            f"{instance:<28} {module.split('$')[0]:<20} {cells:>10,} {macros:>7,}"
-            f" {area:>12,.0f}"
+            f"{name + mark:<28} {unit['cells']:>10,} {unit['macros']:>7,} {unit['area']:>12,.0f}"
         )
-    print(
-        f"{'(top level)':<28} {'':<20} {top['cells']:>10,} {top['macros']:>7,}"
-        f" {top['area']:>12,.0f}"
-    )
-    print(f"{'total':<28} {'':<20} {total_cells:>10,} {total_macros:>7,} {total_area:>12,.0f}")
+    print(f"{'(top level) *':<28} {top['cells']:>10,} {top['macros']:>7,} {top['area']:>12,.0f}")
+    print(f"{'total':<28} {total_cells:>10,} {total_macros:>7,} {total_area:>12,.0f}")
     if flattened:
-        names = ", ".join(f"{name} ({count:,} named)" for name, count in sorted(flattened.items()))
-        print(f"Top level includes the flattened instances {names}")
+        print(
+            "* Logic of these units outside their kept modules was flattened into the top level"
+            " and is counted there (named cells in brackets):"
+        )
+        for name, count in sorted(flattened.items()):
+            print(f"  {name} ({count:,})")
 
 
-def print_timing(summary, paths, failing, instances):
+def print_timing(summary, paths, failing, ports):
     print("\nSetup at the slow corner, data pins only")
     print(
         f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps,"
@@ -313,7 +328,7 @@ def print_timing(summary, paths, failing, instances):
     print(f"{'Slack (ps)':>10}  {'Start unit':<20} {'End unit':<20} Startpoint -> Endpoint")
     for start, end, slack in paths:
         print(
-            f"{slack:>10.1f}  {unit_of(start, instances):<20} {unit_of(end, instances):<20}"
+            f"{slack:>10.1f}  {unit_of(start, ports):<20} {unit_of(end, ports):<20}"
             f" {start} -> {end}"
         )
 
@@ -321,7 +336,7 @@ def print_timing(summary, paths, failing, instances):
         return
     groups = {}
     for start, end, slack in failing:
-        groups.setdefault(unit_of(end, instances), []).append((start, end, slack))
+        groups.setdefault(unit_of(end, ports), []).append((start, end, slack))
     print("\nFailing endpoints by end unit")
     print(
         f"{'End unit':<20} {'WNS (ps)':>9} {'TNS (ps)':>12} {'Endpoints':>9}"
@@ -350,9 +365,7 @@ def main():
         ports, cells = read_netlist(build / "results" / base / "1_2_yosys.v", args.design)
         instances = {name: module for name, module in cells.items() if module in modules}
         flattened = Counter(
-            FLATTENED.match(name).group(1).split(".")[0]
-            for name in cells
-            if name not in instances and FLATTENED.match(name)
+            unit_name(name) for name in cells if name not in instances and FLATTENED.match(name)
         )
         check_port_delays(read_report(build / "sta_constraints.sdc"), ports)
         summary = parse_summary(read_report(build / "sta_summary.txt"))
@@ -362,7 +375,7 @@ def main():
         )
         check_failing(failing, summary)
         print_area(args.design, modules, totals, instances, flattened)
-        print_timing(summary, paths, failing, instances)
+        print_timing(summary, paths, failing, ports)
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
