@@ -154,13 +154,26 @@ Synthesis and timing
    * - Item
      - State
    * - ``make synth`` on ``pbd_top``
-     - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
-       the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
-       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. Flattening
-       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) would cut
-       that time and has not been tried. An earlier run stopped at the flow's 4,096-bit array
-       limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
-       banks.
+     - Not completed. ``syn/asap7/config.mk`` now flattens modules under 40,000 gate
+       equivalents (``SYNTH_MINIMUM_KEEP_SIZE``), which leaves 66 kept modules instead of 351:
+       the large units and submodules and 28 RAM wrappers. A run on the RTL of commit bd2e50f,
+       on a machine shared with other syntheses and simulations, spent 54 minutes in generic
+       synthesis with a peak of 7.1 GB. abc's speed script then mapped the first 7 modules in
+       20 minutes, and the detector's correlator alone had taken more than 18 minutes when this
+       was written. The two LDPC engines and the rate recovery bank follow, so the run needs
+       hours. The flow's area script (``ABC_AREA = 1``) would shorten mapping at some cost in
+       delay and has not been run to the end. The LDPC decoder and other units have changed
+       since that commit, so figures from that run hold for that commit only. An earlier run
+       that kept all 351 modules was stopped after 87 minutes with 121 mapped, and one before
+       it stopped at the flow's 4,096-bit array limit, which the configuration now raises for
+       constant tables and shallow register banks.
+   * - Units flattened into the top level
+     - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop
+       gates, the decoder scheduler and the logic of tracking and rate recovery outside their
+       kept submodules are flattened into ``pbd_top``. ``make synth`` counts their cells in the
+       top level and names them, and it assigns their failing paths to the unit by register
+       name. Keeping every unit with the flow's ``SYNTH_KEEP_MODULES`` would separate them and
+       has not been run to the end.
    * - LDPC engine, check memory read enable
      - -1,054 ps in ``pbd_ldpc`` synthesized alone, where one gate drove the read enable of
        all 78 register-file tiles of the check memory. The memory is now split into 13 groups

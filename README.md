@@ -63,8 +63,11 @@ latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their 
 and `make loss` measures the implementation loss against the floating-point model
 (`LOSS_ARGS="--jobs 2 --packets 2000"`). `make synth` synthesizes the design with the OpenROAD
 flow on ASAP7 (`FLOW_HOME` must point to the flow, `NUM_CORES` limits its cores) and prints the
-cells and area of each unit, WNS, TNS and the twenty worst paths at the slow corner. It is not
-part of `make check`, and `scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
+cells, macros and area of each unit, WNS, TNS, the twenty worst paths and the failing endpoints
+of each unit at the slow corner. Modules under 40,000 gate equivalents are flattened into their
+parents, so the logic of a small unit outside its kept modules is counted in the top level, and
+the report lists the units for which that happens. It is not part of `make check`, and
+`scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
 
 ## Features
 
@@ -126,7 +129,7 @@ other units' latest changes, and have not been measured again since.
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived (M15 in a run of its own) | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
 | Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained, the run did not finish (see known issues) | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained: with small modules flattened, abc's mapping of the 66 kept modules takes hours on a shared machine (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
 
