@@ -156,7 +156,7 @@ Synthesis and timing
    * - ``make synth`` on ``pbd_top``
      - Not completed. ``syn/asap7/config.mk`` now flattens modules under 40,000 gate
        equivalents (``SYNTH_MINIMUM_KEEP_SIZE``), which leaves 66 kept modules instead of 351:
-       the large units and submodules and 28 RAM wrappers. A run on the RTL of commit bd2e50f,
+       the large units and submodules and 26 RAM wrappers. A run on the RTL of commit bd2e50f,
        on a machine shared with other syntheses and simulations, spent 54 minutes in generic
        synthesis with a peak of 7.1 GB. abc's speed script then mapped the first 7 modules in
        20 minutes, and the detector's correlator alone had taken more than 18 minutes when this
