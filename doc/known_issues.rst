@@ -158,14 +158,15 @@ Synthesis and timing
        equivalents (``SYNTH_MINIMUM_KEEP_SIZE``), which leaves 66 kept modules instead of 351:
        the large units and submodules and 26 RAM wrappers. A run on the RTL of commit bd2e50f,
        on a machine shared with other syntheses and simulations, spent 54 minutes in generic
-       synthesis with a peak of 7.1 GB. abc's speed script then mapped the first 7 modules in
-       20 minutes, and the detector's correlator alone had taken more than 18 minutes when this
-       was written. The two LDPC engines and the rate recovery bank follow, so the run needs
-       hours. The flow's area script (``ABC_AREA = 1``) would shorten mapping at some cost in
-       delay and has not been run to the end. The LDPC decoder and other units have changed
-       since that commit, so figures from that run hold for that commit only. An earlier run
-       that kept all 351 modules was stopped after 87 minutes with 121 mapped, and one before
-       it stopped at the flow's 4,096-bit array limit, which the configuration now raises for
+       synthesis with a peak of 7.1 GB. abc's speed script then mapped 49 of the 66
+       modules in 78 minutes, the detector's correlator taking 21 of them and each LDPC
+       decoder 5 to 7, and the run was still mapping. The LDPC decoder and other units have
+       changed since that commit, so figures from that run hold for that commit only. The
+       flow's area script (``ABC_AREA = 1``) mapped the correlator's netlist, taken from that
+       run and given to abc alone, in 7 minutes with a peak of 6.2 GB, so it would shorten the
+       run at some cost in delay. A whole run with it has not been made. An earlier run that
+       kept all 351 modules was stopped after 87 minutes with 121 mapped, and one before it
+       stopped at the flow's 4,096-bit array limit, which the configuration now raises for
        constant tables and shallow register banks.
    * - Units flattened into the top level
      - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop

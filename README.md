@@ -129,7 +129,7 @@ other units' latest changes, and have not been measured again since.
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived (M15 in a run of its own) | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
 | Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained: with small modules flattened, abc's mapping of the 66 kept modules takes hours on a shared machine (see known issues) | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained: the run with small modules flattened was still mapping after 78 minutes, on the RTL of commit bd2e50f (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
 
