@@ -259,13 +259,27 @@ where the real neighbour drives from a register.
        hit path, which is combinational from the stream to the first network register. None
        of these has been timed in the whole design, and none was changed here.
    * - ``make synth`` on ``pbd_top``
-     - Not completed. One run was stopped after 87 minutes in technology mapping, with 121 of
-       the 351 kept modules mapped, on a machine shared with other jobs. Each kept module took
-       10 to 20 s to map, even the smallest multiplier, and the design keeps 351. Flattening
-       the small modules into their parents (the flow's ``SYNTH_MINIMUM_KEEP_SIZE``) cuts that
-       time, and the unit runs below use it, but the whole design has not been run with it. An earlier run stopped at the flow's 4,096-bit array
-       limit, which ``syn/asap7/config.mk`` now raises for constant tables and shallow register
-       banks.
+     - Not completed. ``syn/asap7/config.mk`` now flattens modules under 40,000 gate
+       equivalents (``SYNTH_MINIMUM_KEEP_SIZE``), which leaves 66 kept modules instead of 351:
+       the large units and submodules and 26 RAM wrappers. A run on the RTL of commit bd2e50f,
+       on a machine shared with other syntheses and simulations, spent 54 minutes in generic
+       synthesis with a peak of 7.1 GB. abc's speed script then mapped 49 of the 66
+       modules in 78 minutes, the detector's correlator taking 21 of them and each LDPC
+       decoder 5 to 7, and the run was still mapping. The LDPC decoder and other units have
+       changed since that commit, so figures from that run hold for that commit only. The
+       flow's area script (``ABC_AREA = 1``) mapped the correlator's netlist, taken from that
+       run and given to abc alone, in 7 minutes with a peak of 6.2 GB, so it would shorten the
+       run at some cost in delay. A whole run with it has not been made. An earlier run that
+       kept all 351 modules was stopped after 87 minutes with 121 mapped, and one before it
+       stopped at the flow's 4,096-bit array limit, which the configuration now raises for
+       constant tables and shallow register banks.
+   * - Units flattened into the top level
+     - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop
+       gates, the decoder scheduler and the logic of tracking and rate recovery outside their
+       kept submodules are flattened into ``pbd_top``. ``make synth`` counts their cells in the
+       top level and names them, and it assigns their failing paths to the unit by register
+       name. Keeping every unit with the flow's ``SYNTH_KEEP_MODULES`` would separate them and
+       has not been run to the end.
    * - LDPC engine synthesized whole
      - Meets the clock before placement: 454,027 cells, 101,365 um^2, worst slack +85 ps, TNS 0,
        with the Es/N0 unit included (``SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_ldpc``
