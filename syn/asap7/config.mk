@@ -12,7 +12,7 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # Flatten modules under 40,000 NAND2 equivalents, because abc maps each kept module alone
-export SYNTH_MINIMUM_KEEP_SIZE = 40000
+export SYNTH_MINIMUM_KEEP_SIZE ?= 40000
 export ADDER_MAP_FILE :=
 
 # Raise the flow's array limit to cover the constant tables (LDPC schedule, Es/N0 and sine
