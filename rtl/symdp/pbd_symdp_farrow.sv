@@ -23,7 +23,15 @@ module pbd_symdp_farrow
 
   localparam int LATENCY = 17;
   localparam int W = 26;
-  localparam logic signed [15:0] SIXTH = 16'sd10923;
+  localparam int TAPS = 4;
+  localparam int COEF_W = 8;
+  localparam int SCALE_SHIFT = 6;
+
+  // Coefficients in 1/64 fitted to the raised-cosine spectrum at two samples per symbol. Cubic
+  // Lagrange coefficients leave a -29 dB error floor at mu = 0.5 at this rate.
+  localparam logic signed [COEF_W-1:0] CUBIC[TAPS] = '{-8'sd14, 8'sd41, -8'sd42, 8'sd15};
+  localparam logic signed [COEF_W-1:0] QUADRATIC[TAPS] = '{8'sd43, -8'sd84, 8'sd40, 8'sd1};
+  localparam logic signed [COEF_W-1:0] LINEAR[TAPS] = '{-8'sd29, -8'sd21, 8'sd65, -8'sd15};
 
   logic [LATENCY-1:0] valid_r;
   logic [TAG_W-1:0] tag_r[LATENCY];
@@ -32,9 +40,10 @@ module pbd_symdp_farrow
   logic signed [W-1:0] base_r[LATENCY];
 
   // Coefficient stages
-  logic signed [W-1:0] diff_outer_r, diff_inner_r, sum_outer_r, slope_r;
-  logic signed [W-1:0] cubic_part_r, curve_part_r, linear_part_r, diff_inner_d_r, diff_outer_d_r;
-  logic signed [W-1:0] cubic_r, quadratic_r, linear_three_r, diff_outer_dd_r;
+  logic signed [W-1:0] sample[TAPS];
+  logic signed [W-1:0] cubic_term_r[TAPS], quadratic_term_r[TAPS], linear_term_r[TAPS];
+  logic signed [W-1:0] cubic_pair_r[2], quadratic_pair_r[2], linear_pair_r[2];
+  logic signed [W-1:0] cubic_r, quadratic_r, linear_early_r;
   logic signed [W-1:0] linear_r;
   logic signed [W-1:0] quadratic_d_r[2];
   logic signed [W-1:0] linear_d_r[4];
@@ -45,7 +54,7 @@ module pbd_symdp_farrow
   logic signed [W+MU_W:0] horner2_mu;
   logic signed [W-1:0] horner1_r;
   logic signed [W+MU_W:0] horner1_mu;
-  logic signed [W+15:0] sixth_product;
+  logic signed [W-1:0] scaled_r[2];
   logic signed [W-1:0] interp_r;
   logic signed [W+16:0] gain_product;
   logic signed [SYMBOL_W-1:0] value_r;
@@ -72,25 +81,30 @@ module pbd_symdp_farrow
     end
   end
 
-  // Form the Lagrange coefficients, scaled by six
+  assign sample = '{W'(i_before), W'(i_base), W'(i_next), W'(i_after)};
+
+  // Weight the samples
+  // The coefficients have at most four signed digits, so each product is a short shift-add
+  // tree that fits one stage.
   always_ff @(posedge i_clk) begin
-    diff_outer_r    <= W'(i_after) - W'(i_before);
-    diff_inner_r    <= W'(i_base) - W'(i_next);
-    sum_outer_r     <= W'(i_before) + W'(i_next);
-    slope_r         <= (W'(i_next) <<< 1) - W'(i_before);
+    for (int k = 0; k < TAPS; k++) begin
+      cubic_term_r[k]     <= sample[k] * W'(CUBIC[k]);
+      quadratic_term_r[k] <= sample[k] * W'(QUADRATIC[k]);
+      linear_term_r[k]    <= sample[k] * W'(LINEAR[k]);
+    end
+  end
 
-    cubic_part_r    <= diff_outer_r + (diff_inner_r <<< 1);
-    curve_part_r    <= sum_outer_r - (base_r[0] <<< 1);
-    linear_part_r   <= slope_r - base_r[0];
-    diff_inner_d_r  <= diff_inner_r;
-    diff_outer_d_r  <= diff_outer_r;
-
-    cubic_r         <= cubic_part_r + diff_inner_d_r;
-    quadratic_r     <= curve_part_r + (curve_part_r <<< 1);
-    linear_three_r  <= linear_part_r + (linear_part_r <<< 1);
-    diff_outer_dd_r <= diff_outer_d_r;
-
-    linear_r        <= linear_three_r - diff_outer_dd_r;
+  // Sum the weighted samples
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      cubic_pair_r[k]     <= cubic_term_r[2*k] + cubic_term_r[2*k+1];
+      quadratic_pair_r[k] <= quadratic_term_r[2*k] + quadratic_term_r[2*k+1];
+      linear_pair_r[k]    <= linear_term_r[2*k] + linear_term_r[2*k+1];
+    end
+    cubic_r        <= cubic_pair_r[0] + cubic_pair_r[1];
+    quadratic_r    <= quadratic_pair_r[0] + quadratic_pair_r[1];
+    linear_early_r <= linear_pair_r[0] + linear_pair_r[1];
+    linear_r       <= linear_early_r;
   end
 
   // Evaluate the cubic in mu by Horner's rule
@@ -138,19 +152,15 @@ module pbd_symdp_farrow
       .o_product(horner1_mu)
   );
 
-  pbd_symdp_mult #(
-      .A_W(W),
-      .B_W(16)
-  ) u_sixth (
-      .i_clk    (i_clk),
-      .i_a      (W'(horner1_mu >>> MU_W)),
-      .i_b      (SIXTH),
-      .o_product(sixth_product)
-  );
+  // Divide by the coefficient scale
+  always_ff @(posedge i_clk) begin
+    scaled_r[0] <= W'(horner1_mu >>> (MU_W + SCALE_SHIFT));
+    scaled_r[1] <= scaled_r[0];
+  end
 
   // Add the base sample
   always_ff @(posedge i_clk) begin
-    interp_r <= base_r[12] + W'(sixth_product >>> 16);
+    interp_r <= base_r[12] + scaled_r[1];
   end
 
   // Apply the gain and saturate

@@ -73,14 +73,19 @@ def layout(uw_length, pilot_pitch, pilot_length, data_symbols):
     return np.array(kinds), segments
 
 
+# Cubic Farrow coefficients in 1/64, rows mu^3, mu^2 and mu, columns y(-1) to y(2). They are
+# fitted to the raised-cosine spectrum at two samples per symbol with unity gain at DC, because
+# cubic Lagrange interpolation at that rate leaves a -29 dB error floor at mu = 0.5.
+FARROW = ((-14, 41, -42, 15), (43, -84, 40, 1), (-29, -21, 65, -15))
+FARROW_SHIFT = 6
+
+
 def farrow(y_m1, y0, y1, y2, mu):
-    a3 = -y_m1 + 3 * y0 - 3 * y1 + y2
-    a2 = 3 * (y_m1 - 2 * y0 + y1)
-    a1 = -2 * y_m1 - 3 * y0 + 6 * y1 - y2
+    a3, a2, a1 = (c[0] * y_m1 + c[1] * y0 + c[2] * y1 + c[3] * y2 for c in FARROW)
     v = (a3 * mu) >> 8
     v = ((a2 + v) * mu) >> 8
     v = ((a1 + v) * mu) >> 8
-    return y0 + ((v * 10923) >> 16)
+    return y0 + (v >> FARROW_SHIFT)
 
 
 def matched_filter(samples_i, samples_q, burst, taps):
