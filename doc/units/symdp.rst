@@ -109,12 +109,12 @@ rounds towards minus infinity, and ``sat16`` saturates to 16 bits.
        in 2^-16 samples, where *O* is the timing offset of the segment.
        ``m = P >> 16`` and ``mu = (P >> 8) & 255``.
    * - Interpolation
-     - Cubic Lagrange on ``y[m-1..m+2]``:
-       ``a3 = -y[m-1] + 3y[m] - 3y[m+1] + y[m+2]``,
-       ``a2 = 3(y[m-1] - 2y[m] + y[m+1])``,
-       ``a1 = -2y[m-1] - 3y[m] + 6y[m+1] - y[m+2]``,
+     - Cubic Farrow on ``y[m-1..m+2]`` with coefficients in 1/64:
+       ``a3 = -14y[m-1] + 41y[m] - 42y[m+1] + 15y[m+2]``,
+       ``a2 = 43y[m-1] - 84y[m] + 40y[m+1] + y[m+2]``,
+       ``a1 = -29y[m-1] - 21y[m] + 65y[m+1] - 15y[m+2]``,
        ``v = ((a1 + ((a2 + ((a3*mu) >> 8))*mu >> 8))*mu) >> 8``,
-       ``z = y[m] + ((v*10923) >> 16)``. The half sample uses ``y[m-2..m+1]``
+       ``z = y[m] + (v >> 6)``. The half sample uses ``y[m-2..m+1]``
        with the same ``mu`` (position ``P - 65536``).
    * - Gain
      - ``symbol = sat16((z*gain) >> 8)``, and the same for the half sample.
@@ -432,7 +432,7 @@ and AWGN, quantized to 12 bits) and runs the reference chain in
 half samples and kinds must match the model exactly. Tracked symbols are
 compared with a tolerance of 0 LSB. ``prepare`` also prints the error vector
 magnitude of the model's output against the transmitted symbols, so you can see
-that the chain demodulates (for example -19.4 dB at an Es/N0 of 20 dB).
+that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
 
 The phase estimate was chosen with the floating-point study in
 ``dv/unit/symdp/phase_study.py`` (run it with ``python3 phase_study.py`` in that
@@ -498,6 +498,61 @@ can beat.
      - 0.00
      - 0.37
      - 0.36
+
+The error vector magnitude floor of the datapath and tracking was traced with
+``dv/unit/symdp/floor_study.py`` (run it with ``python3 floor_study.py`` in that folder). It
+sends 16APSK and QPSK bursts of the ``make loss`` 16APSK format (UW 128, 4 pilots every 200,
+334 data symbols) through a copy of the model's datapath and the tracking models, with
+frequency offsets of -2%, 0 and +2% of the symbol rate and timing fractions of 0, 0.25, 0.5
+and 0.75 sample (Gardner gain 16, 16APSK loop gain 32). It replaces one mechanism at a time by
+its exact version: the true timing fraction with the Gardner loop off, a 49-tap windowed-sinc
+interpolator instead of the Farrow, the true residual phase instead of tracking, and a
+least-squares gain. The coarse timing fraction is either exact or 0.08 sample late, the largest
+error that ``make_bursts.py`` and the loss study draw. The table gives the range of the error
+vector magnitude of the data symbols over the 12 bursts of a row and the lowest outer-ring
+radius, for 16APSK at an Es/N0 of 40 dB.
+
+.. list-table:: 16APSK error vector magnitude floor at 40 dB, dB (``floor_study.py``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Chain
+     - Coarse timing exact
+     - Coarse timing 0.08 sample late
+   * - Model with Lagrange interpolation
+     - -38.8 to -26.9 (radius -2.6%)
+     - -24.5 to -22.9 (radius -2.7%)
+   * - True timing
+     - -38.8 to -26.9
+     - -38.8 to -26.9
+   * - Exact interpolation
+     - -39.4 to -38.5
+     - -25.1 to -24.4
+   * - True phase
+     - -39.0 to -26.9
+     - -24.5 to -22.9
+   * - True gain
+     - -38.8 to -28.4
+     - -24.5 to -23.3
+   * - Everything true
+     - -39.6 to -38.7
+     - -39.6 to -38.7
+   * - Model with the fitted interpolation
+     - -38.8 to -33.3 (radius -0.3%)
+     - -24.6 to -24.1 (radius -0.6%)
+
+Two mechanisms set the floor, and phase and gain do not. Cubic Lagrange interpolation at two
+samples per symbol droops over the upper part of the raised-cosine band, so the floor depended
+on the timing fraction (-27 dB and a radius 2.6% low at mu = 0.5, none at mu = 0, where the
+interpolator passes ``y[m]`` through). QPSK showed the same (-26.4 dB and 2.8% at 40 dB), and
+without noise 16APSK reached -27.2 dB. The interpolator now uses the coefficients in the
+datapath table, which were fitted to the raised-cosine spectrum with unity gain at DC. They
+give -33.3 dB at mu = 0.5 at 40 dB and -34.4 dB without noise. The second mechanism is the
+coarse timing error. The first Gardner step reaches the datapath two periods after the segment
+that measured it, so in this format it corrects only the last 138 data symbols, and 0.08
+sample of error leaves -24 dB. At +2% a Gardner gain of 255, the register's largest, gives
+-26.1 to -25.2 dB (``--gardner-gain 255``), close to the -26 dB that an exact correction of the
+last period alone would leave.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -568,6 +623,9 @@ Limitations
   toward the pilot estimate, so it gains little there.
 * A period's estimate uses only the blocks up to its own closing block, because
   a segment may not wait for the next chunk of its burst.
+* The first timing step reaches the datapath two periods after the UW, so the first pilot
+  period keeps the coarse timing error. For the 16APSK rate-3/4 format of ``make loss`` an
+  error of 0.08 sample sets a floor near -24 dB (see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
 * The phase estimator handles one pilot block at a time, so bursts with pilot

@@ -152,8 +152,7 @@ def run(modulation, esn0_db, freq, tau, coarse_error, seed, switches, gardner_ga
     evm = 10 * math.log10(np.mean(np.abs(got - ideal) ** 2) / np.mean(np.abs(ideal) ** 2))
     outer = np.abs(ideal) > 1.0
     radius = np.mean(np.abs(got[outer])) / np.mean(np.abs(ideal[outer])) - 1.0
-    offset = timing_fraction / 256.0 - tau
-    return evm, radius, offset
+    return evm, radius
 
 
 def main(argv=None):
@@ -174,7 +173,7 @@ def main(argv=None):
                     evms, radii = [], []
                     for freq in arguments.freq:
                         for k, tau in enumerate(arguments.tau):
-                            evm, radius, _ = run(modulation, esn0_db, freq, tau, coarse_error,
+                            evm, radius = run(modulation, esn0_db, freq, tau, coarse_error,
                                                  arguments.seed + k, SWITCHES[name], arguments.gardner_gain)
                             evms.append(evm)
                             radii.append(radius)
