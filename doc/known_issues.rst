@@ -111,12 +111,15 @@ Targets not met or not yet measured
        The cubic Lagrange interpolator left -27 dB and a 2.6% low radius at a timing fraction
        of 0.5. Its coefficients are now fitted to the signal band, which gives -33 dB there,
        and the same command as the ``symdp`` rows on the demapper page at 11.4 dB now fails
-       20/240 and 19/240 (gains 1.0 and 1.05) against 22/240 and 21/240 before. The other
-       cause is not fixed. The first Gardner step reaches the datapath two periods after the
-       UW, so the first period keeps the coarse timing error, and 0.08 sample of it (the
-       largest the study draws) leaves a floor of -24 to -26 dB for Gardner gains from 16 to
-       255. A gain of 128 instead of 16 gave 18/240 in a one-off run of the same command. Applying the
-       UW's step from the first period changes the loop timing of both units.
+       20/240 and 19/240 (gains 1.0 and 1.05) against 22/240 and 21/240 with the Lagrange
+       coefficients on the same seeds. The other cause is not fixed. The first Gardner step
+       reaches the datapath two periods after the UW, so the first period keeps the coarse
+       timing error, and 0.08 sample of it (the largest the study draws) leaves a floor of -24
+       to -26 dB for Gardner gains from 16 to 255. In one-off runs of the same command a
+       Gardner gain of 128 instead of 16 gave 18/240, and an exact coarse timing fraction gave
+       12/240 with the Gardner loop off and 13/240 with it at 16. The failures left with exact
+       timing are set by the phase. Applying the UW's step from the first period changes the
+       loop timing of both units and was not started.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with
