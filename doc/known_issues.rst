@@ -118,7 +118,7 @@ Targets not met or not yet measured
        to -26 dB for Gardner gains from 16 to 255. In one-off runs of the same command a
        Gardner gain of 128 instead of 16 gave 18/240, and an exact coarse timing fraction gave
        12/240 with the Gardner loop off and 13/240 with it at 16. The failures left with exact
-       timing are set by the phase. Applying the UW's step from the first period changes the
+       timing were not traced further and are probably phase. Applying the UW's step from the first period changes the
        loop timing of both units and was not started.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
