@@ -2,6 +2,7 @@
 """Es/N0 accuracy of a top-level statistics run, from the report and STAT lines of its log."""
 
 import argparse
+import math
 import re
 import sys
 
@@ -41,15 +42,25 @@ def main(argv=None):
         if not errors:
             print("  no CRC-passing burst with an Es/N0 statistic")
             failed = True
-        for truth in sorted(errors):
-            values = errors[truth]
+
+        # Judge every integer point from the lowest one up, so that a point without a passing
+        # burst fails rather than dropping out of the table
+        points = set(errors) | {float(point) for point in range(math.ceil(arguments.from_db), 16)}
+        for truth in sorted(points):
+            values = errors.get(truth, [])
+            judged = arguments.from_db <= truth <= 15.0
+            if not values:
+                print(f"  {truth:5.1f} dB    0  no CRC-passing burst  MISS")
+                failed = True
+                continue
             mean = sum(values) / len(values)
             p95 = percentile95([abs(v) for v in values])
-            judged = arguments.from_db <= truth <= 15.0
             miss = judged and (abs(mean) > LIMIT_DB or p95 > LIMIT_DB)
             failed |= miss
             note = "  MISS" if miss else ("" if judged else "  (not judged)")
             print(f"  {truth:5.1f} dB  {len(values):3d}  mean {mean:+.3f}  p95 {p95:.3f}{note}")
+        if any(len(values) < 20 for values in errors.values()):
+            print("  with fewer than 20 bursts at a point, its 95th percentile is its largest error")
     return 1 if failed else 0
 
 
