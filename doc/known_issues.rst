@@ -39,6 +39,26 @@ Long runs (``make long``)
 
    * - Test
      - Reason
+   * - Every long run
+     - The figures in the README were measured on the design at commit c025f57, one test at a
+       time with ``scripts/run_tests.sh --only dv/top:NAME`` and the settings of ``make long``
+       (``TESTS_FILE=long_tests``, ``TEST_TIMEOUT=7200``), on a loaded machine. Later changes,
+       such as to the LDPC decoder's latency, are not included. ``make long`` as a whole was not
+       run.
+   * - ``dv/top`` ``full_load_latency``
+     - Passes with 11,358 cycles for the last of the eight verdicts. All eight bursts (QPSK rate
+       0.2 at -2.5 dB) reach the iteration limit and end with CRC fail, so the case measures the
+       worst-case decode time but sends no payload under full load. The simulation took 360 s.
+   * - ``dv/top`` ``idle_latency_slowest``
+     - Passes with 3,974 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
+       so the idle target is not shown at the iteration limit, and the case does not disable
+       early termination. The simulation took 361 s.
+   * - ``dv/top`` ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
+     - Both pass as tests, because a statistics run counts values outside the model's bounds
+       rather than failing on them. No burst was missed, every frequency and timing report was
+       within its bounds, and 36 and 50 of the 192 Es/N0 reports were more than 0.5 dB off,
+       CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the misses listed
+       under the Es/N0 target below. The simulations took 213 s and 220 s.
    * - ``dv/top`` ``acquisition_run``
      - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
        rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took 1,410
@@ -62,19 +82,40 @@ Targets not met or not yet measured
      - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
        ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
        5 dB, the lowest points at which that rate decodes.
-       Missed at the top level for QPSK from 0 to 5 dB and at 8 dB (``make long``,
-       ``esn0_sweep_qpsk``, 12 CRC-passing bursts a point with frequency, timing and phase
-       offsets, read with ``scripts/esn0_stats.py``). With the pilot tracker and the segment
-       refinement in tracking the mean error is -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB
-       from 0 to 5 dB and between -0.03 and -0.21 dB from 6 to 15 dB, and the 95th percentile of
-       the absolute error is 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, 0.59 dB at
-       8 dB and 0.22 to 0.41 dB at the other points. Before that change the means were -0.35 to
-       -0.80 dB and the 95th percentiles 0.72 to 2.22 dB. The low points still read low because
-       the pilot estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after
-       the refinement, whose decisions are unreliable there (``phase_study.py``). The 8PSK and
-       16APSK sweeps have not been run since the change. Before it they gave -0.31 to -0.66 dB
-       and 0.65 to 1.83 dB from 2 to 15 dB (8PSK) and -0.33 to -0.52 dB and 0.57 to 1.28 dB from
-       5 to 15 dB (16APSK). The 17-tap matched filter is ruled out as a cause (intersymbol
+       Missed at the top level for every modulation (``make long``, ``esn0_sweep_qpsk``,
+       ``esn0_sweep_8psk`` and ``esn0_sweep_16apsk``, read with ``scripts/esn0_stats.py``).
+       Each sweep sends 12 bursts of 1,000 data symbols at code rate 1/5 at each integer Es/N0
+       from 0 to 15 dB, on six carriers at 37.5 Mbaud, with frequency uniform within ±2% of the
+       symbol rate, timing uniform within ±31 samples and phase uniform. The statistics are taken
+       over the CRC-passing bursts of each point, and a judged point without one counts as a
+       miss. With 12 bursts or fewer the 95th percentile
+       of the absolute error is the largest error of the point, so it is a weak estimate that a
+       single burst decides.
+
+       With the pilot tracker and the segment refinement in tracking, QPSK has a mean error of
+       -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB from 0 to 5 dB and between -0.03 and
+       -0.21 dB from 6 to 15 dB. Its 95th percentile is 1.28, 1.22, 1.72, 1.28, 0.59 and
+       0.53 dB from 0 to 5 dB, 0.59 dB at 8 dB and 0.22 to 0.41 dB at the other points, so it
+       misses from 0 to 5 dB and at 8 dB.
+
+       The 8PSK and 16APSK sweeps were run on the design at commit c025f57, which has the same
+       tracking. For 8PSK, 11 bursts pass CRC at 2 dB and 12 at every higher point. The mean
+       error is between -0.05 and -0.50 dB from 2 to 15 dB (-0.50 dB at 2 dB), and the 95th
+       percentile is 0.98, 1.11, 1.65, 0.70, 0.86, 0.73, 0.72, 0.66 and 0.59 dB from 2 to 10 dB
+       and 0.29 to 0.48 dB from 11 to 15 dB, so it misses from 2 to 10 dB. For 16APSK, 12 bursts
+       pass CRC at every point from 5 dB. The mean error is between -0.18 and -0.48 dB from 5 to
+       15 dB, and the 95th percentile is 0.91, 1.36, 0.68, 1.06, 0.66, 0.77, 0.59, 0.75, 0.57
+       and 0.64 dB from 5 to 14 dB and 0.42 dB at 15 dB, so it misses from 5 to 14 dB. Below the
+       judged range, 8PSK passes 5 bursts at 0 dB and 12 at 1 dB, and 16APSK none from 0 to 2 dB,
+       10 at 3 dB and 12 at 4 dB.
+
+       Before the pilot phase change the sweeps gave means of -0.35 to -0.80 dB and 95th
+       percentiles of 0.72 to 2.22 dB (QPSK), -0.31 to -0.66 dB and 0.65 to 1.83 dB (8PSK from
+       2 dB) and -0.33 to -0.52 dB and 0.57 to 1.28 dB (16APSK from 5 dB). Every modulation
+       still reads low. At the QPSK low points the pilot estimate at 0 dB leaves about 0.3 dB of
+       error vector magnitude loss even after the refinement, whose decisions are unreliable
+       there (``phase_study.py``). Why 8PSK and 16APSK read low up to 10 dB and 14 dB has not
+       been examined. The 17-tap matched filter is ruled out as a cause (intersymbol
        interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for both curves, measured by ``make loss`` on the design before the pilot phase

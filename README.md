@@ -104,8 +104,8 @@ other units' latest changes, and have not been measured again since.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, 10 iterations) | 4,800 cycles | 4,134 cycles | `make long` (`idle_latency_slowest`) |
-| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, 10 iterations) | 15,000 cycles | 11,013 cycles | `make long` (`full_load_latency`) |
+| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,974 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit c025f57 |
+| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,358 cycles for the last of the eight (the first 4,399), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit c025f57 |
 | Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,025 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
@@ -117,7 +117,7 @@ other units' latest changes, and have not been measured again since.
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
-| Es/N0 at the top level, same bursts with frequency, timing and phase offsets (12 bursts a point) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.35 to -0.80 dB, p95 0.72 to 2.22 dB; 8PSK from 2 dB -0.31 to -0.66 dB, 0.65 to 1.83 dB; 16APSK from 5 dB -0.33 to -0.52 dB, 0.57 to 1.28 dB (symbols arrive with a lower Es/N0, see known issues) | `make long` (`esn0_sweep_*`) |
+| Es/N0 at the top level, same bursts with frequency, timing and phase drawn per burst (12 bursts sent a point, statistics over the CRC-passing ones, so each 95th percentile is the largest error of at most 12 bursts and a weak estimate) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB and p95 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, p95 0.59 dB at 8 dB, met at 6, 7 and 9 to 15 dB (mean -0.03 to -0.21 dB, p95 0.22 to 0.41 dB); 8PSK mean -0.05 to -0.50 dB from 2 to 15 dB, p95 0.59 to 1.65 dB from 2 to 10 dB, met from 11 to 15 dB (p95 0.29 to 0.48 dB); 16APSK mean -0.18 to -0.48 dB from 5 to 15 dB, p95 0.57 to 1.36 dB from 5 to 14 dB, met at 15 dB only (p95 0.42 dB). Symbols arrive with a lower Es/N0, see known issues | `make long` (`esn0_sweep_*`), 8PSK and 16APSK on the design at commit c025f57 |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | missed, measured before the pilot phase change in tracking: QPSK 0.70 dB (RTL 3.32 dB, model 2.62 dB, 95% interval of the loss from 0.45 dB up), 16APSK 0.90 dB (12.33 dB against 11.43 dB, from 0.71 dB up), 756 to 1,008 packets a point because a time limit cut the run; mostly pilot phase noise (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 99.0% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` |
