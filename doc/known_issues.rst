@@ -53,12 +53,13 @@ Long runs (``make long``)
      - Passes with 3,974 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
        so the idle target is not shown at the iteration limit, and the case does not disable
        early termination. The simulation took 361 s.
-   * - ``dv/top`` ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
-     - Both pass as tests, because a statistics run counts values outside the model's bounds
-       rather than failing on them. No burst was missed, every frequency and timing report was
-       within its bounds, and 36 and 50 of the 192 Es/N0 reports were more than 0.5 dB off,
+   * - ``dv/top`` ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
+     - All three pass as tests, because a statistics run counts values outside the model's
+       bounds rather than failing on them. No burst was missed, every frequency and timing report was
+       within its bounds, and 19, 36 and 50 of the 192 Es/N0 reports were more than 0.5 dB off,
        CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the misses listed
-       under the Es/N0 target below. The simulations took 213 s and 220 s.
+       under the Es/N0 target below. The simulations took 142 s,
+       213 s and 220 s.
    * - ``dv/top`` ``acquisition_run``
      - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
        rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took 1,410
@@ -88,18 +89,17 @@ Targets not met or not yet measured
        from 0 to 15 dB, on six carriers at 37.5 Mbaud, with frequency uniform within ±2% of the
        symbol rate, timing uniform within ±31 samples and phase uniform. The statistics are taken
        over the CRC-passing bursts of each point, and a judged point without one counts as a
-       miss. With 12 bursts or fewer the 95th percentile
-       of the absolute error is the largest error of the point, so it is a weak estimate that a
-       single burst decides.
+       miss. With 12 bursts or fewer the 95th percentile of the absolute error is the largest
+       error of the point, so it is a weak estimate that a single burst decides.
 
-       With the pilot tracker and the segment refinement in tracking, QPSK has a mean error of
-       -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB from 0 to 5 dB and between -0.03 and
-       -0.21 dB from 6 to 15 dB. Its 95th percentile is 1.28, 1.22, 1.72, 1.28, 0.59 and
+       The three sweeps were run on the design at commit c025f57, which has the pilot tracker
+       and the segment refinement in tracking. For QPSK, 12 bursts pass CRC at every point. The
+       mean error is -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB from 0 to 5 dB and between
+       -0.03 and -0.21 dB from 6 to 15 dB. Its 95th percentile is 1.28, 1.22, 1.72, 1.28, 0.59 and
        0.53 dB from 0 to 5 dB, 0.59 dB at 8 dB and 0.22 to 0.41 dB at the other points, so it
        misses from 0 to 5 dB and at 8 dB.
 
-       The 8PSK and 16APSK sweeps were run on the design at commit c025f57, which has the same
-       tracking. For 8PSK, 11 bursts pass CRC at 2 dB and 12 at every higher point. The mean
+       For 8PSK, 11 bursts pass CRC at 2 dB and 12 at every higher point. The mean
        error is between -0.05 and -0.50 dB from 2 to 15 dB (-0.50 dB at 2 dB), and the 95th
        percentile is 0.98, 1.11, 1.65, 0.70, 0.86, 0.73, 0.72, 0.66 and 0.59 dB from 2 to 10 dB
        and 0.29 to 0.48 dB from 11 to 15 dB, so it misses from 2 to 10 dB. For 16APSK, 12 bursts
