@@ -55,9 +55,9 @@ Long runs (``make long``)
        early termination. The simulation took 361 s.
    * - ``dv/top`` ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
      - All three pass as tests, because a statistics run counts values outside the model's
-       bounds rather than failing on them. No burst was missed, every frequency and timing report was
-       within its bounds, and 19, 36 and 50 of the 192 Es/N0 reports were more than 0.5 dB off,
-       CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the misses listed
+       bounds rather than failing on them. No burst was missed, every frequency and timing
+       report was within its bounds, and 19, 36 and 50 of the 192 Es/N0 reports were more than
+       0.5 dB off, CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the misses listed
        under the Es/N0 target below. The simulations took 142 s,
        213 s and 220 s.
    * - ``dv/top`` ``acquisition_run``
