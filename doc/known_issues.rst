@@ -57,18 +57,16 @@ Long runs (``make long``)
      - All three pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed, every frequency and timing
        report was within its bounds, and 19, 36 and 50 of the 192 Es/N0 reports were more than
-       0.5 dB off, CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the misses listed
-       under the Es/N0 target below. The simulations took 142 s,
-       213 s and 220 s.
+       0.5 dB off, CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the
+       misses listed under the Es/N0 target below. The simulations took 142 s, 213 s and 220 s.
    * - ``dv/top`` ``acquisition_run``
-     - The run simulates about 6.1 million cycles, because the capacity rule admits at most 12
-       rate-1/5 burst ends in any 18,200 ticks. On a loaded 8-core machine that took 1,410
-       seconds, so ``make long`` now gives each long test 7,200 seconds (``TEST_TIMEOUT``). The
-       figures in the README were read from a run of the same test binary and inputs without a
-       limit (the testbench passed), before that change and before the last merges of other
-       units, and ``make long`` has not been run since. The run also counted 49 reports outside
-       the model's bounds, which a statistics run counts rather than fails, and these have not
-       been examined.
+     - Passes with 1 missed burst in 2,000 (carrier 5, slot 280, not a carrier's first burst)
+       and 0 false detections in 2,000 empty slots. The run simulates about 6.1 million cycles,
+       because the capacity rule admits at most 12 rate-1/5 burst ends in any 18,200 ticks, and
+       the simulation took 1,262 s. It also counted 49 values outside the model's bounds, which
+       a statistics run counts rather than fails: 45 frequency reports off by more than 0.004
+       cycles a symbol (at most 0.0175) and 4 Es/N0 reports above 1.5 dB, among the 1,999
+       detected bursts of 160 data symbols at -3 dB. These have not been examined further.
 
 Targets not met or not yet measured
 -----------------------------------

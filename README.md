@@ -111,7 +111,7 @@ other units' latest changes, and have not been measured again since.
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,276 cycles for 10 iterations, plus a 214-cycle check pass when the tenth iteration reaches a codeword without settling (see known issues) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
-| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`) |
+| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`), design at commit c025f57 |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 248 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
