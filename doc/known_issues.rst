@@ -168,8 +168,8 @@ Targets not met or not yet measured
    * - Acquisition at the QPSK rate-1/5 operating point
      - Met at the detector's own testbench (2 misses in 2,000 bursts, 0 false detections in
        2,000 empty slots, every carrier's first burst included, ``make test``) and at the top
-       level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots, ``acquisition_run``, run outside the ``make long`` time limit as listed
-       above). The unit figure is at the limit: one of its two misses is a carrier's first burst.
+       level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots,
+       ``acquisition_run`` in ``make long``). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
      - Not closed. The whole design has not been synthesized to the end (``make synth``, see
        below), so no whole-design slack exists. Synthesized alone before placement, every unit

@@ -101,9 +101,9 @@ The full list of open items is in `doc/known_issues.rst`.
 ## Measured results
 
 Targets are the requirements'. Each figure comes from the make target named beside it. The
-`make test` figures hold for the current design. The `make long`, `make loss` and synthesis
-figures were measured on the unit's own state of the design just before it was merged with the
-other units' latest changes, and have not been measured again since.
+`make test` figures hold for the current design. Each `make long`, `make loss` and synthesis
+figure names the state of the design it was measured on where that is older than the current
+one.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
