@@ -120,21 +120,17 @@ Targets not met or not yet measured
        been examined. The 17-tap matched filter is ruled out as a cause (intersymbol
        interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Missed for both curves, measured by ``make loss`` on the design before the pilot phase
-       change in tracking (arguments, every point and the attribution in :doc:`verification`).
-       QPSK rate 1/2 reaches 1% at 3.32 dB against the model's 2.62 dB, a loss of 0.70 dB
-       (95% interval from 0.45 dB up). 16APSK rate 3/4 reaches 1% at 12.33 dB against
-       11.43 dB, a loss of 0.90 dB (from 0.71 dB up). The run was cut by its time limit on a
-       loaded machine, so the points have 756 to 1,008 packets instead of 2,016 and the upper
-       ends of the RTL intervals are not bounded. A model chain with the tracking's linear
-       pilot phase interpolation, 6-bit LLRs and the engine's fixed-point decoder reaches 1%
-       at 3.13 dB and 12.31 dB and fails mostly the same bursts as the RTL, so the pilot phase
-       noise was the main source. The remaining QPSK gap of about 0.2 dB is not attributed.
-       With the pilot tracker and the segment refinement, a reduced run of 120 packets a point
-       gave for QPSK rate 1/2 2/120 failed packets at 2.6 dB and 0/120 at 3.0 dB in the RTL,
-       against 1/120 and 0/120 in the model, and for 16APSK rate 3/4 14/120 at 11.4 dB and
-       1/120 at 12.0 dB, against 1/120 and 0/120. The 16APSK curve is therefore probably still
-       more than 0.4 dB from the model's.
+     - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
+       phase tracker with the segment refinement, then the refitted Farrow coefficients).
+       ``make loss`` with 2,016 packets a point on the design with the tracker (commit b7a4e1f,
+       before the Farrow change; arguments and every point in :doc:`verification`) gives
+       0.28 dB for QPSK (RTL 1% at 2.85 dB against the model's 2.58 dB, 95% interval 0.16 to
+       0.44 dB) and 0.68 dB for 16APSK (12.11 dB against 11.43 dB, 0.50 to 0.88 dB). Before
+       the tracker the losses were 0.70 dB and 0.90 dB on fewer packets. The Farrow change
+       has not been measured with ``make loss``. A model chain with the earlier linear pilot
+       phase interpolation, 6-bit LLRs and the engine's fixed-point decoder reached 1% at
+       3.13 dB and 12.31 dB and failed mostly the same bursts as the RTL of that time, so the
+       pilot phase noise was the main source then.
        The chain of bit-exact unit models in ``dv/unit/demap/apsk_study.py`` (see the
        demapper page) places the 16APSK loss in the datapath and tracking. With exact symbols
        the demapper, rate recovery and the engine model fail 11/360 packets at 11.0 dB and

@@ -660,6 +660,64 @@ machine.
 Implementation loss results
 ---------------------------
 
+The full run was made on the design with the pilot phase tracker and the segment refinement
+in tracking (commit b7a4e1f, before the Farrow coefficients were refitted), with
+``LOSS_ARGS="--jobs 4 --model-jobs 1 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6
+--qpsk-rtl 2.6 2.8 3.0 3.2 --apsk-rtl 11.8 12.0 12.2 12.4 --time-limit 95"``. Model shards of
+the earlier run below were reused, and every point reached 2,016 packets (1,764 for the model
+at 11.2 dB). The run took 61 minutes, at 0.84 s a packet for the RTL and 0.46 s for the model
+in one process, and ended with an error because the 16APSK target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 18 18 28
+
+   * - Curve and chain
+     - Es/N0
+     - Failed packets
+     - PER
+     - 95% interval
+   * - QPSK 1/2, model
+     - 2.4, 2.6, 2.8, 3.0 dB
+     - 52, 18, 1, 0
+     - 2.58%, 0.89%, 0.05%, 0
+     - 1.93 to 3.37%, 0.53 to 1.41%, 0 to 0.28%, 0 to 0.18%
+   * - QPSK 1/2, RTL
+     - 2.6, 2.8, 3.0, 3.2 dB
+     - 39, 30, 7, 4
+     - 1.93%, 1.49%, 0.35%, 0.20%
+     - 1.38 to 2.64%, 1.01 to 2.12%, 0.14 to 0.71%, 0.05 to 0.51%
+   * - 16APSK 3/4, model
+     - 11.2, 11.4, 11.6 dB
+     - 107, 27, 3
+     - 6.07%, 1.34%, 0.15%
+     - 5.00 to 7.28%, 0.88 to 1.94%, 0.03 to 0.43%
+   * - 16APSK 3/4, RTL
+     - 11.8, 12.0, 12.2, 12.4 dB
+     - 58, 29, 15, 6
+     - 2.88%, 1.44%, 0.74%, 0.30%
+     - 2.19 to 3.70%, 0.97 to 2.06%, 0.42 to 1.22%, 0.11 to 0.65%
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Curve
+     - Model 1% point (95% interval)
+     - RTL 1% point (95% interval)
+     - Loss (95% interval), target 0.4 dB
+   * - QPSK 1/2
+     - 2.58 dB (2.50 to 2.64 dB)
+     - 2.85 dB (2.80 to 2.94 dB)
+     - 0.28 dB (0.16 to 0.44 dB), met
+   * - 16APSK 3/4
+     - 11.43 dB (11.39 to 11.49 dB)
+     - 12.11 dB (11.99 to 12.26 dB)
+     - 0.68 dB (0.50 to 0.88 dB), missed
+
+Before the pilot phase tracker
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
 The figures below come from ``make loss`` with ``LOSS_ARGS="--jobs 4 --model-jobs 2
 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6 --qpsk-rtl 3.0 3.2 3.4 3.6 --apsk-rtl
 12.2 12.4 12.6 12.8 --time-limit 68 --simulator build/loss/obj/sim"``, with the testbench
