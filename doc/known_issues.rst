@@ -55,8 +55,10 @@ Long runs (``make long``)
        worst-case decode time but sends no payload under full load. The simulation took 360 s.
    * - ``dv/top`` ``idle_latency_slowest``
      - Passes with 3,974 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
-       so the idle target is not shown at the iteration limit, and the case does not disable
-       early termination. The simulation took 361 s.
+       so it does not show the idle target at the iteration limit. ``idle_latency_limit``
+       sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
+       10 iterations and ends with CRC fail. It passes with 4,412 cycles, measured on the
+       current design outside ``make long`` with the same settings.
    * - ``dv/top`` ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
      - All three pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed, every frequency and timing

@@ -108,6 +108,7 @@ one.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,974 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit c025f57 |
+| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,412 cycles | `make long` (`idle_latency_limit`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,358 cycles for the last of the eight (the first 4,399), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit c025f57 |
 | Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,025 cycles | `make test` (`eight_ends_ci`) |
