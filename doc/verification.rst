@@ -587,6 +587,9 @@ Long runs
        symbol, near their threshold, checked against 15,000 cycles.
    * - ``idle_latency_slowest``
      - One such burst alone, checked against 4,800 cycles.
+   * - ``idle_latency_limit``
+     - The same burst at 10 dB with bits that are not a codeword, so that the decode runs to
+       the iteration limit and ends with CRC fail, checked against 4,800 cycles.
    * - ``acquisition_run``
      - 2,000 bursts and 2,000 empty slots on eight carriers at Es/N0 of -3 dB with a 128-symbol
        UW, timing uniform over the whole ±32-symbol window and frequency over ±2.5% of the
