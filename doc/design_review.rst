@@ -55,7 +55,7 @@ First review
      - medium
      - A minimum burst length bounds the aggregate burst rate, and every per-burst cost is
        summed over all carriers.
-     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to back on eight carriers, detector backlog polled from a DETECT monitor, peak of 2 against at most 2)
+     - ``dv/unit/detect`` cycle count (248 cycles a burst at UW 128 against 256); ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to back on eight carriers, detector backlog polled from a DETECT monitor, peak of 2 against at most 2; a known failure on an Es/N0 sanity bound, see :doc:`known_issues`)
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
        applied early and a frame-time table overflows, so stamps are wrong after continue.

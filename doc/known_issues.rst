@@ -34,6 +34,15 @@ Failing tests
        that model, moves the QPSK rate-1/2 1% point about 0.25 dB higher, so the engine keeps
        0.75.
 
+   * - ``dv/top`` ``minimum_bursts_all_carriers``
+     - Report 25 (carrier 1, a burst of 28 data symbols at 17 dB) gives an Es/N0 of 18.53 dB,
+       0.03 dB above the testbench's ±1.5 dB sanity bound, after the Farrow coefficients were
+       refitted (the test passed on the design before that change). An estimate over 28 data
+       symbols spreads by about 0.8 dB (one standard deviation), so the fixed bound fails by chance for bursts this short.
+       The Es/N0 requirement covers bursts of 1,000 symbols or more, and the testbench bound
+       does not yet widen with the burst length. Every other check of the case passed in that
+       run up to the failure, which stops the test.
+
 Long runs (``make long``)
 -------------------------
 
