@@ -178,11 +178,14 @@ Targets not met or not yet measured
        level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots,
        ``acquisition_run`` in ``make long``). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
-     - Not closed. The whole design has not been synthesized to the end (``make synth``, see
-       below), so no whole-design slack exists. Synthesized alone before placement, every unit
-       in the table below, rate recovery and one LDPC engine (+85 ps of worst slack) meet the
-       clock from register to register. Some units still fail on ports that cross to other
-       units (see below and the unit pages). No layout has been run.
+     - Not closed after two attempts. ``make synth`` on the RTL of commit bd2e50f gives WNS
+       -542 ps and TNS -598,126 ps over 4,686 endpoints before placement (see below). The
+       detector and LDPC failures, which hold all but 158 of those endpoints, were fixed in the
+       RTL afterwards and meet the clock when each unit is synthesized alone, and the whole
+       design has not been synthesized again since. The demapper's symbol multiplier
+       (-248 ps), the descriptor consumer index (-141 ps), the debug monitors (-69 ps) and the
+       register read data (-65 ps) still fail in that run and have not been changed. No layout
+       has been run.
 
 Synthesis and timing
 --------------------
@@ -317,20 +320,29 @@ where the real neighbour drives from a register.
        hit path, which is combinational from the stream to the first network register. None
        of these has been timed in the whole design, and none was changed here.
    * - ``make synth`` on ``pbd_top``
-     - Not completed. ``syn/asap7/config.mk`` now flattens modules under 40,000 gate
-       equivalents (``SYNTH_MINIMUM_KEEP_SIZE``), which leaves 66 kept modules instead of 351:
-       the large units and submodules and 26 RAM wrappers. A run on the RTL of commit bd2e50f,
-       on a machine shared with other syntheses and simulations, spent 54 minutes in generic
-       synthesis with a peak of 7.1 GB. abc's speed script then mapped 49 of the 66
-       modules in 78 minutes, the detector's correlator taking 21 of them and each LDPC
-       decoder 5 to 7, and the run was still mapping. The LDPC decoder and other units have
-       changed since that commit, so figures from that run hold for that commit only. The
-       flow's area script (``ABC_AREA = 1``) mapped the correlator's netlist, taken from that
-       run and given to abc alone, in 7 minutes with a peak of 6.2 GB, so it would shorten the
-       run at some cost in delay. A whole run with it has not been made. An earlier run that
-       kept all 351 modules was stopped after 87 minutes with 121 mapped, and one before it
-       stopped at the flow's 4,096-bit array limit, which the configuration now raises for
-       constant tables and shallow register banks.
+     - Completed on the RTL of commit bd2e50f (the design before this list's detector, LDPC,
+       output writer, pool, tracking and Farrow changes) in 2 hours 55 minutes of synthesis
+       with a peak of 7.3 GB, on a machine shared with other jobs, with modules under 40,000
+       gate equivalents flattened (66 kept modules, 26 of them RAM wrappers). The design has
+       2,513,763 cells, 381 macros and 578,856 um^2: the LDPC engines 391,286 and 390,664
+       cells, the detector 491,729, rate recovery 223,014, the symbol datapath 251,675, the
+       coarse estimator 157,904, the pool 128,432, the demapper 97,560, tracking 79,206, the
+       output 74,750, the time plan 73,926, the ingest 29,561 and the top level with the
+       flattened units 124,056. Timed at the slow corner on data pins, WNS is -542 ps and TNS
+       -598,126 ps over 4,686 failing endpoints. By end unit: the detector -542 ps over 4,429
+       endpoints (the prefilter into the squares and the step controls into every lag
+       accumulator, both fixed since), each LDPC decoder about -405 ps over 36 and 63
+       endpoints (``p2_slot_r`` into ``select_r``, fixed since), the demapper -248 ps over 115
+       (``u_symbol`` from ``carry_r`` into ``product_r``), the time plan -141 ps over 9 (from
+       ``m_axi_rvalid`` into the descriptor consumer index), the debug monitors -69 ps over 32
+       (from ``m_axi_bvalid`` into the monitor hits) and the register file -65 ps over 2 (from
+       ``m_axi_rvalid`` into ``s_apb_prdata``). The demapper path passes with +35 ps when the
+       demapper is synthesized alone, where abc maps a smaller module, and the last three start
+       at AXI input ports and cross the flattened stop gates, which the unit runs do not
+       include. These four have not been changed. The run was made twice before it finished:
+       one stopped after 87 minutes with 121 of 351 kept modules mapped, and one before that
+       at the flow's 4,096-bit array limit, which the configuration now raises for constant
+       tables and shallow register banks.
    * - Units flattened into the top level
      - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop
        gates, the decoder scheduler and the logic of tracking and rate recovery outside their
@@ -350,11 +362,11 @@ where the real neighbour drives from a register.
        from its input ports (WNS -281 ps, TNS -58,444 ps, 271 endpoints), because it is the top
        of that run.
    * - Paths of the whole design
-     - Not timed, so paths that cross units and the units not in the table above (tracking,
-       the LDPC engine whole) have no whole-design slack figure yet.
+     - Timed only on the RTL of commit bd2e50f (above). The fixes since then were timed with
+       each unit alone, and paths that cross units have not been timed on the current RTL.
    * - Size
-     - Rate recovery alone has 254,558 cells and the detector alone 551,205, so the whole
-       design is far past the 40,000 cells at which the layout goes unit by unit.
+     - The whole design has 2,513,763 cells (``make synth``, commit bd2e50f), so it is far
+       past the 40,000 cells at which the layout goes unit by unit.
 
 Features not yet built
 ----------------------

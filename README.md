@@ -130,9 +130,10 @@ one.
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived (M15 in a run of its own) | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
 | Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | not obtained: the run with small modules flattened was still mapping after 78 minutes, on the RTL of commit bd2e50f (see known issues) | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,513,763 cells, 578,856 um^2, WNS -542 ps, TNS -598,126 ps over 4,686 endpoints, on the RTL of commit bd2e50f; the detector and LDPC paths (4,528 of the endpoints) were fixed since and four smaller groups remain (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
-| One LDPC engine alone, cells and worst setup slack | no negative slack | 382,921 cells, -1,054 ps (TNS -126,868 ps, see known issues) | `scripts/synth.sh pbd_ldpc` |
+| One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
+| Every other unit alone (detector, coarse estimator, symbol datapath, demapper, time plan, pool, ingest, output, scheduler, registers, debug) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
 
 `make check` ran as a whole in 2,262 seconds on an 8-core machine, with an empty HOME as
 continuous integration runs it: lint and elaboration clean, 235 simulation tests passed with 3
@@ -142,8 +143,7 @@ the table was corrected. The equivalence proofs of five rows were run again beca
 (about 15 of those minutes), and their records are now committed, so a check on unchanged
 sources skips them.
 
-The layout will go unit by unit, from one flow configuration and one SDC, because rate
-recovery alone has 254,558 cells, one LDPC engine 382,921, and the whole design is far past
-40,000.
+The layout will go unit by unit, from one flow configuration and one SDC, because the whole
+design has 2.5 million cells, far past 40,000.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
