@@ -343,6 +343,13 @@ where the real neighbour drives from a register.
        one stopped after 87 minutes with 121 of 351 kept modules mapped, and one before that
        at the flow's 4,096-bit array limit, which the configuration now raises for constant
        tables and shallow register banks.
+   * - Undriven wire warnings in ``make synth``
+     - The flow's generic synthesis of the whole design warns that wires of ``pbd_pool`` (two
+       slang temporaries of 7 and 15 bits) and ``pbd_debug_readout`` (one of 6 bits) are used
+       but have no driver. ``make elab`` and a Yosys check of ``pbd_top`` read with the flow's
+       own slang options (``--keep-hierarchy --compat=vcs --ignore-assertions`` and the macro
+       define) report no problem, so the warnings come from a later step of the flow. They
+       have not been traced to the statements involved.
    * - Units flattened into the top level
      - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop
        gates, the decoder scheduler and the logic of tracking and rate recovery outside their
