@@ -48,7 +48,7 @@ Units
    * - 6
      - Tracking
      - ``pbd_track``
-     - Gardner loop, pilot phase interpolation, 16APSK decision-directed loop
+     - Gardner loop, pilot phase tracker and period refinement, 16APSK decision-directed loop
    * - 7
      - Es/N0 estimator and demapper
      - ``pbd_demap``
