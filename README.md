@@ -124,11 +124,11 @@ one.
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, same bursts with frequency, timing and phase drawn per burst (12 bursts sent a point, statistics over the CRC-passing ones, so each 95th percentile is the largest error of at most 12 bursts and a weak estimate) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB and p95 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, p95 0.59 dB at 8 dB, met at 6, 7 and 9 to 15 dB (mean -0.03 to -0.21 dB, p95 0.22 to 0.41 dB); 8PSK mean -0.05 to -0.50 dB from 2 to 15 dB, p95 0.59 to 1.65 dB from 2 to 10 dB, met from 11 to 15 dB (p95 0.29 to 0.48 dB); 16APSK mean -0.18 to -0.48 dB from 5 to 15 dB, p95 0.57 to 1.36 dB from 5 to 14 dB, met at 15 dB only (p95 0.42 dB). Symbols arrive with a lower Es/N0, see known issues | `make long` (`esn0_sweep_*`), design at commit c025f57 |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
-| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 96.9% | `make coverage` |
 | Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
 | Proofs (scheduler, output order, free list, LLR buffers, stop gates) | proved at reduced size | 5 pass: the scheduler and the stop gates unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
-| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived (M15 in a run of its own) | `make mutants` |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
 | Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,513,763 cells, 578,856 um^2, WNS -542 ps, TNS -598,126 ps over 4,686 endpoints, on the RTL of commit bd2e50f; the detector and LDPC paths (4,528 of the endpoints) were fixed since and four smaller groups remain (see known issues) | `make synth` |
@@ -136,13 +136,12 @@ one.
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
 | Every other unit alone (detector, coarse estimator, symbol datapath, demapper, time plan, pool, ingest, output, scheduler, registers, debug) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
 
-`make check` ran as a whole in 2,262 seconds on an 8-core machine, with an empty HOME as
-continuous integration runs it: lint and elaboration clean, 235 simulation tests passed with 3
-known failures, coverage and all five proofs passed, and 33 of the 34 mutant rows settled in that
-run. M15 could not run because its line had moved, and it was killed in a run of its own after
-the table was corrected. The equivalence proofs of five rows were run again because their sources had changed
-(about 15 of those minutes), and their records are now committed, so a check on unchanged
-sources skips them.
+`make check` ran as a whole in 2,461 seconds on an 8-core machine (commit 82ca346), with an
+empty HOME as continuous integration runs it: lint and elaboration clean, 246 simulation tests
+passed with 2 known failures, coverage and all five proofs passed, and the 34 mutant rows gave
+27 killed, 5 proved equivalent from their committed records and 2 waived. The top-level
+testbench runs its tests one after another, and for the last part of the run it was the only
+simulation running.
 
 The layout will go unit by unit, from one flow configuration and one SDC, because the whole
 design has 2.5 million cells, far past 40,000.
