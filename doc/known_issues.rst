@@ -187,6 +187,13 @@ Targets not met or not yet measured
        register read data (-65 ps) still fail in that run and have not been changed. No layout
        has been run.
 
+   * - ``make check`` within about half an hour on 8 cores
+     - Missed: 2,461 s on an 8-core machine with an empty HOME (commit 82ca346). The runner
+       runs the tests of one testbench one after another, and the top-level testbench, with
+       about 40 tests of up to 80 s each, is the last to finish. Running the tests of one
+       testbench side by side would shorten it. The time on a 2-core machine has not been
+       measured and will be longer.
+
 Synthesis and timing
 --------------------
 
