@@ -103,18 +103,8 @@ def run(modulation, esn0_db, freq, tau, coarse_error, seed, switches, gardner_ga
     sample_count = HISTORY + 2 * (total - 1) + HISTORY + 1
     freq_sample = freq / 2.0
     phase0 = float(rng.uniform(-math.pi, math.pi))
-    s = np.arange(sample_count)
-    t = (s - start_sample - tau) / 2.0
-    signal = np.zeros(sample_count, dtype=complex)
-    for n in range(total):
-        lo = max(0, int(start_sample + tau + 2 * n - 20))
-        hi = min(sample_count, int(start_sample + tau + 2 * n + 21))
-        signal[lo:hi] += symbols[n] * model.rrc(t[lo:hi] - n, 0.25)
-    signal *= AMPLITUDE * np.exp(1j * (2 * math.pi * freq_sample * (s - start_sample) + phase0))
-    sigma2 = 2.0 * AMPLITUDE ** 2 / 10 ** (esn0_db / 10.0)
-    signal += (rng.normal(size=sample_count) + 1j * rng.normal(size=sample_count)) * math.sqrt(sigma2 / 2.0)
-    samples_i = np.clip(np.round(signal.real), -2048, 2047).astype(np.int64)
-    samples_q = np.clip(np.round(signal.imag), -2048, 2047).astype(np.int64)
+    samples_i, samples_q = model.shape_burst(symbols, start_sample, tau, sample_count, AMPLITUDE, freq_sample,
+                                             phase0, esn0_db, rng)
 
     # Take the coarse estimates
     taps = model.mf_taps()

@@ -79,19 +79,8 @@ def make_burst(case, uw_table, taps, index):
     phase0 = float(rng.uniform(-math.pi, math.pi))
 
     # Shape, shift and impair
-    s = np.arange(sample_count)
-    t = (s - start_sample - tau) / 2.0
-    signal = np.zeros(sample_count, dtype=complex)
-    for n in range(total):
-        lo = max(0, int(start_sample + tau + 2 * n - 20))
-        hi = min(sample_count, int(start_sample + tau + 2 * n + 21))
-        signal[lo:hi] += symbols[n] * model.rrc(t[lo:hi] - n, 0.25)
-    signal *= amplitude * np.exp(1j * (2 * math.pi * freq_sample * (s - start_sample) + phase0))
-    sigma2 = 2.0 * amplitude ** 2 / 10 ** (case["esn0"] / 10.0)
-    noise = rng.normal(size=sample_count) + 1j * rng.normal(size=sample_count)
-    signal += noise * math.sqrt(sigma2 / 2.0)
-    samples_i = np.clip(np.round(signal.real), -2048, 2047).astype(np.int64)
-    samples_q = np.clip(np.round(signal.imag), -2048, 2047).astype(np.int64)
+    samples_i, samples_q = model.shape_burst(symbols, start_sample, tau, sample_count, amplitude, freq_sample,
+                                             phase0, case["esn0"], rng)
 
     # Coarse estimates with residual errors
     timing_fraction = int(np.clip(math.floor((tau + rng.uniform(-0.08, 0.08)) * 256), 0, 255))

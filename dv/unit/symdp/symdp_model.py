@@ -262,6 +262,24 @@ def rrc(t, beta):
     return out
 
 
+def shape_burst(symbols, start_sample, tau, sample_count, amplitude, freq_sample, phase0, esn0_db, rng):
+    """12-bit I and Q samples of RRC-shaped symbols with a frequency, phase and AWGN applied."""
+    s = np.arange(sample_count)
+    t = (s - start_sample - tau) / 2.0
+    signal = np.zeros(sample_count, dtype=complex)
+    for n in range(len(symbols)):
+        lo = max(0, int(start_sample + tau + 2 * n - 20))
+        hi = min(sample_count, int(start_sample + tau + 2 * n + 21))
+        signal[lo:hi] += symbols[n] * rrc(t[lo:hi] - n, 0.25)
+    signal *= amplitude * np.exp(1j * (2 * math.pi * freq_sample * (s - start_sample) + phase0))
+    sigma2 = 2.0 * amplitude ** 2 / 10 ** (esn0_db / 10.0)
+    noise = rng.normal(size=sample_count) + 1j * rng.normal(size=sample_count)
+    signal += noise * math.sqrt(sigma2 / 2.0)
+    samples_i = np.clip(np.round(signal.real), -2048, 2047).astype(np.int64)
+    samples_q = np.clip(np.round(signal.imag), -2048, 2047).astype(np.int64)
+    return samples_i, samples_q
+
+
 def mf_taps(beta=0.25):
     h = rrc(np.arange(9) / 2.0, beta)
     return np.round(h / h[0] * 16384).astype(np.int64)
