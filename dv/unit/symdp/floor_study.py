@@ -151,7 +151,7 @@ def main(argv=None):
     parser.add_argument("--freq", type=float, nargs="+", default=[-0.02, 0.0, 0.02])
     parser.add_argument("--tau", type=float, nargs="+", default=[0.0, 0.25, 0.5, 0.75])
     parser.add_argument("--coarse-error", type=float, nargs="+", default=[0.0, 0.08])
-    parser.add_argument("--modulation", nargs="+", default=["apsk", "qpsk"])
+    parser.add_argument("--modulation", nargs="+", default=["apsk", "qpsk"], choices=["apsk", "qpsk"])
     parser.add_argument("--switches", nargs="+", default=list(SWITCHES))
     parser.add_argument("--gardner-gain", type=int, default=16)
     parser.add_argument("--seed", type=int, default=900)
