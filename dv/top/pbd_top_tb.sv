@@ -450,39 +450,22 @@ module pbd_top_tb;
     end
   endtask
 
+  // Check one polled peak against its bounds
+  task automatic check_peak(peak_probe_t probe);
+    $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", probe.name, probe.peak,
+             probe_polls, probe.low, probe.high);
+    if (probe.peak < probe.low || probe.peak > probe.high)
+      fail($sformatf("probe %s peak %0d outside %0d to %0d", probe.name, probe.peak, probe.low,
+                     probe.high));
+  endtask
+
   // Check the polled values once the case is done
   task automatic check_probes();
     bit [31:0] value;
     if (config_values.get("probes") == 0) return;
     if (probe_polls == 0) fail("no probe poll ran");
-    foreach (peak_probes[index]) begin
-      $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", peak_probes[index].name,
-               peak_probes[index].peak, probe_polls, peak_probes[index].low,
-               peak_probes[index].high);
-      if (peak_probes[index].peak < peak_probes[index].low ||
-          peak_probes[index].peak > peak_probes[index].high)
-        fail($sformatf(
-             "probe %s peak %0d outside %0d to %0d",
-             peak_probes[index].name,
-             peak_probes[index].peak,
-             peak_probes[index].low,
-             peak_probes[index].high
-             ));
-    end
-    foreach (ones_probes[index]) begin
-      $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", ones_probes[index].name,
-               ones_probes[index].peak, probe_polls, ones_probes[index].low,
-               ones_probes[index].high);
-      if (ones_probes[index].peak < ones_probes[index].low ||
-          ones_probes[index].peak > ones_probes[index].high)
-        fail($sformatf(
-             "probe %s peak %0d outside %0d to %0d",
-             ones_probes[index].name,
-             ones_probes[index].peak,
-             ones_probes[index].low,
-             ones_probes[index].high
-             ));
-    end
+    foreach (peak_probes[index]) check_peak(peak_probes[index]);
+    foreach (ones_probes[index]) check_peak(ones_probes[index]);
     if (backlog_on) begin
       apb.read(backlog_address, value);
       $display("probe detector backlog peak %0d (allowed %0d), %0d verdicts for %0d windows",
