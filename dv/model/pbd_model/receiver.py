@@ -46,3 +46,21 @@ def decode_burst(symbols, descriptor, modulation, noise_variance, ratio_q12=None
     llrs = modem.demap_maxlog(symbols, noise_variance, modulation, ratio_q12, labels)
     block, ok, _ = code.decode_float(llrs, params)
     return block[: descriptor.payload_bits], ok
+
+
+def decode_transmission(case, stream, burst):
+    """Decode one transmitted burst of a case from its quantized stream; returns (payload, CRC ok)."""
+    select = stream["carrier"] == burst["carrier"]
+    ticks = stream["tick"][select]
+    samples = stream["i"][select] + 1j * stream["q"][select]
+    sample = spec.sample_ticks(burst["rate"])
+    first = np.searchsorted(ticks, burst["first_symbol_tick"] - 200 * sample)
+    position = (burst["first_symbol_tick"] - ticks[first]) / sample
+    symbols = receive(samples[first:], position, len(burst["symbols"]), burst["amplitude"], burst["frequency"],
+                      burst["phase"])
+    descriptor = burst["descriptor"]
+    indices = data_positions(case.uw_lengths[descriptor.uw_index], descriptor.data_symbols, descriptor.pilot_pitch,
+                             descriptor.pilot_length)
+    noise = (case.settings["noise_rms"] / burst["amplitude"]) ** 2
+    return decode_burst(symbols[indices], descriptor, burst["modulation"], noise,
+                        case.apsk_ratio[descriptor.rate_index], case.apsk_labels[descriptor.rate_index])

@@ -41,22 +41,8 @@ def decode_all(result):
     """Decode every transmitted burst from the quantized stream with the ideal receiver."""
     stream = result.build_stream()
     for burst in result.transmissions:
-        select = stream["carrier"] == burst["carrier"]
-        ticks = stream["tick"][select]
-        samples = stream["i"][select] + 1j * stream["q"][select]
-        sample = spec.sample_ticks(burst["rate"])
-        first = np.searchsorted(ticks, burst["first_symbol_tick"] - 200 * sample)
-        position = (burst["first_symbol_tick"] - ticks[first]) / sample
-        symbols = receiver.receive(samples[first:], position, len(burst["symbols"]), burst["amplitude"],
-                                   burst["frequency"], burst["phase"])
-        descriptor = burst["descriptor"]
-        indices = receiver.data_positions(result.uw_lengths[descriptor.uw_index], descriptor.data_symbols,
-                                          descriptor.pilot_pitch, descriptor.pilot_length)
-        noise = (result.settings["noise_rms"] / burst["amplitude"]) ** 2
-        payload, ok = receiver.decode_burst(symbols[indices], descriptor, burst["modulation"], noise,
-                                            result.apsk_ratio[descriptor.rate_index],
-                                            result.apsk_labels[descriptor.rate_index])
-        assert ok, f"tag {descriptor.tag} does not decode"
+        payload, ok = receiver.decode_transmission(result, stream, burst)
+        assert ok, f"tag {burst['descriptor'].tag} does not decode"
         assert np.array_equal(payload, burst["payload"])
 
 

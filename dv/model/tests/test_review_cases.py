@@ -27,21 +27,7 @@ def built(name):
 
 
 def decoded(result, stream, burst):
-    select = stream["carrier"] == burst["carrier"]
-    ticks = stream["tick"][select]
-    samples = stream["i"][select] + 1j * stream["q"][select]
-    sample = spec.sample_ticks(burst["rate"])
-    first = np.searchsorted(ticks, burst["first_symbol_tick"] - 200 * sample)
-    position = (burst["first_symbol_tick"] - ticks[first]) / sample
-    symbols = receiver.receive(samples[first:], position, len(burst["symbols"]), burst["amplitude"],
-                               burst["frequency"], burst["phase"])
-    descriptor = burst["descriptor"]
-    indices = receiver.data_positions(result.uw_lengths[descriptor.uw_index], descriptor.data_symbols,
-                                      descriptor.pilot_pitch, descriptor.pilot_length)
-    noise = (result.settings["noise_rms"] / burst["amplitude"]) ** 2
-    payload, ok = receiver.decode_burst(symbols[indices], descriptor, burst["modulation"], noise,
-                                        result.apsk_ratio[descriptor.rate_index],
-                                        result.apsk_labels[descriptor.rate_index])
+    payload, ok = receiver.decode_transmission(result, stream, burst)
     return ok and np.array_equal(payload, burst["payload"])
 
 
