@@ -1,8 +1,9 @@
 # Output order: one report and at most one payload per accepted burst, in acceptance order per
-# carrier, at 3 contexts, 2 carriers and 2 payload buffers, bounded: abc pdr did not finish
+# carrier, at 3 contexts, 2 carriers and 2 payload buffers, unbounded by k-induction over 3 cycles
+# with the harness's invariants
 [options]
-mode bmc
-depth 11
+mode prove
+depth 3
 
 [engines]
 smtbmc yices

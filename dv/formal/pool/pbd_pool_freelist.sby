@@ -1,8 +1,8 @@
 # Pool free list: one owner a page and every returned page freed once, at 8 pages and 2
-# prefetched, bounded: abc pdr did not finish
+# prefetched, unbounded by k-induction over 3 cycles with the harness's invariants
 [options]
-mode bmc
-depth 18
+mode prove
+depth 3
 
 [engines]
 smtbmc yices

@@ -57,4 +57,44 @@ module pbd_pool_freelist_formal #(
     if (!started_r) assume (!i_rst_n);
   end
 
+  // Count where the followed page is free: fresh, stored, in the read pipeline or prefetched
+  logic [INDEX_W-1:0] slot;
+  logic [  COUNT_W:0] copies;
+
+  always_comb begin
+    copies = (COUNT_W + 1)'(COUNT_W'(props.page_r) >= dut.fresh_r);
+    for (int i = 0; i < PAGES; i++) begin
+      slot = dut.read_pointer_r + INDEX_W'(i);
+      if (COUNT_W'(i) < dut.stored_r && dut.u_store.g_array.memory_r[slot] == props.page_r) begin
+        copies = copies + 1'b1;
+      end
+    end
+    if (dut.in_flight_r[0] && dut.u_store.read_data_r == props.page_r) begin
+      copies = copies + 1'b1;
+    end
+    if (dut.in_flight_r[1] && dut.u_store.g_output_register.output_r == props.page_r) begin
+      copies = copies + 1'b1;
+    end
+    for (int i = 0; i < PREFETCH; i++) begin
+      if (i < 32'(dut.prefetch_count_r) && dut.prefetch_r[i] == props.page_r) begin
+        copies = copies + 1'b1;
+      end
+    end
+  end
+
+  // Strengthening invariants, proved with the properties
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      assert (props.held_r <= COUNT_W'(PAGES));
+      assert (dut.fresh_r <= COUNT_W'(PAGES));
+      assert (dut.stored_r <= COUNT_W'(PAGES));
+      assert (dut.write_pointer_r == dut.read_pointer_r + dut.stored_r[INDEX_W-1:0]);
+      assert (32'(dut.prefetch_count_r) + 32'(dut.in_flight_r[0]) + 32'(dut.in_flight_r[1])
+              <= PREFETCH);
+      assert (32'(dut.stored_r) + 32'(dut.prefetch_count_r) + 32'(dut.in_flight_r[0]) +
+              32'(dut.in_flight_r[1]) + 32'(props.held_r) == 32'(dut.fresh_r));
+      assert (copies + (COUNT_W + 1)'(props.owned_r) == 1);
+    end
+  end
+
 endmodule

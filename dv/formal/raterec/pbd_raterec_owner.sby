@@ -1,7 +1,8 @@
-# LLR buffer ownership at 4 buffers and 4 contexts, bounded: abc pdr did not finish in 15 minutes
+# LLR buffer ownership at 4 buffers and 4 contexts, unbounded by k-induction over 4 cycles with
+# the harness's invariants
 [options]
-mode bmc
-depth 36
+mode prove
+depth 4
 
 [engines]
 smtbmc yices

@@ -149,4 +149,53 @@ module pbd_raterec_owner_formal
     end
   end
 
+  // Find where every queued buffer waits: in the job queue, being read, or offered
+  localparam int ENTRY_W = CTX_W + LLRBUF_W;
+
+  logic [ENTRY_W-1:0] entry;
+  logic [2:0] places[BUFFERS];
+  logic entries_owned;
+  logic setup_busy;
+
+  assign setup_busy = (dut.setup_r != '0);
+
+  always_comb begin
+    entries_owned = 1'b1;
+    for (int b = 0; b < BUFFERS; b++) begin
+      places[b] = '0;
+    end
+    for (int i = 0; i < BUFFERS; i++) begin
+      entry = dut.u_job_fifo.entry_r[2'(dut.u_job_fifo.head_r+2'(i))];
+      if (3'(i) < dut.u_job_fifo.count_r) begin
+        places[entry[1:0]] = places[entry[1:0]] + 1'b1;
+        if (entry[LLRBUF_W-1:0] >= llrbuf_t'(BUFFERS)) entries_owned = 1'b0;
+        if (owner[entry[1:0]] != entry[ENTRY_W-1-:CTX_W]) entries_owned = 1'b0;
+      end
+    end
+    if (dut.job_read_r) begin
+      places[dut.job_entry_r[1:0]] = places[dut.job_entry_r[1:0]] + 1'b1;
+      if (dut.job_entry_r[LLRBUF_W-1:0] >= llrbuf_t'(BUFFERS)) entries_owned = 1'b0;
+      if (owner[dut.job_entry_r[1:0]] != dut.job_entry_r[ENTRY_W-1-:CTX_W]) entries_owned = 1'b0;
+    end
+    if (dut.job_valid_r) begin
+      places[dut.job_r.buffer[1:0]] = places[dut.job_r.buffer[1:0]] + 1'b1;
+    end
+  end
+
+  // Strengthening invariants, proved with the properties
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      assert (dut.u_job_fifo.count_r <= 3'(BUFFERS));
+      assert (dut.u_job_fifo.tail_r == 2'(dut.u_job_fifo.head_r + 2'(dut.u_job_fifo.count_r)));
+      assert (entries_owned);
+      assert (!setup_busy || dut.setup_buffer_r < llrbuf_t'(BUFFERS));
+      assert (!setup_busy || owner[dut.setup_buffer_r[1:0]] == dut.setup_ctx_r);
+      for (int b = 0; b < BUFFERS; b++) begin
+        assert (state[b] <= BUF_DECODE);
+        assert (places[b] == 3'(state[b] == BUF_QUEUED));
+        assert ((state[b] == BUF_SETUP) == (setup_busy && dut.setup_buffer_r == llrbuf_t'(b)));
+      end
+    end
+  end
+
 endmodule
