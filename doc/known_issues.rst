@@ -391,9 +391,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - Proofs of the debug read gate and event network
-     - The stop gate and write gate proofs run in ``make formal``. The read gate and the event
-       network have no proof, only assertions and the unit testbench.
    * - Gate-level check from X in Icarus
      - Not run.
    * - 8PSK decision-directed loop
@@ -561,24 +558,42 @@ Formal proofs
    * - Proof
      - Weakness
    * - Output order (``dv/formal/output``)
-     - Bounded at 11 cycles from reset, which is enough for two bursts of one carrier to
-       be accepted, decided and reported, but not for a context to be reused. abc pdr did not
-       finish within 15 minutes, and deeper bounded runs slow down steeply.
+     - Proved at 3 contexts, 2 carriers and 2 payload buffers only. The order properties follow
+       one pair of bursts of one carrier, chosen freely by the proof, so the order of longer
+       runs follows from the pairs. abc pdr had not finished after 25 minutes.
    * - Time plan engine
      - Exactly one report per accepted burst and their order are proved where reports are made,
        in the output unit. That every fetched descriptor becomes exactly one accepted burst or
        one rejection inside the time plan engine has no proof, only the unit's tests.
    * - Buffer manager (``dv/formal/pool``)
-     - Only the free list is proved, bounded at 18 cycles with 8 pages. The page tables
-       and the release walk of ``pbd_pool`` have no proof, because its sizes are package
-       constants and not parameters. That a released context's pages all return is checked in
-       simulation only, by the page count assertion of ``pbd_pool`` and the free-list properties
-       bound into every test that holds the pool.
+     - Only the free list is proved, at 8 pages and 2 prefetched. Run once by hand, the same
+       induction passed at 16 pages and 4 prefetched in about 4 minutes, too slow for the
+       target, and at the full 128 pages it did not finish its induction step within 6 minutes
+       with yices or 11 minutes with bitwuzla. The page tables and the release walk of
+       ``pbd_pool`` have no proof, because its sizes are package constants and not parameters.
+       That a released context's pages all return is checked in simulation only, by the page
+       count assertion of ``pbd_pool`` and the free-list properties bound into every test that
+       holds the pool.
    * - Rate recovery (``dv/formal/raterec``)
-     - Bounded at 36 cycles. abc pdr did not finish within the target's time limit.
+     - Proved at 4 buffers and 4 contexts only.
+   * - Induction harnesses (output order, free list, rate recovery)
+     - The strengthening invariants read the units' internal registers by hierarchical name, so
+       a change to a unit's queues, lists or setup sequence may need them rewritten before the
+       proof passes again. The probe runs that showed the proved events are reached from reset,
+       and the faults that showed each proof can fail, were run once by hand on copies and are
+       not repeated by any script.
    * - Scheduler and rate recovery harnesses
      - Their properties live in the harness and are not bound into the simulations. The units'
        own assertions check related rules, not the same properties.
+   * - Event network (``dv/formal/debug``)
+     - The proof assumes that the step gate setting does not change in the second and third
+       cycles after a step command, and simulations check this as an assertion. The network
+       reads the setting three cycles after the command, so a second ``DBG_CTRL`` write in that
+       time with another ``STEP_GATE`` value would send the step to that gate. No test makes
+       such a write.
+   * - Read gate (``dv/formal/debug``)
+     - The proof assumes a link that finishes only issued reads and never holds 63 reads at
+       once. Only the top-level tests hold the read gate, so only they check this contract.
 
 Mutants
 -------

@@ -956,9 +956,9 @@ Formal proofs
 -------------
 
 The proofs run at reduced sizes set through the units' parameters and, where a unit's size is
-a package constant, through assumptions that keep the inputs within the reduced range. A
-bounded proof holds for every input sequence up to its depth in cycles from reset. The
-figures below come from ``make formal`` on a shared 8-core machine.
+a package constant, through assumptions that keep the inputs within the reduced range. Every
+proof in ``make formal`` is unbounded. The figures below come from ``make formal`` on a shared
+8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -967,51 +967,94 @@ figures below come from ``make formal`` on a shared 8-core machine.
    * - Proof
      - Properties
      - Size
-     - Depth, engine
+     - Engine
      - Result, time
+   * - ``debug/pbd_debug_gate``
+     - Stop gate: a beat is taken on one side exactly when it is taken on the other, a
+       presented beat is neither withdrawn nor changed, a closed gate passes nothing, no beat
+       starts through an element gate in a stop cycle, and a step lets one unit through and
+       closes the gate. AXI write gate: no data beat is dropped, duplicated or withdrawn, no
+       data leaves while the gate holds its address, and quiet means no write in flight. AXI
+       read gate: no read address is dropped, duplicated, withdrawn or changed, nothing new
+       starts while stopped or closed, a step passes one read, and quiet means exactly that no
+       read is in flight.
+     - 4-bit payload and address, every granularity
+     - abc pdr, and a 30-cycle smtbmc run of the stop gate
+     - pass, 20 s (18 s CPU)
+   * - ``debug/pbd_debug_net``
+     - Every gate sees a stop, continue or step exactly ``EVENT_LATENCY`` cycles after its
+       source cycle. A stop wins over a continue or step of the same cycle. The step reaches
+       only the chosen gate and is a continue at every other gate. The causes and
+       ``o_debug_event`` follow one cycle after the source cycle.
+     - all 33 gates
+     - abc pdr
+     - pass, 10 s (2 s CPU)
    * - ``decsched/pbd_decsched``
      - A payload buffer is never given to a job while another owns it. A job appears at an
        engine only when one was queued, and only one engine gets a new job in a cycle. A job
        leaves within 5 cycles once a job is queued, a buffer is free and an engine is idle.
      - 4 queue slots, 2 payload buffers
-     - unbounded, abc pdr
-     - pass, 135 s
+     - abc pdr
+     - pass, 83 s (18 s CPU)
    * - ``output/pbd_output_order``
      - A report leaves only for an accepted burst that has its verdict and no report yet, and
        the unit is never idle while such a burst waits. A payload leaves only for a payload
        buffer that holds a passed burst. Reports and payloads of two bursts of one carrier
        leave in acceptance order.
      - 3 contexts, 2 carriers, 2 payload buffers, report queue of 2
-     - 11 cycles, smtbmc yices
-     - pass, 128 s
+     - k-induction over 3 cycles, smtbmc yices
+     - pass, 39 s (9 s CPU)
    * - ``pool/pbd_pool_freelist``
      - A page is never handed out while it is owned. The free count always equals the pages
        not held, and while any page is not held one is available or on its way back. Ownership
        is followed for one arbitrary page, which stands for every page.
      - 8 pages, 2 prefetched
-     - 18 cycles, smtbmc yices
-     - pass, 98 s
+     - k-induction over 3 cycles, smtbmc yices
+     - pass, 12 s (3 s CPU)
    * - ``raterec/pbd_raterec_owner``
      - No burst holds two LLR buffers before decoding. A grant names a buffer in write owned by
        its burst, and an offered job names a queued buffer owned by its burst.
      - 4 buffers, 4 contexts
-     - 36 cycles, smtbmc yices
-     - pass, 346 s
+     - k-induction over 4 cycles, smtbmc yices
+     - pass, 20 s (6 s CPU)
 
-The times are wall-clock times of one ``make formal`` run with the four proofs in parallel on a
-machine shared with other jobs (load average about 50 on 8 cores), so an idle machine is
-faster. abc pdr did not finish within 15 minutes on the output order, the free list or the LLR
-buffer owner, and the bounded runs slow down steeply past the depths above (the output order
-took over six minutes for its twelfth cycle), so those three stay bounded. Each proof's
-environment assumes reset in its first cycle and only the contract of the neighbouring units,
-which the simulations check as assertions. Which properties are not proved at all is listed in
-:doc:`known_issues`.
+Each result gives the wall-clock time of one ``make formal`` run, with the proofs in parallel
+on a machine shared with other jobs, and in parentheses the CPU time (user and system) of the
+proof run alone with ``scripts/formal.sh NAME`` on one core. The six proofs take about one
+CPU-minute in all.
 
-A bound only counts if the events it is about fit inside it. Probe runs, made once by hand
-with an extra assertion that the event never happens, failed at cycle 9 for the report and the
-payload of the second burst of a carrier, and at cycle 10 for a returned page being handed out
-again. The order and single-owner properties are therefore exercised within their bounds, if
-only for the shortest sequences.
+Each proof's environment assumes reset in its first cycle and only the contract of the
+neighbouring units, which the simulations check as assertions where the properties are bound.
+The read gate assumes a master that holds its read address until it is taken and a link that
+finishes only issued reads. The event network assumes that the step gate setting does not
+change in the second and third cycles after a step command, because the network reads it in
+the third cycle. Which properties are not proved at all is listed in :doc:`known_issues`.
+
+The output order, free list and LLR buffer owner proofs use k-induction, because abc pdr did not
+finish on them. Each harness asserts strengthening invariants beside the properties, and the
+induction proves the invariants and the properties together, so nothing in them is assumed.
+The invariants say where every tracked item is:
+
+- Output order: every pending burst is in exactly one place (its carrier list, the assembly
+  stage or the report queue), the carrier lists are well formed, every owed payload buffer has
+  exactly one holder (a passed burst not yet retired, or the payload queue), and the two
+  watched bursts of one carrier stay in acceptance order in those places.
+- Free list: the followed page is either owned or free in exactly one place (fresh, stored,
+  in the read pipeline or prefetched), and the free pages and the pages held add up to the
+  pool without wrapping.
+- LLR buffer owner: every queued buffer is in exactly one place on the way to the decoder
+  (the job queue, the job being read or the job offered), every entry names its buffer's
+  owner, and only the buffer in setup is in the setup state.
+
+The base case of an induction covers only its few cycles from reset, so probe runs, made once
+by hand on copies of the harnesses with an extra assertion that an event never happens, checked
+that the events the properties are about are reached from reset. They failed at cycle 9 for the
+report and the payload of the second burst of a carrier, at cycle 10 for a returned page handed
+out again, and at cycle 27 for the first job offered to the decoder. Faults put by hand into
+copies of the RTL made each proof fail: a report retired before its verdict, a carrier list
+whose head is not reloaded when it empties and refills in one cycle, a page handed out from the
+wrong prefetch slot, an LLR grant that ignores an abort, an extra network stage, a stop that no
+longer cancels a continue, and a read gate that reports quiet with one read in flight.
 
 Coverage
 --------
