@@ -258,15 +258,22 @@ each event at the gates.
      - Context layout, release, buffer owners, carrier rate state, stream time, pages of one
        context, waiting jobs, idle flags and unit states.
 
-``dv/formal/debug`` holds two proofs, both unbounded with abc pdr (``make formal-debug``,
-about 20 seconds for both). The first takes the stop gate at a payload of four bits with burst
-and chunk markers and every granularity. It shows that a beat is taken on one side exactly
-when it is taken on the other, that a presented beat is neither withdrawn nor changed, that a
-closed gate passes nothing, that no beat starts through an element gate in a stop cycle, and
-that a step lets one unit through and closes the gate. The second takes the write gate with a
-master that raises a write's data with or after its address, as the report writer does, and
-keeps at most three writes without data. It shows that no data beat is dropped, duplicated or
-withdrawn, that no data leaves while the gate holds its address, and that the gate reports
-quiet only with no write in flight. The same properties are concurrent assertions at the end of
-``pbd_debug_gate`` and ``pbd_debug_write_gate``. The read gate and the event network have no
-proof.
+``dv/formal/debug`` holds four proofs, all unbounded with abc pdr. ``make formal`` runs them
+all, and ``make formal-debug`` runs the first two in about 20 seconds. The first takes the stop
+gate at a payload of four bits with burst and chunk markers and every granularity. It shows that
+a beat is taken on one side exactly when it is taken on the other, that a presented beat is
+neither withdrawn nor changed, that a closed gate passes nothing, that no beat starts through an
+element gate in a stop cycle, and that a step lets one unit through and closes the gate. The
+second takes the write gate with a master that raises a write's data with or after its address,
+as the report writer does, and keeps at most three writes without data. It shows that no data
+beat is dropped, duplicated or withdrawn, that no data leaves while the gate holds its address,
+and that the gate reports quiet only with no write in flight. The same properties are concurrent
+assertions at the end of ``pbd_debug_gate`` and ``pbd_debug_write_gate``. The third takes the
+read gate and shows that no read address is dropped, duplicated, withdrawn or changed, that
+nothing new starts while the gate is stopped or closed, that a step passes one read, and that
+the gate reports quiet exactly when no read is in flight. The fourth takes the event network
+with all 33 gates and shows that every gate sees each stop, continue or step exactly
+``EVENT_LATENCY`` cycles after its source cycle, that a stop wins over a continue or step of
+the same cycle, and that only the chosen gate sees the step. The properties of the read gate
+and the network are written once in ``dv/formal/debug/*_props.sv`` and bound into every
+simulation that holds the module.
