@@ -9,6 +9,7 @@ import numpy as np
 QPSK = np.array([1 + 1j, 1 - 1j, -1 + 1j, -1 - 1j]) / math.sqrt(2)
 GAMMA = 2.75
 INNER = math.sqrt(16.0 / (4.0 + 12.0 * GAMMA ** 2))
+PSK8 = np.exp(1j * math.pi / 4 * np.arange(8))
 APSK16 = np.concatenate([INNER * np.exp(1j * (math.pi / 4 + np.arange(4) * math.pi / 2)),
                          GAMMA * INNER * np.exp(1j * (math.pi / 12 + np.arange(12) * math.pi / 6))])
 GAIN_SEGMENTS = 31
@@ -20,13 +21,15 @@ POINTS = [
     ("apsk_operating_points rate 0.9", (64, 64, 4, 340), APSK16, 15.5),
     ("esn0_sweep_qpsk", (128, 200, 4, 1000), QPSK, 0.0),
     ("esn0_sweep_qpsk", (128, 200, 4, 1000), QPSK, 5.0),
+    ("esn0_sweep_8psk", (128, 200, 4, 1000), PSK8, 4.0),
+    ("esn0_sweep_8psk", (128, 200, 4, 1000), PSK8, 8.0),
     ("long_then_short short burst", (32, 50, 2, 100), QPSK, 14.0),
 ]
 
-METHODS = ["linear", "alpha-beta", "refined", "lookahead", "whole burst"]
+METHODS = ["linear", "alpha-beta", "refined", "lookahead", "smoother", "whole burst"]
 
 # Symmetry order of each constellation for the decision-directed angle error
-ORDER = {4: 4, 16: 12}
+ORDER = {4: 4, 8: 8, 16: 12}
 
 
 def layout(uw, pitch, pilots, data):
@@ -91,11 +94,11 @@ def estimate(method, centres, measured, weights, blocks, total):
             closing = previous + wrap(measured[i] - previous)
             phase[n] = previous + (closing - previous) * (n - centres[i - 1]) / (centres[i] - centres[i - 1])
             previous = closing
-        elif method == "alpha-beta" or (method == "lookahead" and i + 1 == len(blocks)):
+        elif method == "alpha-beta":
             phi, slope = track[i]
             phase[n] = phi + slope * (n - centres[i])
         else:
-            last = len(blocks) if method == "whole burst" else i + 2
+            last = len(blocks) if method == "whole burst" else min(i + 2, len(blocks))
             fit = line_fit(centres[:last], unwrapped[:last], weights[:last])
             phase[n] = fit[0] + fit[1] * n
     return phase
@@ -107,9 +110,24 @@ def refinement(derotated, kinds, blocks, order):
     for i in range(1, len(blocks)):
         n = np.arange(blocks[i - 1][0] + blocks[i - 1][1], blocks[i][0] + blocks[i][1])
         data = n[kinds[n] == 1]
-        error = wrap(order * np.angle(derotated[data]) - math.pi) / order
+        error = wrap(order * np.angle(derotated[data]) - (0.0 if order == 8 else math.pi)) / order
         correction[n] = np.mean(error)
     return correction
+
+
+def refinement_gain(constellation, esn0_db, offset_degrees, rng, trials=2000, data=200):
+    """Mean segment correction for a common phase offset, as a fraction of the offset."""
+    order = ORDER[len(constellation)]
+    n0 = 10 ** (-esn0_db / 10)
+    kinds = np.ones(data, dtype=int)
+    blocks = [(0, 0), (data, 0)]
+    total = 0.0
+    for _ in range(trials):
+        symbols = constellation[rng.integers(0, len(constellation), data)]
+        noise = (rng.standard_normal(data) + 1j * rng.standard_normal(data)) * math.sqrt(n0 / 2)
+        received = symbols * np.exp(1j * math.radians(offset_degrees)) + noise
+        total += refinement(received, kinds, blocks, order)[0]
+    return math.degrees(total / trials) / offset_degrees
 
 
 def run(fmt, constellation, esn0_db, trials, rng, offset):
@@ -137,8 +155,9 @@ def run(fmt, constellation, esn0_db, trials, rng, offset):
         data_mask = kinds == 1
         reference += np.mean(np.abs(true_phase[data_mask] - symbols[data_mask]) ** 2)
         for m in METHODS:
-            phase = estimate("alpha-beta" if m == "refined" else m, centres, measured, weights, blocks, total)
-            if m == "refined":
+            base = {"refined": "alpha-beta", "smoother": "lookahead"}.get(m, m)
+            phase = estimate(base, centres, measured, weights, blocks, total)
+            if m in ("refined", "smoother"):
                 phase += refinement(corrected * np.exp(-1j * phase), kinds, blocks, ORDER[len(constellation)])
             derotated = corrected * np.exp(-1j * phase)
             error[m] += np.mean(np.abs(derotated[data_mask] - symbols[data_mask]) ** 2)
@@ -152,6 +171,11 @@ def main():
     parser.add_argument("--offset", type=float, default=0.025, help="frequency offset bound, cycles a symbol")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    print("phase_study: mean segment correction over 200 data symbols for a 4-degree offset, fraction of it")
+    for name, constellation, esn0_db in [("QPSK", QPSK, 2.7), ("8PSK", PSK8, 6.0), ("16APSK", APSK16, 11.3),
+                                         ("16APSK", APSK16, 15.5)]:
+        print("{:34s} {:7.1f}  {:11.3f}".format(name, esn0_db, refinement_gain(constellation, esn0_db, 4.0, rng)))
+        sys.stdout.flush()
     print("phase_study: error vector magnitude loss against true-phase symbols, dB, {} bursts a point".format(
         args.trials))
     print("{:34s} {:>7s}  ".format("point", "Es/N0") + "  ".join("{:>11s}".format(m) for m in METHODS))
