@@ -352,11 +352,18 @@ def run_point(arguments):
 
 
 def one_percent(points):
-    """Es/N0 of 1% packet errors, interpolated in the log of the error rate between bracketing points."""
+    """Es/N0 of 1% packet errors, interpolated in the log of the error rate, and how it was found.
+
+    A point without failures cannot be interpolated in the log, so the two lowest points above
+    1% are extrapolated instead when the first point below 1% has no failures."""
     for (x0, p0), (x1, p1) in zip(points, points[1:]):
         if p0 >= 0.01 >= p1 and p0 > 0 and p1 > 0:
-            return x0 + (math.log(p0) - math.log(0.01)) / (math.log(p0) - math.log(p1)) * (x1 - x0)
-    return None
+            return x0 + (math.log(p0) - math.log(0.01)) / (math.log(p0) - math.log(p1)) * (x1 - x0), "interpolated"
+    above = [(x, p) for x, p in points if p > 0.01]
+    if len(above) >= 2 and len(above) < len(points):
+        (x0, p0), (x1, p1) = above[-2], above[-1]
+        return x1 + (math.log(p1) - math.log(0.01)) / (math.log(p0) - math.log(p1)) * (x1 - x0), "extrapolated"
+    return None, "no bracketing points"
 
 
 def main(argv=None):
@@ -387,9 +394,9 @@ def main(argv=None):
               + ", ".join(f"{key} {value}" for key, value in errors.items()), flush=True)
     for chain in arguments.chains:
         curve = [(p, totals[p][chain] / packets) for p in sorted(totals)]
-        point = one_percent(curve)
-        print(f"apsk_study: {arguments.format} {chain}: 1% at "
-              + (f"{point:.2f} dB" if point is not None else "no bracketing points"), flush=True)
+        point, how = one_percent(curve)
+        print(f"apsk_study: {arguments.format} {chain}: 1% "
+              + (f"at {point:.2f} dB, {how}" if point is not None else how), flush=True)
     return 0
 
 
