@@ -15,11 +15,13 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "ldpc"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "symdp"))
+sys.path.insert(0, str(ROOT / "scripts"))
 
 import demap_model  # noqa: E402
 import ldpc_model  # noqa: E402
 import symdp_model  # noqa: E402
 from ldpc_cases import LAYER_ROWS, lifting_set  # noqa: E402
+from loss import curve_crossing  # noqa: E402
 from pbd_model import code, modem  # noqa: E402
 
 PAYLOAD_BITS = 976
@@ -351,21 +353,6 @@ def run_point(arguments):
     return fmt, esn0_db, errors
 
 
-def one_percent(points):
-    """Es/N0 of 1% packet errors, interpolated in the log of the error rate, and how it was found.
-
-    A point without failures cannot be interpolated in the log, so the two lowest points above
-    1% are extrapolated instead when the first point below 1% has no failures."""
-    for (x0, p0), (x1, p1) in zip(points, points[1:]):
-        if p0 >= 0.01 >= p1 and p0 > 0 and p1 > 0:
-            return x0 + (math.log(p0) - math.log(0.01)) / (math.log(p0) - math.log(p1)) * (x1 - x0), "interpolated"
-    above = [(x, p) for x, p in points if p > 0.01]
-    if len(above) >= 2 and len(above) < len(points):
-        (x0, p0), (x1, p1) = above[-2], above[-1]
-        return x1 + (math.log(p1) - math.log(0.01)) / (math.log(p0) - math.log(p1)) * (x1 - x0), "extrapolated"
-    return None, "no bracketing points"
-
-
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--format", choices=list(FORMATS), default="apsk")
@@ -392,11 +379,14 @@ def main(argv=None):
     for esn0_db, errors in sorted(totals.items()):
         print(f"apsk_study: {arguments.format} {esn0_db:.2f} dB, {packets} packets: "
               + ", ".join(f"{key} {value}" for key, value in errors.items()), flush=True)
+
+    # Find each chain's 1% point and its 95% interval as make loss does
     for chain in arguments.chains:
-        curve = [(p, totals[p][chain] / packets) for p in sorted(totals)]
-        point, how = one_percent(curve)
-        print(f"apsk_study: {arguments.format} {chain}: 1% "
-              + (f"at {point:.2f} dB, {how}" if point is not None else how), flush=True)
+        centre, low, high = curve_crossing([(p, totals[p][chain], packets) for p in sorted(totals)])
+        print(f"apsk_study: {arguments.format} {chain}: 1% at " + (
+            f"{centre:.2f} dB (95% interval {low if low is None else round(low, 2)} to "
+            f"{high if high is None else round(high, 2)} dB)" if centre is not None else "no bracketing points"),
+            flush=True)
     return 0
 
 
