@@ -191,7 +191,8 @@ block on the gains stay fixed, so a long burst is followed with a memory of abou
 30 blocks. The estimate of a segment uses its own closing block and the blocks
 before it. A fit that also used the next block would be better, but a segment's
 rotation would then wait for the next chunk of its burst, which the chunk
-handover rule does not allow.
+handover rule does not allow. The phase smoother below gets round this with a
+look-ahead read of the next block.
 
 UW symbols are derotated by the UW phase alone. The reciprocal
 ``floor(2^20/L)`` is computed by a shift-subtract divider (21 cycles) that starts
@@ -262,6 +263,47 @@ symbols give an update of 0. The loop therefore has a fixed delay of 32
 symbols, which covers its pipeline, and it restarts at every pilot period, so
 the result does not depend on the chunk cuts. For other modulations the
 rotation is by 0 and the symbols pass unchanged.
+
+Phase smoother
+~~~~~~~~~~~~~~
+
+The loss study under Verification selects a phase smoother to replace the alpha-beta line of
+each period. It is specified here and is not yet built. The RTL and ``symdp_model.py`` still
+use the tracker described under Pilot phase, and the smoother exists only as the study's
+floating-point line fit (``dv/unit/demap/apsk_study.py``, chain ``symdp-smoother``).
+
+For period *g* the smoother fits a straight line ``phi(c) = a + b*c`` by weighted least squares
+through the UW phase and the phases of pilot blocks 1 to ``g + 1``. The last period of a burst
+has no next block and uses blocks 1 to *g*. Each block is weighted by its number of symbols, so
+a UW of 128 symbols counts as much as 32 pilot blocks of 4. Centres *c* are in half symbols as
+above. Each block phase is unwrapped against the line through the two blocks before it (the
+UW phase alone for the first pilot block), as the tracker does with its innovation. The slope
+*b* is the frequency left over after the coarse estimate, which the NCO has already removed.
+With the sums ``W = sum(w)``, ``X = sum(w*c)``, ``Q = sum(w*c^2)``, ``Y = sum(w*phi)`` and
+``P = sum(w*c*phi)`` over the fitted blocks, the line is
+
+* ``b = (W*P - X*Y) / (W*Q - X^2)``,
+* ``a = (Y - b*X) / W``,
+
+and every symbol *n* of the period is derotated by ``a + 2b*n`` before the segment refinement
+and the 16APSK loop, which stay as they are. Taking the centres from the UW centre keeps the
+sums small. ``W`` and ``W*Q - X^2`` depend on the layout alone, so their reciprocals can be
+formed by the shift-subtract divider while the period's symbols arrive, as the reciprocal
+distance is today.
+
+Using the next block changes how a burst is cut into chunks. A period may not wait for the
+next chunk of its burst, so the datapath must read the closing pilot block of period ``g + 1``
+together with period *g* (a look-ahead block, interpolated with period *g*'s timing offset).
+Tracking measures the look-ahead block for period *g*'s fit and drops its symbols, and the block
+is read again as part of period ``g + 1``. The fit of period *g* always takes the look-ahead
+measurement, so the symbols still do not depend on the cuts. A period is then ready only when
+the samples of the next pilot block are in the pool, and tracking can fit it as soon as the
+look-ahead block has been measured, so the symbol ring keeps its size. In the middle of a burst
+this delays each period by one period. At the end of a burst the last two periods become ready
+together when the last samples arrive, so the tail grows by the time to read one more period
+and its look-ahead block through the datapath. At 2.34 Mbaud with periods of 271 symbols that
+is about 280 cycles, an estimate that has not been run, on top of the 4,412 cycles that
+``idle_latency_limit`` measured against 4,800.
 
 Symbol buffer
 ~~~~~~~~~~~~~
@@ -449,18 +491,18 @@ that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
 
 The phase estimate was chosen with the floating-point study in
 ``dv/unit/symdp/phase_study.py`` (run it with ``python3 phase_study.py`` in that
-folder). It draws bursts of the top-level formats with a frequency offset up to
+folder, seed 7). It draws bursts of the top-level formats with a frequency offset up to
 ±2.5% of the symbol rate, removes the offset estimated on the UW, and measures
 how much worse the data symbols derotated by each estimate are than those
 derotated by the true phase. "Linear" is the former interpolation between block
 phases, "alpha-beta" the tracker alone, "refined" the tracker with the segment
 refinement (what the unit does), "lookahead" a line fit over the blocks up to the
-next one and "whole burst" a line fit over every block, which no causal estimate
-can beat.
+next one, each block weighted by its length, "smoother" the same fit followed by the segment
+refinement (the phase smoother above) and "whole burst" a line fit over every block.
 
 .. list-table:: Error vector magnitude loss against the true phase, dB (``phase_study.py``, 300 bursts a point)
    :header-rows: 1
-   :widths: 34 10 11 11 11 11 12
+   :widths: 30 9 10 10 10 10 10 11
 
    * - Format
      - Es/N0
@@ -468,49 +510,103 @@ can beat.
      - Alpha-beta
      - Refined
      - Lookahead
+     - Smoother
      - Whole burst
    * - QPSK rate 1/2 of ``make loss`` (UW 128, pitch 200, 1,000 data symbols)
      - 2.7
      - 0.34
-     - 0.24
-     - 0.15
+     - 0.25
+     - 0.16
      - 0.13
-     - 0.09
+     - 0.07
+     - 0.08
    * - 16APSK rate 3/4 of ``make loss`` (UW 128, pitch 200, 334 data symbols)
      - 11.3
-     - 0.30
      - 0.27
-     - 0.21
-     - 0.17
+     - 0.25
+     - 0.19
+     - 0.16
+     - 0.12
      - 0.16
    * - 16APSK rate 0.9 of ``apsk_operating_points`` (UW 64, pitch 64, 340 data symbols)
      - 15.5
-     - 0.31
-     - 0.23
+     - 0.33
+     - 0.24
      - 0.04
-     - 0.11
+     - 0.12
+     - 0.01
      - 0.07
    * - QPSK of ``esn0_sweep_qpsk`` (UW 128, pitch 200, 1,000 data symbols)
      - 0.0
-     - 0.39
-     - 0.31
-     - 0.28
-     - 0.18
+     - 0.40
+     - 0.30
+     - 0.27
+     - 0.16
      - 0.14
+     - 0.12
    * - The same
      - 5.0
      - 0.32
      - 0.23
-     - 0.07
+     - 0.08
      - 0.12
+     - 0.03
+     - 0.09
+   * - 8PSK of ``esn0_sweep_8psk`` (UW 128, pitch 200, 1,000 data symbols)
+     - 4.0
+     - 0.32
+     - 0.23
+     - 0.23
+     - 0.12
+     - 0.12
+     - 0.10
+   * - The same
+     - 8.0
+     - 0.32
+     - 0.23
+     - 0.17
+     - 0.12
+     - 0.09
      - 0.08
    * - Short burst of ``long_then_short`` (UW 32, pitch 50, pilots of 2, 100 data symbols)
      - 14.0
-     - 0.62
-     - 0.54
-     - 0.00
-     - 0.37
-     - 0.36
+     - 0.61
+     - 0.52
+     - -0.01
+     - 0.34
+     - -0.04
+     - 0.34
+
+The smoother gives the lowest loss of the causal and one-block look-ahead estimates on every
+format. The same script measures how much of a common phase offset the segment refinement
+removes. It rotates 200 data symbols by 4 degrees, adds noise and takes the mean folded error as
+the refinement does. A hard decision on a noisy symbol folds the error back toward zero, so the
+correction falls well short of the offset at the loss operating points:
+
+.. list-table:: Segment refinement, correction as a fraction of a 4-degree offset (``phase_study.py``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Modulation
+     - Es/N0 (dB)
+     - Fraction
+   * - QPSK
+     - 2.7
+     - 0.28
+   * - 8PSK
+     - 6.0
+     - 0.07
+   * - 16APSK
+     - 11.3
+     - 0.17
+   * - 16APSK
+     - 15.5
+     - 0.56
+
+The refinement therefore helps at high Es/N0 (16APSK rate 0.9, short bursts) but leaves most
+of the pilot error in place at the loss operating point of 16APSK rate 3/4. For the same reason
+a decision-directed correction of 8PSK would gain little below about 8 dB, and the 16APSK loop
+run over every symbol of the burst gave no gain in the loss study below.
 
 The error vector magnitude floor of the datapath and tracking was traced with
 ``dv/unit/symdp/floor_study.py`` (run it with ``python3 floor_study.py`` in that folder). It
@@ -566,6 +662,255 @@ that measured it, so in this format it corrects only the last 138 data symbols, 
 sample of error leaves -24 dB. At +2% a Gardner gain of 255, the register's largest, gives
 -26.1 to -25.2 dB (``--gardner-gain 255``), close to the -26 dB that an exact correction of the
 last period alone would leave.
+
+Loss by cause
+~~~~~~~~~~~~~
+
+The 16APSK rate-3/4 loss was split by cause with ``dv/unit/demap/apsk_study.py``, which sends
+the packets of the ``make loss`` format (976 payload bits, 334 data symbols, UW 128, 4 pilots
+every 200) through chains of the bit-exact unit models. Every chain decodes the same packets,
+drawn from seed 700 and the packet number, and differs from the next in one step. The
+impairments are those of the loss measurement: frequency uniform within ±2% of the symbol
+rate, any timing fraction and lag, a coarse frequency error up to 1e-4 cycles a sample and a
+coarse timing error up to 0.08 sample. The engine model is the LDPC page's normalized min-sum
+with 10 iterations.
+
+.. list-table:: Chains of the loss study
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Chain
+     - Steps
+   * - ``float``
+     - Exact symbols, floating-point max-log LLRs with the true noise, py3gpp's decoder (the reference of ``make loss``)
+   * - ``float6``
+     - The same LLRs in quarter natural-log units, clipped to 6 bits, engine model
+   * - ``fixed``
+     - Exact symbols with the channel noise, demapper model, rate recovery and engine model
+   * - ``symdp``
+     - Samples through the datapath, tracking and 16APSK loop models, then as ``fixed``
+   * - ``symdp-timing``
+     - As ``symdp`` with the exact coarse timing fraction, which is the bound for a first period without timing error
+   * - ``symdp-timing-phase``
+     - As ``symdp-timing`` with tracking replaced by the true residual phase
+   * - ``symdp-smoother``
+     - As ``symdp`` with the phase smoother in place of the alpha-beta line, as a floating-point line fit
+   * - ``symdp-timing-smoother``
+     - Both changes
+
+The table gives the failed packets out of 240 at each point and the 1% point found as
+``make loss`` finds it (log interpolation between the bracketing points, a point without
+failures taken as half an error). The upper end of each 95% interval lies beyond the highest
+point run, so only the lower end is given. The counts were gathered in several runs of
+``apsk_study.py --packets 240 --split 2 --jobs 4 --points ... --chains ...`` over subsets of the
+points and chains. Because each packet is drawn from the seed and its number alone, a single
+run with all points and chains gives the same counts.
+
+.. list-table:: 16APSK rate 3/4, failed packets of 240 and 1% point (``apsk_study.py``)
+   :header-rows: 1
+   :widths: 22 7 7 7 7 7 7 7 7 7 8 14
+
+   * - Chain, Es/N0 (dB)
+     - 10.8
+     - 11.1
+     - 11.2
+     - 11.4
+     - 11.5
+     - 11.6
+     - 11.8
+     - 12.0
+     - 12.2
+     - 12.6
+     - 1% point (dB), lower 95% bound
+   * - ``float``
+     - 81
+     - 
+     - 14
+     - 4
+     - 4
+     - 0
+     - 
+     - 0
+     - 
+     - 
+     - 11.52, 11.32
+   * - ``float6``
+     - 42
+     - 
+     - 1
+     - 0
+     - 0
+     - 0
+     - 
+     - 0
+     - 
+     - 
+     - 11.11, 11.05
+   * - ``fixed``
+     - 42
+     - 
+     - 1
+     - 0
+     - 0
+     - 0
+     - 
+     - 0
+     - 
+     - 
+     - 11.11, 11.05
+   * - ``symdp``
+     - 
+     - 
+     - 
+     - 16
+     - 
+     - 
+     - 7
+     - 
+     - 2
+     - 2
+     - 12.14, 11.84
+   * - ``symdp-timing``
+     - 
+     - 
+     - 
+     - 10
+     - 
+     - 
+     - 2
+     - 
+     - 2
+     - 1
+     - 11.75, 11.52
+   * - ``symdp-timing-phase``
+     - 33
+     - 4
+     - 
+     - 0
+     - 
+     - 
+     - 0
+     - 
+     - 0
+     - 0
+     - 11.17, 11.02
+   * - ``symdp-smoother``
+     - 85
+     - 29
+     - 
+     - 7
+     - 
+     - 
+     - 3
+     - 
+     - 0
+     - 0
+     - 11.85, 11.44
+   * - ``symdp-timing-smoother``
+     - 66
+     - 20
+     - 
+     - 4
+     - 
+     - 
+     - 1
+     - 
+     - 0
+     - 0
+     - 11.55, 11.30
+
+Taking the differences between neighbouring chains gives the split below. With 240 packets
+a point each 1% point is uncertain by about 0.1 to 0.2 dB, so the rows are rough, but their sum
+agrees with ``make loss``, which measured 0.68 dB on the RTL against the 0.62 dB of ``symdp``
+here.
+
+.. list-table:: 16APSK rate 3/4 loss split at 1% packet error rate
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Cause
+     - Chains
+     - dB
+   * - Engine with 6-bit LLRs against py3gpp's decoder
+     - ``float6`` - ``float``
+     - -0.41
+   * - Demapper, LLR scale and rate recovery
+     - ``fixed`` - ``float6``
+     - 0.00
+   * - Datapath floor (filter, interpolator, gain, quantization)
+     - ``symdp-timing-phase`` - ``fixed``
+     - +0.06
+   * - Phase, today's tracking
+     - ``symdp-timing`` - ``symdp-timing-phase``
+     - +0.58
+   * - Timing of the first period, today's tracking
+     - ``symdp`` - ``symdp-timing``
+     - +0.39
+   * - Phase with the smoother
+     - ``symdp-timing-smoother`` - ``symdp-timing-phase``
+     - +0.38
+   * - Timing of the first period with the smoother
+     - ``symdp-smoother`` - ``symdp-timing-smoother``
+     - +0.30
+
+Against the ``float`` reference the chains reach 1% 0.62 dB late with today's tracking, 0.23 dB
+late with exact first-period timing alone, 0.33 dB late with the smoother alone and 0.03 dB late
+with both. The engine's 0.41 dB advantage over py3gpp's decoder hides part of what tracking
+costs, as noted under known issues. Phase and first-period timing are the two large causes, and
+the datapath floor and the demapper are small.
+
+The phase estimate was chosen from a screening run at 11.4 dB (``apsk_study.py --points 11.4
+--packets 240 --split 5 --jobs 5 --chains ...``, the same packets as above). The 16APSK loop
+run over every symbol of the burst and a second decision-directed pass over each period did not
+help, because at this Es/N0 a decision-directed estimate removes only a small part of a common
+phase error (see the refinement table above). A weighted fit without the next block did not
+help either, and the look-ahead fit did. A chain is named ``symdp``, then ``-timing`` for the
+exact coarse timing, then the name of the estimate given in parentheses.
+
+.. list-table:: Candidate phase estimates, failed packets of 240 at 11.4 dB (``apsk_study.py``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Phase estimate
+     - Drawn coarse timing
+     - Exact coarse timing
+   * - Today's tracking (``symdp``)
+     - 16
+     - 10
+   * - True residual phase
+     - 0
+     - 0
+   * - Phase smoother, weighted fit with one block of look-ahead (``smoother``)
+     - 7
+     - 4
+   * - Weighted fit up to the period's own block (``wls``)
+     - 18
+     - 13
+   * - The same with the 16APSK loop run over every symbol (``wls-burstdd``)
+     - 16
+     - 
+   * - Today's tracking with the 16APSK loop run over every symbol (``burstdd``)
+     - 
+     - 12
+   * - Today's tracking with a second decision-directed pass fitting a slope (``slope``)
+     - 
+     - 12
+   * - Today's tracking with a second pass deciding each ring on its own directions (``ring``)
+     - 
+     - 9
+   * - The UW phase alone, without pilots (``uw``)
+     - 
+     - 143
+   * - ``float`` reference
+     - 4
+     - 
+
+QPSK rate 1/2 must not lose by the change. With 160 packets a point (``apsk_study.py
+--format qpsk --points 2.2 2.6 3.0 --packets 160 --chains symdp symdp-smoother``, gathered in
+two runs) today's tracking failed 6, 2 and 1 packets at 2.2, 2.6 and 3.0 dB, which puts its 1%
+point near 2.73 dB, and the smoother failed 1, 1 and 0, so its 1% point lies below 2.2 dB. These
+counts are small, but they agree with ``phase_study.py`` above, where the smoother also has the
+lower error vector magnitude loss on the QPSK formats.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -635,7 +980,10 @@ Limitations
   an error in the slope. Near 0 dB (QPSK) wrong decisions pull the correction
   toward the pilot estimate, so it gains little there.
 * A period's estimate uses only the blocks up to its own closing block, because
-  a segment may not wait for the next chunk of its burst.
+  a segment may not wait for the next chunk of its burst. The phase smoother that
+  removes this limit is specified but not built.
+* The segment refinement removes only a fraction of a period's common phase error
+  at low Es/N0 (17% for 16APSK at 11.3 dB, see Verification).
 * The first timing step reaches the datapath two periods after the UW, so the first pilot
   period keeps the coarse timing error. For the 16APSK rate-3/4 format of ``make loss`` an
   error of 0.08 sample sets a floor near -24 dB (see Verification).
