@@ -166,6 +166,14 @@ Targets not met or not yet measured
        12/240 with the Gardner loop off and 13/240 with it at 16. The failures left with exact
        timing were not traced further and are probably phase. Applying the UW's step from the first period changes the
        loop timing of both units and was not started.
+
+       The loss study on the datapath page (Loss by cause, 240 packets a point) splits the
+       0.62 dB that the model chain loses against the ``float`` reference into 0.58 dB of phase
+       and 0.39 dB of first-period timing, against -0.41 dB for the engine's advantage over
+       py3gpp's decoder, 0.06 dB for the datapath floor and nothing for the demapper. With the
+       phase smoother and an exact first-period timing the chain reaches 1% 0.03 dB after the
+       reference, and with the smoother alone 0.33 dB after it. Neither change is in the RTL,
+       so the RTL figure above stands and ``make loss`` was not run again.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with
@@ -394,8 +402,17 @@ Features not yet built
    * - Gate-level check from X in Icarus
      - Not run.
    * - 8PSK decision-directed loop
-     - Not built. 8PSK segments get the pilot tracking and the per-segment decision-directed
-       correction, but not the 16APSK loop.
+     - Not built, and not planned. 8PSK segments get the pilot tracking and the per-segment
+       decision-directed correction, but not the 16APSK loop. ``phase_study.py`` finds that a
+       decision-directed estimate over 200 8PSK symbols at 6 dB removes only 7% of a common
+       phase offset, so a loop of that kind would gain little where 8PSK reads low.
+   * - Phase smoother
+     - Specified on the datapath page (Phase smoother) and chosen by the 16APSK loss study
+       there, but not built in the RTL or in ``symdp_model.py``. It needs the datapath to read
+       the next period's closing pilot block with each period, which changes the readiness rule
+       of the chunk scheduler, and a weighted line fit in place of the alpha-beta tracker. The
+       tail after the last symbol is estimated to grow by about 280 cycles at 2.34 Mbaud. Until
+       it is built, the 16APSK rate-3/4 loss target stays missed.
 
 Weaknesses
 ----------
@@ -444,6 +461,12 @@ Weaknesses
        keeps 0.15 dB and the 16APSK rate-3/4 format (11.3 dB, two pilot periods) 0.21 dB of
        error vector magnitude loss against true-phase symbols, above the 0.1 to 0.15 dB aimed
        for at these points.
+   * - Tracking
+     - The per-segment correction averages the error to the nearest decision direction, and a
+       wrong decision folds the error back toward zero. Over 200 data symbols it removes 28% of
+       a common phase offset for QPSK at 2.7 dB, 17% for 16APSK at 11.3 dB and 56% for 16APSK at
+       15.5 dB (``phase_study.py``), so at the loss operating points most of the pilot phase
+       error of a period reaches the demapper.
    * - Detector
      - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
        acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from

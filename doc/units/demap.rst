@@ -432,7 +432,10 @@ iterations, early stop). The chains are:
        through the datapath, tracking and 16APSK loop models, with the coarse gain ``g`` times
        the exact one, then the demapper and engine models
 
-The table gives failed packets out of 360. The ``float`` to ``fixed`` columns come from
+The table was measured with the script as it stood at commit e124236. Its options and
+chains have changed since, and the current chains and the split of the loss by cause are on the
+datapath page (Loss by cause). The table gives failed packets out of 360. The ``float`` to
+``fixed`` columns come from
 ``apsk_study.py --points 11.0 11.4 --packets 360 --split 3 --jobs 3 --gains 1.0 1.05``,
 which at that time ran the ``symdp`` chains with the unit testbench's loop gains (Gardner 64,
 16APSK loop 48). The ``symdp`` rows with the reset gains (Gardner 16, 16APSK loop 32) come from
