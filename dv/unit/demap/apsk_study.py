@@ -361,13 +361,14 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--split", type=int, default=1, help="packet ranges a point, run side by side")
     parser.add_argument("--seed", type=int, default=700)
+    parser.add_argument("--first", type=int, default=0, help="number of the first packet")
     parser.add_argument("--ratio", type=int, default=modem.APSK_RATIO_DEFAULT[7])
     parser.add_argument("--dd-gain", type=int, default=DD_GAIN)
     parser.add_argument("--chains", nargs="+", default=["float", "fixed", "symdp"],
                         choices=["float", "float6", "fixed"] + list(SYMDP_CHAINS))
     arguments = parser.parse_args(argv)
     share = arguments.packets // arguments.split
-    work = [(arguments.format, p, k * share, share, arguments.seed, arguments.ratio, arguments.chains,
+    work = [(arguments.format, p, arguments.first + k * share, share, arguments.seed, arguments.ratio, arguments.chains,
              arguments.dd_gain) for p in arguments.points for k in range(arguments.split)]
     totals = {}
     with concurrent.futures.ProcessPoolExecutor(max_workers=arguments.jobs) as pool:
