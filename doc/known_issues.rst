@@ -167,13 +167,14 @@ Targets not met or not yet measured
        timing were not traced further and are probably phase. Applying the UW's step from the first period changes the
        loop timing of both units and was not started.
 
-       The loss study on the datapath page (Loss by cause, 240 packets a point) splits the
-       0.62 dB that the model chain loses against the ``float`` reference into 0.58 dB of phase
-       and 0.39 dB of first-period timing, against -0.41 dB for the engine's advantage over
-       py3gpp's decoder, 0.06 dB for the datapath floor and nothing for the demapper. With the
-       phase smoother and an exact first-period timing the chain reaches 1% 0.03 dB after the
-       reference, and with the smoother alone 0.33 dB after it. Neither change is in the RTL,
-       so the RTL figure above stands and ``make loss`` was not run again.
+       The loss study on the datapath page (Loss by cause, 240 to 480 packets a point) splits
+       the 0.60 dB that the model chain loses against the ``float`` reference into 0.85 dB of
+       phase and 0.10 dB of first-period timing, against -0.42 dB for the engine's advantage
+       over py3gpp's decoder, 0.07 dB for the datapath floor and nothing for the demapper. The
+       timing share is the least certain (0.39 dB on the first 240 packets alone). With the
+       phase smoother the chain reaches 1% 0.23 dB after the reference, and 0.07 dB after it
+       with an exact first-period timing as well. Neither change is in the RTL, so the RTL
+       figure above stands and ``make loss`` was not run again.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with

@@ -698,17 +698,18 @@ with 10 iterations.
    * - ``symdp-timing-smoother``
      - Both changes
 
-The table gives the failed packets out of 240 at each point and the 1% point found as
-``make loss`` finds it (log interpolation between the bracketing points, a point without
-failures taken as half an error). The upper end of each 95% interval lies beyond the highest
-point run, so only the lower end is given. The counts were gathered in several runs of
-``apsk_study.py --packets 240 --split 2 --jobs 4 --points ... --chains ...`` over subsets of the
-points and chains. Because each packet is drawn from the seed and its number alone, a single
-run with all points and chains gives the same counts.
+The table gives the failed packets of each point and the 1% point found as ``make loss``
+finds it (log interpolation between the bracketing points, a point without failures taken as
+half an error). The upper end of each 95% interval lies beyond the highest point run, so only
+the lower end is given. The counts were gathered in several runs of ``apsk_study.py --split 2
+--jobs 4 --points ... --chains ...`` over subsets of the points and chains, with ``--packets 240``
+for packets 0 to 239 and ``--first 240 --packets 240`` for packets 240 to 479. Because each
+packet is drawn from the seed and its number alone, a single run with all points and chains
+gives the same counts.
 
-.. list-table:: 16APSK rate 3/4, failed packets of 240 and 1% point (``apsk_study.py``)
+.. list-table:: 16APSK rate 3/4, failed packets and 1% point (``apsk_study.py``)
    :header-rows: 1
-   :widths: 22 7 7 7 7 7 7 7 7 7 8 14
+   :widths: 22 8 8 8 8 8 8 8 8 8 8 14
 
    * - Chain, Es/N0 (dB)
      - 10.8
@@ -723,38 +724,38 @@ run with all points and chains gives the same counts.
      - 12.6
      - 1% point (dB), lower 95% bound
    * - ``float``
-     - 81
+     - 81/240
      - 
-     - 14
-     - 4
-     - 4
-     - 0
-     - 
-     - 0
+     - 14/240
+     - 6/480
+     - 4/240
+     - 0/240
+     - 0/240
+     - 0/240
      - 
      - 
      - 11.52, 11.32
    * - ``float6``
-     - 42
+     - 42/240
      - 
-     - 1
-     - 0
-     - 0
-     - 0
+     - 1/240
+     - 0/240
+     - 0/240
+     - 0/240
      - 
-     - 0
+     - 0/240
      - 
      - 
      - 11.11, 11.05
    * - ``fixed``
-     - 42
+     - 42/240
      - 
-     - 1
-     - 0
-     - 0
-     - 0
+     - 1/240
+     - 0/240
+     - 0/240
+     - 0/240
      - 
-     - 0
+     - 0/240
      - 
      - 
      - 11.11, 11.05
@@ -762,67 +763,67 @@ run with all points and chains gives the same counts.
      - 
      - 
      - 
-     - 16
+     - 35/480
      - 
      - 
-     - 7
+     - 10/480
      - 
-     - 2
-     - 2
-     - 12.14, 11.84
+     - 2/240
+     - 2/240
+     - 12.12, 11.80
    * - ``symdp-timing``
      - 
      - 
      - 
-     - 10
+     - 26/480
      - 
      - 
-     - 2
+     - 6/480
      - 
-     - 2
-     - 1
-     - 11.75, 11.52
+     - 2/240
+     - 1/240
+     - 12.02, 11.65
    * - ``symdp-timing-phase``
-     - 33
-     - 4
+     - 33/240
+     - 4/240
      - 
-     - 0
+     - 0/240
      - 
      - 
-     - 0
+     - 0/240
      - 
-     - 0
-     - 0
+     - 0/240
+     - 0/240
      - 11.17, 11.02
    * - ``symdp-smoother``
-     - 85
-     - 29
+     - 85/240
+     - 29/240
      - 
-     - 7
+     - 17/480
      - 
      - 
-     - 3
+     - 4/480
      - 
-     - 0
-     - 0
-     - 11.85, 11.44
+     - 0/240
+     - 0/240
+     - 11.75, 11.53
    * - ``symdp-timing-smoother``
-     - 66
-     - 20
+     - 66/240
+     - 20/240
      - 
-     - 4
+     - 11/480
      - 
      - 
-     - 1
+     - 2/480
      - 
-     - 0
-     - 0
-     - 11.55, 11.30
+     - 0/240
+     - 0/240
+     - 11.59, 11.42
 
-Taking the differences between neighbouring chains gives the split below. With 240 packets
-a point each 1% point is uncertain by about 0.1 to 0.2 dB, so the rows are rough, but their sum
-agrees with ``make loss``, which measured 0.68 dB on the RTL against the 0.62 dB of ``symdp``
-here.
+Taking the differences between chains gives the split below. Each 1% point is uncertain by
+about 0.1 to 0.2 dB, so the rows are rough. The timing rows moved most when packets 240 to 479
+were added (today's tracking gave 0.39 dB on the first 240 packets alone). Their sum agrees
+with ``make loss``, which measured 0.68 dB on the RTL against the 0.60 dB of ``symdp`` here.
 
 .. list-table:: 16APSK rate 3/4 loss split at 1% packet error rate
    :header-rows: 1
@@ -833,31 +834,31 @@ here.
      - dB
    * - Engine with 6-bit LLRs against py3gpp's decoder
      - ``float6`` - ``float``
-     - -0.41
+     - -0.42
    * - Demapper, LLR scale and rate recovery
      - ``fixed`` - ``float6``
      - 0.00
    * - Datapath floor (filter, interpolator, gain, quantization)
      - ``symdp-timing-phase`` - ``fixed``
-     - +0.06
+     - +0.07
    * - Phase, today's tracking
      - ``symdp-timing`` - ``symdp-timing-phase``
-     - +0.58
+     - +0.85
    * - Timing of the first period, today's tracking
      - ``symdp`` - ``symdp-timing``
-     - +0.39
+     - +0.10
    * - Phase with the smoother
      - ``symdp-timing-smoother`` - ``symdp-timing-phase``
-     - +0.38
+     - +0.42
    * - Timing of the first period with the smoother
      - ``symdp-smoother`` - ``symdp-timing-smoother``
-     - +0.30
+     - +0.16
 
-Against the ``float`` reference the chains reach 1% 0.62 dB late with today's tracking, 0.23 dB
-late with exact first-period timing alone, 0.33 dB late with the smoother alone and 0.03 dB late
-with both. The engine's 0.41 dB advantage over py3gpp's decoder hides part of what tracking
-costs, as noted under known issues. Phase and first-period timing are the two large causes, and
-the datapath floor and the demapper are small.
+Against the ``float`` reference the chains reach 1% 0.60 dB late with today's tracking, 0.50 dB
+late with exact first-period timing alone, 0.23 dB late with the smoother alone and 0.07 dB late
+with both. The engine's 0.42 dB advantage over py3gpp's decoder hides part of what tracking
+costs, as noted under known issues. Phase is the largest cause, first-period timing comes next,
+and the datapath floor and the demapper are small.
 
 The phase estimate was chosen from a screening run at 11.4 dB (``apsk_study.py --points 11.4
 --packets 240 --split 5 --jobs 5 --chains ...``, the same packets as above). The 16APSK loop
