@@ -564,6 +564,78 @@ Requests that meet on one resource are resolved as follows.
    * - Two bursts ending together
      - Decoded in end-time order, ties broken by the lower carrier number.
 
+Register access
+---------------
+
+The APB4 slave takes each request into registers in its setup phase and drives ``pready``,
+``prdata`` and ``pslverr`` from registers. Registers outside the debug window answer with no
+wait state. Registers in the debug window (0x0800 to 0x0FFF) answer with a fixed number of
+wait states, because their address decode, their read multiplexers and the read value are
+registered stages. The register map is given in :doc:`registers`.
+
+Cycle timing
+~~~~~~~~~~~~
+
+Cycles are counted from the setup phase of a transfer, cycle T, in which ``psel`` is high and
+``penable`` is low. The access phase starts in cycle T+1 and ends in the completing cycle, in
+which ``pready`` is high. The number of wait states depends only on the address:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 18 40
+
+   * - Address
+     - Wait states
+     - Completing cycle
+     - A read returns the value the register holds in
+   * - 0x0800 to 0x0FFF
+     - 4
+     - T+5
+     - cycle T+3
+   * - Every other address
+     - 0
+     - T+1
+     - cycle T
+
+The rule covers reads and writes alike, and undefined and unaligned addresses take the wait
+states of their address range. In the access phase of a debug window transfer, ``pready`` is low
+in cycles T+1 to T+4 and high in cycle T+5.
+
+In the completing cycle, ``prdata`` holds the read value of a read without error and zero for
+a write or for a read that ends with ``pslverr``. ``pslverr`` is high in the completing cycle of
+a transfer to an undefined or unaligned address, as :doc:`registers` lists, and low in every
+other cycle. ``pready`` is high in every cycle that is neither a
+wait state nor a cycle of reset, so it is also high while no transfer is in progress.
+``prdata`` has no meaning outside a completing cycle.
+
+Writes
+~~~~~~
+
+A write takes effect at the end of its completing cycle, in both address ranges, and the
+register shows the new value from the next cycle on. The instance takes ``paddr``, ``pwrite``,
+``pwdata`` and ``pstrb`` in the setup phase, so it ignores any change of them in the access
+phase. ``pprot`` is ignored. For a command bit of ``DBG_CTRL`` the completing cycle is the
+source cycle of the event (see Events below). A write that meets an update by the instance in
+the same cycle is resolved as Shared resources above says.
+
+Back-to-back transfers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A new setup phase can follow the completing cycle directly, with ``psel`` kept high. A transfer
+then takes two cycles outside the debug window and six inside it. Every read returns the effect
+of every write that completed before its setup phase. This holds for a read of
+``DBG_READ_DATA`` after a write of ``DBG_READ_SELECT`` as well, which returns the newly selected
+object.
+
+Reset
+~~~~~
+
+``pready`` is low in every cycle in which ``i_rst_n`` is low. A transfer whose completing cycle
+has not been reached when reset starts is abandoned and has no effect, and the requester must
+start it again after reset. A setup phase in the first cycle after reset is served with the
+timing above. A write whose completing cycle is the last cycle before reset takes effect, and
+the reset then clears the register with all others.
+
 Debug run control
 -----------------
 
@@ -749,15 +821,31 @@ Events
 
 Events come from five kinds of source: a monitor hit, the APB stop command, the APB continue
 and step commands, the end of a single step, and ``i_debug_event`` when
-``DBG_CTRL.EXT_STOP_ENABLE`` is set. Every event reaches every gate exactly
-``EVENT_LATENCY`` = 4 cycles after its source cycle: the handshake cycle of the matching beat
-for a monitor, the access cycle of the APB write for a command, the cycle in which a step's
-last beat passes its gate, and the cycle in which ``i_debug_event`` is sampled high. A stop
-that reaches the gates in cycle t lets no beat start through an element gate from cycle t on.
-A continue that reaches the gates in cycle t opens every gate in cycle t, all in the same
-cycle. When a stop and a continue reach the gates in the same cycle, the stop wins.
+``DBG_CTRL.EXT_STOP_ENABLE`` is set. Every event reaches every gate exactly 5 cycles after its
+source cycle:
 
-``o_debug_event`` is high for one cycle, one cycle after the source cycle of any event whose
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Source cycle
+   * - Monitor hit
+     - The handshake cycle of the matching beat
+   * - Stop, continue or step command
+     - The completing cycle of the APB write to ``DBG_CTRL``
+   * - End of a single step
+     - The cycle in which the step's last beat passes its gate
+   * - ``i_debug_event``
+     - The cycle in which the input is high at the port
+
+Each source is registered once inside the instance before it enters the event network, which
+takes ``EVENT_LATENCY`` = 4 cycles, and the two make up the 5 cycles. A stop that reaches the
+gates in cycle t lets no beat start through an element gate from cycle t on. A continue that
+reaches the gates in cycle t opens every gate in cycle t, all in the same cycle. When a stop and
+a continue reach the gates in the same cycle, the stop wins.
+
+``o_debug_event`` is high for one cycle, 2 cycles after the source cycle of any event whose
 source is selected in ``DBG_EVENT_OUT``. Every hit of a selected monitor drives it, whether or
 not the monitor's STOP bit is set, and so does ``i_debug_event`` whether or not
 ``EXT_STOP_ENABLE`` is set. Wire it to ``i_debug_event`` of the other instances
@@ -774,9 +862,11 @@ every gate is closed or still offers a beat that its consumer does not take (tha
 waits on another closed gate), no beat passes any gate, no AXI transaction is in flight, each engine is idle or holds a beat at
 its HARD or RESULT gate, none of the ungated signals listed above (with the AXI read data and
 write response channels) moves, and no unit's main state register changes. No unit other than
-an engine works longer than that between two of these signals. STOPPED falls in the cycle in which any of this changes, at the latest when a continue or step
-reaches the gates. ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the instance, and
-``IRQ_STATUS.DEBUG_STOPPED`` is set when STOPPED rises. While stopped, you can read
+an engine works longer than that between two of these signals. STOPPED is read from a
+register, so it rises one cycle after this rule is met and falls in the cycle after any of this
+changes, at the latest in the cycle after a continue or step reaches the gates.
+``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the instance, and
+``IRQ_STATUS.DEBUG_STOPPED`` is set in the cycle after STOPPED rises. While stopped, you can read
 the burst context table, every carrier's rate state and stream time, the pool page counts, the
 owners of the LLR and payload buffers, the decoder scheduler's queue and each unit's state
 through ``DBG_READ_SELECT`` and ``DBG_READ_DATA``. Reads have no side effect, and reading

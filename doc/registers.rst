@@ -9,9 +9,9 @@ instance reset, so every register returns to its reset value when ``i_rst_n`` is
 Bus behaviour
 -------------
 
-Every access completes in its first access cycle. ``pready`` is low only while the instance is in
-reset, and an access whose access phase falls in reset simply waits for the first cycle after it.
-You can start a transfer in the first cycle after reset.
+Registers outside the debug window answer with no wait state and registers inside it with a
+fixed number of wait states. The cycle timing, the moment at which a write takes effect and the
+behaviour in reset are given in :doc:`interface` (register access).
 
 The outcome of each kind of access is fixed:
 
@@ -21,7 +21,7 @@ The outcome of each kind of access is fixed:
    * - Access
      - Outcome
    * - Read of a defined register
-     - ``prdata`` holds the value sampled in the setup phase, ``pslverr`` is low.
+     - ``prdata`` holds the register's value, ``pslverr`` is low.
    * - Write to an RW field
      - Bytes whose ``pstrb`` bit is set are written and the other bytes keep their value. Bits
        outside the write mask read as zero. The clamps and alignments given with the fields
@@ -34,8 +34,7 @@ The outcome of each kind of access is fixed:
    * - Access to an undefined or unaligned address
      - ``pslverr`` is high, a read returns zero and a write changes nothing.
 
-``pprot`` is ignored. A read never has a side effect. ``pslverr`` is low in every cycle that is
-not the access phase of a transfer.
+A read never has a side effect.
 
 Register summary
 ----------------
@@ -432,7 +431,7 @@ State readout
 
 Write an object and an index to ``DBG_READ_SELECT`` (bits 2:0 OBJECT, bits 12:8 INDEX) and read
 the object's 256 bits from ``DBG_READ_DATA[0]`` (bits 31:0) to ``DBG_READ_DATA[7]`` (bits
-255:224). The data shows the selected object from the eighth cycle after the write. Bits that
+255:224). A read that starts after the write has completed returns the selected object. Bits that
 the layout below does not name read as zero.
 
 .. list-table::
