@@ -38,6 +38,9 @@ module pbd_csr
     output logic                      o_irq,
 
     // Debug register window
+    output logic [15:0] o_debug_address,
+    output logic [31:0] o_debug_write_data,
+    output logic [ 3:0] o_debug_strobe,
     output logic        o_debug_write,
     input  logic [31:0] i_debug_read_value,
     input  logic        i_debug_read_defined,
@@ -55,11 +58,21 @@ module pbd_csr
   logic [STICKY_EVENTS-1:1] sticky_r, sticky_nxt;
   logic irq_r;
 
-  // APB phases
+  // APB request and response
+  logic setup;
+  logic in_window;
+  logic access_r;
+  logic window_r;
+  logic write_r;
+  logic [15:0] address_r;
+  logic [31:0] write_data_r;
+  logic [3:0] strobe_r;
+  logic [WAIT_W-1:0] wait_count_r;
+  logic debug_write_r;
   logic ready_r;
   logic [31:0] read_data_r;
   logic error_r;
-  logic setup;
+  logic complete;
   logic write;
   logic [31:0] read_value;
   logic defined;
@@ -104,8 +117,12 @@ module pbd_csr
       .o_max_latency     (max_latency)
   );
 
+  // Commit a write in its completing cycle from the request taken in the setup phase. The
+  // access phase always follows the setup phase, so the write needs no port in that cycle.
   assign setup = s_apb_psel && !s_apb_penable;
-  assign write = s_apb_psel && s_apb_penable && s_apb_pwrite && ready_r && !error_r;
+  assign in_window = s_apb_paddr[15:11] == ADDR_DEBUG_WINDOW[15:11];
+  assign complete = access_r && ready_r;
+  assign write = complete && write_r && !window_r && !error_r;
 
   // Decode the address and select the read value
   always_comb begin
@@ -153,10 +170,7 @@ module pbd_csr
       ADDR_PAGES_IN_USE: read_value = 32'(i_status.pages_in_use);
       default: begin
         defined = 1'b0;
-        if (address[15:11] == ADDR_DEBUG_WINDOW[15:11]) begin
-          defined = i_debug_read_defined;
-          read_value = i_debug_read_value;
-        end else if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
+        if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
           defined = 1'b1;
           read_value[7:0] = config_r.uw_length[address[4:2]];
         end else if (address >= ADDR_MF_TAP && address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS) &&
@@ -183,27 +197,57 @@ module pbd_csr
     endcase
   end
 
-  // Capture read data and the error in the setup phase
+  // Take the request in the setup phase and answer the window after its wait states
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r <= 1'b0;
+      access_r <= 1'b0;
+      window_r <= 1'b0;
+      write_r <= 1'b0;
+      address_r <= '0;
+      write_data_r <= '0;
+      strobe_r <= '0;
+      wait_count_r <= '0;
+      debug_write_r <= 1'b0;
+      ready_r <= 1'b1;
       read_data_r <= '0;
       error_r <= 1'b0;
     end else begin
-      ready_r <= 1'b1;
+      debug_write_r <= 1'b0;
+      if (complete) access_r <= 1'b0;
       if (setup) begin
-        read_data_r <= s_apb_pwrite ? '0 : read_value;
-        error_r <= !defined;
-      end else if (s_apb_psel && s_apb_penable && ready_r) begin
+        access_r <= 1'b1;
+        window_r <= in_window;
+        write_r <= s_apb_pwrite;
+        address_r <= s_apb_paddr;
+        write_data_r <= s_apb_pwdata;
+        strobe_r <= s_apb_pstrb;
+        wait_count_r <= WAIT_W'(DEBUG_WAIT_STATES - 1);
+        ready_r <= !in_window;
+        read_data_r <= (s_apb_pwrite || in_window) ? '0 : read_value;
+        error_r <= !in_window && !defined;
+      end else if (complete) begin
         error_r <= 1'b0;
+      end else if (access_r && window_r) begin
+        wait_count_r <= wait_count_r - 1'b1;
+        if (wait_count_r == '0) begin
+          ready_r <= 1'b1;
+          read_data_r <= (write_r || !i_debug_read_defined) ? '0 : i_debug_read_value;
+          error_r <= !i_debug_read_defined;
+          debug_write_r <= write_r && i_debug_read_defined;
+        end
       end
     end
   end
 
   // Hold the bus off from the first cycle of a reset
-  assign s_apb_pready  = ready_r && i_rst_n;
-  assign s_apb_prdata  = read_data_r;
+  assign s_apb_pready = ready_r && i_rst_n;
+  assign s_apb_prdata = read_data_r;
   assign s_apb_pslverr = error_r;
+
+  assign o_debug_address = address_r;
+  assign o_debug_write_data = write_data_r;
+  assign o_debug_strobe = strobe_r;
+  assign o_debug_write = debug_write_r;
 
   // Write configuration registers
   always_ff @(posedge i_clk) begin
@@ -228,89 +272,87 @@ module pbd_csr
       logic [15:0] address;
       logic [31:0] value;
       logic [ 3:0] index;
-      address = s_apb_paddr;
+      address = address_r;
       index   = '0;
       case (address)
         ADDR_CTRL: begin
-          value = merge({30'd0, config_r.early_stop_disable, config_r.enable}, s_apb_pwdata,
-                        s_apb_pstrb);
+          value =
+              merge({30'd0, config_r.early_stop_disable, config_r.enable}, write_data_r, strobe_r);
           config_r.enable <= value[CTRL_ENABLE];
           config_r.early_stop_disable <= value[CTRL_EARLY_STOP_DISABLE];
         end
         ADDR_IRQ_ENABLE: begin
-          value = merge(32'(irq_enable_r), s_apb_pwdata, s_apb_pstrb);
+          value = merge(32'(irq_enable_r), write_data_r, strobe_r);
           irq_enable_r <= value[IRQ_EVENTS-1:0];
         end
         ADDR_FRAME_PERIOD: begin
-          value = merge(config_r.frame_period, s_apb_pwdata, s_apb_pstrb);
+          value = merge(config_r.frame_period, write_data_r, strobe_r);
           config_r.frame_period <= {value[31:FRAME_PERIOD_ALIGN], FRAME_PERIOD_ALIGN'(0)};
         end
         ADDR_DESC_BASE_LO: begin
-          value = merge(config_r.desc_base[31:0], s_apb_pwdata, s_apb_pstrb);
+          value = merge(config_r.desc_base[31:0], write_data_r, strobe_r);
           config_r.desc_base[31:0] <= {value[31:RING_BASE_ALIGN], RING_BASE_ALIGN'(0)};
         end
         ADDR_DESC_BASE_HI: begin
-          config_r.desc_base[63:32] <= merge(config_r.desc_base[63:32], s_apb_pwdata, s_apb_pstrb);
+          config_r.desc_base[63:32] <= merge(config_r.desc_base[63:32], write_data_r, strobe_r);
         end
         ADDR_DESC_SIZE_LOG2: begin
-          value = merge(32'(config_r.desc_size_log2), s_apb_pwdata, s_apb_pstrb);
+          value = merge(32'(config_r.desc_size_log2), write_data_r, strobe_r);
           config_r.desc_size_log2 <= clamp_size(value[4:0]);
         end
         ADDR_DESC_PRODUCER: begin
-          config_r.desc_producer <= merge(config_r.desc_producer, s_apb_pwdata, s_apb_pstrb);
+          config_r.desc_producer <= merge(config_r.desc_producer, write_data_r, strobe_r);
         end
         ADDR_REPORT_BASE_LO: begin
-          value = merge(config_r.report_base[31:0], s_apb_pwdata, s_apb_pstrb);
+          value = merge(config_r.report_base[31:0], write_data_r, strobe_r);
           config_r.report_base[31:0] <= {value[31:RING_BASE_ALIGN], RING_BASE_ALIGN'(0)};
         end
         ADDR_REPORT_BASE_HI: begin
-          config_r.report_base[63:32] <=
-              merge(config_r.report_base[63:32], s_apb_pwdata, s_apb_pstrb);
+          config_r.report_base[63:32] <= merge(config_r.report_base[63:32], write_data_r, strobe_r);
         end
         ADDR_REPORT_SIZE_LOG2: begin
-          value = merge(32'(config_r.report_size_log2), s_apb_pwdata, s_apb_pstrb);
+          value = merge(32'(config_r.report_size_log2), write_data_r, strobe_r);
           config_r.report_size_log2 <= clamp_size(value[4:0]);
         end
         ADDR_REPORT_CONSUMER: begin
-          config_r.report_consumer <= merge(config_r.report_consumer, s_apb_pwdata, s_apb_pstrb);
+          config_r.report_consumer <= merge(config_r.report_consumer, write_data_r, strobe_r);
         end
         ADDR_SETUP_MARGIN: begin
-          config_r.setup_margin <= merge(config_r.setup_margin, s_apb_pwdata, s_apb_pstrb);
+          config_r.setup_margin <= merge(config_r.setup_margin, write_data_r, strobe_r);
         end
         ADDR_DETECT: begin
-          value = merge({12'd0, config_r.noise_shift, config_r.detect_threshold}, s_apb_pwdata,
-                        s_apb_pstrb);
+          value = merge({12'd0, config_r.noise_shift, config_r.detect_threshold}, write_data_r,
+                        strobe_r);
           config_r.detect_threshold <= value[15:0];
           config_r.noise_shift <= value[19:16];
         end
         ADDR_ITERATION_LIMIT: begin
-          value = merge(32'(config_r.iteration_limit), s_apb_pwdata, s_apb_pstrb);
+          value = merge(32'(config_r.iteration_limit), write_data_r, strobe_r);
           config_r.iteration_limit <= clamp_iterations(value[ITER_W-1:0]);
         end
         ADDR_LOOP_GAINS: begin
-          value =
-              merge({16'd0, config_r.dd_gain, config_r.gardner_gain}, s_apb_pwdata, s_apb_pstrb);
+          value = merge({16'd0, config_r.dd_gain, config_r.gardner_gain}, write_data_r, strobe_r);
           config_r.gardner_gain <= value[7:0];
           config_r.dd_gain <= value[15:8];
         end
         default: begin
           if (address[15:5] == ADDR_UW_LENGTH[15:5]) begin
-            value = merge(32'(config_r.uw_length[address[4:2]]), s_apb_pwdata, s_apb_pstrb);
+            value = merge(32'(config_r.uw_length[address[4:2]]), write_data_r, strobe_r);
             config_r.uw_length[address[4:2]] <= value[7:0];
           end else if (address >= ADDR_MF_TAP &&
                        address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS)) begin
             index = 4'(address[7:2] - ADDR_MF_TAP[7:2]);
-            value = merge(32'(config_r.mf_taps[index]), s_apb_pwdata, s_apb_pstrb);
+            value = merge(32'(config_r.mf_taps[index]), write_data_r, strobe_r);
             config_r.mf_taps[index] <= value[MF_TAP_W-1:0];
           end else if (address[15:8] == ADDR_UW_SYMBOLS[15:8]) begin
             config_r.uw_symbols[address[7:5]][32*address[4:2]+:32] <= merge(
-                config_r.uw_symbols[address[7:5]][32*address[4:2]+:32], s_apb_pwdata, s_apb_pstrb);
+                config_r.uw_symbols[address[7:5]][32*address[4:2]+:32], write_data_r, strobe_r);
           end else if (address[15:6] == ADDR_APSK_RATIO[15:6]) begin
-            value = merge(32'(config_r.apsk_ratio[address[5:2]]), s_apb_pwdata, s_apb_pstrb);
+            value = merge(32'(config_r.apsk_ratio[address[5:2]]), write_data_r, strobe_r);
             config_r.apsk_ratio[address[5:2]] <= value[15:0];
           end else if (address[15:7] == ADDR_APSK_LABELS[15:7]) begin
             config_r.apsk_labels[address[6:3]][32*address[2]+:32] <= merge(
-                config_r.apsk_labels[address[6:3]][32*address[2]+:32], s_apb_pwdata, s_apb_pstrb);
+                config_r.apsk_labels[address[6:3]][32*address[2]+:32], write_data_r, strobe_r);
           end
         end
       endcase
@@ -318,7 +360,6 @@ module pbd_csr
   end
 
   assign o_config = config_r;
-  assign o_debug_write = write && s_apb_paddr[15:11] == ADDR_DEBUG_WINDOW[15:11];
 
   // Raise events, clear on a written one, events win
   assign events[IRQ_REPORT_WRITTEN] = i_report_valid;
@@ -330,12 +371,12 @@ module pbd_csr
   always_comb begin
     irq_status_nxt = irq_status_r;
     sticky_nxt = sticky_r;
-    if (write && s_apb_pstrb[0]) begin
-      if (s_apb_paddr == ADDR_IRQ_STATUS) begin
-        irq_status_nxt = irq_status_r & ~s_apb_pwdata[IRQ_EVENTS-1:0];
+    if (write && strobe_r[0]) begin
+      if (address_r == ADDR_IRQ_STATUS) begin
+        irq_status_nxt = irq_status_r & ~write_data_r[IRQ_EVENTS-1:0];
       end
-      if (s_apb_paddr == ADDR_STATUS) begin
-        sticky_nxt = sticky_r & ~s_apb_pwdata[STICKY_EVENTS-1:1];
+      if (address_r == ADDR_STATUS) begin
+        sticky_nxt = sticky_r & ~write_data_r[STICKY_EVENTS-1:1];
       end
     end
     irq_status_nxt = irq_status_nxt | events;
@@ -367,6 +408,24 @@ module pbd_csr
   ) && $stable(
       s_apb_pwrite
   ));
+
+  a_setup_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |-> !access_r);
+
+  a_window_wait_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && in_window |=> !s_apb_pready ##1 !s_apb_pready ##1 !s_apb_pready ##1 !s_apb_pready
+        ##1 s_apb_pready);
+
+  a_other_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup && !in_window |=> s_apb_pready);
+
+  a_error_only_completing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_apb_pslverr |-> complete);
+
+  a_debug_write_completing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_debug_write |-> complete && window_r && write_r);
 
   a_iteration_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -58,6 +58,12 @@ package pbd_csr_pkg;
   localparam int IRQ_EVENTS = 5;
   localparam int STICKY_EVENTS = 4;
   localparam logic [15:0] ADDR_DEBUG_WINDOW = 16'h0800;
+
+  // The debug unit takes the window address in the first access cycle and shows the value two
+  // cycles later. The register file takes that value in the fourth access cycle, so a read sees
+  // a DBG_READ_SELECT write that completed just before its setup phase.
+  localparam int DEBUG_WAIT_STATES = 4;
+  localparam int WAIT_W = 2;
   localparam int RING_SIZE_LOG2_MAX = 16;
   localparam int RING_BASE_ALIGN = 5;
 

@@ -9,7 +9,7 @@ module pbd_debug
     input logic i_clk,
     input logic i_rst_n,
 
-    // Register window, decoded in the APB setup phase and written in the access phase
+    // Register window, held from the first access cycle, written in the completing cycle
     input  logic [15:0] i_address,
     input  logic [31:0] i_write_data,
     input  logic [ 3:0] i_strobe,
@@ -101,16 +101,21 @@ module pbd_debug
   logic settled;
   logic stopped;
   logic stopped_r;
+  logic stopped_event_r;
   logic [NUM_ENGINES-1:0] engine_settled;
   logic [7:0] unit_state_r[NUM_UNITS];
   logic state_moved;
 
-  // Events
+  // Events, each registered once before the network
   logic command_write;
   logic command_stop;
   logic command_continue;
   logic command_step;
-  logic step_end;
+  logic command_stop_r;
+  logic command_continue_r;
+  logic command_step_r;
+  logic step_end_r;
+  logic external_r;
   logic [CAUSE_W-1:0] cause_event;
   logic stop_status;
   logic continue_status;
@@ -122,24 +127,47 @@ module pbd_debug
   logic result_passed[NUM_ENGINES];
   logic engine_job_passed[NUM_ENGINES];
 
+  // Register reads
+  logic [15:0] read_address_r;
+  logic [31:0] read_value;
+  logic read_defined;
+  logic [31:0] read_value_r;
+  logic read_defined_r;
+
   // Decode the commands of a DBG_CTRL write
   assign command_write = i_write && i_address == ADDR_DBG_CTRL && i_strobe[0];
   assign command_stop = command_write && i_write_data[CTRL_STOP];
   assign command_step = command_write && i_write_data[CTRL_STEP] && !i_write_data[CTRL_STOP];
   assign command_continue = command_write && i_write_data[CTRL_CONTINUE] &&
       !i_write_data[CTRL_STOP] && !i_write_data[CTRL_STEP];
-  assign step_end = |i_gate_step_event;
+
+  // Register every source ahead of the network
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      command_stop_r <= 1'b0;
+      command_continue_r <= 1'b0;
+      command_step_r <= 1'b0;
+      step_end_r <= 1'b0;
+      external_r <= 1'b0;
+    end else begin
+      command_stop_r <= command_stop;
+      command_continue_r <= command_continue;
+      command_step_r <= command_step;
+      step_end_r <= |i_gate_step_event;
+      external_r <= i_debug_event;
+    end
+  end
 
   pbd_debug_net u_net (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_monitor_hit     (monitor_hit),
       .i_monitor_stop    (monitor_stop),
-      .i_command_stop    (command_stop),
-      .i_command_continue(command_continue),
-      .i_command_step    (command_step),
-      .i_step_end        (step_end),
-      .i_external        (i_debug_event),
+      .i_command_stop    (command_stop_r),
+      .i_command_continue(command_continue_r),
+      .i_command_step    (command_step_r),
+      .i_step_end        (step_end_r),
+      .i_external        (external_r),
       .i_external_enable (external_enable_r),
       .i_event_out_select(event_out_select_r),
       .i_step_gate       (step_gate_r),
@@ -267,16 +295,18 @@ module pbd_debug
       stop_in_force_r <= 1'b0;
       quiet_count_r <= '0;
       stopped_r <= 1'b0;
+      stopped_event_r <= 1'b0;
     end else begin
       if (stop_status) stop_in_force_r <= 1'b1;
       else if (continue_status) stop_in_force_r <= 1'b0;
       if (!settled) quiet_count_r <= '0;
       else if (!stopped) quiet_count_r <= quiet_count_r + 1'b1;
       stopped_r <= stopped;
+      stopped_event_r <= stopped && !stopped_r;
     end
   end
 
-  assign o_stopped_event = stopped && !stopped_r;
+  assign o_stopped_event = stopped_event_r;
 
   // Keep the causes, a new cause wins over a clearing write
   always_comb begin
@@ -302,7 +332,7 @@ module pbd_debug
       for (int monitor = 0; monitor < NUM_MONITORS; monitor++) monitor_config_r[monitor] <= '0;
     end else begin
       cause_r <= cause_nxt;
-      if (step_end) step_count_r <= step_count_r + 1'b1;
+      if (step_end_r) step_count_r <= step_count_r + 1'b1;
       if (i_gate_unit_passed[step_gate_r]) pass_count_r <= pass_count_r + 1'b1;
 
       if (i_write) begin
@@ -380,88 +410,103 @@ module pbd_debug
     end
   end
 
+  // Take the address into a register, then decode it and register the value. Both stages run
+  // every cycle, so the value follows the address two cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_address_r <= '0;
+      read_value_r   <= '0;
+      read_defined_r <= 1'b0;
+    end else begin
+      read_address_r <= i_address;
+      read_value_r   <= read_value;
+      read_defined_r <= read_defined;
+    end
+  end
+
+  assign o_read_value   = read_value_r;
+  assign o_read_defined = read_defined_r;
+
   // Decode the address and select the read value
   always_comb begin
-    o_read_value   = '0;
-    o_read_defined = 1'b1;
-    case (i_address)
+    read_value   = '0;
+    read_defined = 1'b1;
+    case (read_address_r)
       ADDR_DBG_CTRL: begin
-        o_read_value[CTRL_EXT_STOP_ENABLE]   = external_enable_r;
-        o_read_value[CTRL_STEP_GATE+:GATE_W] = step_gate_r;
+        read_value[CTRL_EXT_STOP_ENABLE]   = external_enable_r;
+        read_value[CTRL_STEP_GATE+:GATE_W] = step_gate_r;
       end
       ADDR_DBG_STATUS: begin
-        o_read_value[STATUS_STOPPED] = stopped;
-        o_read_value[STATUS_STOP_PENDING] = stop_in_force_r && !stopped;
-        o_read_value[STATUS_CAUSE+:CAUSE_W] = cause_r;
+        read_value[STATUS_STOPPED] = stopped_r;
+        read_value[STATUS_STOP_PENDING] = stop_in_force_r && !stopped_r;
+        read_value[STATUS_CAUSE+:CAUSE_W] = cause_r;
       end
-      ADDR_DBG_EVENT_OUT:  o_read_value[EVENT_SOURCES-1:0] = event_out_select_r;
-      ADDR_DBG_STEP_COUNT: o_read_value = step_count_r;
-      ADDR_DBG_PASS_COUNT: o_read_value = pass_count_r;
+      ADDR_DBG_EVENT_OUT:  read_value[EVENT_SOURCES-1:0] = event_out_select_r;
+      ADDR_DBG_STEP_COUNT: read_value = step_count_r;
+      ADDR_DBG_PASS_COUNT: read_value = pass_count_r;
       ADDR_DBG_READ_SELECT: begin
-        o_read_value[2:0] = read_object_r;
-        o_read_value[8+:CTX_W] = read_index_r;
+        read_value[2:0] = read_object_r;
+        read_value[8+:CTX_W] = read_index_r;
       end
       default: begin
-        o_read_defined = 1'b0;
-        if (i_address[1:0] == 2'b00) begin
+        read_defined = 1'b0;
+        if (read_address_r[1:0] == 2'b00) begin
           for (int word = 0; word < GATE_STOPPED_WORDS; word++) begin
-            if (i_address == ADDR_DBG_GATE_STOPPED + 16'(4 * word)) begin
-              o_read_defined = 1'b1;
+            if (read_address_r == ADDR_DBG_GATE_STOPPED + 16'(4 * word)) begin
+              read_defined = 1'b1;
               for (int bit_index = 0; bit_index < 32; bit_index++) begin
                 if (32 * word + bit_index < NUM_GATES) begin
-                  o_read_value[bit_index] = i_gate_closed[32*word+bit_index];
+                  read_value[bit_index] = i_gate_closed[32*word+bit_index];
                 end
               end
             end
           end
           for (int word = 0; word < GRANULARITY_WORDS; word++) begin
-            if (i_address == ADDR_DBG_GRANULARITY + 16'(4 * word)) begin
-              o_read_defined = 1'b1;
+            if (read_address_r == ADDR_DBG_GRANULARITY + 16'(4 * word)) begin
+              read_defined = 1'b1;
               for (int field = 0; field < 16; field++) begin
                 if (16 * word + field < NUM_GATES) begin
-                  o_read_value[2*field+:2] = granularity_r[16*word+field];
+                  read_value[2*field+:2] = granularity_r[16*word+field];
                 end
               end
             end
           end
           for (int monitor = 0; monitor < NUM_MONITORS; monitor++) begin
-            if (i_address[15:5] == ADDR_MON_BASE[15:5] + 11'(monitor)) begin
-              case (i_address[4:2])
+            if (read_address_r[15:5] == ADDR_MON_BASE[15:5] + 11'(monitor)) begin
+              case (read_address_r[4:2])
                 3'd0: begin
-                  o_read_defined = 1'b1;
-                  o_read_value[MON_CTRL_ENABLE] = monitor_config_r[monitor].enable;
-                  o_read_value[MON_CTRL_SOURCE+:3] = monitor_config_r[monitor].source;
-                  o_read_value[MON_CTRL_METRIC_MODE+:2] = monitor_config_r[monitor].metric_mode;
-                  o_read_value[MON_CTRL_STOP] = monitor_config_r[monitor].stop;
+                  read_defined = 1'b1;
+                  read_value[MON_CTRL_ENABLE] = monitor_config_r[monitor].enable;
+                  read_value[MON_CTRL_SOURCE+:3] = monitor_config_r[monitor].source;
+                  read_value[MON_CTRL_METRIC_MODE+:2] = monitor_config_r[monitor].metric_mode;
+                  read_value[MON_CTRL_STOP] = monitor_config_r[monitor].stop;
                 end
                 3'd1: begin
-                  o_read_defined = 1'b1;
-                  o_read_value[2:0] = monitor_config_r[monitor].carrier;
-                  o_read_value[6:4] = monitor_config_r[monitor].carrier_mask;
-                  o_read_value[11:8] = monitor_config_r[monitor].status;
-                  o_read_value[15:12] = monitor_config_r[monitor].status_mask;
+                  read_defined = 1'b1;
+                  read_value[2:0] = monitor_config_r[monitor].carrier;
+                  read_value[6:4] = monitor_config_r[monitor].carrier_mask;
+                  read_value[11:8] = monitor_config_r[monitor].status;
+                  read_value[15:12] = monitor_config_r[monitor].status_mask;
                 end
                 3'd2: begin
-                  o_read_defined = 1'b1;
-                  o_read_value = {
-                    monitor_config_r[monitor].tag_mask, monitor_config_r[monitor].tag
-                  };
+                  read_defined = 1'b1;
+                  read_value = {monitor_config_r[monitor].tag_mask, monitor_config_r[monitor].tag};
                 end
                 3'd3: begin
-                  o_read_defined = 1'b1;
-                  o_read_value   = monitor_config_r[monitor].threshold;
+                  read_defined = 1'b1;
+                  read_value   = monitor_config_r[monitor].threshold;
                 end
                 3'd4: begin
-                  o_read_defined = 1'b1;
-                  o_read_value   = monitor_hits[monitor];
+                  read_defined = 1'b1;
+                  read_value   = monitor_hits[monitor];
                 end
                 default: ;
               endcase
             end
           end
-          if (i_address[15:5] == ADDR_DBG_READ_DATA[15:5]) begin
-            o_read_defined = 1'b1;
-            o_read_value   = read_data[32*i_address[4:2]+:32];
+          if (read_address_r[15:5] == ADDR_DBG_READ_DATA[15:5]) begin
+            read_defined = 1'b1;
+            read_value   = read_data[32*read_address_r[4:2]+:32];
           end
         end
       end

@@ -85,6 +85,82 @@ module pbd_debug_monitors
   logic [15:0] payload_bytes_r;
   logic [3:0] keep_bytes;
 
+  // Registered copies of the observed streams, of which the monitors read only a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic burst_valid_r;
+  burst_t burst_r;
+  logic detect_valid_r;
+  detect_t detect_r;
+  logic detect_outcome_valid_r;
+  outcome_t detect_outcome_r;
+  logic coarse_valid_r;
+  coarse_metrics_t coarse_r;
+  logic esn0_valid_r;
+  esn0_metrics_t esn0_r;
+  logic job_valid_r;
+  decode_job_t job_r;
+  logic result_valid_r[NUM_ENGINES];
+  engine_result_t result_r[NUM_ENGINES];
+  logic report_data_valid_r;
+  logic report_data_last_r;
+  logic [AXI_DATA_W-1:0] report_data_r;
+  logic report_response_valid_r;
+  logic [1:0] report_response_r;
+  logic payload_valid_r;
+  logic payload_last_r;
+  logic [7:0] payload_keep_r;
+  carrier_t payload_carrier_r;
+  logic [PAYLOAD_TUSER_W-1:0] payload_user_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Take every observed beat into a register before it is compared. A hit then reaches the
+  // network one cycle after its handshake, and that cycle is part of the specified latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_valid_r <= 1'b0;
+      detect_valid_r <= 1'b0;
+      detect_outcome_valid_r <= 1'b0;
+      coarse_valid_r <= 1'b0;
+      esn0_valid_r <= 1'b0;
+      job_valid_r <= 1'b0;
+      report_data_valid_r <= 1'b0;
+      report_response_valid_r <= 1'b0;
+      payload_valid_r <= 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) result_valid_r[engine] <= 1'b0;
+    end else begin
+      burst_valid_r <= i_burst_valid;
+      detect_valid_r <= i_detect_valid;
+      detect_outcome_valid_r <= i_detect_outcome_valid;
+      coarse_valid_r <= i_coarse_valid;
+      esn0_valid_r <= i_esn0_valid;
+      job_valid_r <= i_job_valid;
+      report_data_valid_r <= i_report_data_valid;
+      report_response_valid_r <= i_report_response_valid;
+      payload_valid_r <= i_payload_valid;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        result_valid_r[engine] <= i_result_valid[engine];
+      end
+    end
+  end
+
+  // Copy the fields without a reset, because they are read only beside their valid
+  always_ff @(posedge i_clk) begin
+    burst_r <= i_burst;
+    detect_r <= i_detect;
+    detect_outcome_r <= i_detect_outcome;
+    coarse_r <= i_coarse;
+    esn0_r <= i_esn0;
+    job_r <= i_job;
+    result_r <= i_result;
+    report_data_last_r <= i_report_data_last;
+    report_data_r <= i_report_data;
+    report_response_r <= i_report_response;
+    payload_last_r <= i_payload_last;
+    payload_keep_r <= i_payload_keep;
+    payload_carrier_r <= i_payload_carrier;
+    payload_user_r <= i_payload_user;
+  end
+
   // Copy carrier and tag of every accepted burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,9 +168,9 @@ module pbd_debug_monitors
         context_carrier_r[context_index] <= '0;
         context_tag_r[context_index] <= '0;
       end
-    end else if (i_burst_valid) begin
-      context_carrier_r[i_burst.ctx] <= i_burst.carrier;
-      context_tag_r[i_burst.ctx] <= i_burst.tag;
+    end else if (burst_valid_r) begin
+      context_carrier_r[burst_r.ctx] <= burst_r.carrier;
+      context_tag_r[burst_r.ctx] <= burst_r.tag;
     end
   end
 
@@ -116,53 +192,53 @@ module pbd_debug_monitors
   // Gather the beats of every source
   always_comb begin
     beat[0] = context_beat(
-      i_detect_valid,
-      i_detect.ctx,
-      context_carrier_r[i_detect.ctx],
-      context_tag_r[i_detect.ctx],
+      detect_valid_r,
+      detect_r.ctx,
+      context_carrier_r[detect_r.ctx],
+      context_tag_r[detect_r.ctx],
       4'(STATUS_CRC_PASS),
-      32'(i_detect.metric)
+      32'(detect_r.metric)
     );
     beat[1] = context_beat(
-      i_detect_outcome_valid && i_detect_outcome.status == STATUS_NO_DETECT,
-      i_detect_outcome.ctx,
-      i_detect_outcome.carrier,
-      i_detect_outcome.tag,
+      detect_outcome_valid_r && detect_outcome_r.status == STATUS_NO_DETECT,
+      detect_outcome_r.ctx,
+      detect_outcome_r.carrier,
+      detect_outcome_r.tag,
       4'(STATUS_NO_DETECT),
       '0
     );
     beat[2] = context_beat(
-      i_coarse_valid,
-      i_coarse.ctx,
-      context_carrier_r[i_coarse.ctx],
-      context_tag_r[i_coarse.ctx],
+      coarse_valid_r,
+      coarse_r.ctx,
+      context_carrier_r[coarse_r.ctx],
+      context_tag_r[coarse_r.ctx],
       '0,
-      i_coarse.frequency_offset
+      coarse_r.frequency_offset
     );
     beat[3] = context_beat(
-      i_esn0_valid,
-      i_esn0.ctx,
-      context_carrier_r[i_esn0.ctx],
-      context_tag_r[i_esn0.ctx],
+      esn0_valid_r,
+      esn0_r.ctx,
+      context_carrier_r[esn0_r.ctx],
+      context_tag_r[esn0_r.ctx],
       '0,
-      32'(i_esn0.esn0_db)
+      32'(esn0_r.esn0_db)
     );
-    beat[4] = context_beat(i_job_valid, i_job.ctx, i_job.carrier, context_tag_r[i_job.ctx], '0,
-                           32'(i_job.code.e_bits));
+    beat[4] = context_beat(job_valid_r, job_r.ctx, job_r.carrier, context_tag_r[job_r.ctx], '0,
+                           32'(job_r.code.e_bits));
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       beat[5+engine] = context_beat(
-        i_result_valid[engine],
-        i_result[engine].ctx,
-        context_carrier_r[i_result[engine].ctx],
-        context_tag_r[i_result[engine].ctx],
+        result_valid_r[engine],
+        result_r[engine].ctx,
+        context_carrier_r[result_r[engine].ctx],
+        context_tag_r[result_r[engine].ctx],
         {
-          3'd0, !i_result[engine].converged
+          3'd0, !result_r[engine].converged
         },
-        32'(i_result[engine].iterations)
+        32'(result_r[engine].iterations)
       );
     end
     beat[7] = context_beat(
-      i_report_response_valid && i_report_response == 2'b00 && report_head_valid,
+      report_response_valid_r && report_response_r == 2'b00 && report_head_valid,
       '0,
       report_head.carrier,
       report_head.tag,
@@ -171,10 +247,10 @@ module pbd_debug_monitors
     );
     beat[7].has_ctx = 1'b0;
     beat[8] = context_beat(
-      i_payload_valid && i_payload_last,
+      payload_valid_r && payload_last_r,
       '0,
-      i_payload_carrier,
-      i_payload_user[15:0],
+      payload_carrier_r,
+      payload_user_r[15:0],
       '0,
       32'(payload_bytes_r) + 32'(keep_bytes)
     );
@@ -188,12 +264,12 @@ module pbd_debug_monitors
       report_carrier_r <= '0;
       report_tag_r <= '0;
       report_status_r <= '0;
-    end else if (i_report_data_valid) begin
-      report_first_r <= i_report_data_last;
+    end else if (report_data_valid_r) begin
+      report_first_r <= report_data_last_r;
       if (report_first_r) begin
-        report_status_r  <= i_report_data[11:8];
-        report_carrier_r <= i_report_data[18:16];
-        report_tag_r     <= i_report_data[47:32];
+        report_status_r  <= report_data_r[11:8];
+        report_carrier_r <= report_data_r[18:16];
+        report_tag_r     <= report_data_r[47:32];
       end
     end
   end
@@ -202,7 +278,7 @@ module pbd_debug_monitors
           carrier: report_carrier_r,
           tag: report_tag_r,
           status: report_status_r,
-          latency: i_report_data[95:64]
+          latency: report_data_r[95:64]
       };
 
   pbd_fifo #(
@@ -211,11 +287,11 @@ module pbd_debug_monitors
   ) u_report_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_report_data_valid && i_report_data_last && !report_first_r),
+      .i_valid(report_data_valid_r && report_data_last_r && !report_first_r),
       .o_ready(report_push_ready),
       .i_data (report_push),
       .o_valid(report_head_valid),
-      .i_ready(i_report_response_valid),
+      .i_ready(report_response_valid_r),
       .o_data (report_head),
       .o_count(report_count)
   );
@@ -223,14 +299,14 @@ module pbd_debug_monitors
   // Count payload bytes up to the last beat
   always_comb begin
     keep_bytes = '0;
-    for (int lane = 0; lane < 8; lane++) keep_bytes = keep_bytes + 4'(i_payload_keep[lane]);
+    for (int lane = 0; lane < 8; lane++) keep_bytes = keep_bytes + 4'(payload_keep_r[lane]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       payload_bytes_r <= '0;
-    end else if (i_payload_valid) begin
-      payload_bytes_r <= i_payload_last ? '0 : payload_bytes_r + 16'(keep_bytes);
+    end else if (payload_valid_r) begin
+      payload_bytes_r <= payload_last_r ? '0 : payload_bytes_r + 16'(keep_bytes);
     end
   end
 
@@ -253,11 +329,11 @@ module pbd_debug_monitors
 `ifndef SYNTHESIS
   a_report_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_report_data_valid && i_report_data_last && !report_first_r |-> report_push_ready);
+    report_data_valid_r && report_data_last_r && !report_first_r |-> report_push_ready);
 
   a_response_has_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_report_response_valid |-> report_head_valid);
+    report_response_valid_r |-> report_head_valid);
 
   a_report_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(report_count) <= REPORT_DEPTH);

@@ -291,6 +291,9 @@ module pbd_top
   logic report_write_quiet;
   logic report_data_passed;
   logic report_response_passed;
+  logic [15:0] debug_address;
+  logic [31:0] debug_write_data;
+  logic [3:0] debug_strobe;
   logic debug_write;
   logic [31:0] debug_read_value;
   logic debug_read_defined;
@@ -752,6 +755,9 @@ module pbd_top
       .i_report_latency    (out_report_latency),
       .i_report_discarded  (out_report_discarded),
       .o_irq               (o_irq),
+      .o_debug_address     (debug_address),
+      .o_debug_write_data  (debug_write_data),
+      .o_debug_strobe      (debug_strobe),
       .o_debug_write       (debug_write),
       .i_debug_read_value  (debug_read_value),
       .i_debug_read_defined(debug_read_defined),
@@ -1526,9 +1532,9 @@ module pbd_top
   ) u_debug (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_address(s_apb_paddr),
-      .i_write_data(s_apb_pwdata),
-      .i_strobe(s_apb_pstrb),
+      .i_address(debug_address),
+      .i_write_data(debug_write_data),
+      .i_strobe(debug_strobe),
       .i_write(debug_write),
       .o_read_value(debug_read_value),
       .o_read_defined(debug_read_defined),

@@ -6,6 +6,7 @@ module pbd_csr_tb;
   localparam int UNIT_IDLE_W = 11 + NUM_ENGINES;
   localparam int MAX_REGISTERS = 256;
   localparam longint WATCHDOG_CYCLES = 200_000;
+  localparam int WINDOW_WAIT_STATES = 4;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -39,7 +40,12 @@ module pbd_csr_tb;
   logic [31:0] report_latency = '0;
   logic report_discarded = 1'b0;
   logic irq;
+  logic [15:0] debug_address;
+  logic [31:0] debug_write_data;
+  logic [3:0] debug_strobe;
   logic debug_write;
+  logic [31:0] debug_read_value;
+  logic debug_read_defined;
   logic debug_stopped = 1'b0;
 
   pbd_csr dut (
@@ -67,11 +73,32 @@ module pbd_csr_tb;
       .i_report_latency  (report_latency),
       .i_report_discarded(report_discarded),
       .o_irq             (irq),
+      .o_debug_address   (debug_address),
+      .o_debug_write_data(debug_write_data),
+      .o_debug_strobe    (debug_strobe),
       .o_debug_write     (debug_write),
-      .i_debug_read_value('0),
-      .i_debug_read_defined(1'b0),
+      .i_debug_read_value(debug_read_value),
+      .i_debug_read_defined(debug_read_defined),
       .i_debug_stopped   (debug_stopped)
   );
+
+  // Stand-in for the debug unit with its two register stages. The value names the address and
+  // the cycle in which it was formed, and addresses with bit 2 set are undefined.
+  logic [15:0] standin_address_r;
+
+  always_ff @(posedge clk) begin
+    standin_address_r  <= debug_address;
+    debug_read_value   <= {standin_address_r, 16'(cycle)};
+    debug_read_defined <= !standin_address_r[2];
+  end
+
+  function automatic bit in_window(input logic [15:0] address);
+    return address >= 16'h0800 && address <= 16'h0FFF;
+  endfunction
+
+  function automatic bit standin_defined(input logic [15:0] address);
+    return !address[2];
+  endfunction
 
   // Register list from the register map
   int register_count;
@@ -324,6 +351,256 @@ module pbd_csr_tb;
     end
   end
 
+  // Check every transfer against the specified wait states, cycle by cycle
+  longint setup_cycle = -1;
+  longint completing_cycle = -1;
+  bit transfer_open = 1'b0;
+  bit transfer_write = 1'b0;
+  logic [15:0] transfer_address = '0;
+  logic [31:0] transfer_data = '0;
+  logic [3:0] transfer_strobe = '0;
+  longint transfers_checked = 0;
+  longint window_transfers_checked = 0;
+  longint debug_writes_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      transfer_open = 1'b0;
+    end else begin
+      bit write_expected;
+      write_expected = 1'b0;
+      if (transfer_open && cycle < completing_cycle) begin
+        if (pready) fail($sformatf("pready high in wait state %0d", cycle - setup_cycle));
+        if (pslverr) fail("pslverr high in a wait state");
+      end else if (transfer_open && cycle == completing_cycle) begin
+        if (!pready) begin
+          fail($sformatf("pready low %0d cycles after the setup phase", cycle - setup_cycle));
+        end
+        write_expected = transfer_write && in_window(transfer_address) &&
+            standin_defined(transfer_address);
+        transfer_open = 1'b0;
+        transfers_checked++;
+        if (in_window(transfer_address)) window_transfers_checked++;
+      end else if (cycle > 1) begin
+        if (!pready) fail("pready low outside a transfer");
+      end
+
+      // A window write reaches the debug unit in its completing cycle and at no other time
+      if (debug_write !== write_expected) begin
+        fail($sformatf("o_debug_write %b, expected %b", debug_write, write_expected));
+      end else if (debug_write) begin
+        debug_writes_seen++;
+        if (debug_address !== transfer_address || debug_write_data !== transfer_data ||
+            debug_strobe !== transfer_strobe) begin
+          fail($sformatf("debug write %h = %h/%b, the transfer was %h = %h/%b", debug_address,
+                         debug_write_data, debug_strobe, transfer_address, transfer_data,
+                         transfer_strobe));
+        end
+      end
+
+      if (psel && !penable) begin
+        if (transfer_open) fail("setup phase before the previous transfer completed");
+        transfer_open = 1'b1;
+        transfer_write = pwrite;
+        transfer_address = paddr;
+        transfer_data = pwdata;
+        transfer_strobe = pstrb;
+        setup_cycle = cycle;
+        completing_cycle = cycle + (in_window(paddr) ? WINDOW_WAIT_STATES + 1 : 1);
+      end
+    end
+  end
+
+  // Transfers run back to back with psel held high, each with its setup cycle and response
+  typedef struct {
+    bit write;
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    logic [31:0] read_data;
+    bit error;
+    longint setup;
+  } transfer_t;
+
+  task automatic apb_back_to_back(ref transfer_t transfers[$]);
+    @(negedge clk);
+    foreach (transfers[index]) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = transfers[index].write;
+      paddr = transfers[index].address;
+      pwdata = transfers[index].data;
+      pstrb = transfers[index].write ? transfers[index].strobe : 4'b0000;
+      pprot = 3'($urandom);
+      @(posedge clk);
+      transfers[index].setup = cycle;
+      @(negedge clk);
+      penable = 1'b1;
+      forever begin
+        @(posedge clk);
+        if (pready) break;
+      end
+      transfers[index].read_data = prdata;
+      transfers[index].error = pslverr;
+      accesses++;
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // Index of a register of the map by address
+  function automatic int register_index(input logic [15:0] address);
+    for (int index = 0; index < register_count; index++) begin
+      if (reg_address[index] == address) return index;
+    end
+    return -1;
+  endfunction
+
+  // Write and read back every register, then window and moving inputs, all back to back
+  task automatic test_back_to_back();
+    transfer_t transfers[$];
+    logic [31:0] expected[$];
+    bit expected_error[$];
+    bit vary;
+    int checked;
+    checked = 0;
+    for (int round = 0; round < 4; round++) begin
+      transfers.delete();
+      expected.delete();
+      expected_error.delete();
+      for (int index = 0; index < register_count; index++) begin
+        logic [31:0] data;
+        logic [3:0] strobe;
+        int address;
+        address = int'(reg_address[index]);
+        data = $urandom;
+        strobe = 4'($urandom);
+        if (reg_name[index] == "CTRL") data[0] = 1'b0;
+
+        // Leave the interrupt and status bits alone, their clears are checked by irq
+        if (reg_access[index] == "W1C") strobe = 4'b0000;
+        transfers.push_back('{1'b1, reg_address[index], data, strobe, '0, 1'b0, 0});
+        expected.push_back('0);
+        expected_error.push_back(1'b0);
+        if (reg_access[index] == "RW") begin
+          shadow[address] = written_value(index, shadow[address], data, strobe);
+        end
+        transfers.push_back('{1'b0, reg_address[index], '0, '0, '0, 1'b0, 0});
+        expected.push_back((reg_reset[index] == "-") ? input_value(reg_address[index]) :
+                               shadow[address]);
+        if (reg_name[index] == "STATUS") expected[$][3:1] = shadow_sticky;
+        expected_error.push_back(1'b0);
+      end
+
+      // Window reads and writes between ordinary ones, defined and undefined
+      for (int probe = 0; probe < 40; probe++) begin
+        logic [15:0] address;
+        address = 16'h0800 + 16'($urandom_range(0, 16'h07FF) & 16'h07FC);
+        transfers.push_back('{$urandom_range(0, 1), address, $urandom, 4'($urandom), '0, 1'b0, 0});
+        expected.push_back('0);
+        expected_error.push_back(!standin_defined(address));
+        transfers.push_back('{1'b0, 16'h0000, '0, '0, '0, 1'b0, 0});
+        expected.push_back(32'h5042_444D);
+        expected_error.push_back(1'b0);
+      end
+
+      // Moving input behind DESC_CONSUMER, read with no gap
+      for (int probe = 0; probe < 20; probe++) begin
+        transfers.push_back('{1'b0, 16'h0040, '0, '0, '0, 1'b0, 0});
+        expected.push_back('0);
+        expected_error.push_back(1'b0);
+      end
+      vary_consumer = 1'b1;
+      apb_back_to_back(transfers);
+      vary_consumer = 1'b0;
+      @(negedge clk);
+      status_in.desc_consumer = 32'h1357_9BDF;
+
+      foreach (transfers[position]) begin
+        logic [31:0] want;
+        want = expected[position];
+        if (transfers[position].address == 16'h0040) want = 32'(transfers[position].setup);
+        if (in_window(transfers[position].address) && !transfers[position].write &&
+            !expected_error[position]) begin
+          want = {transfers[position].address, 16'(transfers[position].setup + 3)};
+        end
+        if (transfers[position].error !== expected_error[position]) begin
+          fail($sformatf("pslverr %b on %h, expected %b", transfers[position].error,
+                         transfers[position].address, expected_error[position]));
+        end
+        if (!transfers[position].write && transfers[position].read_data !== want) begin
+          fail($sformatf("read of %h set up in cycle %0d gave %h, expected %h",
+                         transfers[position].address, transfers[position].setup,
+                         transfers[position].read_data, want));
+        end
+        if (transfers[position].write && transfers[position].read_data !== '0) begin
+          fail($sformatf("write of %h returned prdata %h", transfers[position].address,
+                         transfers[position].read_data));
+        end
+        if (position > 0 && transfers[position].setup != transfers[position-1].setup +
+            (in_window(transfers[position-1].address) ? WINDOW_WAIT_STATES + 2 : 2)) begin
+          fail($sformatf("transfer %0d did not follow the previous one directly", position));
+        end
+        checked++;
+      end
+    end
+    if (debug_writes_seen == 0) fail("no debug window write was seen");
+    $display("back_to_back: %0d back-to-back transfers, %0d window writes passed on", checked,
+             debug_writes_seen);
+  endtask
+
+  // Drive DESC_CONSUMER with the number of the current cycle
+  bit vary_consumer = 1'b0;
+
+  always @(negedge clk) if (vary_consumer) status_in.desc_consumer = 32'(cycle);
+
+  // Reset in the first cycle after a transfer, then a read in the first cycle after reset
+  task automatic reset_after(input bit write, input logic [15:0] address, input logic [31:0] data,
+                             input logic [15:0] first_address, input logic [31:0] first_value,
+                             input bit first_error);
+    logic [31:0] value;
+    bit error;
+    apb(write, address, data, 4'b1111, value, error);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = first_address;
+    pstrb = 4'b0000;
+    @(posedge clk);
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+    end
+    if (pslverr !== first_error || (!first_error && prdata !== first_value)) begin
+      fail($sformatf("read of %h in the first cycle after reset gave %h, pslverr %b",
+                     first_address, prdata, pslverr));
+    end
+    accesses++;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_reset_after_transfer();
+    // An ordinary write, a window write and a window read, each followed by a reset
+    reset_after(1'b1, 16'h0078, 32'h3, 16'h0078, 32'hA, 1'b0);
+    reset_after(1'b1, 16'h0810, 32'h1234_5678, 16'h0014, 32'h0, 1'b0);
+    reset_after(1'b0, 16'h0A20, '0, 16'h0078, 32'hA, 1'b0);
+    reset_after(1'b1, 16'h0014, 32'h1F, 16'h0804, 32'h0, 1'b1);
+    reset_shadow();
+    shadow_sticky = '0;
+    check_all("after resets in the cycle after a transfer");
+    check_config("after resets in the cycle after a transfer");
+    $display("reset_after_transfer: four resets in the cycle after a transfer");
+  endtask
+
   task automatic test_irq();
     logic [31:0] value;
     // Events latch whether or not they are enabled
@@ -454,6 +731,7 @@ module pbd_csr_tb;
         default: address = 16'($urandom) & 16'hFFFC;
       endcase
       if (defined_address.exists(int'(address))) continue;
+      if (in_window(address) && standin_defined(address)) continue;
       write = $urandom_range(0, 1);
       apb(write, address, $urandom, 4'b1111, value, error);
       if (!error) fail($sformatf("no pslverr for undefined address %h", address));
@@ -594,11 +872,20 @@ module pbd_csr_tb;
         check_all("after reset in traffic");
         check_config("after reset in traffic");
       end
+      "back_to_back": begin
+        test_back_to_back();
+        check_config("after back-to-back transfers");
+      end
+      "reset_after_transfer": test_reset_after_transfer();
       default: begin
         $display("ERROR: unknown test %s", test_name);
         $fatal(1);
       end
     endcase
+
+    $display("%0d transfers checked cycle by cycle, %0d of them in the debug window",
+             transfers_checked, window_transfers_checked);
+    if (transfers_checked == 0) fail("no transfer was checked");
 
     $display("%0d APB accesses", accesses);
     if (errors != 0) begin

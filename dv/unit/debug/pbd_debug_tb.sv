@@ -5,7 +5,9 @@ module pbd_debug_tb;
   import pbd_debug_pkg::*;
 
   localparam int GATES = 33;
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 5;
+  localparam int EVENT_OUT_DELAY = 2;
+  localparam int WINDOW_WAIT_STATES = 4;
   localparam int QUIET = 256;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
@@ -43,6 +45,9 @@ module pbd_debug_tb;
   status_t status_in = '0;
 
   // Register window between the register file and the debug unit
+  logic [15:0] debug_address;
+  logic [31:0] debug_write_data;
+  logic [3:0] debug_strobe;
   logic debug_write;
   logic [31:0] debug_read_value;
   logic debug_read_defined;
@@ -163,6 +168,9 @@ module pbd_debug_tb;
       .i_report_latency    ('0),
       .i_report_discarded  (1'b0),
       .o_irq               (irq),
+      .o_debug_address     (debug_address),
+      .o_debug_write_data  (debug_write_data),
+      .o_debug_strobe      (debug_strobe),
       .o_debug_write       (debug_write),
       .i_debug_read_value  (debug_read_value),
       .i_debug_read_defined(debug_read_defined),
@@ -174,9 +182,9 @@ module pbd_debug_tb;
   ) dut (
       .i_clk                  (clk),
       .i_rst_n                (rst_n),
-      .i_address              (paddr),
-      .i_write_data           (pwdata),
-      .i_strobe               (pstrb),
+      .i_address              (debug_address),
+      .i_write_data           (debug_write_data),
+      .i_strobe               (debug_strobe),
       .i_write                (debug_write),
       .o_read_value           (debug_read_value),
       .o_read_defined         (debug_read_defined),
@@ -457,8 +465,9 @@ module pbd_debug_tb;
 
   // One APB transfer, driven on the falling edge
   task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
-                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
-    @(negedge clk);
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
+                     input bit at_negedge = 1'b0);
+    if (!at_negedge) @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -483,6 +492,80 @@ module pbd_debug_tb;
     bit error;
     apb(1'b0, address, '0, 4'b0000, value, error);
     if (error) fail($sformatf("pslverr on read of %h", address));
+  endtask
+
+  // Check every transfer against the specified wait states, cycle by cycle
+  longint setup_cycle = -1;
+  longint completing_cycle = -1;
+  bit transfer_open = 1'b0;
+  longint transfers_checked = 0;
+  longint window_transfers_checked = 0;
+
+  function automatic bit in_window(input logic [15:0] address);
+    return address >= 16'h0800 && address <= 16'h0FFF;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      transfer_open = 1'b0;
+    end else begin
+      if (transfer_open && cycle < completing_cycle) begin
+        if (pready) fail($sformatf("pready high in wait state %0d", cycle - setup_cycle));
+        if (pslverr) fail("pslverr high in a wait state");
+      end else if (transfer_open && cycle == completing_cycle) begin
+        if (!pready) begin
+          fail($sformatf("pready low %0d cycles after the setup phase", cycle - setup_cycle));
+        end
+        transfer_open = 1'b0;
+        transfers_checked++;
+        if (completing_cycle - setup_cycle > 1) window_transfers_checked++;
+      end else begin
+        if (!pready) fail("pready low outside a transfer");
+        if (pslverr) fail("pslverr high outside a completing cycle");
+      end
+      if (psel && !penable) begin
+        if (transfer_open) fail("setup phase before the previous transfer completed");
+        transfer_open = 1'b1;
+        setup_cycle = cycle;
+        completing_cycle = cycle + (in_window(paddr) ? WINDOW_WAIT_STATES + 1 : 1);
+      end
+    end
+  end
+
+  // Transfers run back to back with psel held high, each with its setup cycle and response
+  typedef struct {
+    bit write;
+    logic [15:0] address;
+    logic [31:0] data;
+    logic [31:0] read_data;
+    bit error;
+    longint setup;
+  } transfer_t;
+
+  task automatic apb_back_to_back(ref transfer_t transfers[$]);
+    @(negedge clk);
+    foreach (transfers[index]) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = transfers[index].write;
+      paddr = transfers[index].address;
+      pwdata = transfers[index].data;
+      pstrb = transfers[index].write ? 4'b1111 : 4'b0000;
+      @(posedge clk);
+      transfers[index].setup = cycle;
+      @(negedge clk);
+      penable = 1'b1;
+      forever begin
+        @(posedge clk);
+        if (pready) break;
+      end
+      transfers[index].read_data = prdata;
+      transfers[index].error = pslverr;
+      @(negedge clk);
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
   endtask
 
   task automatic write_register(input logic [15:0] address, input logic [31:0] value);
@@ -647,7 +730,7 @@ module pbd_debug_tb;
     if (stop_seen_cycle - command_cycle != LATENCY) begin
       fail($sformatf("stop latency %0d", stop_seen_cycle - command_cycle));
     end
-    if (event_out_cycle - command_cycle != 1) begin
+    if (event_out_cycle - command_cycle != EVENT_OUT_DELAY) begin
       fail($sformatf("o_debug_event %0d cycles after the command", event_out_cycle - command_cycle
            ));
     end
@@ -688,7 +771,7 @@ module pbd_debug_tb;
       if (stop_seen_cycle - source != LATENCY) begin
         fail($sformatf("external stop latency %0d", stop_seen_cycle - source));
       end
-      if (event_out_cycle - source != 1) begin
+      if (event_out_cycle - source != EVENT_OUT_DELAY) begin
         fail($sformatf("external event passed on after %0d cycles", event_out_cycle - source));
       end
       $display("latency: i_debug_event reached every gate %0d cycles after it was sampled",
@@ -702,7 +785,51 @@ module pbd_debug_tb;
     if (value[14:8] !== '0) fail("CAUSE not cleared by writing ones");
     write_register(16'h0800, 32'h2);
     wait_cycles(8);
+
+    // Monitor hit on the first Es/N0 beat that passes its gate
+    write_register(16'h0800, 32'h0);
+    write_register(16'h0808, 32'h1);
+    write_register(16'h0900, 32'h0000_1001 | (32'(MON_SOURCE_ESN0) << 4));
+    monitor_handshake_cycle = -1;
+    monitor_stop_cycle = -1;
+    monitor_event_cycle = -1;
+    watch_monitor = 1'b1;
+    valid_percent = 50;
+    ready_percent = 50;
+    traffic_on = 1'b1;
+    while (monitor_handshake_cycle < 0) @(posedge clk);
+    wait_cycles(LATENCY + 4);
+    traffic_on = 1'b0;
+    watch_monitor = 1'b0;
+    if (monitor_stop_cycle - monitor_handshake_cycle != LATENCY) begin
+      fail($sformatf("monitor stop latency %0d", monitor_stop_cycle - monitor_handshake_cycle));
+    end
+    if (monitor_event_cycle - monitor_handshake_cycle != EVENT_OUT_DELAY) begin
+      fail($sformatf("monitor hit passed on after %0d cycles",
+                     monitor_event_cycle - monitor_handshake_cycle));
+    end
+    $display("latency: a monitor hit reached every gate %0d cycles after its handshake",
+             monitor_stop_cycle - monitor_handshake_cycle);
+    write_register(16'h0900, 32'h0);
+    write_register(16'h0800, 32'h2);
+    drain_and_check("latency");
   endtask
+
+  // First Es/N0 handshake, stop and event output while the latency test watches
+  bit watch_monitor = 1'b0;
+  longint monitor_handshake_cycle = -1;
+  longint monitor_stop_cycle = -1;
+  longint monitor_event_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_monitor) begin
+      if (monitor_handshake_cycle < 0 && gate_passed[GATE_DEMAP_ESN0]) begin
+        monitor_handshake_cycle = cycle;
+      end
+      if (monitor_stop_cycle < 0 && |gate_stop) monitor_stop_cycle = cycle;
+      if (monitor_event_cycle < 0 && debug_event_out) monitor_event_cycle = cycle;
+    end
+  end
 
   // Single step of one burst on a chosen gate
   task automatic test_step();
@@ -1326,6 +1453,227 @@ module pbd_debug_tb;
     $display("readout: context, buffer owners, rate state, pages, queue and idle flags read back");
   endtask
 
+
+  // Debug registers and the value each reads after a write, from the register map
+  function automatic void debug_registers(ref logic [15:0] address[$]);
+    address = {16'h0800, 16'h0804, 16'h0808, 16'h080C, 16'h0810, 16'h0820, 16'h0824, 16'h0830,
+               16'h0834, 16'h0838, 16'h0A00};
+    for (int monitor = 0; monitor < 4; monitor++) begin
+      for (int offset = 0; offset < 20; offset += 4) begin
+        address.push_back(16'h0900 + 16'(32 * monitor + offset));
+      end
+    end
+    for (int word = 0; word < 8; word++) address.push_back(16'h0A20 + 16'(4 * word));
+  endfunction
+
+  function automatic logic [31:0] granularity_read(input logic [31:0] data, input int word);
+    logic [31:0] value;
+    value = '0;
+    for (int field = 0; field < 16; field++) begin
+      if (16 * word + field < GATES) begin
+        value[2*field+:2] = (data[2*field+:2] == 2'd3) ? 2'd0 : data[2*field+:2];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] value_after_write(input logic [15:0] address,
+                                                    input logic [31:0] data);
+    logic [31:0] value;
+    if (address == 16'h0800) begin
+      value = data & 32'h003F_0100;
+      if (data[21:16] > 6'd32) value[21:16] = 6'd32;
+      return value;
+    end
+    if (address == 16'h0808) return data & 32'h7F;
+    if (address >= 16'h0830 && address <= 16'h0838) begin
+      return granularity_read(data, int'(address - 16'h0830) / 4);
+    end
+    if (address == 16'h0A00) return data & 32'h1F07;
+    if (address >= 16'h0900 && address < 16'h0980) begin
+      case (address[4:0])
+        5'h00: begin
+          value = data & 32'h1371;
+          if (value[9:8] == 2'd3) value[9:8] = 2'd0;
+          return value;
+        end
+        5'h04: return data & 32'hFF77;
+        5'h08, 5'h0C: return data;
+        default: return 32'h0;
+      endcase
+    end
+    return 32'h0;
+  endfunction
+
+  // Write and read back every debug register in back-to-back transfers
+  task automatic test_back_to_back();
+    logic [15:0] address[$];
+    transfer_t transfers[$];
+    logic [31:0] expected[$];
+    int checked;
+    debug_registers(address);
+    checked = 0;
+    for (int round = 0; round < 6; round++) begin
+      logic [4:0] index;
+      transfers.delete();
+      expected.delete();
+      foreach (address[position]) begin
+        logic [31:0] data;
+        data = $urandom;
+
+        // Keep the command bits clear, a stop would hold the gates
+        if (address[position] == 16'h0800) data[2:0] = 3'b000;
+
+        // Select a context that was never accepted, so that DBG_READ_DATA reads zero
+        if (address[position] == 16'h0A00) data[2:0] = 3'(OBJECT_CONTEXT);
+        transfers.push_back('{1'b1, address[position], data, '0, 1'b0, 0});
+        expected.push_back('0);
+        transfers.push_back('{1'b0, address[position], '0, '0, 1'b0, 0});
+        expected.push_back(value_after_write(address[position], data));
+      end
+
+      // Select the pool object and read its first word at once, then an ordinary register
+      index = 5'($urandom);
+      transfers.push_back('{1'b1, 16'h0A00, {19'd0, index, 8'd2}, '0, 1'b0, 0});
+      expected.push_back('0);
+      transfers.push_back('{1'b0, 16'h0A20, '0, '0, 1'b0, 0});
+      expected.push_back({8'd0, pages_model[index], 8'(NUM_PAGES - 77), 8'd77});
+      transfers.push_back('{1'b1, 16'h0014, 32'h10, '0, 1'b0, 0});
+      expected.push_back('0);
+      transfers.push_back('{1'b0, 16'h0014, '0, '0, 1'b0, 0});
+      expected.push_back(32'h10);
+      transfers.push_back('{1'b1, 16'h0014, 32'h0, '0, 1'b0, 0});
+      expected.push_back('0);
+      apb_back_to_back(transfers);
+      foreach (transfers[position]) begin
+        if (transfers[position].error) begin
+          fail($sformatf("pslverr on %s of %h", transfers[position].write ? "write" : "read",
+                         transfers[position].address));
+        end
+        if (transfers[position].read_data !== expected[position]) begin
+          fail($sformatf("%s of %h gave %h, expected %h", transfers[position].write ? "write" :
+                         "read", transfers[position].address, transfers[position].read_data,
+                         expected[position]));
+        end
+        if (position > 0 && transfers[position].setup != transfers[position-1].setup +
+            (in_window(transfers[position-1].address) ? WINDOW_WAIT_STATES + 2 : 2)) begin
+          fail($sformatf("transfer %0d did not follow the previous one directly", position));
+        end
+        checked++;
+      end
+    end
+    $display("back_to_back: %0d back-to-back transfers, %0d checked cycle by cycle, %0d in the %s",
+             checked, transfers_checked, window_transfers_checked, "window");
+  endtask
+
+  // Pass count read while beats pass, against the count in the third access cycle
+  longint pass_model = 0;
+  longint pass_at[longint];
+  int pass_gate = 0;
+  bit record_passes = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_model = 0;
+    end else if (record_passes) begin
+      if (debug_write && debug_address == 16'h0810) pass_model = 0;
+      else if (gate_unit_passed[pass_gate]) pass_model++;
+      pass_at[cycle+1] = pass_model;
+    end
+  end
+
+  task automatic test_read_running();
+    transfer_t transfers[$];
+    int changed;
+    logic [31:0] previous;
+    pass_gate = $urandom_range(0, GATES - 1);
+    record_passes = 1'b1;
+    write_register(16'h0800, 32'(pass_gate) << 16);
+    write_register(16'h0810, 32'h0);
+    valid_percent = 90;
+    ready_percent = 90;
+    traffic_on = 1'b1;
+    wait_cycles(50);
+    for (int index = 0; index < 200; index++) begin
+      transfers.push_back('{1'b0, 16'h0810, '0, '0, 1'b0, 0});
+    end
+    apb_back_to_back(transfers);
+    changed = 0;
+    previous = '0;
+    foreach (transfers[position]) begin
+      longint sampled;
+      sampled = transfers[position].setup + 3;
+      if (!pass_at.exists(sampled)) begin
+        fail($sformatf("no pass count recorded for cycle %0d", sampled));
+      end else if (transfers[position].read_data !== 32'(pass_at[sampled])) begin
+        fail($sformatf("DBG_PASS_COUNT read %0d, the count in the third access cycle is %0d",
+                       transfers[position].read_data, pass_at[sampled]));
+      end
+      if (transfers[position].read_data != previous) changed++;
+      previous = transfers[position].read_data;
+    end
+    if (changed < 20) begin
+      fail($sformatf("the pass count changed only %0d times in 200 reads", changed));
+    end
+    traffic_on = 1'b0;
+    drain_and_check("read_running");
+    $display("read_running: 200 reads of DBG_PASS_COUNT on gate %0d matched cycle T+3, %0d changes",
+             pass_gate, changed);
+  endtask
+
+  // Reset in the first cycle after a transfer, then an access in the first cycle after reset
+  task automatic reset_after(input bit write, input logic [15:0] address, input logic [31:0] data,
+                             input logic [15:0] first_address, input logic [31:0] first_value);
+    logic [31:0] value;
+    bit error;
+    apb(write, address, data, 4'b1111, value, error);
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    stop_due = -1;
+    continue_due = -1;
+    for (int gate = 0; gate < GATES; gate++) model_granularity[gate] = 2'd0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb(1'b0, first_address, '0, 4'b0000, value, error, 1'b1);
+    if (error || value !== first_value) begin
+      fail($sformatf("read of %h in the first cycle after reset gave %h", first_address, value));
+    end
+  endtask
+
+  task automatic test_reset_after_transfer();
+    logic [15:0] address[$];
+    logic [31:0] value;
+    longint write_started;
+    debug_registers(address);
+    write_register(16'h0808, 32'h7F);
+    write_register(16'h0900, 32'h0000_1001);
+    write_register(16'h0830, 32'h5555_5555);
+
+    // A stop command whose completing cycle is the last before reset
+    write_started = cycle;
+    reset_after(1'b1, 16'h0800, 32'h0015_0101, 16'h0800, 32'h0);
+    wait_cycles(LATENCY + 4);
+    if (stop_seen_cycle >= write_started) begin
+      fail("a stop written just before reset reached the gates");
+    end
+    if (|gate_closed) fail($sformatf("gates %h closed after reset", gate_closed));
+    foreach (address[index]) expect_register(address[index], 32'h0, "after reset");
+
+    // An ordinary register, then a read of the window
+    write_register(16'h0808, 32'h7F);
+    reset_after(1'b1, 16'h0014, 32'h1F, 16'h0014, 32'h0);
+    write_register(16'h0808, 32'h7F);
+    reset_after(1'b0, 16'h0A24, '0, 16'h0808, 32'h0);
+
+    // Traffic passes every gate after reset
+    traffic_on = 1'b1;
+    wait_cycles(200);
+    drain_and_check("reset_after_transfer");
+    $display("reset_after_transfer: three resets after a transfer, %0d registers at reset",
+             address.size());
+  endtask
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -1356,9 +1704,15 @@ module pbd_debug_tb;
       "monitors": test_monitors();
       "register_map": test_register_map();
       "readout": test_readout();
+      "back_to_back": test_back_to_back();
+      "read_running": test_read_running();
+      "reset_after_transfer": test_reset_after_transfer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
+    $display("%0d transfers checked cycle by cycle, %0d of them in the debug window",
+             transfers_checked, window_transfers_checked);
+    if (transfers_checked == 0) fail("no transfer was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", errors);
     $finish;
