@@ -604,9 +604,9 @@ in cycles T+1 to T+4 and high in cycle T+5.
 In the completing cycle, ``prdata`` holds the read value of a read without error and zero for
 a write or for a read that ends with ``pslverr``. ``pslverr`` is high in the completing cycle of
 a transfer to an undefined or unaligned address, as :doc:`registers` lists, and low in every
-other cycle. ``pready`` is high in every cycle that is neither a
-wait state nor a cycle of reset, so it is also high while no transfer is in progress.
-``prdata`` has no meaning outside a completing cycle.
+other cycle. ``pready`` is high in every cycle that is neither a wait state nor a cycle of
+reset, so it is also high while no transfer is in progress. ``prdata`` has no meaning outside
+a completing cycle.
 
 Writes
 ~~~~~~

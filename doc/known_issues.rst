@@ -282,18 +282,21 @@ where the real neighbour drives from a register.
      - 0
      - job input into the queue slots
    * - ``pbd_csr``
-     - 27,536
-     - 3,643
-     - -110
-     - -110
-     - ``s_apb_paddr`` to ``o_debug_write``, a path through the unit from input to output
+     - 33,200
+     - 4,221
+     - +264
+     - 0
+     - ``s_apb_paddr`` into the read data register, with 50% of the cycle as input delay.
+       Before the request was registered: -110 ps, TNS -110 ps, 27,536 cells, from
+       ``s_apb_paddr`` to ``o_debug_write``
    * - ``pbd_debug``
-     - 24,562
-     - 3,722
-     - -265
-     - -8,752
-     - ``i_address`` to ``o_read_value``, a path through the unit from input to output (ports
-       only, +549 ps register to register)
+     - 24,532
+     - 3,830
+     - +112
+     - 0
+     - ``i_gate_unit_passed`` into the pass counter. Before the read value, the event sources and
+       the monitored beats were registered: -265 ps, TNS -8,752 ps, 24,562 cells, from
+       ``i_address`` to ``o_read_value``
 
 .. list-table::
    :header-rows: 1
@@ -320,21 +323,15 @@ where the real neighbour drives from a register.
        ``pbd_csr`` and the initial-state register of ``pbd_coarse``, which leave about 550 ps
        more, so these paths are not counted as failures. They have not been timed in the
        whole design.
-   * - Debug window writes
-     - ``pbd_csr`` decodes the debug window write from ``s_apb_paddr`` combinationally, and
-       ``pbd_debug`` takes it with the APB address and data straight from the top, so the write
-       path runs from the APB ports through both units into the debug registers, against the
-       architecture's rule that unit outputs are registered. Alone, ``pbd_csr`` misses by
-       110 ps from input to output. Registering the write needs the address, data and strobe
-       registered with it, which changes ``pbd_top``, and it has not been done.
-   * - Debug paths through the unit
-     - ``pbd_debug`` alone fails only on ports: the register read value from ``i_address``
-       (-265 ps, the read half of the debug window path above), ``o_stopped_event`` from
-       ``i_unit_state`` (-170 ps, combinational through the unit), and the monitor hits from
-       the observed stream fields ``i_payload_keep`` (-26 ps) and ``i_esn0`` (-5 ps), with 40%
-       of the cycle as input delay. The last two confirm the weakness listed for the monitor
-       hit path, which is combinational from the stream to the first network register. None
-       of these has been timed in the whole design, and none was changed here.
+   * - Register and debug unit ports
+     - Both units were checked for paths between ports with OpenSTA on their netlists from the
+       runs above (``report_checks`` from every input to every output, a command run by hand and
+       not part of any make target). ``pbd_debug`` has none. ``pbd_csr`` has only the reset
+       gates from ``i_rst_n`` to ``s_apb_pready`` and ``o_irq``, which hold both low in the
+       first cycle of a reset. With the SDC's 60% of the cycle on ``i_rst_n`` and 40% on the
+       outputs these two paths cannot meet the clock once the reset is timed in layout, like
+       every other output of the instance that has a reset gate. Before placement the timing
+       script sets the reset false, so ``make synth`` does not show them.
    * - ``make synth`` on ``pbd_top``
      - Completed on the RTL of commit bd2e50f (the design before this list's detector, LDPC,
        output writer, pool, tracking and Farrow changes) in 2 hours 55 minutes of synthesis
@@ -523,14 +520,16 @@ Weaknesses
        transfer would be reported stopped too early. The bound is argued from the units' cycle
        budgets, not proved.
    * - Debug
-     - A monitor hit is combinational from the stream handshake through the context copy
-       lookup and the comparisons to the first network register. It has been timed only
-       with ``pbd_debug`` synthesized alone, where it misses by 26 ps with 40% of the cycle as
-       input delay on the stream ports (see Synthesis and timing).
-   * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
        only by the top-level tests with every gate open.
+   * - Tests
+     - The top-level testbench's APB driver accepts only zero wait states, and its debug checks
+       take the event latency (4) and the ``o_debug_event`` delay (1) that the model held before
+       the event sources were registered. Against the debug window's four wait states and the
+       latency of 5 in :doc:`interface`, every top-level debug test (``debug_*``) fails at its
+       first window access, with ``APB access to 0808 took 4 wait states``. ``one_carrier_qpsk``
+       passes. The driver and the model must follow the register access timing.
    * - Tests
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this

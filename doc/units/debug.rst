@@ -31,9 +31,38 @@ and how to use it. The files are listed in ``rtl/debug/debug.f``.
        readout inside.
 
 ``pbd_top`` places the gates on its wires and ``pbd_debug`` beside the register file.
-``pbd_csr`` decodes the window from 0x0800 to 0x0FFF and passes the read value, the address
-check and the write strobe to and from ``pbd_debug``, so an access in the window behaves like
-any other register access.
+``pbd_csr`` takes every APB request into registers in its setup phase. For an address in the
+window from 0x0800 to 0x0FFF it hands ``pbd_debug`` the registered address, data and strobes
+for the whole transfer, and a write pulse in the completing cycle. ``pbd_debug`` takes the
+address into a register, decodes it and registers the read value and the address check.
+``pbd_csr`` takes both in the fourth access cycle and answers in the fifth, which gives the
+four wait states of the window (interface specification, section Register access). No path
+runs from an APB input to an APB output, and every debug register is written from registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Window transfer with its setup phase in cycle T
+   * - T
+     - ``pbd_csr`` registers the request, so ``pready`` is low from T+1.
+   * - T+1
+     - ``pbd_debug`` registers the address.
+   * - T+2, T+3
+     - The registered address is decoded, and the selected read value and address check are
+       registered at the end of each cycle.
+   * - T+4
+     - ``pbd_csr`` takes the value registered at the end of T+3, so a read returns the register
+       contents of T+3, and raises ``pready``.
+   * - T+5
+     - Completing cycle. A write pulse reaches ``pbd_debug``, which writes the register at the
+       end of the cycle and registers a command for the event network.
+
+The stages run every cycle and the address stays in place until the transfer ends, so the
+value taken in T+4 belongs to the transfer's own address. A read whose setup phase directly
+follows a ``DBG_READ_SELECT`` write sees the new object, because the readout shows it from the
+fourth cycle after the write's completing cycle, which is the read's cycle T+3.
 
 Using it
 --------
@@ -47,8 +76,7 @@ A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 #. Poll ``DBG_STATUS`` until STOPPED is set. STOP_PENDING that stays set means a gate at burst or
    transaction granularity waits for a beat that another closed gate holds back. Change that
    gate to element, or continue.
-#. Read the objects you need. Write ``DBG_READ_SELECT`` and read ``DBG_READ_DATA`` eight cycles
-   later.
+#. Read the objects you need. Write ``DBG_READ_SELECT`` and then read ``DBG_READ_DATA``.
 #. Write ``DBG_CTRL.CONTINUE``, or ``DBG_CTRL.STEP`` with ``STEP_GATE`` set to step one unit
    through one gate.
 
@@ -75,17 +103,25 @@ address, because the report writer raises address and data together.
 
 A step opens every gate and arms the step gate. When one unit of that gate's granularity has
 passed, the gate closes itself and raises the step event, and the network closes the others
-four cycles later. The gate closes itself so that exactly one unit passes it, whatever arrives
-in those four cycles.
+five cycles later. The gate closes itself so that exactly one unit passes it, whatever arrives
+in those five cycles.
 
 Event network
 -------------
 
-Every source enters the network in its source cycle and reaches every gate in the fourth cycle
-after it (``EVENT_LATENCY``). The first stage merges the sources, with a stop cancelling a
-continue or step of the same cycle, and registers the causes and ``o_debug_event``. Two stages
-carry the merged event, and the last stage is one register per gate. The step event at the
-last stage is a continue at every gate but the chosen one, where it is a step.
+Every source is registered once in ``pbd_debug`` before it enters the network: a monitor hit
+through the registered copy of its beat, the commands of a ``DBG_CTRL`` write, the step end of
+the gates and ``i_debug_event``. The network then takes ``EVENT_LATENCY`` = 4 cycles to every
+gate, so an event reaches the gates 5 cycles after its source cycle. The first network stage
+merges the sources, with a stop cancelling a continue or step of the same cycle, and registers
+the causes and ``o_debug_event``. Two stages carry the merged event, and the last stage is one
+register per gate. The step event at the last stage is a continue at every gate but the chosen
+one, where it is a step.
+
+The source register is placed ahead of ``pbd_debug_net`` and the network keeps its four stages,
+so the specified latency grew by one cycle instead of the network losing a stage. Every source
+takes the same register, so the latency is the same for all of them. The network's own
+assertions and its interface stay as they were.
 
 .. list-table::
    :header-rows: 1
@@ -93,14 +129,16 @@ last stage is a continue at every gate but the chosen one, where it is a step.
 
    * - Figure
      - Cycles
-   * - APB stop or continue write (access cycle) to every gate
-     - 4, measured by ``unit_debug:latency``
-   * - ``i_debug_event`` sampled to every gate
-     - 4, measured by ``unit_debug:latency``
+   * - APB stop or continue write (completing cycle) to every gate
+     - 5, measured by ``unit_debug:latency``
+   * - ``i_debug_event`` high at the port to every gate
+     - 5, measured by ``unit_debug:latency``
+   * - Monitor hit (handshake of the beat) to every gate
+     - 5, measured by ``unit_debug:latency``
    * - Step unit through its gate to every other gate closed
-     - 4, checked by ``unit_debug:step``
+     - 5, checked by ``unit_debug:step``
    * - Any selected source to ``o_debug_event``
-     - 1
+     - 2, measured by ``unit_debug:latency``
 
 Stopped state
 -------------
@@ -116,8 +154,12 @@ responses), and no unit's main state register changes. An engine in mid-decode i
 so it is named on its own. Every other unit finishes its work between two of them in far fewer
 cycles. A gate that offered a beat before the stop cannot close until its consumer takes the
 beat, and that consumer may itself wait on a closed gate further on. This happens after a
-single step, because the step gate closes four cycles before the others, so such a gate counts
+single step, because the step gate closes five cycles before the others, so such a gate counts
 as stopped while its beat waits. ``DBG_GATE_STOPPED`` still shows it as open.
+
+The decision is registered before it is used. STOPPED reads from that register, and the rise
+that sets ``IRQ_STATUS.DEBUG_STOPPED`` is a register of its own, so no unit state or gate
+status reaches an output of ``pbd_debug`` in the cycle it changes.
 
 Monitors
 --------
@@ -128,8 +170,10 @@ once, in the cycle it is taken. For sources that carry only a burst context, the
 tag come from a copy of both, written from the time plan engine's broadcast at acceptance.
 Reports are matched when their write response arrives, with the fields taken from the two
 data beats of that report. Payloads are matched on their last beat, where the byte count of
-the packet is known. A hit path is combinational from the handshake to the first network
-register.
+the packet is known. ``pbd_debug_monitors`` registers every observed valid and its fields
+before anything else, so the context lookup, the comparisons and the hit start from registers,
+and a hit reaches the network one cycle after its handshake. The context copy is written from
+the registered broadcast too, so a beat and a context acceptance keep their order.
 
 State readout
 -------------
@@ -225,7 +269,9 @@ Verification
 random streams of numbered beats in bursts and chunks, random valid and ready, and a
 scoreboard that checks every beat arrives once, in order and unchanged. A model of the
 specified gate behaviour checks each handshake against the cycle in which the bench expects
-each event at the gates.
+each event at the gates. A bus checker follows every transfer of every test cycle by cycle
+against the wait states of the interface specification: ``pready`` low in each wait state and
+high in the completing cycle and between transfers, and ``pslverr`` only in a completing cycle.
 
 .. list-table::
    :header-rows: 1
@@ -241,8 +287,9 @@ each event at the gates.
      - A second stop at burst or transaction granularity on gates already closed in mid-burst at
        element granularity keeps them closed.
    * - ``latency``
-     - Stop and continue latency, stop winning over continue, ``i_debug_event`` with and
-       without ``EXT_STOP_ENABLE``, ``o_debug_event`` one cycle after its source, CAUSE.
+     - Stop and continue latency from the completing cycle, stop winning over continue,
+       ``i_debug_event`` with and without ``EXT_STOP_ENABLE``, a monitor hit from the handshake
+       of its beat, ``o_debug_event`` after each source, CAUSE.
    * - ``step``
      - Eight single steps on random gates and granularities: exactly one unit passes,
        ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
@@ -257,6 +304,28 @@ each event at the gates.
    * - ``readout``
      - Context layout, release, buffer owners, carrier rate state, stream time, pages of one
        context, waiting jobs, idle flags and unit states.
+   * - ``back_to_back``
+     - Six rounds of a write and a read of every debug register in back-to-back transfers with
+       ``psel`` held high, against the write masks and clamps of the register map, a read of
+       ``DBG_READ_DATA`` right after a ``DBG_READ_SELECT`` write, and ordinary registers between
+       them. Each transfer must start in the cycle after the previous one completed.
+   * - ``read_running``
+     - 200 back-to-back reads of ``DBG_PASS_COUNT`` while beats pass the named gate, each
+       against the bench's own count in the third access cycle.
+   * - ``reset_after_transfer``
+     - A reset in the first cycle after a ``DBG_CTRL`` stop write, an ordinary write and a window
+       read, each followed by a read in the first cycle after reset. No stop reaches the gates,
+       every debug register reads zero and traffic passes every gate.
+
+``dv/unit/csr`` checks the register file alone, with a stand-in for ``pbd_debug`` that has the
+same two register stages and returns the window address and the cycle in which the value was
+formed. Its bus checker also checks that a window write reaches the stand-in in the completing
+cycle only, with the transfer's address, data and strobes. ``back_to_back`` writes and reads
+back every register of the map in back-to-back transfers, mixes window transfers into them, and
+reads ``DESC_CONSUMER`` while its input changes every cycle, so a read must return the input
+of its setup cycle and a window read the value formed in its third access cycle.
+``reset_after_transfer`` resets in the first cycle after four kinds of transfer and reads in
+the first cycle after each reset.
 
 ``dv/formal/debug`` holds four proofs, all unbounded with abc pdr. ``make formal`` runs them
 all, and ``make formal-debug`` runs the first two in about 20 seconds. The first takes the stop
