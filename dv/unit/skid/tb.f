@@ -1,0 +1,2 @@
+rtl/common/pbd_skid.sv
+dv/unit/skid/pbd_skid_tb.sv
