@@ -66,20 +66,20 @@ module pbd_demap_symbol
   projection_t sum_half_r[3];
   projection_t difference_half_r[3];
 
-  logic signed [SYMBOL_W+12:0] diagonal_i_r[2];
-  logic signed [SYMBOL_W+12:0] diagonal_q_r[2];
-  wide_t inner_sum_r[2];
-  wide_t inner_difference_r[2];
-  wide_t outer_sum_r[2];
-  wide_t outer_difference_r[2];
-  wide_t i_cos_r[2];
-  wide_t i_sin_r[2];
-  wide_t q_cos_r[2];
-  wide_t q_sin_r[2];
-  logic [2*SYMBOL_W-1:0] square_i_r[2];
-  logic [2*SYMBOL_W-1:0] square_q_r[2];
-  logic [2*SYMBOL_W+1:0] error_i_r[2];
-  logic [2*SYMBOL_W+1:0] error_q_r[2];
+  logic signed [SYMBOL_W+12:0] diagonal_i;
+  logic signed [SYMBOL_W+12:0] diagonal_q;
+  wide_t inner_sum;
+  wide_t inner_difference;
+  wide_t outer_sum;
+  wide_t outer_difference;
+  logic signed [WIDE_W-2:0] i_cos;
+  logic signed [WIDE_W-2:0] i_sin;
+  logic signed [WIDE_W-2:0] q_cos;
+  logic signed [WIDE_W-2:0] q_sin;
+  logic signed [2*SYMBOL_W-1:0] square_i;
+  logic signed [2*SYMBOL_W-1:0] square_q;
+  logic signed [2*SYMBOL_W+1:0] error_i;
+  logic signed [2*SYMBOL_W+1:0] error_q;
   logic [SYMBOL_W+1:0] qpsk_correlation_r[3];
 
   projection_t projection[PSK8_POINTS];
@@ -106,7 +106,7 @@ module pbd_demap_symbol
   metric_t psk_metric_r[3][QM_MAX];
   metric_t metric_r[QM_MAX];
   logic [17:0] correlation_r[8];
-  logic signed [PRODUCT_W-1:0] product_r[2][QM_MAX];
+  logic signed [PRODUCT_W-1:0] product[QM_MAX];
   logic signed [PRODUCT_W-1:0] rounded_r[QM_MAX];
   llr_t llr_r[QM_MAX];
   logic [PRODUCT_W-1:0] half;
@@ -173,44 +173,156 @@ module pbd_demap_symbol
   assign distance_q = signed'(magnitude_q_r) - (SYMBOL_W + 1)'(QPSK_AMPLITUDE);
 
   // Multiply in two register stages
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(13)
+  ) u_diagonal_i (
+      .i_clk    (i_clk),
+      .i_a      (in_phase_r[0]),
+      .i_b      (13'(QPSK_AMPLITUDE)),
+      .o_product(diagonal_i)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(13)
+  ) u_diagonal_q (
+      .i_clk    (i_clk),
+      .i_a      (quadrature_r[0]),
+      .i_b      (13'(QPSK_AMPLITUDE)),
+      .o_product(diagonal_q)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(PROJECTION_W),
+      .B_W(RADIUS_W + 1)
+  ) u_inner_sum (
+      .i_clk    (i_clk),
+      .i_a      (sum_r),
+      .i_b      ({1'b0, i_apsk.inner_half}),
+      .o_product(inner_sum)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(PROJECTION_W),
+      .B_W(RADIUS_W + 1)
+  ) u_inner_difference (
+      .i_clk    (i_clk),
+      .i_a      (difference_r),
+      .i_b      ({1'b0, i_apsk.inner_half}),
+      .o_product(inner_difference)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(PROJECTION_W),
+      .B_W(RADIUS_W + 1)
+  ) u_outer_sum (
+      .i_clk    (i_clk),
+      .i_a      (sum_r),
+      .i_b      ({1'b0, i_apsk.outer_half}),
+      .o_product(outer_sum)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(PROJECTION_W),
+      .B_W(RADIUS_W + 1)
+  ) u_outer_difference (
+      .i_clk    (i_clk),
+      .i_a      (difference_r),
+      .i_b      ({1'b0, i_apsk.outer_half}),
+      .o_product(outer_difference)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(RADIUS_W + 1)
+  ) u_i_cos (
+      .i_clk    (i_clk),
+      .i_a      (in_phase_r[0]),
+      .i_b      ({1'b0, i_apsk.outer_cos}),
+      .o_product(i_cos)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(RADIUS_W + 1)
+  ) u_i_sin (
+      .i_clk    (i_clk),
+      .i_a      (in_phase_r[0]),
+      .i_b      ({1'b0, i_apsk.outer_sin}),
+      .o_product(i_sin)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(RADIUS_W + 1)
+  ) u_q_cos (
+      .i_clk    (i_clk),
+      .i_a      (quadrature_r[0]),
+      .i_b      ({1'b0, i_apsk.outer_cos}),
+      .o_product(q_cos)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(RADIUS_W + 1)
+  ) u_q_sin (
+      .i_clk    (i_clk),
+      .i_a      (quadrature_r[0]),
+      .i_b      ({1'b0, i_apsk.outer_sin}),
+      .o_product(q_sin)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(SYMBOL_W)
+  ) u_square_i (
+      .i_clk    (i_clk),
+      .i_a      (in_phase_r[0]),
+      .i_b      (in_phase_r[0]),
+      .o_product(square_i)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W),
+      .B_W(SYMBOL_W)
+  ) u_square_q (
+      .i_clk    (i_clk),
+      .i_a      (quadrature_r[0]),
+      .i_b      (quadrature_r[0]),
+      .o_product(square_q)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W + 1),
+      .B_W(SYMBOL_W + 1)
+  ) u_error_i (
+      .i_clk    (i_clk),
+      .i_a      (distance_i),
+      .i_b      (distance_i),
+      .o_product(error_i)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SYMBOL_W + 1),
+      .B_W(SYMBOL_W + 1)
+  ) u_error_q (
+      .i_clk    (i_clk),
+      .i_a      (distance_q),
+      .i_b      (distance_q),
+      .o_product(error_q)
+  );
+
   always_ff @(posedge i_clk) begin
-    diagonal_i_r[0] <= in_phase_r[0] * signed'(13'(QPSK_AMPLITUDE));
-    diagonal_q_r[0] <= quadrature_r[0] * signed'(13'(QPSK_AMPLITUDE));
-    inner_sum_r[0] <= sum_r * signed'({1'b0, i_apsk.inner_half});
-    inner_difference_r[0] <= difference_r * signed'({1'b0, i_apsk.inner_half});
-    outer_sum_r[0] <= sum_r * signed'({1'b0, i_apsk.outer_half});
-    outer_difference_r[0] <= difference_r * signed'({1'b0, i_apsk.outer_half});
-    i_cos_r[0] <= in_phase_r[0] * signed'({1'b0, i_apsk.outer_cos});
-    i_sin_r[0] <= in_phase_r[0] * signed'({1'b0, i_apsk.outer_sin});
-    q_cos_r[0] <= quadrature_r[0] * signed'({1'b0, i_apsk.outer_cos});
-    q_sin_r[0] <= quadrature_r[0] * signed'({1'b0, i_apsk.outer_sin});
-    square_i_r[0] <= (2 * SYMBOL_W)'(in_phase_r[0] * in_phase_r[0]);
-    square_q_r[0] <= (2 * SYMBOL_W)'(quadrature_r[0] * quadrature_r[0]);
-    error_i_r[0] <= (2 * SYMBOL_W + 2)'(distance_i * distance_i);
-    error_q_r[0] <= (2 * SYMBOL_W + 2)'(distance_q * distance_q);
     qpsk_correlation_r[0] <= (SYMBOL_W + 2)'(magnitude_i_r) + (SYMBOL_W + 2)'(magnitude_q_r);
-    diagonal_i_r[1] <= diagonal_i_r[0];
-    diagonal_q_r[1] <= diagonal_q_r[0];
-    inner_sum_r[1] <= inner_sum_r[0];
-    inner_difference_r[1] <= inner_difference_r[0];
-    outer_sum_r[1] <= outer_sum_r[0];
-    outer_difference_r[1] <= outer_difference_r[0];
-    i_cos_r[1] <= i_cos_r[0];
-    i_sin_r[1] <= i_sin_r[0];
-    q_cos_r[1] <= q_cos_r[0];
-    q_sin_r[1] <= q_sin_r[0];
-    square_i_r[1] <= square_i_r[0];
-    square_q_r[1] <= square_q_r[0];
-    error_i_r[1] <= error_i_r[0];
-    error_q_r[1] <= error_q_r[0];
     qpsk_correlation_r[1] <= qpsk_correlation_r[0];
   end
 
   // Project onto the 8PSK points, scaled by one over root two
   always_comb begin
-    projection[0] = projection_t'(diagonal_i_r[1] >>> 12);
+    projection[0] = projection_t'(diagonal_i >>> 12);
     projection[1] = sum_half_r[2];
-    projection[2] = projection_t'(diagonal_q_r[1] >>> 12);
+    projection[2] = projection_t'(diagonal_q >>> 12);
     projection[3] = difference_half_r[2];
     projection[4] = -projection[0];
     projection[5] = -projection[1];
@@ -218,8 +330,8 @@ module pbd_demap_symbol
     projection[7] = -projection[3];
   end
 
-  assign error_scaled = (2 * SYMBOL_W - 5)'(((2 * SYMBOL_W + 3)'(error_i_r[1])
-      + (2 * SYMBOL_W + 3)'(error_q_r[1])) >> 8);
+  assign error_scaled = (2 * SYMBOL_W - 5)'(((2 * SYMBOL_W + 3)'(unsigned'(error_i))
+      + (2 * SYMBOL_W + 3)'(unsigned'(error_q))) >> 8);
 
   // Compare 8PSK pairs and form the 16APSK ring projections
   always_ff @(posedge i_clk) begin
@@ -239,15 +351,16 @@ module pbd_demap_symbol
         pair_r[bit_index][value][1] <= larger(members[2], members[3]);
       end
     end
-    inner_term_r[0] <= shifted(inner_sum_r[1]);
-    inner_term_r[1] <= shifted(inner_difference_r[1]);
-    outer_term_r[0] <= shifted(i_cos_r[1] + q_sin_r[1]);
-    outer_term_r[1] <= shifted(outer_sum_r[1]);
-    outer_term_r[2] <= shifted(i_sin_r[1] + q_cos_r[1]);
-    outer_term_r[3] <= shifted(q_cos_r[1] - i_sin_r[1]);
-    outer_term_r[4] <= shifted(outer_difference_r[1]);
-    outer_term_r[5] <= shifted(q_sin_r[1] - i_cos_r[1]);
-    power_r[0] <= 24'(((2 * SYMBOL_W + 1)'(square_i_r[1]) + (2 * SYMBOL_W + 1)'(square_q_r[1])) >> 8);
+    inner_term_r[0] <= shifted(inner_sum);
+    inner_term_r[1] <= shifted(inner_difference);
+    outer_term_r[0] <= shifted(wide_t'(i_cos) + wide_t'(q_sin));
+    outer_term_r[1] <= shifted(outer_sum);
+    outer_term_r[2] <= shifted(wide_t'(i_sin) + wide_t'(q_cos));
+    outer_term_r[3] <= shifted(wide_t'(q_cos) - wide_t'(i_sin));
+    outer_term_r[4] <= shifted(outer_difference);
+    outer_term_r[5] <= shifted(wide_t'(q_sin) - wide_t'(i_cos));
+    power_r[0] <= 24'(((2 * SYMBOL_W + 1)'(unsigned'(square_i))
+        + (2 * SYMBOL_W + 1)'(unsigned'(square_q))) >> 8);
     error_r[0] <= (error_scaled > 27'hffff) ? 16'hffff : error_scaled[15:0];
     qpsk_correlation_r[2] <= qpsk_correlation_r[1];
   end
@@ -357,13 +470,23 @@ module pbd_demap_symbol
   end
 
   // Scale the metrics in two register stages, then round, shift and saturate
+  for (genvar lane = 0; lane < QM_MAX; lane++) begin : g_scale
+    pbd_demap_multiply #(
+        .A_W(METRIC_W),
+        .B_W(SCALE_W + 1)
+    ) u_scale (
+        .i_clk    (i_clk),
+        .i_a      (metric_r[lane]),
+        .i_b      ({1'b0, carry_r[7].scale}),
+        .o_product(product[lane])
+    );
+  end
+
   assign half = PRODUCT_W'(1) << (carry_r[9].shift - 1'b1);
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < QM_MAX; lane++) begin
-      product_r[0][lane] <= metric_r[lane] * signed'({1'b0, carry_r[7].scale});
-      product_r[1][lane] <= product_r[0][lane];
-      rounded_r[lane] <= product_r[1][lane] + signed'(half);
+      rounded_r[lane] <= product[lane] + signed'(half);
       llr_r[lane] <= saturate(rounded_r[lane] >>> carry_r[10].shift);
     end
     for (int stage = 4; stage < 8; stage++) begin
