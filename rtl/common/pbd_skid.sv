@@ -24,10 +24,10 @@ module pbd_skid #(
   logic accept;
   logic output_free;
 
-  // Ready is low only while the spare register holds a beat. The reset term keeps it low in
-  // the first reset cycle, before the registers have been cleared.
+  // Ready is low only while the spare register holds a beat. The reset terms keep both sides
+  // quiet in the first reset cycle, before the registers have been cleared.
   assign o_ready = !spare_valid_r && i_rst_n;
-  assign o_valid = valid_r;
+  assign o_valid = valid_r && i_rst_n;
   assign o_data = data_r;
   assign accept = i_valid && o_ready;
   assign output_free = !valid_r || i_ready;
@@ -91,8 +91,8 @@ module pbd_skid #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r && i_ready |=> o_ready)
   else $error("pbd_skid: ready not restored after the stall ended");
 
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready && !o_valid);
 `endif
 
 endmodule

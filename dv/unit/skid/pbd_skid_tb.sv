@@ -109,17 +109,14 @@ module pbd_skid_tb;
   end
 
   // Check that ready is low only with two beats held
-  int reset_cycles = 0;
-
   always @(posedge clk) begin
-    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
     if (rst_n && !in_ready) begin
       ready_low_cycles++;
       if (accepted - delivered != 2)
         fail($sformatf("ready low with %0d beats held", accepted - delivered));
     end
     if (!rst_n && in_ready) fail("ready high in reset");
-    if (!rst_n && out_valid && reset_cycles > 0) fail("valid high in reset");
+    if (!rst_n && out_valid) fail("valid high in reset");
   end
 
   // Stop a hung run
