@@ -106,6 +106,49 @@ transaction or payload packet is in flight. After a report write error, clearing
 bit lets the bursts in flight finish, discards and counts their reports, and releases their
 contexts, so idle is still reached.
 
+Port registers
+--------------
+
+Every input of the instance enters through a register, and every output leaves a register or,
+on the sample and payload streams, a register gated by a stop gate. The streaming and AXI ports have a full register slice (``pbd_skid``), which registers valid, data
+and ready. Its ready is low only while it holds two beats that the logic behind it has not
+taken. Valid outputs and readies are forced low by ``i_rst_n`` from the first cycle of a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Ports
+     - Register
+     - Cycles added
+   * - ``s_axis_sample_*``
+     - full slice behind the SAMPLE_IN gate
+     - 1
+   * - ``i_sample_count``, ``i_frame_pulse``
+     - one register stage
+     - 1
+   * - ``m_axi_r*``, ``m_axi_b*``
+     - full slice
+     - 1
+   * - ``m_axi_ar*``, ``m_axi_aw*``, ``m_axi_w*``
+     - full slice outside the DESC_READ and REPORT_WRITE gates
+     - 1
+   * - ``m_axis_payload_*``
+     - full slice ahead of the PAYLOAD_OUT gate
+     - 1
+
+The time inputs are delayed by the same cycle as the samples, so a frame pulse and the markers
+keep their order as seen at the ports. The sample and payload streams keep their stop gates at
+the port, so that a stop holds ``s_axis_sample_tready`` low at once and a payload monitor sees
+the handshake at the port. On these two streams the valid and ready that leave the instance
+are the slice's registers gated by the gate's state. The sample slice takes one sample a cycle
+as long as the ingest does, so it does not lower ``s_axis_sample_tready`` outside a debug stop.
+
+The AXI write address and data channels have separate slices, so write data can reach the
+ports before its address when ``m_axi_awready`` is low, as AXI4 allows. A monitor on the report
+writes sees a data beat in the cycle in which it passes REPORT_WRITE, one or more cycles before
+the beat leaves the port.
+
 Time base
 ---------
 
@@ -808,9 +851,13 @@ An AXI transaction is never cut between address, data and response. DESC_READ cl
 issuing no further read address; the data of every read already issued is still accepted.
 REPORT_WRITE closes by issuing no further write address; the data and the response of a write
 whose address was issued still complete. Write data passes REPORT_WRITE only beside its
-presented address or after it, so no data beat leaves for an address that the gate holds. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is
-low. Frame pulses and ``i_sample_count`` keep running and are only checked, as the time base
-requires, so a stop of any length changes no decision.
+presented address or after it, so no data beat leaves for an address that the gate holds.
+
+DESC_READ and REPORT_WRITE sit on the instance side of the AXI port registers, so a read
+address, write address or write data beat that passed its gate before it closed still leaves
+the port register. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is low. Frame pulses
+and ``i_sample_count`` keep running and are only checked, as the time base requires, so a stop
+of any length changes no decision.
 
 A gate set to burst or transaction granularity can wait on data that a closed gate upstream
 holds back, and the instance then never reaches the stopped state. ``DBG_STATUS.STOP_PENDING``

@@ -70,8 +70,11 @@ Units
      - ``pbd_csr``, ``pbd_debug``
      - APB registers, interrupt, monitors, event network, stop gates
 
-``pbd_top`` holds only the instances and the wires between them. Every unit output that
-crosses to another unit is registered. Shared records and sizes are in ``pbd_pkg``.
+``pbd_top`` holds the instances, the stop gates, the wires between them and the port
+registers. Every unit output that crosses to another unit is registered. The sample stream,
+the AXI channels and the payload stream pass through a full register slice (``pbd_skid``) at
+the ports, and the time inputs through one register stage, as :doc:`interface` describes under
+Port registers. Shared records and sizes are in ``pbd_pkg``.
 
 Inter-unit records
 ------------------

@@ -218,6 +218,60 @@ module pbd_top
   logic [31:0] out_report_latency;
   logic [10+NUM_ENGINES:0] unit_idle;
 
+  // Instance side of the port registers
+  time_t sample_count_r;
+  logic frame_pulse_r;
+  logic sample_valid;
+  logic sample_ready;
+  logic [2*SAMPLE_W-1:0] sample_data;
+  logic [CARRIER_W-1:0] sample_carrier;
+  logic [SAMPLE_TUSER_W-1:0] sample_user;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] tp_arid;
+  logic [AXI_ADDR_W-1:0] tp_araddr;
+  logic [7:0] tp_arlen;
+  logic [2:0] tp_arsize;
+  logic [1:0] tp_arburst;
+  logic tp_arlock;
+  logic [3:0] tp_arcache;
+  logic [2:0] tp_arprot;
+  logic [3:0] tp_arqos;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [AXI_ID_W-1:0] out_awid;
+  logic [AXI_ADDR_W-1:0] out_awaddr;
+  logic [7:0] out_awlen;
+  logic [2:0] out_awsize;
+  logic [1:0] out_awburst;
+  logic out_awlock;
+  logic [3:0] out_awcache;
+  logic [2:0] out_awprot;
+  logic [3:0] out_awqos;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AXI_DATA_W-1:0] out_wdata;
+  logic [AXI_DATA_W/8-1:0] out_wstrb;
+  logic out_wlast;
+  logic payload_valid;
+  logic payload_ready;
+  logic [63:0] out_payload_data;
+  logic [7:0] out_payload_keep;
+  logic out_payload_last;
+  logic [CARRIER_W-1:0] out_payload_carrier;
+  logic [PAYLOAD_TUSER_W-1:0] out_payload_user;
+  logic output_idle;
+
   // Consumer sides of the stop gates
   logic sample_in_valid;
   logic sample_in_ready;
@@ -313,13 +367,13 @@ module pbd_top
       .i_rst_n             (i_rst_n),
       .i_enable            (config_r.enable),
       .i_frame_period      (config_r.frame_period),
-      .s_axis_sample_tvalid(sample_in_valid),
-      .s_axis_sample_tready(sample_in_ready),
-      .s_axis_sample_tdata (s_axis_sample_tdata),
-      .s_axis_sample_tid   (s_axis_sample_tid),
-      .s_axis_sample_tuser (s_axis_sample_tuser),
-      .i_sample_count      (i_sample_count),
-      .i_frame_pulse       (i_frame_pulse),
+      .s_axis_sample_tvalid(sample_valid),
+      .s_axis_sample_tready(sample_ready),
+      .s_axis_sample_tdata (sample_data),
+      .s_axis_sample_tid   (sample_carrier),
+      .s_axis_sample_tuser (sample_user),
+      .i_sample_count      (sample_count_r),
+      .i_frame_pulse       (frame_pulse_r),
       .i_rate_valid        (tp_rate_valid_gated),
       .o_rate_ready        (ingest_rate_ready),
       .i_rate              (tp_rate),
@@ -400,21 +454,21 @@ module pbd_top
       .i_uw_length        (config_r.uw_length),
       .m_axi_arvalid      (tp_arvalid),
       .m_axi_arready      (tp_arready),
-      .m_axi_arid         (m_axi_arid),
-      .m_axi_araddr       (m_axi_araddr),
-      .m_axi_arlen        (m_axi_arlen),
-      .m_axi_arsize       (m_axi_arsize),
-      .m_axi_arburst      (m_axi_arburst),
-      .m_axi_arlock       (m_axi_arlock),
-      .m_axi_arcache      (m_axi_arcache),
-      .m_axi_arprot       (m_axi_arprot),
-      .m_axi_arqos        (m_axi_arqos),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_arid         (tp_arid),
+      .m_axi_araddr       (tp_araddr),
+      .m_axi_arlen        (tp_arlen),
+      .m_axi_arsize       (tp_arsize),
+      .m_axi_arburst      (tp_arburst),
+      .m_axi_arlock       (tp_arlock),
+      .m_axi_arcache      (tp_arcache),
+      .m_axi_arprot       (tp_arprot),
+      .m_axi_arqos        (tp_arqos),
+      .m_axi_rvalid       (axi_rvalid),
+      .m_axi_rready       (axi_rready),
+      .m_axi_rid          (axi_rid),
+      .m_axi_rdata        (axi_rdata),
+      .m_axi_rresp        (axi_rresp),
+      .m_axi_rlast        (axi_rlast),
       .i_stream_time      (ingest_stream_time),
       .i_time_valid       (ingest_time_valid),
       .o_burst_valid      (tp_burst_valid),
@@ -671,7 +725,7 @@ module pbd_top
       .i_report_base         (config_r.report_base),
       .i_report_size_log2    (config_r.report_size_log2),
       .o_report_producer     (status.report_producer),
-      .i_sample_count        (i_sample_count),
+      .i_sample_count        (sample_count_r),
       .i_burst_valid         (tp_burst_valid),
       .i_burst               (tp_burst),
       .i_outcome_valid       (outcome_valid_gated),
@@ -695,37 +749,37 @@ module pbd_top
       .o_ctx_release         (out_ctx_release),
       .m_axi_awvalid         (out_awvalid),
       .m_axi_awready         (out_awready),
-      .m_axi_awid            (m_axi_awid),
-      .m_axi_awaddr          (m_axi_awaddr),
-      .m_axi_awlen           (m_axi_awlen),
-      .m_axi_awsize          (m_axi_awsize),
-      .m_axi_awburst         (m_axi_awburst),
-      .m_axi_awlock          (m_axi_awlock),
-      .m_axi_awcache         (m_axi_awcache),
-      .m_axi_awprot          (m_axi_awprot),
-      .m_axi_awqos           (m_axi_awqos),
+      .m_axi_awid            (out_awid),
+      .m_axi_awaddr          (out_awaddr),
+      .m_axi_awlen           (out_awlen),
+      .m_axi_awsize          (out_awsize),
+      .m_axi_awburst         (out_awburst),
+      .m_axi_awlock          (out_awlock),
+      .m_axi_awcache         (out_awcache),
+      .m_axi_awprot          (out_awprot),
+      .m_axi_awqos           (out_awqos),
       .m_axi_wvalid          (out_wvalid),
       .m_axi_wready          (out_wready),
-      .m_axi_wdata           (m_axi_wdata),
-      .m_axi_wstrb           (m_axi_wstrb),
-      .m_axi_wlast           (m_axi_wlast),
-      .m_axi_bvalid          (m_axi_bvalid),
-      .m_axi_bready          (m_axi_bready),
-      .m_axi_bid             (m_axi_bid),
-      .m_axi_bresp           (m_axi_bresp),
+      .m_axi_wdata           (out_wdata),
+      .m_axi_wstrb           (out_wstrb),
+      .m_axi_wlast           (out_wlast),
+      .m_axi_bvalid          (axi_bvalid),
+      .m_axi_bready          (axi_bready),
+      .m_axi_bid             (axi_bid),
+      .m_axi_bresp           (axi_bresp),
       .m_axis_payload_tvalid (out_payload_valid),
       .m_axis_payload_tready (out_payload_ready),
-      .m_axis_payload_tdata  (m_axis_payload_tdata),
-      .m_axis_payload_tkeep  (m_axis_payload_tkeep),
-      .m_axis_payload_tlast  (m_axis_payload_tlast),
-      .m_axis_payload_tid    (m_axis_payload_tid),
-      .m_axis_payload_tuser  (m_axis_payload_tuser),
+      .m_axis_payload_tdata  (out_payload_data),
+      .m_axis_payload_tkeep  (out_payload_keep),
+      .m_axis_payload_tlast  (out_payload_last),
+      .m_axis_payload_tid    (out_payload_carrier),
+      .m_axis_payload_tuser  (out_payload_user),
       .o_write_error         (out_write_error),
       .o_report_valid        (out_report_valid),
       .o_report_status       (out_report_status),
       .o_report_latency      (out_report_latency),
       .o_report_discarded    (out_report_discarded),
-      .o_idle                (unit_idle[10]),
+      .o_idle                (output_idle),
       .o_debug_state         (unit_state[10])
   );
 
@@ -803,8 +857,8 @@ module pbd_top
       .i_continue(gate_continue[GATE_PAYLOAD_OUT]),
       .i_step(gate_step[GATE_PAYLOAD_OUT]),
       .i_granularity(granularity[GATE_PAYLOAD_OUT]),
-      .i_valid(out_payload_valid),
-      .o_ready(out_payload_ready),
+      .i_valid(payload_valid),
+      .o_ready(payload_ready),
       .i_data({
         m_axis_payload_tuser, m_axis_payload_tid, m_axis_payload_tkeep, m_axis_payload_tdata
       }),
@@ -832,12 +886,12 @@ module pbd_top
       .i_granularity  (granularity[GATE_DESC_READ]),
       .i_address_valid(tp_arvalid),
       .o_address_ready(tp_arready),
-      .i_address      ({m_axi_arid, m_axi_araddr, m_axi_arlen}),
-      .o_address_valid(m_axi_arvalid),
-      .i_address_ready(m_axi_arready),
-      .i_data_valid   (m_axi_rvalid),
-      .i_data_ready   (m_axi_rready),
-      .i_data_last    (m_axi_rlast),
+      .i_address      ({tp_arid, tp_araddr, tp_arlen}),
+      .o_address_valid(axi_arvalid),
+      .i_address_ready(axi_arready),
+      .i_data_valid   (axi_rvalid),
+      .i_data_ready   (axi_rready),
+      .i_data_last    (axi_rlast),
       .o_closed       (gate_closed[GATE_DESC_READ]),
       .o_quiet        (desc_read_quiet),
       .o_held         (gate_held[GATE_DESC_READ]),
@@ -859,16 +913,16 @@ module pbd_top
       .i_granularity    (granularity[GATE_REPORT_WRITE]),
       .i_address_valid  (out_awvalid),
       .o_address_ready  (out_awready),
-      .i_address        ({m_axi_awid, m_axi_awaddr, m_axi_awlen}),
-      .o_address_valid  (m_axi_awvalid),
-      .i_address_ready  (m_axi_awready),
+      .i_address        ({out_awid, out_awaddr, out_awlen}),
+      .o_address_valid  (axi_awvalid),
+      .i_address_ready  (axi_awready),
       .i_data_valid     (out_wvalid),
       .o_data_ready     (out_wready),
-      .i_data_last      (m_axi_wlast),
-      .o_data_valid     (m_axi_wvalid),
-      .i_data_ready     (m_axi_wready),
-      .i_response_valid (m_axi_bvalid),
-      .i_response_ready (m_axi_bready),
+      .i_data_last      (out_wlast),
+      .o_data_valid     (axi_wvalid),
+      .i_data_ready     (axi_wready),
+      .i_response_valid (axi_bvalid),
+      .i_response_ready (axi_bready),
       .o_closed         (gate_closed[GATE_REPORT_WRITE]),
       .o_quiet          (report_write_quiet),
       .o_held           (gate_held[GATE_REPORT_WRITE]),
@@ -1505,6 +1559,173 @@ module pbd_top
     );
   end
 
+  // Delay the time inputs by the sample register, so that a frame pulse keeps its place
+  // among the frame markers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_pulse_r <= 1'b0;
+    end else begin
+      frame_pulse_r <= i_frame_pulse;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sample_count_r <= i_sample_count;
+  end
+
+  // Register the channelizer samples behind their gate, so that a stop leaves no accepted
+  // sample outside the ingest. The port's ready is the slice's register gated by the
+  // SAMPLE_IN state.
+  pbd_skid #(
+      .DATA_W(2 * SAMPLE_W + CARRIER_W + SAMPLE_TUSER_W)
+  ) u_sample_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sample_in_valid),
+      .o_ready(sample_in_ready),
+      .i_data ({s_axis_sample_tuser, s_axis_sample_tid, s_axis_sample_tdata}),
+      .o_valid(sample_valid),
+      .i_ready(sample_ready),
+      .o_data ({sample_user, sample_carrier, sample_data})
+  );
+
+  // Register the descriptor read data
+  pbd_skid #(
+      .DATA_W(AXI_ID_W + AXI_DATA_W + 3)
+  ) u_read_data_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(m_axi_rvalid),
+      .o_ready(m_axi_rready),
+      .i_data ({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
+      .o_valid(axi_rvalid),
+      .i_ready(axi_rready),
+      .o_data ({axi_rid, axi_rdata, axi_rresp, axi_rlast})
+  );
+
+  // Register the report write responses
+  pbd_skid #(
+      .DATA_W(AXI_ID_W + 2)
+  ) u_write_response_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(m_axi_bvalid),
+      .o_ready(m_axi_bready),
+      .i_data ({m_axi_bid, m_axi_bresp}),
+      .o_valid(axi_bvalid),
+      .i_ready(axi_bready),
+      .o_data ({axi_bid, axi_bresp})
+  );
+
+  // Register the descriptor read addresses
+  pbd_skid #(
+      .DATA_W(AXI_ID_W + AXI_ADDR_W + 25)
+  ) u_read_address_slice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(axi_arvalid),
+      .o_ready(axi_arready),
+      .i_data({
+        tp_arid,
+        tp_araddr,
+        tp_arlen,
+        tp_arsize,
+        tp_arburst,
+        tp_arlock,
+        tp_arcache,
+        tp_arprot,
+        tp_arqos
+      }),
+      .o_valid(m_axi_arvalid),
+      .i_ready(m_axi_arready),
+      .o_data({
+        m_axi_arid,
+        m_axi_araddr,
+        m_axi_arlen,
+        m_axi_arsize,
+        m_axi_arburst,
+        m_axi_arlock,
+        m_axi_arcache,
+        m_axi_arprot,
+        m_axi_arqos
+      })
+  );
+
+  // Register the report write addresses
+  pbd_skid #(
+      .DATA_W(AXI_ID_W + AXI_ADDR_W + 25)
+  ) u_write_address_slice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(axi_awvalid),
+      .o_ready(axi_awready),
+      .i_data({
+        out_awid,
+        out_awaddr,
+        out_awlen,
+        out_awsize,
+        out_awburst,
+        out_awlock,
+        out_awcache,
+        out_awprot,
+        out_awqos
+      }),
+      .o_valid(m_axi_awvalid),
+      .i_ready(m_axi_awready),
+      .o_data({
+        m_axi_awid,
+        m_axi_awaddr,
+        m_axi_awlen,
+        m_axi_awsize,
+        m_axi_awburst,
+        m_axi_awlock,
+        m_axi_awcache,
+        m_axi_awprot,
+        m_axi_awqos
+      })
+  );
+
+  // Register the report write data
+  pbd_skid #(
+      .DATA_W(AXI_DATA_W + AXI_DATA_W / 8 + 1)
+  ) u_write_data_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(axi_wvalid),
+      .o_ready(axi_wready),
+      .i_data ({out_wdata, out_wstrb, out_wlast}),
+      .o_valid(m_axi_wvalid),
+      .i_ready(m_axi_wready),
+      .o_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
+
+  // Register the payload packets ahead of their gate, so that a payload monitor sees the
+  // handshake at the port. The port's valid and ready are the slice's registers gated by the
+  // PAYLOAD_OUT state.
+  pbd_skid #(
+      .DATA_W(64 + 8 + 1 + CARRIER_W + PAYLOAD_TUSER_W)
+  ) u_payload_slice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_payload_valid),
+      .o_ready(out_payload_ready),
+      .i_data({
+        out_payload_user, out_payload_carrier, out_payload_last, out_payload_keep, out_payload_data
+      }),
+      .o_valid(payload_valid),
+      .i_ready(payload_ready),
+      .o_data({
+        m_axis_payload_tuser,
+        m_axis_payload_tid,
+        m_axis_payload_tlast,
+        m_axis_payload_tkeep,
+        m_axis_payload_tdata
+      })
+  );
+
+  // Keep the output unit busy while payload beats wait in the port register
+  assign unit_idle[10] = output_idle && !payload_valid;
+
   // Answers to accepted transfers, never gated
   assign ungated_valid = {
     pool_det_data_valid,
@@ -1520,9 +1741,9 @@ module pbd_top
     out_paybuf_release_valid,
     out_ctx_release_valid,
     tp_burst_valid,
-    m_axi_rvalid,
-    m_axi_bvalid,
-    m_axi_wvalid
+    axi_rvalid,
+    axi_bvalid,
+    axi_wvalid
   };
 
 
@@ -1564,10 +1785,10 @@ module pbd_top
       .i_job(rr_job),
       .i_result(ldpc_result),
       .i_report_data_valid(report_data_passed),
-      .i_report_data_last(m_axi_wlast),
-      .i_report_data(m_axi_wdata),
+      .i_report_data_last(out_wlast),
+      .i_report_data(out_wdata),
       .i_report_response_valid(report_response_passed),
-      .i_report_response(m_axi_bresp),
+      .i_report_response(axi_bresp),
       .i_payload_last(m_axis_payload_tlast),
       .i_payload_keep(m_axis_payload_tkeep),
       .i_payload_carrier(m_axis_payload_tid),
