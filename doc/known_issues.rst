@@ -193,8 +193,9 @@ Targets not met or not yet measured
        RTL afterwards and meet the clock when each unit is synthesized alone, and the whole
        design has not been synthesized again since. The demapper's symbol multiplier
        (-248 ps), the descriptor consumer index (-141 ps), the debug monitors (-69 ps) and the
-       register read data (-65 ps) still fail in that run and have not been changed. No layout
-       has been run.
+       register read data (-65 ps) also fail in that run. All four were changed in the
+       RTL since (see Port registers and unit outputs under Synthesis and timing) and have not
+       been timed in the whole design. No layout has been run.
 
    * - ``make check`` within about half an hour on 8 cores
      - Missed: 2,461 s on an 8-core machine with an empty HOME (commit 82ca346). The runner
@@ -332,6 +333,35 @@ where the real neighbour drives from a register.
        outputs these two paths cannot meet the clock once the reset is timed in layout, like
        every other output of the instance that has a reset gate. Before placement the timing
        script sets the reset false, so ``make synth`` does not show them.
+   * - Port registers and unit outputs
+     - The sample stream, the AXI read data and write response channels enter through a full
+       register slice (``pbd_skid``), the time inputs through one register, and the AXI
+       address and write data channels and the payload stream leave through a slice. The
+       sample and payload streams keep their stop gates at the port, so
+       ``s_axis_sample_tready`` and ``m_axis_payload_tvalid`` are a slice register ANDed with
+       the gate state rather than a bare register, and the sample ``tvalid`` and payload
+       ``tready`` pass that AND before the slice register. The gates stay there so
+       that a stop leaves no sample accepted at the port outside the ingest, whose stream time
+       the readout shows, and so that a payload monitor's event keeps its cycle after the
+       handshake at the port. The
+       descriptor consumer index (-141 ps from ``m_axi_rvalid``), the monitor hits (-69 ps from
+       ``m_axi_bvalid``) and the register read data (-65 ps from ``m_axi_rvalid``) therefore
+       start at a slice register now, and no logic of the instance other than the slices reads
+       those ports. The demapper's multiplies, the LLR scale in ``u_symbol`` (-248 ps) among
+       them, each register two partial products before their add.
+       ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap_symbol rtl/top/top.f`` (one
+       core) gives 62,223 cells and a worst slack of +177 ps from register to register, on the
+       partial product of the error square. Its WNS of -368 ps (755 endpoints) comes only from
+       the input ports ``i_apsk``, ``i_apsk_zero`` and ``i_apsk_one`` with 40% of the cycle as
+       input delay, which ``pbd_demap`` drives from its context registers. None of this has
+       been timed in the whole design, where the flow maps the demapper inside a larger
+       module. A Yosys pass over each unit that ``pbd_top`` holds, other than
+       ``pbd_csr`` and ``pbd_debug`` (read as ``syn/elab.ys`` does, flattened, with the input
+       cone of every output port cut at flip-flops), found no output that depends on an input
+       port without a flip-flop between them, apart from the reset that gates valid and ready
+       outputs. A path between units therefore starts at a flop and passes only the stop gate
+       of its stream, whose valid and ready are an AND of the unit's signal with the gate
+       state.
    * - ``make synth`` on ``pbd_top``
      - Completed on the RTL of commit bd2e50f (the design before this list's detector, LDPC,
        output writer, pool, tracking and Farrow changes) in 2 hours 55 minutes of synthesis

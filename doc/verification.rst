@@ -1281,6 +1281,34 @@ three-row interleaver, the constellations, the pulse and the Es/N0 calibration, 
 descriptor rule, and decode every burst of a mixed case from its quantized samples with the
 ideal receiver and the floating-point decoder.
 
+Register slice
+--------------
+
+``pbd_skid``, the slice at the ports, has its own testbench (``dv/unit/skid``). It sends
+numbered beats and checks that every beat leaves once, in order and unchanged, and that ready
+is low only while two beats are held. The tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``random``
+     - valid and ready each high in 60% of cycles, 20,000 beats
+   * - ``full_rate``
+     - valid and ready always high, one beat a cycle, each beat leaves one cycle after it was
+       taken, and ready never low
+   * - ``random_source``
+     - valid high in 50% of cycles and ready always high, one cycle through the slice and
+       ready never low
+   * - ``stalls``
+     - ready high in 30% of cycles lowers ready, which stays high once the consumer takes every
+       beat again
+   * - ``reset_mid_traffic``
+     - 20 resets of one to three cycles in random traffic, with valid and ready low in every
+       reset cycle and ready high in the first cycle after it
+
 Limits
 ------
 
