@@ -109,10 +109,10 @@ contexts, so idle is still reached.
 Port registers
 --------------
 
-Every input of the instance enters through a register, and every output leaves a register or,
-on the sample and payload streams, a register gated by a stop gate. The streaming and AXI ports have a full register slice (``pbd_skid``), which registers valid, data
-and ready. Its ready is low only while it holds two beats that the logic behind it has not
-taken. Valid outputs and readies are forced low by ``i_rst_n`` from the first cycle of a reset.
+The sample, time, AXI and payload ports enter through a register or leave one. The streaming
+and AXI ports have a full register slice (``pbd_skid``), which registers valid, data and
+ready. Its ready is low only while it holds two beats that the logic behind it has not taken.
+Valid outputs and readies are forced low by ``i_rst_n`` from the first cycle of a reset.
 
 .. list-table::
    :header-rows: 1
@@ -140,8 +140,8 @@ taken. Valid outputs and readies are forced low by ``i_rst_n`` from the first cy
 The time inputs are delayed by the same cycle as the samples, so a frame pulse and the markers
 keep their order as seen at the ports. The sample and payload streams keep their stop gates at
 the port, so that a stop holds ``s_axis_sample_tready`` low at once and a payload monitor sees
-the handshake at the port. On these two streams the valid and ready that leave the instance
-are the slice's registers gated by the gate's state. The sample slice takes one sample a cycle
+the handshake at the port. ``s_axis_sample_tready`` and ``m_axis_payload_tvalid`` are
+therefore the slice's registers gated by the gate's state. The sample slice takes one sample a cycle
 as long as the ingest does, so it does not lower ``s_axis_sample_tready`` outside a debug stop.
 
 The AXI write address and data channels have separate slices, so write data can reach the
