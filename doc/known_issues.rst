@@ -361,7 +361,10 @@ where the real neighbour drives from a register.
        port without a flip-flop between them, apart from the reset that gates valid and ready
        outputs. A path between units therefore starts at a flop and passes only the stop gate
        of its stream, whose valid and ready are an AND of the unit's signal with the gate
-       state.
+       state. With these changes the demapper's 13 unit tests and the slice's 5 pass, and the
+       40 top-level tests give 38 passes and the two known failures above. ``eight_ends_ci``
+       measures 10,259 cycles for its last verdict against 10,258 on the design before the
+       port registers, and ``one_carrier_qpsk`` 1,279 against 1,287.
    * - ``make synth`` on ``pbd_top``
      - Completed on the RTL of commit bd2e50f (the design before this list's detector, LDPC,
        output writer, pool, tracking and Farrow changes) in 2 hours 55 minutes of synthesis
