@@ -3,6 +3,7 @@
 module pbd_coarse
   import pbd_pkg::*;
   import pbd_detect_pkg::*;
+  import pbd_coarse_bias_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +46,9 @@ module pbd_coarse
 );
 
   localparam int WEIGHT_W = 12;
+  localparam int AMP_LEAD_W = $clog2(AMP_W);
+  localparam int PRODUCT_SHIFT_W = 5;
+  localparam int PRODUCT_HEADROOM = 24;
   localparam int TERM_W = ZSEG_W + WEIGHT_W + 2;
 
 
@@ -126,9 +130,16 @@ module pbd_coarse
   logic [$clog2(AMP_W + 1)-1:0] den_exponent;
   logic signed [AMP_W+RECIP_W+2:0] offset_product;
   logic signed [AMP_W+RECIP_W+2:0] offset_shifted;
+  logic signed [9:0] offset_raw_r;
+  logic [7:0] offset_magnitude;
+  logic signed [9:0] offset_bias;
   logic signed [9:0] offset_r;
   logic signed [19:0] offset_square;
   logic signed [WEIGHT_W-1:0] weight_r[3];
+  logic [AMP_W-1:0] amp_any;
+  logic [AMP_LEAD_W-1:0] amp_lead;
+  logic [AMP_LEAD_W-1:0] amp_lead_r;
+  logic [PRODUCT_SHIFT_W-1:0] product_shift_r;
 
   // Segment memories
   logic seg_read;
@@ -167,9 +178,9 @@ module pbd_coarse
       SETUP: step_done = 1'b1;
       START: step_done = job_ready;
       STREAM: step_done = stream_done_r;
-      TIMING: step_done = (count_r == 8'd12);
+      TIMING: step_done = (count_r == 8'd13);
       HOLD: step_done = !back_busy;
-      PASS1: step_done = (count_r == 8'({1'b0, segments_r}) + 8'd10);
+      PASS1: step_done = (count_r == 8'({1'b0, segments_r}) + 8'd11);
       default: step_done = 1'b0;
     endcase
   end
@@ -417,21 +428,37 @@ module pbd_coarse
   always_ff @(posedge i_clk) begin
     if (state_r == TIMING && count_r == 8'd8) begin
       if (den_r <= 0) begin
-        offset_r <= '0;
+        offset_raw_r <= '0;
       end else if (offset_shifted > 256) begin
-        offset_r <= 10'sd256;
+        offset_raw_r <= 10'sd256;
       end else if (offset_shifted < -256) begin
-        offset_r <= -10'sd256;
+        offset_raw_r <= -10'sd256;
       end else begin
-        offset_r <= 10'(offset_shifted);
+        offset_raw_r <= 10'(offset_shifted);
       end
     end
 
+    // Remove the pulse's bias
+    if (state_r == TIMING && count_r == 8'd9) begin
+      offset_r <= offset_raw_r + offset_bias;
+    end
+
     // Quadratic interpolation weights in Q10
-    if (state_r == TIMING && count_r == 8'd11) begin
+    if (state_r == TIMING && count_r == 8'd12) begin
       weight_r[0] <= WEIGHT_W'((21'(offset_square) - (21'(offset_r) <<< 8)) >>> 7);
       weight_r[1] <= WEIGHT_W'((21'sd65536 - 21'(offset_square)) >>> 6);
       weight_r[2] <= WEIGHT_W'((21'(offset_square) + (21'(offset_r) <<< 8)) >>> 7);
+    end
+  end
+
+  // Look up the bias of the three-point fit, which is odd in the offset
+  assign offset_magnitude = offset_raw_r[9] ? 8'(-offset_raw_r) : 8'(offset_raw_r);
+
+  always_comb begin
+    offset_bias = '0;
+    if (offset_raw_r >= -10'sd128 && offset_raw_r <= 10'sd128) begin
+      offset_bias = offset_raw_r[9] ? -10'(timing_bias(offset_magnitude)) :
+          10'(timing_bias(offset_magnitude));
     end
   end
 
@@ -444,6 +471,28 @@ module pbd_coarse
       .i_b  (offset_r),
       .o_p  (offset_square)
   );
+
+  // Scale the segment products to the burst's level
+  assign amp_any = amp_r[0] | amp_r[1] | amp_r[2];
+
+  always_comb begin
+    amp_lead = '0;
+    for (int bit_index = 0; bit_index < AMP_W; bit_index++) begin
+      if (amp_any[bit_index]) amp_lead = AMP_LEAD_W'(bit_index);
+    end
+  end
+
+  // Keep the summed segment products under 2^31. With L the leading one of the largest phase
+  // amplitude, they stay below 2^(2L + 6), so the shift is 2L less the headroom.
+  always_ff @(posedge i_clk) begin
+    if (state_r == TIMING && count_r == 8'd0) begin
+      amp_lead_r <= amp_lead;
+    end
+    if (state_r == TIMING && count_r == 8'd1) begin
+      product_shift_r <= (2 * int'(amp_lead_r) > PRODUCT_HEADROOM) ?
+          PRODUCT_SHIFT_W'(2 * int'(amp_lead_r) - PRODUCT_HEADROOM) : '0;
+    end
+  end
 
   // Interpolate each segment at the estimated timing
   assign seg_read = (state_r == PASS1) && (count_r < 8'({1'b0, segments_r}));
@@ -501,7 +550,9 @@ module pbd_coarse
   assign job_out.segments = segments_r;
   assign job_out.span = span_r;
 
-  pbd_coarse_back u_back (
+  pbd_coarse_back #(
+      .PRODUCT_SHIFT_W(PRODUCT_SHIFT_W)
+  ) u_back (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        (state_r == HOLD),
@@ -510,6 +561,7 @@ module pbd_coarse
       .i_segment_i    (zi_i_r),
       .i_segment_q    (zi_q_r),
       .i_span         (span_r),
+      .i_product_shift(product_shift_r),
       .i_start        (handoff),
       .i_job          (job_out),
       .o_busy         (back_busy),

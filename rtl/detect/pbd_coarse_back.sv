@@ -3,7 +3,9 @@
 module pbd_coarse_back
   import pbd_pkg::*;
   import pbd_detect_pkg::*;
-(
+#(
+    parameter int PRODUCT_SHIFT_W = 5
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -14,6 +16,7 @@ module pbd_coarse_back
     input zseg_t                       i_segment_i,
     input zseg_t                       i_segment_q,
     input logic  [SEGMENT_INDEX_W-1:0] i_span,
+    input logic  [PRODUCT_SHIFT_W-1:0] i_product_shift,
 
     // Burst handed over after its last segment
     input  logic        i_start,
@@ -31,7 +34,6 @@ module pbd_coarse_back
 
   localparam int RACC_W = 32;
   localparam int RPROD_W = 2 * ZSEG_W;
-  localparam int RPROD_DROP = 14;
   localparam int LEAD_W = $clog2(RACC_W);
   localparam int RECIP_EXP_W = $clog2(CORDIC_W);
 
@@ -77,8 +79,12 @@ module pbd_coarse_back
   zseg_t back_q;
   logic signed [RPROD_W-1:0] r1_product[4];
   logic signed [RPROD_W-1:0] rl_product[4];
-  logic [2:0] r1_use_r;
-  logic [2:0] rl_use_r;
+  logic [3:0] r1_use_r;
+  logic [3:0] rl_use_r;
+  logic signed [RPROD_W:0] r1_sum_i_r;
+  logic signed [RPROD_W:0] r1_sum_q_r;
+  logic signed [RPROD_W:0] rl_sum_i_r;
+  logic signed [RPROD_W:0] rl_sum_q_r;
   racc_t r1_term_i_r;
   racc_t r1_term_q_r;
   racc_t rl_term_i_r;
@@ -248,23 +254,29 @@ module pbd_coarse_back
       zp_i_r <= zd_i_r;
       zp_q_r <= zd_q_r;
     end
-    r1_use_r <= {r1_use_r[1:0], segment_valid_r && (segment_index_r != '0)};
-    rl_use_r <= {rl_use_r[1:0], segment_valid_r && (segment_index_r >= i_span)};
-    r1_term_i_r <= racc_t'((r1_product[0] + r1_product[1]) >>> RPROD_DROP);
-    r1_term_q_r <= racc_t'((r1_product[2] - r1_product[3]) >>> RPROD_DROP);
-    rl_term_i_r <= racc_t'((rl_product[0] + rl_product[1]) >>> RPROD_DROP);
-    rl_term_q_r <= racc_t'((rl_product[2] - rl_product[3]) >>> RPROD_DROP);
+    r1_use_r <= {r1_use_r[2:0], segment_valid_r && (segment_index_r != '0)};
+    rl_use_r <= {rl_use_r[2:0], segment_valid_r && (segment_index_r >= i_span)};
+    r1_sum_i_r <= (RPROD_W + 1)'(r1_product[0]) + (RPROD_W + 1)'(r1_product[1]);
+    r1_sum_q_r <= (RPROD_W + 1)'(r1_product[2]) - (RPROD_W + 1)'(r1_product[3]);
+    rl_sum_i_r <= (RPROD_W + 1)'(rl_product[0]) + (RPROD_W + 1)'(rl_product[1]);
+    rl_sum_q_r <= (RPROD_W + 1)'(rl_product[2]) - (RPROD_W + 1)'(rl_product[3]);
+
+    // Drop only the bits that the burst's level makes safe to drop
+    r1_term_i_r <= racc_t'(r1_sum_i_r >>> i_product_shift);
+    r1_term_q_r <= racc_t'(r1_sum_q_r >>> i_product_shift);
+    rl_term_i_r <= racc_t'(rl_sum_i_r >>> i_product_shift);
+    rl_term_q_r <= racc_t'(rl_sum_q_r >>> i_product_shift);
     if (i_clear) begin
       r1_i_r <= '0;
       r1_q_r <= '0;
       rl_i_r <= '0;
       rl_q_r <= '0;
     end else begin
-      if (r1_use_r[2]) begin
+      if (r1_use_r[3]) begin
         r1_i_r <= r1_i_r + r1_term_i_r;
         r1_q_r <= r1_q_r + r1_term_q_r;
       end
-      if (rl_use_r[2]) begin
+      if (rl_use_r[3]) begin
         rl_i_r <= rl_i_r + rl_term_i_r;
         rl_q_r <= rl_q_r + rl_term_q_r;
       end

@@ -103,6 +103,34 @@ def main():
         slots.append((xi, xq, info, 2, int(np.round(start)), 3.0, False))
     write_case(folder, "short_uw", uws, taps, slots)
 
+    # Timing against the impairments at a high level, every fraction of a sample. The other
+    # fields are held to the reference only, because the gain's known error reaches 8% here.
+    slots = []
+    for number in range(128):
+        start = rng.uniform(-63, 63)
+        xi, xq, info = dm.make_slot(rng, uws[0], 128, 25.0, True, start=start, scale=40.0,
+                                    freq=rng.uniform(-0.02, 0.02))
+        slots.append((xi, xq, info, 0, int(np.round(start)), 25.0, False))
+    write_case(folder, "timing_truth", uws, taps, slots)
+
+    # Rate-1/5 operating point with the frequency near the edge of the detector's range
+    slots = []
+    for number in range(200):
+        start = rng.uniform(-64, 64)
+        freq = rng.choice([-1, 1]) * rng.uniform(0.02, 0.025)
+        xi, xq, info = dm.make_slot(rng, uws[0], 128, -3.0, True, start=start, freq=freq)
+        slots.append((xi, xq, info, 0, int(np.round(start)), -3.0, False))
+    write_case(folder, "edge_frequency", uws, taps, slots)
+
+    # Rate-1/5 operating point at the top-level testbench's noise level of 40 LSB rms
+    slots = []
+    for number in range(200):
+        start = rng.uniform(-64, 64)
+        xi, xq, info = dm.make_slot(rng, uws[0], 128, -3.0, True, start=start, scale=40.0,
+                                    freq=rng.uniform(-0.025, 0.025))
+        slots.append((xi, xq, info, 0, int(np.round(start)), -3.0, False))
+    write_case(folder, "low_level", uws, taps, slots)
+
 
 if __name__ == "__main__":
     main()

@@ -2,6 +2,7 @@
 # Coarse estimator reference in floating point
 
 import os
+import re
 import sys
 
 import numpy as np
@@ -12,6 +13,31 @@ import detect_model as dm  # noqa: E402
 S0 = dm.S0
 SEGMENT = 8
 MF_TAPS = 17
+FRACTION_STEPS = 256
+
+
+def timing_bias_table():
+    """Timing corrections in 1/256 sample, read from the generated package that the RTL uses."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "detect",
+                        "pbd_coarse_bias_pkg.sv")
+    with open(path) as package:
+        entries = re.findall(r"8'd(\d+): return \d+'d(\d+);", package.read())
+    table = [0] * len(entries)
+    for index, value in entries:
+        table[int(index)] = int(value)
+    return table
+
+
+TIMING_BIAS = timing_bias_table()
+
+
+def correct_timing(d):
+    """Quantize the three-point offset to 1/256 sample and remove the pulse's bias."""
+    raw = int(np.floor(d * FRACTION_STEPS))
+    magnitude = abs(raw)
+    if magnitude < len(TIMING_BIAS):
+        raw += TIMING_BIAS[magnitude] if raw >= 0 else -TIMING_BIAS[magnitude]
+    return raw / FRACTION_STEPS
 
 
 def mf_taps(beta=0.25, centre=16384):
@@ -25,7 +51,7 @@ def matched_filter(x, taps):
     return np.convolve(x, full, mode="same")
 
 
-def estimate(xi, xq, uw_bits, uw_length, lag, taps, approx=True):
+def estimate(xi, xq, uw_bits, uw_length, lag, taps, approx=True, bias=True):
     """Return timing offset (samples from S0), frequency (cycles per symbol), phase at
     start_sample (radians) and symbol amplitude at the matched filter output."""
     used = (uw_length // SEGMENT) * SEGMENT
@@ -46,6 +72,8 @@ def estimate(xi, xq, uw_bits, uw_length, lag, taps, approx=True):
     den = 2 * (2 * amp[0] - amp[1] - amp[-1])
     d = (amp[1] - amp[-1]) / den if den > 0 else 0.0
     d = float(np.clip(d * TIMING_GAIN, -1, 1))
+    if bias:
+        d = correct_timing(d)
     zi = d * (d - 1) / 2 * z[-1] + (1 - d * d) * z[0] + d * (d + 1) / 2 * z[1]
 
     r1 = np.sum(zi[1:] * np.conj(zi[:-1]))

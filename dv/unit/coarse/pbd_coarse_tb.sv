@@ -89,6 +89,10 @@ module pbd_coarse_tb;
   int latency_max;
   int reset_at;
   real freq_rms_limit;
+  real timing_rms_limit;
+  real freq_tolerance;
+  real phase_tolerance;
+  real timing_truth_sum = 0.0;
   int slot_of_ctx[NUM_CONTEXTS];
 
   longint cycle = 0;
@@ -204,9 +208,9 @@ module pbd_coarse_tb;
             timing_error
         ) > 0.02 || abs_real(
             freq_error
-        ) > 5.0e-5 || abs_real(
+        ) > freq_tolerance || abs_real(
             phase_error
-        ) > 2.0 || abs_real(
+        ) > phase_tolerance || abs_real(
             gain_error
         ) > 0.02) begin
       $display(
@@ -221,6 +225,8 @@ module pbd_coarse_tb;
     // Impairments themselves
     freq_error = real'($signed(report.frequency_offset) - $signed(entry.true_freq)) / 16777216.0;
     freq_error_sum += freq_error * freq_error;
+    timing_error = real'($signed(report.timing_offset) - $signed(entry.true_timing)) / 256.0;
+    timing_truth_sum += timing_error * timing_error;
     if (abs_real(freq_error) > freq_error_max) freq_error_max = abs_real(freq_error);
     if (entry.flags[0]) begin
       timing_error = real'($signed(report.timing_offset) - $signed(entry.true_timing)) / 256.0;
@@ -338,6 +344,9 @@ module pbd_coarse_tb;
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("freq_rms_limit=%f", freq_rms_limit)) freq_rms_limit = 0.0;
+    if (!$value$plusargs("timing_rms_limit=%f", timing_rms_limit)) timing_rms_limit = 0.0;
+    if (!$value$plusargs("freq_tolerance=%f", freq_tolerance)) freq_tolerance = 5.0e-5;
+    if (!$value$plusargs("phase_tolerance=%f", phase_tolerance)) phase_tolerance = 2.0;
     $display("coarse estimator test: data %s, stall %0d%%, latency up to %0d", folder,
              stall_percent, latency_max);
     // Fail when an input file is missing, since a 2-state simulator leaves no X to test
@@ -404,10 +413,15 @@ module pbd_coarse_tb;
              timing_error_max, phase_error_max, gain_error_max);
     $display("frequency error against truth: rms %e, max %e cycles per symbol",
              $sqrt(freq_error_sum / slot_count), freq_error_max);
+    $display("timing error against truth: rms %f samples", $sqrt(timing_truth_sum / slot_count));
 
     // Hold the rms error under its limit where the test sets one
     if (freq_rms_limit > 0.0 && $sqrt(freq_error_sum / slot_count) > freq_rms_limit) begin
       $display("ERROR: frequency error rms above its limit of %e", freq_rms_limit);
+      errors++;
+    end
+    if (timing_rms_limit > 0.0 && $sqrt(timing_truth_sum / slot_count) > timing_rms_limit) begin
+      $display("ERROR: timing error rms above its limit of %f samples", timing_rms_limit);
       errors++;
     end
     if (burst_cycles_count > 0) begin
