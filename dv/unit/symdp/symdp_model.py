@@ -103,8 +103,10 @@ def matched_filter(samples_i, samples_q, burst, taps):
     return sat(yi >> 15, 16), sat(yq >> 15, 16)
 
 
-def datapath(samples_i, samples_q, burst, taps, gardner_gain):
-    """Symbols with half samples before tracking, and the timing steps."""
+def datapath(samples_i, samples_q, burst, taps, gardner_gain, offsets=None):
+    """Symbols with half samples before tracking, and the timing steps.
+
+    A list passed as offsets receives the timing offset O of every segment."""
     kinds, segments = layout(burst["uw_length"], burst["pilot_pitch"], burst["pilot_length"],
                              burst["data_symbols"])
     yi, yq = matched_filter(samples_i, samples_q, burst, taps)
@@ -117,6 +119,8 @@ def datapath(samples_i, samples_q, burst, taps, gardner_gain):
     for g, seg in enumerate(segments):
         if g >= TIMING_DELAY_PERIODS:
             offset = int(np.clip(offset + steps[g], -OFFSET_LIMIT, OFFSET_LIMIT - 1))
+        if offsets is not None:
+            offsets.append(offset)
         for n in range(seg["first"], seg["last"] + 1):
             position = base + (n << 17) + offset
             m = position >> 16
