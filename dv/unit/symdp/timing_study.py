@@ -124,6 +124,7 @@ def period_errors(out, kinds, segments, symbols, burst, start_true, tau, freq, p
 def run_point(name, bursts, seed, gardner_gain):
     point = POINTS[name]
     rng = np.random.default_rng(seed)
+    drawn_rng = np.random.default_rng([seed, 1])
     taps = model.mf_taps()
     kinds, segments = model.layout(point["uw"], point["pitch"], point["pilots"], point["data"])
     total = len(kinds)
@@ -148,7 +149,7 @@ def run_point(name, bursts, seed, gardner_gain):
         detect_lag = int(np.round(lag + tau))
         estimates = {bias: coarse_model.estimate(samples_i, samples_q, uw_bits, point["uw"], detect_lag, taps,
                                                  bias=bias) for bias in (False, True)}
-        drawn = float(rng.uniform(-DRAWN_ERROR, DRAWN_ERROR))
+        drawn = float(drawn_rng.uniform(-DRAWN_ERROR, DRAWN_ERROR))
         for method, (bias, delay) in METHODS.items():
             estimate = estimates[bias is True]
             if bias is None:
