@@ -81,7 +81,13 @@ Long runs (``make long``)
        the simulation took 1,262 s. It also counted 49 values outside the model's bounds, which
        a statistics run counts rather than fails: 45 frequency reports off by more than 0.004
        cycles a symbol (at most 0.0175) and 4 Es/N0 reports above 1.5 dB, among the 1,999
-       detected bursts of 160 data symbols at -3 dB. These have not been examined further.
+       detected bursts of 160 data symbols at -3 dB. The frequency reports were traced to a
+       fault in the coarse estimator. It dropped a fixed 14 bits from every product of segment
+       sums, which at the top level's noise of 40 LSB left its two correlation sums a few LSB
+       wide, and the estimate then slipped by about 1/64 cycle per symbol. The shift now
+       follows the burst's level. The unit test ``low_level_frequency`` failed 197 of its 200
+       bursts against the model before the change and passes after it. ``acquisition_run`` has
+       not been run again since.
 
 Targets not met or not yet measured
 -----------------------------------
@@ -158,14 +164,19 @@ Targets not met or not yet measured
        of 0.5. Its coefficients are now fitted to the signal band, which gives -33 dB there,
        and the same command as the ``symdp`` rows on the demapper page at 11.4 dB now fails
        20/240 and 19/240 (gains 1.0 and 1.05) against 22/240 and 21/240 with the Lagrange
-       coefficients on the same seeds. The other cause is not fixed. The first Gardner step
-       reaches the datapath two periods after the UW, so the first period keeps the coarse
-       timing error, and 0.08 sample of it (the largest the study draws) leaves a floor of -24
-       to -26 dB for Gardner gains from 16 to 255. In one-off runs of the same command a
-       Gardner gain of 128 instead of 16 gave 18/240, and an exact coarse timing fraction gave
-       12/240 with the Gardner loop off and 13/240 with it at 16. The failures left with exact
-       timing were not traced further and are probably phase. Applying the UW's step from the first period changes the
-       loop timing of both units and was not started.
+       coefficients on the same seeds. The other cause was the coarse timing error, which the
+       first period keeps because the first Gardner step reaches the datapath two periods after
+       the UW. The study drew it uniformly within ±0.08 sample, which leaves a floor of -24 to
+       -26 dB, and in one-off runs of the same command an exact coarse timing fraction gave
+       12/240 with the Gardner loop off and 13/240 with it at 16. The estimator itself leaves
+       less (``timing_study.py`` on the datapath page). Its three-point fit was biased toward
+       the nearest sample, and a constant table in the estimator now removes that bias, so
+       the first period of this format has the same timing error as the second. Applying the
+       UW's Gardner step from the first period, as re-reading that period would, gained under
+       0.003 sample rms in the model and was not built. The combined chain in
+       ``apsk_study.py`` still draws the coarse timing error, so its timing share below is a
+       bound rather than the estimator's figure. The failures left with exact timing
+       were not traced further and are probably phase.
 
        The loss study on the datapath page (Loss by cause, 240 to 480 packets a point) splits
        the 0.60 dB that the model chain loses against the ``float`` reference into 0.85 dB of
@@ -513,8 +524,21 @@ Weaknesses
        about 30% of the two engines. A plan posted in end-time order may hold that much in any
        18,200 ticks.
    * - Coarse estimator
-     - The gain can be up to about 5% high because the interpolation loses amplitude between
-       samples.
+     - The gain is 2.6% high on average and up to about 8% high (8.5% in one burst of
+       ``timing_truth``) because the quadratic interpolation loses amplitude between samples.
+   * - Coarse estimator
+     - The timing fit assumes that the detector's lag is the sample nearest to the UW start.
+       When the lag is the other neighbour of the start (about 10% of bursts at -3 dB in the
+       detector model) the fit is pulled toward the lag, by about 0.15 sample at 20 dB, and a
+       start more than a sample from the lag gives a raw offset of 0.
+   * - Coarse estimator
+     - The bias table holds for root-raised cosine taps with roll-off 0.25 (the tests' taps
+       and the register reset values). Other taps keep part of their own bias.
+   * - Coarse estimator and datapath
+     - In the QPSK rate-1/2 format of ``make loss`` the first data period keeps 0.058 sample
+       rms of timing error against 0.047 in the fifth, as the Gardner loop averages over
+       later periods (``timing_study.py``). The difference costs about 0.01 dB of error vector
+       magnitude in the model.
    * - Demapper
      - The 16APSK Es/N0 tables are built for ring ratio 2.85 and the default labels only, and
        the LLR scale comes from a blind estimate that runs high at low Es/N0.

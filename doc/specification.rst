@@ -336,6 +336,51 @@ Each 1% point is given with a 95% interval, and the target (0.4 dB for both curv
 to the difference of the two points. :doc:`verification` describes how the points and
 intervals are found.
 
+Frequency and timing report accuracy
+------------------------------------
+
+Every report carries the coarse estimator's frequency offset (cycles per symbol times 2^24)
+and timing offset (1/256 sample, detected minus nominal start), both measured on the UW
+alone. The datapath starts each burst at that timing and corrects it with the Gardner loop
+from the second data period on. The table gives the errors of the estimator model
+(``coarse_model.py``, with the bias table that the RTL uses) for a 128-symbol UW, frequency
+uniform within ±2.5% of the symbol rate and timing uniform over ±64 samples, with the lag
+found by the detector model (``acquisition_study.py``, 2,000 bursts at -3 dB and 1,000 at the
+other levels). The RTL's estimates agree with that model to within 5/256 sample and 1e-4
+cycles per symbol in every unit test. The residual timing error is that of the first data
+period in the datapath model, for the acquisition run and the two ``make loss`` formats with
+the Gardner gain at its reset value of 16 (``timing_study.py``, 400 bursts, or 160 at 2.6 dB).
+
+.. list-table:: Report and residual timing errors, root mean square and 99th percentile of the absolute error
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Es/N0
+     - Frequency report (cycles per symbol)
+     - Timing report (samples)
+     - Residual timing, first data period (samples)
+   * - -3 dB
+     - 4.8e-4, 1.3e-3
+     - 0.129, 0.33
+     - 0.144, 0.46
+   * - 2.6 dB
+     - 2.4e-4, 6.3e-4
+     - 0.059, 0.15
+     - 0.058, 0.18
+   * - 11.4 dB
+     - 8.7e-5, 2.2e-4
+     - 0.023, 0.058
+     - 0.025, 0.067
+
+The frequency error stays within 1.3 times the Cramer-Rao bound of a data-aided estimate over
+128 symbols at each level, and no estimate among those bursts was off by more than 0.0016
+cycles per symbol. A report that is off by more than 0.004 cycles per symbol therefore points
+to a fault rather than to the estimator's spread. The timing report does not include the
+Gardner loop's later corrections. In the 16APSK format the second data period keeps the same
+error as the first, and in the QPSK format the fifth period reaches 0.047 sample rms. Shorter
+UWs spread more, the frequency error roughly with the 3/2 power of the length and the timing
+error with its square root.
+
 Implementation rules
 --------------------
 

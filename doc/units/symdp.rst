@@ -661,7 +661,42 @@ coarse timing error. The first Gardner step reaches the datapath two periods aft
 that measured it, so in this format it corrects only the last 138 data symbols, and 0.08
 sample of error leaves -24 dB. At +2% a Gardner gain of 255, the register's largest, gives
 -26.1 to -25.2 dB (``--gardner-gain 255``), close to the -26 dB that an exact correction of the
-last period alone would leave.
+last period alone would leave. The coarse estimator leaves far less than 0.08 sample, though
+(its residual is given in the specification), and a fixed error of 0.025 sample gives -33.6 to
+-31.6 dB here (``--coarse-error 0.025``).
+
+The timing error of each period was measured with ``dv/unit/symdp/timing_study.py`` (run it
+with ``python3 timing_study.py --points NAME`` in that folder), which feeds the datapath model
+with the coarse estimator model's timing. With the Gardner gain of 16 the loop moves the
+timing little within a burst of this length, so the first and the second period of the 16APSK
+format keep nearly the same error. The study also measures the error vector magnitude of the
+data symbols after removing the true residual phase and fitting one gain per burst, against
+the same bursts at the true timing. The table gives that loss for 400 bursts a point (160 for
+QPSK). It is the timing share of the datapath's loss in the model chain. Note that a loss in
+error vector magnitude understates what a common error costs the outer 16APSK ring, and that
+``apsk_study.py`` does not yet take the estimator model's timing, so no packet counts with it
+have been run.
+
+.. list-table:: Error vector magnitude loss of the first data period against the true timing, dB (``timing_study.py``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Coarse timing
+     - 16APSK rate 3/4, 11.4 dB
+     - QPSK rate 1/2, 2.6 dB
+     - Acquisition run, -3 dB
+   * - True timing with a uniform error within ±0.08 sample
+     - 0.072
+     - not run
+     - not run
+   * - Estimate without the bias table
+     - 0.037
+     - 0.025
+     - 0.032
+   * - Estimate with the bias table (as built)
+     - 0.018
+     - 0.020
+     - 0.030
 
 Loss by cause
 ~~~~~~~~~~~~~
@@ -986,8 +1021,8 @@ Limitations
 * The segment refinement removes only a fraction of a period's common phase error
   at low Es/N0 (17% for 16APSK at 11.3 dB, see Verification).
 * The first timing step reaches the datapath two periods after the UW, so the first pilot
-  period keeps the coarse timing error. For the 16APSK rate-3/4 format of ``make loss`` an
-  error of 0.08 sample sets a floor near -24 dB (see Verification).
+  period keeps the coarse timing error (0.025 sample rms at 11.4 dB for the 16APSK rate-3/4
+  format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
 * The phase estimator handles one pilot block at a time, so bursts with pilot
