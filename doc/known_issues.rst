@@ -87,7 +87,12 @@ Long runs (``make long``)
        wide, and the estimate then slipped by about 1/64 cycle per symbol. The shift now
        follows the burst's level. The unit test ``low_level_frequency`` failed 197 of its 200
        bursts against the model before the change and passes after it. ``acquisition_run`` has
-       not been run again since.
+       not been run again since. A copy of its case cut to 120 slots a carrier (480 bursts and
+       480 empty slots, seed and settings otherwise the same, not kept in the repository) was
+       run once on the changed design. None of its 479 frequency reports was off by more than
+       0.004 cycles a symbol (largest 0.0017), where the earlier rate would give about 11. It
+       counted 1 missed burst, 1 false detection and 1 Es/N0 report outside its bound, of a
+       burst that failed CRC.
 
 Targets not met or not yet measured
 -----------------------------------
