@@ -586,6 +586,11 @@ module pbd_coarse
   a_span_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p1_valid_r[4] |-> {1'b0, p1_index_r[4]} < segments_r);
+
+  a_product_shift_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == PASS1 |=> $stable(
+      product_shift_r
+  ));
 `endif
 
 endmodule
