@@ -34,15 +34,6 @@ Failing tests
        that model, moves the QPSK rate-1/2 1% point about 0.25 dB higher, so the engine keeps
        0.75.
 
-   * - ``dv/top`` ``minimum_bursts_all_carriers``
-     - Report 25 (carrier 1, a burst of 28 data symbols at 17 dB) gives an Es/N0 of 18.53 dB,
-       0.03 dB above the testbench's ±1.5 dB sanity bound, after the Farrow coefficients were
-       refitted (the test passed on the design before that change). An estimate over 28 data
-       symbols spreads by about 0.8 dB (one standard deviation), so the fixed bound fails by chance for bursts this short.
-       The Es/N0 requirement covers bursts of 1,000 symbols or more, and the testbench bound
-       does not yet widen with the burst length. Every other check of the case passed in that
-       run up to the failure, which stops the test.
-
 Long runs (``make long``)
 -------------------------
 
@@ -604,12 +595,8 @@ Weaknesses
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
        loss decides whether a top-level case passes.
    * - Tests
-     - ``context_reuse`` allows ±3 dB on the Es/N0 report instead of ±1.5 dB, because its
-       160-symbol bursts read up to 2.2 dB low before tracking got its pilot tracker and segment
-       refinement. Its first 20 reports now read 10.7 to 12.3 dB at 12 dB, so the tighter bound
-       may hold again, but it has not been tried. The model does not
-       predict over-capacity rejections, so no top-level case ends a burst as over capacity, and
-       only no-detect is used to free a context before reuse.
+     - The model does not predict over-capacity rejections, so no top-level case ends a burst
+       as over capacity, and only no-detect is used to free a context before reuse.
    * - Tests
      - The model ends a case's sample stream a fixed tail (``tail_ticks``) after the last
        transmitted burst, so a plan that ends in empty slots must set a longer tail, as

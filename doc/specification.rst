@@ -294,6 +294,71 @@ minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 25
 every per-burst cost (detection, estimation, context switch) is checked against that figure in
 the unit pages.
 
+Es/N0 estimate spread
+---------------------
+
+The reported Es/N0 is an estimate over the data symbols of one burst (see :doc:`units/demap`),
+so its spread grows as the burst gets shorter. This is why the accuracy target of
+:doc:`interface` applies only to bursts of 1,000 symbols or more. For ``N`` data symbols and a
+true Es/N0 of ``rho`` (as a ratio), the standard deviation of the estimate in dB is
+
+``sigma(N, rho) = (10 / ln 10) sqrt((1 + 2 / rho + kappa) / N)``,
+
+where ``kappa`` is the variance of the point energy of the constellation over equally likely
+points: 0 for QPSK and 8PSK, and 0.237 for 16APSK at the ring ratio of 2.85. The first term
+comes from the noise power estimate, the second from the signal amplitude estimate and the
+third from the energy of the points actually sent. The reference model compares the formula
+with a data-aided estimate over 1,000 simulated bursts at 28 and 1,000 data symbols, at 0, 8
+and 17 dB, for each modulation, and requires agreement within 8%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Data symbols
+     - 0 dB
+     - 5 dB
+     - 10 dB
+     - 15 dB
+   * - 28
+     - 1.42 dB
+     - 1.05 dB
+     - 0.90 dB
+     - 0.85 dB
+   * - 128
+     - 0.67 dB
+     - 0.49 dB
+     - 0.42 dB
+     - 0.40 dB
+   * - 400
+     - 0.38 dB
+     - 0.28 dB
+     - 0.24 dB
+     - 0.22 dB
+   * - 1,000
+     - 0.24 dB
+     - 0.18 dB
+     - 0.15 dB
+     - 0.14 dB
+   * - 4,000
+     - 0.12 dB
+     - 0.09 dB
+     - 0.08 dB
+     - 0.07 dB
+
+The table holds for QPSK and 8PSK. ``python -m pbd_model.esn0`` in ``dv/model`` prints it
+beside the simulated spread.
+
+Every top-level test checks each Es/N0 report of a detected burst against a sanity bound of
+the true Es/N0 ± (1.0 dB + 3 sigma(N, rho)). The fixed 1.0 dB covers the bias that the chain
+may leave without failing a functional test, and the deviation term keeps short bursts from
+failing by chance. Above 15 dB only the lower limit, taken at 15 dB, is checked, and below 0 dB
+only the upper limit, taken at 0 dB. At 1,000 data symbols the bound is ±1.71 dB at 0 dB and
+±1.42 dB at 15 dB, so an error of 2 dB fails anywhere in the target range. At 28 data symbols
+and 17 dB it is ±3.51 dB. The bound is a check of function. The accuracy target itself is
+judged only by the statistics of :doc:`interface`, in the runs that :doc:`verification`
+lists.
+
 Implementation loss conditions
 ------------------------------
 

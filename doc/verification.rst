@@ -153,8 +153,10 @@ Checks
    * - Report field
      - Bound
    * - Es/N0
-     - true value ±1.5 dB from 0 to 15 dB, where the accuracy target applies. Above 15 dB
-       only the floor of 13.5 dB is checked, and below 0 dB only the ceiling of 1.5 dB.
+     - The sanity bound of :doc:`specification` (Es/N0 estimate spread): the true value
+       ± (1.0 dB + 3 sigma), with sigma the spread of an estimate over the burst's data
+       symbols. The Es/N0 sweeps count reports outside ±0.5 dB instead, without the
+       deviation term.
    * - Frequency offset
      - true value ±0.004 cycles a symbol
    * - Timing offset
@@ -483,8 +485,8 @@ register header where it defines them and otherwise from the table of :doc:`regi
        and the number of ``o_debug_event`` pulses against the events of the selected sources.
 
 The model gives a monitor's expected hits only where every burst's value lies clearly on one
-side of the threshold within the testbench's own bounds (Es/N0 ±1.5 dB, frequency ±0.004 cycles
-a symbol). A detected burst's UW metric is at least 1.0, because the peak cannot be below the
+side of the threshold within the testbench's own bounds (the Es/N0 sanity bound, frequency ±0.004
+cycles a symbol). A detected burst's UW metric is at least 1.0, because the peak cannot be below the
 window's mean, and a no-detect verdict carries zero. A burst expected to fail its CRC is marked
 ``hopeless``, and a model self-check confirms that the floating-point decoder fails it while it
 decodes every other burst of the plan, so its decode runs to the iteration limit without

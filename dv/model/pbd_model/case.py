@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, code, modem, plan, probe, ring, spec
+from . import channel, code, esn0, modem, plan, probe, ring, spec
 
 DEFAULTS = {
     "seed": 1,
@@ -27,7 +27,8 @@ DEFAULTS = {
     "uw_lengths": [64, 32, 128, 96, 64, 48, 80, 112],
     "iteration_limit": 10,
     "latency_limit": spec.LATENCY_FULL_LOAD,
-    "esn0_tolerance_db": 1.5,
+    "esn0_tolerance_db": esn0.SANITY_MARGIN_DB,
+    "esn0_deviations": esn0.SANITY_DEVIATIONS,
     "frequency_tolerance": 0.004,
     "timing_tolerance": 0.5,
     "watchdog": 400000,
@@ -278,7 +279,7 @@ class Case:
         report.update(
             {
                 "measured": True,
-                "esn0": self.esn0_bounds(burst["esn0_db"]),
+                "esn0": self.esn0_bounds(burst, descriptor),
                 "frequency": (burst["frequency"] - tolerance["frequency_tolerance"], burst["frequency"] + tolerance["frequency_tolerance"]),
                 "timing": (burst["timing"] - tolerance["timing_tolerance"], burst["timing"] + tolerance["timing_tolerance"]),
                 "last_symbol_tick": descriptor.start_time + (math.ceil(burst["timing"]) + 2 * (times.total_symbols - 1)) * sample,
@@ -300,9 +301,17 @@ class Case:
                 }
             )
 
-    def esn0_bounds(self, esn0_db):
-        """Report bounds in dB, clamped to the range of the accuracy target."""
-        tolerance = self.settings["esn0_tolerance_db"]
+    def esn0_bounds(self, burst, descriptor):
+        """Report bounds in dB, widened by the estimate's spread and clamped to the range of the accuracy target."""
+        esn0_db = burst["esn0_db"]
+        tolerance = esn0.sanity_tolerance_db(
+            descriptor.data_symbols,
+            esn0_db,
+            burst["modulation"],
+            self.apsk_ratio[descriptor.rate_index],
+            self.settings["esn0_tolerance_db"],
+            self.settings["esn0_deviations"],
+        )
         low = min(esn0_db, ESN0_RANGE[1]) - tolerance if esn0_db >= ESN0_RANGE[0] else ESN0_FLOOR
         return low, max(esn0_db, ESN0_RANGE[0]) + tolerance
 

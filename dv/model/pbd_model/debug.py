@@ -261,7 +261,7 @@ class DebugCase(case.Case):
             if not detected:
                 return None
             beat_status = 0
-            low, high = (value * ESN0_SCALE for value in self.esn0_bounds(settings["esn0_db"]))
+            low, high = (value * ESN0_SCALE for value in self.esn0_bounds(settings, descriptor))
         elif source == "RESULT":
             if not detected:
                 return None
