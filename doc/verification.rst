@@ -278,6 +278,14 @@ Test plan
    * - ``uw_window_near_edges``
      - The same plan at ±63.5 samples, half a sample inside the window.
      - peak lag at the window edge with a fractional timing
+   * - ``offset_edges_qpsk``, ``offset_edges_8psk``, ``offset_edges_16apsk``
+     - One modulation each, at the Es/N0 of the table below. Four carriers at rate 2 (75
+       Mbaud) send one burst each in the format of the implementation loss conditions (976
+       payload bits, 128-symbol UW, 4 pilot symbols after every 200 data symbols), at a
+       frequency offset of +2% or -2% of the symbol rate with the UW exactly 32 symbols early
+       or late (timing -64 or +64 samples), all four pairs.
+     - each modulation near its operating point at both window edges and both frequency
+       signs
    * - ``rate_change_ring_before``, ``rate_change_ring_after``
      - Four carriers at rates 3 and 4. Carrier 0 changes from rate 3 to 4 at the start of frame
        2 while its last frame-1 burst, which ends 90 symbols before the boundary, is still being
@@ -423,6 +431,36 @@ lost none of 100 packets (seed 9) at the chosen point.
      - 15.5 dB
      - 24 at 13.5 dB
      - 0 of 100
+
+The Es/N0 of each ``offset_edges`` case lies 1.5 dB above the 1% packet error point of the
+floating-point model for its modulation and code rate, rounded to 0.1 dB. The QPSK and 16APSK
+points come from the loss run, and the 8PSK point from the floating-point chain on exact
+symbols, interpolated like the loss run's points. The margin covers the implementation loss
+(up to 0.68 dB measured for 16APSK) with room for four bursts to pass. 8PSK uses rate 2/3,
+which carries 2 bits a symbol, so that the three cases step evenly through 1, 2 and 3 bits a
+symbol between the two loss targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - Case
+     - Model 1% point
+     - Chosen
+     - Data symbols
+   * - ``offset_edges_qpsk``, rate 1/2
+     - 2.58 dB (``make loss``, 2,016 packets a point)
+     - 4.1 dB
+     - 1,000
+   * - ``offset_edges_8psk``, rate 2/3
+     - 7.84 dB (``python -m pbd_model.floatref``, 400 packets a point, seed 3: 71
+       failed at 7.4 dB, 5 at 7.8 dB, none at 8.2 dB)
+     - 9.3 dB
+     - 500
+   * - ``offset_edges_16apsk``, rate 3/4
+     - 11.43 dB (``make loss``, 2,016 packets a point)
+     - 12.9 dB
+     - 334
 
 Debug tests
 -----------
