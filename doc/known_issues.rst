@@ -594,6 +594,12 @@ Weaknesses
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
        loss decides whether a top-level case passes.
+   * - Registers
+     - ``pready`` is low in the first cycle after reset although no transfer is in progress,
+       because it leaves a register that reset clears. The register access rules want it high
+       in every cycle that is neither a wait state nor a reset cycle. A setup phase in that
+       cycle is still served on time, so nothing is lost, and the testbench assertion on
+       ``pready`` skips that cycle.
    * - Tests
      - The model does not predict over-capacity rejections, so no top-level case ends a burst
        as over capacity, and only no-detect is used to free a context before reuse.

@@ -127,9 +127,13 @@ Checks
        ``REPORT_PRODUCER`` must keep their counts. The second part is then checked like a case
        of its own, with ring indices, sequence numbers and the statistics counted on.
    * - Registers
-     - ``ID`` reads its value and an undefined address answers with ``pslverr``. Every
-       access completes without wait states. After the run, ``FRAME_REFERENCE`` equals the
-       first frame pulse after enable, the error bits of ``STATUS`` are as the case expects,
+     - ``ID`` reads its value and an undefined address answers with ``pslverr``. The driver
+       checks every access cycle by cycle: ``pready`` is low for exactly the wait states that
+       the register access rules give for its address range (``APB_WAIT_STATES`` and
+       ``APB_DEBUG_WAIT_STATES`` in the model), and a write completes with ``prdata`` zero.
+       Assertions require ``pready`` high outside access phases, except in the first cycle
+       after reset (see :doc:`known_issues`), and ``pslverr`` only in a completing cycle.
+       After the run, ``FRAME_REFERENCE`` equals the first frame pulse after enable, the error bits of ``STATUS`` are as the case expects,
        ``PAGES_IN_USE`` and ``REPORTS_DISCARDED`` are zero, ``REPORT_COUNT`` matches the
        statuses (where every status is exact), ``SAMPLES_DROPPED`` equals the samples that
        the model's rate schedule leaves disabled, and ``MAX_LATENCY`` equals the largest
@@ -599,6 +603,19 @@ first beat of a packet that a selected PAYLOAD monitor watches by carrier.
        converged, at least 8 iterations) and an ESN0 monitor (below 8 dB), each on exactly one
        burst, and a DETECT monitor that counts carrier 1's detections with a UW metric of at
        least 1.0.
+   * - ``debug_apb_registers``
+     - ``eight_carriers`` without a stop. Before the first burst and again while the first
+       eight are in flight, one run of back-to-back transfers writes and reads every debug
+       register, with patterns that exercise every field, the clamp of ``STEP_GATE``, the
+       stored zero for a granularity or metric mode of 3, and the clearing writes of the
+       counters. Monitors are first parked on a status that no source carries, so no write
+       can make one hit. The same run reads and writes unmapped and unaligned addresses in and
+       outside the debug window, which must answer with ``pslverr`` and read zero. While
+       bursts run, every context is read back to back (select, eight data words, the first two
+       again, with the gap after the select that the register map asks for, if any) twice, at
+       30% of carrier 6's first burst and at half of carrier 3's second. Every
+       valid context must match the model's accepted descriptor, and every burst that the
+       model places between its descriptor's posting and its end must be found.
    * - ``debug_reset_stopped``
      - ``reset_mid_traffic`` with monitors, granularity, event sources and the readout select
        set, stopped mid-burst and reset while stopped. ``DBG_GATE_STOPPED`` is read in the first

@@ -79,6 +79,7 @@ package pbd_tb_debug_pkg;
     bit [31:0] event_select;
     int payload_monitor_carrier;
     int steps;
+    int event_out_delay;
 
     // Readout results
     int live[int];
@@ -143,6 +144,7 @@ package pbd_tb_debug_pkg;
       $fclose(handle);
       names = new();
       names.load({case_dir, "/debug_regs.txt"});
+      event_out_delay = int'(names.get("EVENT_OUT_DELAY"));
       load_contexts({case_dir, "/contexts.txt"});
       $display("debug: program of %0d steps, %0d accepted bursts", lines.size(), contexts.size());
     endfunction
@@ -217,10 +219,11 @@ package pbd_tb_debug_pkg;
 
         // Expect a pulse after the last beat of each packet that the payload monitor watches
         if (pvif.tvalid && pvif.tready && pvif.tlast && int'(pvif.tid) == payload_monitor_carrier)
-          expect_pulse(now + 1);
+          expect_pulse(now + event_out_delay);
         while (expected_pulses.size() != 0 && expected_pulses[0] <= now) begin
           if (expected_pulses[0] == now && !dvif.event_out)
-            fail($sformatf("o_debug_event low at %0d, one cycle after its source", now));
+            fail($sformatf(
+                 "o_debug_event low at %0d, %0d cycles after its source", now, event_out_delay));
           void'(expected_pulses.pop_front());
         end
 
@@ -350,6 +353,11 @@ package pbd_tb_debug_pkg;
           if ($sscanf(line, "Q %h", first) != 1) fail({"cannot parse ", line});
           check_state(int'(first));
         end
+        "BB": begin
+          if ($sscanf(line, "BB %h", first) != 1) fail({"cannot parse ", line});
+          back_to_back(int'(first));
+        end
+        "QL": live_readout(line);
         "Z": while (!aborted) @(posedge dvif.clk);
         default: fail({"unknown debug step ", line});
       endcase
@@ -385,7 +393,7 @@ package pbd_tb_debug_pkg;
       $display("[%0d] debug: stop command", access_cycle);
       strict_from  = access_cycle + names.get("EVENT_LATENCY");
       strict_until = NEVER;
-      if (event_select & EVENT_COMMAND) expect_pulse(access_cycle + 1);
+      if (event_select & EVENT_COMMAND) expect_pulse(access_cycle + event_out_delay);
     endtask
 
     // Pulse i_debug_event for one cycle
@@ -398,7 +406,7 @@ package pbd_tb_debug_pkg;
       source_cycle = dvif.cycle;
       dvif.event_in <= 1'b0;
       $display("[%0d] debug: i_debug_event pulse", source_cycle);
-      if (event_select & EVENT_EXTERNAL) expect_pulse(source_cycle + 1);
+      if (event_select & EVENT_EXTERNAL) expect_pulse(source_cycle + event_out_delay);
       if (ctrl_shadow[8]) begin
         strict_from  = source_cycle + names.get("EVENT_LATENCY");
         strict_until = NEVER;
@@ -514,6 +522,138 @@ package pbd_tb_debug_pkg;
       $display("[%0d] debug: run complete after %0d steps, DBG_STEP_COUNT %0d", dvif.cycle, steps,
                count);
       if (count != 32'(steps)) fail($sformatf("DBG_STEP_COUNT %0d after %0d steps", count, steps));
+    endtask
+
+    // Run the next lines of the program as back-to-back transfers
+    task automatic back_to_back(int count);
+      apb_transfer_t transfers[$];
+      for (int number = 0; number < count; number++) begin
+        apb_transfer_t item;
+        string text;
+        string kind;
+        int fields;
+        u64_t address;
+        u64_t value;
+        u64_t mask;
+        next_line++;
+        if (next_line >= lines.size()) fail("back-to-back run longer than the program");
+        text = lines[next_line];
+        void'($sscanf(text, "%s", kind));
+        item = '{default: 0};
+        case (kind)
+          "W": begin
+            fields = $sscanf(text, "W %h %h", address, value);
+            item.write = 1;
+            item.data = 32'(value);
+          end
+          "R": begin
+            fields = $sscanf(text, "R %h %h %h", address, value, mask) - 1;
+            item.expected = 32'(value);
+            item.mask = 32'(mask);
+          end
+          "E": begin
+            fields = $sscanf(text, "E %h", address) + 1;
+            item.error = 1;
+          end
+          "EW": begin
+            fields = $sscanf(text, "EW %h %h", address, value);
+            item.write = 1;
+            item.data = 32'(value);
+            item.error = 1;
+          end
+          default: fields = 0;
+        endcase
+        if (fields != 2) fail({"cannot parse ", text});
+        item.address = 16'(address);
+        transfers.push_back(item);
+      end
+      apb.chain(transfers);
+      $display("[%0d] debug: %0d back-to-back transfers checked", dvif.cycle, count);
+    endtask
+
+    // Read one context back to back: select, eight data words, then the first two again
+    task automatic read_context_live(int number, output object_t value, output bit steady);
+      apb_transfer_t transfers[$];
+      apb_transfer_t item;
+      bit [31:0] words[10];
+      item = '{default: 0};
+      item.write = 1;
+      item.address = reg_address("DBG_READ_SELECT");
+      item.data = (32'(number) << 8) | 32'(OBJECT_CONTEXT);
+      transfers.push_back(item);
+      for (int part = 0; part < 10; part++) begin
+        item = '{default: 0};
+        item.address = reg_address("DBG_READ_DATA", part % 8);
+        transfers.push_back(item);
+      end
+      apb.chain_read(transfers, names.get("DATA_DELAY"), words);
+      for (int part = 0; part < 8; part++) value[32*part+:32] = words[part];
+      steady = words[8] == words[0] && words[9] == words[1];
+    endtask
+
+    // Read the context table while bursts run and check it against the accepted descriptors
+    task automatic live_readout(string line);
+      int expected[$];
+      int count;
+      int offset;
+      int index;
+      int seen[int];
+      object_t value;
+      bit steady;
+      bit [31:0] gates;
+      string rest;
+      if ($sscanf(line, "QL %h", count) != 1) fail({"cannot parse ", line});
+      rest   = line.substr(3, line.len() - 1);
+      offset = 0;
+      for (int number = 0; number <= count; number++) begin
+        int parsed;
+        while (offset < rest.len() && rest[offset] == " ") offset++;
+        if ($sscanf(rest.substr(offset, rest.len() - 1), "%h", parsed) != 1)
+          fail({"cannot parse ", line});
+        if (number > 0) expected.push_back(parsed);
+        while (offset < rest.len() && rest[offset] != " ") offset++;
+      end
+
+      // Gates stay open and nothing stops while the table is read
+      apb.read(reg_address("DBG_GATE_STOPPED"), gates);
+      if (gates != 0) fail($sformatf("DBG_GATE_STOPPED[0] reads %h while running", gates));
+      for (int number = 0; number < int'(names.get("NUM_CONTEXTS")); number++) begin
+        read_context_live(number, value, steady);
+        if (!steady) begin
+          $display("[%0d] debug: context %0d changed during its read, reading again", dvif.cycle,
+                   number);
+          read_context_live(number, value, steady);
+          if (!steady) fail($sformatf("context %0d changed during two reads in a row", number));
+        end
+        if (!value[0]) continue;
+        index = int'(value[67:36]);
+        if (!contexts.exists(index))
+          fail($sformatf(
+               "running, context %0d holds descriptor %0d, which the model rejects", number, index
+               ));
+        if ((value & contexts[index].mask) != contexts[index].value)
+          fail($sformatf(
+               "running, context %0d reads %h, the model expects %h under mask %h",
+               number,
+               value,
+               contexts[index].value,
+               contexts[index].mask
+               ));
+        if (seen.exists(index))
+          fail($sformatf(
+               "running, descriptor %0d in contexts %0d and %0d", index, seen[index], number));
+        seen[index] = number;
+      end
+      foreach (expected[number]) begin
+        if (!seen.exists(expected[number]))
+          fail($sformatf(
+               "burst of descriptor %0d is in flight but holds no context", expected[number]));
+      end
+      apb.read(reg_address("DBG_STATUS"), gates);
+      if (gates & (STATUS_STOPPED | STATUS_STOP_PENDING))
+        fail($sformatf("DBG_STATUS %h after a readout while running", gates));
+      $display("[%0d] debug: %0d live contexts read while running, all %0d bursts in flight found",
+               dvif.cycle, seen.size(), expected.size());
     endtask
 
     // Read one object of the state readout

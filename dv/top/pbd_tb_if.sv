@@ -25,6 +25,28 @@ interface pbd_tb_apb_if (
     $display("ERROR: pready high in reset at %0t", $time);
     $fatal(1);
   end
+
+  // Check that pready is low only in wait states and pslverr only in a completing cycle.
+  // Skip the first cycle after reset, where the registered pready still shows its reset value.
+  property p_ready_outside_access;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !(psel && penable) |-> pready;
+  endproperty
+  assert property (p_ready_outside_access)
+  else begin
+    $display("ERROR: pready low outside an access phase at %0t", $time);
+    $fatal(1);
+  end
+
+  property p_error_when_completing;
+    @(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready;
+  endproperty
+  assert property (p_error_when_completing)
+  else begin
+    $display("ERROR: pslverr high outside a completing cycle at %0t", $time);
+    $fatal(1);
+  end
 endinterface
 
 interface pbd_tb_axi_if (

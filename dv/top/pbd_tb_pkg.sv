@@ -37,12 +37,27 @@ package pbd_tb_pkg;
     endfunction
   endclass
 
+  // One transfer of a back-to-back run
+  typedef struct {
+    bit write;
+    bit [15:0] address;
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit [31:0] mask;
+    bit error;
+  } apb_transfer_t;
+
   // APB4 requester
   class ApbDriver;
     virtual pbd_tb_apb_if vif;
     semaphore lock;
     int unsigned accesses;
+    int unsigned chained;
     bit abandoned;
+    int wait_states;
+    int debug_wait_states;
+    bit [15:0] debug_low;
+    bit [15:0] debug_high;
 
     function new(virtual pbd_tb_apb_if vif);
       this.vif = vif;
@@ -59,12 +74,24 @@ package pbd_tb_pkg;
       vif.pprot <= '0;
     endfunction
 
-    // Run one transfer; with aligned set the caller is already at a clock edge
-    task access (input bit write, input bit [15:0] address, input bit [31:0] wdata,
-                 output bit [31:0] rdata, output bit slverr, input bit aligned = 0);
-      int wait_cycles;
-      lock.get();
-      if (!aligned) @(posedge vif.clk);
+    // Take the wait states of each address range from the case
+    function void set_timing(KeyValues values);
+      wait_states = int'(values.get("apb_wait_states"));
+      debug_wait_states = int'(values.get("apb_debug_wait_states"));
+      debug_low = 16'(values.get("apb_debug_low"));
+      debug_high = 16'(values.get("apb_debug_high"));
+    endfunction
+
+    function int waits_for(bit [15:0] address);
+      return (address >= debug_low && address <= debug_high) ? debug_wait_states : wait_states;
+    endfunction
+
+    // Drive one setup and access phase at a clock edge and check pready cycle by cycle
+    task transfer(input bit write, input bit [15:0] address, input bit [31:0] wdata,
+                  output bit [31:0] rdata, output bit slverr);
+      int waits;
+      int expected;
+      expected = waits_for(address);
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
@@ -74,27 +101,107 @@ package pbd_tb_pkg;
       vif.pprot <= 3'b000;
       @(posedge vif.clk);
       vif.penable <= 1'b1;
-      wait_cycles = 0;
-      abandoned   = 0;
+      waits = -1;
+      abandoned = 0;
       do begin
         @(posedge vif.clk);
-        wait_cycles++;
-        if (wait_cycles > 1000) fail($sformatf("APB access to %h never completed", address));
+        waits++;
 
         // A link reset ends the transfer without a response
         if (!vif.rst_n) begin
           abandoned = 1;
           break;
         end
+        if (waits > expected)
+          fail($sformatf(
+               "APB %s %h: pready still low after %0d wait states, expected %0d",
+               write ? "write" : "read",
+               address,
+               waits,
+               expected
+               ));
       end while (!vif.pready);
-
-      // Every access completes in its first access cycle
-      if (!abandoned && wait_cycles != 1)
-        fail($sformatf("APB access to %h took %0d wait states", address, wait_cycles - 1));
+      if (!abandoned && waits != expected)
+        fail($sformatf(
+             "APB %s %h took %0d wait states, expected %0d",
+             write ? "write" : "read",
+             address,
+             waits,
+             expected
+             ));
       rdata  = abandoned ? 32'h0 : vif.prdata;
       slverr = abandoned ? 1'b0 : vif.pslverr;
-      idle();
+      if (!abandoned && write && rdata != 0)
+        fail($sformatf("APB write %h completes with prdata %h", address, rdata));
       accesses++;
+    endtask
+
+    // Run one transfer; with aligned set the caller is already at a clock edge
+    task access (input bit write, input bit [15:0] address, input bit [31:0] wdata,
+                 output bit [31:0] rdata, output bit slverr, input bit aligned = 0);
+      lock.get();
+      if (!aligned) @(posedge vif.clk);
+      transfer(write, address, wdata, rdata, slverr);
+      idle();
+      lock.put();
+    endtask
+
+    // Run transfers with each setup phase in the cycle after the last completing cycle
+    task chain(apb_transfer_t transfers[$]);
+      bit [31:0] rdata;
+      bit slverr;
+      lock.get();
+      @(posedge vif.clk);
+      foreach (transfers[number]) begin
+        apb_transfer_t item;
+        item = transfers[number];
+        transfer(item.write, item.address, item.data, rdata, slverr);
+        if (abandoned) break;
+        chained++;
+        if (slverr != item.error)
+          fail($sformatf(
+               "APB %s %h in a back-to-back run: pslverr %0d, expected %0d",
+               item.write ? "write" : "read",
+               item.address,
+               slverr,
+               item.error
+               ));
+        if (!item.write && item.error && rdata != 0)
+          fail($sformatf("APB read of unmapped %h returns %h", item.address, rdata));
+        if (!item.write && (rdata & item.mask) != (item.expected & item.mask))
+          fail($sformatf(
+               "APB read %h in a back-to-back run gives %h, expected %h under mask %h",
+               item.address,
+               rdata,
+               item.expected,
+               item.mask
+               ));
+      end
+      idle();
+      lock.put();
+    endtask
+
+    // Run a write and then reads back to back, with a gap after the write where the map needs one
+    task chain_read(apb_transfer_t transfers[$], u64_t gap, output bit [31:0] words[10]);
+      bit [31:0] rdata;
+      bit slverr;
+      lock.get();
+      @(posedge vif.clk);
+      foreach (transfers[number]) begin
+        transfer(transfers[number].write, transfers[number].address, transfers[number].data, rdata,
+                 slverr);
+        if (abandoned) break;
+        chained++;
+        if (slverr)
+          fail($sformatf(
+               "APB access %h in a readout answered with pslverr", transfers[number].address));
+        if (number > 0 && number <= 10) words[number-1] = rdata;
+        if (number == 0 && gap != 0) begin
+          idle();
+          repeat (gap + 1) @(posedge vif.clk);
+        end
+      end
+      idle();
       lock.put();
     endtask
 

@@ -499,6 +499,7 @@ module pbd_top_tb;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
     report_consumer = config_values.get("report_start");
+    apb.set_timing(config_values);
     stream_started = 0;
     sink.packets = new();
     memory.read_low = config_values.get("desc_base");
@@ -743,6 +744,7 @@ module pbd_top_tb;
     strict_reset = 1'b0;
     apb = new(apb_if);
     apb.idle();
+    apb.set_timing(config_values);
     memory = new(
         axi_if,
         int'(config_values.get(

@@ -537,6 +537,10 @@ class Case:
                 "reenable": settings["reenable"],
                 "report_start": settings["index_base"],
                 "probes": int("probes" in self.definition),
+                "apb_wait_states": spec.APB_WAIT_STATES,
+                "apb_debug_wait_states": spec.APB_DEBUG_WAIT_STATES,
+                "apb_debug_low": spec.DEBUG_WINDOW[0],
+                "apb_debug_high": spec.DEBUG_WINDOW[1],
             }
             for name, value in values.items():
                 handle.write(f"{name} {value:x}\n" if isinstance(value, int) else f"{name} {value}\n")

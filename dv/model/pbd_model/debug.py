@@ -46,6 +46,31 @@ EVENT_OUT = {"monitor0": 1 << 0, "monitor1": 1 << 1, "monitor2": 1 << 2, "monito
              "command": 1 << 4, "external": 1 << 5, "step": 1 << 6}
 
 EVENT_LATENCY = 4
+EVENT_OUT_DELAY = 1
+READ_SELECT_DELAY = 8
+
+# Write masks of the debug registers, and the registers a write clears instead
+WRITE_MASKS = {
+    "DBG_CTRL": 0x003F0107,
+    "DBG_STATUS": 0x00007F00,
+    "DBG_EVENT_OUT": 0x0000007F,
+    "DBG_GRANULARITY": 0xFFFFFFFF,
+    "MON_CTRL": 0x00001371,
+    "MON_MATCH": 0x0000FF77,
+    "MON_TAG": 0xFFFFFFFF,
+    "MON_THRESHOLD": 0xFFFFFFFF,
+    "DBG_READ_SELECT": 0x00001F07,
+}
+CLEARED_BY_WRITE = ("DBG_STEP_COUNT", "DBG_PASS_COUNT", "MON_HITS")
+STEP_GATE_MAX = 32
+
+# A monitor status that no source carries, so a monitor under test never hits
+MATCH_NO_STATUS = 0x0000FF00
+
+# Unmapped debug window addresses and an unmapped one outside it
+UNMAPPED_DEBUG = [0x0814, 0x0A40, 0x0FFC]
+UNALIGNED_DEBUG = 0x0802
+UNMAPPED_OTHER = 0x0700
 
 GATES = {
     "SAMPLE_IN": 0, "DESC_READ": 1, "REPORT_WRITE": 2, "PAYLOAD_OUT": 3, "RATE": 4, "POOL_SAMPLE": 5,
@@ -106,6 +131,27 @@ def address(registers, name, index=0):
             return registers.value(name, index)
         return registers.value(name) + stride * index
     return offset + stride * index
+
+
+def readback(name, index, value):
+    """Value a debug register reads after a write of value while the instance runs unstopped."""
+    if name not in WRITE_MASKS:
+        return 0
+    if name == "DBG_STATUS":
+        return 0
+    stored = value & WRITE_MASKS[name]
+    if name == "DBG_CTRL":
+        gate = min((stored >> CTRL_STEP_GATE_SHIFT) & 0x3F, STEP_GATE_MAX)
+        stored = (stored & CTRL_EXT_STOP_ENABLE) | (gate << CTRL_STEP_GATE_SHIFT)
+    elif name == "DBG_GRANULARITY":
+        fields = [(stored >> (2 * gate)) & 3 for gate in range(16)]
+        stored = 0
+        for gate, field in enumerate(fields):
+            if 16 * index + gate < NUM_GATES and field != 3:
+                stored |= field << (2 * gate)
+    elif name == "MON_CTRL" and (stored >> 8) & 3 == 3:
+        stored &= ~(3 << 8)
+    return stored
 
 
 def granularity_words(settings):
@@ -426,11 +472,81 @@ class DebugCase(case.Case):
                              f"{step['value']:x} {step.get('mask', 0xFFFFFFFF):x}")
             elif op == "write":
                 lines.append(f"W {address(registers, step['register'], step.get('index', 0)):x} {step['value']:x}")
+            elif op == "register_sweep":
+                lines += self.sweep_lines(registers)
+            elif op == "live_readout":
+                if stop_tick is None:
+                    raise case.CaseError("a live readout needs a tick first")
+                live = self.live_bursts(stop_tick)
+                if not live:
+                    raise case.CaseError(f"no burst is surely in flight at tick {stop_tick:x}")
+                lines.append("QL " + " ".join(f"{index:x}" for index in [len(live)] + live))
             elif op == "idle_until_reset":
                 lines.append("Z")
             else:
                 raise case.CaseError(f"unknown debug step {op}")
         return lines
+
+    def live_bursts(self, tick, margin=4096):
+        """Accepted bursts that surely hold their context at a tick: posted well before it and ending after it."""
+        live = []
+        for index, burst in sorted(self.accepted.items()):
+            decoded = burst["statuses"] in ([spec.STATUS["crc_pass"]], [spec.STATUS["crc_fail"]])
+            posted = next(outcome["post_tick"] for outcome in self.outcomes if outcome["index"] == index)
+            if decoded and posted + margin <= tick < burst["times"].end:
+                live.append(index)
+        return live
+
+    def sweep_lines(self, registers):
+        """A write and a read of every debug register in one run of back-to-back transfers."""
+        transfers = []
+
+        def check(name, index, value):
+            where = address(registers, name, index)
+            transfers.append(f"W {where:x} {value:x}")
+            transfers.append(f"R {where:x} {readback(name, index, value):x} ffffffff")
+
+        # Park every monitor on a status that never occurs before touching its controls
+        for number in range(4):
+            check("MON_MATCH", number, MATCH_NO_STATUS)
+        check("DBG_READ_SELECT", 0, 0xFFFFFFFF)
+        check("DBG_READ_SELECT", 0, OBJECTS["ENGINE"])
+        for value in (0x003F0100, 0x00150000, 0):
+            check("DBG_CTRL", 0, value)
+        check("DBG_STATUS", 0, CAUSE_ALL)
+        for value in (0xFFFFFFFF, 0x2A, 0):
+            check("DBG_EVENT_OUT", 0, value)
+        for name in ("DBG_STEP_COUNT", "DBG_PASS_COUNT"):
+            check(name, 0, 0xFFFFFFFF)
+        for index in range(2):
+            check("DBG_GATE_STOPPED", index, 0xFFFFFFFF)
+        for index in range(3):
+            for value in (0xAAAAAAAA, 0x1B1B1B1B, 0x55555555, 0):
+                check("DBG_GRANULARITY", index, value)
+        for number in range(4):
+            for value in (0xFFFFFFFF, 0x00000270, 0):
+                check("MON_CTRL", number, value)
+            for name in ("MON_TAG", "MON_THRESHOLD"):
+                for value in (0xA5A5A5A5, 0x5A5A5A5A, 0):
+                    check(name, number, value)
+            check("MON_HITS", number, 0xFFFFFFFF)
+        for number in range(4):
+            for value in (0xFFFFFFFF, 0x12345678, 0):
+                check("MON_MATCH", number, value)
+
+        # Bits that the engine object does not name read as zero, and a write changes nothing
+        for index in range(8):
+            where = address(registers, "DBG_READ_DATA", index)
+            transfers.append(f"W {where:x} ffffffff")
+            transfers.append(f"R {where:x} 0 {0xFFFF0000 if index == 0 else 0xFFFFFFFF:x}")
+        check("DBG_READ_SELECT", 0, 0)
+
+        # Unmapped and unaligned addresses in and outside the window
+        for where in UNMAPPED_DEBUG + [UNALIGNED_DEBUG, UNMAPPED_OTHER]:
+            transfers.append(f"E {where:x}")
+            transfers.append(f"EW {where:x} ffffffff")
+        transfers.append(f"R {registers.value('ID'):x} 5042444d ffffffff")
+        return [f"BB {len(transfers):x}"] + transfers
 
     def step_units(self, gate, stop_tick):
         """Units that pass a step gate after the stop, where the model fixes their number."""
@@ -504,7 +620,8 @@ class DebugCase(case.Case):
         names["EVENT_LATENCY"] = EVENT_LATENCY
         names["NUM_CONTEXTS"] = NUM_CONTEXTS
         names["NUM_PAGES"] = NUM_PAGES
-        names["DATA_DELAY"] = 8
+        names["DATA_DELAY"] = READ_SELECT_DELAY
+        names["EVENT_OUT_DELAY"] = EVENT_OUT_DELAY
         names["STOP_CAUSE_COMMAND"] = CAUSE_COMMAND
         names["STOP_CAUSE_EXTERNAL"] = CAUSE_EXTERNAL
         names["STOP_CAUSE_STEP"] = CAUSE_STEP

@@ -41,6 +41,10 @@ STATUS = {
 
 LATENCY_FULL_LOAD = 15000
 
+APB_WAIT_STATES = 0
+APB_DEBUG_WAIT_STATES = 0
+DEBUG_WINDOW = (0x0800, 0x0FFF)
+
 
 def sample_ticks(k):
     return 1 << k

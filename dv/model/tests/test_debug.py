@@ -64,7 +64,7 @@ def test_debug_programs_build(name):
     built.build_plan()
     lines = built.program_lines(regmap.RegisterMap(HEADER))
     assert lines and all(line.split()[0] in {"T", "B", "N", "S", "WS", "H", "C", "PE", "SC", "W", "R", "G", "EO",
-                                              "I", "E", "M", "Q", "Z", "PM"} for line in lines)
+                                              "I", "E", "M", "Q", "Z", "PM", "BB", "QL", "EW"} for line in lines)
     contexts = built.context_lines()
     assert sum(line.startswith("A ") for line in contexts) == len(built.accepted)
 
@@ -147,3 +147,38 @@ def test_debug_cases_keep_their_base_stream(name):
         assert np.array_equal(first[column], second[column])
     payloads = {(p["carrier"], p["tag"]): p["data"] for p in plain.expected_payloads}
     assert {(p["carrier"], p["tag"]): p["data"] for p in stopped.expected_payloads} == payloads
+
+
+def test_readback_follows_the_register_map():
+    assert debug.readback("DBG_CTRL", 0, 0xFFFFFFF8) == 0x00200100
+    assert debug.readback("DBG_CTRL", 0, 0x00150007) == 0x00150000
+    assert debug.readback("DBG_STATUS", 0, 0x7F00) == 0
+    assert debug.readback("DBG_GRANULARITY", 0, 0x1B1B1B1B) == 0x18181818
+    assert debug.readback("DBG_GRANULARITY", 2, 0xAAAAAAAA) == 0x2
+    assert debug.readback("MON_CTRL", 1, 0xFFFFFFFF) == 0x1071
+    assert debug.readback("MON_MATCH", 3, 0x12345678) == 0x5670
+    assert debug.readback("MON_HITS", 0, 0xFFFFFFFF) == 0
+    assert debug.readback("DBG_READ_SELECT", 0, 0xFFFFFFFF) == 0x1F07
+
+
+def test_register_sweep_covers_every_debug_register():
+    registers = regmap.RegisterMap(HEADER)
+    built = debug.DebugCase(load("debug_apb_registers"))
+    lines = built.sweep_lines(registers)
+    assert lines[0] == f"BB {len(lines) - 1:x}"
+    written = {int(line.split()[1], 16) for line in lines[1:] if line.startswith("W ")}
+    read = {int(line.split()[1], 16) for line in lines[1:] if line.startswith("R ")}
+    for name, (offset, count, stride) in debug.REGISTERS.items():
+        for index in range(count):
+            assert offset + stride * index in written & read, name
+    errors = [line for line in lines if line.startswith("E")]
+    assert len(errors) == 2 * (len(debug.UNMAPPED_DEBUG) + 2)
+
+
+def test_live_readout_names_the_bursts_in_flight():
+    built = debug.DebugCase(load("debug_apb_registers"))
+    built.build_plan()
+    tick = built.tick_in_burst(27, 0.5)
+    live = built.live_bursts(tick)
+    assert live and all(built.accepted[index]["times"].end > tick for index in live)
+    assert any(built.accepted[index]["descriptor"].tag == 27 for index in live)

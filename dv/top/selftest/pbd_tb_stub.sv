@@ -99,7 +99,12 @@ module pbd_tb_stub (
   logic read_valid;
   logic write_address_valid;
   logic write_valid;
-  logic apb_ready;
+  int apb_countdown;
+  logic apb_error;
+  int wait_states;
+  int debug_wait_states;
+  int debug_low;
+  int debug_high;
   logic [31:0] irq_status;
   logic irq_r;
   logic report_event;
@@ -120,8 +125,10 @@ module pbd_tb_stub (
   // Debug run control stand-in: SAMPLE_IN, DESC_READ and REPORT_WRITE gates only
   KeyValues debug_names;
   bit debug_present;
-  logic [2:0] stop_pipe;
-  logic [2:0] continue_pipe;
+  logic [7:0] stop_pipe;
+  logic [7:0] continue_pipe;
+  int event_latency;
+  int event_out_delay;
   logic gates_closed;
   logic stopped_r;
   logic debug_stopped_event;
@@ -137,7 +144,7 @@ module pbd_tb_stub (
   logic [31:0] monitor_hits[4];
   logic [31:0] read_select;
   logic [255:0] read_data;
-  logic event_out_r;
+  logic [7:0] event_out_pipe;
   logic report_done;
   logic [7:0] report_status;
   logic [2:0] carrier_rate[8];
@@ -154,6 +161,15 @@ module pbd_tb_stub (
     if (!$value$plusargs("cases=%s", root)) fail("no +cases folder given");
     if (!$value$plusargs("case=%s", name)) fail("no +case given");
     names.load({root, "/", name, "/regmap.txt"});
+    begin
+      KeyValues config_values;
+      config_values = new();
+      config_values.load({root, "/", name, "/config.txt"});
+      wait_states = int'(config_values.get("apb_wait_states"));
+      debug_wait_states = int'(config_values.get("apb_debug_wait_states"));
+      debug_low = int'(config_values.get("apb_debug_low"));
+      debug_high = int'(config_values.get("apb_debug_high"));
+    end
     debug_names = new();
     begin
       int handle;
@@ -163,6 +179,10 @@ module pbd_tb_stub (
         $fclose(handle);
         debug_names.load({root, "/", name, "/debug_regs.txt"});
       end
+      event_latency   = debug_present ? int'(debug_names.get("EVENT_LATENCY")) : 4;
+      event_out_delay = debug_present ? int'(debug_names.get("EVENT_OUT_DELAY")) : 1;
+      if (event_latency < 2 || event_latency > 9 || event_out_delay < 1 || event_out_delay > 8)
+        fail("debug timing outside what the stand-in models");
     end
   end
 
@@ -193,7 +213,8 @@ module pbd_tb_stub (
   assign m_axi_arvalid = read_valid && i_rst_n;
   assign m_axi_awvalid = write_address_valid && i_rst_n;
   assign m_axi_wvalid = write_valid && i_rst_n;
-  assign s_apb_pready = apb_ready && i_rst_n;
+  assign s_apb_pready = i_rst_n && apb_countdown == 0;
+  assign s_apb_pslverr = apb_error && s_apb_pready && s_apb_psel && s_apb_penable;
   assign m_axis_payload_tvalid = 1'b0;
   assign m_axis_payload_tdata = '0;
   assign m_axis_payload_tkeep = '0;
@@ -201,7 +222,7 @@ module pbd_tb_stub (
   assign m_axis_payload_tid = '0;
   assign m_axis_payload_tuser = '0;
   assign o_irq = irq_r && i_rst_n;
-  assign o_debug_event = event_out_r && i_rst_n;
+  assign o_debug_event = event_out_pipe[event_out_delay-1] && i_rst_n;
   assign m_axi_awid = 4'd1;
   assign m_axi_awlen = 8'd1;
   assign m_axi_awsize = 3'd4;
@@ -228,10 +249,10 @@ module pbd_tb_stub (
     if (state inside {FETCH_IDLE, HALTED}) status_value |= 32'(names.get("STATUS_IDLE"));
   end
 
-  // Serve APB without wait states, sampling in the setup phase
+  // Serve APB with the wait states of the address range, sampling in the setup phase
   always_ff @(posedge i_clk) begin
-    apb_ready <= 1'b0;
-    s_apb_pslverr <= 1'b0;
+    if (!i_rst_n) apb_countdown <= 0;
+    else if (apb_countdown != 0) apb_countdown <= apb_countdown - 1;
     if (!i_rst_n) begin
       registers.delete();
       irq_status <= '0;
@@ -242,9 +263,11 @@ module pbd_tb_stub (
     if (i_rst_n && s_apb_psel && !s_apb_penable) begin
       int address;
       address = int'(s_apb_paddr);
-      apb_ready <= 1'b1;
+      apb_countdown <= (address >= debug_low && address <= debug_high) ? debug_wait_states :
+          wait_states;
+      apb_error <= 1'b0;
       s_apb_prdata <= 32'h0;
-      if (address == offset("UNDEFINED_ADDRESS")) s_apb_pslverr <= 1'b1;
+      if (address == offset("UNDEFINED_ADDRESS")) apb_error <= 1'b1;
       else if (debug_present && address >= 'h800 && address < 'h1000)
         s_apb_prdata <= debug_read(address);
       else if (address == offset("IRQ_STATUS")) begin
@@ -278,6 +301,7 @@ module pbd_tb_stub (
           s_apb_prdata <= 32'h0;
         else s_apb_prdata <= registers.exists(address) ? registers[address] : 32'h0;
       end
+      if (s_apb_pwrite) s_apb_prdata <= 32'h0;
     end
   end
 
@@ -507,7 +531,7 @@ module pbd_tb_stub (
     end
   end
 
-  // Run the event network: commands in their access cycle, gates four cycles later
+  // Run the event network: commands in their completing cycle, gates EVENT_LATENCY cycles later
   always_ff @(posedge i_clk) begin
     logic stop_event;
     logic continue_event;
@@ -528,7 +552,7 @@ module pbd_tb_stub (
       pass_count <= '0;
       step_armed <= 1'b0;
       read_select <= '0;
-      event_out_r <= 1'b0;
+      event_out_pipe <= '0;
       for (int monitor = 0; monitor < 4; monitor++) begin
         monitor_ctrl[monitor]  <= '0;
         monitor_match[monitor] <= '0;
@@ -544,7 +568,7 @@ module pbd_tb_stub (
       cause_next = debug_cause;
 
       // Take register writes in the access phase
-      if (s_apb_psel && s_apb_penable && s_apb_pwrite && debug_present) begin
+      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && debug_present) begin
         int address;
         address = int'(s_apb_paddr);
         if (address == debug_offset("DBG_CTRL")) begin
@@ -611,12 +635,12 @@ module pbd_tb_stub (
       end
 
       // Deliver events to the gates after the network latency
-      event_out_r <= (sources & event_select[6:0]) != 0;
+      event_out_pipe <= {event_out_pipe[6:0], (sources & event_select[6:0]) != 0};
       debug_cause <= cause_next | {17'h0, causes, 8'h0};
-      stop_pipe <= {stop_pipe[1:0], stop_event};
-      continue_pipe <= {continue_pipe[1:0], continue_event};
-      if (stop_pipe[2]) gates_closed <= 1'b1;
-      else if (continue_pipe[2]) gates_closed <= 1'b0;
+      stop_pipe <= {stop_pipe[6:0], stop_event};
+      continue_pipe <= {continue_pipe[6:0], continue_event};
+      if (stop_pipe[event_latency-2]) gates_closed <= 1'b1;
+      else if (continue_pipe[event_latency-2]) gates_closed <= 1'b0;
       stopped_r <= gates_closed && state inside {FETCH_IDLE, HALTED};
       debug_stopped_event <= gates_closed && state inside {FETCH_IDLE, HALTED} && !stopped_r;
     end
