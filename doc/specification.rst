@@ -352,12 +352,12 @@ beside the simulated spread.
 Every top-level test checks each Es/N0 report of a detected burst against a sanity bound of
 the true Es/N0 ± (1.0 dB + 3 sigma(N, rho)). The fixed 1.0 dB covers the bias that the chain
 may leave without failing a functional test, and the deviation term keeps short bursts from
-failing by chance. Above 15 dB only the lower limit, taken at 15 dB, is checked, and below 0 dB
-only the upper limit, taken at 0 dB. At 1,000 data symbols the bound is ±1.71 dB at 0 dB and
-±1.42 dB at 15 dB, so an error of 2 dB fails anywhere in the target range. At 28 data symbols
-and 17 dB it is ±3.51 dB. The bound is a check of function. The accuracy target itself is
-judged only by the statistics of :doc:`interface`, in the runs that :doc:`verification`
-lists.
+failing by chance. Above 15 dB the lower limit is taken from 15 dB, and below 0 dB only the
+upper limit is checked, taken from 0 dB. At 1,000 data symbols the bound is ±1.71 dB at 0 dB
+and ±1.42 dB at 15 dB for QPSK and 8PSK (±1.74 dB and ±1.47 dB for 16APSK), so an error of
+2 dB fails anywhere in the target range. At 28 data symbols and 17 dB it is ±3.51 dB. The bound catches a wrong scale, sign or table, and the accuracy
+target itself is judged only by the statistics of :doc:`interface`, in the runs that
+:doc:`verification` lists.
 
 Implementation loss conditions
 ------------------------------
