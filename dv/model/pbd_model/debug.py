@@ -516,8 +516,13 @@ class DebugCase(case.Case):
         check("DBG_STATUS", 0, CAUSE_ALL)
         for value in (0xFFFFFFFF, 0x2A, 0):
             check("DBG_EVENT_OUT", 0, value)
+        # Name a gate that no unit passes in this plan, because DBG_PASS_COUNT counts while running
+        if any(spec.STATUS["overrun"] in report["statuses"] for report in self.expected_reports):
+            raise case.CaseError("a register sweep needs a plan without datapath outcomes")
+        check("DBG_CTRL", 0, GATES["OUTCOME_DATAPATH"] << CTRL_STEP_GATE_SHIFT)
         for name in ("DBG_STEP_COUNT", "DBG_PASS_COUNT"):
             check(name, 0, 0xFFFFFFFF)
+        check("DBG_CTRL", 0, 0)
         for index in range(2):
             check("DBG_GATE_STOPPED", index, 0xFFFFFFFF)
         for index in range(3):

@@ -164,6 +164,7 @@ def test_readback_follows_the_register_map():
 def test_register_sweep_covers_every_debug_register():
     registers = regmap.RegisterMap(HEADER)
     built = debug.DebugCase(load("debug_apb_registers"))
+    built.build_plan()
     lines = built.sweep_lines(registers)
     assert lines[0] == f"BB {len(lines) - 1:x}"
     written = {int(line.split()[1], 16) for line in lines[1:] if line.startswith("W ")}
