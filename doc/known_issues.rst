@@ -601,6 +601,17 @@ Weaknesses
        cycle is still served on time, so nothing is lost, and the testbench assertion on
        ``pready`` skips that cycle.
    * - Tests
+     - Each ``offset_edges`` case sends one burst for each pair of window edge and frequency
+       sign, so it shows that each modulation works at the stated margin above its 1% point,
+       not a packet error rate there. The 8PSK rate-2/3 point comes from 400 packets a point.
+   * - Tests
+     - ``debug_apb_registers`` reads the context table while bursts run, one 32-bit word at a
+       time. A context whose first two words change during its read is read once more, and a
+       second change fails the test. A context released and given to a burst with the same
+       first two words between the reads would not be noticed. The debug stand-in of
+       ``dv/top/selftest`` answers a debug read with the value of the setup phase, not that of
+       the cycle the register access rules name.
+   * - Tests
      - The model does not predict over-capacity rejections, so no top-level case ends a burst
        as over capacity, and only no-detect is used to free a context before reuse.
    * - Tests
