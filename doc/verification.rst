@@ -495,8 +495,8 @@ register header where it defines them and otherwise from the table of :doc:`regi
      - Wait until the sample counter reaches a frame offset, or a fraction of a burst's span
        from its first to its last symbol.
    * - ``stop``, ``continue``
-     - Write ``DBG_CTRL.STOP`` or ``CONTINUE``. The access cycle of the write is recorded.
-       ``STOPPED`` and ``STOP_PENDING`` must be clear six cycles after a continue.
+     - Write ``DBG_CTRL.STOP`` or ``CONTINUE``. The completing cycle of the write is
+       recorded. ``STOPPED`` and ``STOP_PENDING`` must be clear seven cycles after a continue.
    * - ``wait_stopped``
      - Poll ``DBG_STATUS`` until ``STOPPED`` is set, and fail after the step's cycle limit.
        Then check the stop causes, ``DBG_GATE_STOPPED`` (every gate closed), that no payload
@@ -537,11 +537,12 @@ built.
 
 While the instance is stopped the testbench checks every cycle that ``s_axis_sample_tready`` is
 low, that no AXI read or write address is presented or accepted, and that no payload beat
-passes. After an APB stop the sample check starts exactly ``EVENT_LATENCY`` (4) cycles after the
-access cycle, and after ``i_debug_event`` 4 cycles after the cycle it was sampled high. It ends 4
-cycles after the continue. ``o_debug_event`` must be a one-cycle pulse, never high while no
-source is selected, and high exactly one cycle after an APB stop, an ``i_debug_event`` or the
-first beat of a packet that a selected PAYLOAD monitor watches by carrier.
+passes. After an APB stop the sample check starts exactly 5 cycles after the completing cycle of
+the write, and after ``i_debug_event`` 5 cycles after the cycle in which it is high at the port.
+It ends 5 cycles after the continue. ``o_debug_event`` must be a one-cycle pulse, never high
+while no source is selected, and high exactly two cycles after an APB stop, an
+``i_debug_event`` or the first beat of a packet that a selected PAYLOAD monitor watches by
+carrier.
 
 .. list-table::
    :header-rows: 1

@@ -45,9 +45,9 @@ CAUSE_ALL = 0x7F00
 EVENT_OUT = {"monitor0": 1 << 0, "monitor1": 1 << 1, "monitor2": 1 << 2, "monitor3": 1 << 3,
              "command": 1 << 4, "external": 1 << 5, "step": 1 << 6}
 
-EVENT_LATENCY = 4
-EVENT_OUT_DELAY = 1
-READ_SELECT_DELAY = 8
+EVENT_LATENCY = 5
+EVENT_OUT_DELAY = 2
+READ_SELECT_DELAY = 0
 
 # Write masks of the debug registers, and the registers a write clears instead
 WRITE_MASKS = {
