@@ -458,11 +458,12 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
      - 73,222 um^2
      - +216 ps (segment bank into the product multipliers)
    * - ``pbd_coarse``
-     - 167,090
-     - 21,876 um^2
-     - +30 ps (CORDIC first stage)
+     - 168,283
+     - 22,031 um^2
+     - +79 ps (span reciprocal into the frequency multiplier)
 
-Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``.
+Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``,
+the ``pbd_coarse`` row on the design with the bias table and the product shift.
 Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
 banks and the 89 multipliers of the correlator. Layout has not been run.
 
@@ -563,7 +564,8 @@ The largest differences from the estimator model were 5/256 sample in timing, 2.
 phase and 1.7% in gain, all in ``low_level_frequency``, and 2/256 sample, 0.3 degrees and 0.9%
 in the other tests. At 25 dB the frequency error was 2.7e-5 cycles per symbol rms. The reader
 asserts that no response arrives without room in its queue and that requests in flight plus
-queued words never exceed ``READ_OUTSTANDING``. Every output carries a stability assertion.
+queued words never exceed ``READ_OUTSTANDING``. Every output carries a stability assertion, and
+the estimator asserts that its product shift holds while the segments stream.
 
 Limitations
 -----------
