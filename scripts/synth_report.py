@@ -25,80 +25,55 @@ def read_report(path):
 
 # Yosys statistics, one section a module and a hierarchy section
 SECTION = re.compile(r"^=== (.+) ===$")
+SKIPPED = re.compile(r"^(\|.*|\+-+.*|of which used for sequential elements: .*)$")
 PREAMBLE = re.compile(r"^(Found gzip magic in file .*|\d+\. Printing statistics\.)$")
-HEADER = re.compile(r"^(\|.*|\+-+.*)$")
 STAT_ROW = re.compile(r"^(\d+|-)\s+([0-9.eE+-]+|-)\s+(\S.*)$")
 AREA_LINE = re.compile(r"^Chip area for (top )?module '\\?(.+)': ([0-9.eE+-]+)$")
-SEQUENTIAL = re.compile(r"^of which used for sequential elements: .*$")
 MACRO = re.compile(r"^fake(ram|regfile)\S*$")
-COUNTS = {
-    "wires",
-    "wire bits",
-    "public wires",
-    "public wire bits",
-    "ports",
-    "port bits",
-    "memories",
-    "memory bits",
-    "processes",
-}
+COUNTS = {"wires", "wire bits", "public wires", "public wire bits", "ports", "port bits", "memories",
+          "memory bits", "processes"}
 
 
 def parse_stat(lines):
     """Return each module's own cells, macros, area and submodules, and the checked totals."""
-    modules = {}
-    totals = {}
-    current = None
-    hierarchy = False
-    in_submodules = False
+    modules, totals = {}, {}
+    current, hierarchy, in_submodules = None, False, False
     for number, raw in enumerate(lines, 1):
         line = raw.strip()
-        if not line or HEADER.match(line) or SEQUENTIAL.match(line):
+        if not line or SKIPPED.match(line) or (current is None and not hierarchy and PREAMBLE.match(line)):
             continue
-        if current is None and not hierarchy and PREAMBLE.match(line):
-            continue
-        match = SECTION.match(line)
-        if match:
-            name = match.group(1)
-            hierarchy = name == "design hierarchy"
-            current = None if hierarchy else name
+        section, area, row = SECTION.match(line), AREA_LINE.match(line), STAT_ROW.match(line)
+        if section:
+            hierarchy = section.group(1) == "design hierarchy"
+            current = None if hierarchy else section.group(1)
             in_submodules = False
             if current is not None:
-                modules[current] = {"cells": None, "macros": 0, "area": None, "children": {}}
-            continue
-        match = AREA_LINE.match(line)
-        if match and (current is not None or hierarchy):
-            if hierarchy:
-                totals["area"] = float(match.group(3))
-            else:
-                modules[current]["area"] = float(match.group(3))
-            continue
-        match = STAT_ROW.match(line)
-        if match and (current is not None or hierarchy):
-            count, _, words = match.groups()
-            if hierarchy:
-                if words == "cells":
-                    totals["cells"] = int(count)
-                continue
+                modules[current] = {"cells": 0, "macros": 0, "area": None, "children": Counter()}
+        elif area and hierarchy:
+            totals["area"] = float(area.group(3))
+        elif area and current is not None:
+            modules[current]["area"] = float(area.group(3))
+        elif row and hierarchy:
+            if row.group(3) == "cells":
+                totals["cells"] = int(row.group(1))
+        elif row and current is not None:
+            count, words = row.group(1), row.group(3)
             module = modules[current]
             if words == "cells":
-                module["cells"] = int(count)
-                in_submodules = False
+                module["cells"], in_submodules = int(count), False
             elif words == "submodules":
                 in_submodules = True
             elif in_submodules:
-                module["children"][words] = module["children"].get(words, 0) + int(count)
-            elif words not in COUNTS and count == "-":
+                module["children"][words] += int(count)
+            elif count == "-" and words not in COUNTS:
                 raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
             elif MACRO.match(words):
                 module["macros"] += int(count)
-            continue
-        raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
+        else:
+            raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
     for name, module in modules.items():
         if module["area"] is None:
             raise ReportError(f"synth_stat.txt: no area for module {name}")
-        if module["cells"] is None:
-            module["cells"] = 0
     # A design flattened into one module has no hierarchy section, and its module is the total
     if not totals and len(modules) == 1:
         (only,) = modules.values()
@@ -114,18 +89,14 @@ def subtree(modules, name):
     if name not in modules:
         raise ReportError(f"synth_stat.txt: module {name} is instantiated but not reported")
     module = modules[name]
-    cells = module["cells"]
-    macros = module["macros"]
-    area = module["area"]
+    total = [module["cells"], module["macros"], module["area"]]
     for child, count in module["children"].items():
-        child_cells, child_macros, child_area = subtree(modules, child)
-        cells += count * child_cells
-        macros += count * child_macros
-        area += count * child_area
-    return cells, macros, area
+        for index, value in enumerate(subtree(modules, child)):
+            total[index] += count * value
+    return tuple(total)
 
 
-# Top-level instances from the netlist
+# Top-level ports and instances from the netlist
 MODULE_LINE = re.compile(r"^module\s+\\?(\S+)\s*\(")
 INSTANCE_LINE = re.compile(r"^\s*\\?(\S+)\s+\\?(\S+)\s*\($")
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;$")
@@ -136,41 +107,33 @@ def read_netlist(path, design):
     """Return the top module's ports (bit names) and its cells by instance name."""
     if not path.is_file():
         raise ReportError(f"missing netlist {path}")
-    ports = {}
-    instances = {}
-    inside = False
+    ports, instances, inside = {}, {}, False
     with path.open() as netlist:
         for line in netlist:
-            match = MODULE_LINE.match(line)
-            if match:
-                inside = match.group(1) == design
+            module, port, instance = MODULE_LINE.match(line), PORT_LINE.match(line), INSTANCE_LINE.match(line)
+            if module:
+                inside = module.group(1) == design
+            elif not inside:
                 continue
-            if not inside:
-                continue
-            if line.startswith("endmodule"):
+            elif line.startswith("endmodule"):
                 break
-            match = PORT_LINE.match(line)
-            if match:
-                direction, high, low, name = match.groups()
+            elif port:
+                direction, high, low, name = port.groups()
                 if high is None:
                     ports[name] = direction
-                else:
-                    for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
-                        ports[f"{name}[{bit}]"] = direction
-                continue
-            match = INSTANCE_LINE.match(line)
-            if match:
-                instances[match.group(2)] = match.group(1)
+                    continue
+                for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                    ports[f"{name}[{bit}]"] = direction
+            elif instance:
+                instances[instance.group(2)] = instance.group(1)
     if not ports:
         raise ReportError(f"netlist {path}: top module {design} not found")
     return ports, instances
 
 
 # Constraints as applied by the timer
-DELAY_LINE = re.compile(
-    r"^set_(input|output)_delay\s+\S+\s+-clock \[get_clocks \{\S+\}\]\s+(-min|-max)"
-    r"\s+-add_delay \[get_ports \{(.+)\}\]$"
-)
+DELAY_LINE = re.compile(r"^set_(input|output)_delay\s+\S+\s+-clock \[get_clocks \{\S+\}\]\s+(-min|-max)"
+                        r"\s+-add_delay \[get_ports \{(.+)\}\]$")
 
 
 def check_port_delays(lines, ports):
@@ -178,46 +141,36 @@ def check_port_delays(lines, ports):
     seen = {}
     for line in lines:
         match = DELAY_LINE.match(line.strip())
-        if not match:
-            continue
-        kind, bound, names = match.groups()
-        for name in names.split():
+        for name in match.group(3).split() if match else []:
             name = name.strip("{}")
             targets = [name] if name in ports else [p for p in ports if p.startswith(name + "[")]
             if not targets:
                 raise ReportError(f"sta_constraints.sdc: delay on unknown port {name}")
             for target in targets:
-                seen.setdefault(target, set()).add((kind, bound))
+                seen.setdefault(target, set()).add(match.group(1, 2))
     missing = []
     for port, direction in ports.items():
-        if port == "i_clk":
-            continue
         kind = "input" if direction == "input" else "output"
-        if seen.get(port, set()) != {(kind, "-min"), (kind, "-max")}:
+        if port != "i_clk" and seen.get(port, set()) != {(kind, "-min"), (kind, "-max")}:
             missing.append(port)
     if missing:
-        raise ReportError(
-            f"ports without separate minimum and maximum delays: {', '.join(missing[:10])}"
-            + (" ..." if len(missing) > 10 else "")
-        )
+        raise ReportError(f"ports without separate minimum and maximum delays: {', '.join(missing[:10])}"
+                          + (" ..." if len(missing) > 10 else ""))
 
 
 # Timing summaries
 SLACK_LINE = re.compile(r"^(worst slack|wns|tns) max (-?[0-9.]+)$")
 PATH_ROW = re.compile(r"^(\S+) \(([^()]*)\)\s+(\S+) \(([^()]*)\)\s+(-?[0-9.]+)$")
-NO_PATHS = "No paths found."
 
 
 def parse_summary(lines):
     values = {}
     for number, line in enumerate(lines, 1):
-        line = line.strip()
-        if not line:
-            continue
-        match = SLACK_LINE.match(line)
-        if not match:
-            raise ReportError(f"sta_summary.txt line {number}: cannot parse '{line}'")
-        values[match.group(1)] = float(match.group(2))
+        match = SLACK_LINE.match(line.strip())
+        if line.strip() and not match:
+            raise ReportError(f"sta_summary.txt line {number}: cannot parse '{line.strip()}'")
+        if match:
+            values[match.group(1)] = float(match.group(2))
     for key in ("worst slack", "wns", "tns"):
         if key not in values:
             raise ReportError(f"sta_summary.txt: no {key} line")
@@ -225,22 +178,31 @@ def parse_summary(lines):
 
 
 def parse_paths(lines, name, allow_empty=False):
-    paths = []
-    empty = False
+    paths, empty = [], False
     for number, line in enumerate(lines, 1):
         line = line.strip()
         if not line or set(line) == {"-"} or line.startswith("Startpoint"):
             continue
-        if line == NO_PATHS and allow_empty:
-            empty = True
-            continue
         match = PATH_ROW.match(line)
-        if not match:
+        if line == "No paths found." and allow_empty:
+            empty = True
+        elif match:
+            paths.append((match.group(1), match.group(3), float(match.group(5))))
+        else:
             raise ReportError(f"{name} line {number}: cannot parse '{line}'")
-        paths.append((match.group(1), match.group(3), float(match.group(5))))
     if not paths and not empty:
         raise ReportError(f"{name}: no paths")
     return paths
+
+
+def check_failing(failing, summary):
+    """The failing endpoints must add up to the timer's TNS."""
+    total = sum(slack for _, _, slack in failing)
+    if abs(total - summary["tns"]) > 1.0 + 0.01 * len(failing):
+        raise ReportError(f"sta_failing.txt: {len(failing)} endpoints add up to {total:.1f} ps,"
+                          f" the timer's TNS is {summary['tns']:.1f} ps")
+    if failing and abs(min(slack for _, _, slack in failing) - summary["wns"]) > 0.01:
+        raise ReportError("sta_failing.txt: worst endpoint differs from the timer's WNS")
 
 
 # Path ends by unit
@@ -260,9 +222,7 @@ def unit_of(pin, ports):
     """Unit that holds a path end, or the port group for a port."""
     if pin in ports:
         return "(port)"
-    if "/" not in pin and "." not in pin:
-        return "(top)"
-    return unit_name(pin)
+    return unit_name(pin) if "/" in pin or "." in pin else "(top)"
 
 
 def register_of(pin):
@@ -272,69 +232,41 @@ def register_of(pin):
     return BIT_SUFFIX.sub("", pin) or pin
 
 
-def check_failing(failing, summary):
-    """The failing endpoints must add up to the timer's TNS."""
-    total = sum(slack for _, _, slack in failing)
-    tolerance = 1.0 + 0.01 * len(failing)
-    if abs(total - summary["tns"]) > tolerance:
-        raise ReportError(
-            f"sta_failing.txt: {len(failing)} endpoints add up to {total:.1f} ps,"
-            f" the timer's TNS is {summary['tns']:.1f} ps"
-        )
-    if failing and abs(min(slack for _, _, slack in failing) - summary["wns"]) > 0.01:
-        raise ReportError("sta_failing.txt: worst endpoint differs from the timer's WNS")
-
-
 def print_area(design, modules, totals, instances, flattened):
     total_cells, total_macros, total_area = subtree(modules, design)
     if total_cells != totals["cells"] or abs(total_area - totals["area"]) > 0.01 * totals["area"]:
-        raise ReportError(
-            f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
-            f" gives {totals['cells']} and {totals['area']:.0f}"
-        )
+        raise ReportError(f"units add up to {total_cells} cells and {total_area:.0f} um^2, the report"
+                          f" gives {totals['cells']} and {totals['area']:.0f}")
     units = {}
     for instance, module in instances.items():
-        cells, macros, area = subtree(modules, module)
-        unit = units.setdefault(unit_name(instance), {"cells": 0, "macros": 0, "area": 0.0})
-        unit["cells"] += cells
-        unit["macros"] += macros
-        unit["area"] += area
-        if unit_name(instance) != instance:
-            unit.setdefault("parts", []).append(instance)
+        unit = units.setdefault(unit_name(instance), [0, 0, 0.0])
+        for index, value in enumerate(subtree(modules, module)):
+            unit[index] += value
     top = modules[design]
+    rows = [(name + (" *" if name in flattened else ""), *unit) for name, unit in sorted(units.items())]
+    rows += [("(top level) *", top["cells"], top["macros"], top["area"]),
+             ("total", total_cells, total_macros, total_area)]
     print(f"\nCells and area per unit of {design}")
     print(f"{'Unit':<28} {'Cells':>10} {'Macros':>7} {'Area (um^2)':>12}")
-    for name, unit in sorted(units.items()):
-        mark = " *" if name in flattened else ""
-        print(
-            f"{name + mark:<28} {unit['cells']:>10,} {unit['macros']:>7,} {unit['area']:>12,.0f}"
-        )
-    print(f"{'(top level) *':<28} {top['cells']:>10,} {top['macros']:>7,} {top['area']:>12,.0f}")
-    print(f"{'total':<28} {total_cells:>10,} {total_macros:>7,} {total_area:>12,.0f}")
+    for name, cells, macros, area in rows:
+        print(f"{name:<28} {cells:>10,} {macros:>7,} {area:>12,.0f}")
     if flattened:
-        print(
-            "* Logic of these units outside their kept modules was flattened into the top level"
-            " and is counted there (named cells in brackets):"
-        )
+        print("* Logic of these units outside their kept modules was flattened into the top level"
+              " and is counted there (named cells in brackets):")
         for name, count in sorted(flattened.items()):
             print(f"  {name} ({count:,})")
 
 
 def print_timing(summary, paths, failing, ports):
     print("\nSetup at the slow corner, data pins only")
-    print(
-        f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps,"
-        f" worst slack {summary['worst slack']:.1f} ps, {len(failing):,} failing endpoints"
-    )
+    print(f"WNS {summary['wns']:.1f} ps, TNS {summary['tns']:.1f} ps,"
+          f" worst slack {summary['worst slack']:.1f} ps, {len(failing):,} failing endpoints")
 
     paths = sorted(paths, key=lambda path: path[2])[:PATH_COUNT]
     print(f"\nWorst {len(paths)} paths")
     print(f"{'Slack (ps)':>10}  {'Start unit':<20} {'End unit':<20} Startpoint -> Endpoint")
     for start, end, slack in paths:
-        print(
-            f"{slack:>10.1f}  {unit_of(start, ports):<20} {unit_of(end, ports):<20}"
-            f" {start} -> {end}"
-        )
+        print(f"{slack:>10.1f}  {unit_of(start, ports):<20} {unit_of(end, ports):<20} {start} -> {end}")
 
     if not failing:
         return
@@ -342,17 +274,12 @@ def print_timing(summary, paths, failing, ports):
     for start, end, slack in failing:
         groups.setdefault(unit_of(end, ports), []).append((start, end, slack))
     print("\nFailing endpoints by end unit")
-    print(
-        f"{'End unit':<20} {'WNS (ps)':>9} {'TNS (ps)':>12} {'Endpoints':>9}"
-        "  Most common start -> end"
-    )
+    print(f"{'End unit':<20} {'WNS (ps)':>9} {'TNS (ps)':>12} {'Endpoints':>9}  Most common start -> end")
     for unit, group in sorted(groups.items(), key=lambda item: min(p[2] for p in item[1])):
         pairs = Counter((register_of(start), register_of(end)) for start, end, _ in group)
         (start, end), count = pairs.most_common(1)[0]
-        print(
-            f"{unit:<20} {min(p[2] for p in group):>9.1f} {sum(p[2] for p in group):>12.1f}"
-            f" {len(group):>9,}  {start} -> {end} ({count:,})"
-        )
+        print(f"{unit:<20} {min(p[2] for p in group):>9.1f} {sum(p[2] for p in group):>12.1f}"
+              f" {len(group):>9,}  {start} -> {end} ({count:,})")
 
 
 def main():
@@ -368,15 +295,12 @@ def main():
         modules, totals = parse_stat(read_report(build / "reports" / base / "synth_stat.txt"))
         ports, cells = read_netlist(build / "results" / base / "1_2_yosys.v", args.design)
         instances = {name: module for name, module in cells.items() if module in modules}
-        flattened = Counter(
-            unit_name(name) for name in cells if name not in instances and FLATTENED.match(name)
-        )
+        flattened = Counter(unit_name(name) for name in cells
+                            if name not in instances and FLATTENED.match(name))
         check_port_delays(read_report(build / "sta_constraints.sdc"), ports)
         summary = parse_summary(read_report(build / "sta_summary.txt"))
         paths = parse_paths(read_report(build / "sta_paths.txt"), "sta_paths.txt")
-        failing = parse_paths(
-            read_report(build / "sta_failing.txt"), "sta_failing.txt", allow_empty=True
-        )
+        failing = parse_paths(read_report(build / "sta_failing.txt"), "sta_failing.txt", allow_empty=True)
         check_failing(failing, summary)
         print_area(args.design, modules, totals, instances, flattened)
         print_timing(summary, paths, failing, ports)
