@@ -66,12 +66,8 @@ def shard_seed(base, curve, esn0_db, shard):
     return base + 100000 * sorted(CURVES).index(curve) + 200 * int(round(esn0_db * 10)) + 2 * shard
 
 
-def digest(definition, salt=""):
-    return hashlib.sha1((json.dumps(definition, sort_keys=True) + salt).encode()).hexdigest()[:12]
-
-
-def file_digest(path):
-    return hashlib.sha1(Path(path).read_bytes()).hexdigest()[:12]
+def digest(data):
+    return hashlib.sha1(data).hexdigest()[:12]
 
 
 def run(command, log, cwd=ROOT):
@@ -96,28 +92,26 @@ def count_log(text, packets):
         raise RunError("no statistics line")
     bursts = [(int(status), int(tag, 16)) for _, kind, status, _, tag in REPORT.findall(text)
               if int(kind) == spec.DESC_BURST]
-    statuses = [status for status, _ in bursts]
-    if len(statuses) != packets:
-        raise RunError(f"{len(statuses)} burst reports, expected {packets}")
+    if len(bursts) != packets:
+        raise RunError(f"{len(bursts)} burst reports, expected {packets}")
     allowed = {spec.STATUS["crc_pass"], spec.STATUS["crc_fail"], spec.STATUS["no_detect"]}
-    if not set(statuses) <= allowed:
-        raise RunError(f"unexpected burst statuses {sorted(set(statuses) - allowed)}")
+    unexpected = {status for status, _ in bursts} - allowed
+    if unexpected:
+        raise RunError(f"unexpected burst statuses {sorted(unexpected)}")
     failed = sorted(tag for status, tag in bursts if status != spec.STATUS["crc_pass"])
-    return len(statuses), len(failed), failed
+    return len(bursts), len(failed), failed
 
 
 def simulate(out, simulator, name, definition, packets):
     """Build one shard's files with the model, play them and count every burst without a CRC pass."""
     work = out / "rtl" / name
-    work.mkdir(parents=True, exist_ok=True)
-    (work / "defs").mkdir(exist_ok=True)
+    (work / "defs").mkdir(parents=True, exist_ok=True)
     (work / "defs" / f"{name}.json").write_text(json.dumps(definition, indent=1))
-    started = time.time()
     if run([sys.executable, "-m", "pbd_model.build", "--header", str(ROOT / "sw" / "pbd_regs.h"),
             "--cases", str(work / "defs"), "--out", str(work / "cases"), name],
            work / "model.log", cwd=ROOT / "dv" / "model") != 0:
         raise RunError(f"the model failed to write {name}, see {work / 'model.log'}")
-    built = time.time()
+    started = time.time()
     log = work / "sim.log"
     rc = run(["nice", "-n", "5", str(simulator), "+verilator+rand+reset+2", "+verilator+seed+7", f"+case={name}",
               f"+cases={work / 'cases'}"], log, cwd=work)
@@ -127,14 +121,10 @@ def simulate(out, simulator, name, definition, packets):
         counted, errors, failed = count_log(log.read_text(), packets)
     except RunError as error:
         raise RunError(f"{name}: {error}, see {log}") from None
-    finished = time.time()
 
     # Keep the log and drop the sample files, which are large
-    for path in (work / "cases" / name).glob("*.txt"):
-        if path.name == "samples.txt":
-            path.unlink()
-    return {"packets": counted, "errors": errors, "failed_tags": failed, "build_s": built - started,
-            "sim_s": finished - built}
+    (work / "cases" / name / "samples.txt").unlink(missing_ok=True)
+    return {"packets": counted, "errors": errors, "failed_tags": failed, "sim_s": time.time() - started}
 
 
 def model_shard(definition, variants):
@@ -154,12 +144,8 @@ def clopper_pearson(errors, packets, confidence=CONFIDENCE):
 
 
 def crossing(points, target=TARGET_PER):
-    """Es/N0 of the target rate, interpolated in log10 of the rate between the bracketing points.
-
-    points: (Es/N0, rate) pairs. The bracket is the first pair of neighbouring points, in rising
-    Es/N0, whose rates lie on either side of the target. A rate of zero is taken as half an
-    error's worth by the caller, so the logarithm stays finite.
-    """
+    """Es/N0 of the target rate, interpolated in log10 of the rate between the first pair of
+    neighbouring (Es/N0, rate) points, in rising Es/N0, whose rates lie on either side of it."""
     points = sorted(points)
     for (x0, p0), (x1, p1) in zip(points, points[1:]):
         if p0 >= target > p1:
@@ -168,11 +154,8 @@ def crossing(points, target=TARGET_PER):
 
 
 def curve_crossing(rows):
-    """1% point of a curve and the interval from the curves of the interval bounds.
-
-    rows: (Es/N0, errors, packets). The low end of the interval is where the curve of lower
-    bounds crosses 1%, the high end where the curve of upper bounds does.
-    """
+    """1% point of (Es/N0, errors, packets) rows, and the crossings of the curves of the lower
+    and the upper interval bounds. A count of zero is taken as half an error."""
     centre = crossing([(x, max(e, 0.5) / n) for x, e, n in rows])
     low = crossing([(x, max(clopper_pearson(e, n)[0], 0.5 / n)) for x, e, n in rows])
     high = crossing([(x, clopper_pearson(e, n)[1]) for x, e, n in rows])
@@ -181,9 +164,7 @@ def curve_crossing(rows):
 
 def load_result(path, key):
     """A shard's stored result, if it was counted from the same definition and simulator."""
-    if not path.exists():
-        return None
-    result = json.loads(path.read_text())
+    result = json.loads(path.read_text()) if path.exists() else {}
     return result if result.get("digest") == key else None
 
 
@@ -193,23 +174,23 @@ def fmt(value):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--curve", action="append", choices=sorted(CURVES), help="curve to run (repeat); both when omitted")
-    parser.add_argument("--qpsk-rtl", type=float, nargs="+", help="RTL Es/N0 points of the QPSK curve in dB")
-    parser.add_argument("--qpsk-model", type=float, nargs="+", help="model Es/N0 points of the QPSK curve in dB")
-    parser.add_argument("--apsk-rtl", type=float, nargs="+", help="RTL Es/N0 points of the 16APSK curve in dB")
-    parser.add_argument("--apsk-model", type=float, nargs="+", help="model Es/N0 points of the 16APSK curve in dB")
-    parser.add_argument("--packets", type=int, default=2016, help="most packets a point, in whole shards")
-    parser.add_argument("--shard", type=int, default=252, help="packets a simulation, a multiple of six")
-    parser.add_argument("--stop-errors", type=int, default=100, help="start no further shard of a point once it has this many errors")
-    parser.add_argument("--jobs", type=int, default=4, help="simulations run side by side")
-    parser.add_argument("--model-jobs", type=int, default=2, help="model processes run side by side")
-    parser.add_argument("--variants", nargs="+", default=["ideal"], choices=floatref.VARIANTS,
-                        help="model chains; ideal is the reference, the others attribute the loss")
-    parser.add_argument("--no-rtl", action="store_true", help="run the model chains only")
-    parser.add_argument("--time-limit", type=float, help="start no shard after this many minutes")
-    parser.add_argument("--seed", type=int, default=500)
-    parser.add_argument("--out", default=str(ROOT / "build" / "loss"))
-    parser.add_argument("--simulator", help="top-level testbench already built from these sources")
+    add = parser.add_argument
+    add("--curve", action="append", choices=sorted(CURVES), help="curve to run (repeat); both when omitted")
+    for option, curve in (("qpsk", "QPSK"), ("apsk", "16APSK")):
+        for kind, name in (("rtl", "RTL"), ("model", "model")):
+            add(f"--{option}-{kind}", type=float, nargs="+", help=f"{name} Es/N0 points of the {curve} curve in dB")
+    add("--packets", type=int, default=2016, help="most packets a point, in whole shards")
+    add("--shard", type=int, default=252, help="packets a simulation, a multiple of six")
+    add("--stop-errors", type=int, default=100, help="start no further shard of a point once it has this many errors")
+    add("--jobs", type=int, default=4, help="simulations run side by side")
+    add("--model-jobs", type=int, default=2, help="model processes run side by side")
+    add("--variants", nargs="+", default=["ideal"], choices=floatref.VARIANTS,
+        help="model chains; ideal is the reference, the others attribute the loss")
+    add("--no-rtl", action="store_true", help="run the model chains only")
+    add("--time-limit", type=float, help="start no shard after this many minutes")
+    add("--seed", type=int, default=500)
+    add("--out", default=str(ROOT / "build" / "loss"))
+    add("--simulator", help="top-level testbench already built from these sources")
     arguments = parser.parse_args(argv)
     if arguments.shard % CARRIERS or arguments.packets % arguments.shard:
         parser.error("--shard must be a multiple of six and divide --packets")
@@ -218,7 +199,8 @@ def main(argv=None):
     (out / "results").mkdir(parents=True, exist_ok=True)
     curves = arguments.curve or sorted(CURVES)
     shards = arguments.packets // arguments.shard
-    chains = [f"model_{variant}" for variant in arguments.variants] + ([] if arguments.no_rtl else ["rtl"])
+    kinds = ["model"] + ([] if arguments.no_rtl else ["rtl"])
+    chains = [f"model_{variant}" for variant in arguments.variants] + kinds[1:]
     given = {("qpsk_r12", "rtl"): arguments.qpsk_rtl, ("qpsk_r12", "model"): arguments.qpsk_model,
              ("apsk16_r34", "rtl"): arguments.apsk_rtl, ("apsk16_r34", "model"): arguments.apsk_model}
 
@@ -226,23 +208,22 @@ def main(argv=None):
     tasks = []
     for shard in range(shards):
         for curve in curves:
-            for kind in ["model"] + ([] if arguments.no_rtl else ["rtl"]):
-                kind_chains = ["rtl"] if kind == "rtl" else [c for c in chains if c != "rtl"]
+            for kind in kinds:
+                kind_chains = ["rtl"] if kind == "rtl" else [chain for chain in chains if chain != "rtl"]
                 for esn0_db in given[(curve, kind)] or CURVES[curve][f"{kind}_points"]:
                     seed = shard_seed(arguments.seed, curve, esn0_db, shard)
                     names = {chain: f"{chain}_{curve}_{int(round(esn0_db * 100)):04d}_{shard:02d}" for chain in kind_chains}
-                    tasks.append(dict(kind=kind, chains=kind_chains, curve=curve, esn0=esn0_db, shard=shard, names=names,
+                    tasks.append(dict(kind=kind, chains=kind_chains, curve=curve, esn0=esn0_db, names=names,
                                       definition=case_definition(curve, esn0_db, arguments.shard, seed)))
     print(f"loss: {len(tasks)} shards of {arguments.shard} packets, at most {shards} a point, chains {', '.join(chains)}",
           flush=True)
 
-    simulator = None
     simulator_digest = ""
     if not arguments.no_rtl:
         simulator = Path(arguments.simulator).resolve() if arguments.simulator else out / "obj" / "sim"
         if not arguments.simulator:
             build_simulator(out)
-        simulator_digest = file_digest(simulator)
+        simulator_digest = digest(simulator.read_bytes())
 
     counts = {}
     timing = {"rtl": [0.0, 0], "model": [0.0, 0]}
@@ -269,34 +250,33 @@ def main(argv=None):
         while pending or running:
             # Start what the pools can take, skipping points that have enough errors
             late = arguments.time_limit and time.time() - started > 60 * arguments.time_limit
-            busy = {kind: sum(task["kind"] == kind for task in running.values()) for kind in limits}
             if late and pending:
                 print(f"loss: time limit reached, {len(pending)} shards not started", flush=True)
+            if failed or late:
+                pending.clear()
+            busy = {kind: sum(task["kind"] == kind for task in running.values()) for kind in limits}
             for task in list(pending):
-                if failed or late:
-                    pending.clear()
-                    break
                 kind = task["kind"]
                 if busy[kind] >= limits[kind]:
                     continue
                 pending.remove(task)
                 if not wanted(task):
                     continue
-                task["key"] = digest(task["definition"], simulator_digest if kind == "rtl" else "")
+                definition = json.dumps(task["definition"], sort_keys=True)
+                task["key"] = digest((definition + (simulator_digest if kind == "rtl" else "")).encode())
                 cached = {chain: load_result(out / "results" / f"{task['names'][chain]}.json", task["key"])
                           for chain in task["chains"]}
                 if all(cached.values()):
                     for chain in task["chains"]:
                         record(task, chain, cached[chain])
-                    continue
-                if kind == "rtl":
-                    future = sims.submit(simulate, out, simulator, task["names"]["rtl"], task["definition"],
-                                         arguments.shard)
+                elif kind == "rtl":
+                    running[sims.submit(simulate, out, simulator, task["names"]["rtl"], task["definition"],
+                                        arguments.shard)] = task
+                    busy[kind] += 1
                 else:
-                    future = models.submit(model_shard, task["definition"],
-                                           [chain[len("model_"):] for chain in task["chains"]])
-                running[future] = task
-                busy[kind] += 1
+                    running[models.submit(model_shard, task["definition"],
+                                          [chain[len("model_"):] for chain in task["chains"]])] = task
+                    busy[kind] += 1
             if not running:
                 break
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -314,8 +294,9 @@ def main(argv=None):
                     value["digest"] = task["key"]
                     (out / "results" / f"{task['names'][chain]}.json").write_text(json.dumps(value))
                     record(task, chain, value)
-                timing[task["kind"]][0] += next(iter(results.values()))["sim_s"]
-                timing[task["kind"]][1] += next(iter(results.values()))["packets"]
+                first = next(iter(results.values()))
+                timing[task["kind"]][0] += first["sim_s"]
+                timing[task["kind"]][1] += first["packets"]
     if failed:
         print(f"loss: stopped, a shard could not be counted ({failed})")
         return 2
@@ -338,10 +319,8 @@ def main(argv=None):
             centre, low, high = crossings[chain]
             print(f"loss: {curve} {chain}: 1% at {fmt(centre)} dB (interval {fmt(low)} to {fmt(high)})")
         summary["curves"][curve] = {chain: dict(zip(("centre", "low", "high"), value)) for chain, value in crossings.items()}
-        for chain in chains:
-            if chain == "model_ideal":
-                continue
-            reference = crossings.get("model_ideal")
+        reference = crossings.get("model_ideal")
+        for chain in [chain for chain in chains if chain != "model_ideal"]:
             if reference is None or None in crossings[chain] or None in reference:
                 print(f"loss: {curve} {chain}: 1% point or its interval not bracketed by the points run")
                 status = 1
