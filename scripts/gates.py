@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Gate-level check of a routed unit: reset from X in Icarus, unit tests in Verilator."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+RESET_CYCLES = 8
+IDLE_CYCLES = 64
+SEED = 1
+
+# Bench, gate-level tests and data outputs of each unit. A data output is qualified by a valid
+# output and may stay unknown after reset, because its register is not reset.
+UNITS = {
+    "pbd_decsched": dict(
+        bench="dv/unit/decsched",
+        tests=["reset", "random"],
+        data_outputs=["o_engine_job", "o_debug_queue_ctx"],
+    ),
+}
+
+PORT_LINE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\w+)\s*;")
+MODULE_LINE = re.compile(r"^module\s+\\?(\w+)\s*\(")
+
+
+class CheckError(Exception):
+    pass
+
+
+def cell_models():
+    """The PDK's own cell models, whose flops start at X, and the project's macro models."""
+    cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(cells.glob("asap7sc7p5t_*_RVT_TT_*.v"))
+    if len(models) != 5:
+        raise CheckError(f"expected five ASAP7 RVT cell model files in {cells}, found {len(models)}")
+    macros = ROOT / "syn" / "asap7" / "models"
+    return models + sorted(macros.glob("*.sv"))
+
+
+def read_ports(netlist, design):
+    """Ports of the netlist's top module as (direction, name, width)."""
+    ports = []
+    inside = False
+    for line in netlist.read_text().splitlines():
+        match = MODULE_LINE.match(line)
+        if match:
+            inside = match.group(1) == design
+            continue
+        if inside and line.startswith("endmodule"):
+            break
+        match = PORT_LINE.match(line) if inside else None
+        if match:
+            direction, high, low, name = match.groups()
+            width = 1 if high is None else abs(int(high) - int(low)) + 1
+            ports.append((direction, name, width))
+    if not ports:
+        raise CheckError(f"netlist {netlist}: no module {design}")
+    return ports
+
+
+def run(command, log, cwd, timeout):
+    with open(log, "w") as output:
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            raise CheckError(f"{command[0]} timed out after {timeout} s, see {log}") from None
+
+
+def x_testbench(design, ports, data_outputs):
+    """Hold reset with every input low, release it and look for X on each checked output."""
+    lines = ["`timescale 1ns / 10ps", "", "module gates_reset_tb;", "  reg clk = 1'b0;",
+             "  reg rst_n = 1'b0;", "  integer errors = 0;", "  integer cycle;"]
+    for direction, name, width in ports:
+        if name in ("i_clk", "i_rst_n"):
+            continue
+        if direction == "input":
+            lines.append(f"  reg [{width - 1}:0] {name} = '0;")
+        else:
+            lines += [f"  wire [{width - 1}:0] {name};", f"  reg unknown_{name} = 1'b0;"]
+    connections = []
+    for direction, name, _ in ports:
+        signal = {"i_clk": "clk", "i_rst_n": "rst_n"}.get(name, name)
+        connections.append(f"      .{name}({signal})")
+    lines += ["", "  always #1 clk = ~clk;", "", f"  {design} dut (", ",\n".join(connections), "  );",
+              "", "  initial begin", f"    repeat ({RESET_CYCLES}) @(posedge clk);", "    #0.5 rst_n = 1'b1;",
+              f"    for (cycle = 0; cycle < {IDLE_CYCLES}; cycle = cycle + 1) begin",
+              "      @(negedge clk);"]
+    for direction, name, _ in ports:
+        if direction != "output" or name in data_outputs:
+            continue
+        lines += [f"      if (^{name} === 1'bx && !unknown_{name}) begin",
+                  f"        $display(\"ERROR: {name} is %b in cycle %0d after reset\", {name}, cycle);",
+                  f"        unknown_{name} = 1'b1;", "        errors = errors + 1;", "      end"]
+    lines += ["    end", f"    $display(\"gates: %0d outputs unknown within {IDLE_CYCLES} cycles after reset\", errors);",
+              "    if (errors == 0) $display(\"TEST PASSED\");", "    $finish;", "  end", "", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def passed(log):
+    text = log.read_text()
+    return "TEST PASSED" in text and not re.search(r"^ERROR", text, re.M)
+
+
+def check_reset(work, design, netlist, ports, data_outputs):
+    checked = [name for direction, name, _ in ports if direction == "output" and name not in data_outputs]
+    print(f"gates: reset from X in Icarus, {len(checked)} outputs checked, "
+          f"{len(data_outputs)} data outputs left out ({', '.join(data_outputs) or 'none'})", flush=True)
+    bench = work / "gates_reset_tb.v"
+    bench.write_text(x_testbench(design, ports, data_outputs))
+    command = ["iverilog", "-g2012", "-o", "reset.vvp", "-s", "gates_reset_tb", str(bench), str(netlist)]
+    command += [str(path) for path in cell_models()]
+    if run(command, work / "reset_build.log", work, 1800) != 0:
+        raise CheckError(f"Icarus build failed, see {work / 'reset_build.log'}")
+    rc = run(["vvp", "-n", "reset.vvp"], work / "reset.log", work, 1800)
+    for line in (work / "reset.log").read_text().splitlines():
+        if line.startswith(("ERROR", "gates:")):
+            print(f"  {line}")
+    ok = rc == 0 and passed(work / "reset.log")
+    print(f"gates: reset from X {'passed' if ok else 'FAILED'}, see {work / 'reset.log'}", flush=True)
+    return ok
+
+
+def bench_sources(bench):
+    """Packages and testbench files of a unit bench, without the unit's RTL, testbench last."""
+    sources = []
+
+    def expand(filelist):
+        for line in (ROOT / filelist).read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith(("#", "+")):
+                continue
+            if line.startswith("-f "):
+                expand(line[3:].strip())
+            elif line.startswith("dv/") or line.endswith("_pkg.sv"):
+                sources.append(str(ROOT / line))
+
+    expand(f"{bench}/tb.f")
+    return sources
+
+
+def check_tests(work, design, netlist, unit):
+    bench = unit["bench"]
+    tests = {}
+    for line in (ROOT / bench / "tests").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] != "xfail":
+            tests[fields[0]] = fields[1:]
+    missing = [name for name in unit["tests"] if name not in tests]
+    if missing:
+        raise CheckError(f"{bench}/tests has no test {', '.join(missing)}")
+
+    # Rename the netlist where a wrapper restores the unit's unpacked array ports
+    wrapper = ROOT / "dv" / "gates" / f"{design}_netlist.sv"
+    sources = [str(netlist)]
+    if wrapper.is_file():
+        text, count = re.subn(rf"^module {design}\(", f"module {design}_netlist(", netlist.read_text(), flags=re.M)
+        if count != 1:
+            raise CheckError(f"netlist {netlist}: cannot rename module {design}")
+        (work / "netlist_renamed.v").write_text(text)
+        sources = [str(work / "netlist_renamed.v"), str(wrapper)]
+
+    print(f"gates: building {bench} on the netlist in Verilator", flush=True)
+    *packages, testbench = bench_sources(bench)
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
+               "--Mdir", "obj", "-o", "sim", "--top-module", Path(testbench).stem]
+    command += packages + [str(path) for path in cell_models()] + sources + [testbench]
+    if run(command, work / "tests_build.log", work, 3600) != 0:
+        raise CheckError(f"Verilator build failed, see {work / 'tests_build.log'}")
+
+    ok = True
+    for name in unit["tests"]:
+        log = work / f"test_{name}.log"
+        rc = run([str(work / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{SEED}"] + tests[name],
+                 log, work, 3600)
+        result = rc == 0 and passed(log)
+        ok = ok and result
+        print(f"gates: {bench}:{name} (seed {SEED}) on the netlist {'passed' if result else 'FAILED'}, see {log}",
+              flush=True)
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--netlist", type=Path, help="netlist to check, the routed one by default")
+    arguments = parser.parse_args()
+
+    design = arguments.design
+    build = ROOT / "build" / "pnr" / design
+    netlist = arguments.netlist or build / "results" / "asap7" / design / "base" / "6_final.v"
+    work = build / "gates"
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        if design not in UNITS:
+            raise CheckError(f"no gate-level settings for {design}")
+        if "FLOW_HOME" not in os.environ:
+            raise CheckError("FLOW_HOME does not point to the OpenROAD flow")
+        if not netlist.is_file():
+            raise CheckError(f"missing netlist {netlist}")
+        netlist = netlist.resolve()
+        print(f"gates: {design} from {netlist}", flush=True)
+        unit = UNITS[design]
+        ports = read_ports(netlist, design)
+        unknown = [name for name in unit["data_outputs"] if name not in {p[1] for p in ports if p[0] == "output"}]
+        if unknown:
+            raise CheckError(f"data outputs not in the netlist: {', '.join(unknown)}")
+        ok = check_reset(work, design, netlist, ports, unit["data_outputs"])
+        ok = check_tests(work, design, netlist, unit) and ok
+    except CheckError as error:
+        print(f"gates: {error}", file=sys.stderr)
+        return 1
+    print(f"gates: {design} {'passed' if ok else 'FAILED'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
