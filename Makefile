@@ -7,7 +7,7 @@ export PYTHON
 export TMPDIR ?= /tmp
 
 .PHONY: check lint lint-verilator lint-slang elab test coverage coverage-report formal long loss \
-	mutants mutants-draw synth clean formal-debug
+	mutants mutants-draw synth pnr gates clean formal-debug
 
 check:
 	scripts/check.sh
@@ -73,6 +73,21 @@ mutants-draw:
 
 synth:
 	scripts/synth.sh
+
+# Layout of one unit through routing at both corners, then its netlist from X and its unit tests
+# (UNIT=pbd_decsched, FILELIST defaults to the whole design's list)
+UNIT ?=
+FILELIST ?= rtl/top/top.f
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module name"; exit 1; }
+	scripts/pnr.sh $(UNIT) $(FILELIST); layout=$$?; \
+	$(PYTHON) scripts/gates.py --design $(UNIT); gates=$$?; \
+	[ $$layout -eq 0 ] && [ $$gates -eq 0 ]
+
+# Gate-level check of the last layout of UNIT
+gates:
+	@test -n "$(UNIT)" || { echo "gates: set UNIT to a module name"; exit 1; }
+	$(PYTHON) scripts/gates.py --design $(UNIT)
 
 clean:
 	rm -rf $(BUILD_DIR)

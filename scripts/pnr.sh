@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Place and route one unit with the OpenROAD flow on ASAP7
+#
+# Usage: pnr.sh MODULE [FILELIST]   default file list rtl/top/top.f
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+design=${1:?usage: pnr.sh MODULE [FILELIST]}
+filelist=${2:-rtl/top/top.f}
+build=$root/build/pnr/$design
+cores=${NUM_CORES:-1}
+export TMPDIR=/tmp
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "pnr: FLOW_HOME does not point to the OpenROAD flow" >&2
+  exit 1
+fi
+
+# Expand a file list, following nested -f entries
+expand() {
+  local line
+  while IFS= read -r line || [ -n "$line" ]; do
+    case "$line" in
+      "" | "#"*) ;;
+      "-f "*) expand "${line#-f }" ;;
+      "+define+"*) ;;
+      *) echo "$root/$line" ;;
+    esac
+  done < "$root/$1"
+}
+
+# Remove the previous run so that a failed stage never leaves stale reports
+rm -rf "$build"
+mkdir -p "$build"
+cd "$build"
+files=$(expand "$filelist" | tr '\n' ' ')
+echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build"
+
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
+    WORK_HOME="$build" PBD_ROOT="$root" PBD_REPORTS="$build" DESIGN_NAME="$design" \
+    VERILOG_FILES="$files" NUM_CORES="$cores" \
+    POST_FINAL_REPORT_TCL="$root/syn/asap7/pnr_report.tcl" "$@"
+}
+
+# Run the stages one at a time, each with its own log. The final report is asked for by its log
+# file, because the flow's finish target would also merge a GDS that nothing here reads.
+for stage in synth floorplan place cts route report; do
+  target=$stage
+  [ "$stage" = report ] && target=$build/logs/asap7/$design/base/6_report.log
+  echo "pnr: $stage started $(date -u +%H:%M:%S)"
+  start=$SECONDS
+  if ! flow "$target" > "$build/flow_$stage.log" 2>&1; then
+    grep -E "^(Error|ERROR|\[ERROR)" "$build/flow_$stage.log" | head -20 >&2 || true
+    echo "pnr: $stage failed, see $build/flow_$stage.log" >&2
+    exit 1
+  fi
+  echo "pnr: $stage done in $((SECONDS - start)) s"
+done
+
+# Summarize the routed unit from the flow's reports
+"${PYTHON:-python3}" "$root/scripts/pnr_report.py" --design "$design" --build "$build"

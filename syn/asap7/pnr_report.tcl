@@ -1,0 +1,33 @@
+# Routed unit summary at both corners
+
+set reports $::env(PBD_REPORTS)
+puts "pnr: writing $reports/pnr_summary.txt"
+set out [open $reports/pnr_summary.txt w]
+
+# Count standard cells and macros, leaving out fill, tap and tie cells
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set type [[$inst getMaster] getType]
+  if { $type == "BLOCK" } {
+    incr macros
+  } elseif { $type == "CORE" } {
+    incr cells
+  }
+}
+puts $out "cells $cells"
+puts $out "macros $macros"
+
+# Setup at the slow corner, hold at the fast corner
+foreach {check corner} {max WC min BC} {
+  set scene [sta::find_scene $corner]
+  set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $check]]
+  set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $check]]
+  puts $out [format "%s %s worst slack %.2f" $check $corner $worst]
+  puts $out [format "%s %s tns %.2f" $check $corner $total]
+}
+close $out
+
+# Keep the worst path of each check
+report_checks -path_delay max -scenes WC -format full > $reports/pnr_setup_path.txt
+report_checks -path_delay min -scenes BC -format full > $reports/pnr_hold_path.txt
