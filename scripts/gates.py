@@ -166,8 +166,11 @@ def check_tests(work, design, netlist, unit):
 
     print(f"gates: building {bench} on the netlist in Verilator", flush=True)
     *packages, testbench = bench_sources(bench)
+    # Compile the model without C++ optimization. One instance a cell makes the generated code so
+    # large that optimizing it takes far longer than the tests save.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                "--Mdir", "obj", "-o", "sim", "--top-module", Path(testbench).stem]
     command += packages + [str(path) for path in cell_models()] + sources + [testbench]
     if run(command, work / "tests_build.log", work, 3600) != 0:
