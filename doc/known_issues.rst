@@ -428,6 +428,53 @@ where the real neighbour drives from a register.
      - The whole design has 2,513,763 cells (``make synth``, commit bd2e50f), so it is far
        past the 40,000 cells at which the layout goes unit by unit.
 
+Layout
+------
+
+Each unit is laid out alone with ``make pnr UNIT=<module>``, as :doc:`verification` describes
+under Layout, where the layout target is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Unit or check
+     - State
+   * - ``pbd_decsched`` layout
+     - Not finished. ``scripts/pnr.sh pbd_decsched`` at 40% utilization and density 0.60 on one
+       shared core ran synthesis, floorplan, placement, clock tree and global route in 33
+       minutes. The detailed router left 2,694, 251, 90, 11, 10, 9 and 9 violations after its
+       first seven iterations and had not finished after two hours, with the run at 4.2 GB.
+       After global route, setup at WC misses by 147.7 ps (TNS -442.1 ps) on the three
+       outputs of the next row, and hold has no violation. This is the first attempt.
+   * - Reset into unit outputs
+     - Every valid and ready at a unit's boundary is gated with ``i_rst_n`` so that it is low
+       from the first cycle of a reset. The SDC gives ``i_rst_n`` 60% of the cycle as input
+       delay and every output 40% as output delay, so a path from the reset port through the
+       gate to an output has no time left, and it fails in every layout by the delay of the
+       gate and the port buffers plus the clock uncertainty. In ``pbd_decsched`` these are
+       ``o_job_ready`` and both ``o_engine_job_valid`` bits. Synthesis does not show it,
+       because ``syn/asap7/sta_synth.tcl`` sets the reset false. Either the reset's input delay
+       or the gating has to change, and neither has been changed.
+   * - ``pbd_ingest`` layout
+     - Not run. It had 29,561 cells in the last whole-design synthesis, about twice
+       ``pbd_decsched``, and it was not started while a whole-design synthesis held two cores
+       and 7 GB of the machine.
+   * - ``pbd_pool`` layout
+     - Not run. It had 128,432 cells in the last whole-design synthesis and holds 12
+       ``fakeram7_2048x39`` macros (about 40,600 um^2), more than twice the 60,000 cells whose
+       layout needs 18 GB, so it does not fit in the memory of these machines as one run.
+   * - ``pbd_timeplan`` layout
+     - Not run. It had 73,926 cells in the last whole-design synthesis, past the 60,000 cells
+       whose layout needs 18 GB, so it is not expected to fit in memory either.
+   * - Gate-level check
+     - Not run on a routed netlist, because no layout has finished. On the synthesized
+       ``pbd_decsched`` the reset check and the ``reset`` and ``random`` tests pass. The reset
+       check holds every input low, so it does not show an output that stays unknown only for
+       other input values. Icarus cannot compile the unit testbenches, so the tests run in
+       Verilator from random initial values, not from X. Only ``pbd_decsched`` has
+       gate-level settings.
+
 Features not yet built
 ----------------------
 
@@ -437,8 +484,6 @@ Features not yet built
 
    * - Feature
      - State
-   * - Gate-level check from X in Icarus
-     - Not run.
    * - 8PSK decision-directed loop
      - Not built, and not planned. 8PSK segments get the pilot tracking and the per-segment
        decision-directed correction, but not the 16APSK loop. ``phase_study.py`` finds that a

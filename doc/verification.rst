@@ -958,11 +958,164 @@ of the run was a CRC failure after 10 iterations, none a missed detection, and t
 bursts are spread over the frequency and timing draws like all bursts, so neither draw explains
 that gap.
 
+Layout
+------
+
+The design is laid out unit by unit from one flow configuration (``syn/asap7/config.mk``) and
+one SDC (``syn/asap7/constraint.sdc``), because the whole design has far more cells than the
+flow can route on a machine of this size. ``make pnr UNIT=<module>`` runs the stock OpenROAD
+flow on ASAP7 for one module of ``rtl/top/top.f`` through synthesis, floorplan, placement,
+clock tree synthesis, routing and the flow's final report, and then the gate-level check
+below. ``FLOW_HOME`` must point to the flow. The stages run one at a time in
+``build/pnr/<module>``, each with its own log (``flow_<stage>.log``), and the script prints
+when each one starts and how long it took. A stage that fails stops the run.
+
+The unit is timed at both corners of the configuration, setup at WC and hold at BC, and the
+flow repairs both. The macros of the RAM wrappers are placed by the flow's macro placer with a
+halo of 2 um. The floorplan comes from two settings, which you can give on the command line
+or in the environment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Setting
+     - Default
+     - Use
+   * - ``CORE_UTILIZATION``
+     - 40
+     - Cell and macro area as a percentage of the core. Lower it for a unit with macros,
+       whose halos and channels take room that the percentage does not count.
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - Target density of global placement. It must stay above the utilization.
+   * - ``NUM_CORES``
+     - 1
+     - Threads of the flow's tools.
+
+After the final report, ``syn/asap7/pnr_report.tcl`` runs inside the flow on the routed
+design with its extracted parasitics. It counts the standard cells and macros and writes the
+worst slack and TNS of setup at WC and of hold at BC, with the worst path of each.
+``scripts/pnr_report.py`` then prints the figures below. A missing report, a missing figure or
+a line it cannot parse fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Source
+   * - Area and utilization
+     - The flow's last ``Design area`` line in ``6_report.log``
+   * - Cells and macros
+     - Placed instances of the routed design, without fill, tap and tie cells
+   * - Setup WNS and TNS at WC, hold WNS and TNS at BC
+     - OpenSTA on the routed design with the flow's parasitics, one corner each
+   * - DRC violations
+     - The detailed router's last violation count in ``5_2_route.log``
+   * - Antenna violations
+     - The nets that the flow's last antenna check in ``5_2_route.log`` reports
+
+The layout target is no DRC violation and no negative setup or hold slack. ``make pnr`` fails
+when a unit misses it, after printing every figure.
+
+Gate-level check
+----------------
+
+``make gates UNIT=<module>`` checks the routed netlist of the last ``make pnr`` of that unit
+(``results/asap7/<module>/base/6_final.v``), and ``make pnr`` runs it as its last step. It
+uses the ASAP7 cell models of the PDK in the flow, whose flops are user-defined primitives
+that start at X, and the project's macro models in ``syn/asap7/models``. It has two parts.
+
+The reset check runs in Icarus. ``scripts/gates.py`` writes a small testbench for the
+netlist's ports into the build folder. It drives every input low, holds ``i_rst_n`` low for 8
+cycles, releases it and then checks every output at each of the next 64 cycles. An output
+with an X or Z bit is an error. Data outputs are left out, because their registers are not
+reset and each one is qualified by a valid output. Every other output must be known, so no
+control state may rely on an initial value.
+
+The unit tests run in Verilator. Icarus 13 cannot compile the unit testbenches (for example
+``sort() with`` in the decoder scheduler's testbench), so the named tests of the unit's own
+testbench run on the netlist in Verilator with the same cell models. There the flops start
+from Verilator's random initial values, not from X. A wrapper in ``dv/gates`` gives the
+netlist the unit's own ports where the netlist packs an unpacked array port into a vector.
+The checks bound into the RTL (``dv/formal/checkers.txt``) are not part of this build,
+because they look inside the unit.
+
+.. list-table:: Units with gate-level settings
+   :header-rows: 1
+   :widths: 20 20 22 38
+
+   * - Unit
+     - Testbench
+     - Tests on the netlist
+     - Data outputs left out of the reset check
+   * - ``pbd_decsched``
+     - ``dv/unit/decsched``
+     - ``reset``, ``random``
+     - ``o_engine_job``, ``o_debug_queue_ctx``
+
+A unit gets its row in ``UNITS`` in ``scripts/gates.py``. ``make gates`` fails for a unit
+without one. ``scripts/gates.py --design <module> --netlist <file>`` checks another netlist of
+the unit, such as the synthesized one.
+
+Layout results
+--------------
+
+Only ``pbd_decsched`` has been laid out, with ``scripts/pnr.sh pbd_decsched`` (the layout half
+of ``make pnr``) at the default floorplan settings, pinned to one core of a shared 8-core
+machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
+``pbd_pool`` and ``pbd_timeplan`` have not been run, and :doc:`known_issues` lists them.
+
+The figures below come from the flow's own reports of the stages that finished. The route
+stage had not finished after 2 hours 20 minutes, so the run has given no final DRC count, no
+timing of the routed design and no summary from ``scripts/pnr_report.py``.
+
+.. list-table:: ``pbd_decsched`` by stage, one core
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Stage
+     - Wall time
+     - Result
+   * - Synthesis
+     - 70 s
+     - 13,363 cells, 1,750 um^2
+   * - Floorplan
+     - 79 s
+     - Core of 4,354 um^2 at 40% utilization, no macros
+   * - Placement
+     - 431 s
+     - 1,772 um^2 after resizing
+   * - Clock tree
+     - 201 s
+     - 1,285 endpoints with hold violations repaired. Setup WNS -144.5 ps on 3 endpoints
+   * - Global route
+     - 20 minutes
+     - 1,869 um^2 (43%). Setup WNS -147.7 ps and TNS -442.1 ps on 3 endpoints, no hold
+       violation, no antenna violation
+   * - Detailed route
+     - over 120 minutes
+     - Not finished. Violations after each iteration: 2,694, 251, 90, 11, 10, 9, 9
+
+The three failing endpoints are ``o_job_ready`` and both ``o_engine_job_valid`` bits, each
+reached from ``i_rst_n`` through the gate that holds it low in reset. :doc:`known_issues`
+explains why that path cannot meet the SDC. The memory of the whole run peaked at 4.2 GB
+in the detailed router, summed over the run's processes every 10 s.
+
+The gate-level check has not been run on the routed netlist. On the synthesized netlist of
+``pbd_decsched`` (``results/asap7/pbd_decsched/base/1_2_yosys.v`` of ``scripts/synth.sh``),
+the reset check passed with all 5 checked outputs known in the 64 cycles after reset, and the
+``reset`` and ``random`` tests passed in Verilator. The same reset check fails, as it must,
+when the testbench never asserts reset (every checked output unknown) and when the two data
+outputs are not left out.
+
 Make targets
 ------------
 
 ``make check`` runs the targets below in this order and is what continuous integration runs.
-``make long`` and ``make synth`` are kept out of it.
+``make long``, ``make loss``, ``make synth``, ``make pnr`` and ``make gates`` are kept out of
+it.
 
 .. list-table::
    :header-rows: 1
