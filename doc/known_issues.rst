@@ -471,8 +471,8 @@ under Layout, where the layout target is given.
      - Not run on a routed netlist, because no layout has finished. On the synthesized
        ``pbd_decsched`` the reset check and the ``reset`` and ``random`` tests pass. The reset
        check holds every input low, so it does not show an output that stays unknown only for
-       other input values. Icarus cannot compile the unit testbenches, so the tests run in
-       Verilator from random initial values, not from X. Only ``pbd_decsched`` has
+       other input values. Icarus cannot compile the scheduler's testbench, so its tests run
+       in Verilator from random initial values, not from X. Only ``pbd_decsched`` has
        gate-level settings.
 
 Features not yet built

@@ -972,8 +972,8 @@ when each one starts and how long it took. A stage that fails stops the run.
 
 The unit is timed at both corners of the configuration, setup at WC and hold at BC, and the
 flow repairs both. The macros of the RAM wrappers are placed by the flow's macro placer with a
-halo of 2 um. The floorplan comes from two settings, which you can give on the command line
-or in the environment.
+halo of 2 um. The floorplan comes from the first two settings below, and you can give each
+of them on the command line or in the environment.
 
 .. list-table::
    :header-rows: 1
@@ -1008,7 +1008,7 @@ a line it cannot parse fails the run.
    * - Area and utilization
      - The flow's last ``Design area`` line in ``6_report.log``
    * - Cells and macros
-     - Placed instances of the routed design, without fill, tap and tie cells
+     - Placed instances of the routed design, without fill, decap, tap and tie cells
    * - Setup WNS and TNS at WC, hold WNS and TNS at BC
      - OpenSTA on the routed design with the flow's parasitics, one corner each
    * - DRC violations
@@ -1034,9 +1034,9 @@ with an X or Z bit is an error. Data outputs are left out, because their registe
 reset and each one is qualified by a valid output. Every other output must be known, so no
 control state may rely on an initial value.
 
-The unit tests run in Verilator. Icarus 13 cannot compile the unit testbenches (for example
-``sort() with`` in the decoder scheduler's testbench), so the named tests of the unit's own
-testbench run on the netlist in Verilator with the same cell models. There the flops start
+The unit tests run in Verilator. Icarus 13 cannot compile the decoder scheduler's testbench
+(it rejects ``sort() with``), so the named tests of the unit's own testbench run on the
+netlist in Verilator with the same cell models. There the flops start
 from Verilator's random initial values, not from X. A wrapper in ``dv/gates`` gives the
 netlist the unit's own ports where the netlist packs an unpacked array port into a vector.
 The checks bound into the RTL (``dv/formal/checkers.txt``) are not part of this build,
