@@ -444,9 +444,10 @@ under Layout, where the layout target is given.
      - Not finished. ``scripts/pnr.sh pbd_decsched`` at 40% utilization and density 0.60 on one
        shared core ran synthesis, floorplan, placement, clock tree and global route in 33
        minutes. The detailed router left 2,694, 251, 90, 11, 10, 9 and 9 violations after its
-       first seven iterations and had not finished after two hours, with the run at 4.2 GB.
-       After global route, setup at WC misses by 147.7 ps (TNS -442.1 ps) on the three
-       outputs of the next row, and hold has no violation. This is the first attempt.
+       first seven iterations, in two hours at about 4.2 GB, and the run was stopped in the
+       eighth when it passed 6 GB. After global route, setup at WC misses by 147.7 ps (TNS
+       -442.1 ps) on the three outputs of the next row, and hold has no violation. This is
+       the first attempt.
    * - Reset into unit outputs
      - Every valid and ready at a unit's boundary is gated with ``i_rst_n`` so that it is low
        from the first cycle of a reset. The SDC gives ``i_rst_n`` 60% of the cycle as input

@@ -1067,9 +1067,10 @@ of ``make pnr``) at the default floorplan settings, pinned to one core of a shar
 machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
 ``pbd_pool`` and ``pbd_timeplan`` have not been run, and :doc:`known_issues` lists them.
 
-The figures below come from the flow's own reports of the stages that finished. The route
-stage had not finished after 2 hours 20 minutes, so the run has given no final DRC count, no
-timing of the routed design and no summary from ``scripts/pnr_report.py``.
+The figures below come from the flow's own reports of the stages that finished. The run was
+stopped 2 hours 26 minutes into the route stage, when its memory passed the 6 GB allowed to
+it, so it has given no final DRC count, no timing of the routed design and no summary from
+``scripts/pnr_report.py``.
 
 .. list-table:: ``pbd_decsched`` by stage, one core
    :header-rows: 1
@@ -1095,13 +1096,15 @@ timing of the routed design and no summary from ``scripts/pnr_report.py``.
      - 1,869 um^2 (43%). Setup WNS -147.7 ps and TNS -442.1 ps on 3 endpoints, no hold
        violation, no antenna violation
    * - Detailed route
-     - over 120 minutes
-     - Not finished. Violations after each iteration: 2,694, 251, 90, 11, 10, 9, 9
+     - 126 minutes, stopped
+     - Violations after each of the first seven iterations: 2,694, 251, 90, 11, 10, 9 and 9.
+       Stopped in the eighth
 
 The three failing endpoints are ``o_job_ready`` and both ``o_engine_job_valid`` bits, each
 reached from ``i_rst_n`` through the gate that holds it low in reset. :doc:`known_issues`
-explains why that path cannot meet the SDC. The memory of the whole run peaked at 4.2 GB
-in the detailed router, summed over the run's processes every 10 s.
+explains why that path cannot meet the SDC. The memory of the run, summed over its
+processes every 10 s, stayed below 0.8 GB up to global route, held at about 4.2 GB in the
+detailed router's first seven iterations and passed 6 GB (6.35 GB) in the eighth.
 
 The gate-level check has not been run on the routed netlist. On the synthesized netlist of
 ``pbd_decsched`` (``results/asap7/pbd_decsched/base/1_2_yosys.v`` of ``scripts/synth.sh``),
