@@ -1063,14 +1063,14 @@ Layout results
 --------------
 
 A layout has been tried only for ``pbd_decsched``, with ``scripts/pnr.sh pbd_decsched`` (the
-layout half of ``make pnr``) at the default floorplan settings, pinned to one core of a shared 8-core
-machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
+layout half of ``make pnr``) at the default floorplan settings, pinned to one core of a shared
+8-core machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
 ``pbd_pool`` and ``pbd_timeplan`` have not been run, and :doc:`known_issues` lists them.
 
 The figures below come from the flow's own reports of the stages that finished. The run was
 stopped 2 hours 26 minutes into the route stage, when its memory passed 6 GB, the limit set for
-runs on the shared machine, so it has given no final DRC count, no timing of the routed design and no summary from
-``scripts/pnr_report.py``.
+runs on the shared machine, so it has given no final DRC count, no timing of the routed design
+and no summary from ``scripts/pnr_report.py``.
 
 .. list-table:: ``pbd_decsched`` by stage, one core
    :header-rows: 1
