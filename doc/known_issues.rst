@@ -630,12 +630,13 @@ Weaknesses
        first window access, with ``APB access to 0808 took 4 wait states``. ``one_carrier_qpsk``
        passes. The driver and the model must follow the register access timing.
    * - Tests
-     - On a copy whose top-level driver accepts the four wait states and whose model takes the
-       latency of 5 and the ``o_debug_event`` delay of 2, ``one_carrier_qpsk`` and five of the
-       six debug tests passed. ``debug_single_step`` stopped on the assertion ``a_job_stable`` of
-       ``pbd_decsched`` (engine 1) at 60,108 ns. A per-cycle monitor of the same signals added to
-       that run saw neither the job nor its valid change while ready was low, so whether the
-       design or the simulator's sampling of the property is at fault is not known.
+     - Verilator 5.052 evaluates a ``|=>`` property inside a generate loop with state that the
+       iterations share. In a two-iteration test, a stall held by iteration 0 failed the
+       property of iteration 1, while the valid part of the property written out once per
+       iteration did not fail. The decoder scheduler's ``a_job_stable`` therefore registers
+       its stalled cycle and job and uses ``|->``. The other ``|=>`` properties inside generate
+       loops keep that form and have not been checked for false or missed failures of this
+       kind.
    * - Tests
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this

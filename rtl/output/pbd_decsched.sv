@@ -322,16 +322,27 @@ module pbd_decsched
     engine_job_t job_view;
     logic valid_view;
     logic ready_view;
+    logic stalled_r;
+    engine_job_t stalled_job_r;
 
     assign job_view   = engine_job_r[engine];
     assign valid_view = engine_valid_r[engine];
     assign ready_view = i_engine_job_ready[engine];
 
+    // Register the stalled cycle by hand, because Verilator 5.052 shares the pending state of
+    // a |=> property between generate iterations and reports one engine's stall on another.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stalled_r <= 1'b0;
+      end else begin
+        stalled_r <= valid_view && !ready_view;
+      end
+      stalled_job_r <= job_view;
+    end
+
     a_job_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_view && !ready_view |=> valid_view && $stable(
-        job_view
-    ));
+      stalled_r |-> valid_view && job_view == stalled_job_r);
   end
 `endif
 
