@@ -23,12 +23,7 @@ record=$proof/proof.record
 
 # Hash the table row, the proof files, the mutated file and the design sources the proof reads
 fingerprint() {
-  local files
-  files=$( (ls "$proof"/*.eqy "$proof"/*.sby "$proof"/*.ys "$proof"/*.sv 2> /dev/null
-    (echo "$file"; grep -ohE 'gold/rtl/[A-Za-z0-9_/]+\.sv' "$proof"/* 2> /dev/null |
-      sed 's|^gold/||') | sort -u) | sed "s|^$root/||")
-  printf '%s\n' "$row" | sha256sum | sed 's/-$/table row/'
-  (cd "$root" && sha256sum $files)
+  (cd "$root" && scripts/mutants.sh fingerprint "$id")
 }
 
 if [ ! -d "$proof" ]; then
