@@ -8,24 +8,27 @@ mkdir -p build
 status=0
 start=$(date +%s)
 
-# Start the elaboration check, which runs on one core for a few minutes
-echo "check: starting elab in the background"
+# Print how long a part took since the check started
+elapsed() {
+  echo "check: $1 after $(($(date +%s) - start)) s"
+}
+
+# Start lint, elaboration and the proofs beside the tests. They take one core each for a few
+# minutes, and starting them first keeps them out of the serial tail at the end.
+echo "check: starting lint, elab and formal in the background"
+make --no-print-directory lint > build/lint.log 2>&1 &
+lint_pid=$!
 make --no-print-directory elab > build/elab.log 2>&1 &
 elab_pid=$!
-
-echo "check: lint"
-if make --no-print-directory lint; then
-  lint=ok
-else
-  lint=failed
-  status=1
-fi
+FORMAL_JOBS=${FORMAL_JOBS:-1} make --no-print-directory formal > build/formal.log 2>&1 &
+formal_pid=$!
 
 # Build the tests once with coverage, so the coverage report needs no second run
 echo "check: tests with coverage"
 COVERAGE=1 make --no-print-directory test 2>&1 | tee build/test.log
 test_status=${PIPESTATUS[0]}
 [ $test_status -eq 0 ] || status=1
+elapsed "tests done"
 
 echo "check: coverage"
 if make --no-print-directory coverage-report > build/coverage.log 2>&1; then
@@ -36,11 +39,6 @@ else
 fi
 tail -n 40 build/coverage.log
 
-# Run the proofs beside the mutants, each with its own time limit
-echo "check: starting formal in the background"
-FORMAL_JOBS=${FORMAL_JOBS:-2} make --no-print-directory formal > build/formal.log 2>&1 &
-formal_pid=$!
-
 echo "check: mutants"
 if make --no-print-directory mutants; then
   mutants=ok
@@ -48,6 +46,16 @@ else
   mutants=failed
   status=1
 fi
+elapsed "mutants done"
+
+echo "check: waiting for lint"
+if wait $lint_pid; then
+  lint=ok
+else
+  lint=failed
+  status=1
+fi
+cat build/lint.log
 
 echo "check: waiting for formal"
 if wait $formal_pid; then
@@ -57,6 +65,7 @@ else
   status=1
 fi
 grep '^formal:' build/formal.log
+elapsed "formal done"
 
 echo "check: waiting for elab"
 if wait $elab_pid; then
