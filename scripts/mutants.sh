@@ -171,8 +171,9 @@ fingerprint() {
         sed 's|^gold/||') | sort -u) | sed "s|^$root/||")
     printf '%s\n' "$row" | sha256sum | sed 's/-$/table row/'
   else
+    # Leave the killed_by column out, so that naming the killing test does not void the record
     files=$( (echo "$file"; scripts/run_tests.sh --list-inputs "$bench") | sort -u)
-    printf '%s\n' "$row" | sha256sum | sed 's/-$/table row/'
+    printf '%s\n' "$row" | cut -f1-8 | sha256sum | sed 's/-$/table row/'
     verilator --version | sha256sum | sed 's/-$/simulator/'
   fi
   # shellcheck disable=SC2086
