@@ -7,7 +7,7 @@ export PYTHON
 export TMPDIR ?= /tmp
 
 .PHONY: check lint lint-verilator lint-slang elab test coverage coverage-report formal long loss \
-	mutants mutants-draw synth pnr gates clean formal-debug
+	mutants mutants-draw mutants-repoint synth pnr gates clean formal-debug
 
 check:
 	scripts/check.sh
@@ -70,6 +70,10 @@ mutants:
 
 mutants-draw:
 	scripts/mutants.sh draw
+
+# Follow mutant rows whose old text moved to one nearby line
+mutants-repoint:
+	scripts/mutants.sh repoint
 
 synth:
 	scripts/synth.sh
