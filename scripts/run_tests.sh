@@ -233,6 +233,8 @@ test_args=()
 test_seed=()
 test_expected=()
 bench_tests=()
+declare -A seen
+duplicates=()
 for dir in "${all_benches[@]}"; do
   [ -n "$filter_dir" ] && [ "$filter_dir" != "$dir" ] && continue
   b=${#bench_dir[@]}
@@ -256,6 +258,11 @@ for dir in "${all_benches[@]}"; do
       words=("${words[@]:1}")
     fi
     [ -n "$filter_test" ] && [ "$filter_test" != "${words[0]}" ] && continue
+    if [ -n "${seen[$name:${words[0]}]:-}" ]; then
+      duplicates+=("$name:${words[0]}")
+      continue
+    fi
+    seen[$name:${words[0]}]=1
     test_bench+=("$b")
     test_name+=("${words[0]}")
     test_xfail+=("$xfail")
@@ -354,6 +361,10 @@ echo "run_tests: all jobs done in $(($(date +%s) - started)) s"
 passed=0
 failed=0
 known=0
+for id in "${duplicates[@]}"; do
+  echo "FAIL $id: named twice in its tests file"
+  failed=$((failed + 1))
+done
 for b in "${!bench_dir[@]}"; do
   : > "${bench_out[$b]}/results.txt"
 done
