@@ -214,7 +214,7 @@ write_record() {
     echo "# Written by scripts/mutants.sh after a run of $id"
     echo "outcome $outcome"
     fingerprint "$id"
-  } > "dv/mutants/records/$id.record"
+  } > "dv/mutants/records/$id.record.tmp" && mv "dv/mutants/records/$id.record.tmp" "dv/mutants/records/$id.record"
 }
 
 run_one() {
