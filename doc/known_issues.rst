@@ -204,12 +204,20 @@ Targets not met or not yet measured
        RTL since (see Port registers and unit outputs under Synthesis and timing) and have not
        been timed in the whole design. No layout has been run.
 
+   * - ``.ci/run`` within 75 minutes on a 2-core, 24 GB machine
+     - Not shown. ``.ci/run`` was started on a clean clone with an empty HOME, pinned to two
+       cores (``taskset -c 4,5``) of a shared 8-core machine whose other jobs kept the load
+       average between 6 and 47. After 35 minutes lint and elaboration had finished without
+       an error message, all five proofs had passed, 7 of the 19 testbenches were built, and
+       the top-level testbench had compiled 6 of its 106 C++ files, so no top-level test had
+       started. The check had not finished when this list was last updated, and no figure
+       for 2 cores or 8 cores has been measured with the current runner. An earlier run of
+       ``.ci/run``, from a clone made before the mutant records were committed, was stopped
+       after an hour with its top-level build still running.
    * - ``make check`` within about half an hour on 8 cores
-     - Missed: 2,461 s on an 8-core machine with an empty HOME (commit 82ca346). The runner
-       runs the tests of one testbench one after another, and the top-level testbench, with
-       about 40 tests of up to 80 s each, is the last to finish. Running the tests of one
-       testbench side by side would shorten it. The time on a 2-core machine has not been
-       measured and will be longer.
+     - Not measured since the runner started running the tests of all testbenches side by
+       side. The last figure, 2,461 s with an empty HOME (commit 82ca346), was taken while the
+       top-level tests still ran one after another at the end of the check.
 
 Synthesis and timing
 --------------------
@@ -666,10 +674,30 @@ Weaknesses
        transmitted burst, so a plan that ends in empty slots must set a longer tail, as
        ``acquisition_run`` does, or its last windows never complete.
    * - Continuous integration
-     - ``make check`` took 2,262 seconds on an 8-core machine, about 15 minutes of it for five
-       equivalence proofs run again on changed sources. The tests with coverage took about 25
-       minutes of it. A 2-core machine will take about three times as long, within CI's limit
-       only while the proof records match their sources.
+     - A mutant row runs again whenever a file that its testbench reads changes, at about
+       100 s of CPU time a row. The preparation inputs are hashed broadly, so a change to the
+       model, to any case script or to the register description voids the records of every
+       row whose testbench has a ``prepare`` script (22 of the 29 simulated rows), and a
+       change to ``rtl/common`` voids all of them. On a 2-core machine 22 rows add about 20
+       minutes to every check until their new records are committed.
+   * - Continuous integration
+     - The limits of ``TEST_TIMEOUT`` (900 s), ``FORMAL_TIMEOUT`` (900 s) and
+       ``EQUIV_TIMEOUT`` (1,800 s) are wall-clock limits. ``make check`` runs lint, elab and
+       formal beside the tests, so on two cores each job gets about half a core while they
+       overlap, and a loaded machine can push a long test or proof past its limit. In two runs
+       of ``.ci/run`` on two cores of a shared machine, ``pbd_raterec_owner`` took 804 s and
+       287 s of its 900 s.
+   * - Continuous integration
+     - The top-level testbench's build compiles 106 C++ files with one compile job, because
+       the runner gives every build one job when several testbenches are built. One of them,
+       the testbench classes (``Vpbd_top_tb_vm_classes_0.cpp``), took about 10 minutes of
+       CPU time alone at Verilator's default ``-Os``, and no top-level test can start
+       before the build ends. Giving this build every core and a lower optimization level
+       for its class file have not been tried.
+   * - Continuous integration
+     - The model's self-checks run twice in every check, in the preparation of both
+       ``dv/top`` and ``dv/top/selftest``. One elaboration run was ended by the out-of-memory
+       killer on a shared machine, so its CPU time is not known (see :doc:`verification`).
 
 Coverage
 --------
@@ -763,6 +791,11 @@ had changed, and passed (M03 took about 8 minutes). Their records are committed.
 record no longer matches its sources gets 1,800 seconds in ``make mutants``, and the M03 proof
 has taken up to 24 minutes on a loaded machine, so a change to the free list may need that proof
 run by hand with a longer ``EQUIV_TIMEOUT``.
+
+M01, a reset value of 1 for the pool's ``fill_valid_r``, is no longer caught by
+``unit_pool:reset``, the test first named for it. That test passes with the fault applied,
+and ``unit_pool:reuse_slot`` fails. The line of M12 had moved by one, so its row was
+re-pointed and its proof run again, and it passed.
 
 Rows M32 to M35 were drawn later for the debug unit. M33, which lets a second stop reopen a gate
 that an element stop closed in mid-burst, survived its first run, and the ``restop`` test was

@@ -32,6 +32,23 @@ Every simulation starts from its own random initial state. The runner passes
 you can repeat a failing run by hand with the same seed. The testbench's own ``$urandom``
 choices follow the same seed.
 
+The runner prepares and builds each testbench once and then runs its tests side by side. The
+tests of all testbenches share one pool of jobs, with one job a core (``nproc``, which follows
+``taskset``), or as many as ``--jobs`` gives. Preparation and builds are queued first, those of
+the top level ahead of the others, and the tests follow longest first. A test's expected time is
+its time in the last run in the same build folder. In a clean build folder the top-level tests
+are taken as the longest, so they start as soon as their testbench is built and do not run
+alone at the end. Each test writes its own log and, with coverage, its own coverage file. The
+results are printed in the order of the ``tests`` files once every job has finished, followed
+by a ``cpu:`` line for each testbench with the CPU seconds of its preparation, its build and
+its tests.
+
+A test counts as failed when its testbench does not prepare or build, when it exits with an
+error or a crash, when it runs past ``TEST_TIMEOUT`` (900 s of wall-clock time) and when it
+leaves no result. When ``ccache`` is installed, the runner passes it to Verilator's builds
+(cache in ``build/ccache``), so the simulator's runtime library is compiled once for all
+testbenches and a build repeated with mostly unchanged sources is mostly taken from the cache.
+
 ``dv/top/selftest`` builds the same testbench around ``pbd_tb_stub``, a behavioural stand-in
 with the ports of ``pbd_top`` that acknowledges rate changes and rejects every burst as
 invalid. It checks the testbench's own APB driver, AXI memory, ring handling, sample driver
@@ -1116,9 +1133,11 @@ outputs are not left out.
 Make targets
 ------------
 
-``make check`` runs the targets below in this order and is what continuous integration runs.
-``make long``, ``make loss``, ``make synth``, ``make pnr`` and ``make gates`` are kept out of
-it.
+``make check`` runs the targets below and is what continuous integration runs. It starts
+``lint``, ``elab`` and ``formal`` in the background, runs the tests with coverage, reports the
+coverage, runs the mutants and then waits for the background targets. It prints the time at
+which each part finished. ``make long``, ``make loss``, ``make synth``, ``make pnr`` and
+``make gates`` are kept out of it.
 
 .. list-table::
    :header-rows: 1
@@ -1141,12 +1160,75 @@ it.
        every cover point hit or missed. ``make coverage-report`` reports the files of the last
        coverage run without running the tests again.
    * - ``formal``
-     - Every ``.sby`` file under ``dv/formal`` with all its tasks, several at once, each with
-       a time limit of 900 s (``FORMAL_TIMEOUT``). A proof that fails, times out or ends
-       undecided fails the target. A new proof joins the target by being placed in a folder
-       of ``dv/formal``.
+     - Every ``.sby`` file under ``dv/formal`` with all its tasks, each with a time limit of
+       900 s (``FORMAL_TIMEOUT``). ``make check`` runs one proof at a time (``FORMAL_JOBS``).
+       A proof that fails, times out or ends undecided fails the target. A new proof joins
+       the target by being placed in a folder of ``dv/formal``.
    * - ``mutants``
      - The mutant table, as described under Mutants below.
+
+Check time
+----------
+
+``.ci/run`` is meant to finish within 75 minutes on a 2-core machine with 24 GB, because a
+continuous integration run that takes longer than 120 minutes does not land. On two cores
+every part of ``make check`` competes for the same cores, so the wall-clock time is about half
+the CPU time of the whole check, plus the end of the run where fewer jobs than cores are left.
+Most of the CPU time goes to Verilator's builds (one for each of the 19 testbenches), to the
+top-level tests and, when their records do not match, to the mutants.
+
+The figures below are CPU seconds (user and system) measured on a shared 8-core machine.
+The wall-clock times of the same runs were 5 to 17 times longer because of other jobs on the
+machine, so they are not given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 32
+
+   * - Part
+     - CPU time
+     - Measured with
+   * - Verilator lint and slang on ``pbd_top``
+     - 16 s
+     - ``make lint``
+   * - Yosys elaboration of ``pbd_top``
+     - more than 196 s, not completed
+     - ``make elab``
+   * - Model self-checks
+     - 44 s
+     - ``pytest`` in ``dv/model/tests``
+   * - Top-level case preparation, self-checks included
+     - 68 s (``top``), 44 s (``top_selftest``)
+     - ``make test`` (``cpu:`` lines)
+   * - Unit testbench build
+     - 42 s (``unit_decsched``), 62 s (``unit_coarse``), both with coverage, and 99 s
+       (``unit_debug`` without coverage)
+     - ``make test``
+   * - Unit testbench build in ``.ci/run``, with ``ccache`` and coverage
+     - 40 s (``unit_coarse``), 63 s (``unit_csr``)
+     - ``make test``
+   * - Build of ``dv/top/selftest`` with coverage
+     - 96 s, and 80 s with ``ccache``
+     - ``make test``
+   * - The ten tests of ``unit_debug``
+     - at most 10 s (each rounded up to a second)
+     - ``make test``
+   * - One simulated mutant row (M01, a build and 13 tests)
+     - 105 s
+     - ``scripts/mutants.sh run M01``
+   * - All 34 mutant rows taken from their records
+     - 11 s
+     - ``make mutants``
+
+The elaboration run was ended by the machine's out-of-memory killer at 2.7 GB while other jobs
+held most of the memory. The compile steps of ``unit_debug`` take 95 s when timed one by one.
+Of these, the simulator's runtime library takes 18 s and the two precompiled headers 10 s.
+With ``ccache`` the runtime library is compiled once for the whole check. The same compile
+with ``OPT_FAST=-O0 OPT_GLOBAL=-O0`` takes 54 s, but its simulation runs about 7 times slower,
+so the runner keeps Verilator's default.
+
+A mutant row or equivalence proof taken from its record costs only the hashing of its files.
+A row that has to run costs about one testbench build and the tests up to the killing one.
 
 Properties shared by proofs and simulations
 -------------------------------------------
@@ -1368,12 +1450,42 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds the one-line faults, each with its old and new text and the
 test that catches it. ``make mutants`` applies each active row to a copy of the sources in
-``build/mutants`` and runs its testbench until the first failing test. A row proved
-equivalent is not simulated: its proof in ``dv/mutants/equiv/<row>`` was recorded by
-``scripts/mutants_equiv.sh`` together with the hashes of its table row, the proof, the mutated
-file and the sources the proof reads, and ``make mutants`` runs the proof again, with a limit
-of 1,800 s (``EQUIV_TIMEOUT``), when any of them has changed. ``MUTANT_REPROVE=1`` runs every proof again. At most two survivors
-are waived, each with its reason in ``dv/mutants/waived``.
+``build/mutants`` and runs its testbench until the first failing test. It tries the test that
+killed the row last time first, and the whole testbench only when that test passes. A row
+proved equivalent is not simulated but proved again with ``scripts/mutants_equiv.sh``, with a
+limit of 1,800 s (``EQUIV_TIMEOUT``). At most two survivors are waived, each with its reason in
+``dv/mutants/waived``.
+
+Every row's outcome is recorded together with the SHA-256 hashes of the files it depends on,
+and ``make mutants`` takes a row from its record instead of running it while every hash still
+matches. It prints for each row whether it was run (and which file changed) or taken from its
+record. The records are committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Row
+     - Record
+     - Hashed files
+   * - killed or survived
+     - ``dv/mutants/records/<row>.record``
+     - The table row without its ``killed_by`` column, the simulator's version string, and
+       every file that the testbench's build and preparation read
+       (``scripts/run_tests.sh --list-inputs <testbench>``). These are its file lists and the
+       files they name, the bound proof properties, the testbench folder and, for a testbench
+       with a ``prepare`` script, the model, every case script and the register description.
+   * - proved equivalent
+     - ``dv/mutants/equiv/<row>/proof.record``
+     - The table row, the proof files, the mutated file and the design sources the proof reads.
+
+``scripts/mutants.sh fingerprint <row>`` prints the hashes that a record must match, and
+``MUTANT_RERUN=1`` runs every row again. A row whose line no longer holds its old text is an
+error in ``make mutants``, never a skip. When lines have moved, run ``make mutants-repoint``.
+It looks for each such row's old text within 300 lines of its recorded line
+(``REPOINT_WINDOW``) and updates the line number when exactly one line matches. It reports
+every row that it cannot follow, leaves that row's line unchanged and fails. A re-pointed row
+no longer matches its record, so the next ``make mutants`` runs it and writes a new record.
 
 .. list-table::
    :header-rows: 1
@@ -1383,8 +1495,8 @@ are waived, each with its reason in ``dv/mutants/waived``.
      - Rows
      - Rows by id
    * - killed by a test
-     - 23
-     - M01, M04 to M07, M09, M10, M13 to M15, M18 to M27, M29 to M31
+     - 27
+     - M01, M04 to M07, M09, M10, M13 to M15, M18 to M27, M29 to M35
    * - proved equivalent
      - 5
      - M03 (sby, abc pdr on a miter at 16 pages), M08 and M16 (eqy), M11 and M12 (sby on
