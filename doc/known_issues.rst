@@ -209,11 +209,11 @@ Targets not met or not yet measured
        cores (``taskset -c 4,5``) of a shared 8-core machine whose other jobs kept the load
        average between 6 and 47. After 35 minutes lint and elaboration had finished without
        an error message, all five proofs had passed, 7 of the 19 testbenches were built, and
-       the top-level testbench had compiled 6 of its 106 C++ files, so no top-level test had
-       started. The check had not finished when this list was last updated, and no figure
-       for 2 cores or 8 cores has been measured with the current runner. An earlier run of
-       ``.ci/run``, from a clone made before the mutant records were committed, was stopped
-       after an hour with its top-level build still running.
+       the top-level build had just ended, so no top-level test had started. The check had
+       not finished when this list was last updated, and no figure for 2 cores or 8 cores has
+       been measured with the current runner. An earlier run of ``.ci/run``, from a clone made
+       before the mutant records were committed, was stopped after an hour with its top-level
+       build still running.
    * - ``make check`` within about half an hour on 8 cores
      - Not measured since the runner started running the tests of all testbenches side by
        side. The last figure, 2,461 s with an empty HOME (commit 82ca346), was taken while the
@@ -689,11 +689,12 @@ Weaknesses
        287 s of its 900 s.
    * - Continuous integration
      - The top-level testbench's build compiles 106 C++ files with one compile job, because
-       the runner gives every build one job when several testbenches are built. One of them,
-       the testbench classes (``Vpbd_top_tb_vm_classes_0.cpp``), took about 10 minutes of
-       CPU time alone at Verilator's default ``-Os``, and no top-level test can start
-       before the build ends. Giving this build every core and a lower optimization level
-       for its class file have not been tried.
+       the runner gives every build one job when several testbenches are built. Its wall-clock
+       time is therefore at least its CPU time (see :doc:`verification`), and no top-level
+       test can start before it ends. One of the files, the testbench classes
+       (``Vpbd_top_tb_vm_classes_0.cpp``), took about 10 minutes of CPU time alone at
+       Verilator's default ``-Os``. Giving this build every core and a lower optimization
+       level for its class file have not been tried.
    * - Continuous integration
      - The model's self-checks run twice in every check, in the preparation of both
        ``dv/top`` and ``dv/top/selftest``. One elaboration run was ended by the out-of-memory

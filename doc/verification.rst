@@ -1207,6 +1207,9 @@ machine, so they are not given.
    * - Unit testbench build in ``.ci/run``, with ``ccache`` and coverage
      - 40 s (``unit_coarse``), 63 s (``unit_csr``)
      - ``make test``
+   * - Build of ``dv/top`` in ``.ci/run``, with ``ccache``, coverage and one compile job
+     - 954 s
+     - ``make test``
    * - Build of ``dv/top/selftest`` with coverage
      - 96 s, and 80 s with ``ccache``
      - ``make test``
