@@ -155,10 +155,14 @@ build_bench() {
   top=pbd_$(basename "$dir")_tb
   [ -f "$dir/top" ] && top=$(cat "$dir/top")
   checker_list "$dir/tb.f" > "$out/checkers.f"
+
+  # Give the top-level build every core, because no top-level test can start before it ends
+  local compile_jobs=$build_jobs
+  [ "$dir" = dv/top ] && compile_jobs=$jobs
   echo "[$name] building $top"
   local TIMEFORMAT='%R %U %S'
   if { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O1 --build-jobs "$build_jobs" \
+      --x-assign unique --x-initial unique -O1 --build-jobs "$compile_jobs" \
       --Mdir "$out/obj" "${coverage_args[@]}" -f "$dir/tb.f" -f "$out/checkers.f" \
       --top-module "$top" -o sim \
       > "$out/build.log" 2>&1; } 2> "$out/times/build.raw"; then
