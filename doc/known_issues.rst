@@ -631,13 +631,6 @@ Weaknesses
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
        only by the top-level tests with every gate open.
    * - Tests
-     - The top-level testbench's APB driver accepts only zero wait states, and its debug checks
-       take the event latency (4) and the ``o_debug_event`` delay (1) that the model held before
-       the event sources were registered. Against the debug window's four wait states and the
-       latency of 5 in :doc:`interface`, every top-level debug test (``debug_*``) fails at its
-       first window access, with ``APB access to 0808 took 4 wait states``. ``one_carrier_qpsk``
-       passes. The driver and the model must follow the register access timing.
-   * - Tests
      - Verilator 5.052 evaluates a ``|=>`` property inside a generate loop with state that the
        iterations share. In a two-iteration test, a stall held by iteration 0 failed the
        property of iteration 1, while the valid part of the property written out once per
@@ -685,16 +678,16 @@ Weaknesses
        ``EQUIV_TIMEOUT`` (1,800 s) are wall-clock limits. ``make check`` runs lint, elab and
        formal beside the tests, so on two cores each job gets about half a core while they
        overlap, and a loaded machine can push a long test or proof past its limit. In two runs
-       of ``.ci/run`` on two cores of a shared machine, ``pbd_raterec_owner`` took 804 s and
-       287 s of its 900 s.
+       of ``.ci/run`` on two cores of a shared machine, the earlier bounded
+       ``pbd_raterec_owner`` proof took 804 s and 287 s of its 900 s. Its k-induction proof
+       takes a few seconds.
    * - Continuous integration
-     - The top-level testbench's build compiles 106 C++ files with one compile job, because
-       the runner gives every build one job when several testbenches are built. Its wall-clock
-       time is therefore at least its CPU time (see :doc:`verification`), and no top-level
-       test can start before it ends. One of the files, the testbench classes
-       (``Vpbd_top_tb_vm_classes_0.cpp``), took about 10 minutes of CPU time alone at
-       Verilator's default ``-Os``. Giving this build every core and a lower optimization
-       level for its class file have not been tried.
+     - The top-level testbench's build compiles 106 C++ files and is built first with as many
+       compile jobs as the runner has cores, while the other builds take one job each, so the
+       cores are oversubscribed while it runs. No top-level test can start before it ends. One
+       of the files, the testbench classes (``Vpbd_top_tb_vm_classes_0.cpp``), took about 10
+       minutes of CPU time alone at Verilator's default ``-Os``, so it bounds the build from
+       below. A lower optimization level for that file has not been tried.
    * - Continuous integration
      - The model's self-checks run twice in every check, in the preparation of both
        ``dv/top`` and ``dv/top/selftest``. One elaboration run was ended by the out-of-memory

@@ -37,13 +37,14 @@ base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a 
 | `doc/` | Interface and register specification, design specification, unit pages, verification plan, design review record and known issues, in reStructuredText. |
 | `syn/` | Elaboration script, ASAP7 flow configuration, constraints and macro models. |
 | `sw/` | C register header `pbd_regs.h`. |
-| `scripts/` | Test, coverage, proof and mutant runners, the check and the synthesis wrapper. |
+| `scripts/` | Test, coverage, proof and mutant runners, the check, and the synthesis, layout and gate-level wrappers. |
 
 ## Running the checks
 
 The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
 abc, eqy, lcov, GNU make and Python 3.11 with the packages in `dv/model/requirements.txt`
-(NumPy, SciPy, py3gpp, pytest).
+(NumPy, SciPy, py3gpp, pytest). Continuous integration runs `.ci/run`, which installs the
+packages and then runs `make check`.
 
 ``
 python3 -m venv build/venv
@@ -52,22 +53,13 @@ make check PYTHON=build/venv/bin/python
 ``
 
 `make check` runs `lint`, `elab`, `test` (built once with coverage), `coverage`, `formal` and
-`mutants`, and is what continuous integration runs (`.ci/run`). The test runner prints one
-line a test, with the test's seed, and ends with `N passed, N failed`. `make coverage` runs the
-tests with coverage and reports lines, branches and cover points, `make formal` runs the
-SymbiYosys proofs in `dv/formal`, and `make mutants` runs the mutant table. What each target
-runs is described in `doc/verification.rst`.
-`make test` alone runs the simulations, and `scripts/run_tests.sh --only dv/unit/pool` runs
-one testbench. `make long` runs the long top-level measurements kept out of CI (full-load and idle-decoder
-latency, acquisition over 2,000 bursts and empty slots, Es/N0 sweeps with their statistic),
-and `make loss` measures the implementation loss against the floating-point model
-(`LOSS_ARGS="--jobs 4 --model-jobs 2"`, see `doc/verification.rst`). `make synth` synthesizes the design with the OpenROAD
-flow on ASAP7 (`FLOW_HOME` must point to the flow, `NUM_CORES` limits its cores) and prints the
-cells, macros and area of each unit, WNS, TNS, the twenty worst paths and the failing endpoints
-of each unit at the slow corner. Modules under 40,000 gate equivalents are flattened into their
-parents, so the logic of a small unit outside its kept modules is counted in the top level, and
-the report lists the units for which that happens. It is not part of `make check`, and
-`scripts/synth.sh MODULE FILELIST` synthesizes one unit alone.
+`mutants`, with as many jobs as the machine has cores. The test runner prints one line a test
+with its seed and ends with `N passed, N failed`, and `scripts/run_tests.sh --only
+dv/unit/pool` runs one testbench. `make long` (latency, acquisition and Es/N0 runs), `make
+loss` (implementation loss), `make synth` (whole-design synthesis with the OpenROAD flow on
+ASAP7, `FLOW_HOME` pointing to the flow), `make pnr UNIT=<module>` (layout of one unit) and
+`make gates UNIT=<module>` (gate-level check) are kept out of it. `doc/verification.rst`
+describes what each target runs.
 
 ## Features
 
@@ -91,11 +83,15 @@ What is built and runs end to end at the top level (`make test`):
   192, with early termination.
 - Earliest-deadline-first decoder scheduling with payload-buffer reservation, CRC24A,
   per-carrier ordering, the report ring writer and the payload stream.
-- APB4 register file with the level interrupt and statistics, and a C register header.
+- APB4 register file with the level interrupt and statistics, and a C register header. Debug
+  window accesses take four wait states, every other access none.
 - Debug run control: a stop gate on each of the 33 streams between units and at the ports,
-  at element, burst or transaction granularity, a four-cycle event network, stop, continue
-  and single step over APB or `i_debug_event`, four monitors on burst metadata and metrics,
-  and state readout over APB.
+  at element, burst or transaction granularity, events at every gate five cycles after their
+  source, stop, continue and single step over APB or `i_debug_event`, four monitors on burst
+  metadata and metrics, and state readout over APB.
+- Registered ports: the sample stream, the AXI read data and write response channels enter
+  through a register slice, and the AXI request channels and the payload stream leave through
+  one.
 
 The full list of open items is in `doc/known_issues.rst`.
 
@@ -111,13 +107,13 @@ one.
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,974 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit c025f57 |
 | Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,412 cycles | `make long` (`idle_latency_limit`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,358 cycles for the last of the eight (the first 4,399), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit c025f57 |
-| Verdict after the last symbol in the CI top-level tests, other than `eight_ends_ci` | 15,000 cycles | at most 2,043 cycles | `make test` (`dv/top`) |
-| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,025 cycles | `make test` (`eight_ends_ci`) |
+| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,325 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,259 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
 | Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`), design at commit c025f57 |
-| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 248 | `make test` (`unit_detect:acquisition`) |
+| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
@@ -127,14 +123,19 @@ one.
 | Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 96.9% | `make coverage` |
 | Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
-| Proofs (scheduler, output order, free list, LLR buffers, stop gates) | proved at reduced size | 5 pass: the scheduler and the stop gates unbounded, the other three bounded at 11, 18 and 36 cycles | `make formal` |
+| Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Debug event, source cycle to every stop gate | fixed latency (4 in the specification) | 4 cycles | `make test` (`unit_debug:latency`) |
-| Stop gate and AXI write gate: no beat dropped, duplicated, changed or withdrawn | proved | proved unbounded (abc pdr, 4 s for both in `make check`) | `make formal` |
+| Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) |
+| Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` |
+| APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) |
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,513,763 cells, 578,856 um^2, WNS -542 ps, TNS -598,126 ps over 4,686 endpoints, on the RTL of commit bd2e50f; the detector and LDPC paths (4,528 of the endpoints) were fixed since and four smaller groups remain (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
-| Every other unit alone (detector, coarse estimator, symbol datapath, demapper, time plan, pool, ingest, output, scheduler, registers, debug) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
+| Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
+| Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
+| Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
+| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs (see known issues) | `make pnr UNIT=pbd_decsched` |
+| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
 
 `make check` ran as a whole in 2,461 seconds on an 8-core machine (commit 82ca346), with an
 empty HOME as continuous integration runs it: lint and elaboration clean, 246 simulation tests
@@ -143,7 +144,7 @@ passed with 2 known failures, coverage and all five proofs passed, and the 34 mu
 testbench runs its tests one after another, and for the last part of the run it was the only
 simulation running.
 
-The layout will go unit by unit, from one flow configuration and one SDC, because the whole
-design has 2.5 million cells, far past 40,000.
+The layout goes unit by unit, from one flow configuration and one SDC, because the whole
+design has about 2.5 million cells, far past 40,000.
 
 Known issues and features not yet built are listed in `doc/known_issues.rst`.
