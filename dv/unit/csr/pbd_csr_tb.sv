@@ -2,11 +2,11 @@
 
 module pbd_csr_tb;
   import pbd_pkg::*;
+  import pbd_apb_tb_pkg::*;
 
   localparam int UNIT_IDLE_W = 11 + NUM_ENGINES;
   localparam int MAX_REGISTERS = 256;
   localparam longint WATCHDOG_CYCLES = 200_000;
-  localparam int WINDOW_WAIT_STATES = 4;
 
   // Clock and reset
   logic   clk = 1'b0;
@@ -91,10 +91,6 @@ module pbd_csr_tb;
     debug_read_value   <= {standin_address_r, 16'(cycle)};
     debug_read_defined <= !standin_address_r[2];
   end
-
-  function automatic bit in_window(input logic [15:0] address);
-    return address >= 16'h0800 && address <= 16'h0FFF;
-  endfunction
 
   function automatic bit standin_defined(input logic [15:0] address);
     return !address[2];
@@ -352,76 +348,41 @@ module pbd_csr_tb;
   end
 
   // Check every transfer against the specified wait states, cycle by cycle
-  longint setup_cycle = -1;
-  longint completing_cycle = -1;
-  bit transfer_open = 1'b0;
-  bit transfer_write = 1'b0;
-  logic [15:0] transfer_address = '0;
-  logic [31:0] transfer_data = '0;
-  logic [3:0] transfer_strobe = '0;
-  longint transfers_checked = 0;
-  longint window_transfers_checked = 0;
-  longint debug_writes_seen = 0;
+  logic [15:0] checked_address;
+  int apb_errors;
+  longint transfers_checked;
+  longint window_transfers_checked;
+  longint debug_writes_seen;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      transfer_open = 1'b0;
-    end else begin
-      bit write_expected;
-      write_expected = 1'b0;
-      if (transfer_open && cycle < completing_cycle) begin
-        if (pready) fail($sformatf("pready high in wait state %0d", cycle - setup_cycle));
-        if (pslverr) fail("pslverr high in a wait state");
-      end else if (transfer_open && cycle == completing_cycle) begin
-        if (!pready) begin
-          fail($sformatf("pready low %0d cycles after the setup phase", cycle - setup_cycle));
-        end
-        write_expected = transfer_write && in_window(transfer_address) &&
-            standin_defined(transfer_address);
-        transfer_open = 1'b0;
-        transfers_checked++;
-        if (in_window(transfer_address)) window_transfers_checked++;
-      end else if (cycle > 1) begin
-        if (!pready) fail("pready low outside a transfer");
-      end
-
-      // A window write reaches the debug unit in its completing cycle and at no other time
-      if (debug_write !== write_expected) begin
-        fail($sformatf("o_debug_write %b, expected %b", debug_write, write_expected));
-      end else if (debug_write) begin
-        debug_writes_seen++;
-        if (debug_address !== transfer_address || debug_write_data !== transfer_data ||
-            debug_strobe !== transfer_strobe) begin
-          fail($sformatf("debug write %h = %h/%b, the transfer was %h = %h/%b", debug_address,
-                         debug_write_data, debug_strobe, transfer_address, transfer_data,
-                         transfer_strobe));
-        end
-      end
-
-      if (psel && !penable) begin
-        if (transfer_open) fail("setup phase before the previous transfer completed");
-        transfer_open = 1'b1;
-        transfer_write = pwrite;
-        transfer_address = paddr;
-        transfer_data = pwdata;
-        transfer_strobe = pstrb;
-        setup_cycle = cycle;
-        completing_cycle = cycle + (in_window(paddr) ? WINDOW_WAIT_STATES + 1 : 1);
-      end
-    end
-  end
+  pbd_apb_checker #(
+      .FIRST_IDLE_CYCLE (2),
+      .CHECK_IDLE_ERROR (1'b0),
+      .CHECK_DEBUG_WRITE(1'b1)
+  ) u_apb_checker (
+      .i_clk                     (clk),
+      .i_rst_n                   (rst_n),
+      .i_cycle                   (cycle),
+      .i_psel                    (psel),
+      .i_penable                 (penable),
+      .i_pwrite                  (pwrite),
+      .i_paddr                   (paddr),
+      .i_pwdata                  (pwdata),
+      .i_pstrb                   (pstrb),
+      .i_pready                  (pready),
+      .i_pslverr                 (pslverr),
+      .i_debug_address           (debug_address),
+      .i_debug_write_data        (debug_write_data),
+      .i_debug_strobe            (debug_strobe),
+      .i_debug_write             (debug_write),
+      .i_transfer_defined        (standin_defined(checked_address)),
+      .o_transfer_address        (checked_address),
+      .o_errors                  (apb_errors),
+      .o_transfers_checked       (transfers_checked),
+      .o_window_transfers_checked(window_transfers_checked),
+      .o_debug_writes_seen       (debug_writes_seen)
+  );
 
   // Transfers run back to back with psel held high, each with its setup cycle and response
-  typedef struct {
-    bit write;
-    logic [15:0] address;
-    logic [31:0] data;
-    logic [3:0] strobe;
-    logic [31:0] read_data;
-    bit error;
-    longint setup;
-  } transfer_t;
-
   task automatic apb_back_to_back(ref transfer_t transfers[$]);
     @(negedge clk);
     foreach (transfers[index]) begin
@@ -888,6 +849,7 @@ module pbd_csr_tb;
     if (transfers_checked == 0) fail("no transfer was checked");
 
     $display("%0d APB accesses", accesses);
+    errors += apb_errors;
     if (errors != 0) begin
       $display("ERROR: %0d errors", errors);
       $fatal(1);

@@ -3,11 +3,11 @@
 module pbd_debug_tb;
   import pbd_pkg::*;
   import pbd_debug_pkg::*;
+  import pbd_apb_tb_pkg::*;
 
   localparam int GATES = 33;
   localparam int LATENCY = 5;
   localparam int EVENT_OUT_DELAY = 2;
-  localparam int WINDOW_WAIT_STATES = 4;
   localparam int QUIET = 256;
   localparam longint WATCHDOG_CYCLES = 400_000;
 
@@ -495,53 +495,39 @@ module pbd_debug_tb;
   endtask
 
   // Check every transfer against the specified wait states, cycle by cycle
-  longint setup_cycle = -1;
-  longint completing_cycle = -1;
-  bit transfer_open = 1'b0;
-  longint transfers_checked = 0;
-  longint window_transfers_checked = 0;
+  int apb_errors;
+  longint transfers_checked;
+  longint window_transfers_checked;
 
-  function automatic bit in_window(input logic [15:0] address);
-    return address >= 16'h0800 && address <= 16'h0FFF;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      transfer_open = 1'b0;
-    end else begin
-      if (transfer_open && cycle < completing_cycle) begin
-        if (pready) fail($sformatf("pready high in wait state %0d", cycle - setup_cycle));
-        if (pslverr) fail("pslverr high in a wait state");
-      end else if (transfer_open && cycle == completing_cycle) begin
-        if (!pready) begin
-          fail($sformatf("pready low %0d cycles after the setup phase", cycle - setup_cycle));
-        end
-        transfer_open = 1'b0;
-        transfers_checked++;
-        if (completing_cycle - setup_cycle > 1) window_transfers_checked++;
-      end else begin
-        if (!pready) fail("pready low outside a transfer");
-        if (pslverr) fail("pslverr high outside a completing cycle");
-      end
-      if (psel && !penable) begin
-        if (transfer_open) fail("setup phase before the previous transfer completed");
-        transfer_open = 1'b1;
-        setup_cycle = cycle;
-        completing_cycle = cycle + (in_window(paddr) ? WINDOW_WAIT_STATES + 1 : 1);
-      end
-    end
-  end
+  pbd_apb_checker #(
+      .FIRST_IDLE_CYCLE (0),
+      .CHECK_IDLE_ERROR (1'b1),
+      .CHECK_DEBUG_WRITE(1'b0)
+  ) u_apb_checker (
+      .i_clk                     (clk),
+      .i_rst_n                   (rst_n),
+      .i_cycle                   (cycle),
+      .i_psel                    (psel),
+      .i_penable                 (penable),
+      .i_pwrite                  (pwrite),
+      .i_paddr                   (paddr),
+      .i_pwdata                  (pwdata),
+      .i_pstrb                   (pstrb),
+      .i_pready                  (pready),
+      .i_pslverr                 (pslverr),
+      .i_debug_address           (debug_address),
+      .i_debug_write_data        (debug_write_data),
+      .i_debug_strobe            (debug_strobe),
+      .i_debug_write             (debug_write),
+      .i_transfer_defined        (1'b1),
+      .o_transfer_address        (),
+      .o_errors                  (apb_errors),
+      .o_transfers_checked       (transfers_checked),
+      .o_window_transfers_checked(window_transfers_checked),
+      .o_debug_writes_seen       ()
+  );
 
   // Transfers run back to back with psel held high, each with its setup cycle and response
-  typedef struct {
-    bit write;
-    logic [15:0] address;
-    logic [31:0] data;
-    logic [31:0] read_data;
-    bit error;
-    longint setup;
-  } transfer_t;
-
   task automatic apb_back_to_back(ref transfer_t transfers[$]);
     @(negedge clk);
     foreach (transfers[index]) begin
@@ -550,7 +536,7 @@ module pbd_debug_tb;
       pwrite = transfers[index].write;
       paddr = transfers[index].address;
       pwdata = transfers[index].data;
-      pstrb = transfers[index].write ? 4'b1111 : 4'b0000;
+      pstrb = transfers[index].write ? transfers[index].strobe : 4'b0000;
       @(posedge clk);
       transfers[index].setup = cycle;
       @(negedge clk);
@@ -1526,23 +1512,23 @@ module pbd_debug_tb;
 
         // Select a context that was never accepted, so that DBG_READ_DATA reads zero
         if (address[position] == 16'h0A00) data[2:0] = 3'(OBJECT_CONTEXT);
-        transfers.push_back('{1'b1, address[position], data, '0, 1'b0, 0});
+        transfers.push_back('{1'b1, address[position], data, 4'b1111, '0, 1'b0, 0});
         expected.push_back('0);
-        transfers.push_back('{1'b0, address[position], '0, '0, 1'b0, 0});
+        transfers.push_back('{1'b0, address[position], '0, '0, '0, 1'b0, 0});
         expected.push_back(value_after_write(address[position], data));
       end
 
       // Select the pool object and read its first word at once, then an ordinary register
       index = 5'($urandom);
-      transfers.push_back('{1'b1, 16'h0A00, {19'd0, index, 8'd2}, '0, 1'b0, 0});
+      transfers.push_back('{1'b1, 16'h0A00, {19'd0, index, 8'd2}, 4'b1111, '0, 1'b0, 0});
       expected.push_back('0);
-      transfers.push_back('{1'b0, 16'h0A20, '0, '0, 1'b0, 0});
+      transfers.push_back('{1'b0, 16'h0A20, '0, '0, '0, 1'b0, 0});
       expected.push_back({8'd0, pages_model[index], 8'(NUM_PAGES - 77), 8'd77});
-      transfers.push_back('{1'b1, 16'h0014, 32'h10, '0, 1'b0, 0});
+      transfers.push_back('{1'b1, 16'h0014, 32'h10, 4'b1111, '0, 1'b0, 0});
       expected.push_back('0);
-      transfers.push_back('{1'b0, 16'h0014, '0, '0, 1'b0, 0});
+      transfers.push_back('{1'b0, 16'h0014, '0, '0, '0, 1'b0, 0});
       expected.push_back(32'h10);
-      transfers.push_back('{1'b1, 16'h0014, 32'h0, '0, 1'b0, 0});
+      transfers.push_back('{1'b1, 16'h0014, 32'h0, 4'b1111, '0, 1'b0, 0});
       expected.push_back('0);
       apb_back_to_back(transfers);
       foreach (transfers[position]) begin
@@ -1595,7 +1581,7 @@ module pbd_debug_tb;
     traffic_on = 1'b1;
     wait_cycles(50);
     for (int index = 0; index < 200; index++) begin
-      transfers.push_back('{1'b0, 16'h0810, '0, '0, 1'b0, 0});
+      transfers.push_back('{1'b0, 16'h0810, '0, '0, '0, 1'b0, 0});
     end
     apb_back_to_back(transfers);
     changed = 0;
@@ -1713,6 +1699,7 @@ module pbd_debug_tb;
     $display("%0d transfers checked cycle by cycle, %0d of them in the debug window",
              transfers_checked, window_transfers_checked);
     if (transfers_checked == 0) fail("no transfer was checked");
+    errors += apb_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", errors);
     $finish;
