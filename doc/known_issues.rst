@@ -194,15 +194,13 @@ Targets not met or not yet measured
        level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots,
        ``acquisition_run`` in ``make long``). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
-     - Not closed after two attempts. ``make synth`` on the RTL of commit bd2e50f gives WNS
-       -542 ps and TNS -598,126 ps over 4,686 endpoints before placement (see below). The
-       detector and LDPC failures, which hold all but 158 of those endpoints, were fixed in the
-       RTL afterwards and meet the clock when each unit is synthesized alone, and the whole
-       design has not been synthesized again since. The demapper's symbol multiplier
-       (-248 ps), the descriptor consumer index (-141 ps), the debug monitors (-69 ps) and the
-       register read data (-65 ps) also fail in that run. All four were changed in the
-       RTL since (see Port registers and unit outputs under Synthesis and timing) and have not
-       been timed in the whole design. No layout has been run.
+     - Not closed. ``make synth`` on the RTL of commit 8def44a gives WNS -247.7 ps and TNS
+       -155,569 ps over 2,290 endpoints before placement (see ``make synth`` on ``pbd_top``
+       below), against -542 ps and 4,686 endpoints on commit bd2e50f. The demapper, register,
+       debug monitor and descriptor index groups of that run were changed in the RTL since and
+       have not been timed in the whole design, and the tracking group (-199.2 ps) is open. The
+       reset-gated outputs cannot meet the SDC once layout times the reset (see Layout). The
+       only layout tried, of ``pbd_decsched``, did not finish.
 
    * - ``.ci/run`` within 75 minutes on a 2-core, 24 GB machine
      - Not shown. ``.ci/run`` was started on a clean clone with an empty HOME, pinned to two
@@ -381,29 +379,28 @@ where the real neighbour drives from a register.
        measures 10,259 cycles for its last verdict against 10,258 on the design before the
        port registers, and ``one_carrier_qpsk`` 1,279 against 1,287.
    * - ``make synth`` on ``pbd_top``
-     - Completed on the RTL of commit bd2e50f (the design before this list's detector, LDPC,
-       output writer, pool, tracking and Farrow changes) in 2 hours 55 minutes of synthesis
-       with a peak of 7.3 GB, on a machine shared with other jobs, with modules under 40,000
-       gate equivalents flattened (66 kept modules, 26 of them RAM wrappers). The design has
-       2,513,763 cells, 381 macros and 578,856 um^2: the LDPC engines 391,286 and 390,664
-       cells, the detector 491,729, rate recovery 223,014, the symbol datapath 251,675, the
-       coarse estimator 157,904, the pool 128,432, the demapper 97,560, tracking 79,206, the
-       output 74,750, the time plan 73,926, the ingest 29,561 and the top level with the
-       flattened units 124,056. Timed at the slow corner on data pins, WNS is -542 ps and TNS
-       -598,126 ps over 4,686 failing endpoints. By end unit: the detector -542 ps over 4,429
-       endpoints (the prefilter into the squares and the step controls into every lag
-       accumulator, both fixed since), each LDPC decoder about -405 ps over 36 and 63
-       endpoints (``p2_slot_r`` into ``select_r``, fixed since), the demapper -248 ps over 115
-       (``u_symbol`` from ``carry_r`` into ``product_r``), the time plan -141 ps over 9 (from
-       ``m_axi_rvalid`` into the descriptor consumer index), the debug monitors -69 ps over 32
-       (from ``m_axi_bvalid`` into the monitor hits) and the register file -65 ps over 2 (from
-       ``m_axi_rvalid`` into ``s_apb_prdata``). The demapper path passes with +35 ps when the
-       demapper is synthesized alone, where abc maps a smaller module, and the last three start
-       at AXI input ports and cross the flattened stop gates, which the unit runs do not
-       include. These four have not been changed. The run was made twice before it finished:
-       one stopped after 87 minutes with 121 of 351 kept modules mapped, and one before that
-       at the flow's 4,096-bit array limit, which the configuration now raises for constant
-       tables and shallow register banks.
+     - Run on the RTL of commit 8def44a, the design before the port registers, the registered
+       APB request and debug window and the demapper's split multiplies. Synthesis took 3 hours
+       27 minutes with a peak of 7.8 GB, with modules under 40,000 gate equivalents flattened.
+       The design has 2,719,360 cells, 413 macros and 612,172 um^2: the LDPC engines 452,319
+       and 452,246 cells, the detector 531,128, rate recovery 221,039, the symbol datapath
+       256,570, the coarse estimator 158,248, the pool 138,456, tracking 106,042, the demapper
+       97,713, the output 77,595, the time plan 74,537, the ingest 28,887 and the top level
+       with the flattened units 124,580. Timed at the slow corner on data pins, WNS is
+       -247.7 ps and TNS -155,569 ps over 2,290 failing endpoints. The detector and the LDPC
+       engines, which held most of the failures of the run on commit bd2e50f, meet the clock.
+       By end unit: the demapper -247.7 ps over 115 endpoints (``u_symbol`` from ``carry_r``
+       into ``product_r``), the registers -157.2 ps over 2,042 (from ``s_apb_paddr`` into the
+       configuration registers), the debug monitors -110.1 ps over 55 (from ``m_axi_bvalid``),
+       the time plan -109.6 ps over 9 (from ``m_axi_rvalid`` into the descriptor consumer
+       index) and tracking -199.2 ps over 69. The first four were changed in the RTL after this
+       commit (split multiplies, the APB request taken into registers in the setup phase, and
+       register slices on the read data and write response channels), and the whole design has
+       not been synthesized again since, so whether they close is not shown. The tracking group
+       starts at one register of ``pbd_track``'s own logic, flattened into the top level and
+       named ``_211081_`` in the netlist, and ends at ``term_real_r`` and the Gardner loop's
+       ``previous_r``. It looks like a control register with a large fanout and has not been
+       traced further or changed.
    * - Undriven wire warnings in ``make synth``
      - The flow's generic synthesis of the whole design warns that wires of ``pbd_pool`` (two
        slang temporaries of 7 and 15 bits) and ``pbd_debug_readout`` (one of 6 bits) are used
@@ -430,10 +427,11 @@ where the real neighbour drives from a register.
        from its input ports (WNS -281 ps, TNS -58,444 ps, 271 endpoints), because it is the top
        of that run.
    * - Paths of the whole design
-     - Timed only on the RTL of commit bd2e50f (above). The fixes since then were timed with
-       each unit alone, and paths that cross units have not been timed on the current RTL.
+     - Timed on the RTL of commit 8def44a (above). The port registers, the registered APB
+       request and the demapper's split multiplies came later and were timed with each unit
+       alone, so paths that cross units have not been timed on the current RTL.
    * - Size
-     - The whole design has 2,513,763 cells (``make synth``, commit bd2e50f), so it is far
+     - The whole design has 2,719,360 cells (``make synth``, commit 8def44a), so it is far
        past the 40,000 cells at which the layout goes unit by unit.
 
 Layout
