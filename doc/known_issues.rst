@@ -202,20 +202,12 @@ Targets not met or not yet measured
        reset-gated outputs cannot meet the SDC once layout times the reset (see Layout). The
        only layout tried, of ``pbd_decsched``, did not finish.
 
-   * - ``.ci/run`` within 75 minutes on a 2-core, 24 GB machine
-     - Not shown. ``.ci/run`` was started on a clean clone with an empty HOME, pinned to two
-       cores (``taskset -c 4,5``) of a shared 8-core machine whose other jobs kept the load
-       average between 6 and 47. After 35 minutes lint and elaboration had finished without
-       an error message, all five proofs had passed, 7 of the 19 testbenches were built, and
-       the top-level build had just ended, so no top-level test had started. The check had
-       not finished when this list was last updated, and no figure for 2 cores or 8 cores has
-       been measured with the current runner. An earlier run of ``.ci/run``, from a clone made
-       before the mutant records were committed, was stopped after an hour with its top-level
-       build still running.
    * - ``make check`` within about half an hour on 8 cores
-     - Not measured since the runner started running the tests of all testbenches side by
-       side. The last figure, 2,461 s with an empty HOME (commit 82ca346), was taken while the
-       top-level tests still ran one after another at the end of the check.
+     - Not measured with the current runner. On two cores ``.ci/run`` took 44 minutes 38
+       seconds (``make check`` 2,653 s, 87 CPU-minutes, commit db98c08, pinned with
+       ``taskset -c 0,1``, empty HOME), within the 75 minutes that a 2-core machine allows. The
+       mutant rows and equivalence proofs came from records that matched their files. A change
+       that voids the records adds about 100 s of CPU time for each row that runs again.
 
 Synthesis and timing
 --------------------
@@ -694,7 +686,7 @@ Weaknesses
 Coverage
 --------
 
-Line and branch coverage meet the 90% target (99.0% and 96.8% in ``make check``, over the unit
+Line and branch coverage meet the 90% target (98.8% and 97.0% in ``make check``, over the unit
 and top-level tests). Of the test plan's cover points one is missed and nine have no cover
 property yet:
 

@@ -1174,8 +1174,13 @@ Check time
 continuous integration run that takes longer than 120 minutes does not land. On two cores
 every part of ``make check`` competes for the same cores, so the wall-clock time is about half
 the CPU time of the whole check, plus the end of the run where fewer jobs than cores are left.
-Most of the CPU time goes to Verilator's builds (one for each of the 19 testbenches), to the
+Most of the CPU time goes to Verilator's builds (one for each of the 20 testbenches), to the
 top-level tests and, when their records do not match, to the mutants.
+
+On a clean clone of commit db98c08 pinned to two cores (``taskset -c 0,1``) with an empty HOME,
+``.ci/run`` took 44 minutes 38 seconds and 87 CPU-minutes, and ``make check`` 2,653 s of it.
+The top-level build took 633 s of wall-clock time with two compile jobs, and the 44 top-level
+tests about 1,700 s of CPU time.
 
 The figures below are CPU seconds (user and system) measured on a shared 8-core machine.
 The wall-clock times of the same runs were 5 to 17 times longer because of other jobs on the

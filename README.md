@@ -121,7 +121,7 @@ one.
 | Es/N0 at the top level, same bursts with frequency, timing and phase drawn per burst (12 bursts sent a point, statistics over the CRC-passing ones, so each 95th percentile is the largest error of at most 12 bursts and a weak estimate) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB and p95 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, p95 0.59 dB at 8 dB, met at 6, 7 and 9 to 15 dB (mean -0.03 to -0.21 dB, p95 0.22 to 0.41 dB); 8PSK mean -0.05 to -0.50 dB from 2 to 15 dB, p95 0.59 to 1.65 dB from 2 to 10 dB, met from 11 to 15 dB (p95 0.29 to 0.48 dB); 16APSK mean -0.18 to -0.48 dB from 5 to 15 dB, p95 0.57 to 1.36 dB from 5 to 14 dB, met at 15 dB only (p95 0.42 dB). Symbols arrive with a lower Es/N0, see known issues | `make long` (`esn0_sweep_*`), design at commit c025f57 |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 96.9% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` |
 | Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
 | Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
@@ -137,12 +137,12 @@ one.
 | Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs (see known issues) | `make pnr UNIT=pbd_decsched` |
 | Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
 
-`make check` ran as a whole in 2,461 seconds on an 8-core machine (commit 82ca346), with an
-empty HOME as continuous integration runs it: lint and elaboration clean, 246 simulation tests
-passed with 2 known failures, coverage and all five proofs passed, and the 34 mutant rows gave
-27 killed, 5 proved equivalent from their committed records and 2 waived. The top-level
-testbench runs its tests one after another, and for the last part of the run it was the only
-simulation running.
+`.ci/run` took 44 minutes 38 seconds on a clean clone of commit db98c08, pinned to two cores
+(`taskset -c 0,1`) with an empty HOME as continuous integration runs it, and used 87 CPU-minutes
+with a peak of 3.4 GB. `make check` took 2,653 s of it: lint and elaboration clean, 264
+simulation tests passed with 1 known failure, coverage and all six proofs passed, and the 34
+mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
+It has not been measured on eight cores with the current runner.
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
 design has about 2.5 million cells, far past 40,000.
