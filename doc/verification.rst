@@ -1287,7 +1287,8 @@ proof in ``make formal`` is unbounded. The figures below come from ``make formal
      - pass, 20 s (18 s CPU)
    * - ``debug/pbd_debug_net``
      - Every gate sees a stop, continue or step exactly ``EVENT_LATENCY`` cycles after its
-       source cycle. A stop wins over a continue or step of the same cycle. The step reaches
+       source cycle at the network's input, which is one cycle after the source cycle at the
+       instance because every source is registered first. A stop wins over a continue or step of the same cycle. The step reaches
        only the chosen gate and is a continue at every other gate. The causes and
        ``o_debug_event`` follow one cycle after the source cycle.
      - all 33 gates
