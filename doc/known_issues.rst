@@ -743,9 +743,12 @@ Formal proofs
    * - Event network (``dv/formal/debug``)
      - The proof assumes that the step gate setting does not change in the second and third
        cycles after a step command, and simulations check this as an assertion. The network
-       reads the setting three cycles after the command, so a second ``DBG_CTRL`` write in that
-       time with another ``STEP_GATE`` value would send the step to that gate. No test makes
-       such a write.
+       reads the setting three cycles after the command reaches it, which is four cycles after
+       the completing cycle of the APB write, so a second ``DBG_CTRL`` write in that time with
+       another ``STEP_GATE`` value would send the step to that gate. With the debug window's
+       four wait states the next write to ``DBG_CTRL`` completes six cycles after the first at
+       the earliest, so the APB cannot make such a write. This is argued from the register
+       access timing, not proved.
    * - Read gate (``dv/formal/debug``)
      - The proof assumes a link that finishes only issued reads and never holds 63 reads at
        once. Only the top-level tests hold the read gate, so only they check this contract.
