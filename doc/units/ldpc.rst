@@ -58,9 +58,10 @@ Port                 Direction Type            Use
 ``o_idle``           out       logic           no job held
 ==================== ========= =============== ==================================================================
 
-Every output is driven by a register. Ready and valid outputs are also gated with
-``i_rst_n``, which keeps them low from the first cycle of a reset. A reset drops the
-job in any phase.
+Every output is driven by a register. The reset clears the ready and valid registers, so
+each of them is low in every cycle that follows a clock edge at which ``i_rst_n`` is low.
+No output is gated with ``i_rst_n`` itself, so in the first cycle of a reset an output can
+still hold its earlier value. A reset drops the job in any phase.
 
 Timing
 ------
@@ -393,13 +394,17 @@ macro models and runs zc192_full_rows and random_jobs as ``macros_zc192`` and
 ``macros_random``. Both pass. You run all three with
 ``scripts/run_tests.sh --only dv/unit/ldpc`` and the two other folder names.
 
-After a reset the testbench offers the job again from inside the reset, so the first
-cycle after reset carries a valid job. Assertions in the RTL check that no read is
-issued to a pending column, that no write-back falls outside the forwarding window,
-that the Q buffer is never read in the cycle its word is written, that the write-back
-position looked up a cycle ahead matches the slot's order when it fires, that nothing is
-written while the final parity check runs, and the handshakes. The testbench also counts
-the reads served by each forwarding path (3,423 in zc192_full_rows).
+After a reset the testbench offers the job again from inside the reset, so the first cycle
+after reset carries a valid job. It checks that every ready and valid output is low in
+each cycle that follows a clock edge in reset. It holds the engine's assertions off until
+the first clock edge of the initial reset, because the control registers are random before
+that edge and the address checks of the RAM wrappers would see random enables. Assertions
+in the RTL check that no read is issued to a pending column, that no write-back falls
+outside the forwarding window, that the Q buffer is never read in the cycle its word is
+written, that the write-back position looked up a cycle ahead matches the slot's order
+when it fires, that nothing is written while the final parity check runs, and the
+handshakes. The testbench also counts the reads served by each forwarding path (3,423 in
+zc192_full_rows).
 
 Five faults were applied to copies of the RTL before the final parity check replaced the
 check pass, and have not been applied again since. Four made zc192_full_rows fail:

@@ -382,17 +382,16 @@ module pbd_ldpc
     end
   end
 
-  // Gate ready and valid outputs with reset, which is synchronous, so that nothing
-  // moves in the first cycle of a reset
-  assign o_job_ready = job_ready_r && i_rst_n;
-  assign o_read_valid = read_valid_r && i_rst_n;
+  // Drive the outputs from registers
+  assign o_job_ready = job_ready_r;
+  assign o_read_valid = read_valid_r;
   assign o_read_buffer = job_r.buffer;
   assign o_read_column = read_column_r;
-  assign o_release_valid = release_valid_r && i_rst_n;
+  assign o_release_valid = release_valid_r;
   assign o_release_buffer = job_r.buffer;
-  assign o_hard_valid = hard_valid_r && i_rst_n;
+  assign o_hard_valid = hard_valid_r;
   assign o_hard = hard_r;
-  assign o_result_valid = result_valid_r && i_rst_n;
+  assign o_result_valid = result_valid_r;
   assign o_result = result_r;
   assign o_idle = idle_r;
   assign o_debug_state = 8'(state_r);

@@ -154,10 +154,10 @@ module pbd_ldpc_check
         .READ_LATENCY(2)
     ) u_hard_memory (
         .i_clk          (i_clk),
-        .i_write        (i_write && i_rst_n),
+        .i_write        (i_write),
         .i_write_address(i_write_column),
         .i_write_data   (i_write_hard),
-        .i_read         (valid_r[1][port] && i_rst_n),
+        .i_read         (valid_r[1][port]),
         .i_read_address (column_r[port]),
         .o_read_data    (hard_read[port])
     );

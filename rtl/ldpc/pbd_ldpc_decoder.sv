@@ -356,18 +356,16 @@ module pbd_ldpc_decoder
     endcase
   end
 
-  // Every RAM enable is gated with reset because the control registers hold random
-  // values until the first clock edge of reset
   pbd_ram_1r1w #(
       .DEPTH       (BG2_COLUMNS),
       .WIDTH       ($bits(app_word_t)),
       .READ_LATENCY(2)
   ) u_app_memory (
       .i_clk          (i_clk),
-      .i_write        (app_write && i_rst_n),
+      .i_write        (app_write),
       .i_write_address(app_write_column),
       .i_write_data   (app_write_data),
-      .i_read         ((issue || hard_issue) && i_rst_n),
+      .i_read         (issue || hard_issue),
       .i_read_address (read_column),
       .o_read_data    (app_read_data)
   );
@@ -441,10 +439,10 @@ module pbd_ldpc_decoder
         .READ_LATENCY(2)
     ) u_check_memory (
         .i_clk          (i_clk),
-        .i_write        (write_r && i_rst_n),
+        .i_write        (write_r),
         .i_write_address(write_row_r),
         .i_write_data   (check_write_bits[LOW+:WIDTH]),
-        .i_read         (read_r && i_rst_n),
+        .i_read         (read_r),
         .i_read_address (read_row_r),
         .o_read_data    (check_read_bits[LOW+:WIDTH])
     );
@@ -502,10 +500,10 @@ module pbd_ldpc_decoder
       .READ_LATENCY(2)
   ) u_q_buffer (
       .i_clk          (i_clk),
-      .i_write        (valid_r[5] && i_rst_n),
+      .i_write        (valid_r[5]),
       .i_write_address({stage_r[5].slot, stage_r[5].position}),
       .i_write_data   ({hard_before, q}),
-      .i_read         (p2_fire && i_rst_n),
+      .i_read         (p2_fire),
       .i_read_address ({p2_slot_r, p2_position_r}),
       .o_read_data    (qbuf_read_data)
   );

@@ -39,10 +39,8 @@ module pbd_ldpc_esn0
   logic [DISAGREEMENT_W-1:0] sum_r;
   logic done_r;
 
-  // Copy each loaded column, and read it back beside its hard decisions. The enable is gated
-  // with reset because the engine's control registers are random until the first reset edge.
-  assign ram_enable = i_rst_n
-      && (i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2))));
+  // Copy each loaded column, and read it back beside its hard decisions
+  assign ram_enable = i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2)));
   assign ram_address = i_load_valid ? i_load_column : i_hard_column - COLUMN_W'(2);
 
   pbd_ram_sp #(

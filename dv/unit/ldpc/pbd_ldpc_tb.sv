@@ -103,6 +103,7 @@ module pbd_ldpc_tb #(
   int expected_column;
   int truth_errors;
   logic job_held;
+  bit reset_edge_r = 1'b0;
   logic [LANES-1:0] received_bits[BG2_INFO_COLUMNS];
   int decode_cycles[MAX_JOBS];
   int decoded_jobs;
@@ -173,6 +174,16 @@ module pbd_ldpc_tb #(
              job_count, data_folder, SLOTS, hard_stall, result_stall);
   end
 
+  // Hold the engine's assertions off until the first clock edge in reset. Before it the
+  // control registers are random, and the RAM wrappers would check random enables against
+  // random addresses.
+  initial begin
+    $assertoff(0, dut);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
   // Reset at the start and once in the middle of a chosen job
   initial begin
     rst_n = 1'b0;
@@ -211,11 +222,15 @@ module pbd_ldpc_tb #(
       $fatal(1);
     end
 
+    // Check the outputs in every cycle that follows a reset edge
+    if (reset_edge_r
+        && (job_ready || hard_valid || result_valid || read_valid || release_valid)) begin
+      $display("ERROR: engine output active after a reset edge at cycle %0d", cycle);
+      errors <= errors + 1;
+    end
+    reset_edge_r <= !rst_n;
+
     if (!rst_n) begin
-      if (job_ready || hard_valid || result_valid || read_valid || release_valid) begin
-        $display("ERROR: engine output active in reset at cycle %0d", cycle);
-        errors <= errors + 1;
-      end
       // A reset drops the held job. It is offered again from inside the reset so that
       // the first cycle after reset already carries a valid job.
       job_held <= 1'b0;
@@ -475,8 +490,8 @@ module pbd_ldpc_tb #(
   endtask
 
   // Handshake rules at the ports
-  a_job_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !job_ready || !rst_n);
+  a_job_ready_low_after_reset_edge :
+  assert property (@(posedge clk) !rst_n |=> !job_ready);
 
   a_hard_held :
   assert property (@(posedge clk) disable iff (!rst_n)
