@@ -207,7 +207,7 @@ Ports
      - Outcomes from the time plan engine (0), pool (1), detector (2) and datapath (3).
    * - ``i_coarse_*``, ``i_esn0_*``
      - in
-     - Report metrics. Ready is high whenever the unit is out of reset.
+     - Report metrics. Ready is low after every clock edge in reset and high otherwise.
    * - ``i_hard_*[e]``, ``i_result_*[e]``
      - in
      - Hard beats and result of engine e.
@@ -233,7 +233,9 @@ Ports
      - out
      - Report write error pulse, and idle (nothing held, in flight or queued).
 
-Every valid and ready at the unit's boundary is low from the first cycle of a reset.
+Every valid and ready at the unit's boundary comes from a register that the reset clears, so it
+is low in every cycle that follows a clock edge at which ``i_rst_n`` is low. In the first cycle
+of a reset it can still hold its earlier value.
 
 Verification
 ------------
@@ -278,8 +280,8 @@ comes from the summary table of the register map through ``dv/unit/csr/prepare``
    * - output ``reset``
      - Reset in mid-traffic with the link models reset too, then a fresh run checked in full.
    * - decsched ``reset``
-     - Reset in mid-traffic, no handshake offered in reset, a job offered in the first cycle
-       after it, then an ordered batch.
+     - Reset in mid-traffic, no handshake offered after a clock edge in reset, a job offered in
+       the first cycle after reset, then an ordered batch.
    * - csr tests
      - Reset values and access types of every register read from the summary table of the
        register map, strobes, ``pslverr``, write-one-to-clear, statistics, and a reset in

@@ -84,7 +84,7 @@ module pbd_decsched
   /* verilator lint_on UNUSEDSIGNAL */
   logic idle_r;
 
-  assign o_job_ready = job_ready_r && i_rst_n;
+  assign o_job_ready = job_ready_r;
   assign push = i_job_valid && job_ready_r;
 
   // Find the lowest free queue slot
@@ -248,7 +248,7 @@ module pbd_decsched
       end
     end
 
-    assign o_engine_job_valid[engine] = engine_valid_r[engine] && i_rst_n;
+    assign o_engine_job_valid[engine] = engine_valid_r[engine];
     assign o_engine_job[engine] = engine_job_r[engine];
   end
 

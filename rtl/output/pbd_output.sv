@@ -307,8 +307,8 @@ module pbd_output
 
   assign o_paybuf_release_valid = release_valid_r;
   assign o_paybuf_release = release_r;
-  assign o_coarse_ready = metrics_ready_r && i_rst_n;
-  assign o_esn0_ready = metrics_ready_r && i_rst_n;
+  assign o_coarse_ready = metrics_ready_r;
+  assign o_esn0_ready = metrics_ready_r;
   assign o_idle = idle_r;
   assign o_debug_state = 8'(intake_state);
 

@@ -344,7 +344,7 @@ module pbd_output_intake
       end
     end
 
-    assign o_result_ready[engine]  = result_ready_r[engine] && i_rst_n;
+    assign o_result_ready[engine]  = result_ready_r[engine];
     assign o_decoded_valid[engine] = decoded_valid_r[engine];
     assign o_decoded[engine]       = decoded_r[engine];
   end

@@ -474,10 +474,11 @@ module pbd_decsched_tb;
         $display("reset with %0d jobs created, %0d released", job_count, released_count);
         disable traffic;
         rst_n <= 1'b0;
+        @(posedge clk);
         repeat (4) begin
           @(posedge clk);
           if (job_ready || engine_job_valid[0] || engine_job_valid[1]) begin
-            fail("a handshake is offered in reset");
+            fail("a handshake is offered after a reset edge");
           end
         end
         clear_records();
