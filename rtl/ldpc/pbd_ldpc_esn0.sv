@@ -40,7 +40,7 @@ module pbd_ldpc_esn0
   logic done_r;
 
   // Copy each loaded column, and read it back beside its hard decisions
-  assign ram_enable = i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2)));
+  assign ram_enable  = i_load_valid || (i_hard_valid && (i_hard_column >= COLUMN_W'(2)));
   assign ram_address = i_load_valid ? i_load_column : i_hard_column - COLUMN_W'(2);
 
   pbd_ram_sp #(
