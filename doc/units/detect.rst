@@ -407,7 +407,9 @@ Ports
      - out
      - No burst in either half.
 
-Every output is registered, holds its payload until accepted and is low in reset. A reset in
+Every valid output is registered, holds its payload until accepted and is low from the second
+cycle of a reset. A ready output follows the idle state, so it can be high in reset. Every sender
+is reset in the same cycles, so a transfer at a reset edge is dropped on both sides. A reset in
 the middle of a burst drops it without an outcome, as the rest of the instance is reset with it.
 
 Throughput

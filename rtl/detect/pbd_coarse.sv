@@ -169,7 +169,7 @@ module pbd_coarse
     end
   end
 
-  assign o_result_ready = i_rst_n && (state_r == IDLE);
+  assign o_result_ready = (state_r == IDLE);
 
   // Sequence the front half, which streams the unique word and interpolates the segments
   always_comb begin

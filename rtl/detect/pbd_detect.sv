@@ -175,7 +175,7 @@ module pbd_detect
       .o_read_data    (entry)
   );
 
-  assign o_window_ready = i_rst_n && (state_r == IDLE);
+  assign o_window_ready = (state_r == IDLE);
   assign uw_symbols = i_uw_symbols[entry_r.uw_index];
   assign uw_length = i_uw_length[entry_r.uw_index];
 

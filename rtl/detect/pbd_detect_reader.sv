@@ -54,7 +54,7 @@ module pbd_detect_reader
   logic [PAIR_COUNT_W:0] half_words;
   logic pair_last;
 
-  assign o_job_ready = i_rst_n && !busy_r;
+  assign o_job_ready = !busy_r;
   assign job_take = i_job_valid && o_job_ready;
   assign o_read_valid = busy_r && (words_left_r != '0) && (credits_r != '0);
   assign o_read.ctx = ctx_r;

@@ -308,9 +308,6 @@ module pbd_coarse_tb;
     end
   end
 
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !result_ready);
-
   a_no_output_in_reset :
   assert property (@(posedge clk) !rst_n |=> !init_valid && !metrics_valid && !read_valid);
 

@@ -265,9 +265,6 @@ module pbd_detect_tb;
   end
 
   // Interface checks
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !window_ready);
-
   a_no_output_in_reset :
   assert property (@(posedge clk) !rst_n |=> !result_valid && !release_valid && !outcome_valid && !read_valid);
 
