@@ -52,9 +52,10 @@ Port               Direction  Description
 ``o_idle``         out        no chunk, LLR beat or estimate in flight
 =================  =========  ======================================================
 
-``o_symbol_ready`` is low in reset, between chunks, during the UW scale step and when the output
-queue (32 beats) could not take every symbol already in the pipeline. Every valid output is low
-from the first cycle of a reset.
+``o_symbol_ready`` is low from the second cycle of a reset, between chunks, during the UW scale
+step and when the output queue (32 beats) could not take every symbol already in the pipeline.
+Every valid output comes from a register that the reset clears, so it is low from the second cycle
+of a reset.
 
 LLR scale
 ~~~~~~~~~

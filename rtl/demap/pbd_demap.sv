@@ -176,8 +176,7 @@ module pbd_demap
 
   // Stop after the unique word until its estimate has set the scale
   assign waiting_for_scale = !context_r.scale_valid && (uw_accepted_r == uw_length_r);
-  assign o_symbol_ready = i_rst_n && (state_r == DEMAP_RUN) && !waiting_for_scale
-      && (fifo_count <= ($bits(
+  assign o_symbol_ready = (state_r == DEMAP_RUN) && !waiting_for_scale && (fifo_count <= ($bits(
       fifo_count
   ))'(FIFO_DEPTH - FIFO_SLACK));
   assign symbol_accept = i_symbol_valid && o_symbol_ready;
@@ -385,8 +384,7 @@ module pbd_demap
     if (fifo_pop) out_r <= fifo_out;
   end
 
-  // Close the outputs in the first cycle of a reset as well
-  assign o_llr_valid = out_valid_r && i_rst_n;
+  assign o_llr_valid = out_valid_r;
   assign o_llr = out_r;
 
   // Store the Es/N0 sums once the burst's last chunk has drained

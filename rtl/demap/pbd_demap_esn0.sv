@@ -73,7 +73,7 @@ module pbd_demap_esn0
     return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
   endfunction
 
-  assign o_ready = i_rst_n && !busy_r && !esn0_valid_r;
+  assign o_ready = !busy_r && !esn0_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +158,7 @@ module pbd_demap_esn0
     end
   end
 
-  assign o_esn0_valid = esn0_valid_r && i_rst_n;
+  assign o_esn0_valid = esn0_valid_r;
   assign o_esn0 = esn0_r;
 
 `ifndef SYNTHESIS

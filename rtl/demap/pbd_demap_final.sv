@@ -72,7 +72,7 @@ module pbd_demap_final
       .o_read_data    (record)
   );
 
-  assign o_sums_ready = i_rst_n;
+  assign o_sums_ready = 1'b1;
 
   // Hold one result per engine until the pipeline is free
   assign launch_engine = !held_valid_r[0];

@@ -86,9 +86,13 @@ module pbd_demap_tb;
     if (rst_n && symbol_valid && !symbol_ready) held_cycles <= held_cycles + 1;
   end
 
-  // Ports closed in reset
+  // Ports closed from the cycle after a reset edge
+  bit reset_edge = 1'b0;
+  always @(posedge clk) reset_edge <= !rst_n;
+
   always @(negedge clk) begin
-    if (!rst_n && (symbol_ready || llr_valid || esn0_valid)) fail("port active while in reset");
+    if (reset_edge && (symbol_ready || llr_valid || esn0_valid))
+      fail("port active after a reset edge");
   end
 
   // Random downstream backpressure
