@@ -80,7 +80,7 @@ module pbd_track_closer
   logic take;
   logic push;
 
-  assign o_job_ready = i_rst_n && !busy_r;
+  assign o_job_ready = !busy_r;
   assign take = i_job_valid && o_job_ready;
   assign push = busy_r && (32'(step_r) >= AT_PUSH) && i_readout_ready;
 

@@ -112,14 +112,15 @@ module pbd_track_dd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
+      out_valid_r     <= 1'b0;
+      out_tag_r.valid <= 1'b0;
     end else begin
-      out_valid_r <= rotated_valid;
+      out_valid_r     <= rotated_valid;
+      out_tag_r.valid <= rotated_valid;
     end
     out_beat_r          <= rotated_entry.beat;
     out_beat_r.symbol.i <= saturate_symbol(40'(rotated_real));
     out_beat_r.symbol.q <= saturate_symbol(40'(rotated_imag));
-    out_tag_r.valid     <= rotated_valid && i_rst_n;
     out_tag_r.slot      <= rotated_entry.slot;
     out_tag_r.refine    <= rotated_entry.refine;
   end

@@ -153,7 +153,11 @@ module pbd_track_gardner
     end else begin
       update_r.step <= scaled[STEP_W-1:0];
     end
-    push_r <= i_rst_n && valid_r[6] && side_r[6].last && (target <= (SEGMENT_W + 1)'(side_r[6].pilot_blocks));
+    if (!i_rst_n) begin
+      push_r <= 1'b0;
+    end else begin
+      push_r <= valid_r[6] && side_r[6].last && (target <= (SEGMENT_W + 1)'(side_r[6].pilot_blocks));
+    end
   end
 
   // Count segment ends still on their way to the queue

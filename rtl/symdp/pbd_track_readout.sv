@@ -90,7 +90,7 @@ module pbd_track_readout
   );
 
   // Step through the segment with credit for the output queue
-  assign o_readout_ready = i_rst_n && !active_r;
+  assign o_readout_ready = !active_r;
   assign read = active_r && ((32'(in_flight_r) + 32'(queue_count)) < OUTPUT_DEPTH - 1);
   assign last_read = read && (index_r + 1'b1 == job_r.count);
 

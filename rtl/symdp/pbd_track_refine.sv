@@ -110,7 +110,7 @@ module pbd_track_refine
   );
 
   // Take a segment while the job queue has room
-  assign o_job_ready = i_rst_n && !active_r && job_fifo_ready;
+  assign o_job_ready = !active_r && job_fifo_ready;
   assign take = i_job_valid && o_job_ready;
   assign read = active_r;
   assign last_read = read && (index_r + 1'b1 == read_count_r);
