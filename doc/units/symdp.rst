@@ -378,11 +378,13 @@ each unit does with its ports.
    * - ``i_symbol_*``, ``o_timing_*``, ``o_symbol_*``
      - as above
 
-Every valid and ready output is low during reset, including its first cycle.
+Every valid output, and every ready output of ``pbd_symdp``, comes from a
+register that the reset clears, so it is low from the second cycle of a reset.
 The ready outputs of ``pbd_symdp`` rise in the second cycle after reset ends,
 so a transfer offered in the first cycle waits one cycle. The symbol input of
-``pbd_track`` is ready in the first cycle. A reset drops every burst, chunk and
-symbol in the unit.
+``pbd_track`` is ready in the first cycle, and it can be high in reset, which is
+harmless because the sender is reset in the same cycles. A reset drops every
+burst, chunk and symbol in the unit.
 
 Performance
 -----------
@@ -982,9 +984,9 @@ lower error vector magnitude loss on the QPSK formats.
    * - ``backpressure``
      - Random ready on every output.
    * - ``reset_mid_chunk``
-     - Reset in the middle of a chunk, no valid or ready output during reset,
-       then every burst again, the first one accepted in the first cycle after
-       reset.
+     - Reset in the middle of a chunk, no valid output and no ready of
+       ``pbd_symdp`` from the second cycle of reset, then every burst again,
+       the first one accepted in the first cycle after reset.
    * - ``no_buffer``
      - A burst whose LLR grant is held back until all others have finished.
    * - ``edf``

@@ -219,9 +219,9 @@ module pbd_symdp
     end
   end
 
-  assign o_fill_ready   = ports_ready_r && i_rst_n;
-  assign o_timing_ready = ports_ready_r && i_rst_n;
-  assign o_init_ready   = ports_ready_r && i_rst_n && !init_busy;
+  assign o_fill_ready   = ports_ready_r;
+  assign o_timing_ready = ports_ready_r;
+  assign o_init_ready   = ports_ready_r && !init_busy;
   assign init_take      = i_init_valid && o_init_ready;
 
   assign static_read    = burst_static_t'(static_read_data);
@@ -793,7 +793,7 @@ module pbd_symdp
       .o_data (o_outcome)
   );
 
-  assign o_llr_abort_valid = llr_abort_valid_r && i_rst_n;
+  assign o_llr_abort_valid = llr_abort_valid_r;
   assign o_llr_abort = abort_ctx_r;
   assign o_idle = (state_r == CHUNK_IDLE) && !any_owned && !queue_valid && !o_symbol_valid
       && (in_flight_r == '0) && !o_release_valid && !o_outcome_valid;

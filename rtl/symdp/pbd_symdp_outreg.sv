@@ -16,7 +16,7 @@ module pbd_symdp_outreg #(
   logic valid_r;
   logic [WIDTH-1:0] data_r;
 
-  assign o_ready = i_rst_n && (!valid_r || i_ready);
+  assign o_ready = !valid_r || i_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -32,8 +32,7 @@ module pbd_symdp_outreg #(
     end
   end
 
-  // Hold valid low for the whole reset, including its first cycle
-  assign o_valid = valid_r && i_rst_n;
+  assign o_valid = valid_r;
   assign o_data  = data_r;
 
 `ifndef SYNTHESIS

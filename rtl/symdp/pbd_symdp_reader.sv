@@ -383,7 +383,7 @@ module pbd_symdp_reader
     end
   end
 
-  assign o_read_valid   = read_valid_r && i_rst_n;
+  assign o_read_valid   = read_valid_r;
   assign o_read         = read_r;
   assign o_head_segment = head_segment_r;
   assign o_end_valid    = end_valid_r;

@@ -154,7 +154,6 @@ module pbd_symdp_sched
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       tree_valid_r[0][c] <= ready[c];
-      ready_r[c]         <= ready[c] && i_rst_n;
       tree_ctx_r[0][c]   <= CTX_W'(c);
       tree_time_r[0][c]  <= end_time_r[c];
     end
@@ -173,7 +172,7 @@ module pbd_symdp_sched
 
   assign o_pick = tree_ctx_r[LEVELS][0];
   assign o_pick_valid   = tree_valid_r[LEVELS][0] && ready_r[tree_ctx_r[LEVELS][0]]
-      && !abort_seen_r[tree_ctx_r[LEVELS][0]] && i_rst_n;
+      && !abort_seen_r[tree_ctx_r[LEVELS][0]];
   assign o_pick_started = started_r[tree_ctx_r[LEVELS][0]];
 
   // Work out the first period end at acceptance
@@ -217,9 +216,11 @@ module pbd_symdp_sched
       started_r       <= '0;
       in_flight_r     <= '0;
       abort_seen_r    <= '0;
+      ready_r         <= '0;
       request_valid_r <= 1'b0;
       abort_valid_r   <= 1'b0;
     end else begin
+      ready_r <= ready;
       if (i_burst_valid) begin
         end_time_r[i_burst.ctx]      <= i_burst.end_time;
         gen_r[i_burst.ctx]           <= i_burst.gen;
@@ -290,7 +291,7 @@ module pbd_symdp_sched
     o_active_abort         <= abort_seen_r[i_active_ctx] || i_aborted[i_active_ctx];
   end
 
-  assign o_llr_request_valid = request_valid_r && i_rst_n;
+  assign o_llr_request_valid = request_valid_r;
   assign o_llr_request       = request_r;
   // Drop an offer whose burst was saved as finished in the meantime, because its abort is moot
   assign o_abort_valid       = abort_valid_r && owned_r[abort_ctx_r];

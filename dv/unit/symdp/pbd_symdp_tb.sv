@@ -857,17 +857,20 @@ module pbd_symdp_tb;
     end
   end
 
-  // Check that nothing leaves or is accepted in reset
+  // Check that nothing leaves or is accepted from the cycle after a reset edge
+  bit reset_edge = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n && cycle > 2 && (init_ready || fill_ready || timing_ready || dp_ready)) begin
-      $display("ERROR: a ready is high in reset at cycle %0d", cycle);
+    if (reset_edge && (init_ready || fill_ready || timing_ready)) begin
+      $display("ERROR: a ready is high after a reset edge at cycle %0d", cycle);
       errors++;
     end
-    if (!rst_n && cycle > 2 && (dp_valid || tr_valid || read_valid || release_valid || outcome_valid
-        || llr_request_valid || timing_valid)) begin
-      $display("ERROR: output valid in reset at cycle %0d", cycle);
+    if (reset_edge && (dp_valid || tr_valid || read_valid || release_valid || outcome_valid
+        || llr_request_valid || llr_abort_valid || timing_valid)) begin
+      $display("ERROR: output valid after a reset edge at cycle %0d", cycle);
       errors++;
     end
+    reset_edge = !rst_n;
   end
 
   function automatic bit all_done();
