@@ -257,6 +257,10 @@ Port                     Direction  Description
 ``o_idle``               out        no setup, chunk, write or job in flight
 =======================  =========  ====================================================
 
+Every valid output and ``o_llr_ready`` are low from the second cycle of a reset.
+``o_llr_request_ready`` is high in reset, because every buffer is free. This is harmless, because
+the datapath that sends the requests is reset in the same cycles.
+
 Offsets
 ~~~~~~~
 
@@ -311,6 +315,11 @@ Demapper context                  32 x 219         ``pbd_ram_1r1w``
 Es/N0 final-estimate sums         32 x 129         ``pbd_ram_1r1w``
 LLR copy in each LDPC engine      50 x 1152        ``pbd_ram_sp``
 ================================  ===============  ==========================================
+
+The LLR buffers and the Es/N0 sums memory can be written at the first edge of a reset. Neither
+relies on its contents after a reset. A buffer column is read only when its written bit, which the
+reset clears, is set, and the sums of a burst are written when its last chunk is saved, long before
+the decoder can return its result.
 
 Throughput
 ~~~~~~~~~~

@@ -70,7 +70,7 @@ module pbd_raterec_bank
   assign w0_reads = w0_r.valid && !w0_r.word.marker && w0_r.need_read;
   assign w0_conflict = w0_reads && w3_writes && (w3_r.word.tag.buffer == w0_r.word.tag.buffer);
   assign w0_advance = w0_r.valid && !w0_conflict;
-  assign o_word_ready = i_rst_n && (!w0_r.valid || w0_advance);
+  assign o_word_ready = !w0_r.valid || w0_advance;
 
   // Accept a word and mark its column written
   always_comb begin
@@ -165,6 +165,10 @@ module pbd_raterec_bank
           end
         end
       end
+
+      // Keep the port off for a column past the buffer. Only a power-up state gives one, because
+      // the reset clears the valids, but the wrapper checks the range at every edge.
+      if (ram_address[b] >= $bits(ram_address[b])'(LLR_COLUMNS)) ram_enable[b] = 1'b0;
     end
 
     pbd_ram_sp #(
@@ -173,7 +177,7 @@ module pbd_raterec_bank
         .READ_LATENCY(1)
     ) u_buffer (
         .i_clk       (i_clk),
-        .i_enable    (ram_enable[b] && i_rst_n),
+        .i_enable    (ram_enable[b]),
         .i_write     (ram_write[b]),
         .i_address   (ram_address[b]),
         .i_write_data(w3_merged_r),

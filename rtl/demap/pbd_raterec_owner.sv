@@ -172,7 +172,7 @@ module pbd_raterec_owner
     any_free = |free;
   end
 
-  assign o_llr_request_ready = i_rst_n && (setup_r == SETUP_IDLE) && any_free;
+  assign o_llr_request_ready = (setup_r == SETUP_IDLE) && any_free;
   assign request_accept = i_llr_request_valid && o_llr_request_ready;
 
   pbd_raterec_divider #(
@@ -462,12 +462,11 @@ module pbd_raterec_owner
     job_entry_r <= job_entry_nxt;
   end
 
-  // Close the outputs in the first cycle of a reset as well
-  assign o_llr_grant_valid = grant_valid_r && i_rst_n;
+  assign o_llr_grant_valid = grant_valid_r;
   assign o_llr_grant = grant_r;
-  assign o_chunk_done_valid = chunk_done_valid_r && i_rst_n;
+  assign o_chunk_done_valid = chunk_done_valid_r;
   assign o_chunk_done = chunk_done_r;
-  assign o_job_valid = job_valid_r && i_rst_n;
+  assign o_job_valid = job_valid_r;
   assign o_job = job_r;
   assign o_buffer_state = state_r;
   assign o_buffer_owner = owner_r;

@@ -127,7 +127,7 @@ module pbd_raterec_stream
 
   // Take a beat only when every row that closes a column has room
   always_comb begin
-    o_llr_ready = i_rst_n && (state_r == STREAM_RUN);
+    o_llr_ready = (state_r == STREAM_RUN);
     for (int row = 0; row < QM_MAX; row++) begin
       if (row_active[row] && leaving[row] && hold_valid_r[row]) o_llr_ready = 1'b0;
     end

@@ -107,10 +107,13 @@ module pbd_raterec_tb;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "ERROR: watchdog expired at cycle %0d", cycle);
   end
 
-  // Ports closed in reset
+  // Ports closed from the cycle after a reset edge
+  bit reset_edge = 1'b0;
+  always @(posedge clk) reset_edge <= !rst_n;
+
   always @(negedge clk) begin
-    if (!rst_n && (llr_ready || request_ready || grant_valid || job_valid || chunk_done_valid)) begin
-      fail("port active while in reset");
+    if (reset_edge && (llr_ready || grant_valid || job_valid || chunk_done_valid)) begin
+      fail("port active after a reset edge");
     end
   end
 
