@@ -52,9 +52,10 @@ Port               Direction  Description
 ``o_idle``         out        no chunk, LLR beat or estimate in flight
 =================  =========  ======================================================
 
-``o_symbol_ready`` is low in reset, between chunks, during the UW scale step and when the output
-queue (32 beats) could not take every symbol already in the pipeline. Every valid output is low
-from the first cycle of a reset.
+``o_symbol_ready`` is low from the second cycle of a reset, between chunks, during the UW scale
+step and when the output queue (32 beats) could not take every symbol already in the pipeline.
+Every valid output comes from a register that the reset clears, so it is low from the second cycle
+of a reset.
 
 LLR scale
 ~~~~~~~~~
@@ -256,6 +257,10 @@ Port                     Direction  Description
 ``o_idle``               out        no setup, chunk, write or job in flight
 =======================  =========  ====================================================
 
+Every valid output and ``o_llr_ready`` are low from the second cycle of a reset.
+``o_llr_request_ready`` is high in reset, because every buffer is free. This is harmless, because
+the datapath that sends the requests is reset in the same cycles.
+
 Offsets
 ~~~~~~~
 
@@ -310,6 +315,11 @@ Demapper context                  32 x 219         ``pbd_ram_1r1w``
 Es/N0 final-estimate sums         32 x 129         ``pbd_ram_1r1w``
 LLR copy in each LDPC engine      50 x 1152        ``pbd_ram_sp``
 ================================  ===============  ==========================================
+
+The LLR buffers and the Es/N0 sums memory can be written at the first edge of a reset. Neither
+relies on its contents after a reset. A buffer column is read only when its written bit, which the
+reset clears, is set, and the sums of a burst are written when its last chunk is saved, long before
+the decoder can return its result.
 
 Throughput
 ~~~~~~~~~~
