@@ -165,10 +165,6 @@ module pbd_raterec_bank
           end
         end
       end
-
-      // Keep the port off for a column past the buffer. Only a power-up state gives one, because
-      // the reset clears the valids, but the wrapper checks the range at every edge.
-      if (ram_address[b] >= $bits(ram_address[b])'(LLR_COLUMNS)) ram_enable[b] = 1'b0;
     end
 
     pbd_ram_sp #(
