@@ -21,13 +21,13 @@ module pbd_skid #(
   logic [DATA_W-1:0] data_r;
   logic spare_valid_r, spare_valid_nxt;
   logic [DATA_W-1:0] spare_data_r;
+  logic ready_r;
   logic accept;
   logic output_free;
 
-  // Ready is low only while the spare register holds a beat. The reset terms keep both sides
-  // quiet in the first reset cycle, before the registers have been cleared.
-  assign o_ready = !spare_valid_r && i_rst_n;
-  assign o_valid = valid_r && i_rst_n;
+  // Ready is low in reset and while the spare register holds a beat
+  assign o_ready = ready_r;
+  assign o_valid = valid_r;
   assign o_data = data_r;
   assign accept = i_valid && o_ready;
   assign output_free = !valid_r || i_ready;
@@ -48,9 +48,11 @@ module pbd_skid #(
     if (!i_rst_n) begin
       valid_r <= 1'b0;
       spare_valid_r <= 1'b0;
+      ready_r <= 1'b0;
     end else begin
       valid_r <= valid_nxt;
       spare_valid_r <= spare_valid_nxt;
+      ready_r <= !spare_valid_nxt;
     end
   end
 
@@ -77,6 +79,8 @@ module pbd_skid #(
   a_ready_falls_only_on_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
       o_ready
+  ) && $past(
+      i_rst_n
   ) |-> $past(
       i_valid && o_valid && !i_ready
   ))
@@ -91,8 +95,15 @@ module pbd_skid #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r && i_ready |=> o_ready)
   else $error("pbd_skid: ready not restored after the stall ended");
 
-  a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready && !o_valid);
+  a_ready_follows_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_ready == !spare_valid_r)
+  else $error("pbd_skid: ready does not match the spare register");
+
+  a_quiet_after_reset_edge :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_ready && !o_valid)
+  else $error("pbd_skid: ready or valid high after a reset edge");
 `endif
 
 endmodule

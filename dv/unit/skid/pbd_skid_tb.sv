@@ -15,6 +15,11 @@ module pbd_skid_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Reset as sampled at the previous edge
+  logic rst_n_d = 1'b0;
+
+  always @(posedge clk) rst_n_d <= rst_n;
+
   // Slice ports
   logic in_valid = 1'b0;
   logic in_ready;
@@ -108,15 +113,16 @@ module pbd_skid_tb;
     end
   end
 
-  // Check that ready is low only with two beats held
+  // Check that ready is low only with two beats held, and that both sides are quiet in every
+  // cycle after an edge at which reset was low
   always @(posedge clk) begin
-    if (rst_n && !in_ready) begin
+    if (rst_n && rst_n_d && !in_ready) begin
       ready_low_cycles++;
       if (accepted - delivered != 2)
         fail($sformatf("ready low with %0d beats held", accepted - delivered));
     end
-    if (!rst_n && in_ready) fail("ready high in reset");
-    if (!rst_n && out_valid) fail("valid high in reset");
+    if (cycle > 0 && !rst_n_d && in_ready) fail("ready high after a reset edge");
+    if (cycle > 0 && !rst_n_d && out_valid) fail("valid high after a reset edge");
   end
 
   // Stop a hung run
@@ -157,10 +163,13 @@ module pbd_skid_tb;
     rst_n <= 1'b1;
   endtask
 
-  // Check the first cycle after reset takes a beat
+  // Check that ready stays low in the first cycle with reset high, whose closing edge is the
+  // slice's last reset edge, and is high in the next cycle
   task automatic check_first_cycle();
     @(negedge clk);
-    if (!in_ready) fail("ready low in the first cycle after reset");
+    if (in_ready) fail("ready high in the first cycle with reset high");
+    @(negedge clk);
+    if (!in_ready) fail("ready low in the second cycle with reset high");
   endtask
 
   initial begin
@@ -217,6 +226,27 @@ module pbd_skid_tb;
           reset_for(1 + ($urandom % 3));
           check_first_cycle();
         end
+      end
+      "reset_timing": begin
+        // Reset a full slice for one to four cycles, then follow the first beat after it
+        for (int length = 1; length <= 4; length++) begin
+          valid_percent = 100;
+          ready_percent = 100;
+          run_beats($sformatf("before a reset of %0d cycles", length), 50);
+          ready_percent = 0;
+          repeat (4) @(posedge clk);
+          @(negedge clk);
+          if (in_ready || !out_valid) fail("slice not full before the reset");
+          @(posedge clk);
+          reset_for(length);
+          check_first_cycle();
+          ready_percent = 100;
+          if (!in_valid) fail("producer idle in the second cycle with reset high");
+          @(negedge clk);
+          if (!out_valid) fail("beat taken at the first edge after reset not presented");
+          if (accepted != 1) fail($sformatf("%0d beats taken at the first edge after reset", accepted));
+        end
+        run_beats("after the last reset", 200);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
