@@ -24,7 +24,7 @@ module pbd_fifo #(
   logic push;
   logic pop;
 
-  assign o_ready = i_rst_n && (count_r != COUNT_W'(DEPTH));
+  assign o_ready = count_r != COUNT_W'(DEPTH);
   assign o_valid = (count_r != '0);
   assign o_data = entry_r[head_r];
   assign o_count = count_r;

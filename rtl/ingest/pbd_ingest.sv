@@ -110,7 +110,7 @@ module pbd_ingest
   logic dropped_r;
 
   assign accept = s_axis_sample_tvalid && tready_r;
-  assign s_axis_sample_tready = tready_r && i_rst_n;
+  assign s_axis_sample_tready = tready_r;
 
   // Register the input beat
   always_ff @(posedge i_clk) begin

@@ -81,7 +81,7 @@ module pbd_output_stream
   logic idle_r;
 
   assign bytes = BYTES_W'((32'(i_job.payload_bits) + 7) >> 3);
-  assign o_job_ready = !active_r && i_rst_n;
+  assign o_job_ready = !active_r;
 
   // Issue one read a cycle while the beat queue has room
   assign issue = active_r && (32'(beat_count) + 32'(read_valid_r) < BEAT_DEPTH);
@@ -190,7 +190,7 @@ module pbd_output_stream
     if (beat_pop) out_r <= beat_head;
   end
 
-  assign m_axis_payload_tvalid = out_valid_r && i_rst_n;
+  assign m_axis_payload_tvalid = out_valid_r;
   assign m_axis_payload_tdata = out_r.data;
   assign m_axis_payload_tkeep = out_r.keep;
   assign m_axis_payload_tlast = out_r.last;

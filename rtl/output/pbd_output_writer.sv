@@ -230,8 +230,8 @@ module pbd_output_writer
     end
   end
 
-  // Drop the channel handshakes from the first cycle of a reset
-  assign m_axi_awvalid = aw_valid_r && i_rst_n;
+  // Drive the channels from their registers
+  assign m_axi_awvalid = aw_valid_r;
   assign m_axi_awid = '0;
   assign m_axi_awaddr = aw_addr_r;
   assign m_axi_awlen = 8'd1;
@@ -241,11 +241,11 @@ module pbd_output_writer
   assign m_axi_awcache = 4'b0010;
   assign m_axi_awprot = 3'b000;
   assign m_axi_awqos = 4'd0;
-  assign m_axi_wvalid = w_valid_r && i_rst_n;
+  assign m_axi_wvalid = w_valid_r;
   assign m_axi_wdata = w_data_r;
   assign m_axi_wstrb = '1;
   assign m_axi_wlast = w_last_r;
-  assign m_axi_bready = b_ready_r && i_rst_n;
+  assign m_axi_bready = b_ready_r;
 
   // Publish in order, halt on the first error
   always_ff @(posedge i_clk) begin

@@ -200,7 +200,7 @@ module pbd_timeplan_fetch
     end
   end
 
-  assign m_axi_arvalid = arvalid_r && i_rst_n;
+  assign m_axi_arvalid = arvalid_r;
   assign m_axi_arid = '0;
   assign m_axi_araddr = araddr_r;
   assign m_axi_arlen = arlen_r;
@@ -282,7 +282,7 @@ module pbd_timeplan_fetch
     end
   end
 
-  assign m_axi_rready = rready_r && i_rst_n;
+  assign m_axi_rready = rready_r;
   assign o_desc_consumer = receive_index_r;
   assign o_read_error = read_error_r;
   assign o_idle = !arvalid_r && beats_due_r == '0 && !o_desc_valid && !beat_phase_r;
