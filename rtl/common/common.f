@@ -1,4 +1,5 @@
 rtl/common/pbd_pkg.sv
+rtl/common/pbd_reset_pipe.sv
 rtl/common/pbd_ram_sp.sv
 rtl/common/pbd_ram_sp_asap7.sv
 rtl/common/pbd_ram_1r1w.sv
