@@ -53,10 +53,14 @@ module pbd_apb_checker
     errors++;
   endfunction
 
-  // Check every transfer against the specified wait states, cycle by cycle
+  // Check every transfer against the specified wait states, cycle by cycle. The cycle that ends
+  // at the first edge with reset high is still a reset cycle for pready.
+  bit reset_cycle = 1'b1;
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       transfer_open = 1'b0;
+      reset_cycle   = 1'b1;
     end else begin
       bit write_expected;
       write_expected = 1'b0;
@@ -71,7 +75,7 @@ module pbd_apb_checker
         transfer_open  = 1'b0;
         transfers_checked++;
         if (in_window(transfer_address)) window_transfers_checked++;
-      end else if (i_cycle >= FIRST_IDLE_CYCLE) begin
+      end else if (i_cycle >= FIRST_IDLE_CYCLE && !reset_cycle) begin
         if (!i_pready) fail("pready low outside a transfer");
         if (CHECK_IDLE_ERROR && i_pslverr) fail("pslverr high outside a completing cycle");
       end
@@ -107,6 +111,7 @@ module pbd_apb_checker
         setup_cycle = i_cycle;
         completing_cycle = i_cycle + (in_window(i_paddr) ? WINDOW_WAIT_STATES + 1 : 1);
       end
+      reset_cycle = 1'b0;
     end
   end
 

@@ -9,6 +9,8 @@ module pbd_csr
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    // Port reset of the APB response and interrupt registers
+    input logic i_port_rst_n,
 
     input  logic        s_apb_psel,
     input  logic        s_apb_penable,
@@ -197,9 +199,11 @@ module pbd_csr
     endcase
   end
 
-  // Take the request in the setup phase and answer the window after its wait states
+  // Take the request in the setup phase and answer the window after its wait states. These
+  // registers take the port reset, so that pready is low from the first reset edge and a setup
+  // phase in the first cycle after reset is taken.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_port_rst_n) begin
       access_r <= 1'b0;
       window_r <= 1'b0;
       write_r <= 1'b0;
@@ -208,7 +212,7 @@ module pbd_csr
       strobe_r <= '0;
       wait_count_r <= '0;
       debug_write_r <= 1'b0;
-      ready_r <= 1'b1;
+      ready_r <= 1'b0;
       read_data_r <= '0;
       error_r <= 1'b0;
     end else begin
@@ -235,12 +239,13 @@ module pbd_csr
           error_r <= !i_debug_read_defined;
           debug_write_r <= write_r && i_debug_read_defined;
         end
+      end else if (!access_r) begin
+        ready_r <= 1'b1;
       end
     end
   end
 
-  // Hold the bus off from the first cycle of a reset
-  assign s_apb_pready = ready_r && i_rst_n;
+  assign s_apb_pready = ready_r;
   assign s_apb_prdata = read_data_r;
   assign s_apb_pslverr = error_r;
 
@@ -387,45 +392,56 @@ module pbd_csr
     if (!i_rst_n) begin
       irq_status_r <= '0;
       sticky_r <= '0;
-      irq_r <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
       sticky_r <= sticky_nxt;
+    end
+  end
+
+  // Register the interrupt on the port reset
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
       irq_r <= |(irq_status_r & irq_enable_r);
     end
   end
 
-  assign o_irq = irq_r && i_rst_n;
+  assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
     s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
   a_address_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) s_apb_psel && !s_apb_penable |=> $stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
   ));
 
   a_setup_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |-> !access_r);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) setup |-> !access_r);
 
   a_window_wait_states :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
     setup && in_window |=> !s_apb_pready ##1 !s_apb_pready ##1 !s_apb_pready ##1 !s_apb_pready
         ##1 s_apb_pready);
 
   a_other_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup && !in_window |=> s_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) setup && !in_window |=> s_apb_pready);
 
   a_error_only_completing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_apb_pslverr |-> complete);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) s_apb_pslverr |-> complete);
 
   a_debug_write_completing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
     o_debug_write |-> complete && window_r && write_r);
+
+  a_quiet_after_reset_edge :
+  assert property (@(posedge i_clk) !i_port_rst_n |=> !s_apb_pready && !s_apb_pslverr && !o_irq)
+  else $error("pbd_csr: pready, pslverr or irq high after a reset edge");
 
   a_iteration_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,8 @@ module pbd_debug
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    // Port reset of the chip-level event output register
+    input logic i_port_rst_n,
 
     // Register window, held from the first access cycle, written in the completing cycle
     input  logic [15:0] i_address,
@@ -161,6 +163,7 @@ module pbd_debug
   pbd_debug_net u_net (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_port_rst_n      (i_port_rst_n),
       .i_monitor_hit     (monitor_hit),
       .i_monitor_stop    (monitor_stop),
       .i_command_stop    (command_stop_r),
@@ -270,8 +273,10 @@ module pbd_debug
 
   // Watch the main state register of every unit that has one
   always_ff @(posedge i_clk) begin
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      unit_state_r[unit] <= i_rst_n ? i_unit_state[unit] : '0;
+    if (!i_rst_n) begin
+      for (int unit = 0; unit < NUM_UNITS; unit++) unit_state_r[unit] <= '0;
+    end else begin
+      unit_state_r <= i_unit_state;
     end
   end
 

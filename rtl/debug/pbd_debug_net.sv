@@ -7,6 +7,8 @@ module pbd_debug_net
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    // Port reset of the chip-level event output register
+    input logic i_port_rst_n,
 
     // Sources, each in its source cycle
     input logic [NUM_MONITORS-1:0] i_monitor_hit,
@@ -62,12 +64,19 @@ module pbd_debug_net
       continue_r[0] <= 1'b0;
       step_r[0] <= 1'b0;
       cause_r <= '0;
-      event_out_r <= 1'b0;
     end else begin
       stop_r[0] <= |causes;
       continue_r[0] <= i_command_continue && !i_command_step && !(|causes);
       step_r[0] <= i_command_step && !(|causes);
       cause_r <= causes;
+    end
+  end
+
+  // Register the chip-level event on the port reset, so that it is low from the first reset edge
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      event_out_r <= 1'b0;
+    end else begin
       event_out_r <= |(sources & i_event_out_select);
     end
   end

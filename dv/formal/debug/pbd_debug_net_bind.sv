@@ -5,6 +5,7 @@ bind pbd_debug_net pbd_debug_net_props #(
 ) u_net_props (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
+    .i_port_rst_n      (i_port_rst_n),
     .checking          (1'b1),
     .i_monitor_hit     (i_monitor_hit),
     .i_monitor_stop    (i_monitor_stop),

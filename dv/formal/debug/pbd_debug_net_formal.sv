@@ -7,6 +7,7 @@ module pbd_debug_net_formal
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
+    input logic                     i_port_rst_n,
     input logic [ NUM_MONITORS-1:0] i_monitor_hit,
     input logic [ NUM_MONITORS-1:0] i_monitor_stop,
     input logic                     i_command_stop,
@@ -33,6 +34,7 @@ module pbd_debug_net_formal
   ) dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_port_rst_n      (i_port_rst_n),
       .i_monitor_hit     (i_monitor_hit),
       .i_monitor_stop    (i_monitor_stop),
       .i_command_stop    (i_command_stop),
@@ -57,6 +59,7 @@ module pbd_debug_net_formal
   ) props (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_port_rst_n      (i_port_rst_n),
       .checking          (started_r),
       .i_monitor_hit     (i_monitor_hit),
       .i_monitor_stop    (i_monitor_stop),
@@ -77,11 +80,12 @@ module pbd_debug_net_formal
       .o_debug_event     (debug_event)
   );
 
-  // Start in reset
+  // Start with both resets low. The two resets are otherwise free, so the proof also covers the
+  // port register leaving reset one edge before the network.
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
+    if (!started_r) assume (!i_rst_n && !i_port_rst_n);
   end
 
 endmodule

@@ -9,6 +9,7 @@ module pbd_debug_net_props
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst_n,
     input logic checking,
 
     input logic [NUM_MONITORS-1:0] i_monitor_hit,
@@ -67,16 +68,23 @@ module pbd_debug_net_props
       step_history_r <= '0;
       step_gate_r <= '0;
       causes_r <= '0;
-      event_out_r <= 1'b0;
     end else begin
       stop_history_r <= {stop_history_r[EVENT_LATENCY-2:0], stop_source};
       continue_history_r <= {continue_history_r[EVENT_LATENCY-2:0], continue_source};
       step_history_r <= {step_history_r[EVENT_LATENCY-2:0], step_source};
       causes_r <= causes;
-      event_out_r <= |(sources & i_event_out_select);
 
       // Take the step gate in the cycle after the step command, when its register is written
       if (step_history_r[0]) step_gate_r <= i_step_gate;
+    end
+  end
+
+  // Follow the chip-level event on the port reset
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      event_out_r <= 1'b0;
+    end else begin
+      event_out_r <= |(sources & i_event_out_select);
     end
   end
 

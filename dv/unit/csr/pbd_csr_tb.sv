@@ -17,6 +17,18 @@ module pbd_csr_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Unit reset through its pipeline register, as in pbd_top, and the reset of the previous edge
+  logic unit_rst_n;
+  logic rst_n_d = 1'b0;
+
+  pbd_reset_pipe u_reset_pipe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .o_rst_n(unit_rst_n)
+  );
+
+  always @(posedge clk) rst_n_d <= rst_n;
+
   // DUT ports
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -50,7 +62,8 @@ module pbd_csr_tb;
 
   pbd_csr dut (
       .i_clk             (clk),
-      .i_rst_n           (rst_n),
+      .i_rst_n           (unit_rst_n),
+      .i_port_rst_n      (rst_n),
       .s_apb_psel        (psel),
       .s_apb_penable     (penable),
       .s_apb_pwrite      (pwrite),
@@ -332,11 +345,11 @@ module pbd_csr_tb;
     end
   end
 
-  // Bus never ready and interrupt low in reset
+  // Bus never ready and interrupt low in every cycle after an edge with reset low
   always @(posedge clk) begin
-    if (!rst_n && cycle > 1) begin
-      if (pready) fail("pready high in reset");
-      if (irq) fail("irq high in reset");
+    if (!rst_n_d && cycle > 1) begin
+      if (pready) fail("pready high after a reset edge");
+      if (irq) fail("irq high after a reset edge");
     end
   end
 

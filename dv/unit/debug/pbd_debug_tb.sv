@@ -143,9 +143,19 @@ module pbd_debug_tb;
     end
   end
 
+  // Unit reset through its pipeline register, as in pbd_top
+  logic unit_rst_n;
+
+  pbd_reset_pipe u_reset_pipe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .o_rst_n(unit_rst_n)
+  );
+
   pbd_csr u_csr (
       .i_clk               (clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (unit_rst_n),
+      .i_port_rst_n        (rst_n),
       .s_apb_psel          (psel),
       .s_apb_penable       (penable),
       .s_apb_pwrite        (pwrite),
@@ -181,7 +191,8 @@ module pbd_debug_tb;
       .UNGATED(16)
   ) dut (
       .i_clk                  (clk),
-      .i_rst_n                (rst_n),
+      .i_rst_n                (unit_rst_n),
+      .i_port_rst_n           (rst_n),
       .i_address              (debug_address),
       .i_write_data           (debug_write_data),
       .i_strobe               (debug_strobe),
@@ -250,7 +261,7 @@ module pbd_debug_tb;
         .HAS_CHUNK(1'b1)
     ) u_gate (
         .i_clk        (clk),
-        .i_rst_n      (rst_n),
+        .i_rst_n      (unit_rst_n),
         .i_stop       (gate_stop[gate]),
         .i_continue   (gate_continue[gate]),
         .i_step       (gate_step[gate]),
