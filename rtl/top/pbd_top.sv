@@ -88,6 +88,22 @@ module pbd_top
 
   localparam int OUTCOME_SOURCES = 4;
 
+  // Unit resets, one pipeline register each
+  logic ingest_rst_n;
+  logic pool_rst_n;
+  logic timeplan_rst_n;
+  logic detect_rst_n;
+  logic coarse_rst_n;
+  logic symdp_rst_n;
+  logic track_rst_n;
+  logic demap_rst_n;
+  logic raterec_rst_n;
+  logic decsched_rst_n;
+  logic output_rst_n;
+  logic csr_rst_n;
+  logic debug_rst_n;
+  logic ldpc_rst_n[NUM_ENGINES];
+
   // Register file outputs
   config_t config_r;
   status_t status;
@@ -361,10 +377,98 @@ module pbd_top
   ctx_t ds_debug_queue_ctx[NUM_LLR_BUFFERS];
   logic [15:0] ungated_valid;
 
+  // Start every unit's reset tree at its own register. The port registers take i_rst_n
+  // directly, so the ports are quiet from the first reset edge.
+  pbd_reset_pipe u_reset_ingest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(ingest_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_pool (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(pool_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_timeplan (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(timeplan_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_detect (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(detect_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_coarse (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(coarse_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_symdp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(symdp_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_track (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(track_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_demap (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(demap_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_raterec (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(raterec_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_decsched (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(decsched_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_output (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(output_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_csr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(csr_rst_n)
+  );
+
+  pbd_reset_pipe u_reset_debug (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(debug_rst_n)
+  );
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_reset
+    pbd_reset_pipe u_reset_ldpc (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .o_rst_n(ldpc_rst_n[engine])
+    );
+  end
+
   // Sample ingest
   pbd_ingest u_ingest (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (ingest_rst_n),
       .i_enable            (config_r.enable),
       .i_frame_period      (config_r.frame_period),
       .s_axis_sample_tvalid(sample_valid),
@@ -393,7 +497,7 @@ module pbd_top
   // Sample pool and buffer manager
   pbd_pool u_pool (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (pool_rst_n),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
       .i_sample_valid     (ingest_sample_valid_gated),
@@ -440,7 +544,7 @@ module pbd_top
   // Time plan engine
   pbd_timeplan u_timeplan (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (timeplan_rst_n),
       .i_enable           (config_r.enable),
       .i_desc_base        (config_r.desc_base),
       .i_desc_size_log2   (config_r.desc_size_log2),
@@ -491,7 +595,7 @@ module pbd_top
   // Preamble detector
   pbd_detect u_detect (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (detect_rst_n),
       .i_burst_valid  (tp_burst_valid),
       .i_burst        (tp_burst),
       .i_uw_length    (config_r.uw_length),
@@ -522,7 +626,7 @@ module pbd_top
   // Coarse estimator
   pbd_coarse u_coarse (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (coarse_rst_n),
       .i_burst_valid  (tp_burst_valid),
       .i_burst        (tp_burst),
       .i_uw_length    (config_r.uw_length),
@@ -549,7 +653,7 @@ module pbd_top
   // Symbol datapath and chunk scheduler
   pbd_symdp u_symdp (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (symdp_rst_n),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
       .i_mf_taps          (config_r.mf_taps),
@@ -593,7 +697,7 @@ module pbd_top
   // Tracking
   pbd_track u_track (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (track_rst_n),
       .i_burst_valid (tp_burst_valid),
       .i_burst       (tp_burst),
       .i_uw_symbols  (config_r.uw_symbols),
@@ -621,7 +725,7 @@ module pbd_top
 
   pbd_demap u_demap (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (demap_rst_n),
       .i_burst_valid  (tp_burst_valid),
       .i_burst        (tp_burst),
       .i_apsk_ratio   (config_r.apsk_ratio),
@@ -644,7 +748,7 @@ module pbd_top
   // Rate recovery and LLR buffers
   pbd_raterec u_raterec (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (raterec_rst_n),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
       .i_llr_request_valid(dp_llr_request_valid_gated),
@@ -675,7 +779,7 @@ module pbd_top
   // Decoder scheduler
   pbd_decsched u_decsched (
       .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_rst_n               (decsched_rst_n),
       .i_iteration_limit     (config_r.iteration_limit),
       .i_early_stop_disable  (config_r.early_stop_disable),
       .i_job_valid           (rr_job_valid_gated),
@@ -696,7 +800,7 @@ module pbd_top
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     pbd_ldpc u_ldpc (
         .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
+        .i_rst_n         (ldpc_rst_n[engine]),
         .i_job_valid     (ds_engine_job_valid_gated[engine]),
         .o_job_ready     (ldpc_job_ready[engine]),
         .i_job           (ds_engine_job[engine]),
@@ -720,7 +824,7 @@ module pbd_top
   // Output, reports and payloads
   pbd_output u_output (
       .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_rst_n               (output_rst_n),
       .i_enable              (config_r.enable),
       .i_report_base         (config_r.report_base),
       .i_report_size_log2    (config_r.report_size_log2),
@@ -786,7 +890,8 @@ module pbd_top
   // Register file
   pbd_csr u_csr (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (csr_rst_n),
+      .i_port_rst_n        (i_rst_n),
       .s_apb_psel          (s_apb_psel),
       .s_apb_penable       (s_apb_penable),
       .s_apb_pwrite        (s_apb_pwrite),
@@ -825,7 +930,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_sample_in (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (ingest_rst_n),
       .i_stop       (gate_stop[GATE_SAMPLE_IN]),
       .i_continue   (gate_continue[GATE_SAMPLE_IN]),
       .i_step       (gate_step[GATE_SAMPLE_IN]),
@@ -852,7 +957,7 @@ module pbd_top
       .HAS_CHUNK(1'b1)
   ) u_gate_payload_out (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(output_rst_n),
       .i_stop(gate_stop[GATE_PAYLOAD_OUT]),
       .i_continue(gate_continue[GATE_PAYLOAD_OUT]),
       .i_step(gate_step[GATE_PAYLOAD_OUT]),
@@ -879,7 +984,7 @@ module pbd_top
       .DATA_W(AXI_ID_W + AXI_ADDR_W + 8)
   ) u_gate_desc_read (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (timeplan_rst_n),
       .i_stop         (gate_stop[GATE_DESC_READ]),
       .i_continue     (gate_continue[GATE_DESC_READ]),
       .i_step         (gate_step[GATE_DESC_READ]),
@@ -906,7 +1011,7 @@ module pbd_top
       .DATA_W(AXI_ID_W + AXI_ADDR_W + 8)
   ) u_gate_report_write (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (output_rst_n),
       .i_stop           (gate_stop[GATE_REPORT_WRITE]),
       .i_continue       (gate_continue[GATE_REPORT_WRITE]),
       .i_step           (gate_step[GATE_REPORT_WRITE]),
@@ -941,7 +1046,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_rate (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (ingest_rst_n),
       .i_stop       (gate_stop[GATE_RATE]),
       .i_continue   (gate_continue[GATE_RATE]),
       .i_step       (gate_step[GATE_RATE]),
@@ -968,7 +1073,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_pool_sample (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_POOL_SAMPLE]),
       .i_continue   (gate_continue[GATE_POOL_SAMPLE]),
       .i_step       (gate_step[GATE_POOL_SAMPLE]),
@@ -995,7 +1100,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_window (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (detect_rst_n),
       .i_stop       (gate_stop[GATE_WINDOW]),
       .i_continue   (gate_continue[GATE_WINDOW]),
       .i_step       (gate_step[GATE_WINDOW]),
@@ -1022,7 +1127,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_fill (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (symdp_rst_n),
       .i_stop       (gate_stop[GATE_FILL]),
       .i_continue   (gate_continue[GATE_FILL]),
       .i_step       (gate_step[GATE_FILL]),
@@ -1049,7 +1154,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_detect_read (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_DETECT_READ]),
       .i_continue   (gate_continue[GATE_DETECT_READ]),
       .i_step       (gate_step[GATE_DETECT_READ]),
@@ -1076,7 +1181,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_coarse_read (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_COARSE_READ]),
       .i_continue   (gate_continue[GATE_COARSE_READ]),
       .i_step       (gate_step[GATE_COARSE_READ]),
@@ -1103,7 +1208,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_datapath_read (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_DATAPATH_READ]),
       .i_continue   (gate_continue[GATE_DATAPATH_READ]),
       .i_step       (gate_step[GATE_DATAPATH_READ]),
@@ -1130,7 +1235,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_detect_release (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_DETECT_RELEASE]),
       .i_continue   (gate_continue[GATE_DETECT_RELEASE]),
       .i_step       (gate_step[GATE_DETECT_RELEASE]),
@@ -1157,7 +1262,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_datapath_release (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (pool_rst_n),
       .i_stop       (gate_stop[GATE_DATAPATH_RELEASE]),
       .i_continue   (gate_continue[GATE_DATAPATH_RELEASE]),
       .i_step       (gate_step[GATE_DATAPATH_RELEASE]),
@@ -1184,7 +1289,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_detect_result (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (coarse_rst_n),
       .i_stop       (gate_stop[GATE_DETECT_RESULT]),
       .i_continue   (gate_continue[GATE_DETECT_RESULT]),
       .i_step       (gate_step[GATE_DETECT_RESULT]),
@@ -1211,7 +1316,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_coarse_init (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (symdp_rst_n),
       .i_stop       (gate_stop[GATE_COARSE_INIT]),
       .i_continue   (gate_continue[GATE_COARSE_INIT]),
       .i_step       (gate_step[GATE_COARSE_INIT]),
@@ -1238,7 +1343,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_coarse_metrics (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (output_rst_n),
       .i_stop       (gate_stop[GATE_COARSE_METRICS]),
       .i_continue   (gate_continue[GATE_COARSE_METRICS]),
       .i_step       (gate_step[GATE_COARSE_METRICS]),
@@ -1265,7 +1370,7 @@ module pbd_top
       .HAS_CHUNK(1'b1)
   ) u_gate_datapath_symbol (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (track_rst_n),
       .i_stop       (gate_stop[GATE_DATAPATH_SYMBOL]),
       .i_continue   (gate_continue[GATE_DATAPATH_SYMBOL]),
       .i_step       (gate_step[GATE_DATAPATH_SYMBOL]),
@@ -1292,7 +1397,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_track_timing (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (symdp_rst_n),
       .i_stop       (gate_stop[GATE_TRACK_TIMING]),
       .i_continue   (gate_continue[GATE_TRACK_TIMING]),
       .i_step       (gate_step[GATE_TRACK_TIMING]),
@@ -1319,7 +1424,7 @@ module pbd_top
       .HAS_CHUNK(1'b1)
   ) u_gate_track_symbol (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (demap_rst_n),
       .i_stop       (gate_stop[GATE_TRACK_SYMBOL]),
       .i_continue   (gate_continue[GATE_TRACK_SYMBOL]),
       .i_step       (gate_step[GATE_TRACK_SYMBOL]),
@@ -1346,7 +1451,7 @@ module pbd_top
       .HAS_CHUNK(1'b1)
   ) u_gate_demap_llr (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (raterec_rst_n),
       .i_stop       (gate_stop[GATE_DEMAP_LLR]),
       .i_continue   (gate_continue[GATE_DEMAP_LLR]),
       .i_step       (gate_step[GATE_DEMAP_LLR]),
@@ -1373,7 +1478,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_demap_esn0 (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (output_rst_n),
       .i_stop       (gate_stop[GATE_DEMAP_ESN0]),
       .i_continue   (gate_continue[GATE_DEMAP_ESN0]),
       .i_step       (gate_step[GATE_DEMAP_ESN0]),
@@ -1400,7 +1505,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_llr_request (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (raterec_rst_n),
       .i_stop       (gate_stop[GATE_LLR_REQUEST]),
       .i_continue   (gate_continue[GATE_LLR_REQUEST]),
       .i_step       (gate_step[GATE_LLR_REQUEST]),
@@ -1427,7 +1532,7 @@ module pbd_top
       .HAS_CHUNK(1'b0)
   ) u_gate_decode_job (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (decsched_rst_n),
       .i_stop       (gate_stop[GATE_DECODE_JOB]),
       .i_continue   (gate_continue[GATE_DECODE_JOB]),
       .i_step       (gate_step[GATE_DECODE_JOB]),
@@ -1455,7 +1560,7 @@ module pbd_top
         .HAS_CHUNK(1'b0)
     ) u_gate_engine_job (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (ldpc_rst_n[engine]),
         .i_stop       (gate_stop[GATE_ENGINE_JOB+engine]),
         .i_continue   (gate_continue[GATE_ENGINE_JOB+engine]),
         .i_step       (gate_step[GATE_ENGINE_JOB+engine]),
@@ -1482,7 +1587,7 @@ module pbd_top
         .HAS_CHUNK(1'b1)
     ) u_gate_hard (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (output_rst_n),
         .i_stop       (gate_stop[GATE_HARD+engine]),
         .i_continue   (gate_continue[GATE_HARD+engine]),
         .i_step       (gate_step[GATE_HARD+engine]),
@@ -1509,7 +1614,7 @@ module pbd_top
         .HAS_CHUNK(1'b0)
     ) u_gate_result (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (output_rst_n),
         .i_stop       (gate_stop[GATE_RESULT+engine]),
         .i_continue   (gate_continue[GATE_RESULT+engine]),
         .i_step       (gate_step[GATE_RESULT+engine]),
@@ -1538,7 +1643,7 @@ module pbd_top
         .HAS_CHUNK(1'b0)
     ) u_gate_outcome (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
+        .i_rst_n      (output_rst_n),
         .i_stop       (gate_stop[GATE_OUTCOME+source]),
         .i_continue   (gate_continue[GATE_OUTCOME+source]),
         .i_step       (gate_step[GATE_OUTCOME+source]),
@@ -1752,7 +1857,8 @@ module pbd_top
       .UNGATED(16)
   ) u_debug (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(debug_rst_n),
+      .i_port_rst_n(i_rst_n),
       .i_address(debug_address),
       .i_write_data(debug_write_data),
       .i_strobe(debug_strobe),
