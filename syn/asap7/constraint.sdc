@@ -66,14 +66,16 @@ set_input_delay -clock core_clock -min 20 $apb_inputs
 set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $event_inputs
 set_input_delay -clock core_clock -min 20 $event_inputs
 
-# The reset comes from a chip-level synchronizer and is distributed as a buffered tree, which
-# takes most of the cycle. Before placement it is not buffered yet, so timing scripts that run
-# on a synthesized netlist set it false (syn/asap7/sta_synth.tcl).
-set_input_delay -clock core_clock -max [expr {0.60 * $clk_period}] $reset_inputs
+# The reset comes from a register of the chip-level reset synchronizer next to the instance, so
+# it takes the sample path's values. Inside, i_rst_n reaches only the port registers and one
+# reset pipeline register per unit, and each unit's own reset tree starts at its pipeline
+# register with a whole cycle. No valid, ready or enable is gated with the reset.
+set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $reset_inputs
 set_input_delay -clock core_clock -min 20 $reset_inputs
 
-# Every output of the instance leaves a register or a reset gate. The receiver needs 40% of the
-# cycle for its own routing and setup. The minimum output delay of 0 requires only that the
+# Every output of the instance leaves a register, s_axis_sample_tready and
+# m_axis_payload_tvalid through the AND of their stop gate. The receiver needs 40% of the cycle
+# for its own routing and setup. The minimum output delay of 0 requires only that the
 # receiving flop's hold is met with no added wire, the usual case for abutted blocks.
 set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $data_outputs
 set_output_delay -clock core_clock -min 0 $data_outputs

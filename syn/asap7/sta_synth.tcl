@@ -14,10 +14,6 @@ read_verilog $::env(PBD_NETLIST)
 link_design $::env(PBD_DESIGN)
 read_sdc $::env(PBD_ROOT)/syn/asap7/constraint.sdc
 
-# Time data pins only. Before placement the reset is one unbuffered net to every flop, so its
-# delay means nothing until the layout has built its tree. The layout times it with the SDC alone.
-set_false_path -from [get_ports i_rst_n]
-
 # Write the constraints as applied
 puts "sta: writing reports to $reports"
 write_sdc $reports/sta_constraints.sdc
