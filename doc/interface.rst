@@ -93,11 +93,63 @@ Reset
 -----
 
 A reset clears the whole instance. All bursts, contexts, buffers, ring indices and
-statistics are lost, and software must initialize the registers and rings again. While
-``i_rst_n`` is low, ``s_axis_sample_tready``, ``s_apb_pready``, ``m_axis_payload_tvalid``,
-every AXI valid and ``o_irq`` are low, so no port accepts or offers a transfer. The first
-cycle after reset is an ordinary cycle: an APB access that starts in it completes normally,
-and a sample offered in it is accepted once the instance is enabled.
+statistics are lost, and software must initialize the registers and rings again.
+
+``i_rst_n`` is sampled at the rising edge of ``i_clk``. Below, edge A is the first edge at which
+``i_rst_n`` is sampled low, and edge B the first later edge at which it is sampled high, so the
+reset lasts B - A cycles. It must last at least two cycles.
+
+``i_rst_n`` is used only as the synchronous reset of registers, and no valid, ready or RAM
+enable is gated with it. It reaches the port registers and one reset pipeline register for each
+unit, from which that unit's own reset tree starts with a whole cycle. A unit is therefore
+cleared at edges A+1 to B and runs from edge B+1, while the port registers are cleared at edges
+A to B-1 and run from edge B, so the ports are quiet from the first edge of the reset. The
+outputs that carry a handshake or an event behave as follows. Every other output has no
+meaning while its valid is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Output
+     - Low
+     - First high
+   * - ``s_axis_sample_tready``
+     - in every cycle after an edge at which ``i_rst_n`` is low (after edges A to B-1)
+     - in the cycle after edge B, so a sample can first be accepted at edge B+1
+   * - ``m_axi_rready``, ``m_axi_bready``
+     - as above
+     - in the cycle after edge B
+   * - ``s_apb_pready``
+     - as above
+     - in the cycle after edge B
+   * - ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_payload_tvalid``
+     - as above, and in the cycle after edge B
+     - not before the cycle after edge B+1, and in practice only after ``CTRL.ENABLE`` is set
+   * - ``s_apb_pslverr``, ``o_irq``, ``o_debug_event``
+     - as above
+     - as in normal operation
+
+In the cycle that ends at edge A every output still has its value from before the reset, so a
+transfer that completes at edge A completes normally on every link, and whatever the instance
+took in it is then cleared with the rest of its state. A transfer that has not completed by
+edge A is abandoned.
+
+The minimum of two cycles comes from the reset pipeline. After a reset of one cycle the units
+would be cleared only at edge B, so in the cycle that ends there they would still hold their
+state from before the reset while the port registers already run. A read with its setup phase
+in that cycle would return a register value from before the reset, and ``o_irq`` or
+``o_debug_event`` could rise for a cycle from that state. No unit needs a longer reset. Every free list,
+owner table and valid bit is a register that one edge clears, the free page list hands out its
+fresh pages from a counter before it uses its RAM, and no RAM is cleared or read before it is
+written. The longest wait after release is in the time plan engine, which issues no descriptor
+read in the first four cycles after it leaves reset while its sizing pipeline refills.
+
+The AMBA AXI and ACE Protocol Specification (section A3.1.2, Reset) requires a master to drive
+ARVALID, AWVALID and WVALID low during reset and lets it raise them only at a rising edge after
+ARESETn is high. The AMBA 4 AXI4-Stream Protocol Specification requires TVALID low during reset
+in the same way. The rule above meets both. APB sets no requirement on PREADY during reset, and
+``pready`` is low so that no transfer completes while the register file is in reset.
 
 The AXI, AXI4-Stream and APB links take the same reset as the instance, as AMBA requires of
 an interface reset. To reset one instance while the interconnect keeps running, you first
@@ -111,8 +163,9 @@ Port registers
 
 The sample, time, AXI and payload ports enter through a register or leave one. The streaming
 and AXI ports have a full register slice (``pbd_skid``), which registers valid, data and
-ready. Its ready is low only while it holds two beats that the logic behind it has not taken.
-Valid outputs and readies are forced low by ``i_rst_n`` from the first cycle of a reset.
+ready. Its ready is low in reset and while it holds two beats that the logic behind it has not
+taken. The slices, the time input register, the APB response registers and the registers of
+``o_irq`` and ``o_debug_event`` take ``i_rst_n`` directly, as Reset above describes.
 
 .. list-table::
    :header-rows: 1
@@ -647,8 +700,8 @@ in cycles T+1 to T+4 and high in cycle T+5.
 In the completing cycle, ``prdata`` holds the read value of a read without error and zero for
 a write or for a read that ends with ``pslverr``. ``pslverr`` is high in the completing cycle of
 a transfer to an undefined or unaligned address, as :doc:`registers` lists, and low in every
-other cycle. ``pready`` is high in every cycle that is neither a wait state nor a cycle of
-reset, so it is also high while no transfer is in progress. ``prdata`` has no meaning outside
+other cycle. ``pready`` is high in every cycle that is neither a wait state nor a cycle after
+an edge at which ``i_rst_n`` is low, so it is also high while no transfer is in progress. ``prdata`` has no meaning outside
 a completing cycle.
 
 Writes
@@ -673,11 +726,14 @@ object.
 Reset
 ~~~~~
 
-``pready`` is low in every cycle in which ``i_rst_n`` is low. A transfer whose completing cycle
-has not been reached when reset starts is abandoned and has no effect, and the requester must
-start it again after reset. A setup phase in the first cycle after reset is served with the
-timing above. A write whose completing cycle is the last cycle before reset takes effect, and
-the reset then clears the register with all others.
+``pready`` is low in every cycle after an edge at which ``i_rst_n`` is low, which is from edge A
+to edge B as Reset above names them. A transfer whose completing cycle ends at edge A or before
+completes normally, and a write that completes at edge A takes effect before the reset clears
+the register with all others. A transfer whose completing cycle has not been reached by edge A
+is abandoned and has no effect, and the requester must start it again after reset. A setup
+phase in the cycle that ends at edge B, the first cycle with ``i_rst_n`` high, is served with
+the timing above, so it completes at edge B+1 outside the debug window. A read in it returns
+the values after reset.
 
 Debug run control
 -----------------

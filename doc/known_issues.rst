@@ -332,12 +332,10 @@ where the real neighbour drives from a register.
    * - Register and debug unit ports
      - Both units were checked for paths between ports with OpenSTA on their netlists from the
        runs above (``report_checks`` from every input to every output, a command run by hand and
-       not part of any make target). ``pbd_debug`` has none. ``pbd_csr`` has only the reset
-       gates from ``i_rst_n`` to ``s_apb_pready`` and ``o_irq``, which hold both low in the
-       first cycle of a reset. With the SDC's 60% of the cycle on ``i_rst_n`` and 40% on the
-       outputs these two paths cannot meet the clock once the reset is timed in layout, like
-       every other output of the instance that has a reset gate. Before placement the timing
-       script sets the reset false, so ``make synth`` does not show them.
+       not part of any make target). ``pbd_debug`` had none. ``pbd_csr`` had only the reset
+       gates from ``i_rst_n`` to ``s_apb_pready`` and ``o_irq``. Both outputs now leave a
+       register on the port reset, so these paths are gone, but neither unit has been
+       synthesized or checked again since.
    * - Port registers and unit outputs
      - The sample stream, the AXI read data and write response channels enter through a full
        register slice (``pbd_skid``), the time inputs through one register, and the AXI
@@ -447,14 +445,13 @@ under Layout, where the layout target is given.
        -442.1 ps) on the three outputs of the next row, and hold has no violation. This is
        the first attempt.
    * - Reset into unit outputs
-     - Every valid and ready at a unit's boundary is gated with ``i_rst_n`` so that it is low
-       from the first cycle of a reset. The SDC gives ``i_rst_n`` 60% of the cycle as input
-       delay and every output 40% as output delay, so a path from the reset port through the
-       gate to an output has no time left, and it fails in every layout by the delay of the
-       gate and the port buffers plus the clock uncertainty. In ``pbd_decsched`` these are
-       ``o_job_ready`` and both ``o_engine_job_valid`` bits. Synthesis does not show it,
-       because ``syn/asap7/sta_synth.tcl`` sets the reset false. Either the reset's input delay
-       or the gating has to change, and neither has been changed.
+     - Every valid and ready at a unit's boundary used to be gated with ``i_rst_n``, and the
+       SDC gave ``i_rst_n`` 60% of the cycle, so a path from the reset port through the gate to
+       an output had no time left and failed in every layout (in ``pbd_decsched`` on
+       ``o_job_ready`` and both ``o_engine_job_valid`` bits). The gating has been removed.
+       ``i_rst_n`` now feeds only the port registers and one reset pipeline register per unit,
+       it takes 40% of the cycle like the sample inputs, and the timing script no longer sets it
+       false. No layout has been run since the change, so the fix is not confirmed by layout.
    * - ``pbd_ingest`` layout
      - Not run. It had 29,561 cells in the last whole-design synthesis, about twice
        ``pbd_decsched``, and it was not started while a whole-design synthesis held two cores

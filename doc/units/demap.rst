@@ -53,8 +53,8 @@ Port               Direction  Description
 =================  =========  ======================================================
 
 ``o_symbol_ready`` is low in reset, between chunks, during the UW scale step and when the output
-queue (32 beats) could not take every symbol already in the pipeline. Every valid output is low
-from the first cycle of a reset.
+queue (32 beats) could not take every symbol already in the pipeline. Every valid output leaves
+a register that the reset clears, so it is low after the first edge of the unit's reset.
 
 LLR scale
 ~~~~~~~~~

@@ -58,9 +58,8 @@ Port                 Direction Type            Use
 ``o_idle``           out       logic           no job held
 ==================== ========= =============== ==================================================================
 
-Every output is driven by a register. Ready and valid outputs are also gated with
-``i_rst_n``, which keeps them low from the first cycle of a reset. A reset drops the
-job in any phase.
+Every output is driven by a register, and the reset clears every ready and valid register, so
+they are low after the first edge of the unit's reset. A reset drops the job in any phase.
 
 Timing
 ------

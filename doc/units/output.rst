@@ -233,7 +233,9 @@ Ports
      - out
      - Report write error pulse, and idle (nothing held, in flight or queued).
 
-Every valid and ready at the unit's boundary is low from the first cycle of a reset.
+Every valid at the unit's boundary leaves a register that the reset clears, so it is low after
+the first edge of the unit's reset. No valid or ready is gated with ``i_rst_n``. A ready can be
+high in reset, because every unit that sends to it is reset at the same edges.
 
 Verification
 ------------
