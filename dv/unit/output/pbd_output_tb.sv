@@ -1389,10 +1389,10 @@ module pbd_output_tb;
     repeat (4) begin
       @(posedge clk);
       if (awvalid || wvalid || tvalid) fail("a valid output is high in reset");
-      if (hard_ready[0] || hard_ready[1] || result_ready[0] || result_ready[1] || coarse_ready ||
-          esn0_ready || outcome_ready[0] || outcome_ready[1] || outcome_ready[2] ||
-          outcome_ready[3]) begin
-        fail("an input is ready in reset");
+      // The hard decision and outcome inputs enter FIFOs, whose ready is their not-full state
+      // and is high once the reset has emptied them. Nothing sends to them in reset.
+      if (result_ready[0] || result_ready[1] || coarse_ready || esn0_ready) begin
+        fail("a registered input ready is high in reset");
       end
     end
     clear_records();
