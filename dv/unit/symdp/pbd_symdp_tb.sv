@@ -857,9 +857,10 @@ module pbd_symdp_tb;
     end
   end
 
-  // Check that nothing leaves or is accepted in reset
+  // Check that nothing leaves or is accepted in reset. Tracking's symbol input is a FIFO whose
+  // ready is its not-full state, high once the reset has emptied it, so it is not checked here.
   always @(posedge clk) begin
-    if (!rst_n && cycle > 2 && (init_ready || fill_ready || timing_ready || dp_ready)) begin
+    if (!rst_n && cycle > 2 && (init_ready || fill_ready || timing_ready)) begin
       $display("ERROR: a ready is high in reset at cycle %0d", cycle);
       errors++;
     end
