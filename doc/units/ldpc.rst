@@ -58,10 +58,8 @@ Port                 Direction Type            Use
 ``o_idle``           out       logic           no job held
 ==================== ========= =============== ==================================================================
 
-Every output is driven by a register. The reset clears the ready and valid registers, so
-each of them is low in every cycle that follows a clock edge at which ``i_rst_n`` is low.
-No output is gated with ``i_rst_n`` itself, so in the first cycle of a reset an output can
-still hold its earlier value. A reset drops the job in any phase.
+Every output is driven by a register, and the reset clears every ready and valid register, so
+they are low after the first edge of the unit's reset. A reset drops the job in any phase.
 
 Timing
 ------
