@@ -593,6 +593,13 @@ sequence number. Packets of one carrier leave in sequence order, and the order b
 carriers is free. Back-pressure on ``tready`` fills the payload buffers and then holds decode
 jobs, and no data is lost.
 
+The latency figures under Performance assume a stream that is never held. While ``tready`` is
+low, a packet cannot free its payload buffer, and once all eight buffers hold payloads the next
+decode job waits in the scheduler. After ``tready`` returns, a buffer is free again within one
+packet, and the waiting jobs are dispatched in end-time order. A burst's verdict then comes at
+most 15,000 cycles plus the number of cycles in which ``tready`` was low after the burst's last
+sample, after its last symbol.
+
 Errors and their outcomes
 -------------------------
 
