@@ -46,12 +46,12 @@ formal:
 	scripts/formal.sh
 
 # Long measurement runs kept out of CI: latency at full load and with idle decoders,
-# acquisition over 2,000 bursts and empty slots, Es/N0 sweep
+# acquisition over 2,000 bursts and empty slots, Es/N0 sweeps
+ESN0_SWEEPS := $(foreach order,qpsk 8psk 16apsk,esn0_sweep_$(order) esn0_sweep_$(order)_high_rate)
 long:
-	TESTS_FILE=long_tests TEST_TIMEOUT=7200 scripts/run_tests.sh --only dv/top
-	$(PYTHON) scripts/esn0_stats.py $(BUILD_DIR)/tests/top/esn0_sweep_qpsk.log
-	$(PYTHON) scripts/esn0_stats.py --from-db 2 $(BUILD_DIR)/tests/top/esn0_sweep_8psk.log
-	$(PYTHON) scripts/esn0_stats.py --from-db 5 $(BUILD_DIR)/tests/top/esn0_sweep_16apsk.log
+	TESTS_FILE=long_tests TEST_TIMEOUT=7200 scripts/run_tests.sh --only dv/top; tests=$$?; \
+	$(PYTHON) scripts/esn0_stats.py --build $(BUILD_DIR)/tests/top $(ESN0_SWEEPS); esn0=$$?; \
+	[ $$tests -eq 0 ] && [ $$esn0 -eq 0 ]
 
 # Implementation loss at 1% packet error rate against the floating-point model, outside CI
 # (LOSS_ARGS, for example --jobs 4 --model-jobs 2 --time-limit 80)

@@ -1,67 +1,112 @@
 #!/usr/bin/env python3
-"""Es/N0 accuracy of a top-level statistics run, from the report and STAT lines of its log."""
+"""Es/N0 accuracy of the top-level sweeps, from each case's expectations and its log."""
 
 import argparse
 import math
+import os
 import re
 import sys
 
-REPORT = re.compile(r"\] report (\d+) type \d+ status (\d+) .* esn0 (-?\d+) ")
-STAT = re.compile(r"^STAT report (\d+) Es/N0 (-?\d+) expected (-?\d+)")
+EXPECT = re.compile(r"^R (\d+) \d+ [0-9a-f]+ \d+ \d+ -?\d+ \d+ 1 (-?\d+) (-?\d+) ")
+REPORT = re.compile(r"^\[\d+\] report (\d+) type \d+ status (\d+) carrier \d+ tag [0-9a-f]+ seq -?\d+ "
+                    r"iter \d+ esn0 -?\d+ uw \d+ freq -?\d+ timing -?\d+ latency \d+ bytes \d+$")
+STAT = re.compile(r"^STAT report (\d+) (Es/N0|frequency|timing) (-?\d+) expected (-?\d+)$")
 LIMIT_DB = 0.5
+POINTS = range(0, 16)
+
+
+class LogError(Exception):
+    pass
 
 
 def percentile95(values):
     ordered = sorted(values)
-    return ordered[(95 * len(ordered) + 99) // 100 - 1]
+    return ordered[math.ceil(0.95 * len(ordered)) - 1]
+
+
+def truths(path):
+    """True Es/N0 of every burst, the centre of the model's symmetric bound, by report index."""
+    result = {}
+    with open(path) as expect:
+        for line in expect:
+            fields = line.split()
+            if not fields or fields[0] != "R" or len(fields) > 8 and fields[8] == "0":
+                continue
+            match = EXPECT.match(line)
+            if not match:
+                raise LogError(f"{path}: unparsed line: {line.strip()}")
+            low, high = int(match.group(2)), int(match.group(3))
+            result[int(match.group(1))] = (low + high) / 512
+    return result
+
+
+def read_log(path):
+    """Status and reported Es/N0 of every report in a log, in dB."""
+    status, estimate, centre = {}, {}, {}
+    with open(path) as log:
+        for line in log:
+            line = line.rstrip("\n")
+            if line.startswith("STAT"):
+                match = STAT.match(line)
+                if not match:
+                    raise LogError(f"{path}: unparsed line: {line}")
+                if match.group(2) == "Es/N0":
+                    estimate[int(match.group(1))] = int(match.group(3)) / 256
+                    centre[int(match.group(1))] = int(match.group(4)) / 256
+            elif re.match(r"^\[\d+\] report ", line):
+                match = REPORT.match(line)
+                if not match:
+                    raise LogError(f"{path}: unparsed line: {line}")
+                status[int(match.group(1))] = int(match.group(2))
+    return status, estimate, centre
+
+
+def judge(name, build):
+    """Print one sweep's table and return True when every point meets both statistics."""
+    truth = truths(os.path.join(build, "cases", name, "expect.txt"))
+    status, estimate, centre = read_log(os.path.join(build, name + ".log"))
+    if any(truth.get(index) != value for index, value in centre.items()):
+        raise LogError("the log's expected Es/N0 values differ from the case's")
+    print(f"{name}: point, bursts sent, CRC pass, CRC fail, no Es/N0, mean error, p95 of |error|")
+    met = True
+    for point in POINTS:
+        bursts = [index for index, value in truth.items() if value == point]
+        errors = [estimate[index] - point for index in bursts if index in estimate]
+        passes = sum(status.get(index) == 0 for index in bursts)
+        fails = sum(status.get(index) == 1 for index in bursts)
+        unreported = len(bursts) - len(errors)
+        if errors:
+            mean = sum(errors) / len(errors)
+            p95 = percentile95([abs(error) for error in errors])
+            figures = f"mean {mean:+.3f}  p95 {p95:.3f}"
+        else:
+            mean = p95 = math.inf
+            figures = "no estimate"
+        miss = not bursts or unreported > 0 or abs(mean) > LIMIT_DB or p95 > LIMIT_DB
+        met &= not miss
+        print(f"  {point:2d} dB  {len(bursts):3d}  pass {passes:3d}  fail {fails:3d}  none {unreported:3d}  "
+              f"{figures}{'  MISS' if miss else ''}", flush=True)
+    others = sorted({value for value in truth.values() if value not in POINTS})
+    if others:
+        print(f"  bursts at Es/N0 outside the judged points: {others}")
+        met = False
+    return met
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("log", nargs="+")
-    parser.add_argument("--from-db", type=float, default=0.0,
-                        help="lowest Es/N0 that is judged, for example the decoding threshold")
+    parser.add_argument("--build", default="build/tests/top", help="top-level build folder with cases/ and logs")
+    parser.add_argument("names", nargs="+", help="sweep test names")
     arguments = parser.parse_args(argv)
-    failed = False
-    for path in arguments.log:
-        status = {}
-        errors = {}
-        with open(path) as log:
-            for line in log:
-                match = REPORT.search(line)
-                if match:
-                    status[int(match.group(1))] = int(match.group(2))
-                    continue
-                match = STAT.match(line)
-                if match:
-                    index, value, expected = (int(g) for g in match.groups())
-                    truth = expected / 256
-                    if status.get(index) == 0:
-                        errors.setdefault(truth, []).append(value / 256 - truth)
-        print(f"{path}: Es/N0 error of CRC-passing bursts, point, bursts, mean, 95th percentile of |error|")
-        if not errors:
-            print("  no CRC-passing burst with an Es/N0 statistic")
-            failed = True
-
-        # Judge every integer point from the lowest one up, so that a point without a passing
-        # burst fails rather than dropping out of the table
-        points = set(errors) | {float(point) for point in range(math.ceil(arguments.from_db), 16)}
-        for truth in sorted(points):
-            values = errors.get(truth, [])
-            judged = arguments.from_db <= truth <= 15.0
-            if not values:
-                print(f"  {truth:5.1f} dB    0  no CRC-passing burst  MISS")
-                failed = True
-                continue
-            mean = sum(values) / len(values)
-            p95 = percentile95([abs(v) for v in values])
-            miss = judged and (abs(mean) > LIMIT_DB or p95 > LIMIT_DB)
-            failed |= miss
-            note = "  MISS" if miss else ("" if judged else "  (not judged)")
-            print(f"  {truth:5.1f} dB  {len(values):3d}  mean {mean:+.3f}  p95 {p95:.3f}{note}")
-        if any(len(values) < 20 for values in errors.values()):
-            print("  with fewer than 20 bursts at a point, its 95th percentile is its largest error")
-    return 1 if failed else 0
+    met = True
+    for name in arguments.names:
+        try:
+            met &= judge(name, arguments.build)
+        except (OSError, LogError) as error:
+            print(f"{name}: {error}")
+            met = False
+    print("Es/N0 target met" if met else "Es/N0 target missed")
+    return 0 if met else 1
 
 
 if __name__ == "__main__":
