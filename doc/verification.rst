@@ -672,17 +672,169 @@ Long runs
        apart over all carriers, so that the plan meets the capacity rule. At most 2 missed
        bursts and 2 false detections.
    * - ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
-     - 192 bursts of 1,000 data symbols at code rate 1/5, 12 at each integer Es/N0 from 0 to
-       15 dB, with frequency, timing and phase drawn per burst. The log's ``STAT`` lines give
-       every reported Es/N0 against the true value. ``make long`` then runs
-       ``scripts/esn0_stats.py``, which prints the mean error and the 95th percentile of the
-       absolute error of the CRC-passing bursts at each point and fails on a miss from 0 dB
-       (QPSK), 2 dB (8PSK) or 5 dB (16APSK) on.
+     - Es/N0 accuracy at code rate 1/5, as described under Es/N0 sweeps.
+   * - ``esn0_sweep_qpsk_high_rate``, ``esn0_sweep_8psk_high_rate``,
+       ``esn0_sweep_16apsk_high_rate``
+     - Es/N0 accuracy at a high code rate, at which the bursts below the modulation's
+       threshold fail CRC.
 
 In these runs the testbench counts missed bursts, false detections and values outside the
 bounds instead of failing on the first one, and compares the counts with the case's limits.
 Their descriptors are posted 40,000 ticks ahead of each burst, so that fetching never waits
 for a free burst context long enough to make a descriptor late.
+
+Es/N0 sweeps
+~~~~~~~~~~~~
+
+Each sweep sends 672 bursts of 1,000 data symbols with a 128-symbol UW and 4 pilot symbols
+after every 200 data symbols, on six carriers at rate 3 (37.5 Mbaud), 112 slots a carrier.
+The slots step through every integer Es/N0 from 0 to 15 dB in turn, so each point gets 42
+bursts. Frequency is drawn per burst uniformly within ±2% of the symbol rate, timing within
+±31 samples and phase over the whole circle. 16APSK uses rate index 7 (ring ratio 2.85,
+default labels).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Sweep
+     - Payload bits
+     - Code rate
+     - Every burst passes from
+   * - ``esn0_sweep_qpsk``
+     - 376
+     - 1/5
+     - 0 dB
+   * - ``esn0_sweep_8psk``
+     - 576
+     - 1/5
+     - 1 dB
+   * - ``esn0_sweep_16apsk``
+     - 776
+     - 1/5
+     - 4 dB
+   * - ``esn0_sweep_qpsk_high_rate``
+     - 1,476
+     - 3/4
+     - 6 dB
+   * - ``esn0_sweep_8psk_high_rate``
+     - 1,896
+     - 0.64
+     - 8 dB
+   * - ``esn0_sweep_16apsk_high_rate``
+     - 1,896
+     - 0.48
+     - 8 dB
+
+8PSK and 16APSK cannot reach rate 3/4 with 1,000 data symbols, because one code block carries
+at most 1,896 payload bits. Their high-rate sweeps therefore use the largest payload, which
+still puts the threshold well inside the range.
+
+Every burst counts. ``make long`` runs ``scripts/esn0_stats.py`` on the six logs, and you can
+run it on one sweep's log by hand::
+
+   scripts/esn0_stats.py --build build/tests/top esn0_sweep_qpsk
+
+The truth of each burst is the Es/N0 that the model puts on the channel, read from the centre of
+the report bound in the case's ``expect.txt``. For every integer point from 0 to 15 dB the script
+prints the bursts that the case sent, the CRC pass and fail counts, the bursts without an
+estimate, and the mean error and the 95th percentile of the absolute error over every burst
+with an estimate, CRC pass and fail alike. The percentile is the nearest rank, the 40th of 42
+errors. A burst that was not detected or whose report carries no Es/N0 has no estimate, and
+it makes its point a miss. A point also misses when its mean lies outside ±0.5 dB or its 95th
+percentile exceeds 0.5 dB. The script fails on any miss, a missing log or case, and a report or
+``STAT`` line that it cannot parse.
+
+The figures below are the baseline of the design at commit d2e9b6a, before an estimator for
+bursts whose codeword does not converge. At that commit such a burst reports the blind estimate
+with the decision-directed bias table. Each sweep was run alone with ``scripts/run_tests.sh
+--jobs 3 --only dv/top:NAME`` and the settings of ``make long`` (``TESTS_FILE=long_tests``,
+``TEST_TIMEOUT=7200``), three at a time on a loaded machine, and read with
+``scripts/esn0_stats.py``. Every burst of every sweep was detected and reported an Es/N0, and
+every frequency and timing report lay within its bound, so each point holds 42 errors and the
+CRC fail count is 42 less the pass count. The simulations took 1,622 to 1,684 s at rate 1/5
+and 1,016 to 1,030 s at the high rates. Errors are in dB, and a figure outside the target is
+marked with an asterisk. Every sweep misses the target.
+
+.. table:: QPSK, ``esn0_sweep_qpsk`` and ``esn0_sweep_qpsk_high_rate``
+
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   Es/N0     Pass        Mean        p95         Pass        Mean        p95
+             1/5         1/5         1/5         3/4         3/4         3/4
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   0 dB      42          -0.57 *     1.59 *      0           -0.41       1.78 *
+   1 dB      42          -0.51 *     1.22 *      0           -0.30       1.01 *
+   2 dB      42          -0.31       0.84 *      0           -0.34       1.16 *
+   3 dB      42          -0.38       1.16 *      0           -0.27       0.85 *
+   4 dB      42          -0.20       0.66 *      1           -0.18       0.58 *
+   5 dB      42          -0.11       0.53 *      41          -0.12       0.47
+   6 dB      42          -0.05       0.41        42          -0.16       0.59 *
+   7 dB      42          -0.06       0.28        42          -0.05       0.34
+   8 dB      42          +0.00       0.28        42          -0.06       0.28
+   9 dB      42          -0.01       0.28        42          -0.02       0.28
+   10 dB     42          -0.02       0.34        42          -0.03       0.28
+   11 dB     42          -0.01       0.22        42          -0.03       0.28
+   12 dB     42          -0.04       0.34        42          -0.02       0.22
+   13 dB     42          -0.03       0.28        42          -0.01       0.28
+   14 dB     42          -0.04       0.22        42          -0.04       0.28
+   15 dB     42          -0.03       0.22        42          -0.04       0.28
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+
+.. table:: 8PSK, ``esn0_sweep_8psk`` and ``esn0_sweep_8psk_high_rate``
+
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   Es/N0     Pass        Mean        p95         Pass        Mean        p95
+             1/5         1/5         1/5         0.64        0.64        0.64
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   0 dB      28          -0.15       1.09 *      0           -0.14       1.36 *
+   1 dB      42          -0.47       1.11 *      0           -0.07       1.12 *
+   2 dB      42          -0.43       0.98 *      0           -0.03       0.78 *
+   3 dB      42          -0.49       1.11 *      0           -0.10       0.88 *
+   4 dB      42          -0.37       1.08 *      0           -0.12       0.65 *
+   5 dB      42          -0.37       1.07 *      0           -0.03       0.59 *
+   6 dB      42          -0.30       0.66 *      0           +0.01       0.64 *
+   7 dB      42          -0.31       0.73 *      23          -0.12       0.43
+   8 dB      42          -0.21       0.59 *      42          -0.29       0.65 *
+   9 dB      42          -0.16       0.47        42          -0.24       0.54 *
+   10 dB     42          -0.06       0.28        42          -0.19       0.54 *
+   11 dB     42          -0.09       0.35        42          -0.15       0.52 *
+   12 dB     42          -0.09       0.30        42          -0.06       0.22
+   13 dB     42          -0.07       0.34        42          -0.09       0.42
+   14 dB     42          -0.04       0.22        42          -0.06       0.35
+   15 dB     42          -0.07       0.42        42          -0.08       0.35
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+
+.. table:: 16APSK, ``esn0_sweep_16apsk`` and ``esn0_sweep_16apsk_high_rate``
+
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   Es/N0     Pass        Mean        p95         Pass        Mean        p95
+             1/5         1/5         1/5         0.48        0.48        0.48
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+   0 dB      0           -0.36       1.38 *      0           -0.14       1.59 *
+   1 dB      0           -0.22       1.38 *      0           -0.16       1.21 *
+   2 dB      3           -0.23       1.30 *      0           -0.39       1.46 *
+   3 dB      36          -0.27       0.84 *      0           -0.06       1.10 *
+   4 dB      42          -0.26       0.63 *      0           -0.26       1.15 *
+   5 dB      42          -0.30       0.70 *      0           -0.14       1.12 *
+   6 dB      42          -0.41       0.97 *      0           -0.19       0.79 *
+   7 dB      42          -0.26       1.13 *      5           -0.03       0.82 *
+   8 dB      42          -0.26       0.70 *      42          -0.27       0.58 *
+   9 dB      42          -0.30       0.71 *      42          -0.31       0.81 *
+   10 dB     42          -0.24       0.54 *      42          -0.18       0.65 *
+   11 dB     42          -0.24       0.64 *      42          -0.26       0.59 *
+   12 dB     42          -0.16       0.49        42          -0.27       0.75 *
+   13 dB     42          -0.15       0.46        42          -0.18       0.52 *
+   14 dB     42          -0.21       0.57 *      42          -0.12       0.39
+   15 dB     42          -0.11       0.42        42          -0.11       0.35
+   ========  ==========  ==========  ==========  ==========  ==========  ==========
+
+Two kinds of miss show. Where every burst fails CRC (below the threshold at the high rate),
+each burst reports the blind estimate, and the 95th percentile misses at every such point with
+0.59 to 1.78 dB, while the mean stays between -0.41 and +0.01 dB. Where every burst converges,
+the mean lies between -0.57 and +0.00 dB, and it misses only for QPSK at 0 and 1 dB at rate
+1/5. The 95th percentile of converged bursts still misses for QPSK from 0 to 5 dB at rate 1/5
+and at 6 dB at rate 3/4, for 8PSK from 1 to 8 dB at rate 1/5 and from 8 to 11 dB at rate 0.64,
+and for 16APSK from 4 to 11 dB and at 14 dB at rate 1/5 and from 8 to 13 dB at rate 0.48.
 
 Implementation loss
 -------------------
@@ -1652,8 +1804,9 @@ following are not covered by the tests above: the frame-pulse mismatch error, th
 quiesce-then-reset sequence with the memory left
 running, the over-capacity rule, the overrun outcome and the implementation-loss comparison at
 the instance. The latency target at the slowest
-rate and the acquisition and Es/N0 targets are covered only by the long runs, which have not
-been run to completion on the design. ``eight_ends_ci`` checks the full-load latency at rate 3
+rate and the acquisition and Es/N0 targets are covered only by the long runs. The Es/N0 sweeps were
+run on the design at commit d2e9b6a and the other long runs on earlier designs (see
+:doc:`known_issues`), and ``make long`` as a whole has not been run. ``eight_ends_ci`` checks the full-load latency at rate 3
 only, where the filter tail is 16 times shorter than at rate 7.
 
 Cover points of the test plan that have no cover property yet are listed under Coverage.
