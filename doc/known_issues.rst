@@ -48,7 +48,7 @@ Long runs (``make long``)
        time with ``scripts/run_tests.sh --only dv/top:NAME`` and the settings of ``make long``
        (``TESTS_FILE=long_tests``, ``TEST_TIMEOUT=7200``), on a loaded machine. Later changes,
        such as to the LDPC decoder's latency, are not included. ``make long`` as a whole was not
-       run.
+       run. The Es/N0 sweeps were run later in the same way, on the design at commit d2e9b6a.
    * - ``dv/top`` ``full_load_latency``
      - Passes with 11,358 cycles for the last of the eight verdicts. All eight bursts (QPSK rate
        0.2 at -2.5 dB) reach the iteration limit and end with CRC fail, so the case measures the
@@ -59,12 +59,13 @@ Long runs (``make long``)
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
        10 iterations and ends with CRC fail. It passes with 4,412 cycles, measured on the
        current design outside ``make long`` with the same settings.
-   * - ``dv/top`` ``esn0_sweep_qpsk``, ``esn0_sweep_8psk``, ``esn0_sweep_16apsk``
-     - All three pass as tests, because a statistics run counts values outside the model's
-       bounds rather than failing on them. No burst was missed, every frequency and timing
-       report was within its bounds, and 19, 36 and 50 of the 192 Es/N0 reports were more than
-       0.5 dB off, CRC-failing bursts included. ``scripts/esn0_stats.py`` then reports the
-       misses listed under the Es/N0 target below. The simulations took 142 s, 213 s and 220 s.
+   * - ``dv/top`` ``esn0_sweep_*`` (six sweeps)
+     - All six pass as tests, because a statistics run counts values outside the model's
+       bounds rather than failing on them. No burst was missed and every frequency and timing
+       report was within its bound. Of the 672 Es/N0 reports of each sweep, 67 (QPSK), 113
+       (8PSK) and 146 (16APSK) were more than 0.5 dB off at rate 1/5, and 65, 83 and 172 at the
+       high rates. ``scripts/esn0_stats.py`` then reports the misses listed under the Es/N0
+       target below.
    * - ``dv/top`` ``acquisition_run``
      - Passes with 1 missed burst in 2,000 (carrier 5, slot 280, not a carrier's first burst)
        and 0 false detections in 2,000 empty slots. The run simulates about 6.1 million cycles,
@@ -98,40 +99,29 @@ Targets not met or not yet measured
      - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
        ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
        5 dB, the lowest points at which that rate decodes.
-       Missed at the top level for every modulation (``make long``, ``esn0_sweep_qpsk``,
-       ``esn0_sweep_8psk`` and ``esn0_sweep_16apsk``, read with ``scripts/esn0_stats.py``).
-       Each sweep sends 12 bursts of 1,000 data symbols at code rate 1/5 at each integer Es/N0
-       from 0 to 15 dB, on six carriers at 37.5 Mbaud, with frequency uniform within ±2% of the
-       symbol rate, timing uniform within ±31 samples and phase uniform. The statistics are taken
-       over the CRC-passing bursts of each point, and a judged point without one counts as a
-       miss. With 12 bursts or fewer the 95th percentile of the absolute error is the largest
-       error of the point, so it is a weak estimate that a single burst decides.
+       Missed at the top level by all six sweeps of ``make long`` (``esn0_sweep_*``, read with
+       ``scripts/esn0_stats.py``), on the design at commit d2e9b6a. Each sweep sends 42 bursts of
+       1,000 data symbols at every integer Es/N0 from 0 to 15 dB, for QPSK, 8PSK and 16APSK at
+       code rate 1/5 and at a high rate (3/4 for QPSK, and the largest payload for 8PSK and 16APSK,
+       which gives rates 0.64 and 0.48). Every burst counts, CRC pass and fail alike. The
+       figures of every point are under Es/N0 sweeps in :doc:`verification`.
 
-       The three sweeps were run on the design at commit c025f57, which has the pilot tracker
-       and the segment refinement in tracking. For QPSK, 12 bursts pass CRC at every point. The
-       mean error is -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB from 0 to 5 dB and between
-       -0.03 and -0.21 dB from 6 to 15 dB. Its 95th percentile is 1.28, 1.22, 1.72, 1.28, 0.59 and
-       0.53 dB from 0 to 5 dB, 0.59 dB at 8 dB and 0.22 to 0.41 dB at the other points, so it
-       misses from 0 to 5 dB and at 8 dB.
+       The points that miss are QPSK from 0 to 5 dB at rate 1/5 and from 0 to 4 dB and at 6 dB
+       at rate 3/4, 8PSK from 0 to 8 dB at rate 1/5 and from 0 to 6 dB and 8 to 11 dB at rate
+       0.64, and 16APSK from 0 to 11 dB and at 14 dB at rate 1/5 and from 0 to 13 dB at rate
+       0.48. Only QPSK at 0 and 1 dB at rate 1/5 misses the mean (-0.57 and -0.51 dB). Every
+       other miss is the 95th percentile, which reaches 1.78 dB where every burst fails CRC and
+       1.59 dB where every burst converges.
 
-       For 8PSK, 11 bursts pass CRC at 2 dB and 12 at every higher point. The mean
-       error is between -0.05 and -0.50 dB from 2 to 15 dB (-0.50 dB at 2 dB), and the 95th
-       percentile is 0.98, 1.11, 1.65, 0.70, 0.86, 0.73, 0.72, 0.66 and 0.59 dB from 2 to 10 dB
-       and 0.29 to 0.48 dB from 11 to 15 dB, so it misses from 2 to 10 dB. For 16APSK, 12 bursts
-       pass CRC at every point from 5 dB. The mean error is between -0.18 and -0.48 dB from 5 to
-       15 dB, and the 95th percentile is 0.91, 1.36, 0.68, 1.06, 0.66, 0.77, 0.59, 0.75, 0.57
-       and 0.64 dB from 5 to 14 dB and 0.42 dB at 15 dB, so it misses from 5 to 14 dB. Below the
-       judged range, 8PSK passes 5 bursts at 0 dB and 12 at 1 dB, and 16APSK none from 0 to 2 dB,
-       10 at 3 dB and 12 at 4 dB.
-
-       Before the pilot phase change the sweeps gave means of -0.35 to -0.80 dB and 95th
-       percentiles of 0.72 to 2.22 dB (QPSK), -0.31 to -0.66 dB and 0.65 to 1.83 dB (8PSK from
-       2 dB) and -0.33 to -0.52 dB and 0.57 to 1.28 dB (16APSK from 5 dB). Every modulation
-       still reads low. At the QPSK low points the pilot estimate at 0 dB leaves about 0.3 dB of
-       error vector magnitude loss even after the refinement, whose decisions are unreliable
-       there (``phase_study.py``). Why 8PSK and 16APSK read low up to 10 dB and 14 dB has not
-       been examined. The 17-tap matched filter is ruled out as a cause (intersymbol
-       interference -49 dB).
+       Two causes show. A burst whose codeword does not converge reports the blind estimate
+       (see Demapper under Weaknesses), so the high-rate sweeps miss at every point below their
+       threshold. Bursts that converge read low. No point at which every burst converges has a
+       mean above +0.01 dB, QPSK reads as low as -0.57 dB (0 dB), and 8PSK and 16APSK read 0.04
+       to 0.49 dB low at every such point up to 15 dB. At the QPSK low points the pilot
+       estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after the
+       refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK and
+       16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched filter is
+       ruled out as a cause (intersymbol interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
        phase tracker with the segment refinement, then the refitted Farrow coefficients).
@@ -586,6 +576,8 @@ Weaknesses
      - A burst whose codeword does not converge reports the blind estimate, which misses the
        95th-percentile statistic below about 6 dB (QPSK), 7 dB (8PSK) and 9 dB (16APSK). A
        data-aided estimate over the unique word and pilots for such bursts is not built.
+       At the top level every point at which every burst fails CRC misses it (high-rate Es/N0
+       sweeps, 0.59 to 1.78 dB).
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, with the sum of its
        two LLRs, which biases the Es/N0 of such bursts slightly high at low Es/N0. The engine

@@ -118,7 +118,7 @@ one.
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
-| Es/N0 at the top level, same bursts with frequency, timing and phase drawn per burst (12 bursts sent a point, statistics over the CRC-passing ones, so each 95th percentile is the largest error of at most 12 bursts and a weak estimate) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB and p95 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, p95 0.59 dB at 8 dB, met at 6, 7 and 9 to 15 dB (mean -0.03 to -0.21 dB, p95 0.22 to 0.41 dB); 8PSK mean -0.05 to -0.50 dB from 2 to 15 dB, p95 0.59 to 1.65 dB from 2 to 10 dB, met from 11 to 15 dB (p95 0.29 to 0.48 dB); 16APSK mean -0.18 to -0.48 dB from 5 to 15 dB, p95 0.57 to 1.36 dB from 5 to 14 dB, met at 15 dB only (p95 0.42 dB). Symbols arrive with a lower Es/N0, see known issues | `make long` (`esn0_sweep_*`), design at commit c025f57 |
+| Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep: QPSK misses 0 to 5 dB (rate 1/5) and 0 to 4 and 6 dB (3/4), 8PSK 0 to 8 dB (1/5) and 0 to 6 and 8 to 11 dB (0.64), 16APSK 0 to 11 and 14 dB (1/5) and 0 to 13 dB (0.48); p95 up to 1.78 dB, mean -0.57 dB at worst; every point in verification, causes in known issues | `make long` (`esn0_sweep_*`), design at commit d2e9b6a |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` |
