@@ -181,7 +181,10 @@ Notices
 ~~~~~~~
 
 The window notice (``o_window``, the context) is sent once, when the words up to burst sample
-``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written.
+``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written, so
+after word ``(152 + 2 * uw_length) / 4``. A burst ends before that sample only when its unique
+word fills it (``uw_length`` at least ``total_symbols``), and its notice is then sent with its
+last word. The detector must then read no further than that word.
 Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
 is written. They are merged, so a notice always reports the current count, and contexts are
 served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
@@ -371,10 +374,11 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``storm``
      - With every page held, one burst returns its 16 pages and eight bursts open in the same
        tick. Every one of them must get its pages.
-   * - ``random``, ``random_seed5``
+   * - ``random``, ``random_seed5``, ``random_seed11``
      - Chains of random bursts on eight carriers (about 350 bursts, 0.46 samples a cycle), one
        in seven ending as no-detect after a release past its written words, checked against a
-       sample-accurate scoreboard.
+       sample-accurate scoreboard. Seed 11 has a burst of 128 symbols with a unique word of
+       128 symbols, whose window notice comes with its last word.
    * - ``random_heavy``
      - The same at 0.81 samples a cycle, with the datapath starting 1,500 cycles late.
    * - ``reset``
@@ -405,10 +409,10 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - The same with chains of four bursts one symbol apart on all eight carriers, starting in
        the same tick, so 16 windows of one word phase are open together.
 
-A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
-port), then reads every word as it fills (datapath port) and releases pages behind itself. Every
-read is compared with the sample values the source sent. Each test ends with all pages returned
-and ``o_idle`` set.
+A burst's consumer model reads the window (detector port, up to the burst's last word if the
+burst ends first), re-reads the unique word (estimator port), then reads every word as it fills
+(datapath port) and releases pages behind itself. Every read is compared with the sample values
+the source sent. Each test ends with all pages returned and ``o_idle`` set.
 
 .. list-table:: Measured figures (seed 1)
    :header-rows: 1

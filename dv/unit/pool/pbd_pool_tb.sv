@@ -288,6 +288,10 @@ module pbd_pool_tb;
     record[ctx].total_words = (b.sample_count + 3) / 4;
     record[ctx].window_words = (HISTORY_SAMPLES + 2 * SEARCH_SYMBOLS + 2 * p.uw_length +
                                 FILTER_TAIL_SAMPLES) / 4 + 1;
+    // A burst that ends inside its window gets its notice with its last word
+    if (record[ctx].window_words > record[ctx].total_words) begin
+      record[ctx].window_words = record[ctx].total_words;
+    end
     outstanding[ctx] = 0;
     table_pages[ctx].delete();
     plan_ctx[plan_index] = ctx;
@@ -539,6 +543,7 @@ module pbd_pool_tb;
         x = window;
         needed = HISTORY_SAMPLES + 2 * SEARCH_SYMBOLS + 2 * record[x].uw_length +
             FILTER_TAIL_SAMPLES + 1;
+        if (needed > record[x].sample_count) needed = record[x].sample_count;
         if (!record[x].live || record[x].notice || record[x].pool_ended) begin
           $display("ERROR: window notice for ctx %0d not expected", x);
           errors++;
