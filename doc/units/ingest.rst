@@ -206,10 +206,13 @@ write first and the read ports round robin.
 Releases
 ~~~~~~~~
 
-``word_limit`` frees every page of the burst that lies wholly below that word.
-``release_all`` frees all its pages and closes the burst. The release engine frees one page a
-cycle. You must not release a page while your reads of it are outstanding. A release of a
-context that is not open is ignored.
+``word_limit`` frees every page of the burst that lies wholly below that word and that the pool
+has finished writing. A page is finished when its last word has been written, and every page of
+the burst is finished once the burst's last word has been written or the pool has stopped
+storing it. A limit past the written words therefore frees the full pages and keeps the page
+being filled, because the writer goes on writing into it. ``release_all`` frees all its pages
+and closes the burst. The release engine frees one page a cycle. You must not release a page
+while your reads of it are outstanding. A release of a context that is not open is ignored.
 
 ``o_pages_in_use`` counts the pages out of the free list. ``o_idle`` is set when no burst is open
 and no word, read, release or outcome is in flight.
@@ -394,6 +397,12 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - Eight no-detect bursts at k = 2, each closed with ``release_all`` a different number of
        cycles (0 to 7) after the first word of a new page was sent. A word that arrives while
        the burst closes must not take a page, so every page comes back.
+   * - ``release_past_written``
+     - Twelve no-detect bursts at k = 1. Each releases past its written words after the window
+       is read and again 0 to 11 cycles after the first word of its third page was sent, so that
+       a walk that ran up to the newest page would read its table entry in the cycle the entry
+       is written. After that release the burst must hold only the page being filled. No page
+       may be returned while it is being filled, and no word may be written to a free page.
    * - ``reuse_slot``
      - Two open windows on carrier 0 and a third burst waiting behind them, released before its
        slot was loaded. Its context is taken at once by a long burst on carrier 1, which must
@@ -442,4 +451,6 @@ tables and the pages being returned always add up to 128. Other assertions cover
 of 16 pages, reads of written and unreleased words only, bursts loaded before their window
 starts, queue bounds and the stability of every handshake. The testbench also checks that each
 burst gets one window notice, only after its window samples were sent, and that fill counts
-never run ahead of the samples sent.
+never run ahead of the samples sent. It follows the owner of every page from the page-table
+writes, and reports a page handed out twice, a word written to a page that its burst does not
+hold, and a page returned for a burst that does not hold it.

@@ -143,6 +143,7 @@ module pbd_pool
 
   // Release engine
   ctx_t release_ctx;
+  page_index_t written_pages;
   logic closing_valid;
   ctx_t closing_ctx;
   logic base_valid;
@@ -172,6 +173,7 @@ module pbd_pool
       .i_table_page    (table_page_r),
       .o_active_ctx    (release_ctx),
       .i_allocated     (allocated_r[release_ctx]),
+      .i_written       (written_pages),
       .i_base          (base_r[release_ctx]),
       .i_open          (open_r[release_ctx]),
       .o_closing_valid (closing_valid),
@@ -184,6 +186,10 @@ module pbd_pool
       .o_in_flight     (release_in_flight),
       .o_busy          (release_busy)
   );
+
+  // Count the pages the writer has finished, every page while it no longer writes the burst
+  assign written_pages = writing_r[release_ctx] ?
+      page_index_t'(words_r[release_ctx] >> PAGE_OFFSET_W) : allocated_r[release_ctx];
 
   // Take one word a cycle from the gather queues
   logic i2_valid_r;

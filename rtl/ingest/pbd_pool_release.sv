@@ -23,6 +23,7 @@ module pbd_pool_release
 
     output ctx_t        o_active_ctx,
     input  page_index_t i_allocated,
+    input  page_index_t i_written,
     input  page_index_t i_base,
     input  logic        i_open,
 
@@ -111,10 +112,21 @@ module pbd_pool_release
   end
 
   assign o_det_ready = det_ready_r;
-  assign o_dp_ready = dp_ready_r;
+  assign o_dp_ready  = dp_ready_r;
 
   // Walk the pages from the base up to the limit
-  assign end_page = (release_all_r || limit_r > i_allocated) ? i_allocated : limit_r;
+  // A word limit stops below the page that the writer still fills. That page's table entry can
+  // be written in the cycle it is read, which returns the old entry, and the writer would go on
+  // writing into a free page.
+  always_comb begin
+    if (release_all_r) begin
+      end_page = i_allocated;
+    end else if (limit_r > i_written) begin
+      end_page = i_written;
+    end else begin
+      end_page = limit_r;
+    end
+  end
   assign read = (state_r == RUN) && (page_r < end_page);
 
   always_comb begin

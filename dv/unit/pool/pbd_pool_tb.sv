@@ -28,6 +28,7 @@ module pbd_pool_tb;
     bit hold;
     expect_e expect_kind;
     int race_delay;
+    int walk_delay;
     bit early_release;
   } plan_t;
 
@@ -188,6 +189,8 @@ module pbd_pool_tb;
   bit first_cycle_burst = 1'b0;
   burst_t first_cycle_value;
   int table_pages[NUM_CONTEXTS][$];
+  int page_owner[NUM_PAGES];
+  int write_page;
 
   // Sample values are a hash of carrier and stamp, so any word can be predicted
   function automatic bit [2*SAMPLE_W-1:0] sample_value(int carrier, int unsigned stamp);
@@ -230,6 +233,7 @@ module pbd_pool_tb;
     p.hold = hold;
     p.expect_kind = expect_kind;
     p.race_delay = -1;
+    p.walk_delay = -1;
     p.early_release = 0;
     plans.push_back(p);
     plan_ctx.push_back(-1);
@@ -353,6 +357,33 @@ module pbd_pool_tb;
     release_and_wait(0, ctx, 0, 1, e);
   endtask
 
+  // Release past the written words again a given delay after a page's first word was sent
+  task automatic walk_release(int ctx, int delay, int e);
+    int boundary;
+    int held;
+    boundary = ((record[ctx].delivered / 4 + 2) / PAGE_WORDS + 1) * PAGE_WORDS;
+    if (4 * boundary + 3 >= record[ctx].sample_count) begin
+      $display("ERROR: ctx %0d ends before word %0d", ctx, boundary);
+      errors++;
+    end
+    while (record[ctx].delivered < 4 * boundary + 4 && record[ctx].live && epoch == e) tick();
+    repeat (delay) tick();
+    $display("ctx %0d: release past the written words %0d cycles after word %0d was sent", ctx,
+             delay, boundary);
+    release_and_wait(0, ctx, 16'hFFFF, 0, e);
+
+    // Check that only the page being filled is left
+    while (u_dut.release_busy && epoch == e) tick();
+    repeat (20) tick();
+    held = 0;
+    foreach (page_owner[i]) if (page_owner[i] == ctx) held++;
+    if (held != 1) begin
+      $display("ERROR: ctx %0d holds %0d pages after the release past word %0d, expected 1", ctx,
+               held, boundary);
+      errors++;
+    end
+  endtask
+
   task automatic finish_burst(int ctx, int e);
     if (epoch != e) return;
     record[ctx].live = 0;
@@ -389,8 +420,9 @@ module pbd_pool_tb;
     wait_reads(ctx, e);
     if (epoch != e) return;
     if (p.no_detect) begin
-      // A limit past the written words may free only the pages already taken
+      // A limit past the written words may free only the pages already filled
       release_and_wait(0, ctx, 16'hFFFF, 0, e);
+      if (p.walk_delay >= 0) walk_release(ctx, p.walk_delay, e);
       if (p.race_delay >= 0) race_release(ctx, p.race_delay, e);
       else release_and_wait(0, ctx, 0, 1, e);
       finish_burst(ctx, e);
@@ -603,6 +635,38 @@ module pbd_pool_tb;
       if (int'(pages_in_use) > peak_pages) peak_pages = int'(pages_in_use);
       if (u_dut.table_write_r) begin
         table_pages[u_dut.table_address_r[TABLE_W-1:4]].push_back(int'(u_dut.table_page_r));
+      end
+    end
+  end
+
+  // Follow the owner of every page, to catch a word written to a page, or a page returned, by a
+  // burst that does not hold it
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (page_owner[i]) page_owner[i] = -1;
+    end else begin
+      if (u_dut.table_write_r) begin
+        if (page_owner[u_dut.table_page_r] >= 0) begin
+          $display("ERROR: page %0d given to ctx %0d while ctx %0d holds it", u_dut.table_page_r,
+                   u_dut.table_address_r[TABLE_W-1:4], page_owner[u_dut.table_page_r]);
+          errors++;
+        end
+        page_owner[u_dut.table_page_r] = int'(u_dut.table_address_r[TABLE_W-1:4]);
+      end
+      write_page = int'(u_dut.i3_address_r >> ($bits(u_dut.i3_address_r) - PAGE_W));
+      if (u_dut.i3_valid_r && page_owner[write_page] != int'(u_dut.i3_ctx_r)) begin
+        $display("ERROR: cycle %0d: word %0d of ctx %0d written to page %0d, held by ctx %0d",
+                 cycle, u_dut.i3_word_r, u_dut.i3_ctx_r, write_page, page_owner[write_page]);
+        errors++;
+      end
+      if (u_dut.free_push) begin
+        if (page_owner[u_dut.free_push_page] != int'(u_dut.release_ctx)) begin
+          $display("ERROR: cycle %0d: page %0d returned for ctx %0d, held by ctx %0d", cycle,
+                   u_dut.free_push_page, u_dut.release_ctx, page_owner[u_dut.free_push_page]);
+          errors++;
+        end
+        page_owner[u_dut.free_push_page] = -1;
       end
     end
   end
@@ -824,6 +888,22 @@ module pbd_pool_tb;
       else add_plan(0, next_start(last, 200), 400, 32, 1);
       last = plans.size() - 1;
       plans[last].race_delay = delay;
+    end
+  endtask
+
+  task automatic plan_release_past_written();
+    int last;
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 1;
+    sample_gap_percent = 0;
+    // Each no-detect burst releases past its written words twice, the second time at a
+    // different delay after the first word of a new page was sent
+    last = -1;
+    for (int delay = 0; delay < 12; delay++) begin
+      if (last < 0) add_plan(0, grid_start(0, 1000), 400, 32, 1);
+      else add_plan(0, next_start(last, 200), 400, 32, 1);
+      last = plans.size() - 1;
+      plans[last].walk_delay = delay;
     end
   endtask
 
@@ -1199,6 +1279,10 @@ module pbd_pool_tb;
       plan_release_race();
       run_plan();
       check_drained("release_race");
+    end else if (test_name == "release_past_written") begin
+      plan_release_past_written();
+      run_plan();
+      check_drained("release_past_written");
     end else if (test_name == "review") begin
       plan_review();
       run_plan();
