@@ -181,7 +181,10 @@ Notices
 ~~~~~~~
 
 The window notice (``o_window``, the context) is sent once, when the words up to burst sample
-``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written.
+``S0 + 64 + 2 * uw_length + FILTER_TAIL_SAMPLES`` (152 + 2 ``uw_length``) have been written, so
+after word ``(152 + 2 * uw_length) / 4``. A burst ends before that sample only when its unique
+word fills it (``uw_length`` at least ``total_symbols``), and its notice is then sent with its
+last word. The detector must then read no further than that word.
 Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
 is written. They are merged, so a notice always reports the current count, and contexts are
 served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
@@ -203,10 +206,13 @@ write first and the read ports round robin.
 Releases
 ~~~~~~~~
 
-``word_limit`` frees every page of the burst that lies wholly below that word.
-``release_all`` frees all its pages and closes the burst. The release engine frees one page a
-cycle. You must not release a page while your reads of it are outstanding. A release of a
-context that is not open is ignored.
+``word_limit`` frees every page of the burst that lies wholly below that word and that the pool
+has finished writing. A page is finished when its last word has been written, and every page of
+the burst is finished once the burst's last word has been written or the pool has stopped
+storing it. A limit past the written words therefore frees the full pages and keeps the page
+being filled, because the writer goes on writing into it. ``release_all`` frees all its pages
+and closes the burst. The release engine frees one page a cycle. You must not release a page
+while your reads of it are outstanding. A release of a context that is not open is ignored.
 
 ``o_pages_in_use`` counts the pages out of the free list. ``o_idle`` is set when no burst is open
 and no word, read, release or outcome is in flight.
@@ -371,10 +377,11 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``storm``
      - With every page held, one burst returns its 16 pages and eight bursts open in the same
        tick. Every one of them must get its pages.
-   * - ``random``, ``random_seed5``
+   * - ``random``, ``random_seed5``, ``random_seed11``
      - Chains of random bursts on eight carriers (about 350 bursts, 0.46 samples a cycle), one
        in seven ending as no-detect after a release past its written words, checked against a
-       sample-accurate scoreboard.
+       sample-accurate scoreboard. Seed 11 has a burst of 128 symbols with a unique word of
+       128 symbols, whose window notice comes with its last word.
    * - ``random_heavy``
      - The same at 0.81 samples a cycle, with the datapath starting 1,500 cycles late.
    * - ``reset``
@@ -390,6 +397,12 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - Eight no-detect bursts at k = 2, each closed with ``release_all`` a different number of
        cycles (0 to 7) after the first word of a new page was sent. A word that arrives while
        the burst closes must not take a page, so every page comes back.
+   * - ``release_past_written``
+     - Twelve no-detect bursts at k = 1. Each releases past its written words after the window
+       is read and again 0 to 11 cycles after the first word of its third page was sent, so that
+       a walk that ran up to the newest page would read its table entry in the cycle the entry
+       is written. After that release the burst must hold only the page being filled. No page
+       may be returned while it is being filled, and no word may be written to a free page.
    * - ``reuse_slot``
      - Two open windows on carrier 0 and a third burst waiting behind them, released before its
        slot was loaded. Its context is taken at once by a long burst on carrier 1, which must
@@ -405,10 +418,10 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - The same with chains of four bursts one symbol apart on all eight carriers, starting in
        the same tick, so 16 windows of one word phase are open together.
 
-A burst's consumer model reads the window (detector port), re-reads the unique word (estimator
-port), then reads every word as it fills (datapath port) and releases pages behind itself. Every
-read is compared with the sample values the source sent. Each test ends with all pages returned
-and ``o_idle`` set.
+A burst's consumer model reads the window (detector port, up to the burst's last word if the
+burst ends first), re-reads the unique word (estimator port), then reads every word as it fills
+(datapath port) and releases pages behind itself. Every read is compared with the sample values
+the source sent. Each test ends with all pages returned and ``o_idle`` set.
 
 .. list-table:: Measured figures (seed 1)
    :header-rows: 1
@@ -438,4 +451,6 @@ tables and the pages being returned always add up to 128. Other assertions cover
 of 16 pages, reads of written and unreleased words only, bursts loaded before their window
 starts, queue bounds and the stability of every handshake. The testbench also checks that each
 burst gets one window notice, only after its window samples were sent, and that fill counts
-never run ahead of the samples sent.
+never run ahead of the samples sent. It follows the owner of every page from the page-table
+writes, and reports a page handed out twice, a word written to a page that its burst does not
+hold, and a page returned for a burst that does not hold it.
