@@ -33,15 +33,6 @@ Failing tests
        better than 0.75 at the loss operating points, and 0.875, which decodes this burst in
        that model, moves the QPSK rate-1/2 1% point about 0.25 dB higher, so the engine keeps
        0.75.
-   * - ``dv/unit/pool`` ``random_seed11``
-     - The random test with bench seed 11 fails on the pool as it was before the reset change
-       as well as after it. The window notice of context 17 is sent after 407 of the 409
-       samples it needs, and the detector port then reads word 102 of that context outside the
-       words it holds (assertion ``a_read_held_word``). A trial FIFO with a registered ready,
-       which shifts the pool's first cycles by one, made the plain ``random`` test fail with a
-       page returned to the free list that it did not hold (assertion ``m_push_owned``), which
-       may be the same fault. The cause has not been found. Bench seeds 12 to 16, run by hand,
-       pass, as do ``random``, ``random_seed5`` and ``random_heavy``.
 
 Long runs (``make long``)
 -------------------------
