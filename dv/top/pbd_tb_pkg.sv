@@ -99,16 +99,29 @@ package pbd_tb_pkg;
       vif.pwdata <= write ? wdata : 32'h0;
       vif.pstrb <= write ? 4'hf : 4'h0;
       vif.pprot <= 3'b000;
+      abandoned = 0;
       @(posedge vif.clk);
+
+      // A setup phase sampled in reset is never captured
+      if (!vif.rst_n) begin
+        $display("APB %s %h abandoned by reset in its setup phase", write ? "write" : "read",
+                 address);
+        abandoned = 1;
+        rdata = 32'h0;
+        slverr = 1'b0;
+        accesses++;
+        return;
+      end
       vif.penable <= 1'b1;
       waits = -1;
-      abandoned = 0;
       do begin
         @(posedge vif.clk);
         waits++;
 
         // A link reset ends the transfer without a response
         if (!vif.rst_n) begin
+          $display("APB %s %h abandoned by reset in its access phase", write ? "write" : "read",
+                   address);
           abandoned = 1;
           break;
         end
@@ -136,12 +149,19 @@ package pbd_tb_pkg;
       accesses++;
     endtask
 
-    // Run one transfer; with aligned set the caller is already at a clock edge
+    // Run one transfer; with aligned set the caller is already at a clock edge, which may be
+    // the last edge of a reset, so that the setup phase is the first cycle after it
     task access (input bit write, input bit [15:0] address, input bit [31:0] wdata,
                  output bit [31:0] rdata, output bit slverr, input bit aligned = 0);
       lock.get();
       if (!aligned) @(posedge vif.clk);
-      transfer(write, address, wdata, rdata, slverr);
+
+      // Start nothing while the link is held in reset
+      if (!aligned && !vif.rst_n) begin
+        abandoned = 1;
+        rdata = 32'h0;
+        slverr = 1'b0;
+      end else transfer(write, address, wdata, rdata, slverr);
       idle();
       lock.put();
     endtask
@@ -152,31 +172,33 @@ package pbd_tb_pkg;
       bit slverr;
       lock.get();
       @(posedge vif.clk);
-      foreach (transfers[number]) begin
-        apb_transfer_t item;
-        item = transfers[number];
-        transfer(item.write, item.address, item.data, rdata, slverr);
-        if (abandoned) break;
-        chained++;
-        if (slverr != item.error)
-          fail($sformatf(
-               "APB %s %h in a back-to-back run: pslverr %0d, expected %0d",
-               item.write ? "write" : "read",
-               item.address,
-               slverr,
-               item.error
-               ));
-        if (!item.write && item.error && rdata != 0)
-          fail($sformatf("APB read of unmapped %h returns %h", item.address, rdata));
-        if (!item.write && (rdata & item.mask) != (item.expected & item.mask))
-          fail($sformatf(
-               "APB read %h in a back-to-back run gives %h, expected %h under mask %h",
-               item.address,
-               rdata,
-               item.expected,
-               item.mask
-               ));
-      end
+      abandoned = !vif.rst_n;
+      if (!abandoned)
+        foreach (transfers[number]) begin
+          apb_transfer_t item;
+          item = transfers[number];
+          transfer(item.write, item.address, item.data, rdata, slverr);
+          if (abandoned) break;
+          chained++;
+          if (slverr != item.error)
+            fail($sformatf(
+                 "APB %s %h in a back-to-back run: pslverr %0d, expected %0d",
+                 item.write ? "write" : "read",
+                 item.address,
+                 slverr,
+                 item.error
+                 ));
+          if (!item.write && item.error && rdata != 0)
+            fail($sformatf("APB read of unmapped %h returns %h", item.address, rdata));
+          if (!item.write && (rdata & item.mask) != (item.expected & item.mask))
+            fail($sformatf(
+                 "APB read %h in a back-to-back run gives %h, expected %h under mask %h",
+                 item.address,
+                 rdata,
+                 item.expected,
+                 item.mask
+                 ));
+        end
       idle();
       lock.put();
     endtask
@@ -187,20 +209,22 @@ package pbd_tb_pkg;
       bit slverr;
       lock.get();
       @(posedge vif.clk);
-      foreach (transfers[number]) begin
-        transfer(transfers[number].write, transfers[number].address, transfers[number].data, rdata,
-                 slverr);
-        if (abandoned) break;
-        chained++;
-        if (slverr)
-          fail($sformatf(
-               "APB access %h in a readout answered with pslverr", transfers[number].address));
-        if (number > 0 && number <= 10) words[number-1] = rdata;
-        if (number == 0 && gap != 0) begin
-          idle();
-          repeat (gap + 1) @(posedge vif.clk);
+      abandoned = !vif.rst_n;
+      if (!abandoned)
+        foreach (transfers[number]) begin
+          transfer(transfers[number].write, transfers[number].address, transfers[number].data,
+                   rdata, slverr);
+          if (abandoned) break;
+          chained++;
+          if (slverr)
+            fail($sformatf(
+                 "APB access %h in a readout answered with pslverr", transfers[number].address));
+          if (number > 0 && number <= 10) words[number-1] = rdata;
+          if (number == 0 && gap != 0) begin
+            idle();
+            repeat (gap + 1) @(posedge vif.clk);
+          end
         end
-      end
       idle();
       lock.put();
     endtask
@@ -274,6 +298,10 @@ package pbd_tb_pkg;
     u64_t cycle;
     int unsigned read_bursts;
     int unsigned write_bursts;
+    u64_t read_hold_address;
+    int read_hold_cycles;
+    int write_hold_index;
+    int write_hold_cycles;
 
     typedef struct {
       bit [3:0]  id;
@@ -316,6 +344,8 @@ package pbd_tb_pkg;
       read_high = 64'hffff_ffff_ffff_ffff;
       write_low = 0;
       write_high = 64'hffff_ffff_ffff_ffff;
+      read_hold_cycles = 0;
+      write_hold_cycles = 0;
       reset();
     endfunction
 
@@ -338,6 +368,20 @@ package pbd_tb_pkg;
       vif.rdata <= '0;
       vif.rresp <= '0;
       vif.rlast <= 1'b0;
+    endfunction
+
+    function bit covers(request_t request, u64_t address);
+      return address >= request.address && address <= beat_address(request, request.length);
+    endfunction
+
+    // A read burst with some but not all of its beats delivered
+    function bit read_partial();
+      return read_requests.size() > 0 && read_beat > 0;
+    endfunction
+
+    // A write with its address or data accepted and no response taken yet
+    function bit write_open();
+      return write_requests.size() > 0 || write_beats.size() > 0 || responses.size() > 0;
     endfunction
 
     function bit ready_now();
@@ -383,14 +427,20 @@ package pbd_tb_pkg;
       request_t request;
       response_t response;
       bit error;
+      bit held;
       request = write_requests.pop_front();
-      error   = 0;
+      error = 0;
+      held = 0;
       for (int beat = 0; beat <= request.length; beat++) begin
         beat_t data;
         u64_t  address;
         word_t merged;
         data = write_beats.pop_front();
         address = beat_address(request, beat);
+
+        // Find the held report by the descriptor index in its first word
+        if (address[4:0] == 0 && write_hold_cycles > 0 && data.data[95:64] == write_hold_index)
+          held = 1;
         if (data.last != (beat == request.length))
           fail($sformatf("AXI wlast on beat %0d of a %0d-beat burst", beat, request.length + 1));
         if (in_error_range(address)) begin
@@ -408,6 +458,11 @@ package pbd_tb_pkg;
       response.first = request.address;
       response.last = beat_address(request, request.length);
       response.due = cycle + write_latency;
+      if (held) begin
+        response.due = cycle + write_hold_cycles;
+        $display("[%0d] memory: write response of the report of descriptor %0d held %0d cycles",
+                 cycle, write_hold_index, write_hold_cycles);
+      end
       responses.push_back(response);
       write_bursts++;
     endfunction
@@ -478,7 +533,18 @@ package pbd_tb_pkg;
         if (read_beat == read_requests[0].length) begin
           void'(read_requests.pop_front());
           read_beat = 0;
-        end else read_beat++;
+        end else begin
+          read_beat++;
+
+          // Hold the rest of the burst that holds the slow slot
+          if (read_beat == 1 && read_hold_cycles > 0 && covers(
+                  read_requests[0], read_hold_address
+              )) begin
+            read_requests[0].due = cycle + read_hold_cycles;
+            $display("[%0d] memory: read burst at %h held %0d cycles after its first beat", cycle,
+                     read_requests[0].address, read_hold_cycles);
+          end
+        end
       end
       if (read_requests.size() > 0 && read_requests[0].due <= cycle && ready_now()) begin
         u64_t address;
@@ -617,28 +683,90 @@ package pbd_tb_pkg;
     mailbox #(packet_t) packets;
     packet_t current;
     bit open;
+    int unsigned started;
+    int beats;
+    bit held;
+    u64_t held_until;
+    u64_t now;
+    int hold_packet;
+    int hold_beats;
+    int hold_cycles;
+    u64_t hold_start[$];
+    u64_t hold_end[$];
 
     function new(virtual pbd_tb_payload_if vif, int backpressure);
       this.vif = vif;
       this.backpressure = backpressure;
       packets = new();
+      hold_packet = 0;
       reset();
     endfunction
 
     function void reset();
-      open = 0;
+      open  = 0;
+      beats = 0;
       current.data.delete();
+      vif.tready <= 1'b0;
+
+      // A reset ends a hold
+      if (held) begin
+        held = 0;
+        hold_end.push_back(now + 1);
+      end
+    endfunction
+
+    // Start a new part: no packet seen, no hold recorded
+    function void restart(KeyValues values);
+      hold_packet = int'(values.get("payload_hold_packet"));
+      hold_beats = int'(values.get("payload_hold_beats"));
+      hold_cycles = int'(values.get("payload_hold_cycles"));
+      started = 0;
+      held = 0;
+      hold_start.delete();
+      hold_end.delete();
+    endfunction
+
+    // Hold tready low from the next cycle on, until release or the hold time ends
+    function void hold(u64_t cycle, u64_t end_cycle);
+      held = 1;
+      held_until = end_cycle;
+      hold_start.push_back(cycle + 1);
       vif.tready <= 1'b0;
     endfunction
 
+    function void release_hold(u64_t cycle);
+      if (!held) return;
+      held = 0;
+      hold_end.push_back(cycle + 1);
+    endfunction
+
+    // Cycles after first and up to last in which tready was held low
+    function u64_t held_between(u64_t first, u64_t last);
+      u64_t total;
+      total = 0;
+      foreach (hold_start[index]) begin
+        u64_t low;
+        u64_t high;
+        low  = hold_start[index] > first + 1 ? hold_start[index] : first + 1;
+        high = index < hold_end.size() ? hold_end[index] - 1 : last;
+        if (high > last) high = last;
+        if (high >= low) total += high - low + 1;
+      end
+      return total;
+    endfunction
+
     function void step(u64_t cycle, bit in_reset);
+      now = cycle;
       if (in_reset) begin
         reset();
         return;
       end
+      if (held && held_until != 0 && cycle >= held_until) release_hold(cycle);
       if (vif.tvalid && vif.tready) begin
         int bytes;
+        beats++;
         if (!open) begin
+          started++;
           current.carrier = vif.tid;
           current.tag = vif.tuser[15:0];
           current.sequence_number = vif.tuser[31:16];
@@ -656,10 +784,21 @@ package pbd_tb_pkg;
         if (vif.tlast) begin
           current.cycle = cycle;
           void'(packets.try_put(current));
-          open = 0;
+          open  = 0;
+          beats = 0;
         end
       end
-      vif.tready <= backpressure == 0 || $urandom_range(99, 0) >= backpressure;
+
+      // Hold the chosen packet in the middle
+      if (!held && open && int'(started) == hold_packet && beats == hold_beats && hold_cycles > 0)
+      begin
+        $display("[%0d] payload sink: tready held %0d cycles after beat %0d of packet %0d", cycle,
+                 hold_cycles, beats, started);
+        hold(cycle, cycle + u64_t'(hold_cycles));
+        hold_packet = 0;
+      end
+      if (held) vif.tready <= 1'b0;
+      else vif.tready <= backpressure == 0 || $urandom_range(99, 0) >= backpressure;
     endfunction
   endclass
 
@@ -713,6 +852,7 @@ package pbd_tb_pkg;
     int false_detections;
     int bound_misses;
     int iterations_expected;
+    PayloadSink sink;
 
     function void load(string path);
       int handle;
@@ -926,18 +1066,25 @@ package pbd_tb_pkg;
       u64_t symbol_key;
       u64_t stamp_cycle;
       u64_t measured;
+      u64_t held;
+      u64_t limit;
       symbol_key = SampleDriver::key(expected.carrier, expected.last_symbol_tick);
       if (!samples.accept_cycle.exists(symbol_key))
         fail($sformatf("report %0d before its last symbol was sent", expected.index));
       measured = verdict_cycle - samples.accept_cycle[symbol_key];
-      $display("  latency from last symbol %0d cycles (limit %0d)", measured,
-               expected.latency_limit);
-      if (measured > u64_t'(expected.latency_limit))
+
+      // Allow the cycles in which the payload sink held tready low after the last symbol
+      held = sink != null ? sink.held_between(samples.accept_cycle[symbol_key], verdict_cycle) : 0;
+      limit = u64_t'(expected.latency_limit) + held;
+      $display("  latency from last symbol %0d cycles (limit %0d, of which %0d payload held)",
+               measured, limit, held);
+      if (measured > limit)
         fail($sformatf(
-             "report %0d verdict %0d cycles after its last symbol, limit %0d",
+             "report %0d verdict %0d cycles after its last symbol, limit %0d with %0d held",
              expected.index,
              measured,
-             expected.latency_limit
+             limit,
+             held
              ));
       // Bound the report's own field by the time from the burst's end time, since the
       // instance counts from that stamp rather than from an input cycle. A verdict that comes

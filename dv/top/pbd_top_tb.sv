@@ -15,9 +15,8 @@ module pbd_top_tb;
 
   logic clk;
   logic rst_n;
-  logic reset_settled;
-  logic strict_reset;
-  logic quiet;
+  logic reset_cycle;
+  logic reset_cycle_last;
   logic [63:0] sample_count;
   logic frame_pulse;
   logic debug_event_in;
@@ -26,24 +25,24 @@ module pbd_top_tb;
   u64_t cycle;
 
   pbd_tb_apb_if apb_if (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .quiet(quiet)
+      .reset_cycle(reset_cycle)
   );
   pbd_tb_axi_if axi_if (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .quiet(quiet)
+      .reset_cycle(reset_cycle)
   );
   pbd_tb_sample_if sample_if (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .quiet(quiet)
+      .reset_cycle(reset_cycle)
   );
   pbd_tb_payload_if payload_if (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .quiet(quiet)
+      .reset_cycle(reset_cycle)
   );
   pbd_tb_debug_if debug_if (
       .clk(clk),
@@ -124,16 +123,6 @@ module pbd_top_tb;
       .o_debug_event(debug_event_out)
   );
 
-  // Check the interrupt and debug outputs in reset
-  property p_quiet_in_reset;
-    @(posedge clk) quiet |-> !irq && !debug_event_out;
-  endproperty
-  assert property (p_quiet_in_reset)
-  else begin
-    $display("ERROR: o_irq or o_debug_event high in reset");
-    $fatal(1);
-  end
-
   KeyValues config_values;
   KeyValues registers;
   ApbDriver apb;
@@ -177,11 +166,11 @@ module pbd_top_tb;
   int probe_period;
   int probe_polls;
 
-  // Require quiet outputs from the second reset cycle on, or from the first cycle of a
-  // mid-traffic reset in strict cases. A registered output still shows its old value in the
-  // first cycle of a synchronous reset, and a random one at power-up.
-  always @(posedge clk) reset_settled <= !rst_n;
-  assign quiet = !rst_n && (strict_reset || reset_settled);
+  // Mark the cycles after an edge at which i_rst_n was sampled low, and the cycle after that
+  always @(posedge clk) begin
+    reset_cycle <= !rst_n;
+    reset_cycle_last <= reset_cycle;
+  end
 
   // Generate clock
   initial begin
@@ -201,7 +190,7 @@ module pbd_top_tb;
       memory.step(!rst_n);
       samples.step(cycle, sample_count, !rst_n);
       sink.step(cycle, !rst_n);
-      if (rst_n && stream_started && sample_if.tvalid && !sample_if.tready &&
+      if (!reset_cycle && stream_started && sample_if.tvalid && !sample_if.tready &&
           !debug_if.hold_allowed)
         fail($sformatf("sample tready low at cycle %0d outside reset", cycle));
     end
@@ -235,6 +224,7 @@ module pbd_top_tb;
 
       // Wait for a free slot
       apb.read(16'(registers.get("DESC_CONSUMER")), consumer);
+      if (aborted(own_phase)) break;
       while (index - int'(consumer) >= (1 << log2_size)) begin
         if (aborted(own_phase)) break;
         repeat (64) @(posedge clk);
@@ -266,6 +256,7 @@ module pbd_top_tb;
       repeat (100) @(posedge clk);
       if (aborted(own_phase)) break;
       apb.read(16'(registers.get("REPORT_PRODUCER")), producer);
+      if (aborted(own_phase)) break;
       if (u64_t'(producer - 32'(report_consumer)) > (1 << log2_size))
         fail($sformatf("report producer %0d runs ahead of consumer %0d", producer, report_consumer
              ));
@@ -455,8 +446,8 @@ module pbd_top_tb;
     $display("probe %s peak %0d over %0d polls (allowed %0d to %0d)", probe.name, probe.peak,
              probe_polls, probe.low, probe.high);
     if (probe.peak < probe.low || probe.peak > probe.high)
-      fail($sformatf("probe %s peak %0d outside %0d to %0d", probe.name, probe.peak, probe.low,
-                     probe.high));
+      fail($sformatf(
+           "probe %s peak %0d outside %0d to %0d", probe.name, probe.peak, probe.low, probe.high));
   endtask
 
   // Check the polled values once the case is done
@@ -501,7 +492,13 @@ module pbd_top_tb;
     report_consumer = config_values.get("report_start");
     apb.set_timing(config_values);
     stream_started = 0;
-    sink.packets = new();
+    sink.packets   = new();
+    sink.restart(config_values);
+    scoreboard.sink = sink;
+    memory.read_hold_cycles = int'(config_values.get("read_hold_cycles"));
+    memory.read_hold_address = config_values.get("read_hold_address");
+    memory.write_hold_cycles = int'(config_values.get("write_hold_cycles"));
+    memory.write_hold_index = int'(config_values.get("write_hold_index"));
     memory.read_low = config_values.get("desc_base");
     memory.read_high = memory.read_low + (u64_t'(32) << config_values.get("desc_log2"));
     memory.write_low = config_values.get("report_base");
@@ -531,6 +528,7 @@ module pbd_top_tb;
     samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
     watch_samples();
     load_probes();
+    if (config_values.get("payload_hold_full") != 0) sink.hold(cycle, 0);
     stream_started = 1;
 
     // Run traffic until every report and payload is in
@@ -544,6 +542,7 @@ module pbd_top_tb;
       collect_payloads(own_phase);
       debug.run();
       if (probe_period > 0) run_probes(own_phase);
+      if (config_values.get("payload_hold_full") != 0) release_when_full(own_phase);
     join_none
     forever begin
       if (aborted(own_phase) || (scoreboard.complete() && samples.done())) break;
@@ -699,13 +698,80 @@ module pbd_top_tb;
     $display("[%0d] idle after disable, rings and statistics kept", cycle);
   endtask
 
-  // Reset the instance and every link model, then access APB in the first cycle after it
-  task automatic reset_in_traffic(int length);
+  // Hold the payload stream until every payload buffer is full and a decode job waits
+  task automatic release_when_full(int own_phase);
     bit [31:0] value;
-    strict_reset = config_values.get("strict_reset") != 0;
+    bit [31:0] queued;
+    int full;
+    u64_t started;
+    u64_t select;
+    u64_t data;
+    started = cycle;
+    select = config_values.get("readout_select");
+    data = config_values.get("readout_data");
+    forever begin
+      repeat (64) @(posedge clk);
+      if (aborted(own_phase)) return;
+      if (cycle - started > config_values.get("payload_hold_limit"))
+        fail($sformatf(
+             "payload buffers never all full with a job waiting in %0d cycles",
+             config_values.get(
+                 "payload_hold_limit"
+             )
+             ));
+
+      // Count the valid payload buffer owners, then the waiting jobs
+      apb.write(16'(select), 32'(config_values.get("readout_buffers")));
+      full = 0;
+      for (int word = 0; word < 2; word++) begin
+        apb.read(16'(data + 4 * (config_values.get("readout_payload_word") + word)), value);
+        full += $countones(value & 32'(config_values.get("readout_payload_mask")));
+      end
+      apb.write(16'(select), 32'(config_values.get("readout_queue")));
+      apb.read(16'(data), queued);
+      queued &= 32'(config_values.get("readout_queue_mask"));
+      if (full == int'(config_values.get("payload_buffers")) && queued != 0) break;
+    end
+    $display("[%0d] %0d payload buffers full and %0d jobs waiting, payload tready released", cycle,
+             full, queued);
+    sink.release_hold(cycle);
+  endtask
+
+  // Wait until the links and the units all hold work at once, then start the reset
+  task automatic wait_in_flight(u64_t deadline);
+    bit [31:0] status;
+    bit [31:0] busy;
+    bit read_partial;
+    bit write_open;
+    busy = 32'(config_values.get("busy_units"));
+    while (!stream_started) @(posedge clk);
+    forever begin
+      apb.read(16'(registers.get("STATUS")), status);
+      read_partial = memory.read_partial();
+      write_open   = memory.write_open();
+      if ((status & busy) == 0 && read_partial && write_open && sink.open) break;
+      if (cycle > deadline)
+        fail($sformatf(
+             "reset condition not reached by cycle %0d: units idle %h of %h, read %0d, write %0d, payload %0d",
+             deadline,
+             status & busy,
+             busy,
+             read_partial,
+             write_open,
+             sink.open
+             ));
+    end
+    $display(
+        "[%0d] reset with %0d read beats delivered, write open, %0d payload beats sent, units busy",
+        cycle, memory.read_beat, sink.beats);
+  endtask
+
+  // Reset the instance and every link model, then access APB in the first cycle after it
+  task automatic reset_in_traffic(int length, bit aligned = 0);
+    bit [31:0] value;
     phase++;
     stream_started = 0;
-    @(posedge clk);
+    if (!aligned) @(posedge clk);
     rst_n <= 1'b0;
     repeat (length) @(posedge clk);
     samples.close();
@@ -740,8 +806,8 @@ module pbd_top_tb;
     frame_period = config_values.get("frame_period");
     frame_pulse = 1'b0;
     latency_field_carry = 0;
-    reset_settled = 1'b0;
-    strict_reset = 1'b0;
+    reset_cycle = 1'b0;
+    reset_cycle_last = 1'b0;
     apb = new(apb_if);
     apb.idle();
     apb.set_timing(config_values);
@@ -772,9 +838,14 @@ module pbd_top_tb;
       fork
         run_case();
       join_none
-      while (cycle < reset_at) @(posedge clk);
-      $display("[%0d] reset in mid-traffic", cycle);
-      reset_in_traffic(int'(config_values.get("reset_length")));
+      if (config_values.get("reset_trigger") != 0) begin
+        wait_in_flight(reset_at);
+        reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
+      end else begin
+        while (cycle < reset_at) @(posedge clk);
+        $display("[%0d] reset in mid-traffic", cycle);
+        reset_in_traffic(int'(config_values.get("reset_length")));
+      end
       case_dir = {root, "/", name, "/after_reset"};
       config_values.load(case_file("config.txt"));
       if (sample_count >= config_values.get("counter_start"))
@@ -796,6 +867,47 @@ module pbd_top_tb;
     end
     $display("TEST PASSED");
     $finish;
+  end
+
+  // Check that every output stays low in each cycle after an edge with reset sampled low
+  property p_low_in_reset;
+    @(posedge clk) reset_cycle |-> !sample_if.tready && !axi_if.rready && !axi_if.bready &&
+        !apb_if.pready && !apb_if.pslverr && !irq && !debug_event_out;
+  endproperty
+  assert property (p_low_in_reset)
+  else begin
+    $display(
+        "ERROR: [%0d] in reset: tready %0d rready %0d bready %0d pready %0d pslverr %0d irq %0d debug %0d",
+        cycle, $sampled(sample_if.tready), $sampled(axi_if.rready), $sampled(axi_if.bready),
+        $sampled(apb_if.pready), $sampled(apb_if.pslverr), $sampled(irq), $sampled(
+                                                                              debug_event_out));
+    $fatal(1);
+  end
+
+  // Check that no valid rises before the cycle after the release edge has passed
+  property p_valid_after_release;
+    @(posedge clk) reset_cycle || reset_cycle_last |-> !axi_if.awvalid && !axi_if.wvalid &&
+        !axi_if.arvalid && !payload_if.tvalid;
+  endproperty
+  assert property (p_valid_after_release)
+  else begin
+    $display(
+        "ERROR: [%0d] in reset or right after it: awvalid %0d wvalid %0d arvalid %0d tvalid %0d",
+        cycle, $sampled(axi_if.awvalid), $sampled(axi_if.wvalid), $sampled(axi_if.arvalid),
+        $sampled(payload_if.tvalid));
+    $fatal(1);
+  end
+
+  // Check that the readies are up in the cycle after the release edge
+  property p_ready_after_release;
+    @(posedge clk) !reset_cycle && reset_cycle_last |-> sample_if.tready && axi_if.rready &&
+        axi_if.bready;
+  endproperty
+  assert property (p_ready_after_release)
+  else begin
+    $display("ERROR: [%0d] after reset: tready %0d rready %0d bready %0d", cycle,
+             $sampled(sample_if.tready), $sampled(axi_if.rready), $sampled(axi_if.bready));
+    $fatal(1);
   end
 
 endmodule

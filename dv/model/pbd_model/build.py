@@ -34,13 +34,20 @@ def build_one(definition, outdir, registers):
         summary = case.build(definition, outdir, registers)
     settings = definition.get("settings", {})
     if settings.get("reset_at"):
-        # The second run starts after the reset with its own frame reference
+        # The second run starts after the reset with its own frame reference, and runs the
+        # case's own plan again unless the definition gives one for after the reset
         again = copy.deepcopy(definition)
+        again.pop("debug", None)
+        if "after_reset" in definition:
+            again.pop("after_reset")
+            again.update(copy.deepcopy(definition["after_reset"]))
+            again["settings"] = {**settings, **definition["after_reset"].get("settings", {})}
         again_settings = again.setdefault("settings", {})
         start = settings.get("counter_start", case.DEFAULTS["counter_start"])
         again_settings["counter_start"] = start + settings["reset_at"] + 4 * case.DEFAULTS["reset_length"] + 4096
         again_settings["reset_at"] = 0
-        again.pop("debug", None)
+        for name in ("reset_trigger", "read_hold", "write_hold", "payload_hold"):
+            again_settings.pop(name, None)
         case.build(again, os.path.join(outdir, "after_reset"), registers)
     print(f"  {definition['name']}: {summary['descriptors']} descriptors, {summary['payloads']} payloads, "
           f"{summary['samples']} samples in {time.time() - started:.1f} s", flush=True)

@@ -41,7 +41,11 @@ DEFAULTS = {
     "statistics": 0,
     "read_error_index": -1,
     "write_error_index": -1,
-    "strict_reset": 0,
+    "reset_trigger": False,
+    "busy_units": ["datapath", "engine0", "engine1"],
+    "read_hold": {},
+    "write_hold": {},
+    "payload_hold": {},
     "max_missed": 0,
     "max_false": 0,
     "stream_only": False,
@@ -454,6 +458,52 @@ class Case:
             dropped += int(np.count_nonzero(~enabled))
         return dropped
 
+    def hold_index(self, hold):
+        """Ring index of the descriptor that a hold names by its tag."""
+        if "tag" not in hold:
+            return 0
+        for entry in self.descriptors:
+            if entry.get("tag") == hold["tag"]:
+                return entry["index"]
+        raise CaseError(f"no descriptor with tag {hold['tag']} to hold")
+
+    def hold_config(self, registers):
+        """Link holds, the in-flight reset trigger and the readouts the testbench polls."""
+        settings = self.settings
+        read_hold = settings["read_hold"]
+        write_hold = settings["write_hold"]
+        payload_hold = settings["payload_hold"]
+        unit_shift = (registers.field("STATUS", "UNIT_IDLE") & -registers.field("STATUS", "UNIT_IDLE")).bit_length() - 1
+        busy = sum(1 << (unit_shift + spec.UNITS.index(name)) for name in settings["busy_units"])
+        until_full = bool(payload_hold.get("until_full"))
+        if until_full and settings["backpressure"]:
+            raise CaseError("a payload hold until the buffers are full needs no random back-pressure")
+        if payload_hold and not until_full and payload_hold.get("beats", 1) < 1:
+            raise CaseError("a packet is held after at least one beat")
+        read_index = self.hold_index(read_hold)
+        write_index = self.hold_index(write_hold)
+        return {
+            "reset_trigger": int(bool(settings["reset_trigger"])),
+            "busy_units": busy,
+            "read_hold_address": settings["desc_base"] + 32 * (read_index % (1 << settings["desc_log2"])) + 16,
+            "read_hold_cycles": read_hold.get("cycles", 0),
+            "write_hold_index": write_index,
+            "write_hold_cycles": write_hold.get("cycles", 0),
+            "payload_hold_packet": 0 if until_full else payload_hold.get("packet", 0),
+            "payload_hold_beats": payload_hold.get("beats", 1),
+            "payload_hold_cycles": 0 if until_full else payload_hold.get("cycles", 0),
+            "payload_hold_full": int(until_full),
+            "payload_hold_limit": payload_hold.get("limit", 0),
+            "payload_buffers": spec.PAYLOAD_BUFFERS,
+            "readout_select": registers.address("DBG_READ_SELECT"),
+            "readout_data": registers.address("DBG_READ_DATA", 0),
+            "readout_buffers": spec.READOUT_OBJECTS["BUFFERS"],
+            "readout_queue": spec.READOUT_OBJECTS["QUEUE"],
+            "readout_queue_mask": spec.READOUT_QUEUE_COUNT_MASK,
+            "readout_payload_word": spec.READOUT_PAYLOAD_VALID_BIT // 32,
+            "readout_payload_mask": 0x01010101,
+        }
+
     def write(self, outdir, registers):
         os.makedirs(outdir, exist_ok=True)
         settings = self.settings
@@ -526,7 +576,7 @@ class Case:
                 "statistics": settings["statistics"],
                 "read_error_index": settings["read_error_index"] + 1,
                 "write_error_index": settings["write_error_index"] + 1,
-                "strict_reset": settings["strict_reset"],
+                **self.hold_config(registers),
                 "irq_expected": (1 if self.expected_reports else 0)
                 | (2 if settings["read_error_index"] >= 0 else 0)
                 | (4 if settings["write_error_index"] >= 0 else 0),

@@ -41,6 +41,15 @@ STATUS = {
 
 LATENCY_FULL_LOAD = 15000
 
+PAYLOAD_BUFFERS = 8
+
+# Idle flags of STATUS.UNIT_IDLE in bit order, and the state readout objects
+UNITS = ("ingest", "pool", "timeplan", "detect", "coarse", "datapath", "track", "demap", "raterec",
+         "decsched", "output", "engine0", "engine1")
+READOUT_OBJECTS = {"CONTEXT": 0, "CARRIER": 1, "POOL": 2, "BUFFERS": 3, "QUEUE": 4, "UNITS": 5, "ENGINE": 6}
+READOUT_PAYLOAD_VALID_BIT = 128
+READOUT_QUEUE_COUNT_MASK = 0x1F
+
 APB_WAIT_STATES = 0
 APB_DEBUG_WAIT_STATES = 4
 DEBUG_WINDOW = (0x0800, 0x0FFF)

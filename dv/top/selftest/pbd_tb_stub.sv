@@ -100,6 +100,7 @@ module pbd_tb_stub (
   logic write_address_valid;
   logic write_valid;
   int apb_countdown;
+  logic reset_cycle_r;
   logic apb_error;
   int wait_states;
   int debug_wait_states;
@@ -208,12 +209,15 @@ module pbd_tb_stub (
     return (32'h1 << register({name, "_SIZE_LOG2"})) - 1;
   endfunction
 
-  // Gate every handshake output with reset, as the interface requires
-  assign s_axis_sample_tready = i_rst_n && !gates_closed;
-  assign m_axi_arvalid = read_valid && i_rst_n;
-  assign m_axi_awvalid = write_address_valid && i_rst_n;
-  assign m_axi_wvalid = write_valid && i_rst_n;
-  assign s_apb_pready = i_rst_n && apb_countdown == 0;
+  // Mark the cycles after an edge with reset sampled low, as the port registers see them
+  always_ff @(posedge i_clk) reset_cycle_r <= !i_rst_n;
+
+  // Hold every handshake output low in those cycles, as the interface requires
+  assign s_axis_sample_tready = !reset_cycle_r && !gates_closed;
+  assign m_axi_arvalid = read_valid && !reset_cycle_r;
+  assign m_axi_awvalid = write_address_valid && !reset_cycle_r;
+  assign m_axi_wvalid = write_valid && !reset_cycle_r;
+  assign s_apb_pready = !reset_cycle_r && apb_countdown == 0;
   assign s_apb_pslverr = apb_error && s_apb_pready && s_apb_psel && s_apb_penable;
   assign m_axis_payload_tvalid = 1'b0;
   assign m_axis_payload_tdata = '0;
@@ -221,8 +225,8 @@ module pbd_tb_stub (
   assign m_axis_payload_tlast = 1'b0;
   assign m_axis_payload_tid = '0;
   assign m_axis_payload_tuser = '0;
-  assign o_irq = irq_r && i_rst_n;
-  assign o_debug_event = event_out_pipe[event_out_delay-1] && i_rst_n;
+  assign o_irq = irq_r && !reset_cycle_r;
+  assign o_debug_event = event_out_pipe[event_out_delay-1] && !reset_cycle_r;
   assign m_axi_awid = 4'd1;
   assign m_axi_awlen = 8'd1;
   assign m_axi_awsize = 3'd4;
@@ -240,8 +244,8 @@ module pbd_tb_stub (
   assign m_axi_arcache = 4'h2;
   assign m_axi_arprot = 3'h0;
   assign m_axi_arqos = 4'h0;
-  assign m_axi_bready = state == WRITE_RESPONSE;
-  assign m_axi_rready = state == FETCH_DATA;
+  assign m_axi_bready = !reset_cycle_r;
+  assign m_axi_rready = !reset_cycle_r;
 
   // Collect the status bits
   always_comb begin
