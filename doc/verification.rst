@@ -80,13 +80,16 @@ seed, so a run is repeatable.
      - AXI4 slave holding both rings. Read latency, write-response latency and random ready
        delays come from the case. It checks burst type, size, alignment, 4 KB crossings and
        ``wlast``, and records when each word was written and when its response was given.
-       An address range can be set to answer with SLVERR.
+       An address range can be set to answer with SLVERR. A case can hold the rest of one
+       read burst, or one write response, for a number of cycles.
    * - ``ApbDriver``
      - APB4 requester. It plays ``apb.txt`` and serves the ring index accesses. A semaphore
        keeps accesses from different processes apart.
    * - ``PayloadSink``
      - Takes packets with random ``tready`` (the case's back-pressure percentage). It checks
-       ``tkeep``, ``tid`` and ``tuser`` within a packet.
+       ``tkeep``, ``tid`` and ``tuser`` within a packet. A case can hold ``tready`` low in
+       the middle of one packet, or from enable until the testbench releases it, and the
+       held cycles are recorded for the latency check.
    * - ``Scoreboard``
      - Compares reports and payloads with ``expect.txt`` as described below.
    * - Watchdog
@@ -148,8 +151,8 @@ Checks
        checks every access cycle by cycle: ``pready`` is low for exactly the wait states that
        the register access rules give for its address range (``APB_WAIT_STATES`` and
        ``APB_DEBUG_WAIT_STATES`` in the model), and a write completes with ``prdata`` zero.
-       Assertions require ``pready`` high outside access phases, except in the first cycle
-       after reset (see :doc:`known_issues`), and ``pslverr`` only in a completing cycle.
+       Assertions require ``pready`` high outside access phases and reset cycles (below), and
+       ``pslverr`` only in a completing cycle.
        After the run, ``FRAME_REFERENCE`` equals the first frame pulse after enable, the error bits of ``STATUS`` are as the case expects,
        ``PAGES_IN_USE`` and ``REPORTS_DISCARDED`` are zero, ``REPORT_COUNT`` matches the
        statuses (where every status is exact), ``SAMPLES_DROPPED`` equals the samples that
@@ -159,13 +162,13 @@ Checks
      - ``IRQ_STATUS`` holds exactly the expected events, ``o_irq`` follows it, and it falls
        after the bits are cleared.
    * - Sample stream
-     - ``tready`` is never low outside reset once the stream has started.
+     - ``tready`` is never low outside reset cycles and debug stops once the stream has
+       started.
    * - Protocols
      - Assertions on every AXI and AXI4-Stream output: valid holds and the payload is
-       stable until accepted. No valid, ready, ``pready`` or ``o_irq`` is high in reset.
-       Every test allows the old value in the first cycle of a reset, because a registered
-       output keeps it until the first clock edge in reset. ``reset_mid_traffic`` applies
-       the rule of :doc:`interface` exactly, from the first cycle of its mid-traffic reset.
+       stable until accepted.
+   * - Reset
+     - Assertions in every test, on the reset rule of :doc:`interface` (next table).
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +188,40 @@ Checks
    * - Latency, idle decoders
      - 4,800 cycles
    * - Latency, other cases
-     - 15,000 cycles (1,000,000 with heavy payload back-pressure)
+     - 15,000 cycles (1,000,000 with heavy payload back-pressure), plus the cycles in which
+       the payload sink held ``tready`` low on purpose after the burst's last symbol
+
+The reset assertions count cycles from the clock edges at which ``i_rst_n`` is sampled. A
+reset cycle is a cycle that follows an edge with ``i_rst_n`` sampled low, so a reset that is
+low at edges A to B-1 has the reset cycles after A up to the cycle that ends at edge B. The
+cycle that ends at edge A is an ordinary cycle for these checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outputs
+     - Rule
+   * - ``s_axis_sample_tready``, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready``,
+       ``s_apb_pslverr``, ``o_irq``, ``o_debug_event``
+     - Low in every reset cycle.
+   * - ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_payload_tvalid``
+     - Low in every reset cycle and in the cycle after edge B.
+   * - ``s_axis_sample_tready``, ``m_axi_rready``, ``m_axi_bready``
+     - High in the cycle after edge B, because every gate is open after reset and the port
+       register slices are empty.
+   * - ``s_apb_pready``
+     - High in every cycle with ``i_rst_n`` high that is neither a reset cycle nor an access
+       phase, so also in the cycle after edge B.
+
+The link models take the same reset. At every edge with ``i_rst_n`` sampled low, the memory
+drops every read and write burst in flight with its pending responses, the channelizer drops
+the sample it offers, and the payload sink drops an open packet, and each drives its valids
+and readies low. A handshake at such an edge is not counted as completed. The APB driver
+abandons a transfer whose setup edge or any later edge up to its completion has ``i_rst_n``
+sampled low, and starts no transfer in a reset cycle while ``i_rst_n`` is low, which an
+assertion on ``psel`` checks. The first access after a reset is the only one whose setup
+phase is the cycle that ends at edge B.
 
 The bounds are per burst and deliberately loose. They catch a wrong sign, unit or scale,
 not the accuracy targets, which need the statistical runs listed under Long runs.
@@ -254,12 +290,35 @@ Test plan
    * - ``payload_backpressure``
      - Six long bursts on two carriers with ``tready`` high in 8% of cycles.
      - payload buffers full, decode jobs waiting
+   * - ``payload_hold``
+     - Twelve CRC-passing bursts on four carriers at rate 3 while ``tready`` is held low from
+       enable. Every 64 cycles the testbench reads the payload buffer owners and the decoder
+       scheduler's queue through the state readout, and it releases ``tready`` once all
+       eight payload buffers are owned and a job waits. It fails when this is not seen within
+       150,000 cycles. Every payload and report must then arrive in order per carrier, and
+       each verdict latency is printed and checked against 15,000 cycles plus the cycles held
+       after the burst's last symbol.
+     - payload buffers full, decode jobs waiting
    * - ``reset_mid_traffic``, ``reset_mid_bursts``
      - Reset in the middle of a burst with the AXI, APB and stream models reset too. An APB
        read of ``ID`` starts in the first cycle after reset, ``DESC_CONSUMER`` and
        ``REPORT_PRODUCER`` read 0, then the whole case runs again and is checked in full.
-       The first applies the reset rule strictly, the second with the one-cycle allowance.
+       The two cases differ in their seed.
      - reset with AXI and stream transfers in flight, access in the first cycle
+   * - ``reset_in_flight``
+     - Four carriers at rate 2 send bursts of 4,800 data symbols (Zc = 192, 10 iterations each)
+       that end together, then one more burst each, while eleven invalid descriptors are
+       posted one every 1,000 ticks. The memory holds the second beat of the last one's read
+       and the write response of the report of the one before it, and the payload sink holds ``tready`` low
+       after the first beat of the first packet. The testbench polls ``STATUS.UNIT_IDLE`` and
+       asserts reset for one cycle when the datapath and both engines are busy, a read burst has
+       some but not all beats delivered, a report write has its address or data accepted and
+       no response, and a packet is open, all in the same cycle. It fails when this is not seen
+       by cycle 100,000. After reset an APB read starts in the first cycle, and a plan of three
+       bursts on two carriers runs and is checked in full. The power-up reset of this case is
+       one cycle long as well.
+     - reset with the datapath and both engines busy and every link mid-transfer, the
+       shortest reset
    * - ``random_plan``
      - Random bursts on five carriers at rates 3 to 5, fixed seed, random modulation, code
        rate, UW, pilot pattern, timing, frequency and phase.
@@ -1573,7 +1632,7 @@ symbol and phase in radians. A descriptor the case expects to be rejected carrie
 ``rejected`` with the status name, and the model refuses to build a case whose checks give
 another outcome or depend on when the instance fetches. ``settings`` overrides the defaults
 in ``case.py`` (frame period, counter start, ring sizes, link latencies, back-pressure,
-bounds, watchdog, error slots, strict reset, ``early_stop_disable``, and 16APSK ring ratios
+bounds, watchdog, error slots, link holds, ``early_stop_disable``, and 16APSK ring ratios
 ``apsk_ratio`` and label tables ``apsk_labels`` per rate index). With ``stream_only`` the
 carriers stream samples but no rate change enables them. A listed rate change with
 ``replaces_plan`` takes the ring position given by its ``post`` instead of the automatic
@@ -1584,6 +1643,16 @@ does not lengthen the first part's stream. A burst with ``codeword`` set to fals
 random bits in place of its codeword, so that no decoder can converge, and ``iterations``
 gives the exact iteration count that its report must show. ``probes`` sets up the register
 probes described under Register probes.
+
+A case with ``reset_at`` is reset at that cycle and then runs again from a later counter start.
+With ``reset_trigger`` set, ``reset_at`` is instead the last cycle by which the condition of
+``reset_in_flight`` must be reached. ``after_reset`` gives the plan and settings of the run
+after the reset when it differs from the first. The link holds are stimulus, not checks:
+``read_hold`` delays the rest of the read burst that holds a descriptor (named by its tag) by
+a number of cycles after its first beat, ``write_hold`` delays the write response of that
+descriptor's report, which the memory finds by the descriptor index in the written data, and ``payload_hold`` holds ``tready`` low after a number of beats of
+one packet, or from enable until the payload buffers are full (``until_full``, with its
+``limit`` in cycles).
 
 .. list-table::
    :header-rows: 1
