@@ -49,8 +49,7 @@ endinterface
 
 interface pbd_tb_axi_if (
     input logic clk,
-    input logic rst_n,
-    input logic reset_cycle
+    input logic rst_n
 );
   logic         awvalid;
   logic         awready;
@@ -107,8 +106,7 @@ endinterface
 
 interface pbd_tb_sample_if (
     input logic clk,
-    input logic rst_n,
-    input logic reset_cycle
+    input logic rst_n
 );
   logic        tvalid;
   logic        tready;
@@ -119,8 +117,7 @@ endinterface
 
 interface pbd_tb_payload_if (
     input logic clk,
-    input logic rst_n,
-    input logic reset_cycle
+    input logic rst_n
 );
   logic        tvalid;
   logic        tready;

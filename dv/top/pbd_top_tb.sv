@@ -30,19 +30,16 @@ module pbd_top_tb;
       .reset_cycle(reset_cycle)
   );
   pbd_tb_axi_if axi_if (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reset_cycle(reset_cycle)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
   pbd_tb_sample_if sample_if (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reset_cycle(reset_cycle)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
   pbd_tb_payload_if payload_if (
-      .clk(clk),
-      .rst_n(rst_n),
-      .reset_cycle(reset_cycle)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
   pbd_tb_debug_if debug_if (
       .clk(clk),
