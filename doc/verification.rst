@@ -309,14 +309,14 @@ Test plan
      - Four carriers at rate 2 send bursts of 4,800 data symbols (Zc = 192, 10 iterations each)
        that end together, then one more burst each, while eleven invalid descriptors are
        posted one every 1,000 ticks. The memory holds the second beat of the last one's read
-       and the write response of the report of the one before it, and the payload sink holds ``tready`` low
-       after the first beat of the first packet. The testbench polls ``STATUS.UNIT_IDLE`` and
-       asserts reset for one cycle when the datapath and both engines are busy, a read burst has
-       some but not all beats delivered, a report write has its address or data accepted and
-       no response, and a packet is open, all in the same cycle. It fails when this is not seen
-       by cycle 100,000. After reset an APB read starts in the first cycle, and a plan of three
-       bursts on two carriers runs and is checked in full. The power-up reset of this case is
-       one cycle long as well.
+       and the write response of the report of the one before it, and the payload sink holds
+       ``tready`` low after the first beat of the first packet. The testbench polls
+       ``STATUS.UNIT_IDLE`` and asserts reset for one cycle when the datapath and both engines
+       are busy, a read burst has some but not all beats delivered, a report write has its
+       address or data accepted and no response, and a packet is open, all in the same cycle.
+       It fails when this is not seen by cycle 100,000. After reset an APB read starts in the
+       first cycle, and a plan of three bursts on two carriers runs and is checked in full.
+       The power-up reset of this case is one cycle long as well.
      - reset with the datapath and both engines busy and every link mid-transfer, the
        shortest reset
    * - ``random_plan``
@@ -1650,9 +1650,9 @@ With ``reset_trigger`` set, ``reset_at`` is instead the last cycle by which the 
 after the reset when it differs from the first. The link holds are stimulus, not checks:
 ``read_hold`` delays the rest of the read burst that holds a descriptor (named by its tag) by
 a number of cycles after its first beat, ``write_hold`` delays the write response of that
-descriptor's report, which the memory finds by the descriptor index in the written data, and ``payload_hold`` holds ``tready`` low after a number of beats of
-one packet, or from enable until the payload buffers are full (``until_full``, with its
-``limit`` in cycles).
+descriptor's report, which the memory finds by the descriptor index in the written data, and
+``payload_hold`` holds ``tready`` low after a number of beats of one packet, or from enable
+until the payload buffers are full (``until_full``, with its ``limit`` in cycles).
 
 .. list-table::
    :header-rows: 1
