@@ -311,11 +311,13 @@ Test plan
        posted one every 1,000 ticks. The memory holds the second beat of the last one's read
        and the write response of the report of the one before it, and the payload sink holds
        ``tready`` low after the first beat of the first packet. The testbench polls
-       ``STATUS.UNIT_IDLE`` and asserts reset for one cycle when the datapath and both engines
-       are busy, a read burst has some but not all beats delivered, a report write has its
-       address or data accepted and no response, and a packet is open, all in the same cycle.
-       It fails when this is not seen by cycle 100,000. After reset an APB read starts in the
-       first cycle, and a plan of three bursts on two carriers runs and is checked in full.
+       ``STATUS.UNIT_IDLE`` until a poll shows the datapath and both engines busy while a read
+       burst has some but not all beats delivered, a report write has its address or data
+       accepted and no response, and a packet is open. It then starts a debug window read and
+       asserts reset for one cycle two cycles later, in the read's wait states, after checking
+       that the three link transfers are still open. It fails when the condition is not seen by
+       cycle 100,000. After reset an APB read starts in the first cycle, and a plan of three
+       bursts on two carriers runs and is checked in full.
        The power-up reset of this case is one cycle long as well.
      - reset with the datapath and both engines busy and every link mid-transfer, the
        shortest reset

@@ -104,7 +104,7 @@ package pbd_tb_pkg;
 
       // A setup phase sampled in reset is never captured
       if (!vif.rst_n) begin
-        $display("APB %s %h abandoned by reset in its setup phase", write ? "write" : "read",
+        $display("APB %0s %h abandoned by reset in its setup phase", write ? "write" : "read",
                  address);
         abandoned = 1;
         rdata = 32'h0;
@@ -120,7 +120,7 @@ package pbd_tb_pkg;
 
         // A link reset ends the transfer without a response
         if (!vif.rst_n) begin
-          $display("APB %s %h abandoned by reset in its access phase", write ? "write" : "read",
+          $display("APB %0s %h abandoned by reset in its access phase", write ? "write" : "read",
                    address);
           abandoned = 1;
           break;

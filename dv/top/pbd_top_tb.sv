@@ -758,6 +758,17 @@ module pbd_top_tb;
              sink.open
              ));
     end
+
+    // Start a debug window read, so that the reset also cuts an APB transfer in its wait states
+    fork
+      begin
+        bit [31:0] unused;
+        apb.read(16'(config_values.get("readout_select")), unused);
+      end
+    join_none
+    repeat (2) @(posedge clk);
+    if (!memory.read_partial() || !memory.write_open() || !sink.open)
+      fail("a held transfer ended before the reset");
     $display(
         "[%0d] reset with %0d read beats delivered, write open, %0d payload beats sent, units busy",
         cycle, memory.read_beat, sink.beats);
