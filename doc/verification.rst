@@ -313,12 +313,12 @@ Test plan
        ``tready`` low after the first beat of the first packet. The testbench polls
        ``STATUS.UNIT_IDLE`` until a poll shows the datapath and both engines busy while a read
        burst has some but not all beats delivered, a report write has its address or data
-       accepted and no response, and a packet is open. It then starts a debug window read and
-       asserts reset for one cycle two cycles later, in the read's wait states, after checking
-       that the three link transfers are still open. It fails when the condition is not seen by
-       cycle 100,000. After reset an APB read starts in the first cycle, and a plan of three
-       bursts on two carriers runs and is checked in full.
-       The power-up reset of this case is one cycle long as well.
+       accepted and no response, and a packet is open. It then starts a debug window read and,
+       two cycles later, in the read's wait states, asserts reset for two cycles, the shortest
+       that :doc:`interface` allows, after checking that the three link transfers are still
+       open. It fails when the condition is not seen by cycle 100,000. After reset an APB read
+       starts in the first cycle, and a plan of three bursts on two carriers runs and is checked
+       in full. The power-up reset of this case is two cycles long as well.
      - reset with the datapath and both engines busy and every link mid-transfer, the
        shortest reset
    * - ``random_plan``
