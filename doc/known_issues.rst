@@ -188,9 +188,10 @@ Targets not met or not yet measured
        -155,569 ps over 2,290 endpoints before placement (see ``make synth`` on ``pbd_top``
        below), against -542 ps and 4,686 endpoints on commit bd2e50f. The demapper, register,
        debug monitor and descriptor index groups of that run were changed in the RTL since and
-       have not been timed in the whole design, and the tracking group (-199.2 ps) is open. The
-       reset-gated outputs cannot meet the SDC once layout times the reset (see Layout). The
-       only layout tried, of ``pbd_decsched``, did not finish.
+       have not been timed in the whole design, and the tracking group (-199.2 ps) is open. No
+       valid, ready or RAM enable is gated with the reset any longer, and ``i_rst_n`` is timed
+       as a registered input, but the whole design has not been synthesized since that change.
+       The only layout tried, of ``pbd_decsched``, did not finish.
 
    * - ``make check`` within about half an hour on 8 cores
      - Not measured with the current runner. On two cores ``.ci/run`` took 44 minutes 38
@@ -351,8 +352,8 @@ where the real neighbour drives from a register.
        module. A Yosys pass over each unit that ``pbd_top`` holds, other than
        ``pbd_csr`` and ``pbd_debug`` (read as ``syn/elab.ys`` does, flattened, with the input
        cone of every output port cut at flip-flops), found no output that depends on an input
-       port without a flip-flop between them, apart from the reset that gates valid and ready
-       outputs. A path between units therefore starts at a flop and passes only the stop gate
+       port without a flip-flop between them, apart from the reset, which then still gated valid
+       and ready outputs and no longer does. A path between units therefore starts at a flop and passes only the stop gate
        of its stream, whose valid and ready are an AND of the unit's signal with the gate
        state. With these changes the demapper's 13 unit tests and the slice's 5 pass, and the
        40 top-level tests give 38 passes and the two known failures above. ``eight_ends_ci``
@@ -621,12 +622,6 @@ Weaknesses
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this
        loss decides whether a top-level case passes.
-   * - Registers
-     - ``pready`` is low in the first cycle after reset although no transfer is in progress,
-       because it leaves a register that reset clears. The register access rules want it high
-       in every cycle that is neither a wait state nor a reset cycle. A setup phase in that
-       cycle is still served on time, so nothing is lost, and the testbench assertion on
-       ``pready`` skips that cycle.
    * - Tests
      - Each ``offset_edges`` case sends one burst for each pair of window edge and frequency
        sign, so it shows that each modulation works at the stated margin above its 1% point,
