@@ -10,9 +10,10 @@ module pbd_demap
     input  logic                                   i_rst_n,
     input  logic                                   i_burst_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the modulation, code rate and unique-word length of a burst are used
+    // Only the modulation, code rate and unique word of a burst are used
     input  burst_t                                 i_burst,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  uw_table_t                              i_uw_symbols,
     input  logic           [APSK_TABLES-1:0][15:0] i_apsk_ratio,
     input  logic           [APSK_TABLES-1:0][63:0] i_apsk_labels,
     input  logic                                   i_symbol_valid,
@@ -63,6 +64,13 @@ module pbd_demap
   apsk_shape_t apsk_shape;
   logic accumulate;
   logic [UW_COUNT_W-1:0] burst_uw_length_r[CONTEXTS];
+  logic [UW_INDEX_W-1:0] burst_uw_index_r[CONTEXTS];
+  logic [2*UW_MAX_SYMBOLS-1:0] uw_word_r;
+  logic known_valid_r;
+  logic signed [SYMBOL_W+1:0] known_term_r;
+  logic [23:0] known_power_r;
+  logic [RING_W-1:0] ring;
+  logic labels_match_r;
   logic [UW_COUNT_W-1:0] uw_length_r, uw_length_nxt;
   logic [UW_COUNT_W-1:0] uw_accepted_r, uw_accepted_nxt;
   logic [CONTEXTS-1:0] fresh_r;
@@ -73,7 +81,7 @@ module pbd_demap
 
   logic pipe_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The symbol values come back for the flags only
+  // The half-symbol field of the beat is not used here
   symbol_beat_t pipe_symbol;
   /* verilator lint_on UNUSEDSIGNAL */
   llr_t [QM_MAX-1:0] pipe_llr;
@@ -108,6 +116,7 @@ module pbd_demap
     if (i_burst_valid) begin
       burst_modulation_r[i_burst.ctx] <= i_burst.modulation;
       burst_uw_length_r[i_burst.ctx]  <= i_burst.uw_length;
+      burst_uw_index_r[i_burst.ctx]   <= i_burst.uw_index;
       burst_rate_index_r[i_burst.ctx] <= i_burst.rate_index;
     end
   end
@@ -137,6 +146,41 @@ module pbd_demap
       apsk_zero_r <= apsk_zero_nxt;
       apsk_one_r  <= apsk_one_nxt;
     end
+  end
+
+  // Check that the labels are a permutation with the bit distances of the reset labels
+  function automatic logic [2:0] bit_count(input logic [APSK_BITS-1:0] value);
+    logic [2:0] count;
+    count = '0;
+    for (int bit_index = 0; bit_index < APSK_BITS; bit_index++) count += 3'(value[bit_index]);
+    return count;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    logic [APSK_BITS-1:0] value[APSK_POINTS];
+    logic [APSK_BITS-1:0] reference[APSK_POINTS];
+    logic [2:0] distance;
+    logic [2:0] expected;
+    logic match;
+    match = 1'b1;
+    for (int bit_index = 0; bit_index < APSK_BITS; bit_index++) begin
+      if ((apsk_zero_r[bit_index] & apsk_one_r[bit_index]) != '0) match = 1'b0;
+      if ((apsk_zero_r[bit_index] | apsk_one_r[bit_index]) != '1) match = 1'b0;
+      for (int point = 0; point < APSK_POINTS; point++) begin
+        value[point][bit_index] = apsk_one_r[bit_index][point];
+      end
+    end
+    for (int label = 0; label < APSK_POINTS; label++) begin
+      reference[APSK_RESET_LABELS[4*label+:4]] = 4'(label);
+    end
+    for (int first = 0; first < APSK_POINTS; first++) begin
+      for (int second = first + 1; second < APSK_POINTS; second++) begin
+        distance = bit_count(value[first] ^ value[second]);
+        expected = bit_count(reference[first] ^ reference[second]);
+        if (distance != expected) match = 1'b0;
+      end
+    end
+    labels_match_r <= match;
   end
 
   pbd_demap_apsk u_apsk (
@@ -173,6 +217,34 @@ module pbd_demap
 
   // Estimate from the data symbols
   assign accumulate = pipe_valid && (pipe_symbol.kind == SYM_DATA);
+
+  // Correlate the unique word and pilots with their known points
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_valid_r <= 1'b0;
+    end else begin
+      known_valid_r <= pipe_valid && (pipe_symbol.kind != SYM_DATA);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [SYMBOL_W+1:0] in_phase;
+    logic signed [SYMBOL_W+1:0] quadrature;
+    logic flip_i;
+    logic flip_q;
+    flip_i = (pipe_symbol.kind == SYM_UW) && uw_word_r[0];
+    flip_q = (pipe_symbol.kind == SYM_UW) && uw_word_r[1];
+    in_phase = (SYMBOL_W + 2)'(pipe_symbol.symbol.i);
+    quadrature = (SYMBOL_W + 2)'(pipe_symbol.symbol.q);
+    known_term_r  <= (flip_i ? -in_phase : in_phase) + (flip_q ? -quadrature : quadrature);
+    known_power_r <= pipe_power;
+    if (state_r == DEMAP_LOAD) begin
+      uw_word_r <= i_uw_symbols[burst_uw_index_r[ctx_r]]
+          >> {(fresh_r[ctx_r] ? UW_COUNT_W'(0) : context_read.uw_count), 1'b0};
+    end else if (pipe_valid && pipe_symbol.kind == SYM_UW) begin
+      uw_word_r <= uw_word_r >> 2;
+    end
+  end
 
   // Stop after the unique word until its estimate has set the scale
   assign waiting_for_scale = !context_r.scale_valid && (uw_accepted_r == uw_length_r);
@@ -236,6 +308,13 @@ module pbd_demap
       context_nxt.correlation = context_r.correlation + CORRELATION_W'(pipe_correlation);
       context_nxt.power = context_r.power + POWER_W'(pipe_power);
       context_nxt.energy = context_r.energy + ENERGY_SUM_W'(pipe_energy);
+      if (context_r.data_count != '1) context_nxt.data_count = context_r.data_count + 1'b1;
+    end
+    if (known_valid_r) begin
+      context_nxt.known_correlation = context_r.known_correlation
+          + KNOWN_CORRELATION_W'(known_term_r);
+      context_nxt.known_power = context_r.known_power + KNOWN_POWER_W'(known_power_r);
+      if (context_r.known_count != '1) context_nxt.known_count = context_r.known_count + 1'b1;
     end
     if (pipe_valid) begin
       if (pipe_symbol.kind == SYM_UW) begin
@@ -399,6 +478,21 @@ module pbd_demap
     esn0_sums.correlation = context_r.correlation;
     esn0_sums.power = context_r.power;
     esn0_sums.energy = context_r.energy;
+    esn0_sums.data_count = context_r.data_count;
+    esn0_sums.known_correlation = context_r.known_correlation;
+    esn0_sums.known_power = context_r.known_power;
+    esn0_sums.known_count = context_r.known_count;
+    esn0_sums.ring = ring;
+    esn0_sums.labels_match = labels_match_r;
+  end
+
+  // Round the ring ratio to the nearest table, 2.0 to 4.0 in steps of 0.25
+  always_comb begin
+    logic signed [17:0] step;
+    step = (signed'({2'b00, ratio_r}) - 18'(RING_MIN) + 18'sd512) >>> 10;
+    if (step < 0) ring = '0;
+    else if (step > 18'(RING_STEPS - 1)) ring = RING_W'(RING_STEPS - 1);
+    else ring = RING_W'(step);
   end
 
   pbd_demap_final #(
@@ -439,6 +533,9 @@ module pbd_demap
   a_chunk_ends_on_pilot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     symbol_accept && i_symbol.chunk_last |-> i_symbol.kind != SYM_DATA);
+
+  a_known_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DEMAP_SAVE |-> !known_valid_r);
 
   a_one_burst_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) symbol_accept |-> i_symbol.ctx == ctx_r);

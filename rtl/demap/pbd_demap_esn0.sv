@@ -1,18 +1,16 @@
-// Final Es/N0 estimate
+// Es/N0 of three sums
 
 module pbd_demap_esn0
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
   import pbd_demap_tables_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_valid,
-    output logic          o_ready,
-    input  esn0_sums_t    i_sums,
-    output logic          o_esn0_valid,
-    input  logic          i_esn0_ready,
-    output esn0_metrics_t o_esn0
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_start,
+    input  esn0_request_t        i_request,
+    output logic                 o_done,
+    output logic signed   [15:0] o_esn0_db
 );
 
   localparam int STEPS = 13;
@@ -23,13 +21,9 @@ module pbd_demap_esn0
   localparam logic signed [LOG_W+16:0] AIDED_OFFSET = (LOG_W + 17)'(8) <<< 30;
 
   logic [STEPS-1:0] step_r;
-  logic busy_r;
-  logic esn0_valid_r;
-  esn0_metrics_t esn0_r;
-  // The LLR scale fields were used by the correction before this stage
-  /* verilator lint_off UNUSEDSIGNAL */
-  esn0_sums_t sums_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic done_r;
+  logic signed [15:0] esn0_db_r;
+  esn0_request_t request_r;
 
   logic [5:0] msb_correlation_r;
   logic [5:0] msb_power_r;
@@ -73,35 +67,26 @@ module pbd_demap_esn0
     return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
   endfunction
 
-  assign o_ready = i_rst_n && !busy_r && !esn0_valid_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= '0;
-      busy_r <= 1'b0;
-      esn0_valid_r <= 1'b0;
+      done_r <= 1'b0;
     end else begin
-      step_r <= {step_r[STEPS-2:0], i_valid && o_ready};
-      if (i_valid && o_ready) busy_r <= 1'b1;
-      if (step_r[STEPS-1]) begin
-        busy_r <= 1'b0;
-        esn0_valid_r <= 1'b1;
-      end else if (i_esn0_ready) begin
-        esn0_valid_r <= 1'b0;
-      end
+      step_r <= {step_r[STEPS-2:0], i_start};
+      done_r <= step_r[STEPS-1];
     end
   end
 
   // Normalise the sums to 16-bit mantissas
   // The sums hold for the whole estimate, so each stage settles one cycle after the one before.
   always_ff @(posedge i_clk) begin
-    if (i_valid && o_ready) sums_r <= i_sums;
-    msb_correlation_r <= leading_one((WIDE_W + 6)'(sums_r.correlation));
-    msb_power_r <= leading_one((WIDE_W + 6)'(sums_r.power));
-    msb_count_r <= leading_one((WIDE_W + 6)'(sums_r.energy));
-    correlation_norm_r <= normalise((WIDE_W + 6)'(sums_r.correlation), msb_correlation_r);
-    power_norm_r <= normalise((WIDE_W + 6)'(sums_r.power), msb_power_r);
-    count_norm_r <= normalise((WIDE_W + 6)'(sums_r.energy), msb_count_r);
+    if (i_start) request_r <= i_request;
+    msb_correlation_r <= leading_one((WIDE_W + 6)'(request_r.correlation));
+    msb_power_r <= leading_one((WIDE_W + 6)'(request_r.power));
+    msb_count_r <= leading_one((WIDE_W + 6)'(request_r.energy));
+    correlation_norm_r <= normalise((WIDE_W + 6)'(request_r.correlation), msb_correlation_r);
+    power_norm_r <= normalise((WIDE_W + 6)'(request_r.power), msb_power_r);
+    count_norm_r <= normalise((WIDE_W + 6)'(request_r.energy), msb_count_r);
     exponent_x_r <= EXPONENT_W'({msb_correlation_r, 1'b0}) - EXPONENT_W'(30);
     exponent_y_r <= EXPONENT_W'(msb_power_r) + EXPONENT_W'(msb_count_r) - EXPONENT_W'(33);
   end
@@ -135,7 +120,7 @@ module pbd_demap_esn0
 
   // Move a decoder-aided value onto its table, which starts at -8 dB
   always_ff @(posedge i_clk) begin
-    decibel_r[2] <= decibel_r[1] + (sums_r.aided ? AIDED_OFFSET : '0);
+    decibel_r[2] <= decibel_r[1] + (request_r.aided ? AIDED_OFFSET : '0);
   end
 
   // Remove the bias of the estimate
@@ -144,29 +129,25 @@ module pbd_demap_esn0
     else if (decibel_r[2][LOG_W+16:35] != '0) index_r <= '1;
     else index_r <= decibel_r[2][34:26];
     if (step_r[STEPS-1]) begin
-      esn0_r.ctx <= sums_r.ctx;
       case ({
-        sums_r.aided, sums_r.modulation
+        request_r.aided, request_r.modulation
       })
-        {1'b1, MOD_8PSK} : esn0_r.esn0_db <= psk8_aided_esn0(index_r);
-        {1'b1, MOD_16APSK} : esn0_r.esn0_db <= apsk16_aided_esn0(index_r);
-        {1'b1, MOD_QPSK} : esn0_r.esn0_db <= qpsk_aided_esn0(index_r);
-        {1'b0, MOD_8PSK} : esn0_r.esn0_db <= psk8_esn0(index_r);
-        {1'b0, MOD_16APSK} : esn0_r.esn0_db <= apsk16_esn0(index_r);
-        default: esn0_r.esn0_db <= qpsk_esn0(index_r);
+        {1'b1, MOD_8PSK} : esn0_db_r <= psk8_aided_esn0(index_r);
+        {1'b1, MOD_16APSK} : esn0_db_r <= apsk16_aided_esn0(index_r);
+        {1'b1, MOD_QPSK} : esn0_db_r <= qpsk_aided_esn0(index_r);
+        {1'b0, MOD_8PSK} : esn0_db_r <= psk8_esn0(index_r);
+        {1'b0, MOD_16APSK} : esn0_db_r <= apsk16_esn0({request_r.ring, index_r});
+        default: esn0_db_r <= qpsk_esn0(index_r);
       endcase
     end
   end
 
-  assign o_esn0_valid = esn0_valid_r && i_rst_n;
-  assign o_esn0 = esn0_r;
+  assign o_done = done_r;
+  assign o_esn0_db = esn0_db_r;
 
 `ifndef SYNTHESIS
-  a_esn0_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_esn0_valid && !i_esn0_ready |=> o_esn0_valid && $stable(
-      o_esn0
-  ));
+  a_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (step_r == '0));
 `endif
 
 endmodule

@@ -45,6 +45,7 @@ module pbd_demap_final
   logic [PRODUCT_W-1:0] product_r[2];
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
+  logic aided;
   esn0_sums_t push_r;
 
   // Leading one of the 16-bit scale
@@ -142,14 +143,17 @@ module pbd_demap_final
     end
   end
 
-  // Correct the correlation, or keep the blind sums when the decode failed
+  // Correct the correlation, or keep the blind sums for the combined estimate
+  // The correction of 16APSK holds only for labels that match the reset labels, so other labels
+  // take the combined estimate even when the codeword converged.
+  assign aided = converged_r && ((record_r.modulation != MOD_16APSK) || record_r.labels_match);
   assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
 
   always_ff @(posedge i_clk) begin
     if (step_r[5]) begin
       push_r <= record_r;
-      push_r.aided <= converged_r;
-      if (converged_r) begin
+      push_r.aided <= aided;
+      if (aided) begin
         if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
             || (difference == '0)) begin
           push_r.correlation <= CORRELATION_W'(1);
@@ -160,7 +164,7 @@ module pbd_demap_final
     end
   end
 
-  pbd_demap_esn0 u_esn0 (
+  pbd_demap_report u_report (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_valid     (push_valid_r),

@@ -81,6 +81,14 @@ package pbd_demap_pkg;
   localparam int QPSK_AMPLITUDE = 2896;
   localparam int LLR_GAIN = 181;
   localparam int ERROR_FLOOR = 512;
+  localparam int KNOWN_CORRELATION_W = 32;
+  localparam int KNOWN_POWER_W = 36;
+  localparam int KNOWN_COUNT_W = 12;
+  localparam int DATA_COUNT_W = 14;
+  localparam int RING_W = 4;
+  localparam int RING_STEPS = 9;
+  localparam int RING_MIN = 8192;
+  localparam logic [63:0] APSK_RESET_LABELS = 64'h2310AF94_CD76BE85;
 
   localparam int APSK_POINTS = 16;
   localparam int APSK_BITS = 4;
@@ -109,6 +117,10 @@ package pbd_demap_pkg;
     logic [CORRELATION_W-1:0] correlation;
     logic [POWER_W-1:0] power;
     logic [ENERGY_SUM_W-1:0] energy;
+    logic [DATA_COUNT_W-1:0] data_count;
+    logic signed [KNOWN_CORRELATION_W-1:0] known_correlation;
+    logic [KNOWN_POWER_W-1:0] known_power;
+    logic [KNOWN_COUNT_W-1:0] known_count;
   } demap_context_t;
 
   typedef struct packed {
@@ -120,7 +132,25 @@ package pbd_demap_pkg;
     logic [CORRELATION_W-1:0] correlation;
     logic [POWER_W-1:0] power;
     logic [ENERGY_SUM_W-1:0] energy;
+    logic [DATA_COUNT_W-1:0] data_count;
+    logic signed [KNOWN_CORRELATION_W-1:0] known_correlation;
+    logic [KNOWN_POWER_W-1:0] known_power;
+    logic [KNOWN_COUNT_W-1:0] known_count;
+    logic [RING_W-1:0] ring;
+    logic labels_match;
   } esn0_sums_t;
+
+  typedef logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_table_t;
+
+  // One conversion of three sums to Es/N0 through a table
+  typedef struct packed {
+    logic aided;
+    modulation_e modulation;
+    logic [RING_W-1:0] ring;
+    logic [CORRELATION_W-1:0] correlation;
+    logic [POWER_W-1:0] power;
+    logic [ENERGY_SUM_W-1:0] energy;
+  } esn0_request_t;
 
   // Saturated sum of two LLRs
   function automatic llr_t llr_add(input llr_t a, input llr_t b);

@@ -14,6 +14,15 @@ TRUE_DB_MIN = -6.0
 TRUE_DB_MAX = 40.0
 AIDED_OFFSET_DB = 8
 LLR_MAX = 31
+RING_STEPS = 9
+RING_MIN = 2.0
+RING_STEP = 0.25
+SPREAD_STEPS_PER_DB = 4
+SPREAD_ENTRIES = 128
+WEIGHT_ENTRIES = 256
+WEIGHT_STEPS_PER_OCTAVE = 16
+WEIGHT_ONE = 4096
+DB = 10 / math.log(10)
 
 
 def qpsk_measured_db(true_db):
@@ -60,12 +69,14 @@ def apsk16_points(gamma=APSK_GAMMA):
     return np.array(points)
 
 
-def simulated_correction(points, seed=1, symbols=100_000):
+def simulated_correction(points, seed=1, symbols=100_000, fine=False):
     """No closed form exists for 8PSK or 16APSK, so the measured curve comes from a seeded NumPy
     simulation of the decision-directed sums, deciding on the nearest point."""
     import numpy as np
     rng = np.random.default_rng(seed)
     grid = np.arange(TRUE_DB_MIN, TRUE_DB_MAX + 0.05, 0.1)
+    if fine:
+        grid = np.concatenate([np.arange(TRUE_DB_MIN, 20.0, 0.1), np.arange(20.0, TRUE_DB_MAX + 0.05, 0.5)])
     measured = []
     for true_db in grid:
         n0 = 10 ** (-true_db / 10)
@@ -123,6 +134,58 @@ def aided_correction(points, labels, seed=2, symbols=200_000):
     return [int(round(v * 256)) for v in table]
 
 
+def ring_ratio(step):
+    return RING_MIN + RING_STEP * step
+
+
+def blind_estimate_db(received, points, table):
+    """Blind estimate of each burst (one per row) through a decision-directed table."""
+    import numpy as np
+    decided = points[np.argmin(np.abs(received[..., None] - points) ** 2, axis=-1)]
+    correlation = np.sqrt(2) * np.real(received * np.conj(decided)).sum(axis=-1)
+    power = (np.abs(received) ** 2).sum(axis=-1)
+    energy = (np.abs(decided) ** 2).sum(axis=-1)
+    measured = 10 * np.log10(correlation ** 2 / np.maximum(2 * energy * power - correlation ** 2, 1e-12))
+    index = np.clip(np.floor(measured * ESN0_STEPS_PER_DB), 0, ESN0_ENTRIES - 1).astype(int)
+    return np.array(table)[index] / 256
+
+
+def known_spread(true_db):
+    """Variance of the data-aided estimate in dB^2 times its symbol count."""
+    return DB ** 2 * (1 + 2 * 10 ** (-true_db / 10))
+
+
+def blind_spread(points, table, seed, data=1000, bursts=400):
+    """Variance of the blind estimate in dB^2 times its symbol count, by the index of the
+    blind estimate (1/4 dB from -8 dB). Simulated at whole dB and interpolated."""
+    import numpy as np
+    rng = np.random.default_rng(seed)
+    grid = np.arange(-6.0, 27.0, 1.0)
+    spread = []
+    for true_db in grid:
+        n0 = 10 ** (-true_db / 10)
+        sent = points[rng.integers(0, len(points), (bursts, data))]
+        noise = np.sqrt(n0 / 2) * (rng.normal(size=sent.shape) + 1j * rng.normal(size=sent.shape))
+        estimate = blind_estimate_db(sent + noise, points, table)
+        spread.append(np.mean((estimate - true_db) ** 2) * data)
+    x = np.arange(SPREAD_ENTRIES) / SPREAD_STEPS_PER_DB - AIDED_OFFSET_DB + 0.5 / SPREAD_STEPS_PER_DB
+    return np.interp(x, grid, np.array(spread)), x
+
+
+def spread_table(points, table, seed):
+    """Log2 of the known-symbol to blind spread ratio, in units of 2^-12."""
+    import numpy as np
+    spread, x = blind_spread(points, table, seed)
+    ratio = np.log2(known_spread(x) / spread)
+    return [int(round(v * 4096)) for v in ratio]
+
+
+def weight_table():
+    """Weight of the known-symbol estimate, 4096 / (1 + 2^x), for x from -8 in 1/16 steps."""
+    x = [(k + 0.5) / WEIGHT_STEPS_PER_OCTAVE - 8 for k in range(WEIGHT_ENTRIES)]
+    return [int(round(WEIGHT_ONE / (1 + 2 ** v))) for v in x]
+
+
 def case_function(name, result, index_bits, values, signed=False):
     kind = "logic signed" if signed else "logic"
     lines = [f"  function automatic {kind} [15:0] {name}(input logic [{index_bits - 1}:0] index);",
@@ -143,7 +206,14 @@ def main():
     import numpy as np
     esn0 = qpsk_correction()
     psk8 = simulated_correction(np.exp(1j * np.pi / 4 * np.arange(8)))
-    apsk16 = simulated_correction(apsk16_points())
+    apsk16 = []
+    for step in range(RING_STEPS):
+        print(f"16APSK blind table, ring ratio {ring_ratio(step):.2f}")
+        apsk16 += simulated_correction(apsk16_points(ring_ratio(step)), seed=20 + step, fine=True)
+    print("spread tables")
+    spread = [spread_table(np.exp(1j * (np.pi / 4 + np.pi / 2 * np.arange(4))), esn0, 31),
+              spread_table(np.exp(1j * np.pi / 4 * np.arange(8)), psk8, 32),
+              spread_table(apsk16_points(), apsk16[3 * ESN0_ENTRIES:4 * ESN0_ENTRIES], 33)]
     aided_x = [(k + 0.5) / ESN0_STEPS_PER_DB - AIDED_OFFSET_DB for k in range(ESN0_ENTRIES)]
     qpsk_aided = [int(round(v * 256)) for v in aided_x]
     gray8 = [0, 1, 3, 2, 7, 6, 4, 5]
@@ -167,8 +237,22 @@ def main():
         "  // 8PSK Es/N0 in dB Q8.8 for a measured value of (index + 0.5) / 16 dB",
         case_function("psk8_esn0", "'0", 9, psk8, signed=True),
         "",
-        f"  // 16APSK Es/N0 in dB Q8.8 for a measured value of (index + 0.5) / 16 dB, ring ratio {APSK_GAMMA:.4f}",
-        case_function("apsk16_esn0", "'0", 9, apsk16, signed=True),
+        f"  // 16APSK Es/N0 in dB Q8.8, index {{ring, m}}: ring ratio {RING_MIN} + {RING_STEP} ring and a",
+        "  // measured value of (m + 0.5) / 16 dB",
+        case_function("apsk16_esn0", "'0", 13, apsk16, signed=True),
+        "",
+        "  // Log2 of the known-symbol to blind spread ratio in units of 2^-12, for a blind",
+        f"  // estimate of (index + 0.5) / {SPREAD_STEPS_PER_DB} - {AIDED_OFFSET_DB} dB",
+        case_function("qpsk_spread", "'0", 7, spread[0], signed=True),
+        "",
+        case_function("psk8_spread", "'0", 7, spread[1], signed=True),
+        "",
+        f"  // Ring ratio {APSK_GAMMA:.4f}",
+        case_function("apsk16_spread", "'0", 7, spread[2], signed=True),
+        "",
+        f"  // Weight of the known-symbol estimate in units of 2^-12, 1 / (1 + 2^x), for",
+        f"  // x = (index + 0.5) / {WEIGHT_STEPS_PER_OCTAVE} - 8",
+        case_function("known_weight", "'0", 8, weight_table()),
         "",
         f"  // Decoder-aided Es/N0 in dB Q8.8 for a measured value of (index + 0.5) / 16 - {AIDED_OFFSET_DB} dB",
         case_function("qpsk_aided_esn0", "'0", 9, qpsk_aided, signed=True),

@@ -624,6 +624,7 @@ module pbd_top
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (tp_burst_valid),
       .i_burst        (tp_burst),
+      .i_uw_symbols   (config_r.uw_symbols),
       .i_apsk_ratio   (config_r.apsk_ratio),
       .i_apsk_labels  (config_r.apsk_labels),
       .i_symbol_valid (track_symbol_valid_gated),

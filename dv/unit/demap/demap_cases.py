@@ -5,19 +5,29 @@ from pathlib import Path
 
 import numpy as np
 
+import demap_model
 from demap_model import Burst
 
 UW_LENGTH = 64
 PILOT_PITCH = 128
 PILOT_LENGTH = 4
 KIND_UW, KIND_DATA, KIND_PILOT = 0, 1, 2
+COMBINED_BURSTS = 96
 
 
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
-APSK_RATIO = {3: 11674, 7: 11674, 9: 10650}
+RESET_LABELS = [5, 14, 8, 11, 4, 15, 9, 10, 6, 13, 7, 12, 0, 3, 1, 2]
+APSK_RATIO = {3: 11674, 7: 11674, 9: 10650, 11: 8192, 12: 16384, 13: 9830, 14: 13517}
 APSK_LABELS = {3: [12, 14, 15, 13, 4, 0, 8, 10, 2, 6, 7, 3, 11, 9, 1, 5],
-               7: [5, 14, 8, 11, 4, 15, 9, 10, 6, 13, 7, 12, 0, 3, 1, 2],
-               9: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11]}
+               7: RESET_LABELS,
+               9: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11],
+               11: RESET_LABELS,
+               12: RESET_LABELS,
+               13: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11],
+               14: [3, 0, 9, 12, 6, 15, 1, 10, 13, 4, 7, 2, 11, 8, 14, 5]}
+UW_ENTRIES = 8
+UW_SYMBOLS = 128
+UW_TABLE = np.random.default_rng(5).integers(0, 4, (UW_ENTRIES, UW_SYMBOLS))
 
 
 def apsk_points(ratio):
@@ -28,13 +38,14 @@ def apsk_points(ratio):
     return np.array(points)
 
 
-def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3):
+def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_index=0,
+               pitch=PILOT_PITCH, block=PILOT_LENGTH):
     kinds = [KIND_UW] * UW_LENGTH
     ends = []
     remaining = data_symbols
     while remaining > 0:
-        period = min(PILOT_PITCH, remaining)
-        kinds += [KIND_DATA] * period + [KIND_PILOT] * PILOT_LENGTH
+        period = min(pitch, remaining)
+        kinds += [KIND_DATA] * period + [KIND_PILOT] * block
         remaining -= period
         ends.append(len(kinds) - 1)
     kinds = np.array(kinds)
@@ -51,6 +62,8 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3):
         apsk = apsk_points(APSK_RATIO[rate_index])[np.array(APSK_LABELS[rate_index])[values]]
         points = np.where(kinds == KIND_DATA, apsk, points)
         sent = (values[:, None] >> np.array([3, 2, 1, 0])) & 1
+    uw = UW_TABLE[uw_index, :UW_LENGTH]
+    points[:UW_LENGTH] = ((1 - 2 * (uw & 1)) + 1j * (1 - 2 * (uw >> 1))) / np.sqrt(2)
     points[kinds == KIND_PILOT] = (1 + 1j) / np.sqrt(2)
     n0 = 10 ** (-esn0_db / 10)
     noise = np.sqrt(n0 / 2) * (rng.normal(size=len(kinds)) + 1j * rng.normal(size=len(kinds)))
@@ -94,9 +107,29 @@ def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
 REFERENCE_ERRORS = {0: [], 1: [], 2: []}
 
 
-def write_case(folder, name, plan, rng, data_symbols=1000, converged=True):
+def check_blind_tables():
+    """Compare the design's blind tables with the model's own simulated curves."""
+    references = [("QPSK", demap_model.QPSK_TABLE, demap_model.blind_table(0)),
+                  ("8PSK", demap_model.simulated_table(np.exp(1j * np.pi / 4 * np.arange(8))),
+                   demap_model.blind_table(1))]
+    for ratio in (8192, 11264, 16384):
+        references.append((f"16APSK {ratio / 4096:.2f}", demap_model.simulated_table(apsk_points(ratio)),
+                           demap_model.blind_table(2, ratio)))
+    for label, reference, design in references:
+        # Entries for a true Es/N0 from -1 dB and a measured one up to 24 dB
+        worst = max(abs(a - b) for a, b in zip(reference[:385], design[:385]) if b >= -256) / 256
+        print(f"{label}: blind table against the model's curve, largest difference {worst:.3f} dB")
+        if worst > 0.2:
+            sys.exit(f"{label} blind table differs from the model's curve by {worst:.3f} dB")
+
+
+def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
+               block=PILOT_LENGTH):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate."""
     stimulus = []
+    for entry in range(UW_ENTRIES):
+        word = sum(int(value) << (2 * k) for k, value in enumerate(UW_TABLE[entry]))
+        stimulus.append(f"U {entry} {word:064x}")
     llr_lines = []
     esn0_lines = []
     errors = []
@@ -108,9 +141,12 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True):
         for ctx, esn0_db, modulation, *rest in group:
             rate_index = rest[0] if rest else 3
             gain = float(rng.uniform(0.9, 1.1))
-            kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index)
-            stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH}")
-            model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index])
+            uw_index = int(rng.integers(0, UW_ENTRIES))
+            kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index,
+                                                       uw_index, pitch, block)
+            stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index}")
+            model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
+                          UW_TABLE[uw_index, :UW_LENGTH])
             bursts.append(dict(ctx=ctx, db=esn0_db, kinds=kinds, i=i, q=q, ends=chunk_ends,
                                model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
                                rate_index=rate_index, sent=sent, disagreement=0))
@@ -147,7 +183,9 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True):
                     # Decoder result: every bit decoded as sent, with alternating engines
                     stimulus.append(f"D {burst['ctx']} {burst['disagreement']} {int(converged)}")
                     value = burst["model"].aided_esn0(burst["disagreement"], converged)
-                    tolerance = 2 if burst["qm"] == 2 else 51
+                    aided = converged and (burst["model"].modulation != 2
+                                           or demap_model.labels_match(APSK_LABELS[burst["rate_index"]]))
+                    tolerance = 0 if not aided else 2 if burst["qm"] == 2 else 51
                     esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
                     errors.append((burst["db"], value / 256 - burst["db"]))
     stimulus.append("E")
@@ -176,6 +214,7 @@ def main():
             failed = True
     if failed:
         sys.exit("fixed-point model disagrees with the floating-point max-log reference")
+    check_blind_tables()
     write_case(folder, "blind_fallback", [[(4, 3.0, 0), (5, 9.0, 1)], [(6, 12.0, 2, 7)]], rng,
                converged=False)
     for modulation, name in ((0, "esn0_sweep"), (1, "esn0_sweep_8psk"), (2, "esn0_sweep_16apsk")):
@@ -185,10 +224,31 @@ def main():
                 sweep.append([(2 * pair % 32, float(step), modulation, 7),
                               ((2 * pair + 1) % 32, float(step), modulation, 7)])
         errors = write_case(folder, name, sweep, rng)
-        print(f"{name}: model Es/N0 error (dB): point, mean, 95th percentile of |error|")
+        print_errors(name, errors)
+    # Bursts whose codeword did not converge, in the default burst format
+    for modulation, name in ((0, "combined_sweep"), (1, "combined_sweep_8psk"), (2, "combined_sweep_16apsk")):
+        sweep = []
         for step in range(16):
-            values = np.array([e for db, e in errors if db == step])
-            print(f"  {step:2d} dB  mean {values.mean():+.3f}  p95 {np.percentile(abs(values), 95):.3f}")
+            for pair in range(COMBINED_BURSTS // 2):
+                sweep.append([(2 * pair % 32, float(step), modulation, 7),
+                              ((2 * pair + 1) % 32, float(step), modulation, 7)])
+        errors = write_case(folder, name, sweep, rng, converged=False, pitch=64, block=4)
+        print_errors(name, errors)
+    # 16APSK at the ends of the ring ratio range and with other labels
+    sweep = []
+    for step in range(9, 16):
+        for pair in range(COMBINED_BURSTS // 2):
+            rate_index = (11, 12, 13, 14)[pair % 4]
+            sweep.append([(2 * pair % 32, float(step), 2, rate_index), ((2 * pair + 1) % 32, float(step), 2, rate_index)])
+    errors = write_case(folder, "combined_rings", sweep, rng, converged=False, pitch=64, block=4)
+    print_errors("combined_rings", errors)
+
+
+def print_errors(name, errors):
+    print(f"{name}: model Es/N0 error (dB): point, mean, 95th percentile of |error|")
+    for step in sorted({db for db, _ in errors}):
+        values = np.array([e for db, e in errors if db == step])
+        print(f"  {step:4.1f} dB  mean {values.mean():+.3f}  p95 {np.percentile(abs(values), 95):.3f}")
 
 
 if __name__ == "__main__":

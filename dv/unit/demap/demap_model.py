@@ -2,6 +2,8 @@
 
 import functools
 import math
+import re
+from pathlib import Path
 
 import numpy as np
 
@@ -70,8 +72,47 @@ def simulated_table(points, seed=99, symbols=100_000):
     return [int(round(v * 256)) for v in table]
 
 
-PSK8_TABLE = simulated_table(np.exp(1j * np.pi / 4 * np.arange(8)))
-APSK16_TABLE = simulated_table(apsk16_unit_points())
+PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "demap" / "pbd_demap_tables_pkg.sv"
+RING_STEPS = 9
+APSK_RESET_LABELS = [5, 8, 14, 11, 6, 7, 13, 12, 4, 9, 15, 10, 0, 1, 3, 2]
+
+
+@functools.lru_cache(maxsize=None)
+def package_table(name):
+    """A constant table of the generated package. The tables are the design's constants, shared
+    by the model; prepare checks the blind tables against the model's own simulation."""
+    text = PACKAGE.read_text()
+    body = text.split(f" {name}(")[1].split("endfunction")[0]
+    entries = re.findall(r"(\d+)'d(\d+): return (-?)16's?d(\d+);", body)
+    values = [0] * (1 << int(entries[0][0]))
+    for _, index, sign, value in entries:
+        values[int(index)] = -int(value) if sign else int(value)
+    return values
+
+
+def labels_match(labels):
+    """True for a permutation whose labels differ in as many bits as the reset labels do, for
+    every pair of points."""
+    if sorted(labels) != list(range(16)):
+        return False
+    value = {point: v for v, point in enumerate(labels)}
+    reference = {point: v for v, point in enumerate(APSK_RESET_LABELS)}
+    return all(bin(value[a] ^ value[b]).count("1") == bin(reference[a] ^ reference[b]).count("1")
+               for a in range(16) for b in range(a + 1, 16))
+
+
+def ring_step(ratio):
+    """Nearest 16APSK blind table, 2.0 to 4.0 in steps of 0.25."""
+    return min(max((ratio - 8192 + 512) >> 10, 0), RING_STEPS - 1)
+
+
+def blind_table(modulation, ratio=11674):
+    if modulation == 0:
+        return package_table("qpsk_esn0")
+    if modulation == 1:
+        return package_table("psk8_esn0")
+    step = ring_step(ratio)
+    return package_table("apsk16_esn0")[512 * step:512 * (step + 1)]
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
 PSK8_ZERO = [(0, 1, 2, 3), (0, 1, 6, 7), (0, 3, 4, 7)]
 
@@ -175,6 +216,32 @@ def aided_table(modulation):
     return values
 
 
+def count_log2(value):
+    msb = value.bit_length() - 1
+    return msb * 65536 + LOG2_FRACTION[((value << 8) >> msb) & 0xFF]
+
+
+def combine(blind, known, data_count, known_count, modulation):
+    """Weight the known-symbol estimate against the blind one by the ratio of their spreads."""
+    if blind < -2048:
+        spread_index = 0
+    elif blind >= 6144:
+        spread_index = 127
+    else:
+        spread_index = (blind + 2048) >> 6
+    spread = package_table(["qpsk_spread", "psk8_spread", "apsk16_spread"][modulation])[spread_index]
+    exponent = count_log2(data_count) - count_log2(known_count) + (spread << 4)
+    if exponent < -(8 << 16):
+        weight_index = 0
+    elif exponent >= 8 << 16:
+        weight_index = 255
+    else:
+        weight_index = (exponent + (8 << 16)) >> 12
+    weight = package_table("known_weight")[weight_index]
+    result = blind + (((known - blind) * weight + 2048) >> 12)
+    return min(max(result, -32768), 32767)
+
+
 def esn0_q88(correlation, power, energy, table=None, aided=False):
     msb_c = max(correlation.bit_length() - 1, 0)
     msb_p = max(power.bit_length() - 1, 0)
@@ -198,8 +265,14 @@ def esn0_q88(correlation, power, energy, table=None, aided=False):
 class Burst:
     """Runs one burst's symbols through the model in arrival order."""
 
-    def __init__(self, modulation=0, ratio=0, labels=None):
+    def __init__(self, modulation=0, ratio=0, labels=None, uw=None):
         self.modulation = modulation
+        self.ratio = ratio
+        self.uw = [] if uw is None else [int(v) for v in uw]
+        self.data_count = 0
+        self.known_correlation = 0
+        self.known_power = 0
+        self.known_count = 0
         self.shape = apsk_shape(ratio) if modulation == 2 else None
         self.labels = labels
         self.uw_error = 0
@@ -227,19 +300,38 @@ class Burst:
             self.correlation += correlation
             self.power += power
             self.count += energy
+        if kind != 1:
+            if kind == 0:
+                value = self.uw[self.uw_count]
+                known = (-i if value & 1 else i) + (-q if value & 2 else q)
+            else:
+                known = i + q
+            self.known_correlation += known
+            self.known_power += power
+            self.known_count = min(self.known_count + 1, 4095)
+        else:
+            self.data_count = min(self.data_count + 1, 16383)
         if kind == 0:
             self.uw_error = min(self.uw_error + error, (1 << 24) - 1)
             self.uw_count = min(self.uw_count + 1, 255)
         return llrs
 
+    def blind_esn0(self):
+        return esn0_q88(self.correlation, self.power, self.count, blind_table(self.modulation, self.ratio))
+
+    def known_esn0(self):
+        correlation = self.known_correlation if self.known_correlation > 0 else 1
+        return esn0_q88(correlation, self.known_power, self.known_count << 12, aided_table(0), aided=True)
+
     def esn0(self):
-        table = [QPSK_TABLE, PSK8_TABLE, APSK16_TABLE][self.modulation]
-        return esn0_q88(self.correlation, self.power, self.count, table)
+        """Report of a burst whose codeword did not converge."""
+        return combine(self.blind_esn0(), self.known_esn0(), self.data_count, self.known_count,
+                       self.modulation)
 
     def aided_esn0(self, disagreement, converged=True):
         """Final estimate after decoding: the correlation less twice the metric of every
         channel LLR whose sign disagrees with the decoded bit."""
-        if not converged:
+        if not converged or (self.modulation == 2 and not labels_match(self.labels)):
             return self.esn0()
         scale, shift = self.scale
         msb = scale.bit_length() - 1

@@ -12,6 +12,7 @@ module pbd_demap_tb;
 
   logic burst_valid;
   burst_t burst;
+  logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_symbols;
   logic [APSK_TABLES-1:0][15:0] apsk_ratio;
   logic [APSK_TABLES-1:0][63:0] apsk_labels;
   logic symbol_valid;
@@ -32,6 +33,7 @@ module pbd_demap_tb;
       .i_rst_n        (rst_n),
       .i_burst_valid  (burst_valid),
       .i_burst        (burst),
+      .i_uw_symbols   (uw_symbols),
       .i_apsk_ratio   (apsk_ratio),
       .i_apsk_labels  (apsk_labels),
       .i_symbol_valid (symbol_valid),
@@ -57,6 +59,7 @@ module pbd_demap_tb;
   int reset_at = -1;
   bit accuracy = 1'b0;
   int accuracy_from = 0;
+  int accuracy_to = POINTS - 1;
   int errors = 0;
   int cycle = 0;
   int symbols_sent = 0;
@@ -219,13 +222,19 @@ module pbd_demap_tb;
         void'($fscanf(fd, " %h", labels));
         apsk_ratio[fields[0]]  = 16'(fields[1]);
         apsk_labels[fields[0]] = labels;
+      end else if (command == "U") begin
+        logic [2*UW_MAX_SYMBOLS-1:0] word;
+        void'($fscanf(fd, " %d", fields[0]));
+        void'($fscanf(fd, " %h", word));
+        uw_symbols[fields[0]] = word;
       end else if (command == "B") begin
-        for (int f = 0; f < 4; f++) void'($fscanf(fd, " %d", fields[f]));
+        for (int f = 0; f < 5; f++) void'($fscanf(fd, " %d", fields[f]));
         burst = '0;
         burst.ctx = ctx_t'(fields[0]);
         burst.modulation = modulation_e'(fields[1]);
         burst.rate_index = RATE_INDEX_W'(fields[2]);
         burst.uw_length = 8'(fields[3]);
+        burst.uw_index = UW_INDEX_W'(fields[4]);
         burst_valid = 1'b1;
         @(negedge clk);
         burst_valid = 1'b0;
@@ -301,9 +310,11 @@ module pbd_demap_tb;
       real mean;
       real p95;
       int  count;
-      count = error_list[point].size();
+      bit  judged;
+      judged = accuracy && point >= accuracy_from && point <= accuracy_to;
+      count  = error_list[point].size();
       if (count == 0) begin
-        if (accuracy && point >= accuracy_from) fail($sformatf("no bursts at %0d dB", point));
+        if (judged) fail($sformatf("no bursts at %0d dB", point));
         continue;
       end
       foreach (error_list[point][k])
@@ -311,10 +322,9 @@ module pbd_demap_tb;
       magnitudes.sort();
       mean = error_sum[point] / count;
       p95  = magnitudes[(95*count+99)/100-1];
-      $display(
-          "  %2d dB  %0d bursts  mean %.3f  p95 %.3f%s", point, count, mean, p95,
-          (accuracy && point < accuracy_from) ? "  (below the decoding threshold, not judged)" : "");
-      if (accuracy && point >= accuracy_from) begin
+      $display("  %2d dB  %0d bursts  mean %.3f  p95 %.3f%s", point, count, mean, p95,
+               (accuracy && !judged) ? "  (not judged)" : "");
+      if (judged) begin
         if (mean > 0.5 || mean < -0.5) fail($sformatf("mean error at %0d dB", point));
         if (p95 > 0.5) fail($sformatf("95th percentile of |error| at %0d dB", point));
       end
@@ -332,6 +342,7 @@ module pbd_demap_tb;
     burst = '0;
     symbol = '0;
     apsk_ratio = '0;
+    uw_symbols = '0;
     apsk_labels = '0;
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "ERROR: +cases missing");
     if (!$value$plusargs("case=%s", name)) $fatal(1, "ERROR: +case missing");
@@ -340,6 +351,7 @@ module pbd_demap_tb;
     void'($value$plusargs("reset_at=%d", reset_at));
     accuracy = $test$plusargs("accuracy");
     void'($value$plusargs("accuracy_from=%d", accuracy_from));
+    void'($value$plusargs("accuracy_to=%d", accuracy_to));
     $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
              out_stall_percent);
 
