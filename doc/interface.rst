@@ -475,14 +475,20 @@ reports Es/N0 as zero, because its estimate needs a decoder result.
 
 The Es/N0 of a decoded burst whose codeword converged is decoder-aided: the correlation of
 the data symbols is corrected with every channel LLR whose sign disagrees with the decoded
-codeword, so that it is close to a data-aided estimate over all data symbols. Where the
-codeword did not converge, the field holds the blind estimate over the data symbols with a
-decision-directed bias table. The accuracy target (within ±0.5 dB from 0 to 15 dB for bursts
-of 1,000 data symbols or more) applies to converged bursts, for two statistics at each integer
-Es/N0: the mean error within ±0.5 dB, and the 95th percentile of the absolute error at most
-0.5 dB. It is measured at code rate 1/5, for QPSK over the whole range and for 8PSK and
-16APSK from the lowest integer Es/N0 at which that rate decodes. The 16APSK figure assumes a
-ring ratio of 2.85 and the default labels.
+codeword, so that it is close to a data-aided estimate over all data symbols. Every other
+decoded burst, CRC pass or fail, reports the combined estimate: a blind decision-directed
+estimate over the data symbols and a data-aided estimate over the UW and pilot symbols,
+averaged with weights that follow their expected spreads. A 16APSK burst also reports the
+combined estimate when the labels of its rate index do not match the reset labels, that is,
+when they are not a permutation of the 16 points or some pair of points differs in another
+number of bits than under the reset labels, because the decoder-aided correction holds only
+for such labels. The demapper page gives both estimates exactly.
+
+The accuracy target is within ±0.5 dB from 0 to 15 dB for bursts of 1,000 data symbols or
+more. It covers every modulation and code rate, CRC pass and fail, ring ratios from 2.0 to 4.0
+and every label table, with two statistics at each integer Es/N0, taken against the Es/N0 on
+the channel: the mean error within ±0.5 dB, and the 95th percentile of the absolute error at
+most 0.5 dB.
 
 .. list-table::
    :header-rows: 1

@@ -34,6 +34,13 @@ Failing tests
        that model, moves the QPSK rate-1/2 1% point about 0.25 dB higher, so the engine keeps
        0.75.
 
+   * - ``dv/unit/demap`` ``esn0_combined_accuracy_8psk_5db``
+     - The combined Es/N0 estimate of 8PSK bursts that do not converge has a 95th percentile of
+       the absolute error of 0.61 dB at 5 dB over 96 bursts (0.50 dB over 500 bursts in
+       ``esn0_study.py``), against the target of 0.5 dB. The Cramér-Rao bound of the burst's
+       1,000 data and 128 UW and pilot symbols allows 0.48 dB there, so an estimator would
+       have to come within 0.02 dB of the bound. See the Es/N0 target below.
+
 Long runs (``make long``)
 -------------------------
 
@@ -95,9 +102,34 @@ Targets not met or not yet measured
    * - Target
      - State
    * - Es/N0 within ±0.5 dB from 0 to 15 dB (bursts of 1,000 symbols or more)
-     - Met in the demapper's testbench for converged bursts at code rate 1/5 (``make test``,
-       ``esn0_accuracy_*``, 40 bursts a point), QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
-       5 dB, the lowest points at which that rate decodes.
+     - In the demapper's testbench (``make test``) the decoder-aided estimate of converged
+       bursts meets both statistics (``esn0_accuracy_*``, 40 bursts a point) from the lowest
+       points at which code rate 1/5 decodes, QPSK from 0 dB, 8PSK from 2 dB and 16APSK from
+       5 dB. Below them the bursts do not converge and report the combined estimate.
+       The combined estimate of bursts that do not converge (``esn0_combined_accuracy_*``, 96
+       bursts a point in the default burst format, 1,000 data symbols and 128 UW and pilot
+       symbols) misses the 95th percentile at the points below. The figures are the RTL's,
+       then the study's over 500 bursts (``esn0_study.py --bursts 500``), then 1.96 times the
+       Cramér-Rao bound of the burst's symbols, in dB. Every mean error lies within ±0.13 dB.
+
+       * QPSK 0, 1 and 2 dB: 0.75, 0.64 and 0.63, study 0.78, 0.62 and 0.58, bound 0.78, 0.65
+         and 0.56.
+       * 8PSK 0 to 4 dB: 0.91, 0.67, 0.63, 0.66 and 0.51, study 0.90, 0.74, 0.72, 0.65 and
+         0.52, bound 0.88, 0.76, 0.67, 0.59 and 0.53.
+       * 8PSK 5 dB: 0.61, study 0.50, bound 0.48. The bound allows the target here, and the
+         estimate misses it by about the bound's margin (``esn0_combined_accuracy_8psk_5db``).
+       * 16APSK 0 to 8 dB: 1.20, 1.21, 1.00, 0.88, 0.84, 0.75, 0.63, 0.65 and 0.52, study
+         1.01, 1.01, 0.99, 0.87, 0.88, 0.77, 0.69, 0.65 and 0.57, bound 1.05, 0.94, 0.86,
+         0.79, 0.74, 0.69, 0.64, 0.59 and 0.54.
+
+       Except at 8PSK 5 dB, the bound itself exceeds 0.5 dB at every one of these points, so
+       no unbiased estimator over these symbols can meet the target there. More UW or pilot
+       symbols lower the bound.
+
+       The top-level sweeps below were run before the combined estimate was built, and
+       ``scripts/esn0_stats.py`` still takes its statistics over the CRC-passing bursts from
+       0 dB (QPSK), 2 dB (8PSK) and 5 dB (16APSK) only, while the target covers CRC-failing
+       bursts and every point from 0 dB. They have not been run on the current design.
        Missed at the top level for every modulation (``make long``, ``esn0_sweep_qpsk``,
        ``esn0_sweep_8psk`` and ``esn0_sweep_16apsk``, read with ``scripts/esn0_stats.py``).
        Each sweep sends 12 bursts of 1,000 data symbols at code rate 1/5 at each integer Es/N0
@@ -580,12 +612,20 @@ Weaknesses
        later periods (``timing_study.py``). The difference costs about 0.01 dB of error vector
        magnitude in the model.
    * - Demapper
-     - The 16APSK Es/N0 tables are built for ring ratio 2.85 and the default labels only, and
-       the LLR scale comes from a blind estimate that runs high at low Es/N0.
+     - The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0, but ``APSK_RATIO``
+       accepts every 16-bit value. Outside the range the demapper uses the nearest blind table.
+       The register does not reject such values.
    * - Demapper
-     - A burst whose codeword does not converge reports the blind estimate, which misses the
-       95th-percentile statistic below about 6 dB (QPSK), 7 dB (8PSK) and 9 dB (16APSK). A
-       data-aided estimate over the unique word and pilots for such bursts is not built.
+     - The LLR scale comes from a blind estimate over the unique word that runs high at low
+       Es/N0.
+   * - Demapper
+     - The unit testbench reports the Es/N0 statistics of the combined estimate in the default
+       burst format only. Other UW lengths and pilot patterns change ``K`` and with it the
+       bound, and they are exercised only by the bit-exact comparison with the model.
+   * - Demapper
+     - The demapper has not been synthesized since the combined Es/N0 estimate was added, so its
+       timing at 600 MHz is not known. The known-symbol correlation adds a sign selection and
+       an 18-bit add ahead of the 32-bit accumulator, one register after the pipeline output.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, with the sum of its
        two LLRs, which biases the Es/N0 of such bursts slightly high at low Es/N0. The engine

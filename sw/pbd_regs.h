@@ -94,6 +94,8 @@
 #define PBD_APSK_TABLES                          16u
 #define PBD_APSK_RATIO(rate)                     (0x0200u + 4u * (rate))
 #define PBD_APSK_RATIO_MASK                      0x0000FFFFu
+#define PBD_APSK_RATIO_MIN                       0x00002000u
+#define PBD_APSK_RATIO_MAX                       0x00004000u
 #define PBD_APSK_LABELS_LO(rate)                 (0x0280u + 8u * (rate))
 #define PBD_APSK_LABELS_HI(rate)                 (0x0284u + 8u * (rate))
 

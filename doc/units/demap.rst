@@ -42,7 +42,8 @@ Ports
 Port               Direction  Description
 =================  =========  ======================================================
 ``i_burst_valid``  in         burst broadcast, one cycle, always taken
-``i_burst``        in         ``burst_t``; modulation, rate index and UW length used
+``i_burst``        in         ``burst_t``; modulation, rate index, UW index and length used
+``i_uw_symbols``   in         UW table, 8 entries of 128 2-bit symbols (``UW_SYMBOLS``)
 ``i_apsk_ratio``   in         16APSK ring ratio per rate index, unsigned Q4.12
 ``i_apsk_labels``  in         16APSK point of each bit value per rate index
 ``i_symbol_*``     in         ``symbol_beat_t`` stream from tracking (valid/ready)
@@ -102,19 +103,31 @@ max-log demapper using the same noise estimate to within 0.64 LLR units for all 
 Es/N0 estimate
 ~~~~~~~~~~~~~~
 
-The reported Es/N0 is decoder-aided. The demapper accumulates blind sums over the data
-symbols of a burst, and the LDPC engine that decodes the burst later tells it how far the
-channel LLRs disagree with the decoded codeword. The demapper then corrects its sums to the
-correlation with the transmitted symbols and converts the result to dB.
+Every decoded burst reports one of two estimates. When the engine that decoded the burst
+reports a converged codeword, the report is decoder-aided: the engine tells the demapper how
+far the channel LLRs disagree with the decoded codeword, and the demapper corrects its blind
+sums to the correlation with the transmitted symbols. Every other burst, CRC pass or fail,
+reports the combined estimate: a blind estimate over the data symbols and a data-aided
+estimate over the UW and pilot symbols, averaged with weights that follow their expected
+spreads. A 16APSK burst whose labels do not match the reset labels also takes the combined
+estimate, because the decoder-aided correction of 16APSK is built for those labels (see Ring
+ratio and labels).
 
 Blind sums. Each data symbol adds to three sums: the correlation with its decided point
 ``c = sqrt(2) Re(r conj(s))`` to ``C`` (32 bits), its power ``(I^2 + Q^2) >> 8`` to ``P`` (40
 bits) and the decided point's energy ``|s|^2`` in Q.12 to ``E`` (28 bits). For QPSK
 ``c = |I| + |Q|``, for 8PSK ``c = 2 max(a, b, c, d, -a, -b, -c, -d)`` and ``|s|^2`` is 4096. For
 16APSK the nearest point is the larger of the best inner and best outer metric, ``c`` is twice
-that metric plus its ring's ``K``, and ``|s|^2`` is ``(R R) >> 12`` of its ring. When the
-burst's last chunk has drained, ``C``, ``P``, ``E``, the modulation and the burst's LLR
-``scale`` and ``shift`` are written to a 32-entry final-estimate memory indexed by ``ctx``.
+that metric plus its ring's ``K``, and ``|s|^2`` is ``(R R) >> 12`` of its ring. The data
+symbols are also counted in ``Nd`` (14 bits, saturating).
+
+Known-symbol sums. Each UW and pilot symbol adds its correlation with the known point
+``k = sqrt(2) Re(r conj(p))`` to ``Ck`` (32 bits, signed) and its power ``(I^2 + Q^2) >> 8`` to
+``Pk`` (36 bits), and it is counted in ``K`` (12 bits, saturating). For UW symbol ``n`` with the
+2-bit value ``s`` of the burst's UW entry (``i_uw_symbols``), ``k = (1 - 2 s[0]) I + (1 - 2 s[1]) Q``,
+and for a pilot ``k = I + Q``. When the burst's last chunk has drained, all seven sums, the
+modulation, the LLR ``scale`` and ``shift``, the ring step (below) and whether the labels match
+the reset labels are written to a 32-entry final-estimate memory indexed by ``ctx``.
 
 Disagreement sum. Each engine keeps a copy of the channel LLR columns that it loads (50 x
 1152 bits, ``pbd_ram_sp``). After the last iteration it reads the hard decision ``x`` of every
@@ -123,31 +136,57 @@ codeword column together with the stored column and adds, over all lanes and col
 positions hold 0 or +31 and add nothing to a converged codeword. ``D`` (19 bits) travels with
 the engine result (``engine_result_t``).
 
-Correction. A bit metric ``M`` and its LLR are related by ``L = M scale / 2^shift``. For a bit
-whose channel decision was wrong, the correlation with the sent point is lower than that with
-the decided point by ``2 |M|`` (QPSK exactly, 8PSK and Gray-labelled 16APSK for an error to a
-neighbouring point). The corrected correlation is therefore
+Conversion to dB. Three sums ``(X, Y, Z)`` give the measured ratio
+``X^2 / (512 Y Z / 4096 - X^2)``, computed with 16-bit mantissas, a 256-entry log2 table and a
+multiplication by 10 log10(2), as ``m_dB``. A blind conversion reads entry ``16 m_dB`` of a
+512-entry table, and an aided conversion entry ``16 (m_dB + 8)``, both limited to 0 to 511.
+Every table holds the Es/N0 in dB, signed Q8.8, for the middle of its entry.
+
+Decoder-aided estimate. A bit metric ``M`` and its LLR are related by ``L = M scale / 2^shift``.
+For a bit whose channel decision was wrong, the correlation with the sent point is lower than
+that with the decided point by ``2 |M|`` (QPSK exactly, 8PSK and Gray-labelled 16APSK for an
+error to a neighbouring point). The corrected correlation is therefore
 
 ``C' = max(C - D R(t) 2^(shift - m - 14), 1)``,
 
 where ``m`` is the leading one of ``scale`` and ``t`` the 8 bits below it, and ``R`` is the
-reciprocal table of the LLR scale. The measured ratio is ``C'^2 / (512 P E / 4096 - C'^2)``,
-computed with 16-bit mantissas, a 256-entry log2 table and a multiplication by 10 log10(2), as
-``m_dB``. The index ``16 (m_dB + 8)``, limited to 0 to 511, reads a 512-entry decoder-aided table
-per modulation. The QPSK table is the identity, because the correction is exact there. The 8PSK
-and 16APSK tables remove the bias of multi-bit errors and ring changes and come from a seeded
-NumPy simulation (200,000 symbols a point) of exactly this correction with 6-bit saturation.
-The 16APSK table is built for a ring ratio of 2.85 and the default labels of :doc:`../interface`.
+reciprocal table of the LLR scale. ``(C', P, E)`` takes an aided conversion through the
+decoder-aided table of the modulation. The QPSK table is the identity, because the correction
+is exact there. The 8PSK and 16APSK tables remove the bias of multi-bit errors and ring changes
+and come from a seeded NumPy simulation (200,000 symbols a point) of exactly this correction
+with 6-bit saturation, for 16APSK at a ring ratio of 2.85 with the reset labels.
 
-If the engine reports that the codeword did not converge, ``D`` is not used, and the blind
-ratio ``C^2 / (512 P E / 4096 - C^2)`` indexes, at ``16 m_dB``, the decision-directed table of
-the modulation instead. That table is the exact inverse of the blind curve of an infinite QPSK
-burst, or a seeded simulation for 8PSK and 16APSK. The LLR scale of every burst comes from the
-unique word as described above, and nothing here changes it.
+Combined estimate. The report of every other burst is formed in six steps:
+
+#. The blind value ``b`` is a blind conversion of ``(C, P, E)`` through the decision-directed
+   table of the modulation. The QPSK table is the exact inverse of the blind curve of an
+   infinite burst. The 8PSK table and the nine 16APSK tables come from a seeded NumPy
+   simulation (100,000 symbols a point) of the blind sums. The 16APSK table is chosen by the
+   ring step ``g = min(max((APSK_RATIO - 8192 + 512) >> 10, 0), 8)`` and is built for the ring
+   ratio ``2.0 + 0.25 g``.
+#. The known-symbol value ``k`` is an aided conversion of ``(max(Ck, 1), Pk, 4096 K)`` through
+   the decoder-aided QPSK table, that is, a plain data-aided estimate.
+#. The spread index ``v = min(max((b + 2048) >> 6, 0), 127)`` (quarter dB from -8 dB) reads
+   ``H``, the log2 of the ratio of the per-symbol variances of the known-symbol and the blind
+   value in units of 2^-12, from a 128-entry table of the modulation.
+#. ``x = log2(Nd) - log2(K) + 16 H`` in units of 2^-16, where ``log2(n)`` is ``65536 m``
+   plus the log2 table entry of the 8 bits below the leading one ``m`` of ``n``.
+#. The weight index ``j = min(max((x + 2^19) >> 12, 0), 255)`` reads
+   ``w = round(4096 / (1 + 2^((j + 0.5) / 16 - 8)))``.
+#. The report is ``b + (((k - b) w + 2048) >> 12)``, an arithmetic shift, limited to 16 bits.
+
+``w / 4096`` is ``1 / (1 + (Nd / K) (Vk / Vb))``, the inverse-variance weight of ``k``, because
+``k`` and ``b`` come from different symbols and are independent. ``Vk`` is the per-symbol
+variance of a data-aided estimate, ``(10 / ln 10)^2 (1 + 2 / rho)`` in dB^2. ``Vb`` is the mean
+squared error of ``b`` times 1,000, from a seeded simulation of 400 bursts of 1,000 data symbols
+at every integer Es/N0 from -6 to 26 dB, interpolated to the quarter dB, for 16APSK at ring
+ratio 2.85. All tables are generated by ``rtl/demap/pbd_demap_tables.py``.
 
 An engine result must not arrive for a ``ctx`` before the burst's sums were written, which the
-decode order guarantees. The estimate takes about 20 cycles from the engine result and is
-presented on ``o_esn0``. The output unit waits for it before it retires a decoded burst.
+decode order guarantees. The estimate is presented on ``o_esn0`` about 20 cycles after the
+engine result (decoder-aided) or about 50 cycles after it (combined, two conversions in turn).
+The output unit waits for it before it retires a decoded burst. The LLR scale of every burst
+comes from the unique word as described above, and nothing here changes it.
 
 The moments of the saturated LLRs themselves, ``m = mean((1 - 2x) L)`` and ``q = mean(L^2)``
 with ``m^2 / (q - m^2)``, were rejected in the model. The LLRs saturate at ±31 from about
@@ -155,50 +194,524 @@ with ``m^2 / (q - m^2)``, were rejected in the model. The LLRs saturate at ±31 
 and for 8PSK and 16APSK the spread between the bit positions' means never vanishes. The
 disagreement sum only uses the LLRs of wrong bits, which are small and rarely saturated.
 
-Accuracy. The requirement's ±0.5 dB is evaluated with two statistics at every integer Es/N0
-from 0 to 15 dB, over bursts of 1,000 data symbols with gain errors up to ±10 %:
+Choice of the combined estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/demap/esn0_study.py`` compares candidate estimators for a burst whose codeword did
+not converge, in floating point with the design's tables, over 500 bursts a point of 1,000
+data symbols in the default burst format (a UW of 64 symbols and 4 pilots every 64 data
+symbols, so ``K`` = 128), with gain errors up to ±10 %. The candidates are the blind estimate
+``b`` alone, the moment estimate M2M4 over the data symbols (with the constellation's
+kurtosis, ``(4 R1^4 + 12 R2^4) / 16`` for 16APSK), the known-symbol estimate ``k`` alone and the
+combined estimate. The script also gives the Cramér-Rao bound of an unbiased estimate of
+Es/N0 from the same symbols, with the data points unknown and the UW and pilots known, from
+the Fisher information of the Gaussian mixture by Monte Carlo. For an unbiased estimate with
+a normal error, the 95th percentile of the absolute error is 1.96 times its standard
+deviation, so such an estimator cannot meet 0.5 dB where 1.96 times the bound exceeds it.
+
+The table gives the 95th percentile of the absolute error in dB (``esn0_study.py --bursts
+500``). Every mean error lies within ±0.12 dB, except M2M4 for 16APSK from 13 dB (up to
++0.55 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 10 10 10 10 10
+
+   * - Es/N0
+     - QPSK blind
+     - QPSK combined
+     - QPSK bound
+     - 8PSK blind
+     - 8PSK combined
+     - 8PSK bound
+     - 16APSK blind
+     - 16APSK combined
+     - 16APSK bound
+   * - 0 dB
+     - 1.09
+     - 0.78
+     - 0.78
+     - 1.36
+     - 0.90
+     - 0.88
+     - 1.44
+     - 1.01
+     - 1.05
+   * - 1 dB
+     - 0.70
+     - 0.62
+     - 0.65
+     - 1.00
+     - 0.74
+     - 0.76
+     - 1.48
+     - 1.01
+     - 0.94
+   * - 2 dB
+     - 0.62
+     - 0.58
+     - 0.56
+     - 0.88
+     - 0.72
+     - 0.67
+     - 1.33
+     - 0.99
+     - 0.86
+   * - 3 dB
+     - 0.53
+     - 0.48
+     - 0.48
+     - 0.75
+     - 0.65
+     - 0.59
+     - 1.31
+     - 0.87
+     - 0.79
+   * - 4 dB
+     - 0.47
+     - 0.44
+     - 0.42
+     - 0.66
+     - 0.52
+     - 0.53
+     - 1.21
+     - 0.88
+     - 0.74
+   * - 5 dB
+     - 0.37
+     - 0.34
+     - 0.37
+     - 0.59
+     - 0.50
+     - 0.48
+     - 1.16
+     - 0.77
+     - 0.69
+   * - 6 dB
+     - 0.38
+     - 0.35
+     - 0.34
+     - 0.48
+     - 0.45
+     - 0.44
+     - 1.04
+     - 0.69
+     - 0.64
+   * - 7 dB
+     - 0.36
+     - 0.32
+     - 0.32
+     - 0.43
+     - 0.39
+     - 0.40
+     - 0.84
+     - 0.65
+     - 0.59
+   * - 8 dB
+     - 0.33
+     - 0.30
+     - 0.30
+     - 0.40
+     - 0.38
+     - 0.38
+     - 0.72
+     - 0.57
+     - 0.54
+   * - 9 dB
+     - 0.32
+     - 0.28
+     - 0.29
+     - 0.37
+     - 0.33
+     - 0.35
+     - 0.67
+     - 0.50
+     - 0.48
+   * - 10 dB
+     - 0.30
+     - 0.29
+     - 0.28
+     - 0.37
+     - 0.34
+     - 0.32
+     - 0.63
+     - 0.48
+     - 0.43
+   * - 11 dB
+     - 0.29
+     - 0.27
+     - 0.27
+     - 0.32
+     - 0.29
+     - 0.30
+     - 0.47
+     - 0.40
+     - 0.38
+   * - 12 dB
+     - 0.28
+     - 0.27
+     - 0.27
+     - 0.32
+     - 0.28
+     - 0.28
+     - 0.38
+     - 0.35
+     - 0.34
+   * - 13 dB
+     - 0.28
+     - 0.27
+     - 0.27
+     - 0.30
+     - 0.28
+     - 0.27
+     - 0.42
+     - 0.35
+     - 0.31
+   * - 14 dB
+     - 0.28
+     - 0.28
+     - 0.26
+     - 0.31
+     - 0.29
+     - 0.27
+     - 0.35
+     - 0.34
+     - 0.29
+   * - 15 dB
+     - 0.28
+     - 0.26
+     - 0.26
+     - 0.28
+     - 0.26
+     - 0.26
+     - 0.34
+     - 0.30
+     - 0.27
+
+The other candidates do worse everywhere. M2M4 has a 95th percentile of 1.42, 0.65 and 0.37 dB
+for QPSK at 0, 5 and 15 dB and of 1.03 to 3.23 dB for 16APSK, and the known-symbol estimate
+alone 0.74 to 1.33 dB. The combined estimate lies within 0.06 dB of 1.96 times the bound at
+every point for QPSK and 8PSK, and for 16APSK within 0.05 dB from 8 dB and 0.14 dB below, so
+a better estimator over these symbols has little to gain. It meets both statistics from 3 dB
+(QPSK), 6 dB (8PSK) and 10 dB (16APSK). The bound exceeds the target below 3 dB (QPSK), 5 dB
+(8PSK) and 9 dB (16APSK), so no unbiased estimator over the symbols of such a burst meets it
+there. At
+8PSK 5 dB and 16APSK 9 dB the bound allows 0.48 dB and the combined estimate reaches 0.50 dB.
+These points are listed in :doc:`../known_issues`. More known symbols lower the bound, and the
+weights follow ``K`` and ``Nd``.
+
+Ring ratio and labels
+~~~~~~~~~~~~~~~~~~~~~
+
+The blind and known-symbol estimates do not depend on the labels, because the blind sums use
+the nearest point. The blind tables of 16APSK follow the ring ratio in steps of 0.25 from 2.0
+to 4.0, which is the range that the Es/N0 report is specified for (``APSK_RATIO``, see
+:doc:`../registers`). Half a step moves the blind curve by at most 0.04 dB from 5 to 15 dB
+(2.125 against 2.0, 2.85 against 2.75 and 3.875 against 4.0), which is up to 0.1 dB of Es/N0
+at 8 dB, where the curve is flattest.
+The decoder-aided correction depends on both. Its bias for the reset labels moves by at most
+0.07 dB between ring ratios 2.0 and 4.0 from 5 to 15 dB, so one table serves the range
+(``esn0_study.py --rings --points 5 6 8 10 12 15``, 200,000 symbols a point). It depends on
+the labels only through the number of bits in which the labels of every pair of points differ.
+The labels match the reset labels when they are a permutation of the 16 points and every pair
+of points differs in as many bits as under the reset labels (``APSK_LABELS`` =
+``0x2310AF94CD76BE85``), which holds, for example, for any reordering or inversion of the bits.
+With other labels an error to a neighbouring point changes several bits, the correction counts
+each of them, and the estimate reads 0.9 to 1.4 dB low from 5 to 10 dB for the two other label
+tables of the tests. Such bursts therefore take the combined estimate. The demapper checks the
+labels of the burst's rate index at every chunk.
+
+Accuracy
+~~~~~~~~
+
+The requirement's ±0.5 dB is evaluated with two statistics at every integer Es/N0 from 0 to
+15 dB, against the Es/N0 on the channel, over bursts of 1,000 data symbols with gain errors up
+to ±10 %:
 
 * the mean error must lie within ±0.5 dB, and
 * the 95th percentile of the absolute error must not exceed 0.5 dB.
 
-The estimate is meant for bursts whose codeword converges. The measurement conditions are code
-rate 1/5 (``K'`` close to ``Nd Qm / 5``) for every modulation, QPSK over 0 to 15 dB, and 8PSK
-and 16APSK from the lowest integer Es/N0 at which that rate decodes in the floating-point
-model, that is, with at most 1 failed packet in 100 (``python -m pbd_model.floatref``). That
-is 2 dB for 8PSK (3 failures at 1 dB, 0 at 2 dB) and 5 dB for 16APSK (7 at 4 dB, 0 at 5 dB),
-with 1,000 data symbols. In the unit testbench every bit is decoded as sent, so ``D`` comes
-from the sent bits.
+The target covers every modulation and code rate, CRC pass and fail. A burst reports the
+decoder-aided estimate only if its codeword converged, and the combined estimate otherwise, so
+each estimate is judged where it is reported. The decoder-aided estimate is judged from the
+lowest integer Es/N0 at which code rate 1/5, the lowest rate, decodes in the floating-point
+model with at most 1 failed packet in 100 (``python -m pbd_model.floatref``). That is 2 dB for
+8PSK (3 failures at 1 dB, 0 at 2 dB) and 5 dB for 16APSK (7 at 4 dB, 0 at 5 dB), with 1,000
+data symbols, and 0 dB for QPSK. Below those points almost no codeword converges, and the
+combined estimate is reported. In the unit testbench every bit of a converged burst is decoded
+as sent, so ``D`` comes from the sent bits. The combined estimate is judged at every point at
+which 1.96 times the Cramér-Rao bound of the burst's symbols meets the target (see Choice of
+the combined estimate), in the default burst format.
 
-The table gives the RTL's figures from ``make test`` (``esn0_accuracy_*`` in
-``dv/unit/demap``), 40 bursts a point with gain errors up to ±10 %, in dB. Figures marked (*)
-lie below the decoding threshold of rate 1/5 and are not judged. Every judged point meets both
-statistics.
+The first table gives the RTL's decoder-aided figures from ``make test`` (``esn0_accuracy_*``
+in ``dv/unit/demap``), 40 bursts a point, in dB. Figures marked (*) are not judged, because
+no codeword of rate 1/5 or higher converges there. Every judged point meets both statistics.
 
-At the top level (``make long``) the same estimator misses both statistics, because the
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Es/N0
+     - QPSK mean
+     - QPSK p95
+     - 8PSK mean
+     - 8PSK p95
+     - 16APSK mean
+     - 16APSK p95
+   * - 0 dB
+     - -0.02
+     - 0.41
+     - -0.00
+     - 0.34 (*)
+     - +0.07
+     - 0.47 (*)
+   * - 1 dB
+     - -0.01
+     - 0.34
+     - -0.04
+     - 0.47 (*)
+     - -0.04
+     - 0.54 (*)
+   * - 2 dB
+     - +0.04
+     - 0.34
+     - -0.03
+     - 0.41
+     - -0.01
+     - 0.48 (*)
+   * - 3 dB
+     - -0.01
+     - 0.47
+     - -0.01
+     - 0.26
+     - -0.00
+     - 0.43 (*)
+   * - 4 dB
+     - +0.06
+     - 0.28
+     - -0.03
+     - 0.36
+     - -0.03
+     - 0.31 (*)
+   * - 5 dB
+     - +0.01
+     - 0.34
+     - +0.00
+     - 0.27
+     - -0.00
+     - 0.40
+   * - 6 dB
+     - -0.01
+     - 0.41
+     - +0.05
+     - 0.34
+     - +0.00
+     - 0.45
+   * - 7 dB
+     - +0.04
+     - 0.28
+     - +0.02
+     - 0.28
+     - -0.05
+     - 0.34
+   * - 8 dB
+     - +0.04
+     - 0.34
+     - +0.03
+     - 0.34
+     - -0.05
+     - 0.41
+   * - 9 dB
+     - +0.02
+     - 0.22
+     - -0.02
+     - 0.29
+     - -0.01
+     - 0.29
+   * - 10 dB
+     - -0.02
+     - 0.22
+     - -0.01
+     - 0.23
+     - -0.12
+     - 0.34
+   * - 11 dB
+     - -0.03
+     - 0.28
+     - +0.01
+     - 0.29
+     - -0.06
+     - 0.41
+   * - 12 dB
+     - +0.03
+     - 0.22
+     - +0.00
+     - 0.21
+     - -0.05
+     - 0.36
+   * - 13 dB
+     - +0.00
+     - 0.28
+     - +0.03
+     - 0.27
+     - -0.05
+     - 0.39
+   * - 14 dB
+     - -0.03
+     - 0.28
+     - -0.01
+     - 0.22
+     - -0.04
+     - 0.27
+   * - 15 dB
+     - +0.03
+     - 0.28
+     - +0.00
+     - 0.28
+     - -0.02
+     - 0.40
+
+The second table gives the RTL's combined figures (``esn0_combined_accuracy_*``), 96 bursts a
+point of the default burst format. Figures marked (*) lie where 1.96 times the bound exceeds
+0.5 dB, so no unbiased estimator over these symbols meets the target, and they are not judged. The
+figure marked (x) is judged by ``esn0_combined_accuracy_8psk_5db``, which fails and is marked
+``xfail``. Every other judged point meets both statistics. The 16APSK figure at 9 dB (0.44 dB)
+meets the target in this test, while the study's 500 bursts give 0.50 dB against a bound of
+0.48 dB, so the margin there lies within the spread of a 96-burst statistic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Es/N0
+     - QPSK mean
+     - QPSK p95
+     - 8PSK mean
+     - 8PSK p95
+     - 16APSK mean
+     - 16APSK p95
+   * - 0 dB
+     - +0.02
+     - 0.75 (*)
+     - +0.13
+     - 0.91 (*)
+     - +0.07
+     - 1.20 (*)
+   * - 1 dB
+     - +0.01
+     - 0.64 (*)
+     - +0.05
+     - 0.67 (*)
+     - -0.10
+     - 1.21 (*)
+   * - 2 dB
+     - +0.04
+     - 0.63 (*)
+     - +0.03
+     - 0.63 (*)
+     - -0.04
+     - 1.00 (*)
+   * - 3 dB
+     - +0.06
+     - 0.47
+     - +0.06
+     - 0.66 (*)
+     - -0.04
+     - 0.88 (*)
+   * - 4 dB
+     - +0.02
+     - 0.44
+     - +0.03
+     - 0.51 (*)
+     - +0.00
+     - 0.84 (*)
+   * - 5 dB
+     - +0.04
+     - 0.38
+     - +0.03
+     - 0.61 (x)
+     - +0.03
+     - 0.75 (*)
+   * - 6 dB
+     - -0.01
+     - 0.36
+     - +0.01
+     - 0.43
+     - -0.03
+     - 0.63 (*)
+   * - 7 dB
+     - +0.03
+     - 0.29
+     - +0.03
+     - 0.42
+     - +0.02
+     - 0.65 (*)
+   * - 8 dB
+     - +0.03
+     - 0.28
+     - -0.01
+     - 0.38
+     - +0.01
+     - 0.52 (*)
+   * - 9 dB
+     - +0.01
+     - 0.27
+     - +0.00
+     - 0.37
+     - +0.01
+     - 0.44
+   * - 10 dB
+     - -0.01
+     - 0.29
+     - +0.02
+     - 0.38
+     - -0.04
+     - 0.40
+   * - 11 dB
+     - -0.00
+     - 0.27
+     - +0.01
+     - 0.28
+     - +0.00
+     - 0.33
+   * - 12 dB
+     - +0.02
+     - 0.28
+     - +0.01
+     - 0.32
+     - +0.01
+     - 0.40
+   * - 13 dB
+     - +0.01
+     - 0.28
+     - +0.02
+     - 0.25
+     - -0.02
+     - 0.32
+   * - 14 dB
+     - +0.02
+     - 0.28
+     - +0.01
+     - 0.25
+     - -0.01
+     - 0.27
+   * - 15 dB
+     - -0.01
+     - 0.25
+     - +0.01
+     - 0.27
+     - +0.05
+     - 0.31
+
+``esn0_combined_accuracy_rings`` sends 96 16APSK bursts a point, a quarter each at ring ratios
+2.0 and 4.0 with the reset labels and at 2.4 and 3.3 with other labels. From 10 to 15 dB the
+mean error lies within ±0.05 dB and the 95th percentile between 0.31 and 0.42 dB, and at 9 dB
+(not judged) they are -0.07 and 0.54 dB.
+
+At the top level (``make long``) the decoder-aided estimate misses both statistics, because the
 symbols reach the demapper with a lower Es/N0 than the channel's. The figures and what is
-known of the cause are in :doc:`../known_issues`.
-
-========  ==========  ==========  ==========  ==========  ==========  ==========
-Es/N0     QPSK mean   QPSK p95    8PSK mean   8PSK p95    16APSK      16APSK
-                                                          mean        p95
-========  ==========  ==========  ==========  ==========  ==========  ==========
-0 dB      -0.02       0.34        +0.04       0.47 (*)    -0.01       0.42 (*)
-1 dB      -0.00       0.34        -0.01       0.50 (*)    -0.06       0.54 (*)
-2 dB      +0.07       0.34        +0.05       0.35        -0.00       0.43 (*)
-3 dB      +0.02       0.41        -0.09       0.40        -0.03       0.38 (*)
-4 dB      +0.05       0.28        -0.03       0.35        -0.07       0.52 (*)
-5 dB      +0.00       0.34        -0.02       0.34        -0.04       0.48
-6 dB      -0.02       0.34        +0.03       0.27        -0.01       0.41
-7 dB      +0.06       0.28        +0.05       0.20        -0.03       0.30
-8 dB      +0.01       0.28        -0.02       0.29        -0.02       0.30
-9 dB      +0.01       0.28        -0.02       0.29        -0.05       0.35
-10 dB     -0.01       0.22        -0.01       0.28        -0.07       0.35
-11 dB     -0.03       0.41        +0.00       0.29        -0.02       0.46
-12 dB     +0.02       0.28        -0.04       0.28        -0.07       0.30
-13 dB     +0.03       0.22        +0.03       0.27        -0.03       0.23
-14 dB     -0.03       0.28        -0.03       0.22        -0.06       0.27
-15 dB     +0.03       0.22        -0.01       0.28        +0.01       0.35
-========  ==========  ==========  ==========  ==========  ==========  ==========
+known of the cause are in :doc:`../known_issues`. The top-level sweeps were run before the
+combined estimate was built, and their statistics were taken over the CRC-passing bursts.
 
 The correction adds the pass over all codeword columns to every decode: about 42 cycles for the
 extra columns and 12 for the lane tree at ``Zc = 192``, before the engine presents its result.
@@ -306,8 +819,8 @@ Memory                            Organisation     Wrapper
 LLR buffers                       16 x 50 x 1152   ``pbd_ram_sp``, one per buffer
 Rate recovery context             32 x 86          ``pbd_ram_1r1w``
 Code parameters, job fields       32 x 61, 118     ``pbd_ram_1r1w``
-Demapper context                  32 x 219         ``pbd_ram_1r1w``
-Es/N0 final-estimate sums         32 x 129         ``pbd_ram_1r1w``
+Demapper context                  32 x 313         ``pbd_ram_1r1w``
+Es/N0 final-estimate sums         32 x 228         ``pbd_ram_1r1w``
 LLR copy in each LDPC engine      50 x 1152        ``pbd_ram_sp``
 ================================  ===============  ==========================================
 
@@ -346,7 +859,8 @@ The read multiplexer therefore needs no extra register stage.
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
 ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 98,294 cells and
 14,322 um^2, and meet the clock with +35 ps of slack, from the symbol magnitude into the error
-register of ``u_symbol``.
+register of ``u_symbol``. That run predates the combined Es/N0 estimate, its known-symbol sums
+and its tables, and the unit has not been synthesized since.
 
 Verification
 ------------
@@ -366,10 +880,18 @@ Test                          Checks
 ``psk8_mixed``                8PSK and QPSK bursts interleaved
 ``apsk16_mixed``              16APSK with two rate-index tables, 8PSK and QPSK interleaved
 ``reset_mid_burst``           reset after 2,500 symbols, then the whole case again
-``blind_fallback``            bursts reported as not converged get the blind estimate
-``esn0_sweep_*``              640 bursts for each order: RTL estimate equals the model
-``esn0_accuracy_*``           the two statistics above against truth, from 2 dB (8PSK) and
-                              5 dB (16APSK) on
+``blind_fallback``            bursts reported as not converged get the combined estimate,
+                              exactly as the model, with output backpressure
+``esn0_sweep_*``              640 converged bursts for each order: RTL estimate equals the
+                              model (within 2/256 dB for QPSK and 51/256 dB otherwise)
+``esn0_accuracy_*``           the two statistics of the converged sweeps against truth, from
+                              0 to 15 dB
+``esn0_combined_*``           1,536 bursts for each order that did not converge, 96 a point in
+                              the default burst format, and 672 16APSK bursts at ring ratios
+                              2.0, 4.0, 2.4 and 3.3 with two other label tables from 9 to
+                              15 dB (``rings``): every report equals the model exactly
+``esn0_combined_accuracy_*``  the two statistics of those sweeps against truth at the points
+                              where the bound allows the target (see Accuracy)
 ============================  ===============================================================
 
 Rate recovery (``dv/unit/raterec``). Codewords come from py3gpp's LDPC encoder (base graph 2) and
@@ -513,10 +1035,11 @@ datapath are the next suspects, and they were not examined.
 Limitations
 -----------
 
-* A burst whose codeword does not converge reports the blind estimate, whose 95th percentile
-  misses ±0.5 dB below about 6 dB (QPSK), 7 dB (8PSK) and 9 dB (16APSK). The unique word and
-  pilots are not used for a data-aided estimate of such bursts.
-* The 16APSK correction tables assume a ring ratio of 2.85 and the default labels.
+* The combined estimate misses the 95th-percentile statistic below 3 dB (QPSK), 6 dB (8PSK)
+  and 10 dB (16APSK) in the default burst format, where the Cramér-Rao bound over the burst's
+  symbols exceeds it or lies within 0.02 dB of it (see Accuracy).
+* The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
+  values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
   counted once with the sum. The measurement conditions have no repetition.
 * The UW symbols are not known to the demapper, so the LLR scale is decision-directed and is
