@@ -1036,8 +1036,9 @@ Limitations
 -----------
 
 * The combined estimate misses the 95th-percentile statistic below 3 dB (QPSK), 6 dB (8PSK)
-  and 10 dB (16APSK) in the default burst format, where the Cramér-Rao bound over the burst's
-  symbols exceeds it or lies within 0.02 dB of it (see Accuracy).
+  and 9 dB (16APSK) in the default burst format, and 16APSK at 9 dB lies on the edge. At all
+  these points except 8PSK 5 dB the Cramér-Rao bound over the burst's symbols exceeds the
+  target, and at 8PSK 5 dB the bound lies 0.02 dB inside it (see Accuracy).
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
