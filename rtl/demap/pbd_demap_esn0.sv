@@ -43,6 +43,7 @@ module pbd_demap_esn0
   logic signed [LOG_W-1:0] log_ratio_r;
   logic signed [LOG_W+16:0] decibel_r[3];
   logic [8:0] index_r;
+  logic signed [15:0] apsk16_db;
 
   // Leading one and log2 of a wide value
   function automatic logic [5:0] leading_one(input logic [WIDE_W+5:0] value);
@@ -123,6 +124,21 @@ module pbd_demap_esn0
     decibel_r[2] <= decibel_r[1] + (request_r.aided ? AIDED_OFFSET : '0);
   end
 
+  // Read the 16APSK table of the burst's ring ratio
+  always_comb begin
+    case (request_r.ring)
+      4'd0: apsk16_db = apsk16_esn0_ring0(index_r);
+      4'd1: apsk16_db = apsk16_esn0_ring1(index_r);
+      4'd2: apsk16_db = apsk16_esn0_ring2(index_r);
+      4'd3: apsk16_db = apsk16_esn0_ring3(index_r);
+      4'd4: apsk16_db = apsk16_esn0_ring4(index_r);
+      4'd5: apsk16_db = apsk16_esn0_ring5(index_r);
+      4'd6: apsk16_db = apsk16_esn0_ring6(index_r);
+      4'd7: apsk16_db = apsk16_esn0_ring7(index_r);
+      default: apsk16_db = apsk16_esn0_ring8(index_r);
+    endcase
+  end
+
   // Remove the bias of the estimate
   always_ff @(posedge i_clk) begin
     if (decibel_r[2] < 0) index_r <= '0;
@@ -136,7 +152,7 @@ module pbd_demap_esn0
         {1'b1, MOD_16APSK} : esn0_db_r <= apsk16_aided_esn0(index_r);
         {1'b1, MOD_QPSK} : esn0_db_r <= qpsk_aided_esn0(index_r);
         {1'b0, MOD_8PSK} : esn0_db_r <= psk8_esn0(index_r);
-        {1'b0, MOD_16APSK} : esn0_db_r <= apsk16_esn0({request_r.ring, index_r});
+        {1'b0, MOD_16APSK} : esn0_db_r <= apsk16_db;
         default: esn0_db_r <= qpsk_esn0(index_r);
       endcase
     end

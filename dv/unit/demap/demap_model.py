@@ -111,8 +111,7 @@ def blind_table(modulation, ratio=11674):
         return package_table("qpsk_esn0")
     if modulation == 1:
         return package_table("psk8_esn0")
-    step = ring_step(ratio)
-    return package_table("apsk16_esn0")[512 * step:512 * (step + 1)]
+    return package_table(f"apsk16_esn0_ring{ring_step(ratio)}")
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
 PSK8_ZERO = [(0, 1, 2, 3), (0, 1, 6, 7), (0, 3, 4, 7)]
 
