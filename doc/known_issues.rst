@@ -622,10 +622,6 @@ Weaknesses
      - The unit testbench reports the Es/N0 statistics of the combined estimate in the default
        burst format only. Other UW lengths and pilot patterns change ``K`` and with it the
        bound, and they are exercised only by the bit-exact comparison with the model.
-   * - Demapper
-     - The demapper has not been synthesized since the combined Es/N0 estimate was added, so its
-       timing at 600 MHz is not known. The known-symbol correlation adds a sign selection and
-       an 18-bit add ahead of the 32-bit accumulator, one register after the pipeline output.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, with the sum of its
        two LLRs, which biases the Es/N0 of such bursts slightly high at low Es/N0. The engine

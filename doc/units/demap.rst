@@ -857,10 +857,11 @@ take 121,393 um^2.
 The read multiplexer therefore needs no extra register stage.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
-``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 98,294 cells and
-14,322 um^2, and meet the clock with +35 ps of slack, from the symbol magnitude into the error
-register of ``u_symbol``. That run predates the combined Es/N0 estimate, its known-symbol sums
-and its tables, and the unit has not been synthesized since.
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 119,707 cells and
+17,398 um^2 and meet the clock with +213 ps of slack at the slow corner before placement, on
+data pins, from the symbol input port into the first register of ``u_symbol``. The final
+estimate (``u_final``, with the combined estimate and its tables) takes 26,686 cells and
+4,108 um^2. None of its paths is among the 20 worst, so each has at least +311 ps.
 
 Verification
 ------------
