@@ -207,8 +207,8 @@ Processing settings
        root-raised cosine with roll-off 0.25 at 2 samples per symbol, scaled to unit energy.
    * - APSK_RATIO[r]
      - Bits 15:0, outer to inner ring radius ratio for rate index r, unsigned Q4.12, from 2.0 to
-       4.0 (0x2000 to 0x4000). Reset 2.85. The register takes any value, but the Es/N0 report of
-       a 16APSK burst is specified only within this range.
+       4.0 (0x2000 to 0x4000). Reset 2.85. A write below 0x2000 stores 0x2000 and a write above
+       0x4000 stores 0x4000.
    * - APSK_LABELS_LO/HI[r]
      - 64-bit label table of rate index r, LO holding bits 31:0. Label v (4 bits at 4v+3:4v) is
        the point index of bit pattern v. The reset table is Gray coded across quadrants. Tables

@@ -51,6 +51,8 @@ module pbd_csr
 
   localparam logic [ITER_W-1:0] ITERATION_LIMIT_MIN = ITER_W'(1);
   localparam logic [ITER_W-1:0] ITERATION_LIMIT_MAX = ITER_W'(MAX_ITERATIONS);
+  localparam logic [15:0] APSK_RATIO_MIN = 16'h2000;
+  localparam logic [15:0] APSK_RATIO_MAX = 16'h4000;
 
   // Register state
   config_t config_r;
@@ -102,6 +104,12 @@ module pbd_csr
   function automatic logic [ITER_W-1:0] clamp_iterations(input logic [ITER_W-1:0] value);
     if (value < ITERATION_LIMIT_MIN) return ITERATION_LIMIT_MIN;
     if (value > ITERATION_LIMIT_MAX) return ITERATION_LIMIT_MAX;
+    return value;
+  endfunction
+
+  function automatic logic [15:0] clamp_ratio(input logic [15:0] value);
+    if (value < APSK_RATIO_MIN) return APSK_RATIO_MIN;
+    if (value > APSK_RATIO_MAX) return APSK_RATIO_MAX;
     return value;
   endfunction
 
@@ -354,7 +362,7 @@ module pbd_csr
                 config_r.uw_symbols[address[7:5]][32*address[4:2]+:32], write_data_r, strobe_r);
           end else if (address[15:6] == ADDR_APSK_RATIO[15:6]) begin
             value = merge(32'(config_r.apsk_ratio[address[5:2]]), write_data_r, strobe_r);
-            config_r.apsk_ratio[address[5:2]] <= value[15:0];
+            config_r.apsk_ratio[address[5:2]] <= clamp_ratio(value[15:0]);
           end else if (address[15:7] == ADDR_APSK_LABELS[15:7]) begin
             config_r.apsk_labels[address[6:3]][32*address[2]+:32] <= merge(
                 config_r.apsk_labels[address[6:3]][32*address[2]+:32], write_data_r, strobe_r);

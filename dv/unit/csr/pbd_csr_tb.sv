@@ -27,6 +27,15 @@ module pbd_csr_tb;
       .o_rst_n(unit_rst_n)
   );
 
+  // Hold the unit's assertions off until it has seen a reset edge. Before the second edge its
+  // reset register, and the state behind it, still hold their random power-up values.
+  initial begin
+    $assertoff(0, dut);
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
   always @(posedge clk) rst_n_d <= rst_n;
 
   // DUT ports
@@ -232,6 +241,10 @@ module pbd_csr_tb;
     end
     if (reg_name[index] == "DESC_SIZE_LOG2" || reg_name[index] == "REPORT_SIZE_LOG2") begin
       if (value > 16) value = 16;
+    end
+    if (reg_name[index].substr(0, 10) == "APSK_RATIO[") begin
+      if (value < 32'h2000) value = 32'h2000;
+      if (value > 32'h4000) value = 32'h4000;
     end
     return value;
   endfunction
@@ -760,7 +773,7 @@ module pbd_csr_tb;
         write_all(1'b0);
         check_all("after full writes");
         check_config("after full writes");
-        $display("clamp rules: iteration limit and ring sizes");
+        $display("clamp rules: iteration limit, ring ratios and ring sizes");
         foreach (reg_name[index]) begin
           if (index < register_count && reg_name[index] == "ITERATION_LIMIT") begin
             logic [31:0] probe[4] = '{32'h0, 32'hB, 32'hF, 32'h5};
@@ -770,6 +783,18 @@ module pbd_csr_tb;
               read_register(reg_address[index], value);
               if (value !== shadow[int'(reg_address[index])]) begin
                 fail($sformatf("ITERATION_LIMIT write %h reads %h", probe[trial], value));
+              end
+            end
+          end
+          if (index < register_count && reg_name[index].substr(0, 10) == "APSK_RATIO[") begin
+            logic [31:0] probe[5] = '{32'h0, 32'h1FFF, 32'h2000, 32'h4000, 32'hFFFF};
+            logic [31:0] expected_ratio[5] = '{32'h2000, 32'h2000, 32'h2000, 32'h4000, 32'h4000};
+            for (int trial = 0; trial < 5; trial++) begin
+              write_register(reg_address[index], probe[trial], 4'b1111);
+              shadow[int'(reg_address[index])] = written_value(index, 0, probe[trial], 4'b1111);
+              read_register(reg_address[index], value);
+              if (value !== expected_ratio[trial]) begin
+                fail($sformatf("APSK_RATIO write %h reads %h", probe[trial], value));
               end
             end
           end
