@@ -597,10 +597,6 @@ Weaknesses
        later periods (``timing_study.py``). The difference costs about 0.01 dB of error vector
        magnitude in the model.
    * - Demapper
-     - The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0, but ``APSK_RATIO``
-       accepts every 16-bit value. Outside the range the demapper uses the nearest blind table.
-       The register does not reject such values.
-   * - Demapper
      - The LLR scale comes from a blind estimate over the unique word that runs high at low
        Es/N0.
    * - Demapper
