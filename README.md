@@ -78,7 +78,9 @@ What is built and runs end to end at the top level (`make test`):
   Gardner timing, an alpha-beta pilot phase tracker with a decision-directed correction of
   each pilot period, and a 16APSK decision-directed loop.
 - Es/N0 estimation and max-log demapping for QPSK, 8PSK and 16APSK, NR rate recovery into 16
-  LLR buffers.
+  LLR buffers. The Es/N0 report is decoder-aided for a converged codeword and otherwise an
+  inverse-variance mix of a blind estimate over the data symbols and a data-aided one over the
+  UW and pilots, with 16APSK tables for ring ratios from 2.0 to 4.0.
 - Two layered normalized min-sum LDPC engines for NR base graph 2 at every lifting size up to
   192, with early termination.
 - Earliest-deadline-first decoder scheduling with payload-buffer reservation, CRC24A,
@@ -92,6 +94,9 @@ What is built and runs end to end at the top level (`make test`):
 - Registered ports: the sample stream, the AXI read data and write response channels enter
   through a register slice, and the AXI request channels and the payload stream leave through
   one.
+- One synchronous reset, used only as the reset of registers: each unit's reset tree starts at
+  its own reset register, no valid, ready or RAM enable is gated with it, and the ports are
+  quiet from the first reset edge (minimum reset two cycles).
 
 The full list of open items is in `doc/known_issues.rst`.
 
@@ -118,6 +123,7 @@ one.
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
+| Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, where 1.96 times the Cramér-Rao bound of the burst's symbols already exceeds 0.5 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep: QPSK misses 0 to 5 dB (rate 1/5) and 0 to 4 and 6 dB (3/4), 8PSK 0 to 8 dB (1/5) and 0 to 6 and 8 to 11 dB (0.64), 16APSK 0 to 11 and 14 dB (1/5) and 0 to 13 dB (0.48); p95 up to 1.78 dB, mean -0.57 dB at worst; every point in verification, causes in known issues | `make long` (`esn0_sweep_*`), design at commit d2e9b6a |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
@@ -134,7 +140,7 @@ one.
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
 | Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
 | Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
-| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs (see known issues) | `make pnr UNIT=pbd_decsched` |
+| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again (see known issues) | `make pnr UNIT=pbd_decsched` |
 | Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
 
 `.ci/run` took 44 minutes 38 seconds on a clean clone of commit db98c08, pinned to two cores
