@@ -509,9 +509,24 @@ Features not yet built
      - Specified on the datapath page (Phase smoother) and chosen by the 16APSK loss study
        there, but not built in the RTL or in ``symdp_model.py``. It needs the datapath to read
        the next period's closing pilot block with each period, which changes the readiness rule
-       of the chunk scheduler, and a weighted line fit in place of the alpha-beta tracker. The
-       tail after the last symbol is estimated to grow by about 280 cycles at 2.34 Mbaud. Until
+       of the chunk scheduler, and a weighted line fit in place of the alpha-beta tracker. Until
        it is built, the 16APSK rate-3/4 loss target stays missed.
+
+       A build of it was tried and not taken into the design. Its bit-exact form, with gains
+       from the layout by a shift-subtract divider, failed as many packets as the
+       floating-point fit in the loss study at every point from 10.8 to 12.6 dB (1% at
+       11.75 dB, 0.23 dB after the float reference), and it passed the datapath's unit tests
+       and every top-level test. A review of the change against the requirements then found
+       four faults. ``idle_latency_limit`` measured 4,909 cycles against 4,800, because the
+       last two periods of a burst both wait for its last samples. The 47-cycle gain step of
+       every period takes the datapath below the aggregate input rate at pilot pitches of 24
+       symbols or less (0.47 symbols a busy cycle at pitch 24 against 0.5). The capacity
+       rule's assumption that a decode job is released within 3,200 cycles no longer holds
+       (about 7,700 for eight bursts ending together). A stop at transaction granularity on
+       the datapath and tracking symbol gates never completed, because the look-ahead block
+       follows the chunk's last beat. A new build needs the gains formed a period ahead, no
+       look-ahead for the second-to-last period, and a chunk marker after the look-ahead
+       block, each with a test.
 
 Weaknesses
 ----------
