@@ -69,7 +69,7 @@ First review
      - high
      - The links take the instance's reset. Before a reset while the interconnect runs,
        software clears enable and waits for idle.
-     - ``dv/top`` ``reset_mid_bursts``, ``reset_mid_traffic``, ``reset_rejections`` and ``desc_write_error`` (disable, then idle)
+     - ``dv/top`` ``reset_in_flight`` (a two-cycle reset with a descriptor read half received, a report write without its response, a payload packet half sent and both engines busy, then a fresh plan checked in full), ``reset_mid_bursts``, ``reset_mid_traffic``, ``reset_rejections`` and ``desc_write_error`` (disable, then idle), passing
    * - R8
      - A single step opens only the chosen gate, so nothing reaches it, and opening the
        upstream gates too lets other carriers overrun.
