@@ -722,10 +722,14 @@ property yet:
 
    * - Cover point
      - State
-   * - Payload buffers full, decode jobs waiting
-     - Missed (``c_jobs_wait_for_payload_buffer``). ``payload_backpressure`` holds the payload
-       stream back, but no decode job was seen waiting for a payload buffer, so the case does not
-       reach what it is meant to cover.
+   * - Reset right after a read transfer
+     - Missed (``c_reset_with_read``, a reset edge whose previous cycle had ``m_axi_arvalid`` or
+       ``m_axi_rvalid`` high). It was hit before the reset cases were reworked for the
+       registered reset. ``reset_in_flight`` resets with a read burst half received, but the
+       memory model holds the missing beat, so ``rvalid`` is low in the cycles before the reset,
+       and the fixed reset cycle of ``reset_mid_traffic`` and ``reset_mid_bursts`` no longer
+       falls on a read. A read beat offered in the last cycle before the reset is therefore not
+       shown to complete normally, as the reset rule states.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

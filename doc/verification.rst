@@ -1644,10 +1644,10 @@ plan's statuses 5 to 8.
      - hit
    * - payload buffers full, decode jobs waiting
      - ``c_jobs_wait_for_payload_buffer, c_payload_backpressure``
-     - missed: c_jobs_wait_for_payload_buffer
+     - hit (``payload_hold``)
    * - reset with AXI and stream transfers in flight
      - ``c_reset_with_read, c_reset_with_write, c_reset_with_samples``
-     - hit
+     - missed: c_reset_with_read
    * - access in the first cycle after reset
      - ``c_access_after_reset``
      - hit

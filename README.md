@@ -126,9 +126,9 @@ one.
 | Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, where 1.96 times the Cramér-Rao bound of the burst's symbols already exceeds 0.5 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep: QPSK misses 0 to 5 dB (rate 1/5) and 0 to 4 and 6 dB (3/4), 8PSK 0 to 8 dB (1/5) and 0 to 6 and 8 to 11 dB (0.64), 16APSK 0 to 11 and 14 dB (1/5) and 0 to 13 dB (0.48); p95 up to 1.78 dB, mean -0.57 dB at worst; every point in verification, causes in known issues | `make long` (`esn0_sweep_*`), design at commit d2e9b6a |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
-| Line coverage of `rtl/` | 90% | 98.8% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` |
-| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests, 9 plan points without a property | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` |
 | Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) |
@@ -143,12 +143,13 @@ one.
 | Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again (see known issues) | `make pnr UNIT=pbd_decsched` |
 | Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
 
-`.ci/run` took 44 minutes 38 seconds on a clean clone of commit db98c08, pinned to two cores
-(`taskset -c 0,1`) with an empty HOME as continuous integration runs it, and used 87 CPU-minutes
-with a peak of 3.4 GB. `make check` took 2,653 s of it: lint and elaboration clean, 264
-simulation tests passed with 1 known failure, coverage and all six proofs passed, and the 34
+`.ci/run` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
+empty HOME, as continuous integration runs it, while a `make long` run shared the machine, and
+used 116 CPU-minutes. `make check` took 1,704 s of it: lint and elaboration clean, 277
+simulation tests passed with 2 known failures, coverage and all six proofs passed, and the 34
 mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
-It has not been measured on eight cores with the current runner.
+On two cores the last measurement is 44 minutes 38 seconds on commit db98c08, before the tests
+added since.
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
 design has about 2.5 million cells, far past 40,000.
