@@ -51,47 +51,31 @@ Long runs (``make long``)
    * - Test
      - Reason
    * - Every long run
-     - The figures in the README were measured on the design at commit c025f57, one test at a
-       time with ``scripts/run_tests.sh --only dv/top:NAME`` and the settings of ``make long``
-       (``TESTS_FILE=long_tests``, ``TEST_TIMEOUT=7200``), on a loaded machine. Later changes,
-       such as to the LDPC decoder's latency, are not included. ``make long`` as a whole was not
-       run. The Es/N0 sweeps were run later in the same way, on the design at commit d2e9b6a.
+     - The figures in the README come from one run of ``make long`` on the design at commit
+       22ed545, all ten long tests at once on eight cores, which took 49 minutes. ``make long``
+       ends with an error because the Es/N0 sweeps miss the target.
    * - ``dv/top`` ``full_load_latency``
-     - Passes with 11,358 cycles for the last of the eight verdicts. All eight bursts (QPSK rate
-       0.2 at -2.5 dB) reach the iteration limit and end with CRC fail, so the case measures the
-       worst-case decode time but sends no payload under full load. The simulation took 360 s.
+     - Passes with 11,424 cycles for the last of the eight verdicts (the first 4,441). All
+       eight bursts (QPSK rate 0.2 at -2.5 dB) reach the iteration limit and end with CRC fail,
+       so the case measures the worst-case decode time but sends no payload under full load.
    * - ``dv/top`` ``idle_latency_slowest``
-     - Passes with 3,974 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
+     - Passes with 3,982 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
        so it does not show the idle target at the iteration limit. ``idle_latency_limit``
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
-       10 iterations and ends with CRC fail. It passes with 4,412 cycles, measured on the
-       current design outside ``make long`` with the same settings.
+       10 iterations and ends with CRC fail. It passes with 4,449 cycles.
    * - ``dv/top`` ``esn0_sweep_*`` (six sweeps)
      - All six pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed and every frequency and timing
-       report was within its bound. Of the 672 Es/N0 reports of each sweep, 67 (QPSK), 113
-       (8PSK) and 146 (16APSK) were more than 0.5 dB off at rate 1/5, and 65, 83 and 172 at the
-       high rates. ``scripts/esn0_stats.py`` then reports the misses listed under the Es/N0
-       target below.
+       report was within its bound. ``scripts/esn0_stats.py`` then reports the misses listed
+       under the Es/N0 target below.
    * - ``dv/top`` ``acquisition_run``
-     - Passes with 1 missed burst in 2,000 (carrier 5, slot 280, not a carrier's first burst)
-       and 0 false detections in 2,000 empty slots. The run simulates about 6.1 million cycles,
-       because the capacity rule admits at most 12 rate-1/5 burst ends in any 18,200 ticks, and
-       the simulation took 1,262 s. It also counted 49 values outside the model's bounds, which
-       a statistics run counts rather than fails: 45 frequency reports off by more than 0.004
-       cycles a symbol (at most 0.0175) and 4 Es/N0 reports above 1.5 dB, among the 1,999
-       detected bursts of 160 data symbols at -3 dB. The frequency reports were traced to a
-       fault in the coarse estimator. It dropped a fixed 14 bits from every product of segment
-       sums, which at the top level's noise of 40 LSB left its two correlation sums a few LSB
-       wide, and the estimate then slipped by about 1/64 cycle per symbol. The shift now
-       follows the burst's level. The unit test ``low_level_frequency`` failed 197 of its 200
-       bursts against the model before the change and passes after it. ``acquisition_run`` has
-       not been run again since. A copy of its case cut to 120 slots a carrier (480 bursts and
-       480 empty slots, seed and settings otherwise the same, not kept in the repository) was
-       run once on the changed design. None of its 479 frequency reports was off by more than
-       0.004 cycles a symbol (largest 0.0017), where the earlier rate would give about 11. It
-       counted 1 missed burst, 1 false detection and 1 Es/N0 report outside its bound, of a
-       burst that failed CRC.
+     - Passes with 1 missed burst in 2,000 and 0 false detections in 2,000 empty slots, and no
+       report outside the model's bounds among the detected bursts of 160 data symbols at
+       -3 dB. The run simulates about 6.1 million cycles, because the capacity rule admits at
+       most 12 rate-1/5 burst ends in any 18,200 ticks. An earlier run, before the coarse
+       estimator's product shift followed the burst level, counted 45 frequency reports off by
+       more than 0.004 cycles a symbol. That fault is fixed, and the unit test
+       ``low_level_frequency`` failed 197 of its 200 bursts against the model before the fix.
 
 Targets not met or not yet measured
 -----------------------------------
