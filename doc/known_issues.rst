@@ -111,30 +111,30 @@ Targets not met or not yet measured
        no unbiased estimator over these symbols can meet the target there. More UW or pilot
        symbols lower the bound.
 
-       At the top level, all six sweeps of ``make long`` (``esn0_sweep_*``, read with
-       ``scripts/esn0_stats.py``) missed on the design at commit d2e9b6a. Each sweep sends 42 bursts of
-       1,000 data symbols at every integer Es/N0 from 0 to 15 dB, for QPSK, 8PSK and 16APSK at
-       code rate 1/5 and at a high rate (3/4 for QPSK, and the largest payload for 8PSK and 16APSK,
-       which gives rates 0.64 and 0.48). Every burst counts, CRC pass and fail alike. The
-       figures of every point are under Es/N0 sweeps in :doc:`verification`.
-       These sweeps were run before the combined estimate was built and have not been run on
-       the current design.
+       At the top level all six sweeps of ``make long`` (``esn0_sweep_*``, read with
+       ``scripts/esn0_stats.py``) miss on the design at commit 22ed545. Each sweep sends 42
+       bursts of 1,000 data symbols at every integer Es/N0 from 0 to 15 dB, for QPSK, 8PSK and
+       16APSK at code rate 1/5 and at a high rate (3/4 for QPSK, and the largest payload for
+       8PSK and 16APSK, which gives rates 0.64 and 0.48). Every burst counts, CRC pass and fail
+       alike. The figures of every point are under Es/N0 sweeps in :doc:`verification`.
 
-       The points that miss are QPSK from 0 to 5 dB at rate 1/5 and from 0 to 4 dB and at 6 dB
-       at rate 3/4, 8PSK from 0 to 8 dB at rate 1/5 and from 0 to 6 dB and 8 to 11 dB at rate
-       0.64, and 16APSK from 0 to 11 dB and at 14 dB at rate 1/5 and from 0 to 13 dB at rate
-       0.48. Only QPSK at 0 and 1 dB at rate 1/5 misses the mean (-0.57 and -0.51 dB). Every
-       other miss is the 95th percentile, which reaches 1.78 dB where every burst fails CRC and
-       1.59 dB where every burst converges.
+       Where every burst fails CRC, the combined estimate keeps the mean within -0.19 to
+       +0.08 dB, and the 95th percentile misses at QPSK 0 to 3 dB (0.62 to 0.82 dB), 8PSK 0 to
+       3 dB and 6 dB (0.51 to 0.84 dB) and 16APSK 0 to 6 dB (0.60 to 1.29 dB). All of these
+       lie where 1.96 times the bound exceeds 0.5 dB except QPSK at 3 dB (0.62 dB) and 8PSK at
+       6 dB (0.53 dB), which miss by more than in the demapper's testbench, because the
+       tracked symbols carry more error than the channel.
 
-       Two causes show. On that design a burst whose codeword did not converge reported the
-       blind estimate, so the high-rate sweeps missed at every point below their threshold. Bursts that converge read low. No point at which every burst converges has a
-       mean above +0.01 dB, QPSK reads as low as -0.57 dB (0 dB), and 8PSK and 16APSK read 0.04
-       to 0.49 dB low at every such point up to 15 dB. At the QPSK low points the pilot
-       estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after the
-       refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK and
-       16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched filter is
-       ruled out as a cause (intersymbol interference -49 dB).
+       Bursts that converge read low, with the same figures as before the combined estimate.
+       No point at which every burst converges has a mean above +0.01 dB, QPSK reads as low as
+       -0.57 dB (0 dB), and 8PSK and 16APSK read 0.04 to 0.49 dB low at every such point up to
+       15 dB. The 95th percentile misses for QPSK from 0 to 5 dB at rate 1/5 and at 6 dB at rate
+       3/4, 8PSK from 1 to 8 dB at rate 1/5 and from 8 to 11 dB at rate 0.64, and 16APSK from 4
+       to 11 dB and at 14 dB at rate 1/5 and from 8 to 13 dB at rate 0.48. At the QPSK low
+       points the pilot estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even
+       after the refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK
+       and 16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched
+       filter is ruled out as a cause (intersymbol interference -49 dB).
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
        phase tracker with the segment refinement, then the refitted Farrow coefficients).
