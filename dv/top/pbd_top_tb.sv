@@ -169,15 +169,12 @@ module pbd_top_tb;
     reset_cycle_last <= reset_cycle;
   end
 
-  // Hold the design's assertions off until every unit has seen a reset edge. Before the second
-  // edge the unit reset registers, and the state behind them, still hold their random power-up
-  // values, and the RAM wrappers would check random enables against random addresses.
-  initial begin
-    $assertoff(0, dut);
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    $asserton(0, dut);
-  end
+  // Hold the assertions off until the reset has reached the design
+  pbd_tb_assert_hold #(
+      .EDGES(2)
+  ) u_assert_hold (
+      .i_clk(clk)
+  );
 
   // Generate clock
   initial begin

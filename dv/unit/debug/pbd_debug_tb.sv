@@ -152,14 +152,12 @@ module pbd_debug_tb;
       .o_rst_n(unit_rst_n)
   );
 
-  // Hold the unit's assertions off until it has seen a reset edge. Before the second edge its
-  // reset register, and the state behind it, still hold their random power-up values.
-  initial begin
-    $assertoff(0, dut);
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    $asserton(0, dut);
-  end
+  // Hold the assertions off until the reset has reached the design
+  pbd_tb_assert_hold #(
+      .EDGES(2)
+  ) u_assert_hold (
+      .i_clk(clk)
+  );
 
   pbd_csr u_csr (
       .i_clk               (clk),

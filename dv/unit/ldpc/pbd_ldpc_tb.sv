@@ -174,15 +174,12 @@ module pbd_ldpc_tb #(
              job_count, data_folder, SLOTS, hard_stall, result_stall);
   end
 
-  // Hold the engine's assertions off until the first clock edge in reset. Before it the
-  // control registers are random, and the RAM wrappers would check random enables against
-  // random addresses.
-  initial begin
-    $assertoff(0, dut);
-    @(posedge clk);
-    @(negedge clk);
-    $asserton(0, dut);
-  end
+  // Hold the assertions off until the reset has reached the design
+  pbd_tb_assert_hold #(
+      .EDGES(1)
+  ) u_assert_hold (
+      .i_clk(clk)
+  );
 
   // Reset at the start and once in the middle of a chosen job
   initial begin

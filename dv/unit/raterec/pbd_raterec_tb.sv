@@ -111,15 +111,12 @@ module pbd_raterec_tb;
   bit reset_edge = 1'b0;
   always @(posedge clk) reset_edge <= !rst_n;
 
-  // Hold the unit's assertions off until the first clock edge in reset. Before it the control
-  // registers are random, and the RAM wrappers would check random enables against random
-  // addresses.
-  initial begin
-    $assertoff(0, dut);
-    @(posedge clk);
-    @(negedge clk);
-    $asserton(0, dut);
-  end
+  // Hold the assertions off until the reset has reached the design
+  pbd_tb_assert_hold #(
+      .EDGES(1)
+  ) u_assert_hold (
+      .i_clk(clk)
+  );
 
   always @(negedge clk) begin
     if (reset_edge && (llr_ready || grant_valid || job_valid || chunk_done_valid)) begin
