@@ -197,14 +197,17 @@ Targets not met or not yet measured
        level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots,
        ``acquisition_run`` in ``make long``). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
-     - Not closed. ``make synth`` on the RTL of commit 8def44a gives WNS -247.7 ps and TNS
-       -155,569 ps over 2,290 endpoints before placement (see ``make synth`` on ``pbd_top``
-       below), against -542 ps and 4,686 endpoints on commit bd2e50f. The demapper, register,
-       debug monitor and descriptor index groups of that run were changed in the RTL since and
-       have not been timed in the whole design, and the tracking group (-199.2 ps) is open. No
-       valid, ready or RAM enable is gated with the reset any longer, and ``i_rst_n`` is timed
-       as a registered input, but the whole design has not been synthesized since that change.
-       The only layout tried, of ``pbd_decsched``, did not finish.
+     - Not closed. ``make synth`` on the RTL of commit d2e9b6a, with the registered ports, the
+       registered APB request and the demapper's split multiplies, gives 2,736,977 cells, 413
+       macros and 614,094 um^2, and WNS -58.5 ps and TNS -391.1 ps over 16 endpoints before
+       placement (-247.7 ps over 2,290 endpoints on commit 8def44a, -542 ps over 4,686 on
+       bd2e50f). Fifteen endpoints are in tracking, into ``term_real_r`` from a flattened
+       control register (-58.5 ps), and one runs from ``m_axis_payload_tready`` into the debug
+       unit's pass counter (-12.7 ps), because the payload gate's pass condition reads the port
+       before the slice. The run took 4 hours 6 minutes with a peak of 7.9 GB. It timed the
+       reset as a false path, and no valid, ready or RAM enable has been gated with the reset
+       since, with ``i_rst_n`` now a registered input, but the whole design has not been
+       synthesized on that change. The only layout tried, of ``pbd_decsched``, did not finish.
 
    * - ``make check`` within about half an hour on 8 cores
      - Not measured with the current runner. On two cores ``.ci/run`` took 44 minutes 38
