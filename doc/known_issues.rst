@@ -203,8 +203,7 @@ Targets not met or not yet measured
        placement (-247.7 ps over 2,290 endpoints on commit 8def44a, -542 ps over 4,686 on
        bd2e50f). Fifteen endpoints are in tracking, into ``term_real_r`` from a flattened
        control register (-58.5 ps), and one runs from ``m_axis_payload_tready`` into the debug
-       unit's pass counter (-12.7 ps), because the payload gate's pass condition reads the port
-       before the slice. The run took 4 hours 6 minutes with a peak of 7.9 GB. It timed the
+       unit's pass counter (-12.7 ps), which has not been traced. The run took 4 hours 6 minutes with a peak of 7.9 GB. It timed the
        reset as a false path, and no valid, ready or RAM enable has been gated with the reset
        since, with ``i_rst_n`` now a registered input, but the whole design has not been
        synthesized on that change. The only layout tried, of ``pbd_decsched``, did not finish.
