@@ -209,11 +209,13 @@ Targets not met or not yet measured
        synthesized on that change. The only layout tried, of ``pbd_decsched``, did not finish.
 
    * - ``make check`` within about half an hour on 8 cores
-     - Not measured with the current runner. On two cores ``.ci/run`` took 44 minutes 38
-       seconds (``make check`` 2,653 s, 87 CPU-minutes, commit db98c08, pinned with
-       ``taskset -c 0,1``, empty HOME), within the 75 minutes that a 2-core machine allows. The
-       mutant rows and equivalence proofs came from records that matched their files. A change
-       that voids the records adds about 100 s of CPU time for each row that runs again.
+     - Missed. On eight cores ``.ci/run`` took 28 minutes 54 seconds (``make check`` 1,704 s,
+       commit 22ed545, empty HOME) while a ``make long`` run shared the machine, so it was not
+       measured alone. On two cores it took 54 minutes 41 seconds (``make check`` 3,249 s, 104
+       CPU-minutes, commit e0e56f5, pinned with ``taskset -c 0,1``, empty HOME), within the 75
+       minutes that a 2-core machine allows. The mutant rows and equivalence proofs came from
+       records that matched their files. A change that voids the records adds about 100 s of
+       CPU time for each row that runs again.
 
 Synthesis and timing
 --------------------

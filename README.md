@@ -148,8 +148,9 @@ empty HOME, as continuous integration runs it, while a `make long` run shared th
 used 116 CPU-minutes. `make check` took 1,704 s of it: lint and elaboration clean, 277
 simulation tests passed with 2 known failures, coverage and all six proofs passed, and the 34
 mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
-On two cores the last measurement is 44 minutes 38 seconds on commit db98c08, before the tests
-added since.
+On two cores (`taskset -c 0,1`, otherwise the same) `.ci/run` took 54 minutes 41 seconds on a
+clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with `make check`
+at 3,249 s, 104 CPU-minutes and the same results.
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
 design has about 2.5 million cells, far past 40,000.
