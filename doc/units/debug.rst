@@ -106,6 +106,13 @@ passed, the gate closes itself and raises the step event, and the network closes
 five cycles later. The gate closes itself so that exactly one unit passes it, whatever arrives
 in those five cycles.
 
+``DBG_PASS_COUNT`` counts from a register of every gate's unit-passed flag, so a unit that
+passes the gate named in ``STEP_GATE`` in cycle C is added at the end of cycle C+1 and is first
+seen by a read whose third access cycle is C+2. A clearing write whose completing cycle is C+1
+drops that unit. The register is there because the payload gate forms its flag from
+``m_axis_payload_tready``, and the gate select and the counter enable do not fit in what that
+port leaves of the cycle.
+
 Event network
 -------------
 

@@ -92,6 +92,7 @@ module pbd_debug
   logic [EVENT_SOURCES-1:0] event_out_select_r;
   logic [31:0] step_count_r;
   logic [31:0] pass_count_r;
+  logic [NUM_GATES-1:0] unit_passed_r;
   granularity_e granularity_r[NUM_GATES];
   monitor_config_t monitor_config_r[NUM_MONITORS];
   logic [2:0] read_object_r;
@@ -322,6 +323,16 @@ module pbd_debug
     cause_nxt = cause_nxt | cause_event;
   end
 
+  // Count passes from a registered copy of the flags. The payload gate forms its flag from
+  // m_axis_payload_tready, and the gate select and counter enable do not fit behind that port.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_passed_r <= '0;
+    end else begin
+      unit_passed_r <= i_gate_unit_passed;
+    end
+  end
+
   // Write the registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -338,7 +349,7 @@ module pbd_debug
     end else begin
       cause_r <= cause_nxt;
       if (step_end_r) step_count_r <= step_count_r + 1'b1;
-      if (i_gate_unit_passed[step_gate_r]) pass_count_r <= pass_count_r + 1'b1;
+      if (unit_passed_r[step_gate_r]) pass_count_r <= pass_count_r + 1'b1;
 
       if (i_write) begin
         case (i_address)

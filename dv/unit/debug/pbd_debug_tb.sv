@@ -1570,19 +1570,25 @@ module pbd_debug_tb;
              checked, transfers_checked, window_transfers_checked, "window");
   endtask
 
-  // Pass count read while beats pass, against the count in the third access cycle
+  // Pass count read while beats pass, against the count in the third access cycle. A unit is
+  // counted at the end of the cycle after it passes, and a clearing write in that cycle wins.
   longint pass_model = 0;
   longint pass_at[longint];
   int pass_gate = 0;
   bit record_passes = 1'b0;
+  bit passed_before = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_model = 0;
-    end else if (record_passes) begin
-      if (debug_write && debug_address == 16'h0810) pass_model = 0;
-      else if (gate_unit_passed[pass_gate]) pass_model++;
-      pass_at[cycle+1] = pass_model;
+      passed_before = 1'b0;
+    end else begin
+      if (record_passes) begin
+        if (debug_write && debug_address == 16'h0810) pass_model = 0;
+        else if (passed_before) pass_model++;
+        pass_at[cycle+1] = pass_model;
+      end
+      passed_before = gate_unit_passed[pass_gate];
     end
   end
 
