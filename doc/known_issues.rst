@@ -203,10 +203,13 @@ Targets not met or not yet measured
        placement (-247.7 ps over 2,290 endpoints on commit 8def44a, -542 ps over 4,686 on
        bd2e50f). Fifteen endpoints are in tracking, into ``term_real_r`` from a flattened
        control register (-58.5 ps), and one runs from ``m_axis_payload_tready`` into the debug
-       unit's pass counter (-12.7 ps), which has not been traced. The run took 4 hours 6 minutes with a peak of 7.9 GB. It timed the
-       reset as a false path, and no valid, ready or RAM enable has been gated with the reset
-       since, with ``i_rst_n`` now a registered input, but the whole design has not been
-       synthesized on that change. The only layout tried, of ``pbd_decsched``, did not finish.
+       unit's pass counter (-12.7 ps). The run took 4 hours 6 minutes with a peak of 7.9 GB. It
+       timed the reset as a false path. Since then ``i_rst_n`` is a registered input that
+       reaches each unit through its own ``pbd_reset_pipe`` copy, and the pass counter counts
+       from a register of the gate flags (rows "Port inputs through the stop gates" and "Reset
+       fan-out before placement" below). The whole design has not been synthesized on either
+       change, so closure is not shown. The only layout tried, of ``pbd_decsched``, did not
+       finish.
 
    * - ``make check`` within about half an hour on 8 cores
      - Missed. On eight cores ``.ci/run`` took 28 minutes 54 seconds (``make check`` 1,704 s,
@@ -290,11 +293,12 @@ where the real neighbour drives from a register.
      - report base port into the address adder. Before the response register below: -71 ps,
        TNS -217 ps, from ``m_axi_bresp`` into the producer index
    * - ``pbd_decsched``
-     - 13,363
-     - 1,750
-     - +620
+     - 13,150
+     - 1,731
+     - +617
      - 0
-     - job input into the queue slots
+     - ``i_job_valid`` into the queue slots (two cores, modules under 40,000 flattened, which
+       flattens the whole unit as 20,000 does)
    * - ``pbd_csr``
      - 33,200
      - 4,221
@@ -305,12 +309,14 @@ where the real neighbour drives from a register.
        ``s_apb_paddr`` to ``o_debug_write``
    * - ``pbd_debug``
      - 24,532
-     - 3,830
-     - +112
+     - 3,824
+     - +342
      - 0
-     - ``i_gate_unit_passed`` into the pass counter. Before the read value, the event sources and
-       the monitored beats were registered: -265 ps, TNS -8,752 ps, 24,562 cells, from
-       ``i_address`` to ``o_read_value``
+     - ``i_address`` into the granularity registers (two cores). Before the pass counter took
+       registered flags: +45 ps, 24,445 cells, from ``i_gate_unit_passed`` into the pass
+       counter. Before the read value, the event sources and the monitored beats were
+       registered: -265 ps, TNS -8,752 ps, 24,562 cells, from ``i_address`` to
+       ``o_read_value``
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +430,41 @@ where the real neighbour drives from a register.
        (``scripts/synth.sh pbd_ldpc_decoder``, same file list and setting) fails only on paths
        from its input ports (WNS -281 ps, TNS -58,444 ps, 271 endpoints), because it is the top
        of that run.
+   * - Port inputs through the stop gates
+     - ``s_axis_sample_tvalid`` and ``m_axis_payload_tready`` are the only port inputs that pass
+       more than a register slice before a register, because the stop gates of both streams
+       sit at the port. Every other input of ``pbd_top`` goes straight into a slice, a single
+       register or the APB request registers of ``pbd_csr``, as its port connections show. The
+       two gates and slices were synthesized alone in a wrapper that places them as
+       ``pbd_top`` does, with the SDC's port delays (a run by hand, the wrapper is not kept).
+       The worst register path from ``m_axis_payload_tready`` has +553 ps (into the payload
+       slice), from ``s_axis_sample_tvalid`` +748 ps, and the payload gate's flags to
+       ``pbd_debug`` arrive at 998 to 1,039 ps. Timed with those arrival times on its flag
+       inputs (OpenSTA by hand), the ``pbd_debug`` netlist missed by 315 ps into the pass
+       counter, the endpoint that missed by 12.7 ps in the whole design, while the quiet
+       counter (+171 ps) and the step end register (+392 ps) met. The pass counter now counts
+       from ``unit_passed_r``, which the flags reach with +565 ps, and the quiet counter keeps
+       +187 ps. A unit is now counted one cycle after it passes, as the debug page states.
+   * - Reset fan-out before placement
+     - Each ``pbd_reset_pipe`` copy drives the synchronous reset of every register of its unit.
+       The flow's ABC script ends with a ``buffer`` pass, which builds a buffer tree on every
+       net of high fan-out, the reset copies included, before ``scripts/synth.sh`` times the
+       netlist. The RTL therefore holds no reset tree of its own and the reset latency is
+       unchanged. ``syn/asap7/reset_fanout`` holds a wrapper in which one copy resets 16,000
+       flops in four banks. With
+       ``scripts/synth.sh pbd_reset_fanout syn/asap7/reset_fanout/reset_fanout.f`` the banks
+       are flattened (51,324 cells), the copy drives the first buffer of a tree of five stages,
+       and the worst reset path arrives at 308 ps with +1,309 ps of slack. With
+       ``SYNTH_MINIMUM_KEEP_SIZE=1000`` the banks stay modules, the copy drives 24 buffers
+       across the four boundaries, and the worst reset path has +1,314 ps. Both runs have no
+       failing endpoint. A first version of the wrapper with 20,000 flops in one module gave
+       +1,310 ps. The reset figures come from ``report_checks`` from the copy's flop in
+       OpenSTA, run by hand on those netlists. The units' own reset ports are buffered the same
+       way. From ``i_rst_n`` with the SDC's 40% input delay, ``pbd_decsched`` has +682 ps and
+       ``pbd_debug`` +577 ps, and with the port driven by a flop instead they have +1,274 ps
+       and +1,233 ps. No reset path fails in these runs, so no change was made. The largest
+       units (an LDPC engine holds about 450,000 cells) have not been checked this way, and
+       the trees are timed without wire until placement.
    * - Paths of the whole design
      - Timed on the RTL of commit 8def44a (above). The port registers, the registered APB
        request and the demapper's split multiplies came later and were timed with each unit

@@ -35,7 +35,7 @@ base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a 
 | `rtl/` | Design, one folder a unit, each with its `.f` file list. `rtl/top/top.f` lists the whole design. |
 | `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`), proofs and their properties (`dv/formal/`), cover points and coverage exclusions (`dv/coverage/`) and the mutant table (`dv/mutants/`). |
 | `doc/` | Interface and register specification, design specification, unit pages, verification plan, design review record and known issues, in reStructuredText. |
-| `syn/` | Elaboration script, ASAP7 flow configuration, constraints and macro models. |
+| `syn/` | Elaboration script, ASAP7 flow configuration, constraints, macro models and a reset fan-out check. |
 | `sw/` | C register header `pbd_regs.h`. |
 | `scripts/` | Test, coverage, proof and mutant runners, the check, and the synthesis, layout and gate-level wrappers. |
 
@@ -134,7 +134,7 @@ one.
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) |
 | Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` |
 | APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints (15 in tracking into `term_real_r`, 1 from `m_axis_payload_tready` into the debug unit's pass counter), on the RTL of commit d2e9b6a, before the reset change, with the reset still set false (see known issues) | `make synth` |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints (15 in tracking into `term_real_r`, 1 from `m_axis_payload_tready` into the debug unit's pass counter, which now counts from registered flags), on the RTL of commit d2e9b6a, before the reset change, with the reset still set false (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
