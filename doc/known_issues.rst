@@ -300,12 +300,12 @@ where the real neighbour drives from a register.
      - ``i_job_valid`` into the queue slots (two cores, modules under 40,000 flattened, which
        flattens the whole unit as 20,000 does)
    * - ``pbd_csr``
-     - 33,200
-     - 4,221
-     - +264
+     - 32,414
+     - 4,147
+     - +285
      - 0
-     - ``s_apb_paddr`` into the read data register, with 50% of the cycle as input delay.
-       Before the request was registered: -110 ps, TNS -110 ps, 27,536 cells, from
+     - ``s_apb_paddr`` into the read data register, with 50% of the cycle as input delay (two
+       cores). Earlier: +264 ps, 33,200 cells. Before the request was registered: -110 ps, TNS -110 ps, 27,536 cells, from
        ``s_apb_paddr`` to ``o_debug_write``
    * - ``pbd_debug``
      - 24,532
@@ -348,8 +348,8 @@ where the real neighbour drives from a register.
        runs above (``report_checks`` from every input to every output, a command run by hand and
        not part of any make target). ``pbd_debug`` had none. ``pbd_csr`` had only the reset
        gates from ``i_rst_n`` to ``s_apb_pready`` and ``o_irq``. Both outputs now leave a
-       register on the port reset, so these paths are gone, but neither unit has been
-       synthesized or checked again since.
+       register on the port reset. The same check on the netlists of the table above finds no
+       path from an input to an output in either unit.
    * - Port registers and unit outputs
      - The sample stream, the AXI read data and write response channels enter through a full
        register slice (``pbd_skid``), the time inputs through one register, and the AXI
@@ -433,8 +433,10 @@ where the real neighbour drives from a register.
    * - Port inputs through the stop gates
      - ``s_axis_sample_tvalid`` and ``m_axis_payload_tready`` are the only port inputs that pass
        more than a register slice before a register, because the stop gates of both streams
-       sit at the port. Every other input of ``pbd_top`` goes straight into a slice, a single
-       register or the APB request registers of ``pbd_csr``, as its port connections show. The
+       sit at the port. Every other input of ``pbd_top`` goes straight into a slice or a single
+       register, as its port connections show, apart from the APB request. ``pbd_csr`` decodes
+       ``s_apb_paddr`` in the setup cycle into the read data register, which meets the clock
+       with +285 ps at the SDC's 50% input delay (table above). The
        two gates and slices were synthesized alone in a wrapper that places them as
        ``pbd_top`` does, with the SDC's port delays (a run by hand, the wrapper is not kept).
        The worst register path from ``m_axis_payload_tready`` has +553 ps (into the payload
@@ -460,9 +462,9 @@ where the real neighbour drives from a register.
        failing endpoint. A first version of the wrapper with 20,000 flops in one module gave
        +1,310 ps. The reset figures come from ``report_checks`` from the copy's flop in
        OpenSTA, run by hand on those netlists. The units' own reset ports are buffered the same
-       way. From ``i_rst_n`` with the SDC's 40% input delay, ``pbd_decsched`` has +682 ps and
-       ``pbd_debug`` +577 ps, and with the port driven by a flop instead they have +1,274 ps
-       and +1,233 ps. No reset path fails in these runs, so no change was made. The largest
+       way. From ``i_rst_n`` with the SDC's 40% input delay, ``pbd_decsched`` has +682 ps,
+       ``pbd_debug`` +577 ps and ``pbd_csr`` +684 ps, and with the port driven by a flop
+       instead they have +1,274 ps, +1,233 ps and +1,344 ps. No reset path fails in these runs, so no change was made. The largest
        units (an LDPC engine holds about 450,000 cells) have not been checked this way, and
        the trees are timed without wire until placement.
    * - Paths of the whole design

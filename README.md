@@ -137,7 +137,7 @@ one.
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints (15 in tracking into `term_real_r`, 1 from `m_axis_payload_tready` into the debug unit's pass counter, which now counts from registered flags), on the RTL of commit d2e9b6a, before the reset change, with the reset still set false (see known issues) | `make synth` |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
-| Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
+| Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 32,414 cells, +285 ps; `pbd_debug` 24,532 cells, +342 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
 | Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
 | Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
 | Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again (see known issues) | `make pnr UNIT=pbd_decsched` |
