@@ -458,7 +458,10 @@ where the real neighbour drives from a register.
        are flattened (51,324 cells), the copy drives the first buffer of a tree of five stages,
        and the worst reset path arrives at 308 ps with +1,309 ps of slack. With
        ``SYNTH_MINIMUM_KEEP_SIZE=1000`` the banks stay modules, the copy drives 24 buffers
-       across the four boundaries, and the worst reset path has +1,314 ps. Both runs have no
+       across the four boundaries, and the worst reset path has +1,314 ps. A net that crosses
+       module boundaries without logic in the parent is not buffered in the parent, so a copy
+       that feeds many kept modules drives the first buffers of all of them (here 24 buffers
+       and 128 ps from the clock edge to Q). Both runs have no
        failing endpoint. A first version of the wrapper with 20,000 flops in one module gave
        +1,310 ps. The reset figures come from ``report_checks`` from the copy's flop in
        OpenSTA, run by hand on those netlists. The units' own reset ports are buffered the same
