@@ -664,6 +664,11 @@ Weaknesses
        ``dv/top/selftest`` answers a debug read with the value of the setup phase, not that of
        the cycle the register access rules name.
    * - Tests
+     - A carrier re-enabled after five seconds and descriptors more than 2^30 ticks ahead are
+       tested only in the time plan engine's testbench (``far``). No top-level test has a gap
+       of that length (3 billion cycles), so the review finding on stale stream times (R9 in
+       :doc:`design_review`) is not covered at the top level.
+   * - Tests
      - The model does not predict over-capacity rejections, so no top-level case ends a burst
        as over capacity, and only no-detect is used to free a context before reuse.
    * - Tests

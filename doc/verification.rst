@@ -11,6 +11,42 @@ testbench plays these files into ``pbd_top`` and checks everything that comes ou
 Running the tests
 -----------------
 
+The checks need Verilator 5.052, slang, Yosys with ``read_slang``, SymbiYosys with yices and
+abc, eqy, lcov, GNU make and Python 3.11 with the packages in ``dv/model/requirements.txt``
+(NumPy, SciPy, py3gpp, pytest). ``make synth``, ``make pnr`` and ``make gates`` also need the
+OpenROAD flow, with ``FLOW_HOME`` pointing to it. The repository holds these folders:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Folder
+     - Content
+   * - ``rtl/``
+     - Design, one folder a unit, each with its ``.f`` file list. ``rtl/top/top.f`` lists the
+       whole design.
+   * - ``dv/``
+     - Unit testbenches (``dv/unit/``), the top-level testbench (``dv/top/``), the reference
+       model (``dv/model/``), test inputs (``dv/tests/cases/``), proofs and their properties
+       (``dv/formal/``), cover points and coverage exclusions (``dv/coverage/``) and the
+       mutant table (``dv/mutants/``).
+   * - ``doc/``
+     - Interface and register specification, design specification, unit pages, verification
+       plan, design review record and known issues.
+   * - ``syn/``
+     - Elaboration script, ASAP7 flow configuration, constraints and macro models.
+   * - ``sw/``
+     - C register header ``pbd_regs.h``.
+   * - ``scripts/``
+     - Test, coverage, proof and mutant runners, the check, and the synthesis, layout and
+       gate-level wrappers.
+
+``make check`` runs ``lint``, ``elab``, ``test`` (built once with coverage), ``coverage``,
+``formal`` and ``mutants``, with as many jobs as the machine has cores. The test runner prints
+one line a test with its seed and ends with ``N passed, N failed``, and
+``scripts/run_tests.sh --only dv/unit/pool`` runs one testbench (``--only dv/unit/pool:wrap``
+one test of it).
+
 ``make test`` runs every testbench, including the top level in ``dv/top``. For the top level
 the runner first calls ``dv/top/prepare`` with an output folder. The script runs the model's
 self-checks (``pytest`` in ``dv/model/tests``) and then builds every case that ``dv/top/tests``
@@ -1398,6 +1434,15 @@ On a clean clone of commit db98c08 pinned to two cores (``taskset -c 0,1``) with
 ``.ci/run`` took 44 minutes 38 seconds and 87 CPU-minutes, and ``make check`` 2,653 s of it.
 The top-level build took 633 s of wall-clock time with two compile jobs, and the 44 top-level
 tests about 1,700 s of CPU time.
+
+``.ci/run`` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
+empty HOME, as continuous integration runs it, while a ``make long`` run shared the machine, and
+used 116 CPU-minutes. ``make check`` took 1,704 s of it: lint and elaboration clean, 277
+simulation tests passed with 2 known failures, coverage and all six proofs passed, and the 34
+mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
+On two cores (``taskset -c 0,1``, otherwise the same) ``.ci/run`` took 54 minutes 41 seconds on a
+clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with ``make check``
+at 3,249 s, 104 CPU-minutes and the same results.
 
 The figures below are CPU seconds (user and system) measured on a shared 8-core machine.
 The wall-clock times of the same runs were 5 to 17 times longer because of other jobs on the

@@ -6,7 +6,7 @@ channelized samples (600 Msample/s in total, 2.34 to 75 Mbaud per carrier), fetc
 time plan from memory, demodulates QPSK, 8PSK and 16APSK bursts, decodes them with NR LDPC
 base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a memory ring.
 
-``
+```
                  descriptors (AXI read)                      reports (AXI write)
                         |                                           ^
                         v                                           |
@@ -26,40 +26,7 @@ base graph 2, and returns payloads on an AXI4-Stream and per-burst reports in a 
                                                    | buffers  |
                                                    +----------+
                  APB4 registers, interrupt (pbd_csr)
-``
-
-## Repository
-
-| Folder | Content |
-| --- | --- |
-| `rtl/` | Design, one folder a unit, each with its `.f` file list. `rtl/top/top.f` lists the whole design. |
-| `dv/` | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/top/`), the reference model (`dv/model/`), test inputs (`dv/tests/cases/`), proofs and their properties (`dv/formal/`), cover points and coverage exclusions (`dv/coverage/`) and the mutant table (`dv/mutants/`). |
-| `doc/` | Interface and register specification, design specification, unit pages, verification plan, design review record and known issues, in reStructuredText. |
-| `syn/` | Elaboration script, ASAP7 flow configuration, constraints and macro models. |
-| `sw/` | C register header `pbd_regs.h`. |
-| `scripts/` | Test, coverage, proof and mutant runners, the check, and the synthesis, layout and gate-level wrappers. |
-
-## Running the checks
-
-The checks need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and
-abc, eqy, lcov, GNU make and Python 3.11 with the packages in `dv/model/requirements.txt`
-(NumPy, SciPy, py3gpp, pytest). Continuous integration runs `.ci/run`, which installs the
-packages and then runs `make check`.
-
-``
-python3 -m venv build/venv
-build/venv/bin/pip install -r dv/model/requirements.txt
-make check PYTHON=build/venv/bin/python
-``
-
-`make check` runs `lint`, `elab`, `test` (built once with coverage), `coverage`, `formal` and
-`mutants`, with as many jobs as the machine has cores. The test runner prints one line a test
-with its seed and ends with `N passed, N failed`, and `scripts/run_tests.sh --only
-dv/unit/pool` runs one testbench. `make long` (latency, acquisition and Es/N0 runs), `make
-loss` (implementation loss), `make synth` (whole-design synthesis with the OpenROAD flow on
-ASAP7, `FLOW_HOME` pointing to the flow), `make pnr UNIT=<module>` (layout of one unit) and
-`make gates UNIT=<module>` (gate-level check) are kept out of it. `doc/verification.rst`
-describes what each target runs.
+```
 
 ## Features
 
@@ -98,61 +65,62 @@ What is built and runs end to end at the top level (`make test`):
   its own reset register, no valid, ready or RAM enable is gated with it, and the ports are
   quiet from the first reset edge (minimum reset two cycles).
 
-The full list of open items is in `doc/known_issues.rst`.
+Open items and features not yet built are listed in `doc/known_issues.rst`.
 
 ## Measured results
 
-Targets are the requirements'. Each figure comes from the make target named beside it. The
-`make test` figures hold for the current design. Each `make long`, `make loss` and synthesis
-figure names the state of the design it was measured on where that is older than the current
-one.
+Targets are the requirements'. Each figure comes from the make target named beside it, on the
+design at the commit given. The `make test` figures hold for the current design. Where a
+figure needs more explanation, `doc/verification.rst` and `doc/known_issues.rst` give it.
 
-| Figure | Target | Measured | Make target (test) |
-| --- | --- | --- | --- |
-| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,982 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit 22ed545 |
-| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,449 cycles | `make long` (`idle_latency_limit`), design at commit 22ed545 |
-| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit 22ed545 |
-| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
-| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) |
-| LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
-| Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) |
-| Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
-| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make long` (`acquisition_run`), design at commit 22ed545 |
-| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) |
-| Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
-| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
-| Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
-| Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
-| Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, where 1.96 times the Cramér-Rao bound of the burst's symbols already exceeds 0.5 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) |
-| Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep. Bursts that fail CRC: mean within -0.19 to +0.08 dB, p95 misses at QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB and 16APSK 0 to 6 dB (0.51 to 1.29 dB), all but QPSK 3 dB and 8PSK 6 dB where 1.96 times the Cramér-Rao bound exceeds 0.5 dB. Converged bursts read low (mean down to -0.57 dB) and miss p95 at QPSK 0 to 6 dB, 8PSK 1 to 11 dB and 16APSK 4 to 14 dB at some rate; every point in verification | `make long` (`esn0_sweep_*`), design at commit 22ed545 |
-| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
-| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` |
-| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` |
-| Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` |
-| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) |
-| Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` |
-| APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints (15 in tracking into `term_real_r`, 1 from `m_axis_payload_tready` into the debug unit's pass counter), on the RTL of commit d2e9b6a, before the reset change, with the reset still set false (see known issues) | `make synth` |
-| Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` |
-| One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) |
-| Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
-| Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
-| Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
-| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again (see known issues) | `make pnr UNIT=pbd_decsched` |
-| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
-
-`.ci/run` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
-empty HOME, as continuous integration runs it, while a `make long` run shared the machine, and
-used 116 CPU-minutes. `make check` took 1,704 s of it: lint and elaboration clean, 277
-simulation tests passed with 2 known failures, coverage and all six proofs passed, and the 34
-mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
-On two cores (`taskset -c 0,1`, otherwise the same) `.ci/run` took 54 minutes 41 seconds on a
-clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with `make check`
-at 3,249 s, 104 CPU-minutes and the same results.
+| Figure | Target | Measured | Make target (test) | Commit |
+| --- | --- | --- | --- | --- |
+| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,982 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit | `make long` (`idle_latency_slowest`) | 22ed545 |
+| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,449 cycles | `make long` (`idle_latency_limit`) | 22ed545 |
+| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`) | 22ed545 |
+| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) | current |
+| LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) | current |
+| Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) | current |
+| Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
+| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make long` (`acquisition_run`) | 22ed545 |
+| Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) | current |
+| Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) | current |
+| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) | current |
+| Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) | current |
+| Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
+| Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
+| Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep. Bursts that fail CRC: mean within -0.19 to +0.08 dB, p95 misses at QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB and 16APSK 0 to 6 dB (0.51 to 1.29 dB). Converged bursts read low (mean down to -0.57 dB) and miss p95 at QPSK 0 to 6 dB, 8PSK 1 to 11 dB and 16APSK 4 to 14 dB at some rate | `make long` (`esn0_sweep_*`) | 22ed545 |
+| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed | `make loss` (arguments in `doc/verification.rst`) | b7a4e1f |
+| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | current |
+| Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | current |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` | current |
+| Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` | current |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` | current |
+| Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) | current |
+| Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` | current |
+| APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints, before the reset change, with the reset still set false | `make synth` | d2e9b6a |
+| Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` | not recorded |
+| One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) | not recorded |
+| Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` | not recorded |
+| Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` | not recorded |
+| Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some | `scripts/synth.sh MODULE rtl/top/top.f` | not recorded |
+| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again | `make pnr UNIT=pbd_decsched` | not recorded |
+| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` | not recorded |
+| `.ci/run` on a clean clone, empty HOME, eight cores with a `make long` run beside it | about half an hour | 28 minutes 54 seconds, `make check` 1,704 s | `.ci/run` (`make check`) | 22ed545 |
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
 design has about 2.5 million cells, far past 40,000.
 
-Known issues and features not yet built are listed in `doc/known_issues.rst`.
+## Running the checks
+
+Continuous integration runs `.ci/run`, which installs the Python packages and then runs
+`make check`. The tools it needs, the other targets and how to run one testbench are described
+under Running the tests in `doc/verification.rst`.
+
+```
+python3 -m venv build/venv
+build/venv/bin/pip install -r dv/model/requirements.txt
+make check PYTHON=build/venv/bin/python
+```
