@@ -946,8 +946,8 @@ point of a curve is played in shards of 252 packets, 42 slots on each of six car
 each shard is one model case and one simulation. A shard's seed is derived from the curve, the
 Es/N0 and the shard number, so a rerun draws the same bursts, and the model and the RTL decode
 the same bursts wherever their points coincide. ``--jobs`` simulations and ``--model-jobs``
-model processes run side by side, and a shard's count is kept in ``build/loss/results`` and
-reused on a rerun while its definition and the simulator binary are unchanged.
+model processes run side by side. Each shard's case definition, model log and simulation log
+are kept under ``build/loss/rtl``, and every shard is run again on a rerun.
 
 The testbench counts every burst report other than CRC pass (CRC fail or no-detect) as a
 packet error and compares every passing payload bit for bit. A shard whose log lacks
@@ -1227,6 +1227,25 @@ QPSK gap that the emulated chain leaves (about 0.2 dB) is not attributed. Every 
 of the run was a CRC failure after 10 iterations, none a missed detection, and the failed
 bursts are spread over the frequency and timing draws like all bursts, so neither draw explains
 that gap.
+
+Synthesis
+---------
+
+``make synth`` runs ``scripts/synth.sh``, which takes a module and a file list (``pbd_top`` and
+``rtl/top/top.f`` by default). It runs the flow's synthesis with ``syn/asap7/config.mk`` in
+``build/synth/<module>``, times the data pins of the netlist at the slow corner with OpenSTA
+(``syn/asap7/sta_synth.tcl``) and prints a summary with ``scripts/synth_report.py``. The
+summary gives the cells, macros and area of each instance of the module, with the named cells
+of units flattened into the top level listed beside them, then WNS and TNS, the 20 worst
+paths, and the failing endpoints grouped by the unit at their end with the most common pair
+of start and end registers. Path ends in the module's own registers are grouped as
+``(top)`` and ports as ``(port)``.
+
+The summary fails, and ``make synth`` with it, when a report or the netlist is missing or
+empty, when a line of the statistics, slack or path reports cannot be read, when a module has
+no area or the units do not add up to the design's totals, when a port other than ``i_clk``
+lacks a minimum or a maximum delay in the constraints as the timer applied them, and when the
+failing endpoints do not add up to the timer's WNS and TNS.
 
 Layout
 ------
