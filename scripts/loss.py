@@ -22,6 +22,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from pbd_model import code, floatref, spec  # noqa: E402
 
 PAYLOAD_BITS = 976
+LOSS_LIMIT_DB = 0.4
 CARRIERS = 6
 CURVES = {
     "qpsk_r12": dict(modulation="QPSK", code_rate=0.5, rate_index=0,
@@ -235,7 +236,7 @@ def main(argv=None):
     for curve in curves:
         crossings = {}
         for chain in chains:
-            rows = sorted((x, e, n) for (c, k, x), (e, n) in counts.items() if c == chain and k == curve)
+            rows = sorted((x, e, n) for (name, line, x), (e, n) in counts.items() if name == chain and line == curve)
             for x, e, n in rows:
                 low, high = clopper_pearson(e, n)
                 print(f"loss: {curve} {chain:18s} {x:5.2f} dB  {e:4d}/{n:4d}  PER {e / n:.4f}  "
@@ -252,8 +253,8 @@ def main(argv=None):
             loss = crossings[chain][0] - reference[0]
             low, high = crossings[chain][1] - reference[2], crossings[chain][2] - reference[1]
             print(f"loss: {curve} {chain}: loss {loss:.2f} dB (interval {low:.2f} to {high:.2f}), "
-                  f"{'within' if loss <= 0.4 else 'over'} the 0.4 dB target")
-            if chain == "rtl" and loss > 0.4:
+                  f"{'within' if loss <= LOSS_LIMIT_DB else 'over'} the {LOSS_LIMIT_DB} dB target")
+            if chain == "rtl" and loss > LOSS_LIMIT_DB:
                 status = 1
     for kind, (seconds, packets) in timing.items():
         if packets:

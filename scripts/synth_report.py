@@ -12,6 +12,7 @@ ROW = re.compile(r"(\d+|-)\s+([0-9.eE+-]+|-)\s+(\S.*)")
 AREA = re.compile(r"Chip area for (?:top )?module '\\?(.+)': ([0-9.eE+-]+)")
 IGNORED = re.compile(r"\||\+-+|of which used for sequential elements: |Found gzip magic in file "
                      r"|\d+\. Printing statistics\.$")
+MACRO = re.compile(r"fake(ram|regfile)\S*")
 COUNTS = {"wires", "wire bits", "public wires", "public wire bits", "ports", "port bits", "memories",
           "memory bits", "processes"}
 MODULE = re.compile(r"module\s+\\?(\S+)\s*\(")
@@ -49,15 +50,18 @@ def parse_stat(lines):
         elif area:
             (totals if module is None else module)["area"] = float(area[2])
         elif row and module is None:
-            totals.update({"cells": int(row[1])} if row[3] == "cells" else {})
-        elif row and row[3] in ("cells", "submodules"):
-            listing = row[3] == "submodules"
-            module["cells"] = int(row[1]) if row[3] == "cells" else module["cells"]
+            if row[3] == "cells":
+                totals["cells"] = int(row[1])
+        elif row and row[3] == "cells":
+            module["cells"], listing = int(row[1]), False
+        elif row and row[3] == "submodules":
+            listing = True
         elif row and listing:
             module["children"][row[3]] += int(row[1])
-        elif row and row[1] != "-":
-            module["macros"] += int(row[1]) if re.fullmatch(r"fake(ram|regfile)\S*", row[3]) else 0
-        elif not (row and row[3] in COUNTS):
+        elif row and (row[1] != "-" or row[3] in COUNTS):
+            if MACRO.fullmatch(row[3]):
+                module["macros"] += int(row[1])
+        else:
             raise ReportError(f"synth_stat.txt line {number}: cannot parse '{line}'")
     for name, module in modules.items():
         if module["area"] is None:
