@@ -1047,7 +1047,7 @@ in one process, and ended with an error because the 16APSK target is missed.
      - 0.68 dB (0.50 to 0.88 dB), missed
 
 Before the pilot phase tracker
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make loss`` with ``LOSS_ARGS="--jobs 4 --model-jobs 2
 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6 --qpsk-rtl 3.0 3.2 3.4 3.6 --apsk-rtl
