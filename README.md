@@ -70,8 +70,9 @@ Open items and features not yet built are listed in `doc/known_issues.rst`.
 ## Measured results
 
 Targets are the requirements'. Each figure comes from the make target named beside it, on the
-design at the commit given. The `make test` figures hold for the current design. Where a
-figure needs more explanation, `doc/verification.rst` and `doc/known_issues.rst` give it.
+design at the commit given, where "current" marks a `make test` figure that holds for the
+current design. Where a figure needs more explanation, `doc/verification.rst` and
+`doc/known_issues.rst` give it.
 
 | Figure | Target | Measured | Make target (test) | Commit |
 | --- | --- | --- | --- | --- |
@@ -92,13 +93,13 @@ figure needs more explanation, `doc/verification.rst` and `doc/known_issues.rst`
 | Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep. Bursts that fail CRC: mean within -0.19 to +0.08 dB, p95 misses at QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB and 16APSK 0 to 6 dB (0.51 to 1.29 dB). Converged bursts read low (mean down to -0.57 dB) and miss p95 at QPSK 0 to 6 dB, 8PSK 1 to 11 dB and 16APSK 4 to 14 dB at some rate | `make long` (`esn0_sweep_*`) | 22ed545 |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed | `make loss` (arguments in `doc/verification.rst`) | b7a4e1f |
-| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | current |
-| Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | current |
-| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` | current |
-| Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` | current |
-| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` | current |
+| Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | 22ed545 |
+| Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | 22ed545 |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` | 22ed545 |
+| Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` | 22ed545 |
+| Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` | 22ed545 |
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) | current |
-| Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` | current |
+| Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` | 22ed545 |
 | APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints, before the reset change, with the reset still set false | `make synth` | d2e9b6a |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` | not recorded |
