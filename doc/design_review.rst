@@ -72,8 +72,8 @@ First review
        datapath consumes them.
      - ``dv/unit/pool`` ``review`` (peak 32 of 128 pages); ``dv/top``
        ``long_short_third_pages`` (the plan on eight carriers at k = 3, no over-capacity or
-       overrun report, peak of 26 pages) and ``long_short_third_pages_half_rate`` (the same plan at
-       k = 4, peak of 24 pages)
+       overrun report, peak of 26 pages) and ``long_short_third_pages_half_rate`` (the same
+       plan at k = 4, peak of 24 pages)
      - all pass
    * - R5
      - Four fast carriers with back-to-back short bursts: a detector that meets a per-carrier
@@ -155,8 +155,9 @@ First review
      - Sixteen LLR buffers reserved before a burst's first data chunk. A burst without one
        waits in its pages.
      - ``dv/unit/symdp`` ``no_buffer``; ``dv/top`` ``eight_ends_two_more`` (the plan at k = 3
-       with 10 iterations, then two more bursts a carrier, verdicts within 10,261 cycles, at most 14 of 16 LLR buffers in use) and
-       ``eight_ends_two_more_half_rate`` (the same at k = 4, verdicts within 10,326 cycles, at most 12 of 16 LLR buffers in use)
+       with 10 iterations, then two more bursts a carrier, verdicts within 10,261 cycles, at
+       most 14 of 16 LLR buffers in use) and ``eight_ends_two_more_half_rate`` (the same at
+       k = 4, verdicts within 10,326 cycles, at most 12 of 16 LLR buffers in use)
      - all pass
    * - R13
      - A symbol-spaced differential correlation of a 128-symbol UW misses about 2.6% of bursts
