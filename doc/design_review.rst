@@ -83,7 +83,8 @@ First review
        summed over all carriers.
      - ``dv/unit/detect`` ``acquisition`` (249 cycles a burst at UW 128 against 256);
        ``dv/top`` ``minimum_bursts_all_carriers`` (three 128-symbol bursts a carrier back to
-       back on eight carriers, detector backlog polled from a DETECT monitor, peak backlog of 2 against at most 2)
+       back on eight carriers, detector backlog polled from a DETECT monitor, peak backlog of
+       2 against at most 2)
      - both pass
    * - R6
      - A debug stop of two frames: pulses arrive without a handshake, a pending rate change is
