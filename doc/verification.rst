@@ -11,6 +11,42 @@ testbench plays these files into ``pbd_top`` and checks everything that comes ou
 Running the tests
 -----------------
 
+The checks need Verilator 5.052, slang, Yosys with ``read_slang``, SymbiYosys with yices and
+abc, eqy, lcov, GNU make and Python 3.11 with the packages in ``dv/model/requirements.txt``
+(NumPy, SciPy, py3gpp, pytest). ``make synth``, ``make pnr`` and ``make gates`` also need the
+OpenROAD flow, with ``FLOW_HOME`` pointing to it. The repository holds these folders:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Folder
+     - Content
+   * - ``rtl/``
+     - Design, one folder a unit, each with its ``.f`` file list. ``rtl/top/top.f`` lists the
+       whole design.
+   * - ``dv/``
+     - Unit testbenches (``dv/unit/``), the top-level testbench (``dv/top/``), the reference
+       model (``dv/model/``), test inputs (``dv/tests/cases/``), proofs and their properties
+       (``dv/formal/``), cover points and coverage exclusions (``dv/coverage/``) and the
+       mutant table (``dv/mutants/``).
+   * - ``doc/``
+     - Interface and register specification, design specification, unit pages, verification
+       plan, design review record and known issues.
+   * - ``syn/``
+     - Elaboration script, ASAP7 flow configuration, constraints and macro models.
+   * - ``sw/``
+     - C register header ``pbd_regs.h``.
+   * - ``scripts/``
+     - Test, coverage, proof and mutant runners, the check, and the synthesis, layout and
+       gate-level wrappers.
+
+``make check`` runs ``lint``, ``elab``, ``test`` (built once with coverage), ``coverage``,
+``formal`` and ``mutants``, with as many jobs as the machine has cores. The test runner prints
+one line a test with its seed and ends with ``N passed, N failed``, and
+``scripts/run_tests.sh --only dv/unit/pool`` runs one testbench (``--only dv/unit/pool:wrap``
+one test of it).
+
 ``make test`` runs every testbench, including the top level in ``dv/top``. For the top level
 the runner first calls ``dv/top/prepare`` with an output folder. The script runs the model's
 self-checks (``pytest`` in ``dv/model/tests``) and then builds every case that ``dv/top/tests``
@@ -910,8 +946,8 @@ point of a curve is played in shards of 252 packets, 42 slots on each of six car
 each shard is one model case and one simulation. A shard's seed is derived from the curve, the
 Es/N0 and the shard number, so a rerun draws the same bursts, and the model and the RTL decode
 the same bursts wherever their points coincide. ``--jobs`` simulations and ``--model-jobs``
-model processes run side by side, and a shard's count is kept in ``build/loss/results`` and
-reused on a rerun while its definition and the simulator binary are unchanged.
+model processes run side by side. Each shard's case definition, model log and simulation log
+are kept under ``build/loss/rtl``, and every shard is run again on a rerun.
 
 The testbench counts every burst report other than CRC pass (CRC fail or no-detect) as a
 packet error and compares every passing payload bit for bit. A shard whose log lacks
@@ -1011,7 +1047,7 @@ in one process, and ended with an error because the 16APSK target is missed.
      - 0.68 dB (0.50 to 0.88 dB), missed
 
 Before the pilot phase tracker
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below come from ``make loss`` with ``LOSS_ARGS="--jobs 4 --model-jobs 2
 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6 --qpsk-rtl 3.0 3.2 3.4 3.6 --apsk-rtl
@@ -1191,6 +1227,25 @@ QPSK gap that the emulated chain leaves (about 0.2 dB) is not attributed. Every 
 of the run was a CRC failure after 10 iterations, none a missed detection, and the failed
 bursts are spread over the frequency and timing draws like all bursts, so neither draw explains
 that gap.
+
+Synthesis
+---------
+
+``make synth`` runs ``scripts/synth.sh``, which takes a module and a file list (``pbd_top`` and
+``rtl/top/top.f`` by default). It runs the flow's synthesis with ``syn/asap7/config.mk`` in
+``build/synth/<module>``, times the data pins of the netlist at the slow corner with OpenSTA
+(``syn/asap7/sta_synth.tcl``) and prints a summary with ``scripts/synth_report.py``. The
+summary gives the cells, macros and area of each instance of the module, with the named cells
+of units flattened into the top level listed beside them, then WNS and TNS, the 20 worst
+paths, and the failing endpoints grouped by the unit at their end with the most common pair
+of start and end registers. Path ends in the module's own registers are grouped as
+``(top)`` and ports as ``(port)``.
+
+The summary fails, and ``make synth`` with it, when a report or the netlist is missing or
+empty, when a line of the statistics, slack or path reports cannot be read, when a module has
+no area or the units do not add up to the design's totals, when a port other than ``i_clk``
+lacks a minimum or a maximum delay in the constraints as the timer applied them, and when the
+failing endpoints do not add up to the timer's WNS and TNS.
 
 Layout
 ------
@@ -1398,6 +1453,15 @@ On a clean clone of commit db98c08 pinned to two cores (``taskset -c 0,1``) with
 ``.ci/run`` took 44 minutes 38 seconds and 87 CPU-minutes, and ``make check`` 2,653 s of it.
 The top-level build took 633 s of wall-clock time with two compile jobs, and the 44 top-level
 tests about 1,700 s of CPU time.
+
+``.ci/run`` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
+empty HOME, as continuous integration runs it, while a ``make long`` run shared the machine, and
+used 116 CPU-minutes. ``make check`` took 1,704 s of it: lint and elaboration clean, 277
+simulation tests passed with 2 known failures, coverage and all six proofs passed, and the 34
+mutant rows gave 27 killed and 5 proved equivalent from their committed records and 2 waived.
+On two cores (``taskset -c 0,1``, otherwise the same) ``.ci/run`` took 54 minutes 41 seconds on a
+clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with ``make check``
+at 3,249 s, 104 CPU-minutes and the same results.
 
 The figures below are CPU seconds (user and system) measured on a shared 8-core machine.
 The wall-clock times of the same runs were 5 to 17 times longer because of other jobs on the
