@@ -34,7 +34,7 @@ OpenROAD flow, with ``FLOW_HOME`` pointing to it. The repository holds these fol
      - Interface and register specification, design specification, unit pages, verification
        plan, design review record and known issues.
    * - ``syn/``
-     - Elaboration script, ASAP7 flow configuration, constraints and macro models.
+     - Elaboration script, ASAP7 flow configuration, constraints, macro models and a reset fan-out check.
    * - ``sw/``
      - C register header ``pbd_regs.h``.
    * - ``scripts/``
