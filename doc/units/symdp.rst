@@ -268,42 +268,120 @@ Phase smoother
 ~~~~~~~~~~~~~~
 
 The loss study under Verification selects a phase smoother to replace the alpha-beta line of
-each period. It is specified here and is not yet built. The RTL and ``symdp_model.py`` still
-use the tracker described under Pilot phase, and the smoother exists only as the study's
-floating-point line fit (``dv/unit/demap/apsk_study.py``, chain ``symdp-smoother``).
+each period. It is specified here and is not yet built in the RTL. ``symdp_model.py`` has it
+behind the ``smoother`` option of ``tracking``, and the unit testbench still checks the RTL
+against the tracker described under Pilot phase.
 
-For period *g* the smoother fits a straight line ``phi(c) = a + b*c`` by weighted least squares
-through the UW phase and the phases of pilot blocks 1 to ``g + 1``. The last period of a burst
-has no next block and uses blocks 1 to *g*. Each block is weighted by its number of symbols, so
-a UW of 128 symbols counts as much as 32 pilot blocks of 4. Centres *c* are in half symbols as
-above. Each block phase is unwrapped against the line through the two blocks before it (the
-UW phase alone for the first pilot block), as the tracker does with its innovation. The slope
-*b* is the frequency left over after the coarse estimate, which the NCO has already removed.
-With the sums ``W = sum(w)``, ``X = sum(w*c)``, ``Q = sum(w*c^2)``, ``Y = sum(w*phi)`` and
-``P = sum(w*c*phi)`` over the fitted blocks, the line is
+For period *g* the smoother fits a straight line by weighted least squares through the UW phase
+and the phases of pilot blocks 1 to ``g + 1``. The last period of a burst has no next block and
+uses the same line as the period before it, through blocks 1 to *g*. A burst of one period uses
+the line through the UW and its own block. Each block is weighted by its number of symbols
+(``uw_length`` for the UW, ``pilot_length`` for a pilot block), and centres *c* are in half
+symbols as above.
 
-* ``b = (W*P - X*Y) / (W*Q - X^2)``,
-* ``a = (Y - b*X) / W``,
+The fit is kept as a line through the last block taken in, which is updated one block at a time
+so that it equals the batch fit. Its phase ``a`` at the block centre ``c_a`` is in 2^-32 cycles
+(32 bits, modulo one cycle) and its slope ``b`` in 2^-32 cycles a half symbol (32 bits signed).
+The UW sets ``a = m_uw << 16`` and ``b = 0``. Four layout sums are taken about the centre of the
+last block taken in, the weight ``W``, the first moment ``X`` (never positive), the second moment
+``Q`` and ``D = W*Q - X^2``. After the UW they are ``W = uw_length`` and ``X = Q = D = 0``. For a
+pilot block of weight ``w = pilot_length`` at distance ``L = c - c_a`` with measured phase *m*
+(2^-16 cycles):
 
-and every symbol *n* of the period is derotated by ``a + 2b*n`` before the segment refinement
-and the 16APSK loop, which stay as they are. Taking the centres from the UW centre keeps the
-sums small. ``W`` and ``W*Q - X^2`` depend on the layout alone, so their reciprocals can be
-formed by the shift-subtract divider while the period's symbols arrive, as the reciprocal
-distance is today.
+* ``X' = X - W*L`` and ``Q' = Q - 2*L*X + W*L^2`` move the sums to the new centre,
+* ``D' = D + w*Q'``, because the determinant does not change when the centre moves,
+* ``s = bitlength(D') - 23``, and ``n(v)`` is ``v >> s`` for ``s >= 0`` and ``v << -s`` otherwise,
+* ``R = floor(2^47 / n(D'))``, between 2^24 and 2^25 because ``n(D')`` has exactly 23 bits,
+* ``Ka = (n(w*Q')*R + 2^22) >> 23``, the phase gain in 2^-24,
+* ``Kb = (n(-w*X')*R + 2^14) >> 15``, the slope gain in 2^-32 per half symbol,
+* ``pred = (a + b*L) mod 2^32``,
+* ``e = wrap24((m << 8) - (pred >> 8))``, the innovation in 2^-24 cycles,
+* ``a' = (pred + ((e*Ka + 2^15) >> 16)) mod 2^32``,
+* ``b' = clamp32(b + ((e*Kb + 2^23) >> 24))``,
 
-Using the next block changes how a burst is cut into chunks. A period may not wait for the
-next chunk of its burst, so the datapath must read the closing pilot block of period ``g + 1``
-together with period *g* (a look-ahead block, interpolated with period *g*'s timing offset).
-Tracking measures the look-ahead block for period *g*'s fit and drops its symbols, and the block
-is read again as part of period ``g + 1``. The fit of period *g* always takes the look-ahead
-measurement, so the symbols still do not depend on the cuts. A period is then ready only when
-the samples of the next pilot block are in the pool, and tracking can fit it as soon as the
-look-ahead block has been measured, so the symbol ring keeps its size. In the middle of a burst
-this delays each period by one period. At the end of a burst the last two periods become ready
-together when the last samples arrive, so the tail grows by the time to read one more period
-and its look-ahead block through the datapath. At 2.34 Mbaud with periods of 271 symbols that
-is about 280 cycles, an estimate that has not been run, on top of the 4,412 cycles that
-``idle_latency_limit`` measured against 4,800.
+and ``W' = W + w``, ``X'``, ``Q'``, ``D'``, ``a'``, ``b'`` and ``c_a' = c`` become the state. The
+gains ``w*Q'/D'`` and ``-w*X'/D'`` are those of the batch fit for the newest block, so the
+update reproduces it to within the rounding (0.00013 cycles at most against a floating-point fit
+over 12,329 fits of random layouts with up to 255 blocks). The first pilot block gets
+``Ka = 2^24`` and ``Kb = 2^32/L`` up to rounding, which is the line through the UW and that block.
+Each block phase is unwrapped against the line's prediction ``pred``, as the tracker does with
+its innovation.
+
+Every symbol *n* of the period is rotated, before the segment refinement and the 16APSK loop,
+which stay as they are, by
+
+``theta(n) = (p0 + (n - n0)*((2*b) >> 8)) mod 2^24`` with ``p0 = ((a + b*(2*n0 - c_a)) >> 8) mod 2^24``,
+
+where *n0* is the first symbol of the period. This is the stepped form that the readout uses.
+
+The sums depend on the layout alone, so the gains can be formed while the period's symbols
+arrive, and only the innovation waits for the block measurement. With ``sample_count`` below
+2^16 the half-symbol span of a burst is below 2^16 and ``W`` below 2^12, so the state needs
+these widths:
+
+.. list-table:: Smoother state per burst
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Value
+     - Bits
+     - Bound
+   * - ``W``
+     - 12, unsigned
+     - 128 + 255*15
+   * - ``-X``
+     - 28, unsigned
+     - ``W`` times the span
+   * - ``Q``
+     - 44, unsigned
+     - ``W`` times the span squared
+   * - ``D``
+     - 56, unsigned
+     - ``W*Q``
+   * - ``a``, ``b``
+     - 32 and 32 signed
+     - modulo one cycle, clamped to ±2^31
+   * - ``c_a``
+     - 17, unsigned
+     - the centre of the last block taken in
+
+The adds of ``Q'`` and ``D'`` are wider than 32 bits and are split into halves over two
+cycles. The normalization is a leading-one search over 56 bits and three shifts. ``R`` comes
+from the shift-subtract divider with a 23-bit divisor and 26 quotient bits, started with a
+remainder of 2^22, so it takes 26 cycles. The products ``n(w*Q')*R`` (23 by 26 bits) and
+``n(-w*X')*R`` (21 by 26 bits) and the update products are two-stage multiplies.
+
+Look-ahead read
+^^^^^^^^^^^^^^^
+
+Using the next block changes how a burst is cut into chunks, because a period may not wait for
+the next chunk of its burst. Inside a chunk, tracking keeps period *g* in the symbol buffer until
+the closing block of period ``g + 1`` has been measured, so the buffer holds four periods (one in
+the readout, one in the refinement pass, one waiting and one filling) and is 2,048 entries deep.
+At the end of a chunk that does not end the burst, and after period ``L - 1`` of a burst of *L*
+periods, the datapath reads the closing pilot block of the next period once more on its own, a
+look-ahead block. It restarts the reader and the filter at the block, interpolates the block
+with the timing offset of the next period (its step is already known, because it comes from
+segment ``g - 1``) and sends its ``pilot_length`` symbols after the period, without
+``chunk_last`` or ``burst_last``. After period ``L - 1`` the reader then restarts at the first
+symbol of period *L* within the same chunk. Because the look-ahead block has the same timing
+offset and samples as the block read in its own period, its symbols are bit-identical to those,
+so the fit does not depend on the cuts and the model needs no look-ahead path.
+
+Tracking measures the look-ahead block, takes it into the fit, releases period *g* and drops the
+block's symbols. They go neither into the symbol buffer nor into the Gardner sums. A block that
+the fit has already taken in is not measured again when it arrives in its own period. The last
+period of a burst has no look-ahead block and is released with the line of the period before it.
+
+A period is ready for dispatch when the samples of the next period's closing block are in the
+pool. The scheduler and the reader therefore compare the fill with the word that ends period
+``g + 1``, ``(start_sample + 2*n_last(g + 1) + 11) >> 2``, and with the end of period *g* only
+when *g* is the last. In the middle of a burst this delays each period by one period. At the
+end of a burst the last two periods become ready together when the last samples arrive, and the
+tail grows by the time to read period ``L - 1``, the look-ahead block and the restart, about 380
+cycles at 2.34 Mbaud with periods of 271 symbols. That is an estimate, which has not been run,
+on top of the 4,412 cycles that ``idle_latency_limit`` measured against 4,800, so the idle
+latency budget would keep only about 8 cycles.
 
 Symbol buffer
 ~~~~~~~~~~~~~

@@ -53,6 +53,8 @@ SYMDP_CHAINS = {
     "symdp-timing-burstdd": ("exact", "burstdd"),
     "symdp-timing-ring": ("exact", "ring"),
     "symdp-smoother": ("coarse", "smoother"),
+    "symdp-smoother-exact": ("coarse", "smoother-exact"),
+    "symdp-timing-smoother-exact": ("exact", "smoother-exact"),
     "symdp-wls": ("coarse", "wls"),
     "symdp-timing-wls": ("exact", "wls"),
     "symdp-timing-uw": ("exact", "uw"),
@@ -117,6 +119,8 @@ def tracking_variant(dp, kinds, segments, burst, uw_bits, method, dd_gain):
     modulation = burst["modulation"]
     if method in ("pilot", "burstdd"):
         out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits)
+    elif method == "smoother-exact":
+        out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits, smoother=True)
     elif method in ("slope", "ring"):
         # Correct the model's tracked segments once more by their decisions
         out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits)

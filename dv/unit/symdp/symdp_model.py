@@ -16,6 +16,12 @@ SLOPE_SHIFT = 20
 REFINE_MEAN_SHIFT = 16
 REFINE_ORDER = {0: (4, 32768, 16384), 1: (8, 0, 8192), 2: (12, 32768, 5461)}
 DD_DELAY = 32
+SMOOTH_NORM_BITS = 23
+SMOOTH_RECIPROCAL_SHIFT = 47
+SMOOTH_PHASE_SHIFT = 23
+SMOOTH_SLOPE_SHIFT = 15
+SMOOTH_FRACTION = 8
+SMOOTH_LIMIT = 1 << 31
 DD_SHIFT = 8
 OFFSET_LIMIT = 65536
 MF_TAPS = 17
@@ -196,7 +202,9 @@ def refinement(dp, kinds, n, theta, modulation):
     return (mean * order_gain) >> 16
 
 
-def tracking(dp, kinds, segments, burst, uw_bits):
+def tracking(dp, kinds, segments, burst, uw_bits, smoother=False):
+    if smoother:
+        return smoothed_tracking(dp, kinds, segments, burst, uw_bits)
     total = len(kinds)
     out = np.zeros((total, 2), dtype=np.int64)
     phase_a = 0
@@ -223,6 +231,90 @@ def tracking(dp, kinds, segments, burst, uw_bits):
             theta = ((phase_b << 8) + slope_new * (2 * n - centre_b)) & 0xFFFFFF
             theta = (theta + refinement(dp, kinds, n, theta, burst.get("modulation", 0))) & 0xFFFFFF
             phase_a, centre_a, slope = phase_b, centre_b, slope_new
+        ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
+        out[n, 0] = sat(ri, 16)
+        out[n, 1] = sat(rq, 16)
+    return out
+
+
+def normalize(value, shift):
+    return value >> shift if shift >= 0 else value << -shift
+
+
+class Smoother:
+    """Weighted least-squares line through the UW and the pilot blocks, one block at a time.
+
+    The line is kept as its phase (2^-32 cycles) at the centre of the last block taken in and its
+    slope (2^-32 cycles a half symbol). The sums W, X, Q and D = W*Q - X^2 are taken about the
+    same centre and depend on the layout alone, and so do the gains."""
+
+    def __init__(self, uw_phase, uw_length, uw_centre):
+        self.phase = uw_phase << (8 + SMOOTH_FRACTION)
+        self.slope = 0
+        self.centre = uw_centre
+        self.weight = uw_length
+        self.first = 0
+        self.second = 0
+        self.determinant = 0
+
+    def gains(self, weight, distance):
+        """Move the sums to the new block, add it and return its phase and slope gains."""
+        first = self.first - self.weight * distance
+        second = self.second - 2 * distance * self.first + self.weight * distance * distance
+        determinant = self.determinant + weight * second
+        shift = determinant.bit_length() - SMOOTH_NORM_BITS
+        reciprocal = (1 << SMOOTH_RECIPROCAL_SHIFT) // normalize(determinant, shift)
+        phase_gain = (normalize(weight * second, shift) * reciprocal + (1 << (SMOOTH_PHASE_SHIFT - 1))) >> \
+            SMOOTH_PHASE_SHIFT
+        slope_gain = (normalize(-weight * first, shift) * reciprocal + (1 << (SMOOTH_SLOPE_SHIFT - 1))) >> \
+            SMOOTH_SLOPE_SHIFT
+        self.weight += weight
+        self.first = first
+        self.second = second
+        self.determinant = determinant
+        return phase_gain, slope_gain
+
+    def add(self, measured, weight, centre):
+        distance = centre - self.centre
+        phase_gain, slope_gain = self.gains(weight, distance)
+        predicted = (self.phase + self.slope * distance) & 0xFFFFFFFF
+        error = wrap((measured << 8) - (predicted >> SMOOTH_FRACTION), 24)
+        self.phase = (predicted + ((error * phase_gain + (1 << 15)) >> 16)) & 0xFFFFFFFF
+        slope = self.slope + ((error * slope_gain + (1 << 23)) >> 24)
+        self.slope = min(max(slope, -SMOOTH_LIMIT), SMOOTH_LIMIT - 1)
+        self.centre = centre
+
+    def theta(self, n):
+        """Rotation of the symbols n of one segment, stepped from its first symbol as the readout does."""
+        first = int(n[0])
+        start = ((self.phase + self.slope * (2 * first - self.centre)) >> SMOOTH_FRACTION) & 0xFFFFFF
+        step = ((2 * self.slope) >> SMOOTH_FRACTION) & 0xFFFFFF
+        return (start + (n - first) * step) & 0xFFFFFF
+
+
+def smoothed_tracking(dp, kinds, segments, burst, uw_bits):
+    """Tracking with the phase smoother: period g is rotated along the line through block g + 1."""
+    total = len(kinds)
+    out = np.zeros((total, 2), dtype=np.int64)
+    pl = burst["pilot_length"]
+    last = len(segments) - 1
+    uw = segments[0]
+    uw_phase = measure(dp, uw["first"], uw["last"], lambda k: uw_reference(uw_bits, k))
+    line = Smoother(uw_phase, burst["uw_length"], burst["uw_length"] - 1)
+    absorbed = 0
+    for g, seg in enumerate(segments):
+        n = np.arange(seg["first"], seg["last"] + 1, dtype=np.int64)
+        if g == 0:
+            theta = np.full(len(n), uw_phase << 8, dtype=np.int64)
+        else:
+            # Take in the blocks up to the next one, the last period having none
+            while absorbed < min(g + 1, last):
+                absorbed += 1
+                closing = segments[absorbed]
+                line.add(measure(dp, closing["pilot_first"], closing["last"], lambda k: (1, 1)), pl,
+                         2 * closing["pilot_first"] + pl - 1)
+            theta = line.theta(n)
+            theta = (theta + refinement(dp, kinds, n, theta, burst.get("modulation", 0))) & 0xFFFFFF
         ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
         out[n, 0] = sat(ri, 16)
         out[n, 1] = sat(rq, 16)
