@@ -83,8 +83,12 @@ module pbd_symdp
     CHUNK_START,
     CHUNK_RUN,
     CHUNK_DRAIN,
+    CHUNK_NEXT,
+    CHUNK_AHEAD_COUNT,
+    CHUNK_AHEAD_SYMBOL,
     CHUNK_SAVE_COUNT,
     CHUNK_SAVE_END,
+    CHUNK_SAVE_SECOND,
     CHUNK_SAVE_NEED,
     CHUNK_SAVE,
     ABORT_WAIT,
@@ -124,6 +128,12 @@ module pbd_symdp
   logic [POSITION_W-1:0] position_r;
   logic [PHASE_W-1:0] phase_start_r;
   logic [8:0] save_data_r;
+  logic [13:0] save_rest_r;
+  logic [15:0] save_second_r;
+  logic [8:0] ahead_data_r;
+  logic lookahead_r;
+  logic resume_r;
+  logic reader_resume;
   logic [15:0] save_history_r;
   logic [15:0] save_end_r;
   logic [15:0] save_need_r;
@@ -366,11 +376,26 @@ module pbd_symdp
       CHUNK_DRAIN: begin
         if (!reader_busy) begin
           flush     = 1'b1;
+          state_nxt = CHUNK_NEXT;
+        end
+      end
+
+      // Read the next closing block after a period that leaves the burst unfinished, then go on
+      // with the last period or save
+      CHUNK_NEXT: begin
+        if (!lookahead_r && !saved_done_r) begin
+          state_nxt = CHUNK_AHEAD_COUNT;
+        end else if (lookahead_r && resume_r) begin
+          state_nxt = CHUNK_WORD;
+        end else begin
           state_nxt = CHUNK_SAVE_COUNT;
         end
       end
+      CHUNK_AHEAD_COUNT:  state_nxt = CHUNK_AHEAD_SYMBOL;
+      CHUNK_AHEAD_SYMBOL: state_nxt = CHUNK_WORD;
       CHUNK_SAVE_COUNT:   state_nxt = CHUNK_SAVE_END;
-      CHUNK_SAVE_END:     state_nxt = CHUNK_SAVE_NEED;
+      CHUNK_SAVE_END:     state_nxt = CHUNK_SAVE_SECOND;
+      CHUNK_SAVE_SECOND:  state_nxt = CHUNK_SAVE_NEED;
       CHUNK_SAVE_NEED:    state_nxt = CHUNK_SAVE;
       CHUNK_SAVE: begin
         if (release_ready) begin
@@ -425,6 +450,26 @@ module pbd_symdp
       abort_llr_r <= abort_llr;
     end
 
+    if (!i_rst_n) begin
+      lookahead_r <= 1'b0;
+    end else if (state_r == CHUNK_AHEAD_SYMBOL) begin
+      lookahead_r <= 1'b1;
+    end else if (state_r == CHUNK_NEXT || state_r == CHUNK_IDLE) begin
+      lookahead_r <= 1'b0;
+    end
+
+    // Set up the look-ahead pass at the block, and the last period after it, from the saved state
+    if (state_r == CHUNK_AHEAD_COUNT) begin
+      ahead_data_r <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(saved_r.data_left);
+    end
+    if (state_r == CHUNK_AHEAD_SYMBOL) begin
+      progress_r             <= saved_r;
+      progress_r.next_symbol <= saved_r.next_symbol + 16'(ahead_data_r);
+    end
+    if (state_r == CHUNK_NEXT && lookahead_r && resume_r) begin
+      progress_r <= saved_r;
+    end
+
     if (state_r == CHUNK_LOAD) begin
       static_r <= burst_static_t'(static_read_data);
       start_r  <= burst_start_t'(start_read_data);
@@ -475,16 +520,31 @@ module pbd_symdp
 
   // Work out the release point and the next period's words
   always_ff @(posedge i_clk) begin
-    if (generator_done) begin
+    if (generator_done && !lookahead_r) begin
       saved_r      <= generator_progress;
       saved_done_r <= generator_burst_done;
+      resume_r     <= reader_resume;
     end
+
+    // The next chunk waits for the end of its second period, or of its first when that is the last
     if (state_r == CHUNK_SAVE_COUNT) begin
       save_data_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(saved_r.data_left);
+      save_rest_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ?
+          saved_r.data_left - 14'(static_r.pilot_pitch) : '0;
       save_history_r <= start_r.start_sample - 16'(HISTORY_MARGIN) + (saved_r.next_symbol << 1);
     end
     if (state_r == CHUNK_SAVE_END) begin
       save_end_r <= saved_r.next_symbol + 16'(save_data_r) + 16'(static_r.pilot_length) - 16'd1;
+      if (save_rest_r == '0) begin
+        save_second_r <= '0;
+      end else if (save_rest_r > 14'(static_r.pilot_pitch)) begin
+        save_second_r <= 16'(static_r.pilot_pitch) + 16'(static_r.pilot_length);
+      end else begin
+        save_second_r <= 16'(save_rest_r) + 16'(static_r.pilot_length);
+      end
+    end
+    if (state_r == CHUNK_SAVE_SECOND) begin
+      save_end_r <= save_end_r + save_second_r;
     end
     if (state_r == CHUNK_SAVE_NEED) begin
       save_need_r <= 16'((17'(start_r.start_sample) + 17'(NEED_ROUND) + {save_end_r, 1'b0}) >> 2);
@@ -526,6 +586,7 @@ module pbd_symdp
       .i_rst_n        (i_rst_n),
       .i_flush        (flush),
       .i_start        (chunk_start),
+      .i_lookahead    (lookahead_r),
       .i_ctx          (active_ctx_r),
       .i_start_sample (start_r.start_sample),
       .i_first_word   (first_word_r),
@@ -548,6 +609,7 @@ module pbd_symdp
       .o_head_segment (head_segment),
       .o_end_valid    (end_valid),
       .o_end_segment  (end_segment),
+      .o_resume       (reader_resume),
       .i_sample_limit (sample_limit),
       .o_pair_valid   (pair_valid),
       .o_pair         (pair),
@@ -601,6 +663,7 @@ module pbd_symdp
       .i_rst_n        (i_rst_n),
       .i_flush        (flush),
       .i_start        (chunk_start),
+      .i_lookahead    (lookahead_r),
       .i_ctx          (active_ctx_r),
       .i_position     (position_r),
       .i_offset       (progress_r.offset),
@@ -618,6 +681,7 @@ module pbd_symdp
       .i_head_segment (head_segment),
       .i_end_valid    (end_valid),
       .i_end_segment  (end_segment),
+      .i_resume       (reader_resume),
       .i_filter_valid (filter_valid),
       .i_filter_real  (filter_real),
       .i_filter_imag  (filter_imag),

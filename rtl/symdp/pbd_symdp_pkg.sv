@@ -24,12 +24,7 @@ package pbd_symdp_pkg;
   // Loop constants
   localparam int TIMING_DELAY_PERIODS = 2;
   localparam int GARDNER_SHIFT = 10;
-  localparam int RECIPROCAL_BITS = 20;
   localparam int SLOPE_W = 24;
-  localparam int GAIN_BITS = 16;
-  localparam int GAIN_SEGMENTS = 31;
-  localparam int BETA_SHIFT = 8;
-  localparam int SLOPE_SHIFT = 20;
   localparam int DD_DELAY = 32;
   localparam int DD_SHIFT = 8;
 
@@ -56,26 +51,32 @@ package pbd_symdp_pkg;
 
   localparam trig_table_t QUARTER_TABLE = make_quarter_table();
 
-  // Gains of the growing-memory phase and slope tracker, indexed by the segment that a block closes.
-  // The block of segment g is the burst's (g + 1)-th phase measurement, counting the UW. The gains
-  // stop falling at GAIN_SEGMENTS, so the tracker keeps a fading memory on long bursts.
-  typedef logic [GAIN_BITS:0] gain_table_t[GAIN_SEGMENTS+1];
+  // Phase smoother: line state, layout sums and gains
+  localparam int LINE_W = 32;
+  localparam int LINE_FRACTION = 8;
+  localparam int WEIGHT_W = 12;
+  localparam int FIRST_W = 28;
+  localparam int SECOND_W = 44;
+  localparam int DETERMINANT_W = 56;
+  localparam int NORM_W = 23;
+  localparam int GAIN_RECIPROCAL_W = 26;
+  localparam int PHASE_GAIN_W = 25;
+  localparam int SLOPE_GAIN_W = 31;
+  localparam int PHASE_GAIN_SHIFT = 23;
+  localparam int SLOPE_GAIN_SHIFT = 15;
+  localparam int ERROR_W = 24;
 
-  function automatic gain_table_t make_gain_table(input bit slope_gain);
-    gain_table_t table_values;
-    for (int segment = 0; segment <= GAIN_SEGMENTS; segment++) begin
-      int k;
-      int numerator;
-      k = (segment < 1 ? 1 : segment) + 1;
-      numerator = slope_gain ? 6 : 2 * (2 * k - 1);
-      table_values[segment] =
-          (GAIN_BITS + 1)'((numerator * (1 << GAIN_BITS) * 2 + k * (k + 1)) / (2 * k * (k + 1)));
-    end
-    return table_values;
-  endfunction
+  typedef struct packed {
+    logic [WEIGHT_W-1:0] weight;
+    logic [FIRST_W-1:0] first;
+    logic [SECOND_W-1:0] second;
+    logic [DETERMINANT_W-1:0] determinant;
+  } layout_sums_t;
 
-  localparam gain_table_t TRACKER_ALPHA = make_gain_table(1'b0);
-  localparam gain_table_t TRACKER_BETA = make_gain_table(1'b1);
+  typedef struct packed {
+    logic [LINE_W-1:0] phase;
+    logic signed [LINE_W-1:0] slope;
+  } line_t;
 
   // Decision-directed correction of a segment: the mean folded angle error over its data symbols,
   // taken as sum * round(2^24 / count) >> 16 and divided by the decision order
@@ -147,39 +148,47 @@ package pbd_symdp_pkg;
     modulation_e modulation;
   } track_static_t;
 
+  // Input side of a burst between chunks
   typedef struct packed {
     logic [SEGMENT_W-1:0] segment;
     logic [SYMBOL_INDEX_W-1:0] next_symbol;
     logic [13:0] data_left;
-    logic [15:0] phase;
+    logic [SEGMENT_W-1:0] absorbed;
     logic [SYMBOL_INDEX_W:0] centre;
-    logic signed [SLOPE_W-1:0] slope;
+    layout_sums_t sums;
   } track_progress_t;
 
   // Pilot block measurement handed to the phase estimator
   localparam int CORR_W = 26;
   localparam int HALF_INDEX_W = 9;
-  localparam int RING_W = 10;
+  localparam int RING_W = 11;
   localparam int DISTANCE_W = 11;
+
+  // A buffered segment waiting for its rotation
+  typedef struct packed {
+    logic valid;
+    logic [RING_W-1:0] start;
+    logic [HALF_INDEX_W:0] count;
+    logic [SYMBOL_INDEX_W-1:0] first_symbol;
+  } held_segment_t;
 
   typedef struct packed {
     ctx_t ctx;
-    logic [RING_W-1:0] start;
-    logic [HALF_INDEX_W:0] count;
     logic is_uw;
+    logic absorb;
     logic signed [CORR_W-1:0] corr_real;
     logic signed [CORR_W-1:0] corr_imag;
     logic [SYMBOL_INDEX_W:0] centre;
-    logic [SYMBOL_INDEX_W-1:0] first_symbol;
-    logic [SEGMENT_W-1:0] segment;
-    logic [13:0] data_left;
+    logic [DISTANCE_W-1:0] distance;
+    logic [PHASE_GAIN_W-1:0] phase_gain;
+    logic [SLOPE_GAIN_W-1:0] slope_gain;
+    held_segment_t previous;
+    held_segment_t own;
     logic chunk_last;
     logic refine;
     modulation_e modulation;
     logic load_state;
-    logic [15:0] phase;
-    logic [SYMBOL_INDEX_W:0] centre_before;
-    logic signed [SLOPE_W-1:0] slope;
+    line_t line;
   } close_job_t;
 
   // Rotation of one buffered segment

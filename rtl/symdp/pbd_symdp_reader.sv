@@ -12,6 +12,7 @@ module pbd_symdp_reader
 
     // Chunk start
     input logic                             i_start,
+    input logic                             i_lookahead,
     input ctx_t                             i_ctx,
     input logic        [              15:0] i_start_sample,
     input logic        [              15:0] i_first_word,
@@ -40,6 +41,7 @@ module pbd_symdp_reader
     output logic [SEGMENT_W-1:0] o_head_segment,
     output logic                 o_end_valid,
     output logic [SEGMENT_W-1:0] o_end_segment,
+    output logic                 o_resume,
 
     // Sample pairs toward the derotator
     input  logic    [       15:0] i_sample_limit,
@@ -62,6 +64,7 @@ module pbd_symdp_reader
     PLAN_IDLE,
     PLAN_COUNT,
     PLAN_END,
+    PLAN_NEXT,
     PLAN_WORD,
     PLAN_PUSH
   } plan_state_e;
@@ -71,6 +74,7 @@ module pbd_symdp_reader
 
   // Chunk constants
   ctx_t ctx_r;
+  logic lookahead_r;
   logic [15:0] tail_base_r;
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
@@ -82,11 +86,14 @@ module pbd_symdp_reader
   logic [13:0] plan_data_left_r, plan_data_left_nxt;
   logic [8:0] plan_data_r, plan_data_nxt;
   logic [SYMBOL_INDEX_W-1:0] plan_end_r, plan_end_nxt;
+  logic [SYMBOL_INDEX_W-1:0] plan_need_end_r, plan_need_end_nxt;
   logic [15:0] plan_word_r, plan_word_nxt;
+  logic [15:0] plan_need_word_r, plan_need_word_nxt;
   logic plan_last_r, plan_last_nxt;
 
   // Planned segments, oldest first
   logic [15:0] queue_word_r[PLAN_DEPTH];
+  logic [15:0] queue_need_r[PLAN_DEPTH];
   logic [SEGMENT_W-1:0] queue_segment_r[PLAN_DEPTH];
   logic queue_last_r[PLAN_DEPTH];
   logic [1:0] queue_count_r, queue_count_nxt;
@@ -100,6 +107,7 @@ module pbd_symdp_reader
   logic [COUNT_W-1:0] outstanding_r, outstanding_nxt;
   logic [SEGMENT_W-1:0] head_segment_r, head_segment_nxt;
   logic end_valid_r, end_valid_nxt;
+  logic resume_r, resume_nxt;
   logic [SEGMENT_W-1:0] end_segment_r, end_segment_nxt;
   logic credit;
   logic next_filled;
@@ -124,6 +132,7 @@ module pbd_symdp_reader
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       ctx_r          <= i_ctx;
+      lookahead_r    <= i_lookahead;
       tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
@@ -141,13 +150,15 @@ module pbd_symdp_reader
     plan_data_left_nxt = plan_data_left_r;
     plan_data_nxt      = plan_data_r;
     plan_end_nxt       = plan_end_r;
+    plan_need_end_nxt  = plan_need_end_r;
     plan_word_nxt      = plan_word_r;
+    plan_need_word_nxt = plan_need_word_r;
     plan_last_nxt      = plan_last_r;
     queue_push         = 1'b0;
 
     case (plan_state_r)
       PLAN_COUNT: begin
-        if (plan_segment_r == '0) begin
+        if (plan_segment_r == '0 || lookahead_r) begin
           plan_data_nxt = '0;
         end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
           plan_data_nxt = pilot_pitch_r;
@@ -163,12 +174,25 @@ module pbd_symdp_reader
           plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(plan_data_r) + SYMBOL_INDEX_W'(pilot_length_r) - 1'b1;
         end
         plan_data_left_nxt = plan_data_left_r - 14'(plan_data_r);
-        plan_last_nxt = (plan_segment_r != '0) && (plan_data_left_r == 14'(plan_data_r));
+        plan_last_nxt = lookahead_r || ((plan_segment_r != '0) && (plan_data_left_r == 14'(plan_data_r)));
+        plan_state_nxt = PLAN_NEXT;
+      end
+
+      // A period goes on only when the closing block of the next one is stored
+      PLAN_NEXT: begin
+        if (plan_last_r) begin
+          plan_need_end_nxt = plan_end_r;
+        end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
+          plan_need_end_nxt = plan_end_r + SYMBOL_INDEX_W'(pilot_pitch_r) + SYMBOL_INDEX_W'(pilot_length_r);
+        end else begin
+          plan_need_end_nxt = plan_end_r + SYMBOL_INDEX_W'(plan_data_left_r) + SYMBOL_INDEX_W'(pilot_length_r);
+        end
         plan_state_nxt = PLAN_WORD;
       end
       PLAN_WORD: begin
-        plan_word_nxt  = 16'((tail_base_r + (plan_end_r << 1)) >> 2);
-        plan_state_nxt = PLAN_PUSH;
+        plan_word_nxt      = 16'((tail_base_r + (plan_end_r << 1)) >> 2);
+        plan_need_word_nxt = 16'((tail_base_r + (plan_need_end_r << 1)) >> 2);
+        plan_state_nxt     = PLAN_PUSH;
       end
       PLAN_PUSH: begin
         if (queue_count_r != 2'(PLAN_DEPTH) || queue_pop) begin
@@ -209,6 +233,7 @@ module pbd_symdp_reader
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       queue_word_r[0]    <= queue_word_r[1];
+      queue_need_r[0]    <= queue_need_r[1];
       queue_segment_r[0] <= queue_segment_r[1];
       queue_last_r[0]    <= queue_last_r[1];
     end
@@ -216,6 +241,7 @@ module pbd_symdp_reader
       logic [0:0] slot;
       slot = (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) ? 1'b0 : 1'b1;
       queue_word_r[slot]    <= plan_word_r;
+      queue_need_r[slot]    <= plan_need_word_r;
       queue_segment_r[slot] <= plan_segment_r;
       queue_last_r[slot]    <= plan_last_r;
     end
@@ -223,7 +249,7 @@ module pbd_symdp_reader
 
   // Issue reads for the head segment and decide whether to go on
   assign credit = (32'(outstanding_r) + 32'(fifo_count) + 32'(read_valid_r)) < FIFO_DEPTH;
-  assign next_filled = i_fill_complete || (queue_word_r[1] < i_fill_words);
+  assign next_filled = i_fill_complete || (queue_need_r[1] < i_fill_words);
 
   always_comb begin
     read_state_nxt   = read_state_r;
@@ -233,6 +259,7 @@ module pbd_symdp_reader
     head_segment_nxt = head_segment_r;
     end_valid_nxt    = end_valid_r;
     end_segment_nxt  = end_segment_r;
+    resume_nxt       = resume_r;
     queue_pop        = 1'b0;
 
     if (read_valid_r && i_read_ready) begin
@@ -255,11 +282,14 @@ module pbd_symdp_reader
             end_segment_nxt = queue_segment_r[0];
             read_state_nxt  = READ_DONE;
           end else if (queue_count_r == 2'd2) begin
-            // The first segment of a chunk always carries on into its first period
-            if (queue_segment_r[0] == '0 || (next_filled && !i_abort)) begin
+            // The first segment of a chunk always carries on into its first period. The period
+            // before the last ends the pass, so that the look-ahead block is read before the
+            // last period, which follows in the same chunk unless the burst was aborted.
+            if (queue_segment_r[0] == '0 || (next_filled && !i_abort && !queue_last_r[1])) begin
               queue_pop        = 1'b1;
               head_segment_nxt = queue_segment_r[1];
             end else begin
+              resume_nxt      = queue_last_r[1] && next_filled && !i_abort;
               queue_pop       = 1'b1;
               end_valid_nxt   = 1'b1;
               end_segment_nxt = queue_segment_r[0];
@@ -276,6 +306,7 @@ module pbd_symdp_reader
       word_nxt         = i_first_word;
       head_segment_nxt = i_first_segment;
       end_valid_nxt    = 1'b0;
+      resume_nxt       = 1'b0;
     end
 
     if (i_flush) begin
@@ -302,6 +333,7 @@ module pbd_symdp_reader
       read_valid_r  <= 1'b0;
       outstanding_r <= '0;
       end_valid_r   <= 1'b0;
+      resume_r      <= 1'b0;
     end else begin
       read_state_r  <= read_state_nxt;
       plan_state_r  <= plan_state_nxt;
@@ -309,6 +341,7 @@ module pbd_symdp_reader
       read_valid_r  <= read_valid_nxt;
       outstanding_r <= outstanding_nxt;
       end_valid_r   <= end_valid_nxt;
+      resume_r      <= resume_nxt;
     end
   end
 
@@ -318,7 +351,9 @@ module pbd_symdp_reader
     plan_data_left_r <= plan_data_left_nxt;
     plan_data_r      <= plan_data_nxt;
     plan_end_r       <= plan_end_nxt;
+    plan_need_end_r  <= plan_need_end_nxt;
     plan_word_r      <= plan_word_nxt;
+    plan_need_word_r <= plan_need_word_nxt;
     plan_last_r      <= plan_last_nxt;
     word_r           <= word_nxt;
     read_r           <= read_nxt;
@@ -388,6 +423,7 @@ module pbd_symdp_reader
   assign o_head_segment = head_segment_r;
   assign o_end_valid    = end_valid_r;
   assign o_end_segment  = end_segment_r;
+  assign o_resume       = resume_r;
   assign o_pair_valid   = pair_valid_r;
   assign o_pair         = pair_r;
   assign o_pair_phase   = pair_phase_r;

@@ -99,10 +99,15 @@ module pbd_symdp_sched
   ctx_t abort_pick;
 
   // Acceptance pipeline
-  logic accept_r;
-  ctx_t accept_ctx_r;
+  logic [1:0] accept_r;
+  ctx_t accept_ctx_r[2];
   logic [8:0] accept_data_r;
+  logic [13:0] accept_rest_r;
+  logic [8:0] accept_pitch_r;
+  logic [3:0] accept_pilots_r;
   logic [15:0] accept_fixed_r;
+  logic [15:0] accept_first_r;
+  logic [15:0] accept_second_r;
 
   // Init pipeline
   logic init_stage_r;
@@ -176,16 +181,30 @@ module pbd_symdp_sched
       && !abort_seen_r[tree_ctx_r[LEVELS][0]] && i_rst_n;
   assign o_pick_started = started_r[tree_ctx_r[LEVELS][0]];
 
-  // Work out the first period end at acceptance
+  // Work out at acceptance where the second period ends, or the first when it is the only one,
+  // because a period waits for the closing block of the next
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      accept_r <= 1'b0;
+      accept_r <= '0;
     end else begin
-      accept_r <= i_burst_valid;
+      accept_r <= {accept_r[0], i_burst_valid};
     end
-    accept_ctx_r <= i_burst.ctx;
-    accept_data_r  <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ? i_burst.pilot_pitch : 9'(i_burst.data_symbols);
-    accept_fixed_r <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
+    accept_ctx_r[0] <= i_burst.ctx;
+    accept_ctx_r[1] <= accept_ctx_r[0];
+    accept_data_r   <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ? i_burst.pilot_pitch : 9'(i_burst.data_symbols);
+    accept_rest_r   <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ?
+        i_burst.data_symbols - 14'(i_burst.pilot_pitch) : '0;
+    accept_pitch_r  <= i_burst.pilot_pitch;
+    accept_pilots_r <= i_burst.pilot_length;
+    accept_fixed_r  <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
+    accept_first_r  <= 16'(accept_data_r) + accept_fixed_r;
+    if (accept_rest_r == '0) begin
+      accept_second_r <= '0;
+    end else if (accept_rest_r > 14'(accept_pitch_r)) begin
+      accept_second_r <= 16'(accept_pitch_r) + 16'(accept_pilots_r);
+    end else begin
+      accept_second_r <= 16'(accept_rest_r) + 16'(accept_pilots_r);
+    end
   end
 
   // Work out the words the first chunk needs once the start sample is known
@@ -230,8 +249,8 @@ module pbd_symdp_sched
         abort_seen_r[i_burst.ctx]    <= 1'b0;
         llr_state_r[i_burst.ctx]     <= LLR_NONE;
       end
-      if (accept_r) begin
-        need_symbol_r[accept_ctx_r] <= 16'(accept_data_r) + accept_fixed_r;
+      if (accept_r[1]) begin
+        need_symbol_r[accept_ctx_r[1]] <= accept_first_r + accept_second_r;
       end
       if (fill_current) begin
         fill_words_r[i_fill_data.ctx]    <= i_fill_data.words;

@@ -13,6 +13,7 @@ module pbd_symdp_symgen
 
     // Chunk start
     input logic                             i_start,
+    input logic                             i_lookahead,
     input ctx_t                             i_ctx,
     input logic        [    POSITION_W-1:0] i_position,
     input logic signed [      OFFSET_W-1:0] i_offset,
@@ -34,6 +35,7 @@ module pbd_symdp_symgen
     input logic [SEGMENT_W-1:0] i_head_segment,
     input logic                 i_end_valid,
     input logic [SEGMENT_W-1:0] i_end_segment,
+    input logic                 i_resume,
 
     // Filter outputs
     input  logic                       i_filter_valid,
@@ -67,6 +69,7 @@ module pbd_symdp_symgen
 
   // Chunk constants
   ctx_t ctx_r;
+  logic lookahead_r;
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
   logic [3:0] pilot_length_r;
@@ -114,6 +117,7 @@ module pbd_symdp_symgen
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       ctx_r          <= i_ctx;
+      lookahead_r    <= i_lookahead;
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
       pilot_length_r <= i_pilot_length;
@@ -143,12 +147,13 @@ module pbd_symdp_symgen
     o_step_take       = 1'b0;
 
     case (state_r)
-      // Apply the timing step measured two segments back
+      // Apply the timing step measured two segments back. A look-ahead block leaves the step in
+      // place for the pass that reads its period.
       GEN_SEGMENT: begin
         if (segment_r < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
           state_nxt = GEN_COUNT;
         end else if (i_step_valid[segment_r[0]]) begin
-          o_step_take = 1'b1;
+          o_step_take = !lookahead_r;
           if (offset_sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
             offset_nxt = OFFSET_W'(OFFSET_LIMIT - 1);
           end else if (offset_sum < -(OFFSET_W + 1)'(OFFSET_LIMIT)) begin
@@ -162,7 +167,11 @@ module pbd_symdp_symgen
 
       // Set up the symbol runs of the segment
       GEN_COUNT: begin
-        if (segment_r == '0) begin
+        if (lookahead_r) begin
+          kind_nxt         = SYM_PILOT;
+          run_left_nxt     = 9'(pilot_length_r);
+          last_segment_nxt = 1'b1;
+        end else if (segment_r == '0) begin
           kind_nxt         = SYM_UW;
           run_left_nxt     = 9'(uw_length_r);
           last_segment_nxt = 1'b0;
@@ -187,8 +196,8 @@ module pbd_symdp_symgen
           cand_position_nxt       = nominal_r + POSITION_W'(offset_r);
           cand_tag_nxt.ctx        = ctx_r;
           cand_tag_nxt.kind       = kind_r;
-          cand_tag_nxt.chunk_last = segment_end && (chunk_ends || last_segment_r);
-          cand_tag_nxt.burst_last = segment_end && last_segment_r;
+          cand_tag_nxt.chunk_last = segment_end && ((chunk_ends && !i_resume) || last_segment_r) && !lookahead_r;
+          cand_tag_nxt.burst_last = segment_end && last_segment_r && !lookahead_r;
           nominal_nxt             = nominal_r + POSITION_W'(32'h0002_0000);
           symbol_nxt              = symbol_r + 1'b1;
           run_left_nxt            = run_left_r - 1'b1;
@@ -244,7 +253,7 @@ module pbd_symdp_symgen
       cand_valid_r <= cand_valid_nxt;
       issue_r      <= cand_issue && !i_flush;
       done_r       <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE);
-      burst_done_r <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE) && last_segment_r;
+      burst_done_r <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE) && last_segment_r && !lookahead_r;
     end
   end
 
@@ -316,6 +325,14 @@ module pbd_symdp_symgen
   assign o_burst_done   = burst_done_r;
 
 `ifndef SYNTHESIS
+  a_lookahead_no_step_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_take |-> !lookahead_r);
+
+  a_lookahead_pilots_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cand_issue && lookahead_r |-> cand_tag_r.kind == SYM_PILOT && !cand_tag_r.chunk_last
+        && !cand_tag_r.burst_last);
+
   a_offset_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r != GEN_IDLE |-> offset_r >= -OFFSET_W'(OFFSET_LIMIT) && offset_r < OFFSET_W'(OFFSET_LIMIT));

@@ -39,12 +39,14 @@ module pbd_track
 
   localparam int STATIC_W = $bits(track_static_t);
   localparam int PROGRESS_W = $bits(track_progress_t);
+  localparam int LINE_STATE_W = $bits(line_t);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     INPUT_IDLE,
     INPUT_WAIT,
     INPUT_LOAD,
-    INPUT_RUN
+    INPUT_RUN,
+    INPUT_SAVE
   } input_state_e;
 
   input_state_e state_r, state_nxt;
@@ -59,24 +61,28 @@ module pbd_track
   track_static_t static_write_data;
   logic [STATIC_W-1:0] static_read_data;
   logic [PROGRESS_W-1:0] progress_read_data;
-  // Each field of the loaded state is used at its own time, some only for the first job
+  logic [LINE_STATE_W-1:0] line_read_data;
+  // Each field of the loaded state is used at its own time
   /* verilator lint_off UNUSEDSIGNAL */
   track_static_t static_read;
   track_progress_t progress_read;
   logic state_read;
   logic [NUM_CONTEXTS-1:0] started_r;
-  logic save_valid;
-  ctx_t save_ctx;
-  track_progress_t save_data;
+  logic progress_write;
+  track_progress_t progress_write_data;
+  logic line_save_valid;
+  ctx_t line_save_ctx;
+  line_t line_save;
 
   // Running chunk
   ctx_t ctx_r;
   track_static_t static_r;
-  track_progress_t loaded_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_t loaded_line_r;
   logic started_now_r;
   logic [2*UW_MAX_SYMBOLS-1:0] uw_bits_r;
   logic [SEGMENT_W-1:0] segment_r;
+  logic [SEGMENT_W-1:0] absorbed_r;
   logic [SYMBOL_INDEX_W-1:0] symbol_r;
   logic [SYMBOL_INDEX_W-1:0] segment_first_r;
   logic [HALF_INDEX_W:0] index_r;
@@ -90,15 +96,29 @@ module pbd_track
   logic [8:0] segment_data_r;
   logic [SYMBOL_INDEX_W:0] segment_sum_r;
   logic [2:0] centre_stage_r;
+  logic centre_lookahead_r;
   logic [SYMBOL_INDEX_W:0] centre_before_r;
   logic [SYMBOL_INDEX_W:0] centre_r;
+  logic segment_absorb_r;
+  logic [SEGMENT_W-1:0] segment_block_r;
   logic first_job_r;
+  held_segment_t held_r;
+
+  // Look-ahead block after a period
+  logic lookahead_r;
+  logic lookahead_chunk_end_r;
+  logic lookahead_follows;
 
   // Beat decode
   logic take;
+  logic keep;
   logic is_last;
+  logic segment_last;
+  logic lookahead_last;
+  logic chunk_end;
   logic first_pilot;
   logic can_take;
+  logic [SEGMENT_W-1:0] blocks_before_last;
 
   // Block correlation
   logic term_valid_r;
@@ -108,24 +128,32 @@ module pbd_track
   logic signed [CORR_W-1:0] corr_real_r;
   logic signed [CORR_W-1:0] corr_imag_r;
   logic [1:0] last_d_r;
-  logic chunk_last_d_r[2];
+  logic lookahead_d_r[2];
+  logic own_last_d_r[2];
+  logic job_chunk_last_d_r[2];
   logic is_uw_d_r[2];
   logic [HALF_INDEX_W:0] count_d_r[2];
   logic [RING_W-1:0] start_d_r[2];
-  logic [SEGMENT_W-1:0] segment_d_r[2];
   logic [SYMBOL_INDEX_W-1:0] first_d_r[2];
   ctx_t ctx_d_r[2];
 
-  // Pilot distance reciprocal
-  logic divide_start;
-  logic [SYMBOL_INDEX_W:0] job_centre;
+  // Smoother gains
+  logic gains_start;
+  logic gains_busy;
+  logic gains_load;
+  layout_sums_t gains_load_sums;
+  layout_sums_t gains_sums;
   logic [DISTANCE_W-1:0] distance_r;
-  logic divider_busy;
-  logic [RECIPROCAL_BITS:0] reciprocal;
+  logic [PHASE_GAIN_W-1:0] phase_gain;
+  logic [SLOPE_GAIN_W-1:0] slope_gain;
 
   // Job toward the phase estimator
   logic job_valid_r;
+  // The gains and the centre of the newest block are filled in at the hand-over
+  /* verilator lint_off UNDRIVEN */
   close_job_t job_r;
+  /* verilator lint_on UNDRIVEN */
+  close_job_t job_out;
   logic job_go;
   logic job_ready;
   logic estimate_valid;
@@ -139,6 +167,7 @@ module pbd_track
   logic gardner_room;
   buffered_t write_data;
   logic closer_idle;
+  logic save_ready;
 
   assign static_read   = track_static_t'(static_read_data);
   assign progress_read = track_progress_t'(progress_read_data);
@@ -172,20 +201,33 @@ module pbd_track
       .WIDTH(PROGRESS_W)
   ) u_progress_ram (
       .i_clk          (i_clk),
-      .i_write        (save_valid),
-      .i_write_address(save_ctx),
-      .i_write_data   (save_data),
+      .i_write        (progress_write),
+      .i_write_address(ctx_r),
+      .i_write_data   (progress_write_data),
       .i_read         (state_read),
       .i_read_address (beat.ctx),
       .o_read_data    (progress_read_data)
+  );
+
+  pbd_ram_1r1w #(
+      .DEPTH(NUM_CONTEXTS),
+      .WIDTH(LINE_STATE_W)
+  ) u_line_ram (
+      .i_clk          (i_clk),
+      .i_write        (line_save_valid),
+      .i_write_address(line_save_ctx),
+      .i_write_data   (line_save),
+      .i_read         (state_read),
+      .i_read_address (beat.ctx),
+      .o_read_data    (line_read_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= '0;
     end else begin
-      if (save_valid) begin
-        started_r[save_ctx] <= 1'b1;
+      if (progress_write) begin
+        started_r[ctx_r] <= 1'b1;
       end
       if (i_burst_valid) begin
         started_r[i_burst.ctx] <= 1'b0;
@@ -193,10 +235,13 @@ module pbd_track
     end
   end
 
-  // Load the burst state at the first symbol of each chunk
+  // Load the burst state at the first symbol of each chunk and save it after the last job
+  assign save_ready = !job_valid_r && (last_d_r == '0) && !gains_busy && (centre_stage_r == '0);
+
   always_comb begin
-    state_nxt  = state_r;
-    state_read = 1'b0;
+    state_nxt      = state_r;
+    state_read     = 1'b0;
+    progress_write = 1'b0;
     case (state_r)
       INPUT_IDLE: begin
         if (beat_valid) begin
@@ -207,8 +252,14 @@ module pbd_track
       INPUT_WAIT: state_nxt = INPUT_LOAD;
       INPUT_LOAD: state_nxt = INPUT_RUN;
       INPUT_RUN: begin
-        if (take && beat.chunk_last) begin
-          state_nxt = INPUT_IDLE;
+        if (take && chunk_end) begin
+          state_nxt = INPUT_SAVE;
+        end
+      end
+      INPUT_SAVE: begin
+        if (save_ready) begin
+          progress_write = 1'b1;
+          state_nxt      = INPUT_IDLE;
         end
       end
       default: state_nxt = INPUT_IDLE;
@@ -221,6 +272,15 @@ module pbd_track
     end else begin
       state_r <= state_nxt;
     end
+  end
+
+  always_comb begin
+    progress_write_data.segment     = segment_r;
+    progress_write_data.next_symbol = symbol_r;
+    progress_write_data.data_left   = data_left_r;
+    progress_write_data.absorbed    = absorbed_r;
+    progress_write_data.centre      = centre_before_r;
+    progress_write_data.sums        = gains_sums;
   end
 
   pbd_fifo #(
@@ -238,14 +298,23 @@ module pbd_track
       .o_count(input_count)
   );
 
-  // Decide whether the beat can go in
-  assign is_last = (beat.kind == SYM_UW) ? (symbol_r == uw_last_r)
-      : ((beat.kind == SYM_PILOT) && (pilot_count_r == static_r.pilot_length - 1'b1));
+  // Decide whether the beat can go in. A look-ahead block follows the period before the last and
+  // every period that ends a chunk before the end of the burst.
+  assign blocks_before_last = SEGMENT_W'(static_r.pilot_blocks) - 1'b1;
+  assign segment_last = !lookahead_r && ((beat.kind == SYM_UW) ? (symbol_r == uw_last_r)
+      : ((beat.kind == SYM_PILOT) && (pilot_count_r == static_r.pilot_length - 1'b1)));
+  assign lookahead_last = lookahead_r && (pilot_count_r == static_r.pilot_length - 1'b1);
+  assign is_last = segment_last || lookahead_last;
+  assign lookahead_follows = (beat.kind == SYM_PILOT)
+      && ((beat.chunk_last && !beat.burst_last) || (segment_r == blocks_before_last));
+  assign chunk_end = (segment_last && beat.chunk_last && !lookahead_follows)
+      || (lookahead_last && lookahead_chunk_end_r);
   assign first_pilot = (beat.kind == SYM_PILOT) && (pilot_count_r == '0);
   assign ring_space = (write_pointer_r - read_pointer) < (RING_W + 1)'(1 << RING_W);
   assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room
       && !((is_last || segment_first_flag_r) && (job_valid_r || (last_d_r != '0)));
   assign take = beat_valid && can_take;
+  assign keep = take && !lookahead_r;
 
   // Track position within the chunk
   always_ff @(posedge i_clk) begin
@@ -254,26 +323,27 @@ module pbd_track
       started_now_r <= started_r[beat.ctx];
     end
     if (state_r == INPUT_LOAD) begin
-      static_r  <= track_static_t'(static_read_data);
-      uw_last_r <= SYMBOL_INDEX_W'(static_read.uw_length) - 1'b1;
-      uw_bits_r <= i_uw_symbols[static_read.uw_index];
+      static_r      <= track_static_t'(static_read_data);
+      uw_last_r     <= SYMBOL_INDEX_W'(static_read.uw_length) - 1'b1;
+      uw_bits_r     <= i_uw_symbols[static_read.uw_index];
+      loaded_line_r <= line_t'(line_read_data);
       if (started_now_r) begin
-        loaded_r        <= track_progress_t'(progress_read_data);
-        segment_r       <= progress_read.segment;
-        symbol_r        <= progress_read.next_symbol;
-        centre_before_r <= progress_read.centre;
+        segment_r <= progress_read.segment;
+        symbol_r  <= progress_read.next_symbol;
       end else begin
-        loaded_r        <= '0;
-        segment_r       <= '0;
-        symbol_r        <= '0;
-        centre_before_r <= '0;
+        segment_r <= '0;
+        symbol_r  <= '0;
       end
-      segment_first_flag_r <= 1'b1;
-      pilot_count_r        <= '0;
-      index_r              <= '0;
-      first_job_r          <= 1'b1;
+      segment_first_flag_r  <= 1'b1;
+      pilot_count_r         <= '0;
+      index_r               <= '0;
+      first_job_r           <= 1'b1;
+      lookahead_r           <= 1'b0;
+      lookahead_chunk_end_r <= 1'b0;
     end else if (take) begin
-      symbol_r <= symbol_r + 1'b1;
+      if (keep) begin
+        symbol_r <= symbol_r + 1'b1;
+      end
       if (beat.kind == SYM_UW) begin
         uw_bits_r <= uw_bits_r >> 2;
       end
@@ -281,7 +351,6 @@ module pbd_track
         segment_first_r <= symbol_r;
       end
       if (is_last) begin
-        segment_r            <= segment_r + 1'b1;
         segment_first_flag_r <= 1'b1;
         pilot_count_r        <= '0;
         index_r              <= '0;
@@ -292,21 +361,28 @@ module pbd_track
           pilot_count_r <= pilot_count_r + 1'b1;
         end
       end
+      if (segment_last) begin
+        segment_r             <= segment_r + 1'b1;
+        lookahead_r           <= lookahead_follows;
+        lookahead_chunk_end_r <= beat.chunk_last;
+      end
+      if (lookahead_last) begin
+        lookahead_r <= 1'b0;
+      end
     end
     if (last_d_r[1]) begin
-      first_job_r     <= 1'b0;
-      centre_before_r <= job_centre;
+      first_job_r <= 1'b0;
     end
   end
 
-  // Write the ring in symbol order
+  // Write the ring in symbol order, without the look-ahead blocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_pointer_r <= '0;
-    end else if (take) begin
+    end else if (keep) begin
       write_pointer_r <= write_pointer_r + 1'b1;
     end
-    if (take && segment_first_flag_r) begin
+    if (keep && segment_first_flag_r) begin
       segment_start_r <= write_pointer_r[RING_W-1:0];
     end
   end
@@ -351,21 +427,24 @@ module pbd_track
     end
   end
 
-  // Work out the centre of the closing block and start its reciprocal
+  // Work out the centre of the closing block, or of the look-ahead block, and start its gains
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       centre_stage_r <= '0;
     end else begin
       centre_stage_r <= {
-        centre_stage_r[1:0], take && segment_first_flag_r && (beat.kind == SYM_DATA)
+        centre_stage_r[1:0], take && segment_first_flag_r && (beat.kind == SYM_DATA || lookahead_r)
       };
     end
     if (take && segment_first_flag_r) begin
       segment_data_r <= (data_left_r > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(data_left_r);
+      centre_lookahead_r <= lookahead_r;
+      segment_block_r <= segment_r;
+      segment_absorb_r <= (beat.kind != SYM_UW) && (segment_r > absorbed_r);
     end
     if (state_r == INPUT_LOAD) begin
       data_left_r <= started_now_r ? progress_read.data_left : static_read.data_symbols;
-    end else if (centre_stage_r[0]) begin
+    end else if (centre_stage_r[0] && !centre_lookahead_r) begin
       data_left_r <= data_left_r - 14'(segment_data_r);
     end
     if (centre_stage_r[0]) begin
@@ -374,22 +453,41 @@ module pbd_track
     if (centre_stage_r[1]) begin
       centre_r <= (segment_sum_r << 1) + (SYMBOL_INDEX_W + 1)'(static_r.pilot_length) - 1'b1;
     end
-    if (centre_stage_r[2]) begin
-      distance_r <= DISTANCE_W'(centre_r - centre_before_r);
+    if (state_r == INPUT_LOAD) begin
+      absorbed_r      <= started_now_r ? progress_read.absorbed : '0;
+      centre_before_r <= started_now_r ? progress_read.centre
+          : (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
+    end else if (centre_stage_r[2] && segment_absorb_r) begin
+      distance_r      <= DISTANCE_W'(centre_r - centre_before_r);
+      centre_before_r <= centre_r;
+      absorbed_r      <= segment_block_r;
     end
   end
 
-  assign divide_start = centre_stage_r[2];
+  assign gains_start = centre_stage_r[2] && segment_absorb_r;
+  assign gains_load = state_r == INPUT_LOAD;
 
-  pbd_track_divider #(
-      .DIVISOR_W(DISTANCE_W)
-  ) u_divider (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (divide_start),
-      .i_divisor (DISTANCE_W'(centre_r - centre_before_r)),
-      .o_busy    (divider_busy),
-      .o_quotient(reciprocal)
+  always_comb begin
+    if (started_now_r) begin
+      gains_load_sums = progress_read.sums;
+    end else begin
+      gains_load_sums             = '0;
+      gains_load_sums.weight      = WEIGHT_W'(static_read.uw_length);
+    end
+  end
+
+  pbd_track_gains u_gains (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (gains_load),
+      .i_load_sums (gains_load_sums),
+      .i_start     (gains_start),
+      .i_distance  (DISTANCE_W'(centre_r - centre_before_r)),
+      .i_weight    (static_r.pilot_length),
+      .o_busy      (gains_busy),
+      .o_phase_gain(phase_gain),
+      .o_slope_gain(slope_gain),
+      .o_sums      (gains_sums)
   );
 
   // Hand the block to the phase estimator two cycles after its last symbol
@@ -399,78 +497,100 @@ module pbd_track
     end else begin
       last_d_r <= {last_d_r[0], take && is_last};
     end
-    chunk_last_d_r[0] <= beat.chunk_last;
-    chunk_last_d_r[1] <= chunk_last_d_r[0];
-    is_uw_d_r[0]      <= beat.kind == SYM_UW;
-    is_uw_d_r[1]      <= is_uw_d_r[0];
-    count_d_r[0]      <= index_r + 1'b1;
-    count_d_r[1]      <= count_d_r[0];
-    start_d_r[0]      <= segment_first_flag_r ? write_pointer_r[RING_W-1:0] : segment_start_r;
-    start_d_r[1]      <= start_d_r[0];
-    segment_d_r[0]    <= segment_r;
-    segment_d_r[1]    <= segment_d_r[0];
-    first_d_r[0]      <= segment_first_flag_r ? symbol_r : segment_first_r;
-    first_d_r[1]      <= first_d_r[0];
-    ctx_d_r[0]        <= ctx_r;
-    ctx_d_r[1]        <= ctx_d_r[0];
+    lookahead_d_r[0]      <= lookahead_r;
+    lookahead_d_r[1]      <= lookahead_d_r[0];
+    own_last_d_r[0]       <= beat.burst_last;
+    own_last_d_r[1]       <= own_last_d_r[0];
+    job_chunk_last_d_r[0] <= chunk_end;
+    job_chunk_last_d_r[1] <= job_chunk_last_d_r[0];
+    is_uw_d_r[0]          <= beat.kind == SYM_UW;
+    is_uw_d_r[1]          <= is_uw_d_r[0];
+    count_d_r[0]          <= index_r + 1'b1;
+    count_d_r[1]          <= count_d_r[0];
+    start_d_r[0]          <= segment_first_flag_r ? write_pointer_r[RING_W-1:0] : segment_start_r;
+    start_d_r[1]          <= start_d_r[0];
+    first_d_r[0]          <= segment_first_flag_r ? symbol_r : segment_first_r;
+    first_d_r[1]          <= first_d_r[0];
+    ctx_d_r[0]            <= ctx_r;
+    ctx_d_r[1]            <= ctx_d_r[0];
   end
 
+  // Build the job: the UW releases itself, a new block releases the held period, and the last
+  // period releases itself with the line of the period before it
   always_ff @(posedge i_clk) begin
+    held_segment_t own;
+    logic absorb;
+    own.valid        = 1'b1;
+    own.start        = start_d_r[1];
+    own.count        = count_d_r[1];
+    own.first_symbol = first_d_r[1];
+    absorb           = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
-    end else if (last_d_r[1]) begin
-      job_valid_r <= 1'b1;
-    end else if (job_go && job_ready) begin
-      job_valid_r <= 1'b0;
+      held_r      <= '0;
+    end else begin
+      if (state_r == INPUT_LOAD) begin
+        held_r <= '0;
+      end else if (last_d_r[1]) begin
+        if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1]) begin
+          held_r <= '0;
+        end else begin
+          held_r <= own;
+        end
+      end
+      if (last_d_r[1]) begin
+        job_valid_r <= 1'b1;
+      end else if (job_go && job_ready) begin
+        job_valid_r <= 1'b0;
+      end
     end
     if (last_d_r[1]) begin
-      job_r.ctx           <= ctx_d_r[1];
-      job_r.start         <= start_d_r[1];
-      job_r.count         <= count_d_r[1];
-      job_r.is_uw         <= is_uw_d_r[1];
-      job_r.corr_real     <= corr_real_r;
-      job_r.corr_imag     <= corr_imag_r;
-      job_r.centre        <= job_centre;
-      job_r.data_left     <= data_left_r;
-      job_r.first_symbol  <= first_d_r[1];
-      job_r.segment       <= segment_d_r[1];
-      job_r.chunk_last    <= chunk_last_d_r[1];
-      job_r.refine        <= static_r.modulation == MOD_16APSK;
-      job_r.modulation    <= static_r.modulation;
-      job_r.load_state    <= first_job_r;
-      job_r.phase         <= loaded_r.phase;
-      job_r.centre_before <= loaded_r.centre;
-      job_r.slope         <= loaded_r.slope;
+      job_r.ctx        <= ctx_d_r[1];
+      job_r.is_uw      <= is_uw_d_r[1];
+      job_r.absorb     <= absorb;
+      job_r.corr_real  <= corr_real_r;
+      job_r.corr_imag  <= corr_imag_r;
+      job_r.previous   <= (absorb && !is_uw_d_r[1]) ? held_r : '0;
+      job_r.own        <= (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1])) ? own : '0;
+      job_r.chunk_last <= job_chunk_last_d_r[1];
+      job_r.refine     <= static_r.modulation == MOD_16APSK;
+      job_r.modulation <= static_r.modulation;
+      job_r.load_state <= first_job_r;
+      job_r.line       <= loaded_line_r;
     end
   end
 
-  assign job_centre = is_uw_d_r[1] ? (SYMBOL_INDEX_W + 1)'(static_r.uw_length) - 1'b1 : centre_r;
+  // Take the gains and the centre of the newest block once they are ready
+  always_comb begin
+    job_out            = job_r;
+    job_out.centre     = centre_before_r;
+    job_out.distance   = distance_r;
+    job_out.phase_gain = phase_gain;
+    job_out.slope_gain = slope_gain;
+  end
 
-  // Hand over once the reciprocal of a short period is ready
-  assign job_go = job_valid_r && !divide_start && !divider_busy;
+  assign job_go = job_valid_r && (centre_stage_r == '0) && !gains_busy;
 
-  // Measure the block phase and set up the rotation
+  // Measure the block phase and set up the rotations
   pbd_track_closer u_closer (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_job_valid    (job_go),
       .o_job_ready    (job_ready),
-      .i_job          (job_r),
-      .i_distance     (distance_r),
-      .i_reciprocal   (reciprocal),
+      .i_job          (job_out),
       .o_readout_valid(estimate_valid),
       .i_readout_ready(estimate_ready),
       .o_readout      (estimate),
-      .o_save_valid   (save_valid),
-      .o_save_ctx     (save_ctx),
-      .o_save         (save_data)
+      .o_save_valid   (line_save_valid),
+      .o_save_ctx     (line_save_ctx),
+      .o_save         (line_save)
   );
 
   // Correct the segment phase from its own decisions
   pbd_track_refine u_refine (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_write        (take),
+      .i_write        (keep),
       .i_write_address(write_pointer_r[RING_W-1:0]),
       .i_write_data   (write_data),
       .i_job_valid    (estimate_valid),
@@ -486,7 +606,7 @@ module pbd_track
   pbd_track_readout u_readout (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_write        (take),
+      .i_write        (keep),
       .i_write_address(write_pointer_r[RING_W-1:0]),
       .i_write_data   (write_data),
       .i_readout_valid(readout_valid),
@@ -500,15 +620,15 @@ module pbd_track
       .o_busy         (readout_busy)
   );
 
-  // Gardner loop
+  // Gardner loop, which never sees the look-ahead blocks
   pbd_track_gardner u_gardner (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_valid       (take),
+      .i_valid       (keep),
       .i_symbol      (beat.symbol),
       .i_half        (beat.half),
       .i_first       (segment_first_flag_r),
-      .i_last        (is_last),
+      .i_last        (segment_last),
       .i_ctx         (beat.ctx),
       .i_segment     (segment_r),
       .i_pilot_blocks(static_r.pilot_blocks),
@@ -521,7 +641,8 @@ module pbd_track
 
   assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
-      && !refine_busy && !readout_busy && (write_pointer_r == read_pointer) && !o_timing_valid;
+      && !gains_busy && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
+      && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
@@ -531,6 +652,23 @@ module pbd_track
   a_segment_fits_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> index_r < (HALF_INDEX_W + 1)'(1 << HALF_INDEX_W));
+
+  // A look-ahead block is a pilot block and carries no chunk or burst end
+  a_lookahead_is_pilots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && lookahead_r |-> beat.kind == SYM_PILOT && !beat.chunk_last && !beat.burst_last);
+
+  // No period waits across a chunk end
+  a_nothing_held_at_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) progress_write |-> !held_r.valid);
+
+  a_block_taken_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gains_start |-> segment_block_r == absorbed_r + 1'b1);
+
+  a_lookahead_block_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_d_r[1] && lookahead_d_r[1] |-> segment_absorb_r);
 `endif
 
 endmodule

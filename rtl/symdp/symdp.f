@@ -9,7 +9,7 @@ rtl/symdp/pbd_symdp_symgen.sv
 rtl/symdp/pbd_symdp_sched.sv
 rtl/symdp/pbd_symdp.sv
 rtl/symdp/pbd_track_cordic.sv
-rtl/symdp/pbd_track_divider.sv
+rtl/symdp/pbd_track_gains.sv
 rtl/symdp/pbd_track_gardner.sv
 rtl/symdp/pbd_track_closer.sv
 rtl/symdp/pbd_track_dd.sv

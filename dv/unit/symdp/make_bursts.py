@@ -25,6 +25,8 @@ CASES = [
     dict(uw=32, pitch=200, pilots=2, data=400, esn0=22.0, freq=-0.02, seed=20, apsk=True, residual=4e-4),
     dict(uw=64, pitch=64, pilots=4, data=200, esn0=15.0, freq=0.025, seed=21, lag=-65, tau=0.9),
     dict(uw=64, pitch=128, pilots=4, data=500, esn0=14.0, freq=-0.012, seed=22, psk8=True),
+    dict(uw=64, pitch=256, pilots=4, data=180, esn0=15.0, freq=0.01, seed=23, apsk=True),
+    dict(uw=32, pitch=64, pilots=3, data=200, esn0=16.0, freq=-0.012, seed=24),
 ]
 
 GAMMA = 2.75
@@ -142,7 +144,7 @@ def main():
 
             # Run the reference chain
             kinds, segments, dp = model.datapath(samples_i, samples_q, burst, taps, GARDNER_GAIN)
-            tr = model.tracking(dp, kinds, segments, burst, uw_table[burst["uw_index"]])
+            tr = model.tracking(dp, kinds, segments, burst, uw_table[burst["uw_index"]], smoother=True)
             pilot_only = tr
             if burst["modulation"] == 2:
                 tr = model.decision_directed(tr, kinds, segments, DD_GAIN)

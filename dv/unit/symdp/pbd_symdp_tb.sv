@@ -4,13 +4,13 @@ module pbd_symdp_tb;
 
   import pbd_pkg::*;
 
-  localparam int MAX_BURSTS = 12;
+  localparam int MAX_BURSTS = 14;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 12;
+  localparam int CASES = 14;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
@@ -174,6 +174,9 @@ module pbd_symdp_tb;
   longint job_fill_next[MAX_JOBS];
   longint job_last_fill_time[MAX_JOBS];
   int job_dp_count[MAX_JOBS];
+  int job_ahead_left[MAX_JOBS];
+  int job_ahead_next[MAX_JOBS];
+  int ahead_symbols;
   int job_tr_count[MAX_JOBS];
   int job_chunks[MAX_JOBS];
   bit job_aborted[MAX_JOBS];
@@ -264,6 +267,8 @@ module pbd_symdp_tb;
     job_fill_reported[j]    = 0;
     job_fill_next[j]        = 0;
     job_dp_count[j]         = 0;
+    job_ahead_left[j]       = 0;
+    job_ahead_next[j]       = 0;
     job_tr_count[j]         = 0;
     job_chunks[j]           = 0;
     job_aborted[j]          = 0;
@@ -357,6 +362,17 @@ module pbd_symdp_tb;
       "no_buffer": begin
         add_job(0, 3, 300, 0, 0, -1);
         for (int b = 1; b < 7; b++) add_job(b, b + 20, 20 + 20 * b, 4, 0, -1);
+      end
+      "one_period": begin
+        add_job(12, 3, 20, 0, 0, -1);
+        add_job(12, 9, 10, 8, 1, 0);
+      end
+      "last_period": begin
+        add_job(13, 5, 20, 0, 0, -1);
+      end
+      "last_period_cuts": begin
+        add_job(13, 5, 20, 0, 0, -1);
+        add_job(13, 11, 10, 8, 1, 0);
       end
       "single": begin
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
@@ -620,14 +636,44 @@ module pbd_symdp_tb;
     end
   end
 
-  // Check the datapath symbols exactly against the reference
+  // Find the segment of a symbol and whether it closes it
+  function automatic int segment_of(int b, int n);
+    int uw, period;
+    uw = int'(field(b, F_UW));
+    period = int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS));
+    return (n < uw) ? 0 : (n - uw) / period + 1;
+  endfunction
+
+  function automatic bit closes_segment(int b, int n);
+    int uw, period;
+    uw = int'(field(b, F_UW));
+    period = int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS));
+    return (n == uw - 1) || (n >= uw && (n - uw + 1) % period == 0)
+        || (n == int'(field(b, F_TOTAL)) - 1);
+  endfunction
+
+  // First symbol of the closing block of a pilot period
+  function automatic int block_first(int b, int g);
+    int uw, pitch, period, data_left;
+    uw = int'(field(b, F_UW));
+    pitch = int'(field(b, F_PITCH));
+    period = pitch + int'(field(b, F_PILOTS));
+    data_left = int'(field(b, F_DATA)) - (g - 1) * pitch;
+    return uw + (g - 1) * period + ((data_left > pitch) ? pitch : data_left);
+  endfunction
+
+  // Check the datapath symbols exactly against the reference. A look-ahead block, the closing
+  // block of the next period, follows the period before the last and every period that ends a
+  // chunk before the end of the burst, and must equal that block as read in its own period.
   always @(posedge clk) begin
     if (rst_n && dp_valid && dp_ready) begin
-      int j, b, n;
+      int j, b, n, g;
+      bit ahead;
       logic [71:0] expect_line;
       j = ctx_job[dp_beat.ctx];
       b = job_burst[j];
-      n = job_dp_count[j];
+      ahead = job_ahead_left[j] > 0;
+      n = ahead ? job_ahead_next[j] : job_dp_count[j];
       expect_line = dp_mem[b*MAX_SYMBOLS+n];
       if (n >= int'(field(b, F_TOTAL))) begin
         $display("ERROR: ctx %0d sent symbol %0d past the end", dp_beat.ctx, n);
@@ -637,43 +683,60 @@ module pbd_symdp_tb;
           || dp_beat.kind !== symbol_kind_e'(expect_line[65:64])) begin
         if (errors < 20) begin
           $display(
-              "ERROR: datapath ctx %0d symbol %0d: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
-              dp_beat.ctx, n, $signed(dp_beat.symbol.i), $signed(dp_beat.symbol.q),
-              $signed(dp_beat.half.i), $signed(dp_beat.half.q), dp_beat.kind,
-              $signed(expect_line[15:0]), $signed(expect_line[31:16]), $signed(expect_line[47:32]),
-              $signed(expect_line[63:48]), expect_line[65:64]);
+              "ERROR: datapath ctx %0d symbol %0d%s: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
+              dp_beat.ctx, n, ahead ? " (look-ahead)" : "", $signed(dp_beat.symbol.i),
+              $signed(dp_beat.symbol.q), $signed(dp_beat.half.i), $signed(dp_beat.half.q),
+              dp_beat.kind, $signed(expect_line[15:0]), $signed(expect_line[31:16]),
+              $signed(expect_line[47:32]), $signed(expect_line[63:48]), expect_line[65:64]);
         end
         errors++;
       end
-      if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
-        $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last, n);
-        errors++;
-      end
-      if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
-        $display("ERROR: ctx %0d chunk ends on a %0d symbol", dp_beat.ctx, dp_beat.kind);
-        errors++;
-      end
-      if (dp_beat.burst_last && !dp_beat.chunk_last) begin
-        $display("ERROR: ctx %0d burst_last without chunk_last", dp_beat.ctx);
-        errors++;
-      end
-      if (job_dp_count[j] == 0) begin
-        start_order.push_back(j);
-      end
-      if (!job_in_chunk[j]) begin
-        job_in_chunk[j] = 1;
-        job_chunks_open[j]++;
-      end
-      if (dp_beat.chunk_last) begin
-        job_in_chunk[j] = 0;
-        job_chunks[j]++;
-        if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
-        last_chunk_ctx = int'(dp_beat.ctx);
+      if (ahead) begin
+        if (dp_beat.kind != SYM_PILOT || dp_beat.chunk_last || dp_beat.burst_last) begin
+          $display("ERROR: ctx %0d look-ahead symbol %0d is kind %0d with chunk_last %0d burst_last %0d",
+                   dp_beat.ctx, n, dp_beat.kind, dp_beat.chunk_last, dp_beat.burst_last);
+          errors++;
+        end
+        job_ahead_next[j]++;
+        job_ahead_left[j]--;
+        ahead_symbols++;
+      end else begin
+        if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
+          $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last, n);
+          errors++;
+        end
+        if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
+          $display("ERROR: ctx %0d chunk ends on a %0d symbol", dp_beat.ctx, dp_beat.kind);
+          errors++;
+        end
+        if (dp_beat.burst_last && !dp_beat.chunk_last) begin
+          $display("ERROR: ctx %0d burst_last without chunk_last", dp_beat.ctx);
+          errors++;
+        end
+        if (job_dp_count[j] == 0) begin
+          start_order.push_back(j);
+        end
+        if (!job_in_chunk[j]) begin
+          job_in_chunk[j] = 1;
+          job_chunks_open[j]++;
+        end
+        if (dp_beat.chunk_last) begin
+          job_in_chunk[j] = 0;
+          job_chunks[j]++;
+          if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
+          last_chunk_ctx = int'(dp_beat.ctx);
+        end
+        g = segment_of(b, n);
+        if (g >= 1 && closes_segment(b, n) && ((dp_beat.chunk_last && !dp_beat.burst_last)
+            || g == int'(field(b, F_BLOCKS)) - 1)) begin
+          job_ahead_left[j] = int'(field(b, F_PILOTS));
+          job_ahead_next[j] = block_first(b, g + 1);
+        end
+        dp_symbols++;
+        job_dp_count[j]++;
       end
       if (first_dp_cycle < 0) first_dp_cycle = cycle;
       last_dp_cycle = cycle;
-      dp_symbols++;
-      job_dp_count[j]++;
     end
   end
 
@@ -892,6 +955,7 @@ module pbd_symdp_tb;
     waiting_first = 0;
     waiting_idle = 0;
     dp_symbols = 0;
+    ahead_symbols = 0;
     dispatches = 0;
     first_dp_cycle = -1;
     last_dp_cycle = -1;
@@ -995,6 +1059,7 @@ module pbd_symdp_tb;
     // Report the measurements
     $display("measure: %0d symbols in %0d chunks, %0d busy cycles, %.3f symbols per busy cycle",
              dp_symbols, dispatches, busy_cycles, real'(dp_symbols) / real'(busy_cycles));
+    $display("measure: %0d look-ahead symbols", ahead_symbols);
     $display("measure: busy cycles beyond one a symbol %.1f per chunk",
              real'(busy_cycles - dp_symbols) / real'(dispatches));
     $display(
@@ -1019,6 +1084,17 @@ module pbd_symdp_tb;
         end
       end
       $display("measure: start order %p", start_order);
+    end
+    // A burst of one period has no look-ahead block, and a burst read in one chunk has one, after
+    // the period before the last
+    if (test_name == "one_period" && ahead_symbols != 0) begin
+      $display("ERROR: %0d look-ahead symbols in a burst of one period", ahead_symbols);
+      errors++;
+    end
+    if (test_name == "last_period" && (job_chunks[0] != 1 || ahead_symbols != int'(field(13, F_PILOTS)))) begin
+      $display("ERROR: %0d chunks and %0d look-ahead symbols, expected one chunk and one block",
+               job_chunks[0], ahead_symbols);
+      errors++;
     end
     if (test_name == "r3" && chunk_switches < 4) begin
       $display("ERROR: the chunks of the two bursts did not alternate");

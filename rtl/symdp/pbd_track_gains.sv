@@ -1,0 +1,339 @@
+// Phase smoother gains from the burst layout
+
+module pbd_track_gains
+  import pbd_pkg::*;
+  import pbd_symdp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sums of the blocks taken in so far
+    input logic         i_load,
+    input layout_sums_t i_load_sums,
+
+    // Next block
+    input  logic                  i_start,
+    input  logic [DISTANCE_W-1:0] i_distance,
+    input  logic [           3:0] i_weight,
+    output logic                  o_busy,
+
+    output logic         [PHASE_GAIN_W-1:0] o_phase_gain,
+    output logic         [SLOPE_GAIN_W-1:0] o_slope_gain,
+    output layout_sums_t                    o_sums
+);
+
+  localparam int COUNTER_W = 6;
+  localparam int HALF_SECOND_W = SECOND_W / 2;
+  localparam int HALF_DETERMINANT_W = DETERMINANT_W / 2;
+  localparam int WEIGHTED_SECOND_W = SECOND_W + 4;
+  localparam int WEIGHTED_FIRST_W = FIRST_W + 4;
+  localparam int DIVISOR_W = NORM_W + 1;
+
+  // Cycle of each step after the start
+  localparam int AT_FIRST = 4;
+  localparam int AT_MOVE_HIGH = 5;
+  localparam int AT_SQUARE_LOW = 7;
+  localparam int AT_SQUARE_HIGH = 8;
+  localparam int AT_WEIGHT_LOW = 12;
+  localparam int AT_WEIGHT_HIGH = 13;
+  localparam int AT_LEAD = 14;
+  localparam int AT_SHIFT = 15;
+  localparam int AT_DIVIDE = 16;
+  localparam int AT_QUOTIENT = AT_DIVIDE + GAIN_RECIPROCAL_W;
+  localparam int AT_ROUND = AT_QUOTIENT + 3;
+  localparam int AT_DONE = AT_ROUND + 1;
+
+  logic busy_r;
+  logic [COUNTER_W-1:0] step_r;
+  layout_sums_t sums_r;
+  logic [DISTANCE_W-1:0] distance_r;
+  logic [3:0] weight_r;
+
+  // Products
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [WEIGHT_W+DISTANCE_W+1:0] weight_distance;
+  logic signed [2*DISTANCE_W+1:0] distance_square;
+  logic signed [FIRST_W+DISTANCE_W+1:0] first_distance;
+  logic signed [WEIGHT_W+2*DISTANCE_W+1:0] weight_square;
+  logic signed [SECOND_W+5:0] weighted_second;
+  logic signed [FIRST_W+5:0] weighted_first;
+  logic signed [DIVISOR_W+GAIN_RECIPROCAL_W:0] phase_product;
+  logic signed [DIVISOR_W+GAIN_RECIPROCAL_W:0] slope_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sums about the new block
+  logic [FIRST_W-1:0] first_r;
+  logic [SECOND_W-1:0] moved_r;
+  logic [SECOND_W-1:0] second_r;
+  logic [DETERMINANT_W-1:0] determinant_r;
+  logic carry_r;
+  logic weight_carry_r;
+  logic [WEIGHTED_SECOND_W-1:0] weighted_second_r;
+  logic [WEIGHTED_FIRST_W-1:0] weighted_first_r;
+
+  // Normalization and reciprocal
+  logic [5:0] lead_r;
+  logic [NORM_W-1:0] divisor_r;
+  logic [NORM_W-1:0] phase_numerator_r;
+  logic [NORM_W-1:0] slope_numerator_r;
+  logic [DIVISOR_W-1:0] remainder_r;
+  logic [GAIN_RECIPROCAL_W-1:0] quotient_r;
+  logic [PHASE_GAIN_W-1:0] phase_gain_r;
+  logic [SLOPE_GAIN_W-1:0] slope_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      step_r <= '0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      step_r <= '0;
+    end else if (busy_r) begin
+      step_r <= step_r + 1'b1;
+      if (32'(step_r) == AT_DONE) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      distance_r <= i_distance;
+      weight_r   <= i_weight;
+    end
+  end
+
+  // Form the layout products
+  pbd_symdp_mult #(
+      .A_W(WEIGHT_W + 1),
+      .B_W(DISTANCE_W + 1)
+  ) u_weight_distance (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, sums_r.weight})),
+      .i_b      ($signed({1'b0, distance_r})),
+      .o_product(weight_distance)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(DISTANCE_W + 1),
+      .B_W(DISTANCE_W + 1)
+  ) u_distance_square (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, distance_r})),
+      .i_b      ($signed({1'b0, distance_r})),
+      .o_product(distance_square)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(FIRST_W + 1),
+      .B_W(DISTANCE_W + 1)
+  ) u_first_distance (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, sums_r.first})),
+      .i_b      ($signed({1'b0, distance_r})),
+      .o_product(first_distance)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(WEIGHT_W + 1),
+      .B_W(2 * DISTANCE_W + 1)
+  ) u_weight_square (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, sums_r.weight})),
+      .i_b      ($signed({1'b0, distance_square[2*DISTANCE_W-1:0]})),
+      .o_product(weight_square)
+  );
+
+  // Move the sums to the new centre, each wide add split into two halves
+  always_ff @(posedge i_clk) begin
+    logic [SECOND_W-1:0] twice_first;
+    logic [SECOND_W-1:0] square;
+    logic [HALF_SECOND_W:0] move_low;
+    logic [HALF_SECOND_W:0] square_low;
+    twice_first = SECOND_W'(first_distance) << 1;
+    square = SECOND_W'(weight_square);
+    move_low = {1'b0, sums_r.second[HALF_SECOND_W-1:0]} + {1'b0, twice_first[HALF_SECOND_W-1:0]};
+    square_low = {1'b0, moved_r[HALF_SECOND_W-1:0]} + {1'b0, square[HALF_SECOND_W-1:0]};
+    case (32'(step_r))
+      AT_FIRST: begin
+        first_r <= sums_r.first + FIRST_W'(weight_distance);
+        moved_r[HALF_SECOND_W-1:0] <= move_low[HALF_SECOND_W-1:0];
+        carry_r <= move_low[HALF_SECOND_W];
+      end
+      AT_MOVE_HIGH: begin
+        moved_r[SECOND_W-1:HALF_SECOND_W] <= sums_r.second[SECOND_W-1:HALF_SECOND_W]
+            + twice_first[SECOND_W-1:HALF_SECOND_W] + HALF_SECOND_W'(carry_r);
+      end
+      AT_SQUARE_LOW: begin
+        second_r[HALF_SECOND_W-1:0] <= square_low[HALF_SECOND_W-1:0];
+        carry_r <= square_low[HALF_SECOND_W];
+      end
+      AT_SQUARE_HIGH: begin
+        second_r[SECOND_W-1:HALF_SECOND_W] <= moved_r[SECOND_W-1:HALF_SECOND_W]
+            + square[SECOND_W-1:HALF_SECOND_W] + HALF_SECOND_W'(carry_r);
+      end
+      default: ;
+    endcase
+  end
+
+  // Weight the new sums by the block length
+  pbd_symdp_mult #(
+      .A_W(SECOND_W + 1),
+      .B_W(5)
+  ) u_weighted_second (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, second_r})),
+      .i_b      ($signed({1'b0, weight_r})),
+      .o_product(weighted_second)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(FIRST_W + 1),
+      .B_W(5)
+  ) u_weighted_first (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, first_r})),
+      .i_b      ($signed({1'b0, weight_r})),
+      .o_product(weighted_first)
+  );
+
+  // Add the new block to the determinant
+  always_ff @(posedge i_clk) begin
+    logic [DETERMINANT_W-1:0] addend;
+    logic [HALF_DETERMINANT_W:0] low;
+    addend = DETERMINANT_W'(weighted_second[WEIGHTED_SECOND_W-1:0]);
+    low = {1'b0, sums_r.determinant[HALF_DETERMINANT_W-1:0]} + {1'b0, addend[HALF_DETERMINANT_W-1:0]};
+    case (32'(step_r))
+      AT_WEIGHT_LOW: begin
+        weighted_second_r <= weighted_second[WEIGHTED_SECOND_W-1:0];
+        weighted_first_r <= weighted_first[WEIGHTED_FIRST_W-1:0];
+        determinant_r[HALF_DETERMINANT_W-1:0] <= low[HALF_DETERMINANT_W-1:0];
+        weight_carry_r <= low[HALF_DETERMINANT_W];
+      end
+      AT_WEIGHT_HIGH: begin
+        determinant_r[DETERMINANT_W-1:HALF_DETERMINANT_W] <=
+            sums_r.determinant[DETERMINANT_W-1:HALF_DETERMINANT_W]
+            + addend[DETERMINANT_W-1:HALF_DETERMINANT_W] + HALF_DETERMINANT_W'(weight_carry_r);
+      end
+      default: ;
+    endcase
+  end
+
+  // Find the leading one of the determinant, which is never zero
+  always_ff @(posedge i_clk) begin
+    if (32'(step_r) == AT_LEAD) begin
+      lead_r <= '0;
+      for (int bit_index = 0; bit_index < DETERMINANT_W; bit_index++) begin
+        if (determinant_r[bit_index]) begin
+          lead_r <= 6'(bit_index);
+        end
+      end
+    end
+  end
+
+  // Bring the determinant to 23 bits and the numerators with it
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge i_clk) begin
+    logic [5:0] shift;
+    logic [DETERMINANT_W-1:0] divisor_shifted;
+    logic [DETERMINANT_W-1:0] phase_shifted;
+    logic [DETERMINANT_W-1:0] slope_shifted;
+    shift = 6'(DETERMINANT_W - 1) - lead_r;
+    divisor_shifted = determinant_r << shift;
+    phase_shifted = DETERMINANT_W'(weighted_second_r) << shift;
+    slope_shifted = DETERMINANT_W'(weighted_first_r) << shift;
+    if (32'(step_r) == AT_SHIFT) begin
+      divisor_r         <= divisor_shifted[DETERMINANT_W-1-:NORM_W];
+      phase_numerator_r <= phase_shifted[DETERMINANT_W-1-:NORM_W];
+      slope_numerator_r <= slope_shifted[DETERMINANT_W-1-:NORM_W];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Divide 2^47 by the divisor, one quotient bit a cycle from bit 25 down
+  always_ff @(posedge i_clk) begin
+    logic [DIVISOR_W-1:0] trial;
+    trial = remainder_r << 1;
+    if (32'(step_r) == AT_DIVIDE - 1) begin
+      remainder_r <= DIVISOR_W'(1 << (NORM_W - 2));
+      quotient_r  <= '0;
+    end else if (32'(step_r) >= AT_DIVIDE && 32'(step_r) < AT_QUOTIENT) begin
+      if (trial >= {1'b0, divisor_r}) begin
+        remainder_r <= trial - {1'b0, divisor_r};
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-2:0], 1'b1};
+      end else begin
+        remainder_r <= trial;
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  // Scale the numerators by the reciprocal
+  pbd_symdp_mult #(
+      .A_W(DIVISOR_W),
+      .B_W(GAIN_RECIPROCAL_W + 1)
+  ) u_phase_gain (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, phase_numerator_r})),
+      .i_b      ($signed({1'b0, quotient_r})),
+      .o_product(phase_product)
+  );
+
+  pbd_symdp_mult #(
+      .A_W(DIVISOR_W),
+      .B_W(GAIN_RECIPROCAL_W + 1)
+  ) u_slope_gain (
+      .i_clk    (i_clk),
+      .i_a      ($signed({1'b0, slope_numerator_r})),
+      .i_b      ($signed({1'b0, quotient_r})),
+      .o_product(slope_product)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge i_clk) begin
+    logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] phase_rounded;
+    logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] slope_rounded;
+    phase_rounded = phase_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (PHASE_GAIN_SHIFT - 1));
+    slope_rounded = slope_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (SLOPE_GAIN_SHIFT - 1));
+    if (32'(step_r) == AT_ROUND) begin
+      phase_gain_r <= phase_rounded[PHASE_GAIN_SHIFT+:PHASE_GAIN_W];
+      slope_gain_r <= slope_rounded[SLOPE_GAIN_SHIFT+:SLOPE_GAIN_W];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Keep the sums about the last block
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      sums_r <= i_load_sums;
+    end else if (busy_r && 32'(step_r) == AT_DONE) begin
+      sums_r.weight      <= sums_r.weight + WEIGHT_W'(weight_r);
+      sums_r.first       <= first_r;
+      sums_r.second      <= second_r;
+      sums_r.determinant <= determinant_r;
+    end
+  end
+
+  assign o_busy       = busy_r;
+  assign o_phase_gain = phase_gain_r;
+  assign o_slope_gain = slope_gain_r;
+  assign o_sums       = sums_r;
+
+`ifndef SYNTHESIS
+  a_no_start_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+
+  a_no_load_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !busy_r && !i_start);
+
+  a_determinant_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && 32'(step_r) == AT_LEAD |-> determinant_r != '0);
+
+  a_gains_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && 32'(step_r) == AT_DONE |-> phase_gain_r <= PHASE_GAIN_W'(1 << 24)
+        && slope_gain_r <= SLOPE_GAIN_W'(1 << 30));
+`endif
+
+endmodule
