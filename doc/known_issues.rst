@@ -180,8 +180,10 @@ Targets not met or not yet measured
        over py3gpp's decoder, 0.07 dB for the datapath floor and nothing for the demapper. The
        timing share is the least certain (0.39 dB on the first 240 packets alone). With the
        phase smoother the chain reaches 1% 0.23 dB after the reference, and 0.07 dB after it
-       with an exact first-period timing as well. Neither change is in the RTL, so the RTL
-       figure above stands and ``make loss`` was not run again.
+       with an exact first-period timing as well. The smoother is now built in the RTL, and its
+       bit-exact model fails the same packets as the floating-point fit in the study (datapath
+       page, Loss by cause). ``make loss`` was not run on it, so the RTL figure above is that of
+       the former tracker and the target is not shown to be met.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with
@@ -488,21 +490,6 @@ Features not yet built
        decision-directed correction, but not the 16APSK loop. ``phase_study.py`` finds that a
        decision-directed estimate over 200 8PSK symbols at 6 dB removes only 7% of a common
        phase offset, so a loop of that kind would gain little where 8PSK reads low.
-   * - Phase smoother
-     - Specified on the datapath page (Phase smoother) and chosen by the 16APSK loss study
-       there, but not built in the RTL or in ``symdp_model.py``. It needs the datapath to read
-       the next period's closing pilot block with each period, which changes the readiness rule
-       of the chunk scheduler, and a weighted line fit in place of the alpha-beta tracker. The
-       tail after the last symbol is estimated to grow by about 280 cycles at 2.34 Mbaud. Until
-       it is built, the 16APSK rate-3/4 loss target stays missed.
-
-Weaknesses
-----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
    * - Unit
      - Weakness
    * - Pool
@@ -526,23 +513,29 @@ Weaknesses
      - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
        is released within 3,200 cycles of the burst's last symbol.
    * - Datapath
-     - Bursts with a pilot pitch of 1 run at 0.087 symbols a cycle. At most 255 pilot blocks a
+     - Bursts with a pilot pitch of 1 run at 0.050 symbols a cycle, and bursts with a pitch of 32
+       at 0.56, because the phase smoother's gains take 47 cycles a period. At most 255 pilot blocks a
        burst (8-bit field), so longer bursts are rejected as invalid.
    * - Datapath
-     - The last chunk of a slow burst takes 977 cycles to leave tracking (unit test ``latency``),
-       against the plan's estimate of about 530, because the segment refinement reads the last
-       period once more. ``idle_latency_slowest`` (``make long``) measured 3,974 cycles against
-       4,800 for a burst that decoded in 8 iterations. With the plan's 2,400-cycle worst-case
-       decode the budget leaves about 15 cycles for the demapper, rate recovery and the report,
-       so a burst at the iteration limit is not shown to meet it.
+     - The last chunk of a slow burst takes 1,361 cycles to leave tracking (unit test
+       ``latency``), against the plan's estimate of about 530, because it holds the last two
+       periods (the period before the last waits for the closing block of the last), a
+       look-ahead block and two pass set-ups, and the segment refinement reads each period once
+       more. Before the phase smoother it took 977 cycles, and ``idle_latency_limit`` measured
+       4,412 cycles against the 4,800-cycle target at the iteration limit. Adding the 384 cycles
+       gives about 4,796 cycles, an estimate that was not run, so the idle target is not shown
+       to be met. Eight bursts whose last periods of 271 symbols end together leave tracking
+       up to 6,327 cycles after their last samples (``eight_worst``, 3,236 before the smoother),
+       so the last decode job is released about 7,700 cycles after its last symbol, beyond the
+       3,200 cycles that the time plan's capacity rule assumes (about 4,600 before the smoother).
    * - Tracking
      - The per-segment decision-directed correction removes a constant phase error over each
-       pilot period but not a slope error, and a period's estimate uses no pilot block after
-       its own. The 16APSK loop that follows restarts every pilot period and applies an update
-       32 symbols after its symbol. In ``phase_study.py`` the QPSK rate-1/2 loss format (2.7 dB)
-       keeps 0.15 dB and the 16APSK rate-3/4 format (11.3 dB, two pilot periods) 0.21 dB of
-       error vector magnitude loss against true-phase symbols, above the 0.1 to 0.15 dB aimed
-       for at these points.
+       pilot period but not a slope error. A period's estimate uses one pilot block after its
+       own, through the phase smoother. The 16APSK loop that follows restarts every pilot period
+       and applies an update 32 symbols after its symbol. In ``phase_study.py`` the smoother
+       leaves 0.07 dB for the QPSK rate-1/2 loss format (2.7 dB) and 0.12 dB for the 16APSK
+       rate-3/4 format (11.3 dB, two pilot periods) of error vector magnitude loss against
+       true-phase symbols, against 0.16 dB and 0.19 dB with the former tracker.
    * - Tracking
      - The per-segment correction averages the error to the nearest decision direction, and a
        wrong decision folds the error back toward zero. Over 200 data symbols it removes 28% of

@@ -153,52 +153,10 @@ CORDIC. Angles are in 2^-20 cycles inside the CORDIC (step *i* uses
 half a cycle) and the result is rounded to 2^-16 cycles.
 
 Block centres *c* are counted in half symbols: ``uw_length - 1`` for the UW and
-``2*s + pilot_length - 1`` for a pilot block starting at symbol *s*. The phase
-and slope are tracked from block to block by an alpha-beta filter whose gains
-fall with the number of blocks seen, so that it fits a straight line through
-all the blocks of the burst so far. The UW sets the phase and a slope of 0.
-For the pilot block that closes segment *g*, at distance ``L = c_b - c_a`` from
-the previous block and with the tracked phase ``phi_a`` (2^-16 cycles) and slope
-``s`` (2^-24 cycles per half symbol), and the measured block phase ``m``:
-
-* ``pred = (s*L) >> 8``,
-* ``e = wrap16(m - phi_a - pred)``, the innovation,
-* ``phi_b = (phi_a + pred + ((e*alpha) >> 16)) mod 2^16``,
-* ``s' = clamp24(s + ((e*((beta*floor(2^20/L)) >> 8)) >> 20))``,
-* every symbol *n* of the segment (its data and its closing pilots) is
-  derotated by ``theta(n) = ((phi_b << 8) + s'*(2n - c_b)) mod 2^24`` with the
-  rotation above, then corrected as described under segment refinement.
-
-``phi_b`` and ``s'`` become the tracked state. The gains depend on
-``k = min(g, 31) + 1`` only:
-
-.. list-table:: Tracker gains (16 fraction bits)
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Gain
-     - Value
-   * - ``alpha``
-     - ``(2*(2k-1)*2^17 + k*(k+1)) div (2*k*(k+1))``, the rounded 2(2k-1)/(k(k+1))
-   * - ``beta``
-     - ``(6*2^17 + k*(k+1)) div (2*k*(k+1))``, the rounded 6/(k(k+1))
-
-These are the gains of a growing-memory least-squares line fit to equally spaced
-measurements, counting the UW as the first. Both are 1 for the first pilot block,
-so the first period is rotated along the line from the UW phase to the first
-pilot phase. Later blocks are weighted less and less, and from the 31st pilot
-block on the gains stay fixed, so a long burst is followed with a memory of about
-30 blocks. The estimate of a segment uses its own closing block and the blocks
-before it. A fit that also used the next block would be better, but a segment's
-rotation would then wait for the next chunk of its burst, which the chunk
-handover rule does not allow. The phase smoother below gets round this with a
-look-ahead read of the next block.
-
-UW symbols are derotated by the UW phase alone. The reciprocal
-``floor(2^20/L)`` is computed by a shift-subtract divider (21 cycles) that starts
-with the first symbol of the period, since the layout already fixes where the
-closing block lies, and the product ``beta*floor(2^20/L)`` is formed while the
-CORDIC measures the block.
+``2*s + pilot_length - 1`` for a pilot block starting at symbol *s*. UW symbols
+are derotated by the UW phase alone. Every pilot period is derotated along the
+line of the phase smoother below, which passes through the UW and the pilot
+blocks up to the closing block of the next period.
 
 Segment refinement
 ~~~~~~~~~~~~~~~~~~
@@ -267,23 +225,17 @@ rotation is by 0 and the symbols pass unchanged.
 Phase smoother
 ~~~~~~~~~~~~~~
 
-The loss study under Verification selects a phase smoother to replace the alpha-beta line of
-each period. It is specified here and is not yet built in the RTL. ``symdp_model.py`` has it
-behind the ``smoother`` option of ``tracking``, and the unit testbench still checks the RTL
-against the tracker described under Pilot phase.
-
 For period *g* the smoother fits a straight line by weighted least squares through the UW phase
 and the phases of pilot blocks 1 to ``g + 1``. The last period of a burst has no next block and
 uses the same line as the period before it, through blocks 1 to *g*. A burst of one period uses
 the line through the UW and its own block. Each block is weighted by its number of symbols
-(``uw_length`` for the UW, ``pilot_length`` for a pilot block), and centres *c* are in half
-symbols as above.
+(``uw_length`` for the UW, ``pilot_length`` for a pilot block).
 
-The fit is kept as a line through the last block taken in, which is updated one block at a time
+The fit is kept as a line through the last block taken in and is updated one block at a time,
 so that it equals the batch fit. Its phase ``a`` at the block centre ``c_a`` is in 2^-32 cycles
 (32 bits, modulo one cycle) and its slope ``b`` in 2^-32 cycles a half symbol (32 bits signed).
 The UW sets ``a = m_uw << 16`` and ``b = 0``. Four layout sums are taken about the centre of the
-last block taken in, the weight ``W``, the first moment ``X`` (never positive), the second moment
+last block taken in: the weight ``W``, the first moment ``X`` (never positive), the second moment
 ``Q`` and ``D = W*Q - X^2``. After the UW they are ``W = uw_length`` and ``X = Q = D = 0``. For a
 pilot block of weight ``w = pilot_length`` at distance ``L = c - c_a`` with measured phase *m*
 (2^-16 cycles):
@@ -300,24 +252,22 @@ pilot block of weight ``w = pilot_length`` at distance ``L = c - c_a`` with meas
 * ``b' = clamp32(b + ((e*Kb + 2^23) >> 24))``,
 
 and ``W' = W + w``, ``X'``, ``Q'``, ``D'``, ``a'``, ``b'`` and ``c_a' = c`` become the state. The
-gains ``w*Q'/D'`` and ``-w*X'/D'`` are those of the batch fit for the newest block, so the
-update reproduces it to within the rounding (0.00013 cycles at most against a floating-point fit
-over 12,329 fits of random layouts with up to 255 blocks). The first pilot block gets
-``Ka = 2^24`` and ``Kb = 2^32/L`` up to rounding, which is the line through the UW and that block.
-Each block phase is unwrapped against the line's prediction ``pred``, as the tracker does with
-its innovation.
+gains ``w*Q'/D'`` and ``-w*X'/D'`` are those of the batch fit for the newest block, so the update
+reproduces the batch fit to within the rounding. Against a floating-point fit over 12,329 fits
+of random layouts with up to 255 blocks, the phase differed by at most 0.00013 cycles. The first
+pilot block gets ``Ka = 2^24`` and ``Kb = 2^32/L`` up to rounding, which is the line through the
+UW and that block. Each block phase is unwrapped against the line's prediction ``pred``.
 
-Every symbol *n* of the period is rotated, before the segment refinement and the 16APSK loop,
-which stay as they are, by
+Every symbol *n* of the period is rotated, before the segment refinement and the 16APSK loop, by
 
 ``theta(n) = (p0 + (n - n0)*((2*b) >> 8)) mod 2^24`` with ``p0 = ((a + b*(2*n0 - c_a)) >> 8) mod 2^24``,
 
-where *n0* is the first symbol of the period. This is the stepped form that the readout uses.
+where *n0* is the first symbol of the period, which is the stepped form that the readout uses.
 
-The sums depend on the layout alone, so the gains can be formed while the period's symbols
-arrive, and only the innovation waits for the block measurement. With ``sample_count`` below
-2^16 the half-symbol span of a burst is below 2^16 and ``W`` below 2^12, so the state needs
-these widths:
+The sums depend on the layout alone, so the gains are formed (``pbd_track_gains``) while the
+period's symbols arrive, and only the innovation waits for the block measurement. With
+``sample_count`` below 2^16 the half-symbol span of a burst is below 2^16 and ``W`` below 2^12,
+so the state needs these widths:
 
 .. list-table:: Smoother state per burst
    :header-rows: 1
@@ -345,56 +295,59 @@ these widths:
      - 17, unsigned
      - the centre of the last block taken in
 
-The adds of ``Q'`` and ``D'`` are wider than 32 bits and are split into halves over two
-cycles. The normalization is a leading-one search over 56 bits and three shifts. ``R`` comes
-from the shift-subtract divider with a 23-bit divisor and 26 quotient bits, started with a
-remainder of 2^22, so it takes 26 cycles. The products ``n(w*Q')*R`` (23 by 26 bits) and
-``n(-w*X')*R`` (21 by 26 bits) and the update products are two-stage multiplies.
+The adds of ``Q'`` and ``D'`` are wider than 32 bits and are split into halves over two cycles.
+The normalization is a leading-one search over 56 bits and one left shift by ``55 - lead``,
+whose top 23 bits are ``n(v)``. ``R`` comes from a shift-subtract divider with a 24-bit
+remainder that starts at 2^21 and gives 26 quotient bits, one a cycle. Every product is a
+two-stage multiply. The gains are ready 47 cycles after the first symbol of the period (or of
+the look-ahead block), and the phase estimator takes its job only then, so periods shorter than
+about 47 symbols stall the input of tracking.
 
 Look-ahead read
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
-Using the next block changes how a burst is cut into chunks, because a period may not wait for
-the next chunk of its burst. Inside a chunk, tracking keeps period *g* in the symbol buffer until
-the closing block of period ``g + 1`` has been measured, so the buffer holds four periods (one in
-the readout, one in the refinement pass, one waiting and one filling) and is 2,048 entries deep.
-At the end of a chunk that does not end the burst, and after period ``L - 1`` of a burst of *L*
-periods, the datapath reads the closing pilot block of the next period once more on its own, a
-look-ahead block. It restarts the reader and the filter at the block, interpolates the block
-with the timing offset of the next period (its step is already known, because it comes from
-segment ``g - 1``) and sends its ``pilot_length`` symbols after the period, without
-``chunk_last`` or ``burst_last``. After period ``L - 1`` the reader then restarts at the first
-symbol of period *L* within the same chunk. Because the look-ahead block has the same timing
-offset and samples as the block read in its own period, its symbols are bit-identical to those,
-so the fit does not depend on the cuts and the model needs no look-ahead path.
+A period may not wait for the next chunk of its burst, so the next block must reach tracking
+within the period's own chunk. Inside a chunk, tracking keeps period *g* in the symbol buffer
+until the closing block of period ``g + 1`` has been measured. At the end of a chunk that does
+not end the burst, and after period ``L - 1`` of a burst of *L* periods, the datapath reads the
+closing pilot block of the next period once more on its own, a look-ahead block. It restarts the
+reader and the filter at the block, interpolates the block with the timing offset of the next
+period (whose step is already stored, because it comes from segment ``g - 1``, and is left in
+place for the pass that reads that period) and sends its ``pilot_length`` symbols right after
+the period, without ``chunk_last`` or ``burst_last``. After period ``L - 1`` the reader then
+restarts at the first symbol of period *L* within the same chunk, unless the burst was aborted
+before that. This keeps the tail short, because period ``L - 1`` is refined while period *L* is
+read. Since the look-ahead block has the same samples and timing offset as the block read in its
+own period, its symbols are bit-identical to those, so the fit does not depend on the cuts and
+the model needs no look-ahead path.
 
 Tracking measures the look-ahead block, takes it into the fit, releases period *g* and drops the
 block's symbols. They go neither into the symbol buffer nor into the Gardner sums. A block that
 the fit has already taken in is not measured again when it arrives in its own period. The last
 period of a burst has no look-ahead block and is released with the line of the period before it.
+No period waits across the end of a chunk, so the burst state saved at a chunk end holds the
+line, the layout sums, the number of blocks taken in and the centre of the last one.
 
-A period is ready for dispatch when the samples of the next period's closing block are in the
-pool. The scheduler and the reader therefore compare the fill with the word that ends period
-``g + 1``, ``(start_sample + 2*n_last(g + 1) + 11) >> 2``, and with the end of period *g* only
-when *g* is the last. In the middle of a burst this delays each period by one period. At the
-end of a burst the last two periods become ready together when the last samples arrive, and the
-tail grows by the time to read period ``L - 1``, the look-ahead block and the restart, about 380
-cycles at 2.34 Mbaud with periods of 271 symbols. That is an estimate, which has not been run,
-on top of the 4,412 cycles that ``idle_latency_limit`` measured against 4,800, so the idle
-latency budget would keep only about 8 cycles.
+A period is ready when the samples of the next period's closing block are in the pool. The
+scheduler and the reader therefore compare the fill with the word that ends period ``g + 1``,
+``(start_sample + 2*n_last(g + 1) + 11) >> 2``, and with the end of period *g* only when *g* is
+the last. The reader still reads only up to the end of the period it is in, and the look-ahead
+pass reads the block's own words. In the middle of a burst this delays each period by one
+period. At the end of a burst the last two periods become ready together when the last samples
+arrive, and the unit testbench measured the tail growing from 977 to 1,361 cycles at 2.34 Mbaud
+(``latency``, see Performance).
 
 Symbol buffer
 ~~~~~~~~~~~~~
 
-Symbols wait in the symbol buffer until the closing block of their segment
-has been measured and the segment has been refined. The buffer is a 1,024-entry
-ring of segments rather than two fixed halves, because the estimator takes about
-26 cycles per block. With halves, every period after the first would wait that
-long for the previous period to drain. The ring holds at least three periods
-of 271 symbols: one in the readout, one in the refinement pass and one filling.
-It is kept twice (two ``pbd_ram_1r1w`` instances written together), one copy for
-the refinement pass and one for the readout, so that both passes read a symbol
-a cycle.
+Symbols wait in the symbol buffer until their period's line is known and the
+segment has been refined. The buffer is a 2,048-entry ring of segments rather
+than fixed halves, because the estimator takes about 30 cycles per block. It holds
+at least four periods of 271 symbols: one in the readout, one in the refinement
+pass, one waiting for the next block and one filling. It is kept twice (two
+``pbd_ram_1r1w`` instances written together), one copy for the refinement pass
+and one for the readout, so that both passes read a symbol a cycle. Look-ahead
+blocks are not written to it.
 
 Stream conventions
 ------------------
@@ -402,7 +355,11 @@ Stream conventions
 ``chunk_last`` is always on a pilot symbol, and every chunk has at least one
 data symbol. The demapper must therefore attach the chunk end to the last data
 symbol it sees before the marker. The datapath's ``half`` is the half-symbol
-sample before tracking. Tracking outputs ``half`` as zero.
+sample before tracking. Tracking outputs ``half`` as zero. Between the datapath
+and tracking, a look-ahead block of ``pilot_length`` pilot symbols follows every
+period that carries ``chunk_last`` without ``burst_last``, and the period before
+the last of every burst. Tracking drops these symbols, so they never reach the
+demapper.
 
 Ports
 -----
@@ -465,7 +422,7 @@ symbol in the unit.
 Performance
 -----------
 
-The figures below were measured by the unit testbench.
+The figures below were measured by the unit testbench (``measure:`` lines of the tests named).
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -473,40 +430,47 @@ The figures below were measured by the unit testbench.
 
    * - Quantity
      - Cycles
-   * - Chunk overhead, dispatch to first symbol issued
+   * - Chunk overhead, dispatch to first symbol issued (``throughput``)
      - 48
-   * - Chunk overhead, last symbol issued to the next dispatch
-     - 6
-   * - Phase estimator per segment (block end to refinement start)
-     - about 26
+   * - Chunk overhead, last symbol issued to the next dispatch (``throughput``)
+     - 8
+   * - Phase estimator per block (block end to refinement start)
+     - about 30
+   * - Smoother gains, first symbol of the period to gains ready
+     - 47
    * - Refinement pass, last symbol of the segment to its correction
      - about 36
-   * - Last needed sample of a burst (last period of 256 data and 15 pilot
-       symbols, 2.34 Mbaud) to its last symbol out of tracking
-     - 977
+   * - Last needed sample of a burst (last periods of 256 data and 15 pilot
+       symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
+     - 1,361
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
-       to last tracked symbol
-     - 1,604
+       to last tracked symbol (``eight_ends``)
+     - 3,341
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
-       symbol
-     - 978 and 3,236
-   * - Two long bursts back to back (2,050 symbols, pitch 256)
-     - 0.94 symbols per cycle
+       symbol (``eight_worst``)
+     - 1,361 and 6,327
+   * - Two long bursts back to back (2,050 symbols, pitch 256, ``throughput``)
+     - 0.81 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
-     - 0.80 symbols per cycle
+       (``throughput_pitch32``)
+     - 0.56 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
-     - 0.088 symbols per cycle
+       (``throughput_pitch1``)
+     - 0.050 symbols per cycle
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
 costs one cycle in the datapath, plus a wait for the step of segment ``g - 2``
-when segment ``g - 1`` is shorter than the timing loop. Tracking takes the
-first symbol of a segment only after the previous block has gone to the phase
-estimator, which costs about three cycles a segment, or more when the
-estimator is still busy with a period shorter than about 26 symbols. Short
-pilot pitches are therefore slower, as the table shows. With a pitch of 1 the
-wait for the timing step of segment ``g - 2`` takes most of the time.
+when segment ``g - 1`` is shorter than the timing loop. Every look-ahead block and
+the restart at the last period cost a pass set-up of about 50 cycles each, so a
+chunk that ends before the last period costs one more and the last chunk of a
+burst two more. Tracking takes the first symbol of a segment only after the
+previous block has gone to the phase estimator, and the estimator takes a block
+only once its gains are ready, 47 cycles after the first symbol of the period.
+Short pilot pitches are therefore slower, as the table shows. With a pitch of 1
+the wait for the timing step of segment ``g - 2`` and for the gains take most of
+the time.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -519,26 +483,28 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
    * - Samples after the last symbol (11 samples of 128 cycles)
      - 1,408
    * - Last chunk through the datapath and tracking
-     - 977
+     - 1,361
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 4,785
+     - 5,169
 
 The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol. The segment refinement reads the last period once more before
-the readout, which adds about 307 cycles to the last chunk. On paper this leaves
-about 15 cycles against the 4,800-cycle target for the demapper, rate recovery
-and the report, so the budget is not shown to hold for a burst at the iteration
-limit. The top-level test ``idle_latency_slowest`` (``make long``) measured 3,974
-cycles from the last symbol to the verdict for its burst, which decoded in 8
-iterations. When eight bursts end together with last periods of 271 symbols
-each, a burst leaves tracking every 323 cycles, against 264 in the plan. The
-first one is out after 1,408 + 977 = 2,385 cycles, so the two engines start about
-800 cycles later than the plan's 1,600 and 1,900 cycles. Four decodes of 2,400
-cycles each on the later engine then end near 12,400 cycles, within the
-15,000-cycle target. That end figure is worked out from the plan's decode time
-and has not been run at the top level.
+the last symbol. The last chunk holds the last two periods, the look-ahead
+block between them and two pass set-ups, and the segment refinement reads each
+period once more before the readout. On paper this exceeds the 4,800-cycle target.
+Before the smoother the same budget came to 4,785 cycles, while the top-level test
+``idle_latency_limit`` (``make long``) measured 4,412 cycles from the last symbol to
+the verdict at the iteration limit. Adding the 384 cycles by which the unit tail grew
+gives about 4,796 cycles. That is an estimate that has not been run, and it leaves
+no margin. When eight bursts end together with last periods of 271 symbols each, a
+burst leaves tracking every 710 cycles, against 264 in the plan. The first one is
+out after 1,408 + 1,361 = 2,769 cycles and the last after 1,408 + 6,327 = 7,735
+cycles. With decodes of 2,400 cycles alternating on the two engines, the later
+engine ends near 13,100 cycles, within the 15,000-cycle target but beyond the
+3,200 cycles that the time plan's capacity argument allows the upstream units.
+That end figure is worked out from the plan's decode time and has not been run at
+the top level.
 
 Synthesis
 ---------
@@ -565,7 +531,7 @@ and AWGN, quantized to 12 bits) and runs the reference chain in
 half samples and kinds must match the model exactly. Tracked symbols are
 compared with a tolerance of 0 LSB. ``prepare`` also prints the error vector
 magnitude of the model's output against the transmitted symbols, so you can see
-that the chain demodulates (for example -19.3 dB at an Es/N0 of 20 dB).
+that the chain demodulates (for example -19.4 dB at an Es/N0 of 20 dB).
 
 The phase estimate was chosen with the floating-point study in
 ``dv/unit/symdp/phase_study.py`` (run it with ``python3 phase_study.py`` in that
@@ -573,10 +539,10 @@ folder, seed 7). It draws bursts of the top-level formats with a frequency offse
 ±2.5% of the symbol rate, removes the offset estimated on the UW, and measures
 how much worse the data symbols derotated by each estimate are than those
 derotated by the true phase. "Linear" is the former interpolation between block
-phases, "alpha-beta" the tracker alone, "refined" the tracker with the segment
-refinement (what the unit does), "lookahead" a line fit over the blocks up to the
-next one, each block weighted by its length, "smoother" the same fit followed by the segment
-refinement (the phase smoother above) and "whole burst" a line fit over every block.
+phases, "alpha-beta" the former tracker alone, "refined" the former tracker with the segment
+refinement, "lookahead" a line fit over the blocks up to the next one, each block weighted by
+its length, "smoother" the same fit followed by the segment refinement (the phase smoother
+above, which the unit now uses) and "whole burst" a line fit over every block.
 
 .. list-table:: Error vector magnitude loss against the true phase, dB (``phase_study.py``, 300 bursts a point)
    :header-rows: 1
@@ -697,7 +663,8 @@ interpolator instead of the Farrow, the true residual phase instead of tracking,
 least-squares gain. The coarse timing fraction is either exact or 0.08 sample late, the largest
 error that ``make_bursts.py`` and the loss study draw. The table gives the range of the error
 vector magnitude of the data symbols over the 12 bursts of a row and the lowest outer-ring
-radius, for 16APSK at an Es/N0 of 40 dB.
+radius, for 16APSK at an Es/N0 of 40 dB. These figures were taken with the former alpha-beta
+tracker and were not taken again with the smoother, which ``floor_study.py`` now runs.
 
 .. list-table:: 16APSK error vector magnitude floor at 40 dB, dB (``floor_study.py``)
    :header-rows: 1
@@ -801,7 +768,7 @@ with 10 iterations.
    * - ``fixed``
      - Exact symbols with the channel noise, demapper model, rate recovery and engine model
    * - ``symdp``
-     - Samples through the datapath, tracking and 16APSK loop models, then as ``fixed``
+     - Samples through the datapath, the former alpha-beta tracker (kept in ``apsk_study.py``) and the 16APSK loop models, then as ``fixed``
    * - ``symdp-timing``
      - As ``symdp`` with the exact coarse timing fraction, which is the bound for a first period without timing error
    * - ``symdp-timing-phase``
@@ -810,6 +777,8 @@ with 10 iterations.
      - As ``symdp`` with the phase smoother in place of the alpha-beta line, as a floating-point line fit
    * - ``symdp-timing-smoother``
      - Both changes
+   * - ``symdp-smoother-exact``
+     - As ``symdp`` with tracking as built, the bit-exact phase smoother of ``symdp_model.py``
 
 The table gives the failed packets of each point and the 1% point found as ``make loss``
 finds it (log interpolation between the bracketing points, a point without failures taken as
@@ -935,8 +904,9 @@ gives the same counts.
 
 Taking the differences between chains gives the split below. Each 1% point is uncertain by
 about 0.1 to 0.2 dB, so the rows are rough. The timing rows moved most when packets 240 to 479
-were added (today's tracking gave 0.39 dB on the first 240 packets alone). Their sum agrees
-with ``make loss``, which measured 0.68 dB on the RTL against the 0.60 dB of ``symdp`` here.
+were added (the former tracker gave 0.39 dB on the first 240 packets alone). Their sum agrees
+with ``make loss``, which measured 0.68 dB on the RTL with the former tracker against the
+0.60 dB of ``symdp`` here.
 
 .. list-table:: 16APSK rate 3/4 loss split at 1% packet error rate
    :header-rows: 1
@@ -954,10 +924,10 @@ with ``make loss``, which measured 0.68 dB on the RTL against the 0.60 dB of ``s
    * - Datapath floor (filter, interpolator, gain, quantization)
      - ``symdp-timing-phase`` - ``fixed``
      - +0.07
-   * - Phase, today's tracking
+   * - Phase, the former tracker
      - ``symdp-timing`` - ``symdp-timing-phase``
      - +0.85
-   * - Timing of the first period, today's tracking
+   * - Timing of the first period, the former tracker
      - ``symdp`` - ``symdp-timing``
      - +0.10
    * - Phase with the smoother
@@ -967,7 +937,7 @@ with ``make loss``, which measured 0.68 dB on the RTL against the 0.60 dB of ``s
      - ``symdp-smoother`` - ``symdp-timing-smoother``
      - +0.16
 
-Against the ``float`` reference the chains reach 1% 0.60 dB late with today's tracking, 0.50 dB
+Against the ``float`` reference the chains reach 1% 0.60 dB late with the former tracker, 0.50 dB
 late with exact first-period timing alone, 0.23 dB late with the smoother alone and 0.07 dB late
 with both. The engine's 0.42 dB advantage over py3gpp's decoder hides part of what tracking
 costs, as noted under known issues. Phase is the largest cause, first-period timing comes next,
@@ -988,7 +958,7 @@ exact coarse timing, then the name of the estimate given in parentheses.
    * - Phase estimate
      - Drawn coarse timing
      - Exact coarse timing
-   * - Today's tracking (``symdp``)
+   * - The former tracker (``symdp``)
      - 16
      - 10
    * - True residual phase
@@ -1003,13 +973,13 @@ exact coarse timing, then the name of the estimate given in parentheses.
    * - The same with the 16APSK loop run over every symbol (``wls-burstdd``)
      - 16
      - 
-   * - Today's tracking with the 16APSK loop run over every symbol (``burstdd``)
+   * - The former tracker with the 16APSK loop run over every symbol (``burstdd``)
      - 
      - 12
-   * - Today's tracking with a second decision-directed pass fitting a slope (``slope``)
+   * - The former tracker with a second decision-directed pass fitting a slope (``slope``)
      - 
      - 12
-   * - Today's tracking with a second pass deciding each ring on its own directions (``ring``)
+   * - The former tracker with a second pass deciding each ring on its own directions (``ring``)
      - 
      - 9
    * - The UW phase alone, without pilots (``uw``)
@@ -1021,7 +991,7 @@ exact coarse timing, then the name of the estimate given in parentheses.
 
 QPSK rate 1/2 must not lose by the change. With 160 packets a point (``apsk_study.py
 --format qpsk --points 2.2 2.6 3.0 --packets 160 --chains symdp symdp-smoother``, gathered in
-two runs) today's tracking failed 6, 2 and 1 packets at 2.2, 2.6 and 3.0 dB, which puts its 1%
+two runs) the former tracker failed 6, 2 and 1 packets at 2.2, 2.6 and 3.0 dB, which puts its 1%
 point near 2.73 dB, and the smoother failed 1, 1 and 0, so its 1% point lies below 2.2 dB. These
 counts are small, but they agree with ``phase_study.py`` above, where the smoother also has the
 lower error vector magnitude loss on the QPSK formats.
@@ -1074,6 +1044,16 @@ lower error vector magnitude loss on the QPSK formats.
    * - ``psk8_refinement``
      - One 8PSK burst (Es/N0 14 dB) with the segment refinement, in one chunk and
        in several chunks with stalls.
+   * - ``one_period``
+     - A 16APSK burst of one pilot period, alone and with slow sample arrival
+       and stalls, compared bit for bit. It must get no look-ahead block.
+   * - ``last_period``
+     - A burst whose last period is shorter than the pitch, read in one chunk.
+       It must get exactly one look-ahead block, after the period before the
+       last, and none after the last.
+   * - ``last_period_cuts``
+     - The same burst again with slow sample arrival and stalls, compared bit
+       for bit with the first run.
    * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
        ``latency``, ``eight_ends``, ``eight_worst``
      - The figures in the performance table.
@@ -1081,7 +1061,9 @@ lower error vector magnitude loss on the QPSK formats.
 Every test also checks reads against the fill and against released words,
 ``burst_last`` and ``chunk_last`` placement, monotonic releases and the
 assertions in the RTL (among them the dispatch rule: a chunk goes only to a
-burst that owns a buffer, is not aborted and has no chunk in flight).
+burst that owns a buffer, is not aborted and has no chunk in flight). The
+testbench expects a look-ahead block where the stream conventions place one, and
+checks its symbols bit for bit against the model's symbols of that block.
 
 Limitations
 -----------
@@ -1093,9 +1075,13 @@ Limitations
 * The segment refinement removes a constant phase error over each segment, not
   an error in the slope. Near 0 dB (QPSK) wrong decisions pull the correction
   toward the pilot estimate, so it gains little there.
-* A period's estimate uses only the blocks up to its own closing block, because
-  a segment may not wait for the next chunk of its burst. The phase smoother that
-  removes this limit is specified but not built.
+* A period waits for the samples of the next period's closing block, so the last
+  two periods of a burst are read after its last samples arrive. This lengthens the
+  tail after the last symbol by about 384 cycles at 2.34 Mbaud and more than doubles
+  the time a burst's last chunk holds the datapath (see Performance).
+* The phase smoother assumes that the residual phase stays within a straight line
+  over the burst. It has no fading memory, so a residual frequency drift within a
+  burst is averaged over the whole burst.
 * The segment refinement removes only a fraction of a period's common phase error
   at low Es/N0 (17% for 16APSK at 11.3 dB, see Verification).
 * The first timing step reaches the datapath two periods after the UW, so the first pilot
@@ -1103,9 +1089,10 @@ Limitations
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* The phase estimator handles one pilot block at a time, so bursts with pilot
-  periods shorter than about 26 symbols stall the input of tracking, and a
-  pitch of 1 runs at under 0.1 symbols per cycle.
+* The phase estimator handles one pilot block at a time and takes it only once
+  its gains are ready, 47 cycles after the period starts, so bursts with pilot
+  periods shorter than about 47 symbols stall the input of tracking, and a pitch
+  of 1 runs at 0.05 symbols per cycle.
 * The datapath waits for the samples up to 11 past the last symbol of a
   segment, although the last of them is needed only when the timing offset
   has reached +1 sample. This adds up to one sample (128 cycles at the slowest

@@ -62,6 +62,47 @@ SYMDP_CHAINS = {
 }
 
 
+def alpha_beta_gains(segment):
+    """Gains of the former growing-memory phase and slope tracker for the block closing a segment."""
+    k = min(segment, 31) + 1
+    alpha = (2 * (2 * k - 1) * (1 << 16) * 2 + k * (k + 1)) // (2 * k * (k + 1))
+    beta = (6 * (1 << 16) * 2 + k * (k + 1)) // (2 * k * (k + 1))
+    return alpha, beta
+
+
+def alpha_beta_tracking(dp, kinds, segments, burst, uw_bits):
+    """The former tracker: an alpha-beta line through each period's own closing block."""
+    out = np.zeros((len(kinds), 2), dtype=np.int64)
+    phase_a = 0
+    centre_a = 0
+    slope = 0
+    pl = burst["pilot_length"]
+    for g, seg in enumerate(segments):
+        n = np.arange(seg["first"], seg["last"] + 1, dtype=np.int64)
+        if g == 0:
+            phase = symdp_model.measure(dp, seg["first"], seg["last"], lambda k: symdp_model.uw_reference(uw_bits, k))
+            theta = np.full(len(n), phase << 8, dtype=np.int64)
+            phase_a, centre_a, slope = phase, burst["uw_length"] - 1, 0
+        else:
+            phase = symdp_model.measure(dp, seg["pilot_first"], seg["last"], lambda k: (1, 1))
+            centre_b = 2 * seg["pilot_first"] + pl - 1
+            distance = centre_b - centre_a
+            reciprocal = (1 << 20) // distance
+            alpha, beta = alpha_beta_gains(g)
+            predicted = (slope * distance) >> 8
+            error = symdp_model.wrap(phase - phase_a - predicted, 16)
+            phase_b = (phase_a + predicted + ((error * alpha) >> 16)) & 0xFFFF
+            step = (beta * reciprocal) >> 8
+            slope_new = int(np.clip(slope + ((error * step) >> 20), -(1 << 23), (1 << 23) - 1))
+            theta = ((phase_b << 8) + slope_new * (2 * n - centre_b)) & 0xFFFFFF
+            theta = (theta + symdp_model.refinement(dp, kinds, n, theta, burst.get("modulation", 0))) & 0xFFFFFF
+            phase_a, centre_a, slope = phase_b, centre_b, slope_new
+        ri, rq = symdp_model.rotate(dp[n, 0], dp[n, 1], theta)
+        out[n, 0] = symdp_model.sat(ri, 16)
+        out[n, 1] = symdp_model.sat(rq, 16)
+    return out
+
+
 def unwrap_blocks(measured, centres):
     """Block phases in cycles, unwrapped along the line through the previous two."""
     out = [measured[0]]
@@ -115,15 +156,15 @@ def residual_line(z, data, modulation, method):
 
 
 def tracking_variant(dp, kinds, segments, burst, uw_bits, method, dd_gain):
-    """Tracking of the model, or one of the studied variants, then the 16APSK loop."""
+    """Tracking of the model, the former tracker or one of the studied variants, then the 16APSK loop."""
     modulation = burst["modulation"]
     if method in ("pilot", "burstdd"):
-        out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits)
+        out = alpha_beta_tracking(dp, kinds, segments, burst, uw_bits)
     elif method == "smoother-exact":
-        out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits, smoother=True)
-    elif method in ("slope", "ring"):
-        # Correct the model's tracked segments once more by their decisions
         out = symdp_model.tracking(dp, kinds, segments, burst, uw_bits)
+    elif method in ("slope", "ring"):
+        # Correct the former tracker's segments once more by their decisions
+        out = alpha_beta_tracking(dp, kinds, segments, burst, uw_bits)
         for seg in segments[1:]:
             n = np.arange(seg["first"], seg["last"] + 1, dtype=np.int64)
             line = residual_line(out[n, 0] + 1j * out[n, 1], kinds[n] == 1, modulation, method)

@@ -144,7 +144,7 @@ def main():
 
             # Run the reference chain
             kinds, segments, dp = model.datapath(samples_i, samples_q, burst, taps, GARDNER_GAIN)
-            tr = model.tracking(dp, kinds, segments, burst, uw_table[burst["uw_index"]], smoother=True)
+            tr = model.tracking(dp, kinds, segments, burst, uw_table[burst["uw_index"]])
             pilot_only = tr
             if burst["modulation"] == 2:
                 tr = model.decision_directed(tr, kinds, segments, DD_GAIN)

@@ -8,11 +8,6 @@ PI = 3.141592653589793
 SYMBOL_ONE = 4096
 TIMING_DELAY_PERIODS = 2
 GARDNER_SHIFT = 10
-RECIPROCAL_BITS = 20
-GAIN_BITS = 16
-GAIN_SEGMENTS = 31
-BETA_SHIFT = 8
-SLOPE_SHIFT = 20
 REFINE_MEAN_SHIFT = 16
 REFINE_ORDER = {0: (4, 32768, 16384), 1: (8, 0, 8192), 2: (12, 32768, 5461)}
 DD_DELAY = 32
@@ -176,14 +171,6 @@ def measure(symbols, first, last, refs):
     return cordic_phase(re, im)
 
 
-def tracker_gains(segment):
-    """Gains of the growing-memory phase and slope tracker for the block closing a segment."""
-    k = min(segment, GAIN_SEGMENTS) + 1
-    alpha = (2 * (2 * k - 1) * (1 << GAIN_BITS) * 2 + k * (k + 1)) // (2 * k * (k + 1))
-    beta = (6 * (1 << GAIN_BITS) * 2 + k * (k + 1)) // (2 * k * (k + 1))
-    return alpha, beta
-
-
 def refine_reciprocal(count):
     return 0 if count == 0 else ((1 << 25) + count) // (2 * count)
 
@@ -200,41 +187,6 @@ def refinement(dp, kinds, n, theta, modulation):
             count += 1
     mean = wrap((total * refine_reciprocal(count)) >> REFINE_MEAN_SHIFT, 24)
     return (mean * order_gain) >> 16
-
-
-def tracking(dp, kinds, segments, burst, uw_bits, smoother=False):
-    if smoother:
-        return smoothed_tracking(dp, kinds, segments, burst, uw_bits)
-    total = len(kinds)
-    out = np.zeros((total, 2), dtype=np.int64)
-    phase_a = 0
-    centre_a = 0
-    slope = 0
-    pl = burst["pilot_length"]
-    for g, seg in enumerate(segments):
-        n = np.arange(seg["first"], seg["last"] + 1, dtype=np.int64)
-        if g == 0:
-            phase = measure(dp, seg["first"], seg["last"], lambda k: uw_reference(uw_bits, k))
-            theta = np.full(len(n), phase << 8, dtype=np.int64)
-            phase_a, centre_a, slope = phase, burst["uw_length"] - 1, 0
-        else:
-            phase = measure(dp, seg["pilot_first"], seg["last"], lambda k: (1, 1))
-            centre_b = 2 * seg["pilot_first"] + pl - 1
-            distance = centre_b - centre_a
-            reciprocal = (1 << RECIPROCAL_BITS) // distance
-            alpha, beta = tracker_gains(g)
-            predicted = (slope * distance) >> 8
-            error = wrap(phase - phase_a - predicted, 16)
-            phase_b = (phase_a + predicted + ((error * alpha) >> GAIN_BITS)) & 0xFFFF
-            step = (beta * reciprocal) >> BETA_SHIFT
-            slope_new = int(np.clip(slope + ((error * step) >> SLOPE_SHIFT), -(1 << 23), (1 << 23) - 1))
-            theta = ((phase_b << 8) + slope_new * (2 * n - centre_b)) & 0xFFFFFF
-            theta = (theta + refinement(dp, kinds, n, theta, burst.get("modulation", 0))) & 0xFFFFFF
-            phase_a, centre_a, slope = phase_b, centre_b, slope_new
-        ri, rq = rotate(dp[n, 0], dp[n, 1], theta)
-        out[n, 0] = sat(ri, 16)
-        out[n, 1] = sat(rq, 16)
-    return out
 
 
 def normalize(value, shift):
@@ -292,8 +244,8 @@ class Smoother:
         return (start + (n - first) * step) & 0xFFFFFF
 
 
-def smoothed_tracking(dp, kinds, segments, burst, uw_bits):
-    """Tracking with the phase smoother: period g is rotated along the line through block g + 1."""
+def tracking(dp, kinds, segments, burst, uw_bits):
+    """Pilot tracking: period g is rotated along the smoother's line through block g + 1."""
     total = len(kinds)
     out = np.zeros((total, 2), dtype=np.int64)
     pl = burst["pilot_length"]

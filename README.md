@@ -75,8 +75,9 @@ What is built and runs end to end at the top level (`make test`):
   normalized by segment energies and a per-carrier noise estimate for sensitivity, and
   data-aided timing, frequency, phase and gain estimation.
 - One shared symbol datapath in chunks (NCO, 17-tap matched filter, Farrow interpolator),
-  Gardner timing, an alpha-beta pilot phase tracker with a decision-directed correction of
-  each pilot period, and a 16APSK decision-directed loop.
+  Gardner timing, a pilot phase smoother (a weighted line fit through the unique word and the
+  pilot blocks up to the next period's) with a decision-directed correction of each pilot
+  period, and a 16APSK decision-directed loop.
 - Es/N0 estimation and max-log demapping for QPSK, 8PSK and 16APSK, NR rate recovery into 16
   LLR buffers.
 - Two layered normalized min-sum LDPC engines for NR base graph 2 at every lifting size up to
