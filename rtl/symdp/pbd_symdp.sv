@@ -877,6 +877,13 @@ module pbd_symdp
   assert property (@(posedge i_clk) !i_rst_n |=> !o_symbol_valid && !o_release_valid && !o_outcome_valid
       && !o_read_valid && !o_llr_request_valid);
 
+  // A look-ahead pass follows only a period that leaves its burst unfinished
+  a_lookahead_before_burst_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHUNK_AHEAD_COUNT |-> !saved_done_r);
+
+  a_lookahead_no_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookahead_r |-> !dispatch && !save);
+
   a_flush_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !reader_busy);
 `endif

@@ -312,6 +312,7 @@ module pbd_symdp_reader
     if (i_flush) begin
       read_state_nxt = READ_IDLE;
       end_valid_nxt  = 1'b0;
+      resume_nxt     = 1'b0;
     end
   end
 
@@ -438,6 +439,13 @@ module pbd_symdp_reader
 
   a_no_fifo_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_valid |-> fifo_ready);
+
+  // A pass goes on into the last period only from the end of the period before it
+  a_resume_with_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_r |-> end_valid_r);
+
+  a_lookahead_one_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookahead_r && queue_push |-> plan_last_r);
 
   a_no_unexpected_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -194,10 +194,10 @@ module pbd_symdp_sched
     accept_data_r   <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ? i_burst.pilot_pitch : 9'(i_burst.data_symbols);
     accept_rest_r   <= (i_burst.data_symbols > 14'(i_burst.pilot_pitch)) ?
         i_burst.data_symbols - 14'(i_burst.pilot_pitch) : '0;
-    accept_pitch_r  <= i_burst.pilot_pitch;
+    accept_pitch_r <= i_burst.pilot_pitch;
     accept_pilots_r <= i_burst.pilot_length;
-    accept_fixed_r  <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
-    accept_first_r  <= 16'(accept_data_r) + accept_fixed_r;
+    accept_fixed_r <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
+    accept_first_r <= 16'(accept_data_r) + accept_fixed_r;
     if (accept_rest_r == '0) begin
       accept_second_r <= '0;
     end else if (accept_rest_r > 14'(accept_pitch_r)) begin

@@ -112,6 +112,8 @@ module pbd_symdp_symgen
   logic segment_end;
   logic decided;
   logic chunk_ends;
+  logic chunk_closes;
+  logic burst_closes;
 
   // Latch the chunk constants
   always_ff @(posedge i_clk) begin
@@ -128,6 +130,8 @@ module pbd_symdp_symgen
   assign segment_end = (run_left_r == 9'd1) && (kind_r != SYM_DATA);
   assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r);
   assign chunk_ends = i_end_valid && (i_end_segment == segment_r);
+  assign chunk_closes = ((chunk_ends && !i_resume) || last_segment_r) && !lookahead_r;
+  assign burst_closes = last_segment_r && !lookahead_r;
   assign cand_free = !cand_valid_r || cand_issue;
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[segment_r[0]]);
 
@@ -196,8 +200,8 @@ module pbd_symdp_symgen
           cand_position_nxt       = nominal_r + POSITION_W'(offset_r);
           cand_tag_nxt.ctx        = ctx_r;
           cand_tag_nxt.kind       = kind_r;
-          cand_tag_nxt.chunk_last = segment_end && ((chunk_ends && !i_resume) || last_segment_r) && !lookahead_r;
-          cand_tag_nxt.burst_last = segment_end && last_segment_r && !lookahead_r;
+          cand_tag_nxt.chunk_last = segment_end && chunk_closes;
+          cand_tag_nxt.burst_last = segment_end && burst_closes;
           nominal_nxt             = nominal_r + POSITION_W'(32'h0002_0000);
           symbol_nxt              = symbol_r + 1'b1;
           run_left_nxt            = run_left_r - 1'b1;
@@ -253,7 +257,7 @@ module pbd_symdp_symgen
       cand_valid_r <= cand_valid_nxt;
       issue_r      <= cand_issue && !i_flush;
       done_r       <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE);
-      burst_done_r <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE) && last_segment_r && !lookahead_r;
+      burst_done_r <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE) && burst_closes;
     end
   end
 

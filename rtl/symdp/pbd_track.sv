@@ -262,7 +262,7 @@ module pbd_track
           state_nxt      = INPUT_IDLE;
         end
       end
-      default: state_nxt = INPUT_IDLE;
+      default:    state_nxt = INPUT_IDLE;
     endcase
   end
 
@@ -454,7 +454,7 @@ module pbd_track
       centre_r <= (segment_sum_r << 1) + (SYMBOL_INDEX_W + 1)'(static_r.pilot_length) - 1'b1;
     end
     if (state_r == INPUT_LOAD) begin
-      absorbed_r      <= started_now_r ? progress_read.absorbed : '0;
+      absorbed_r <= started_now_r ? progress_read.absorbed : '0;
       centre_before_r <= started_now_r ? progress_read.centre
           : (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
     end else if (centre_stage_r[2] && segment_absorb_r) begin
@@ -465,14 +465,14 @@ module pbd_track
   end
 
   assign gains_start = centre_stage_r[2] && segment_absorb_r;
-  assign gains_load = state_r == INPUT_LOAD;
+  assign gains_load  = state_r == INPUT_LOAD;
 
   always_comb begin
     if (started_now_r) begin
       gains_load_sums = progress_read.sums;
     end else begin
-      gains_load_sums             = '0;
-      gains_load_sums.weight      = WEIGHT_W'(static_read.uw_length);
+      gains_load_sums        = '0;
+      gains_load_sums.weight = WEIGHT_W'(static_read.uw_length);
     end
   end
 

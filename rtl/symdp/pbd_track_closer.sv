@@ -8,9 +8,9 @@ module pbd_track_closer
     input logic i_rst_n,
 
     // Measured blocks with their gains
-    input  logic                             i_job_valid,
-    output logic                             o_job_ready,
-    input  close_job_t                       i_job,
+    input  logic       i_job_valid,
+    output logic       o_job_ready,
+    input  close_job_t i_job,
 
     // Segment rotations toward the buffer readout
     output logic     o_readout_valid,
@@ -195,7 +195,7 @@ module pbd_track_closer
   always_comb begin
     logic signed [SUM_W-1:0] slope_sum;
     slope_sum = SUM_W'(line_r.slope) + SUM_W'(slope_change_r);
-    line_nxt = line_r;
+    line_nxt  = line_r;
     if (job_r.is_uw) begin
       line_nxt.phase = {measured_r, 16'd0};
       line_nxt.slope = '0;
@@ -251,9 +251,9 @@ module pbd_track_closer
   assign o_readout_valid = at_push && released.valid;
 
   // Save the line with the last job of a chunk
-  assign o_save_valid = finish && job_r.chunk_last;
-  assign o_save_ctx   = job_r.ctx;
-  assign o_save       = line_r;
+  assign o_save_valid    = finish && job_r.chunk_last;
+  assign o_save_ctx      = job_r.ctx;
+  assign o_save          = line_r;
 
 `ifndef SYNTHESIS
   a_slope_change_fits :

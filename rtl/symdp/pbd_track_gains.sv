@@ -36,7 +36,6 @@ module pbd_track_gains
   localparam int AT_SQUARE_HIGH = 8;
   localparam int AT_WEIGHT_LOW = 12;
   localparam int AT_WEIGHT_HIGH = 13;
-  localparam int AT_LEAD = 14;
   localparam int AT_SHIFT = 15;
   localparam int AT_DIVIDE = 16;
   localparam int AT_QUOTIENT = AT_DIVIDE + GAIN_RECIPROCAL_W;
@@ -66,13 +65,14 @@ module pbd_track_gains
   logic [SECOND_W-1:0] moved_r;
   logic [SECOND_W-1:0] second_r;
   logic [DETERMINANT_W-1:0] determinant_r;
+  logic [HALF_SECOND_W-1:0] low_r;
   logic carry_r;
+  logic [HALF_DETERMINANT_W-1:0] determinant_low_r;
   logic weight_carry_r;
   logic [WEIGHTED_SECOND_W-1:0] weighted_second_r;
   logic [WEIGHTED_FIRST_W-1:0] weighted_first_r;
 
   // Normalization and reciprocal
-  logic [5:0] lead_r;
   logic [NORM_W-1:0] divisor_r;
   logic [NORM_W-1:0] phase_numerator_r;
   logic [NORM_W-1:0] slope_numerator_r;
@@ -157,20 +157,26 @@ module pbd_track_gains
     case (32'(step_r))
       AT_FIRST: begin
         first_r <= sums_r.first + FIRST_W'(weight_distance);
-        moved_r[HALF_SECOND_W-1:0] <= move_low[HALF_SECOND_W-1:0];
+        low_r   <= move_low[HALF_SECOND_W-1:0];
         carry_r <= move_low[HALF_SECOND_W];
       end
       AT_MOVE_HIGH: begin
-        moved_r[SECOND_W-1:HALF_SECOND_W] <= sums_r.second[SECOND_W-1:HALF_SECOND_W]
-            + twice_first[SECOND_W-1:HALF_SECOND_W] + HALF_SECOND_W'(carry_r);
+        moved_r <= {
+          sums_r.second[SECOND_W-1:HALF_SECOND_W] + twice_first[SECOND_W-1:HALF_SECOND_W]
+              + HALF_SECOND_W'(carry_r),
+          low_r
+        };
       end
       AT_SQUARE_LOW: begin
-        second_r[HALF_SECOND_W-1:0] <= square_low[HALF_SECOND_W-1:0];
+        low_r   <= square_low[HALF_SECOND_W-1:0];
         carry_r <= square_low[HALF_SECOND_W];
       end
       AT_SQUARE_HIGH: begin
-        second_r[SECOND_W-1:HALF_SECOND_W] <= moved_r[SECOND_W-1:HALF_SECOND_W]
-            + square[SECOND_W-1:HALF_SECOND_W] + HALF_SECOND_W'(carry_r);
+        second_r <= {
+          moved_r[SECOND_W-1:HALF_SECOND_W] + square[SECOND_W-1:HALF_SECOND_W]
+              + HALF_SECOND_W'(carry_r),
+          low_r
+        };
       end
       default: ;
     endcase
@@ -206,42 +212,61 @@ module pbd_track_gains
     case (32'(step_r))
       AT_WEIGHT_LOW: begin
         weighted_second_r <= weighted_second[WEIGHTED_SECOND_W-1:0];
-        weighted_first_r <= weighted_first[WEIGHTED_FIRST_W-1:0];
-        determinant_r[HALF_DETERMINANT_W-1:0] <= low[HALF_DETERMINANT_W-1:0];
-        weight_carry_r <= low[HALF_DETERMINANT_W];
+        weighted_first_r  <= weighted_first[WEIGHTED_FIRST_W-1:0];
+        determinant_low_r <= low[HALF_DETERMINANT_W-1:0];
+        weight_carry_r    <= low[HALF_DETERMINANT_W];
       end
       AT_WEIGHT_HIGH: begin
-        determinant_r[DETERMINANT_W-1:HALF_DETERMINANT_W] <=
-            sums_r.determinant[DETERMINANT_W-1:HALF_DETERMINANT_W]
-            + addend[DETERMINANT_W-1:HALF_DETERMINANT_W] + HALF_DETERMINANT_W'(weight_carry_r);
+        determinant_r <= {
+          sums_r.determinant[DETERMINANT_W-1:HALF_DETERMINANT_W]
+              + addend[DETERMINANT_W-1:HALF_DETERMINANT_W] + HALF_DETERMINANT_W'(weight_carry_r),
+          determinant_low_r
+        };
       end
       default: ;
     endcase
   end
 
-  // Find the leading one of the determinant, which is never zero
-  always_ff @(posedge i_clk) begin
-    if (32'(step_r) == AT_LEAD) begin
-      lead_r <= '0;
-      for (int bit_index = 0; bit_index < DETERMINANT_W; bit_index++) begin
-        if (determinant_r[bit_index]) begin
-          lead_r <= 6'(bit_index);
-        end
-      end
-    end
-  end
-
-  // Bring the determinant to 23 bits and the numerators with it
+  // Shift the determinant left until its top bit is set, in steps of 32, 16, 8, 4, 2 and 1, and
+  // the numerators with it. The determinant is never zero.
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
-    logic [5:0] shift;
     logic [DETERMINANT_W-1:0] divisor_shifted;
     logic [DETERMINANT_W-1:0] phase_shifted;
     logic [DETERMINANT_W-1:0] slope_shifted;
-    shift = 6'(DETERMINANT_W - 1) - lead_r;
-    divisor_shifted = determinant_r << shift;
-    phase_shifted = DETERMINANT_W'(weighted_second_r) << shift;
-    slope_shifted = DETERMINANT_W'(weighted_first_r) << shift;
+    divisor_shifted = determinant_r;
+    phase_shifted   = DETERMINANT_W'(weighted_second_r);
+    slope_shifted   = DETERMINANT_W'(weighted_first_r);
+    if (divisor_shifted[DETERMINANT_W-1-:32] == '0) begin
+      divisor_shifted = divisor_shifted << 32;
+      phase_shifted   = phase_shifted << 32;
+      slope_shifted   = slope_shifted << 32;
+    end
+    if (divisor_shifted[DETERMINANT_W-1-:16] == '0) begin
+      divisor_shifted = divisor_shifted << 16;
+      phase_shifted   = phase_shifted << 16;
+      slope_shifted   = slope_shifted << 16;
+    end
+    if (divisor_shifted[DETERMINANT_W-1-:8] == '0) begin
+      divisor_shifted = divisor_shifted << 8;
+      phase_shifted   = phase_shifted << 8;
+      slope_shifted   = slope_shifted << 8;
+    end
+    if (divisor_shifted[DETERMINANT_W-1-:4] == '0) begin
+      divisor_shifted = divisor_shifted << 4;
+      phase_shifted   = phase_shifted << 4;
+      slope_shifted   = slope_shifted << 4;
+    end
+    if (divisor_shifted[DETERMINANT_W-1-:2] == '0) begin
+      divisor_shifted = divisor_shifted << 2;
+      phase_shifted   = phase_shifted << 2;
+      slope_shifted   = slope_shifted << 2;
+    end
+    if (divisor_shifted[DETERMINANT_W-1-:1] == '0) begin
+      divisor_shifted = divisor_shifted << 1;
+      phase_shifted   = phase_shifted << 1;
+      slope_shifted   = slope_shifted << 1;
+    end
     if (32'(step_r) == AT_SHIFT) begin
       divisor_r         <= divisor_shifted[DETERMINANT_W-1-:NORM_W];
       phase_numerator_r <= phase_shifted[DETERMINANT_W-1-:NORM_W];
@@ -328,7 +353,7 @@ module pbd_track_gains
 
   a_determinant_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && 32'(step_r) == AT_LEAD |-> determinant_r != '0);
+    busy_r && 32'(step_r) == AT_SHIFT |-> determinant_r != '0);
 
   a_gains_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

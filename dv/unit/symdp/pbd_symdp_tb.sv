@@ -648,8 +648,9 @@ module pbd_symdp_tb;
     int uw, period;
     uw = int'(field(b, F_UW));
     period = int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS));
-    return (n == uw - 1) || (n >= uw && (n - uw + 1) % period == 0)
-        || (n == int'(field(b, F_TOTAL)) - 1);
+    return (n == uw - 1) || (n >= uw && (n - uw + 1) % period == 0) || (n == int'(field(
+        b, F_TOTAL
+    )) - 1);
   endfunction
 
   // First symbol of the closing block of a pilot period
@@ -693,8 +694,9 @@ module pbd_symdp_tb;
       end
       if (ahead) begin
         if (dp_beat.kind != SYM_PILOT || dp_beat.chunk_last || dp_beat.burst_last) begin
-          $display("ERROR: ctx %0d look-ahead symbol %0d is kind %0d with chunk_last %0d burst_last %0d",
-                   dp_beat.ctx, n, dp_beat.kind, dp_beat.chunk_last, dp_beat.burst_last);
+          $display(
+              "ERROR: ctx %0d look-ahead symbol %0d is kind %0d with chunk_last %0d burst_last %0d",
+              dp_beat.ctx, n, dp_beat.kind, dp_beat.chunk_last, dp_beat.burst_last);
           errors++;
         end
         job_ahead_next[j]++;
@@ -702,7 +704,8 @@ module pbd_symdp_tb;
         ahead_symbols++;
       end else begin
         if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
-          $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last, n);
+          $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last,
+                   n);
           errors++;
         end
         if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
@@ -727,8 +730,11 @@ module pbd_symdp_tb;
           last_chunk_ctx = int'(dp_beat.ctx);
         end
         g = segment_of(b, n);
-        if (g >= 1 && closes_segment(b, n) && ((dp_beat.chunk_last && !dp_beat.burst_last)
-            || g == int'(field(b, F_BLOCKS)) - 1)) begin
+        if (g >= 1 && closes_segment(
+                b, n
+            ) && ((dp_beat.chunk_last && !dp_beat.burst_last) || g == int'(field(
+                b, F_BLOCKS
+            )) - 1)) begin
           job_ahead_left[j] = int'(field(b, F_PILOTS));
           job_ahead_next[j] = block_first(b, g + 1);
         end
@@ -1091,7 +1097,9 @@ module pbd_symdp_tb;
       $display("ERROR: %0d look-ahead symbols in a burst of one period", ahead_symbols);
       errors++;
     end
-    if (test_name == "last_period" && (job_chunks[0] != 1 || ahead_symbols != int'(field(13, F_PILOTS)))) begin
+    if (test_name == "last_period" && (job_chunks[0] != 1 || ahead_symbols != int'(field(
+            13, F_PILOTS
+        )))) begin
       $display("ERROR: %0d chunks and %0d look-ahead symbols, expected one chunk and one block",
                job_chunks[0], ahead_symbols);
       errors++;
