@@ -9,30 +9,8 @@ it passes.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Test
-     - Reason
-   * - ``dv/top`` ``apsk_operating_points``
-     - The 16APSK rate-0.9 burst of carrier 1 (A = 1200, 15.5 dB, rate index 12) ends with CRC
-       fail after 10 iterations. The expected outcome comes from the model's receiver, which
-       derotates with the true phase. Tracking now follows the pilot phase with a
-       growing-memory alpha-beta filter and corrects each held segment by its own decisions,
-       which in the floating-point study ``dv/unit/symdp/phase_study.py`` (300 bursts of this
-       format) cuts the error vector magnitude loss against true-phase symbols from 0.31 dB to
-       0.04 dB. The burst still fails, and the rate-0.9 burst of carrier 3 passes after 8
-       iterations. The 16APSK loss study on the demapper page, made at rate 3/4, finds the
-       loss in the common phase error that tracking leaves, not in the gain or the demapper.
-       This burst's own chain was not run through the models. Earlier
-       measurements of this burst found the engine's fixed-point model (normalized min-sum with
-       factor 0.75, 10 iterations) needs 9 iterations even for the true-phase symbols, and the
-       demapper's LLRs agree with a floating-point max-log demapper to 0.3 LLR units rms. The
-       comparison of factors on the LDPC page (``dv/unit/ldpc/normalization.py``) found none
-       better than 0.75 at the loss operating points, and 0.875, which decodes this burst in
-       that model, moves the QPSK rate-1/2 1% point about 0.25 dB higher, so the engine keeps
-       0.75.
+No test in a ``tests`` file is marked ``xfail``. ``apsk_operating_points`` passes since the phase
+smoother was built, although its 16APSK rate-0.9 burst of carrier 1 needs all 10 iterations.
 
 Long runs (``make long``)
 -------------------------

@@ -901,6 +901,18 @@ gives the same counts.
      - 0/240
      - 0/240
      - 11.59, 11.42
+   * - ``symdp-smoother-exact``
+     - 85/240
+     - 29/240
+     - 
+     - 17/480
+     - 
+     - 
+     - 4/480
+     - 
+     - 0/240
+     - 0/240
+     - 11.75, 11.53
 
 Taking the differences between chains gives the split below. Each 1% point is uncertain by
 about 0.1 to 0.2 dB, so the rows are rough. The timing rows moved most when packets 240 to 479
@@ -942,6 +954,15 @@ late with exact first-period timing alone, 0.23 dB late with the smoother alone 
 with both. The engine's 0.42 dB advantage over py3gpp's decoder hides part of what tracking
 costs, as noted under known issues. Phase is the largest cause, first-period timing comes next,
 and the datapath floor and the demapper are small.
+
+The bit-exact smoother as built (``symdp-smoother-exact``) failed as many packets as the
+floating-point fit at every point, on the same packets, so it keeps the whole gain and reaches
+1% 0.23 dB after the reference. Its counts came from three runs: ``apsk_study.py --points 10.8
+11.1 11.4 11.8 --packets 240 --split 4 --jobs 4 --chains symdp-smoother symdp-smoother-exact``,
+which gave both chains the same counts side by side, then ``--points 12.2 12.6 --packets 240
+--split 2 --jobs 2`` and ``--points 11.4 11.8 --first 240 --packets 240 --split 2 --jobs 2``,
+both with ``--chains symdp-smoother-exact``. The exact chain was not run with the exact coarse
+timing or for QPSK, and ``make loss`` was not run on the RTL.
 
 The phase estimate was chosen from a screening run at 11.4 dB (``apsk_study.py --points 11.4
 --packets 240 --split 5 --jobs 5 --chains ...``, the same packets as above). The 16APSK loop
