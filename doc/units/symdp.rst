@@ -33,18 +33,21 @@ burst is ready when all of these hold:
   and ``i_llr_grant`` answered it),
 * its previous chunk has left rate recovery (``i_chunk_done`` for that context),
 * it has not been aborted,
-* the pool holds every word of its next segment.
+* the pool holds every word of its next segment and of the segment after it,
+  when there is one, because a period is rotated with the closing block of the
+  next (see Look-ahead read).
 
 The samples needed by segment *g* end at word
 ``(start_sample + 2*n_last + 11) >> 2``, where ``n_last`` is the last symbol of
 the segment. The 11 samples cover one sample of timing offset, two of
-interpolation and eight of filter. The scheduler compares that word with the last ``pool_fill_t``
+interpolation and eight of filter. The scheduler compares the word of segment
+``g + 1``, or of *g* when it is the last, with the last ``pool_fill_t``
 for the context. A notice whose generation differs from the one in the burst's broadcast belongs
 to an earlier burst of the context and is ignored. ``words`` is taken as the number of words of the burst
 written so far (words ``0 .. words-1`` can be read), and ``complete`` as all
 ``sample_count`` samples stored. The reader then extends the chunk segment by
-segment, as long as the next segment's words are in the pool when it finishes
-reading the current one. The selection is a five-level pipelined tree, so a
+segment, as long as the words of the segment after the next are in the pool
+(or the next is the last) when it finishes reading the current one. The selection is a five-level pipelined tree, so a
 burst that becomes ready is seen about six cycles later.
 
 A burst that has no LLR buffer is never dispatched. Its samples wait in its

@@ -116,7 +116,7 @@ one.
 | Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`), design at commit c025f57 |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
-| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
+| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.81 and 0.56 symbols a busy cycle, 56 cycles a chunk and about 50 for each look-ahead pass | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, same bursts with frequency, timing and phase drawn per burst (12 bursts sent a point, statistics over the CRC-passing ones, so each 95th percentile is the largest error of at most 12 bursts and a weak estimate) | both within 0.5 dB from 0 to 15 dB | missed: QPSK mean -0.41, -0.51, -0.51, -0.25, -0.18 and -0.23 dB and p95 1.28, 1.22, 1.72, 1.28, 0.59 and 0.53 dB from 0 to 5 dB, p95 0.59 dB at 8 dB, met at 6, 7 and 9 to 15 dB (mean -0.03 to -0.21 dB, p95 0.22 to 0.41 dB); 8PSK mean -0.05 to -0.50 dB from 2 to 15 dB, p95 0.59 to 1.65 dB from 2 to 10 dB, met from 11 to 15 dB (p95 0.29 to 0.48 dB); 16APSK mean -0.18 to -0.48 dB from 5 to 15 dB, p95 0.57 to 1.36 dB from 5 to 14 dB, met at 15 dB only (p95 0.42 dB). Symbols arrive with a lower Es/N0, see known issues | `make long` (`esn0_sweep_*`), design at commit c025f57 |
