@@ -69,8 +69,9 @@ last chunk has been read. When ``i_aborted[ctx]`` is seen for an owned burst
 before the burst's last period is taken up, no further chunk is dispatched and
 a running chunk of that burst ends with the segment that is being read. The
 last period is taken up when a chunk that starts in it is dispatched, or when
-the reader carries a running chunk on into it. Both need every word of the
-period stored, and from then on the burst completes whatever ``i_aborted``
+the reader carries a running chunk on into it after the look-ahead block of the
+period before it. A chunk that ends early because of an abort still sends its
+look-ahead block. Both need every word of the period stored, and from then on the burst completes whatever ``i_aborted``
 does. Once no chunk of the burst is in flight (its last
 ``i_chunk_done`` has arrived) and no LLR request of it is waiting for a grant,
 the datapath starts, in the same cycle, ``release_all`` for the burst, an
