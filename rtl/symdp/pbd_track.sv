@@ -165,6 +165,8 @@ module pbd_track
   readout_t readout;
   logic readout_busy;
   logic gardner_room;
+  logic write_valid_r;
+  logic [RING_W-1:0] write_address_r;
   buffered_t write_data;
   logic closer_idle;
   logic save_ready;
@@ -387,12 +389,19 @@ module pbd_track
     end
   end
 
-  // Buffer the symbol
-  always_comb begin
-    write_data.kind       = beat.kind;
-    write_data.chunk_last = beat.chunk_last;
-    write_data.burst_last = beat.burst_last;
-    write_data.symbol     = beat.symbol;
+  // Buffer the symbol a cycle after it is taken. The register keeps the input mux off the write
+  // pins of the two buffer copies, which tile into many macros.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= keep;
+    end
+    write_address_r       <= write_pointer_r[RING_W-1:0];
+    write_data.kind       <= beat.kind;
+    write_data.chunk_last <= beat.chunk_last;
+    write_data.burst_last <= beat.burst_last;
+    write_data.symbol     <= beat.symbol;
   end
 
   // Correlate the UW and pilot symbols with their references
@@ -590,8 +599,8 @@ module pbd_track
   pbd_track_refine u_refine (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_write        (keep),
-      .i_write_address(write_pointer_r[RING_W-1:0]),
+      .i_write        (write_valid_r),
+      .i_write_address(write_address_r),
       .i_write_data   (write_data),
       .i_job_valid    (estimate_valid),
       .o_job_ready    (estimate_ready),
@@ -606,8 +615,8 @@ module pbd_track
   pbd_track_readout u_readout (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_write        (keep),
-      .i_write_address(write_pointer_r[RING_W-1:0]),
+      .i_write        (write_valid_r),
+      .i_write_address(write_address_r),
       .i_write_data   (write_data),
       .i_readout_valid(readout_valid),
       .o_readout_ready(readout_ready),
