@@ -178,7 +178,8 @@ Targets not met or not yet measured
        -155,569 ps over 2,290 endpoints before placement (see ``make synth`` on ``pbd_top``
        below), against -542 ps and 4,686 endpoints on commit bd2e50f. The demapper, register,
        debug monitor and descriptor index groups of that run were changed in the RTL since and
-       have not been timed in the whole design, and the tracking group (-199.2 ps) is open. The
+       have not been timed in the whole design. The tracking group (-199.2 ps) was changed too, and
+       ``pbd_track`` synthesized alone now meets 600 MHz before placement (datapath page). The
        reset-gated outputs cannot meet the SDC once layout times the reset (see Layout). The
        only layout tried, of ``pbd_decsched``, did not finish.
 
@@ -371,8 +372,11 @@ where the real neighbour drives from a register.
        not been synthesized again since, so whether they close is not shown. The tracking group
        starts at one register of ``pbd_track``'s own logic, flattened into the top level and
        named ``_211081_`` in the netlist, and ends at ``term_real_r`` and the Gardner loop's
-       ``previous_r``. It looks like a control register with a large fanout and has not been
-       traced further or changed.
+       ``previous_r``. A synthesis of ``pbd_track`` alone showed the same kind of path: the
+       input buffer's read select drove the symbol bits, which also went to the write pins of
+       every macro of both symbol buffer copies. The buffer writes are now registered, and
+       ``pbd_track`` alone meets 600 MHz before placement (datapath page). The whole design has
+       not been synthesized with that change.
    * - Undriven wire warnings in ``make synth``
      - The flow's generic synthesis of the whole design warns that wires of ``pbd_pool`` (two
        slang temporaries of 7 and 15 bits) and ``pbd_debug_readout`` (one of 6 bits) are used

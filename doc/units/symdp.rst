@@ -520,8 +520,19 @@ only), every path from a register to a register meets 600 MHz with at least
 +161 ps, in the matched filter multipliers. Only paths from the
 ``i_mf_taps`` and ``i_init`` ports fail (-397 ps and -37 ps), because the run
 gives those ports 40% of the cycle as input delay, while at the top they come
-from registers of ``pbd_csr`` and ``pbd_coarse``. Tracking has not been
-synthesized here.
+from registers of ``pbd_csr`` and ``pbd_coarse``. That run predates the
+look-ahead read and was not repeated.
+
+Tracking (``pbd_track``) synthesized alone with
+``scripts/synth.sh pbd_track rtl/top/top.f`` has 160,355 cells, 36 macros and
+30,948 um^2, of which the phase estimator (``pbd_track_closer``) takes 26,145
+cells and the smoother gains (``pbd_track_gains``) 20,233. Timed before
+placement (slow corner, data pins only), no endpoint fails. The worst slack is
++36.9 ps, from the ``i_dd_gain`` port into the 16APSK loop's gain multiplier,
+and every path from a register to a register has at least +142.8 ps. A first
+run failed by up to -631.8 ps because the input buffer's read select drove the
+symbol bits into the write pins of every macro of both symbol buffer copies,
+which is why the buffer writes are registered.
 
 Verification
 ------------

@@ -108,8 +108,8 @@ one.
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,974 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit c025f57 |
 | Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,412 cycles | `make long` (`idle_latency_limit`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,358 cycles for the last of the eight (the first 4,399), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit c025f57 |
-| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,325 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
-| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,259 cycles | `make test` (`eight_ends_ci`) |
+| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 11,178 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 11,127 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
