@@ -75,8 +75,9 @@ What is built and runs end to end at the top level (`make test`):
   normalized by segment energies and a per-carrier noise estimate for sensitivity, and
   data-aided timing, frequency, phase and gain estimation.
 - One shared symbol datapath in chunks (NCO, 17-tap matched filter, Farrow interpolator),
-  Gardner timing, an alpha-beta pilot phase tracker with a decision-directed correction of
-  each pilot period, and a 16APSK decision-directed loop.
+  Gardner timing, a pilot phase smoother (a weighted line fit through the unique word and the
+  pilot blocks up to the next period's) with a decision-directed correction of each pilot
+  period, and a 16APSK decision-directed loop.
 - Es/N0 estimation and max-log demapping for QPSK, 8PSK and 16APSK, NR rate recovery into 16
   LLR buffers.
 - Two layered normalized min-sum LDPC engines for NR base graph 2 at every lifting size up to
@@ -107,15 +108,15 @@ one.
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,974 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit (see known issues) | `make long` (`idle_latency_slowest`), design at commit c025f57 |
 | Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,412 cycles | `make long` (`idle_latency_limit`) |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,358 cycles for the last of the eight (the first 4,399), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`), design at commit c025f57 |
-| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,325 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
-| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,259 cycles | `make test` (`eight_ends_ci`) |
+| Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 11,178 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) |
+| Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 11,127 cycles | `make test` (`eight_ends_ci`) |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) |
 | Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false (see known issues) | `make long` (`acquisition_run`), design at commit c025f57 |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
-| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
+| Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.81 and 0.56 symbols a busy cycle, 56 cycles a chunk and about 50 for each look-ahead pass | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep: QPSK misses 0 to 5 dB (rate 1/5) and 0 to 4 and 6 dB (3/4), 8PSK 0 to 8 dB (1/5) and 0 to 6 and 8 to 11 dB (0.64), 16APSK 0 to 11 and 14 dB (1/5) and 0 to 13 dB (0.48); p95 up to 1.78 dB, mean -0.57 dB at worst; every point in verification, causes in known issues | `make long` (`esn0_sweep_*`), design at commit d2e9b6a |
