@@ -133,7 +133,8 @@ package pbd_pkg;
   typedef enum logic [1:0] {
     SYM_UW    = 2'd0,
     SYM_DATA  = 2'd1,
-    SYM_PILOT = 2'd2
+    SYM_PILOT = 2'd2,
+    SYM_AHEAD = 2'd3
   } symbol_kind_e;
 
   typedef struct packed {

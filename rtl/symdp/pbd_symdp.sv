@@ -75,6 +75,7 @@ module pbd_symdp
     CHUNK_IDLE,
     CHUNK_WAIT,
     CHUNK_LOAD,
+    CHUNK_FIRST_AHEAD,
     CHUNK_WORD,
     CHUNK_OFFSET,
     CHUNK_PRODUCT,
@@ -132,6 +133,8 @@ module pbd_symdp
   logic [15:0] save_second_r;
   logic [8:0] ahead_data_r;
   logic lookahead_r;
+  logic ahead_first_r;
+  logic ahead_first;
   logic resume_r;
   logic reader_resume;
   logic [15:0] save_history_r;
@@ -358,7 +361,8 @@ module pbd_symdp
         end
       end
       CHUNK_WAIT:         state_nxt = CHUNK_LOAD;
-      CHUNK_LOAD:         state_nxt = CHUNK_WORD;
+      CHUNK_LOAD:         state_nxt = CHUNK_FIRST_AHEAD;
+      CHUNK_FIRST_AHEAD:  state_nxt = CHUNK_WORD;
       CHUNK_WORD:         state_nxt = CHUNK_OFFSET;
       CHUNK_OFFSET:       state_nxt = CHUNK_PRODUCT;
       CHUNK_PRODUCT:      state_nxt = CHUNK_PRODUCT_WAIT;
@@ -383,7 +387,9 @@ module pbd_symdp
       // Read the next closing block after a period that leaves the burst unfinished, then go on
       // with the last period or save
       CHUNK_NEXT: begin
-        if (!lookahead_r && !saved_done_r) begin
+        if (lookahead_r && ahead_first_r) begin
+          state_nxt = CHUNK_WORD;
+        end else if (!lookahead_r && !saved_done_r && !ahead_first_r) begin
           state_nxt = CHUNK_AHEAD_COUNT;
         end else if (lookahead_r && resume_r) begin
           state_nxt = CHUNK_WORD;
@@ -435,6 +441,11 @@ module pbd_symdp
     end
   end
 
+  // A chunk that starts in the period before the last reads the closing block of the last period
+  // first, then both periods in one pass, so that tracking can rotate them as they arrive
+  assign ahead_first = (progress_r.next_segment != '0) && (progress_r.data_left > 14'(static_r.pilot_pitch))
+      && (progress_r.data_left <= 14'({static_r.pilot_pitch, 1'b0}));
+
   // Find the first sample of the filter history
   assign history_start = {1'b0, start_r.start_sample} + {progress_r.next_symbol, 1'b0}
       - 17'(HISTORY_MARGIN);
@@ -451,11 +462,23 @@ module pbd_symdp
     end
 
     if (!i_rst_n) begin
-      lookahead_r <= 1'b0;
-    end else if (state_r == CHUNK_AHEAD_SYMBOL) begin
-      lookahead_r <= 1'b1;
-    end else if (state_r == CHUNK_NEXT || state_r == CHUNK_IDLE) begin
-      lookahead_r <= 1'b0;
+      lookahead_r   <= 1'b0;
+      ahead_first_r <= 1'b0;
+    end else begin
+      if (state_r == CHUNK_AHEAD_SYMBOL || (state_r == CHUNK_FIRST_AHEAD && ahead_first)) begin
+        lookahead_r <= 1'b1;
+      end else if (state_r == CHUNK_NEXT || state_r == CHUNK_IDLE) begin
+        lookahead_r <= 1'b0;
+      end
+      if (state_r == CHUNK_FIRST_AHEAD) begin
+        ahead_first_r <= ahead_first;
+      end else if (state_r == CHUNK_IDLE) begin
+        ahead_first_r <= 1'b0;
+      end
+    end
+    if (state_r == CHUNK_FIRST_AHEAD && ahead_first) begin
+      progress_r.next_symbol <= progress_r.next_symbol + 16'(progress_r.data_left)
+          + 16'(static_r.pilot_length);
     end
 
     // Set up the look-ahead pass at the block, and the last period after it, from the saved state
@@ -466,7 +489,7 @@ module pbd_symdp
       progress_r             <= saved_r;
       progress_r.next_symbol <= saved_r.next_symbol + 16'(ahead_data_r);
     end
-    if (state_r == CHUNK_NEXT && lookahead_r && resume_r) begin
+    if (state_r == CHUNK_NEXT && lookahead_r && (resume_r || ahead_first_r)) begin
       progress_r <= saved_r;
     end
 
@@ -524,6 +547,8 @@ module pbd_symdp
       saved_r      <= generator_progress;
       saved_done_r <= generator_burst_done;
       resume_r     <= reader_resume;
+    end else if (state_r == CHUNK_FIRST_AHEAD) begin
+      saved_r <= progress_r;
     end
 
     // The next chunk waits for the end of its second period, or of its first when that is the last
@@ -587,6 +612,7 @@ module pbd_symdp
       .i_flush        (flush),
       .i_start        (chunk_start),
       .i_lookahead    (lookahead_r),
+      .i_straight     (ahead_first_r && !lookahead_r),
       .i_ctx          (active_ctx_r),
       .i_start_sample (start_r.start_sample),
       .i_first_word   (first_word_r),
@@ -664,6 +690,8 @@ module pbd_symdp
       .i_flush        (flush),
       .i_start        (chunk_start),
       .i_lookahead    (lookahead_r),
+      .i_two_steps    (lookahead_r && ahead_first_r),
+      .i_close        (!resume_r && !ahead_first_r),
       .i_ctx          (active_ctx_r),
       .i_position     (position_r),
       .i_offset       (progress_r.offset),
@@ -681,7 +709,6 @@ module pbd_symdp
       .i_head_segment (head_segment),
       .i_end_valid    (end_valid),
       .i_end_segment  (end_segment),
-      .i_resume       (reader_resume),
       .i_filter_valid (filter_valid),
       .i_filter_real  (filter_real),
       .i_filter_imag  (filter_imag),

@@ -65,6 +65,7 @@ package pbd_symdp_pkg;
   localparam int PHASE_GAIN_SHIFT = 23;
   localparam int SLOPE_GAIN_SHIFT = 15;
   localparam int ERROR_W = 24;
+  localparam int DISTANCE_W = 11;
 
   typedef struct packed {
     logic [WEIGHT_W-1:0] weight;
@@ -148,13 +149,17 @@ package pbd_symdp_pkg;
     modulation_e modulation;
   } track_static_t;
 
-  // Input side of a burst between chunks
+  // Input side of a burst between chunks. The sums and gains are those of the next block, which
+  // lies ahead_distance half symbols after centre, and ahead_rest data symbols follow that block.
   typedef struct packed {
     logic [SEGMENT_W-1:0] segment;
     logic [SYMBOL_INDEX_W-1:0] next_symbol;
-    logic [13:0] data_left;
     logic [SEGMENT_W-1:0] absorbed;
     logic [SYMBOL_INDEX_W:0] centre;
+    logic [DISTANCE_W-1:0] ahead_distance;
+    logic [13:0] ahead_rest;
+    logic [PHASE_GAIN_W-1:0] phase_gain;
+    logic [SLOPE_GAIN_W-1:0] slope_gain;
     layout_sums_t sums;
   } track_progress_t;
 
@@ -162,11 +167,12 @@ package pbd_symdp_pkg;
   localparam int CORR_W = 26;
   localparam int HALF_INDEX_W = 9;
   localparam int RING_W = 11;
-  localparam int DISTANCE_W = 11;
 
-  // A buffered segment waiting for its rotation
+  // A buffered segment waiting for its rotation. A segment released before its symbols arrive
+  // is marked follow, so that the refinement pass reads behind the writes.
   typedef struct packed {
     logic valid;
+    logic follow;
     logic [RING_W-1:0] start;
     logic [HALF_INDEX_W:0] count;
     logic [SYMBOL_INDEX_W-1:0] first_symbol;
@@ -198,6 +204,7 @@ package pbd_symdp_pkg;
     logic [HALF_INDEX_W:0] count;
     logic [PHASE_W-1:0] phase_first;
     logic [PHASE_W-1:0] phase_step;
+    logic follow;
     logic refine;
     modulation_e modulation;
   } readout_t;

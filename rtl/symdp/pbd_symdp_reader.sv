@@ -13,6 +13,7 @@ module pbd_symdp_reader
     // Chunk start
     input logic                             i_start,
     input logic                             i_lookahead,
+    input logic                             i_straight,
     input ctx_t                             i_ctx,
     input logic        [              15:0] i_start_sample,
     input logic        [              15:0] i_first_word,
@@ -75,6 +76,7 @@ module pbd_symdp_reader
   // Chunk constants
   ctx_t ctx_r;
   logic lookahead_r;
+  logic straight_r;
   logic [15:0] tail_base_r;
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
@@ -133,6 +135,7 @@ module pbd_symdp_reader
     if (i_start) begin
       ctx_r          <= i_ctx;
       lookahead_r    <= i_lookahead;
+      straight_r     <= i_straight;
       tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
@@ -284,8 +287,11 @@ module pbd_symdp_reader
           end else if (queue_count_r == 2'd2) begin
             // The first segment of a chunk always carries on into its first period. The period
             // before the last ends the pass, so that the look-ahead block is read before the
-            // last period, which follows in the same chunk unless the burst was aborted.
-            if (queue_segment_r[0] == '0 || (next_filled && !i_abort && !queue_last_r[1])) begin
+            // last period, which follows in the same chunk unless the burst was aborted. A pass
+            // whose look-ahead block was read first carries on into the last period whatever
+            // the abort, because tracking has released both periods.
+            if (queue_segment_r[0] == '0 || straight_r
+                || (next_filled && !i_abort && !queue_last_r[1])) begin
               queue_pop        = 1'b1;
               head_segment_nxt = queue_segment_r[1];
             end else begin

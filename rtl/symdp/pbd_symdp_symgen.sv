@@ -14,6 +14,8 @@ module pbd_symdp_symgen
     // Chunk start
     input logic                             i_start,
     input logic                             i_lookahead,
+    input logic                             i_two_steps,
+    input logic                             i_close,
     input ctx_t                             i_ctx,
     input logic        [    POSITION_W-1:0] i_position,
     input logic signed [      OFFSET_W-1:0] i_offset,
@@ -35,7 +37,6 @@ module pbd_symdp_symgen
     input logic [SEGMENT_W-1:0] i_head_segment,
     input logic                 i_end_valid,
     input logic [SEGMENT_W-1:0] i_end_segment,
-    input logic                 i_resume,
 
     // Filter outputs
     input  logic                       i_filter_valid,
@@ -60,6 +61,7 @@ module pbd_symdp_symgen
   typedef enum logic [2:0] {
     GEN_IDLE,
     GEN_SEGMENT,
+    GEN_SECOND,
     GEN_COUNT,
     GEN_SYMBOLS,
     GEN_FINISH
@@ -70,6 +72,8 @@ module pbd_symdp_symgen
   // Chunk constants
   ctx_t ctx_r;
   logic lookahead_r;
+  logic two_steps_r;
+  logic close_r;
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
   logic [3:0] pilot_length_r;
@@ -109,6 +113,7 @@ module pbd_symdp_symgen
   logic burst_done_r;
   burst_progress_t progress_r;
   logic signed [OFFSET_W:0] offset_sum;
+  logic signed [OFFSET_W:0] offset_second;
   logic segment_end;
   logic decided;
   logic chunk_ends;
@@ -120,6 +125,8 @@ module pbd_symdp_symgen
     if (i_start) begin
       ctx_r          <= i_ctx;
       lookahead_r    <= i_lookahead;
+      two_steps_r    <= i_two_steps;
+      close_r        <= i_close;
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
       pilot_length_r <= i_pilot_length;
@@ -130,10 +137,20 @@ module pbd_symdp_symgen
   assign segment_end = (run_left_r == 9'd1) && (kind_r != SYM_DATA);
   assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r);
   assign chunk_ends = i_end_valid && (i_end_segment == segment_r);
-  assign chunk_closes = ((chunk_ends && !i_resume) || last_segment_r) && !lookahead_r;
+  assign chunk_closes = lookahead_r ? close_r : last_segment_r;
   assign burst_closes = last_segment_r && !lookahead_r;
   assign cand_free = !cand_valid_r || cand_issue;
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[segment_r[0]]);
+  assign offset_second = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[!segment_r[0]]);
+
+  function automatic logic signed [OFFSET_W-1:0] clamp_offset(input logic signed [OFFSET_W:0] sum);
+    if (sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
+      return OFFSET_W'(OFFSET_LIMIT - 1);
+    end else if (sum < -(OFFSET_W + 1)'(OFFSET_LIMIT)) begin
+      return -OFFSET_W'(OFFSET_LIMIT);
+    end
+    return sum[OFFSET_W-1:0];
+  endfunction
 
   always_comb begin
     state_nxt         = state_r;
@@ -155,24 +172,28 @@ module pbd_symdp_symgen
       // place for the pass that reads its period.
       GEN_SEGMENT: begin
         if (segment_r < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
-          state_nxt = GEN_COUNT;
+          state_nxt = two_steps_r ? GEN_SECOND : GEN_COUNT;
         end else if (i_step_valid[segment_r[0]]) begin
           o_step_take = !lookahead_r;
-          if (offset_sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
-            offset_nxt = OFFSET_W'(OFFSET_LIMIT - 1);
-          end else if (offset_sum < -(OFFSET_W + 1)'(OFFSET_LIMIT)) begin
-            offset_nxt = -OFFSET_W'(OFFSET_LIMIT);
-          end else begin
-            offset_nxt = offset_sum[OFFSET_W-1:0];
-          end
+          offset_nxt  = clamp_offset(offset_sum);
+          state_nxt   = two_steps_r ? GEN_SECOND : GEN_COUNT;
+        end
+      end
+
+      // A look-ahead block of the period after the next also applies the step of that period
+      GEN_SECOND: begin
+        if (segment_r + 1'b1 < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
           state_nxt = GEN_COUNT;
+        end else if (i_step_valid[!segment_r[0]]) begin
+          offset_nxt = clamp_offset(offset_second);
+          state_nxt  = GEN_COUNT;
         end
       end
 
       // Set up the symbol runs of the segment
       GEN_COUNT: begin
         if (lookahead_r) begin
-          kind_nxt         = SYM_PILOT;
+          kind_nxt         = SYM_AHEAD;
           run_left_nxt     = 9'(pilot_length_r);
           last_segment_nxt = 1'b1;
         end else if (segment_r == '0) begin
@@ -334,8 +355,10 @@ module pbd_symdp_symgen
 
   a_lookahead_pilots_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cand_issue && lookahead_r |-> cand_tag_r.kind == SYM_PILOT && !cand_tag_r.chunk_last
-        && !cand_tag_r.burst_last);
+    cand_issue && lookahead_r |-> cand_tag_r.kind == SYM_AHEAD && !cand_tag_r.burst_last);
+
+  a_two_steps_only_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == GEN_SECOND |-> lookahead_r);
 
   a_offset_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -83,6 +83,7 @@ module pbd_track
   logic [2*UW_MAX_SYMBOLS-1:0] uw_bits_r;
   logic [SEGMENT_W-1:0] segment_r;
   logic [SEGMENT_W-1:0] absorbed_r;
+  logic [SEGMENT_W-1:0] block_index;
   logic [SYMBOL_INDEX_W-1:0] symbol_r;
   logic [SYMBOL_INDEX_W-1:0] segment_first_r;
   logic [HALF_INDEX_W:0] index_r;
@@ -92,22 +93,31 @@ module pbd_track
   logic ring_space;
   logic segment_first_flag_r;
   logic [3:0] pilot_count_r;
-  logic [13:0] data_left_r;
-  logic [8:0] segment_data_r;
-  logic [SYMBOL_INDEX_W:0] segment_sum_r;
-  logic [2:0] centre_stage_r;
-  logic centre_lookahead_r;
-  logic [SYMBOL_INDEX_W:0] centre_before_r;
-  logic [SYMBOL_INDEX_W:0] centre_r;
   logic segment_absorb_r;
-  logic [SEGMENT_W-1:0] segment_block_r;
   logic first_job_r;
   held_segment_t held_r;
 
-  // Look-ahead block after a period
-  logic lookahead_r;
-  logic lookahead_chunk_end_r;
-  logic lookahead_follows;
+  // Look-ahead blocks. One at the start of a chunk belongs to the period after the next and
+  // releases the next two periods before their symbols arrive.
+  logic ahead;
+  logic ahead_first;
+  logic prereleased_r;
+  logic [HALF_INDEX_W:0] release_count_r;
+  logic mark_r;
+  buffered_t last_entry_r;
+  logic [RING_W:0] frontier_r;
+
+  // Layout walk to the next block
+  logic [SYMBOL_INDEX_W:0] centre_before_r;
+  logic [SYMBOL_INDEX_W:0] next_centre_r;
+  logic [DISTANCE_W-1:0] ahead_distance_r;
+  logic [13:0] ahead_rest_r;
+  logic [8:0] first_data_r;
+  logic kick_r;
+  logic commit;
+  logic [8:0] walk_data;
+  logic [DISTANCE_W-1:0] walk_distance;
+  logic [DISTANCE_W-1:0] first_distance;
 
   // Beat decode
   logic take;
@@ -118,7 +128,6 @@ module pbd_track
   logic chunk_end;
   logic first_pilot;
   logic can_take;
-  logic [SEGMENT_W-1:0] blocks_before_last;
 
   // Block correlation
   logic term_valid_r;
@@ -129,6 +138,7 @@ module pbd_track
   logic signed [CORR_W-1:0] corr_imag_r;
   logic [1:0] last_d_r;
   logic lookahead_d_r[2];
+  logic ahead_first_d_r[2];
   logic own_last_d_r[2];
   logic job_chunk_last_d_r[2];
   logic is_uw_d_r[2];
@@ -143,12 +153,13 @@ module pbd_track
   logic gains_load;
   layout_sums_t gains_load_sums;
   layout_sums_t gains_sums;
-  logic [DISTANCE_W-1:0] distance_r;
+  logic [DISTANCE_W-1:0] gains_distance;
   logic [PHASE_GAIN_W-1:0] phase_gain;
   logic [SLOPE_GAIN_W-1:0] slope_gain;
 
   // Job toward the phase estimator
   logic job_valid_r;
+  logic job_gains_r;
   // The gains and the centre of the newest block are filled in at the hand-over
   /* verilator lint_off UNDRIVEN */
   close_job_t job_r;
@@ -238,7 +249,7 @@ module pbd_track
   end
 
   // Load the burst state at the first symbol of each chunk and save it after the last job
-  assign save_ready = !job_valid_r && (last_d_r == '0) && !gains_busy && (centre_stage_r == '0);
+  assign save_ready = !job_valid_r && (last_d_r == '0) && !gains_busy && !kick_r;
 
   always_comb begin
     state_nxt      = state_r;
@@ -277,12 +288,15 @@ module pbd_track
   end
 
   always_comb begin
-    progress_write_data.segment     = segment_r;
-    progress_write_data.next_symbol = symbol_r;
-    progress_write_data.data_left   = data_left_r;
-    progress_write_data.absorbed    = absorbed_r;
-    progress_write_data.centre      = centre_before_r;
-    progress_write_data.sums        = gains_sums;
+    progress_write_data.segment        = segment_r;
+    progress_write_data.next_symbol    = symbol_r;
+    progress_write_data.absorbed       = absorbed_r;
+    progress_write_data.centre         = centre_before_r;
+    progress_write_data.ahead_distance = ahead_distance_r;
+    progress_write_data.ahead_rest     = ahead_rest_r;
+    progress_write_data.phase_gain     = phase_gain;
+    progress_write_data.slope_gain     = slope_gain;
+    progress_write_data.sums           = gains_sums;
   end
 
   pbd_fifo #(
@@ -300,23 +314,20 @@ module pbd_track
       .o_count(input_count)
   );
 
-  // Decide whether the beat can go in. A look-ahead block follows the period before the last and
-  // every period that ends a chunk before the end of the burst.
-  assign blocks_before_last = SEGMENT_W'(static_r.pilot_blocks) - 1'b1;
-  assign segment_last = !lookahead_r && ((beat.kind == SYM_UW) ? (symbol_r == uw_last_r)
+  // Decide whether the beat can go in
+  assign ahead = beat.kind == SYM_AHEAD;
+  assign ahead_first = ahead && first_job_r;
+  assign segment_last = !ahead && ((beat.kind == SYM_UW) ? (symbol_r == uw_last_r)
       : ((beat.kind == SYM_PILOT) && (pilot_count_r == static_r.pilot_length - 1'b1)));
-  assign lookahead_last = lookahead_r && (pilot_count_r == static_r.pilot_length - 1'b1);
+  assign lookahead_last = ahead && (pilot_count_r == static_r.pilot_length - 1'b1);
   assign is_last = segment_last || lookahead_last;
-  assign lookahead_follows = (beat.kind == SYM_PILOT)
-      && ((beat.chunk_last && !beat.burst_last) || (segment_r == blocks_before_last));
-  assign chunk_end = (segment_last && beat.chunk_last && !lookahead_follows)
-      || (lookahead_last && lookahead_chunk_end_r);
-  assign first_pilot = (beat.kind == SYM_PILOT) && (pilot_count_r == '0);
+  assign chunk_end = is_last && beat.chunk_last;
+  assign first_pilot = (beat.kind == SYM_PILOT || ahead) && (pilot_count_r == '0);
   assign ring_space = (write_pointer_r - read_pointer) < (RING_W + 1)'(1 << RING_W);
   assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room
       && !((is_last || segment_first_flag_r) && (job_valid_r || (last_d_r != '0)));
   assign take = beat_valid && can_take;
-  assign keep = take && !lookahead_r;
+  assign keep = take && !ahead;
 
   // Track position within the chunk
   always_ff @(posedge i_clk) begin
@@ -336,12 +347,11 @@ module pbd_track
         segment_r <= '0;
         symbol_r  <= '0;
       end
-      segment_first_flag_r  <= 1'b1;
-      pilot_count_r         <= '0;
-      index_r               <= '0;
-      first_job_r           <= 1'b1;
-      lookahead_r           <= 1'b0;
-      lookahead_chunk_end_r <= 1'b0;
+      segment_first_flag_r <= 1'b1;
+      pilot_count_r        <= '0;
+      index_r              <= '0;
+      first_job_r          <= 1'b1;
+      prereleased_r        <= 1'b0;
     end else if (take) begin
       if (keep) begin
         symbol_r <= symbol_r + 1'b1;
@@ -359,17 +369,15 @@ module pbd_track
       end else begin
         segment_first_flag_r <= 1'b0;
         index_r              <= index_r + 1'b1;
-        if (beat.kind == SYM_PILOT) begin
+        if (beat.kind == SYM_PILOT || ahead) begin
           pilot_count_r <= pilot_count_r + 1'b1;
         end
       end
       if (segment_last) begin
-        segment_r             <= segment_r + 1'b1;
-        lookahead_r           <= lookahead_follows;
-        lookahead_chunk_end_r <= beat.chunk_last;
+        segment_r <= segment_r + 1'b1;
       end
-      if (lookahead_last) begin
-        lookahead_r <= 1'b0;
+      if (ahead_first) begin
+        prereleased_r <= 1'b1;
       end
     end
     if (last_d_r[1]) begin
@@ -394,14 +402,29 @@ module pbd_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
+      mark_r        <= 1'b0;
     end else begin
-      write_valid_r <= keep;
+      write_valid_r <= keep || mark_r;
+      mark_r        <= take && lookahead_last && beat.chunk_last;
     end
-    write_address_r       <= write_pointer_r[RING_W-1:0];
-    write_data.kind       <= beat.kind;
-    write_data.chunk_last <= beat.chunk_last;
-    write_data.burst_last <= beat.burst_last;
-    write_data.symbol     <= beat.symbol;
+    if (write_valid_r) begin
+      last_entry_r <= write_data;
+    end
+    frontier_r <= write_pointer_r;
+
+    // The chunk end of a look-ahead block moves onto the last buffered symbol, which the next
+    // chunk cannot overwrite before this one is saved
+    if (mark_r) begin
+      write_address_r       <= write_pointer_r[RING_W-1:0] - 1'b1;
+      write_data            <= last_entry_r;
+      write_data.chunk_last <= 1'b1;
+    end else begin
+      write_address_r       <= write_pointer_r[RING_W-1:0];
+      write_data.kind       <= beat.kind;
+      write_data.chunk_last <= beat.chunk_last;
+      write_data.burst_last <= beat.burst_last;
+      write_data.symbol     <= beat.symbol;
+    end
   end
 
   // Correlate the UW and pilot symbols with their references
@@ -436,45 +459,67 @@ module pbd_track
     end
   end
 
-  // Work out the centre of the closing block, or of the look-ahead block, and start its gains
+  // Decide at the first symbol of a segment whether its block is new to the fit
+  assign block_index = ahead_first ? segment_r + 1'b1 : segment_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      centre_stage_r <= '0;
-    end else begin
-      centre_stage_r <= {
-        centre_stage_r[1:0], take && segment_first_flag_r && (beat.kind == SYM_DATA || lookahead_r)
-      };
-    end
     if (take && segment_first_flag_r) begin
-      segment_data_r <= (data_left_r > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(data_left_r);
-      centre_lookahead_r <= lookahead_r;
-      segment_block_r <= segment_r;
-      segment_absorb_r <= (beat.kind != SYM_UW) && (segment_r > absorbed_r);
-    end
-    if (state_r == INPUT_LOAD) begin
-      data_left_r <= started_now_r ? progress_read.data_left : static_read.data_symbols;
-    end else if (centre_stage_r[0] && !centre_lookahead_r) begin
-      data_left_r <= data_left_r - 14'(segment_data_r);
-    end
-    if (centre_stage_r[0]) begin
-      segment_sum_r <= (SYMBOL_INDEX_W + 1)'(segment_first_r) + (SYMBOL_INDEX_W + 1)'(segment_data_r);
-    end
-    if (centre_stage_r[1]) begin
-      centre_r <= (segment_sum_r << 1) + (SYMBOL_INDEX_W + 1)'(static_r.pilot_length) - 1'b1;
+      segment_absorb_r <= (beat.kind != SYM_UW) && (block_index > absorbed_r);
+      release_count_r  <= (HALF_INDEX_W + 1)'(static_r.pilot_pitch) + (HALF_INDEX_W + 1)'(static_r.pilot_length);
     end
     if (state_r == INPUT_LOAD) begin
       absorbed_r <= started_now_r ? progress_read.absorbed : '0;
-      centre_before_r <= started_now_r ? progress_read.centre
-          : (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
-    end else if (centre_stage_r[2] && segment_absorb_r) begin
-      distance_r      <= DISTANCE_W'(centre_r - centre_before_r);
-      centre_before_r <= centre_r;
-      absorbed_r      <= segment_block_r;
+    end else if (take && segment_first_flag_r && (beat.kind != SYM_UW) && (block_index > absorbed_r)) begin
+      absorbed_r <= block_index;
     end
   end
 
-  assign gains_start = centre_stage_r[2] && segment_absorb_r;
-  assign gains_load  = state_r == INPUT_LOAD;
+  // Walk the layout one block ahead of the fit, so that the gains of the next block are formed
+  // while the period before it arrives
+  assign commit = job_go && job_ready && job_gains_r;
+  assign walk_data = (ahead_rest_r > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(ahead_rest_r);
+  assign walk_distance = DISTANCE_W'({walk_data, 1'b0}) + DISTANCE_W'({static_r.pilot_length, 1'b0});
+  assign first_distance = DISTANCE_W'(static_r.uw_length) + DISTANCE_W'({first_data_r, 1'b0})
+      + DISTANCE_W'(static_r.pilot_length);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kick_r <= 1'b0;
+    end else begin
+      kick_r <= (state_r == INPUT_LOAD) && !started_now_r;
+    end
+    if (state_r == INPUT_LOAD) begin
+      if (started_now_r) begin
+        centre_before_r  <= progress_read.centre;
+        next_centre_r    <= progress_read.centre + (SYMBOL_INDEX_W + 1)'(progress_read.ahead_distance);
+        ahead_distance_r <= progress_read.ahead_distance;
+        ahead_rest_r     <= progress_read.ahead_rest;
+      end else begin
+        centre_before_r <= (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
+        if (static_read.data_symbols > 14'(static_read.pilot_pitch)) begin
+          first_data_r <= static_read.pilot_pitch;
+          ahead_rest_r <= static_read.data_symbols - 14'(static_read.pilot_pitch);
+        end else begin
+          first_data_r <= 9'(static_read.data_symbols);
+          ahead_rest_r <= '0;
+        end
+      end
+    end else if (kick_r) begin
+      next_centre_r    <= centre_before_r + (SYMBOL_INDEX_W + 1)'(first_distance);
+      ahead_distance_r <= first_distance;
+    end else if (commit) begin
+      centre_before_r <= next_centre_r;
+      if (ahead_rest_r != '0) begin
+        next_centre_r    <= next_centre_r + (SYMBOL_INDEX_W + 1)'(walk_distance);
+        ahead_distance_r <= walk_distance;
+        ahead_rest_r     <= ahead_rest_r - 14'(walk_data);
+      end
+    end
+  end
+
+  assign gains_start    = kick_r || (commit && (ahead_rest_r != '0));
+  assign gains_distance = kick_r ? first_distance : walk_distance;
+  assign gains_load     = state_r == INPUT_LOAD;
 
   always_comb begin
     if (started_now_r) begin
@@ -488,11 +533,13 @@ module pbd_track
   pbd_track_gains u_gains (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_load      (gains_load),
-      .i_load_sums (gains_load_sums),
-      .i_start     (gains_start),
-      .i_distance  (DISTANCE_W'(centre_r - centre_before_r)),
-      .i_weight    (static_r.pilot_length),
+      .i_load           (gains_load),
+      .i_load_sums      (gains_load_sums),
+      .i_load_phase_gain(progress_read.phase_gain),
+      .i_load_slope_gain(progress_read.slope_gain),
+      .i_start          (gains_start),
+      .i_distance       (gains_distance),
+      .i_weight         (static_r.pilot_length),
       .o_busy      (gains_busy),
       .o_phase_gain(phase_gain),
       .o_slope_gain(slope_gain),
@@ -506,8 +553,10 @@ module pbd_track
     end else begin
       last_d_r <= {last_d_r[0], take && is_last};
     end
-    lookahead_d_r[0]      <= lookahead_r;
+    lookahead_d_r[0]      <= ahead;
     lookahead_d_r[1]      <= lookahead_d_r[0];
+    ahead_first_d_r[0]    <= ahead_first;
+    ahead_first_d_r[1]    <= ahead_first_d_r[0];
     own_last_d_r[0]       <= beat.burst_last;
     own_last_d_r[1]       <= own_last_d_r[0];
     job_chunk_last_d_r[0] <= chunk_end;
@@ -524,16 +573,30 @@ module pbd_track
     ctx_d_r[1]            <= ctx_d_r[0];
   end
 
-  // Build the job: the UW releases itself, a new block releases the held period, and the last
-  // period releases itself with the line of the period before it
+  // Build the job. The UW releases itself, a new block releases the held period, and the last
+  // period releases itself with the line of the period before it. A look-ahead block at the
+  // start of a chunk releases the last two periods of the burst, which follow it.
   always_ff @(posedge i_clk) begin
     held_segment_t own;
+    held_segment_t next_first;
+    held_segment_t next_second;
     logic absorb;
-    own.valid        = 1'b1;
-    own.start        = start_d_r[1];
-    own.count        = count_d_r[1];
-    own.first_symbol = first_d_r[1];
-    absorb           = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
+    own.valid                = 1'b1;
+    own.follow               = 1'b0;
+    own.start                = start_d_r[1];
+    own.count                = count_d_r[1];
+    own.first_symbol         = first_d_r[1];
+    next_first.valid         = 1'b1;
+    next_first.follow        = 1'b1;
+    next_first.start         = write_pointer_r[RING_W-1:0];
+    next_first.count         = release_count_r;
+    next_first.first_symbol  = symbol_r;
+    next_second.valid        = 1'b1;
+    next_second.follow       = 1'b1;
+    next_second.start        = write_pointer_r[RING_W-1:0] + RING_W'(release_count_r);
+    next_second.count        = (HALF_INDEX_W + 1)'(ahead_distance_r >> 1);
+    next_second.first_symbol = symbol_r + SYMBOL_INDEX_W'(release_count_r);
+    absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       held_r      <= '0;
@@ -541,7 +604,7 @@ module pbd_track
       if (state_r == INPUT_LOAD) begin
         held_r <= '0;
       end else if (last_d_r[1]) begin
-        if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1]) begin
+        if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
           held_r <= '0;
         end else begin
           held_r <= own;
@@ -559,26 +622,32 @@ module pbd_track
       job_r.absorb     <= absorb;
       job_r.corr_real  <= corr_real_r;
       job_r.corr_imag  <= corr_imag_r;
-      job_r.previous   <= (absorb && !is_uw_d_r[1]) ? held_r : '0;
-      job_r.own        <= (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1])) ? own : '0;
       job_r.chunk_last <= job_chunk_last_d_r[1];
       job_r.refine     <= static_r.modulation == MOD_16APSK;
       job_r.modulation <= static_r.modulation;
       job_r.load_state <= first_job_r;
       job_r.line       <= loaded_line_r;
+      job_gains_r      <= absorb && !is_uw_d_r[1];
+      if (ahead_first_d_r[1]) begin
+        job_r.previous <= next_first;
+        job_r.own      <= next_second;
+      end else begin
+        job_r.previous <= (absorb && !is_uw_d_r[1]) ? held_r : '0;
+        job_r.own      <= (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own : '0;
+      end
     end
   end
 
   // Take the gains and the centre of the newest block once they are ready
   always_comb begin
     job_out            = job_r;
-    job_out.centre     = centre_before_r;
-    job_out.distance   = distance_r;
+    job_out.centre     = job_gains_r ? next_centre_r : centre_before_r;
+    job_out.distance   = ahead_distance_r;
     job_out.phase_gain = phase_gain;
     job_out.slope_gain = slope_gain;
   end
 
-  assign job_go = job_valid_r && (centre_stage_r == '0) && !gains_busy;
+  assign job_go = job_valid_r && !(job_gains_r && (gains_busy || kick_r));
 
   // Measure the block phase and set up the rotations
   pbd_track_closer u_closer (
@@ -605,6 +674,7 @@ module pbd_track
       .i_job_valid    (estimate_valid),
       .o_job_ready    (estimate_ready),
       .i_job          (estimate),
+      .i_frontier     (frontier_r[RING_W-1:0]),
       .o_job_valid    (readout_valid),
       .i_job_ready    (readout_ready),
       .o_job          (readout),
@@ -650,7 +720,7 @@ module pbd_track
 
   assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
-      && !gains_busy && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
+      && !gains_busy && !kick_r && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
 
@@ -662,10 +732,10 @@ module pbd_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> index_r < (HALF_INDEX_W + 1)'(1 << HALF_INDEX_W));
 
-  // A look-ahead block is a pilot block and carries no chunk or burst end
-  a_lookahead_is_pilots :
+  // A look-ahead block never ends a burst, and one at the start of a chunk never ends the chunk
+  a_lookahead_not_burst_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && lookahead_r |-> beat.kind == SYM_PILOT && !beat.chunk_last && !beat.burst_last);
+    take && ahead |-> !beat.burst_last && !(ahead_first && beat.chunk_last));
 
   // No period waits across a chunk end
   a_nothing_held_at_save :
@@ -673,11 +743,21 @@ module pbd_track
 
   a_block_taken_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gains_start |-> segment_block_r == absorbed_r + 1'b1);
+    take && segment_first_flag_r && (beat.kind != SYM_UW) && (block_index > absorbed_r)
+        |-> block_index == absorbed_r + 1'b1);
 
   a_lookahead_block_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     last_d_r[1] && lookahead_d_r[1] |-> segment_absorb_r);
+
+  // Every block taken into the fit has its gains formed from the layout walk
+  a_gains_for_every_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit |-> !gains_busy && !kick_r);
+
+  // The moved chunk end never meets a symbol write
+  a_mark_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_r |-> !keep);
 `endif
 
 endmodule

@@ -244,6 +244,7 @@ module pbd_track_closer
     o_readout.count       = released.count;
     o_readout.phase_first = phase_first_r;
     o_readout.phase_step  = line_r.slope[LINE_FRACTION+PHASE_W-2:LINE_FRACTION-1];
+    o_readout.follow      = released.follow;
     o_readout.refine      = job_r.refine;
     o_readout.modulation  = job_r.modulation;
   end

@@ -7,9 +7,11 @@ module pbd_track_gains
     input logic i_clk,
     input logic i_rst_n,
 
-    // Sums of the blocks taken in so far
-    input logic         i_load,
-    input layout_sums_t i_load_sums,
+    // Sums and gains of a burst between chunks
+    input logic                    i_load,
+    input layout_sums_t            i_load_sums,
+    input logic [PHASE_GAIN_W-1:0] i_load_phase_gain,
+    input logic [SLOPE_GAIN_W-1:0] i_load_slope_gain,
 
     // Next block
     input  logic                  i_start,
@@ -320,14 +322,17 @@ module pbd_track_gains
     logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] slope_rounded;
     phase_rounded = phase_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (PHASE_GAIN_SHIFT - 1));
     slope_rounded = slope_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (SLOPE_GAIN_SHIFT - 1));
-    if (32'(step_r) == AT_ROUND) begin
+    if (i_load) begin
+      phase_gain_r <= i_load_phase_gain;
+      slope_gain_r <= i_load_slope_gain;
+    end else if (32'(step_r) == AT_ROUND) begin
       phase_gain_r <= phase_rounded[PHASE_GAIN_SHIFT+:PHASE_GAIN_W];
       slope_gain_r <= slope_rounded[SLOPE_GAIN_SHIFT+:SLOPE_GAIN_W];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Keep the sums about the last block
+  // Keep the sums about the newest block
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       sums_r <= i_load_sums;

@@ -17,6 +17,9 @@ module pbd_track_refine
     output logic     o_job_ready,
     input  readout_t i_job,
 
+    // First ring entry not yet written
+    input logic [RING_W-1:0] i_frontier,
+
     // Corrected segments toward the readout
     output logic     o_job_valid,
     input  logic     i_job_ready,
@@ -45,6 +48,7 @@ module pbd_track_refine
   localparam int TAG_W = $bits(refine_tag_t);
 
   logic active_r;
+  logic follow_r;
   logic [HALF_INDEX_W:0] read_count_r;
   logic [PHASE_W-1:0] read_step_r;
   modulation_e read_modulation_r;
@@ -112,7 +116,7 @@ module pbd_track_refine
   // Take a segment while the job queue has room
   assign o_job_ready = !active_r && job_fifo_ready;
   assign take = i_job_valid && o_job_ready;
-  assign read = active_r;
+  assign read = active_r && (!follow_r || pointer_r != i_frontier);
   assign last_read = read && (index_r + 1'b1 == read_count_r);
 
   always_ff @(posedge i_clk) begin
@@ -127,6 +131,7 @@ module pbd_track_refine
 
   always_ff @(posedge i_clk) begin
     if (take) begin
+      follow_r          <= i_job.follow;
       read_count_r      <= i_job.count;
       read_step_r       <= i_job.phase_step;
       read_modulation_r <= i_job.modulation;

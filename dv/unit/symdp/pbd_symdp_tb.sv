@@ -176,7 +176,11 @@ module pbd_symdp_tb;
   int job_dp_count[MAX_JOBS];
   int job_ahead_left[MAX_JOBS];
   int job_ahead_next[MAX_JOBS];
+  bit job_ahead_due[MAX_JOBS];
+  bit job_ahead_first[MAX_JOBS];
+  int job_chunk_ends[MAX_JOBS][$];
   int ahead_symbols;
+  int ahead_first_blocks;
   int job_tr_count[MAX_JOBS];
   int job_chunks[MAX_JOBS];
   bit job_aborted[MAX_JOBS];
@@ -269,6 +273,9 @@ module pbd_symdp_tb;
     job_dp_count[j]         = 0;
     job_ahead_left[j]       = 0;
     job_ahead_next[j]       = 0;
+    job_ahead_due[j]        = 0;
+    job_ahead_first[j]      = 0;
+    job_chunk_ends[j].delete();
     job_tr_count[j]         = 0;
     job_chunks[j]           = 0;
     job_aborted[j]          = 0;
@@ -663,17 +670,55 @@ module pbd_symdp_tb;
     return uw + (g - 1) * period + ((data_left > pitch) ? pitch : data_left);
   endfunction
 
-  // Check the datapath symbols exactly against the reference. A look-ahead block, the closing
-  // block of the next period, follows the period before the last and every period that ends a
-  // chunk before the end of the burst, and must equal that block as read in its own period.
+  // Check the datapath symbols exactly against the reference. A look-ahead block repeats the
+  // closing block of a later period and must equal that block as read in its own period. One
+  // follows the period before the last and every period that ends a chunk before the end of the
+  // burst, unless the chunk started with the closing block of the last period. Only the last
+  // symbol of the burst or of a look-ahead block at a chunk end carries chunk_last.
   always @(posedge clk) begin
     if (rst_n && dp_valid && dp_ready) begin
-      int j, b, n, g;
+      int j, b, n, g, blocks;
       bit ahead;
       logic [71:0] expect_line;
       j = ctx_job[dp_beat.ctx];
       b = job_burst[j];
-      ahead = job_ahead_left[j] > 0;
+      blocks = int'(field(b, F_BLOCKS));
+      ahead = dp_beat.kind == SYM_AHEAD;
+
+      // Work out which block a look-ahead pass repeats
+      if (ahead && job_ahead_left[j] == 0) begin
+        g = segment_of(b, job_dp_count[j]);
+        if (!job_in_chunk[j]) begin
+          if (g != blocks - 1 || g < 1 || job_dp_count[j] != int'(field(b, F_UW)) + (g - 1) * (int'(
+                  field(b, F_PITCH)) + int'(field(b, F_PILOTS)))) begin
+            $display("ERROR: ctx %0d look-ahead block at the start of a chunk at symbol %0d",
+                     dp_beat.ctx, job_dp_count[j]);
+            errors++;
+          end
+          job_ahead_next[j]  = block_first(b, g + 1);
+          job_ahead_first[j] = 1;
+          ahead_first_blocks++;
+        end else begin
+          if (job_dp_count[j] == 0 || !closes_segment(b, job_dp_count[j] - 1)
+              || segment_of(b, job_dp_count[j] - 1) < 1 || g > blocks) begin
+            $display("ERROR: ctx %0d look-ahead block after symbol %0d", dp_beat.ctx,
+                     job_dp_count[j] - 1);
+            errors++;
+          end
+          job_ahead_next[j] = block_first(b, g);
+        end
+        job_ahead_left[j] = int'(field(b, F_PILOTS));
+        job_ahead_due[j]  = 0;
+      end else if (!ahead && job_ahead_due[j]) begin
+        $display("ERROR: ctx %0d symbol %0d where a look-ahead block was due", dp_beat.ctx,
+                 job_dp_count[j]);
+        errors++;
+        job_ahead_due[j] = 0;
+      end else if (ahead && job_ahead_left[j] == 0) begin
+        $display("ERROR: ctx %0d unexpected look-ahead symbol", dp_beat.ctx);
+        errors++;
+      end
+
       n = ahead ? job_ahead_next[j] : job_dp_count[j];
       expect_line = dp_mem[b*MAX_SYMBOLS+n];
       if (n >= int'(field(b, F_TOTAL))) begin
@@ -681,7 +726,8 @@ module pbd_symdp_tb;
         errors++;
       end else if (dp_beat.symbol.i !== expect_line[15:0] || dp_beat.symbol.q !== expect_line[31:16]
           || dp_beat.half.i !== expect_line[47:32] || dp_beat.half.q !== expect_line[63:48]
-          || dp_beat.kind !== symbol_kind_e'(expect_line[65:64])) begin
+          || (!ahead && dp_beat.kind !== symbol_kind_e'(expect_line[65:64]))
+          || (ahead && expect_line[65:64] != 2'(SYM_PILOT))) begin
         if (errors < 20) begin
           $display(
               "ERROR: datapath ctx %0d symbol %0d%s: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
@@ -692,11 +738,19 @@ module pbd_symdp_tb;
         end
         errors++;
       end
+      if (job_dp_count[j] == 0 && !job_in_chunk[j]) begin
+        start_order.push_back(j);
+      end
+      if (!job_in_chunk[j]) begin
+        job_in_chunk[j] = 1;
+        job_chunks_open[j]++;
+      end
+
       if (ahead) begin
-        if (dp_beat.kind != SYM_PILOT || dp_beat.chunk_last || dp_beat.burst_last) begin
-          $display(
-              "ERROR: ctx %0d look-ahead symbol %0d is kind %0d with chunk_last %0d burst_last %0d",
-              dp_beat.ctx, n, dp_beat.kind, dp_beat.chunk_last, dp_beat.burst_last);
+        if (dp_beat.burst_last || (dp_beat.chunk_last && (job_ahead_left[j] != 1
+            || job_ahead_first[j]))) begin
+          $display("ERROR: ctx %0d look-ahead symbol %0d with chunk_last %0d burst_last %0d",
+                   dp_beat.ctx, n, dp_beat.chunk_last, dp_beat.burst_last);
           errors++;
         end
         job_ahead_next[j]++;
@@ -708,38 +762,27 @@ module pbd_symdp_tb;
                    n);
           errors++;
         end
-        if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
-          $display("ERROR: ctx %0d chunk ends on a %0d symbol", dp_beat.ctx, dp_beat.kind);
+        if (dp_beat.chunk_last !== dp_beat.burst_last) begin
+          $display("ERROR: ctx %0d chunk_last %0d on symbol %0d inside the burst", dp_beat.ctx,
+                   dp_beat.chunk_last, n);
           errors++;
-        end
-        if (dp_beat.burst_last && !dp_beat.chunk_last) begin
-          $display("ERROR: ctx %0d burst_last without chunk_last", dp_beat.ctx);
-          errors++;
-        end
-        if (job_dp_count[j] == 0) begin
-          start_order.push_back(j);
-        end
-        if (!job_in_chunk[j]) begin
-          job_in_chunk[j] = 1;
-          job_chunks_open[j]++;
-        end
-        if (dp_beat.chunk_last) begin
-          job_in_chunk[j] = 0;
-          job_chunks[j]++;
-          if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
-          last_chunk_ctx = int'(dp_beat.ctx);
         end
         g = segment_of(b, n);
-        if (g >= 1 && closes_segment(
-                b, n
-            ) && ((dp_beat.chunk_last && !dp_beat.burst_last) || g == int'(field(
-                b, F_BLOCKS
-            )) - 1)) begin
-          job_ahead_left[j] = int'(field(b, F_PILOTS));
-          job_ahead_next[j] = block_first(b, g + 1);
+        if (g == blocks - 1 && g >= 1 && closes_segment(b, n) && !job_ahead_first[j]) begin
+          job_ahead_due[j] = 1;
         end
         dp_symbols++;
         job_dp_count[j]++;
+      end
+
+      // Close the chunk, and expect tracking to end it on the last symbol of the period it sends
+      if (dp_beat.chunk_last) begin
+        job_in_chunk[j]    = 0;
+        job_ahead_first[j] = 0;
+        job_chunks[j]++;
+        job_chunk_ends[j].push_back(job_dp_count[j] - 1);
+        if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
+        last_chunk_ctx = int'(dp_beat.ctx);
       end
       if (first_dp_cycle < 0) first_dp_cycle = cycle;
       last_dp_cycle = cycle;
@@ -785,6 +828,18 @@ module pbd_symdp_tb;
           end
         end
         job_record[j][n] = tr_beat.symbol;
+        if (tr_beat.chunk_last) begin
+          if (job_chunk_ends[j].size() == 0 || job_chunk_ends[j][0] != n) begin
+            $display("ERROR: tracking ctx %0d chunk_last on symbol %0d, expected %0d", tr_beat.ctx,
+                     n, job_chunk_ends[j].size() > 0 ? job_chunk_ends[j][0] : -1);
+            errors++;
+          end
+          if (job_chunk_ends[j].size() > 0) void'(job_chunk_ends[j].pop_front());
+        end else if (job_chunk_ends[j].size() > 0 && job_chunk_ends[j][0] == n) begin
+          $display("ERROR: tracking ctx %0d symbol %0d misses its chunk_last", tr_beat.ctx, n);
+          errors++;
+          void'(job_chunk_ends[j].pop_front());
+        end
         if (tr_beat.burst_last) begin
           job_done_time[j] = cycle;
           $display("cycle %0d: job %0d (burst %0d, ctx %0d) done after %0d chunks", cycle, j,
@@ -965,6 +1020,7 @@ module pbd_symdp_tb;
     waiting_idle = 0;
     dp_symbols = 0;
     ahead_symbols = 0;
+    ahead_first_blocks = 0;
     dispatches = 0;
     first_dp_cycle = -1;
     last_dp_cycle = -1;
@@ -1068,7 +1124,8 @@ module pbd_symdp_tb;
     // Report the measurements
     $display("measure: %0d symbols in %0d chunks, %0d busy cycles, %.3f symbols per busy cycle",
              dp_symbols, dispatches, busy_cycles, real'(dp_symbols) / real'(busy_cycles));
-    $display("measure: %0d look-ahead symbols", ahead_symbols);
+    $display("measure: %0d look-ahead symbols, %0d blocks read first in a chunk", ahead_symbols,
+             ahead_first_blocks);
     $display("measure: busy cycles beyond one a symbol %.1f per chunk",
              real'(busy_cycles - dp_symbols) / real'(dispatches));
     $display(
