@@ -32,16 +32,17 @@ module pbd_track_gains
   localparam int DIVISOR_W = NORM_W + 1;
 
   // Cycle of each step after the start
-  localparam int AT_FIRST = 4;
-  localparam int AT_MOVE_HIGH = 5;
-  localparam int AT_SQUARE_LOW = 7;
-  localparam int AT_SQUARE_HIGH = 8;
-  localparam int AT_WEIGHT_LOW = 12;
-  localparam int AT_WEIGHT_HIGH = 13;
-  localparam int AT_SHIFT = 15;
-  localparam int AT_DIVIDE = 16;
-  localparam int AT_QUOTIENT = AT_DIVIDE + GAIN_RECIPROCAL_W;
-  localparam int AT_ROUND = AT_QUOTIENT + 3;
+  localparam int AT_FIRST = 2;
+  localparam int AT_MOVE_HIGH = 3;
+  localparam int AT_SQUARE_LOW = 4;
+  localparam int AT_SQUARE_HIGH = 5;
+  localparam int AT_WEIGHT_LOW = 8;
+  localparam int AT_WEIGHT_HIGH = 9;
+  localparam int AT_SHIFT = 10;
+  localparam int AT_TRIPLE = 11;
+  localparam int AT_DIVIDE = 12;
+  localparam int AT_QUOTIENT = AT_DIVIDE + GAIN_RECIPROCAL_W / 2;
+  localparam int AT_ROUND = AT_QUOTIENT + 2;
   localparam int AT_DONE = AT_ROUND + 1;
 
   logic busy_r;
@@ -79,6 +80,7 @@ module pbd_track_gains
   logic [NORM_W-1:0] phase_numerator_r;
   logic [NORM_W-1:0] slope_numerator_r;
   logic [DIVISOR_W-1:0] remainder_r;
+  logic [DIVISOR_W+1:0] triple_r;
   logic [GAIN_RECIPROCAL_W-1:0] quotient_r;
   logic [PHASE_GAIN_W-1:0] phase_gain_r;
   logic [SLOPE_GAIN_W-1:0] slope_gain_r;
@@ -277,20 +279,40 @@ module pbd_track_gains
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Divide 2^47 by the divisor, one quotient bit a cycle from bit 25 down
+  // Divide 2^47 by the divisor, two quotient bits a cycle from bit 25 down. The three trial
+  // subtractions run side by side, and the remainder stays below the divisor, so the digit is the
+  // largest multiple that fits, as two steps of one bit would give.
   always_ff @(posedge i_clk) begin
-    logic [DIVISOR_W-1:0] trial;
-    trial = remainder_r << 1;
-    if (32'(step_r) == AT_DIVIDE - 1) begin
+    logic [DIVISOR_W+1:0] trial;
+    logic [DIVISOR_W+1:0] single;
+    logic [DIVISOR_W+1:0] double;
+    logic [DIVISOR_W+2:0] less_single;
+    logic [DIVISOR_W+2:0] less_double;
+    logic [DIVISOR_W+2:0] less_triple;
+    trial       = (DIVISOR_W + 2)'(remainder_r) << 2;
+    single      = (DIVISOR_W + 2)'(divisor_r);
+    double      = (DIVISOR_W + 2)'(divisor_r) << 1;
+    less_single = {1'b0, trial} - {1'b0, single};
+    less_double = {1'b0, trial} - {1'b0, double};
+    less_triple = {1'b0, trial} - {1'b0, triple_r};
+    if (32'(step_r) == AT_TRIPLE - 1) begin
       remainder_r <= DIVISOR_W'(1 << (NORM_W - 2));
       quotient_r  <= '0;
+    end else if (32'(step_r) == AT_TRIPLE) begin
+      triple_r <= (DIVISOR_W + 2)'(divisor_r) + ((DIVISOR_W + 2)'(divisor_r) << 1);
     end else if (32'(step_r) >= AT_DIVIDE && 32'(step_r) < AT_QUOTIENT) begin
-      if (trial >= {1'b0, divisor_r}) begin
-        remainder_r <= trial - {1'b0, divisor_r};
-        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-2:0], 1'b1};
+      if (!less_triple[DIVISOR_W+2]) begin
+        remainder_r <= less_triple[DIVISOR_W-1:0];
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-3:0], 2'd3};
+      end else if (!less_double[DIVISOR_W+2]) begin
+        remainder_r <= less_double[DIVISOR_W-1:0];
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-3:0], 2'd2};
+      end else if (!less_single[DIVISOR_W+2]) begin
+        remainder_r <= less_single[DIVISOR_W-1:0];
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-3:0], 2'd1};
       end else begin
-        remainder_r <= trial;
-        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-2:0], 1'b0};
+        remainder_r <= trial[DIVISOR_W-1:0];
+        quotient_r  <= {quotient_r[GAIN_RECIPROCAL_W-3:0], 2'd0};
       end
     end
   end

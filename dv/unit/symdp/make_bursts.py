@@ -27,6 +27,10 @@ CASES = [
     dict(uw=64, pitch=128, pilots=4, data=500, esn0=14.0, freq=-0.012, seed=22, psk8=True),
     dict(uw=64, pitch=256, pilots=4, data=180, esn0=15.0, freq=0.01, seed=23, apsk=True),
     dict(uw=32, pitch=64, pilots=3, data=200, esn0=16.0, freq=-0.012, seed=24),
+    dict(uw=32, pitch=1, pilots=2, data=200, esn0=18.0, freq=0.008, seed=25),
+    dict(uw=32, pitch=4, pilots=2, data=800, esn0=18.0, freq=-0.006, seed=26),
+    dict(uw=32, pitch=16, pilots=2, data=1600, esn0=18.0, freq=0.012, seed=27),
+    dict(uw=48, pitch=24, pilots=4, data=1440, esn0=18.0, freq=-0.015, seed=28),
 ]
 
 GAMMA = 2.75

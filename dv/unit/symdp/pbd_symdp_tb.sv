@@ -3,14 +3,15 @@
 module pbd_symdp_tb;
 
   import pbd_pkg::*;
+  import pbd_debug_pkg::*;
 
-  localparam int MAX_BURSTS = 14;
+  localparam int MAX_BURSTS = 18;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 14;
+  localparam int CASES = 18;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
@@ -76,6 +77,11 @@ module pbd_symdp_tb;
   symbol_beat_t dp_beat;
   logic tr_valid, tr_ready;
   symbol_beat_t tr_beat;
+  logic track_in_valid, track_in_ready;
+  logic track_out_valid, track_out_ready;
+  logic gate_stop, gate_continue;
+  granularity_e gate_granularity;
+  logic gate_dp_closed, gate_tr_closed;
   logic outcome_valid, outcome_ready;
   outcome_t outcome;
   logic symdp_idle, track_idle;
@@ -132,16 +138,69 @@ module pbd_symdp_tb;
       .i_dd_gain     (dd_gain),
       .i_apsk_ratio  ('0),
       .i_apsk_labels ('0),
-      .i_symbol_valid(dp_valid),
-      .o_symbol_ready(dp_ready),
+      .i_symbol_valid(track_in_valid),
+      .o_symbol_ready(track_in_ready),
       .i_symbol      (dp_beat),
       .o_timing_valid(timing_valid),
       .i_timing_ready(timing_ready),
       .o_timing      (timing),
-      .o_symbol_valid(tr_valid),
-      .i_symbol_ready(tr_ready),
+      .o_symbol_valid(track_out_valid),
+      .i_symbol_ready(track_out_ready),
       .o_symbol      (tr_beat),
       .o_idle        (track_idle)
+  );
+
+  // Stop gates on the symbol streams, as the top level places them
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_datapath (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_stop       (gate_stop),
+      .i_continue   (gate_continue),
+      .i_step       (1'b0),
+      .i_granularity(gate_granularity),
+      .i_valid      (dp_valid),
+      .o_ready      (dp_ready),
+      .i_data       (dp_beat),
+      .i_burst_last (dp_beat.burst_last),
+      .i_chunk_last (dp_beat.chunk_last),
+      .o_valid      (track_in_valid),
+      .i_ready      (track_in_ready),
+      .o_closed     (gate_dp_closed),
+      .o_held       (),
+      .o_waiting    (),
+      .o_passed     (),
+      .o_unit_passed(),
+      .o_step_event ()
+  );
+
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_tracking (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_stop       (gate_stop),
+      .i_continue   (gate_continue),
+      .i_step       (1'b0),
+      .i_granularity(gate_granularity),
+      .i_valid      (track_out_valid),
+      .o_ready      (track_out_ready),
+      .i_data       (tr_beat),
+      .i_burst_last (tr_beat.burst_last),
+      .i_chunk_last (tr_beat.chunk_last),
+      .o_valid      (tr_valid),
+      .i_ready      (tr_ready),
+      .o_closed     (gate_tr_closed),
+      .o_held       (),
+      .o_waiting    (),
+      .o_passed     (),
+      .o_unit_passed(),
+      .o_step_event ()
   );
 
   // Scenario
@@ -384,6 +443,15 @@ module pbd_symdp_tb;
       "single": begin
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
         add_job(single_burst, 1, 20, 0, 0, -1);
+      end
+      "full_rate": begin
+        // One pool word of four samples every four cycles is the whole input rate
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 14;
+        add_job(single_burst, 1, 20, 4, 0, -1);
+      end
+      "gate_stop": begin
+        add_job(6, 1, 20, 0, 0, -1);
+        add_job(6, 2, 10, 8, 1, 0);
       end
       "edf": begin
         add_job(6, 0, 5, 0, 0, -1);
@@ -981,6 +1049,75 @@ module pbd_symdp_tb;
     end
   end
 
+  // Stop both symbol gates at transaction granularity whenever the datapath offers the first
+  // symbol of a look-ahead block of the second burst, and continue once both gates are closed
+  localparam int GATE_STOP_LIMIT = 4000;
+  localparam int GATE_HOLD_CYCLES = 300;
+  int gate_state;
+  int gate_wait;
+  int gate_stops;
+  int gate_stops_at_ahead_end;
+  int gate_worst_wait;
+  bit last_passed_ahead_end;
+
+  always @(posedge clk) begin
+    gate_stop     <= 1'b0;
+    gate_continue <= 1'b0;
+    if (!rst_n) begin
+      gate_state <= 0;
+    end else if (test_name == "gate_stop") begin
+      if (dp_valid && dp_ready) begin
+        last_passed_ahead_end = dp_beat.kind == SYM_AHEAD && dp_beat.chunk_last;
+      end
+      case (gate_state)
+        0: begin
+          if (dp_valid && dp_beat.kind == SYM_AHEAD && job_phase[ctx_job[dp_beat.ctx]] == 1
+              && job_ahead_left[ctx_job[dp_beat.ctx]] == 0) begin
+            gate_stop  <= 1'b1;
+            gate_wait  <= 0;
+            gate_state <= 1;
+            gate_stops++;
+          end
+        end
+        1: begin
+          gate_wait <= gate_wait + 1;
+          if (gate_dp_closed && gate_tr_closed && gate_wait > 0) begin
+            $display("measure: cycle %0d, gate stop %0d complete after %0d cycles, %0s",
+                     cycle, gate_stops, gate_wait, last_passed_ahead_end
+                     ? "the datapath gate closed behind a look-ahead block that ends a chunk"
+                     : "the datapath gate closed between chunks");
+            if (gate_wait > gate_worst_wait) gate_worst_wait = gate_wait;
+            if (last_passed_ahead_end) gate_stops_at_ahead_end++;
+            gate_wait  <= 0;
+            gate_state <= 2;
+          end else if (gate_wait > GATE_STOP_LIMIT) begin
+            $display("ERROR: gate stop %0d not complete after %0d cycles (datapath gate %0s, tracking gate %0s)",
+                     gate_stops, gate_wait, gate_dp_closed ? "closed" : "open",
+                     gate_tr_closed ? "closed" : "open");
+            errors++;
+            gate_continue <= 1'b1;
+            gate_state    <= 3;
+          end
+        end
+        2: begin
+          gate_wait <= gate_wait + 1;
+          if ((dp_valid && dp_ready) || (tr_valid && tr_ready)) begin
+            $display("ERROR: a symbol passed a closed gate at cycle %0d", cycle);
+            errors++;
+          end
+          if (gate_wait >= GATE_HOLD_CYCLES) begin
+            gate_continue <= 1'b1;
+            gate_state    <= 3;
+          end
+        end
+        default: begin
+          // Wait for the look-ahead block that caused the stop to pass
+          if (!(dp_valid && dp_beat.kind == SYM_AHEAD)) gate_state <= 0;
+        end
+      endcase
+    end
+  end
+
   // Check that nothing leaves or is accepted from the cycle after a reset edge
   bit reset_edge = 1'b0;
 
@@ -1021,6 +1158,11 @@ module pbd_symdp_tb;
     dp_symbols = 0;
     ahead_symbols = 0;
     ahead_first_blocks = 0;
+    gate_stops = 0;
+    gate_stops_at_ahead_end = 0;
+    gate_worst_wait = 0;
+    last_passed_ahead_end = 0;
+    gate_granularity = (test_name == "gate_stop") ? GRAN_TRANSACTION : GRAN_ELEMENT;
     dispatches = 0;
     first_dp_cycle = -1;
     last_dp_cycle = -1;
@@ -1163,6 +1305,26 @@ module pbd_symdp_tb;
       $display("ERROR: %0d chunks and %0d look-ahead symbols, expected one chunk and one block",
                job_chunks[0], ahead_symbols);
       errors++;
+    end
+    if (test_name == "gate_stop") begin
+      $display("measure: %0d gate stops, %0d closed right after a look-ahead block ending a chunk, longest %0d cycles",
+               gate_stops, gate_stops_at_ahead_end, gate_worst_wait);
+      if (gate_stops < 3 || gate_stops_at_ahead_end < 1) begin
+        $display("ERROR: expected at least three stops and one at a look-ahead block ending a chunk");
+        errors++;
+      end
+    end
+
+    // At the full input rate the datapath must take at least the input's 0.5 symbols a cycle,
+    // so it may be busy for at most two cycles a symbol
+    if (test_name == "full_rate") begin
+      $display("measure: pitch %0d, %0d symbols in %0d busy cycles, %.3f symbols per busy cycle against 0.5",
+               field(single_burst, F_PITCH), dp_symbols, busy_cycles,
+               real'(dp_symbols) / real'(busy_cycles));
+      if (2 * dp_symbols < busy_cycles) begin
+        $display("ERROR: the datapath falls below the input rate");
+        errors++;
+      end
     end
     if (test_name == "r3" && chunk_switches < 4) begin
       $display("ERROR: the chunks of the two bursts did not alternate");
