@@ -384,7 +384,8 @@ def run_point(arguments):
                     datapaths[timing] = datapath_symbols(impaired, taps, modulation, timing)
                 burst, kinds, segments, dp = datapaths[timing]
                 tracked = tracked_symbols(impaired, burst, kinds, segments, dp, uw_bits, method, dd_gain)
-                demapper = demap_model.Burst(modulation, ratio, labels)
+                uw = [(uw_bits >> (2 * n)) & 3 for n in range(UW_LENGTH)]
+                demapper = demap_model.Burst(modulation, ratio, labels, uw)
                 fixed = []
                 for kind, (i, q) in zip(kinds, tracked):
                     if kind != 2:
