@@ -9,9 +9,18 @@ it passes.
 Failing tests
 -------------
 
-No test in a ``tests`` file is marked ``xfail``. ``apsk_operating_points`` passes since the phase
-smoother was built, although its 16APSK rate-0.9 burst of carrier 1 needs all 10 iterations.
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
 
+   * - Test
+     - Reason
+   * - ``dv/unit/symdp`` ``throughput_full_pitch1``, ``throughput_full_pitch4``
+     - With samples at the full input rate, the datapath issues 0.103 symbols a busy cycle at
+       pilot pitch 1 and 0.199 at pitch 4, against the input's 0.5, so such bursts fall behind
+       the input. Every pilot block costs about 30 cycles in tracking (the smoother gains take 29
+       cycles and the phase estimator takes one block at a time), and every segment start waits
+       for the timing step of segment ``g - 2``. Pitch 16 (0.537) and pitch 24 (0.649) keep up.
    * - ``dv/unit/demap`` ``esn0_combined_accuracy_8psk_5db``
      - The combined Es/N0 estimate of 8PSK bursts that do not converge has a 95th percentile of
        the absolute error of 0.61 dB at 5 dB over 96 bursts (0.50 dB over 500 bursts in

@@ -122,7 +122,8 @@ one-cycle pulses that the receiver always takes.
      - Start sample, fractional timing, frequency, phase and gain.
    * - ``symbol_beat_t``
      - datapath to tracking to demapper
-     - One symbol with its kind (UW, data, pilot), half-symbol sample, chunk and burst end.
+     - One symbol with its kind (UW, data, pilot, and between the datapath and tracking also
+       look-ahead pilot), half-symbol sample, chunk and burst end.
    * - ``timing_update_t``
      - tracking to datapath
      - A Gardner correction for a later pilot period of the same burst.

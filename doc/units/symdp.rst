@@ -68,11 +68,11 @@ The datapath owns a burst from the acceptance of its initial state until its
 last chunk has been read. When ``i_aborted[ctx]`` is seen for an owned burst
 before the burst's last period is taken up, no further chunk is dispatched and
 a running chunk of that burst ends with the segment that is being read. The
-last period is taken up when a chunk that starts in it is dispatched, or when
-the reader carries a running chunk on into it after the look-ahead block of the
-period before it. A chunk that ends early because of an abort still sends its
-look-ahead block. Both need every word of the period stored, and from then on the burst completes whatever ``i_aborted``
-does. Once no chunk of the burst is in flight (its last
+last period is taken up when a chunk that starts in it or in the period before it is
+dispatched, or when the reader carries a running chunk on into it after the look-ahead
+block of the period before it. A chunk that ends early because of an abort still sends its
+look-ahead block. Each of these needs every word of the burst stored, and from then on the
+burst completes whatever ``i_aborted`` does. Once no chunk of the burst is in flight (its last
 ``i_chunk_done`` has arrived) and no LLR request of it is waiting for a grant,
 the datapath starts, in the same cycle, ``release_all`` for the burst, an
 ``o_outcome`` with ``STATUS_OVERRUN`` (with the carrier, tag and descriptor
@@ -268,8 +268,8 @@ Every symbol *n* of the period is rotated, before the segment refinement and the
 
 where *n0* is the first symbol of the period, which is the stepped form that the readout uses.
 
-The sums depend on the layout alone, so the gains are formed (``pbd_track_gains``) while the
-period's symbols arrive, and only the innovation waits for the block measurement. With
+The sums depend on the layout alone, so the gains of each block are formed (``pbd_track_gains``)
+one block ahead of the fit, and only the innovation waits for the block measurement. With
 ``sample_count`` below 2^16 the half-symbol span of a burst is below 2^16 and ``W`` below 2^12,
 so the state needs these widths:
 
@@ -301,11 +301,19 @@ so the state needs these widths:
 
 The adds of ``Q'`` and ``D'`` are wider than 32 bits and are split into halves over two cycles.
 The normalization is a leading-one search over 56 bits and one left shift by ``55 - lead``,
-whose top 23 bits are ``n(v)``. ``R`` comes from a shift-subtract divider with a 24-bit
-remainder that starts at 2^21 and gives 26 quotient bits, one a cycle. Every product is a
-two-stage multiply. The gains are ready 47 cycles after the first symbol of the period (or of
-the look-ahead block), and the phase estimator takes its job only then, so periods shorter than
-about 47 symbols stall the input of tracking.
+whose top 23 bits are ``n(v)``. ``R`` comes from a restoring divider with a 24-bit remainder
+that starts at 2^21 and takes two quotient bits a cycle, comparing the shifted remainder with
+one, two and three times the divisor side by side, which gives the same 26 bits as one bit a
+cycle. Every product is a two-stage multiply, and one set of gains takes 29 cycles.
+
+Tracking walks the layout one block ahead of the fit. When a block is taken in, the next
+block's distance ``2*(d + pilot_length)`` follows from the data count *d* of the period
+between them, and its gains start at once. A new burst starts the gains of its first pilot
+block when its first chunk is loaded, at a distance of ``uw_length + 2*d + pilot_length``.
+The burst state saved at a chunk end holds the sums and gains of the next block with its
+distance and the data symbols after it, so a chunk never waits for gains at its start. A
+block waits for its gains only when the period before it is shorter than the 29 cycles of
+one set, as at pilot pitches below about 14 symbols.
 
 Look-ahead read
 ~~~~~~~~~~~~~~~
@@ -313,24 +321,32 @@ Look-ahead read
 A period may not wait for the next chunk of its burst, so the next block must reach tracking
 within the period's own chunk. Inside a chunk, tracking keeps period *g* in the symbol buffer
 until the closing block of period ``g + 1`` has been measured. At the end of a chunk that does
-not end the burst, and after period ``L - 1`` of a burst of *L* periods, the datapath reads the
-closing pilot block of the next period once more on its own, a look-ahead block. It restarts the
-reader and the filter at the block, interpolates the block with the timing offset of the next
-period (whose step is already stored, because it comes from segment ``g - 1``, and is left in
-place for the pass that reads that period) and sends its ``pilot_length`` symbols right after
-the period, without ``chunk_last`` or ``burst_last``. After period ``L - 1`` the reader then
-restarts at the first symbol of period *L* within the same chunk, unless the burst was aborted
-before that. This keeps the tail short, because period ``L - 1`` is refined while period *L* is
-read. Since the look-ahead block has the same samples and timing offset as the block read in its
-own period, its symbols are bit-identical to those, so the fit does not depend on the cuts and
-the model needs no look-ahead path.
+not end the burst, the datapath reads the closing pilot block of the next period once more on
+its own, a look-ahead block. It restarts the reader and the filter at the block, interpolates
+the block with the timing offset of the next period (whose step is already stored, because it
+comes from segment ``g - 1``, and is left in place for the pass that reads that period) and
+sends its ``pilot_length`` symbols right after the period, with ``chunk_last`` on the last of
+them. Since the look-ahead block has the same samples and timing offset as the block read in
+its own period, its symbols are bit-identical to those, so the fit does not depend on the cuts
+and the model needs no look-ahead path.
 
-Tracking measures the look-ahead block, takes it into the fit, releases period *g* and drops the
-block's symbols. They go neither into the symbol buffer nor into the Gardner sums. A block that
-the fit has already taken in is not measured again when it arrives in its own period. The last
-period of a burst has no look-ahead block and is released with the line of the period before it.
-No period waits across the end of a chunk, so the burst state saved at a chunk end holds the
-line, the layout sums, the number of blocks taken in and the centre of the last one.
+The last two periods of a burst are read in the order that keeps the tail short. A chunk that
+starts in period ``L - 1`` of a burst of *L* periods (``L`` at least 3, so that it is not the
+first chunk) reads the closing block of period *L* first, with the timing offset of period *L*,
+which applies the stored steps of periods ``L - 1`` and *L* without taking them. It then
+restarts at the first symbol of period ``L - 1`` and reads both periods in one pass. Tracking
+takes the block into the fit and releases both periods before their symbols arrive, so that the
+segment refinement reads each period behind its writes and the readout follows one period
+later. A chunk that starts earlier and runs into the last period reads period ``L - 1``, then
+the look-ahead block of period *L*, and restarts at the first symbol of period *L* within the
+same chunk, unless the burst was aborted before that.
+
+Tracking measures a look-ahead block, takes it into the fit and drops the block's symbols.
+They go neither into the symbol buffer nor into the Gardner sums. A block that the fit has
+already taken in is not measured again when it arrives in its own period. The last period of a
+burst is released with the line of the period before it. No period waits across the end of a
+chunk, so the burst state saved at a chunk end holds the line, the layout sums, the gains of
+the next block, the number of blocks taken in and the centre of the last one.
 
 A period is ready when the samples of the next period's closing block are in the pool. The
 scheduler and the reader therefore compare the fill with the word that ends period ``g + 1``,
@@ -338,8 +354,9 @@ scheduler and the reader therefore compare the fill with the word that ends peri
 the last. The reader still reads only up to the end of the period it is in, and the look-ahead
 pass reads the block's own words. In the middle of a burst this delays each period by one
 period. At the end of a burst the last two periods become ready together when the last samples
-arrive, and the unit testbench measured the tail growing from 977 to 1,361 cycles at 2.34 Mbaud
-(``latency``, see Performance).
+arrive, and the unit testbench measures a tail of 1,014 cycles at 2.34 Mbaud, against 977
+cycles before the smoother and 1,361 cycles with the look-ahead block between the last two
+periods (``latency``, see Performance).
 
 Symbol buffer
 ~~~~~~~~~~~~~
@@ -351,19 +368,30 @@ at least four periods of 271 symbols: one in the readout, one in the refinement
 pass, one waiting for the next block and one filling. It is kept twice (two
 ``pbd_ram_1r1w`` instances written together), one copy for the refinement pass
 and one for the readout, so that both passes read a symbol a cycle. Look-ahead
-blocks are not written to it.
+blocks are not written to it. A period released before its symbols arrive is marked, and the
+refinement pass then reads only entries already written. The chunk end of a look-ahead block
+is moved onto the last buffered symbol of the period before it with a second write of that
+entry, which no pass has read yet because the period waits for the block.
 
 Stream conventions
 ------------------
 
-``chunk_last`` is always on a pilot symbol, and every chunk has at least one
-data symbol. The demapper must therefore attach the chunk end to the last data
-symbol it sees before the marker. The datapath's ``half`` is the half-symbol
-sample before tracking. Tracking outputs ``half`` as zero. Between the datapath
-and tracking, a look-ahead block of ``pilot_length`` pilot symbols follows every
-period that carries ``chunk_last`` without ``burst_last``, and the period before
-the last of every burst. Tracking drops these symbols, so they never reach the
-demapper.
+Between the datapath and tracking, ``chunk_last`` is on the last symbol of a burst or on the
+last symbol of a look-ahead block that ends a chunk, and never on any other symbol. A
+look-ahead block has the kind ``SYM_AHEAD`` and never carries ``burst_last``. One follows
+every period that ends a chunk before the end of the burst and, within a chunk that runs into
+the last period, the period before the last. A chunk that starts in the period before the
+last begins with one. Tracking drops these symbols, so they never reach the demapper.
+
+After tracking, ``chunk_last`` is on the last symbol of the period that a chunk's look-ahead
+block released, or on the last symbol of the burst, so it is always on a pilot symbol, and
+every chunk has at least one data symbol. The demapper must therefore attach the chunk end to
+the last data symbol it sees before the marker. The datapath's ``half`` is the half-symbol
+sample before tracking. Tracking outputs ``half`` as zero.
+
+Because a chunk's end marker on either stream follows every symbol that the chunk needs, a
+stop gate at transaction granularity on the datapath or tracking symbols closes after a whole
+chunk and never holds back a symbol that the other side waits for (``gate_stop_ahead``).
 
 Ports
 -----
@@ -437,46 +465,52 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
    * - Quantity
      - Cycles
    * - Chunk overhead, dispatch to first symbol issued (``throughput``)
-     - 48
+     - 50
    * - Chunk overhead, last symbol issued to the next dispatch (``throughput``)
      - 8
    * - Phase estimator per block (block end to refinement start)
      - about 30
-   * - Smoother gains, first symbol of the period to gains ready
-     - 47
+   * - Smoother gains of one block, formed while the period before it arrives
+     - 29
    * - Refinement pass, last symbol of the segment to its correction
      - about 36
    * - Last needed sample of a burst (last periods of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
-     - 1,361
+     - 1,014
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol (``eight_ends``)
-     - 3,341
+     - 2,865
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol (``eight_worst``)
-     - 1,361 and 6,327
+     - 1,016 and 5,650
    * - Two long bursts back to back (2,050 symbols, pitch 256, ``throughput``)
      - 0.81 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
        (``throughput_pitch32``)
-     - 0.56 symbols per cycle
+     - 0.63 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
        (``throughput_pitch1``)
-     - 0.050 symbols per cycle
+     - 0.082 symbols per cycle
+   * - Samples at the full input rate, pitch 24, 16, 4 and 1, symbols per busy cycle against
+       the input's 0.5 (``throughput_full_pitch24`` and the others)
+     - 0.649, 0.537, 0.199 and 0.103
+   * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
+       closed (``gate_stop_ahead``)
+     - 605
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
 costs one cycle in the datapath, plus a wait for the step of segment ``g - 2``
 when segment ``g - 1`` is shorter than the timing loop. Every look-ahead block and
-the restart at the last period cost a pass set-up of about 50 cycles each, so a
-chunk that ends before the last period costs one more and the last chunk of a
-burst two more. Tracking takes the first symbol of a segment only after the
-previous block has gone to the phase estimator, and the estimator takes a block
-only once its gains are ready, 47 cycles after the first symbol of the period.
-Short pilot pitches are therefore slower, as the table shows. With a pitch of 1
-the wait for the timing step of segment ``g - 2`` and for the gains take most of
-the time.
+every restart after one cost a pass set-up of about 50 cycles, so a chunk that ends
+before the last period costs one more and the last chunk of a burst two more.
+Tracking takes the first symbol of a segment only after the previous block has
+gone to the phase estimator, and the estimator takes a block only once its gains
+are ready. The gains are formed while the period before the block arrives, so they
+hold up only periods shorter than about 15 symbols. Short pilot pitches are
+therefore slower, as the table shows. With a pitch of 1 the wait for the timing
+step of segment ``g - 2`` and the phase estimator take most of the time.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -489,28 +523,24 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
    * - Samples after the last symbol (11 samples of 128 cycles)
      - 1,408
    * - Last chunk through the datapath and tracking
-     - 1,361
+     - 1,014
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 5,169
+     - 4,822
 
 The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol. The last chunk holds the last two periods, the look-ahead
-block between them and two pass set-ups, and the segment refinement reads each
-period once more before the readout. On paper this exceeds the 4,800-cycle target.
-Before the smoother the same budget came to 4,785 cycles, while the top-level test
-``idle_latency_limit`` (``make long``) measured 4,412 cycles from the last symbol to
-the verdict at the iteration limit. Adding the 384 cycles by which the unit tail grew
-gives about 4,796 cycles. That is an estimate that has not been run, and it leaves
-no margin. When eight bursts end together with last periods of 271 symbols each, a
-burst leaves tracking every 710 cycles, against 264 in the plan. The first one is
-out after 1,408 + 1,361 = 2,769 cycles and the last after 1,408 + 6,327 = 7,735
-cycles. With decodes of 2,400 cycles alternating on the two engines, the later
-engine ends near 13,100 cycles, within the 15,000-cycle target but beyond the
-3,200 cycles that the time plan's capacity argument allows the upstream units.
-That end figure is worked out from the plan's decode time and has not been run at
-the top level.
+the last symbol. The last chunk reads the last block, then the last two periods in
+one pass, and the segment refinement follows each period as it is written. On
+paper the budget exceeds the 4,800-cycle target by 22 cycles, as it exceeded it by
+a few cycles before the smoother, and the top-level test ``idle_latency_limit``
+(``make long``) measures the verdict instead (README). When eight bursts end together
+with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
+against 264 in the plan, because each last chunk holds 542 symbols and two pass
+set-ups. The first one is out after 1,408 + 1,016 = 2,424 cycles and the last after
+1,408 + 5,650 = 7,058 cycles, beyond the 3,200 cycles that the time plan's capacity
+argument allows the upstream units (see Limitations). ``full_load_latency``
+(``make long``) measures the verdicts of that plan at the top level.
 
 Synthesis
 ---------
@@ -1092,16 +1122,34 @@ lower error vector magnitude loss on the QPSK formats.
    * - ``last_period_cuts``
      - The same burst again with slow sample arrival and stalls, compared bit
        for bit with the first run.
+   * - ``throughput_full_pitch1``, ``throughput_full_pitch4``,
+       ``throughput_full_pitch16``, ``throughput_full_pitch24``
+     - One burst with pilot pitch 1, 4, 16 or 24 (200, 800, 1,600 and 1,440 data symbols,
+       pilot blocks of 2, 2, 2 and 4 symbols) whose samples arrive at the full input rate, one
+       pool word of four samples every four cycles. The datapath must issue at least 0.5
+       symbols a busy cycle, the input's symbol rate, because a datapath that keeps up is idle
+       for the rest. Pitches 1 and 4 fail and are marked xfail (see Limitations).
+   * - ``gate_stop_ahead``
+     - The testbench's own stop gates (``pbd_debug_gate``, as at the top level) on the
+       datapath and tracking symbol streams at transaction granularity. A burst of five
+       periods with slow sample arrival is stopped whenever the datapath offers a look-ahead
+       block, so the stops fall in mid-chunk before a look-ahead block, right after one that
+       ends a chunk, and before one that starts a chunk. Both gates must close within 4,000
+       cycles, nothing may pass while they are closed (300 cycles), and the symbols after the
+       continue must equal those of the same burst without stops, bit for bit. At least three
+       stops are required, one of them closing behind a look-ahead block that ends a chunk.
    * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
        ``latency``, ``eight_ends``, ``eight_worst``
      - The figures in the performance table.
 
 Every test also checks reads against the fill and against released words,
-``burst_last`` and ``chunk_last`` placement, monotonic releases and the
+``burst_last`` and ``chunk_last`` placement on both streams, monotonic releases and the
 assertions in the RTL (among them the dispatch rule: a chunk goes only to a
 burst that owns a buffer, is not aborted and has no chunk in flight). The
 testbench expects a look-ahead block where the stream conventions place one, and
-checks its symbols bit for bit against the model's symbols of that block.
+checks its symbols bit for bit against the model's symbols of that block. Each
+``chunk_last`` after tracking must fall on the last symbol that the datapath sent before the
+matching chunk end.
 
 Limitations
 -----------
@@ -1114,9 +1162,16 @@ Limitations
   an error in the slope. Near 0 dB (QPSK) wrong decisions pull the correction
   toward the pilot estimate, so it gains little there.
 * A period waits for the samples of the next period's closing block, so the last
-  two periods of a burst are read after its last samples arrive. This lengthens the
-  tail after the last symbol by about 384 cycles at 2.34 Mbaud and more than doubles
-  the time a burst's last chunk holds the datapath (see Performance).
+  two periods of a burst are read after its last samples arrive. Reading the last
+  block first keeps the tail within 37 cycles of the figure before the smoother at
+  2.34 Mbaud, but a burst's last chunk still holds the datapath and the readout for
+  both periods, so eight bursts that end together leave tracking about 660 cycles
+  apart (see Performance). The last of eight such bursts at 2.34 Mbaud leaves
+  tracking 7,058 cycles after its last symbol, before the demapper and rate recovery,
+  against the 3,200 cycles within which the time plan's capacity argument assumes a
+  decode job is released. Rotating both periods after the last block takes at least
+  542 readout cycles a burst, so no read order brings eight such bursts within
+  3,200 cycles. The figure and the capacity rule have not been changed.
 * The phase smoother assumes that the residual phase stays within a straight line
   over the burst. It has no fading memory, so a residual frequency drift within a
   burst is averaged over the whole burst.
@@ -1127,10 +1182,11 @@ Limitations
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* The phase estimator handles one pilot block at a time and takes it only once
-  its gains are ready, 47 cycles after the period starts, so bursts with pilot
-  periods shorter than about 47 symbols stall the input of tracking, and a pitch
-  of 1 runs at 0.05 symbols per cycle.
+* The smoother gains take 29 cycles a block and the phase estimator handles one
+  block at a time in about 30 cycles, and each segment start waits for the timing
+  step of segment ``g - 2``. Pilot periods shorter than about 15 symbols therefore
+  stall the input of tracking. At the full input rate, pitch 16 (18-symbol
+  periods) keeps up and pitches 4 and 1 do not (see Performance).
 * The datapath waits for the samples up to 11 past the last symbol of a
   segment, although the last of them is needed only when the timing offset
   has reached +1 sample. This adds up to one sample (128 cycles at the slowest

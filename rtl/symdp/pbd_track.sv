@@ -105,7 +105,7 @@ module pbd_track
   logic [HALF_INDEX_W:0] release_count_r;
   logic mark_r;
   buffered_t last_entry_r;
-  logic [RING_W:0] frontier_r;
+  logic [RING_W-1:0] frontier_r;
 
   // Layout walk to the next block
   logic [SYMBOL_INDEX_W:0] centre_before_r;
@@ -410,7 +410,7 @@ module pbd_track
     if (write_valid_r) begin
       last_entry_r <= write_data;
     end
-    frontier_r <= write_pointer_r;
+    frontier_r <= write_pointer_r[RING_W-1:0];
 
     // The chunk end of a look-ahead block moves onto the last buffered symbol, which the next
     // chunk cannot overwrite before this one is saved
@@ -674,7 +674,7 @@ module pbd_track
       .i_job_valid    (estimate_valid),
       .o_job_ready    (estimate_ready),
       .i_job          (estimate),
-      .i_frontier     (frontier_r[RING_W-1:0]),
+      .i_frontier     (frontier_r),
       .o_job_valid    (readout_valid),
       .i_job_ready    (readout_ready),
       .o_job          (readout),
