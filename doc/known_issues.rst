@@ -485,28 +485,6 @@ Features not yet built
        decision-directed correction, but not the 16APSK loop. ``phase_study.py`` finds that a
        decision-directed estimate over 200 8PSK symbols at 6 dB removes only 7% of a common
        phase offset, so a loop of that kind would gain little where 8PSK reads low.
-   * - Phase smoother
-     - Specified on the datapath page (Phase smoother) and chosen by the 16APSK loss study
-       there, but not built in the RTL or in ``symdp_model.py``. It needs the datapath to read
-       the next period's closing pilot block with each period, which changes the readiness rule
-       of the chunk scheduler, and a weighted line fit in place of the alpha-beta tracker. Until
-       it is built, the 16APSK rate-3/4 loss target stays missed.
-
-       A build of it was tried and not taken into the design. Its bit-exact form, with gains
-       from the layout by a shift-subtract divider, failed as many packets as the
-       floating-point fit in the loss study at every point from 10.8 to 12.6 dB (1% at
-       11.75 dB, 0.23 dB after the float reference), and it passed the datapath's unit tests
-       and every top-level test. A review of the change against the requirements then found
-       four faults. ``idle_latency_limit`` measured 4,909 cycles against 4,800, because the
-       last two periods of a burst both wait for its last samples. The 47-cycle gain step of
-       every period takes the datapath below the aggregate input rate at pilot pitches of 24
-       symbols or less (0.47 symbols a busy cycle at pitch 24 against 0.5). The capacity
-       rule's assumption that a decode job is released within 3,200 cycles no longer holds
-       (about 7,700 for eight bursts ending together). A stop at transaction granularity on
-       the datapath and tracking symbol gates never completed, because the look-ahead block
-       follows the chunk's last beat. A new build needs the gains formed a period ahead, no
-       look-ahead for the second-to-last period, and a chunk marker after the look-ahead
-       block, each with a test.
 
 Weaknesses
 ----------
@@ -538,21 +516,25 @@ Weaknesses
      - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
        is released within 3,200 cycles of the burst's last symbol.
    * - Datapath
-     - Bursts with a pilot pitch of 1 run at 0.050 symbols a cycle, and bursts with a pitch of 32
-       at 0.56, because the phase smoother's gains take 47 cycles a period. At most 255 pilot blocks a
-       burst (8-bit field), so longer bursts are rejected as invalid.
+     - Bursts with a pilot pitch of 1 run at 0.082 symbols a busy cycle and bursts with a pitch
+       of 32 at 0.63, including one chunk overhead (``throughput_pitch1``,
+       ``throughput_pitch32``). At the full input rate pitches 1 and 4 fall behind the input
+       (failing tests above). At most 255 pilot blocks a burst (8-bit field), so longer bursts
+       are rejected as invalid.
    * - Datapath
-     - The last chunk of a slow burst takes 1,361 cycles to leave tracking (unit test
+     - The last chunk of a slow burst takes 1,014 cycles to leave tracking (unit test
        ``latency``), against the plan's estimate of about 530, because it holds the last two
-       periods (the period before the last waits for the closing block of the last), a
-       look-ahead block and two pass set-ups, and the segment refinement reads each period once
-       more. Before the phase smoother it took 977 cycles, and ``idle_latency_limit`` measured
-       4,412 cycles against the 4,800-cycle target at the iteration limit. Adding the 384 cycles
-       gives about 4,796 cycles, an estimate that was not run, so the idle target is not shown
-       to be met. Eight bursts whose last periods of 271 symbols end together leave tracking
-       up to 6,327 cycles after their last samples (``eight_worst``, 3,236 before the smoother),
-       so the last decode job is released about 7,700 cycles after its last symbol, beyond the
-       3,200 cycles that the time plan's capacity rule assumes (about 4,600 before the smoother).
+       periods (the period before the last waits for the closing block of the last) behind the
+       last block and two pass set-ups, and the segment refinement reads each period once more.
+       Before the phase smoother it took 977 cycles. Eight bursts whose last periods of 271
+       symbols end together leave tracking up to 5,650 cycles after their last samples
+       (``eight_worst``, 3,236 before the smoother), so the last decode job is released about
+       7,000 cycles after its last symbol, beyond the 3,200 cycles that the time plan's capacity
+       rule assumes (about 4,600 before the smoother). Rotating both last periods after the last
+       block takes at least 542 readout cycles a burst, so the assumption cannot hold for eight
+       such bursts with the smoother. The capacity rule and its figure have not been changed,
+       so the rule's argument does not cover such plans, and ``full_load_latency`` measures the
+       eight-burst plan directly.
    * - Tracking
      - The per-segment decision-directed correction removes a constant phase error over each
        pilot period but not a slope error. A period's estimate uses one pilot block after its

@@ -312,8 +312,8 @@ between them, and its gains start at once. A new burst starts the gains of its f
 block when its first chunk is loaded, at a distance of ``uw_length + 2*d + pilot_length``.
 The burst state saved at a chunk end holds the sums and gains of the next block with its
 distance and the data symbols after it, so a chunk never waits for gains at its start. A
-block waits for its gains only when the period before it is shorter than the 29 cycles of
-one set, as at pilot pitches below about 14 symbols.
+block waits for its gains only when the period before it reaches tracking in fewer than the
+29 cycles of one set.
 
 Look-ahead read
 ~~~~~~~~~~~~~~~
@@ -508,7 +508,7 @@ before the last period costs one more and the last chunk of a burst two more.
 Tracking takes the first symbol of a segment only after the previous block has
 gone to the phase estimator, and the estimator takes a block only once its gains
 are ready. The gains are formed while the period before the block arrives, so they
-hold up only periods shorter than about 15 symbols. Short pilot pitches are
+hold up only periods shorter than about 29 symbols. Short pilot pitches are
 therefore slower, as the table shows. With a pitch of 1 the wait for the timing
 step of segment ``g - 2`` and the phase estimator take most of the time.
 
@@ -1184,8 +1184,9 @@ Limitations
   burst may have at most 255 pilot blocks.
 * The smoother gains take 29 cycles a block and the phase estimator handles one
   block at a time in about 30 cycles, and each segment start waits for the timing
-  step of segment ``g - 2``. Pilot periods shorter than about 15 symbols therefore
-  stall the input of tracking. At the full input rate, pitch 16 (18-symbol
+  step of segment ``g - 2``. Pilot periods shorter than about 30 symbols therefore
+  stall the input of tracking, and periods shorter than about 15 symbols fall below
+  the input's 0.5 symbols a cycle. At the full input rate, pitch 16 (18-symbol
   periods) keeps up and pitches 4 and 1 do not (see Performance).
 * The datapath waits for the samples up to 11 past the last symbol of a
   segment, although the last of them is needed only when the timing offset
