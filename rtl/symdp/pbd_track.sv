@@ -490,10 +490,10 @@ module pbd_track
     end
     if (state_r == INPUT_LOAD) begin
       if (started_now_r) begin
-        centre_before_r  <= progress_read.centre;
-        next_centre_r    <= progress_read.centre + (SYMBOL_INDEX_W + 1)'(progress_read.ahead_distance);
+        centre_before_r <= progress_read.centre;
+        next_centre_r <= progress_read.centre + (SYMBOL_INDEX_W + 1)'(progress_read.ahead_distance);
         ahead_distance_r <= progress_read.ahead_distance;
-        ahead_rest_r     <= progress_read.ahead_rest;
+        ahead_rest_r <= progress_read.ahead_rest;
       end else begin
         centre_before_r <= (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
         if (static_read.data_symbols > 14'(static_read.pilot_pitch)) begin
@@ -531,8 +531,8 @@ module pbd_track
   end
 
   pbd_track_gains u_gains (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
       .i_load           (gains_load),
       .i_load_sums      (gains_load_sums),
       .i_load_phase_gain(progress_read.phase_gain),
@@ -540,10 +540,10 @@ module pbd_track
       .i_start          (gains_start),
       .i_distance       (gains_distance),
       .i_weight         (static_r.pilot_length),
-      .o_busy      (gains_busy),
-      .o_phase_gain(phase_gain),
-      .o_slope_gain(slope_gain),
-      .o_sums      (gains_sums)
+      .o_busy           (gains_busy),
+      .o_phase_gain     (phase_gain),
+      .o_slope_gain     (slope_gain),
+      .o_sums           (gains_sums)
   );
 
   // Hand the block to the phase estimator two cycles after its last symbol
@@ -752,8 +752,7 @@ module pbd_track
 
   // Every block taken into the fit has its gains formed from the layout walk
   a_gains_for_every_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> !gains_busy && !kick_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !gains_busy && !kick_r);
 
   // The moved chunk end never meets a symbol write
   a_mark_alone :

@@ -8,10 +8,10 @@ module pbd_track_gains
     input logic i_rst_n,
 
     // Sums and gains of a burst between chunks
-    input logic                    i_load,
-    input layout_sums_t            i_load_sums,
-    input logic [PHASE_GAIN_W-1:0] i_load_phase_gain,
-    input logic [SLOPE_GAIN_W-1:0] i_load_slope_gain,
+    input logic                            i_load,
+    input layout_sums_t                    i_load_sums,
+    input logic         [PHASE_GAIN_W-1:0] i_load_phase_gain,
+    input logic         [SLOPE_GAIN_W-1:0] i_load_slope_gain,
 
     // Next block
     input  logic                  i_start,

@@ -323,17 +323,17 @@ module pbd_symdp_tb;
   endtask
 
   task automatic clear_job(int j);
-    job_accepted[j]         = 0;
-    job_init_sent[j]        = 0;
-    job_fill_words[j]       = 0;
-    job_fill_complete[j]    = 0;
-    job_fill_reported[j]    = 0;
-    job_fill_next[j]        = 0;
-    job_dp_count[j]         = 0;
-    job_ahead_left[j]       = 0;
-    job_ahead_next[j]       = 0;
-    job_ahead_due[j]        = 0;
-    job_ahead_first[j]      = 0;
+    job_accepted[j]      = 0;
+    job_init_sent[j]     = 0;
+    job_fill_words[j]    = 0;
+    job_fill_complete[j] = 0;
+    job_fill_reported[j] = 0;
+    job_fill_next[j]     = 0;
+    job_dp_count[j]      = 0;
+    job_ahead_left[j]    = 0;
+    job_ahead_next[j]    = 0;
+    job_ahead_due[j]     = 0;
+    job_ahead_first[j]   = 0;
     job_chunk_ends[j].delete();
     job_tr_count[j]         = 0;
     job_chunks[j]           = 0;
@@ -757,8 +757,13 @@ module pbd_symdp_tb;
       if (ahead && job_ahead_left[j] == 0) begin
         g = segment_of(b, job_dp_count[j]);
         if (!job_in_chunk[j]) begin
-          if (g != blocks - 1 || g < 1 || job_dp_count[j] != int'(field(b, F_UW)) + (g - 1) * (int'(
-                  field(b, F_PITCH)) + int'(field(b, F_PILOTS)))) begin
+          if (g != blocks - 1 || g < 1 || job_dp_count[j] != int'(field(
+                  b, F_UW
+              )) + (g - 1) * (int'(field(
+                  b, F_PITCH
+              )) + int'(field(
+                  b, F_PILOTS
+              )))) begin
             $display("ERROR: ctx %0d look-ahead block at the start of a chunk at symbol %0d",
                      dp_beat.ctx, job_dp_count[j]);
             errors++;
@@ -767,8 +772,11 @@ module pbd_symdp_tb;
           job_ahead_first[j] = 1;
           ahead_first_blocks++;
         end else begin
-          if (job_dp_count[j] == 0 || !closes_segment(b, job_dp_count[j] - 1)
-              || segment_of(b, job_dp_count[j] - 1) < 1 || g > blocks) begin
+          if (job_dp_count[j] == 0 || !closes_segment(
+                  b, job_dp_count[j] - 1
+              ) || segment_of(
+                  b, job_dp_count[j] - 1
+              ) < 1 || g > blocks) begin
             $display("ERROR: ctx %0d look-ahead block after symbol %0d", dp_beat.ctx,
                      job_dp_count[j] - 1);
             errors++;
@@ -1082,18 +1090,19 @@ module pbd_symdp_tb;
         1: begin
           gate_wait <= gate_wait + 1;
           if (gate_dp_closed && gate_tr_closed && gate_wait > 0) begin
-            $display("measure: cycle %0d, gate stop %0d complete after %0d cycles, %0s",
-                     cycle, gate_stops, gate_wait, last_passed_ahead_end
-                     ? "the datapath gate closed behind a look-ahead block that ends a chunk"
-                     : "the datapath gate closed between chunks");
+            $display(
+                "measure: cycle %0d, gate stop %0d complete after %0d cycles, %0s", cycle,
+                gate_stops, gate_wait,
+                last_passed_ahead_end ? "the datapath gate closed behind a look-ahead block that ends a chunk" : "the datapath gate closed between chunks");
             if (gate_wait > gate_worst_wait) gate_worst_wait = gate_wait;
             if (last_passed_ahead_end) gate_stops_at_ahead_end++;
             gate_wait  <= 0;
             gate_state <= 2;
           end else if (gate_wait > GATE_STOP_LIMIT) begin
-            $display("ERROR: gate stop %0d not complete after %0d cycles (datapath gate %0s, tracking gate %0s)",
-                     gate_stops, gate_wait, gate_dp_closed ? "closed" : "open",
-                     gate_tr_closed ? "closed" : "open");
+            $display(
+                "ERROR: gate stop %0d not complete after %0d cycles (datapath gate %0s, tracking gate %0s)",
+                gate_stops, gate_wait, gate_dp_closed ? "closed" : "open",
+                gate_tr_closed ? "closed" : "open");
             errors++;
             gate_continue <= 1'b1;
             gate_state    <= 3;
@@ -1307,10 +1316,12 @@ module pbd_symdp_tb;
       errors++;
     end
     if (test_name == "gate_stop") begin
-      $display("measure: %0d gate stops, %0d closed right after a look-ahead block ending a chunk, longest %0d cycles",
-               gate_stops, gate_stops_at_ahead_end, gate_worst_wait);
+      $display(
+          "measure: %0d gate stops, %0d closed right after a look-ahead block ending a chunk, longest %0d cycles",
+          gate_stops, gate_stops_at_ahead_end, gate_worst_wait);
       if (gate_stops < 3 || gate_stops_at_ahead_end < 1) begin
-        $display("ERROR: expected at least three stops and one at a look-ahead block ending a chunk");
+        $display(
+            "ERROR: expected at least three stops and one at a look-ahead block ending a chunk");
         errors++;
       end
     end
@@ -1318,9 +1329,10 @@ module pbd_symdp_tb;
     // At the full input rate the datapath must take at least the input's 0.5 symbols a cycle,
     // so it may be busy for at most two cycles a symbol
     if (test_name == "full_rate") begin
-      $display("measure: pitch %0d, %0d symbols in %0d busy cycles, %.3f symbols per busy cycle against 0.5",
-               field(single_burst, F_PITCH), dp_symbols, busy_cycles,
-               real'(dp_symbols) / real'(busy_cycles));
+      $display(
+          "measure: pitch %0d, %0d symbols in %0d busy cycles, %.3f symbols per busy cycle against 0.5",
+          field(single_burst, F_PITCH), dp_symbols, busy_cycles,
+          real'(dp_symbols) / real'(busy_cycles));
       if (2 * dp_symbols < busy_cycles) begin
         $display("ERROR: the datapath falls below the input rate");
         errors++;
