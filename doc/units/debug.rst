@@ -96,6 +96,12 @@ transaction granularity the gate stays open while a burst or chunk is in progres
 beat that passed did not carry the marker) and closes after the beat that carries it. Streams
 without a marker treat both settings as element.
 
+On the datapath and tracking symbol streams a transaction is one chunk. The datapath puts the
+chunk end after the look-ahead block that closes a chunk, and tracking puts it on the last
+symbol of the period that the block releases, so a transaction stop on either gate closes after
+every symbol that the chunk needs and never strands the block behind a closed gate (datapath
+page, Stream conventions).
+
 The AXI gates hold only the address channels. ``DESC_READ`` counts read addresses against last
 read beats and ``REPORT_WRITE`` counts write addresses against write responses, so the stopped
 state waits for every issued transaction to finish. Write data passes only beside or after its
