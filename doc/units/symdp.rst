@@ -1064,6 +1064,39 @@ point near 2.73 dB, and the smoother failed 1, 1 and 0, so its 1% point lies bel
 counts are small, but they agree with ``phase_study.py`` above, where the smoother also has the
 lower error vector magnitude loss on the QPSK formats.
 
+The bit-exact chain was then run for QPSK rate 1/2 with 240 packets a point
+(``apsk_study.py --format qpsk --points 2.2 2.6 3.0 --packets 240 --split 2 --jobs 2 --chains
+float symdp-smoother-exact``).
+
+.. list-table:: QPSK rate 1/2, failed packets of 240 and 1% point (``apsk_study.py``)
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Chain, Es/N0 (dB)
+     - 2.2
+     - 2.6
+     - 3.0
+     - 1% point (dB)
+   * - ``float``
+     - 30
+     - 2
+     - 0
+     - 2.57 (lower 95% bound 2.43)
+   * - ``symdp-smoother-exact``
+     - 2
+     - 1
+     - 0
+     - below 2.2
+
+The exact chain stays below 1% at every point, so its 1% point lies below 2.2 dB, more than
+0.37 dB ahead of the reference. The engine's advantage over py3gpp's decoder accounts for that,
+as for 16APSK above, so these figures do not show the loss that tracking adds for QPSK.
+
+The reading order of the last two periods, the gains formed a block ahead and the divider that
+takes two quotient bits a cycle change when the datapath and tracking compute, not what they
+compute. The unit tests compare every symbol bit for bit with ``symdp_model.py``, which did not
+change, so the 16APSK counts of the exact chain above stand and were not run again.
+
 .. list-table:: Tests
    :header-rows: 1
    :widths: 20 80
