@@ -172,8 +172,10 @@ Targets not met or not yet measured
        phase smoother the chain reaches 1% 0.23 dB after the reference, and 0.07 dB after it
        with an exact first-period timing as well. The smoother is now built in the RTL, and its
        bit-exact model fails the same packets as the floating-point fit in the study (datapath
-       page, Loss by cause). ``make loss`` was not run on it, so the RTL figure above is that of
-       the former tracker and the target is not shown to be met.
+       page, Loss by cause). For QPSK rate 1/2 the bit-exact chain with the smoother stays below
+       1% from 2.2 dB, where the reference reaches 1% at 2.57 dB (240 packets a point).
+       ``make loss`` was not run on it, so the RTL figure above is that of the former tracker and
+       the target is not shown to be met.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with
