@@ -528,15 +528,18 @@ Weaknesses
        ``latency``), against the plan's estimate of about 530, because it holds the last two
        periods (the period before the last waits for the closing block of the last) behind the
        last block and two pass set-ups, and the segment refinement reads each period once more.
-       Before the phase smoother it took 977 cycles. Eight bursts whose last periods of 271
+       Before the phase smoother it took 977 cycles. ``idle_latency_limit`` (``make long``)
+       measured 4,592 cycles against 4,800 on this design, run on its own. Eight bursts whose
+       last periods of 271
        symbols end together leave tracking up to 5,650 cycles after their last samples
        (``eight_worst``, 3,236 before the smoother), so the last decode job is released about
        7,000 cycles after its last symbol, beyond the 3,200 cycles that the time plan's capacity
        rule assumes (about 4,600 before the smoother). Rotating both last periods after the last
        block takes at least 542 readout cycles a burst, so the assumption cannot hold for eight
        such bursts with the smoother. The capacity rule and its figure have not been changed,
-       so the rule's argument does not cover such plans, and ``full_load_latency`` measures the
-       eight-burst plan directly.
+       so the rule's argument does not cover such plans. ``full_load_latency`` (``make long``)
+       measures the eight-burst plan directly and gave 11,734 cycles for the last verdict on
+       this design, run on its own.
    * - Tracking
      - The per-segment decision-directed correction removes a constant phase error over each
        pilot period but not a slope error. A period's estimate uses one pilot block after its

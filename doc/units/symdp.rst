@@ -533,14 +533,18 @@ The tail is counted here as the 11 samples that the datapath waits for after
 the last symbol. The last chunk reads the last block, then the last two periods in
 one pass, and the segment refinement follows each period as it is written. On
 paper the budget exceeds the 4,800-cycle target by 22 cycles, as it exceeded it by
-a few cycles before the smoother, and the top-level test ``idle_latency_limit``
-(``make long``) measures the verdict instead (README). When eight bursts end together
+a few cycles before the smoother, because the 2,400 cycles of a decode are an upper
+bound. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
+this design, measured 4,592 cycles from the last symbol to the verdict at the
+iteration limit, against 4,449 before the smoother. When eight bursts end together
 with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
 against 264 in the plan, because each last chunk holds 542 symbols and two pass
 set-ups. The first one is out after 1,408 + 1,016 = 2,424 cycles and the last after
 1,408 + 5,650 = 7,058 cycles, beyond the 3,200 cycles that the time plan's capacity
-argument allows the upstream units (see Limitations). ``full_load_latency``
-(``make long``) measures the verdicts of that plan at the top level.
+argument allows the upstream units (see Limitations). ``full_load_latency`` of
+``make long``, run on its own on this design, measured the verdicts of the eight-burst
+plan at the top level within 4,589 to 11,734 cycles of their last symbols, against
+4,441 to 11,424 before the smoother.
 
 Synthesis
 ---------
