@@ -390,9 +390,12 @@ where the real neighbour drives from a register.
        named ``_211081_`` in the netlist, and ends at ``term_real_r`` and the Gardner loop's
        ``previous_r``. A synthesis of ``pbd_track`` alone showed the same kind of path: the
        input buffer's read select drove the symbol bits, which also went to the write pins of
-       every macro of both symbol buffer copies. The buffer writes are now registered, and
-       ``pbd_track`` alone meets 600 MHz before placement (datapath page). The whole design has
-       not been synthesized with that change.
+       every macro of both symbol buffer copies. The buffer writes are now registered. With the
+       current read order and gains, ``pbd_track`` alone meets 600 MHz before placement on every
+       path from a register to a register (+63.9 ps) but fails by -145.4 ps on 20 endpoints from
+       the ``i_gardner_gain`` port, which the run gives 40% of the cycle as input delay, into the
+       Gardner loop's gain multiplier (datapath page). The whole design has not been synthesized
+       with these changes.
    * - Undriven wire warnings in ``make synth``
      - The flow's generic synthesis of the whole design warns that wires of ``pbd_pool`` (two
        slang temporaries of 7 and 15 bits) and ``pbd_debug_readout`` (one of 6 bits) are used

@@ -560,15 +560,20 @@ from registers of ``pbd_csr`` and ``pbd_coarse``. That run predates the
 look-ahead read and was not repeated.
 
 Tracking (``pbd_track``) synthesized alone with
-``scripts/synth.sh pbd_track rtl/top/top.f`` has 160,355 cells, 36 macros and
-30,948 um^2, of which the phase estimator (``pbd_track_closer``) takes 26,145
-cells and the smoother gains (``pbd_track_gains``) 20,233. Timed before
-placement (slow corner, data pins only), no endpoint fails. The worst slack is
-+36.9 ps, from the ``i_dd_gain`` port into the 16APSK loop's gain multiplier,
-and every path from a register to a register has at least +142.8 ps. A first
-run failed by up to -631.8 ps because the input buffer's read select drove the
-symbol bits into the write pins of every macro of both symbol buffer copies,
-which is why the buffer writes are registered.
+``NUM_CORES=2 scripts/synth.sh pbd_track rtl/top/top.f`` has 162,231 cells, 37 macros and
+31,392 um^2, of which the phase estimator (``pbd_track_closer``) takes 26,518 cells and the
+smoother gains (``pbd_track_gains``) 20,665. Timed before placement (slow corner, data pins
+only), every path from a register to a register meets 600 MHz with at least +63.9 ps, in the
+gains' phase-gain multiplier. Twenty endpoints fail, by up to -145.4 ps (TNS -1,883.4 ps), all
+on paths from the ``i_gardner_gain`` port into the first stage of the Gardner loop's gain
+multiplier, because the run gives the port 40% of the cycle as input delay. At the top level
+the port comes from a register of ``pbd_csr``. The run before the read order and the gains
+changes, with the same Gardner loop, met every endpoint with at least +36.9 ps, so the
+difference comes from the mapping of the unchanged multiplier, and tracking alone does not
+meet 600 MHz with these port constraints. Registering the gain at the input of tracking would
+remove the port path and has not been done. A first run of the smoother build failed by up to
+-631.8 ps because the input buffer's read select drove the symbol bits into the write pins of
+every macro of both symbol buffer copies, which is why the buffer writes are registered.
 
 Verification
 ------------
