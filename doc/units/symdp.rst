@@ -567,11 +567,11 @@ only), every path from a register to a register meets 600 MHz with at least +63.
 gains' phase-gain multiplier. Twenty endpoints fail, by up to -145.4 ps (TNS -1,883.4 ps), all
 on paths from the ``i_gardner_gain`` port into the first stage of the Gardner loop's gain
 multiplier, because the run gives the port 40% of the cycle as input delay. At the top level
-the port comes from a register of ``pbd_csr``. The run before the read order and the gains
-changes, with the same Gardner loop, met every endpoint with at least +36.9 ps, so the
-difference comes from the mapping of the unchanged multiplier, and tracking alone does not
-meet 600 MHz with these port constraints. Registering the gain at the input of tracking would
-remove the port path and has not been done. A first run of the smoother build failed by up to
+the port comes from a register of ``pbd_csr``. The Gardner loop did not change, and the run
+before the read order and the gains changes met every endpoint with at least +36.9 ps. The
+cause of the difference was not traced, and tracking alone does not meet 600 MHz with these
+port constraints. Registering the gain at the input of tracking would remove the port path and
+has not been done. A first run of the smoother build failed by up to
 -631.8 ps because the input buffer's read select drove the symbol bits into the write pins of
 every macro of both symbol buffer copies, which is why the buffer writes are registered.
 
