@@ -3,14 +3,15 @@
 module pbd_symdp_tb;
 
   import pbd_pkg::*;
+  import pbd_debug_pkg::*;
 
-  localparam int MAX_BURSTS = 12;
+  localparam int MAX_BURSTS = 18;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 12;
+  localparam int CASES = 18;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
@@ -76,6 +77,11 @@ module pbd_symdp_tb;
   symbol_beat_t dp_beat;
   logic tr_valid, tr_ready;
   symbol_beat_t tr_beat;
+  logic track_in_valid, track_in_ready;
+  logic track_out_valid, track_out_ready;
+  logic gate_stop, gate_continue;
+  granularity_e gate_granularity;
+  logic gate_dp_closed, gate_tr_closed;
   logic outcome_valid, outcome_ready;
   outcome_t outcome;
   logic symdp_idle, track_idle;
@@ -132,16 +138,69 @@ module pbd_symdp_tb;
       .i_dd_gain     (dd_gain),
       .i_apsk_ratio  ('0),
       .i_apsk_labels ('0),
-      .i_symbol_valid(dp_valid),
-      .o_symbol_ready(dp_ready),
+      .i_symbol_valid(track_in_valid),
+      .o_symbol_ready(track_in_ready),
       .i_symbol      (dp_beat),
       .o_timing_valid(timing_valid),
       .i_timing_ready(timing_ready),
       .o_timing      (timing),
-      .o_symbol_valid(tr_valid),
-      .i_symbol_ready(tr_ready),
+      .o_symbol_valid(track_out_valid),
+      .i_symbol_ready(track_out_ready),
       .o_symbol      (tr_beat),
       .o_idle        (track_idle)
+  );
+
+  // Stop gates on the symbol streams, as the top level places them
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_datapath (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_stop       (gate_stop),
+      .i_continue   (gate_continue),
+      .i_step       (1'b0),
+      .i_granularity(gate_granularity),
+      .i_valid      (dp_valid),
+      .o_ready      (dp_ready),
+      .i_data       (dp_beat),
+      .i_burst_last (dp_beat.burst_last),
+      .i_chunk_last (dp_beat.chunk_last),
+      .o_valid      (track_in_valid),
+      .i_ready      (track_in_ready),
+      .o_closed     (gate_dp_closed),
+      .o_held       (),
+      .o_waiting    (),
+      .o_passed     (),
+      .o_unit_passed(),
+      .o_step_event ()
+  );
+
+  pbd_debug_gate #(
+      .DATA_W   ($bits(symbol_beat_t)),
+      .HAS_BURST(1'b1),
+      .HAS_CHUNK(1'b1)
+  ) u_gate_tracking (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_stop       (gate_stop),
+      .i_continue   (gate_continue),
+      .i_step       (1'b0),
+      .i_granularity(gate_granularity),
+      .i_valid      (track_out_valid),
+      .o_ready      (track_out_ready),
+      .i_data       (tr_beat),
+      .i_burst_last (tr_beat.burst_last),
+      .i_chunk_last (tr_beat.chunk_last),
+      .o_valid      (tr_valid),
+      .i_ready      (tr_ready),
+      .o_closed     (gate_tr_closed),
+      .o_held       (),
+      .o_waiting    (),
+      .o_passed     (),
+      .o_unit_passed(),
+      .o_step_event ()
   );
 
   // Scenario
@@ -174,6 +233,13 @@ module pbd_symdp_tb;
   longint job_fill_next[MAX_JOBS];
   longint job_last_fill_time[MAX_JOBS];
   int job_dp_count[MAX_JOBS];
+  int job_ahead_left[MAX_JOBS];
+  int job_ahead_next[MAX_JOBS];
+  bit job_ahead_due[MAX_JOBS];
+  bit job_ahead_first[MAX_JOBS];
+  int job_chunk_ends[MAX_JOBS][$];
+  int ahead_symbols;
+  int ahead_first_blocks;
   int job_tr_count[MAX_JOBS];
   int job_chunks[MAX_JOBS];
   bit job_aborted[MAX_JOBS];
@@ -257,13 +323,18 @@ module pbd_symdp_tb;
   endtask
 
   task automatic clear_job(int j);
-    job_accepted[j]         = 0;
-    job_init_sent[j]        = 0;
-    job_fill_words[j]       = 0;
-    job_fill_complete[j]    = 0;
-    job_fill_reported[j]    = 0;
-    job_fill_next[j]        = 0;
-    job_dp_count[j]         = 0;
+    job_accepted[j]      = 0;
+    job_init_sent[j]     = 0;
+    job_fill_words[j]    = 0;
+    job_fill_complete[j] = 0;
+    job_fill_reported[j] = 0;
+    job_fill_next[j]     = 0;
+    job_dp_count[j]      = 0;
+    job_ahead_left[j]    = 0;
+    job_ahead_next[j]    = 0;
+    job_ahead_due[j]     = 0;
+    job_ahead_first[j]   = 0;
+    job_chunk_ends[j].delete();
     job_tr_count[j]         = 0;
     job_chunks[j]           = 0;
     job_aborted[j]          = 0;
@@ -358,9 +429,29 @@ module pbd_symdp_tb;
         add_job(0, 3, 300, 0, 0, -1);
         for (int b = 1; b < 7; b++) add_job(b, b + 20, 20 + 20 * b, 4, 0, -1);
       end
+      "one_period": begin
+        add_job(12, 3, 20, 0, 0, -1);
+        add_job(12, 9, 10, 8, 1, 0);
+      end
+      "last_period": begin
+        add_job(13, 5, 20, 0, 0, -1);
+      end
+      "last_period_cuts": begin
+        add_job(13, 5, 20, 0, 0, -1);
+        add_job(13, 11, 10, 8, 1, 0);
+      end
       "single": begin
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
         add_job(single_burst, 1, 20, 0, 0, -1);
+      end
+      "full_rate": begin
+        // One pool word of four samples every four cycles is the whole input rate
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 14;
+        add_job(single_burst, 1, 20, 4, 0, -1);
+      end
+      "gate_stop": begin
+        add_job(6, 1, 20, 0, 0, -1);
+        add_job(6, 2, 10, 8, 1, 0);
       end
       "edf": begin
         add_job(6, 0, 5, 0, 0, -1);
@@ -620,60 +711,157 @@ module pbd_symdp_tb;
     end
   end
 
-  // Check the datapath symbols exactly against the reference
+  // Find the segment of a symbol and whether it closes it
+  function automatic int segment_of(int b, int n);
+    int uw, period;
+    uw = int'(field(b, F_UW));
+    period = int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS));
+    return (n < uw) ? 0 : (n - uw) / period + 1;
+  endfunction
+
+  function automatic bit closes_segment(int b, int n);
+    int uw, period;
+    uw = int'(field(b, F_UW));
+    period = int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS));
+    return (n == uw - 1) || (n >= uw && (n - uw + 1) % period == 0) || (n == int'(field(
+        b, F_TOTAL
+    )) - 1);
+  endfunction
+
+  // First symbol of the closing block of a pilot period
+  function automatic int block_first(int b, int g);
+    int uw, pitch, period, data_left;
+    uw = int'(field(b, F_UW));
+    pitch = int'(field(b, F_PITCH));
+    period = pitch + int'(field(b, F_PILOTS));
+    data_left = int'(field(b, F_DATA)) - (g - 1) * pitch;
+    return uw + (g - 1) * period + ((data_left > pitch) ? pitch : data_left);
+  endfunction
+
+  // Check the datapath symbols exactly against the reference. A look-ahead block repeats the
+  // closing block of a later period and must equal that block as read in its own period. One
+  // follows the period before the last and every period that ends a chunk before the end of the
+  // burst, unless the chunk started with the closing block of the last period. Only the last
+  // symbol of the burst or of a look-ahead block at a chunk end carries chunk_last.
   always @(posedge clk) begin
     if (rst_n && dp_valid && dp_ready) begin
-      int j, b, n;
+      int j, b, n, g, blocks;
+      bit ahead;
       logic [71:0] expect_line;
       j = ctx_job[dp_beat.ctx];
       b = job_burst[j];
-      n = job_dp_count[j];
+      blocks = int'(field(b, F_BLOCKS));
+      ahead = dp_beat.kind == SYM_AHEAD;
+
+      // Work out which block a look-ahead pass repeats
+      if (ahead && job_ahead_left[j] == 0) begin
+        g = segment_of(b, job_dp_count[j]);
+        if (!job_in_chunk[j]) begin
+          if (g != blocks - 1 || g < 1 || job_dp_count[j] != int'(field(
+                  b, F_UW
+              )) + (g - 1) * (int'(field(
+                  b, F_PITCH
+              )) + int'(field(
+                  b, F_PILOTS
+              )))) begin
+            $display("ERROR: ctx %0d look-ahead block at the start of a chunk at symbol %0d",
+                     dp_beat.ctx, job_dp_count[j]);
+            errors++;
+          end
+          job_ahead_next[j]  = block_first(b, g + 1);
+          job_ahead_first[j] = 1;
+          ahead_first_blocks++;
+        end else begin
+          if (job_dp_count[j] == 0 || !closes_segment(
+                  b, job_dp_count[j] - 1
+              ) || segment_of(
+                  b, job_dp_count[j] - 1
+              ) < 1 || g > blocks) begin
+            $display("ERROR: ctx %0d look-ahead block after symbol %0d", dp_beat.ctx,
+                     job_dp_count[j] - 1);
+            errors++;
+          end
+          job_ahead_next[j] = block_first(b, g);
+        end
+        job_ahead_left[j] = int'(field(b, F_PILOTS));
+        job_ahead_due[j]  = 0;
+      end else if (!ahead && job_ahead_due[j]) begin
+        $display("ERROR: ctx %0d symbol %0d where a look-ahead block was due", dp_beat.ctx,
+                 job_dp_count[j]);
+        errors++;
+        job_ahead_due[j] = 0;
+      end else if (ahead && job_ahead_left[j] == 0) begin
+        $display("ERROR: ctx %0d unexpected look-ahead symbol", dp_beat.ctx);
+        errors++;
+      end
+
+      n = ahead ? job_ahead_next[j] : job_dp_count[j];
       expect_line = dp_mem[b*MAX_SYMBOLS+n];
       if (n >= int'(field(b, F_TOTAL))) begin
         $display("ERROR: ctx %0d sent symbol %0d past the end", dp_beat.ctx, n);
         errors++;
       end else if (dp_beat.symbol.i !== expect_line[15:0] || dp_beat.symbol.q !== expect_line[31:16]
           || dp_beat.half.i !== expect_line[47:32] || dp_beat.half.q !== expect_line[63:48]
-          || dp_beat.kind !== symbol_kind_e'(expect_line[65:64])) begin
+          || (!ahead && dp_beat.kind !== symbol_kind_e'(expect_line[65:64]))
+          || (ahead && expect_line[65:64] != 2'(SYM_PILOT))) begin
         if (errors < 20) begin
           $display(
-              "ERROR: datapath ctx %0d symbol %0d: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
-              dp_beat.ctx, n, $signed(dp_beat.symbol.i), $signed(dp_beat.symbol.q),
-              $signed(dp_beat.half.i), $signed(dp_beat.half.q), dp_beat.kind,
-              $signed(expect_line[15:0]), $signed(expect_line[31:16]), $signed(expect_line[47:32]),
-              $signed(expect_line[63:48]), expect_line[65:64]);
+              "ERROR: datapath ctx %0d symbol %0d%s: got %0d %0d half %0d %0d kind %0d, expected %0d %0d half %0d %0d kind %0d",
+              dp_beat.ctx, n, ahead ? " (look-ahead)" : "", $signed(dp_beat.symbol.i),
+              $signed(dp_beat.symbol.q), $signed(dp_beat.half.i), $signed(dp_beat.half.q),
+              dp_beat.kind, $signed(expect_line[15:0]), $signed(expect_line[31:16]),
+              $signed(expect_line[47:32]), $signed(expect_line[63:48]), expect_line[65:64]);
         end
         errors++;
       end
-      if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
-        $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last, n);
-        errors++;
-      end
-      if (dp_beat.chunk_last && dp_beat.kind != SYM_PILOT) begin
-        $display("ERROR: ctx %0d chunk ends on a %0d symbol", dp_beat.ctx, dp_beat.kind);
-        errors++;
-      end
-      if (dp_beat.burst_last && !dp_beat.chunk_last) begin
-        $display("ERROR: ctx %0d burst_last without chunk_last", dp_beat.ctx);
-        errors++;
-      end
-      if (job_dp_count[j] == 0) begin
+      if (job_dp_count[j] == 0 && !job_in_chunk[j]) begin
         start_order.push_back(j);
       end
       if (!job_in_chunk[j]) begin
         job_in_chunk[j] = 1;
         job_chunks_open[j]++;
       end
+
+      if (ahead) begin
+        if (dp_beat.burst_last || (dp_beat.chunk_last && (job_ahead_left[j] != 1
+            || job_ahead_first[j]))) begin
+          $display("ERROR: ctx %0d look-ahead symbol %0d with chunk_last %0d burst_last %0d",
+                   dp_beat.ctx, n, dp_beat.chunk_last, dp_beat.burst_last);
+          errors++;
+        end
+        job_ahead_next[j]++;
+        job_ahead_left[j]--;
+        ahead_symbols++;
+      end else begin
+        if (dp_beat.burst_last !== (n == int'(field(b, F_TOTAL)) - 1)) begin
+          $display("ERROR: ctx %0d burst_last %0d at symbol %0d", dp_beat.ctx, dp_beat.burst_last,
+                   n);
+          errors++;
+        end
+        if (dp_beat.chunk_last !== dp_beat.burst_last) begin
+          $display("ERROR: ctx %0d chunk_last %0d on symbol %0d inside the burst", dp_beat.ctx,
+                   dp_beat.chunk_last, n);
+          errors++;
+        end
+        g = segment_of(b, n);
+        if (g == blocks - 1 && g >= 1 && closes_segment(b, n) && !job_ahead_first[j]) begin
+          job_ahead_due[j] = 1;
+        end
+        dp_symbols++;
+        job_dp_count[j]++;
+      end
+
+      // Close the chunk, and expect tracking to end it on the last symbol of the period it sends
       if (dp_beat.chunk_last) begin
-        job_in_chunk[j] = 0;
+        job_in_chunk[j]    = 0;
+        job_ahead_first[j] = 0;
         job_chunks[j]++;
+        job_chunk_ends[j].push_back(job_dp_count[j] - 1);
         if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
         last_chunk_ctx = int'(dp_beat.ctx);
       end
       if (first_dp_cycle < 0) first_dp_cycle = cycle;
       last_dp_cycle = cycle;
-      dp_symbols++;
-      job_dp_count[j]++;
     end
   end
 
@@ -716,6 +904,18 @@ module pbd_symdp_tb;
           end
         end
         job_record[j][n] = tr_beat.symbol;
+        if (tr_beat.chunk_last) begin
+          if (job_chunk_ends[j].size() == 0 || job_chunk_ends[j][0] != n) begin
+            $display("ERROR: tracking ctx %0d chunk_last on symbol %0d, expected %0d", tr_beat.ctx,
+                     n, job_chunk_ends[j].size() > 0 ? job_chunk_ends[j][0] : -1);
+            errors++;
+          end
+          if (job_chunk_ends[j].size() > 0) void'(job_chunk_ends[j].pop_front());
+        end else if (job_chunk_ends[j].size() > 0 && job_chunk_ends[j][0] == n) begin
+          $display("ERROR: tracking ctx %0d symbol %0d misses its chunk_last", tr_beat.ctx, n);
+          errors++;
+          void'(job_chunk_ends[j].pop_front());
+        end
         if (tr_beat.burst_last) begin
           job_done_time[j] = cycle;
           $display("cycle %0d: job %0d (burst %0d, ctx %0d) done after %0d chunks", cycle, j,
@@ -857,6 +1057,76 @@ module pbd_symdp_tb;
     end
   end
 
+  // Stop both symbol gates at transaction granularity whenever the datapath offers the first
+  // symbol of a look-ahead block of the second burst, and continue once both gates are closed
+  localparam int GATE_STOP_LIMIT = 4000;
+  localparam int GATE_HOLD_CYCLES = 300;
+  int gate_state;
+  int gate_wait;
+  int gate_stops;
+  int gate_stops_at_ahead_end;
+  int gate_worst_wait;
+  bit last_passed_ahead_end;
+
+  always @(posedge clk) begin
+    gate_stop     <= 1'b0;
+    gate_continue <= 1'b0;
+    if (!rst_n) begin
+      gate_state <= 0;
+    end else if (test_name == "gate_stop") begin
+      if (dp_valid && dp_ready) begin
+        last_passed_ahead_end = dp_beat.kind == SYM_AHEAD && dp_beat.chunk_last;
+      end
+      case (gate_state)
+        0: begin
+          if (dp_valid && dp_beat.kind == SYM_AHEAD && job_phase[ctx_job[dp_beat.ctx]] == 1
+              && job_ahead_left[ctx_job[dp_beat.ctx]] == 0) begin
+            gate_stop  <= 1'b1;
+            gate_wait  <= 0;
+            gate_state <= 1;
+            gate_stops++;
+          end
+        end
+        1: begin
+          gate_wait <= gate_wait + 1;
+          if (gate_dp_closed && gate_tr_closed && gate_wait > 0) begin
+            $display(
+                "measure: cycle %0d, gate stop %0d complete after %0d cycles, %0s", cycle,
+                gate_stops, gate_wait,
+                last_passed_ahead_end ? "the datapath gate closed behind a look-ahead block that ends a chunk" : "the datapath gate closed between chunks");
+            if (gate_wait > gate_worst_wait) gate_worst_wait = gate_wait;
+            if (last_passed_ahead_end) gate_stops_at_ahead_end++;
+            gate_wait  <= 0;
+            gate_state <= 2;
+          end else if (gate_wait > GATE_STOP_LIMIT) begin
+            $display(
+                "ERROR: gate stop %0d not complete after %0d cycles (datapath gate %0s, tracking gate %0s)",
+                gate_stops, gate_wait, gate_dp_closed ? "closed" : "open",
+                gate_tr_closed ? "closed" : "open");
+            errors++;
+            gate_continue <= 1'b1;
+            gate_state    <= 3;
+          end
+        end
+        2: begin
+          gate_wait <= gate_wait + 1;
+          if ((dp_valid && dp_ready) || (tr_valid && tr_ready)) begin
+            $display("ERROR: a symbol passed a closed gate at cycle %0d", cycle);
+            errors++;
+          end
+          if (gate_wait >= GATE_HOLD_CYCLES) begin
+            gate_continue <= 1'b1;
+            gate_state    <= 3;
+          end
+        end
+        default: begin
+          // Wait for the look-ahead block that caused the stop to pass
+          if (!(dp_valid && dp_beat.kind == SYM_AHEAD)) gate_state <= 0;
+        end
+      endcase
+    end
+  end
+
   // Check that nothing leaves or is accepted from the cycle after a reset edge
   bit reset_edge = 1'b0;
 
@@ -895,6 +1165,13 @@ module pbd_symdp_tb;
     waiting_first = 0;
     waiting_idle = 0;
     dp_symbols = 0;
+    ahead_symbols = 0;
+    ahead_first_blocks = 0;
+    gate_stops = 0;
+    gate_stops_at_ahead_end = 0;
+    gate_worst_wait = 0;
+    last_passed_ahead_end = 0;
+    gate_granularity = (test_name == "gate_stop") ? GRAN_TRANSACTION : GRAN_ELEMENT;
     dispatches = 0;
     first_dp_cycle = -1;
     last_dp_cycle = -1;
@@ -998,6 +1275,8 @@ module pbd_symdp_tb;
     // Report the measurements
     $display("measure: %0d symbols in %0d chunks, %0d busy cycles, %.3f symbols per busy cycle",
              dp_symbols, dispatches, busy_cycles, real'(dp_symbols) / real'(busy_cycles));
+    $display("measure: %0d look-ahead symbols, %0d blocks read first in a chunk", ahead_symbols,
+             ahead_first_blocks);
     $display("measure: busy cycles beyond one a symbol %.1f per chunk",
              real'(busy_cycles - dp_symbols) / real'(dispatches));
     $display(
@@ -1022,6 +1301,42 @@ module pbd_symdp_tb;
         end
       end
       $display("measure: start order %p", start_order);
+    end
+    // A burst of one period has no look-ahead block, and a burst read in one chunk has one, after
+    // the period before the last
+    if (test_name == "one_period" && ahead_symbols != 0) begin
+      $display("ERROR: %0d look-ahead symbols in a burst of one period", ahead_symbols);
+      errors++;
+    end
+    if (test_name == "last_period" && (job_chunks[0] != 1 || ahead_symbols != int'(field(
+            13, F_PILOTS
+        )))) begin
+      $display("ERROR: %0d chunks and %0d look-ahead symbols, expected one chunk and one block",
+               job_chunks[0], ahead_symbols);
+      errors++;
+    end
+    if (test_name == "gate_stop") begin
+      $display(
+          "measure: %0d gate stops, %0d closed right after a look-ahead block ending a chunk, longest %0d cycles",
+          gate_stops, gate_stops_at_ahead_end, gate_worst_wait);
+      if (gate_stops < 3 || gate_stops_at_ahead_end < 1) begin
+        $display(
+            "ERROR: expected at least three stops and one at a look-ahead block ending a chunk");
+        errors++;
+      end
+    end
+
+    // At the full input rate the datapath must take at least the input's 0.5 symbols a cycle,
+    // so it may be busy for at most two cycles a symbol
+    if (test_name == "full_rate") begin
+      $display(
+          "measure: pitch %0d, %0d symbols in %0d busy cycles, %.3f symbols per busy cycle against 0.5",
+          field(single_burst, F_PITCH), dp_symbols, busy_cycles,
+          real'(dp_symbols) / real'(busy_cycles));
+      if (2 * dp_symbols < busy_cycles) begin
+        $display("ERROR: the datapath falls below the input rate");
+        errors++;
+      end
     end
     if (test_name == "r3" && chunk_switches < 4) begin
       $display("ERROR: the chunks of the two bursts did not alternate");
