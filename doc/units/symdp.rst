@@ -6,9 +6,9 @@ samples from the pool a chunk at a time, derotates them with an NCO, filters
 them with the matched filter, interpolates one symbol and its half-symbol sample
 a cycle with a cubic Farrow interpolator and scales them by the burst gain.
 Tracking (``pbd_track``) follows it. It closes the Gardner timing loop back to
-the datapath and removes the residual carrier phase with the pilot-aided phase
-estimate, interpolated linearly between the unique word (UW) and each pilot
-block. Both units keep their own per-burst state indexed by the burst context,
+the datapath and removes the residual carrier phase along a straight line
+fitted to the phases of the unique word (UW) and the pilot blocks up to the
+closing block of the next period. Both units keep their own per-burst state indexed by the burst context,
 so a burst can be cut into chunks anywhere between pilot periods and its
 symbols are bit-identical whatever the cuts.
 

@@ -42,8 +42,9 @@ What is built and runs end to end at the top level (`make test`):
   normalized by segment energies and a per-carrier noise estimate for sensitivity, and
   data-aided timing, frequency, phase and gain estimation.
 - One shared symbol datapath in chunks (NCO, 17-tap matched filter, Farrow interpolator),
-  Gardner timing, an alpha-beta pilot phase tracker with a decision-directed correction of
-  each pilot period, and a 16APSK decision-directed loop.
+  Gardner timing, a pilot phase smoother (a weighted line fit over the UW and the pilot
+  blocks, with a look-ahead read of the next block), a decision-directed correction of each
+  pilot period, and a 16APSK decision-directed loop.
 - Es/N0 estimation and max-log demapping for QPSK, 8PSK and 16APSK, NR rate recovery into 16
   LLR buffers. The Es/N0 report is decoder-aided for a converged codeword and otherwise an
   inverse-variance mix of a blind estimate over the data symbols and a data-aided one over the
