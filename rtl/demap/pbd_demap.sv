@@ -86,6 +86,7 @@ module pbd_demap
   /* verilator lint_on UNUSEDSIGNAL */
   llr_t [QM_MAX-1:0] pipe_llr;
   logic [17:0] pipe_correlation;
+  logic signed [QUADRATURE_W-1:0] pipe_quadrature;
   logic [23:0] pipe_power;
   logic [15:0] pipe_error;
   logic [RADIUS_W-1:0] pipe_energy;
@@ -105,6 +106,18 @@ module pbd_demap
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic out_valid_r;
   llr_beat_t out_r;
+
+  logic segment_close;
+  logic signed [SEGMENT_W-1:0] segment_real;
+  logic signed [SEGMENT_W-1:0] segment_imag;
+  logic close_valid_r;
+  logic signed [SEGMENT_W-1:0] close_real_r;
+  logic signed [SEGMENT_W-1:0] close_imag_r;
+  logic [2:0] square_valid_r;
+  logic signed [2*SEGMENT_W-1:0] square_real;
+  logic signed [2*SEGMENT_W-1:0] square_imag;
+  logic [FIT_W-1:0] square_sum_r;
+  logic fit_busy;
 
   logic esn0_push;
   logic esn0_ready;
@@ -268,6 +281,7 @@ module pbd_demap
       .o_symbol     (pipe_symbol),
       .o_llr        (pipe_llr),
       .o_correlation(pipe_correlation),
+      .o_quadrature (pipe_quadrature),
       .o_power      (pipe_power),
       .o_error      (pipe_error),
       .o_energy     (pipe_energy),
@@ -303,11 +317,26 @@ module pbd_demap
     esn0_push = 1'b0;
 
     // Accumulate the estimator sums
+    segment_close = 1'b0;
+    segment_real = context_r.segment.real_sum + SEGMENT_W'(pipe_correlation);
+    segment_imag = context_r.segment.imag_sum + SEGMENT_W'(pipe_quadrature);
     if (accumulate) begin
       context_nxt.correlation = context_r.correlation + CORRELATION_W'(pipe_correlation);
       context_nxt.power = context_r.power + POWER_W'(pipe_power);
       context_nxt.energy = context_r.energy + ENERGY_SUM_W'(pipe_energy);
       if (context_r.data_count != '1) context_nxt.data_count = context_r.data_count + 1'b1;
+      context_nxt.segment.count = context_r.segment.count + 1'b1;
+      if (context_r.segment.count == '1) begin
+        segment_close = 1'b1;
+        context_nxt.segment.real_sum = '0;
+        context_nxt.segment.imag_sum = '0;
+      end else begin
+        context_nxt.segment.real_sum = segment_real;
+        context_nxt.segment.imag_sum = segment_imag;
+      end
+    end
+    if (square_valid_r[2]) begin
+      context_nxt.segment.fitted = context_r.segment.fitted + square_sum_r;
     end
     if (known_valid_r) begin
       context_nxt.known_correlation = context_r.known_correlation
@@ -395,7 +424,7 @@ module pbd_demap
       end
 
       DEMAP_DRAIN: begin
-        if (!pipe_busy) begin
+        if (!pipe_busy && !fit_busy) begin
           fifo_push = pending_valid_r;
           pending_valid_nxt = 1'b0;
           state_nxt = DEMAP_SAVE;
@@ -430,6 +459,51 @@ module pbd_demap
     burst_end_r <= burst_end_nxt;
     pending_r <= pending_nxt;
   end
+
+  // Square each closed segment's correlation into the fitted energy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_valid_r  <= 1'b0;
+      square_valid_r <= '0;
+    end else begin
+      close_valid_r  <= segment_close;
+      square_valid_r <= {square_valid_r[1:0], close_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (segment_close) begin
+      close_real_r <= segment_real;
+      close_imag_r <= segment_imag;
+    end
+  end
+
+  pbd_demap_multiply #(
+      .A_W(SEGMENT_W),
+      .B_W(SEGMENT_W)
+  ) u_square_real (
+      .i_clk    (i_clk),
+      .i_a      (close_real_r),
+      .i_b      (close_real_r),
+      .o_product(square_real)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(SEGMENT_W),
+      .B_W(SEGMENT_W)
+  ) u_square_imag (
+      .i_clk    (i_clk),
+      .i_a      (close_imag_r),
+      .i_b      (close_imag_r),
+      .o_product(square_imag)
+  );
+
+  always_ff @(posedge i_clk) begin
+    square_sum_r <= FIT_W'(unsigned'(square_real) >> FIT_SHIFT)
+        + FIT_W'(unsigned'(square_imag) >> FIT_SHIFT);
+  end
+
+  assign fit_busy = close_valid_r || (square_valid_r != '0);
 
   // Queue LLR beats and register the output
   pbd_fifo #(
@@ -482,6 +556,7 @@ module pbd_demap
     esn0_sums.known_count = context_r.known_count;
     esn0_sums.ring = ring;
     esn0_sums.labels_match = labels_match_r;
+    esn0_sums.segment = context_r.segment;
   end
 
   // Round the ring ratio to the nearest table, 2.0 to 4.0 in steps of 0.25
@@ -534,6 +609,12 @@ module pbd_demap
 
   a_known_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DEMAP_SAVE |-> !known_valid_r);
+
+  a_fit_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DEMAP_SAVE |-> !fit_busy);
+
+  a_fit_not_at_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) square_valid_r[2] |-> state_r != DEMAP_LOAD);
 
   a_one_burst_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) symbol_accept |-> i_symbol.ctx == ctx_r);

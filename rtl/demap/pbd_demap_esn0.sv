@@ -16,7 +16,6 @@ module pbd_demap_esn0
   localparam int STEPS = 13;
   localparam int WIDE_W = 34;
   localparam int LOG_W = 24;
-  localparam int EXPONENT_W = 8;
   localparam int DB_PER_OCTAVE = 49321;
   localparam logic signed [LOG_W+16:0] AIDED_OFFSET = (LOG_W + 17)'(8) <<< 30;
 
@@ -90,14 +89,19 @@ module pbd_demap_esn0
     count_norm_r <= normalise((WIDE_W + 6)'(request_r.energy), msb_count_r);
     exponent_x_r <= EXPONENT_W'({msb_correlation_r, 1'b0}) - EXPONENT_W'(30);
     exponent_y_r <= EXPONENT_W'(msb_power_r) + EXPONENT_W'(msb_count_r) - EXPONENT_W'(33);
+    if (request_r.refit) begin
+      exponent_x_r <= request_r.refit_ratio.signal_exponent;
+      exponent_y_r <= request_r.refit_ratio.total_exponent;
+    end
   end
 
   // Square the correlation and scale the power, two register stages each
+  // A refitted ratio arrives as mantissas and replaces both products.
   always_ff @(posedge i_clk) begin
     product_x_r[0] <= correlation_norm_r * correlation_norm_r;
     product_y_r[0] <= count_norm_r * power_norm_r;
-    product_x_r[1] <= product_x_r[0];
-    product_y_r[1] <= product_y_r[0];
+    product_x_r[1] <= request_r.refit ? request_r.refit_ratio.signal : product_x_r[0];
+    product_y_r[1] <= request_r.refit ? request_r.refit_ratio.total : product_y_r[0];
     offset_r <= exponent_y_r - exponent_x_r;
   end
 

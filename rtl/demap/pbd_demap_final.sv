@@ -20,7 +20,8 @@ module pbd_demap_final
     output logic           o_idle
 );
 
-  localparam int STEPS = 6;
+  // The refit settles within 20 cycles of the disagreement, which is ready at step 5
+  localparam int STEPS = 28;
   localparam int PRODUCT_W = DISAGREEMENT_W + 16;
   localparam int DELTA_W = 64;
   localparam int AMOUNT_W = 8;
@@ -46,7 +47,8 @@ module pbd_demap_final
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
   logic aided;
-  esn0_sums_t push_r;
+  refit_t refit;
+  esn0_final_t push_r;
 
   // Leading one of the 16-bit scale
   function automatic logic [3:0] scale_msb(input logic [SCALE_W-1:0] value);
@@ -143,6 +145,19 @@ module pbd_demap_final
     end
   end
 
+  // Refit the decoder-aided ratio of QPSK and 8PSK over segments
+  pbd_demap_refit #(
+      .DELTA_W(DELTA_W)
+  ) u_refit (
+      .i_clk        (i_clk),
+      .i_segment    (record_r.segment),
+      .i_power      (record_r.power),
+      .i_data_count (record_r.data_count),
+      .i_correlation(record_r.correlation),
+      .i_delta      (delta_r),
+      .o_refit      (refit)
+  );
+
   // Correct the correlation, or keep the blind sums for the combined estimate
   // The correction of 16APSK holds only for labels that match the reset labels, so other labels
   // take the combined estimate even when the codeword converged.
@@ -150,15 +165,17 @@ module pbd_demap_final
   assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
 
   always_ff @(posedge i_clk) begin
-    if (step_r[5]) begin
-      push_r <= record_r;
-      push_r.aided <= aided;
+    if (step_r[STEPS-1]) begin
+      push_r.sums <= record_r;
+      push_r.sums.aided <= aided;
+      push_r.refit <= aided && (record_r.modulation != MOD_16APSK);
+      push_r.refit_ratio <= refit;
       if (aided) begin
         if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
             || (difference == '0)) begin
-          push_r.correlation <= CORRELATION_W'(1);
+          push_r.sums.correlation <= CORRELATION_W'(1);
         end else begin
-          push_r.correlation <= difference[CORRELATION_W-1:0];
+          push_r.sums.correlation <= difference[CORRELATION_W-1:0];
         end
       end
     end

@@ -86,6 +86,13 @@ package pbd_demap_pkg;
   localparam int KNOWN_COUNT_W = 12;
   localparam int DATA_COUNT_W = 14;
   localparam int RING_W = 4;
+  localparam int SEGMENT_BITS = 4;
+  localparam int SEGMENT_W = 23;
+  localparam int QUADRATURE_W = 19;
+  localparam int FIT_W = 41;
+  localparam int FIT_SHIFT = 13;
+  localparam int MANTISSA_W = 32;
+  localparam int EXPONENT_W = 8;
   localparam int RING_STEPS = 9;
   localparam int RING_MIN = 8192;
   localparam logic [63:0] APSK_RESET_LABELS = 64'h2310AF94_CD76BE85;
@@ -106,6 +113,14 @@ package pbd_demap_pkg;
     logic [RADIUS_W-1:0] outer_energy;
   } apsk_shape_t;
 
+  // Complex correlation of the open segment of data symbols and the energy of the closed ones
+  typedef struct packed {
+    logic [FIT_W-1:0] fitted;
+    logic signed [SEGMENT_W-1:0] real_sum;
+    logic signed [SEGMENT_W-1:0] imag_sum;
+    logic [SEGMENT_BITS-1:0] count;
+  } segment_t;
+
   typedef struct packed {
     logic apsk_valid;
     apsk_shape_t apsk;
@@ -121,6 +136,7 @@ package pbd_demap_pkg;
     logic signed [KNOWN_CORRELATION_W-1:0] known_correlation;
     logic [KNOWN_POWER_W-1:0] known_power;
     logic [KNOWN_COUNT_W-1:0] known_count;
+    segment_t segment;
   } demap_context_t;
 
   typedef struct packed {
@@ -138,13 +154,30 @@ package pbd_demap_pkg;
     logic [KNOWN_COUNT_W-1:0] known_count;
     logic [RING_W-1:0] ring;
     logic labels_match;
+    segment_t segment;
   } esn0_sums_t;
+
+  // Refitted signal and total power as mantissas with their exponents
+  typedef struct packed {
+    logic [MANTISSA_W-1:0] signal;
+    logic signed [EXPONENT_W-1:0] signal_exponent;
+    logic [MANTISSA_W-1:0] total;
+    logic signed [EXPONENT_W-1:0] total_exponent;
+  } refit_t;
+
+  typedef struct packed {
+    esn0_sums_t sums;
+    logic refit;
+    refit_t refit_ratio;
+  } esn0_final_t;
 
   typedef logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_table_t;
 
   // One conversion of three sums to Es/N0 through a table
   typedef struct packed {
     logic aided;
+    logic refit;
+    refit_t refit_ratio;
     modulation_e modulation;
     logic [RING_W-1:0] ring;
     logic [CORRELATION_W-1:0] correlation;

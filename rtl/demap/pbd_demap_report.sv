@@ -9,7 +9,7 @@ module pbd_demap_report
     input  logic          i_rst_n,
     input  logic          i_valid,
     output logic          o_ready,
-    input  esn0_sums_t    i_sums,
+    input  esn0_final_t   i_sums,
     output logic          o_esn0_valid,
     input  logic          i_esn0_ready,
     output esn0_metrics_t o_esn0
@@ -35,6 +35,8 @@ module pbd_demap_report
   // The LLR scale fields were used by the correction before this stage
   esn0_sums_t sums_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic refit_r;
+  refit_t refit_ratio_r;
   logic start;
   esn0_request_t request;
   logic convert_done;
@@ -75,6 +77,8 @@ module pbd_demap_report
   // Choose the conversion of each step
   always_comb begin
     request.aided = 1'b1;
+    request.refit = refit_r && (state_r == REPORT_AIDED);
+    request.refit_ratio = refit_ratio_r;
     request.modulation = sums_r.modulation;
     request.ring = sums_r.ring;
     request.correlation = sums_r.correlation;
@@ -115,7 +119,7 @@ module pbd_demap_report
         REPORT_IDLE: begin
           if (i_valid) begin
             start   <= 1'b1;
-            state_r <= i_sums.aided ? REPORT_AIDED : REPORT_BLIND;
+            state_r <= i_sums.sums.aided ? REPORT_AIDED : REPORT_BLIND;
           end
         end
         REPORT_AIDED: begin
@@ -145,7 +149,11 @@ module pbd_demap_report
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_ready && i_valid) sums_r <= i_sums;
+    if (o_ready && i_valid) begin
+      sums_r <= i_sums.sums;
+      refit_r <= i_sums.refit;
+      refit_ratio_r <= i_sums.refit_ratio;
+    end
     if (convert_done && state_r == REPORT_BLIND) blind_db_r <= convert_db;
     if (convert_done && state_r == REPORT_KNOWN) known_db_r <= convert_db;
   end

@@ -4,24 +4,25 @@ module pbd_demap_symbol
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_valid,
-    input  symbol_beat_t                   i_symbol,
-    input  modulation_e                    i_modulation,
-    input  logic         [    SCALE_W-1:0] i_scale,
-    input  logic         [    SHIFT_W-1:0] i_shift,
-    input  apsk_shape_t                    i_apsk,
-    input  logic         [APSK_POINTS-1:0] i_apsk_zero  [APSK_BITS],
-    input  logic         [APSK_POINTS-1:0] i_apsk_one   [APSK_BITS],
-    output logic                           o_valid,
-    output symbol_beat_t                   o_symbol,
-    output llr_t         [     QM_MAX-1:0] o_llr,
-    output logic         [           17:0] o_correlation,
-    output logic         [           23:0] o_power,
-    output logic         [           15:0] o_error,
-    output logic         [   RADIUS_W-1:0] o_energy,
-    output logic                           o_busy
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  symbol_beat_t                    i_symbol,
+    input  modulation_e                     i_modulation,
+    input  logic         [     SCALE_W-1:0] i_scale,
+    input  logic         [     SHIFT_W-1:0] i_shift,
+    input  apsk_shape_t                     i_apsk,
+    input  logic         [ APSK_POINTS-1:0] i_apsk_zero  [APSK_BITS],
+    input  logic         [ APSK_POINTS-1:0] i_apsk_one   [APSK_BITS],
+    output logic                            o_valid,
+    output symbol_beat_t                    o_symbol,
+    output llr_t         [      QM_MAX-1:0] o_llr,
+    output logic         [            17:0] o_correlation,
+    output logic signed  [QUADRATURE_W-1:0] o_quadrature,
+    output logic         [            23:0] o_power,
+    output logic         [            15:0] o_error,
+    output logic         [    RADIUS_W-1:0] o_energy,
+    output logic                            o_busy
 );
 
   localparam int STAGES = 12;
@@ -106,6 +107,15 @@ module pbd_demap_symbol
   metric_t psk_metric_r[3][QM_MAX];
   metric_t metric_r[QM_MAX];
   logic [17:0] correlation_r[8];
+  logic signed [QUADRATURE_W-1:0] qpsk_quadrature_r[6];
+  projection_t psk8_winner_r[4];
+  logic [2:0] psk8_index_r[4];
+  projection_t psk8_final_r[2];
+  logic [2:0] psk8_final_index_r[2];
+  logic [2:0] psk8_decided_r;
+  projection_t psk8_base_r[3][4];
+  logic signed [QUADRATURE_W-1:0] psk8_quadrature_r;
+  logic signed [QUADRATURE_W-1:0] quadrature_out_r[5];
   logic signed [PRODUCT_W-1:0] product[QM_MAX];
   logic signed [PRODUCT_W-1:0] rounded_r[QM_MAX];
   llr_t llr_r[QM_MAX];
@@ -333,6 +343,67 @@ module pbd_demap_symbol
   assign error_scaled = (2 * SYMBOL_W - 5)'(((2 * SYMBOL_W + 3)'(unsigned'(error_i))
       + (2 * SYMBOL_W + 3)'(unsigned'(error_q))) >> 8);
 
+  // Correlate with the QPSK point a quarter turn ahead of the decided one
+  always_ff @(posedge i_clk) begin
+    logic signed [QUADRATURE_W-1:0] in_phase;
+    logic signed [QUADRATURE_W-1:0] quadrature;
+    in_phase   = QUADRATURE_W'(in_phase_r[0]);
+    quadrature = QUADRATURE_W'(quadrature_r[0]);
+    qpsk_quadrature_r[0] <= (in_phase_r[0][SYMBOL_W-1] ? -quadrature : quadrature)
+        - (quadrature_r[0][SYMBOL_W-1] ? -in_phase : in_phase);
+    for (int stage = 1; stage < 6; stage++) begin
+      qpsk_quadrature_r[stage] <= qpsk_quadrature_r[stage-1];
+    end
+  end
+
+  // Find the decided 8PSK point, the lowest index on a tie
+  always_ff @(posedge i_clk) begin
+    for (int pair = 0; pair < 4; pair++) begin
+      if (projection[2*pair] >= projection[2*pair+1]) begin
+        psk8_winner_r[pair] <= projection[2*pair];
+        psk8_index_r[pair]  <= 3'(2 * pair);
+      end else begin
+        psk8_winner_r[pair] <= projection[2*pair+1];
+        psk8_index_r[pair]  <= 3'(2 * pair + 1);
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (psk8_winner_r[2*side] >= psk8_winner_r[2*side+1]) begin
+        psk8_final_r[side] <= psk8_winner_r[2*side];
+        psk8_final_index_r[side] <= psk8_index_r[2*side];
+      end else begin
+        psk8_final_r[side] <= psk8_winner_r[2*side+1];
+        psk8_final_index_r[side] <= psk8_index_r[2*side+1];
+      end
+    end
+    psk8_decided_r <= (psk8_final_r[0] >= psk8_final_r[1]) ? psk8_final_index_r[0]
+        : psk8_final_index_r[1];
+    for (int point = 0; point < 4; point++) psk8_base_r[0][point] <= projection[point];
+    psk8_base_r[1] <= psk8_base_r[0];
+    psk8_base_r[2] <= psk8_base_r[1];
+  end
+
+  // Take the projection onto the point a quarter turn ahead
+  always_ff @(posedge i_clk) begin
+    logic [2:0] ahead;
+    projection_t value;
+    ahead = psk8_decided_r + 3'd2;
+    value = ahead[2] ? -psk8_base_r[2][ahead[1:0]] : psk8_base_r[2][ahead[1:0]];
+    psk8_quadrature_r <= QUADRATURE_W'(value) <<< 1;
+  end
+
+  // Keep the quadrature term of the burst's modulation
+  always_ff @(posedge i_clk) begin
+    case (carry_r[6].modulation)
+      MOD_QPSK: quadrature_out_r[0] <= qpsk_quadrature_r[5];
+      MOD_8PSK: quadrature_out_r[0] <= psk8_quadrature_r;
+      default:  quadrature_out_r[0] <= '0;
+    endcase
+    for (int stage = 1; stage < 5; stage++) begin
+      quadrature_out_r[stage] <= quadrature_out_r[stage-1];
+    end
+  end
+
   // Compare 8PSK pairs and form the 16APSK ring projections
   always_ff @(posedge i_clk) begin
     for (int bit_index = 0; bit_index < PSK8_BITS; bit_index++) begin
@@ -519,6 +590,7 @@ module pbd_demap_symbol
   assign o_valid = valid_r[STAGES-1];
   assign o_symbol = carry_r[STAGES-1].symbol;
   assign o_correlation = correlation_r[7];
+  assign o_quadrature = quadrature_out_r[4];
   assign o_power = power_r[8];
   assign o_error = error_r[8];
   assign o_energy = energy_r[3];

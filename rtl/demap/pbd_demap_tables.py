@@ -22,6 +22,7 @@ SPREAD_ENTRIES = 128
 WEIGHT_ENTRIES = 256
 WEIGHT_STEPS_PER_OCTAVE = 16
 WEIGHT_ONE = 4096
+SEGMENT = 16
 DB = 10 / math.log(10)
 
 
@@ -230,6 +231,9 @@ def main():
         "",
         "  // Fraction log2(1 + index / 256) in units of 2^-16",
         case_function("log2_fraction", "'0", LOG_BITS, log2),
+        "",
+        f"  // Inverse 2^15 / index of the symbol count of a segment shorter than {SEGMENT}",
+        case_function("segment_inverse", "'0", 4, [0] + [round(2 ** 15 / n) for n in range(1, SEGMENT)]),
         "",
         "  // QPSK Es/N0 in dB Q8.8 for a measured value of (index + 0.5) / 16 dB",
         case_function("qpsk_esn0", "'0", 9, esn0, signed=True),

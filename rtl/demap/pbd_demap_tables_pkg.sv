@@ -529,6 +529,29 @@ package pbd_demap_tables_pkg;
     endcase
   endfunction
 
+  // Inverse 2^15 / index of the symbol count of a segment shorter than 16
+  function automatic logic [15:0] segment_inverse(input logic [3:0] index);
+    case (index)
+      4'd0: return 16'd0;
+      4'd1: return 16'd32768;
+      4'd2: return 16'd16384;
+      4'd3: return 16'd10923;
+      4'd4: return 16'd8192;
+      4'd5: return 16'd6554;
+      4'd6: return 16'd5461;
+      4'd7: return 16'd4681;
+      4'd8: return 16'd4096;
+      4'd9: return 16'd3641;
+      4'd10: return 16'd3277;
+      4'd11: return 16'd2979;
+      4'd12: return 16'd2731;
+      4'd13: return 16'd2521;
+      4'd14: return 16'd2341;
+      4'd15: return 16'd2185;
+      default: return '0;
+    endcase
+  endfunction
+
   // QPSK Es/N0 in dB Q8.8 for a measured value of (index + 0.5) / 16 dB
   function automatic logic signed [15:0] qpsk_esn0(input logic [8:0] index);
     case (index)

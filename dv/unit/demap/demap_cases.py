@@ -13,6 +13,8 @@ PILOT_PITCH = 128
 PILOT_LENGTH = 4
 KIND_UW, KIND_DATA, KIND_PILOT = 0, 1, 2
 COMBINED_BURSTS = 96
+RESIDUAL_PHASE = np.radians(3.0)
+RESIDUAL_GAIN = 0.02
 
 
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
@@ -38,8 +40,15 @@ def apsk_points(ratio):
     return np.array(points)
 
 
+def slow_walk(rng, length, rms):
+    """A random walk with its mean removed, scaled to the given rms over the burst."""
+    walk = np.cumsum(rng.normal(size=length))
+    walk -= walk.mean()
+    return walk * (rms / np.sqrt(np.mean(walk ** 2)))
+
+
 def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_index=0,
-               pitch=PILOT_PITCH, block=PILOT_LENGTH):
+               pitch=PILOT_PITCH, block=PILOT_LENGTH, residual=None):
     kinds = [KIND_UW] * UW_LENGTH
     ends = []
     remaining = data_symbols
@@ -68,6 +77,11 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
     n0 = 10 ** (-esn0_db / 10)
     noise = np.sqrt(n0 / 2) * (rng.normal(size=len(kinds)) + 1j * rng.normal(size=len(kinds)))
     received = (gain * points + gain * noise) * 4096
+    # Apply the slow phase and gain error that tracking leaves on signal and noise alike
+    if residual is not None:
+        phase_rms, gain_rms = residual
+        drift = (1 + slow_walk(rng, len(kinds), gain_rms)) * np.exp(1j * slow_walk(rng, len(kinds), phase_rms))
+        received = received * drift
     i = np.clip(np.rint(received.real), -32768, 32767).astype(int)
     q = np.clip(np.rint(received.imag), -32768, 32767).astype(int)
     # Chunks of one to three pilot periods
@@ -124,7 +138,7 @@ def check_blind_tables():
 
 
 def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
-               block=PILOT_LENGTH):
+               block=PILOT_LENGTH, residual=None):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate."""
     stimulus = []
     for entry in range(UW_ENTRIES):
@@ -143,7 +157,7 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
             gain = float(rng.uniform(0.9, 1.1))
             uw_index = int(rng.integers(0, UW_ENTRIES))
             kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index,
-                                                       uw_index, pitch, block)
+                                                       uw_index, pitch, block, residual)
             stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index}")
             model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
                           UW_TABLE[uw_index, :UW_LENGTH])
@@ -185,7 +199,8 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
                     value = burst["model"].aided_esn0(burst["disagreement"], converged)
                     aided = converged and (burst["model"].modulation != 2
                                            or demap_model.labels_match(APSK_LABELS[burst["rate_index"]]))
-                    tolerance = 0 if not aided else 2 if burst["qm"] == 2 else 51
+                    # The refitted ratio of QPSK and 8PSK is exact, the older 16APSK path is not
+                    tolerance = 51 if aided and burst["qm"] == 4 else 0
                     esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
                     errors.append((burst["db"], value / 256 - burst["db"]))
     stimulus.append("E")
@@ -242,6 +257,18 @@ def main():
             sweep.append([(2 * pair % 32, float(step), 2, rate_index), ((2 * pair + 1) % 32, float(step), 2, rate_index)])
     errors = write_case(folder, "combined_rings", sweep, rng, converged=False, pitch=64, block=4)
     print_errors("combined_rings", errors)
+    # Symbols with the slow residual phase (3 degrees rms) and gain (2 % rms) error of tracking
+    for modulation, label in ((0, "qpsk"), (1, "8psk"), (2, "16apsk")):
+        for converged, name, pairs, pitch in ((True, f"residual_sweep_{label}", 20, PILOT_PITCH),
+                                              (False, f"residual_combined_{label}", COMBINED_BURSTS // 4, 64)):
+            sweep = []
+            for step in range(16):
+                for pair in range(pairs):
+                    sweep.append([(2 * pair % 32, float(step), modulation, 7),
+                                  ((2 * pair + 1) % 32, float(step), modulation, 7)])
+            errors = write_case(folder, name, sweep, rng, converged=converged, pitch=pitch, block=4,
+                                residual=(RESIDUAL_PHASE, RESIDUAL_GAIN))
+            print_errors(name, errors)
 
 
 def print_errors(name, errors):

@@ -146,6 +146,27 @@ def normalise(value, msb):
     return ((value >> (msb - 15)) if msb >= 15 else (value << (15 - msb))) & 0xFFFF
 
 
+def qpsk_quadrature(i, q):
+    """Im of sqrt(2) r conj(s) for the decided QPSK point s."""
+    return (q if i >= 0 else -q) - (i if q >= 0 else -i)
+
+
+def psk8_projections(i, q):
+    a = (i * QPSK_AMPLITUDE) >> 12
+    b = (q * QPSK_AMPLITUDE) >> 12
+    c = (i + q) >> 1
+    d = (q - i) >> 1
+    return [a, c, b, d, -a, -c, -b, -d]
+
+
+def psk8_quadrature(i, q):
+    """Im of sqrt(2) r conj(s) for the decided 8PSK point s: the projection onto the point a
+    quarter turn ahead. Ties go to the lowest point index."""
+    projection = psk8_projections(i, q)
+    decided = projection.index(max(projection))
+    return 2 * projection[(decided + 2) % 8]
+
+
 def psk8_metrics(i, q):
     """Bit metrics of 8PSK and the decision-directed correlation."""
     a = (i * QPSK_AMPLITUDE) >> 12
@@ -198,6 +219,10 @@ def apsk_metrics(i, q, shape, labels):
 
 
 AIDED_OFFSET = 8 << 30
+SEGMENT_BITS = 4
+SEGMENT = 1 << SEGMENT_BITS
+FIT_SHIFT = 13
+SEGMENT_INVERSE = [0] + [round(32768 / n) for n in range(1, SEGMENT)]
 
 
 @functools.lru_cache(maxsize=None)
@@ -248,6 +273,47 @@ def esn0_q88(correlation, power, energy, table=None, aided=False):
     x = normalise(correlation, msb_c) ** 2
     y = normalise(energy, msb_n) * normalise(power, msb_p)
     offset = (msb_p + msb_n - 33) - 2 * (msb_c - 15)
+    return convert(x, y, offset, table, aided)
+
+
+def mantissa(value, width):
+    """value as a mantissa with its leading one at bit width - 1, and the exponent of that bit."""
+    msb = value.bit_length() - 1
+    if msb >= width - 1:
+        return value >> (msb - width + 1), msb - width + 1
+    return value << (width - 1 - msb), msb - width + 1
+
+
+def refit_parts(fitted, segment_real, segment_imag, segment_count, power, data_count, correlation, delta):
+    """Signal and total of the refitted decoder-aided ratio, as 32-bit mantissas and exponents."""
+    fits = (data_count + SEGMENT - 1) >> SEGMENT_BITS
+    square = ((segment_real * segment_real) >> 20) + ((segment_imag * segment_imag) >> 20)
+    last = (square * SEGMENT_INVERSE[segment_count]) >> 4
+    residual = max(power - fitted - last, 1)
+    residual_mantissa, residual_exponent = mantissa(residual, 24)
+    power_mantissa, power_exponent = mantissa(max(power, 1), 24)
+    total = max((data_count - fits) * power_mantissa, 1)
+    shift = power_exponent - residual_exponent
+    aligned = (data_count * residual_mantissa) >> shift if shift < 40 else 0
+    signal = total - aligned if total > aligned else 1
+
+    # Scale the signal by the square of the corrected share of the correlation
+    correlation = max(correlation, 1)
+    msb = correlation.bit_length() - 1
+    fraction = ((correlation << 8) >> msb) & 0xFF
+    relative = delta >> (msb - 15) if msb >= 15 else delta << (15 - msb)
+    share = min((min(relative, (1 << 17) - 1) * reciprocal(fraction)) >> 14, 65535)
+    kept = 65536 - share
+    factor = max((kept * kept) >> 16, 1)
+    signal_mantissa, signal_exponent = mantissa(signal, 24)
+    scaled_mantissa, scaled_exponent = mantissa(signal_mantissa * factor, 32)
+    total_mantissa, total_exponent = mantissa(total, 32)
+    return (scaled_mantissa, scaled_exponent + signal_exponent - 16 + power_exponent,
+            total_mantissa, total_exponent + power_exponent)
+
+
+def convert(x, y, offset, table=None, aided=False):
+    """Es/N0 of the ratio x / (y - x 2^-offset) through a table."""
     if offset < 0:
         aligned = MASK34 if offset < -1 else (x << 1) & MASK34
     elif offset > 33:
@@ -277,6 +343,10 @@ class Burst:
         self.uw_error = 0
         self.uw_count = 0
         self.correlation = 0
+        self.fitted = 0
+        self.segment_real = 0
+        self.segment_imag = 0
+        self.segment_count = 0
         self.power = 0
         self.count = 0
         self.scale = None
@@ -291,10 +361,20 @@ class Burst:
             energy = 4096
             if self.modulation == 1:
                 metrics, correlation = psk8_metrics(i, q)
+                quadrature = psk8_quadrature(i, q)
             elif self.modulation == 2:
                 metrics, correlation, energy = apsk_metrics(i, q, self.shape, self.labels)
+                quadrature = 0
             else:
                 metrics = [i, q]
+                quadrature = qpsk_quadrature(i, q)
+            self.segment_real += correlation
+            self.segment_imag += quadrature
+            self.segment_count += 1
+            if self.segment_count == SEGMENT:
+                self.fitted += (((self.segment_real * self.segment_real) >> FIT_SHIFT)
+                                + ((self.segment_imag * self.segment_imag) >> FIT_SHIFT))
+                self.segment_real = self.segment_imag = self.segment_count = 0
             llrs = [qpsk_llr(m, scale, shift) for m in metrics]
             self.correlation += correlation
             self.power += power
@@ -338,5 +418,10 @@ class Burst:
         product = disagreement * reciprocal(mantissa)
         amount = shift - msb - 14
         delta = (product << amount) if amount >= 0 else (product >> -amount)
+        if self.modulation != 2:
+            x, x_exponent, y, y_exponent = refit_parts(
+                self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
+                self.data_count, self.correlation, delta)
+            return convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
         correlation = max(self.correlation - delta, 1)
         return esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
