@@ -125,9 +125,24 @@ Known-symbol sums. Each UW and pilot symbol adds its correlation with the known 
 ``k = sqrt(2) Re(r conj(p))`` to ``Ck`` (32 bits, signed) and its power ``(I^2 + Q^2) >> 8`` to
 ``Pk`` (36 bits), and it is counted in ``K`` (12 bits, saturating). For UW symbol ``n`` with the
 2-bit value ``s`` of the burst's UW entry (``i_uw_symbols``), ``k = (1 - 2 s[0]) I + (1 - 2 s[1]) Q``,
-and for a pilot ``k = I + Q``. When the burst's last chunk has drained, all seven sums, the
-modulation, the LLR ``scale`` and ``shift``, the ring step (below) and whether the labels match
-the reset labels are written to a 32-entry final-estimate memory indexed by ``ctx``.
+and for a pilot ``k = I + Q``.
+
+Segment sums. The data symbols of a burst are also taken in segments of 16, in arrival order
+and across chunks. Each data symbol adds its correlation ``c`` to ``Zr`` and its quadrature term
+``q = sqrt(2) Im(r conj(s))`` to ``Zi`` (both 23 bits, signed), where ``s`` is the decided
+point. For QPSK ``q = sI Q - sQ I``, where ``sI`` and ``sQ`` are the signs of I and Q (+1 for
+zero). For 8PSK ``q`` is twice the projection onto the point a quarter turn ahead of the
+decided one, ``2 p[(j + 2) mod 8]`` for the list ``p = (a, c, b, d, -a, -c, -b, -d)`` above,
+where ``j`` is the lowest index of the largest entry. For 16APSK ``q`` is 0. At the sixteenth
+symbol of a segment ``(Zr^2 >> 13) + (Zi^2 >> 13)`` is added to the fitted energy ``F`` (41
+bits), and ``Zr``, ``Zi`` and the symbol count ``n`` (4 bits) start again from zero. Each term
+of ``F`` is the energy of one complex gain fitted to the segment's symbols alone, in the units
+of ``P``.
+
+When the burst's last chunk has drained, all seven sums, ``F``, the open segment's ``Zr``,
+``Zi`` and ``n``, the modulation, the LLR ``scale`` and ``shift``, the ring step (below) and
+whether the labels match the reset labels are written to a 32-entry final-estimate memory
+indexed by ``ctx``.
 
 Disagreement sum. Each engine keeps a copy of the channel LLR columns that it loads (50 x
 1152 bits, ``pbd_ram_sp``). After the last iteration it reads the hard decision ``x`` of every
@@ -138,7 +153,8 @@ the engine result (``engine_result_t``).
 
 Conversion to dB. Three sums ``(X, Y, Z)`` give the measured ratio
 ``X^2 / (512 Y Z / 4096 - X^2)``, computed with 16-bit mantissas, a 256-entry log2 table and a
-multiplication by 10 log10(2), as ``m_dB``. A blind conversion reads entry ``16 m_dB`` of a
+multiplication by 10 log10(2), as ``m_dB``. A refitted ratio (below) arrives instead as two
+32-bit mantissas with exponents, which take the places of ``X^2`` and ``512 Y Z / 4096``. A blind conversion reads entry ``16 m_dB`` of a
 512-entry table, and an aided conversion entry ``16 (m_dB + 8)``, both limited to 0 to 511.
 Every table holds the Es/N0 in dB, signed Q8.8, for the middle of its entry.
 
@@ -150,11 +166,37 @@ error to a neighbouring point). The corrected correlation is therefore
 ``C' = max(C - D R(t) 2^(shift - m - 14), 1)``,
 
 where ``m`` is the leading one of ``scale`` and ``t`` the 8 bits below it, and ``R`` is the
-reciprocal table of the LLR scale. ``(C', P, E)`` takes an aided conversion through the
-decoder-aided table of the modulation. The QPSK table is the identity, because the correction
-is exact there. The 8PSK and 16APSK tables remove the bias of multi-bit errors and ring changes
-and come from a seeded NumPy simulation (200,000 symbols a point) of exactly this correction
-with 6-bit saturation, for 16APSK at a ring ratio of 2.85 with the reset labels.
+reciprocal table of the LLR scale. For 16APSK ``(C', P, E)`` takes an aided conversion through
+the decoder-aided table of the modulation.
+
+For QPSK and 8PSK the ratio is refitted over the segments instead, so that a slow phase or gain
+error that tracking leaves on the symbols is not counted as noise. With one complex gain per
+segment, the residual ``P - F`` less the open segment's fitted energy holds the noise of
+``Nd - J`` complex dimensions, where ``J = (Nd + 15) >> 4`` is the number of fits. The noise of
+all data symbols is therefore that residual times ``Nd / (Nd - J)``, and the signal is ``P`` less
+this noise. The disagreement lowers the correlation by the share ``D' / C``, where ``D'`` is the
+amount subtracted above, so the signal is scaled by ``(1 - D' / C)^2``. The steps are:
+
+#. The open segment adds ``L = ((((Zr^2 >> 20) + (Zi^2 >> 20)) V(n)) >> 4``, where
+   ``V(n) = round(2^15 / n)`` and ``V(0) = 0``, and ``Rs = max(P - F - L, 1)``.
+#. ``Rs`` and ``P`` are reduced to 24-bit mantissas ``r 2^a`` and ``p 2^b``, leading one at
+   bit 23.
+#. ``T = max((Nd - J) p, 1)``, and ``G = T - ((Nd r) >> (b - a))``, taking 0 for the shifted
+   term when ``b - a`` is 40 or more, or ``G = 1`` if that is not positive.
+#. ``D'`` is aligned to the leading one ``k`` of ``C`` as ``D' >> (k - 15)`` (a left shift for
+   ``k`` below 15) and limited to ``2^17 - 1``. With ``u`` the 8 bits of ``C`` below ``k``, the
+   share is ``f = min((D'' R(u)) >> 14, 65535)`` in units of 2^-16 and the factor
+   ``h = max(((65536 - f)^2) >> 16, 1)``.
+#. ``G`` is reduced to a 24-bit mantissa and multiplied by ``h``. That product and ``T`` are
+   reduced to 32-bit mantissas and take an aided conversion through the decoder-aided table of
+   the modulation.
+
+The QPSK table is the identity, because the correction is exact there. The 8PSK and 16APSK
+tables remove the bias of multi-bit errors and ring changes and come from a seeded NumPy
+simulation (200,000 symbols a point) of the unsegmented correction with 6-bit saturation, for
+16APSK at a ring ratio of 2.85 with the reset labels. For symbols without residual errors the
+refit and the unsegmented 8PSK correction differ by less than 0.02 dB in the mean, so the 8PSK
+table serves both (see Slow residual errors).
 
 Combined estimate. The report of every other burst is formed in six steps:
 
@@ -183,8 +225,9 @@ at every integer Es/N0 from -6 to 26 dB, interpolated to the quarter dB, for 16A
 ratio 2.85. All tables are generated by ``rtl/demap/pbd_demap_tables.py``.
 
 An engine result must not arrive for a ``ctx`` before the burst's sums were written, which the
-decode order guarantees. The estimate is presented on ``o_esn0`` about 20 cycles after the
-engine result (decoder-aided) or about 50 cycles after it (combined, two conversions in turn).
+decode order guarantees. The estimate is presented on ``o_esn0`` about 45 cycles after the
+engine result (decoder-aided) or about 75 cycles after it (combined, two conversions in turn).
+The refit takes 22 of these cycles, and every burst waits for it.
 The output unit waits for it before it retires a decoded burst. The LLR scale of every burst
 comes from the unique word as described above, and nothing here changes it.
 
@@ -420,6 +463,106 @@ With other labels an error to a neighbouring point changes several bits, the cor
 each of them, and the estimate reads 0.9 to 1.4 dB low from 5 to 10 dB for the two other label
 tables of the tests. Such bursts therefore take the combined estimate. The demapper checks the
 labels of the burst's rate index at every chunk.
+
+Slow residual errors
+~~~~~~~~~~~~~~~~~~~~
+
+Tracking leaves a slow phase and gain error on the symbols. A correlation over the whole burst
+loses the part of the signal that this error turns away and counts it as noise, so an estimate
+from ``C`` reads low by about ``10 log10(1 + rho e^2)``, where ``rho`` is the Es/N0 and ``e^2``
+the mean square of the error (in radians for phase, as a fraction for gain). At 15 dB a phase
+error of 3 degrees rms alone costs about 0.36 dB. Because the report must give the Es/N0 on the
+channel, the decoder-aided estimate of QPSK and 8PSK is refitted over segments of 16 data
+symbols, as described under Es/N0 estimate.
+
+``dv/unit/demap/coherence_study.py`` compares the estimates in floating point with the design's
+tables, over 400 bursts a point in the default burst format (1,000 data symbols, a UW of 64
+symbols, 4 pilots every 64 data symbols, gain errors up to ±10 %). A random walk on the phase
+(3 degrees rms over the burst) and one on the gain (2 % rms) act on signal and noise alike.
+The refit takes the decided points and scales the signal by the disagreement as the design
+does, and for 16APSK it fits each ring on its own. The table gives the mean error and the 95th
+percentile of the absolute error of the decoder-aided estimate in dB, over the whole burst
+(whole) and refitted (refit), from ``coherence_study.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - Es/N0
+     - QPSK whole
+     - QPSK refit
+     - 8PSK whole
+     - 8PSK refit
+     - 16APSK whole
+     - 16APSK refit
+   * - 0 dB
+     - -0.01, 0.47
+     - -0.02, 0.47
+     - -0.01, 0.53
+     - -0.01, 0.53
+     - -0.06, 0.51
+     - -0.10, 0.55
+   * - 3 dB
+     - -0.02, 0.41
+     - -0.02, 0.35
+     - -0.03, 0.40
+     - -0.02, 0.40
+     - -0.07, 0.45
+     - -0.11, 0.52
+   * - 6 dB
+     - -0.07, 0.41
+     - -0.04, 0.41
+     - -0.06, 0.35
+     - -0.06, 0.35
+     - -0.11, 0.45
+     - -0.14, 0.45
+   * - 9 dB
+     - -0.10, 0.34
+     - -0.00, 0.28
+     - -0.11, 0.35
+     - -0.09, 0.35
+     - -0.16, 0.46
+     - -0.17, 0.46
+   * - 12 dB
+     - -0.22, 0.47
+     - -0.02, 0.28
+     - -0.22, 0.46
+     - -0.11, 0.34
+     - -0.26, 0.54
+     - -0.23, 0.54
+   * - 15 dB
+     - -0.40, 0.66
+     - -0.01, 0.28
+     - -0.40, 0.65
+     - -0.05, 0.35
+     - -0.43, 0.71
+     - -0.23, 0.52
+
+The refit removes the bias of the slow errors for QPSK (every mean within -0.04 to +0.01 dB)
+and most of it for 8PSK (-0.11 dB at worst). Without residual errors it changes the mean by at
+most 0.01 dB for QPSK and 8PSK (``--phase 0 --gain 0``), because the noise that the fits take
+is removed in closed form. For QPSK and 8PSK, segments of 8 and 32 symbols give the same
+statistics within 0.06 dB at 0, 5, 10 and 15 dB (``--segment``). Sixteen was chosen because the fits then take 6 % of the
+noise dimensions and a segment closes at most every 16 cycles.
+
+The remaining bias of 8PSK and most of that of 16APSK comes from decisions. A phase error moves
+symbols across decision boundaries, the disagreement sum counts those errors in the tracked
+frame, and the refit over the decided points cannot restore them. A refit over the sent
+points, which the design does not have, reads 0.00 dB (8PSK) and -0.01 dB (16APSK) at 15 dB
+(``--sent``). This part grows
+quickly with faster errors. With an independent phase error of 8 degrees rms at every pilot
+block, interpolated between the blocks (``--phase 2 --jitter 8``), the refitted QPSK estimate
+still reads within -0.16 to -0.02 dB at 0, 5, 10 and 15 dB, but 8PSK reads -0.57 dB at 10 dB
+and -0.72 dB at 15 dB (whole burst -0.63 and -1.59 dB).
+
+16APSK keeps the whole-burst correction. The ring-by-ring refit halves its bias at 15 dB but
+reads up to 0.05 dB lower below 8 dB, and a fit per ring needs a division by the ring energy.
+The combined estimate also keeps its whole-burst sums. With the refit of both its blind part
+and its known-symbol part (segments of 4 known symbols), the study gives a 95th percentile of
+0.54 dB at QPSK 3 dB and 0.56 dB at 8PSK 5 dB against 0.53 dB for both with the whole-burst
+sums, because the margin at those points is spread, not bias. At high Es/N0 the refit would
+remove the bias of the combined estimate too (QPSK at 15 dB -0.00 against -0.41 dB), which is
+listed in :doc:`../known_issues`.
 
 Accuracy
 ~~~~~~~~
@@ -881,28 +1024,39 @@ Demapper (``dv/unit/demap``). A fixed-point model written from this section give
 LLR and Es/N0. ``prepare`` first checks the model against a floating-point max-log demapper and
 stops if any LLR differs by more than 2 units or fewer than 99 % are within 1 unit.
 
-============================  ===============================================================
-Test                          Checks
-============================  ===============================================================
-``qpsk_llr``                  every LLR and flag of four QPSK bursts, chunks of two interleaved
-``qpsk_backpressure``         the same with input gaps and output backpressure
-``qpsk_low_esn0``             QPSK at -2 and 1 dB, heavy output backpressure
-``psk8_mixed``                8PSK and QPSK bursts interleaved
-``apsk16_mixed``              16APSK with two rate-index tables, 8PSK and QPSK interleaved
-``reset_mid_burst``           reset after 2,500 symbols, then the whole case again
-``blind_fallback``            bursts reported as not converged get the combined estimate,
-                              exactly as the model, with output backpressure
-``esn0_sweep_*``              640 converged bursts for each order: RTL estimate equals the
-                              model (within 2/256 dB for QPSK and 51/256 dB otherwise)
-``esn0_accuracy_*``           the two statistics of the converged sweeps against truth, from
-                              0 to 15 dB
-``esn0_combined_*``           1,536 bursts for each order that did not converge, 96 a point in
-                              the default burst format, and 672 16APSK bursts at ring ratios
-                              2.0, 4.0, 2.4 and 3.3 with two other label tables from 9 to
-                              15 dB (``rings``): every report equals the model exactly
-``esn0_combined_accuracy_*``  the two statistics of those sweeps against truth at the points
-                              where the bound allows the target (see Accuracy)
-============================  ===============================================================
+==================================  ===============================================================
+Test                                Checks
+==================================  ===============================================================
+``qpsk_llr``                        every LLR and flag of four QPSK bursts, chunks of two interleaved
+``qpsk_backpressure``               the same with input gaps and output backpressure
+``qpsk_low_esn0``                   QPSK at -2 and 1 dB, heavy output backpressure
+``psk8_mixed``                      8PSK and QPSK bursts interleaved
+``apsk16_mixed``                    16APSK with two rate-index tables, 8PSK and QPSK interleaved
+``reset_mid_burst``                 reset after 2,500 symbols, then the whole case again
+``blind_fallback``                  bursts reported as not converged get the combined estimate,
+                                    exactly as the model, with output backpressure
+``esn0_sweep_*``                    640 converged bursts for each order: RTL estimate equals the
+                                    model (exactly for QPSK and 8PSK, within 51/256 dB for 16APSK)
+``esn0_accuracy_*``                 the two statistics of the converged sweeps against truth, from
+                                    0 to 15 dB
+``esn0_combined_*``                 1,536 bursts for each order that did not converge, 96 a point in
+                                    the default burst format, and 672 16APSK bursts at ring ratios
+                                    2.0, 4.0, 2.4 and 3.3 with two other label tables from 9 to
+                                    15 dB (``rings``): every report equals the model exactly
+``esn0_combined_accuracy_*``        the two statistics of those sweeps against truth at the points
+                                    where the bound allows the target (see Accuracy)
+``residual_sweep_*``                640 converged bursts for each order with a slow residual phase
+                                    (3 degrees rms) and gain (2 % rms) error: RTL estimate equals
+                                    the model as in ``esn0_sweep_*``, which checks the segment sums
+                                    across chunk boundaries
+``residual_accuracy_*``             the two statistics of those sweeps against truth, from the same
+                                    points as ``esn0_accuracy_*``
+``residual_combined_*``             768 bursts for each order that did not converge, 48 a point in the
+                                    default burst format, with the same residual errors: every report
+                                    equals the model exactly
+``residual_combined_accuracy_*``    the two statistics of those sweeps against truth, from the same
+                                    points as ``esn0_combined_accuracy_*``
+==================================  ===============================================================
 
 Rate recovery (``dv/unit/raterec``). Codewords come from py3gpp's LDPC encoder (base graph 2) and
 the transmitted bits from py3gpp's rate matcher for Qm 2 and 4. For Qm 3 the script applies the
@@ -1049,6 +1203,10 @@ Limitations
   and 9 dB (16APSK) in the default burst format, and 16APSK at 9 dB lies on the edge. At all
   these points except 8PSK 5 dB the Cramér-Rao bound over the burst's symbols exceeds the
   target, and at 8PSK 5 dB the bound lies 0.02 dB inside it (see Accuracy).
+* The decoder-aided estimate of 16APSK and the combined estimate of every modulation are formed
+  over the whole burst, so a slow residual phase or gain error of the symbols lowers them (see
+  Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
+  not change decisions.
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
