@@ -19,10 +19,12 @@ module pbd_demap_report
   localparam int LOG_W = 22;
   localparam int PRODUCT_W = 17 + 14;
   localparam int WEIGHT_OFFSET = 8 << 16;
+  localparam logic signed [15:0] REFIT_FROM = 16'sd1536;
 
   typedef enum logic [2:0] {
     REPORT_IDLE,
     REPORT_AIDED,
+    REPORT_REFIT,
     REPORT_BLIND,
     REPORT_KNOWN,
     REPORT_WEIGHT,
@@ -77,7 +79,7 @@ module pbd_demap_report
   // Choose the conversion of each step
   always_comb begin
     request.aided = 1'b1;
-    request.refit = refit_r && (state_r == REPORT_AIDED);
+    request.refit = (state_r == REPORT_REFIT);
     request.refit_ratio = refit_ratio_r;
     request.modulation = sums_r.modulation;
     request.ring = sums_r.ring;
@@ -122,7 +124,18 @@ module pbd_demap_report
             state_r <= i_sums.sums.aided ? REPORT_AIDED : REPORT_BLIND;
           end
         end
+        // Refit only from 6 dB, where a slow residual error starts to matter
         REPORT_AIDED: begin
+          if (convert_done) begin
+            if (refit_r && (convert_db >= REFIT_FROM)) begin
+              start   <= 1'b1;
+              state_r <= REPORT_REFIT;
+            end else begin
+              state_r <= REPORT_OUTPUT;
+            end
+          end
+        end
+        REPORT_REFIT: begin
           if (convert_done) state_r <= REPORT_OUTPUT;
         end
         REPORT_BLIND: begin
@@ -198,7 +211,9 @@ module pbd_demap_report
   // Add the weighted difference to the blind estimate
   always_ff @(posedge i_clk) begin
     result_r <= 17'(blind_db_r) + 17'((product + PRODUCT_W'(2048)) >>> 12);
-    if (state_r == REPORT_AIDED && convert_done) esn0_db_r <= convert_db;
+    if ((state_r == REPORT_AIDED || state_r == REPORT_REFIT) && convert_done) begin
+      esn0_db_r <= convert_db;
+    end
     if (step_r[STEPS-1]) begin
       if (result_r > 17'sd32767) esn0_db_r <= 16'sh7FFF;
       else if (result_r < -17'sd32768) esn0_db_r <= -16'sd32768;

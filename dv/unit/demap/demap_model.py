@@ -223,6 +223,7 @@ SEGMENT_BITS = 4
 SEGMENT = 1 << SEGMENT_BITS
 FIT_SHIFT = 13
 SEGMENT_INVERSE = [0] + [round(32768 / n) for n in range(1, SEGMENT)]
+REFIT_FROM = 6 * 256
 
 
 @functools.lru_cache(maxsize=None)
@@ -418,10 +419,11 @@ class Burst:
         product = disagreement * reciprocal(mantissa)
         amount = shift - msb - 14
         delta = (product << amount) if amount >= 0 else (product >> -amount)
-        if self.modulation != 2:
-            x, x_exponent, y, y_exponent = refit_parts(
-                self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
-                self.data_count, self.correlation, delta)
-            return convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
         correlation = max(self.correlation - delta, 1)
-        return esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
+        whole = esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
+        if self.modulation == 2 or whole < REFIT_FROM:
+            return whole
+        x, x_exponent, y, y_exponent = refit_parts(
+            self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
+            self.data_count, self.correlation, delta)
+        return convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
