@@ -529,8 +529,9 @@ reports Es/N0 as zero, because its estimate needs a decoder result.
 The Es/N0 of a decoded burst whose codeword converged is decoder-aided: the correlation of
 the data symbols is corrected with every channel LLR whose sign disagrees with the decoded
 codeword, so that it is close to a data-aided estimate over all data symbols. For QPSK and 8PSK
-the signal is fitted with its own complex gain in every segment of 16 data symbols, so that a
-slow phase or gain error left by tracking does not lower the report. Every other
+bursts whose estimate reaches 6 dB, the signal is then fitted with its own complex gain in every
+segment of 16 data symbols, so that a slow phase or gain error left by tracking does not lower
+the report. Every other
 decoded burst, CRC pass or fail, reports the combined estimate: a blind decision-directed
 estimate over the data symbols and a data-aided estimate over the UW and pilot symbols,
 averaged with weights that follow their expected spreads. A 16APSK burst also reports the
