@@ -125,6 +125,15 @@ Targets not met or not yet measured
        6 dB (0.53 dB), which miss by more than in the demapper's testbench, because the
        tracked symbols carry more error than the channel.
 
+       The decoder-aided estimate of QPSK and 8PSK is now refitted over segments of 16 data
+       symbols from 6 dB, so that slow residual phase and gain errors of the symbols are not
+       counted as noise (demapper page, Slow residual errors). The top-level sweeps have not
+       been run with the refit, so the figures below are those of the whole-burst estimate.
+       The refit cannot restore decisions that a phase error has turned wrong, so it does not
+       address the low points below 6 dB. 16APSK and the combined estimate keep their
+       whole-burst sums and still read low under slow residual errors
+       (``residual_accuracy_16apsk`` and ``residual_combined_accuracy_*`` in Failing tests).
+
        Bursts that converge read low, with the same figures as before the combined estimate.
        No point at which every burst converges has a mean above +0.01 dB, QPSK reads as low as
        -0.57 dB (0 dB), and 8PSK and 16APSK read 0.04 to 0.49 dB low at every such point up to
