@@ -41,6 +41,25 @@ Failing tests
        1,000 data and 128 UW and pilot symbols allows 0.48 dB there, so an estimator would
        have to come within 0.02 dB of the bound. See the Es/N0 target below.
 
+   * - ``dv/unit/demap`` ``residual_accuracy_16apsk``
+     - Converged 16APSK bursts with a slow residual phase error of 3 degrees rms and gain error of
+       2 % rms read low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at
+       11, 13, 14 and 15 dB (0.53 to 0.72 dB), figures of the model, which the RTL matches. The
+       decoder-aided estimate of 16APSK is still formed over the whole burst. A ring-by-ring
+       refit halves this bias in ``coherence_study.py`` but needs a division by the ring energy
+       and was not built, and the part of the bias that comes from decisions turned wrong by the
+       phase error is not removed by any refit over decided points.
+   * - ``dv/unit/demap`` ``residual_combined_accuracy_*`` (three tests)
+     - Bursts that do not converge, with the same residual errors, read low at high Es/N0,
+       because the combined estimate keeps its whole-burst sums. The model, which the RTL
+       matches, gives mean errors down to -0.41 dB (QPSK and 8PSK) and -0.35 dB (16APSK) at
+       15 dB, and the 95th percentile misses at QPSK 13 and 15 dB (0.51, 0.62 dB), 8PSK 6, 14
+       and 15 dB (0.53 to 0.62 dB) and 16APSK 9 and 13 to 15 dB (0.53 to 0.60 dB), over 48
+       bursts a point. In ``coherence_study.py`` a refit of the blind part removes this bias for
+       QPSK and 8PSK (15 dB: -0.00 against -0.41 dB) but adds spread at the low points, where
+       the combined estimate already lies at the Cramér-Rao bound, so it would have to be
+       switched on by the Es/N0 as the decoder-aided refit is.
+
 Long runs (``make long``)
 -------------------------
 
@@ -129,10 +148,13 @@ Targets not met or not yet measured
        symbols from 6 dB, so that slow residual phase and gain errors of the symbols are not
        counted as noise (demapper page, Slow residual errors). The top-level sweeps have not
        been run with the refit, so the figures below are those of the whole-burst estimate.
-       The refit cannot restore decisions that a phase error has turned wrong, so it does not
-       address the low points below 6 dB. 16APSK and the combined estimate keep their
-       whole-burst sums and still read low under slow residual errors
-       (``residual_accuracy_16apsk`` and ``residual_combined_accuracy_*`` in Failing tests).
+       In the demapper's testbench, with a slow phase error of 3 degrees rms and a gain error
+       of 2 % rms, converged QPSK and 8PSK bursts meet both statistics at every judged point
+       (``residual_accuracy_qpsk`` and ``_8psk``, mean -0.12 to +0.05 dB). The refit cannot
+       restore decisions that a phase error has turned wrong, so it does not address the low
+       points below 6 dB. 16APSK and the combined estimate keep their whole-burst sums and
+       still read low under slow residual errors (``residual_accuracy_16apsk`` and
+       ``residual_combined_accuracy_*`` under Failing tests).
 
        Bursts that converge read low, with the same figures as before the combined estimate.
        No point at which every burst converges has a mean above +0.01 dB, QPSK reads as low as
