@@ -44,18 +44,20 @@ Failing tests
    * - ``dv/unit/demap`` ``residual_accuracy_16apsk``
      - Converged 16APSK bursts with a slow residual phase error of 3 degrees rms and gain error of
        2 % rms read low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at
-       11, 13, 14 and 15 dB (0.53 to 0.72 dB), figures of the model, which the RTL matches. The
+       11, 13, 14 and 15 dB (0.53 to 0.72 dB), in the RTL over 40 bursts a point. The
        decoder-aided estimate of 16APSK is still formed over the whole burst. A ring-by-ring
        refit halves this bias in ``coherence_study.py`` but needs a division by the ring energy
        and was not built, and the part of the bias that comes from decisions turned wrong by the
        phase error is not removed by any refit over decided points.
    * - ``dv/unit/demap`` ``residual_combined_accuracy_*`` (three tests)
      - Bursts that do not converge, with the same residual errors, read low at high Es/N0,
-       because the combined estimate keeps its whole-burst sums. The model, which the RTL
-       matches, gives mean errors down to -0.41 dB (QPSK and 8PSK) and -0.35 dB (16APSK) at
-       15 dB, and the 95th percentile misses at QPSK 13 and 15 dB (0.51, 0.62 dB), 8PSK 6, 14
-       and 15 dB (0.53 to 0.62 dB) and 16APSK 9 and 13 to 15 dB (0.53 to 0.60 dB), over 48
-       bursts a point. In ``coherence_study.py`` a refit of the blind part removes this bias for
+       because the combined estimate keeps its whole-burst sums. The RTL, which matches the
+       model exactly, gives mean errors down to -0.41 dB (QPSK and 8PSK) and -0.35 dB (16APSK)
+       at 15 dB, and the 95th percentile misses at QPSK 3, 13 and 15 dB (0.52 to 0.63 dB), 8PSK
+       6 and 13 to 15 dB (0.52 to 0.63 dB) and 16APSK 9 and 13 to 15 dB (0.53 to 0.62 dB), over
+       48 bursts a point. The misses at QPSK 3 dB, 8PSK 6 dB and 16APSK 9 dB lie at the edge
+       that the Cramér-Rao bound leaves and come from spread rather than from the residual
+       errors. In ``coherence_study.py`` a refit of the blind part removes this bias for
        QPSK and 8PSK (15 dB: -0.00 against -0.41 dB) but adds spread at the low points, where
        the combined estimate already lies at the Cramér-Rao bound, so it would have to be
        switched on by the Es/N0 as the decoder-aided refit is.

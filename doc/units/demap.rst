@@ -591,8 +591,9 @@ which 1.96 times the Cramér-Rao bound of the burst's symbols meets the target (
 the combined estimate), in the default burst format.
 
 The first table gives the RTL's decoder-aided figures from ``make test`` (``esn0_accuracy_*``
-in ``dv/unit/demap``), 40 bursts a point, in dB. Figures marked (*) are not judged, because
-no codeword of rate 1/5 or higher converges there. Every judged point meets both statistics.
+in ``dv/unit/demap``), 40 bursts a point, in dB, with the refit of QPSK and 8PSK from 6 dB.
+Figures marked (*) are not judged, because no codeword of rate 1/5 or higher converges there.
+Every judged point meets both statistics.
 
 .. list-table::
    :header-rows: 1
@@ -649,8 +650,8 @@ no codeword of rate 1/5 or higher converges there. Every judged point meets both
      - 0.40
    * - 6 dB
      - -0.01
-     - 0.41
-     - +0.05
+     - 0.34
+     - +0.04
      - 0.34
      - +0.00
      - 0.45
@@ -662,16 +663,16 @@ no codeword of rate 1/5 or higher converges there. Every judged point meets both
      - -0.05
      - 0.34
    * - 8 dB
-     - +0.04
-     - 0.34
      - +0.03
+     - 0.34
+     - +0.02
      - 0.34
      - -0.05
      - 0.41
    * - 9 dB
-     - +0.02
+     - +0.01
      - 0.22
-     - -0.02
+     - -0.01
      - 0.29
      - -0.01
      - 0.29
@@ -679,46 +680,176 @@ no codeword of rate 1/5 or higher converges there. Every judged point meets both
      - -0.02
      - 0.22
      - -0.01
-     - 0.23
+     - 0.29
      - -0.12
      - 0.34
    * - 11 dB
-     - -0.03
-     - 0.28
+     - -0.02
+     - 0.34
      - +0.01
      - 0.29
      - -0.06
      - 0.41
    * - 12 dB
      - +0.03
-     - 0.22
-     - +0.00
+     - 0.28
+     - +0.01
      - 0.21
      - -0.05
      - 0.36
    * - 13 dB
-     - +0.00
+     - -0.00
      - 0.28
-     - +0.03
+     - +0.04
      - 0.27
      - -0.05
      - 0.39
    * - 14 dB
-     - -0.03
+     - -0.02
      - 0.28
-     - -0.01
+     - -0.00
      - 0.22
      - -0.04
      - 0.27
    * - 15 dB
      - +0.03
-     - 0.28
-     - +0.00
-     - 0.28
+     - 0.22
+     - +0.01
+     - 0.29
      - -0.02
      - 0.40
 
-The second table gives the RTL's combined figures (``esn0_combined_accuracy_*``), 96 bursts a
+The second table gives the same figures for symbols with the slow residual errors described
+under Slow residual errors (``residual_accuracy_*``), 40 bursts a point. QPSK and 8PSK meet both
+statistics at every judged point. 16APSK, whose decoder-aided estimate is not refitted, misses
+the 95th percentile at the figures marked (x), so ``residual_accuracy_16apsk`` fails and is
+marked ``xfail``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Es/N0
+     - QPSK mean
+     - QPSK p95
+     - 8PSK mean
+     - 8PSK p95
+     - 16APSK mean
+     - 16APSK p95
+   * - 0 dB
+     - -0.07
+     - 0.41
+     - -0.02
+     - 0.39 (*)
+     - -0.04
+     - 0.56 (*)
+   * - 1 dB
+     - -0.04
+     - 0.41
+     - +0.03
+     - 0.56 (*)
+     - -0.06
+     - 0.44 (*)
+   * - 2 dB
+     - -0.03
+     - 0.47
+     - +0.01
+     - 0.32
+     - -0.01
+     - 0.46 (*)
+   * - 3 dB
+     - -0.01
+     - 0.34
+     - -0.00
+     - 0.32
+     - -0.08
+     - 0.38 (*)
+   * - 4 dB
+     - -0.06
+     - 0.34
+     - -0.03
+     - 0.30
+     - -0.04
+     - 0.35 (*)
+   * - 5 dB
+     - -0.06
+     - 0.47
+     - +0.01
+     - 0.38
+     - -0.02
+     - 0.28
+   * - 6 dB
+     - -0.06
+     - 0.28
+     - -0.01
+     - 0.27
+     - -0.04
+     - 0.32
+   * - 7 dB
+     - -0.02
+     - 0.28
+     - -0.11
+     - 0.28
+     - -0.15
+     - 0.42
+   * - 8 dB
+     - -0.06
+     - 0.22
+     - -0.06
+     - 0.29
+     - -0.14
+     - 0.41
+   * - 9 dB
+     - -0.02
+     - 0.34
+     - -0.10
+     - 0.41
+     - -0.10
+     - 0.41
+   * - 10 dB
+     - -0.00
+     - 0.28
+     - -0.11
+     - 0.35
+     - -0.23
+     - 0.40
+   * - 11 dB
+     - +0.04
+     - 0.28
+     - -0.12
+     - 0.35
+     - -0.24
+     - 0.53 (x)
+   * - 12 dB
+     - -0.03
+     - 0.34
+     - -0.12
+     - 0.34
+     - -0.24
+     - 0.49
+   * - 13 dB
+     - +0.01
+     - 0.28
+     - -0.08
+     - 0.27
+     - -0.30
+     - 0.57 (x)
+   * - 14 dB
+     - -0.01
+     - 0.34
+     - -0.09
+     - 0.35
+     - -0.38
+     - 0.71 (x)
+   * - 15 dB
+     - +0.04
+     - 0.22
+     - -0.11
+     - 0.35
+     - -0.44
+     - 0.64 (x)
+
+The third table gives the RTL's combined figures (``esn0_combined_accuracy_*``), 96 bursts a
 point of the default burst format. Figures marked (*) lie where 1.96 times the bound exceeds
 0.5 dB, so no unbiased estimator over these symbols meets the target, and they are not judged. The
 figure marked (x) is judged by ``esn0_combined_accuracy_8psk_5db``, which fails and is marked
@@ -1013,11 +1144,13 @@ take 121,393 um^2.
 The read multiplexer therefore needs no extra register stage.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
-``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 119,707 cells and
-17,398 um^2 and meet the clock with +213 ps of slack at the slow corner before placement, on
-data pins, from the symbol input port into the first register of ``u_symbol``. The final
-estimate (``u_final``, with the combined estimate and its tables) takes 26,686 cells and
-4,108 um^2. None of its paths is among the 20 worst, so each has at least +311 ps.
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 161,887 cells and
+23,138 um^2 and meet the clock with +119 ps of slack at the slow corner before placement, on
+data pins, from the reciprocal table of the refit into the first stage of its share multiplier.
+The final estimate (``u_final``, with the refit, the combined estimate and their tables) takes
+59,090 cells and 8,336 um^2, and the two segment squarers 3,709 cells each. The run was made
+before the 6 dB threshold of the refit was added to ``pbd_demap_report``, which adds one state
+and a 16-bit comparison.
 
 Verification
 ------------
