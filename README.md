@@ -122,7 +122,8 @@ one.
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.94 and 0.80 symbols a busy cycle, 54 cycles a chunk | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) |
-| Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.41 dB; 8PSK 2 to 15 dB: ±0.09 dB, 0.40 dB; 16APSK 5 to 15 dB: ±0.08 dB, 0.48 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
+| Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.04 dB, 0.41 dB; 16APSK 5 to 15 dB: ±0.12 dB, 0.45 dB | `make test` (`unit_demap:esn0_accuracy_*`) |
+| The same with a slow residual phase (3 degrees rms) and gain (2 % rms) error on the symbols | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.12 dB, 0.41 dB; 16APSK missed from 11 dB (mean down to -0.44 dB, p95 up to 0.72 dB, a known failure) | `make test` (`unit_demap:residual_accuracy_*`) |
 | Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, where 1.96 times the Cramér-Rao bound of the burst's symbols already exceeds 0.5 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep. Bursts that fail CRC: mean within -0.19 to +0.08 dB, p95 misses at QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB and 16APSK 0 to 6 dB (0.51 to 1.29 dB), all but QPSK 3 dB and 8PSK 6 dB where 1.96 times the Cramér-Rao bound exceeds 0.5 dB. Converged bursts read low (mean down to -0.57 dB) and miss p95 at QPSK 0 to 6 dB, 8PSK 1 to 11 dB and 16APSK 4 to 14 dB at some rate; every point in verification | `make long` (`esn0_sweep_*`), design at commit 22ed545 |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
