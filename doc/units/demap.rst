@@ -154,8 +154,9 @@ the engine result (``engine_result_t``).
 Conversion to dB. Three sums ``(X, Y, Z)`` give the measured ratio
 ``X^2 / (512 Y Z / 4096 - X^2)``, computed with 16-bit mantissas, a 256-entry log2 table and a
 multiplication by 10 log10(2), as ``m_dB``. A refitted ratio (below) arrives instead as two
-32-bit mantissas with exponents, which take the places of ``X^2`` and ``512 Y Z / 4096``. A blind conversion reads entry ``16 m_dB`` of a
-512-entry table, and an aided conversion entry ``16 (m_dB + 8)``, both limited to 0 to 511.
+32-bit mantissas with exponents, which take the places of ``X^2`` and ``512 Y Z / 4096``. A
+blind conversion reads entry ``16 m_dB`` of a 512-entry table, and an aided conversion entry
+``16 (m_dB + 8)``, both limited to 0 to 511.
 Every table holds the Es/N0 in dB, signed Q8.8, for the middle of its entry.
 
 Decoder-aided estimate. A bit metric ``M`` and its LLR are related by ``L = M scale / 2^shift``.
@@ -185,9 +186,9 @@ amount subtracted above, so the signal is scaled by ``(1 - D' / C)^2``. The step
    bit 23.
 #. ``T = max((Nd - J) p, 1)``, and ``G = T - ((Nd r) >> (b - a))``, taking 0 for the shifted
    term when ``b - a`` is 40 or more, or ``G = 1`` if that is not positive.
-#. ``D'`` is aligned to the leading one ``k`` of ``C`` as ``D' >> (k - 15)`` (a left shift for
-   ``k`` below 15) and limited to ``2^17 - 1``. With ``u`` the 8 bits of ``C`` below ``k``, the
-   share is ``f = min((D'' R(u)) >> 14, 65535)`` in units of 2^-16 and the factor
+#. ``D'`` is aligned to the leading one ``k`` of ``C`` as ``D'' = min(D' >> (k - 15), 2^17 - 1)``
+   (a left shift for ``k`` below 15). With ``u`` the 8 bits of ``C`` below ``k``, the share is
+   ``f = min((D'' R(u)) >> 14, 65535)`` in units of 2^-16 and the factor is
    ``h = max(((65536 - f)^2) >> 16, 1)``.
 #. ``G`` is reduced to a 24-bit mantissa and multiplied by ``h``. That product and ``T`` are
    reduced to 32-bit mantissas and take a second aided conversion through the decoder-aided
