@@ -21,7 +21,7 @@ def read_report(path):
 
 
 # Summary written by syn/asap7/pnr_report.tcl
-SUMMARY_LINE = re.compile(r"^(cells|macros|max WC worst slack|max WC tns|min BC worst slack|min BC tns)"
+SUMMARY_LINE = re.compile(r"^(cells|macros|routed|max WC worst slack|max WC tns|min BC worst slack|min BC tns)"
                           r" (-?[0-9.]+)$")
 
 
@@ -32,7 +32,7 @@ def parse_summary(lines):
         if not match:
             raise ReportError(f"pnr_summary.txt line {number}: cannot parse '{line}'")
         values[match.group(1)] = float(match.group(2))
-    missing = {"cells", "macros", "max WC worst slack", "max WC tns", "min BC worst slack",
+    missing = {"cells", "macros", "routed", "max WC worst slack", "max WC tns", "min BC worst slack",
                "min BC tns"} - values.keys()
     if missing:
         raise ReportError(f"pnr_summary.txt: no {', '.join(sorted(missing))}")
@@ -94,6 +94,7 @@ def main():
         ("Utilization (%)", area.group(2)),
         ("Cells", f"{summary['cells']:,.0f}"),
         ("Macros", f"{summary['macros']:,.0f}"),
+        ("Every net routed", "yes" if summary["routed"] else "no"),
         ("Setup WNS at WC (ps)", f"{min(summary['max WC worst slack'], 0.0):.1f}"),
         ("Setup TNS at WC (ps)", f"{summary['max WC tns']:.1f}"),
         ("Hold WNS at BC (ps)", f"{min(summary['min BC worst slack'], 0.0):.1f}"),
@@ -109,6 +110,8 @@ def main():
 
     # Judge against the layout target
     misses = []
+    if not summary["routed"]:
+        misses.append("unrouted nets")
     if drc:
         misses.append(f"{drc} DRC violations")
     if summary["max WC worst slack"] < 0:

@@ -18,6 +18,9 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts $out "cells $cells"
 puts $out "macros $macros"
 
+# Check that every signal net has its route
+puts $out "routed [expr {[design_is_routed] ? 1 : 0}]"
+
 # Setup at the slow corner, hold at the fast corner
 foreach {check corner} {max WC min BC} {
   set scene [sta::find_scene $corner]
