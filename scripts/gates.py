@@ -21,6 +21,11 @@ UNITS = {
         tests=["reset", "random"],
         data_outputs=["o_engine_job", "o_debug_queue_ctx"],
     ),
+    "pbd_ingest": dict(
+        bench="dv/unit/ingest",
+        tests=["reset", "rate_change", "mismatch"],
+        data_outputs=["o_sample"],
+    ),
 }
 
 PORT_LINE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\w+)\s*;")
