@@ -2,6 +2,7 @@
 # Place and route one unit with the OpenROAD flow on ASAP7
 #
 # Usage: pnr.sh MODULE [FILELIST]   default file list rtl/top/top.f
+#        RESUME=1 pnr.sh MODULE       continue a stopped run
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -29,8 +30,15 @@ expand() {
   done < "$root/$1"
 }
 
-# Remove the previous run so that a failed stage never leaves stale reports
-rm -rf "$build"
+# Remove the previous run so that a failed stage never leaves stale reports. RESUME=1 keeps the
+# stages that a stopped run finished, for a run stopped on a loaded machine with the same
+# sources and settings, because make does not see a changed setting.
+if [ "${RESUME:-0}" = 1 ] && [ -d "$build" ]; then
+  echo "pnr: resuming the run in $build"
+  rm -f "$build"/pnr_*.txt
+else
+  rm -rf "$build"
+fi
 mkdir -p "$build"
 cd "$build"
 files=$(expand "$filelist" | tr '\n' ' ')
