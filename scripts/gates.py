@@ -163,7 +163,7 @@ def check_tests(work, design, netlist, unit):
     wrapper = ROOT / "dv" / "gates" / f"{design}_netlist.sv"
     sources = [str(netlist)]
     if wrapper.is_file():
-        text, count = re.subn(rf"^module {design}\(", f"module {design}_netlist(", netlist.read_text(), flags=re.M)
+        text, count = re.subn(rf"^module {design}\s*\(", f"module {design}_netlist (", netlist.read_text(), flags=re.M)
         if count != 1:
             raise CheckError(f"netlist {netlist}: cannot rename module {design}")
         (work / "netlist_renamed.v").write_text(text)
