@@ -36,12 +36,17 @@ class CheckError(Exception):
     pass
 
 
-def cell_models():
-    """The PDK's own cell models, whose flops start at X, and the project's macro models."""
+def cell_models(verilator=False):
+    """The PDK's own cell models, whose flops start at X, and the project's macro models. For
+    Verilator the PDK's flop models are replaced by the project's model of the one flop that
+    the flow maps to, so a netlist with any other sequential cell fails to build."""
     cells = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(cells.glob("asap7sc7p5t_*_RVT_TT_*.v"))
     if len(models) != 5:
         raise CheckError(f"expected five ASAP7 RVT cell model files in {cells}, found {len(models)}")
+    if verilator:
+        models = [path for path in models if "_SEQ_" not in path.name]
+        models.append(ROOT / "dv" / "gates" / "DFFHQx4_ASAP7_75t_R.sv")
     macros = ROOT / "syn" / "asap7" / "models"
     return models + sorted(macros.glob("*.sv"))
 
@@ -177,7 +182,7 @@ def check_tests(work, design, netlist, unit):
                "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
                "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                "--Mdir", "obj", "-o", "sim", "--top-module", Path(testbench).stem]
-    command += packages + [str(path) for path in cell_models()] + sources + [testbench]
+    command += packages + [str(path) for path in cell_models(verilator=True)] + sources + [testbench]
     if run(command, work / "tests_build.log", work, 3600) != 0:
         raise CheckError(f"Verilator build failed, see {work / 'tests_build.log'}")
 
