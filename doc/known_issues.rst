@@ -461,23 +461,37 @@ under Layout, where the layout target is given.
        it takes 40% of the cycle like the sample inputs, and the timing script no longer sets it
        false. No layout has been run since the change, so the fix is not confirmed by layout.
    * - ``pbd_ingest`` layout
-     - Not run. It had 29,561 cells in the last whole-design synthesis, about twice
-       ``pbd_decsched``, and it was not started while a whole-design synthesis held two cores
-       and 7 GB of the machine.
-   * - ``pbd_pool`` layout
-     - Not run. It had 128,432 cells in the last whole-design synthesis and holds 12
-       ``fakeram7_2048x39`` macros (about 40,600 um^2), more than twice the 60,000 cells whose
-       layout needs 18 GB, so it does not fit in the memory of these machines as one run.
-   * - ``pbd_timeplan`` layout
-     - Not run. It had 73,926 cells in the last whole-design synthesis, past the 60,000 cells
-       whose layout needs 18 GB, so it is not expected to fit in memory either.
+     - Not run. Its gate-level settings and port wrapper are in place, and it takes the default
+       floorplan (40% utilization, density 0.60), because it has no macros and its 4,288 um^2
+       of cells and about 900 port bits fit a core of about 104 um square. Synthesized alone
+       (``NUM_CORES=2 scripts/synth.sh pbd_ingest rtl/top/top.f``, 29,542 cells) it misses
+       setup by 252 ps (TNS -4,446 ps over 30 endpoints) before placement, every failing path
+       starting at ``i_frame_period``, the port with 40% of the cycle as input delay that is
+       listed under Unit ports. Its layout will therefore miss the setup target unless
+       ``i_frame_period`` is registered in the unit, and the SDC has not been changed for it.
+   * - Units over 60,000 cells
+     - Not run, because a layout of 60,000 cells on ASAP7 needs about 18 GB and these
+       machines have 23 GB shared with other runs: ``pbd_detect`` (551,205 cells), ``pbd_ldpc``
+       (454,027 for one engine), ``pbd_symdp`` (267,308), ``pbd_raterec`` (254,558),
+       ``pbd_coarse`` (167,090), ``pbd_pool`` (128,196 and 12 ``fakeram7_2048x39`` macros),
+       ``pbd_demap`` (98,294), ``pbd_timeplan`` (76,255) and ``pbd_output`` (75,742). Each
+       needs a larger machine or a layout at reduced size.
+   * - ASAP7 flop model in Verilator
+     - The PDK's Verilog model of ``DFFHQx4_ASAP7_75t_R`` (a UDP clocked through the delayed
+       signals of ``$setuphold``) does not simulate the ingest netlist correctly in Verilator
+       5.052. With it, the synthesized ``pbd_ingest`` failed its ``reset``, ``rate_change`` and
+       ``mismatch`` tests: in ``rate_change`` the carrier and stamp of each output belonged to
+       a sample two beats away from its data, and ``reset`` ran into its watchdog. The same
+       netlist passed all three when Yosys wrote it as plain logic from the PDK's Liberty
+       functions, and ``rate_change`` passed with the PDK's combinational models and a plain
+       model of the flop, which ``make gates`` now uses (``dv/gates``). Those comparisons were
+       run by hand. The construct of the PDK model that Verilator mishandles has not been
+       found, and the Icarus reset check still uses the PDK's flop model.
    * - Gate-level check
-     - Not run on a routed netlist, because no layout has finished. On the synthesized
-       ``pbd_decsched`` the reset check and the ``reset`` and ``random`` tests pass. The reset
-       check holds every input low, so it does not show an output that stays unknown only for
-       other input values. Icarus cannot compile the scheduler's testbench, so its tests run
-       in Verilator from random initial values, not from X. Only ``pbd_decsched`` has
-       gate-level settings.
+     - The reset check holds every input low, so it does not show an output that stays
+       unknown only for other input values. In ``pbd_ingest`` five of the eleven checked
+       outputs are also cleared by the low ``i_enable``. Icarus cannot compile the unit
+       testbenches, so their tests run in Verilator from random initial values, not from X.
 
 Features not yet built
 ----------------------

@@ -1204,6 +1204,12 @@ below. ``FLOW_HOME`` must point to the flow. The stages run one at a time in
 ``build/pnr/<module>``, each with its own log (``flow_<stage>.log``), and the script prints
 when each one starts and how long it took. A stage that fails stops the run.
 
+Every run starts from an empty build folder. On a shared machine a run may have to be stopped,
+for example when memory runs short. ``RESUME=1 scripts/pnr.sh <module>`` then keeps the stages
+that the stopped run finished and starts again at the first unfinished one. Use it only with
+the same sources and settings, because the flow does not rerun a finished stage when a
+setting changes.
+
 The unit is timed at both corners of the configuration, setup at WC and hold at BC, and the
 flow repairs both. The macros of the RAM wrappers are placed by the flow's macro placer with a
 halo of 2 um. The floorplan comes from the first two settings below, and you can give each
@@ -1243,6 +1249,9 @@ a line it cannot parse fails the run.
      - The flow's last ``Design area`` line in ``6_report.log``
    * - Cells and macros
      - Placed instances of the routed design, without fill, decap, tap and tie cells
+   * - Every net routed
+     - OpenROAD's ``design_is_routed`` on the routed design. The route stage also stops on an
+       unrouted net
    * - Setup WNS and TNS at WC, hold WNS and TNS at BC
      - OpenSTA on the routed design with the flow's parasitics, one corner each
    * - DRC violations
@@ -1250,8 +1259,8 @@ a line it cannot parse fails the run.
    * - Antenna violations
      - The nets that the flow's last antenna check in ``5_2_route.log`` reports
 
-The layout target is no DRC violation and no negative setup or hold slack. ``make pnr`` fails
-when a unit misses it, after printing every figure.
+The layout target is every net routed, no DRC violation and no negative setup or hold slack.
+``make pnr`` fails when a unit misses it, after printing every figure.
 
 Gate-level check
 ----------------
@@ -1268,10 +1277,14 @@ with an X or Z bit is an error. Data outputs are left out, because their registe
 reset and each one is qualified by a valid output. Every other output must be known, so no
 control state may rely on an initial value.
 
-The unit tests run in Verilator. Icarus 13 cannot compile the decoder scheduler's testbench
-(it rejects ``sort() with``), so the named tests of the unit's own testbench run on the
-netlist in Verilator with the same cell models. There the flops start
-from Verilator's random initial values, not from X. A wrapper in ``dv/gates`` gives the
+The unit tests run in Verilator. Icarus 13 cannot compile the unit testbenches (it rejects
+``sort() with`` and unpacked structs), so the named tests of the unit's own testbench run on
+the netlist in Verilator with the PDK's combinational cell models. The one flop that the flow
+maps to (``DFFHQx4_ASAP7_75t_R``) is simulated there from its Liberty function by
+``dv/gates/DFFHQx4_ASAP7_75t_R.sv``, because with the PDK's flop model the ingest netlist failed
+tests that it passes with the Liberty function (see :doc:`known_issues`). A netlist with any
+other sequential cell does not build. The flops start from Verilator's random initial values,
+not from X. A wrapper in ``dv/gates`` gives the
 netlist the unit's own ports where the netlist packs an unpacked array port into a vector.
 The checks bound into the RTL (``dv/formal/checkers.txt``) are not part of this build,
 because they look inside the unit.
@@ -1288,6 +1301,10 @@ because they look inside the unit.
      - ``dv/unit/decsched``
      - ``reset``, ``random``
      - ``o_engine_job``, ``o_debug_queue_ctx``
+   * - ``pbd_ingest``
+     - ``dv/unit/ingest``
+     - ``reset``, ``rate_change``, ``mismatch``
+     - ``o_sample``
 
 A unit gets its row in ``UNITS`` in ``scripts/gates.py``. ``make gates`` fails for a unit
 without one. ``scripts/gates.py --design <module> --netlist <file>`` checks another netlist of
