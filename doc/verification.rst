@@ -1313,56 +1313,74 @@ the unit, such as the synthesized one.
 Layout results
 --------------
 
-A layout has been tried only for ``pbd_decsched``, with ``scripts/pnr.sh pbd_decsched`` (the
-layout half of ``make pnr``) at the default floorplan settings, pinned to one core of a shared
-8-core machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
-``pbd_pool`` and ``pbd_timeplan`` have not been run, and :doc:`known_issues` lists them.
+``pbd_decsched`` was laid out with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the layout half
+of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on a shared
+8-core machine whose load ran between 21 and 29. Runs on that machine are stopped when its
+available memory falls below 3 GB, and this one was stopped twice for memory that other runs
+held, once in the detailed router's pin access and once as it started again. It was resumed
+each time with ``RESUME=1``, so every stage before detailed routing ran once. Wall times are
+those that ``scripts/pnr.sh`` printed, or the flow's own for the steps of the route stage, and
+peak memory is the largest of any step of the stage as the flow's logs give it.
 
-The figures below come from the flow's own reports of the stages that finished. The run was
-stopped 2 hours 26 minutes into the route stage, when its memory passed 6 GB, the limit set for
-runs on the shared machine, so it has given no final DRC count, no timing of the routed design
-and no summary from ``scripts/pnr_report.py``.
-
-.. list-table:: ``pbd_decsched`` by stage, one core
+.. list-table:: ``pbd_decsched`` by stage, three cores
    :header-rows: 1
-   :widths: 26 18 56
+   :widths: 18 14 12 56
 
    * - Stage
      - Wall time
+     - Peak memory
      - Result
    * - Synthesis
-     - 70 s
-     - 13,363 cells, 1,750 um^2
+     - 96 s
+     - 318 MB
+     - 13,150 cells, 1,731 um^2
    * - Floorplan
-     - 79 s
-     - Core of 4,354 um^2 at 40% utilization, no macros
+     - 99 s
+     - 367 MB
+     - Core of 4,312 um^2 at 40% utilization, no macros
    * - Placement
-     - 431 s
-     - 1,772 um^2 after resizing
+     - 377 s
+     - 642 MB
+     - 1,721 um^2 after resizing
    * - Clock tree
-     - 201 s
-     - 1,285 endpoints with hold violations repaired. Setup WNS -144.5 ps on 3 endpoints
+     - 164 s
+     - 450 MB
+     - No setup violation. 996 hold buffers for 1,445 endpoints with hold violations at BC
    * - Global route
-     - 20 minutes
-     - 1,869 um^2 (43%). Setup WNS -147.7 ps and TNS -442.1 ps on 3 endpoints, no hold
-       violation, no antenna violation
+     - 17 minutes
+     - 672 MB
+     - 1,856 um^2 (43%). Setup slack +268.5 ps at WC, hold slack +15.5 ps at BC, no antenna
+       violation
    * - Detailed route
-     - 126 minutes, stopped
-     - Violations after each of the first seven iterations: 2,694, 251, 90, 11, 10, 9 and 9.
-       Stopped in the eighth
+     - DRT_TIME
+     - DRT_MEMORY
+     - DRT_RESULT
 
-The three failing endpoints are ``o_job_ready`` and both ``o_engine_job_valid`` bits, each
-reached from ``i_rst_n`` through the gate that holds it low in reset. :doc:`known_issues`
-explains why that path cannot meet the SDC. The memory of the run, summed over its
-processes every 10 s, stayed below 0.8 GB up to global route, held at about 4.2 GB in the
-detailed router's first seven iterations and passed 6 GB (6.35 GB) in the eighth.
+Most hold buffers sit on paths from the input ports (such as ``i_job_valid``), because the
+minimum input delay of 20 ps is taken from the ideal clock edge while the flops see the clock
+tree's insertion delay. The worst setup path after global route runs from ``i_job_valid``
+through nine of them into a queue slot. The outputs that failed in the earlier layout on the
+reset gate (``o_job_ready`` and both ``o_engine_job_valid`` bits) have +626 ps of setup slack at
+WC after global route, and the worst path from ``i_rst_n`` +344 ps, from OpenSTA run by hand on
+the global route database.
 
-The gate-level check has not been run on the routed netlist. On the synthesized netlist of
-``pbd_decsched`` (``results/asap7/pbd_decsched/base/1_2_yosys.v`` of ``scripts/synth.sh``),
-the reset check passed with all 5 checked outputs known in the 64 cycles after reset, and the
-``reset`` and ``random`` tests passed in Verilator. The same reset check fails, as it must,
-when the testbench never asserts reset (every checked output unknown) and when the two data
-outputs are not left out.
+The detailed route did not finish, so ``scripts/pnr_report.py`` has given no summary and the
+routed netlist has not been checked at gate level. ``scripts/gates.py --netlist`` was run
+instead on the netlist written from the global route database (``write_verilog`` without the
+physical cells). It has the logic cells of the routed design, because the later stages add
+only wires and fill on this platform, which has no antenna diode for the router to insert. The reset check passed with all 5 checked
+outputs known in the 64 cycles after reset, and the ``reset`` and ``random`` tests passed, both
+with the project's flop model and, before that model was added, with the PDK's. On a copy of
+the generated testbench that never asserts reset, every one of the 5 outputs was unknown.
+
+``pbd_ingest`` has not been laid out. Its synthesized netlist (``NUM_CORES=2 scripts/synth.sh
+pbd_ingest rtl/top/top.f``, 29,542 cells) passed ``scripts/gates.py --design pbd_ingest
+--netlist`` in 131 s: the reset check with all 11 checked outputs known, and the ``reset``,
+``rate_change`` and ``mismatch`` tests. On a copy of the testbench that never asserts reset, 6
+of the 11 outputs were unknown. The other 5 (``o_stream_time``, ``o_time_valid``,
+``o_frame_reference``, ``o_frame_mismatch`` and ``o_debug_carrier``) are also cleared while
+``i_enable`` is low, as it is throughout the check. :doc:`known_issues` gives the timing of
+the unit and the units too large for this machine.
 
 Make targets
 ------------

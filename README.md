@@ -140,8 +140,8 @@ one.
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
 | Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
 | Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
-| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again (see known issues) | `make pnr UNIT=pbd_decsched` |
-| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` |
+| Layout of one unit (`pbd_decsched`, 13,150 cells) | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: after global route setup +268.5 ps at WC and hold +15.5 ps at BC; detailed routing stopped with DETAILED_ROUTE_README (see known issues) | `make pnr UNIT=pbd_decsched` |
+| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | reset check and unit tests pass on the synthesized `pbd_ingest` (`reset`, `rate_change`, `mismatch`) and on the `pbd_decsched` netlist after global route (`reset`, `random`); no routed netlist checked yet | `make gates UNIT=MODULE`, `scripts/gates.py --netlist` |
 
 `.ci/run` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
 empty HOME, as continuous integration runs it, while a `make long` run shared the machine, and
