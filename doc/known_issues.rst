@@ -450,7 +450,8 @@ under Layout, where the layout target is given.
        and hold slack +15.5 ps at BC after global route and no antenna violation. Detailed
        routing was stopped twice when the machine's available memory fell below 3 GB (the
        layout itself held under 2 GB then) and resumed with ``RESUME=1``. The resumed router
-       left DETAILED_ROUTE_STATE. It was stopped there when the time set aside for it ran out, so
+       left 2,909 violations after its first iteration and was stopped in the second, 41 minutes
+       into detailed routing. It was stopped there when the time set aside for it ran out, so
        the unit has no DRC count, no timing of the routed design and no gate-level check of the routed
        netlist. The floorplan was not changed, because global route met timing with 43%
        utilization and the router had not stalled.

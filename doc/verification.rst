@@ -1352,9 +1352,10 @@ peak memory is the largest of any step of the stage as the flow's logs give it.
      - 1,856 um^2 (43%). Setup slack +268.5 ps at WC, hold slack +15.5 ps at BC, no antenna
        violation
    * - Detailed route
-     - DRT_TIME
-     - DRT_MEMORY
-     - DRT_RESULT
+     - stopped after 41 minutes
+     - 4.9 GB
+     - Pin access in 10 minutes, then 2,909 violations after the first iteration. Stopped in the
+       second
 
 Most hold buffers sit on paths from the input ports (such as ``i_job_valid``), because the
 minimum input delay of 20 ps is taken from the ideal clock edge while the flops see the clock
