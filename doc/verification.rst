@@ -1313,9 +1313,9 @@ the unit, such as the synthesized one.
 Layout results
 --------------
 
-``pbd_decsched`` was laid out with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the layout half
-of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on a shared
-8-core machine whose load ran between 21 and 29. Runs on that machine are stopped when its
+The layout of ``pbd_decsched`` was run with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the
+layout half of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on
+a shared 8-core machine whose load average rose from about 5 at the start to between 21 and 29. Runs on that machine are stopped when its
 available memory falls below 3 GB, and this one was stopped twice for memory that other runs
 held, once in the detailed router's pin access and once as it started again. It was resumed
 each time with ``RESUME=1``, so every stage before detailed routing ran once. Wall times are
