@@ -445,25 +445,23 @@ under Layout, where the layout target is given.
    * - Unit or check
      - State
    * - ``pbd_decsched`` layout
-     - Not finished. ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` at 40% utilization and density
-       0.60 ran synthesis to global route in about 30 minutes, with setup slack +268.5 ps at WC
-       and hold slack +15.5 ps at BC after global route and no antenna violation. Detailed
-       routing was stopped twice when the machine's available memory fell below 3 GB (the
-       layout itself held under 2 GB then) and resumed with ``RESUME=1``. The resumed router
-       left 2,909 violations after its first iteration and was stopped in the second, 41 minutes
-       into detailed routing. It was stopped there when the time set aside for it ran out, so
-       the unit has no DRC count, no timing of the routed design and no gate-level check of the routed
-       netlist. The floorplan was not changed, because global route met timing with 43%
-       utilization and the router had not stalled.
+     - Met. ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` at 40% utilization and density 0.60
+       routed every net with no DRC or antenna violation, setup slack +283.0 ps at WC and
+       hold slack +14.3 ps at BC, and ``make gates`` passed on the routed netlist. Detailed
+       routing was stopped twice when the machine's available memory fell below 3 GB for other
+       runs and was resumed with ``RESUME=1``, so the run was not made in one piece. Its
+       detailed router peaked at 4.9 GB, which leaves little room for the units of twice
+       its size on a shared machine.
    * - Reset into unit outputs
      - Every valid and ready at a unit's boundary used to be gated with ``i_rst_n``, and the
        SDC gave ``i_rst_n`` 60% of the cycle, so a path from the reset port through the gate to
        an output had no time left and failed in every layout (in ``pbd_decsched`` on
        ``o_job_ready`` and both ``o_engine_job_valid`` bits). The gating has been removed, and
        ``i_rst_n`` now feeds only the port registers and one reset pipeline register per unit.
-       In the ``pbd_decsched`` layout after global route those three outputs have +626 ps of
-       setup slack at WC and the worst path from ``i_rst_n`` +344 ps, checked with OpenSTA on
-       the flow's global route database by hand. The routed design has not been timed.
+       The ``pbd_decsched`` layout confirms the fix for that unit: after global route those
+       three outputs have +626 ps of setup slack at WC and the worst path from ``i_rst_n``
+       +344 ps (OpenSTA on the global route database, run by hand), and the routed unit meets
+       setup. The other units have not been laid out since the change.
    * - ``pbd_ingest`` layout
      - Not run. Its gate-level settings and port wrapper are in place, and it takes the default
        floorplan (40% utilization, density 0.60), because it has no macros and its 4,288 um^2

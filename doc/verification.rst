@@ -1313,14 +1313,17 @@ the unit, such as the synthesized one.
 Layout results
 --------------
 
-The layout of ``pbd_decsched`` was run with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the
-layout half of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on
-a shared 8-core machine whose load average rose from about 5 at the start to between 21 and 29. Runs on that machine are stopped when its
-available memory falls below 3 GB, and this one was stopped twice for memory that other runs
-held, once in the detailed router's pin access and once as it started again. It was resumed
-each time with ``RESUME=1``, so every stage before detailed routing ran once. Wall times are
-those that ``scripts/pnr.sh`` printed, or the flow's own for the steps of the route stage, and
-peak memory is the largest of any step of the stage as the flow's logs give it.
+``pbd_decsched`` was laid out with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the layout half
+of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on a shared
+8-core machine whose load average rose from about 5 at the start to between 21 and 29. It meets
+the layout target. Runs on that machine are stopped when its available memory falls below
+3 GB, and this one was stopped twice for memory that other runs held, once in the detailed
+router's pin access and once as it started again. It was resumed each time with
+``RESUME=1``, so every stage before detailed routing ran once. The stages took 30 minutes up to
+the end of global route and 57 minutes from the last resume to the summary, about 88 minutes
+in all without the stopped attempts. Wall times are those that ``scripts/pnr.sh`` printed, or the
+flow's own for the steps of the route stage, and peak memory is the largest of any step of the
+stage as the flow's logs give it.
 
 .. list-table:: ``pbd_decsched`` by stage, three cores
    :header-rows: 1
@@ -1352,10 +1355,35 @@ peak memory is the largest of any step of the stage as the flow's logs give it.
      - 1,856 um^2 (43%). Setup slack +268.5 ps at WC, hold slack +15.5 ps at BC, no antenna
        violation
    * - Detailed route
-     - stopped after 41 minutes
-     - 4.9 GB
-     - Pin access in 10 minutes, then 2,909 violations after the first iteration. Stopped in the
-       second
+     - 55 minutes
+     - 4,893 MB
+     - Pin access in 10 minutes. 2,909, 204, 108 and 0 violations after the four iterations.
+       Every net routed
+   * - Final report
+     - 135 s
+     - 730 MB
+     - Fill and the summary below
+
+.. list-table:: ``pbd_decsched`` routed, from ``scripts/pnr_report.py``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Area and utilization
+     - 1,856 um^2, 43%
+   * - Cells and macros
+     - 13,854 cells, no macros
+   * - Every net routed
+     - Yes
+   * - Setup at WC
+     - Worst slack +283.0 ps (``i_job_valid`` into a queue slot), TNS 0
+   * - Hold at BC
+     - Worst slack +14.3 ps (between two scheduler node registers), TNS 0
+   * - DRC violations
+     - 0
+   * - Antenna violations
+     - 0
 
 Most hold buffers sit on paths from the input ports (such as ``i_job_valid``), because the
 minimum input delay of 20 ps is taken from the ideal clock edge while the flops see the clock
@@ -1365,14 +1393,12 @@ reset gate (``o_job_ready`` and both ``o_engine_job_valid`` bits) have +626 ps o
 WC after global route, and the worst path from ``i_rst_n`` +344 ps, from OpenSTA run by hand on
 the global route database.
 
-The detailed route did not finish, so ``scripts/pnr_report.py`` has given no summary and the
-routed netlist has not been checked at gate level. ``scripts/gates.py --netlist`` was run
-instead on the netlist written from the global route database (``write_verilog`` without the
-physical cells). It has the logic cells of the routed design, because the later stages add
-only wires and fill on this platform, which has no antenna diode for the router to insert. The reset check passed with all 5 checked
-outputs known in the 64 cycles after reset, and the ``reset`` and ``random`` tests passed, both
-with the project's flop model and, before that model was added, with the PDK's. On a copy of
-the generated testbench that never asserts reset, every one of the 5 outputs was unknown.
+``make gates UNIT=pbd_decsched`` passed on the routed netlist (``6_final.v``, 1,822 flops) in
+124 s: the reset check with all 5 checked outputs known in the 64 cycles after reset, and the ``reset``
+and ``random`` tests. On a copy of the generated testbench that never asserts reset, every one
+of the 5 outputs was unknown. Before the layout finished, ``scripts/gates.py --netlist`` had
+also passed on the netlist written from the global route database, both with the project's
+flop model and, before that model was added, with the PDK's.
 
 ``pbd_ingest`` has not been laid out. Its synthesized netlist (``NUM_CORES=2 scripts/synth.sh
 pbd_ingest rtl/top/top.f``, 29,542 cells) passed ``scripts/gates.py --design pbd_ingest

@@ -140,8 +140,8 @@ one.
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 33,200 cells, +264 ps; `pbd_debug` 24,532 cells, +112 ps | `scripts/synth.sh MODULE rtl/top/top.f` |
 | Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail, see known issues) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` |
 | Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some (table in known issues) | `scripts/synth.sh MODULE rtl/top/top.f` |
-| Layout of one unit (`pbd_decsched`, 13,150 cells) | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: after global route setup +268.5 ps at WC and hold +15.5 ps at BC; detailed routing stopped in its second iteration with 2,909 violations left after the first (see known issues) | `make pnr UNIT=pbd_decsched` |
-| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | reset check and unit tests pass on the synthesized `pbd_ingest` (`reset`, `rate_change`, `mismatch`) and on the `pbd_decsched` netlist after global route (`reset`, `random`); no routed netlist checked yet | `make gates UNIT=MODULE`, `scripts/gates.py --netlist` |
+| Layout of one unit (`pbd_decsched`, 13,854 cells routed) | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: every net routed, 0 DRC and 0 antenna violations, setup +283.0 ps at WC, hold +14.3 ps at BC, 1,856 um^2 at 43% | `make pnr UNIT=pbd_decsched` |
+| Netlist from X leaves reset with every control output known, unit tests on the netlist | pass | routed `pbd_decsched`: reset check and the `reset` and `random` tests pass; synthesized `pbd_ingest`: reset check and the `reset`, `rate_change` and `mismatch` tests pass | `make gates UNIT=pbd_decsched`, `scripts/gates.py --design pbd_ingest --netlist` |
 
 `.ci/run` took 28 minutes 54 seconds on a clean clone of commit 22ed545 on eight cores with an
 empty HOME, as continuous integration runs it, while a `make long` run shared the machine, and
