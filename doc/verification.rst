@@ -1394,11 +1394,11 @@ WC after global route, and the worst path from ``i_rst_n`` +344 ps, from OpenSTA
 the global route database.
 
 ``make gates UNIT=pbd_decsched`` passed on the routed netlist (``6_final.v``, 1,822 flops) in
-124 s: the reset check with all 5 checked outputs known in the 64 cycles after reset, and the ``reset``
-and ``random`` tests. On a copy of the generated testbench that never asserts reset, every one
-of the 5 outputs was unknown. Before the layout finished, ``scripts/gates.py --netlist`` had
-also passed on the netlist written from the global route database, both with the project's
-flop model and, before that model was added, with the PDK's.
+124 s: the reset check with all 5 checked outputs known in the 64 cycles after reset, and the
+``reset`` and ``random`` tests. On a copy of the generated testbench that never asserts reset,
+every one of the 5 outputs was unknown. Before the layout finished, ``scripts/gates.py
+--netlist`` had also passed on the netlist written from the global route database, both with the
+project's flop model and, before that model was added, with the PDK's.
 
 ``pbd_ingest`` has not been laid out. Its synthesized netlist (``NUM_CORES=2 scripts/synth.sh
 pbd_ingest rtl/top/top.f``, 29,542 cells) passed ``scripts/gates.py --design pbd_ingest
