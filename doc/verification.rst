@@ -1259,6 +1259,12 @@ below. ``FLOW_HOME`` must point to the flow. The stages run one at a time in
 ``build/pnr/<module>``, each with its own log (``flow_<stage>.log``), and the script prints
 when each one starts and how long it took. A stage that fails stops the run.
 
+Every run starts from an empty build folder. On a shared machine a run may have to be stopped,
+for example when memory runs short. ``RESUME=1 scripts/pnr.sh <module>`` then keeps the stages
+that the stopped run finished and starts again at the first unfinished one. Use it only with
+the same sources and settings, because the flow does not rerun a finished stage when a
+setting changes.
+
 The unit is timed at both corners of the configuration, setup at WC and hold at BC, and the
 flow repairs both. The macros of the RAM wrappers are placed by the flow's macro placer with a
 halo of 2 um. The floorplan comes from the first two settings below, and you can give each
@@ -1298,6 +1304,9 @@ a line it cannot parse fails the run.
      - The flow's last ``Design area`` line in ``6_report.log``
    * - Cells and macros
      - Placed instances of the routed design, without fill, decap, tap and tie cells
+   * - Every net routed
+     - OpenROAD's ``design_is_routed`` on the routed design. The route stage also stops on an
+       unrouted net
    * - Setup WNS and TNS at WC, hold WNS and TNS at BC
      - OpenSTA on the routed design with the flow's parasitics, one corner each
    * - DRC violations
@@ -1305,8 +1314,8 @@ a line it cannot parse fails the run.
    * - Antenna violations
      - The nets that the flow's last antenna check in ``5_2_route.log`` reports
 
-The layout target is no DRC violation and no negative setup or hold slack. ``make pnr`` fails
-when a unit misses it, after printing every figure.
+The layout target is every net routed, no DRC violation and no negative setup or hold slack.
+``make pnr`` fails when a unit misses it, after printing every figure.
 
 Gate-level check
 ----------------
@@ -1323,10 +1332,14 @@ with an X or Z bit is an error. Data outputs are left out, because their registe
 reset and each one is qualified by a valid output. Every other output must be known, so no
 control state may rely on an initial value.
 
-The unit tests run in Verilator. Icarus 13 cannot compile the decoder scheduler's testbench
-(it rejects ``sort() with``), so the named tests of the unit's own testbench run on the
-netlist in Verilator with the same cell models. There the flops start
-from Verilator's random initial values, not from X. A wrapper in ``dv/gates`` gives the
+The unit tests run in Verilator. Icarus 13 cannot compile the unit testbenches (it rejects
+``sort() with`` and unpacked structs), so the named tests of the unit's own testbench run on
+the netlist in Verilator with the PDK's combinational cell models. The one flop that the flow
+maps to (``DFFHQx4_ASAP7_75t_R``) is simulated there from its Liberty function by
+``dv/gates/DFFHQx4_ASAP7_75t_R.sv``, because with the PDK's flop model the ingest netlist failed
+tests that it passes with the Liberty function (see :doc:`known_issues`). A netlist with any
+other sequential cell does not build. The flops start from Verilator's random initial values,
+not from X. A wrapper in ``dv/gates`` gives the
 netlist the unit's own ports where the netlist packs an unpacked array port into a vector.
 The checks bound into the RTL (``dv/formal/checkers.txt``) are not part of this build,
 because they look inside the unit.
@@ -1343,6 +1356,10 @@ because they look inside the unit.
      - ``dv/unit/decsched``
      - ``reset``, ``random``
      - ``o_engine_job``, ``o_debug_queue_ctx``
+   * - ``pbd_ingest``
+     - ``dv/unit/ingest``
+     - ``reset``, ``rate_change``, ``mismatch``
+     - ``o_sample``
 
 A unit gets its row in ``UNITS`` in ``scripts/gates.py``. ``make gates`` fails for a unit
 without one. ``scripts/gates.py --design <module> --netlist <file>`` checks another netlist of
@@ -1351,56 +1368,101 @@ the unit, such as the synthesized one.
 Layout results
 --------------
 
-A layout has been tried only for ``pbd_decsched``, with ``scripts/pnr.sh pbd_decsched`` (the
-layout half of ``make pnr``) at the default floorplan settings, pinned to one core of a shared
-8-core machine whose load ran between 13 and 60 during the run. The layouts of ``pbd_ingest``,
-``pbd_pool`` and ``pbd_timeplan`` have not been run, and :doc:`known_issues` lists them.
+``pbd_decsched`` was laid out with ``NUM_CORES=3 scripts/pnr.sh pbd_decsched`` (the layout half
+of ``make pnr``) at the default floorplan settings, on the RTL of commit afd7197, on a shared
+8-core machine whose load average rose from about 5 at the start to between 21 and 29. It meets
+the layout target. Runs on that machine are stopped when its available memory falls below
+3 GB, and this one was stopped twice for memory that other runs held, once in the detailed
+router's pin access and once as it started again. It was resumed each time with
+``RESUME=1``, so every stage before detailed routing ran once. The stages took 30 minutes up to
+the end of global route and 57 minutes from the last resume to the summary, about 88 minutes
+in all without the stopped attempts. Wall times are those that ``scripts/pnr.sh`` printed, or the
+flow's own for the steps of the route stage, and peak memory is the largest of any step of the
+stage as the flow's logs give it.
 
-The figures below come from the flow's own reports of the stages that finished. The run was
-stopped 2 hours 26 minutes into the route stage, when its memory passed 6 GB, the limit set for
-runs on the shared machine, so it has given no final DRC count, no timing of the routed design
-and no summary from ``scripts/pnr_report.py``.
-
-.. list-table:: ``pbd_decsched`` by stage, one core
+.. list-table:: ``pbd_decsched`` by stage, three cores
    :header-rows: 1
-   :widths: 26 18 56
+   :widths: 18 14 12 56
 
    * - Stage
      - Wall time
+     - Peak memory
      - Result
    * - Synthesis
-     - 70 s
-     - 13,363 cells, 1,750 um^2
+     - 96 s
+     - 318 MB
+     - 13,150 cells, 1,731 um^2
    * - Floorplan
-     - 79 s
-     - Core of 4,354 um^2 at 40% utilization, no macros
+     - 99 s
+     - 367 MB
+     - Core of 4,312 um^2 at 40% utilization, no macros
    * - Placement
-     - 431 s
-     - 1,772 um^2 after resizing
+     - 377 s
+     - 642 MB
+     - 1,721 um^2 after resizing
    * - Clock tree
-     - 201 s
-     - 1,285 endpoints with hold violations repaired. Setup WNS -144.5 ps on 3 endpoints
+     - 164 s
+     - 450 MB
+     - No setup violation. 996 hold buffers for 1,445 endpoints with hold violations at BC
    * - Global route
-     - 20 minutes
-     - 1,869 um^2 (43%). Setup WNS -147.7 ps and TNS -442.1 ps on 3 endpoints, no hold
-       violation, no antenna violation
+     - 17 minutes
+     - 672 MB
+     - 1,856 um^2 (43%). Setup slack +268.5 ps at WC, hold slack +15.5 ps at BC, no antenna
+       violation
    * - Detailed route
-     - 126 minutes, stopped
-     - Violations after each of the first seven iterations: 2,694, 251, 90, 11, 10, 9 and 9.
-       Stopped in the eighth
+     - 55 minutes
+     - 4,893 MB
+     - Pin access in 10 minutes. 2,909, 204, 108 and 0 violations after the four iterations.
+       Every net routed
+   * - Final report
+     - 135 s
+     - 730 MB
+     - Fill and the summary below
 
-The three failing endpoints are ``o_job_ready`` and both ``o_engine_job_valid`` bits, each
-reached from ``i_rst_n`` through the gate that holds it low in reset. :doc:`known_issues`
-explains why that path cannot meet the SDC. The memory of the run, summed over its
-processes every 10 s, stayed below 0.8 GB up to global route, held at about 4.2 GB in the
-detailed router's first seven iterations and passed 6 GB (6.35 GB) in the eighth.
+.. list-table:: ``pbd_decsched`` routed, from ``scripts/pnr_report.py``
+   :header-rows: 1
+   :widths: 50 50
 
-The gate-level check has not been run on the routed netlist. On the synthesized netlist of
-``pbd_decsched`` (``results/asap7/pbd_decsched/base/1_2_yosys.v`` of ``scripts/synth.sh``),
-the reset check passed with all 5 checked outputs known in the 64 cycles after reset, and the
-``reset`` and ``random`` tests passed in Verilator. The same reset check fails, as it must,
-when the testbench never asserts reset (every checked output unknown) and when the two data
-outputs are not left out.
+   * - Figure
+     - Value
+   * - Area and utilization
+     - 1,856 um^2, 43%
+   * - Cells and macros
+     - 13,854 cells, no macros
+   * - Every net routed
+     - Yes
+   * - Setup at WC
+     - Worst slack +283.0 ps (``i_job_valid`` into a queue slot), TNS 0
+   * - Hold at BC
+     - Worst slack +14.3 ps (between two scheduler node registers), TNS 0
+   * - DRC violations
+     - 0
+   * - Antenna violations
+     - 0
+
+Most hold buffers sit on paths from the input ports (such as ``i_job_valid``), because the
+minimum input delay of 20 ps is taken from the ideal clock edge while the flops see the clock
+tree's insertion delay. The worst setup path after global route runs from ``i_job_valid``
+through nine of them into a queue slot. The outputs that failed in the earlier layout on the
+reset gate (``o_job_ready`` and both ``o_engine_job_valid`` bits) have +626 ps of setup slack at
+WC after global route, and the worst path from ``i_rst_n`` +344 ps, from OpenSTA run by hand on
+the global route database.
+
+``make gates UNIT=pbd_decsched`` passed on the routed netlist (``6_final.v``, 1,822 flops) in
+124 s: the reset check with all 5 checked outputs known in the 64 cycles after reset, and the
+``reset`` and ``random`` tests. On a copy of the generated testbench that never asserts reset,
+every one of the 5 outputs was unknown. Before the layout finished, ``scripts/gates.py
+--netlist`` had also passed on the netlist written from the global route database, both with the
+project's flop model and, before that model was added, with the PDK's.
+
+``pbd_ingest`` has not been laid out. Its synthesized netlist (``NUM_CORES=2 scripts/synth.sh
+pbd_ingest rtl/top/top.f``, 29,542 cells) passed ``scripts/gates.py --design pbd_ingest
+--netlist`` in 131 s: the reset check with all 11 checked outputs known, and the ``reset``,
+``rate_change`` and ``mismatch`` tests. On a copy of the testbench that never asserts reset, 6
+of the 11 outputs were unknown. The other 5 (``o_stream_time``, ``o_time_valid``,
+``o_frame_reference``, ``o_frame_mismatch`` and ``o_debug_carrier``) are also cleared while
+``i_enable`` is low, as it is throughout the check. :doc:`known_issues` gives the timing of
+the unit and the units too large for this machine.
 
 Make targets
 ------------

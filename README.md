@@ -110,8 +110,8 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 32,414 cells, +285 ps; `pbd_debug` 24,532 cells, +342 ps | `scripts/synth.sh MODULE rtl/top/top.f` | 7a2f515 |
 | Demapper symbol pipeline alone, register to register | no negative slack | 62,223 cells, +177 ps (input ports with 40% delay fail) | `scripts/synth.sh pbd_demap_symbol rtl/top/top.f` | not recorded |
 | Every other unit alone (detector, coarse estimator, symbol datapath, time plan, pool, ingest, output, scheduler) | no negative slack | met from register to register; ports that cross units fail in some | `scripts/synth.sh MODULE rtl/top/top.f` | not recorded |
-| Layout of one unit (`pbd_decsched`, 13,363 cells) | no DRC violation, no negative setup slack at WC or hold slack at BC | not finished: stopped above 6 GB in detailed routing with 9 violations left; setup WNS -147.7 ps after global routing, on the three reset-gated outputs, a gating that has since been removed; not run again | `make pnr UNIT=pbd_decsched` | not recorded |
-| Synthesized netlist from X leaves reset with every control output known, unit tests on the netlist | pass | `pbd_decsched` synthesized netlist: reset check and the `reset` and `random` tests pass; no routed netlist checked yet | `make gates UNIT=pbd_decsched` | not recorded |
+| Layout of one unit (`pbd_decsched`, 13,854 cells routed) | every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: every net routed, 0 DRC and 0 antenna violations, setup +283.0 ps at WC, hold +14.3 ps at BC, 1,856 um^2 at 43% | `make pnr UNIT=pbd_decsched` | afd7197 |
+| Netlist from X leaves reset with every control output known, unit tests on the netlist | pass | routed `pbd_decsched`: reset check and the `reset` and `random` tests pass; synthesized `pbd_ingest`: reset check and the `reset`, `rate_change` and `mismatch` tests pass | `make gates UNIT=pbd_decsched`, `scripts/gates.py --design pbd_ingest --netlist` | afd7197 |
 | `.ci/run` on a clean clone, empty HOME, eight cores with a `make long` run beside it | about half an hour | 28 minutes 54 seconds, `make check` 1,704 s | `.ci/run` (`make check`) | 22ed545 |
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
