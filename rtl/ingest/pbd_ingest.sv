@@ -143,10 +143,17 @@ module pbd_ingest
     count_r <= i_sample_count;
   end
 
+  // Register the frame period, so the frame start multiplier starts at a flop
+  logic [31:0] period_r;
+
+  always_ff @(posedge i_clk) begin
+    period_r <= i_frame_period;
+  end
+
   // Capture the reference and check later pulses
   logic [32:0] expected_low_sum;
 
-  assign expected_low_sum = {1'b0, expected_r[31:0]} + {1'b0, i_frame_period};
+  assign expected_low_sum = {1'b0, expected_r[31:0]} + {1'b0, period_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -305,7 +312,7 @@ module pbd_ingest
       .i_clk   (i_clk),
       .i_step  (p2_delta_r[DELTA_W-1:0]),
       .i_base  (p2_base_r),
-      .i_period(i_frame_period),
+      .i_period(period_r),
       .o_start (p7_start)
   );
 
