@@ -41,6 +41,24 @@ Failing tests
        1,000 data and 128 UW and pilot symbols allows 0.48 dB there, so an estimator would
        have to come within 0.02 dB of the bound. See the Es/N0 target below.
 
+   * - ``dv/top`` ``pitch_throughput_short``
+     - The first pitch-1 burst (tag 0x3000, 400 data symbols and 400 pilot blocks of one symbol)
+       is reported invalid. The interface specification allows a pitch of 1 with up to 16,383
+       data symbols and sets no limit on the pilot blocks, and the model accepts the burst. The
+       time plan engine rejects more than 255 blocks (datapath row under Weaknesses).
+   * - ``dv/top`` ``pitch_throughput_short_255``
+     - The first pitch-1 burst (tag 0x3400, 255 data symbols, 12 dB) decodes but reports an
+       Es/N0 of 15.66 dB, outside its bound of 10.13 to 13.87 dB. In a one-off run of sixteen
+       bursts at 12 dB on two carriers, which no test repeats, every pitch-1 burst read 14.2 to
+       16.1 dB, pitch 2 read 12.7 to 12.8 dB
+       and pitches 4 to 16 read 12.0 to 12.8 dB. The run stops at this report, so the datapath
+       throughput at pitches 1 and 4 is not judged yet.
+   * - ``dv/top`` ``debug_stop_granularity``
+     - The same pitch-1 Es/N0 error (tag 0x3200, 15.09 dB against a bound of 10.02 to
+       13.98 dB). The plan fails in the same way without its debug program, and its first three
+       stops completed before the report (two of them after every gate was set to element). ``debug_stop_granularity_pitch2`` runs the program on
+       pitch-2 bursts and passes.
+
 Long runs (``make long``)
 -------------------------
 
@@ -636,6 +654,14 @@ Weaknesses
        and each engine idle or held. A unit that worked longer than that without any ungated
        transfer would be reported stopped too early. The bound is argued from the units' cycle
        budgets, not proved.
+   * - Debug
+     - A stop with every gate at burst or transaction granularity in the middle of a burst stayed
+       pending for 4,000 cycles in ``debug_stop_granularity`` and its pitch-2 variant, with
+       DATAPATH_SYMBOL open (and TRACK_SYMBOL and DEMAP_LLR at transaction granularity). The
+       datapath's pool reads and the timing updates it waits for pass element-only gates, which
+       close at the stop. The interface specification allows this, so the tests then set every
+       gate to element, but these granularities cannot stop the symbol gates at the end of a
+       running burst or chunk.
    * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked

@@ -473,6 +473,37 @@ Test plan
        every burst must decode.
      - overlapping windows of two carriers at the full input rate while two more carriers
        have one window open
+   * - ``pitch_throughput``
+     - Four carriers at rate 2 (75 Mbaud, the full input rate), each with five QPSK bursts of
+       848 to 893 symbols back to back with gaps of one symbol. The bursts rotate through pilot
+       pitches of 16 data symbols with blocks of 4, 24 with blocks of 4 and 256 with blocks of
+       15 (the longest period, with a 128-symbol UW), so every pitch runs on some carrier at all
+       times. The datapath must keep up with the full input rate, as its rate of two samples a
+       cycle less the chunk overhead allows. Every burst must decode bit for bit with CRC pass,
+       so no overrun or over-capacity report is allowed, and every verdict must come within
+       15,000 cycles of the burst's last symbol. The capacity rule's worst load is 14,400.
+     - datapath at the full input rate with short and long pilot periods
+   * - ``pitch_throughput_short``
+     - The plan of ``pitch_throughput`` with the five layouts of pitch 1 (400 data symbols,
+       blocks of 1), 4 (blocks of 2), 16, 24 and 256, so that a pitch-1 and a pitch-4 burst run
+       on two carriers at all times, with the same checks. The capacity rule's worst load is
+       14,400.
+     - datapath at the full input rate with a pilot block after every one or four data
+       symbols, 400 pilot blocks in a burst
+   * - ``pitch_throughput_short_255``
+     - The same plan with pitch-1 bursts of 255 data symbols, so that no burst has more than 255
+       pilot blocks.
+     - datapath at the full input rate with a pilot block after every one or four data symbols
+   * - ``reset_on_read``
+     - The plan of ``reset_mid_traffic`` with two invalid descriptors posted in the middle of
+       its first bursts. From cycle 28,000 the testbench waits for the first clock edge that
+       ends a cycle with ``m_axi_arvalid`` or ``m_axi_rvalid`` high and asserts reset right
+       after it, so the reset edge follows a cycle with a read on the port, with the memory,
+       channelizer, payload sink and APB driver reset too. It fails when no read comes within
+       4,000 cycles. An APB read starts in the first cycle after reset, and a fresh plan of
+       three bursts with pilot pitches 4, 16 and 24 on two carriers runs and is checked in
+       full.
+     - reset right after a read transfer (``c_reset_with_read``), access in the first cycle
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
@@ -579,7 +610,10 @@ register header where it defines them and otherwise from the table of :doc:`regi
      - Poll ``DBG_STATUS`` until ``STOPPED`` is set, and fail after the step's cycle limit.
        Then check the stop causes, ``DBG_GATE_STOPPED`` (every gate closed), that no payload
        packet is left open when ``PAYLOAD_OUT`` stops at packet granularity, and
-       ``IRQ_STATUS.DEBUG_STOPPED``, which is then cleared.
+       ``IRQ_STATUS.DEBUG_STOPPED``, which is then cleared. With ``pending_fallback``, a stop
+       that still shows ``STOP_PENDING`` at the limit is handled as the debug page advises: the
+       open gates are printed, every gate is set to element, and ``STOPPED`` must then follow
+       within the same limit. The log counts these stops.
    * - ``hold``
      - Wait a number of cycles while the port checks below run.
    * - ``check_state``
@@ -695,6 +729,23 @@ carrier.
        30% of carrier 6's first burst and at half of carrier 3's second. Every
        valid context must match the model's accepted descriptor, and every burst that the
        model places between its descriptor's posting and its end must be found.
+   * - ``debug_stop_granularity``
+     - Three carriers at rate 2 send bursts with pilot pitches of 1, 4, 16 and 24 back to
+       back, and a last burst with the longest period (pitch 256, blocks of 15) follows. Four
+       stops are made while bursts run: at element granularity in the middle of a pitch-1
+       burst, with every gate at burst granularity in the middle of a pitch-4 burst, with every
+       gate at transaction granularity in the middle of a pitch-1 burst, and with every gate at
+       burst granularity by an ESN0 monitor on the last burst. Each stop must reach
+       ``STOPPED`` within 4,000 cycles of its source: 5 cycles of event latency, one
+       worst-case decode of 2,400 cycles that an engine finishes first, the 256 quiet cycles
+       and the polling. The two mid-burst stops at burst and transaction granularity may show
+       ``STOP_PENDING`` instead, because the symbol gates then wait for a burst or chunk end
+       that needs pool reads and timing updates through element-only gates, which the interface
+       specification allows (Granularity). They then take the ``pending_fallback`` path. The
+       readout is checked at every stop, and the output must equal the unstopped run.
+   * - ``debug_stop_granularity_pitch2``
+     - The program of ``debug_stop_granularity`` on the same plan with pitch-2 bursts (blocks
+       of 1) in place of the pitch-1 bursts.
    * - ``debug_reset_stopped``
      - ``reset_mid_traffic`` with monitors, granularity, event sources and the readout select
        set, stopped mid-burst and reset while stopped. ``DBG_GATE_STOPPED`` is read in the first
@@ -726,6 +777,15 @@ Long runs
    * - ``idle_latency_limit``
      - The same burst at 10 dB with bits that are not a codeword, so that the decode runs to
        the iteration limit and ends with CRC fail, checked against 4,800 cycles.
+   * - ``idle_latency_limit_short_pitch``
+     - A 16APSK burst at 14 dB with a 128-symbol UW, 2,400 data symbols and a one-symbol pilot
+       block after every data symbol, at rate 7, with bits that are not a codeword. E is 9,600
+       bits, so the decode has 42 rows with Zc = 192 and runs all 10 iterations. Checked
+       against 4,800 cycles.
+   * - ``idle_latency_limit_long_period``
+     - A QPSK burst at 10 dB with 4,864 data symbols in 19 periods of the longest kind (256
+       data symbols and a block of 15), so its last period is full, at rate 7, with bits that
+       are not a codeword and 10 iterations of 42 rows. Checked against 4,800 cycles.
    * - ``acquisition_run``
      - 2,000 bursts and 2,000 empty slots on eight carriers at Es/N0 of -3 dB with a 128-symbol
        UW, timing uniform over the whole ±32-symbol window and frequency over ±2.5% of the
@@ -1805,6 +1865,9 @@ gives the exact iteration count that its report must show. ``probes`` sets up th
 probes described under Register probes.
 
 A case with ``reset_at`` is reset at that cycle and then runs again from a later counter start.
+With ``reset_on_read`` set to a number of cycles, the reset instead starts right after the first
+clock edge from cycle ``reset_at`` on that ends a cycle with ``m_axi_arvalid`` or
+``m_axi_rvalid`` high, and the case fails when none comes within that number of cycles.
 With ``reset_trigger`` set, ``reset_at`` is instead the last cycle by which the condition of
 ``reset_in_flight`` must be reached. ``after_reset`` gives the plan and settings of the run
 after the reset when it differs from the first. The link holds are stimulus, not checks:

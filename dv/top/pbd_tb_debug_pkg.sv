@@ -79,6 +79,7 @@ package pbd_tb_debug_pkg;
     bit [31:0] event_select;
     int payload_monitor_carrier;
     int steps;
+    int pending_fallbacks;
     int event_out_delay;
 
     // Readout results
@@ -113,6 +114,7 @@ package pbd_tb_debug_pkg;
       event_select = 0;
       payload_monitor_carrier = -1;
       steps = 0;
+      pending_fallbacks = 0;
       foreach (tick_seen[carrier]) tick_seen[carrier] = 0;
       dvif.hold_allowed = 1'b0;
     endfunction
@@ -290,8 +292,9 @@ package pbd_tb_debug_pkg;
         end
         "S": stop_command();
         "WS": begin
-          if ($sscanf(line, "WS %h %h", first, second) != 2) fail({"cannot parse ", line});
-          wait_stopped(first, 32'(second));
+          if ($sscanf(line, "WS %h %h %h", first, second, third) != 3)
+            fail({"cannot parse ", line});
+          wait_stopped(first, 32'(second), third != 0);
         end
         "H": begin
           if ($sscanf(line, "H %h", first) != 1) fail({"cannot parse ", line});
@@ -437,18 +440,35 @@ package pbd_tb_debug_pkg;
     endtask
 
     // Poll until the instance is stopped, then check what a stop must show
-    task automatic wait_stopped(u64_t limit, bit [31:0] cause);
+    task automatic wait_stopped(u64_t limit, bit [31:0] cause, bit fallback = 0);
       bit [31:0] status;
       bit [31:0] gates;
+      bit [31:0] gates_high;
       u64_t start;
       start = dvif.cycle;
       forever begin
         apb.read(reg_address("DBG_STATUS"), status);
         if (aborted) return;
         if (status & STATUS_STOPPED) break;
-        if (dvif.cycle - start > limit)
-          fail($sformatf(
-               "stop not complete after %0d cycles, DBG_STATUS %h", dvif.cycle - start, status));
+        if (dvif.cycle - start > limit) begin
+          if (!fallback || !(status & STATUS_STOP_PENDING))
+            fail($sformatf(
+                 "stop not complete after %0d cycles, DBG_STATUS %h", dvif.cycle - start, status));
+
+          // Set every gate to element, which must end a stop that waits on a held beat
+          apb.read(reg_address("DBG_GATE_STOPPED"), gates);
+          apb.read(reg_address("DBG_GATE_STOPPED", 1), gates_high);
+          $display(
+              "[%0d] debug: stop pending after %0d cycles, open gates %h and %0d above 31, %s",
+              dvif.cycle, dvif.cycle - start, ~gates, !gates_high[0], "every gate set to element");
+          for (int index = 0; index < 3; index++) begin
+            apb.write(reg_address("DBG_GRANULARITY", index), 32'h0);
+          end
+          payload_granularity = 0;
+          pending_fallbacks++;
+          fallback = 0;
+          start = dvif.cycle;
+        end
         repeat (16) @(posedge dvif.clk);
       end
       stopped_from = dvif.cycle;
@@ -916,6 +936,10 @@ package pbd_tb_debug_pkg;
     endtask
 
     function void final_check();
+      if (loaded && pending_fallbacks != 0)
+        $display(
+            "debug: %0d pending stops ended by setting every gate to element", pending_fallbacks
+        );
       if (loaded && !finished)
         fail($sformatf(
              "debug program stopped at step %0d: %s",

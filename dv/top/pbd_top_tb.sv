@@ -163,6 +163,14 @@ module pbd_top_tb;
   int probe_period;
   int probe_polls;
 
+  // Note a read address or read data beat on the AXI port, sampled in the middle of the cycle
+  logic read_address_seen;
+  logic read_data_seen;
+  always @(negedge clk) begin
+    read_address_seen <= axi_if.arvalid;
+    read_data_seen <= axi_if.rvalid;
+  end
+
   // Mark the cycles after an edge at which i_rst_n was sampled low, and the cycle after that
   always @(posedge clk) begin
     reset_cycle <= !rst_n;
@@ -781,6 +789,19 @@ module pbd_top_tb;
         cycle, memory.read_beat, sink.beats);
   endtask
 
+  // Wait from a cycle on for an edge that ends a cycle with a read on the AXI port
+  task automatic wait_for_read(u64_t from, u64_t limit);
+    while (cycle < from || !stream_started) @(posedge clk);
+    forever begin
+      @(posedge clk);
+      if (read_address_seen || read_data_seen) break;
+      if (cycle > from + limit)
+        fail($sformatf("no AXI read between cycles %0d and %0d to reset in", from, from + limit));
+    end
+    $display("[%0d] reset after a cycle with arvalid %0d and rvalid %0d, %0d read beats delivered",
+             cycle, read_address_seen, read_data_seen, memory.read_beat);
+  endtask
+
   // Reset the instance and every link model, then access APB in the first cycle after it
   task automatic reset_in_traffic(int length, bit aligned = 0);
     bit [31:0] value;
@@ -855,6 +876,9 @@ module pbd_top_tb;
       join_none
       if (config_values.get("reset_trigger") != 0) begin
         wait_in_flight(reset_at);
+        reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
+      end else if (config_values.get("reset_on_read") != 0) begin
+        wait_for_read(reset_at, config_values.get("reset_on_read"));
         reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
       end else begin
         while (cycle < reset_at) @(posedge clk);

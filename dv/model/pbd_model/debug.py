@@ -401,7 +401,8 @@ class DebugCase(case.Case):
                 if "command" in selected:
                     fixed_events += 1
             elif op == "wait_stopped":
-                lines.append(f"WS {step.get('limit', 20000):x} {self.cause_mask(step):x}")
+                fallback = int(bool(step.get("pending_fallback", False)))
+                lines.append(f"WS {step.get('limit', 20000):x} {self.cause_mask(step):x} {fallback:x}")
             elif op == "hold":
                 lines.append(f"H {step['cycles']:x}")
             elif op == "continue":
@@ -414,11 +415,14 @@ class DebugCase(case.Case):
                 if "step" in selected:
                     fixed_events += count
             elif op == "granularity":
-                for number, word in enumerate(granularity_words(step["gates"])):
+                gates = step.get("gates", {})
+                if "all" in step:
+                    gates = {name: step["all"] for name in GATES}
+                for number, word in enumerate(granularity_words(gates)):
                     lines.append(f"W {address(registers, 'DBG_GRANULARITY', number):x} {word:x}")
                     lines.append(f"R {address(registers, 'DBG_GRANULARITY', number):x} {word:x} ffffffff")
-                if "PAYLOAD_OUT" in step["gates"]:
-                    lines.append(f"G {GRANULARITY[step['gates']['PAYLOAD_OUT']]:x}")
+                if "PAYLOAD_OUT" in gates:
+                    lines.append(f"G {GRANULARITY[gates['PAYLOAD_OUT']]:x}")
             elif op == "event_out":
                 selected = set(step["sources"])
                 value = sum(EVENT_OUT[name] for name in step["sources"])

@@ -20,6 +20,12 @@ CORNER_CASES = [
     "neighbour_strong_both_sides",
     "context_reuse",
     "enable_toggle",
+    "pitch_throughput",
+    "pitch_throughput_short",
+    "debug_stop_granularity",
+    "reset_on_read",
+    "idle_latency_limit_short_pitch",
+    "idle_latency_limit_long_period",
 ]
 
 
