@@ -657,7 +657,8 @@ Weaknesses
    * - Debug
      - A stop with every gate at burst or transaction granularity in the middle of a burst stayed
        pending for 4,000 cycles in ``debug_stop_granularity`` and its pitch-2 variant, with
-       DATAPATH_SYMBOL open (and TRACK_SYMBOL and DEMAP_LLR at transaction granularity). The
+       DATAPATH_SYMBOL open, and in three of the four such stops TRACK_SYMBOL and DEMAP_LLR
+       as well. The
        datapath's pool reads and the timing updates it waits for pass element-only gates, which
        close at the stop. The interface specification allows this, so the tests then set every
        gate to element, but these granularities cannot stop the symbol gates at the end of a
@@ -727,8 +728,7 @@ Coverage
 --------
 
 Line and branch coverage meet the 90% target (98.8% and 97.0% in ``make check``, over the unit
-and top-level tests). Of the test plan's cover points one is missed and nine have no cover
-property yet:
+and top-level tests). Of the test plan's cover points nine have no cover property yet:
 
 .. list-table::
    :header-rows: 1
@@ -737,13 +737,10 @@ property yet:
    * - Cover point
      - State
    * - Reset right after a read transfer
-     - Missed (``c_reset_with_read``, a reset edge whose previous cycle had ``m_axi_arvalid`` or
-       ``m_axi_rvalid`` high). It was hit before the reset cases were reworked for the
-       registered reset. ``reset_in_flight`` resets with a read burst half received, but the
-       memory model holds the missing beat, so ``rvalid`` is low in the cycles before the reset,
-       and the fixed reset cycle of ``reset_mid_traffic`` and ``reset_mid_bursts`` no longer
-       falls on a read. A read beat offered in the last cycle before the reset is therefore not
-       shown to complete normally, as the reset rule states.
+     - ``c_reset_with_read`` was missed in the last ``make coverage`` and is hit by
+       ``reset_on_read``, which resets right after a cycle with ``m_axi_arvalid`` high. That test
+       was run alone with coverage, and the whole ``make coverage`` has not been repeated. No
+       test resets right after a cycle with ``m_axi_rvalid`` high.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

@@ -735,13 +735,15 @@ carrier.
        stops are made while bursts run: at element granularity in the middle of a pitch-1
        burst, with every gate at burst granularity in the middle of a pitch-4 burst, with every
        gate at transaction granularity in the middle of a pitch-1 burst, and with every gate at
-       burst granularity by an ESN0 monitor on the last burst. Each stop must reach
-       ``STOPPED`` within 4,000 cycles of its source: 5 cycles of event latency, one
+       burst granularity by an ESN0 monitor on the last burst. Each APB stop must reach
+       ``STOPPED`` within 4,000 cycles of the command: 5 cycles of event latency, one
        worst-case decode of 2,400 cycles that an engine finishes first, the 256 quiet cycles
-       and the polling. The two mid-burst stops at burst and transaction granularity may show
-       ``STOP_PENDING`` instead, because the symbol gates then wait for a burst or chunk end
-       that needs pool reads and timing updates through element-only gates, which the interface
-       specification allows (Granularity). They then take the ``pending_fallback`` path. The
+       and the polling. The monitor stop must be reached within 60,000 cycles of programming
+       the monitor, which includes the wait for its hit, and may not pend. The two mid-burst
+       stops at burst and transaction granularity may show ``STOP_PENDING`` instead, because
+       the symbol gates then wait for a burst or chunk end, and the datapath's pool reads and
+       the timing updates it waits for pass element-only gates. The interface specification
+       allows this (Granularity), so these two stops take the ``pending_fallback`` path. The
        readout is checked at every stop, and the output must equal the unstopped run.
    * - ``debug_stop_granularity_pitch2``
      - The program of ``debug_stop_granularity`` on the same plan with pitch-2 bursts (blocks
@@ -1711,7 +1713,7 @@ plan's statuses 5 to 8.
      - hit (``payload_hold``)
    * - reset with AXI and stream transfers in flight
      - ``c_reset_with_read, c_reset_with_write, c_reset_with_samples``
-     - missed: c_reset_with_read
+     - hit (``c_reset_with_read`` by ``reset_on_read``, see below)
    * - access in the first cycle after reset
      - ``c_access_after_reset``
      - hit
@@ -1724,6 +1726,10 @@ plan's statuses 5 to 8.
    * - report write error
      - ``c_report_write_error``
      - hit
+
+``c_reset_with_read`` was missed in that run and is hit once by ``reset_on_read``, which was
+added later and run alone with coverage (``COVERAGE=1 scripts/run_tests.sh --only
+dv/top:reset_on_read``). The whole ``make coverage`` has not been repeated since.
 
 These cover points of the test plan have no cover property yet, so they are not measured:
 a rate change with a burst in flight, shared samples written to two bursts, a page table

@@ -128,7 +128,7 @@ one.
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed; 2,016 packets a point, design at commit b7a4e1f (see known issues) | `make loss` (arguments in `doc/verification.rst`) |
 | Line coverage of `rtl/` | 90% | 98.9% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` |
-| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests; `c_reset_with_read`, missed there, is hit by `reset_on_read` run alone with coverage; 9 plan points without a property | `make coverage`, `COVERAGE=1 scripts/run_tests.sh --only dv/top:reset_on_read` |
 | Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) |
