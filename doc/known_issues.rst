@@ -56,8 +56,12 @@ Failing tests
    * - ``dv/top`` ``debug_stop_granularity``
      - The same pitch-1 Es/N0 error (tag 0x3200, 15.09 dB against a bound of 10.02 to
        13.98 dB). The plan fails in the same way without its debug program, and its first three
-       stops completed before the report (two of them after every gate was set to element). ``debug_stop_granularity_pitch2`` runs the program on
-       pitch-2 bursts and passes.
+       stops completed before the report (two of them after every gate was set to element).
+       ``debug_stop_granularity_pitch2`` runs the program on pitch-2 bursts and passes.
+   * - ``dv/top`` ``idle_latency_limit_short_pitch`` (``make long``)
+     - Its 16APSK burst with a pilot block after every data symbol (2,400 blocks) is reported
+       invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency
+       at pitch 1 is not measured. ``idle_latency_limit_pitch10`` measures it at pitch 10.
 
 Long runs (``make long``)
 -------------------------
@@ -658,11 +662,10 @@ Weaknesses
      - A stop with every gate at burst or transaction granularity in the middle of a burst stayed
        pending for 4,000 cycles in ``debug_stop_granularity`` and its pitch-2 variant, with
        DATAPATH_SYMBOL open, and in three of the four such stops TRACK_SYMBOL and DEMAP_LLR
-       as well. The
-       datapath's pool reads and the timing updates it waits for pass element-only gates, which
-       close at the stop. The interface specification allows this, so the tests then set every
-       gate to element, but these granularities cannot stop the symbol gates at the end of a
-       running burst or chunk.
+       as well. The datapath's pool reads and the timing updates it waits for pass element-only
+       gates, which close at the stop. The interface specification allows this, so the tests
+       then set every gate to element, but these granularities cannot stop the symbol gates at
+       the end of a running burst or chunk.
    * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked

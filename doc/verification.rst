@@ -784,6 +784,9 @@ Long runs
        block after every data symbol, at rate 7, with bits that are not a codeword. E is 9,600
        bits, so the decode has 42 rows with Zc = 192 and runs all 10 iterations. Checked
        against 4,800 cycles.
+   * - ``idle_latency_limit_pitch10``
+     - The same burst with a one-symbol block after every 10 data symbols, 240 pilot blocks in
+       all.
    * - ``idle_latency_limit_long_period``
      - A QPSK burst at 10 dB with 4,864 data symbols in 19 periods of the longest kind (256
        data symbols and a block of 15), so its last period is full, at rate 7, with bits that

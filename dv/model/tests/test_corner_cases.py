@@ -25,6 +25,7 @@ CORNER_CASES = [
     "debug_stop_granularity",
     "reset_on_read",
     "idle_latency_limit_short_pitch",
+    "idle_latency_limit_pitch10",
     "idle_latency_limit_long_period",
 ]
 
