@@ -62,6 +62,14 @@ Failing tests
      - Its 16APSK burst with a pilot block after every data symbol (2,400 blocks) is reported
        invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency
        at pitch 1 is not measured. ``idle_latency_limit_pitch10`` measures it at pitch 10.
+   * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
+     - The verdict of its burst comes 5,046 cycles after the last symbol, against the idle target
+       of 4,800 cycles. The burst is QPSK at rate 7 with a 128-symbol UW and 19 pilot periods
+       of the longest kind (256 data symbols and a block of 15), A = 1,896 and E = 9,728, with
+       bits that are not a codeword, so the decode runs 10 iterations of 42 rows and ends with
+       CRC fail (report latency field 5,269). ``idle_latency_limit``, whose last period holds
+       192 data symbols and a block of 4, passes with 4,449 cycles, so the full last period of
+       271 symbols costs about 600 cycles more. This misses the idle latency target.
 
 Long runs (``make long``)
 -------------------------
@@ -85,6 +93,9 @@ Long runs (``make long``)
        so it does not show the idle target at the iteration limit. ``idle_latency_limit``
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
        10 iterations and ends with CRC fail. It passes with 4,449 cycles.
+   * - ``dv/top`` ``idle_latency_limit_pitch10``
+     - Passes with 4,278 cycles (16APSK at 14 dB, a block of 1 after every 10 data symbols,
+       10 iterations of 42 rows, CRC fail).
    * - ``dv/top`` ``esn0_sweep_*`` (six sweeps)
      - All six pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed and every frequency and timing
@@ -157,6 +168,12 @@ Targets not met or not yet measured
        after the refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK
        and 16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched
        filter is ruled out as a cause (intersymbol interference -49 dB).
+   * - Verdict within 4,800 cycles of the last symbol with idle decoders
+     - Missed at the longest pilot period: 5,046 cycles in ``idle_latency_limit_long_period``
+       (``make long``, design at commit afd7197), whose last period holds 256 data symbols and
+       a block of 15. Met with a last period of 196 symbols (4,449 cycles at commit 22ed545,
+       ``idle_latency_limit``) and at pitch 10 (4,278 cycles, ``idle_latency_limit_pitch10``),
+       all at rate 7 with 10 iterations of 42 rows.
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
        phase tracker with the segment refinement, then the refitted Farrow coefficients).
