@@ -48,6 +48,35 @@ Failing tests
        QPSK and 8PSK (15 dB: -0.00 against -0.41 dB) but adds spread at the low points, where
        the combined estimate already lies at the Cramér-Rao bound, so it would have to be
        switched on by the Es/N0 as the decoder-aided refit is.
+   * - ``dv/top`` ``pitch_throughput_short``
+     - The first pitch-1 burst (tag 0x3000, 400 data symbols and 400 pilot blocks of one symbol)
+       is reported invalid. The interface specification allows a pitch of 1 with up to 16,383
+       data symbols and sets no limit on the pilot blocks, and the model accepts the burst. The
+       time plan engine rejects more than 255 blocks (datapath row under Weaknesses).
+   * - ``dv/top`` ``pitch_throughput_short_255``
+     - The first pitch-1 burst (tag 0x3400, 255 data symbols, 12 dB) decodes but reports an
+       Es/N0 of 15.66 dB, outside its bound of 10.13 to 13.87 dB. In a one-off run of sixteen
+       bursts at 12 dB on two carriers, which no test repeats, every pitch-1 burst read 14.2 to
+       16.1 dB, pitch 2 read 12.7 to 12.8 dB
+       and pitches 4 to 16 read 12.0 to 12.8 dB. The run stops at this report, so the datapath
+       throughput at pitches 1 and 4 is not judged yet.
+   * - ``dv/top`` ``debug_stop_granularity``
+     - The same pitch-1 Es/N0 error (tag 0x3200, 15.09 dB against a bound of 10.02 to
+       13.98 dB). The plan fails in the same way without its debug program, and its first three
+       stops completed before the report (two of them after every gate was set to element).
+       ``debug_stop_granularity_pitch2`` runs the program on pitch-2 bursts and passes.
+   * - ``dv/top`` ``idle_latency_limit_short_pitch`` (``make long``)
+     - Its 16APSK burst with a pilot block after every data symbol (2,400 blocks) is reported
+       invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency
+       at pitch 1 is not measured. ``idle_latency_limit_pitch10`` measures it at pitch 10.
+   * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
+     - The verdict of its burst comes 5,046 cycles after the last symbol, against the idle target
+       of 4,800 cycles. The burst is QPSK at rate 7 with a 128-symbol UW and 19 pilot periods
+       of the longest kind (256 data symbols and a block of 15), A = 1,896 and E = 9,728, with
+       bits that are not a codeword, so the decode runs 10 iterations of 42 rows and ends with
+       CRC fail (report latency field 5,269). ``idle_latency_limit``, whose last period holds
+       192 data symbols and a block of 4, passes with 4,449 cycles, so the full last period of
+       271 symbols costs about 600 cycles more. This misses the idle latency target.
 
 Long runs (``make long``)
 -------------------------
@@ -71,6 +100,9 @@ Long runs (``make long``)
        so it does not show the idle target at the iteration limit. ``idle_latency_limit``
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
        10 iterations and ends with CRC fail. It passes with 4,449 cycles.
+   * - ``dv/top`` ``idle_latency_limit_pitch10``
+     - Passes with 4,278 cycles (16APSK at 14 dB, a block of 1 after every 10 data symbols,
+       10 iterations of 42 rows, CRC fail).
    * - ``dv/top`` ``esn0_sweep_*`` (six sweeps)
      - All six pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed and every frequency and timing
@@ -155,6 +187,12 @@ Targets not met or not yet measured
        after the refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK
        and 16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched
        filter is ruled out as a cause (intersymbol interference -49 dB).
+   * - Verdict within 4,800 cycles of the last symbol with idle decoders
+     - Missed at the longest pilot period: 5,046 cycles in ``idle_latency_limit_long_period``
+       (``make long``, design at commit afd7197), whose last period holds 256 data symbols and
+       a block of 15. Met with a last period of 196 symbols (4,449 cycles at commit 22ed545,
+       ``idle_latency_limit``) and at pitch 10 (4,278 cycles, ``idle_latency_limit_pitch10``),
+       all at rate 7 with 10 iterations of 42 rows.
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
        phase tracker with the segment refinement, then the refitted Farrow coefficients).
@@ -720,6 +758,14 @@ Weaknesses
        transfer would be reported stopped too early. The bound is argued from the units' cycle
        budgets, not proved.
    * - Debug
+     - A stop with every gate at burst or transaction granularity in the middle of a burst stayed
+       pending for 4,000 cycles in ``debug_stop_granularity`` and its pitch-2 variant, with
+       DATAPATH_SYMBOL open, and in three of the four such stops TRACK_SYMBOL and DEMAP_LLR
+       as well. The datapath's pool reads and the timing updates it waits for pass element-only
+       gates, which close at the stop. The interface specification allows this, so the tests
+       then set every gate to element, but these granularities cannot stop the symbol gates at
+       the end of a running burst or chunk.
+   * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
        only by the top-level tests with every gate open.
@@ -789,8 +835,7 @@ Coverage
 --------
 
 Line and branch coverage meet the 90% target (98.8% and 97.0% in ``make check``, over the unit
-and top-level tests). Of the test plan's cover points one is missed and nine have no cover
-property yet:
+and top-level tests). Of the test plan's cover points nine have no cover property yet:
 
 .. list-table::
    :header-rows: 1
@@ -799,13 +844,10 @@ property yet:
    * - Cover point
      - State
    * - Reset right after a read transfer
-     - Missed (``c_reset_with_read``, a reset edge whose previous cycle had ``m_axi_arvalid`` or
-       ``m_axi_rvalid`` high). It was hit before the reset cases were reworked for the
-       registered reset. ``reset_in_flight`` resets with a read burst half received, but the
-       memory model holds the missing beat, so ``rvalid`` is low in the cycles before the reset,
-       and the fixed reset cycle of ``reset_mid_traffic`` and ``reset_mid_bursts`` no longer
-       falls on a read. A read beat offered in the last cycle before the reset is therefore not
-       shown to complete normally, as the reset rule states.
+     - ``c_reset_with_read`` was missed in the last ``make coverage`` and is hit by
+       ``reset_on_read``, which resets right after a cycle with ``m_axi_arvalid`` high. That test
+       was run alone with coverage, and the whole ``make coverage`` has not been repeated. No
+       test resets right after a cycle with ``m_axi_rvalid`` high.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

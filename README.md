@@ -79,6 +79,8 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | --- | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,982 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit | `make long` (`idle_latency_slowest`) | 22ed545 |
 | Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,449 cycles | `make long` (`idle_latency_limit`) | 22ed545 |
+| The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,046 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | afd7197 |
+| The same with a pilot block after every 10 data symbols (16APSK, 240 blocks) | 4,800 cycles | 4,278 cycles | `make long` (`idle_latency_limit_pitch10`) | afd7197 |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`) | 22ed545 |
 | Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) | current |
@@ -90,6 +92,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) | current |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.81 and 0.63 symbols a busy cycle, 58 cycles a chunk and about 50 for each look-ahead pass | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) | current |
 | Symbol datapath with samples at the full input rate, pilot pitch 24, 16, 4 and 1 | 0.5 symbols a busy cycle (the input rate) | 0.649, 0.537, 0.199 and 0.103; pitches 4 and 1 missed (see known issues) | `make test` (`unit_symdp:throughput_full_pitch24` and the others) | current |
+| Top level at the full input rate, four carriers at 75 Mbaud with bursts back to back at pilot pitches 16, 24 and 256 | keeps up, no overrun, verdict within 15,000 cycles | all 20 bursts decode, verdict at most 1,637 cycles; pitches 1 and 4 not judged yet (known issues) | `make test` (`pitch_throughput`) | afd7197 |
 | Pool, three read ports at once | 0.5 words a cycle for the datapath | 0.81 words a cycle each | `make test` (`unit_pool:bandwidth`) | current |
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.04 dB, 0.41 dB; 16APSK 5 to 15 dB: ±0.12 dB, 0.45 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
 | The same with a slow residual phase (3 degrees rms) and gain (2% rms) error on the symbols | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.12 dB, 0.41 dB; 16APSK missed from 11 dB (mean down to -0.44 dB, p95 up to 0.72 dB, a known failure) | `make test` (`unit_demap:residual_accuracy_*`) | current |
@@ -98,7 +101,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed | `make loss` (arguments in `doc/verification.rst`) | b7a4e1f |
 | Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | 22ed545 |
 | Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | 22ed545 |
-| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests (`c_reset_with_read` missed), 9 plan points without a property | `make coverage` | 22ed545 |
+| Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests; `c_reset_with_read`, missed there, is hit by `reset_on_read` run alone with coverage; 9 plan points without a property | `make coverage`, `COVERAGE=1 scripts/run_tests.sh --only dv/top:reset_on_read` | 22ed545, afd7197 |
 | Proofs (scheduler, output order, free list, LLR buffers, stop, write and read gates, event network) | proved at reduced size | 6 proof files pass, all unbounded: the scheduler, the gates and the event network with abc pdr, output order, free list and LLR buffer owner by k-induction over 3, 3 and 4 cycles | `make formal` | 22ed545 |
 | Mutants | every survivor proved equivalent or waived, at most two waivers | 34 rows: 27 killed, 5 proved equivalent, 2 waived | `make mutants` | 22ed545 |
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) | current |
