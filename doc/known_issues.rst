@@ -341,12 +341,13 @@ where the real neighbour drives from a register.
      - 0
      - debug context port into the page readout
    * - ``pbd_ingest``
-     - 29,589
-     - 4,298
-     - -177
-     - -2,050
-     - ``i_frame_period`` port into the frame start multiplier (ports only, +380 ps register
-       to register)
+     - 29,038
+     - 4,262
+     - +260
+     - 0
+     - into the window index registers (two cores). Before the frame period was registered at
+       the input: -177 ps, TNS -2,050 ps, 29,589 cells, from the ``i_frame_period`` port into
+       the frame start multiplier
    * - ``pbd_output``
      - 75,742
      - 11,354
@@ -400,7 +401,7 @@ where the real neighbour drives from a register.
        correlator (``scripts/mutants_equiv.sh M11``) and passed.
    * - Unit ports
      - ``pbd_symdp`` fails only from ``i_mf_taps`` (-397 ps) and ``i_init`` (-37 ps), and
-       ``pbd_ingest`` only from ``i_frame_period`` (-177 ps), because those ports take 40% of
+       ``pbd_track`` only from ``i_gardner_gain``, because those ports take 40% of
        the cycle as input delay. At the top they come from the configuration register of
        ``pbd_csr`` and the initial-state register of ``pbd_coarse``, which leave about 550 ps
        more, so these paths are not counted as failures. They have not been timed in the
@@ -579,12 +580,10 @@ under Layout, where the layout target is given.
    * - ``pbd_ingest`` layout
      - Not run. Its gate-level settings and port wrapper are in place, and it takes the default
        floorplan (40% utilization, density 0.60), because it has no macros and its 4,288 um^2
-       of cells and about 900 port bits fit a core of about 104 um square. Synthesized alone
-       (``NUM_CORES=2 scripts/synth.sh pbd_ingest rtl/top/top.f``, 29,542 cells) it misses
-       setup by 252 ps (TNS -4,446 ps over 30 endpoints) before placement, every failing path
-       starting at ``i_frame_period``, the port with 40% of the cycle as input delay that is
-       listed under Unit ports. Its layout will therefore miss the setup target unless
-       ``i_frame_period`` is registered in the unit, and the SDC has not been changed for it.
+       of cells and about 900 port bits fit a core of about 104 um square. The frame period
+       is now registered at the unit's input, and synthesized alone
+       (``NUM_CORES=2 scripts/synth.sh pbd_ingest rtl/top/top.f``) the unit meets setup with
+       +260 ps before placement, where it missed by 252 ps from that port before.
    * - Units over 60,000 cells
      - Not run, because a layout of 60,000 cells on ASAP7 needs about 18 GB and these
        machines have 23 GB shared with other runs: ``pbd_detect`` (551,205 cells), ``pbd_ldpc``
