@@ -443,7 +443,14 @@ The frequency error stays within 1.3 times the Cramer-Rao bound of a data-aided 
 cycles per symbol. A report that is off by more than 0.004 cycles per symbol therefore points
 to a fault rather than to the estimator's spread. The timing report does not include the
 Gardner loop's later corrections. In the 16APSK format the second data period keeps the same
-error as the first, and in the QPSK format the fifth period reaches 0.047 sample rms. Shorter
+error as the first, and in the QPSK format the fifth period reaches 0.047 sample rms.
+
+The modified Cramér-Rao bound of a data-aided timing estimate over 128 known symbols, for the
+raised-cosine pulse with roll-off 0.25 (normalized mean-square bandwidth 0.0863), is 0.096,
+0.050 and 0.018 sample rms at -3, 2.6 and 11.4 dB. The timing report lies within 1.18 to 1.35
+times that bound, so no estimate over the UW alone can bring the first data period of the QPSK
+format down to the 0.047 sample of the fifth, which the Gardner loop reaches because it also
+averages over data symbols. Shorter
 UWs spread more, the frequency error roughly with the 3/2 power of the length and the timing
 error with its square root.
 
