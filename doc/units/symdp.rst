@@ -174,11 +174,18 @@ times the order. With ``S`` the sum of the errors and ``D`` the number of data
 symbols of the segment, the correction is
 
 * ``mean = wrap24((S*R(D)) >> 16)`` with ``R(D) = (2^25 + D) div (2*D)`` and
-  ``R(0) = 0``,
+  ``R(D) = 0`` for ``D`` below 16,
 * ``corr = (mean*order_gain) >> 16`` in 2^-24 cycles,
 
 and the readout rotates symbol *n* by ``(theta(n) + corr) mod 2^24``. The UW
 segment has no data symbols, so its correction is 0.
+
+A segment of fewer than 16 data symbols keeps the smoother's line alone. A mean taken over
+``D`` symbols also removes ``1/D`` of their own quadrature noise, which is half of the noise
+power of a circular constellation. At a pilot pitch of 1 the single data symbol of a period is
+turned exactly onto its decision direction, so its LLRs lose their angle and the demapper's
+Es/N0 reads about 3 dB high. At such pitches the pilots hold the line closely, and the
+correction gains nothing (see Short pilot periods).
 
 .. list-table:: Decision directions
    :header-rows: 1
@@ -1171,6 +1178,12 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        pool word of four samples every four cycles. The datapath must issue at least 0.5
        symbols a busy cycle, the input's symbol rate, because a datapath that keeps up is idle
        for the rest. Pitches 1 and 4 fail and are marked xfail (see Limitations).
+   * - ``noise_balance``
+     - A QPSK burst with a pilot block of one symbol after every data symbol (255 data
+       symbols, 12 dB). The error of each tracked data symbol against its transmitted point is
+       split along and across the point, and the variance across it must lie within 0.6 to 1.6
+       times the variance along it, as white noise leaves it. A segment correction fitted to
+       the one data symbol of each period gave a ratio of 0.000.
    * - ``gate_stop_ahead``
      - The testbench's own stop gates (``pbd_debug_gate``, as at the top level) on the
        datapath and tracking symbol streams at transaction granularity. A burst of five
@@ -1219,6 +1232,10 @@ Limitations
   burst is averaged over the whole burst.
 * The segment refinement removes only a fraction of a period's common phase error
   at low Es/N0 (17% for 16APSK at 11.3 dB, see Verification).
+* A refined segment of ``D`` data symbols loses ``1/(2D)`` of its noise power to the
+  correction, so the Es/N0 of a burst whose periods hold 16 data symbols reads up to
+  0.14 dB high. The last period of a burst is refined only if it holds 16 data symbols or
+  more, whatever the pitch.
 * The first timing step reaches the datapath two periods after the UW, so the first pilot
   period keeps the coarse timing error (0.025 sample rms at 11.4 dB for the 16APSK rate-3/4
   format of ``make loss``, see Verification).

@@ -82,6 +82,7 @@ package pbd_symdp_pkg;
   // Decision-directed correction of a segment: the mean folded angle error over its data symbols,
   // taken as sum * round(2^24 / count) >> 16 and divided by the decision order
   localparam int REFINE_COUNT_W = 9;
+  localparam int REFINE_MIN_COUNT = 16;
   localparam int REFINE_RECIPROCAL_W = 25;
   localparam int REFINE_MEAN_SHIFT = 16;
   localparam int REFINE_ORDER_GAIN_4 = 16384;
@@ -90,10 +91,14 @@ package pbd_symdp_pkg;
 
   typedef logic [REFINE_RECIPROCAL_W-1:0] refine_table_t[1<<REFINE_COUNT_W];
 
+  // Leave a segment of fewer than REFINE_MIN_COUNT data symbols uncorrected. A fit over so few
+  // symbols removes a large share of their own quadrature noise, so the demapper's Es/N0 reads
+  // high (about 3 dB at one data symbol a segment) and the soft decisions lose their angle.
+
   function automatic refine_table_t make_refine_table();
     refine_table_t table_values;
     for (int count = 0; count < (1 << REFINE_COUNT_W); count++) begin
-      table_values[count] = (count == 0 || count > 256) ? '0 :
+      table_values[count] = (count < REFINE_MIN_COUNT || count > 256) ? '0 :
           REFINE_RECIPROCAL_W'(((1 << 25) + count) / (2 * count));
     end
     return table_values;

@@ -31,6 +31,7 @@ CASES = [
     dict(uw=32, pitch=4, pilots=2, data=800, esn0=18.0, freq=-0.006, seed=26),
     dict(uw=32, pitch=16, pilots=2, data=1600, esn0=18.0, freq=0.012, seed=27),
     dict(uw=48, pitch=24, pilots=4, data=1440, esn0=18.0, freq=-0.015, seed=28),
+    dict(uw=64, pitch=1, pilots=1, data=255, esn0=12.0, freq=-0.016, seed=29),
 ]
 
 GAMMA = 2.75
@@ -158,6 +159,11 @@ def main():
                            ((int(dp[n, 2]) & 0xFFFF) << 32) | ((int(dp[n, 1]) & 0xFFFF) << 16) | \
                            (int(dp[n, 0]) & 0xFFFF)
                     f.write(hex_line(line, 18) + "\n")
+            with open(os.path.join(out_dir, "sent_{}.hex".format(index)), "w") as f:
+                for n in range(len(kinds)):
+                    sent_i = int(round(symbols[n].real * model.SYMBOL_ONE))
+                    sent_q = int(round(symbols[n].imag * model.SYMBOL_ONE))
+                    f.write(hex_line(((sent_q & 0xFFFF) << 16) | (sent_i & 0xFFFF), 8) + "\n")
             with open(os.path.join(out_dir, "tr_{}.hex".format(index)), "w") as f:
                 for n in range(len(kinds)):
                     f.write(hex_line(((int(tr[n, 1]) & 0xFFFF) << 16) | (int(tr[n, 0]) & 0xFFFF), 8) + "\n")

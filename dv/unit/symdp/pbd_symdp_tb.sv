@@ -5,13 +5,16 @@ module pbd_symdp_tb;
   import pbd_pkg::*;
   import pbd_debug_pkg::*;
 
-  localparam int MAX_BURSTS = 18;
+  localparam int MAX_BURSTS = 19;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 17;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 18;
+  localparam int CASES = 19;
+  localparam int NOISE_BURST = 18;
+  localparam real NOISE_RATIO_LOW = 0.6;
+  localparam real NOISE_RATIO_HIGH = 1.6;
 
   // Burst fields in the order of bursts.hex
   localparam int F_UW = 0;
@@ -41,6 +44,7 @@ module pbd_symdp_tb;
   logic [95:0] word_mem[MAX_BURSTS*MAX_WORDS];
   logic [71:0] dp_mem[MAX_BURSTS*MAX_SYMBOLS];
   logic [31:0] tr_mem[MAX_BURSTS*MAX_SYMBOLS];
+  logic [31:0] sent_mem[MAX_BURSTS*MAX_SYMBOLS];
   logic [255:0] config_mem[32];
 
   // Configuration
@@ -252,6 +256,11 @@ module pbd_symdp_tb;
   longint job_last_sample_time[MAX_JOBS];
   longint job_done_time[MAX_JOBS];
   int job_max_error[MAX_JOBS];
+  real job_radial_sum[MAX_JOBS];
+  real job_radial_power[MAX_JOBS];
+  real job_quadrature_sum[MAX_JOBS];
+  real job_quadrature_power[MAX_JOBS];
+  int job_data_count[MAX_JOBS];
   logic [31:0] job_record[MAX_JOBS][MAX_SYMBOLS];
   int ctx_job[NUM_CONTEXTS];
   int ctx_allocations[NUM_CONTEXTS];
@@ -347,6 +356,11 @@ module pbd_symdp_tb;
     job_last_sample_time[j] = -1;
     job_done_time[j]        = -1;
     job_max_error[j]        = 0;
+    job_radial_sum[j]       = 0.0;
+    job_radial_power[j]     = 0.0;
+    job_quadrature_sum[j]   = 0.0;
+    job_quadrature_power[j] = 0.0;
+    job_data_count[j]       = 0;
   endtask
 
   // Load the stimulus
@@ -363,6 +377,7 @@ module pbd_symdp_tb;
       $readmemh($sformatf("%s/words_%0d.hex", cases_dir, b), word_mem, b * MAX_WORDS);
       $readmemh($sformatf("%s/dp_%0d.hex", cases_dir, b), dp_mem, b * MAX_SYMBOLS);
       $readmemh($sformatf("%s/tr_%0d.hex", cases_dir, b), tr_mem, b * MAX_SYMBOLS);
+      $readmemh($sformatf("%s/sent_%0d.hex", cases_dir, b), sent_mem, b * MAX_SYMBOLS);
     end
     if ($isunknown(burst_mem[0]) || $isunknown(config_mem[0])) begin
       $display("ERROR: stimulus files missing in %s", cases_dir);
@@ -443,6 +458,9 @@ module pbd_symdp_tb;
       "single": begin
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
         add_job(single_burst, 1, 20, 0, 0, -1);
+      end
+      "noise_balance": begin
+        add_job(NOISE_BURST, 1, 20, 0, 0, -1);
       end
       "full_rate": begin
         // One pool word of four samples every four cycles is the whole input rate
@@ -904,6 +922,21 @@ module pbd_symdp_tb;
           end
         end
         job_record[j][n] = tr_beat.symbol;
+
+        // Split the error of a data symbol along and across its transmitted point
+        if (dp_mem[b*MAX_SYMBOLS+n][65:64] == 2'd1) begin
+          real sent_i, sent_q, radius, radial, quadrature;
+          sent_i = real'(int'(shortint'(sent_mem[b*MAX_SYMBOLS+n][15:0])));
+          sent_q = real'(int'(shortint'(sent_mem[b*MAX_SYMBOLS+n][31:16])));
+          radius = $sqrt(sent_i * sent_i + sent_q * sent_q);
+          radial = ((real'(got_i) - sent_i) * sent_i + (real'(got_q) - sent_q) * sent_q) / radius;
+          quadrature = ((real'(got_q) - sent_q) * sent_i - (real'(got_i) - sent_i) * sent_q) / radius;
+          job_radial_sum[j] += radial;
+          job_radial_power[j] += radial * radial;
+          job_quadrature_sum[j] += quadrature;
+          job_quadrature_power[j] += quadrature * quadrature;
+          job_data_count[j]++;
+        end
         if (tr_beat.chunk_last) begin
           if (job_chunk_ends[j].size() == 0 || job_chunk_ends[j][0] != n) begin
             $display("ERROR: tracking ctx %0d chunk_last on symbol %0d, expected %0d", tr_beat.ctx,
@@ -1335,6 +1368,25 @@ module pbd_symdp_tb;
           real'(dp_symbols) / real'(busy_cycles));
       if (2 * dp_symbols < busy_cycles) begin
         $display("ERROR: the datapath falls below the input rate");
+        errors++;
+      end
+    end
+    // White noise leaves as much error across the transmitted point as along it. A phase
+    // correction fitted to very few data symbols removes the error across it.
+    if (test_name == "noise_balance") begin
+      real count, radial_variance, quadrature_variance, ratio;
+      int data_expected;
+      count = real'(job_data_count[0]);
+      radial_variance = job_radial_power[0] / count - (job_radial_sum[0] / count) ** 2;
+      quadrature_variance = job_quadrature_power[0] / count - (job_quadrature_sum[0] / count) ** 2;
+      ratio = quadrature_variance / radial_variance;
+      $display(
+          "measure: pitch %0d, %0d data symbols, error variance across %.0f and along %.0f, ratio %.3f (%.2f to %.2f)",
+          field(NOISE_BURST, F_PITCH), job_data_count[0], quadrature_variance, radial_variance,
+          ratio, NOISE_RATIO_LOW, NOISE_RATIO_HIGH);
+      data_expected = int'(field(NOISE_BURST, F_DATA));
+      if (job_data_count[0] != data_expected || !(ratio >= NOISE_RATIO_LOW && ratio <= NOISE_RATIO_HIGH)) begin
+        $display("ERROR: the tracked data symbols do not keep the noise of both dimensions");
         errors++;
       end
     end

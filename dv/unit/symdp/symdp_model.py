@@ -10,6 +10,7 @@ TIMING_DELAY_PERIODS = 2
 GARDNER_SHIFT = 10
 REFINE_MEAN_SHIFT = 16
 REFINE_ORDER = {0: (4, 32768, 16384), 1: (8, 0, 8192), 2: (12, 32768, 5461)}
+REFINE_MINIMUM = 16
 DD_DELAY = 32
 SMOOTH_NORM_BITS = 23
 SMOOTH_RECIPROCAL_SHIFT = 47
@@ -172,7 +173,7 @@ def measure(symbols, first, last, refs):
 
 
 def refine_reciprocal(count):
-    return 0 if count == 0 else ((1 << 25) + count) // (2 * count)
+    return 0 if count < REFINE_MINIMUM else ((1 << 25) + count) // (2 * count)
 
 
 def refinement(dp, kinds, n, theta, modulation):
