@@ -689,6 +689,13 @@ Weaknesses
        a common phase offset for QPSK at 2.7 dB, 17% for 16APSK at 11.3 dB and 56% for 16APSK at
        15.5 dB (``phase_study.py``), so at the loss operating points most of the pilot phase
        error of a period reaches the demapper.
+   * - Tracking
+     - The per-segment correction also removes ``1/(2D)`` of the noise power of a segment of
+       ``D`` data symbols, which no Es/N0 estimate accounts for. Segments of fewer than 16 data
+       symbols are therefore left uncorrected, but a burst whose periods hold 16 to about 32
+       data symbols still reads up to 0.14 dB high. Periods of 8 to 15 data symbols lose the
+       correction, which in ``pitch_study.py`` changed the QPSK phase error at 12 dB from 3.59
+       to 3.79 degrees rms at pitch 8. No packet error rates were run at these pitches.
    * - Detector
      - Empty slots whose window holds a neighbour of the same carrier 10 dB above the
        acquisition operating point are taken for bursts in 0.8% of cases (1.6% at 23 dB, from
