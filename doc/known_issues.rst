@@ -54,17 +54,10 @@ Failing tests
        data symbols and sets no limit on the pilot blocks, and the model accepts the burst. The
        time plan engine rejects more than 255 blocks (datapath row under Weaknesses).
    * - ``dv/top`` ``pitch_throughput_short_255``
-     - The first pitch-1 burst (tag 0x3400, 255 data symbols, 12 dB) decodes but reports an
-       Es/N0 of 15.66 dB, outside its bound of 10.13 to 13.87 dB. In a one-off run of sixteen
-       bursts at 12 dB on two carriers, which no test repeats, every pitch-1 burst read 14.2 to
-       16.1 dB, pitch 2 read 12.7 to 12.8 dB
-       and pitches 4 to 16 read 12.0 to 12.8 dB. The run stops at this report, so the datapath
-       throughput at pitches 1 and 4 is not judged yet.
-   * - ``dv/top`` ``debug_stop_granularity``
-     - The same pitch-1 Es/N0 error (tag 0x3200, 15.09 dB against a bound of 10.02 to
-       13.98 dB). The plan fails in the same way without its debug program, and its first three
-       stops completed before the report (two of them after every gate was set to element).
-       ``debug_stop_granularity_pitch2`` runs the program on pitch-2 bursts and passes.
+     - The verdict of the third pitch-1 burst of carrier 3 (tag 0x3432, 255 data symbols) comes
+       15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
+       below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
+       report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
    * - ``dv/top`` ``idle_latency_limit_short_pitch`` (``make long``)
      - Its 16APSK burst with a pilot block after every data symbol (2,400 blocks) is reported
        invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency

@@ -810,7 +810,7 @@ Short pilot periods
 ~~~~~~~~~~~~~~~~~~~
 
 The segment refinement was first applied to every segment with data symbols. At a pilot pitch of
-1 a top-level QPSK burst at 12 dB then reported 15.66 dB. ``dv/unit/symdp/pitch_study.py`` (run
+1 a top-level QPSK burst at 12 dB then reported 15.78 dB (``pitch_throughput_short_255``). ``dv/unit/symdp/pitch_study.py`` (run
 it with ``python3 pitch_study.py --minimum 1 16`` in that folder) sends QPSK bursts of 255 data
 symbols with a UW of 64 and pilot blocks of one symbol through the datapath and tracking models
 and then through the demapper model of ``dv/unit/demap``, as a converged codeword. ``--minimum``
