@@ -809,11 +809,12 @@ have been run.
 Short pilot periods
 ~~~~~~~~~~~~~~~~~~~
 
-The segment refinement was first applied to every segment with data symbols. At a pilot pitch of
-1 a top-level QPSK burst at 12 dB then reported 15.78 dB (``pitch_throughput_short_255``). ``dv/unit/symdp/pitch_study.py`` (run
-it with ``python3 pitch_study.py --minimum 1 16`` in that folder) sends QPSK bursts of 255 data
-symbols with a UW of 64 and pilot blocks of one symbol through the datapath and tracking models
-and then through the demapper model of ``dv/unit/demap``, as a converged codeword. ``--minimum``
+The segment refinement was first applied to every segment with data symbols. At a pilot pitch
+of 1 a top-level QPSK burst at 12 dB then reported 15.78 dB (``pitch_throughput_short_255``).
+``dv/unit/symdp/pitch_study.py`` (run it with ``python3 pitch_study.py --minimum 1 16 --pitch 1
+2 4 8 16 --esn0 3 6 12 15`` in that folder) sends QPSK bursts of 255 data symbols with a UW of
+64 and pilot blocks of one symbol through the datapath and tracking models and then through the
+demapper model of ``dv/unit/demap``, as a converged codeword. ``--minimum``
 sets the fewest data symbols of a refined segment, 1 for the former rule and 16 as built. The
 table gives the mean over 16 bursts a point of the decoder-aided report and of the phase error
 of the rotation applied to each data symbol against the true residual phase. That error
@@ -878,15 +879,15 @@ of 15.06 dB at 12 dB with the former rule, and their noise lay almost wholly alo
 symbols, and its known-symbol estimate read 1.9 dB low, because the pilot of each period was
 turned by the correction of its data symbol. As built, the blind, known-symbol and
 decoder-aided values at pitch 1 and 12 dB are 11.89, 11.67 and 11.93 dB, so the demapper counts
-and sums the symbols of such bursts correctly. Below 6 dB the report is the whole-burst estimate, and
-wrong decisions shrink the correction, so the error there is smaller (pitch 1 at 3 dB read
-3.07 dB with the former rule and 2.87 dB as built). At pitch 16 the burst's last period holds
+and sums the symbols of such bursts correctly. Below 6 dB the report is the whole-burst
+estimate, and wrong decisions shrink the correction, so the error there is smaller (pitch 1 at
+3 dB read 3.07 dB with the former rule and 2.87 dB as built). At pitch 16 the burst's last period holds
 15 data symbols and is no longer refined, which accounts for the small change in phase error.
 
 For 16APSK with the same layout, the phase error at 11.3 dB fell from 8.43 to 1.86 degrees rms
 at pitch 1, from 6.29 to 2.57 at pitch 2, from 4.99 to 3.16 at pitch 4 and from 4.06 to 3.44 at
-pitch 8, and stayed at 4.1 at pitch 16 (``pitch_study.py --apsk --esn0 11.3 --minimum 1 16``).
-No packet error rates were run for these pitches.
+pitch 8, and stayed at 4.1 at pitch 16 (``pitch_study.py --apsk --esn0 11.3 --minimum 1 16
+--pitch 1 2 4 8 16``). No packet error rates were run for these pitches.
 
 Loss by cause
 ~~~~~~~~~~~~~
