@@ -4,4 +4,5 @@ dv/top/pbd_tb_if.sv
 dv/top/pbd_tb_debug_if.sv
 dv/top/pbd_tb_pkg.sv
 dv/top/pbd_tb_debug_pkg.sv
+dv/top/pbd_tb_timeline.sv
 dv/top/pbd_top_tb.sv
