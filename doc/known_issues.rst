@@ -70,13 +70,20 @@ Failing tests
        invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency
        at pitch 1 is not measured. ``idle_latency_limit_pitch10`` measures it at pitch 10.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
-     - The verdict of its burst comes 5,046 cycles after the last symbol, against the idle target
-       of 4,800 cycles. The burst is QPSK at rate 7 with a 128-symbol UW and 19 pilot periods
-       of the longest kind (256 data symbols and a block of 15), A = 1,896 and E = 9,728, with
-       bits that are not a codeword, so the decode runs 10 iterations of 42 rows and ends with
-       CRC fail (report latency field 5,269). ``idle_latency_limit``, whose last period holds
-       192 data symbols and a block of 4, passes with 4,449 cycles, so the full last period of
-       271 symbols costs about 600 cycles more. This misses the idle latency target.
+     - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commit
+       329582b (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
+       QPSK at rate 7 with a 128-symbol UW and 19 pilot periods of the longest kind (256 data
+       symbols and a block of 15), A = 1,896 and E = 9,728, with bits that are not a codeword,
+       so the decode runs 10 iterations of 42 rows and ends with CRC fail (report latency field
+       5,308). Against ``idle_latency_limit`` (4,610 cycles) it loses 384 cycles because the last
+       sample that the datapath needs opens its pool word, and 110 cycles because its last chunk
+       holds 97 symbols more (see Budgets in :doc:`specification`).
+   * - ``dv/top`` ``idle_latency_limit_word_edge`` (``make long``)
+     - The burst of ``idle_latency_limit`` with its timing one sample later (-0.3 sample), so
+       that the last sample the datapath needs opens its pool word. Its verdict comes 4,996
+       cycles after the last symbol, 386 more than ``idle_latency_limit``, against 4,800. The
+       idle target is therefore met at a last period of 196 symbols only when that sample falls
+       late in its word.
 
 Long runs (``make long``)
 -------------------------
@@ -99,7 +106,8 @@ Long runs (``make long``)
      - Passes with 3,982 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
        so it does not show the idle target at the iteration limit. ``idle_latency_limit``
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
-       10 iterations and ends with CRC fail. It passes with 4,449 cycles.
+       10 iterations and ends with CRC fail. It passed with 4,449 cycles at commit 22ed545 and
+       with 4,610 cycles at commit 329582b, run on its own.
    * - ``dv/top`` ``idle_latency_limit_pitch10``
      - Passes with 4,278 cycles (16APSK at 14 dB, a block of 1 after every 10 data symbols,
        10 iterations of 42 rows, CRC fail).
@@ -188,11 +196,27 @@ Targets not met or not yet measured
        and 16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched
        filter is ruled out as a cause (intersymbol interference -49 dB).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Missed at the longest pilot period: 5,046 cycles in ``idle_latency_limit_long_period``
-       (``make long``, design at commit afd7197), whose last period holds 256 data symbols and
-       a block of 15. Met with a last period of 196 symbols (4,449 cycles at commit 22ed545,
-       ``idle_latency_limit``) and at pitch 10 (4,278 cycles, ``idle_latency_limit_pitch10``),
-       all at rate 7 with 10 iterations of 42 rows.
+     - Missed at the longest pilot period (5,102 cycles in ``idle_latency_limit_long_period``)
+       and whenever the last sample that the datapath needs opens its pool word (4,996 cycles in
+       ``idle_latency_limit_word_edge``), both in ``make long`` on the design at commit 329582b.
+       Met with a last period of 196 symbols when that sample ends its word (4,610 cycles,
+       ``idle_latency_limit``) and at pitch 10 (4,278 cycles at commit afd7197,
+       ``idle_latency_limit_pitch10``), all at rate 7 with 10 iterations of 42 rows. The steps
+       are measured in the specification (Budgets). None of these runs decodes a codeword that
+       converges in the tenth iteration. Such a decode runs its final parity check over every
+       row (2,344 cycles in the engine testbench against the 2,286 measured here) and takes the
+       decoder-aided Es/N0 path, whose time at the top level has not been measured.
+   * - Idle latency, savings found but not built
+     - About 300 cycles are missing at the longest period, and their sources are known from the
+       timeline. Writing the open pool word of a slow carrier at every sample near the end of a
+       burst, and counting the fill in samples, would remove the word rounding (up to 384 cycles
+       at rate 7), but it changes the ingest, the pool, the fill notice and the datapath's ready
+       test, so it needs a design review. Forming the combined Es/N0 estimate as soon as a
+       burst's sums are stored would save about 65 of the 70 cycles after the engine result, for
+       bursts that do not converge only. Overlapping the restart after the look-ahead block with
+       the block's drain saves at most the 54 cycles between the block and the next period, less
+       the wait for the block's phase. A readout, demapper and rate recovery of two symbols a
+       cycle for the last two periods would save about 135 cycles with a full last period.
    * - Implementation loss within 0.4 dB at 1% packet error rate
      - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
        phase tracker with the segment refinement, then the refitted Farrow coefficients).

@@ -268,6 +268,63 @@ cycles a symbol), ending together and decoded at the limit of ten iterations.
        at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
      - about 11,500 against 15,000
 
+The idle-decoder runs of ``make long`` print the timeline of their burst, because
+``dv/top/long_tests`` gives them ``+timeline``. The table splits three of them, run on the design
+at commit 329582b. Every step is counted from the end of the step above it, and the first from
+the input cycle of the sample that the testbench takes as the last symbol. All three bursts are
+QPSK at rate 7 with A = 1,896, and their decodes run 10 iterations of 42 rows and end with CRC
+fail.
+
+.. list-table:: Measured idle latency (cycles)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - ``idle_latency_limit``
+     - ``idle_latency_limit_word_edge``
+     - ``idle_latency_limit_long_period``
+   * - Samples until the pool notices the last word that the datapath needs
+     - 1,302
+     - 1,686
+     - 1,686
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 79
+     - 79
+     - 78
+   * - Look-ahead block and last two periods through the datapath and tracking
+     - 831
+     - 831
+     - 941
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,286
+     - 2,286
+     - 2,286
+   * - Result to the Es/N0 estimate taken by the output unit
+     - 70
+     - 70
+     - 70
+   * - Report written
+     - 8
+     - 10
+     - 7
+   * - Total, against 4,800
+     - 4,610
+     - 4,996
+     - 5,102
+
+The datapath needs the samples up to 11 after the nominal sample of the last symbol, and the
+pool holds whole words of four samples, so the word that holds the last of them fills 0 to 3
+samples later. At rate 7 that adds up to 384 cycles, and the notice follows the last sample by
+about 22 cycles. ``idle_latency_limit`` has the best case, in which that sample ends its word.
+``idle_latency_limit_word_edge`` is the same burst with the timing one sample later, so that the
+sample opens its word, the worst case. The long-period burst has the worst case too, and its
+last chunk holds 557 symbols (a block of 15, then two periods of 271) against 460 (a block of 4,
+then periods of 260 and 196), which costs 110 cycles more.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30

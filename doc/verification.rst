@@ -799,7 +799,9 @@ Long runs
 ---------
 
 ``dv/top/long_tests`` lists the runs that are too long for CI. Build their cases with
-``dv/top/prepare OUTPUT dv/top/long_tests`` and run them like the others.
+``dv/top/prepare OUTPUT dv/top/long_tests`` and run them like the others. The latency runs pass
+``+timeline``, which makes the testbench print, for every burst whose end time has passed, the
+cycle of each step from the pool fill to the release of its context.
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +829,9 @@ Long runs
      - A QPSK burst at 10 dB with 4,864 data symbols in 19 periods of the longest kind (256
        data symbols and a block of 15), so its last period is full, at rate 7, with bits that
        are not a codeword and 10 iterations of 42 rows. Checked against 4,800 cycles.
+   * - ``idle_latency_limit_word_edge``
+     - The burst of ``idle_latency_limit`` with its timing one sample later, so that the last
+       sample the datapath needs is the first of its pool word. Checked against 4,800 cycles.
    * - ``acquisition_run``
      - 2,000 bursts and 2,000 empty slots on eight carriers at Es/N0 of -3 dB with a 128-symbol
        UW, timing uniform over the whole ±32-symbol window and frequency over ±2.5% of the

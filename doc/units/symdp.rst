@@ -520,21 +520,23 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
 
    * - Step
      - Cycles
-   * - Samples after the last symbol (11 samples of 128 cycles)
-     - 1,408
+   * - Samples after the last symbol (11 samples of 128 cycles, and up to 3 more until
+       the pool word that holds the last of them is full)
+     - 1,408 to 1,792
    * - Last chunk through the datapath and tracking
      - 1,014
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 4,822
+     - 4,822 to 5,206
 
 The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol. The last chunk reads the last block, then the last two periods in
-one pass, and the segment refinement follows each period as it is written. On
-paper the budget exceeds the 4,800-cycle target by 22 cycles, as it exceeded it by
-a few cycles before the smoother, because the 2,400 cycles of a decode are an upper
-bound. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
+the last symbol, rounded up to a whole pool word. The last chunk reads the last block, then
+the last two periods in one pass, and the segment refinement follows each period as it is
+written. On paper the budget exceeds the 4,800-cycle target by 22 to 406 cycles, because
+the 2,400 cycles of a decode are an upper bound and the word rounding depends on where the
+burst's last sample falls. The specification (Budgets) gives the steps measured at the top
+level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
 this design, measured 4,592 cycles from the last symbol to the verdict at the
 iteration limit, against 4,449 before the smoother. When eight bursts end together
 with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,

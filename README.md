@@ -78,9 +78,10 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Figure | Target | Measured | Make target (test) | Commit |
 | --- | --- | --- | --- | --- |
 | Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,982 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit | `make long` (`idle_latency_slowest`) | 22ed545 |
-| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,449 cycles | `make long` (`idle_latency_limit`) | 22ed545 |
-| The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,046 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | afd7197 |
+| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,610 cycles | `make long` (`idle_latency_limit`) | 329582b |
+| The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,102 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | 329582b |
 | The same with a pilot block after every 10 data symbols (16APSK, 240 blocks) | 4,800 cycles | 4,278 cycles | `make long` (`idle_latency_limit_pitch10`) | afd7197 |
+| The iteration-limit run with the last needed sample opening its pool word | 4,800 cycles | 4,996 cycles, missed (see known issues) | `make long` (`idle_latency_limit_word_edge`) | 329582b |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`) | 22ed545 |
 | Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) | current |
