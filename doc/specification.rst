@@ -9,10 +9,8 @@ LLRs in an LLR buffer. Two LDPC engines decode the buffers in earliest-deadline-
 The output unit checks CRC24A, releases payloads and reports in sequence order per carrier,
 and writes the reports to a ring in memory.
 
-What is seen at the ports and registers is specified in :doc:`interface` and
-:doc:`registers`. This page covers the units, the records that pass between them, the
-ownership of shared resources, flow control and the budgets. Each unit has its own page
-under ``doc/units``.
+You will find what is seen at the ports and registers in :doc:`interface` and
+:doc:`registers`, and the detail of every unit on its own page under ``doc/units``.
 
 Units
 -----
@@ -166,13 +164,13 @@ Initial state
    ``start_sample + timing_fraction / 256 + 2n``.
 
 Matched filter and gain
-   Seventeen symmetric real taps at two samples a symbol, signed Q1.15, with tap 0 at the
-   centre. The filter output is the tap sum shifted right by 15 bits, the interpolator has unity
+   The matched filter has seventeen symmetric real taps at two samples a symbol, in signed
+   Q1.15 with tap 0 at the centre. The filter output is the tap sum shifted right by 15 bits, the interpolator has unity
    gain at DC, and the symbol is the interpolated value times ``gain`` (unsigned Q8.8), so a
    unit-energy symbol has magnitude ``SYMBOL_ONE`` (4096).
 
 LLRs
-   Six-bit two's complement values saturated to ±31, positive for a zero bit. An LLR buffer word
+   An LLR is a six-bit two's complement value saturated to ±31, positive for a zero bit. An LLR buffer word
    holds one circulant column, lane ``l`` at bits ``6l + 5:6l``, lanes from ``Zc`` up zero. Buffer
    column ``c`` is codeword column ``c + 2``, so the two punctured columns are not stored. Filler
    positions hold +31 and columns never written read as zero. An engine's read returns its word
@@ -218,8 +216,9 @@ Four kinds of resource have one owner at a time and are handed over by token.
      - by the time plan engine at acceptance
      - when the burst's report has been written, or discarded after a report write error
 
-A burst is held by exactly one unit at a time: the pool until its window is complete, the
-detector and estimator while they read it, then the datapath. Only the holder ends a burst
+A burst is held by exactly one unit at a time. The pool holds it until its window is
+complete, the detector and estimator hold it while they read it, and the datapath holds it
+after that. Only the holder ends a burst
 early and releases its pages. When the pool cannot give a burst its next page after the
 window notice, it stops storing the burst and raises the burst's abort flag. The datapath then
 dispatches no further chunk of it, and when the last dispatched chunk has left rate recovery it
@@ -262,18 +261,51 @@ cycles a symbol), ending together and decoded at the limit of ten iterations.
    * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
        cycles each, CRC
      - at most 2,400
-   * - Idle decoders, one burst: 1,024 + 530 + 2,400 + report
+   * - Idle decoders, one burst (1,024 + 530 + 2,400 + report)
      - about 4,000 against 4,800
-   * - Eight bursts: the datapath takes 8 x 264 cycles for the last chunks, the engines start
-       at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
+   * - Eight bursts. The datapath takes 8 x 264 cycles for the last chunks, and the engines
+       start at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
      - about 11,500 against 15,000
 
+The large memories are organised as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Memory
+     - Organisation
+     - Bits
+   * - Sample pool
+     - 8,192 x 96, four banks
+     - 786,432
+   * - LLR buffers
+     - 16 x 50 columns x 192 x 6
+     - 921,600
+   * - APP memory (each engine)
+     - 52 x 192 x 8
+     - 79,872
+   * - Check messages (each engine)
+     - 42 rows x 192 lanes, compressed min-sum state
+     - about 200,000
+
+The pool serves at most about two word accesses a cycle. The ingest writes up to 0.5 (one
+sample a cycle, shared by two overlapping windows), the datapath reads 0.5, and the detector
+and estimator read up to 1. The datapath runs at twice the input rate less its chunk
+overhead. The minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 256
+cycles, and every per-burst cost (detection, estimation, context switch) is checked against
+that figure in the unit pages.
+
+Measured idle latency
+~~~~~~~~~~~~~~~~~~~~~
+
 The idle-decoder runs of ``make long`` print the timeline of their burst, because
-``dv/top/long_tests`` gives them ``+timeline``. The table splits three of them, run on the design
-at commit 329582b. Every step is counted from the end of the step above it, and the first from
-the input cycle of the sample that the testbench takes as the last symbol. All three bursts are
-QPSK at rate 7 with A = 1,896, and their decodes run 10 iterations of 42 rows and end with CRC
-fail.
+``dv/top/long_tests`` gives them ``+timeline``. The table below splits the latency of three of
+them, run on the design at commit 329582b. Each step is counted from the end of the step above
+it, and the first from the input cycle of the sample that the testbench takes as the last
+symbol. All three bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations
+of 42 rows and ends with CRC fail. The two runs over 4,800 cycles are listed in
+:doc:`known_issues`.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -325,32 +357,6 @@ sample opens its word, the worst case. The long-period burst has the worst case 
 last chunk holds 557 symbols (a block of 15, then two periods of 271) against 460 (a block of 4,
 then periods of 260 and 196), which costs 110 cycles more.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Memory
-     - Organisation
-     - Bits
-   * - Sample pool
-     - 8,192 x 96, four banks
-     - 786,432
-   * - LLR buffers
-     - 16 x 50 columns x 192 x 6
-     - 921,600
-   * - APP memory (each engine)
-     - 52 x 192 x 8
-     - 79,872
-   * - Check messages (each engine)
-     - 42 rows x 192 lanes, compressed min-sum state
-     - about 200,000
-
-The pool serves at most about two word accesses a cycle: the ingest writes up to 0.5 (one
-sample a cycle, shared by two overlapping windows), the datapath reads 0.5 and the detector and
-estimator up to 1. The datapath runs at twice the input rate less its chunk overhead. The
-minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 256 cycles, and
-every per-burst cost (detection, estimation, context switch) is checked against that figure in
-the unit pages.
 
 Es/N0 estimate spread
 ---------------------
@@ -363,7 +369,7 @@ true Es/N0 of ``rho`` (as a ratio), the standard deviation of the estimate in dB
 ``sigma(N, rho) = (10 / ln 10) sqrt((1 + 2 / rho + kappa) / N)``,
 
 where ``kappa`` is the variance of the point energy of the constellation over equally likely
-points: 0 for QPSK and 8PSK, and 0.237 for 16APSK at the ring ratio of 2.85. The first term
+points. It is 0 for QPSK and 8PSK and 0.237 for 16APSK at the ring ratio of 2.85. The first term
 comes from the noise power estimate, the second from the signal amplitude estimate and the
 third from the energy of the points actually sent. The reference model compares the formula
 with a data-aided estimate over 1,000 simulated bursts at 28 and 1,000 data symbols, at 0, 8
@@ -413,9 +419,9 @@ may leave without failing a functional test, and the deviation term keeps short 
 failing by chance. Above 15 dB the lower limit is taken from 15 dB, and below 0 dB only the
 upper limit is checked, taken from 0 dB. At 1,000 data symbols the bound is ±1.71 dB at 0 dB
 and ±1.42 dB at 15 dB for QPSK and 8PSK (±1.74 dB and ±1.47 dB for 16APSK), so an error of
-2 dB fails anywhere in the target range. At 28 data symbols and 17 dB it is ±3.51 dB. The bound catches a wrong scale, sign or table, and the accuracy
-target itself is judged only by the statistics of :doc:`interface`, in the runs that
-:doc:`verification` lists.
+2 dB fails anywhere in the target range. At 28 data symbols and 17 dB it is ±3.51 dB. The
+bound catches a wrong scale, sign or table. The accuracy target itself is judged only by the
+statistics of :doc:`interface`, in the runs that :doc:`verification` lists.
 
 Implementation loss conditions
 ------------------------------
@@ -469,8 +475,7 @@ from the second data period on. The table gives the errors of the estimator mode
 (``coarse_model.py``, with the bias table that the RTL uses) for a 128-symbol UW, frequency
 uniform within ±2.5% of the symbol rate and timing uniform over ±64 samples, with the lag
 found by the detector model (``acquisition_study.py``, 2,000 bursts at -3 dB and 1,000 at the
-other levels). The RTL's estimates agree with that model to within 5/256 sample and 1e-4
-cycles per symbol in every unit test. The residual timing error is that of the first data
+other levels). The unit tests of :doc:`units/detect` hold the RTL to that model. The residual timing error is that of the first data
 period in the datapath model, for the acquisition run and the two ``make loss`` formats with
 the Gardner gain at its reset value of 16 (``timing_study.py``, 400 bursts, or 160 at 2.6 dB).
 
@@ -495,7 +500,7 @@ the Gardner gain at its reset value of 16 (``timing_study.py``, 400 bursts, or 1
      - 0.023, 0.058
      - 0.025, 0.067
 
-The frequency error stays within 1.3 times the Cramer-Rao bound of a data-aided estimate over
+The frequency error stays within 1.3 times the Cramér-Rao bound of a data-aided estimate over
 128 symbols at each level, and no estimate among those bursts was off by more than 0.0016
 cycles per symbol. A report that is off by more than 0.004 cycles per symbol therefore points
 to a fault rather than to the estimator's spread. The timing report does not include the
@@ -507,9 +512,8 @@ raised-cosine pulse with roll-off 0.25 (normalized mean-square bandwidth 0.0863)
 0.050 and 0.018 sample rms at -3, 2.6 and 11.4 dB. The timing report lies within 1.18 to 1.35
 times that bound, so no estimate over the UW alone can bring the first data period of the QPSK
 format down to the 0.047 sample of the fifth, which the Gardner loop reaches because it also
-averages over data symbols. Shorter
-UWs spread more, the frequency error roughly with the 3/2 power of the length and the timing
-error with its square root.
+averages over data symbols. Estimates over shorter UWs spread more, the frequency error
+roughly with the 3/2 power of the length and the timing error with its square root.
 
 Implementation rules
 --------------------
