@@ -30,14 +30,14 @@ where ``f`` is the filtered sample and ``c_n`` the UW symbol. Because the UW is 
 product is a quarter turn and a sign, so each of the 129 lag accumulators needs one complex
 adder. The accumulators are built in banks of 9 lags (``pbd_detect_lag_bank``), and each bank
 registers its own copy of the step controls, because one register could not drive the
-accumulators of all 129 lags within a cycle. Each segment sum is cut to 14 bits and multiplied by the conjugate of the previous
-segment of the same lag, and the products are summed:
+accumulators of all 129 lags within a cycle. Each segment sum is cut to 14 bits and multiplied
+by the conjugate of the previous segment of the same lag, and the products are summed.
 
 ``D(l) = sum over k >= 1 of S(l, k) * conj(S(l, k - 1))``
 
 Eight symbols at 2.5% of the symbol rate turn the carrier by 72 degrees, which costs about
 0.6 dB of segment energy, and the differential product removes the rest of the frequency
-offset. Seventeen complex multipliers are shared by the 129 lags: each finished segment is
+offset. Seventeen complex multipliers are shared by the 129 lags. Each finished segment is
 handed to a bank that rotates one group of 17 lags a cycle through them, so all lags are done
 before the next segment ends. Only whole segments are used, so a UW of ``uw_length`` symbols
 contributes its first ``8 * floor(uw_length / 8)`` symbols, ``K`` segments in all. A setting
@@ -100,7 +100,7 @@ The detector keeps one running noise estimate per carrier, the mean magnitude ov
 
 The estimate makes the test about 1.5 dB more sensitive than ``lambda`` alone at -3 dB, because
 ``P`` holds the burst's own energy while the estimate holds noise only. The guard keeps the
-level independence: a strong neighbour that passes the magnitude test still fails the guard.
+level independence, because a strong neighbour that passes the magnitude test still fails it.
 
 A detected burst leaves on ``o_result`` with ``lag = peak lag``, ``metric = lambda`` in Q8.8
 (saturated at 0xFFFF, computed with the reciprocal table) and ``noise`` (the carrier's estimate,
@@ -172,7 +172,6 @@ symbols after and 32 symbols before the nominal start. The neighbour scenario is
 
 No empty slot without a neighbour was detected in either as-built row.
 
-
 The magnitude against a settled noise estimate is the most sensitive form, but a carrier has no
 estimate until it has seen an empty slot, and a strong tail passes it. The window's own mean
 misses about 1.7% of bursts. Normalizing by the span energy squared keeps most of the
@@ -182,9 +181,9 @@ The design therefore uses the pair-energy statistic alone for a carrier's first 
 the guard, and the estimate for sensitivity once a carrier has one. ``FIRST_THRESHOLD`` (0.30)
 balances misses and false detections of first windows, which are at most one per carrier after
 reset. ``GUARD_THRESHOLD`` (0.25) is set low so that it costs almost no bursts at -3 dB, which
-the acquisition target needs. It then passes 0.8% of empty slots whose window holds a
-neighbour 10 dB above the operating point. A guard of 0.30 would halve that and miss about
-0.1% more bursts, about two in the 2,000 of the acquisition test.
+the acquisition target needs. It lets through some empty slots next to a strong neighbour, at
+the rate given under Limitations. A guard of 0.30 would halve that rate and miss about 0.1%
+more bursts, about two in the 2,000 of the acquisition test.
 
 The acquisition test uses a UW of 128 symbols. Shorter UWs need a higher Es/N0.
 
@@ -418,8 +417,8 @@ Throughput
 The minimum burst of 128 symbols allows one burst per 256 cycles on average over all carriers,
 and a burst with a UW of ``U`` symbols is at least ``U + 2`` symbols long, which allows
 ``2U + 4`` cycles. The detector reads ``67 + U`` sample pairs at one pair a cycle and then needs
-about 50 cycles for the last products, the log metric, the peak search and the decision. The estimator's front
-half reads ``9 + U`` pairs and then spends about 40 cycles on timing and interpolation, while its
+about 50 cycles for the last products, the log metric, the peak search and the decision. The
+estimator's front half reads ``9 + U`` pairs and then spends about 40 cycles on timing and interpolation, while its
 back half takes about 140 cycles and overlaps the next burst.
 
 .. list-table:: Measured cycles per burst (no stalls, pool latency 2 to 3 cycles)
@@ -464,8 +463,7 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
      - 22,031 um^2
      - +79 ps (span reciprocal into the frequency multiplier)
 
-Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``,
-the ``pbd_coarse`` row on the design with the bias table and the product shift.
+Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``.
 Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
 banks and the 89 multipliers of the correlator. Layout has not been run.
 
@@ -550,7 +548,7 @@ floating-point model (``coarse_model.py``) and from the impairments.
    * - ``coarse: timing_truth``
      - 128 bursts at 25 dB, UW of 128 symbols, starts anywhere: timing error against the
        impairments at most 0.02 sample rms, and every field against the model as in basic
-     - pass, 0.0105 sample (0.0256 before the bias table)
+     - pass, 0.0105 sample (0.0256 without the bias table)
    * - ``coarse: edge_frequency``
      - 200 bursts at -3 dB, UW of 128 symbols, frequency between 2% and 2.5% of the symbol rate
        either way, starts over the whole window: as low_snr_frequency
@@ -559,8 +557,8 @@ floating-point model (``coarse_model.py``) and from the impairments.
      - 200 bursts at -3 dB, UW of 128 symbols, frequency within 2.5%, noise of 40 LSB rms as at
        the top level: as low_snr_frequency, with the model held to 1e-4 cycles per symbol and 4
        degrees, because the integer segment sums keep fewer bits at this level
-     - pass, 5.2e-4. Before the level-dependent product shift, 197 of the 200 bursts were off
-       the model, most by about 1/64 cycle per symbol
+     - pass, 5.2e-4. Without the level-dependent product shift, 197 of the 200 bursts were
+       off the model, most by about 1/64 cycle per symbol
 
 The largest differences from the estimator model were 5/256 sample in timing, 2.0 degrees in
 phase and 1.7% in gain, all in ``low_level_frequency``, and 2/256 sample, 0.3 degrees and 0.9%
@@ -573,8 +571,8 @@ Limitations
 -----------
 
 * A carrier has no noise estimate until one of its windows holds no detection. Until then its
-  windows take the normalized test alone, which misses about 0.1% of bursts at -3 dB. A carrier with a burst in every slot after reset stays
-  in this state.
+  windows take the normalized test alone, which misses about 0.1% of bursts at -3 dB. A
+  carrier with a burst in every slot after reset stays in this state.
 * A missed burst moves the estimate like an empty slot does, and raises it slightly. So does a
   strong neighbour in an empty slot's window, because the mean magnitude includes the lags that
   hold it. The following windows of that carrier are then less sensitive until the estimate
@@ -583,9 +581,8 @@ Limitations
   the acquisition operating point (1.6% at 23 dB), and the magnitude test passes such a tail,
   so those slots are taken for bursts. The level independence is therefore complete for the
   peak but not for empty slots next to a strong neighbour.
-* The quadratic interpolation between matched filter outputs leaves the gain 2.6% high on
-  average and up to about 8% high when the symbol instant falls half way between samples
-  (``timing_truth`` found 8.5% in one burst at 25 dB).
+* The quadratic interpolation between matched filter outputs leaves the gain high, as given
+  under Coarse estimation (``timing_truth`` found 8.5% in one burst at 25 dB).
 * The timing fit assumes that the detector's lag is the sample nearest to the UW start. When
   the lag is the other neighbour of the start (about 10% of bursts at -3 dB in the detector
   model, none beyond), the three points lie off the peak and the fit is pulled toward the lag,
