@@ -4,9 +4,8 @@ LDPC engine
 The LDPC engine (``pbd_ldpc``) decodes one NR base graph 2 codeword at a time with
 layered normalized min-sum. The top level contains two engines. Each engine has 192
 lanes and processes one circulant of the base graph a cycle, and consecutive layers
-overlap in its pipeline. A full iteration over the 42 rows of BG2 (197 circulants)
-takes 214 cycles, and a worst-case job (Zc = 192, 42 rows, 10 iterations, final parity
-check included) takes 2,344 cycles from acceptance to the result, load and read-out included.
+overlap in its pipeline. A full iteration covers the 42 rows of BG2 (197 circulants), and
+the cycle counts of an iteration and of a worst-case job are given under Timing.
 
 Operation
 ---------
@@ -85,9 +84,9 @@ An iteration costs 197 circulant cycles and 17 hazard cycles at 42 rows. With fe
 rows an iteration costs fewer cycles in total but more hazard cycles, because the
 layer order is tuned for 42 rows. The 10-iteration decode time grows with rows and
 never exceeds the 42-row figure, so 2,344 cycles, the final check included, is the bound
-for every job. The table gives the decode-phase
-cycle model for 10 iterations, without load and read-out (about 140 cycles, including the
-pass over all columns for the Es/N0 disagreement sum).
+for every job. The table gives the decode-phase cycle model for 10 iterations, without load
+and read-out (about 140 cycles, including the pass over all columns for the Es/N0
+disagreement sum).
 
 ===== ====== ====== ====== ====== ====== ====== ====== ======
 Rows  4      8      12     16     20     26     32     42
@@ -107,48 +106,38 @@ because every engine output is a register.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 60 40
 
    * - Figure
-     - Before the write-back changes
-     - Current RTL
+     - Value
    * - Cells
-     - 391,696
      - 454,027
    * - Area
-     - 90,502 um^2
      - 101,365 um^2
    * - WNS
-     - -453 ps
      - 0 ps (worst slack +85 ps)
    * - TNS
-     - -6,694 ps
      - 0 ps
    * - Write-back shift (``select_r``) and position
-     - -453 ps
      - above +563 ps
    * - Q buffer read address and enable
-     - -106 ps
      - +289 ps
    * - APP and hard-decision memory write addresses
-     - above 0 ps
      - +85 ps
    * - Worst register-to-register path
-     - -453 ps
      - +194 ps (schedule head into the read pipeline)
    * - Disagreement sum (``pbd_ldpc_esn0``)
-     - above 0 ps
      - above +563 ps
 
-Both runs contain the Es/N0 unit with its adder tree in packed registers per level. The
-failures before the changes all started at the write-back slot (``p2_slot_r``), which chose the
-slot's write-back order, then through one heavily loaded inverter (884 ps) the stored shift and
-the Q buffer address. The write-back position is now looked up a cycle ahead for each of the
-three possible next steps (same step, next step, first step of the next slot) and registered,
-with separate register copies of the position and slot for the shift lookup and for the column
-and Q flag lookup. Synthesis kept the copies, although it merged the write-back slot register
-itself into the shift lookup's copy. A lookup made a cycle ahead can miss an order
-entry written by the issue in that cycle, but a row's write-back fires only after its last
+The run contains the Es/N0 unit with its adder tree in packed registers per level. A
+write-back position chosen in the cycle of the write-back missed the clock by up to 453 ps, on
+paths from the write-back slot (``p2_slot_r``) through one heavily loaded inverter (884 ps)
+into the stored shift and the Q buffer address. The position is therefore looked up a cycle
+ahead for each of the three possible next steps (same step, next step, first step of the next
+slot) and registered, with separate register copies of the position and slot for the shift
+lookup and for the column and Q flag lookup. Synthesis kept the copies, although it merged the
+write-back slot register itself into the shift lookup's copy. A lookup made a cycle ahead can
+miss an order entry written by the issue in that cycle, but a row's write-back fires only after its last
 circulant has reached the subtract stage, three cycles after its last entry was written, and
 an assertion checks the looked-up position at every write-back.
 
@@ -205,9 +194,9 @@ shift with a one-bit copy of the cyclic shifter, and accumulates each row's pari
 the first row with odd parity in any lane, or after the last row. Only decodes that end
 unsettled at the limit run it.
 
-A magnitude limit of 31 was tried first. A message of at most 24 cannot overturn a
-channel LLR of +/-31 on the degree-1 parity columns, and such frames never converged.
-The limit of 63 allows messages up to 47. Rounding to nearest was chosen against
+The magnitude limit is 63 rather than 31. With a limit of 31 a message is at most 24, which
+cannot overturn a channel LLR of +/-31 on the degree-1 parity columns, and such frames never
+converged in the model. The limit of 63 allows messages up to 47. Rounding to nearest was chosen against
 rounding down and up from the model's frame error counts at rates 0.2, 0.5 and 0.71.
 
 Normalization factor
@@ -249,8 +238,8 @@ and those of 16APSK rate 3/4 at 11.23, 11.20 and 11.18 dB. 0.8125 thus gains abo
 loses about 0.25 dB on QPSK. The offset rule matches the best normalized rule in the waterfall
 but leaves failures at 2.2 dB and above on QPSK and at 11.8 and 12.2 dB on 16APSK, where the
 normalized rules have none. py3gpp's layered decoder fails more packets than every
-fixed-point rule, so it is a weak reference for the implementation loss (see the known
-issues). Its 1% points lie above 2.4 dB and near 11.4 dB.
+fixed-point rule, so it is a weak reference for the implementation loss (see
+:doc:`../known_issues`). Its 1% points lie above 2.4 dB and near 11.4 dB.
 
 Pipeline
 --------
@@ -300,9 +289,9 @@ Four state slots hold the scaled final minima of rows that are waiting for or in
 their write-back. A row's first circulant is issued only when its slot is free. With
 the shipped schedule the cycle model shows that four slots never stall the issue for
 any number of rows, so a second testbench (``dv/unit/ldpc_slots``) builds the engine
-with two slots (parameter ``SLOTS``) to exercise the stall. One idle
-write-back cycle separates iterations, so that the convergence verdict of an iteration
-is known before the next iteration writes.
+with two slots (parameter ``SLOTS``) to exercise the stall. One idle write-back cycle
+separates iterations, so that the convergence verdict of an iteration is known before the
+next iteration writes.
 
 The schedule table fixes the layer order, the read order within each layer and the
 write-back order. Columns shared with recent layers are read late and columns needed
@@ -404,11 +393,11 @@ when it fires, that nothing is written while the final parity check runs, and th
 handshakes. The testbench also counts the reads served by each forwarding path (3,423 in
 zc192_full_rows).
 
-Five faults were applied to copies of the RTL before the final parity check replaced the
-check pass, and have not been applied again since. Four made zc192_full_rows fail:
-forwarding from the write port removed, the pending check removed, the check that a
-Q word was written removed, and the shift restore after an early stop removed. The
-fifth, the slot stall removed, passes every full-size test and fails two_slots_zc192.
+Five faults were applied to copies of an earlier RTL, in which a check pass stood where the
+final parity check is now, and they have not been applied to the current RTL. Four made zc192_full_rows fail.
+They removed the forwarding from the write port, the pending check, the check that a Q word
+was written, and the shift restore after an early stop. The fifth removed the slot stall,
+passed every full-size test and failed two_slots_zc192.
 
 The frame error counts behind the rounding choice come from the model, not the RTL,
 on 60 frames per point at Zc 96 with 10 iterations and early stop. At 1.0 dB and rate
