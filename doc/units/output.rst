@@ -21,8 +21,8 @@ cycle. A job wins if its end time is earlier by the signed 32-bit difference, so
 correct across the wrap of the low 32 bits of time, and on equal end times the lower carrier
 wins.
 
-A job leaves only when three things hold in the same cycle: the root of the tree holds a valid
-job, one of the eight payload buffers is free, and an engine is idle. An engine counts as idle
+A job leaves in a cycle in which the root of the tree holds a valid job, one of the eight
+payload buffers is free and an engine is idle. An engine counts as idle
 when its ``i_engine_job_ready`` was high in the previous cycle and no job waits at its port. The
 lowest free payload buffer is reserved for the job and written into ``engine_job_t`` together with
 ``i_iteration_limit`` and ``early_stop = !i_early_stop_disable``. The job stays at the engine port
@@ -183,12 +183,29 @@ whatever their own responses. Report writing resumes only after reset.
 Payload stream
 ~~~~~~~~~~~~~~
 
-Every burst with status CRC pass yields one packet of ceil(A/8) bytes. Payload bit a_0 is bit 7
-of byte 0, byte 0 is ``tdata[7:0]``, bits after a_(A-1) in the last byte are zero, ``tkeep`` is
-contiguous from bit 0 and partial only on the last beat, ``tid`` is the carrier, ``tuser[15:0]`` the
-tag and ``tuser[31:16]`` the sequence number. Packets of one carrier leave in sequence order. The
-payload buffer is released once its last word has been read. Back-pressure on the stream fills the
-payload buffers, which then holds decode jobs in the scheduler, and nothing is lost.
+Every burst with status CRC pass yields one packet of ceil(A/8) bytes, and packets of one
+carrier leave in sequence order.
+
+.. list-table:: Payload packet format
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Bit order
+     - Payload bit a_0 is bit 7 of byte 0, and bits after a_(A-1) in the last byte are zero.
+   * - ``tdata``
+     - Byte 0 is ``tdata[7:0]``.
+   * - ``tkeep``
+     - Contiguous from bit 0, partial only on the last beat.
+   * - ``tid``
+     - Carrier.
+   * - ``tuser[15:0]``
+     - Tag.
+   * - ``tuser[31:16]``
+     - Sequence number.
+
+The payload buffer is released once its last word has been read. Back-pressure on the stream
+fills the payload buffers, which then holds decode jobs in the scheduler, and nothing is lost.
 
 Ports
 ~~~~~
@@ -321,8 +338,7 @@ Synthesis
 Each module was synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
 rtl/top/top.f`` (the OpenROAD flow on ASAP7, RAM wrappers mapped to macros) and timed on data
 pins at the slow corner before placement, against the 1.667 ns clock. No layout has been run.
-Before the write response was registered, ``pbd_output`` missed the clock by 71 ps from
-``m_axi_bresp`` into the producer index. The ``pbd_csr`` path ends at a port that feeds
+The ``pbd_csr`` path ends at a port that feeds
 ``pbd_debug`` at the top, and it is listed in the known issues.
 
 .. list-table::
