@@ -95,22 +95,7 @@ The pool learns a burst from the one-cycle ``i_burst_valid`` broadcast and queue
 carrier. Every carrier has two open slots, which is enough because bursts of one carrier do not
 overlap and are at least 128 symbols long, so at most two windows of a carrier are open at once.
 A waiting burst is loaded into a free slot about six cycles after the broadcast, and it must be
-loaded before its first window sample reaches the pool (an assertion checks this).
-
-Each carrier's waiting bursts are kept in their own queue of 32 entries in one RAM, and an entry
-holds the context and the low six bits of the burst's sequence number. A context also holds a
-waiting flag, set by the broadcast and cleared when its slot is loaded or when the burst ends.
-A queue entry loads a slot only if its context still waits for that carrier with that sequence
-number. A burst that is released before its slot was loaded, and the context that takes its
-number afterwards, therefore never receive the old entry's slot. The bursts that a carrier
-broadcasts while the entry waits all queue behind it, so the six bits tell the two bursts of a
-context apart.
-
-Every burst also carries a two-bit context generation (``burst_t.gen``), which the time plan
-engine advances at each allocation of the context. A slot keeps the generation it was loaded
-with and every gathered word carries it. The pool writes a word only when its generation matches
-the context's, so a word of an ended burst is never written into the burst that reuses the
-context. The setup
+loaded before its first window sample reaches the pool (an assertion checks this). The setup
 margin of the time plan engine must therefore cover at least ten samples of the carrier,
 because after a stall the ingest can pass them one a cycle.
 
@@ -144,6 +129,21 @@ A page that is on its way back from the free-list RAM is waited for with a short
 writer and is never reported as missing. The four-entry prefetch queue refills faster than one
 page a cycle, so no test has reached this wait.
 
+Each carrier's waiting bursts are kept in their own queue of 32 entries in one RAM, and an entry
+holds the context and the low six bits of the burst's sequence number. A context also holds a
+waiting flag, set by the broadcast and cleared when its slot is loaded or when the burst ends.
+A queue entry loads a slot only if its context still waits for that carrier with that sequence
+number. A burst that is released before its slot was loaded, and the context that takes its
+number afterwards, therefore never receive the old entry's slot. The bursts that a carrier
+broadcasts while the entry waits all queue behind it, so the six bits tell the two bursts of a
+context apart.
+
+Every burst also carries a two-bit context generation (``burst_t.gen``), which the time plan
+engine advances at each allocation of the context. A slot keeps the generation it was loaded
+with and every gathered word carries it. The pool writes a word only when its generation matches
+the context's, so a word of an ended burst is never written into the burst that reuses the
+context.
+
 Input rate
 ~~~~~~~~~~
 
@@ -175,7 +175,7 @@ the page tables live in RAMs of their own and share no port with the banks.
 
 The writer stalls only while it waits for a page that is still on its way out of the free-list
 RAM. The prefetch queue refills one page a cycle and the writer takes at most one page a cycle,
-so this needs an almost empty free list, and no test has reached it (see below).
+so this needs an almost empty free list, and no test has reached it (see Filling a burst).
 
 Notices
 ~~~~~~~
@@ -185,6 +185,7 @@ The window notice (``o_window``, the context) is sent once, when the words up to
 after word ``(152 + 2 * uw_length) / 4``. A burst ends before that sample only when its unique
 word fills it (``uw_length`` at least ``total_symbols``), and its notice is then sent with its
 last word. The detector must then read no further than that word.
+
 Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
 is written. They are merged, so a notice always reports the current count, and contexts are
 served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
