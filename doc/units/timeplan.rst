@@ -6,8 +6,8 @@ memory, checks each one against the carrier schedule and the decode capacity, an
 into an accepted burst or reports why it was rejected. Accepted bursts get one of the 32 burst
 contexts and the next sequence number of their carrier, and are broadcast once to every unit.
 The broadcast also carries the context's generation, a two-bit count of its allocations, which
-lets the pool and the datapath tell a reused context from its previous burst.
-Rate changes are kept in a per-carrier schedule and passed to the ingest, which applies them at
+lets the pool and the datapath tell a reused context from its previous burst. Rate changes are
+kept in a per-carrier schedule and passed to the ingest, which applies them at
 the frame marker whose start equals the effective time.
 
 The engine is split into five blocks, one module each:
@@ -94,7 +94,7 @@ Fetching
 
 The engine fetches whole descriptors in INCR bursts of 16-byte beats (``arsize`` 4, ``arid`` 0,
 ``arcache`` 0011). One burst holds at most eight descriptors and never crosses the end of the
-ring or a 4 KB boundary. A new request is sized from the oldest of these limits:
+ring or a 4 KB boundary. A new request is sized from the smallest of these limits:
 
 * descriptors available (producer minus fetch index),
 * slots left before the ring end and before the next 4 KB boundary,
@@ -111,8 +111,8 @@ and no descriptor is ever dropped.
 ``i_enable`` stops new requests, and descriptors already requested are still read and decided.
 Fetching also waits for ``i_time_valid``.
 
-While ``i_enable`` is low the carrier schedule is held clear: every carrier is disabled, with no
-pending change and no last burst, exactly as the ingest clears its own rate state. A descriptor
+While ``i_enable`` is low the carrier schedule is held clear. Every carrier is disabled, with no
+pending change and no last burst, as the ingest clears its own rate state. A descriptor
 decided in that time is reported invalid, so neither a burst nor a rate change is accepted.
 Sequence numbers are kept, because the output unit orders reports by them across the clear.
 
@@ -171,8 +171,8 @@ Rate schedule
 -------------
 
 Each carrier has a rate in force (disabled after reset) and up to two pending changes in
-effective-time order. A burst looks up its rate at its start time: the last pending change whose
-effective time is at or before the start time, or else the rate in force. Because a burst whose
+effective-time order. A burst looks up its rate at its start time. It takes the last pending
+change whose effective time is at or before the start time, or else the rate in force. Because a burst whose
 region crosses a pending change is rejected, every accepted burst has the same rate from its
 window start to its sample end, which is the rate in force at its window start.
 
@@ -230,8 +230,8 @@ Why every accepted plan meets 15,000 cycles
    target, so it finished before B's job was released. Between the release of B and the start
    of B, both engines are busy with jobs of end time at or before B's (earlier in EDF order) or
    with at most one non-preemptible job per engine that started before B's release, whose burst
-   therefore ended less than P after B's. All of these end inside an interval of length W + P = H, so their work
-   other than B's is at most L - cost(B). B therefore starts at most (L - cost(B)) / 2 after its
+   therefore ended less than P after B's. All of these end inside an interval of length
+   W + P = H, so their work other than B's is at most L - cost(B). B therefore starts at most (L - cost(B)) / 2 after its
    release and finishes at most P + L/2 + cost(B)/2 <= 3,200 + 10,600 + 1,185 = 14,985 cycles
    after its last symbol.
 
@@ -281,8 +281,7 @@ entries never inserted during a query, output registers stable while not accepte
 result per decision. The top level keeps two counters (descriptors taken into the check
 pipeline and descriptors decided) and asserts that decisions never pass arrivals and that every
 decision produces exactly one burst broadcast or one new outcome. These counters and
-properties are the starting point for a SymbiYosys proof at reduced sizes. No proof has been
-run.
+properties are the starting point for a SymbiYosys proof at reduced sizes.
 
 Verification
 ------------
