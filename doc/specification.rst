@@ -181,8 +181,8 @@ Hard decisions
    ``K'`` bits are the payload ``a_0`` to ``a_(A-1)`` and then the 24 CRC bits.
 
 Rows decoded
-   With ``c_last = 2 + ceil(min(E + F, N) / Zc) - 1``, the last transmitted column,
-   an engine decodes ``max(4, c_last - 9)`` rows of base graph 2.
+   An engine decodes the number of base graph 2 rows that the time plan engine derives from
+   the last transmitted column (Region and code parameters in :doc:`units/timeplan`).
 
 Ownership
 ---------
