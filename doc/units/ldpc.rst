@@ -20,8 +20,8 @@ then works through four phases:
 2. It decodes rows 0 to rows-1 until the iteration limit or, with ``early_stop`` set,
    until an iteration converges.
 3. It sends the ten information columns as hard beats, column 0 first, with ``last``
-   on column 9. Bit l of column c is codeword bit c*Zc + l, and lanes at or above Zc
-   are zero.
+   on column 9. The bit order is given under Numeric conventions in
+   :doc:`../specification`, and lanes at or above Zc are zero.
    It reads the remaining columns up to rows+9 as well and, against a copy of the loaded
    LLRs, sums the magnitudes of the channel LLRs that disagree with the decisions
    (``pbd_ldpc_esn0``, described with the Es/N0 estimate in :doc:`demap`).
