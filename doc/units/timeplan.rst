@@ -65,7 +65,7 @@ one descriptor ahead of its acknowledgement.
 Descriptors
 -----------
 
-A descriptor is 32 bytes, read as two little-endian 128-bit beats. A descriptor is invalid when
+Each descriptor that you post is 32 bytes, read as two little-endian 128-bit beats. A descriptor is invalid when
 any byte marked zero is not zero or when a field is outside the range given.
 
 =========== ============================ ==================================================
@@ -244,7 +244,7 @@ The eight-burst plan
 
 Plans on every carrier
    The rule counts live bursts on both sides of B's end, including bursts fetched ahead of time.
-   When descriptors are posted in end-time order, a burst is checked before any later one is
+   When you post descriptors in end-time order, a burst is checked before any later one is
    live, so a plan passes when no interval of length H that ends at a burst's end holds more
    than L of cost. For rate-1/5 bursts of 26 rows (cost 1,750) that is at most 12 ends in any
    18,200 ticks, one end every 1,517 ticks on average over all carriers, or about 1.16 times
