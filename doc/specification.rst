@@ -521,7 +521,7 @@ Implementation rules
 Every multiply has two register stages. No pipeline stage holds more than one 32-bit add or
 the equivalent in compares and multiplexers, and adder and comparator trees are pipelined. RAM
 outputs are registered before use. RAMs sit behind ``pbd_ram_sp`` and ``pbd_ram_1r1w``, whose
-read data arrives after ``READ_LATENCY`` cycles (two by default: the macro and its output
-register). There is no loop over RAM contents, no divide or modulo operator on signals, and no
+read data arrives after ``READ_LATENCY`` cycles (two by default, one for the macro and one
+for its output register). There is no loop over RAM contents, no divide or modulo operator on signals, and no
 one-request-at-a-time state machine on a path with a stated throughput. Parameters allow
 reduced sizes for proofs and layout, and the full size is the default.
