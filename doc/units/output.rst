@@ -327,8 +327,9 @@ the unit, in every simulation that holds it.
 
 Concurrent assertions in the RTL check handshake stability, buffer ownership, single verdicts,
 queue room and dispatch progress within 6 cycles of it becoming possible. Two of them watch the
-order across units: each report of a carrier carries the sequence number after the previous
-one, and each dispatched job of a carrier ends later than the one before. The second assumes
+order across units. One checks that each report of a carrier carries the sequence number after
+the previous one, and the other that each dispatched job of a carrier ends later than the one
+before. The second assumes
 that rate recovery hands over the jobs of a carrier in end-time order. They are on in every
 test.
 
