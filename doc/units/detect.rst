@@ -199,7 +199,7 @@ Settings
    * - ``DETECT_THRESHOLD``
      - 0x0680 (6.5)
      - Magnitude over the carrier's estimate, unsigned Q8.8. Lower values raise false
-       detections quickly: at 4.5 about 0.6% of empty slots are taken for bursts.
+       detections quickly. At 4.5 about 0.6% of empty slots are taken for bursts.
    * - ``NOISE_SHIFT``
      - 2
      - The estimate moves by a quarter of the difference per window without a detection.
