@@ -126,8 +126,12 @@ stored word.
        ordinary ``release_all`` clears the flag.
 
 A page that is on its way back from the free-list RAM is waited for with a short stall of the
-writer and is never reported as missing. The four-entry prefetch queue refills faster than one
-page a cycle, so no test has reached this wait.
+writer and is never reported as missing. The prefetch queue is refilled from the RAM at one page
+a cycle, each page arriving two cycles after its read. Whenever the RAM queue holds a page, the
+prefetch queue holds or has ordered four pages, of which at most two are in flight, so it holds
+at least two while a page is on its way. The writer takes at most one page a cycle, so by this
+count it cannot find the queue empty while a page is pending. No test has reached this wait, and
+the free-list proof (at two prefetched pages) does not cover it.
 
 Each carrier's waiting bursts are kept in their own queue of 32 entries in one RAM, and an entry
 holds the context and the low six bits of the burst's sequence number. A context also holds a
@@ -174,8 +178,7 @@ conflict only delays a reader, and readers accept any latency. The free list, th
 the page tables live in RAMs of their own and share no port with the banks.
 
 The writer stalls only while it waits for a page that is still on its way out of the free-list
-RAM. The prefetch queue refills one page a cycle and the writer takes at most one page a cycle,
-so this needs an almost empty free list, and no test has reached it (see Filling a burst).
+RAM, which the prefetch queue avoids (see Filling a burst).
 
 Notices
 ~~~~~~~
