@@ -354,9 +354,10 @@ Ports
      - Register settings, read when a window is taken.
    * - ``i_window_valid``, ``o_window_ready``, ``i_window``
      - in, out, in
-     - Context whose search window and UW are in the pool. Ready only while idle. The pool must
-       hold burst samples 0 to ``151 + 2 * uw_length`` by then, because the estimator reads words up
-       to ``(148 + 2 * uw_length) / 4`` without checking the fill level.
+     - Context whose search window and UW are in the pool (the window notice described under
+       Notices in :doc:`ingest`). Ready only while idle. The estimator reads burst samples up to
+       ``147 + 2U`` (words up to ``36 + U / 2``) for ``U`` used UW symbols without checking the
+       fill level, and the notice covers them with at least two words to spare.
    * - ``o_read_valid``, ``i_read_ready``, ``o_read``
      - out, in, out
      - Word requests ``{ctx, word}``, words 2 to ``2 + ceil((134 + 2U) / 4) - 1`` for ``U``
