@@ -7,8 +7,8 @@ into an accepted burst or reports why it was rejected. Accepted bursts get one o
 contexts and the next sequence number of their carrier, and are broadcast once to every unit.
 The broadcast also carries the context's generation, a two-bit count of its allocations, which
 lets the pool and the datapath tell a reused context from its previous burst. Rate changes are
-kept in a per-carrier schedule and passed to the ingest, which applies them at
-the frame marker whose start equals the effective time.
+kept in a per-carrier schedule and passed to the ingest, which applies each from its effective
+frame start on (Carriers and rate changes in :doc:`ingest`).
 
 The engine is split into five blocks, one module each:
 
@@ -160,10 +160,12 @@ OVER_CAPACITY       the carrier already holds two pending changes that are not y
 RATE_ACK            accepted, and sent to the ingest on ``o_rate``
 =================== ======================================================================
 
-The late check of a rate change is needed because the ingest applies a change only at the marker
-of its effective frame. A change that arrives after that marker would be acknowledged and never
-applied. Set the setup margin to cover the time from a decision until the ingest takes the change
-from ``o_rate``, so that the ingest always holds the change before the marker of its frame.
+The late check of a rate change is needed because the ingest applies a change at the first marker
+of its carrier at or after the effective time. A change that arrived after the marker of its
+effective frame would take effect a frame or more late, while the engine already decides bursts
+of that frame at the new rate. Set the setup margin to cover the time from a decision until the
+ingest takes the change from ``o_rate``, so that the ingest always holds the change before the
+marker of its frame.
 
 All descriptor checks use 64-bit times. Accepted bursts carry the low 32 bits of their times.
 
