@@ -525,3 +525,7 @@ read data arrives after ``READ_LATENCY`` cycles (two by default, one for the mac
 for its output register). There is no loop over RAM contents, no divide or modulo operator on signals, and no
 one-request-at-a-time state machine on a path with a stated throughput. Parameters allow
 reduced sizes for proofs and layout, and the full size is the default.
+
+Timing is checked against a clock period of 1,666 ps (``syn/asap7/constraint.sdc``), which is
+600 MHz rounded down so that no check is looser than the specified clock. The synthesis figures
+on the unit pages use this period.

@@ -1125,9 +1125,9 @@ Synthesis
 
 Rate recovery was synthesized alone with ``scripts/synth.sh pbd_raterec`` (the OpenROAD flow on
 ASAP7, LLR buffers on ``fakeram7_64x256`` macros) and timed on data pins at the slow corner
-before placement, against the 1.666 ns clock. Its ports take the SDC's default delays for a unit
-synthesized alone. The unit has 254,558 cells and 153,256 um^2, of which the 80 buffer macros
-take 121,393 um^2.
+before placement, against the SDC clock (Implementation rules in :doc:`../specification`).
+Its ports take the SDC's default delays for a unit synthesized alone. The unit has 254,558
+cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
 
 .. list-table::
    :header-rows: 1

@@ -101,8 +101,9 @@ One engine is synthesized with ``scripts/synth.sh pbd_ldpc FILELIST``, where the
 names ``rtl/common/common.f`` and ``rtl/ldpc/ldpc.f``, and with ``SYNTH_MINIMUM_KEEP_SIZE=40000``
 in the environment so that the flow flattens the small modules before mapping. The flow maps
 the memories to ASAP7 register-file macros, and the netlist is timed on data pins at the slow
-corner before placement, against the 1.666 ns clock. Port paths are not failures in this run,
-because every engine output is a register.
+corner before placement, against the SDC clock (Implementation rules in
+:doc:`../specification`). Port paths are not failures in this run, because every engine output
+is a register.
 
 .. list-table::
    :header-rows: 1

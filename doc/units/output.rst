@@ -338,9 +338,9 @@ Synthesis
 
 Each module was synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
 rtl/top/top.f`` (the OpenROAD flow on ASAP7, RAM wrappers mapped to macros) and timed on data
-pins at the slow corner before placement, against the 1.667 ns clock. No layout has been run.
-The ``pbd_csr`` path ends at a port that feeds
-``pbd_debug`` at the top, and it is listed in the known issues.
+pins at the slow corner before placement, against the SDC clock (Implementation rules in
+:doc:`../specification`). No layout has been run. The ``pbd_csr`` path ends at a port that
+feeds ``pbd_debug`` at the top, and it is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
