@@ -139,7 +139,8 @@ one-cycle pulses that the receiver always takes.
      - Buffer, reserved payload buffer, lifting size and set, rows, iteration limit, early stop.
    * - ``hard_beat_t``, ``engine_result_t``
      - engine to output
-     - Hard decisions of the ten information columns, then iterations and convergence.
+     - Hard decisions of the ten information columns, then iterations, convergence and the
+       disagreement sum for the Es/N0 estimate.
    * - ``outcome_t``
      - time plan, pool, detector, datapath to output
      - A rejection, acknowledgement or early end of a burst with its status.

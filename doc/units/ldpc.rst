@@ -36,9 +36,9 @@ them as +31.
 Ports
 -----
 
-==================== ========= =============== ==================================================================
+==================== ========= =============== ===================================================================================
 Port                 Direction Type            Use
-==================== ========= =============== ==================================================================
+==================== ========= =============== ===================================================================================
 ``i_job_valid``      in        logic           job offered
 ``o_job_ready``      out       logic           engine idle and not in reset
 ``i_job``            in        engine_job_t    ctx, buffers, zc, ils, rows, iteration limit (1 to 10), early_stop
@@ -53,9 +53,9 @@ Port                 Direction Type            Use
 ``o_hard``           out       hard_beat_t     one information column
 ``o_result_valid``   out       logic           result valid
 ``i_result_ready``   in        logic           result taken
-``o_result``         out       engine_result_t iterations used, converged
+``o_result``         out       engine_result_t ctx, payload buffer, iterations used, converged flag, disagreement sum
 ``o_idle``           out       logic           no job held
-==================== ========= =============== ==================================================================
+==================== ========= =============== ===================================================================================
 
 Every output is driven by a register, and the reset clears every ready and valid register, so
 they are low after the first edge of the unit's reset. A reset drops the job in any phase.
