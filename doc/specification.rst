@@ -356,7 +356,9 @@ about 22 cycles. ``idle_latency_limit`` has the best case, in which that sample 
 ``idle_latency_limit_word_edge`` is the same burst with the timing one sample later, so that the
 sample opens its word, the worst case. The long-period burst has the worst case too, and its
 last chunk holds 557 symbols (a block of 15, then two periods of 271) against 460 (a block of 4,
-then periods of 260 and 196), which costs 110 cycles more.
+then periods of 260 and 196), which costs 110 cycles more. The decode step is 10 cycles longer
+than the settled decode under Timing in :doc:`units/ldpc`, because these decodes end without a
+codeword and run the final parity check up to its first odd row.
 
 
 Es/N0 estimate spread

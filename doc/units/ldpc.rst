@@ -63,22 +63,26 @@ they are low after the first edge of the unit's reset. A reset drops the job in 
 Timing
 ------
 
-The figures below were measured by the engine testbench with no backpressure.
+The figures below were measured by the engine testbench with no backpressure, at Zc = 192 with
+42 rows. A decode is counted from the cycle in which the job is accepted to the cycle in which
+its result beat is taken, as in the top-level timeline.
 
-=================================================== ==========
-Step                                                Cycles
-=================================================== ==========
-Acceptance to ``o_release_valid`` (42 rows)         53
-One iteration, Zc = 192, 42 rows                    214
-Acceptance to result, 10 iterations, 42 rows        2,276
-Final parity check that finds a codeword, 42 rows   68
-Worst-case decode, Zc = 192, 42 rows, 10 iterations 2,344
-=================================================== ==========
+========================================= ============== ========================
+Step                                      Cycles         Test
+========================================= ============== ========================
+Acceptance to ``o_release_valid``         53             ``zc192_full_rows``
+One iteration                             214            ``zc192_full_rows``
+10 iterations that settle on a codeword   2,276          ``zc192_full_rows``
+10 iterations that end without a codeword 2,286 to 2,288 ``rate_fifth_threshold``
+Final parity check that finds a codeword  68             ``zc192_full_rows``
+Worst-case decode, 10 iterations          2,344          ``zc192_full_rows``
+========================================= ============== ========================
 
 The worst case is a decode whose tenth iteration reaches a codeword without settling in it, so
 the final parity check runs over every row. It takes 2,344 cycles against the 2,400-cycle
-budget (``zc192_full_rows``). A decode that ends unsettled without a codeword stops the check
-at its first odd row.
+budget. A decode that ends unsettled without a codeword stops the check at its first odd row,
+which adds 10 to 12 cycles to the settled decode. The decodes of the measured idle latency in
+:doc:`../specification` end with CRC fail, so they take this path.
 
 An iteration costs 197 circulant cycles and 17 hazard cycles at 42 rows. With fewer
 rows an iteration costs fewer cycles in total but more hazard cycles, because the
