@@ -245,9 +245,12 @@ at a chunk end are saved with the burst, so the result does not depend on where 
 Budgets
 -------
 
-Latency is counted from the input cycle of a burst's last sample to its CRC verdict. The worst
-case is eight bursts of QPSK rate 1/5 with ``Zc = 192`` at the slowest rate (2.34 Mbaud, 256
-cycles a symbol), ending together and decoded at the limit of ten iterations.
+Latency is counted from the input cycle of a burst's last symbol to its CRC verdict, as the
+targets under Performance in :doc:`interface` are. The input cycle of the last symbol is the
+cycle in which the first sample at or after the centre of that symbol, as sent, is taken at
+the sample port. The worst case is eight bursts of QPSK rate 1/5 with ``Zc = 192`` at the
+slowest rate (2.34 Mbaud, 256 cycles a symbol), ending together and decoded at the limit of ten
+iterations.
 
 .. list-table::
    :header-rows: 1
@@ -262,11 +265,24 @@ cycles a symbol), ending together and decoded at the limit of ten iterations.
    * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
        cycles each, CRC
      - at most 2,400
-   * - Idle decoders, one burst (1,024 + 530 + 2,400 + report)
-     - about 4,000 against 4,800
+   * - Es/N0 estimate and report write
+     - about 80
+   * - Idle decoders, one burst (1,024 + 530 + 2,400 + 80)
+     - about 4,030 against 4,800
    * - Eight bursts. The datapath takes 8 x 264 cycles for the last chunks, and the engines
        start at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
      - about 11,500 against 15,000
+
+The measured idle runs are higher, 4,610 to 5,102 cycles, and are listed under Measured idle
+latency below.
+
+The latency field of a report is defined differently in :doc:`interface`. It counts by
+``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It
+therefore exceeds the count used here by the channelizer's delay from a sample's stamp to its
+input cycle (``channel_delay``, 24 cycles by default in the top-level testbench), and it differs
+by the burst's timing offset, which can have either sign. The top-level testbench measures the
+count used here and checks only that the field is no larger than the cycles from the end time
+to the report write.
 
 The large memories are organised as follows.
 
@@ -303,10 +319,9 @@ Measured idle latency
 The idle-decoder runs of ``make long`` print the timeline of their burst, because
 ``dv/top/long_tests`` gives them ``+timeline``. The table below splits the latency of three of
 them, run on the design at commit 329582b. Each step is counted from the end of the step above
-it, and the first from the input cycle of the sample that the testbench takes as the last
-symbol. All three bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations
-of 42 rows and ends with CRC fail. The two runs over 4,800 cycles are listed in
-:doc:`known_issues`.
+it, and the first from the input cycle of the last symbol as defined under Budgets. All three
+bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations of 42 rows and ends
+with CRC fail. The two runs over 4,800 cycles are listed in :doc:`known_issues`.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1

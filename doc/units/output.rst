@@ -155,9 +155,11 @@ one.
 
 The latency is the low 32 bits of ``i_sample_count`` when the verdict is settled, less the
 burst's ``end_time``, so it counts from the nominal centre of the burst's last symbol. It is
-clamped at zero if the verdict comes before that time. It is the
-only report field that depends on timing rather than on the data, so a run that was stopped and
-continued writes the same reports except for this field.
+clamped at zero if the verdict comes before that time. The latency budgets and measurements
+count from the input cycle of the last symbol instead, and Budgets in :doc:`../specification`
+gives how the two counts relate. The latency is the only report field that depends on timing
+rather than on the data, so a run that was stopped and continued writes the same reports except
+for this field.
 
 Report ring
 ~~~~~~~~~~~
