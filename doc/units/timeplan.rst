@@ -330,8 +330,10 @@ throughput       back-to-back bursts and rate changes with no back-pressure
 
 All sixteen tests pass. In every test the engine must be idle with all contexts free at the end,
 and from the second cycle of any reset the testbench requires ``arvalid``, ``rready`` and every
-valid output to be low. The link model is reset with the engine. No formal proof or coverage run
-of this unit has been done yet.
+valid output to be low. The link model is reset with the engine. The unit's files are part of
+the line and branch coverage that ``make check`` measures over ``rtl/`` with every testbench
+(Coverage in :doc:`../verification`). The unit has no formal proof, as :doc:`../known_issues`
+lists under Formal proofs.
 
 Synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_timeplan
 rtl/top/top.f``, the unit has 76,255 cells and 11,047 um^2. It meets 600 MHz before placement
