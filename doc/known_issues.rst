@@ -650,8 +650,10 @@ Weaknesses
    * - Unit
      - Weakness
    * - Pool
-     - The path that waits for a free page inside a burst is never reached by the tests, because
-       the free-list prefetch refills faster than one page a cycle.
+     - The path that waits for a free page inside a burst is never reached by the tests. The
+       prefetch queue keeps at least two pages while a refill is on its way, so a writer that
+       takes one page a cycle does not find it empty (argued in :doc:`units/ingest`, Filling a
+       burst). The free-list proof, with two prefetched pages, does not cover this wait.
    * - Pool
      - Only two windows a carrier can be open at once. This relies on the time plan's rules.
    * - Pool
