@@ -138,6 +138,11 @@ by polling ``REPORT_PRODUCER`` every 100 cycles. Each report slot is filled with
 pattern before use and again after it is read, and ``REPORT_CONSUMER`` is advanced after
 the check.
 
+The register file and debug testbenches (``dv/unit/csr`` and ``dv/unit/debug``) share their
+APB requester, the interface ``pbd_apb_if`` in ``dv/common``, and its bus checker
+``pbd_apb_checker``. ``ApbDriver`` is not shared with them, because it drives at the rising
+edge, checks the wait states itself and serves several processes through its semaphore.
+
 Checks
 ------
 

@@ -340,6 +340,9 @@ of its setup cycle and a window read the value formed in its third access cycle.
 ``reset_after_transfer`` resets in the first cycle after four kinds of transfer and reads in
 the first cycle after each reset.
 
+Both testbenches drive the bus through ``pbd_apb_if`` in ``dv/common``. In ``dv/unit/csr`` its
+transfers carry a random ``pprot``, which the register file must ignore.
+
 ``dv/formal/debug`` holds four proofs, all unbounded with abc pdr. ``make formal`` runs them
 all, and ``make formal-debug`` runs the first two in about 20 seconds. The first takes the stop
 gate at a payload of four bits with burst and chunk markers and every granularity. It shows that

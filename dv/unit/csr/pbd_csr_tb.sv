@@ -36,17 +36,15 @@ module pbd_csr_tb;
 
   always @(posedge clk) rst_n_d <= rst_n;
 
+  // APB requester, with a random pprot that the register file must ignore
+  pbd_apb_if #(
+      .RANDOM_PROT(1'b1)
+  ) apb (
+      .i_clk  (clk),
+      .i_cycle(cycle)
+  );
+
   // DUT ports
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [15:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '0;
-  logic [2:0] pprot = '0;
-  logic pready;
-  logic [31:0] prdata;
-  logic pslverr;
   config_t config_out;
   status_t status_in;
   logic [UNIT_IDLE_W-1:0] unit_idle;
@@ -71,16 +69,16 @@ module pbd_csr_tb;
       .i_clk             (clk),
       .i_rst_n           (unit_rst_n),
       .i_port_rst_n      (rst_n),
-      .s_apb_psel        (psel),
-      .s_apb_penable     (penable),
-      .s_apb_pwrite      (pwrite),
-      .s_apb_paddr       (paddr),
-      .s_apb_pwdata      (pwdata),
-      .s_apb_pstrb       (pstrb),
-      .s_apb_pprot       (pprot),
-      .s_apb_pready      (pready),
-      .s_apb_prdata      (prdata),
-      .s_apb_pslverr     (pslverr),
+      .s_apb_psel        (apb.psel),
+      .s_apb_penable     (apb.penable),
+      .s_apb_pwrite      (apb.pwrite),
+      .s_apb_paddr       (apb.paddr),
+      .s_apb_pwdata      (apb.pwdata),
+      .s_apb_pstrb       (apb.pstrb),
+      .s_apb_pprot       (apb.pprot),
+      .s_apb_pready      (apb.pready),
+      .s_apb_prdata      (apb.prdata),
+      .s_apb_pslverr     (apb.pslverr),
       .o_config          (config_out),
       .i_status          (status_in),
       .i_unit_idle       (unit_idle),
@@ -127,9 +125,7 @@ module pbd_csr_tb;
   bit defined_address[int];
 
   string test_name;
-  bit bus_reset = 1'b0;
   int errors = 0;
-  int accesses = 0;
 
   function automatic void fail(input string message);
     $display("ERROR: %s (cycle %0d)", message, cycle);
@@ -172,35 +168,9 @@ module pbd_csr_tb;
     $display("loaded %0d registers from %s", register_count, path);
   endtask
 
-  // One APB transfer, driven on the falling edge
-  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
-                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = data;
-    pstrb = write ? strobe : 4'b0000;
-    pprot = 3'($urandom);
-    @(negedge clk);
-    penable = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (pready || bus_reset) break;
-    end
-    read_data = prdata;
-    error = pslverr || bus_reset;
-    accesses++;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
-
   task automatic read_register(input logic [15:0] address, output logic [31:0] value);
     bit error;
-    apb(1'b0, address, '0, 4'b0000, value, error);
+    apb.transfer(1'b0, address, '0, 4'b0000, value, error);
     if (error) fail($sformatf("pslverr on read of defined address %h", address));
   endtask
 
@@ -208,7 +178,7 @@ module pbd_csr_tb;
                                 input logic [3:0] strobe);
     logic [31:0] unused;
     bit error;
-    apb(1'b1, address, value, strobe, unused, error);
+    apb.transfer(1'b1, address, value, strobe, unused, error);
     if (error) fail($sformatf("pslverr on write of defined address %h", address));
   endtask
 
@@ -359,14 +329,14 @@ module pbd_csr_tb;
   // Bus never ready and interrupt low in every cycle after an edge with reset low
   always @(posedge clk) begin
     if (!rst_n_d && cycle > 1) begin
-      if (pready) fail("pready high after a reset edge");
+      if (apb.pready) fail("pready high after a reset edge");
       if (irq) fail("irq high after a reset edge");
     end
   end
 
   // Error response only in the access phase of a transfer
   always @(posedge clk) begin
-    if (rst_n && cycle > 1 && !(psel && penable) && pslverr) begin
+    if (rst_n && cycle > 1 && !(apb.psel && apb.penable) && apb.pslverr) begin
       fail("pslverr high outside the access phase of a transfer");
     end
   end
@@ -386,14 +356,14 @@ module pbd_csr_tb;
       .i_clk                     (clk),
       .i_rst_n                   (rst_n),
       .i_cycle                   (cycle),
-      .i_psel                    (psel),
-      .i_penable                 (penable),
-      .i_pwrite                  (pwrite),
-      .i_paddr                   (paddr),
-      .i_pwdata                  (pwdata),
-      .i_pstrb                   (pstrb),
-      .i_pready                  (pready),
-      .i_pslverr                 (pslverr),
+      .i_psel                    (apb.psel),
+      .i_penable                 (apb.penable),
+      .i_pwrite                  (apb.pwrite),
+      .i_paddr                   (apb.paddr),
+      .i_pwdata                  (apb.pwdata),
+      .i_pstrb                   (apb.pstrb),
+      .i_pready                  (apb.pready),
+      .i_pslverr                 (apb.pslverr),
       .i_debug_address           (debug_address),
       .i_debug_write_data        (debug_write_data),
       .i_debug_strobe            (debug_strobe),
@@ -405,35 +375,6 @@ module pbd_csr_tb;
       .o_window_transfers_checked(window_transfers_checked),
       .o_debug_writes_seen       (debug_writes_seen)
   );
-
-  // Transfers run back to back with psel held high, each with its setup cycle and response
-  task automatic apb_back_to_back(ref transfer_t transfers[$]);
-    @(negedge clk);
-    foreach (transfers[index]) begin
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = transfers[index].write;
-      paddr = transfers[index].address;
-      pwdata = transfers[index].data;
-      pstrb = transfers[index].write ? transfers[index].strobe : 4'b0000;
-      pprot = 3'($urandom);
-      @(posedge clk);
-      transfers[index].setup = cycle;
-      @(negedge clk);
-      penable = 1'b1;
-      forever begin
-        @(posedge clk);
-        if (pready) break;
-      end
-      transfers[index].read_data = prdata;
-      transfers[index].error = pslverr;
-      accesses++;
-      @(negedge clk);
-    end
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
 
   // Index of a register of the map by address
   function automatic int register_index(input logic [15:0] address);
@@ -498,7 +439,7 @@ module pbd_csr_tb;
         expected_error.push_back(1'b0);
       end
       vary_consumer = 1'b1;
-      apb_back_to_back(transfers);
+      apb.back_to_back(transfers);
       vary_consumer = 1'b0;
       @(negedge clk);
       status_in.desc_consumer = 32'h1357_9BDF;
@@ -547,30 +488,30 @@ module pbd_csr_tb;
                              input bit first_error);
     logic [31:0] value;
     bit error;
-    apb(write, address, data, 4'b1111, value, error);
+    apb.transfer(write, address, data, 4'b1111, value, error);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = first_address;
-    pstrb = 4'b0000;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = first_address;
+    apb.pstrb = 4'b0000;
     @(posedge clk);
     @(negedge clk);
-    penable = 1'b1;
+    apb.penable = 1'b1;
     forever begin
       @(posedge clk);
-      if (pready) break;
+      if (apb.pready) break;
     end
-    if (pslverr !== first_error || (!first_error && prdata !== first_value)) begin
+    if (apb.pslverr !== first_error || (!first_error && apb.prdata !== first_value)) begin
       fail($sformatf("read of %h in the first cycle after reset gave %h, pslverr %b",
-                     first_address, prdata, pslverr));
+                     first_address, apb.prdata, apb.pslverr));
     end
-    accesses++;
+    apb.accesses++;
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
   endtask
 
   task automatic test_reset_after_transfer();
@@ -718,7 +659,7 @@ module pbd_csr_tb;
       if (defined_address.exists(int'(address))) continue;
       if (in_window(address) && standin_defined(address)) continue;
       write = $urandom_range(0, 1);
-      apb(write, address, $urandom, 4'b1111, value, error);
+      apb.transfer(write, address, $urandom, 4'b1111, value, error);
       if (!error) fail($sformatf("no pslverr for undefined address %h", address));
       if (!write && value !== '0)
         fail($sformatf("read of undefined address %h returned %h", address, value));
@@ -744,21 +685,21 @@ module pbd_csr_tb;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n  = 1'b1;
-    psel   = 1'b1;
-    paddr  = 16'h0000;
-    pwrite = 1'b0;
+    apb.psel   = 1'b1;
+    apb.paddr  = 16'h0000;
+    apb.pwrite = 1'b0;
     @(negedge clk);
-    penable = 1'b1;
+    apb.penable = 1'b1;
     forever begin
       @(posedge clk);
-      if (pready) break;
+      if (apb.pready) break;
     end
-    if (prdata !== 32'h5042_444D || pslverr)
-      fail($sformatf("first read after reset gave %h", prdata));
+    if (apb.prdata !== 32'h5042_444D || apb.pslverr)
+      fail($sformatf("first read after reset gave %h", apb.prdata));
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    $display("first access after reset returned ID %h", prdata);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    $display("first access after reset returned ID %h", apb.prdata);
 
     case (test_name)
       "reset_values": begin
@@ -834,36 +775,36 @@ module pbd_csr_tb;
             logic [31:0] unused;
             bit refused;
             index = $urandom_range(0, register_count - 1);
-            apb(1'b1, reg_address[index], $urandom, 4'($urandom), unused, refused);
+            apb.transfer(1'b1, reg_address[index], $urandom, 4'($urandom), unused, refused);
           end
         join_none
         repeat (301) @(posedge clk);
         @(negedge clk);
         rst_n = 1'b0;
         stop = 1'b1;
-        bus_reset = 1'b1;
+        apb.abandon = 1'b1;
         repeat (4) @(negedge clk);
-        if (pready) fail("pready high in reset");
-        wait (!psel);
-        bus_reset = 1'b0;
+        if (apb.pready) fail("pready high in reset");
+        wait (!apb.psel);
+        apb.abandon = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b0;
-        paddr = 16'h0078;
+        apb.psel = 1'b1;
+        apb.penable = 1'b0;
+        apb.pwrite = 1'b0;
+        apb.paddr = 16'h0078;
         @(negedge clk);
-        penable = 1'b1;
+        apb.penable = 1'b1;
         forever begin
           @(posedge clk);
-          if (pready) break;
+          if (apb.pready) break;
         end
-        if (prdata !== 32'hA || pslverr) begin
-          fail($sformatf("first read after the second reset gave %h", prdata));
+        if (apb.prdata !== 32'hA || apb.pslverr) begin
+          fail($sformatf("first read after the second reset gave %h", apb.prdata));
         end
         @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
+        apb.psel = 1'b0;
+        apb.penable = 1'b0;
         reset_shadow();
         shadow_sticky = '0;
         check_all("after reset in traffic");
@@ -884,7 +825,7 @@ module pbd_csr_tb;
              transfers_checked, window_transfers_checked);
     if (transfers_checked == 0) fail("no transfer was checked");
 
-    $display("%0d APB accesses", accesses);
+    $display("%0d APB accesses", apb.accesses);
     errors += apb_errors;
     if (errors != 0) begin
       $display("ERROR: %0d errors", errors);

@@ -31,15 +31,11 @@ module pbd_debug_tb;
   endfunction
 
   // APB
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [15:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [3:0] pstrb = '0;
-  logic pready;
-  logic [31:0] prdata;
-  logic pslverr;
+  pbd_apb_if apb (
+      .i_clk  (clk),
+      .i_cycle(cycle)
+  );
+
   logic irq;
   config_t config_out;
   status_t status_in = '0;
@@ -163,16 +159,16 @@ module pbd_debug_tb;
       .i_clk               (clk),
       .i_rst_n             (unit_rst_n),
       .i_port_rst_n        (rst_n),
-      .s_apb_psel          (psel),
-      .s_apb_penable       (penable),
-      .s_apb_pwrite        (pwrite),
-      .s_apb_paddr         (paddr),
-      .s_apb_pwdata        (pwdata),
-      .s_apb_pstrb         (pstrb),
-      .s_apb_pprot         (3'd0),
-      .s_apb_pready        (pready),
-      .s_apb_prdata        (prdata),
-      .s_apb_pslverr       (pslverr),
+      .s_apb_psel          (apb.psel),
+      .s_apb_penable       (apb.penable),
+      .s_apb_pwrite        (apb.pwrite),
+      .s_apb_paddr         (apb.paddr),
+      .s_apb_pwdata        (apb.pwdata),
+      .s_apb_pstrb         (apb.pstrb),
+      .s_apb_pprot         (apb.pprot),
+      .s_apb_pready        (apb.pready),
+      .s_apb_prdata        (apb.prdata),
+      .s_apb_pslverr       (apb.pslverr),
       .o_config            (config_out),
       .i_status            (status_in),
       .i_unit_idle         (unit_idle),
@@ -395,12 +391,12 @@ module pbd_debug_tb;
 
   // Catch the access cycle of every DBG_CTRL command write
   always @(posedge clk) begin
-    if (rst_n && psel && penable && pwrite && pready && !pslverr && paddr == 16'h0800 &&
-        pstrb[0]) begin
+    if (rst_n && apb.psel && apb.penable && apb.pwrite && apb.pready && !apb.pslverr &&
+        apb.paddr == 16'h0800 && apb.pstrb[0]) begin
       command_cycle = cycle;
-      command_stop = pwdata[0];
-      command_step = pwdata[2] && !pwdata[0];
-      command_continue = pwdata[1] && !pwdata[0] && !pwdata[2];
+      command_stop = apb.pwdata[0];
+      command_step = apb.pwdata[2] && !apb.pwdata[0];
+      command_continue = apb.pwdata[1] && !apb.pwdata[0] && !apb.pwdata[2];
       if (command_stop) stop_due = cycle + LATENCY;
       if (command_continue || command_step) continue_due = cycle + LATENCY;
     end
@@ -481,34 +477,9 @@ module pbd_debug_tb;
     model_granularity[gate] = (value == 2'd3) ? 2'd0 : value;
   endfunction
 
-  // One APB transfer, driven on the falling edge
-  task automatic apb(input bit write, input logic [15:0] address, input logic [31:0] data,
-                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error,
-                     input bit at_negedge = 1'b0);
-    if (!at_negedge) @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = data;
-    pstrb = write ? strobe : 4'b0000;
-    @(negedge clk);
-    penable = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (pready) break;
-    end
-    read_data = prdata;
-    error = pslverr;
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
-
   task automatic read_register(input logic [15:0] address, output logic [31:0] value);
     bit error;
-    apb(1'b0, address, '0, 4'b0000, value, error);
+    apb.transfer(1'b0, address, '0, 4'b0000, value, error);
     if (error) fail($sformatf("pslverr on read of %h", address));
   endtask
 
@@ -525,14 +496,14 @@ module pbd_debug_tb;
       .i_clk                     (clk),
       .i_rst_n                   (rst_n),
       .i_cycle                   (cycle),
-      .i_psel                    (psel),
-      .i_penable                 (penable),
-      .i_pwrite                  (pwrite),
-      .i_paddr                   (paddr),
-      .i_pwdata                  (pwdata),
-      .i_pstrb                   (pstrb),
-      .i_pready                  (pready),
-      .i_pslverr                 (pslverr),
+      .i_psel                    (apb.psel),
+      .i_penable                 (apb.penable),
+      .i_pwrite                  (apb.pwrite),
+      .i_paddr                   (apb.paddr),
+      .i_pwdata                  (apb.pwdata),
+      .i_pstrb                   (apb.pstrb),
+      .i_pready                  (apb.pready),
+      .i_pslverr                 (apb.pslverr),
       .i_debug_address           (debug_address),
       .i_debug_write_data        (debug_write_data),
       .i_debug_strobe            (debug_strobe),
@@ -545,37 +516,10 @@ module pbd_debug_tb;
       .o_debug_writes_seen       ()
   );
 
-  // Transfers run back to back with psel held high, each with its setup cycle and response
-  task automatic apb_back_to_back(ref transfer_t transfers[$]);
-    @(negedge clk);
-    foreach (transfers[index]) begin
-      psel = 1'b1;
-      penable = 1'b0;
-      pwrite = transfers[index].write;
-      paddr = transfers[index].address;
-      pwdata = transfers[index].data;
-      pstrb = transfers[index].write ? transfers[index].strobe : 4'b0000;
-      @(posedge clk);
-      transfers[index].setup = cycle;
-      @(negedge clk);
-      penable = 1'b1;
-      forever begin
-        @(posedge clk);
-        if (pready) break;
-      end
-      transfers[index].read_data = prdata;
-      transfers[index].error = pslverr;
-      @(negedge clk);
-    end
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-  endtask
-
   task automatic write_register(input logic [15:0] address, input logic [31:0] value);
     logic [31:0] unused;
     bit error;
-    apb(1'b1, address, value, 4'b1111, unused, error);
+    apb.transfer(1'b1, address, value, 4'b1111, unused, error);
     if (error) fail($sformatf("pslverr on write of %h", address));
   endtask
 
@@ -1311,7 +1255,7 @@ module pbd_debug_tb;
       defined = 1'b0;
       foreach (address[index]) if (address[index] == target) defined = 1'b1;
       if (defined) continue;
-      apb($urandom_range(0, 1), target, $urandom, 4'b1111, value, error);
+      apb.transfer($urandom_range(0, 1), target, $urandom, 4'b1111, value, error);
       if (!error) fail($sformatf("no pslverr at undefined debug address %h", target));
       if (value !== '0) fail($sformatf("undefined debug address %h read %h", target, value));
     end
@@ -1548,7 +1492,7 @@ module pbd_debug_tb;
       expected.push_back(32'h10);
       transfers.push_back('{1'b1, 16'h0014, 32'h0, 4'b1111, '0, 1'b0, 0});
       expected.push_back('0);
-      apb_back_to_back(transfers);
+      apb.back_to_back(transfers);
       foreach (transfers[position]) begin
         if (transfers[position].error) begin
           fail($sformatf("pslverr on %s of %h", transfers[position].write ? "write" : "read",
@@ -1607,7 +1551,7 @@ module pbd_debug_tb;
     for (int index = 0; index < 200; index++) begin
       transfers.push_back('{1'b0, 16'h0810, '0, '0, '0, 1'b0, 0});
     end
-    apb_back_to_back(transfers);
+    apb.back_to_back(transfers);
     changed = 0;
     previous = '0;
     foreach (transfers[position]) begin
@@ -1636,7 +1580,7 @@ module pbd_debug_tb;
                              input logic [15:0] first_address, input logic [31:0] first_value);
     logic [31:0] value;
     bit error;
-    apb(write, address, data, 4'b1111, value, error);
+    apb.transfer(write, address, data, 4'b1111, value, error);
     rst_n = 1'b0;
     traffic_on = 1'b0;
     stop_due = -1;
@@ -1645,7 +1589,7 @@ module pbd_debug_tb;
     wait_cycles(3);
     @(negedge clk);
     rst_n = 1'b1;
-    apb(1'b0, first_address, '0, 4'b0000, value, error, 1'b1);
+    apb.transfer(1'b0, first_address, '0, 4'b0000, value, error, 1'b1);
     if (error || value !== first_value) begin
       fail($sformatf("read of %h in the first cycle after reset gave %h", first_address, value));
     end
