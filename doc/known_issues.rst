@@ -793,13 +793,21 @@ Weaknesses
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked
        only by the top-level tests with every gate open.
    * - Tests
-     - Verilator 5.052 evaluates a ``|=>`` property inside a generate loop with state that the
-       iterations share. In a two-iteration test, a stall held by iteration 0 failed the
-       property of iteration 1, while the valid part of the property written out once per
-       iteration did not fail. The decoder scheduler's ``a_job_stable`` therefore registers
-       its stalled cycle and job and uses ``|->``. The other ``|=>`` properties inside generate
-       loops keep that form and have not been checked for false or missed failures of this
-       kind.
+     - Verilator 5.052 gets ``|=>``, ``|-> ##1``, ``$past`` and ``$stable`` wrong when the
+       property reads a signal declared inside a generate loop. Every iteration after the first
+       then gives false failures, missed failures or both, with or without ``disable iff`` and
+       also for an ``assert property`` inside an ``always`` block. The same properties are
+       evaluated correctly on module-level signals indexed by the genvar, in a module instantiated
+       in the loop and through a hierarchical name from another loop, and so is a property without
+       a clock delay on the loop's own signals. This was found with a stand-alone test that is not
+       kept in the repository, three iterations and 3,000 random handshake cycles checked cycle by
+       cycle against the expected failures. Inside the generate loops of ``rtl/``, only two
+       properties have a clock delay. The time plan engine's ``a_schedule_cleared`` indexes
+       module-level arrays and keeps its ``|=>``. The decoder scheduler's ``a_job_stable`` reads
+       the loop's own signals, so it registers its stalled cycle and job by hand and uses ``|->``.
+       Its earlier ``|=>`` form fails the ``random_stall`` test of ``dv/unit/decsched`` on
+       engine 1. A new property with a clock delay inside a generate loop must use one of the
+       correct forms, and nothing checks this.
    * - Tests
      - The model's floating-point receiver and packet error counts use the true phase and
        frequency, so they leave out the loss of the pilot phase estimate. At 16APSK rate 0.9 this

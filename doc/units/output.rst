@@ -260,6 +260,10 @@ comes from the summary table of the register map through ``dv/unit/csr/prepare``
      - 2,000 jobs across the wrap at about 80% engine load with random release delays: earliest
        end time among jobs queued for 6 cycles, end-time order per carrier, buffer ownership,
        job fields.
+   * - decsched ``random_stall``
+     - The ``random`` test with every idle engine withholding ready on 60% of cycles, so that
+       dispatched jobs wait on their engine and ``a_job_stable`` is exercised in both engines.
+       The test fails if no dispatched job waited.
    * - output ``layout``
      - A burst and a rate-change acknowledgement against hand-written report bytes.
    * - output ``crc``

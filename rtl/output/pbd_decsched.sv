@@ -259,9 +259,7 @@ module pbd_decsched
   for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_debug_queue
     assign o_debug_queue_ctx[slot] = queue_job_r[slot].ctx;
   end
-  assign o_debug_state = {
-    2'd0, 3'(settle_r), engine_valid_r[1], engine_valid_r[0], job_ready_r
-  };
+  assign o_debug_state = {2'd0, 3'(settle_r), engine_valid_r[1], engine_valid_r[0], job_ready_r};
 
 `ifndef SYNTHESIS
   localparam int PROGRESS_LIMIT = LEVELS + 2;
@@ -329,8 +327,8 @@ module pbd_decsched
     assign valid_view = engine_valid_r[engine];
     assign ready_view = i_engine_job_ready[engine];
 
-    // Register the stalled cycle by hand, because Verilator 5.052 shares the pending state of
-    // a |=> property between generate iterations and reports one engine's stall on another.
+    // Register the stalled cycle by hand, because Verilator 5.052 gets $past, $stable and |=>
+    // wrong on a signal declared in a generate loop, in every iteration but the first.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stalled_r <= 1'b0;

@@ -50,6 +50,8 @@ module pbd_decsched_tb;
   int errors = 0;
   int release_delay_max = 0;
   bit engines_held = 1'b0;
+  int engine_stall_percent = 0;
+  int engine_stall_cycles = 0;
 
   // Job records
   int job_count = 0;
@@ -216,6 +218,11 @@ module pbd_decsched_tb;
     end
   endtask
 
+  // Withhold ready at random so that dispatched jobs wait on the engine
+  function automatic bit engine_withholds_ready();
+    return engine_stall_percent > 0 && $urandom_range(99, 0) < engine_stall_percent;
+  endfunction
+
   // Engine models: busy for the job's duration
   int engine_busy  [NUM_ENGINES];
   int engine_job_id[NUM_ENGINES];
@@ -239,6 +246,7 @@ module pbd_decsched_tb;
             j_decoded_cycle[engine_job_id[engine]] = cycle;
           end
         end
+        if (engine_job_valid[engine] && !engine_job_ready[engine]) engine_stall_cycles++;
         if (engine_job_valid[engine] && engine_job_ready[engine]) begin
           int id;
           id = ctx_to_job[engine_job[engine].ctx];
@@ -247,7 +255,8 @@ module pbd_decsched_tb;
           engine_busy[engine] = j_duration[id];
           llrbuf_free.push_back(j_llrbuf[id]);
         end
-        engine_job_ready[engine] <= (engine_busy[engine] == 0) && !engines_held;
+        engine_job_ready[engine] <= (engine_busy[engine] == 0) && !engines_held &&
+            !engine_withholds_ready();
       end
     end
   end
@@ -405,6 +414,7 @@ module pbd_decsched_tb;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "edf";
+    void'($value$plusargs("engine_stall=%d", engine_stall_percent));
     $display("decsched test %s", test_name);
     iteration_limit = ITER_W'(10);
     early_stop_disable = 1'b0;
@@ -499,6 +509,11 @@ module pbd_decsched_tb;
     end
     $display("jobs %0d, mean wait in queue %0d cycles, longest %0d cycles", job_count,
              wait_total / (job_count > 0 ? job_count : 1), wait_max);
+    if (engine_stall_percent > 0) begin
+      $display("engine backpressure: %0d cycles with a dispatched job waiting",
+               engine_stall_cycles);
+      if (engine_stall_cycles == 0) fail("no dispatched job waited on an engine");
+    end
     if (errors != 0) begin
       $display("ERROR: %0d errors", errors);
       $fatal(1);
