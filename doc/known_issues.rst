@@ -605,9 +605,38 @@ under Layout, where the layout target is given.
      - Not run, because a layout of 60,000 cells on ASAP7 needs about 18 GB and these
        machines have 23 GB shared with other runs: ``pbd_detect`` (551,205 cells), ``pbd_ldpc``
        (454,027 for one engine), ``pbd_symdp`` (267,308), ``pbd_raterec`` (254,558),
-       ``pbd_coarse`` (167,090), ``pbd_pool`` (128,196 and 12 ``fakeram7_2048x39`` macros),
-       ``pbd_demap`` (98,294), ``pbd_timeplan`` (76,255) and ``pbd_output`` (75,742). Each
-       needs a larger machine or a layout at reduced size.
+       ``pbd_coarse`` (167,090), ``pbd_demap`` (98,294) and ``pbd_output`` (75,742). Each
+       needs a larger machine or a layout at reduced size. ``pbd_pool`` and ``pbd_timeplan``
+       have rows of their own.
+   * - ``pbd_pool`` layout
+     - Not run, because it is too large. The flow's own synthesis gives 139,648 cells and 12
+       ``fakeram7_2048x39`` macros, more than twice the 60,000 cells that a layout on these
+       machines can hold. Its floorplan and macro placement go through with the default
+       settings, as :doc:`verification` describes under Layout results. Bank 2 has one macro
+       at the lower left of the die and two at the lower right, 236 um and more from the
+       first, so its address and read data cross the die. Watch those paths first when the
+       unit is routed.
+   * - ``pbd_timeplan`` layout
+     - Not run, because it is too large. The flow's own synthesis gives 73,619 cells, of which
+       14,104 are flops and 6,069 are ``BUFx2`` buffers. Without those buffers it would still
+       have 67,550. Its floorplan goes through with the default settings, but before placement it misses setup at WC on six
+       endpoints of ``u_fetch`` (figures under Layout results in :doc:`verification`). Five
+       of them are the report credit register, reached from ``i_report_size_log2`` with the
+       40% input delay of a unit port, although ``pbd_top`` drives that port from its own
+       configuration register. The sixth is ``o_desc_consumer``, reached from
+       ``m_axi_rvalid``.
+   * - Gate-level settings of ``pbd_pool`` and ``pbd_timeplan``
+     - Neither unit has a row in ``scripts/gates.py``, so ``make pnr`` would fail after their
+       layout. Both unit testbenches read signals inside the DUT (``u_dut.table_write_r`` in
+       the pool bench, ``u_dut.retire`` in the time plan bench), so they cannot be built on a
+       netlist as they stand. The time plan bench also reads a cases folder written by its
+       ``prepare`` script, which ``scripts/gates.py`` does not run. The reset check alone
+       was run by hand on both synthesized netlists with the functions of
+       ``scripts/gates.py``. In ``pbd_timeplan`` 5 of 22 outputs stayed unknown
+       (``m_axi_araddr``, ``m_axi_arlen``, ``o_burst``, ``o_rate`` and ``o_outcome``), and in
+       ``pbd_pool`` 3 of 23 (``o_window``, ``o_fill`` and ``o_outcome``), and every other
+       output was known. Each unknown output is a payload qualified by its valid, so these
+       are the data outputs to leave out when the two units get their rows.
    * - ASAP7 flop model in Verilator
      - The PDK's Verilog model of ``DFFHQx4_ASAP7_75t_R`` (a UDP clocked through the delayed
        signals of ``$setuphold``) does not simulate the ingest netlist correctly in Verilator

@@ -1534,6 +1534,48 @@ of the 11 outputs were unknown. The other 5 (``o_stream_time``, ``o_time_valid``
 ``i_enable`` is low, as it is throughout the check. :doc:`known_issues` gives the timing of
 the unit and the units too large for this machine.
 
+``pbd_pool`` and ``pbd_timeplan`` were taken through synthesis and floorplan only, because both
+are too large to route on this machine (see :doc:`known_issues`). The flow's ``synth`` and
+``floorplan`` targets were run by hand in ``build/pnr/<module>`` with the variables that
+``scripts/pnr.sh`` passes, one core each, on the RTL of commit 16d8b5a. The load average of the
+shared machine read 14 to 22 during the runs. Both units took the default floorplan settings
+(40% utilization, aspect ratio 1). The flow flattens modules under 40,000 NAND2 equivalents, as
+``syn/asap7/config.mk`` sets, while the synthesis table of :doc:`known_issues` flattens
+under 20,000. Wall times are those of the make targets, and
+peak memory is the largest of any step of the stage as the flow's logs give it. The setup
+slack comes from the floorplan's own report at WC with ideal clocks, after the flow's
+floorplan repair.
+
+.. list-table:: Synthesis and floorplan of ``pbd_pool`` and ``pbd_timeplan``, one core
+   :header-rows: 1
+   :widths: 22 13 12 53
+
+   * - Stage
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``pbd_pool`` synthesis
+     - 439 s
+     - 618 MB
+     - 139,648 cells (21,513 flops) and 12 ``fakeram7_2048x39`` macros, 58,517 um^2 of which
+       the macros take 40,246 um^2
+   * - ``pbd_pool`` floorplan
+     - 671 s
+     - 967 MB
+     - Die of 386 um square. The macro placer took 406 s and put all 12 macros against the
+       die edges with their 2 um halos, five along the lower left, two at the upper left, two
+       at the lower right and three at the upper right, which leaves the middle to the
+       cells. Worst setup slack +125.7 ps, from ``i_debug_context`` into ``o_debug_pages``
+   * - ``pbd_timeplan`` synthesis
+     - 269 s
+     - 462 MB
+     - 73,619 cells (14,104 flops), 10,758 um^2, no macros
+   * - ``pbd_timeplan`` floorplan
+     - 188 s
+     - 641 MB
+     - Die of 166 um square. Worst setup slack -68.7 ps and TNS -184.6 ps on six endpoints
+       of ``u_fetch``, the worst from ``i_report_size_log2`` into the report credit register
+
 Make targets
 ------------
 

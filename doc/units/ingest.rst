@@ -318,6 +318,9 @@ rtl/top/top.f`` and timed before placement (slow corner, data pins only).
 The ingest fails only from ``i_frame_period``, which the run gives 40% of the cycle as input
 delay. At the top it comes from the configuration register of ``pbd_csr``.
 
+The pool has not been laid out, because it is too large to route on these machines, as
+:doc:`../known_issues` describes.
+
 Verification
 ------------
 

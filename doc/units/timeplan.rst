@@ -335,4 +335,5 @@ of this unit has been done yet.
 Synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_timeplan
 rtl/top/top.f``, the unit has 76,255 cells and 11,047 um^2. It meets 600 MHz before placement
 (slow corner, data pins only) with +43 ps of slack, on the path from ``m_axi_rvalid`` into the
-descriptor consumer index. No layout has been run.
+descriptor consumer index. No layout has been run, because the unit is too large to route on
+these machines, as :doc:`../known_issues` describes.
