@@ -274,7 +274,10 @@ root-raised cosine pulse with roll-off 0.25:
    symbols. A pilot block closes every burst.
 
 The burst has ``Nd`` data symbols, ``P = ceil(Nd / pitch)`` pilot blocks and
-``Ntot = UW length + Nd + P * pilot block length`` symbols. ``Ntot`` must be at least 128.
+``Ntot = UW length + Nd + P * pilot block length`` symbols. ``Ntot`` must be at least 128,
+and ``P`` must not exceed 255. The pitch of a burst of ``Nd`` data symbols must therefore be at
+least ``ceil(Nd / 255)`` (10 for 2,400 data symbols), and a pitch of 1 allows at most 255 data
+symbols.
 The pilot pitch must not exceed twice the UW length, because the frequency estimate from a
 short UW leaves the first pilot's phase ambiguous beyond that distance at the lowest
 operating points.
@@ -433,9 +436,10 @@ report status. A descriptor that passes every check is accepted.
      - Rule
    * - invalid (5)
      - An unknown type, a field out of range, a non-zero reserved field, a UW entry of length
-       0, a pilot pitch over twice the UW length, fewer than 128 symbols, a code rate over
-       0.9, a start off the carrier's sample grid, a start more than 2^30 ticks after the
-       carrier's stream time, or a carrier that is disabled at the window start.
+       0, a pilot pitch over twice the UW length, more than 255 pilot blocks, fewer than 128
+       symbols, a code rate over 0.9, a start off the carrier's sample grid, a start more than
+       2^30 ticks after the carrier's stream time, or a carrier that is disabled at the window
+       start.
    * - late (6)
      - The window start (start time less 32 symbols and 12 samples) is not later than the
        carrier's stream time plus ``SETUP_MARGIN``. A rate change is late unless its

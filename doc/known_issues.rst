@@ -48,20 +48,17 @@ Failing tests
        QPSK and 8PSK (15 dB: -0.00 against -0.41 dB) but adds spread at the low points, where
        the combined estimate already lies at the Cramér-Rao bound, so it would have to be
        switched on by the Es/N0 as the decoder-aided refit is.
-   * - ``dv/top`` ``pitch_throughput_short``
-     - The first pitch-1 burst (tag 0x3000, 400 data symbols and 400 pilot blocks of one symbol)
-       is reported invalid. The interface specification allows a pitch of 1 with up to 16,383
-       data symbols and sets no limit on the pilot blocks, and the model accepts the burst. The
-       time plan engine rejects more than 255 blocks (datapath row under Weaknesses).
    * - ``dv/top`` ``pitch_throughput_short_255``
      - The verdict of the third pitch-1 burst of carrier 3 (tag 0x3432, 255 data symbols) comes
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
    * - ``dv/top`` ``idle_latency_limit_short_pitch`` (``make long``)
-     - Its 16APSK burst with a pilot block after every data symbol (2,400 blocks) is reported
-       invalid, for the same 255-block limit as ``pitch_throughput_short``, so the idle latency
-       at pitch 1 is not measured. ``idle_latency_limit_pitch10`` measures it at pitch 10.
+     - Its burst was cut to 255 data symbols at pitch 1 (255 pilot blocks, the limit of the
+       interface specification), with A = 108 so that the decode still runs 10 iterations of
+       42 rows. It has not been run since, so it stays marked ``xfail`` until ``make long``
+       gives its verdict. The burst of 2,400 data symbols at pitch 1 that it sent before was
+       reported invalid, as the limit now requires.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commit
        329582b (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -673,8 +670,9 @@ Weaknesses
      - Bursts with a pilot pitch of 1 run at 0.082 symbols a busy cycle and bursts with a pitch
        of 32 at 0.63, including one chunk overhead (``throughput_pitch1``,
        ``throughput_pitch32``). At the full input rate pitches 1 and 4 fall behind the input
-       (failing tests above). At most 255 pilot blocks a burst (8-bit field), so longer bursts
-       are rejected as invalid.
+       (failing tests above). The block count is 8 bits wide, which sets the interface
+       specification's limit of 255 pilot blocks a burst, so a pitch-1 burst holds at most 255
+       data symbols.
    * - Datapath
      - The last chunk of a slow burst takes 1,014 cycles to leave tracking (unit test
        ``latency``), against the plan's estimate of about 530, because it holds the last two

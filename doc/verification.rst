@@ -370,7 +370,8 @@ Test plan
    * - ``descriptor_invalid``
      - Ten invalid bursts (field ranges, reserved bits, code rate, off-grid start, far
        ahead, disabled carrier, short burst) after two rate changes.
-     - every invalid rule the model knows
+     - every invalid rule the model knows except the limit of 255 pilot blocks, which
+       ``pilot_block_limit`` checks
    * - ``ring_wrap_rejections``
      - Twenty bursts through an 8-slot descriptor ring and a 4-slot report ring. Every
        carrier streams at rate 7 and none is enabled, so every burst is invalid.
@@ -521,15 +522,23 @@ Test plan
      - datapath at the full input rate with short and long pilot periods
    * - ``pitch_throughput_short``
      - The plan of ``pitch_throughput`` with the five layouts of pitch 1 (400 data symbols,
-       blocks of 1), 4 (blocks of 2), 16, 24 and 256, so that a pitch-1 and a pitch-4 burst run
-       on two carriers at all times, with the same checks. The capacity rule's worst load is
-       14,400.
-     - datapath at the full input rate with a pilot block after every one or four data
-       symbols, 400 pilot blocks in a burst
+       blocks of 1), 4 (blocks of 2), 16, 24 and 256. Each pitch-1 burst has 400 pilot blocks
+       and must be reported invalid, so a pitch-4 burst runs on one carrier at all times. The
+       other bursts get the checks of ``pitch_throughput``, and the capacity rule's worst load
+       is 9,600.
+     - descriptors over the pilot-block limit in a running plan, datapath at the full input
+       rate with a pilot block after every four data symbols
    * - ``pitch_throughput_short_255``
-     - The same plan with pitch-1 bursts of 255 data symbols, so that no burst has more than 255
-       pilot blocks.
+     - The plan of ``pitch_throughput_short`` with pitch-1 bursts of 255 data symbols (255
+       pilot blocks), so that a pitch-1 and a pitch-4 burst run on two carriers at all times,
+       with the checks of ``pitch_throughput``. The capacity rule's worst load is 14,240.
      - datapath at the full input rate with a pilot block after every one or four data symbols
+   * - ``pilot_block_limit``
+     - Four QPSK bursts with blocks of one symbol on one carrier at rate 3. A pitch-4 burst of
+       1,017 data symbols has 255 blocks, the last after a single data symbol, and must decode.
+       A pitch-4 burst of 1,021 data symbols and a pitch-1 burst of 256 have 256 blocks and
+       must be reported invalid. A pitch-1 burst of 255 data symbols follows and must decode.
+     - both sides of the limit of 255 pilot blocks, a partial last period at the limit
    * - ``reset_on_read``
      - The plan of ``reset_mid_traffic`` with two invalid descriptors posted in the middle of
        its first bursts. From cycle 28,000 the testbench waits for the first clock edge that
@@ -818,13 +827,15 @@ cycle of each step from the pool fill to the release of its context.
      - The same burst at 10 dB with bits that are not a codeword, so that the decode runs to
        the iteration limit and ends with CRC fail, checked against 4,800 cycles.
    * - ``idle_latency_limit_short_pitch``
-     - A 16APSK burst at 14 dB with a 128-symbol UW, 2,400 data symbols and a one-symbol pilot
-       block after every data symbol, at rate 7, with bits that are not a codeword. E is 9,600
-       bits, so the decode has 42 rows with Zc = 192 and runs all 10 iterations. Checked
-       against 4,800 cycles.
+     - A 16APSK burst at 14 dB with a 128-symbol UW, 255 data symbols and a one-symbol pilot
+       block after every data symbol (255 blocks, the limit), at rate 7, with bits that are not
+       a codeword. A = 108 and E = 1,020 give Zc = 22, so the decode has 42 rows and runs all
+       10 iterations. Checked against 4,800 cycles.
    * - ``idle_latency_limit_pitch10``
-     - The same burst with a one-symbol block after every 10 data symbols, 240 pilot blocks in
-       all.
+     - A 16APSK burst at 14 dB with a 128-symbol UW, 2,400 data symbols and a one-symbol pilot
+       block after every 10 data symbols (240 blocks, the shortest pitch that such a burst
+       allows), at rate 7, with bits that are not a codeword. E is 9,600 bits, so the decode
+       has 42 rows with Zc = 192 and runs all 10 iterations. Checked against 4,800 cycles.
    * - ``idle_latency_limit_long_period``
      - A QPSK burst at 10 dB with 4,864 data symbols in 19 periods of the longest kind (256
        data symbols and a block of 15), so its last period is full, at rate 7, with bits that

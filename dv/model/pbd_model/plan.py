@@ -80,6 +80,8 @@ class TimePlan:
             return False
         if not 1 <= descriptor.data_symbols <= spec.MAX_DATA_SYMBOLS:
             return False
+        if modem.pilot_blocks(descriptor.data_symbols, descriptor.pilot_pitch) > spec.PILOT_BLOCKS_MAX:
+            return False
         if modem.total_symbols(uw_length, descriptor.data_symbols, descriptor.pilot_pitch, descriptor.pilot_length) < spec.MIN_BURST_SYMBOLS:
             return False
         bits = [2, 3, 4][descriptor.modulation]

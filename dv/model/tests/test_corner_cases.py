@@ -22,6 +22,7 @@ CORNER_CASES = [
     "enable_toggle",
     "pitch_throughput",
     "pitch_throughput_short",
+    "pilot_block_limit",
     "debug_stop_granularity",
     "reset_on_read",
     "idle_latency_limit_short_pitch",

@@ -91,3 +91,25 @@ def test_ambiguous_timing_is_refused():
     enable(table)
     with pytest.raises(plan.AmbiguousCase):
         table.check(burst(start_sample=300), REFERENCE, REFERENCE + PERIOD)
+
+
+@pytest.mark.parametrize("pitch", [1, 4, 64])
+def test_pilot_block_limit(pitch):
+    # Check both sides of 255 blocks, with the last period full and with one symbol in it
+    cases = [
+        (255 * pitch, "accepted"),
+        (254 * pitch + 1, "accepted"),
+        (255 * pitch + 1, "invalid"),
+        (256 * pitch, "invalid"),
+    ]
+    for data_symbols, outcome in cases:
+        table = timeplan()
+        enable(table)
+        result = table.check(burst(pilot_pitch=pitch, data_symbols=data_symbols), REFERENCE, REFERENCE + 600)
+        assert result[0] == outcome, (pitch, data_symbols)
+
+    # Accept the same data at the next pitch, so that only the block count was refused
+    table = timeplan()
+    enable(table)
+    result = table.check(burst(pilot_pitch=pitch + 1, data_symbols=255 * pitch + 1), REFERENCE, REFERENCE + 600)
+    assert result[0] == "accepted"
