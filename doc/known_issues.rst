@@ -53,12 +53,6 @@ Failing tests
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
-   * - ``dv/top`` ``idle_latency_limit_short_pitch`` (``make long``)
-     - Its burst was cut to 255 data symbols at pitch 1 (255 pilot blocks, the limit of the
-       interface specification), with A = 108 so that the decode still runs 10 iterations of
-       42 rows. It has not been run since, so it stays marked ``xfail`` until ``make long``
-       gives its verdict. The burst of 2,400 data symbols at pitch 1 that it sent before was
-       reported invalid, as the limit now requires.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commit
        329582b (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is

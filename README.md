@@ -81,6 +81,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,610 cycles | `make long` (`idle_latency_limit`) | 329582b |
 | The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,102 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | 329582b |
 | The same with a pilot block after every 10 data symbols (16APSK, 240 blocks) | 4,800 cycles | 4,278 cycles | `make long` (`idle_latency_limit_pitch10`) | afd7197 |
+| The same at pilot pitch 1 (16APSK, 255 data symbols and 255 blocks of one symbol, Zc 22) | 4,800 cycles | 4,176 cycles | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The iteration-limit run with the last needed sample opening its pool word | 4,800 cycles | 4,996 cycles, missed (see known issues) | `make long` (`idle_latency_limit_word_edge`) | 329582b |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`) | 22ed545 |
 | Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
