@@ -931,9 +931,36 @@ the port register. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is low. F
 and ``i_sample_count`` keep running and are only checked, as the time base requires, so a stop
 of any length changes no decision.
 
-A gate set to burst or transaction granularity can wait on data that a closed gate upstream
-holds back, and the instance then never reaches the stopped state. ``DBG_STATUS.STOP_PENDING``
-shows this, and a continue or a change of granularity ends it.
+The symbol gates (DATAPATH_SYMBOL, TRACK_SYMBOL and DEMAP_LLR) can finish a burst or chunk
+only while the datapath, tracking and the demapper still read the pool, take timing updates
+and hand their results on. Three rules keep those streams moving while a stop waits for a
+marker:
+
+* While a symbol gate waits for the end of its burst or chunk after a stop, every gate listed
+  as element or element only in the table of gates stays open. It closes in the first cycle
+  in which no symbol gate waits.
+* While DATAPATH_SYMBOL waits, TRACK_SYMBOL and DEMAP_LLR stay open, and while TRACK_SYMBOL
+  waits, DEMAP_LLR stays open. A symbol gate kept open past its own marker closes after the
+  next marker of its granularity once nothing keeps it open.
+* DATAPATH_SYMBOL and TRACK_SYMBOL stop no finer than the symbol gates after them. Burst is
+  taken as coarser than transaction, so DATAPATH_SYMBOL at transaction granularity with
+  TRACK_SYMBOL at burst granularity stops at burst granularity. ``DBG_GRANULARITY`` still
+  reads the value written.
+
+A gate applies a new granularity from the cycle after the register changes.
+
+A stop with a symbol gate at transaction granularity completes once the chunk in progress on
+each symbol gate has passed DEMAP_LLR. A chunk starts only when the pool holds its samples, so
+this takes no new samples and lasts at most one chunk through the datapath, tracking and the
+demapper. At burst granularity the stop completes once the first burst to end on the symbol
+streams has passed DEMAP_LLR. Its samples must arrive first, so the stop can last for the rest
+of that burst's air time plus the idle latency (8 µs, 4,800 cycles). The stopped state then
+follows as for an element stop, after any decode that an engine has started and the quiet
+cycles. ``DBG_STATUS.STOP_PENDING`` is set while the stop waits.
+
+After a single step the step gate is already closed when the stop from the end of the step
+arrives, and it is not kept open. A symbol gate at burst or transaction granularity that needs
+its stream then waits until a continue, a step or a change of granularity.
 
 Events
 ~~~~~~

@@ -781,13 +781,20 @@ Weaknesses
        transfer would be reported stopped too early. The bound is argued from the units' cycle
        budgets, not proved.
    * - Debug
-     - A stop with every gate at burst or transaction granularity in the middle of a burst stayed
-       pending for 4,000 cycles in ``debug_stop_granularity`` and its pitch-2 variant, with
-       DATAPATH_SYMBOL open, and in three of the four such stops TRACK_SYMBOL and DEMAP_LLR
-       as well. The datapath's pool reads and the timing updates it waits for pass element-only
-       gates, which close at the stop. The interface specification allows this, so the tests
-       then set every gate to element, but these granularities cannot stop the symbol gates at
-       the end of a running burst or chunk.
+     - After a single step the step gate is closed when the stop from the end of the step
+       arrives, and it is not held. A symbol gate at burst or transaction granularity that
+       needs the stepped stream then keeps ``STOP_PENDING`` set until a continue, a step or a
+       change of granularity. No test makes such a step.
+   * - Debug
+     - While a symbol gate waits for its marker, the AXI gates, PAYLOAD_OUT and the HARD
+       gates still close. That rate recovery never needs them to take the rest of a burst is
+       argued from the decode queue having a slot for every LLR buffer, not proved, and
+       ``debug_stop_burst_midburst`` and ``debug_stop_granularity`` exercise it on one plan.
+   * - Debug
+     - The stop bound at burst granularity on the symbol gates is the rest of a burst's air
+       time plus the idle latency, which is far longer than an element stop for long bursts on
+       slow carriers. ``debug_stop_burst_midburst`` measures it only on rate-2 bursts of 4,300
+       to 5,400 cycles (at most 2,100 cycles from the command to ``STOPPED``).
    * - Debug
      - The testbench puts burst and chunk markers on all 33 gates. At the top level only the
        symbol, LLR, hard-decision and payload gates have markers, and their wiring is checked

@@ -687,7 +687,10 @@ While the instance is stopped the testbench checks every cycle that ``s_axis_sam
 low, that no AXI read or write address is presented or accepted, and that no payload beat
 passes. After an APB stop the sample check starts exactly 5 cycles after the completing cycle of
 the write, and after ``i_debug_event`` 5 cycles after the cycle in which it is high at the port.
-It ends 5 cycles after the continue. ``o_debug_event`` must be a one-cycle pulse, never high
+When the last write to ``DBG_GRANULARITY`` set DATAPATH_SYMBOL, TRACK_SYMBOL or DEMAP_LLR
+to burst or transaction granularity, the sample check starts only when ``STOPPED`` is read,
+because SAMPLE_IN may stay open while those gates finish their unit. It ends 5 cycles after the
+continue. ``o_debug_event`` must be a one-cycle pulse, never high
 while no source is selected, and high exactly two cycles after an APB stop, an
 ``i_debug_event`` or the first beat of a packet that a selected PAYLOAD monitor watches by
 carrier.
@@ -771,19 +774,30 @@ carrier.
        stops are made while bursts run: at element granularity in the middle of a pitch-1
        burst, with every gate at burst granularity in the middle of a pitch-4 burst, with every
        gate at transaction granularity in the middle of a pitch-1 burst, and with every gate at
-       burst granularity by an ESN0 monitor on the last burst. Each APB stop must reach
-       ``STOPPED`` within 4,000 cycles of the command: 5 cycles of event latency, one
-       worst-case decode of 2,400 cycles that an engine finishes first, the 256 quiet cycles
-       and the polling. The monitor stop must be reached within 60,000 cycles of programming
-       the monitor, which includes the wait for its hit, and may not pend. The two mid-burst
-       stops at burst and transaction granularity may show ``STOP_PENDING`` instead, because
-       the symbol gates then wait for a burst or chunk end, and the datapath's pool reads and
-       the timing updates it waits for pass element-only gates. The interface specification
-       allows this (Granularity), so these two stops take the ``pending_fallback`` path. The
-       readout is checked at every stop, and the output must equal the unstopped run.
+       burst granularity by an ESN0 monitor on the last burst. The stop at element granularity
+       must reach ``STOPPED`` within 4,000 cycles of the command: 5 cycles of event latency,
+       one worst-case decode of 2,400 cycles that an engine finishes first, the 256 quiet
+       cycles and the polling. The two mid-burst stops at burst and transaction granularity
+       must reach it within 12,000 cycles, because the symbol gates first wait for the end of a
+       burst or chunk (limits as in ``debug_stop_burst_midburst``). The monitor stop must be
+       reached within 60,000 cycles of programming the monitor, which includes the wait for its
+       hit. No stop may fall back to element. The readout is checked at every stop, and the
+       output must equal the unstopped run.
    * - ``debug_stop_granularity_pitch2``
      - The program of ``debug_stop_granularity`` on the same plan with pitch-2 bursts (blocks
        of 1) in place of the pitch-1 bursts.
+   * - ``debug_stop_burst_midburst``
+     - The plan of ``debug_stop_granularity`` with four APB stops in the middle of bursts,
+       none of which may fall back to element: every gate at burst granularity in a pitch-4
+       burst, every gate at transaction granularity in a pitch-24 burst, every gate at burst
+       granularity but DEMAP_LLR at transaction in a pitch-4 burst, and every gate at burst
+       granularity but DATAPATH_SYMBOL at transaction in the pitch-256 burst. Each stop must
+       reach ``STOPPED`` within 12,000 cycles of the command: the second half of a burst of
+       4,300 to 5,400 cycles on air, the idle latency of 4,800 cycles, one worst-case decode of
+       2,400 cycles, the 256 quiet cycles and the polling. The contexts, buffer owners and
+       engines are read at each stop and the decode queue at the last, and the output must
+       equal the unstopped run. The design without the holds of the interface specification
+       (Granularity) fails the first stop with ``STOP_PENDING`` after 12,000 cycles.
    * - ``debug_reset_stopped``
      - ``reset_mid_traffic`` with monitors, granularity, event sources and the readout select
        set, stopped mid-burst and reset while stopped. ``DBG_GATE_STOPPED`` is read in the first

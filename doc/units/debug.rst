@@ -73,9 +73,10 @@ A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
 #. Set the granularity of the gates you care about in ``DBG_GRANULARITY``. Element is the default and stops fastest. Burst on ``DEMAP_LLR`` stops after the next burst
    end that reaches rate recovery.
 #. Write ``DBG_CTRL.STOP``, or let a monitor with its STOP bit hit.
-#. Poll ``DBG_STATUS`` until STOPPED is set. STOP_PENDING that stays set means a gate at burst or
-   transaction granularity waits for a beat that another closed gate holds back. Change that
-   gate to element, or continue.
+#. Poll ``DBG_STATUS`` until STOPPED is set. At burst granularity on the symbol gates this can
+   take the rest of a burst's air time, because the gates wait for its end. STOP_PENDING that
+   stays set after a single step means a symbol gate waits for a beat that the step gate holds
+   back. Change that gate to element, or continue.
 #. Read the objects you need. Write ``DBG_READ_SELECT`` and then read ``DBG_READ_DATA``.
 #. Write ``DBG_CTRL.CONTINUE``, or ``DBG_CTRL.STEP`` with ``STEP_GATE`` set to step one unit
    through one gate.
@@ -88,13 +89,29 @@ the instance that passed it on would circulate for ever. Bit 5 is meant for a ch
 Stop gates
 ----------
 
-A gate passes valid toward the consumer and ready toward the producer only while it is open,
-so a closed gate holds both sides of the handshake and touches no data. Once a beat has been
+A gate passes valid toward the consumer and ready toward the producer only while it is open, so
+a closed gate holds both sides of the handshake and touches no data. Once a beat has been
 presented to the consumer, the gate keeps it presented until it is taken, whatever events
 arrive. At element granularity a stop closes the gate in the cycle it arrives. At burst or
-transaction granularity the gate stays open while a burst or chunk is in progress (the last
-beat that passed did not carry the marker) and closes after the beat that carries it. Streams
-without a marker treat both settings as element.
+transaction granularity the gate stays open while a burst or chunk is in progress (the last beat
+that passed did not carry the marker) and closes after the beat that carries it. Streams without
+a marker treat both settings as element. Each gate takes its granularity into a register of its
+own, so a change applies from the next cycle.
+
+The holds of the interface specification (Granularity) arrive on ``i_hold``. A gate treats a
+held stop like a stop inside a unit: it stays open while ``i_hold`` is high and then closes at
+the next marker of its granularity, at once for an element gate. Every gate brings out
+``o_wait``, a register that is high while the gate is open or stopping inside a unit at its
+granularity. It is written from the next-cycle values of the gate's state and its granularity,
+so it is exact in the cycle the stop arrives, and the gate that raises it has not closed yet.
+``pbd_top`` forms the holds from the ``o_wait`` of the three symbol gates: their OR holds every
+element gate, DATAPATH_SYMBOL holds TRACK_SYMBOL and DEMAP_LLR, and TRACK_SYMBOL holds
+DEMAP_LLR. A hold therefore starts at a register and passes one OR gate before the gate logic,
+and no gate is held by a gate that it holds, so the holds always end. ``pbd_top`` also gives
+DATAPATH_SYMBOL and TRACK_SYMBOL the coarsest granularity of themselves and the symbol gates
+after them (``coarser_granularity`` in ``pbd_debug_pkg``). The AXI gates, PAYLOAD_OUT and the
+HARD gates are never held. A held gate is not closed, so it keeps STOPPED low and shows as open
+in ``DBG_GATE_STOPPED``.
 
 On the datapath and tracking symbol streams a transaction is one chunk. The datapath puts the
 chunk end after the look-ahead block that closes a chunk, and tracking puts it on the last
@@ -278,13 +295,17 @@ register, so their byte packs the registers that show where they wait:
 Verification
 ------------
 
-``dv/unit/debug`` runs ``pbd_csr`` and ``pbd_debug`` together over APB, with 33 gates on
-random streams of numbered beats in bursts and chunks, random valid and ready, and a
-scoreboard that checks every beat arrives once, in order and unchanged. A model of the
-specified gate behaviour checks each handshake against the cycle in which the bench expects
-each event at the gates. A bus checker follows every transfer of every test cycle by cycle
-against the wait states of the interface specification: ``pready`` low in each wait state and
-high in the completing cycle and between transfers, and ``pslverr`` only in a completing cycle.
+``dv/unit/debug`` runs ``pbd_csr`` and ``pbd_debug`` together over APB, with 33 gates on random
+streams of numbered beats in bursts and chunks, random valid and ready, and a scoreboard that
+checks every beat arrives once, in order and unchanged. The streams do not depend on each other,
+so the bench cannot show a stop that waits on another gate, and its gates have no hold. The
+holds are checked at the top level (``debug_stop_burst_midburst``) and in ``dv/unit/symdp``
+(``gate_stop_ahead``), where the tracking gate is held by the datapath gate as in ``pbd_top``. A
+model of the specified gate behaviour checks each handshake against the cycle in which the bench
+expects each event at the gates. A bus checker follows every transfer of every test cycle by
+cycle against the wait states of the interface specification: ``pready`` low in each wait state
+and high in the completing cycle and between transfers, and ``pslverr`` only in a completing
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -342,20 +363,21 @@ the first cycle after each reset.
 
 ``dv/formal/debug`` holds four proofs, all unbounded with abc pdr. ``make formal`` runs them
 all, and ``make formal-debug`` runs the first two in about 20 seconds. The first takes the stop
-gate at a payload of four bits with burst and chunk markers and every granularity. It shows that
-a beat is taken on one side exactly when it is taken on the other, that a presented beat is
-neither withdrawn nor changed, that a closed gate passes nothing, that no beat starts through an
-element gate in a stop cycle, and that a step lets one unit through and closes the gate. The
-second takes the write gate with a master that raises a write's data with or after its address,
-as the report writer does, and keeps at most three writes without data. It shows that no data
-beat is dropped, duplicated or withdrawn, that no data leaves while the gate holds its address,
-and that the gate reports quiet only with no write in flight. The same properties are concurrent
-assertions at the end of ``pbd_debug_gate`` and ``pbd_debug_write_gate``. The third takes the
-read gate and shows that no read address is dropped, duplicated, withdrawn or changed, that
-nothing new starts while the gate is stopped or closed, that a step passes one read, and that
-the gate reports quiet exactly when no read is in flight. The fourth takes the event network
-with all 33 gates and shows that every gate sees each stop, continue or step exactly
-``EVENT_LATENCY`` cycles after its source cycle, that a stop wins over a continue or step of
-the same cycle, and that only the chosen gate sees the step. The properties of the read gate
-and the network are written once in ``dv/formal/debug/*_props.sv`` and bound into every
-simulation that holds the module.
+gate at a payload of four bits with burst and chunk markers and every granularity, with
+``i_hold`` as a free input. It shows that a beat is taken on one side exactly when it is taken
+on the other, that a presented beat is neither withdrawn nor changed, that a closed gate passes
+nothing, that no beat starts through an element gate in a stop cycle without a hold, that a step
+lets one unit through and closes the gate, and that ``o_wait`` equals its definition from the
+gate's registers in every cycle. The second takes the write gate with a master that raises a
+write's data with or after its address, as the report writer does, and keeps at most three
+writes without data. It shows that no data beat is dropped, duplicated or withdrawn, that no
+data leaves while the gate holds its address, and that the gate reports quiet only with no write
+in flight. The same properties are concurrent assertions at the end of ``pbd_debug_gate`` and
+``pbd_debug_write_gate``. The third takes the read gate and shows that no read address is
+dropped, duplicated, withdrawn or changed, that nothing new starts while the gate is stopped or
+closed, that a step passes one read, and that the gate reports quiet exactly when no read is in
+flight. The fourth takes the event network with all 33 gates and shows that every gate sees each
+stop, continue or step exactly ``EVENT_LATENCY`` cycles after its source cycle, that a stop wins
+over a continue or step of the same cycle, and that only the chosen gate sees the step. The
+properties of the read gate and the network are written once in ``dv/formal/debug/*_props.sv``
+and bound into every simulation that holds the module.

@@ -76,6 +76,7 @@ package pbd_tb_debug_pkg;
     u64_t strict_until;
     bit stop_possible;
     int payload_granularity;
+    bit symbol_coarse;
     bit [31:0] event_select;
     int payload_monitor_carrier;
     int steps;
@@ -111,6 +112,7 @@ package pbd_tb_debug_pkg;
       strict_until = NEVER;
       stop_possible = 0;
       payload_granularity = 0;
+      symbol_coarse = 0;
       event_select = 0;
       payload_monitor_carrier = -1;
       steps = 0;
@@ -231,7 +233,9 @@ package pbd_tb_debug_pkg;
 
         // Check that nothing passes while stopped
         if (now >= strict_from && now <= strict_until) begin
-          if (svif.tready) fail($sformatf("s_axis_sample_tready high at %0d in a debug stop", now));
+          // Sample input may stay open until STOPPED while a symbol gate finishes its unit
+          if (svif.tready && (!symbol_coarse || now >= stopped_from))
+            fail($sformatf("s_axis_sample_tready high at %0d in a debug stop", now));
           if (avif.arvalid && !arvalid_last)
             fail($sformatf("read address presented at %0d in a debug stop", now));
           if (avif.awvalid && !awvalid_last)
@@ -367,6 +371,17 @@ package pbd_tb_debug_pkg;
     endtask
 
     task automatic write_register(bit [15:0] address, bit [31:0] value);
+      bit [1:0] fields[3];
+      fields = '{value[1:0], value[5:4], value[7:6]};
+
+      // Note whether DATAPATH_SYMBOL, TRACK_SYMBOL or DEMAP_LLR stops at a unit end
+      if (address == reg_address("DBG_GRANULARITY", 1)) begin
+        symbol_coarse = 0;
+        foreach (fields[index]) begin
+          if (fields[index] == 2'd1 || fields[index] == 2'd2) symbol_coarse = 1;
+        end
+      end
+
       if (address == reg_address("DBG_CTRL")) begin
         ctrl_shadow = value & CTRL_KEEP;
         if (value[8]) begin
@@ -465,6 +480,7 @@ package pbd_tb_debug_pkg;
             apb.write(reg_address("DBG_GRANULARITY", index), 32'h0);
           end
           payload_granularity = 0;
+          symbol_coarse = 0;
           pending_fallbacks++;
           fallback = 0;
           start = dvif.cycle;

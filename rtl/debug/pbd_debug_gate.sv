@@ -15,6 +15,7 @@ module pbd_debug_gate
     input logic         i_continue,
     input logic         i_step,
     input granularity_e i_granularity,
+    input logic         i_hold,
 
     // Producer side
     input  logic              i_valid,
@@ -33,36 +34,40 @@ module pbd_debug_gate
     output logic o_waiting,
     output logic o_passed,
     output logic o_unit_passed,
-    output logic o_step_event
+    output logic o_step_event,
+    output logic o_wait
 );
 
-  granularity_e granularity;
+  granularity_e granularity_nxt;
+  granularity_e granularity_r;
   logic open_r, open_nxt;
   logic open_now;
   logic draining_r, draining_nxt;
   logic presented_r;
   logic armed_r, armed_nxt;
   logic armed;
-  logic in_burst_r;
-  logic in_chunk_r;
+  logic in_burst_r, in_burst_nxt;
+  logic in_chunk_r, in_chunk_nxt;
+  logic wait_r;
   logic resume;
-  logic unit_open;
+  logic stopping;
+  logic unit_open, unit_open_nxt;
   logic unit_end;
   logic pass;
   logic handshake;
 
   // Fall back to element where the stream has no such marker
   always_comb begin
-    granularity = GRAN_ELEMENT;
-    if (i_granularity == GRAN_BURST && HAS_BURST) granularity = GRAN_BURST;
-    if (i_granularity == GRAN_TRANSACTION && HAS_CHUNK) granularity = GRAN_TRANSACTION;
+    granularity_nxt = GRAN_ELEMENT;
+    if (i_granularity == GRAN_BURST && HAS_BURST) granularity_nxt = GRAN_BURST;
+    if (i_granularity == GRAN_TRANSACTION && HAS_CHUNK) granularity_nxt = GRAN_TRANSACTION;
   end
 
   // Find whether a burst or chunk is in progress at this granularity
   always_comb begin
     unit_open = 1'b0;
     unit_end  = 1'b1;
-    case (granularity)
+    case (granularity_r)
       GRAN_BURST: begin
         unit_open = in_burst_r;
         unit_end  = i_burst_last;
@@ -75,14 +80,35 @@ module pbd_debug_gate
     endcase
   end
 
+  // Follow the unit markers
+  always_comb begin
+    in_burst_nxt = in_burst_r;
+    in_chunk_nxt = in_chunk_r;
+    if (handshake) begin
+      in_burst_nxt = HAS_BURST && !i_burst_last;
+      in_chunk_nxt = HAS_CHUNK && !i_chunk_last;
+    end
+  end
+
+  always_comb begin
+    case (granularity_nxt)
+      GRAN_BURST: unit_open_nxt = in_burst_nxt;
+      GRAN_TRANSACTION: unit_open_nxt = in_chunk_nxt;
+      default: unit_open_nxt = 1'b0;
+    endcase
+  end
+
   // A stop wins over a continue that arrives with it
   assign resume = (i_continue || i_step) && !i_stop;
   assign open_now = (open_r || resume) && !i_stop;
-  assign draining_nxt = (draining_r || (i_stop && open_r)) && unit_open && !resume &&
-      !(handshake && unit_end);
+  assign stopping = draining_r || (i_stop && open_r);
+
+  // Drain to the marker, or for as long as a hold lasts
+  assign draining_nxt = stopping && !resume && !o_step_event &&
+      (i_hold || (unit_open && !(handshake && unit_end)));
 
   // Keep offering a beat already presented
-  assign pass = open_now || presented_r || ((draining_r || (i_stop && open_r)) && unit_open);
+  assign pass = open_now || presented_r || (stopping && (unit_open || i_hold));
   assign o_valid = i_valid && pass;
   assign o_ready = i_ready && pass;
   assign handshake = o_valid && i_ready;
@@ -100,15 +126,17 @@ module pbd_debug_gate
       armed_r <= 1'b0;
       in_burst_r <= 1'b0;
       in_chunk_r <= 1'b0;
+      granularity_r <= GRAN_ELEMENT;
+      wait_r <= 1'b0;
     end else begin
       open_r <= open_nxt;
       draining_r <= draining_nxt;
       presented_r <= o_valid && !i_ready;
       armed_r <= armed_nxt;
-      if (handshake) begin
-        in_burst_r <= HAS_BURST && !i_burst_last;
-        in_chunk_r <= HAS_CHUNK && !i_chunk_last;
-      end
+      in_burst_r <= in_burst_nxt;
+      in_chunk_r <= in_chunk_nxt;
+      granularity_r <= granularity_nxt;
+      wait_r <= (open_nxt || draining_nxt) && unit_open_nxt;
     end
   end
 
@@ -118,6 +146,9 @@ module pbd_debug_gate
   assign o_passed = handshake;
   assign o_unit_passed = handshake && unit_end;
   assign o_step_event = armed && handshake && unit_end;
+
+  // Open or stopping inside a unit, as a register
+  assign o_wait = wait_r;
 
 `ifndef SYNTHESIS
   a_one_beat_each_side :
@@ -143,7 +174,17 @@ module pbd_debug_gate
 
   a_element_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_stop && granularity == GRAN_ELEMENT && !presented_r |-> !o_valid);
+    i_stop && granularity_r == GRAN_ELEMENT && !presented_r && !i_hold |-> !o_valid);
+
+  a_wait_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wait == ((open_r || draining_r) && unit_open));
+`endif
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) assert (o_wait == ((open_r || draining_r) && unit_open));
+  end
 `endif
 
 endmodule

@@ -21,6 +21,14 @@ package pbd_debug_pkg;
     GRAN_TRANSACTION = 2'd2
   } granularity_e;
 
+  // Burst is coarser than transaction, and a code without a meaning is element
+  function automatic granularity_e coarser_granularity(input granularity_e first,
+                                                       input granularity_e second);
+    if (first == GRAN_BURST || second == GRAN_BURST) return GRAN_BURST;
+    if (first == GRAN_TRANSACTION || second == GRAN_TRANSACTION) return GRAN_TRANSACTION;
+    return GRAN_ELEMENT;
+  endfunction
+
   // Gate numbers
   localparam int GATE_SAMPLE_IN = 0;
   localparam int GATE_DESC_READ = 1;

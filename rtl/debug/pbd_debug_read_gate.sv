@@ -41,6 +41,7 @@ module pbd_debug_read_gate
   logic done;
 
   // Close on the address channel only, so every issued read completes
+  /* verilator lint_off PINCONNECTEMPTY */
   pbd_debug_gate #(
       .DATA_W   (DATA_W),
       .HAS_BURST(1'b0),
@@ -52,6 +53,7 @@ module pbd_debug_read_gate
       .i_continue   (i_continue),
       .i_step       (i_step),
       .i_granularity(i_granularity),
+      .i_hold       (1'b0),
       .i_valid      (i_address_valid),
       .o_ready      (o_address_ready),
       .i_data       (i_address),
@@ -64,8 +66,10 @@ module pbd_debug_read_gate
       .o_waiting    (o_waiting),
       .o_passed     (address_passed),
       .o_unit_passed(o_unit_passed),
-      .o_step_event (o_step_event)
+      .o_step_event (o_step_event),
+      .o_wait       ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Count reads in flight
   assign done = i_data_valid && i_data_ready && i_data_last;

@@ -51,6 +51,7 @@ module pbd_debug_write_gate
   logic data_last_passed;
 
   // Close on the address channel, so every issued write completes
+  /* verilator lint_off PINCONNECTEMPTY */
   pbd_debug_gate #(
       .DATA_W   (DATA_W),
       .HAS_BURST(1'b0),
@@ -62,6 +63,7 @@ module pbd_debug_write_gate
       .i_continue   (i_continue),
       .i_step       (i_step),
       .i_granularity(i_granularity),
+      .i_hold       (1'b0),
       .i_valid      (i_address_valid),
       .o_ready      (o_address_ready),
       .i_data       (i_address),
@@ -74,8 +76,10 @@ module pbd_debug_write_gate
       .o_waiting    (o_waiting),
       .o_passed     (address_passed),
       .o_unit_passed(o_unit_passed),
-      .o_step_event (o_step_event)
+      .o_step_event (o_step_event),
+      .o_wait       ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Let data through beside its presented address or for an address already issued. Data
   // may finish before its address is taken, so the owed count can go below zero.

@@ -357,6 +357,11 @@ module pbd_top
   logic [NUM_GATES-1:0] gate_passed;
   logic [NUM_GATES-1:0] gate_unit_passed;
   logic [NUM_GATES-1:0] gate_step_event;
+  logic [NUM_GATES-1:0] gate_wait;
+  logic [NUM_GATES-1:0] gate_hold;
+  logic symbol_wait;
+  granularity_e datapath_symbol_granularity;
+  granularity_e track_symbol_granularity;
   logic desc_read_quiet;
   logic report_write_quiet;
   logic report_data_passed;
@@ -936,6 +941,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_SAMPLE_IN]),
       .i_step       (gate_step[GATE_SAMPLE_IN]),
       .i_granularity(granularity[GATE_SAMPLE_IN]),
+      .i_hold       (gate_hold[GATE_SAMPLE_IN]),
       .i_valid      (s_axis_sample_tvalid),
       .o_ready      (s_axis_sample_tready),
       .i_data       ({s_axis_sample_tuser, s_axis_sample_tid, s_axis_sample_tdata}),
@@ -948,7 +954,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_SAMPLE_IN]),
       .o_passed     (gate_passed[GATE_SAMPLE_IN]),
       .o_unit_passed(gate_unit_passed[GATE_SAMPLE_IN]),
-      .o_step_event (gate_step_event[GATE_SAMPLE_IN])
+      .o_step_event (gate_step_event[GATE_SAMPLE_IN]),
+      .o_wait       (gate_wait[GATE_SAMPLE_IN])
   );
 
   // Payload packets
@@ -963,6 +970,7 @@ module pbd_top
       .i_continue(gate_continue[GATE_PAYLOAD_OUT]),
       .i_step(gate_step[GATE_PAYLOAD_OUT]),
       .i_granularity(granularity[GATE_PAYLOAD_OUT]),
+      .i_hold(gate_hold[GATE_PAYLOAD_OUT]),
       .i_valid(payload_valid),
       .o_ready(payload_ready),
       .i_data({
@@ -977,7 +985,8 @@ module pbd_top
       .o_waiting(gate_waiting[GATE_PAYLOAD_OUT]),
       .o_passed(gate_passed[GATE_PAYLOAD_OUT]),
       .o_unit_passed(gate_unit_passed[GATE_PAYLOAD_OUT]),
-      .o_step_event(gate_step_event[GATE_PAYLOAD_OUT])
+      .o_step_event(gate_step_event[GATE_PAYLOAD_OUT]),
+      .o_wait(gate_wait[GATE_PAYLOAD_OUT])
   );
 
   // Descriptor reads, closed by holding the read address
@@ -1052,6 +1061,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_RATE]),
       .i_step       (gate_step[GATE_RATE]),
       .i_granularity(granularity[GATE_RATE]),
+      .i_hold       (gate_hold[GATE_RATE]),
       .i_valid      (tp_rate_valid),
       .o_ready      (ingest_rate_ready_gated),
       .i_data       (tp_rate),
@@ -1064,7 +1074,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_RATE]),
       .o_passed     (gate_passed[GATE_RATE]),
       .o_unit_passed(gate_unit_passed[GATE_RATE]),
-      .o_step_event (gate_step_event[GATE_RATE])
+      .o_step_event (gate_step_event[GATE_RATE]),
+      .o_wait       (gate_wait[GATE_RATE])
   );
 
   // Stamped samples into the pool
@@ -1079,6 +1090,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_POOL_SAMPLE]),
       .i_step       (gate_step[GATE_POOL_SAMPLE]),
       .i_granularity(granularity[GATE_POOL_SAMPLE]),
+      .i_hold       (gate_hold[GATE_POOL_SAMPLE]),
       .i_valid      (ingest_sample_valid),
       .o_ready      (pool_sample_ready_gated),
       .i_data       (ingest_sample),
@@ -1091,7 +1103,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_POOL_SAMPLE]),
       .o_passed     (gate_passed[GATE_POOL_SAMPLE]),
       .o_unit_passed(gate_unit_passed[GATE_POOL_SAMPLE]),
-      .o_step_event (gate_step_event[GATE_POOL_SAMPLE])
+      .o_step_event (gate_step_event[GATE_POOL_SAMPLE]),
+      .o_wait       (gate_wait[GATE_POOL_SAMPLE])
   );
 
   // Window notices
@@ -1106,6 +1119,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_WINDOW]),
       .i_step       (gate_step[GATE_WINDOW]),
       .i_granularity(granularity[GATE_WINDOW]),
+      .i_hold       (gate_hold[GATE_WINDOW]),
       .i_valid      (pool_window_valid),
       .o_ready      (det_window_ready_gated),
       .i_data       (pool_window),
@@ -1118,7 +1132,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_WINDOW]),
       .o_passed     (gate_passed[GATE_WINDOW]),
       .o_unit_passed(gate_unit_passed[GATE_WINDOW]),
-      .o_step_event (gate_step_event[GATE_WINDOW])
+      .o_step_event (gate_step_event[GATE_WINDOW]),
+      .o_wait       (gate_wait[GATE_WINDOW])
   );
 
   // Fill notices
@@ -1133,6 +1148,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_FILL]),
       .i_step       (gate_step[GATE_FILL]),
       .i_granularity(granularity[GATE_FILL]),
+      .i_hold       (gate_hold[GATE_FILL]),
       .i_valid      (pool_fill_valid),
       .o_ready      (dp_fill_ready_gated),
       .i_data       (pool_fill),
@@ -1145,7 +1161,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_FILL]),
       .o_passed     (gate_passed[GATE_FILL]),
       .o_unit_passed(gate_unit_passed[GATE_FILL]),
-      .o_step_event (gate_step_event[GATE_FILL])
+      .o_step_event (gate_step_event[GATE_FILL]),
+      .o_wait       (gate_wait[GATE_FILL])
   );
 
   // Detector pool reads
@@ -1160,6 +1177,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DETECT_READ]),
       .i_step       (gate_step[GATE_DETECT_READ]),
       .i_granularity(granularity[GATE_DETECT_READ]),
+      .i_hold       (gate_hold[GATE_DETECT_READ]),
       .i_valid      (det_read_valid),
       .o_ready      (pool_det_read_ready_gated),
       .i_data       (det_read),
@@ -1172,7 +1190,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DETECT_READ]),
       .o_passed     (gate_passed[GATE_DETECT_READ]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_READ]),
-      .o_step_event (gate_step_event[GATE_DETECT_READ])
+      .o_step_event (gate_step_event[GATE_DETECT_READ]),
+      .o_wait       (gate_wait[GATE_DETECT_READ])
   );
 
   // Coarse estimator pool reads
@@ -1187,6 +1206,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_COARSE_READ]),
       .i_step       (gate_step[GATE_COARSE_READ]),
       .i_granularity(granularity[GATE_COARSE_READ]),
+      .i_hold       (gate_hold[GATE_COARSE_READ]),
       .i_valid      (coarse_read_valid),
       .o_ready      (pool_coarse_read_ready_gated),
       .i_data       (coarse_read),
@@ -1199,7 +1219,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_COARSE_READ]),
       .o_passed     (gate_passed[GATE_COARSE_READ]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_READ]),
-      .o_step_event (gate_step_event[GATE_COARSE_READ])
+      .o_step_event (gate_step_event[GATE_COARSE_READ]),
+      .o_wait       (gate_wait[GATE_COARSE_READ])
   );
 
   // Datapath pool reads
@@ -1214,6 +1235,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DATAPATH_READ]),
       .i_step       (gate_step[GATE_DATAPATH_READ]),
       .i_granularity(granularity[GATE_DATAPATH_READ]),
+      .i_hold       (gate_hold[GATE_DATAPATH_READ]),
       .i_valid      (dp_read_valid),
       .o_ready      (pool_dp_read_ready_gated),
       .i_data       (dp_read),
@@ -1226,7 +1248,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DATAPATH_READ]),
       .o_passed     (gate_passed[GATE_DATAPATH_READ]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_READ]),
-      .o_step_event (gate_step_event[GATE_DATAPATH_READ])
+      .o_step_event (gate_step_event[GATE_DATAPATH_READ]),
+      .o_wait       (gate_wait[GATE_DATAPATH_READ])
   );
 
   // Detector page releases
@@ -1241,6 +1264,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DETECT_RELEASE]),
       .i_step       (gate_step[GATE_DETECT_RELEASE]),
       .i_granularity(granularity[GATE_DETECT_RELEASE]),
+      .i_hold       (gate_hold[GATE_DETECT_RELEASE]),
       .i_valid      (det_release_valid),
       .o_ready      (pool_det_release_ready_gated),
       .i_data       (det_release),
@@ -1253,7 +1277,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DETECT_RELEASE]),
       .o_passed     (gate_passed[GATE_DETECT_RELEASE]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_RELEASE]),
-      .o_step_event (gate_step_event[GATE_DETECT_RELEASE])
+      .o_step_event (gate_step_event[GATE_DETECT_RELEASE]),
+      .o_wait       (gate_wait[GATE_DETECT_RELEASE])
   );
 
   // Datapath page releases
@@ -1268,6 +1293,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DATAPATH_RELEASE]),
       .i_step       (gate_step[GATE_DATAPATH_RELEASE]),
       .i_granularity(granularity[GATE_DATAPATH_RELEASE]),
+      .i_hold       (gate_hold[GATE_DATAPATH_RELEASE]),
       .i_valid      (dp_release_valid),
       .o_ready      (pool_dp_release_ready_gated),
       .i_data       (dp_release),
@@ -1280,7 +1306,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DATAPATH_RELEASE]),
       .o_passed     (gate_passed[GATE_DATAPATH_RELEASE]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_RELEASE]),
-      .o_step_event (gate_step_event[GATE_DATAPATH_RELEASE])
+      .o_step_event (gate_step_event[GATE_DATAPATH_RELEASE]),
+      .o_wait       (gate_wait[GATE_DATAPATH_RELEASE])
   );
 
   // Detector results
@@ -1295,6 +1322,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DETECT_RESULT]),
       .i_step       (gate_step[GATE_DETECT_RESULT]),
       .i_granularity(granularity[GATE_DETECT_RESULT]),
+      .i_hold       (gate_hold[GATE_DETECT_RESULT]),
       .i_valid      (det_result_valid),
       .o_ready      (coarse_result_ready_gated),
       .i_data       (det_result),
@@ -1307,7 +1335,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DETECT_RESULT]),
       .o_passed     (gate_passed[GATE_DETECT_RESULT]),
       .o_unit_passed(gate_unit_passed[GATE_DETECT_RESULT]),
-      .o_step_event (gate_step_event[GATE_DETECT_RESULT])
+      .o_step_event (gate_step_event[GATE_DETECT_RESULT]),
+      .o_wait       (gate_wait[GATE_DETECT_RESULT])
   );
 
   // Initial burst state
@@ -1322,6 +1351,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_COARSE_INIT]),
       .i_step       (gate_step[GATE_COARSE_INIT]),
       .i_granularity(granularity[GATE_COARSE_INIT]),
+      .i_hold       (gate_hold[GATE_COARSE_INIT]),
       .i_valid      (coarse_init_valid),
       .o_ready      (dp_init_ready_gated),
       .i_data       (coarse_init),
@@ -1334,7 +1364,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_COARSE_INIT]),
       .o_passed     (gate_passed[GATE_COARSE_INIT]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_INIT]),
-      .o_step_event (gate_step_event[GATE_COARSE_INIT])
+      .o_step_event (gate_step_event[GATE_COARSE_INIT]),
+      .o_wait       (gate_wait[GATE_COARSE_INIT])
   );
 
   // Coarse report metrics
@@ -1349,6 +1380,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_COARSE_METRICS]),
       .i_step       (gate_step[GATE_COARSE_METRICS]),
       .i_granularity(granularity[GATE_COARSE_METRICS]),
+      .i_hold       (gate_hold[GATE_COARSE_METRICS]),
       .i_valid      (coarse_metrics_valid),
       .o_ready      (out_coarse_ready_gated),
       .i_data       (coarse_metrics),
@@ -1361,7 +1393,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_COARSE_METRICS]),
       .o_passed     (gate_passed[GATE_COARSE_METRICS]),
       .o_unit_passed(gate_unit_passed[GATE_COARSE_METRICS]),
-      .o_step_event (gate_step_event[GATE_COARSE_METRICS])
+      .o_step_event (gate_step_event[GATE_COARSE_METRICS]),
+      .o_wait       (gate_wait[GATE_COARSE_METRICS])
   );
 
   // Datapath symbols
@@ -1375,7 +1408,8 @@ module pbd_top
       .i_stop       (gate_stop[GATE_DATAPATH_SYMBOL]),
       .i_continue   (gate_continue[GATE_DATAPATH_SYMBOL]),
       .i_step       (gate_step[GATE_DATAPATH_SYMBOL]),
-      .i_granularity(granularity[GATE_DATAPATH_SYMBOL]),
+      .i_granularity(datapath_symbol_granularity),
+      .i_hold       (gate_hold[GATE_DATAPATH_SYMBOL]),
       .i_valid      (dp_symbol_valid),
       .o_ready      (track_symbol_ready_gated),
       .i_data       (dp_symbol),
@@ -1388,7 +1422,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DATAPATH_SYMBOL]),
       .o_passed     (gate_passed[GATE_DATAPATH_SYMBOL]),
       .o_unit_passed(gate_unit_passed[GATE_DATAPATH_SYMBOL]),
-      .o_step_event (gate_step_event[GATE_DATAPATH_SYMBOL])
+      .o_step_event (gate_step_event[GATE_DATAPATH_SYMBOL]),
+      .o_wait       (gate_wait[GATE_DATAPATH_SYMBOL])
   );
 
   // Timing updates
@@ -1403,6 +1438,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_TRACK_TIMING]),
       .i_step       (gate_step[GATE_TRACK_TIMING]),
       .i_granularity(granularity[GATE_TRACK_TIMING]),
+      .i_hold       (gate_hold[GATE_TRACK_TIMING]),
       .i_valid      (track_timing_valid),
       .o_ready      (dp_timing_ready_gated),
       .i_data       (track_timing),
@@ -1415,7 +1451,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_TRACK_TIMING]),
       .o_passed     (gate_passed[GATE_TRACK_TIMING]),
       .o_unit_passed(gate_unit_passed[GATE_TRACK_TIMING]),
-      .o_step_event (gate_step_event[GATE_TRACK_TIMING])
+      .o_step_event (gate_step_event[GATE_TRACK_TIMING]),
+      .o_wait       (gate_wait[GATE_TRACK_TIMING])
   );
 
   // Tracked symbols
@@ -1429,7 +1466,8 @@ module pbd_top
       .i_stop       (gate_stop[GATE_TRACK_SYMBOL]),
       .i_continue   (gate_continue[GATE_TRACK_SYMBOL]),
       .i_step       (gate_step[GATE_TRACK_SYMBOL]),
-      .i_granularity(granularity[GATE_TRACK_SYMBOL]),
+      .i_granularity(track_symbol_granularity),
+      .i_hold       (gate_hold[GATE_TRACK_SYMBOL]),
       .i_valid      (track_symbol_valid),
       .o_ready      (demap_symbol_ready_gated),
       .i_data       (track_symbol),
@@ -1442,7 +1480,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_TRACK_SYMBOL]),
       .o_passed     (gate_passed[GATE_TRACK_SYMBOL]),
       .o_unit_passed(gate_unit_passed[GATE_TRACK_SYMBOL]),
-      .o_step_event (gate_step_event[GATE_TRACK_SYMBOL])
+      .o_step_event (gate_step_event[GATE_TRACK_SYMBOL]),
+      .o_wait       (gate_wait[GATE_TRACK_SYMBOL])
   );
 
   // LLRs
@@ -1457,6 +1496,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DEMAP_LLR]),
       .i_step       (gate_step[GATE_DEMAP_LLR]),
       .i_granularity(granularity[GATE_DEMAP_LLR]),
+      .i_hold       (gate_hold[GATE_DEMAP_LLR]),
       .i_valid      (demap_llr_valid),
       .o_ready      (rr_llr_ready_gated),
       .i_data       (demap_llr),
@@ -1469,7 +1509,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DEMAP_LLR]),
       .o_passed     (gate_passed[GATE_DEMAP_LLR]),
       .o_unit_passed(gate_unit_passed[GATE_DEMAP_LLR]),
-      .o_step_event (gate_step_event[GATE_DEMAP_LLR])
+      .o_step_event (gate_step_event[GATE_DEMAP_LLR]),
+      .o_wait       (gate_wait[GATE_DEMAP_LLR])
   );
 
   // Es/N0 metrics
@@ -1484,6 +1525,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DEMAP_ESN0]),
       .i_step       (gate_step[GATE_DEMAP_ESN0]),
       .i_granularity(granularity[GATE_DEMAP_ESN0]),
+      .i_hold       (gate_hold[GATE_DEMAP_ESN0]),
       .i_valid      (demap_esn0_valid),
       .o_ready      (out_esn0_ready_gated),
       .i_data       (demap_esn0),
@@ -1496,7 +1538,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DEMAP_ESN0]),
       .o_passed     (gate_passed[GATE_DEMAP_ESN0]),
       .o_unit_passed(gate_unit_passed[GATE_DEMAP_ESN0]),
-      .o_step_event (gate_step_event[GATE_DEMAP_ESN0])
+      .o_step_event (gate_step_event[GATE_DEMAP_ESN0]),
+      .o_wait       (gate_wait[GATE_DEMAP_ESN0])
   );
 
   // LLR buffer requests
@@ -1511,6 +1554,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_LLR_REQUEST]),
       .i_step       (gate_step[GATE_LLR_REQUEST]),
       .i_granularity(granularity[GATE_LLR_REQUEST]),
+      .i_hold       (gate_hold[GATE_LLR_REQUEST]),
       .i_valid      (dp_llr_request_valid),
       .o_ready      (rr_llr_request_ready_gated),
       .i_data       (dp_llr_request),
@@ -1523,7 +1567,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_LLR_REQUEST]),
       .o_passed     (gate_passed[GATE_LLR_REQUEST]),
       .o_unit_passed(gate_unit_passed[GATE_LLR_REQUEST]),
-      .o_step_event (gate_step_event[GATE_LLR_REQUEST])
+      .o_step_event (gate_step_event[GATE_LLR_REQUEST]),
+      .o_wait       (gate_wait[GATE_LLR_REQUEST])
   );
 
   // Decode jobs
@@ -1538,6 +1583,7 @@ module pbd_top
       .i_continue   (gate_continue[GATE_DECODE_JOB]),
       .i_step       (gate_step[GATE_DECODE_JOB]),
       .i_granularity(granularity[GATE_DECODE_JOB]),
+      .i_hold       (gate_hold[GATE_DECODE_JOB]),
       .i_valid      (rr_job_valid),
       .o_ready      (ds_job_ready_gated),
       .i_data       (rr_job),
@@ -1550,7 +1596,8 @@ module pbd_top
       .o_waiting    (gate_waiting[GATE_DECODE_JOB]),
       .o_passed     (gate_passed[GATE_DECODE_JOB]),
       .o_unit_passed(gate_unit_passed[GATE_DECODE_JOB]),
-      .o_step_event (gate_step_event[GATE_DECODE_JOB])
+      .o_step_event (gate_step_event[GATE_DECODE_JOB]),
+      .o_wait       (gate_wait[GATE_DECODE_JOB])
   );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_gates
@@ -1566,6 +1613,7 @@ module pbd_top
         .i_continue   (gate_continue[GATE_ENGINE_JOB+engine]),
         .i_step       (gate_step[GATE_ENGINE_JOB+engine]),
         .i_granularity(granularity[GATE_ENGINE_JOB+engine]),
+        .i_hold       (gate_hold[GATE_ENGINE_JOB+engine]),
         .i_valid      (ds_engine_job_valid[engine]),
         .o_ready      (ldpc_job_ready_gated[engine]),
         .i_data       (ds_engine_job[engine]),
@@ -1578,7 +1626,8 @@ module pbd_top
         .o_waiting    (gate_waiting[GATE_ENGINE_JOB+engine]),
         .o_passed     (gate_passed[GATE_ENGINE_JOB+engine]),
         .o_unit_passed(gate_unit_passed[GATE_ENGINE_JOB+engine]),
-        .o_step_event (gate_step_event[GATE_ENGINE_JOB+engine])
+        .o_step_event (gate_step_event[GATE_ENGINE_JOB+engine]),
+        .o_wait       (gate_wait[GATE_ENGINE_JOB+engine])
     );
 
     // Hard decisions of the engine
@@ -1593,6 +1642,7 @@ module pbd_top
         .i_continue   (gate_continue[GATE_HARD+engine]),
         .i_step       (gate_step[GATE_HARD+engine]),
         .i_granularity(granularity[GATE_HARD+engine]),
+        .i_hold       (gate_hold[GATE_HARD+engine]),
         .i_valid      (ldpc_hard_valid[engine]),
         .o_ready      (out_hard_ready_gated[engine]),
         .i_data       (ldpc_hard[engine]),
@@ -1605,7 +1655,8 @@ module pbd_top
         .o_waiting    (gate_waiting[GATE_HARD+engine]),
         .o_passed     (gate_passed[GATE_HARD+engine]),
         .o_unit_passed(gate_unit_passed[GATE_HARD+engine]),
-        .o_step_event (gate_step_event[GATE_HARD+engine])
+        .o_step_event (gate_step_event[GATE_HARD+engine]),
+        .o_wait       (gate_wait[GATE_HARD+engine])
     );
 
     // Decode results of the engine
@@ -1620,6 +1671,7 @@ module pbd_top
         .i_continue   (gate_continue[GATE_RESULT+engine]),
         .i_step       (gate_step[GATE_RESULT+engine]),
         .i_granularity(granularity[GATE_RESULT+engine]),
+        .i_hold       (gate_hold[GATE_RESULT+engine]),
         .i_valid      (ldpc_result_valid[engine]),
         .o_ready      (out_result_ready_gated[engine]),
         .i_data       (ldpc_result[engine]),
@@ -1632,7 +1684,8 @@ module pbd_top
         .o_waiting    (gate_waiting[GATE_RESULT+engine]),
         .o_passed     (gate_passed[GATE_RESULT+engine]),
         .o_unit_passed(gate_unit_passed[GATE_RESULT+engine]),
-        .o_step_event (gate_step_event[GATE_RESULT+engine])
+        .o_step_event (gate_step_event[GATE_RESULT+engine]),
+        .o_wait       (gate_wait[GATE_RESULT+engine])
     );
   end
 
@@ -1649,6 +1702,7 @@ module pbd_top
         .i_continue   (gate_continue[GATE_OUTCOME+source]),
         .i_step       (gate_step[GATE_OUTCOME+source]),
         .i_granularity(granularity[GATE_OUTCOME+source]),
+        .i_hold       (gate_hold[GATE_OUTCOME+source]),
         .i_valid      (outcome_valid[source]),
         .o_ready      (outcome_ready_gated[source]),
         .i_data       (outcome[source]),
@@ -1661,7 +1715,8 @@ module pbd_top
         .o_waiting    (gate_waiting[GATE_OUTCOME+source]),
         .o_passed     (gate_passed[GATE_OUTCOME+source]),
         .o_unit_passed(gate_unit_passed[GATE_OUTCOME+source]),
-        .o_step_event (gate_step_event[GATE_OUTCOME+source])
+        .o_step_event (gate_step_event[GATE_OUTCOME+source]),
+        .o_wait       (gate_wait[GATE_OUTCOME+source])
     );
   end
 
@@ -1852,6 +1907,31 @@ module pbd_top
     axi_wvalid
   };
 
+
+  // Stop the symbol gates no finer than the symbol gates after them
+  assign track_symbol_granularity = coarser_granularity(
+      granularity[GATE_TRACK_SYMBOL], granularity[GATE_DEMAP_LLR]
+  );
+  assign datapath_symbol_granularity = coarser_granularity(
+      granularity[GATE_DATAPATH_SYMBOL], track_symbol_granularity
+  );
+
+  // Keep gates open past a stop while a symbol gate waits for its marker
+  assign gate_wait[GATE_DESC_READ] = 1'b0;
+  assign gate_wait[GATE_REPORT_WRITE] = 1'b0;
+  assign symbol_wait = gate_wait[GATE_DATAPATH_SYMBOL] || gate_wait[GATE_TRACK_SYMBOL] ||
+      gate_wait[GATE_DEMAP_LLR];
+
+  always_comb begin
+    gate_hold = {NUM_GATES{symbol_wait}};
+    gate_hold[GATE_DESC_READ] = 1'b0;
+    gate_hold[GATE_REPORT_WRITE] = 1'b0;
+    gate_hold[GATE_PAYLOAD_OUT] = 1'b0;
+    gate_hold[GATE_DATAPATH_SYMBOL] = 1'b0;
+    gate_hold[GATE_TRACK_SYMBOL] = gate_wait[GATE_DATAPATH_SYMBOL];
+    gate_hold[GATE_DEMAP_LLR] = gate_wait[GATE_DATAPATH_SYMBOL] || gate_wait[GATE_TRACK_SYMBOL];
+    for (int engine = 0; engine < NUM_ENGINES; engine++) gate_hold[GATE_HARD+engine] = 1'b0;
+  end
 
   // Debug run control, monitors and readout
   pbd_debug #(

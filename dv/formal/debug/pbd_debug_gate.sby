@@ -18,7 +18,7 @@ read_prove: abc pdr
 bmc: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS pbd_pkg.sv pbd_debug_pkg.sv pbd_debug_gate.sv pbd_debug_gate_formal.sv --top pbd_debug_gate_formal
+prove: read_slang -D SYNTHESIS -D FORMAL pbd_pkg.sv pbd_debug_pkg.sv pbd_debug_gate.sv pbd_debug_gate_formal.sv --top pbd_debug_gate_formal
 prove: prep -top pbd_debug_gate_formal
 bmc: read_slang -D SYNTHESIS pbd_pkg.sv pbd_debug_pkg.sv pbd_debug_gate.sv pbd_debug_gate_formal.sv --top pbd_debug_gate_formal
 bmc: prep -top pbd_debug_gate_formal

@@ -9,6 +9,7 @@ module pbd_debug_gate_formal
     input logic       i_continue,
     input logic       i_step,
     input logic [1:0] i_granularity,
+    input logic       i_hold,
     input logic       i_valid,
     input logic [3:0] i_data,
     input logic       i_burst_last,
@@ -26,6 +27,7 @@ module pbd_debug_gate_formal
   logic passed;
   logic unit_passed;
   logic step_event;
+  logic gate_wait;
   granularity_e granularity;
 
   assign granularity = granularity_e'(i_granularity);
@@ -41,6 +43,7 @@ module pbd_debug_gate_formal
       .i_continue   (i_continue),
       .i_step       (i_step),
       .i_granularity(granularity),
+      .i_hold       (i_hold),
       .i_valid      (i_valid),
       .o_ready      (o_ready),
       .i_data       (i_data),
@@ -53,7 +56,8 @@ module pbd_debug_gate_formal
       .o_waiting    (waiting),
       .o_passed     (passed),
       .o_unit_passed(unit_passed),
-      .o_step_event (step_event)
+      .o_step_event (step_event),
+      .o_wait       (gate_wait)
   );
 
   logic started_r = 1'b0;
@@ -64,6 +68,7 @@ module pbd_debug_gate_formal
   logic burst_last_r = 1'b0;
   logic chunk_last_r = 1'b0;
   logic step_event_r = 1'b0;
+  logic [1:0] granularity_r = 2'd0;
   logic resume;
   logic element;
 
@@ -77,10 +82,12 @@ module pbd_debug_gate_formal
     burst_last_r <= i_burst_last;
     chunk_last_r <= i_chunk_last;
     step_event_r <= step_event && i_rst_n;
+    granularity_r <= i_rst_n ? i_granularity : 2'd0;
   end
 
   assign resume  = (i_continue || i_step) && !i_stop;
-  assign element = (granularity == GRAN_ELEMENT) || (granularity == granularity_e'(2'd3));
+  // The gate applies a granularity from the cycle after it is written
+  assign element = (granularity_r == 2'd0) || (granularity_r == 2'd3);
 
   // Environment: reset first, a producer that holds its beat until it is taken
   always_comb begin
@@ -106,7 +113,8 @@ module pbd_debug_gate_formal
       end
       // nothing passes a closed gate, nothing starts through an element gate while stopped
       if (closed && !resume) assert (!o_valid && !o_ready);
-      if (i_stop && element && !(past_valid_r && presented_r)) assert (!o_valid && !o_ready);
+      if (i_stop && element && !i_hold && !(past_valid_r && presented_r))
+        assert (!o_valid && !o_ready);
       // a step lets exactly one unit through, then the gate closes
       if (step_event) assert (unit_passed);
       if (past_valid_r && step_event_r && !resume) assert (!o_valid && !o_ready);

@@ -273,6 +273,7 @@ module pbd_debug_tb;
         .i_continue   (gate_continue[gate]),
         .i_step       (gate_step[gate]),
         .i_granularity(granularity[gate]),
+        .i_hold       (1'b0),
         .i_valid      (producer_valid[gate]),
         .o_ready      (producer_ready[gate]),
         .i_data       (producer_data[gate]),
@@ -285,7 +286,8 @@ module pbd_debug_tb;
         .o_waiting    (gate_waiting[gate]),
         .o_passed     (gate_passed[gate]),
         .o_unit_passed(gate_unit_passed[gate]),
-        .o_step_event (gate_step_event[gate])
+        .o_step_event (gate_step_event[gate]),
+        .o_wait       ()
     );
   end
 

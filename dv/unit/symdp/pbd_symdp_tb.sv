@@ -85,6 +85,7 @@ module pbd_symdp_tb;
   logic track_out_valid, track_out_ready;
   logic gate_stop, gate_continue;
   granularity_e gate_granularity;
+  logic dp_gate_wait;
   logic gate_dp_closed, gate_tr_closed;
   logic outcome_valid, outcome_ready;
   outcome_t outcome;
@@ -166,6 +167,7 @@ module pbd_symdp_tb;
       .i_continue   (gate_continue),
       .i_step       (1'b0),
       .i_granularity(gate_granularity),
+      .i_hold       (1'b0),
       .i_valid      (dp_valid),
       .o_ready      (dp_ready),
       .i_data       (dp_beat),
@@ -178,7 +180,8 @@ module pbd_symdp_tb;
       .o_waiting    (),
       .o_passed     (),
       .o_unit_passed(),
-      .o_step_event ()
+      .o_step_event (),
+      .o_wait       (dp_gate_wait)
   );
 
   pbd_debug_gate #(
@@ -192,6 +195,7 @@ module pbd_symdp_tb;
       .i_continue   (gate_continue),
       .i_step       (1'b0),
       .i_granularity(gate_granularity),
+      .i_hold       (dp_gate_wait),
       .i_valid      (track_out_valid),
       .o_ready      (track_out_ready),
       .i_data       (tr_beat),
@@ -204,7 +208,8 @@ module pbd_symdp_tb;
       .o_waiting    (),
       .o_passed     (),
       .o_unit_passed(),
-      .o_step_event ()
+      .o_step_event (),
+      .o_wait       ()
   );
 
   // Scenario
