@@ -54,8 +54,8 @@ Failing tests
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
-     - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commit
-       329582b (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
+     - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
+       329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
        QPSK at rate 7 with a 128-symbol UW and 19 pilot periods of the longest kind (256 data
        symbols and a block of 15), A = 1,896 and E = 9,728, with bits that are not a codeword,
        so the decode runs 10 iterations of 42 rows and ends with CRC fail (report latency field
@@ -80,21 +80,25 @@ Long runs (``make long``)
      - Reason
    * - Every long run
      - The figures in the README come from one run of ``make long`` on the design at commit
-       22ed545, all ten long tests at once on eight cores, which took 49 minutes. ``make long``
-       ends with an error because the Es/N0 sweeps miss the target.
+       16d8b5a, its fourteen long tests six at a time on eight cores, which took 44 minutes, and
+       from ``idle_latency_limit_short_pitch`` run alone at commit 8af997a after its case
+       changed. ``make long`` ends with an error because the Es/N0 sweeps miss the target.
    * - ``dv/top`` ``full_load_latency``
-     - Passes with 11,424 cycles for the last of the eight verdicts (the first 4,441). All
-       eight bursts (QPSK rate 0.2 at -2.5 dB) reach the iteration limit and end with CRC fail,
-       so the case measures the worst-case decode time but sends no payload under full load.
+     - Passes with 11,737 cycles for the last of the eight verdicts (the first 4,618). All
+       eight bursts (QPSK rate 0.2 at -2.5 dB) reach the iteration limit, and four of them end
+       with CRC pass in their tenth iteration, so the case measures the worst-case decode time
+       with four payloads under full load. It gave 11,424 cycles at commit 22ed545, before the
+       phase smoother, with every burst CRC fail.
    * - ``dv/top`` ``idle_latency_slowest``
-     - Passes with 3,982 cycles. Its burst (QPSK rate 0.2 at -2 dB) decodes in 8 iterations,
-       so it does not show the idle target at the iteration limit. ``idle_latency_limit``
+     - Passes with 3,935 cycles (3,982 at commit 22ed545). Its burst (QPSK rate 0.2 at -2 dB)
+       decodes before the iteration limit, so it does not show the idle target there. ``idle_latency_limit``
        sends the same burst with bits that are not a codeword, at 10 dB, so the decode runs all
        10 iterations and ends with CRC fail. It passed with 4,449 cycles at commit 22ed545 and
-       with 4,610 cycles at commit 329582b, run on its own.
+       with 4,610 cycles at commits 329582b (run on its own) and 16d8b5a.
    * - ``dv/top`` ``idle_latency_limit_pitch10``
-     - Passes with 4,278 cycles (16APSK at 14 dB, a block of 1 after every 10 data symbols,
-       10 iterations of 42 rows, CRC fail).
+     - Passes with 4,320 cycles (16APSK at 14 dB, a block of 1 after every 10 data symbols,
+       10 iterations of 42 rows, CRC fail). ``idle_latency_limit_short_pitch`` passes with
+       4,176 cycles (16APSK, 255 data symbols at pitch 1, Zc 22).
    * - ``dv/top`` ``esn0_sweep_*`` (six sweeps)
      - All six pass as tests, because a statistics run counts values outside the model's
        bounds rather than failing on them. No burst was missed and every frequency and timing
@@ -144,48 +148,43 @@ Targets not met or not yet measured
        symbols lower the bound.
 
        At the top level all six sweeps of ``make long`` (``esn0_sweep_*``, read with
-       ``scripts/esn0_stats.py``) miss on the design at commit 22ed545. Each sweep sends 42
-       bursts of 1,000 data symbols at every integer Es/N0 from 0 to 15 dB, for QPSK, 8PSK and
-       16APSK at code rate 1/5 and at a high rate (3/4 for QPSK, and the largest payload for
-       8PSK and 16APSK, which gives rates 0.64 and 0.48). Every burst counts, CRC pass and fail
-       alike. The figures of every point are under Es/N0 sweeps in :doc:`verification`.
+       ``scripts/esn0_stats.py``) miss on the design at commit 16d8b5a, with the phase smoother
+       and the decoder-aided refit. Each sweep sends 42 bursts of 1,000 data symbols at every
+       integer Es/N0 from 0 to 15 dB, for QPSK, 8PSK and 16APSK at code rate 1/5 and at a high
+       rate (3/4 for QPSK, and the largest payload for 8PSK and 16APSK, which gives rates 0.64
+       and 0.48). Every burst counts, CRC pass and fail alike. Every mean now lies within
+       ±0.5 dB (-0.32 to +0.04 dB), so the misses are all of the 95th percentile. The figures of
+       every point are under Es/N0 sweeps in :doc:`verification`.
 
-       Where every burst fails CRC, the combined estimate keeps the mean within -0.19 to
-       +0.08 dB, and the 95th percentile misses at QPSK 0 to 3 dB (0.62 to 0.82 dB), 8PSK 0 to
-       3 dB and 6 dB (0.51 to 0.84 dB) and 16APSK 0 to 6 dB (0.60 to 1.29 dB). All of these
-       lie where 1.96 times the bound exceeds 0.5 dB except QPSK at 3 dB (0.62 dB) and 8PSK at
-       6 dB (0.53 dB), which miss by more than in the demapper's testbench, because the
-       tracked symbols carry more error than the channel.
+       Where every burst fails CRC, the combined estimate misses at QPSK 0 to 3 dB (0.54 to
+       0.88 dB), 8PSK 0 to 3 dB and 6 dB (0.51 to 0.79 dB) and 16APSK 0 to 6 dB (0.58 to
+       1.36 dB). All of these lie where 1.96 times the bound exceeds 0.5 dB except QPSK at 3 dB
+       (0.54 dB) and 8PSK at 6 dB (0.56 dB), which miss by more than in the demapper's
+       testbench, because the tracked symbols carry more error than the channel.
 
-       The decoder-aided estimate of QPSK and 8PSK is now refitted over segments of 16 data
-       symbols from 6 dB, so that slow residual phase and gain errors of the symbols are not
-       counted as noise (demapper page, Slow residual errors). The top-level sweeps have not
-       been run with the refit, so the figures below are those of the whole-burst estimate.
-       In the demapper's testbench, with a slow phase error of 3 degrees rms and a gain error
-       of 2 % rms, converged QPSK and 8PSK bursts meet both statistics at every judged point
-       (``residual_accuracy_qpsk`` and ``_8psk``, mean -0.12 to +0.05 dB). The refit cannot
-       restore decisions that a phase error has turned wrong, so it does not address the low
-       points below 6 dB. 16APSK and the combined estimate keep their whole-burst sums and
-       still read low under slow residual errors (``residual_accuracy_16apsk`` and
-       ``residual_combined_accuracy_*`` under Failing tests).
-
-       Bursts that converge read low, with the same figures as before the combined estimate.
-       No point at which every burst converges has a mean above +0.01 dB, QPSK reads as low as
-       -0.57 dB (0 dB), and 8PSK and 16APSK read 0.04 to 0.49 dB low at every such point up to
-       15 dB. The 95th percentile misses for QPSK from 0 to 5 dB at rate 1/5 and at 6 dB at rate
-       3/4, 8PSK from 1 to 8 dB at rate 1/5 and from 8 to 11 dB at rate 0.64, and 16APSK from 4
-       to 11 dB and at 14 dB at rate 1/5 and from 8 to 13 dB at rate 0.48. At the QPSK low
-       points the pilot estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even
-       after the refinement, whose decisions are unreliable there (``phase_study.py``). Why 8PSK
-       and 16APSK read low up to 11 dB and 14 dB has not been examined. The 17-tap matched
-       filter is ruled out as a cause (intersymbol interference -49 dB).
+       Where every burst converges, the decoder-aided estimate misses for QPSK at 0 to 3 dB
+       (0.53 to 1.09 dB, mean down to -0.32 dB), for 8PSK at 1 to 5 dB and at 7 and 8 dB (0.53
+       to 0.91 dB), all at rate 1/5, and for 16APSK at 3, 4, 6, 7, 9, 11 and 14 dB at rate 1/5 and
+       at 9 and 12 dB at rate 0.48 (0.52 to 0.74 dB). A data-aided estimate over the 1,128 known
+       symbols of a decoded burst has 1.96 times its Cramér-Rao bound at 0.43 dB at 0 dB and at
+       most 0.35 dB from 3 dB, so these misses come from the receiver's own error on the tracked
+       symbols, not from the bound. The refit over segments of 16 data symbols from 6 dB (demapper
+       page, Slow residual errors) removes slow residual phase and gain errors for QPSK and 8PSK
+       but cannot restore decisions that a phase error has turned wrong, and 16APSK and the
+       combined estimate keep their whole-burst sums (``residual_accuracy_16apsk`` and
+       ``residual_combined_accuracy_*`` under Failing tests). At the QPSK low points the pilot
+       estimate at 0 dB leaves about 0.3 dB of error vector magnitude loss even after the
+       refinement, whose decisions are unreliable there (``phase_study.py``). Before the phase
+       smoother and the refit (commit 22ed545) converged bursts read as low as -0.57 dB and
+       missed at more points, up to 1.59 dB.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed at the longest pilot period (5,102 cycles in ``idle_latency_limit_long_period``)
        and whenever the last sample that the datapath needs opens its pool word (4,996 cycles in
-       ``idle_latency_limit_word_edge``), both in ``make long`` on the design at commit 329582b.
+       ``idle_latency_limit_word_edge``), both in ``make long`` on the design at commits 329582b and 16d8b5a.
        Met with a last period of 196 symbols when that sample ends its word (4,610 cycles,
-       ``idle_latency_limit``) and at pitch 10 (4,278 cycles at commit afd7197,
-       ``idle_latency_limit_pitch10``), all at rate 7 with 10 iterations of 42 rows. The steps
+       ``idle_latency_limit``) at pitch 10 (4,320 cycles at commit 16d8b5a,
+       ``idle_latency_limit_pitch10``) and at pitch 1 (4,176 cycles at commit 8af997a,
+       ``idle_latency_limit_short_pitch``), all at rate 7 with 10 iterations of 42 rows. The steps
        are measured in the specification (Budgets). None of these runs decodes a codeword that
        converges in the tenth iteration. Such a decode runs its final parity check over every
        row (2,344 cycles in the engine testbench against the 2,286 measured here) and takes the

@@ -942,12 +942,13 @@ it makes its point a miss. A point also misses when its mean lies outside ±0.5 
 percentile exceeds 0.5 dB. The script fails on any miss, a missing log or case, and a report or
 ``STAT`` line that it cannot parse.
 
-The figures below come from ``make long`` on the design at commit 22ed545, which reports the
-combined estimate for bursts whose codeword does not converge, all ten long tests at once on
-eight cores (49 minutes). Every burst of every sweep was detected and reported an Es/N0, and
-every frequency and timing report lay within its bound, so each point holds 42 errors and the
-CRC fail count is 42 less the pass count. Errors are in dB, and a figure outside the target is
-marked with an asterisk. Every sweep misses the target at some points.
+The figures below come from ``make long`` on the design at commit 16d8b5a, with the phase
+smoother in tracking and the segment refit of the decoder-aided estimate, all fourteen long
+tests run six at a time on eight cores (44 minutes). Every burst of every sweep was detected
+and reported an Es/N0, and every frequency and timing report lay within its bound, so each
+point holds 42 errors and the CRC fail count is 42 less the pass count. Errors are in dB, and a
+figure outside the target is marked with an asterisk. Every mean lies within ±0.5 dB, and
+every sweep misses the 95th percentile at some points.
 
 .. table:: QPSK, ``esn0_sweep_qpsk`` and ``esn0_sweep_qpsk_high_rate``
 
@@ -955,22 +956,22 @@ marked with an asterisk. Every sweep misses the target at some points.
    Es/N0     Pass        Mean        p95         Pass        Mean        p95
              1/5         1/5         1/5         3/4         3/4         3/4
    ========  ==========  ==========  ==========  ==========  ==========  ==========
-   0 dB      42          -0.57 *     1.59 *      0           -0.12       0.82 *
-   1 dB      42          -0.51 *     1.22 *      0           -0.10       0.63 *
-   2 dB      42          -0.31       0.84 *      0           -0.16       0.62 *
-   3 dB      42          -0.38       1.16 *      0           -0.14       0.62 *
-   4 dB      42          -0.20       0.66 *      1           -0.10       0.45
-   5 dB      42          -0.11       0.53 *      41          -0.12       0.47
-   6 dB      42          -0.05       0.41        42          -0.16       0.59 *
-   7 dB      42          -0.06       0.28        42          -0.05       0.34
-   8 dB      42          +0.00       0.28        42          -0.06       0.28
-   9 dB      42          -0.01       0.28        42          -0.02       0.28
-   10 dB     42          -0.02       0.34        42          -0.03       0.28
-   11 dB     42          -0.01       0.22        42          -0.03       0.28
-   12 dB     42          -0.04       0.34        42          -0.02       0.22
+   0 dB      42          -0.32       1.09 *      0           -0.09       0.88 *
+   1 dB      42          -0.27       0.78 *      0           -0.03       0.58 *
+   2 dB      42          -0.14       0.53 *      0           -0.09       0.62 *
+   3 dB      42          -0.23       0.66 *      0           -0.08       0.54 *
+   4 dB      42          -0.11       0.47        1           -0.05       0.41
+   5 dB      42          -0.04       0.41        42          -0.05       0.41
+   6 dB      42          -0.02       0.41        42          -0.10       0.34
+   7 dB      42          -0.04       0.28        42          -0.01       0.22
+   8 dB      42          +0.01       0.28        42          -0.05       0.28
+   9 dB      42          -0.02       0.34        42          -0.03       0.34
+   10 dB     42          -0.03       0.34        42          -0.02       0.28
+   11 dB     42          -0.01       0.28        42          -0.03       0.34
+   12 dB     42          -0.04       0.34        42          -0.03       0.22
    13 dB     42          -0.03       0.28        42          -0.01       0.28
    14 dB     42          -0.04       0.22        42          -0.04       0.28
-   15 dB     42          -0.03       0.22        42          -0.04       0.28
+   15 dB     42          -0.02       0.22        42          -0.04       0.28
    ========  ==========  ==========  ==========  ==========  ==========  ==========
 
 .. table:: 8PSK, ``esn0_sweep_8psk`` and ``esn0_sweep_8psk_high_rate``
@@ -979,22 +980,22 @@ marked with an asterisk. Every sweep misses the target at some points.
    Es/N0     Pass        Mean        p95         Pass        Mean        p95
              1/5         1/5         1/5         0.64        0.64        0.64
    ========  ==========  ==========  ==========  ==========  ==========  ==========
-   0 dB      28          -0.13       0.76 *      0           +0.08       0.84 *
-   1 dB      42          -0.47       1.10 *      0           +0.04       0.62 *
-   2 dB      42          -0.43       0.98 *      0           +0.03       0.70 *
-   3 dB      42          -0.49       1.11 *      0           -0.04       0.51 *
-   4 dB      42          -0.37       1.08 *      0           -0.04       0.48
-   5 dB      42          -0.38       1.07 *      0           +0.03       0.48
-   6 dB      42          -0.30       0.66 *      0           +0.01       0.53 *
-   7 dB      42          -0.30       0.73 *      23          -0.09       0.35
-   8 dB      42          -0.21       0.59 *      42          -0.29       0.65 *
-   9 dB      42          -0.16       0.47        42          -0.24       0.54 *
-   10 dB     42          -0.06       0.28        42          -0.19       0.54 *
-   11 dB     42          -0.09       0.35        42          -0.15       0.52 *
-   12 dB     42          -0.09       0.30        42          -0.06       0.22
-   13 dB     42          -0.07       0.34        42          -0.09       0.42
-   14 dB     42          -0.04       0.22        42          -0.06       0.35
-   15 dB     42          -0.07       0.42        42          -0.08       0.35
+   0 dB      35          -0.14       0.71 *      0           +0.04       0.79 *
+   1 dB      42          -0.25       0.66 *      0           -0.01       0.65 *
+   2 dB      42          -0.24       0.72 *      0           -0.03       0.57 *
+   3 dB      42          -0.25       0.91 *      0           -0.04       0.51 *
+   4 dB      42          -0.20       0.68 *      0           -0.05       0.48
+   5 dB      42          -0.23       0.88 *      0           +0.02       0.48
+   6 dB      42          -0.18       0.49        0           +0.01       0.56 *
+   7 dB      42          -0.18       0.54 *      31          -0.09       0.35
+   8 dB      42          -0.13       0.53 *      42          -0.19       0.42
+   9 dB      42          -0.09       0.41        42          -0.13       0.41
+   10 dB     42          -0.01       0.29        42          -0.14       0.42
+   11 dB     42          -0.05       0.29        42          -0.09       0.29
+   12 dB     42          -0.06       0.30        42          -0.04       0.30
+   13 dB     42          -0.05       0.27        42          -0.08       0.42
+   14 dB     42          -0.04       0.22        42          -0.05       0.41
+   15 dB     42          -0.06       0.35        42          -0.08       0.42
    ========  ==========  ==========  ==========  ==========  ==========  ==========
 
 .. table:: 16APSK, ``esn0_sweep_16apsk`` and ``esn0_sweep_16apsk_high_rate``
@@ -1003,39 +1004,47 @@ marked with an asterisk. Every sweep misses the target at some points.
    Es/N0     Pass        Mean        p95         Pass        Mean        p95
              1/5         1/5         1/5         0.48        0.48        0.48
    ========  ==========  ==========  ==========  ==========  ==========  ==========
-   0 dB      0           -0.15       0.88 *      0           -0.06       1.07 *
-   1 dB      0           -0.09       1.03 *      0           +0.00       1.28 *
-   2 dB      3           -0.06       1.04 *      0           -0.19       1.29 *
-   3 dB      36          -0.24       0.64 *      0           +0.01       0.80 *
-   4 dB      42          -0.27       0.63 *      0           -0.12       0.69 *
-   5 dB      42          -0.29       0.70 *      0           -0.03       0.86 *
-   6 dB      42          -0.41       0.97 *      0           -0.13       0.60 *
-   7 dB      42          -0.27       1.13 *      5           +0.01       0.70 *
-   8 dB      42          -0.27       0.70 *      42          -0.27       0.58 *
-   9 dB      42          -0.30       0.71 *      42          -0.31       0.81 *
-   10 dB     42          -0.24       0.54 *      42          -0.18       0.65 *
-   11 dB     42          -0.24       0.65 *      42          -0.26       0.59 *
-   12 dB     42          -0.17       0.49        42          -0.27       0.75 *
-   13 dB     42          -0.15       0.47        42          -0.18       0.52 *
-   14 dB     42          -0.20       0.57 *      42          -0.12       0.39
-   15 dB     42          -0.11       0.42        42          -0.11       0.35
+   0 dB      0           -0.19       0.84 *      0           -0.09       1.09 *
+   1 dB      0           -0.11       1.13 *      0           -0.04       1.15 *
+   2 dB      4           -0.07       1.04 *      0           -0.22       1.36 *
+   3 dB      38          -0.14       0.57 *      0           -0.02       0.77 *
+   4 dB      42          -0.17       0.57 *      0           -0.14       0.75 *
+   5 dB      42          -0.18       0.48        0           -0.05       0.86 *
+   6 dB      42          -0.24       0.71 *      0           -0.14       0.58 *
+   7 dB      42          -0.14       0.74 *      10          +0.01       0.67 *
+   8 dB      42          -0.12       0.48        42          -0.15       0.48
+   9 dB      42          -0.19       0.60 *      42          -0.17       0.52 *
+   10 dB     42          -0.13       0.47        42          -0.08       0.47
+   11 dB     42          -0.14       0.53 *      42          -0.15       0.41
+   12 dB     42          -0.09       0.30        42          -0.22       0.59 *
+   13 dB     42          -0.10       0.30        42          -0.11       0.47
+   14 dB     42          -0.14       0.52 *      42          -0.07       0.33
+   15 dB     42          -0.08       0.35        42          -0.08       0.35
    ========  ==========  ==========  ==========  ==========  ==========  ==========
 
 Two kinds of miss show. Where every burst fails CRC, the combined estimate keeps the mean
-within -0.19 and +0.08 dB, and the 95th percentile misses at 0 to 3 dB for QPSK (0.62 to
-0.82 dB), at 0 to 3 dB and 6 dB for 8PSK (0.51 to 0.84 dB) and for 16APSK at 0 and 1 dB at
-rate 1/5 and 0 to 6 dB at rate 0.48 (0.60 to 1.29 dB). Below 3 dB (QPSK), 5 dB (8PSK) and 9 dB (16APSK) 1.96 times the Cramér-Rao bound
-of a burst's symbols already exceeds 0.5 dB (see the demapper page), so only QPSK at 3 dB and
-8PSK at 6 dB miss where the bound allows the target. Where every burst converges, the
-decoder-aided estimate reads low, with means down to -0.57 dB, and the 95th percentile misses
-for QPSK from 0 to 5 dB at rate 1/5 and at 6 dB at rate 3/4, for 8PSK from 1 to 8 dB at rate
-1/5 and from 8 to 11 dB at rate 0.64, and for 16APSK from 4 to 11 dB and at 14 dB at rate 1/5
-and from 8 to 13 dB at rate 0.48. This is the receiver's own error on the tracked symbols,
-described with the loss in :doc:`known_issues`.
+within -0.22 and +0.04 dB, and the 95th percentile misses at 0 to 3 dB for QPSK (0.54 to
+0.88 dB), at 0 to 3 dB and 6 dB for 8PSK (0.51 to 0.79 dB), and for 16APSK at 0 to 2 dB at
+rate 1/5 and 0 to 6 dB at rate 0.48 (0.58 to 1.36 dB). Below 3 dB (QPSK), 5 dB (8PSK) and
+9 dB (16APSK) 1.96 times the Cramér-Rao bound of a burst's symbols already exceeds 0.5 dB
+(see the demapper page), so only QPSK at 3 dB and 8PSK at 6 dB miss where the bound allows
+the target.
 
-On the design at commit d2e9b6a, before the combined estimate, the same sweeps (run three at a
-time with ``scripts/run_tests.sh --only dv/top:NAME``) gave the same figures where every burst
-converges, and 95th percentiles of 0.59 to 1.78 dB at every point where every burst failed CRC.
+Where every burst converges, the decoder-aided estimate keeps the mean within -0.32 and
++0.01 dB, and the 95th percentile misses for QPSK from 0 to 3 dB at rate 1/5 (0.53 to
+1.09 dB), for 8PSK from 1 to 5 dB and at 7 and 8 dB at rate 1/5 (0.53 to 0.91 dB), and for
+16APSK at 3, 4, 6, 7, 9, 11 and 14 dB at rate 1/5 and at 9 and 12 dB at rate 0.48 (0.52 to
+0.74 dB). Every symbol of such a burst is known once it has decoded, and for a data-aided
+estimate over its 1,128 symbols 1.96 times the Cramér-Rao bound is 0.43 dB at 0 dB, 0.35 dB at
+3 dB and at most 0.30 dB from 6 dB. These misses therefore come from the receiver's own error
+on the tracked symbols, not from the bound. A point at which only some bursts converge (8PSK
+at 0 dB and 16APSK at 2 and 3 dB at rate 1/5, 8PSK and 16APSK at 7 dB at the high rate) is
+counted above with the kind that most of its bursts belong to.
+
+On the design at commit 22ed545, before the phase smoother and the refit, converged bursts
+read lower (means down to -0.57 dB) and missed the 95th percentile at more points, up to
+1.59 dB. On the design at commit d2e9b6a, before the combined estimate, the 95th percentile
+was 0.59 to 1.78 dB at every point where every burst failed CRC.
 
 Implementation loss
 -------------------

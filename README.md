@@ -77,19 +77,19 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 
 | Figure | Target | Measured | Make target (test) | Commit |
 | --- | --- | --- | --- | --- |
-| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,982 cycles, for a burst that decoded in 8 iterations, so not shown at the iteration limit | `make long` (`idle_latency_slowest`) | 22ed545 |
-| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,610 cycles | `make long` (`idle_latency_limit`) | 329582b |
-| The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,102 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | 329582b |
-| The same with a pilot block after every 10 data symbols (16APSK, 240 blocks) | 4,800 cycles | 4,278 cycles | `make long` (`idle_latency_limit_pitch10`) | afd7197 |
+| Verdict after the last symbol, idle decoders, slowest rate (2.34 Mbaud, Zc 192, QPSK rate 0.2 at -2 dB) | 4,800 cycles | 3,935 cycles, for a burst that decoded before the iteration limit | `make long` (`idle_latency_slowest`) | 16d8b5a |
+| Verdict after the last symbol, idle decoders, slowest rate, decode forced to the iteration limit (2.34 Mbaud, Zc 192, 10 iterations, CRC fail) | 4,800 cycles | 4,610 cycles | `make long` (`idle_latency_limit`) | 16d8b5a |
+| The same with the longest pilot period (19 periods of 256 data and 15 pilot symbols, QPSK) | 4,800 cycles | 5,102 cycles, missed (see known issues) | `make long` (`idle_latency_limit_long_period`) | 16d8b5a |
+| The same with a pilot block after every 10 data symbols (16APSK, 240 blocks) | 4,800 cycles | 4,320 cycles | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same at pilot pitch 1 (16APSK, 255 data symbols and 255 blocks of one symbol, Zc 22) | 4,800 cycles | 4,176 cycles | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
-| The iteration-limit run with the last needed sample opening its pool word | 4,800 cycles | 4,996 cycles, missed (see known issues) | `make long` (`idle_latency_limit_word_edge`) | 329582b |
-| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,424 cycles for the last of the eight (the first 4,441), every burst at 10 iterations and CRC fail | `make long` (`full_load_latency`) | 22ed545 |
+| The iteration-limit run with the last needed sample opening its pool word | 4,800 cycles | 4,996 cycles, missed (see known issues) | `make long` (`idle_latency_limit_word_edge`) | 16d8b5a |
+| Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,737 cycles for the last of the eight (the first 4,618), every burst at 10 iterations, four of them CRC fail | `make long` (`full_load_latency`) | 16d8b5a |
 | Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Worst-case LDPC decode, load to result | 2,400 cycles | 2,344 cycles (10 iterations and the final parity check) | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Acquisition at -3 dB, UW 128, detector alone, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
-| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make long` (`acquisition_run`) | 22ed545 |
+| Acquisition at -3 dB, UW 128, top level, every carrier's first burst included | at most 2 misses in 2,000 bursts, 2 false in 2,000 empty slots | 1 miss, 0 false | `make long` (`acquisition_run`) | 16d8b5a |
 | Detector cycles a burst, UW 128 | 256 (one burst per 256 cycles in total) | 249 | `make test` (`unit_detect:acquisition`) | current |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles a burst descriptor | `make test` (`unit_timeplan:throughput`) | current |
 | Symbol datapath, pitch 256 and pitch 32 | about 1 symbol a cycle less chunk overhead | 0.81 and 0.63 symbols a busy cycle, 58 cycles a chunk and about 50 for each look-ahead pass | `make test` (`unit_symdp:throughput`, `throughput_pitch32`) | current |
@@ -99,7 +99,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Es/N0 of converged bursts, 1,000 data symbols, rate 1/5, demapper alone (mean error, 95th percentile of the absolute error, 40 bursts a point) | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.04 dB, 0.41 dB; 16APSK 5 to 15 dB: ±0.12 dB, 0.45 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
 | The same with a slow residual phase (3 degrees rms) and gain (2% rms) error on the symbols | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.12 dB, 0.41 dB; 16APSK missed from 11 dB (mean down to -0.44 dB, p95 up to 0.72 dB, a known failure) | `make test` (`unit_demap:residual_accuracy_*`) | current |
 | Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
-| Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | missed by every sweep. Bursts that fail CRC: mean within -0.19 to +0.08 dB, p95 misses at QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB and 16APSK 0 to 6 dB (0.51 to 1.29 dB). Converged bursts read low (mean down to -0.57 dB) and miss p95 at QPSK 0 to 6 dB, 8PSK 1 to 11 dB and 16APSK 4 to 14 dB at some rate | `make long` (`esn0_sweep_*`) | 22ed545 |
+| Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | mean met at every point (-0.32 to +0.04 dB); p95 missed at some points of every sweep. Bursts that fail CRC: QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB, 16APSK 0 to 6 dB (0.51 to 1.36 dB), all but QPSK 3 dB and 8PSK 6 dB where the Cramér-Rao bound exceeds the target. Converged bursts: QPSK 0 to 3 dB, 8PSK 1 to 5, 7 and 8 dB, 16APSK at seven points from 3 to 14 dB (0.52 to 1.09 dB) | `make long` (`esn0_sweep_*`) | 16d8b5a |
 | Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed | `make loss` (arguments in `doc/verification.rst`) | b7a4e1f |
 | Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | 22ed545 |
 | Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | 22ed545 |
