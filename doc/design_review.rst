@@ -133,10 +133,14 @@ First review
      - Pilot periods of at most 256 data symbols, rotation of one period overlapped with the
        next, filter tail counted in the budget.
      - ``dv/unit/symdp`` ``latency``; ``dv/top`` ``idle_latency_slowest`` (``make long``,
-       3,982 cycles against 4,800, a decode of 8 iterations) and ``idle_latency_limit``
-       (``make long``, 4,449 cycles at 10 iterations)
-     - ``latency`` passes. Both long tests passed in ``make long`` on commit 22ed545 and were
-       not run in this record
+       3,935 cycles against 4,800) and ``idle_latency_limit`` (``make long``, 4,610 cycles at
+       10 iterations), with ``idle_latency_limit_pitch10``, ``_short_pitch``, ``_long_period``
+       and ``_word_edge`` at other pilot periods and timings
+     - ``latency`` passes. In ``make long`` on commit 16d8b5a the slowest, limit and pitch-10
+       runs pass, and ``idle_latency_limit_long_period`` (5,102 cycles, a last period of 271
+       symbols) and ``idle_latency_limit_word_edge`` (4,996 cycles) fail and are marked xfail,
+       so the case is covered only for last periods of up to 196 symbols (see
+       :doc:`known_issues`). ``_short_pitch`` passes (4,176 cycles, commit 8af997a)
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.
@@ -144,11 +148,11 @@ First review
      - APP words forwarded to the shifter input and a constant layer order, at most about 20
        hazard cycles an iteration and 2,400 cycles a worst-case decode.
      - ``dv/unit/ldpc`` ``zc192_full_rows`` (214 cycles an iteration, at most 2,344 a job with
-       the final parity check); ``dv/top`` ``full_load_latency`` (``make long``, 11,424 cycles
+       the final parity check); ``dv/top`` ``full_load_latency`` (``make long``, 11,737 cycles
        against 15,000); ``dv/top`` ``eight_ends_ci`` (the same plan at rate 3 with every
        decode at 10 iterations, in ``make test``, last verdict 10,258 cycles after its last symbol)
      - ``zc192_full_rows`` and ``eight_ends_ci`` pass. ``full_load_latency`` passed in
-       ``make long`` on commit 22ed545 and was not run in this record
+       ``make long`` on commit 16d8b5a
    * - R12
      - After eight long bursts end together, each carrier's next two bursts need 18 LLR
        buffers against 12, and rate recovery would stall the shared datapath.
@@ -169,8 +173,7 @@ First review
      - ``dv/unit/detect`` ``acquisition`` (UW 128, 2 misses in 2,000 bursts and 0 false
        detections in 2,000 empty slots); ``dv/top`` ``acquisition_run`` (``make long``, 1
        missed burst in 2,000 and 0 false detections in 2,000 empty slots)
-     - ``acquisition`` passes. ``acquisition_run`` passed in ``make long`` on commit 22ed545
-       and was not run in this record
+     - ``acquisition`` passes. ``acquisition_run`` passed in ``make long`` on commit 16d8b5a
    * - R14
      - Decision-directed Es/N0 is biased by +3.3 dB at 0 dB, pilots alone spread by about 1 dB,
        and an ideal estimator still puts 4% of reports outside ±0.5 dB.
@@ -183,8 +186,8 @@ First review
        ``esn0_sweep_*`` (``make long``, six sweeps from 0 to 15 dB)
      - The three ``esn0_accuracy`` tests pass. ``esn0_combined_accuracy_8psk_5db`` fails (95th
        percentile 0.61 dB against 0.5 dB) and is marked xfail, see :doc:`known_issues`. The
-       six sweeps passed as tests in ``make long`` on commit 22ed545 but miss the target, so
-       that run ended with an error (see :doc:`known_issues`)
+       six sweeps passed as tests in ``make long`` on commit 16d8b5a but miss the 95th
+       percentile at some points, so that run ended with an error (see :doc:`known_issues`)
 
 Second set of cases
 -------------------
