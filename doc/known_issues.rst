@@ -992,6 +992,7 @@ M01, a reset value of 1 for the pool's ``fill_valid_r``, is no longer caught by
 and ``unit_pool:reuse_slot`` fails. The line of M12 had moved by one, so its row was
 re-pointed and its proof run again, and it passed.
 
-Rows M32 to M35 were drawn later for the debug unit. M33, which lets a second stop reopen a gate
+Rows M32 to M35 were drawn later for the debug unit. M33, which let a second stop reopen a gate
 that an element stop closed in mid-burst, survived its first run, and the ``restop`` test was
-added for it and kills it.
+added for it and killed it. Its line was later rewritten, so the row left the table and M37
+took its place.

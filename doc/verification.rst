@@ -2003,7 +2003,7 @@ no longer matches its record, so the next ``make mutants`` runs it and writes a 
      - Rows by id
    * - killed by a test
      - 27
-     - M01, M04 to M07, M09, M10, M13 to M15, M18, M20 to M27, M29 to M36
+     - M01, M04 to M07, M09, M10, M13 to M15, M18, M20 to M27, M29 to M32, M34 to M37
    * - proved equivalent
      - 5
      - M03 (sby, abc pdr on a miter at 16 pages), M08 and M16 (eqy), M11 and M12 (sby on
@@ -2016,7 +2016,9 @@ M17 left the table because its line is gone: the register it mutated fed only an
 now lives in the assertion section of ``pbd_track_dd``. M31 was drawn in its place with
 ``scripts/mutants.sh draw symdp 1`` from the same unit. M19 left the table for the same
 reason when the Es/N0 converter ``pbd_demap_esn0`` was rewritten, and M36 was drawn in its place
-with ``scripts/mutants.sh draw demap 1``.
+with ``scripts/mutants.sh draw demap 1``. M33 left the table when the stop gate's drain
+condition was rewritten for the hold of waiting symbol gates, and M37 was drawn in its place
+with ``scripts/mutants.sh draw debug 1`` (killed by ``unit_debug:stopped``).
 
 Reference model
 ---------------
