@@ -201,17 +201,18 @@ Targets not met or not yet measured
        the wait for the block's phase. A readout, demapper and rate recovery of two symbols a
        cycle for the last two periods would save about 135 cycles with a full last period.
    * - Implementation loss within 0.4 dB at 1% packet error rate
-     - Missed for 16APSK rate 3/4 and met for QPSK rate 1/2 after two attempts (the pilot
-       phase tracker with the segment refinement, then the refitted Farrow coefficients).
-       ``make loss`` with 2,016 packets a point on the design with the tracker (commit b7a4e1f,
-       before the Farrow change; arguments and every point in :doc:`verification`) gives
-       0.28 dB for QPSK (RTL 1% at 2.85 dB against the model's 2.58 dB, 95% interval 0.16 to
-       0.44 dB) and 0.68 dB for 16APSK (12.11 dB against 11.43 dB, 0.50 to 0.88 dB). Before
-       the tracker the losses were 0.70 dB and 0.90 dB on fewer packets. The Farrow change
-       has not been measured with ``make loss``. A model chain with the earlier linear pilot
-       phase interpolation, 6-bit LLRs and the engine's fixed-point decoder reached 1% at
-       3.13 dB and 12.31 dB and failed mostly the same bursts as the RTL of that time, so the
-       pilot phase noise was the main source then.
+     - Met by both curves in ``make loss`` on the design with the phase smoother (commit
+       c6c08a5, 2,016 packets a point, every point in :doc:`verification`): 16APSK rate 3/4
+       loses 0.37 dB (RTL 1% at 11.80 dB against the model's 11.43 dB) and QPSK rate 1/2
+       -0.22 dB (2.35 dB against 2.58 dB). The 95% interval of the 16APSK loss runs from 0.23
+       to 0.58 dB, so the run does not exclude a loss above 0.4 dB, and more packets a point
+       would be needed to show the target with confidence. Earlier designs missed it: the
+       pilot phase tracker with the segment refinement (commit b7a4e1f) lost 0.68 dB (0.50 to
+       0.88 dB) for 16APSK and 0.28 dB for QPSK, and before the tracker the losses were
+       0.70 dB and 0.90 dB on fewer packets. A model chain with the earlier linear pilot phase
+       interpolation, 6-bit LLRs and the engine's fixed-point decoder reached 1% at 3.13 dB
+       and 12.31 dB and failed mostly the same bursts as the RTL of that time, so the pilot
+       phase noise was the main source then. The analysis below led to the smoother.
        The chain of bit-exact unit models in ``dv/unit/demap/apsk_study.py`` (see the
        demapper page) places the 16APSK loss in the datapath and tracking. With exact symbols
        the demapper, rate recovery and the engine model fail 11/360 packets at 11.0 dB and
@@ -251,9 +252,8 @@ Targets not met or not yet measured
        with an exact first-period timing as well. The smoother is now built in the RTL, and its
        bit-exact model fails the same packets as the floating-point fit in the study (datapath
        page, Loss by cause). For QPSK rate 1/2 the bit-exact chain with the smoother stays below
-       1% from 2.2 dB, where the reference reaches 1% at 2.57 dB (240 packets a point).
-       ``make loss`` was not run on it, so the RTL figure above is that of the former tracker and
-       the target is not shown to be met.
+       1% from 2.2 dB, where the reference reaches 1% at 2.57 dB (240 packets a point), in
+       line with the 2.35 dB that ``make loss`` measured on the RTL.
    * - Reference decoder of the loss comparison
      - py3gpp's default layered decoder (version 0.6.0), which the requirements name as the
        floating-point reference, uses the unscaled min-sum update. The engine's decoder with

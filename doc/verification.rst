@@ -599,7 +599,7 @@ The Es/N0 of each ``offset_edges`` case lies 1.5 dB above the 1% packet error po
 floating-point model for its modulation and code rate, rounded to 0.1 dB. The QPSK and 16APSK
 points come from the loss run, and the 8PSK point from the floating-point chain on exact
 symbols, interpolated like the loss run's points. The margin covers the implementation loss
-(up to 0.68 dB measured for 16APSK) with room for four bursts to pass. 8PSK uses rate 2/3,
+(up to 0.68 dB measured for 16APSK before the phase smoother) with room for four bursts to pass. 8PSK uses rate 2/3,
 which carries 2 bits a symbol, so that the three cases step evenly through 1, 2 and 3 bits a
 symbol between the two loss targets.
 
@@ -1100,13 +1100,76 @@ machine.
 Implementation loss results
 ---------------------------
 
-The full run was made on the design with the pilot phase tracker and the segment refinement
+The run below was made on the design at commit c6c08a5, with the phase smoother in tracking,
+with ``LOSS_ARGS="--jobs 6 --model-jobs 2 --qpsk-rtl 2.0 2.2 2.4 2.6 --qpsk-model 2.2 2.4 2.6
+2.8 --apsk-rtl 11.6 11.8 12.0 --apsk-model 11.2 11.4 11.6"``, on six cores of an eight-core
+machine shared with other builds. Every point reached 2,016 packets except those stopped at
+100 errors (the model at 11.2 dB and 2.2 dB and the RTL at 2.0 dB). The run took 68 minutes,
+at 1.66 s a packet for the RTL and 0.63 s for the model in one process, and passed. The model
+chain draws the same bursts as in the earlier run below, so its points agree with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 18 18 28
+
+   * - Curve and chain
+     - Es/N0
+     - Failed packets
+     - PER
+     - 95% interval
+   * - QPSK 1/2, model
+     - 2.2, 2.4, 2.6, 2.8 dB
+     - 128 of 1,008, 52, 18, 1
+     - 12.70%, 2.58%, 0.89%, 0.05%
+     - 10.70 to 14.91%, 1.93 to 3.37%, 0.53 to 1.41%, 0 to 0.28%
+   * - QPSK 1/2, RTL
+     - 2.0, 2.2, 2.4, 2.6 dB
+     - 101 of 1,512, 55, 15, 8
+     - 6.68%, 2.73%, 0.74%, 0.40%
+     - 5.47 to 8.06%, 2.06 to 3.54%, 0.42 to 1.22%, 0.17 to 0.78%
+   * - 16APSK 3/4, model
+     - 11.2, 11.4, 11.6 dB
+     - 107 of 1,764, 27, 3
+     - 6.07%, 1.34%, 0.15%
+     - 5.00 to 7.28%, 0.88 to 1.94%, 0.03 to 0.43%
+   * - 16APSK 3/4, RTL
+     - 11.6, 11.8, 12.0 dB
+     - 54, 20, 10
+     - 2.68%, 0.99%, 0.50%
+     - 2.02 to 3.48%, 0.61 to 1.53%, 0.24 to 0.91%
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Curve
+     - Model 1% point (95% interval)
+     - RTL 1% point (95% interval)
+     - Loss (95% interval), target 0.4 dB
+   * - QPSK 1/2
+     - 2.58 dB (2.50 to 2.64 dB)
+     - 2.35 dB (2.29 to 2.49 dB)
+     - -0.22 dB (-0.35 to -0.01 dB), met
+   * - 16APSK 3/4
+     - 11.43 dB (11.39 to 11.49 dB)
+     - 11.80 dB (11.72 to 11.96 dB)
+     - 0.37 dB (0.23 to 0.58 dB), met
+
+Both losses meet the target. The 16APSK interval still reaches 0.58 dB, so the run does not
+exclude a loss above 0.4 dB. The QPSK loss is negative because the engine's normalized
+min-sum decoder is stronger than py3gpp's unscaled one (see :doc:`known_issues`, Reference
+decoder of the loss comparison).
+
+Before the phase smoother
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The run below was made on the design with the pilot phase tracker and the segment refinement
 in tracking (commit b7a4e1f, before the Farrow coefficients were refitted), with
 ``LOSS_ARGS="--jobs 4 --model-jobs 1 --qpsk-model 2.4 2.6 2.8 3.0 --apsk-model 11.2 11.4 11.6
 --qpsk-rtl 2.6 2.8 3.0 3.2 --apsk-rtl 11.8 12.0 12.2 12.4 --time-limit 95"``. Model shards of
 the earlier run below were reused, and every point reached 2,016 packets (1,764 for the model
 at 11.2 dB). The run took 61 minutes, at 0.84 s a packet for the RTL and 0.46 s for the model
-in one process, and ended with an error because the 16APSK target is missed.
+in one process, and ended with an error because the 16APSK target was missed.
 
 .. list-table::
    :header-rows: 1

@@ -1066,7 +1066,8 @@ Taking the differences between chains gives the split below. Each 1% point is un
 about 0.1 to 0.2 dB, so the rows are rough. The timing rows moved most when packets 240 to 479
 were added (the former tracker gave 0.39 dB on the first 240 packets alone). Their sum agrees
 with ``make loss``, which measured 0.68 dB on the RTL with the former tracker against the
-0.60 dB of ``symdp`` here.
+0.60 dB of ``symdp`` here. With the phase smoother ``make loss`` measured 0.37 dB on the RTL
+(commit c6c08a5) against the 0.23 dB of the smoother chain.
 
 .. list-table:: 16APSK rate 3/4 loss split at 1% packet error rate
    :header-rows: 1

@@ -100,7 +100,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | The same with a slow residual phase (3 degrees rms) and gain (2% rms) error on the symbols | both within 0.5 dB from 0 to 15 dB | QPSK 0 to 15 dB: mean within ±0.07 dB, p95 at most 0.47 dB; 8PSK 2 to 15 dB: ±0.12 dB, 0.41 dB; 16APSK missed from 11 dB (mean down to -0.44 dB, p95 up to 0.72 dB, a known failure) | `make test` (`unit_demap:residual_accuracy_*`) | current |
 | Es/N0 of bursts whose codeword does not converge, 1,000 data symbols and 128 UW and pilot symbols, demapper alone (mean error, 95th percentile of the absolute error, 96 bursts a point) | both within 0.5 dB from 0 to 15 dB | met from 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK) to 15 dB; missed below, p95 up to 0.75, 0.91 and 1.21 dB, and at 8PSK 5 dB (0.61 dB against a bound of 0.48 dB, a known failure); every mean within ±0.13 dB | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 at the top level, 1,000 data symbols with frequency, timing and phase drawn per burst, QPSK, 8PSK and 16APSK at rate 1/5 and at a high rate (3/4, 0.64, 0.48), 42 bursts a point, CRC pass and fail alike | mean within ±0.5 dB and p95 at most 0.5 dB from 0 to 15 dB | mean met at every point (-0.32 to +0.04 dB); p95 missed at some points of every sweep. Bursts that fail CRC: QPSK 0 to 3 dB, 8PSK 0 to 3 and 6 dB, 16APSK 0 to 6 dB (0.51 to 1.36 dB), all but QPSK 3 dB and 8PSK 6 dB where the Cramér-Rao bound exceeds the target. Converged bursts: QPSK 0 to 3 dB, 8PSK 1 to 5, 7 and 8 dB, 16APSK at seven points from 3 to 14 dB (0.52 to 1.09 dB) | `make long` (`esn0_sweep_*`) | 16d8b5a |
-| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK 0.28 dB (RTL 2.85 dB, model 2.58 dB, 95% interval of the loss 0.16 to 0.44 dB), met; 16APSK 0.68 dB (12.11 dB against 11.43 dB, 0.50 to 0.88 dB), missed | `make loss` (arguments in `doc/verification.rst`) | b7a4e1f |
+| Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4, against py3gpp at 10 iterations, 2,016 packets a point | within 0.4 dB | QPSK -0.22 dB (RTL 2.35 dB, model 2.58 dB, 95% interval of the loss -0.35 to -0.01 dB), met; 16APSK 0.37 dB (11.80 dB against 11.43 dB, 0.23 to 0.58 dB), met by the point estimate, the interval not excluding a miss | `make loss` (arguments in `doc/verification.rst`) | c6c08a5 |
 | Line coverage of `rtl/` | 90% | 98.9% | `make coverage` | 22ed545 |
 | Branch coverage of `rtl/` | 90% | 97.2% | `make coverage` | 22ed545 |
 | Cover points of the test plan | all hit | 35 of 36 cover properties hit over the unit and top-level tests; `c_reset_with_read`, missed there, is hit by `reset_on_read` run alone with coverage; 9 plan points without a property | `make coverage`, `COVERAGE=1 scripts/run_tests.sh --only dv/top:reset_on_read` | 22ed545, afd7197 |
