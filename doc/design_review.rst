@@ -6,14 +6,13 @@ and the plan, and a second set of cases was later worked through the plan in the
 Each row gives the failing case, its severity, the change made or the reason for none, the
 test or run that covers it, and the state of that test or run.
 
-The states of unit tests, top-level tests and proofs come from runs of the named tests one at
-a time (``scripts/run_tests.sh --only dv/unit/X:TEST`` or ``dv/top:TEST``, and
-``scripts/formal.sh NAME``) on the RTL and testbenches of commit afd7197. A range such as
-``abort_end_*`` was run as its whole testbench. So that two could run at a time, some
-top-level tests were run directly with the runner's simulator, arguments, seed and pass rule.
-The long runs were not repeated for this record, so their state is that of the ``make long``
-run on commit 22ed545 whose figures :doc:`verification` and the README give. A failing test is
-listed in :doc:`known_issues`.
+The states of unit tests, top-level tests and proofs come from the ``make check`` of one
+``.ci/run`` on a clean clone of commit 3104f69, read from its result lines. The states of the
+long runs come from ``make long`` on commit 16d8b5a, whose figures :doc:`verification` and
+the README give, and ``idle_latency_limit_short_pitch`` from its run alone on commit 8af997a.
+Between those commits only the debug gates, the pilot block limit of the model and tests, a
+scheduler assertion comment and documents changed. A failing test is listed in
+:doc:`known_issues`.
 
 First review
 ------------

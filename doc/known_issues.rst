@@ -283,9 +283,10 @@ Targets not met or not yet measured
    * - ``make check`` within about half an hour on 8 cores
      - Missed. On eight cores ``.ci/run`` took 28 minutes 54 seconds (``make check`` 1,704 s,
        commit 22ed545, empty HOME) while a ``make long`` run shared the machine, so it was not
-       measured alone. On two cores it took 54 minutes 41 seconds (``make check`` 3,249 s, 104
-       CPU-minutes, commit e0e56f5, pinned with ``taskset -c 0,1``, empty HOME), within the 75
-       minutes that a 2-core machine allows. The mutant rows and equivalence proofs came from
+       measured alone, and it has not been measured on eight cores since. On two cores it took
+       54 minutes 2 seconds (``make check`` 3,202 s, commit 3104f69, pinned with ``taskset -c
+       0,1``, empty HOME, with ``make loss`` on the other six cores), within the 75 minutes that
+       a 2-core machine allows. The mutant rows and equivalence proofs came from
        records that matched their files. A change that voids the records adds about 100 s of
        CPU time for each row that runs again.
 
@@ -904,10 +905,9 @@ and top-level tests). Of the test plan's cover points nine have no cover propert
    * - Cover point
      - State
    * - Reset right after a read transfer
-     - ``c_reset_with_read`` was missed in the last ``make coverage`` and is hit by
-       ``reset_on_read``, which resets right after a cycle with ``m_axi_arvalid`` high. That test
-       was run alone with coverage, and the whole ``make coverage`` has not been repeated. No
-       test resets right after a cycle with ``m_axi_rvalid`` high.
+     - ``c_reset_with_read`` is hit once in ``make coverage``, by ``reset_on_read``, which resets
+       right after a cycle with ``m_axi_arvalid`` high. No test resets right after a cycle with
+       ``m_axi_rvalid`` high.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

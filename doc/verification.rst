@@ -1739,6 +1739,13 @@ On two cores (``taskset -c 0,1``, otherwise the same) ``.ci/run`` took 54 minute
 clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with ``make check``
 at 3,249 s, 104 CPU-minutes and the same results.
 
+The latest run was made on a clean clone of commit 3104f69, pinned to two cores with an empty
+HOME while ``make loss`` used the other six. ``.ci/run`` took 54 minutes 2 seconds and
+``make check`` 3,202 s of it: lint and elaboration clean, 301 simulation tests passed with 8
+known failures, line coverage 99.1%, branch coverage 97.7% and all 36 cover properties hit,
+all six proofs passed, and the 34 mutant rows gave 27 killed and 5 proved equivalent from their
+committed records and 2 waived.
+
 The figures below are CPU seconds (user and system) measured on a shared 8-core machine.
 The wall-clock times of the same runs were 5 to 17 times longer because of other jobs on the
 machine, so they are not given.
@@ -1991,7 +1998,7 @@ plan's statuses 5 to 8.
      - hit (``payload_hold``)
    * - reset with AXI and stream transfers in flight
      - ``c_reset_with_read, c_reset_with_write, c_reset_with_samples``
-     - hit (``c_reset_with_read`` by ``reset_on_read``, see below)
+     - hit (``c_reset_with_read`` once, by ``reset_on_read``)
    * - access in the first cycle after reset
      - ``c_access_after_reset``
      - hit
@@ -2005,9 +2012,6 @@ plan's statuses 5 to 8.
      - ``c_report_write_error``
      - hit
 
-``c_reset_with_read`` was missed in that run and is hit once by ``reset_on_read``, which was
-added later and run alone with coverage (``COVERAGE=1 scripts/run_tests.sh --only
-dv/top:reset_on_read``). The whole ``make coverage`` has not been repeated since.
 
 These cover points of the test plan have no cover property yet, so they are not measured:
 a rate change with a burst in flight, shared samples written to two bursts, a page table
