@@ -10,8 +10,9 @@ The states of unit tests, top-level tests and proofs come from the ``make check`
 ``.ci/run`` on a clean clone of commit 3104f69, read from its result lines. The states of the
 long runs come from ``make long`` on commit 16d8b5a, whose figures :doc:`verification` and
 the README give, and ``idle_latency_limit_short_pitch`` from its run alone on commit 8af997a.
-Between those commits only the debug gates, the pilot block limit of the model and tests, a
-scheduler assertion comment and documents changed. A failing test is listed in
+Between those commits the debug gates and their tests, the pilot block limit in the model and
+tests, the shared APB requester of the register and debug testbenches, a scheduler test and an
+assertion comment, the mutant records and documents changed. A failing test is listed in
 :doc:`known_issues`.
 
 First review
