@@ -331,11 +331,13 @@ where the real neighbour drives from a register.
      - ``i_mf_taps`` port into the matched filter multipliers (ports only, +161 ps register
        to register)
    * - ``pbd_demap``
-     - 98,294
-     - 14,322
-     - +35
+     - 161,242
+     - 23,007
+     - +119
      - 0
-     - symbol magnitude into the error register of ``u_symbol``
+     - refit reciprocal into the first stage of the correlation share multiply (one core, commit
+       f675752, with the decoder-aided refit and the report unit, 12 macros). Before them:
+       +35 ps, 98,294 cells, from the symbol magnitude into the error register of ``u_symbol``
    * - ``pbd_timeplan``
      - 76,255
      - 11,047
@@ -383,7 +385,9 @@ where the real neighbour drives from a register.
      - 3,824
      - +342
      - 0
-     - ``i_address`` into the granularity registers (two cores). Before the pass counter took
+     - ``i_address`` into the granularity registers (two cores, and the same figures on one core
+       at commit f675752). The stop gates with their wait flags and hold input sit in
+       ``pbd_top``, outside this run. Before the pass counter took
        registered flags: +45 ps, 24,445 cells, from ``i_gate_unit_passed`` into the pass
        counter. Before the read value, the event sources and the monitored beats were
        registered: -265 ps, TNS -8,752 ps, 24,562 cells, from ``i_address`` to
@@ -413,7 +417,12 @@ where the real neighbour drives from a register.
        the cycle as input delay. At the top they come from the configuration register of
        ``pbd_csr`` and the initial-state register of ``pbd_coarse``, which leave about 550 ps
        more, so these paths are not counted as failures. They have not been timed in the
-       whole design.
+       whole design. A hold check by hand on the ``pbd_demap`` and ``pbd_debug`` netlists of
+       commit f675752 (OpenSTA, not part of any make target) gives -60 ps in each, from an
+       input port straight into the address pin of a ``fakeregfile_64x64`` (``i_symbol`` into
+       the demapper's context memory, ``i_burst`` into the debug readout's context memory),
+       with the SDC's 20 ps minimum input delay against the macro's hold time and no wire. The
+       flow's own synthesis timing checks setup only, so this is left to hold repair in layout.
    * - Register and debug unit ports
      - Both units were checked for paths between ports with OpenSTA on their netlists from the
        runs above (``report_checks`` from every input to every output, a command run by hand and
@@ -596,7 +605,7 @@ under Layout, where the layout target is given.
      - Not run, because a layout of 60,000 cells on ASAP7 needs about 18 GB and these
        machines have 23 GB shared with other runs: ``pbd_detect`` (551,205 cells), ``pbd_ldpc``
        (454,027 for one engine), ``pbd_symdp`` (267,308), ``pbd_raterec`` (254,558),
-       ``pbd_coarse`` (167,090), ``pbd_demap`` (98,294) and ``pbd_output`` (75,742). Each
+       ``pbd_coarse`` (167,090), ``pbd_demap`` (161,242) and ``pbd_output`` (75,742). Each
        needs a larger machine or a layout at reduced size. ``pbd_pool`` and ``pbd_timeplan``
        have rows of their own.
    * - ``pbd_pool`` layout
