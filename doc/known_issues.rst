@@ -89,6 +89,12 @@ Long runs (``make long``)
        with CRC pass in their tenth iteration, so the case measures the worst-case decode time
        with four payloads under full load. It gave 11,424 cycles at commit 22ed545, before the
        phase smoother, with every burst CRC fail.
+   * - ``dv/top`` ``full_load_latency_long_period``
+     - Passes with 12,125 cycles for the last of the eight verdicts (the first 4,980), run on
+       its own on the design of commit f675752 (``TESTS_FILE=long_tests scripts/run_tests.sh
+       --jobs 1 --only dv/top:full_load_latency_long_period``, 510 s of CPU). Every last
+       period holds 271 symbols and every decode runs 10 iterations of 42 rows to CRC fail.
+       The jobs were released 2,605 to 6,897 cycles after their last symbols.
    * - ``dv/top`` ``idle_latency_slowest``
      - Passes with 3,935 cycles (3,982 at commit 22ed545). Its burst (QPSK rate 0.2 at -2 dB)
        decodes before the iteration limit, so it does not show the idle target there. ``idle_latency_limit``
@@ -705,16 +711,23 @@ Weaknesses
        last block and two pass set-ups, and the segment refinement reads each period once more.
        Before the phase smoother it took 977 cycles. ``idle_latency_limit`` (``make long``)
        measured 4,592 cycles against 4,800 on this design, run on its own. Eight bursts whose
-       last periods of 271
-       symbols end together leave tracking up to 5,650 cycles after their last samples
-       (``eight_worst``, 3,236 before the smoother), so the last decode job is released about
-       7,000 cycles after its last symbol, beyond the 3,200 cycles that the time plan's capacity
-       rule assumes (about 4,600 before the smoother). Rotating both last periods after the last
-       block takes at least 542 readout cycles a burst, so the assumption cannot hold for eight
-       such bursts with the smoother. The capacity rule and its figure have not been changed,
-       so the rule's argument does not cover such plans. ``full_load_latency`` (``make long``)
-       measures the eight-burst plan directly and gave 11,734 cycles for the last verdict on
-       this design, run on its own.
+       last periods of 271 symbols end together leave tracking 1,016 to 5,650 cycles after
+       their last samples, one every 662 cycles (``eight_worst``, 3,236 for the last before the
+       smoother), so the last decode job is released up to 7,476 cycles after its last symbol.
+       The time plan's latency bound (Decode capacity in :doc:`units/timeplan`) models this
+       release sequence and gives 14,627 cycles with the capacity rule unchanged, provided
+       that the datapath releases every job within 2,842 cycles of its last symbol when no
+       other last chunk waits, and otherwise in runs of at most eight jobs at most 662 cycles
+       apart. The spacing is measured only for eight bursts ending together at 2.34 Mbaud, and
+       the bound does not cover three cases: a run's first chunk waiting behind a chunk of
+       another burst beyond the bound's 373 cycles of margin, a run of more than eight jobs
+       when a carrier at a fast rate ends a second burst during it, and a last chunk of more
+       than two periods when a burst's earlier periods are still unread at its end.
+       ``full_load_latency_long_period`` (``make long`` list, run on its own), the worst case
+       of the bound, passed with 12,125 cycles for the last verdict, its jobs released 2,605 to
+       6,897 cycles after their last symbols. ``full_load_latency`` (``make long``) gave 11,734
+       cycles for the last verdict of the plan with last periods of 196 symbols on this design,
+       run on its own.
    * - Tracking
      - The per-segment decision-directed correction removes a constant phase error over each
        pilot period but not a slope error. A period's estimate uses one pilot block after its

@@ -840,6 +840,12 @@ cycle of each step from the pool fill to the release of its context.
    * - ``full_load_latency``
      - Eight QPSK rate-0.2 bursts with Zc = 192 at rate 7 (2.34 Mbaud) that end in the same
        symbol, near their threshold, checked against 15,000 cycles.
+   * - ``full_load_latency_long_period``
+     - The worst case of the latency bound in the time plan's Decode capacity: eight QPSK
+       bursts at rate 7 with 4,864 data symbols in 19 periods of 256 data symbols and a block of
+       15, so that every last period holds 271 symbols, ending in the same symbol. Their bits are
+       not a codeword, at 10 dB, so every decode runs 10 iterations of 42 rows (cost 2,370) and
+       ends with CRC fail. Checked against 15,000 cycles.
    * - ``idle_latency_slowest``
      - One such burst alone, checked against 4,800 cycles.
    * - ``idle_latency_limit``

@@ -549,8 +549,9 @@ iteration limit, against 4,449 before the smoother. When eight bursts end togeth
 with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
 against 264 in the plan, because each last chunk holds 542 symbols and two pass
 set-ups. The first one is out after 1,408 + 1,016 = 2,424 cycles and the last after
-1,408 + 5,650 = 7,058 cycles, beyond the 3,200 cycles that the time plan's capacity
-argument allows the upstream units (see Limitations). ``full_load_latency`` of
+1,408 + 5,650 = 7,058 cycles. The time plan's latency bound (Decode capacity in
+:doc:`timeplan`) takes the release of the first job and the spacing of the others from
+these figures (see Limitations). ``full_load_latency`` of
 ``make long``, run on its own on this design, measured the verdicts of the eight-burst
 plan at the top level within 4,589 to 11,734 cycles of their last symbols, against
 4,441 to 11,424 before the smoother.
@@ -1308,11 +1309,12 @@ Limitations
   2.34 Mbaud, but a burst's last chunk still holds the datapath and the readout for
   both periods, so eight bursts that end together leave tracking about 660 cycles
   apart (see Performance). The last of eight such bursts at 2.34 Mbaud leaves
-  tracking 7,058 cycles after its last symbol, before the demapper and rate recovery,
-  against the 3,200 cycles within which the time plan's capacity argument assumes a
-  decode job is released. Rotating both periods after the last block takes at least
-  542 readout cycles a burst, so no read order brings eight such bursts within
-  3,200 cycles. The figure and the capacity rule have not been changed.
+  tracking 7,058 cycles after its last symbol, before the demapper and rate recovery.
+  Rotating both periods after the last block takes at least 542 readout cycles a burst,
+  so no read order releases eight such jobs much closer together. The time plan's
+  latency bound (Decode capacity in :doc:`timeplan`) counts on this release sequence,
+  one job every 662 cycles at most in a run of at most eight, and the datapath must keep
+  it for every accepted plan.
 * The phase smoother assumes that the residual phase stays within a straight line
   over the burst. It has no fading memory, so a residual frequency drift within a
   burst is averaged over the whole burst.

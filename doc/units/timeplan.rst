@@ -223,20 +223,6 @@ H = 18,200 ticks of B's end time, plus B's own cost, sum to at most L = 21,200. 
 burst holds a context. The check compares all 32 live end times in parallel (wrap-safe, low 32
 bits) and adds the masked costs in a 6-cycle pipeline.
 
-Why every accepted plan meets 15,000 cycles
-   Because every new burst is checked against a window reaching H on both sides, any interval
-   of length H that contains burst ends holds at most L cycles of decode work. Assume that the
-   upstream units hand a burst's job to the decoder scheduler within P = 3,200 cycles of its last
-   symbol (the filter tail at 2.34 Mbaud, 1,024 cycles, plus eight last chunks of about 264
-   cycles). Take W = 15,000. Suppose every burst that ended more than W before B's end met the
-   target, so it finished before B's job was released. Between the release of B and the start
-   of B, both engines are busy with jobs of end time at or before B's (earlier in EDF order) or
-   with at most one non-preemptible job per engine that started before B's release, whose burst
-   therefore ended less than P after B's. All of these end inside an interval of length
-   W + P = H, so their work other than B's is at most L - cost(B). B therefore starts at most (L - cost(B)) / 2 after its
-   release and finishes at most P + L/2 + cost(B)/2 <= 3,200 + 10,600 + 1,185 = 14,985 cycles
-   after its last symbol.
-
 The eight-burst plan
    Eight QPSK rate-1/5 bursts with A = 1896 and 4800 data symbols (Zc = 192, 42 rows, cost
    2,370) ending in the same symbol on eight carriers at k = 7 give a load of 18,960, which
@@ -256,9 +242,97 @@ Plans on every carrier
    every 6,016 ticks (14,000 cycles of decoding every 6,016 ticks), is rejected whatever the
    order, and rightly so.
 
-Note that the rule does not bound the datapath's own queueing. It relies on P, which the
-datapath and tracking budgets must hold for every plan the rule accepts. The 16 LLR buffers and 8
-payload buffers are not tracked here.
+Why every accepted plan meets 15,000 cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst's decode job is released when rate recovery hands it to the decoder scheduler, after
+the burst's last chunk has left tracking. The two engines take released jobs in end-time order
+and never preempt one. Because every new burst is checked against a window reaching H on both
+sides, any interval of length H that contains burst ends holds at most L cycles of decode work.
+The bound below uses these figures.
+
+.. list-table:: Figures of the latency bound
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Figure
+     - Cycles
+     - Meaning and source
+   * - W
+     - 15,000
+     - the latency target
+   * - a
+     - 2,842
+     - last symbol to the release of a job whose last chunk finds no other last chunk waiting:
+       at most 1,792 until the pool holds the last word that the datapath needs (11 samples
+       at 2.34 Mbaud and the rest of the word, argued on the symbol datapath page), 1,016
+       through the datapath and tracking for a last period of 271 symbols (``eight_worst`` in
+       ``dv/unit/symdp``, ``make test``) and 34 through the demapper, rate recovery and
+       scheduler (``idle_latency_limit``, ``make long``)
+   * - b
+     - 662
+     - spacing of the releases when the last chunks of 271-symbol periods wait together.
+       Eight such bursts leave tracking 1,016 to 5,650 cycles after their last samples
+       (``eight_worst``).
+   * - cost
+     - 2,370
+     - largest decode cost, against 2,364 cycles measured from the engine's acceptance to the
+       report (``idle_latency_limit``)
+
+The bound relies on two properties of the datapath and tracking, which they must hold for every
+plan the rule accepts:
+
+* A job whose last chunk finds no other last chunk waiting is released within a of its burst's
+  last symbol.
+* Last chunks that wait together are read back to back in end-time order, and each of their
+  jobs is released within b of the one before. Such a run holds the jobs of at most eight
+  bursts, one a carrier, as when eight bursts end together.
+
+A chunk of a later burst goes ahead of B's only when B's chunk is not yet ready, so a burst
+ahead of B in a run ends at most 1,792 cycles after B, and the first job of a run is released
+within a of the last symbol of every burst in the run. The k-th job of a run is therefore
+released within a + (k - 1) x b of the last symbol of each of its bursts, which is 2,842 to
+7,476 cycles for eight bursts that end together.
+
+Take any burst B, and suppose that every burst that ended more than W before B met the target,
+so its job was finished by B's last symbol. Let u be the last instant, at or after B's last
+symbol, at which an engine is idle before B starts, or B's last symbol if there is none. From u
+until B starts, both engines are busy.
+
+If u comes less than a after B's last symbol, every job that runs between u and B's start
+belongs to a burst that ended less than W before B, or at most a after it. A job of a later
+burst starts only before B is released, so it was released before B's run began or it was ahead
+of B in the run. All of these bursts end inside an interval of length W + a = 17,842, within H,
+so their work other than B's is at most L - cost(B). B starts within (L - cost(B)) / 2 of u and
+finishes within a + L/2 + cost(B)/2 <= 2,842 + 10,600 + 1,185 = 14,627 cycles of its last symbol.
+
+If u comes a or more after B's last symbol, it falls between the releases of the i-th and
+(i + 1)-th jobs of B's run, with i at least 1. Every burst outside the run that ended before B
+has been released by then, within a of its last symbol. No job waits at u, so every job
+released by u has started and at most one of them still runs. The engines therefore work only
+on that job and on the jobs of the run released after u, at most 7 - i of them besides B,
+which is at most (8 - i) x 2,370 cycles. B finishes within a + i x b + (8 - i) x 1,185 + 2,370
+cycles of its last symbol, which is 14,169 for i = 1 and 523 less for each further job.
+
+Every job of an accepted plan therefore ends within 14,627 cycles of its last symbol, with the
+L and H above, as long as the two properties hold. The eight-burst plan measured 11,737 cycles
+for the last verdict with last periods of 196 symbols (``full_load_latency``, ``make long``) and
+12,125 cycles with last periods of 271 symbols and every decode at the iteration limit
+(``full_load_latency_long_period`` from the ``make long`` list, run on its own). In the second
+run the jobs were released 2,605 to 6,897 cycles after their last symbols, each within
+a + (k - 1) x b.
+
+The bound does not cover these cases:
+
+* The first chunk of a run can also wait for a chunk of another burst that the datapath is
+  already reading, because a running chunk is not cut. a has no allowance for this wait, and
+  the first case above leaves 373 cycles of margin.
+* A carrier at a fast rate can end a second burst while a run is read, so a run can hold more
+  than eight jobs.
+* A burst whose earlier periods are still unread when its last samples arrive has a last chunk
+  longer than two periods, whose release can come more than b after the one before.
+
+The 16 LLR buffers and 8 payload buffers are not tracked here.
 
 Throughput
 ----------

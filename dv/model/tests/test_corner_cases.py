@@ -28,6 +28,7 @@ CORNER_CASES = [
     "idle_latency_limit_short_pitch",
     "idle_latency_limit_pitch10",
     "idle_latency_limit_long_period",
+    "full_load_latency_long_period",
 ]
 
 
