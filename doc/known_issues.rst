@@ -94,7 +94,8 @@ Long runs (``make long``)
        its own on the design of commit f675752 (``TESTS_FILE=long_tests scripts/run_tests.sh
        --jobs 1 --only dv/top:full_load_latency_long_period``, 510 s of CPU). Every last
        period holds 271 symbols and every decode runs 10 iterations of 42 rows to CRC fail.
-       The jobs were released 2,605 to 6,897 cycles after their last symbols.
+       The jobs were released 2,605 to 6,897 cycles after their last symbols, 669 cycles
+       apart.
    * - ``dv/top`` ``idle_latency_slowest``
      - Passes with 3,935 cycles (3,982 at commit 22ed545). Its burst (QPSK rate 0.2 at -2 dB)
        decodes before the iteration limit, so it does not show the idle target there. ``idle_latency_limit``
@@ -712,12 +713,13 @@ Weaknesses
        Before the phase smoother it took 977 cycles. ``idle_latency_limit`` (``make long``)
        measured 4,592 cycles against 4,800 on this design, run on its own. Eight bursts whose
        last periods of 271 symbols end together leave tracking 1,016 to 5,650 cycles after
-       their last samples, one every 662 cycles (``eight_worst``, 3,236 for the last before the
-       smoother), so the last decode job is released up to 7,476 cycles after its last symbol.
+       their last samples, about 662 cycles apart (``eight_worst``, 3,236 for the last before
+       the smoother, and up to 669 apart at the top level), so the last decode job is released
+       up to 7,525 cycles after its last symbol.
        The time plan's latency bound (Decode capacity in :doc:`units/timeplan`) models this
        release sequence and gives 14,627 cycles with the capacity rule unchanged, provided
        that the datapath releases every job within 2,842 cycles of its last symbol when no
-       other last chunk waits, and otherwise in runs of at most eight jobs at most 662 cycles
+       other last chunk waits, and otherwise in runs of at most eight jobs at most 669 cycles
        apart. The spacing is measured only for eight bursts ending together at 2.34 Mbaud, and
        the bound does not cover three cases: a run's first chunk waiting behind a chunk of
        another burst beyond the bound's 373 cycles of margin, a run of more than eight jobs

@@ -1313,7 +1313,7 @@ Limitations
   Rotating both periods after the last block takes at least 542 readout cycles a burst,
   so no read order releases eight such jobs much closer together. The time plan's
   latency bound (Decode capacity in :doc:`timeplan`) counts on this release sequence,
-  one job every 662 cycles at most in a run of at most eight, and the datapath must keep
+  one job every 669 cycles at most in a run of at most eight, and the datapath must keep
   it for every accepted plan.
 * The phase smoother assumes that the residual phase stays within a straight line
   over the burst. It has no fading memory, so a residual frequency drift within a

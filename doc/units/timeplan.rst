@@ -270,16 +270,17 @@ The bound below uses these figures.
        ``dv/unit/symdp``, ``make test``) and 34 through the demapper, rate recovery and
        scheduler (``idle_latency_limit``, ``make long``)
    * - b
-     - 662
-     - spacing of the releases when the last chunks of 271-symbol periods wait together.
-       Eight such bursts leave tracking 1,016 to 5,650 cycles after their last samples
-       (``eight_worst``).
+     - 669
+     - largest spacing measured between the releases of last chunks of the longest periods
+       (271 symbols) that wait together. Eight such bursts leave tracking 1,016 to 5,650 cycles
+       after their last samples, 661 to 663 cycles apart (``eight_worst``), and 669 cycles
+       apart at the top level (``full_load_latency_long_period``).
    * - cost
      - 2,370
      - largest decode cost, against 2,364 cycles measured from the engine's acceptance to the
        report (``idle_latency_limit``)
 
-The bound relies on two properties of the datapath and tracking, which they must hold for every
+The bound relies on two properties of the datapath and tracking, which they must keep for every
 plan the rule accepts:
 
 * A job whose last chunk finds no other last chunk waiting is released within a of its burst's
@@ -292,7 +293,7 @@ A chunk of a later burst goes ahead of B's only when B's chunk is not yet ready,
 ahead of B in a run ends at most 1,792 cycles after B, and the first job of a run is released
 within a of the last symbol of every burst in the run. The k-th job of a run is therefore
 released within a + (k - 1) x b of the last symbol of each of its bursts, which is 2,842 to
-7,476 cycles for eight bursts that end together.
+7,525 cycles for eight bursts that end together.
 
 Take any burst B, and suppose that every burst that ended more than W before B met the target,
 so its job was finished by B's last symbol. Let u be the last instant, at or after B's last
@@ -312,7 +313,7 @@ has been released by then, within a of its last symbol. No job waits at u, so ev
 released by u has started and at most one of them still runs. The engines therefore work only
 on that job and on the jobs of the run released after u, at most 7 - i of them besides B,
 which is at most (8 - i) x 2,370 cycles. B finishes within a + i x b + (8 - i) x 1,185 + 2,370
-cycles of its last symbol, which is 14,169 for i = 1 and 523 less for each further job.
+cycles of its last symbol, which is 14,176 for i = 1 and 516 less for each further job.
 
 Every job of an accepted plan therefore ends within 14,627 cycles of its last symbol, with the
 L and H above, as long as the two properties hold. The eight-burst plan measured 11,737 cycles
