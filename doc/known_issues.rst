@@ -705,8 +705,10 @@ Weaknesses
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Time plan
-     - At most two pending rate changes a carrier, and the capacity rule assumes every decode job
-       is released within 3,200 cycles of the burst's last symbol.
+     - At most two pending rate changes a carrier. The latency bound of the capacity rule
+       relies on two release properties of the datapath and tracking, measured and argued but
+       not proved, and does not cover the cases that :doc:`units/timeplan` lists under the
+       bound.
    * - Datapath
      - Bursts with a pilot pitch of 1 run at 0.082 symbols a busy cycle and bursts with a pitch
        of 32 at 0.63, including one chunk overhead (``throughput_pitch1``,

@@ -260,18 +260,19 @@ iterations.
      - Cycles
    * - Filter tail after the last symbol (4 symbols of 256 cycles)
      - 1,024
-   * - Last chunk of one burst through the datapath, then rotated and demapped (2 x 264)
-     - about 530
+   * - Last chunk of one burst through the datapath and tracking, the last two periods
+       rotated after the closing block (``eight_worst`` in ``dv/unit/symdp``, longest period)
+     - 1,016
    * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
        cycles each, CRC
      - at most 2,400
    * - Es/N0 estimate and report write
      - about 80
-   * - Idle decoders, one burst (1,024 + 530 + 2,400 + 80)
-     - about 4,030 against 4,800
-   * - Eight bursts. The datapath takes 8 x 264 cycles for the last chunks, and the engines
-       start at about 1,600 and 1,900 and run four decodes each (4 x 2,400 + 1,900)
-     - about 11,500 against 15,000
+   * - Idle decoders, one burst (1,024 + 1,016 + 2,400 + 80)
+     - about 4,520 against 4,800
+   * - Eight bursts. The datapath releases the jobs of the last chunks about 660 cycles apart,
+       the engines start at about 2,600 and 3,300 and run four decodes each
+     - about 12,100 against 15,000
 
 The measured idle runs are higher, 4,610 to 5,102 cycles, and are listed under Measured idle
 latency below.

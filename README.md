@@ -84,6 +84,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | The same at pilot pitch 1 (16APSK, 255 data symbols and 255 blocks of one symbol, Zc 22) | 4,800 cycles | 4,176 cycles | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The iteration-limit run with the last needed sample opening its pool word | 4,800 cycles | 4,996 cycles, missed (see known issues) | `make long` (`idle_latency_limit_word_edge`) | 16d8b5a |
 | Verdict after the last symbol, full load (eight bursts ending together, Zc 192, QPSK rate 0.2 at -2.5 dB) | 15,000 cycles | 11,737 cycles for the last of the eight (the first 4,618), every burst at 10 iterations, four of them CRC fail | `make long` (`full_load_latency`) | 16d8b5a |
+| Verdict after the last symbol, full load with the longest last periods (eight bursts of 4,864 symbols ending together, QPSK rate 7, not codewords) | 15,000 cycles | 12,125 cycles for the last of the eight (the first 4,980), every decode at 10 iterations | `make long` (`full_load_latency_long_period`, run on its own) | f675752 |
 | Verdict after the last symbol in every CI top-level test | 15,000 cycles | at most 10,326 cycles (`eight_ends_two_more_half_rate`) | `make test` (`dv/top`) | current |
 | Verdict after the last symbol, eight bursts ending together at rate 3 (37.5 Mbaud, Zc 192, 10 iterations each) | 15,000 cycles | 10,258 cycles | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles (197 circulants, 17 hazard) | `make test` (`unit_ldpc:zc192_full_rows`) | current |
