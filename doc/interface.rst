@@ -962,9 +962,11 @@ of that burst's air time plus the idle latency (8 µs, 4,800 cycles). The stoppe
 follows as for an element stop, after any decode that an engine has started and the quiet
 cycles. ``DBG_STATUS.STOP_PENDING`` is set while the stop waits.
 
-After a single step the step gate is already closed when the stop from the end of the step
-arrives, and it is not kept open. A symbol gate at burst or transaction granularity that needs
-its stream then waits until a continue, a step or a change of granularity.
+The step gate has already closed itself when the stop from the end of a single step arrives.
+For the first stop that reaches it after the step it counts as open, so the rules above keep it
+open while a symbol gate that holds it waits, and a stop after a step completes within the same
+bound as any other stop. If no symbol gate holds it in the cycle that stop arrives, it stays
+closed.
 
 Events
 ~~~~~~
@@ -1026,10 +1028,13 @@ zero.
 A continue opens every gate. A single step is a continue with a one-time trigger armed on the
 gate in ``DBG_CTRL.STEP_GATE``: when one more unit of that gate's granularity (a beat, a burst
 or a transaction) has passed it, the gate closes at once and raises a step event, and the
-network stops every other gate again. Exactly one unit therefore passes the step gate in a step.
-A stop that arrives before the unit has passed cancels the trigger. ``DBG_STEP_COUNT`` counts
-completed steps. ``DBG_PASS_COUNT`` counts every unit of its granularity that passes the gate
-named in ``STEP_GATE``, running or stepping, until it is cleared.
+network stops every other gate again. Exactly one unit therefore passes the step gate before the
+stop that ends the step. If a symbol gate that holds the step gate still waits for its marker
+when that stop arrives, the step gate is held open like the other gates (Granularity above), so
+more beats pass it until the hold ends. A stop that arrives before the unit has passed cancels
+the trigger. ``DBG_STEP_COUNT`` counts completed steps. ``DBG_PASS_COUNT`` counts every unit
+of its granularity that passes the gate named in ``STEP_GATE``, running or stepping, until it
+is cleared.
 
 What a stop changes
 ~~~~~~~~~~~~~~~~~~~

@@ -804,11 +804,6 @@ Weaknesses
        transfer would be reported stopped too early. The bound is argued from the units' cycle
        budgets, not proved.
    * - Debug
-     - After a single step the step gate is closed when the stop from the end of the step
-       arrives, and it is not held. A symbol gate at burst or transaction granularity that
-       needs the stepped stream then keeps ``STOP_PENDING`` set until a continue, a step or a
-       change of granularity. No test makes such a step.
-   * - Debug
      - While a symbol gate waits for its marker, the AXI gates, PAYLOAD_OUT and the HARD
        gates still close. That rate recovery never needs them to take the rest of a burst is
        argued from the decode queue having a slot for every LLR buffer, not proved, and

@@ -676,6 +676,10 @@ register header where it defines them and otherwise from the table of :doc:`regi
        single-step on it until every report is in, counting the steps that end. The number
        of steps and ``DBG_PASS_COUNT`` must equal the bursts that the model says pass the gate
        after the stop, and ``DBG_STEP_COUNT`` the steps seen.
+   * - ``single_step``
+     - Name the gate in ``STEP_GATE``, write ``DBG_CTRL.STEP`` and poll ``DBG_STEP_COUNT`` until
+       the step has ended, within the step's cycle limit. A ``wait_stopped`` step then waits for
+       the stop that ends it.
    * - ``monitor``, ``granularity``, ``event_out``, ``external_stop``
      - Program a monitor, the granularity of named gates, the ``o_debug_event`` sources or
        ``EXT_STOP_ENABLE``, and read the value back.
@@ -812,6 +816,17 @@ carrier.
        engines are read at each stop and the decode queue at the last, and the output must
        equal the unstopped run. The design without the holds of the interface specification
        (Granularity) fails the first stop with ``STOP_PENDING`` after 12,000 cycles.
+   * - ``debug_step_then_burst_stop``
+     - The plan of ``debug_stop_burst_midburst`` with two single steps, each from an element stop
+       in the middle of a burst. In the pitch-4 burst DATAPATH_SYMBOL is set to burst
+       granularity and DEMAP_LLR is stepped by one LLR beat, and in the pitch-256 burst
+       DEMAP_LLR is set to burst granularity and POOL_SAMPLE is stepped by one sample. The stop
+       that ends each step must reach ``STOPPED`` within 12,000 cycles of the end of the step,
+       the limit of ``debug_stop_burst_midburst``, and it may not fall back to element.
+       ``DBG_STEP_COUNT`` must count each step, the contexts, buffer owners and engines are read
+       at every stop, and the output must equal the unstopped run. The design in which the step
+       gate stays closed at that stop fails the first step with ``STOP_PENDING`` after 12,000
+       cycles.
    * - ``debug_reset_stopped``
      - ``reset_mid_traffic`` with monitors, granularity, event sources and the readout select
        set, stopped mid-burst and reset while stopped. ``DBG_GATE_STOPPED`` is read in the first

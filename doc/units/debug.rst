@@ -74,9 +74,7 @@ A typical session stops the instance, waits for ``DBG_STATUS.STOPPED`` (or the
    end that reaches rate recovery.
 #. Write ``DBG_CTRL.STOP``, or let a monitor with its STOP bit hit.
 #. Poll ``DBG_STATUS`` until STOPPED is set. At burst granularity on the symbol gates this can
-   take the rest of a burst's air time, because the gates wait for its end. STOP_PENDING that
-   stays set after a single step means a symbol gate waits for a beat that the step gate holds
-   back. Change that gate to element, or continue.
+   take the rest of a burst's air time, because the gates wait for its end.
 #. Read the objects you need. Write ``DBG_READ_SELECT`` and then read ``DBG_READ_DATA``.
 #. Write ``DBG_CTRL.CONTINUE``, or ``DBG_CTRL.STEP`` with ``STEP_GATE`` set to step one unit
    through one gate.
@@ -126,8 +124,15 @@ address, because the report writer raises address and data together.
 
 A step opens every gate and arms the step gate. When one unit of that gate's granularity has
 passed, the gate closes itself and raises the step event, and the network closes the others
-five cycles later. The gate closes itself so that exactly one unit passes it, whatever arrives
-in those five cycles.
+five cycles later. The gate closes itself so that exactly one unit passes it before that stop.
+
+The stop that ends a step can find a symbol gate at burst or transaction granularity in
+mid-burst, and that gate may need more beats through the step gate to reach its marker. The
+step gate therefore keeps a ``stepped_r`` flag from its step event until the next event
+reaches it, and a stop that arrives with ``i_hold`` high while the flag is set starts it
+draining like an open gate. It then closes when the hold ends, as any held gate does. A stop
+without a hold leaves it closed, and so does every later stop, because the first event clears
+the flag.
 
 ``DBG_PASS_COUNT`` counts from a register of every gate's unit-passed flag, so a unit that
 passes the gate named in ``STEP_GATE`` in cycle C is added at the end of cycle C+1 and is first
@@ -297,12 +302,15 @@ Verification
 
 ``dv/unit/debug`` runs ``pbd_csr`` and ``pbd_debug`` together over APB, with 33 gates on random
 streams of numbered beats in bursts and chunks, random valid and ready, and a scoreboard that
-checks every beat arrives once, in order and unchanged. The streams do not depend on each other,
-so the bench cannot show a stop that waits on another gate, and its gates have no hold. The
-holds are checked at the top level (``debug_stop_burst_midburst``) and in ``dv/unit/symdp``
-(``gate_stop_ahead``), where the tracking gate is held by the datapath gate as in ``pbd_top``. A
-model of the specified gate behaviour checks each handshake against the cycle in which the bench
-expects each event at the gates. A bus checker follows every transfer of every test cycle by
+checks every beat arrives once, in order and unchanged. The streams do not depend on each other
+and the gates have no hold, except in ``step_hold``. There DEMAP_LLR holds every other gate
+through its ``o_wait``, as the symbol gates do in ``pbd_top``, and its producer starts a beat
+only after a beat has passed POOL_SAMPLE (it keeps at most two such beats in hand). The holds
+of the three symbol gates are checked at the top level (``debug_stop_burst_midburst``,
+``debug_step_then_burst_stop``) and in ``dv/unit/symdp`` (``gate_stop_ahead``), where the
+tracking gate is held by the datapath gate as in ``pbd_top``. A model of the specified gate
+behaviour checks each handshake against the cycle in which the bench expects each event at the
+gates. A bus checker follows every transfer of every test cycle by
 cycle against the wait states of the interface specification: ``pready`` low in each wait state
 and high in the completing cycle and between transfers, and ``pslverr`` only in a completing
 cycle.
@@ -327,6 +335,14 @@ cycle.
    * - ``step``
      - Eight single steps on random gates and granularities: exactly one unit passes,
        ``DBG_PASS_COUNT``, ``DBG_STEP_COUNT``, CAUSE_STEP.
+   * - ``step_hold``
+     - Six single steps of one POOL_SAMPLE beat, each from an element stop that left DEMAP_LLR in
+       mid-burst with more beats to go than the step can feed, and with DEMAP_LLR then set to
+       burst. Exactly one beat passes before the stop, STOPPED is read within 456 cycles of the
+       end of the step (the quiet cycles and 200 more), the burst has ended on DEMAP_LLR,
+       POOL_SAMPLE passed further beats under the hold and ``DBG_PASS_COUNT`` counts them all.
+       The design in which the step gate stays closed fails the first step with STOPPED not
+       reached.
    * - ``stopped``
           - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
        changes, is reached with a beat offered to a stuck consumer, and raises the interrupt.
@@ -370,8 +386,9 @@ gate at a payload of four bits with burst and chunk markers and every granularit
 ``i_hold`` as a free input. It shows that a beat is taken on one side exactly when it is taken
 on the other, that a presented beat is neither withdrawn nor changed, that a closed gate passes
 nothing, that no beat starts through an element gate in a stop cycle without a hold, that a step
-lets one unit through and closes the gate, and that ``o_wait`` equals its definition from the
-gate's registers in every cycle. The second takes the write gate with a master that raises a
+lets one unit through and closes the gate, that the gate then stays closed until an event and
+passes beats for a stop that arrives with a hold, and that ``o_wait`` equals its definition from
+the gate's registers in every cycle. The second takes the write gate with a master that raises a
 write's data with or after its address, as the report writer does, and keeps at most three
 writes without data. It shows that no data beat is dropped, duplicated or withdrawn, that no
 data leaves while the gate holds its address, and that the gate reports quiet only with no write

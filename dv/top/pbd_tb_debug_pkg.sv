@@ -313,6 +313,10 @@ package pbd_tb_debug_pkg;
           if ($sscanf(line, "PE %h %h", first, second) != 2) fail({"cannot parse ", line});
           step_to_end(int'(first), second);
         end
+        "P": begin
+          if ($sscanf(line, "P %h %h", first, second) != 2) fail({"cannot parse ", line});
+          single_step(int'(first), second);
+        end
         "SC": begin
           if ($sscanf(line, "SC %h", first) != 1) fail({"cannot parse ", line});
           if (steps != int'(first))
@@ -507,6 +511,33 @@ package pbd_tb_debug_pkg;
       if (!(status & IRQ_DEBUG_STOPPED))
         fail($sformatf("IRQ_STATUS %h without DEBUG_STOPPED while stopped", status));
       apb.write(16'(registers.get("IRQ_STATUS")), IRQ_DEBUG_STOPPED);
+    endtask
+
+    // Step once on one gate and wait for the end of the step
+    task automatic single_step(int gate, u64_t limit);
+      bit [31:0] count;
+      u64_t start;
+      stop_possible = 1;
+      dvif.hold_allowed = 1'b1;
+      ctrl_shadow = (ctrl_shadow & ~32'h003f_0000) | (32'(gate) << 16);
+      apb.write(reg_address("DBG_CTRL"), ctrl_shadow);
+      apb.write(reg_address("DBG_CTRL"), ctrl_shadow | CTRL_STEP);
+      strict_until = dvif.cycle + names.get("EVENT_LATENCY") - 1;
+      start = dvif.cycle;
+      $display("[%0d] debug: single step on gate %0d", start, gate);
+      forever begin
+        apb.read(reg_address("DBG_STEP_COUNT"), count);
+        if (aborted) return;
+        if (count > 32'(steps + 1))
+          fail($sformatf("DBG_STEP_COUNT %0d after %0d steps", count, steps + 1));
+        if (count == 32'(steps + 1)) break;
+        if (dvif.cycle - start > limit)
+          fail($sformatf("single step on gate %0d not ended after %0d cycles", gate, limit));
+        repeat (16) @(posedge dvif.clk);
+      end
+      steps++;
+      $display("[%0d] debug: step %0d on gate %0d ended after %0d cycles", dvif.cycle, steps, gate,
+               dvif.cycle - start);
     endtask
 
     // Step on one gate until every report is in

@@ -46,6 +46,8 @@ module pbd_debug_gate
   logic presented_r;
   logic armed_r, armed_nxt;
   logic armed;
+  logic stepped_r, stepped_nxt;
+  logic rejoin;
   logic in_burst_r, in_burst_nxt;
   logic in_chunk_r, in_chunk_nxt;
   logic wait_r;
@@ -101,7 +103,12 @@ module pbd_debug_gate
   // A stop wins over a continue that arrives with it
   assign resume = (i_continue || i_step) && !i_stop;
   assign open_now = (open_r || resume) && !i_stop;
-  assign stopping = draining_r || (i_stop && open_r);
+
+  // Hold a gate that closed itself behind a step like an open one. Without this a symbol gate
+  // that waits for its marker behind the step gate never gets the beats it needs.
+  assign rejoin = i_stop && stepped_r && i_hold;
+  assign stepped_nxt = o_step_event || (stepped_r && !i_stop && !i_continue && !i_step);
+  assign stopping = draining_r || (i_stop && open_r) || rejoin;
 
   // Drain to the marker, or for as long as a hold lasts
   assign draining_nxt = stopping && !resume && !o_step_event &&
@@ -124,6 +131,7 @@ module pbd_debug_gate
       draining_r <= 1'b0;
       presented_r <= 1'b0;
       armed_r <= 1'b0;
+      stepped_r <= 1'b0;
       in_burst_r <= 1'b0;
       in_chunk_r <= 1'b0;
       granularity_r <= GRAN_ELEMENT;
@@ -133,6 +141,7 @@ module pbd_debug_gate
       draining_r <= draining_nxt;
       presented_r <= o_valid && !i_ready;
       armed_r <= armed_nxt;
+      stepped_r <= stepped_nxt;
       in_burst_r <= in_burst_nxt;
       in_chunk_r <= in_chunk_nxt;
       granularity_r <= granularity_nxt;
@@ -167,14 +176,30 @@ module pbd_debug_gate
 
   a_closed_passes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_closed && !resume |-> !o_valid && !o_ready);
+    o_closed && !resume && !rejoin |-> !o_valid && !o_ready);
 
   a_step_closes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_event |=> !o_valid || resume);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_step_event |=> !o_valid || resume || (i_stop && i_hold));
 
   a_element_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stop && granularity_r == GRAN_ELEMENT && !presented_r && !i_hold |-> !o_valid);
+
+  a_stepped_until_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_step_event || (stepped_r && !i_stop && !i_continue && !i_step) |=> stepped_r);
+
+  a_stepped_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stepped_r && !resume && !rejoin |-> !o_valid && !o_ready);
+
+  a_stepped_joins_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stepped_r && i_stop && i_hold |-> o_valid == i_valid && o_ready == i_ready);
+
+  a_stepped_hold_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rejoin |=> draining_r);
 
   a_wait_register :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,7 +69,9 @@ module pbd_debug_gate_formal
   logic chunk_last_r = 1'b0;
   logic step_event_r = 1'b0;
   logic [1:0] granularity_r = 2'd0;
+  logic stepped_r = 1'b0;
   logic resume;
+  logic rejoin;
   logic element;
 
   // Remember the previous cycle
@@ -83,9 +85,12 @@ module pbd_debug_gate_formal
     chunk_last_r <= i_chunk_last;
     step_event_r <= step_event && i_rst_n;
     granularity_r <= i_rst_n ? i_granularity : 2'd0;
+    stepped_r <= i_rst_n && (step_event || (stepped_r && !i_stop && !i_continue && !i_step));
   end
 
   assign resume  = (i_continue || i_step) && !i_stop;
+  // A gate closed behind a step opens again only for a stop that arrives with a hold
+  assign rejoin  = i_stop && i_hold && stepped_r;
   // The gate applies a granularity from the cycle after it is written
   assign element = (granularity_r == 2'd0) || (granularity_r == 2'd3);
 
@@ -112,12 +117,16 @@ module pbd_debug_gate_formal
         assert (i_data == data_r);
       end
       // nothing passes a closed gate, nothing starts through an element gate while stopped
-      if (closed && !resume) assert (!o_valid && !o_ready);
+      if (closed && !resume && !rejoin) assert (!o_valid && !o_ready);
       if (i_stop && element && !i_hold && !(past_valid_r && presented_r))
         assert (!o_valid && !o_ready);
       // a step lets exactly one unit through, then the gate closes
       if (step_event) assert (unit_passed);
-      if (past_valid_r && step_event_r && !resume) assert (!o_valid && !o_ready);
+      if (past_valid_r && step_event_r && !resume && !(i_stop && i_hold))
+        assert (!o_valid && !o_ready);
+      // after a step the gate stays closed until an event, and a held stop lets beats through
+      if (stepped_r && !resume && !rejoin) assert (!o_valid && !o_ready);
+      if (rejoin) assert (o_valid == i_valid && o_ready == i_ready);
     end
   end
 

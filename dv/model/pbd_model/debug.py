@@ -382,6 +382,7 @@ class DebugCase(case.Case):
         fixed_events = 0
         monitor_events = {}
         stop_tick = None
+        steps_ended = 0
         for step in self.program:
             op = step["op"]
             if op == "at_tick":
@@ -411,9 +412,16 @@ class DebugCase(case.Case):
                 lines.append(f"PE {GATES[step['gate']]:x} {step.get('limit', 200000):x}")
                 count = self.step_units(step["gate"], stop_tick)
                 lines.append(f"R {address(registers, 'DBG_PASS_COUNT'):x} {count:x} ffffffff")
-                lines.append(f"SC {count:x}")
+                steps_ended += count
+                lines.append(f"SC {steps_ended:x}")
                 if "step" in selected:
                     fixed_events += count
+            elif op == "single_step":
+                steps_ended += 1
+                lines.append(f"P {GATES[step['gate']]:x} {step.get('limit', 20000):x}")
+                lines.append(f"SC {steps_ended:x}")
+                if "step" in selected:
+                    fixed_events += 1
             elif op == "granularity":
                 gates = step.get("gates", {})
                 if "all" in step:

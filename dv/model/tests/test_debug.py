@@ -64,7 +64,7 @@ def test_debug_programs_build(name):
     built.build_plan()
     lines = built.program_lines(regmap.RegisterMap(HEADER))
     assert lines and all(line.split()[0] in {"T", "B", "N", "S", "WS", "H", "C", "PE", "SC", "W", "R", "G", "EO",
-                                              "I", "E", "M", "Q", "Z", "PM", "BB", "QL", "EW"} for line in lines)
+                                              "I", "E", "M", "Q", "Z", "PM", "BB", "QL", "EW", "P"} for line in lines)
     contexts = built.context_lines()
     assert sum(line.startswith("A ") for line in contexts) == len(built.accepted)
 
@@ -131,6 +131,14 @@ def test_single_step_counts_every_decoded_burst():
     assert built.step_units("DECODE_JOB", stop) == 16
     with pytest.raises(case.CaseError):
         built.step_units("DECODE_JOB", built.tick_in_burst(24, 0.9))
+
+
+def test_single_steps_count_across_the_program():
+    built = debug.DebugCase(load("debug_step_then_burst_stop"))
+    built.build_plan()
+    lines = built.program_lines(regmap.RegisterMap(HEADER))
+    assert [line for line in lines if line.split()[0] == "SC"] == ["SC 1", "SC 2"]
+    assert lines[-1] == "E 4"
 
 
 @pytest.mark.parametrize("name", ["debug_stop_continue", "debug_stop_frames", "debug_single_step"])

@@ -62,6 +62,8 @@ module pbd_debug_tb;
   logic [GATES-1:0] gate_passed;
   logic [GATES-1:0] gate_unit_passed;
   logic [GATES-1:0] gate_step_event;
+  logic [GATES-1:0] gate_wait;
+  logic [GATES-1:0] gate_hold;
   logic [GATES-1:0] producer_valid;
   logic [GATES-1:0] producer_ready;
   logic [15:0] producer_data[GATES];
@@ -149,11 +151,7 @@ module pbd_debug_tb;
   );
 
   // Hold the assertions off until the reset has reached the design
-  pbd_tb_assert_hold #(
-      .EDGES(2)
-  ) u_assert_hold (
-      .i_clk(clk)
-  );
+  pbd_tb_assert_hold #(.EDGES(2)) u_assert_hold (.i_clk(clk));
 
   pbd_csr u_csr (
       .i_clk               (clk),
@@ -269,7 +267,7 @@ module pbd_debug_tb;
         .i_continue   (gate_continue[gate]),
         .i_step       (gate_step[gate]),
         .i_granularity(granularity[gate]),
-        .i_hold       (1'b0),
+        .i_hold       (gate_hold[gate]),
         .i_valid      (producer_valid[gate]),
         .o_ready      (producer_ready[gate]),
         .i_data       (producer_data[gate]),
@@ -283,8 +281,23 @@ module pbd_debug_tb;
         .o_passed     (gate_passed[gate]),
         .o_unit_passed(gate_unit_passed[gate]),
         .o_step_event (gate_step_event[gate]),
-        .o_wait       ()
+        .o_wait       (gate_wait[gate])
     );
+  end
+
+  // Optional holds as in pbd_top: the waiting symbol gate keeps every other gate open
+  localparam int SYMBOL_GATE = GATE_DEMAP_LLR;
+  localparam int SOURCE_GATE = GATE_POOL_SAMPLE;
+  localparam int CREDIT_MAX = 2;
+  bit hold_wiring = 1'b0;
+  int credits = 0;
+
+  always_comb begin
+    gate_hold = '0;
+    if (hold_wiring) begin
+      gate_hold = {GATES{gate_wait[SYMBOL_GATE]}};
+      gate_hold[SYMBOL_GATE] = 1'b0;
+    end
   end
 
   // Producers: numbered beats in bursts of 1 to 8 beats and chunks inside them
@@ -325,15 +338,25 @@ module pbd_debug_tb;
         consumer_ready[gate] <= 1'b0;
       end
     end else begin
+      // With the holds wired, the symbol stream starts a beat only on a beat of its source
+      if (hold_wiring && consumer_valid[SOURCE_GATE] && consumer_ready[SOURCE_GATE] &&
+          credits < CREDIT_MAX)
+        credits++;
       for (int gate = 0; gate < GATES; gate++) begin
+        bit start;
+        start = traffic_on && ($urandom_range(0, 99) < valid_percent);
+        if (hold_wiring && gate == SYMBOL_GATE) start = start && credits > 0;
         if (producer_valid[gate] && producer_ready[gate]) begin
           producer_data[gate] <= producer_data[gate] + 1'b1;
           advance_markers(gate);
           next_markers(gate);
-          producer_valid[gate] <= traffic_on && ($urandom_range(0, 99) < valid_percent);
+          producer_valid[gate] <= start;
         end else if (!producer_valid[gate]) begin
-          producer_valid[gate] <= traffic_on && ($urandom_range(0, 99) < valid_percent);
+          producer_valid[gate] <= start;
+        end else begin
+          start = 1'b0;
         end
+        if (start && hold_wiring && gate == SYMBOL_GATE) credits--;
         consumer_ready[gate] <= !consumer_hold[gate] && ($urandom_range(0, 99) < ready_percent);
       end
     end
@@ -378,6 +401,9 @@ module pbd_debug_tb;
   longint continue_due = -1;
   bit model_stopping = 1'b0;
   bit model_closed[GATES];
+  bit model_held[GATES];
+  bit model_stepped[GATES];
+  bit model_step_done = 1'b0;
   bit in_burst[GATES];
   bit in_chunk[GATES];
   bit was_presented[GATES];
@@ -415,6 +441,8 @@ module pbd_debug_tb;
     if (!rst_n) begin
       for (int gate = 0; gate < GATES; gate++) begin
         model_closed[gate] = 1'b0;
+        model_held[gate] = 1'b0;
+        model_stepped[gate] = 1'b0;
         in_burst[gate] = 1'b0;
         in_chunk[gate] = 1'b0;
         was_presented[gate] = 1'b0;
@@ -430,8 +458,13 @@ module pbd_debug_tb;
         fail("continue did not reach every gate in its cycle");
       end
       if (resume_now) begin
-        for (int gate = 0; gate < GATES; gate++) model_closed[gate] = 1'b0;
-        model_stopping = 1'b0;
+        for (int gate = 0; gate < GATES; gate++) begin
+          model_closed[gate]  = 1'b0;
+          model_held[gate]    = 1'b0;
+          model_stepped[gate] = 1'b0;
+        end
+        model_stopping  = 1'b0;
+        model_step_done = 1'b0;
       end
       if (stop_now) model_stopping = 1'b1;
       for (int gate = 0; gate < GATES; gate++) begin
@@ -449,12 +482,25 @@ module pbd_debug_tb;
           2'd2: unit_open = in_chunk[gate];
           default: unit_open = 1'b0;
         endcase
-        if (stop_now && !unit_open) model_closed[gate] = 1'b1;
+        // A held gate stays open, and so does a gate that closed itself at the end of a step
+        if (stop_now) begin
+          if (gate_hold[gate] && (!model_closed[gate] || model_stepped[gate])) begin
+            model_held[gate]   = 1'b1;
+            model_closed[gate] = 1'b0;
+          end else if (!unit_open) begin
+            model_closed[gate] = 1'b1;
+          end
+          model_stepped[gate] = 1'b0;
+        end
+        if (model_held[gate] && !gate_hold[gate]) begin
+          model_held[gate] = 1'b0;
+          if (!unit_open) model_closed[gate] = 1'b1;
+        end
         if (check_gates && handshake && model_closed[gate] && !was_presented[gate]) begin
           fail($sformatf("gate %0d passed a new beat while closed", gate));
         end
         if (check_gates && stop_now && model_granularity[gate] == 2'd0 && consumer_valid[gate] &&
-            !was_presented[gate]) begin
+            !was_presented[gate] && !gate_hold[gate]) begin
           fail($sformatf("element gate %0d started a beat in the stop cycle", gate));
         end
         if (was_presented[gate] && producer_valid[gate] && !consumer_valid[gate]) begin
@@ -463,10 +509,12 @@ module pbd_debug_tb;
         if (handshake) begin
           in_burst[gate] = !producer_burst_last[gate];
           in_chunk[gate] = !producer_chunk_last[gate];
-          if (model_stopping && unit_end) model_closed[gate] = 1'b1;
-          if (step_armed && gate == step_gate && unit_end) begin
+          if (model_stopping && unit_end && !model_held[gate]) model_closed[gate] = 1'b1;
+          if (step_armed && gate == step_gate && unit_end && !model_step_done) begin
             step_units++;
             model_closed[gate] = 1'b1;
+            model_stepped[gate] = 1'b1;
+            model_step_done = 1'b1;
           end
         end
         was_presented[gate] = consumer_valid[gate] && !consumer_ready[gate];
@@ -755,8 +803,9 @@ module pbd_debug_tb;
       fail($sformatf("monitor stop latency %0d", monitor_stop_cycle - monitor_handshake_cycle));
     end
     if (monitor_event_cycle - monitor_handshake_cycle != EVENT_OUT_DELAY) begin
-      fail($sformatf("monitor hit passed on after %0d cycles",
-                     monitor_event_cycle - monitor_handshake_cycle));
+      fail($sformatf(
+           "monitor hit passed on after %0d cycles", monitor_event_cycle - monitor_handshake_cycle
+           ));
     end
     $display("latency: a monitor hit reached every gate %0d cycles after its handshake",
              monitor_stop_cycle - monitor_handshake_cycle);
@@ -831,6 +880,106 @@ module pbd_debug_tb;
     expect_register(16'h080C, 32'd0, "DBG_STEP_COUNT after a write");
     drain_and_check("step");
     $display("step: 8 single steps, each let exactly one unit through its gate");
+  endtask
+
+  // A burst stop after a single step on the stream that the burst still needs. The limit is the
+  // event latency, a few dozen cycles for the rest of a burst of at most 8 beats, the quiet
+  // cycles and the polling.
+  localparam int STEP_HOLD_LIMIT = QUIET + 200;
+
+  task automatic test_step_hold();
+    int waited;
+    int attempts;
+    int rounds;
+    logic [31:0] value;
+    hold_wiring = 1'b1;
+    credits = 0;
+    step_gate = SOURCE_GATE;
+    rounds = 0;
+    attempts = 0;
+    while (rounds < 6) begin
+      longint previous;
+      longint units_before;
+      longint stopped_at[GATES];
+      attempts++;
+      if (attempts > 200) begin
+        fail("no stop found the symbol stream in mid-burst");
+        break;
+      end
+
+      // Stop at element granularity
+      set_granularity(SYMBOL_GATE, 2'd0);
+      traffic_on = 1'b1;
+      valid_percent = 80;
+      ready_percent = 80;
+      wait_cycles($urandom_range(20, 200));
+      write_register(16'h0800, 32'h1);
+      wait_stopped(5000, waited);
+
+      // Go on only where the symbol burst needs more source beats than one step gives
+      if (!in_burst[SYMBOL_GATE] || burst_left[SYMBOL_GATE] <= credits + 2) begin
+        write_register(16'h0800, 32'h2);
+        continue;
+      end
+      rounds++;
+
+      // Step one source beat with the symbol gate at burst granularity
+      set_granularity(SYMBOL_GATE, 2'd1);
+      write_register(16'h0810, 32'h0);
+      write_register(16'h0800, 32'(step_gate) << 16);
+      previous = step_units;
+      units_before = received[step_gate];
+      step_armed = 1'b1;
+      write_register(16'h0800, (32'(step_gate) << 16) | 32'h4);
+      wait_cycles(LATENCY + 4);
+      wait_stopped(STEP_HOLD_LIMIT, waited);
+      step_armed = 1'b0;
+      $display("step_hold: round %0d stopped %0d cycles after the step ended, %0d source beats",
+               rounds, cycle - step_end_cycle, received[step_gate] - units_before);
+      if (cycle - step_end_cycle > STEP_HOLD_LIMIT) begin
+        fail($sformatf("STOPPED read %0d cycles after the step ended", cycle - step_end_cycle));
+        break;
+      end
+
+      // Check the step, the held source stream and the closed symbol burst
+      if (step_units - previous != 1) begin
+        fail($sformatf("step passed %0d units before its end", step_units - previous));
+      end
+      if (received[step_gate] - units_before < 2) begin
+        fail($sformatf(
+             "source gate passed %0d beats, the symbol burst needed more",
+             received[step_gate] - units_before
+             ));
+      end
+      if (in_burst[SYMBOL_GATE]) fail("symbol gate stopped inside a burst");
+      if (stop_seen_cycle - step_end_cycle != LATENCY) begin
+        fail($sformatf(
+             "step end reached the gates after %0d cycles", stop_seen_cycle - step_end_cycle));
+      end
+      expect_register(16'h0810, 32'(received[step_gate] - units_before),
+                      "DBG_PASS_COUNT after a held step");
+      expect_register(16'h080C, 32'(rounds), "DBG_STEP_COUNT");
+      expect_register(16'h0820, 32'hFFFF_FFFF, "stopped gates 0 to 31");
+      expect_register(16'h0824, 32'h1, "stopped gate 32");
+      read_register(16'h0804, value);
+      if (value[1:0] !== 2'b01 || !value[14]) begin
+        fail($sformatf("DBG_STATUS %h after a held step", value));
+      end
+
+      // Nothing moves once stopped
+      for (int gate = 0; gate < GATES; gate++) stopped_at[gate] = received[gate];
+      wait_cycles(300);
+      for (int gate = 0; gate < GATES; gate++) begin
+        if (received[gate] != stopped_at[gate])
+          fail($sformatf("gate %0d moved while stopped", gate));
+      end
+      write_register(16'h0800, 32'h2);
+    end
+    set_granularity(SYMBOL_GATE, 2'd0);
+    drain_and_check("step_hold");
+    hold_wiring = 1'b0;
+    $display("step_hold: %0d held steps in %0d stops, every stop reached STOPPED", rounds,
+             attempts);
   endtask
 
   // STOPPED waits for ungated transfers and for an engine in mid-decode
@@ -1371,10 +1520,10 @@ module pbd_debug_tb;
     expect_register(16'h0A20, expected[31:0], "POOL pages of context 20");
 
     // Waiting jobs in QUEUE slot order
-    queue_valid = 16'h8005;
-    queue_ctx[0] = 5'd7;
-    queue_ctx[1] = 5'd30;
-    queue_ctx[2] = 5'd19;
+    queue_valid   = 16'h8005;
+    queue_ctx[0]  = 5'd7;
+    queue_ctx[1]  = 5'd30;
+    queue_ctx[2]  = 5'd19;
     queue_ctx[15] = 5'd31;
     write_register(16'h0A00, 32'h4);
     wait_cycles(8);
@@ -1406,8 +1555,19 @@ module pbd_debug_tb;
 
   // Debug registers and the value each reads after a write, from the register map
   function automatic void debug_registers(ref logic [15:0] address[$]);
-    address = {16'h0800, 16'h0804, 16'h0808, 16'h080C, 16'h0810, 16'h0820, 16'h0824, 16'h0830,
-               16'h0834, 16'h0838, 16'h0A00};
+    address = {
+      16'h0800,
+      16'h0804,
+      16'h0808,
+      16'h080C,
+      16'h0810,
+      16'h0820,
+      16'h0824,
+      16'h0830,
+      16'h0834,
+      16'h0838,
+      16'h0A00
+    };
     for (int monitor = 0; monitor < 4; monitor++) begin
       for (int offset = 0; offset < 20; offset += 4) begin
         address.push_back(16'h0900 + 16'(32 * monitor + offset));
@@ -1497,16 +1657,24 @@ module pbd_debug_tb;
       apb.back_to_back(transfers);
       foreach (transfers[position]) begin
         if (transfers[position].error) begin
-          fail($sformatf("pslverr on %s of %h", transfers[position].write ? "write" : "read",
-                         transfers[position].address));
+          fail($sformatf(
+               "pslverr on %s of %h",
+               transfers[position].write ? "write" : "read",
+               transfers[position].address
+               ));
         end
         if (transfers[position].read_data !== expected[position]) begin
-          fail($sformatf("%s of %h gave %h, expected %h", transfers[position].write ? "write" :
-                         "read", transfers[position].address, transfers[position].read_data,
-                         expected[position]));
+          fail($sformatf(
+               "%s of %h gave %h, expected %h",
+               transfers[position].write ? "write" : "read",
+               transfers[position].address,
+               transfers[position].read_data,
+               expected[position]
+               ));
         end
-        if (position > 0 && transfers[position].setup != transfers[position-1].setup +
-            (in_window(transfers[position-1].address) ? WINDOW_WAIT_STATES + 2 : 2)) begin
+        if (position > 0 && transfers[position].setup != transfers[position-1].setup + (in_window(
+                transfers[position-1].address
+            ) ? WINDOW_WAIT_STATES + 2 : 2)) begin
           fail($sformatf("transfer %0d did not follow the previous one directly", position));
         end
         checked++;
@@ -1554,7 +1722,7 @@ module pbd_debug_tb;
       transfers.push_back('{1'b0, 16'h0810, '0, '0, '0, 1'b0, 0});
     end
     apb.back_to_back(transfers);
-    changed = 0;
+    changed  = 0;
     previous = '0;
     foreach (transfers[position]) begin
       longint sampled;
@@ -1562,8 +1730,11 @@ module pbd_debug_tb;
       if (!pass_at.exists(sampled)) begin
         fail($sformatf("no pass count recorded for cycle %0d", sampled));
       end else if (transfers[position].read_data !== 32'(pass_at[sampled])) begin
-        fail($sformatf("DBG_PASS_COUNT read %0d, the count in the third access cycle is %0d",
-                       transfers[position].read_data, pass_at[sampled]));
+        fail($sformatf(
+             "DBG_PASS_COUNT read %0d, the count in the third access cycle is %0d",
+             transfers[position].read_data,
+             pass_at[sampled]
+             ));
       end
       if (transfers[position].read_data != previous) changed++;
       previous = transfers[position].read_data;
@@ -1656,6 +1827,7 @@ module pbd_debug_tb;
       "latency": test_latency();
       "restop": test_restop();
       "step": test_step();
+      "step_hold": test_step_hold();
       "stopped": test_stopped();
       "monitors": test_monitors();
       "register_map": test_register_map();
