@@ -118,7 +118,8 @@ stored word.
      - ``o_outcome`` with ``STATUS_OVER_CAPACITY``. Nothing is stored and no notice is sent.
    * - No free page later, or 16 pages held, before the window notice
      - ``o_outcome`` with ``STATUS_OVERRUN``. The pool stops storing the burst and frees its
-       pages itself.
+       pages itself. The outcome is sent only once that release has closed the burst, because
+       the outcome lets the context be taken again.
    * - The same after the window notice
      - The pool stops storing the burst and sets ``o_aborted[ctx]``. The unit that holds the
        burst must release it with ``release_all``. The flag clears when the release is done.
@@ -417,6 +418,10 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``reuse_notice``
      - A fill notice is held while its no-detect burst ends and the context is taken by the next
        burst. The notice then arrives with the old generation and is ignored.
+   * - ``reuse_overrun``
+     - Four bursts in step run out of pages before their window notices, and each context is
+       taken by a new burst as soon as its outcome has been accepted. No release of an overrun
+       may reach the new burst, which must fill and complete.
    * - ``full_rate_overlap``
      - All eight carriers at k = 3, so one sample a cycle without gaps. Carriers 0 to 3 each send
        a 128-symbol burst, 256 ticks apart, and carriers 0 and 1 send a second burst one symbol

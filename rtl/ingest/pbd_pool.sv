@@ -503,6 +503,7 @@ module pbd_pool
   // Queue the bursts the pool ends itself, then report them
   logic ending_valid;
   logic ending_ready;
+  logic ending_take;
   ending_t ending_push;
   ending_t ending;
   out_state_e out_state_r;
@@ -515,6 +516,10 @@ module pbd_pool
   assign ending_push.ctx = i2_ctx;
   assign ending_push.status = over_capacity ? STATUS_OVER_CAPACITY : STATUS_OVERRUN;
 
+  // Hold an overrun until its own release has closed the context. The outcome lets the context
+  // be taken again, and a release still queued would otherwise free the next burst.
+  assign ending_take = (out_state_r == OUT_IDLE) && ending_valid && !open_r[ending.ctx];
+
   /* verilator lint_off PINCONNECTEMPTY */
   pbd_fifo #(
       .WIDTH($bits(ending_t)),
@@ -526,7 +531,7 @@ module pbd_pool
       .o_ready(ending_ready),
       .i_data (ending_push),
       .o_valid(ending_valid),
-      .i_ready(out_state_r == OUT_IDLE),
+      .i_ready(ending_take),
       .o_data (ending),
       .o_count()
   );
@@ -544,7 +549,7 @@ module pbd_pool
       .i_write        (i_burst_valid),
       .i_write_address(i_burst.ctx),
       .i_write_data   (info_write),
-      .i_read         (out_state_r == OUT_IDLE && ending_valid),
+      .i_read         (ending_take),
       .i_read_address (ending.ctx),
       .o_read_data    (info_read)
   );
@@ -555,7 +560,7 @@ module pbd_pool
       outcome_valid_r <= 1'b0;
     end else begin
       case (out_state_r)
-        OUT_IDLE: if (ending_valid) out_state_r <= OUT_WAIT;
+        OUT_IDLE: if (ending_take) out_state_r <= OUT_WAIT;
         OUT_WAIT: out_state_r <= OUT_LOAD;
         OUT_LOAD: begin
           out_state_r     <= OUT_SHOW;
@@ -572,7 +577,7 @@ module pbd_pool
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_state_r == OUT_IDLE && ending_valid) begin
+    if (ending_take) begin
       out_ending_r <= ending;
     end
     if (out_state_r == OUT_LOAD) begin

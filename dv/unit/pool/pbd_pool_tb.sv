@@ -972,6 +972,70 @@ module pbd_pool_tb;
     check_drained("reuse_notice");
   endtask
 
+  // Reuse the contexts of four bursts that overran before their window notices as soon as each
+  // outcome has been taken. Their own releases queue behind each other in the release engine.
+  task automatic test_reuse_overrun();
+    int overrun[4];
+    int next[4];
+    int extra;
+
+    // Hold every page but four
+    plan_capacity();
+    run_plan();
+    while (pages_in_use != NUM_PAGES) tick();
+    while ($countones(aborted) < 7 && cycle < 150000) tick();
+    queue_release(1, plan_ctx[7], 4 * PAGE_WORDS, 0);
+    while (pages_in_use != NUM_PAGES - 4) tick();
+
+    // Four bursts in step take one page each and run out before their notices
+    quarantine_cycles = 0;
+    reuse_first = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      add_plan(i, grid_start(i, now - FIRST_TICK + 800), 300, 128, 0, 0, EXPECT_OVERRUN);
+      overrun[i] = plans.size() - 1;
+    end
+    for (int i = 0; i < 4; i++) begin
+      add_plan(4 + i, grid_start(4 + i, now - FIRST_TICK + 4000 + 400 * i), 300, 64);
+      next[i] = plans.size() - 1;
+    end
+    for (int i = 0; i < 4; i++) open_burst(overrun[i]);
+
+    // Open a new burst on each context as soon as the pool has ended its burst
+    for (int i = 0; i < 4; i++) begin
+      fork
+        automatic int index = i;
+        begin
+          int ctx;
+          ctx = plan_ctx[overrun[index]];
+          while (record[ctx].live) tick();
+          open_burst(next[index]);
+          $display("reuse: plan %0d took ctx %0d after the overrun of ctx %0d", next[index],
+                   plan_ctx[next[index]], ctx);
+        end
+      join_none
+    end
+    while (plan_ctx[next[0]] < 0 || plan_ctx[next[1]] < 0 || plan_ctx[next[2]] < 0 ||
+           plan_ctx[next[3]] < 0) begin
+      tick();
+    end
+
+    // Free the held pages, so the new bursts fill and complete
+    for (int i = 0; i < 8; i++) record[plan_ctx[i]].release_now = 1;
+    check_drained("reuse_overrun");
+    for (int i = 0; i < 4; i++) begin
+      if (!record[plan_ctx[next[i]]].notice) begin
+        $display("ERROR: plan %0d never got its window notice", next[i]);
+        errors++;
+      end
+    end
+    extra = 0;
+    foreach (plan_outcome[i]) if (plan_outcome[i] >= 0) extra++;
+    if (extra != 4) begin
+      $display("ERROR: %0d pool outcomes, expected 4", extra);
+      errors++;
+    end
+  endtask
+
   // Watchdog
   initial begin
     int limit = 400000;
@@ -1275,6 +1339,8 @@ module pbd_pool_tb;
       test_reuse_slot();
     end else if (test_name == "reuse_notice") begin
       test_reuse_notice();
+    end else if (test_name == "reuse_overrun") begin
+      test_reuse_overrun();
     end else if (test_name == "release_race") begin
       plan_release_race();
       run_plan();
