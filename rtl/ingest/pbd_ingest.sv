@@ -55,6 +55,17 @@ module pbd_ingest
     time_t effective_time;
   } pending_t;
 
+  // Sample and marker state carried down the pipeline
+  typedef struct packed {
+    carrier_t carrier;
+    sample_t data;
+    logic marker;
+    logic newest;
+    logic has_marker;
+    logic [INDEX_W-1:0] index;
+    frame_index_t frame;
+  } stage_t;
+
   // Input stage
   logic accept;
   logic tready_r;
@@ -246,14 +257,8 @@ module pbd_ingest
   end
 
   // Stage 1 registers
-  logic p1_valid_r;
-  carrier_t p1_carrier_r;
-  sample_t p1_data_r;
-  logic p1_marker_r;
-  logic p1_newest_r;
-  logic p1_has_marker_r;
-  logic [INDEX_W-1:0] p1_index_r;
-  frame_index_t p1_frame_r;
+  logic   p1_valid_r;
+  stage_t p1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -264,24 +269,20 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    p1_carrier_r    <= in_carrier_r;
-    p1_data_r       <= in_data_r;
-    p1_marker_r     <= marker_ok;
-    p1_newest_r     <= marker_ok && marker_is_newest;
-    p1_has_marker_r <= sample_has_marker;
-    p1_index_r      <= sample_index;
-    p1_frame_r      <= marker_frame;
+    p1_r <= '{
+        carrier: in_carrier_r,
+        data: in_data_r,
+        marker: marker_ok,
+        newest: marker_ok && marker_is_newest,
+        has_marker: sample_has_marker,
+        index: sample_index,
+        frame: marker_frame
+    };
   end
 
   // Measure the marker against the anchor
   logic p2_valid_r;
-  carrier_t p2_carrier_r;
-  sample_t p2_data_r;
-  logic p2_marker_r;
-  logic p2_newest_r;
-  logic p2_has_marker_r;
-  logic [INDEX_W-1:0] p2_index_r;
-  frame_index_t p2_frame_r;
+  stage_t p2_r;
   frame_index_t p2_delta_r;
   time_t p2_base_r;
 
@@ -294,15 +295,9 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    p2_carrier_r    <= p1_carrier_r;
-    p2_data_r       <= p1_data_r;
-    p2_marker_r     <= p1_marker_r;
-    p2_newest_r     <= p1_newest_r;
-    p2_has_marker_r <= p1_has_marker_r;
-    p2_index_r      <= p1_index_r;
-    p2_frame_r      <= p1_frame_r;
-    p2_delta_r      <= p1_frame_r - anchor_frame_r;
-    p2_base_r       <= anchor_start_r;
+    p2_r       <= p1_r;
+    p2_delta_r <= p1_r.frame - anchor_frame_r;
+    p2_base_r  <= anchor_start_r;
   end
 
   // Compute the frame start over five stages
@@ -320,13 +315,12 @@ module pbd_ingest
   localparam int CARRY_STAGES = 5;
 
   logic carry_valid_r[CARRY_STAGES];
-  carrier_t carry_carrier_r[CARRY_STAGES];
-  sample_t carry_data_r[CARRY_STAGES];
-  logic carry_marker_r[CARRY_STAGES];
-  logic carry_newest_r[CARRY_STAGES];
-  logic carry_has_marker_r[CARRY_STAGES];
-  logic [INDEX_W-1:0] carry_index_r[CARRY_STAGES];
-  frame_index_t carry_frame_r[CARRY_STAGES];
+  stage_t carry_r[CARRY_STAGES];
+  stage_t carry_out;
+  logic carry_out_valid;
+
+  assign carry_out = carry_r[CARRY_STAGES-1];
+  assign carry_out_valid = carry_valid_r[CARRY_STAGES-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,34 +336,16 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    carry_carrier_r[0]    <= p2_carrier_r;
-    carry_data_r[0]       <= p2_data_r;
-    carry_marker_r[0]     <= p2_marker_r;
-    carry_newest_r[0]     <= p2_newest_r;
-    carry_has_marker_r[0] <= p2_has_marker_r;
-    carry_index_r[0]      <= p2_index_r;
-    carry_frame_r[0]      <= p2_frame_r;
+    carry_r[0] <= p2_r;
     for (int s = 1; s < CARRY_STAGES; s++) begin
-      carry_carrier_r[s]    <= carry_carrier_r[s-1];
-      carry_data_r[s]       <= carry_data_r[s-1];
-      carry_marker_r[s]     <= carry_marker_r[s-1];
-      carry_newest_r[s]     <= carry_newest_r[s-1];
-      carry_has_marker_r[s] <= carry_has_marker_r[s-1];
-      carry_index_r[s]      <= carry_index_r[s-1];
-      carry_frame_r[s]      <= carry_frame_r[s-1];
+      carry_r[s] <= carry_r[s-1];
     end
   end
 
   // Compare the frame start with the pending changes (stage 8)
-  logic p8_valid_r;
-  carrier_t p8_carrier_r;
-  sample_t p8_data_r;
-  logic p8_marker_r;
-  logic p8_newest_r;
-  logic p8_has_marker_r;
-  logic [INDEX_W-1:0] p8_index_r;
-  frame_index_t p8_frame_r;
-  time_t p8_start_r;
+  logic   p8_valid_r;
+  stage_t p8_r;
+  time_t  p8_start_r;
   logic [PENDING-1:0] p8_low_ge_r, p8_high_gt_r, p8_high_eq_r;
   logic [1:0] p8_count_r;
   pending_t p8_pending_r[PENDING];
@@ -378,25 +354,19 @@ module pbd_ingest
     if (!i_rst_n) begin
       p8_valid_r <= 1'b0;
     end else begin
-      p8_valid_r <= carry_valid_r[4];
+      p8_valid_r <= carry_out_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p8_carrier_r    <= carry_carrier_r[4];
-    p8_data_r       <= carry_data_r[4];
-    p8_marker_r     <= carry_marker_r[4];
-    p8_newest_r     <= carry_newest_r[4];
-    p8_has_marker_r <= carry_has_marker_r[4];
-    p8_index_r      <= carry_index_r[4];
-    p8_frame_r      <= carry_frame_r[4];
-    p8_start_r      <= p7_start;
-    p8_count_r      <= pending_count_r[carry_carrier_r[4]];
+    p8_r       <= carry_out;
+    p8_start_r <= p7_start;
+    p8_count_r <= pending_count_r[carry_out.carrier];
     for (int e = 0; e < PENDING; e++) begin
-      p8_pending_r[e] <= pending_r[carry_carrier_r[4]][e];
-      p8_low_ge_r[e]  <= p7_start[31:0] >= pending_r[carry_carrier_r[4]][e].effective_time[31:0];
-      p8_high_gt_r[e] <= p7_start[63:32] > pending_r[carry_carrier_r[4]][e].effective_time[63:32];
-      p8_high_eq_r[e] <= p7_start[63:32] == pending_r[carry_carrier_r[4]][e].effective_time[63:32];
+      p8_pending_r[e] <= pending_r[carry_out.carrier][e];
+      p8_low_ge_r[e]  <= p7_start[31:0] >= pending_r[carry_out.carrier][e].effective_time[31:0];
+      p8_high_gt_r[e] <= p7_start[63:32] > pending_r[carry_out.carrier][e].effective_time[63:32];
+      p8_high_eq_r[e] <= p7_start[63:32] == pending_r[carry_out.carrier][e].effective_time[63:32];
     end
   end
 
@@ -414,17 +384,17 @@ module pbd_ingest
 
   always_comb begin
     for (int e = 0; e < PENDING; e++) begin
-      due[e] = p8_marker_r && (p8_count_r > 2'(e)) &&
+      due[e] = p8_r.marker && (p8_count_r > 2'(e)) &&
           (p8_high_gt_r[e] || (p8_high_eq_r[e] && p8_low_ge_r[e]));
     end
     apply = due[0];
     applied_enable = due[1] ? p8_pending_r[1].enable : p8_pending_r[0].enable;
     applied_rate_k = due[1] ? p8_pending_r[1].rate_k : p8_pending_r[0].rate_k;
     pop_count = due[1] ? 2'd2 : (due[0] ? 2'd1 : 2'd0);
-    apply_enable = apply ? applied_enable : enabled_r[p8_carrier_r];
-    apply_rate_k = apply ? applied_rate_k : rate_k_r[p8_carrier_r];
-    apply_start = p8_marker_r ? p8_start_r : frame_start_r[p8_carrier_r];
-    keep = p8_valid_r && p8_has_marker_r && apply_enable;
+    apply_enable = apply ? applied_enable : enabled_r[p8_r.carrier];
+    apply_rate_k = apply ? applied_rate_k : rate_k_r[p8_r.carrier];
+    apply_start = p8_r.marker ? p8_start_r : frame_start_r[p8_r.carrier];
+    keep = p8_valid_r && p8_r.has_marker && apply_enable;
     disable_now = p8_valid_r && apply && !applied_enable;
   end
 
@@ -437,8 +407,8 @@ module pbd_ingest
 
   always_comb begin
     for (int c = 0; c < NUM_CARRIERS; c++) begin
-      rate_blocked[c] = (carry_valid_r[4] && carry_marker_r[4] && carry_carrier_r[4] == carrier_t'(c)) ||
-          (p8_valid_r && p8_marker_r && p8_carrier_r == carrier_t'(c));
+      rate_blocked[c] = (carry_out_valid && carry_out.marker && carry_out.carrier == carrier_t'(c)) ||
+          (p8_valid_r && p8_r.marker && p8_r.carrier == carrier_t'(c));
     end
     rate_move = rate_held_r && !rate_blocked[rate_held_data_r.carrier] &&
         pending_count_r[rate_held_data_r.carrier] < 2'(PENDING);
@@ -475,7 +445,7 @@ module pbd_ingest
       for (int c = 0; c < NUM_CARRIERS; c++) begin
         logic [1:0] count;
         count = pending_count_r[c];
-        if (p8_valid_r && p8_carrier_r == carrier_t'(c) && pop_count != 2'd0) begin
+        if (p8_valid_r && p8_r.carrier == carrier_t'(c) && pop_count != 2'd0) begin
           if (pop_count == 2'd2) begin
             count = '0;
           end else begin
@@ -492,11 +462,11 @@ module pbd_ingest
         pending_count_r[c] <= count;
       end
 
-      if (p8_valid_r && p8_marker_r) begin
-        frame_start_r[p8_carrier_r] <= p8_start_r;
+      if (p8_valid_r && p8_r.marker) begin
+        frame_start_r[p8_r.carrier] <= p8_start_r;
         if (apply) begin
-          enabled_r[p8_carrier_r] <= applied_enable;
-          rate_k_r[p8_carrier_r]  <= applied_rate_k;
+          enabled_r[p8_r.carrier] <= applied_enable;
+          rate_k_r[p8_r.carrier]  <= applied_rate_k;
         end
       end
     end
@@ -513,8 +483,8 @@ module pbd_ingest
       anchor_valid_r <= 1'b1;
       anchor_frame_r <= marker_frame;
       anchor_start_r <= reference_r;
-    end else if (p8_valid_r && p8_newest_r) begin
-      anchor_frame_r <= p8_frame_r;
+    end else if (p8_valid_r && p8_r.newest) begin
+      anchor_frame_r <= p8_r.frame;
       anchor_start_r <= p8_start_r;
       time_valid_r   <= 1'b1;
     end
@@ -544,9 +514,9 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    p9_carrier_r <= p8_carrier_r;
-    p9_data_r    <= p8_data_r;
-    p9_offset_r  <= OFFSET_W'(p8_index_r) << apply_rate_k;
+    p9_carrier_r <= p8_r.carrier;
+    p9_data_r    <= p8_r.data;
+    p9_offset_r  <= OFFSET_W'(p8_r.index) << apply_rate_k;
     p9_start_r   <= apply_start;
   end
 
@@ -725,7 +695,7 @@ module pbd_ingest
 
   a_frame_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p2_valid_r && p2_marker_r |->
+    p2_valid_r && p2_r.marker |->
       (p2_delta_r[FRAME_W-1:DELTA_W-1] == '0) || (p2_delta_r[FRAME_W-1:DELTA_W-1] == '1));
 
   a_rate_ahead :
