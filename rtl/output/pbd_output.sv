@@ -77,7 +77,7 @@ module pbd_output
     output logic    [31:0] o_report_latency,
     output logic           o_report_discarded,
     output logic           o_idle,
-    output logic [    7:0] o_debug_state
+    output logic    [ 7:0] o_debug_state
 );
 
   // Intake to verdicts
