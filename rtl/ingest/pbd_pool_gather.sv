@@ -431,23 +431,33 @@ module pbd_pool_gather
   end
 
   // A burst loaded after its first sample passed would lose samples without notice
-  stime_t last_stamp[NUM_CARRIERS];
-  logic   seen_stamp[NUM_CARRIERS];
+  stime_t last_stamp_r [NUM_CARRIERS];
+  logic   seen_stamp_r [NUM_CARRIERS];
+  stime_t newest_stamp;
+  logic   newest_seen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) seen_stamp[c] <= 1'b0;
+      for (int c = 0; c < NUM_CARRIERS; c++) seen_stamp_r[c] <= 1'b0;
     end else if (g0_valid_r) begin
-      last_stamp[g0_sample_r.carrier] <= g0_sample_r.stamp;
-      seen_stamp[g0_sample_r.carrier] <= 1'b1;
+      last_stamp_r[g0_sample_r.carrier] <= g0_sample_r.stamp;
+      seen_stamp_r[g0_sample_r.carrier] <= 1'b1;
+    end
+  end
+
+  // Count the sample in the input stage as passed, because it reads the slots before the load
+  always_comb begin
+    newest_seen  = seen_stamp_r[load_carrier_r];
+    newest_stamp = last_stamp_r[load_carrier_r];
+    if (g0_valid_r && g0_sample_r.carrier == load_carrier_r) begin
+      newest_seen  = 1'b1;
+      newest_stamp = g0_sample_r.stamp;
     end
   end
 
   a_loaded_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_live && seen_stamp[load_carrier_r] |->
-      $signed(
-      params_read.window_start - last_stamp[load_carrier_r]
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_live && newest_seen |-> $signed(
+      params_read.window_start - newest_stamp
   ) > 0)
   else $error("pbd_pool_gather: ctx %0d loaded after its window started", load_ctx_r);
 
