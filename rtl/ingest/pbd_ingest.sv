@@ -584,7 +584,7 @@ module pbd_ingest
 
   // Buffer the output and keep the input credit
   stamped_sample_t fifo_input;
-  logic [$clog2(OUTPUT_DEPTH + 1)-1:0] fifo_count;
+  logic [COUNT_W-1:0] fifo_count;
 
   assign fifo_push = p11_keep_r;
   assign fifo_input.carrier = p11_carrier_r;
@@ -688,7 +688,7 @@ module pbd_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy_r <= COUNT_W'(OUTPUT_DEPTH));
 
   a_occupancy_covers_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(fifo_count) <= occupancy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= occupancy_r);
 
   a_fifo_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
