@@ -30,7 +30,7 @@ module pbd_raterec
     input  logic                         i_release_valid    [NUM_ENGINES],
     input  llrbuf_t                      i_release_buffer   [NUM_ENGINES],
     output logic                         o_idle,
-    output logic [                  7:0] o_debug_state
+    output logic        [           7:0] o_debug_state
 );
 
   logic context_valid;

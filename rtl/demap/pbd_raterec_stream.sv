@@ -7,24 +7,24 @@ module pbd_raterec_stream
     parameter int BUFFERS  = NUM_LLR_BUFFERS,
     parameter int CONTEXTS = NUM_CONTEXTS
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_llr_valid,
-    output logic             o_llr_ready,
-    input  llr_beat_t        i_llr,
-    input  logic             i_context_valid,
-    output logic             o_context_ready,
-    input  ctx_t             i_context_ctx,
-    input  raterec_context_t i_context,
-    input  buffer_state_e    i_buffer_state [BUFFERS],
-    input  ctx_t             i_buffer_owner [BUFFERS],
-    output logic             o_word_valid,
-    input  logic             i_word_ready,
-    output column_word_t     o_word,
-    input  logic             i_marker_done,
-    output logic             o_active,
-    output ctx_t             o_active_ctx,
-    output logic [      3:0] o_debug_state
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_llr_valid,
+    output logic                   o_llr_ready,
+    input  llr_beat_t              i_llr,
+    input  logic                   i_context_valid,
+    output logic                   o_context_ready,
+    input  ctx_t                   i_context_ctx,
+    input  raterec_context_t       i_context,
+    input  buffer_state_e          i_buffer_state [BUFFERS],
+    input  ctx_t                   i_buffer_owner [BUFFERS],
+    output logic                   o_word_valid,
+    input  logic                   i_word_ready,
+    output column_word_t           o_word,
+    input  logic                   i_marker_done,
+    output logic                   o_active,
+    output ctx_t                   o_active_ctx,
+    output logic             [3:0] o_debug_state
 );
 
   localparam int LAST_COLUMN = LLR_COLUMNS - 1;
