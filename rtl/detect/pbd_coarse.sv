@@ -202,18 +202,9 @@ module pbd_coarse
     end
   end
 
-  // Use whole segments only, and at least two so that a bad setting cannot stall the estimate
+  // Clamp the unique word to whole segments
   assign uw_length = i_uw_length[uw_index_r];
-
-  always_comb begin
-    if (uw_length < 8'(UW_MIN_USED)) begin
-      uw_used = 8'(UW_MIN_USED);
-    end else if (uw_length > 8'(UW_MAX_SYMBOLS)) begin
-      uw_used = 8'(UW_MAX_SYMBOLS);
-    end else begin
-      uw_used = uw_length & ~8'(SEGMENT_SYMBOLS - 1);
-    end
-  end
+  assign uw_used   = uw_used_symbols(uw_length);
 
   // Capture the burst
   always_ff @(posedge i_clk) begin

@@ -179,16 +179,8 @@ module pbd_detect
   assign uw_symbols = i_uw_symbols[entry_r.uw_index];
   assign uw_length = i_uw_length[entry_r.uw_index];
 
-  // Use whole segments only, and at least two so that a bad setting cannot stall the search
-  always_comb begin
-    if (uw_length < 8'(UW_MIN_USED)) begin
-      uw_used = 8'(UW_MIN_USED);
-    end else if (uw_length > 8'(UW_MAX_SYMBOLS)) begin
-      uw_used = 8'(UW_MAX_SYMBOLS);
-    end else begin
-      uw_used = uw_length & ~8'(SEGMENT_SYMBOLS - 1);
-    end
-  end
+  // Clamp the unique word to whole segments
+  assign uw_used = uw_used_symbols(uw_length);
 
   // Step through one burst
   always_comb begin

@@ -77,6 +77,17 @@ package pbd_detect_pkg;
   localparam int RECIP_INDEX_W = 7;
   localparam int RECIP_W = 17;
 
+  // Use whole segments of the unique word only, and at least two, so that a bad length setting
+  // cannot stall the search or the estimate
+  function automatic logic [7:0] uw_used_symbols(input logic [7:0] length);
+    if (length < 8'(UW_MIN_USED)) begin
+      return 8'(UW_MIN_USED);
+    end else if (length > 8'(UW_MAX_SYMBOLS)) begin
+      return 8'(UW_MAX_SYMBOLS);
+    end
+    return length & ~8'(SEGMENT_SYMBOLS - 1);
+  endfunction
+
   typedef logic signed [SAMPLE_W-1:0] raw_t;
   typedef logic signed [FILTERED_W-1:0] filtered_t;
 
