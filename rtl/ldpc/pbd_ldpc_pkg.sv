@@ -52,6 +52,32 @@ package pbd_ldpc_pkg;
     logic [pbd_pkg::ITER_W-1:0]   iteration;
   } entry_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Pick an edge's message magnitude, the second minimum at the first minimum's position. The
+  // caller reads the edge's sign from the state itself.
+  function automatic logic [MAG_W-1:0] message_magnitude(input check_state_t state,
+                                                         input logic [POSITION_W-1:0] position);
+    return (position == state.index) ? state.min2 : state.min1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Add a signed message to an APP or Q value and saturate
+  function automatic app_t add_message(input app_t value, input logic [MAG_W-1:0] magnitude,
+                                       input logic negative);
+    logic signed [APP_W:0] wide_value;
+    logic signed [APP_W:0] wide_magnitude;
+    logic signed [APP_W:0] sum;
+    wide_value = (APP_W + 1)'(value);
+    wide_magnitude = $signed({(APP_W + 1 - MAG_W)'(0), magnitude});
+    sum = negative ? wide_value - wide_magnitude : wide_value + wide_magnitude;
+    if (sum > (APP_W + 1)'(APP_MAX)) begin
+      return APP_W'(APP_MAX);
+    end else if (sum < -(APP_W + 1)'(APP_MAX)) begin
+      return -APP_W'(APP_MAX);
+    end
+    return APP_W'(sum);
+  endfunction
+
   // Scale a min-sum magnitude by 0.75, rounding to nearest with halves up
   function automatic logic [MAG_W-1:0] scale_magnitude(input logic [MAG_W-1:0] magnitude);
     logic [MAG_W+1:0] triple;

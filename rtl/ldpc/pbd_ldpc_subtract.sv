@@ -16,32 +16,12 @@ module pbd_ldpc_subtract
   app_word_t q_nxt;
   logic [LANES-1:0] hard_nxt;
 
-  // Remove the old check message and saturate
+  // Remove the old check message, which adds it with the opposite sign
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [MAG_W-1:0] magnitude;
-      logic negative;
-      logic signed [APP_W:0] wide_app;
-      logic signed [APP_W:0] wide_magnitude;
-      logic signed [APP_W:0] difference;
-      magnitude = (i_position == i_state[lane].index) ? i_state[lane].min2 : i_state[lane].min1;
-      negative  = i_state[lane].sign[i_position];
-      if (i_first_iteration) begin
-        magnitude = '0;
-      end
-
-      wide_app = (APP_W + 1)'($signed(i_app[lane]));
-      wide_magnitude = $signed({(APP_W + 1 - MAG_W)'(0), magnitude});
-      difference = negative ? wide_app + wide_magnitude : wide_app - wide_magnitude;
-
-      if (difference > (APP_W + 1)'(APP_MAX)) begin
-        q_nxt[lane] = APP_W'(APP_MAX);
-      end else if (difference < -(APP_W + 1)'(APP_MAX)) begin
-        q_nxt[lane] = -APP_W'(APP_MAX);
-      end else begin
-        q_nxt[lane] = APP_W'(difference);
-      end
-
+      magnitude = i_first_iteration ? '0 : message_magnitude(i_state[lane], i_position);
+      q_nxt[lane] = add_message(i_app[lane], magnitude, !i_state[lane].sign[i_position]);
       hard_nxt[lane] = i_app[lane][APP_W-1];
     end
   end

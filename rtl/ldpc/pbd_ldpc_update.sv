@@ -16,28 +16,12 @@ module pbd_ldpc_update
   app_word_t app_nxt;
   logic [LANES-1:0] flip_nxt;
 
-  // Add the new check message to Q and saturate
+  // Add the new check message to Q
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [MAG_W-1:0] magnitude;
-      logic negative;
-      logic signed [APP_W:0] wide_q;
-      logic signed [APP_W:0] wide_magnitude;
-      logic signed [APP_W:0] sum;
-      magnitude = (i_position == i_state[lane].index) ? i_state[lane].min2 : i_state[lane].min1;
-      negative = i_state[lane].sign[i_position];
-      wide_q = (APP_W + 1)'($signed(i_qword.q[lane]));
-      wide_magnitude = $signed({(APP_W + 1 - MAG_W)'(0), magnitude});
-      sum = negative ? wide_q - wide_magnitude : wide_q + wide_magnitude;
-
-      if (sum > (APP_W + 1)'(APP_MAX)) begin
-        app_nxt[lane] = APP_W'(APP_MAX);
-      end else if (sum < -(APP_W + 1)'(APP_MAX)) begin
-        app_nxt[lane] = -APP_W'(APP_MAX);
-      end else begin
-        app_nxt[lane] = APP_W'(sum);
-      end
-
+      magnitude = message_magnitude(i_state[lane], i_position);
+      app_nxt[lane] = add_message(i_qword.q[lane], magnitude, i_state[lane].sign[i_position]);
       flip_nxt[lane] = (app_nxt[lane][APP_W-1] != i_qword.hard[lane]) && i_lane_mask[lane];
     end
   end
