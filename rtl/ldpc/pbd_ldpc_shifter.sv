@@ -19,11 +19,12 @@ module pbd_ldpc_shifter
   localparam int DATA_W = LANES * WIDTH;
   localparam int AMOUNT_W = $clog2(DATA_W + 1);
   localparam int COARSE_LANES = 16;
+  localparam int FINE_W = $clog2(COARSE_LANES);
 
   logic [DATA_W-1:0] direct_r;
   logic [DATA_W-1:0] wrapped_r;
-  logic [3:0] direct_fine_r;
-  logic [3:0] wrapped_fine_r;
+  logic [FINE_W-1:0] direct_fine_r;
+  logic [FINE_W-1:0] wrapped_fine_r;
   logic [LANES-1:0] use_direct_r;
   logic [LANES-1:0] use_wrapped_r;
   logic [AMOUNT_W-1:0] direct_coarse;
@@ -32,14 +33,14 @@ module pbd_ldpc_shifter
   logic [DATA_W-1:0] wrapped_fine;
 
   // Shift by whole groups of 16 lanes
-  assign direct_coarse  = AMOUNT_W'(i_shift[7:4]) * AMOUNT_W'(COARSE_LANES * WIDTH);
-  assign wrapped_coarse = AMOUNT_W'(i_boundary[7:4]) * AMOUNT_W'(COARSE_LANES * WIDTH);
+  assign direct_coarse  = AMOUNT_W'(i_shift[SHIFT_W-1:FINE_W]) * AMOUNT_W'(COARSE_LANES * WIDTH);
+  assign wrapped_coarse = AMOUNT_W'(i_boundary[ZC_W-1:FINE_W]) * AMOUNT_W'(COARSE_LANES * WIDTH);
 
   always_ff @(posedge i_clk) begin
     direct_r       <= i_data >> direct_coarse;
     wrapped_r      <= i_data << wrapped_coarse;
-    direct_fine_r  <= i_shift[3:0];
-    wrapped_fine_r <= i_boundary[3:0];
+    direct_fine_r  <= i_shift[FINE_W-1:0];
+    wrapped_fine_r <= i_boundary[FINE_W-1:0];
     for (int lane = 0; lane < LANES; lane++) begin
       use_direct_r[lane]  <= (ZC_W'(lane) < i_boundary) && i_lane_mask[lane];
       use_wrapped_r[lane] <= (ZC_W'(lane) >= i_boundary) && i_lane_mask[lane];
