@@ -51,6 +51,18 @@ module pbd_coarse
   localparam int PRODUCT_HEADROOM = 24;
   localparam int TERM_W = ZSEG_W + WEIGHT_W + 2;
 
+  // Steps of the timing fit, counted from the first cycle in TIMING. The offset is taken once the
+  // amplitude sums, the reciprocal and the two-stage multiply have settled, and the weights once
+  // the two-stage square of the corrected offset is out.
+  localparam int STEP_LEAD = 0;
+  localparam int STEP_PRODUCT_SHIFT = 1;
+  localparam int STEP_OFFSET = 8;
+  localparam int STEP_BIAS = STEP_OFFSET + 1;
+  localparam int STEP_WEIGHTS = STEP_BIAS + 3;
+  localparam int STEP_TIMING_DONE = STEP_WEIGHTS + 1;
+
+  // Cycles from the last segment read until the back half has summed its last span product
+  localparam int PASS1_TAIL = 11;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -61,7 +73,6 @@ module pbd_coarse
     HOLD,
     PASS1
   } front_e;
-
 
   front_e state_r;
   logic [7:0] count_r;
@@ -178,9 +189,9 @@ module pbd_coarse
       SETUP: step_done = 1'b1;
       START: step_done = job_ready;
       STREAM: step_done = stream_done_r;
-      TIMING: step_done = (count_r == 8'd13);
+      TIMING: step_done = (count_r == 8'(STEP_TIMING_DONE));
       HOLD: step_done = !back_busy;
-      PASS1: step_done = (count_r == 8'({1'b0, segments_r}) + 8'd11);
+      PASS1: step_done = (count_r == 8'({1'b0, segments_r}) + 8'(PASS1_TAIL));
       default: step_done = 1'b0;
     endcase
   end
@@ -417,7 +428,7 @@ module pbd_coarse
   assign offset_shifted = offset_product >>> (7'(den_exponent) + 7'd9);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == TIMING && count_r == 8'd8) begin
+    if (state_r == TIMING && count_r == 8'(STEP_OFFSET)) begin
       if (den_r <= 0) begin
         offset_raw_r <= '0;
       end else if (offset_shifted > 256) begin
@@ -430,12 +441,12 @@ module pbd_coarse
     end
 
     // Remove the pulse's bias
-    if (state_r == TIMING && count_r == 8'd9) begin
+    if (state_r == TIMING && count_r == 8'(STEP_BIAS)) begin
       offset_r <= offset_raw_r + offset_bias;
     end
 
     // Quadratic interpolation weights in Q10
-    if (state_r == TIMING && count_r == 8'd12) begin
+    if (state_r == TIMING && count_r == 8'(STEP_WEIGHTS)) begin
       weight_r[0] <= WEIGHT_W'((21'(offset_square) - (21'(offset_r) <<< 8)) >>> 7);
       weight_r[1] <= WEIGHT_W'((21'sd65536 - 21'(offset_square)) >>> 6);
       weight_r[2] <= WEIGHT_W'((21'(offset_square) + (21'(offset_r) <<< 8)) >>> 7);
@@ -476,10 +487,10 @@ module pbd_coarse
   // Keep the summed segment products under 2^31. With L the leading one of the largest phase
   // amplitude, they stay below 2^(2L + 6), so the shift is 2L less the headroom.
   always_ff @(posedge i_clk) begin
-    if (state_r == TIMING && count_r == 8'd0) begin
+    if (state_r == TIMING && count_r == 8'(STEP_LEAD)) begin
       amp_lead_r <= amp_lead;
     end
-    if (state_r == TIMING && count_r == 8'd1) begin
+    if (state_r == TIMING && count_r == 8'(STEP_PRODUCT_SHIFT)) begin
       product_shift_r <= (2 * int'(amp_lead_r) > PRODUCT_HEADROOM) ?
           PRODUCT_SHIFT_W'(2 * int'(amp_lead_r) - PRODUCT_HEADROOM) : '0;
     end

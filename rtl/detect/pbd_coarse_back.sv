@@ -554,6 +554,11 @@ module pbd_coarse_back
   a_no_segments_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_segment_valid |-> back_r == BACK_IDLE);
 
+  // The next burst's front half clears the span sums only after the normaliser has read them
+  a_sums_read_before_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |-> !(back_r == VECTOR1 || (back_r == ROTATE2 && back_count_r < 8'd3)));
+
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> back_r == BACK_IDLE);
 `endif
