@@ -37,6 +37,14 @@ module pbd_coarse_back
   localparam int LEAD_W = $clog2(RACC_W);
   localparam int RECIP_EXP_W = $clog2(CORDIC_W);
 
+  // Cycles from a state's first cycle until its normalised vector reaches the CORDIC
+  localparam int NORMALISE_CYCLES = 3;
+
+  // Steps of the frequency and final states, each after its two-stage multiplies have settled
+  localparam int STEP_OMEGA = 4;
+  localparam int FREQUENCY_DONE = STEP_OMEGA + 1;
+  localparam int FINAL_DONE = 8;
+
   typedef logic signed [RACC_W-1:0] racc_t;
   typedef logic signed [ANGLE_W-1:0] angle_t;
 
@@ -154,10 +162,10 @@ module pbd_coarse_back
     back_done = 1'b0;
     case (back_r)
       VECTOR1, ROTATE2, VECTOR3: back_done = cordic_out_valid;
-      FREQUENCY: back_done = (back_count_r == 8'd5);
+      FREQUENCY: back_done = (back_count_r == 8'(FREQUENCY_DONE));
       PASS2: back_done = (pass2_done_r == back_segments_r) && (back_count_r > 8'd3);
       VECTOR4: back_done = cordic_out_valid;
-      FINAL: back_done = (back_count_r == 8'd8);
+      FINAL: back_done = (back_count_r == 8'(FINAL_DONE));
       REPORT: back_done = !init_valid_r && !metrics_valid_r;
       default: back_done = 1'b0;
     endcase
@@ -334,9 +342,9 @@ module pbd_coarse_back
     cordic_y = normal_q;
     cordic_z = '0;
     case (back_r)
-      VECTOR1, VECTOR4: cordic_valid = (back_count_r == 8'd3);
+      VECTOR1, VECTOR4: cordic_valid = (back_count_r == 8'(NORMALISE_CYCLES));
       ROTATE2: begin
-        cordic_valid = (back_count_r == 8'd3);
+        cordic_valid = (back_count_r == 8'(NORMALISE_CYCLES));
         cordic_vector = 1'b0;
         cordic_z = rotate_angle_r;
       end
@@ -396,7 +404,7 @@ module pbd_coarse_back
       theta_span_r <= theta1_span + (ANGLE_W + SEGMENT_INDEX_W + 1)'($signed(cordic_out_z));
     end
     rotate_angle_r <= -angle_t'(theta1_span);
-    if (back_r == FREQUENCY && back_count_r == 8'd4) begin
+    if (back_r == FREQUENCY && back_count_r == 8'(STEP_OMEGA)) begin
       omega_r <= 24'(omega_product >>> 16);
     end
   end
@@ -444,7 +452,7 @@ module pbd_coarse_back
 
   // Phase at the start sample and gain from the summed vector
   always_ff @(posedge i_clk) begin
-    if (back_r == VECTOR4 && back_count_r == 8'd2) begin
+    if (back_r == VECTOR4 && back_count_r == 8'(NORMALISE_CYCLES - 1)) begin
       p_shift_r <= norm_shift_r;
     end
     if (back_r == VECTOR4 && cordic_out_valid) begin
@@ -557,7 +565,8 @@ module pbd_coarse_back
   // The next burst's front half clears the span sums only after the normaliser has read them
   a_sums_read_before_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> !(back_r == VECTOR1 || (back_r == ROTATE2 && back_count_r < 8'd3)));
+    i_clear |-> !(back_r == VECTOR1
+        || (back_r == ROTATE2 && back_count_r < 8'(NORMALISE_CYCLES))));
 
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> back_r == BACK_IDLE);
