@@ -95,6 +95,8 @@ module pbd_detect
   logic [METRIC_SUM_W-1:0] peak_sum;
   logic [SEGMENT_W-1:0] select_group;
   logic [LAG_INDEX_W-1:0] select_lane;
+  logic [SEGMENT_W-1:0] select_group_r;
+  logic [LAG_INDEX_W-1:0] select_lane_r;
   logic signed [DIFF_W-1:0] select_i;
   logic signed [DIFF_W-1:0] select_q;
   logic [PAIR_W-1:0] select_pairs;
@@ -253,8 +255,8 @@ module pbd_detect
       .o_group_metric   (group_metric),
       .o_group_last     (group_last),
       .o_group_magnitude(group_magnitude),
-      .i_select_group   (select_group),
-      .i_select_lane    (select_lane),
+      .i_select_group   (select_group_r),
+      .i_select_lane    (select_lane_r),
       .o_select_i       (select_i),
       .o_select_q       (select_q),
       .o_select_pairs   (select_pairs)
@@ -274,13 +276,22 @@ module pbd_detect
       .o_sum            (peak_sum)
   );
 
-  // Split the peak lag into its group and lane
+  // Split the peak lag into its group and lane. Register both, because the group selects one
+  // row of the correlator's sums for every lag of a group.
   always_comb begin
     select_group = '0;
+    select_lane  = peak_index;
     for (int group = 1; group < SEGMENT_SYMBOLS; group++) begin
-      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) select_group = SEGMENT_W'(group);
+      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) begin
+        select_group = SEGMENT_W'(group);
+        select_lane  = peak_index - LAG_INDEX_W'(group * GROUP_LAGS);
+      end
     end
-    select_lane = peak_index - LAG_INDEX_W'(32'(select_group) * GROUP_LAGS);
+  end
+
+  always_ff @(posedge i_clk) begin
+    select_group_r <= select_group;
+    select_lane_r  <= select_lane;
   end
 
   always_ff @(posedge i_clk) begin
@@ -526,6 +537,14 @@ module pbd_detect
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_result_valid && (o_release_valid || o_outcome_valid)));
+
+  // The decision and the metric have settled when the result is taken
+  a_decision_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_r[DECIDE_CYCLES-1] |=> $stable(
+      accept_r
+  ) && $stable(
+      metric_r
+  ));
 
   a_pairs_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid |-> state_r == RUN);
