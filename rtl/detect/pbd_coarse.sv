@@ -475,14 +475,9 @@ module pbd_coarse
   );
 
   // Scale the segment products to the burst's level
-  assign amp_any = amp_r[0] | amp_r[1] | amp_r[2];
+  assign amp_any  = amp_r[0] | amp_r[1] | amp_r[2];
 
-  always_comb begin
-    amp_lead = '0;
-    for (int bit_index = 0; bit_index < AMP_W; bit_index++) begin
-      if (amp_any[bit_index]) amp_lead = AMP_LEAD_W'(bit_index);
-    end
-  end
+  assign amp_lead = AMP_LEAD_W'(leading_one(64'(amp_any)));
 
   // Keep the summed segment products under 2^31. With L the leading one of the largest phase
   // amplitude, they stay below 2^(2L + 6), so the shift is 2L less the headroom.

@@ -317,10 +317,7 @@ module pbd_coarse_back
     abs_i = norm_in_i[RACC_W-1] ? ~norm_in_i : norm_in_i;
     abs_q = norm_in_q[RACC_W-1] ? ~norm_in_q : norm_in_q;
     both  = abs_i | abs_q;
-    lead  = '0;
-    for (int bit_index = 0; bit_index < RACC_W; bit_index++) begin
-      if (both[bit_index]) lead = LEAD_W'(bit_index);
-    end
+    lead  = LEAD_W'(leading_one(64'(unsigned'(both))));
   end
 
   always_ff @(posedge i_clk) begin

@@ -358,12 +358,7 @@ module pbd_detect
   end
 
   // Normalise the pair energy at the peak to 31 or 32 bits, and its sums by half that shift
-  always_comb begin
-    lead = '0;
-    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
-      if (select_pairs[bit_index]) lead = LEAD_W'(bit_index);
-    end
-  end
+  assign lead = LEAD_W'(leading_one(64'(select_pairs)));
 
   assign right_shift = SHIFT_W'((SHIFT_W'(lead_r) + SHIFT_W'(2 * 15 - NORMAL_LEAD)) >> 1);
   assign wide_i = (DIFF_W + 15)'(peak_i_r) <<< 15;

@@ -533,15 +533,6 @@ module pbd_detect_correlator
   end
 
   // Take the log of the magnitude and of the pair energy: leading one, then eight bits below it
-  function automatic logic [LOG_LEAD_W-1:0] leading_one(input pair_t value);
-    logic [LOG_LEAD_W-1:0] lead;
-    lead = '0;
-    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
-      if (value[bit_index]) lead = LOG_LEAD_W'(bit_index);
-    end
-    return lead;
-  endfunction
-
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the bits below the leading one are kept
   function automatic logic [LOG_W-1:0] log_of(input pair_t value,
@@ -556,8 +547,8 @@ module pbd_detect_correlator
     for (int lane = 0; lane < GROUP_LAGS; lane++) begin
       magnitude_r[lane] <= magnitude[lane];
       pair_d_r[lane] <= final_pair_r[2][lane];
-      lead_magnitude_r[lane] <= leading_one(PAIR_W'(magnitude_r[lane]));
-      lead_pair_r[lane] <= leading_one(pair_d_r[lane]);
+      lead_magnitude_r[lane] <= LOG_LEAD_W'(leading_one(64'(magnitude_r[lane])));
+      lead_pair_r[lane] <= LOG_LEAD_W'(leading_one(64'(pair_d_r[lane])));
       magnitude_d_r[lane] <= magnitude_r[lane];
       magnitude_e_r[lane] <= magnitude_d_r[lane];
       pair_e_r[lane] <= pair_d_r[lane];

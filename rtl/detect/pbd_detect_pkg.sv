@@ -88,6 +88,18 @@ package pbd_detect_pkg;
     return length & ~8'(SEGMENT_SYMBOLS - 1);
   endfunction
 
+  // Find the highest set bit of a value up to 64 bits wide, 0 when none is set
+  localparam int LEADING_ONE_W = 6;
+
+  function automatic logic [LEADING_ONE_W-1:0] leading_one(input logic [63:0] value);
+    logic [LEADING_ONE_W-1:0] lead;
+    lead = '0;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (value[bit_index]) lead = LEADING_ONE_W'(bit_index);
+    end
+    return lead;
+  endfunction
+
   typedef logic signed [SAMPLE_W-1:0] raw_t;
   typedef logic signed [FILTERED_W-1:0] filtered_t;
 
