@@ -166,14 +166,13 @@ module pbd_ldpc_check
       difference_r[port] <= {1'b0, shift_r[port]} - {1'b0, i_domain[column_r[port]]};
     end
 
+    rotation_t rotation;
+
+    assign rotation = shift_rotation($signed(difference_r[port]), i_zc);
+
     always_ff @(posedge i_clk) begin
-      if (difference_r[port][SHIFT_W]) begin
-        delta_r[port] <= difference_r[port][SHIFT_W-1:0] + SHIFT_W'(i_zc);
-        boundary_r[port] <= ZC_W'(-difference_r[port]);
-      end else begin
-        delta_r[port] <= difference_r[port][SHIFT_W-1:0];
-        boundary_r[port] <= i_zc - ZC_W'(difference_r[port]);
-      end
+      delta_r[port] <= rotation.delta;
+      boundary_r[port] <= rotation.boundary;
     end
 
     pbd_ldpc_shifter #(

@@ -92,6 +92,7 @@ module pbd_ldpc_decoder
   logic signed [SHIFT_W:0] running_difference;
   logic signed [SHIFT_W:0] readout_difference;
   logic signed [SHIFT_W:0] difference_r;
+  rotation_t rotation;
   logic [SHIFT_W-1:0] delta_r;
   logic [ZC_W-1:0] boundary_r;
   logic [1:0] forward_select_r;
@@ -323,14 +324,11 @@ module pbd_ldpc_decoder
     difference_r <= decoding_r ? running_difference : readout_difference;
   end
 
+  assign rotation = shift_rotation(difference_r, i_zc);
+
   always_ff @(posedge i_clk) begin
-    if (difference_r < 0) begin
-      delta_r <= SHIFT_W'(difference_r) + SHIFT_W'(i_zc);
-      boundary_r <= ZC_W'(-difference_r);
-    end else begin
-      delta_r <= SHIFT_W'(difference_r);
-      boundary_r <= i_zc - ZC_W'(difference_r);
-    end
+    delta_r <= rotation.delta;
+    boundary_r <= rotation.boundary;
   end
 
   // Pick the forwarded word for writes the RAM read has missed. The word being

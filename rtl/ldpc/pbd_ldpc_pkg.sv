@@ -78,6 +78,26 @@ package pbd_ldpc_pkg;
     return APP_W'(sum);
   endfunction
 
+  // Turn a shift difference into the shifter's amount, modulo Zc, and its boundary lane, which is
+  // Zc less the amount
+  typedef struct packed {
+    logic [SHIFT_W-1:0]       delta;
+    logic [pbd_pkg::ZC_W-1:0] boundary;
+  } rotation_t;
+
+  function automatic rotation_t shift_rotation(input logic signed [SHIFT_W:0] difference,
+                                               input logic [pbd_pkg::ZC_W-1:0] zc);
+    rotation_t rotation;
+    if (difference < 0) begin
+      rotation.delta = SHIFT_W'(difference) + SHIFT_W'(zc);
+      rotation.boundary = pbd_pkg::ZC_W'(-difference);
+    end else begin
+      rotation.delta = SHIFT_W'(difference);
+      rotation.boundary = zc - pbd_pkg::ZC_W'(difference);
+    end
+    return rotation;
+  endfunction
+
   // Scale a min-sum magnitude by 0.75, rounding to nearest with halves up
   function automatic logic [MAG_W-1:0] scale_magnitude(input logic [MAG_W-1:0] magnitude);
     logic [MAG_W+1:0] triple;
