@@ -51,9 +51,9 @@ module pbd_coarse
   localparam int PRODUCT_HEADROOM = 24;
   localparam int TERM_W = ZSEG_W + WEIGHT_W + 2;
 
-  // Steps of the timing fit, counted from the first cycle in TIMING. The offset is taken once the
-  // amplitude sums, the reciprocal and the two-stage multiply have settled, and the weights once
-  // the two-stage square of the corrected offset is out.
+  // Steps of the timing fit, counted from the first cycle in TIMING. The offset settles at step 6,
+  // after the amplitude sums, the reciprocal and the two-stage multiply, and is taken two steps
+  // later. The weights wait for the two-stage square of the corrected offset.
   localparam int STEP_LEAD = 0;
   localparam int STEP_PRODUCT_SHIFT = 1;
   localparam int STEP_OFFSET = 8;
