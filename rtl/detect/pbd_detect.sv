@@ -95,6 +95,8 @@ module pbd_detect
   logic [METRIC_SUM_W-1:0] peak_sum;
   logic [SEGMENT_W-1:0] select_group;
   logic [LAG_INDEX_W-1:0] select_lane;
+  logic [SEGMENT_W-1:0] select_group_r;
+  logic [LAG_INDEX_W-1:0] select_lane_r;
   logic signed [DIFF_W-1:0] select_i;
   logic signed [DIFF_W-1:0] select_q;
   logic [PAIR_W-1:0] select_pairs;
@@ -179,16 +181,8 @@ module pbd_detect
   assign uw_symbols = i_uw_symbols[entry_r.uw_index];
   assign uw_length = i_uw_length[entry_r.uw_index];
 
-  // Use whole segments only, and at least two so that a bad setting cannot stall the search
-  always_comb begin
-    if (uw_length < 8'(UW_MIN_USED)) begin
-      uw_used = 8'(UW_MIN_USED);
-    end else if (uw_length > 8'(UW_MAX_SYMBOLS)) begin
-      uw_used = 8'(UW_MAX_SYMBOLS);
-    end else begin
-      uw_used = uw_length & ~8'(SEGMENT_SYMBOLS - 1);
-    end
-  end
+  // Clamp the unique word to whole segments
+  assign uw_used = uw_used_symbols(uw_length);
 
   // Step through one burst
   always_comb begin
@@ -261,8 +255,8 @@ module pbd_detect
       .o_group_metric   (group_metric),
       .o_group_last     (group_last),
       .o_group_magnitude(group_magnitude),
-      .i_select_group   (select_group),
-      .i_select_lane    (select_lane),
+      .i_select_group   (select_group_r),
+      .i_select_lane    (select_lane_r),
       .o_select_i       (select_i),
       .o_select_q       (select_q),
       .o_select_pairs   (select_pairs)
@@ -282,13 +276,22 @@ module pbd_detect
       .o_sum            (peak_sum)
   );
 
-  // Split the peak lag into its group and lane
+  // Split the peak lag into its group and lane. Register both, because the group selects one
+  // row of the correlator's sums for every lag of a group.
   always_comb begin
     select_group = '0;
+    select_lane  = peak_index;
     for (int group = 1; group < SEGMENT_SYMBOLS; group++) begin
-      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) select_group = SEGMENT_W'(group);
+      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) begin
+        select_group = SEGMENT_W'(group);
+        select_lane  = peak_index - LAG_INDEX_W'(group * GROUP_LAGS);
+      end
     end
-    select_lane = peak_index - LAG_INDEX_W'(32'(select_group) * GROUP_LAGS);
+  end
+
+  always_ff @(posedge i_clk) begin
+    select_group_r <= select_group;
+    select_lane_r  <= select_lane;
   end
 
   always_ff @(posedge i_clk) begin
@@ -355,12 +358,7 @@ module pbd_detect
   end
 
   // Normalise the pair energy at the peak to 31 or 32 bits, and its sums by half that shift
-  always_comb begin
-    lead = '0;
-    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
-      if (select_pairs[bit_index]) lead = LEAD_W'(bit_index);
-    end
-  end
+  assign lead = LEAD_W'(leading_one(64'(select_pairs)));
 
   assign right_shift = SHIFT_W'((SHIFT_W'(lead_r) + SHIFT_W'(2 * 15 - NORMAL_LEAD)) >> 1);
   assign wide_i = (DIFF_W + 15)'(peak_i_r) <<< 15;
@@ -534,6 +532,14 @@ module pbd_detect
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_result_valid && (o_release_valid || o_outcome_valid)));
+
+  // The decision and the metric have settled when the result is taken
+  a_decision_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_r[DECIDE_CYCLES-1] |=> $stable(
+      accept_r
+  ) && $stable(
+      metric_r
+  ));
 
   a_pairs_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid |-> state_r == RUN);

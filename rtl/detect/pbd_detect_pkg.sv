@@ -77,6 +77,29 @@ package pbd_detect_pkg;
   localparam int RECIP_INDEX_W = 7;
   localparam int RECIP_W = 17;
 
+  // Use whole segments of the unique word only, and at least two, so that a bad length setting
+  // cannot stall the search or the estimate
+  function automatic logic [7:0] uw_used_symbols(input logic [7:0] length);
+    if (length < 8'(UW_MIN_USED)) begin
+      return 8'(UW_MIN_USED);
+    end else if (length > 8'(UW_MAX_SYMBOLS)) begin
+      return 8'(UW_MAX_SYMBOLS);
+    end
+    return length & ~8'(SEGMENT_SYMBOLS - 1);
+  endfunction
+
+  // Find the highest set bit of a value up to 64 bits wide, 0 when none is set
+  localparam int LEADING_ONE_W = 6;
+
+  function automatic logic [LEADING_ONE_W-1:0] leading_one(input logic [63:0] value);
+    logic [LEADING_ONE_W-1:0] lead;
+    lead = '0;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (value[bit_index]) lead = LEADING_ONE_W'(bit_index);
+    end
+    return lead;
+  endfunction
+
   typedef logic signed [SAMPLE_W-1:0] raw_t;
   typedef logic signed [FILTERED_W-1:0] filtered_t;
 
