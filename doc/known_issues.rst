@@ -792,6 +792,13 @@ Weaknesses
        rms of timing error against 0.047 in the fifth, as the Gardner loop averages over
        later periods (``timing_study.py``). The difference costs about 0.01 dB of error vector
        magnitude in the model.
+   * - Rate recovery
+     - Inside rate recovery, the column word that ``pbd_raterec_stream`` offers to the buffer
+       owner can change while it waits for ready, because a lower row whose word fills takes
+       priority over a waiting one. No word is lost, since each waits in its own register, but
+       the offer does not follow the valid-stable rule of the unit ports, and ``a_word_stable``
+       checks only the marker. Changing it would change the order in which repeated LLRs are
+       added, so it was left.
    * - Demapper
      - The LLR scale comes from a blind estimate over the unique word that runs high at low
        Es/N0.
