@@ -789,12 +789,13 @@ module pbd_top_tb;
         cycle, memory.read_beat, sink.beats);
   endtask
 
-  // Wait from a cycle on for an edge that ends a cycle with a read on the AXI port
-  task automatic wait_for_read(u64_t from, u64_t limit);
+  // Wait from a cycle on for an edge that ends a cycle with a read on the AXI port, or with a
+  // read data beat alone when data_only is set
+  task automatic wait_for_read(u64_t from, u64_t limit, bit data_only);
     while (cycle < from || !stream_started) @(posedge clk);
     forever begin
       @(posedge clk);
-      if (read_address_seen || read_data_seen) break;
+      if (read_data_seen || (read_address_seen && !data_only)) break;
       if (cycle > from + limit)
         fail($sformatf("no AXI read between cycles %0d and %0d to reset in", from, from + limit));
     end
@@ -878,7 +879,8 @@ module pbd_top_tb;
         wait_in_flight(reset_at);
         reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
       end else if (config_values.get("reset_on_read") != 0) begin
-        wait_for_read(reset_at, config_values.get("reset_on_read"));
+        wait_for_read(reset_at, config_values.get("reset_on_read"),
+                      config_values.get("reset_on_read_data") != 0);
         reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
       end else begin
         while (cycle < reset_at) @(posedge clk);

@@ -46,7 +46,7 @@ def build_one(definition, outdir, registers):
         start = settings.get("counter_start", case.DEFAULTS["counter_start"])
         again_settings["counter_start"] = start + settings["reset_at"] + 4 * case.DEFAULTS["reset_length"] + 4096
         again_settings["reset_at"] = 0
-        for name in ("reset_trigger", "reset_on_read", "read_hold", "write_hold", "payload_hold"):
+        for name in ("reset_trigger", "reset_on_read", "reset_on_read_data", "read_hold", "write_hold", "payload_hold"):
             again_settings.pop(name, None)
         case.build(again, os.path.join(outdir, "after_reset"), registers)
     print(f"  {definition['name']}: {summary['descriptors']} descriptors, {summary['payloads']} payloads, "
