@@ -2,7 +2,10 @@
 
 from dataclasses import dataclass, field
 
-from . import code, modem, spec
+from . import capacity, code, modem, spec
+
+# Ticks by which another carrier's stream time can lead the checked carrier's (one sample at k = 7)
+STREAM_SKEW_TICKS = 128
 
 
 class AmbiguousCase(Exception):
@@ -30,6 +33,7 @@ class BurstTimes:
     window_start: int
     sample_end: int
     total_symbols: int
+    cost: int = 0
 
 
 def burst_times(descriptor, rate, uw_length):
@@ -54,8 +58,10 @@ class TimePlan:
         self.uw_lengths = uw_lengths
         self.carriers = [CarrierState() for _ in range(spec.NUM_CARRIERS)]
         self.sequence = [0] * spec.NUM_CARRIERS
+        self.latest = None
 
     def check(self, descriptor, earliest, latest):
+        self.latest = latest
         outcomes = {self._check(descriptor, stream_time, commit=False) for stream_time in (earliest, latest)}
         if len(outcomes) != 1:
             raise AmbiguousCase(f"{descriptor} gives {outcomes}")
@@ -109,12 +115,41 @@ class TimePlan:
             return "overlap", None
         if any(times.window_start < effective <= times.sample_end for effective, _ in carrier.changes):
             return "overlap", None
+        bits = [2, 3, 4][descriptor.modulation]
+        times.cost = capacity.burst_cost(code.code_params(descriptor.payload_bits, descriptor.data_symbols, bits))
+        if self._over_capacity(times):
+            return "over_capacity", None
         if commit:
             carrier.bursts.append(times)
             sequence = self.sequence[descriptor.carrier]
             self.sequence[descriptor.carrier] = (sequence + 1) & 0xFFFF
             return "accepted", (times, sequence)
         return "accepted", None
+
+    def _over_capacity(self, times):
+        """Decode capacity rule, decided only where the live bursts that matter are certain.
+
+        A burst is certainly live while the stream has not reached its window start, because
+        no unit can end it and write its report before its first sample. Any other earlier
+        burst may or may not have released its context, so it counts only towards the upper
+        load, as does an end that lies within a tick of the horizon.
+        """
+        certain = uncertain = 0
+        for state in self.carriers:
+            for other in state.bursts:
+                distance = abs(other.end - times.end)
+                if distance > capacity.HORIZON_TICKS + 1:
+                    continue
+                live = self.latest is not None and self.latest + STREAM_SKEW_TICKS < other.window_start
+                if live and distance < capacity.HORIZON_TICKS - 1:
+                    certain += other.cost
+                else:
+                    uncertain += other.cost
+        if times.cost + certain > capacity.LOAD_LIMIT:
+            return True
+        if times.cost + certain + uncertain > capacity.LOAD_LIMIT:
+            raise AmbiguousCase("the capacity rule depends on which bursts are still live")
+        return False
 
     def _check_rate_change(self, descriptor, stream_time, commit):
         if descriptor.carrier >= spec.NUM_CARRIERS or descriptor.rate not in (0, 2, 3, 4, 5, 6, 7):

@@ -113,3 +113,56 @@ def test_pilot_block_limit(pitch):
     enable(table)
     result = table.check(burst(pilot_pitch=pitch + 1, data_symbols=255 * pitch + 1), REFERENCE, REFERENCE + 600)
     assert result[0] == "accepted"
+
+
+def eight_worst_ends(table):
+    """Eight bursts of the largest cost on eight carriers at k = 3, ending in one symbol."""
+    ends = []
+    for carrier in range(spec.NUM_CARRIERS):
+        enable(table, carrier=carrier)
+        worst = burst(carrier=carrier, uw_index=2, pilot_pitch=256, payload_bits=1896, data_symbols=4800)
+        outcome, (times, _) = table.check(worst, REFERENCE, REFERENCE + 600)
+        assert outcome == "accepted" and times.cost == 2370
+        ends.append(times.end)
+    assert len(set(ends)) == 1
+    return ends[0]
+
+
+def short_burst_ending(end, carrier=0, payload_bits=24, data_symbols=181):
+    """A burst of 257 symbols at k = 3 whose last symbol lies at the given tick."""
+    start = end - (2 * 257 - 2) * 8
+    return burst(carrier=carrier, start_sample=0, payload_bits=payload_bits, data_symbols=data_symbols, start_time=start)
+
+
+def test_capacity_rejects_a_ninth_worst_case_end():
+    table = timeplan()
+    group_end = eight_worst_ends(table)
+
+    # Reject 21,330 cycles, then accept 19,720 because the rejected burst is not counted
+    ninth = short_burst_ending(group_end + 4736)
+    assert table.check(ninth, REFERENCE, REFERENCE + 600)[0] == "over_capacity"
+    cheap = short_burst_ending(group_end + 4736, carrier=1, payload_bits=400, data_symbols=250)
+    outcome, (times, sequence) = table.check(cheap, REFERENCE, REFERENCE + 600)
+    assert outcome == "accepted" and times.cost == 760 and sequence == 1
+
+    # Count an end on either side up to the horizon, and none beyond it
+    table = timeplan()
+    group_end = eight_worst_ends(table)
+    assert table.check(short_burst_ending(group_end + 18200 - 8, carrier=2), REFERENCE, REFERENCE + 600)[0] == "over_capacity"
+    assert table.check(short_burst_ending(group_end + 18200 + 8, carrier=3), REFERENCE, REFERENCE + 600)[0] == "accepted"
+
+
+def test_capacity_rejection_comes_after_overlap():
+    table = timeplan()
+    group_end = eight_worst_ends(table)
+    inside = short_burst_ending(group_end + 2000)
+    assert table.check(inside, REFERENCE, REFERENCE + 600)[0] == "overlap"
+
+
+def test_capacity_refuses_unknown_liveness():
+    # Once the stream may have reached the group's windows, their contexts may be free
+    table = timeplan()
+    group_end = eight_worst_ends(table)
+    ninth = short_burst_ending(group_end + 4736)
+    with pytest.raises(plan.AmbiguousCase):
+        table.check(ninth, REFERENCE, REFERENCE + 2 * PERIOD)
