@@ -28,6 +28,9 @@ CORNER_CASES = [
     "idle_latency_limit_short_pitch",
     "idle_latency_limit_pitch10",
     "idle_latency_limit_long_period",
+    "capacity_ninth_end",
+    "pool_exhausted",
+    "reset_on_read_data",
 ]
 
 
