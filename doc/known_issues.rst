@@ -53,6 +53,21 @@ Failing tests
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
+   * - ``dv/top`` ``pool_exhausted``
+     - After the pool has run out and every burst of the shortage has been reported, the first
+       burst accepted in frame 4 (carrier 0, tag 0x3240) is reported overrun (status 4, with its
+       coarse metrics, before its end time), although the pool has pages free and the burst
+       needs at most 8. In a run of the same plan that allowed overrun for the later bursts, the
+       first burst of frame 5 (carrier 0, tag 0x3250), posted after every frame 4 burst had been
+       reported, was reported overrun too, and the other fourteen decoded. In a plan with later
+       bursts on carriers 1 to 7 only, the first of them (carrier 1) was the one reported
+       overrun, so the fault follows the order of acceptance, most likely one context left in an
+       aborted state, and not the carrier. The six bursts ended at 16 pages all report overrun
+       as they should, but the one of carrier 0 only after the payload hold (report latency
+       4,291 against 253 to 298 for the other five), so its LLR request was probably granted
+       before its abort took effect. The specification allows overrun only for a burst that
+       finds no free page or page-table entry while it is stored, so the design is taken to be
+       at fault. ``pool_exhausted_shortage`` checks the shortage alone and passes.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -780,10 +795,25 @@ Weaknesses
        top level.
    * - Datapath
      - The rule that a pool abort after the datapath has taken up a burst's last period is moot
-       is swept only in the datapath testbench (``abort_end_*``). No top-level test makes the
-       pool run out of pages while a burst's trailing words are stored. The withdrawal of an abort
-       offer at the save of a finished burst is not shown to be needed, because the sweep also
-       passes without it.
+       is swept only in the datapath testbench (``abort_end_*``). ``pool_exhausted`` runs the
+       pool out at the top level, but only with bursts that were never dispatched, so no
+       top-level test makes the pool run out while a burst's trailing words are stored. A burst
+       that holds an LLR buffer during the shortage would have to be estimated before every
+       burst that fills the pool, which needs a carrier at rate 7, and its trailing page then
+       comes 512 cycles after its last needed word, about when the datapath finishes reading it,
+       so the case could not be made certain. The withdrawal of an abort offer at the save of a
+       finished burst is not shown to be needed, because the sweep also passes without it.
+   * - Output
+     - The latency bound for a held payload stream in :doc:`interface` (15,000 cycles plus the
+       cycles in which ``tready`` was low after the burst's last sample) does not hold once
+       the hold lasts long enough for bursts to wait for an LLR buffer, because their samples
+       are demodulated one burst after another after the hold. A run of an earlier plan of
+       ``pool_exhausted``, in which seven complete bursts of 13 to 16 pages waited through the
+       hold, gave 19,983 cycles against a limit of 18,241 for the sixth of them to be decoded.
+       The plan in the repository keeps two complete bursts in the shortage, which meet the
+       bound. A packet of seven beats held after its first beat also frees its
+       payload buffer, so a ninth decode completes under the hold, and ``pool_exhausted``
+       therefore holds a packet of 30 beats.
    * - LDPC engine
      - py3gpp's floating-point decoder, which ``floatref`` and ``make loss`` use as the
        reference (layered belief propagation, 10 iterations), fails far more packets on AWGN
@@ -859,8 +889,12 @@ Weaknesses
        of that length (3 billion cycles), so the review finding on stale stream times (R9 in
        :doc:`design_review`) is not covered at the top level.
    * - Tests
-     - The model does not predict over-capacity rejections, so no top-level case ends a burst
-       as over capacity, and only no-detect is used to free a context before reuse.
+     - The model predicts an over-capacity rejection only when every burst that decides it is
+       certainly live, which it takes to mean that the stream has not reached the burst's window
+       start, and it refuses a case that depends on when contexts are released.
+       ``capacity_ninth_end`` rejects a burst whose load counts bursts fetched ahead, and no
+       case rejects one whose load counts bursts already in decoding. Only no-detect is used to
+       free a context before reuse.
    * - Tests
      - The model ends a case's sample stream a fixed tail (``tail_ticks``) after the last
        transmitted burst, so a plan that ends in empty slots must set a longer tail, as
@@ -906,8 +940,9 @@ and top-level tests). Of the test plan's cover points nine have no cover propert
      - State
    * - Reset right after a read transfer
      - ``c_reset_with_read`` is hit once in ``make coverage``, by ``reset_on_read``, which resets
-       right after a cycle with ``m_axi_arvalid`` high. No test resets right after a cycle with
-       ``m_axi_rvalid`` high.
+       right after a cycle with ``m_axi_arvalid`` high. ``reset_on_read_data`` resets right after
+       a cycle with ``m_axi_rvalid`` high (its log shows ``arvalid 0 and rvalid 1``), but
+       ``make coverage`` has not been run with it.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

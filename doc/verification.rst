@@ -554,6 +554,47 @@ Test plan
        three bursts with pilot pitches 4, 16 and 24 on two carriers runs and is checked in
        full.
      - reset right after a read transfer (``c_reset_with_read``), access in the first cycle
+   * - ``reset_on_read_data``
+     - The plan of ``reset_on_read`` with its own seeds, except that the reset follows the first
+       clock edge from cycle 28,000 on that ends a cycle with ``m_axi_rvalid`` high, so that it
+       cuts a descriptor read after its first data beat. A fresh plan of a QPSK and an 8PSK
+       burst on carrier 1 and one QPSK burst on carrier 3 at rate 2, on carriers that the first
+       run did not use, runs after the reset and is checked in full.
+     - reset right after a read data beat (``c_reset_with_read``), access in the first cycle
+   * - ``capacity_ninth_end``
+     - The plan of ``eight_ends_ci`` (eight bursts of the largest decode cost, 2,370 cycles,
+       ending in the same symbol at 10 iterations) with three more bursts posted with it. A
+       ninth burst of the largest cost (24 payload bits in 181 QPSK symbols, so that all 42
+       rows are decoded) ends 4,736 ticks after the group on carrier 0. The load is 21,330
+       against 21,200, so it must be reported over capacity, with no sequence number. A burst
+       of 760 cycles ending 5,904 ticks after the group on carrier 1 brings the load to 19,720
+       and must decode, which it could not if the rejected burst were counted. A burst of
+       carrier 0 ending more than 18,200 ticks after the group must decode with sequence number
+       1. The eight reports of the group are checked in full, as in ``eight_ends_ci``.
+     - a rejection by the capacity rule, a load just under the limit, the sequence number
+       skipping an over-capacity rejection
+   * - ``pool_exhausted``
+     - Eight carriers at rate 3. The payload sink holds ``tready`` low for 53,000 cycles after the
+       first beat of the first packet (237 bytes). Twenty-four short bursts then fill the eight
+       payload buffers and leave sixteen decode jobs waiting, which hold every LLR buffer, so the
+       bursts that follow are not dispatched and keep every page they take. Six bursts of 2,000
+       symbols on carriers 0 to 5 take 16 pages each and must end as overrun when they need a
+       seventeenth. Complete bursts of 16 and 13 pages on carriers 6 and 7 and three pages of a
+       further burst of carrier 7 take the rest of the 128 pages. A burst of carrier 6 whose
+       window opens next must be reported over capacity, and the carrier 7 burst, which needs
+       its fourth page after its window notice, overrun. After the hold every other burst must
+       decode, and so must a burst on every carrier in frames 4 and 5, in all three modulations.
+       ``PAGES_IN_USE`` must peak at 128 and the LLR buffer owners at 16. The model (``pool``)
+       gives the pages out in tick order, and its self-check requires the requests that fill the
+       pool and the first two shortages to lie at least 256 ticks from any other request. The
+       test is listed in :doc:`known_issues`.
+     - sample pool out of pages (no free page at window open, no free page later, 16 pages
+       held), every LLR buffer held, bursts waiting for an LLR buffer, contexts reused after a
+       shortage
+   * - ``pool_exhausted_shortage``
+     - The plan of ``pool_exhausted`` up to the end of the shortage, with no later bursts, so
+       that the outcomes of the shortage are checked while ``pool_exhausted`` fails.
+     - as ``pool_exhausted``, without the reuse of contexts
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
@@ -2114,7 +2155,11 @@ run.
        12-bit quantization.
    * - ``plan``
      - ``TimePlan``, the descriptor checks in the order of :doc:`interface`, with rate
-       schedules, sequence numbers and burst times.
+       schedules, sequence numbers and burst times. The decode capacity rule of
+       :doc:`units/timeplan` is decided only when it does not depend on which bursts still hold
+       a context. A burst counts as live for certain while the stream has not reached its
+       window start, every other accepted burst may or may not be live, and a case whose
+       outcome depends on the difference is refused.
    * - ``case``, ``randomplan``
      - Case builder and random plans. ``python -m pbd_model.build`` writes the files below.
    * - ``receiver``
@@ -2127,9 +2172,12 @@ run.
        on the first part's grid after the first part's stream, its ring index, sequence and
        statistics bases, and the placement of a rate change left pending at the disable.
    * - ``capacity``
-     - The decode capacity rule of the time plan engine as an upper bound, counting every
-       earlier accepted burst as live. The self-checks keep the corner cases under its limit,
-       because the model does not predict over-capacity rejections.
+     - The decode cost of a burst, and the capacity rule as an upper bound that counts every
+       earlier accepted burst as live. The self-checks keep the corner cases under its limit.
+   * - ``pool``
+     - Sample pool pages of bursts that are never dispatched: pages given out in tick order
+       at the first word of each page, with the outcomes of :doc:`units/ingest` for a burst
+       that finds no free page at its window start, later, or with 16 pages held.
    * - ``floatref``
      - Floating-point chain of the loss comparison: the ideal receiver on a case's own
        samples, max-log LLRs and py3gpp's decoder, and the chains that attribute a loss.
@@ -2158,6 +2206,7 @@ A case with ``reset_at`` is reset at that cycle and then runs again from a later
 With ``reset_on_read`` set to a number of cycles, the reset instead starts right after the first
 clock edge from cycle ``reset_at`` on that ends a cycle with ``m_axi_arvalid`` or
 ``m_axi_rvalid`` high, and the case fails when none comes within that number of cycles.
+With ``reset_on_read_data`` set as well, only a cycle with ``m_axi_rvalid`` high counts.
 With ``reset_trigger`` set, ``reset_at`` is instead the last cycle by which the condition of
 ``reset_in_flight`` must be reached. ``after_reset`` gives the plan and settings of the run
 after the reset when it differs from the first. The link holds are stimulus, not checks:
@@ -2231,8 +2280,8 @@ Limits
 
 The gates and the event network also have their own testbench (``dv/unit/debug``). The
 following are not covered by the tests above: the frame-pulse mismatch error, the
-quiesce-then-reset sequence with the memory left
-running, the over-capacity rule, the overrun outcome and the implementation-loss comparison at
+quiesce-then-reset sequence with the memory left running, the rule that a pool shortage is moot
+once the datapath has taken up a burst's last period, and the implementation-loss comparison at
 the instance. The latency target at the slowest
 rate and the acquisition and Es/N0 targets are covered only by the long runs. ``make long`` as a whole was
 run on the design at commit 22ed545 (see :doc:`known_issues`). ``eight_ends_ci`` checks the full-load latency at rate 3
