@@ -62,12 +62,14 @@ Failing tests
        reported, was reported overrun too, and the other fourteen decoded. In a plan with later
        bursts on carriers 1 to 7 only, the first of them (carrier 1) was the one reported
        overrun, so the fault follows the order of acceptance, most likely one context left in an
-       aborted state, and not the carrier. The six bursts ended at 16 pages all report overrun
-       as they should, but the one of carrier 0 only after the payload hold (report latency
-       4,291 against 253 to 298 for the other five), so its LLR request was probably granted
-       before its abort took effect. The specification allows overrun only for a burst that
-       finds no free page or page-table entry while it is stored, so the design is taken to be
-       at fault. ``pool_exhausted_shortage`` checks the shortage alone and passes.
+       aborted state, and not the carrier. Runs of variants that are not kept narrow the cause
+       to the carrier 7 burst that finds no free page after its window notice while it waits
+       for an LLR buffer (tag 0x3174). The later bursts fail in the same way with complete
+       bursts in place of the six ended at 16 pages, and with no over-capacity burst, and they
+       all decode when the shortage has only the over-capacity burst. The specification allows
+       overrun only for a burst that finds no free page or page-table entry while it is stored,
+       so the design is taken to be at fault. ``pool_exhausted_shortage`` checks the shortage
+       alone and passes.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
