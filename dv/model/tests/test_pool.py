@@ -73,3 +73,31 @@ def test_pool_exhausted_runs_the_pool_out():
     ticks = sorted({tick for tick, _, _, _ in log})
     for turn in [full] + shortages:
         assert all(tick == turn or abs(tick - turn) >= 256 for tick in ticks), turn
+
+
+def test_pool_exhausted_trailing_meets_the_empty_pool_after_take_up():
+    result = built("pool_exhausted_trailing")
+    ordered = [entry for entry in bursts_by_notice(result)]
+    single = next(entry for entry in ordered if entry["descriptor"].carrier == 7)
+    early = [entry for entry in ordered if entry is not single][: spec.PAYLOAD_BUFFERS + LLR_BUFFERS - 1]
+    holders = [entry for entry in ordered if entry is not single and entry not in early]
+
+    # Hold every LLR buffer but one with waiting jobs, and give that one to the single-period burst
+    single_notice = pool.notice_tick(single["times"], result.uw_lengths[single["descriptor"].uw_index])
+    assert single["descriptor"].pilot_pitch >= single["descriptor"].data_symbols
+    for entry in early:
+        assert entry["times"].sample_end + IDLE_LATENCY < single_notice
+    for entry in holders:
+        assert pool.notice_tick(entry["times"], result.uw_lengths[entry["descriptor"].uw_index]) > single_notice + IDLE_LATENCY // 2
+
+    # Fill the pool before the single burst's last word and fail its trailing page after it
+    taken_up = pool.last_word_tick(single["times"], single["timing"])
+    items = [pool.PageHolder(single["tag"], single["times"], result.uw_lengths[single["descriptor"].uw_index], taken_up_tick=taken_up)]
+    items += [pool.PageHolder(entry["tag"], entry["times"], result.uw_lengths[entry["descriptor"].uw_index]) for entry in holders]
+    log = pool.fill(items)
+    full = next(tick for tick, _, _, free in log if free == 0)
+    assert items[0].failed == "moot" and items[0].pages == 3
+    assert full + 256 <= taken_up <= items[0].failed_tick - 256
+    for item, entry in zip(items[1:], holders):
+        assert (item.failed or "crc_pass") == entry.get("expect", "crc_pass"), hex(item.name)
+        assert item.failed_tick == 0 or item.failed_tick >= items[0].failed_tick + 256
