@@ -70,6 +70,16 @@ Failing tests
        overrun only for a burst that finds no free page or page-table entry while it is stored,
        so the design is taken to be at fault. ``pool_exhausted_shortage`` checks the shortage
        alone and passes.
+   * - ``dv/top`` ``pool_exhausted_trailing``
+     - The design's assertion ``a_single_verdict`` in ``pbd_output_order`` fails at cycle
+       143,473, 65 cycles after the seven 16-page bursts ask for a seventeenth page and about
+       750 cycles after the single-period burst of carrier 7 asked for the page of its trailing
+       words while the pool was empty. One burst is therefore given two verdicts, against the
+       rule that every descriptor gets exactly one report. A variant that is not kept, with
+       complete 16-page bursts in place of the seven, passes, and the carrier 7 burst decodes
+       with CRC pass. ``pool_exhausted`` has the seventeenth-page aborts without the trailing
+       request and passes its shortage. The fault therefore needs both, most likely the moot
+       abort of the carrier 7 burst, still flagged when the other aborts are handled.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -797,14 +807,13 @@ Weaknesses
        top level.
    * - Datapath
      - The rule that a pool abort after the datapath has taken up a burst's last period is moot
-       is swept only in the datapath testbench (``abort_end_*``). ``pool_exhausted`` runs the
-       pool out at the top level, but only with bursts that were never dispatched, so no
-       top-level test makes the pool run out while a burst's trailing words are stored. A burst
-       that holds an LLR buffer during the shortage would have to be estimated before every
-       burst that fills the pool, which needs a carrier at rate 7, and its trailing page then
-       comes 512 cycles after its last needed word, about when the datapath finishes reading it,
-       so the case could not be made certain. The withdrawal of an abort offer at the save of a
-       finished burst is not shown to be needed, because the sweep also passes without it.
+       is swept in the datapath testbench (``abort_end_*``). At the top level
+       ``pool_exhausted_trailing`` runs the pool out while a burst's trailing words are stored,
+       but it fails (see Failing tests), and its trailing page is asked for 512 cycles after
+       the last needed word, about when the datapath finishes reading the burst, so the ports
+       cannot show whether the abort was raised and found moot or never raised. The withdrawal
+       of an abort offer at the save of a finished burst is not shown to be needed, because the
+       sweep also passes without it.
    * - Output
      - The latency bound for a held payload stream in :doc:`interface` (15,000 cycles plus the
        cycles in which ``tready`` was low after the burst's last sample) does not hold once
@@ -943,8 +952,9 @@ and top-level tests). Of the test plan's cover points nine have no cover propert
    * - Reset right after a read transfer
      - ``c_reset_with_read`` is hit once in ``make coverage``, by ``reset_on_read``, which resets
        right after a cycle with ``m_axi_arvalid`` high. ``reset_on_read_data`` resets right after
-       a cycle with ``m_axi_rvalid`` high (its log shows ``arvalid 0 and rvalid 1``), but
-       ``make coverage`` has not been run with it.
+       a cycle with ``m_axi_rvalid`` high and ``m_axi_arvalid`` low, and hits it once in a
+       coverage build of that case alone (``COVERAGE=1 scripts/run_tests.sh --only
+       dv/top:reset_on_read_data``). ``make coverage`` has not been run with it.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

@@ -595,6 +595,22 @@ Test plan
      - The plan of ``pool_exhausted`` up to the end of the shortage, with no later bursts, so
        that the outcomes of the shortage are checked while ``pool_exhausted`` fails.
      - as ``pool_exhausted``, without the reuse of contexts
+   * - ``pool_exhausted_trailing``
+     - Carriers 0 to 6 at rate 3 and carrier 7 at rate 7, with the payload hold of
+       ``pool_exhausted`` (93,500 cycles). Twenty-three short bursts leave fifteen decode jobs
+       waiting, so that a burst of carrier 7 with a single pilot period (340 symbols, 128-symbol
+       UW) gets the last LLR buffer and is read in one chunk once its last needed word is
+       stored. Complete bursts of 8 and 5 pages and seven bursts that take 16 pages each then
+       fill the pool, 848 ticks before that last word. The carrier 7 burst needs a new page for
+       its trailing words 512 ticks after the last word, finds none and must still decode with
+       CRC pass, because the datapath has taken up its last period. The seven 16-page bursts ask
+       for a seventeenth 688 ticks later and must end as overrun. The model (``pool``) checks
+       the order of these events with at least 256 ticks between them. Whether the trailing
+       request comes before the datapath has finished reading the burst cannot be seen at the
+       ports, and the outcome is the same either way. The test is listed in
+       :doc:`known_issues`.
+     - pool out of pages while a burst's trailing words are stored, after its last period was
+       taken up
 
 The Es/N0 of each ``apsk_operating_points`` burst was chosen with the floating-point chain
 (``python -m pbd_model.floatref`` with the burst's modulation, payload, code rate and ring
