@@ -74,12 +74,12 @@ Failing tests
      - The design's assertion ``a_single_verdict`` in ``pbd_output_order`` fails at cycle
        143,473, 65 cycles after the seven 16-page bursts ask for a seventeenth page and about
        750 cycles after the single-period burst of carrier 7 asked for the page of its trailing
-       words while the pool was empty. One burst is therefore given two verdicts, against the
+       words while the pool was empty. A burst thus appears to get two verdicts, against the
        rule that every descriptor gets exactly one report. A variant that is not kept, with
        complete 16-page bursts in place of the seven, passes, and the carrier 7 burst decodes
-       with CRC pass. ``pool_exhausted`` has the seventeenth-page aborts without the trailing
-       request and passes its shortage. The fault therefore needs both, most likely the moot
-       abort of the carrier 7 burst, still flagged when the other aborts are handled.
+       with CRC pass. ``pool_exhausted_shortage`` has the seventeenth-page aborts without the
+       trailing request and passes. The fault therefore needs both, most likely the moot abort
+       of the carrier 7 burst, still flagged when the other aborts are handled.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -822,9 +822,9 @@ Weaknesses
        ``pool_exhausted``, in which seven complete bursts of 13 to 16 pages waited through the
        hold, gave 19,983 cycles against a limit of 18,241 for the sixth of them to be decoded.
        The plan in the repository keeps two complete bursts in the shortage, which meet the
-       bound. A packet of seven beats held after its first beat also frees its
-       payload buffer, so a ninth decode completes under the hold, and ``pool_exhausted``
-       therefore holds a packet of 30 beats.
+       bound. A packet of seven beats held after its first beat also frees its payload buffer,
+       so a ninth decode completes under the hold, and ``pool_exhausted`` therefore holds a
+       packet of 30 beats.
    * - LDPC engine
      - py3gpp's floating-point decoder, which ``floatref`` and ``make loss`` use as the
        reference (layered belief propagation, 10 iterations), fails far more packets on AWGN

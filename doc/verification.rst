@@ -557,9 +557,9 @@ Test plan
    * - ``reset_on_read_data``
      - The plan of ``reset_on_read`` with its own seeds, except that the reset follows the first
        clock edge from cycle 28,000 on that ends a cycle with ``m_axi_rvalid`` high, so that it
-       cuts a descriptor read after its first data beat. A fresh plan of a QPSK and an 8PSK
-       burst on carrier 1 and one QPSK burst on carrier 3 at rate 2, on carriers that the first
-       run did not use, runs after the reset and is checked in full.
+       cuts a descriptor read after its first data beat. A fresh plan of two QPSK bursts on
+       carrier 1 at rate 3 and an 8PSK burst on carrier 3 at rate 2, which the first run did not
+       use, runs after the reset and is checked in full.
      - reset right after a read data beat (``c_reset_with_read``), access in the first cycle
    * - ``capacity_ninth_end``
      - The plan of ``eight_ends_ci`` (eight bursts of the largest decode cost, 2,370 cycles,
@@ -2191,9 +2191,10 @@ run.
      - The decode cost of a burst, and the capacity rule as an upper bound that counts every
        earlier accepted burst as live. The self-checks keep the corner cases under its limit.
    * - ``pool``
-     - Sample pool pages of bursts that are never dispatched: pages given out in tick order
-       at the first word of each page, with the outcomes of :doc:`units/ingest` for a burst
-       that finds no free page at its window start, later, or with 16 pages held.
+     - Sample pool pages of bursts that keep every page until they are read: pages given out
+       in tick order at the first word of each page, with the outcomes of :doc:`units/ingest`
+       for a burst that finds no free page at its window start, later, or with 16 pages held.
+       A shortage after the datapath has taken up a burst's last period is moot.
    * - ``floatref``
      - Floating-point chain of the loss comparison: the ideal receiver on a case's own
        samples, max-log LLRs and py3gpp's decoder, and the chains that attribute a loss.
