@@ -53,6 +53,33 @@ Failing tests
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
+   * - ``dv/top`` ``pool_exhausted``
+     - After the pool has run out and every burst of the shortage has been reported, the first
+       burst accepted in frame 4 (carrier 0, tag 0x3240) is reported overrun (status 4, with its
+       coarse metrics, before its end time), although the pool has pages free and the burst
+       needs at most 8. In a run of the same plan that allowed overrun for the later bursts, the
+       first burst of frame 5 (carrier 0, tag 0x3250), posted after every frame 4 burst had been
+       reported, was reported overrun too, and the other fourteen decoded. In a plan with later
+       bursts on carriers 1 to 7 only, the first of them (carrier 1) was the one reported
+       overrun, so the fault follows the order of acceptance, most likely one context left in an
+       aborted state, and not the carrier. Runs of variants that are not kept narrow the cause
+       to the carrier 7 burst that finds no free page after its window notice while it waits
+       for an LLR buffer (tag 0x3174). The later bursts fail in the same way with complete
+       bursts in place of the six ended at 16 pages, and with no over-capacity burst, and they
+       all decode when the shortage has only the over-capacity burst. The specification allows
+       overrun only for a burst that finds no free page or page-table entry while it is stored,
+       so the design is taken to be at fault. ``pool_exhausted_shortage`` checks the shortage
+       alone and passes.
+   * - ``dv/top`` ``pool_exhausted_trailing``
+     - The design's assertion ``a_single_verdict`` in ``pbd_output_order`` fails at cycle
+       143,473, 65 cycles after the seven 16-page bursts ask for a seventeenth page and about
+       750 cycles after the single-period burst of carrier 7 asked for the page of its trailing
+       words while the pool was empty. A burst thus appears to get two verdicts, against the
+       rule that every descriptor gets exactly one report. A variant that is not kept, with
+       complete 16-page bursts in place of the seven, passes, and the carrier 7 burst decodes
+       with CRC pass. ``pool_exhausted_shortage`` has the seventeenth-page aborts without the
+       trailing request and passes. The fault therefore needs both, most likely the moot abort
+       of the carrier 7 burst, still flagged when the other aborts are handled.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -813,10 +840,24 @@ Weaknesses
        top level.
    * - Datapath
      - The rule that a pool abort after the datapath has taken up a burst's last period is moot
-       is swept only in the datapath testbench (``abort_end_*``). No top-level test makes the
-       pool run out of pages while a burst's trailing words are stored. The withdrawal of an abort
-       offer at the save of a finished burst is not shown to be needed, because the sweep also
-       passes without it.
+       is swept in the datapath testbench (``abort_end_*``). At the top level
+       ``pool_exhausted_trailing`` runs the pool out while a burst's trailing words are stored,
+       but it fails (see Failing tests), and its trailing page is asked for 512 cycles after
+       the last needed word, about when the datapath finishes reading the burst, so the ports
+       cannot show whether the abort was raised and found moot or never raised. The withdrawal
+       of an abort offer at the save of a finished burst is not shown to be needed, because the
+       sweep also passes without it.
+   * - Output
+     - The latency bound for a held payload stream in :doc:`interface` (15,000 cycles plus the
+       cycles in which ``tready`` was low after the burst's last sample) does not hold once
+       the hold lasts long enough for bursts to wait for an LLR buffer, because their samples
+       are demodulated one burst after another after the hold. A run of an earlier plan of
+       ``pool_exhausted``, in which seven complete bursts of 13 to 16 pages waited through the
+       hold, gave 19,983 cycles against a limit of 18,241 for the sixth of them to be decoded.
+       The plan in the repository keeps two complete bursts in the shortage, which meet the
+       bound. A packet of seven beats held after its first beat also frees its payload buffer,
+       so a ninth decode completes under the hold, and ``pool_exhausted`` therefore holds a
+       packet of 30 beats.
    * - LDPC engine
      - py3gpp's floating-point decoder, which ``floatref`` and ``make loss`` use as the
        reference (layered belief propagation, 10 iterations), fails far more packets on AWGN
@@ -887,8 +928,12 @@ Weaknesses
        of that length (3 billion cycles), so the review finding on stale stream times (R9 in
        :doc:`design_review`) is not covered at the top level.
    * - Tests
-     - The model does not predict over-capacity rejections, so no top-level case ends a burst
-       as over capacity, and only no-detect is used to free a context before reuse.
+     - The model predicts an over-capacity rejection only when every burst that decides it is
+       certainly live, which it takes to mean that the stream has not reached the burst's window
+       start, and it refuses a case that depends on when contexts are released.
+       ``capacity_ninth_end`` rejects a burst whose load counts bursts fetched ahead, and no
+       case rejects one whose load counts bursts already in decoding. Only no-detect is used to
+       free a context before reuse.
    * - Tests
      - The model ends a case's sample stream a fixed tail (``tail_ticks``) after the last
        transmitted burst, so a plan that ends in empty slots must set a longer tail, as
@@ -934,8 +979,10 @@ and top-level tests). Of the test plan's cover points nine have no cover propert
      - State
    * - Reset right after a read transfer
      - ``c_reset_with_read`` is hit once in ``make coverage``, by ``reset_on_read``, which resets
-       right after a cycle with ``m_axi_arvalid`` high. No test resets right after a cycle with
-       ``m_axi_rvalid`` high.
+       right after a cycle with ``m_axi_arvalid`` high. ``reset_on_read_data`` resets right after
+       a cycle with ``m_axi_rvalid`` high and ``m_axi_arvalid`` low, and hits it once in a
+       coverage build of that case alone (``COVERAGE=1 scripts/run_tests.sh --only
+       dv/top:reset_on_read_data``). ``make coverage`` has not been run with it.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 
