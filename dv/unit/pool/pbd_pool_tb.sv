@@ -30,6 +30,7 @@ module pbd_pool_tb;
     int race_delay;
     int walk_delay;
     bit early_release;
+    bit behind_busy;
   } plan_t;
 
   typedef struct {
@@ -167,6 +168,7 @@ module pbd_pool_tb;
   int first_ready_low = -1;
   int peak_source_queue = 0;
   int peak_waiting_words = 0;
+  int busy_plans[$];
 
   plan_t plans[$];
   int plan_ctx[$];
@@ -235,6 +237,7 @@ module pbd_pool_tb;
     p.race_delay = -1;
     p.walk_delay = -1;
     p.early_release = 0;
+    p.behind_busy = 0;
     plans.push_back(p);
     plan_ctx.push_back(-1);
     plan_outcome.push_back(-1);
@@ -384,6 +387,16 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Let the held bursts release on the datapath port and wait until the engine walks the first
+  // and holds the second, so a detector release queued next waits behind both
+  task automatic release_busy_plans(int e);
+    int target;
+    target = release_accepted[1] + busy_plans.size();
+    foreach (busy_plans[i]) record[plan_ctx[busy_plans[i]]].release_now = 1;
+    while (release_accepted[1] < target && epoch == e) tick();
+    $display("cycle %0d: %0d datapath releases in the engine", cycle, busy_plans.size());
+  endtask
+
   task automatic finish_burst(int ctx, int e);
     if (epoch != e) return;
     record[ctx].live = 0;
@@ -423,6 +436,7 @@ module pbd_pool_tb;
       // A limit past the written words may free only the pages already filled
       release_and_wait(0, ctx, 16'hFFFF, 0, e);
       if (p.walk_delay >= 0) walk_release(ctx, p.walk_delay, e);
+      if (p.behind_busy) release_busy_plans(e);
       if (p.race_delay >= 0) race_release(ctx, p.race_delay, e);
       else release_and_wait(0, ctx, 0, 1, e);
       finish_burst(ctx, e);
@@ -1036,6 +1050,43 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Reuse the context of a no-detect burst as soon as the report round trip allows, while its
+  // release waits behind two long datapath releases in the release engine
+  task automatic test_reuse_release();
+    int held[2];
+    int miss;
+    int next;
+    int miss_ctx;
+    int freed_at;
+    setup_reuse();
+    carrier_rate[2]   = 2;
+    carrier_rate[3]   = 2;
+    quarantine_cycles = 32;
+    add_plan(1, grid_start(1, 1000), 1700, 64, 0, 1);
+    held[0] = plans.size() - 1;
+    add_plan(3, grid_start(3, 1100), 1700, 64, 0, 1);
+    held[1] = plans.size() - 1;
+    add_plan(0, grid_start(0, 1000 + burst_ticks(1700, 2) + 2000), 300, 64, 1);
+    miss = plans.size() - 1;
+    plans[miss].behind_busy = 1;
+    busy_plans.push_back(held[0]);
+    busy_plans.push_back(held[1]);
+    run_plan();
+    miss_ctx = plan_ctx[miss];
+    while (record[miss_ctx].live) tick();
+    freed_at = int'(cycle);
+    add_plan(2, grid_start(2, now - FIRST_TICK + 1500), 300, 64);
+    next = plans.size() - 1;
+    open_burst(next);
+    $display("reuse: plan %0d took ctx %0d of the no-detect plan %0d, %0d cycles after its release",
+             next, plan_ctx[next], miss, int'(cycle) - freed_at);
+    if (plan_ctx[next] != miss_ctx) begin
+      $display("ERROR: ctx %0d not reused", miss_ctx);
+      errors++;
+    end
+    check_drained("reuse_release");
+  endtask
+
   // Watchdog
   initial begin
     int limit = 400000;
@@ -1341,6 +1392,8 @@ module pbd_pool_tb;
       test_reuse_notice();
     end else if (test_name == "reuse_overrun") begin
       test_reuse_overrun();
+    end else if (test_name == "reuse_release") begin
+      test_reuse_release();
     end else if (test_name == "release_race") begin
       plan_release_race();
       run_plan();
