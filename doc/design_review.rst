@@ -260,3 +260,14 @@ Second set of cases
      - ``dv/unit/output`` ``write_error``; ``dv/top`` ``desc_write_error`` and
        ``write_error_rejections``
      - all pass
+   * - S7
+     - A no-detect burst's ``release_all`` waits in the pool's holding register behind the
+       datapath's releases while its report is written and its context is given to a new burst.
+       The old release is then walked on the new burst and frees its pages.
+     - high
+     - The time plan gives a released context to a new burst only after the pool has closed it
+       (the pool's registered open bits), whichever unit asked for the release.
+     - ``dv/unit/pool`` ``reuse_release``; ``dv/unit/timeplan`` ``contexts_closing`` and
+       ``random_closing``; the assertions ``a_free_closed`` and ``a_allocate_closed`` in
+       ``pbd_timeplan_contexts``, which every top-level test holds
+     - all pass when run alone, not yet in a ``make check``

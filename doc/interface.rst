@@ -458,7 +458,10 @@ Their sample windows may overlap. A burst takes the rate of its carrier that is 
 its window start. Every descriptor gets exactly one report.
 
 Fetching pauses while no burst context (32) is free or while the report ring has no slot for
-every descriptor in flight, so a full table never drops a descriptor. An AXI read error halts
+every descriptor in flight, so a full table never drops a descriptor. A burst's context is free
+again once its report has been written and the sample pool has closed the burst, whichever unit
+ended it. The pool closes a burst when it has walked the release that frees its last pages, and
+that release can wait behind other releases after the report is written. An AXI read error halts
 fetching, sets the sticky descriptor-read error and its interrupt, and nothing from the failed
 beat is used. Fetching stays halted until reset.
 

@@ -48,10 +48,6 @@ Failing tests
        QPSK and 8PSK (15 dB: -0.00 against -0.41 dB) but adds spread at the low points, where
        the combined estimate already lies at the Cramér-Rao bound, so it would have to be
        switched on by the Es/N0 as the decoder-aided refit is.
-   * - ``dv/unit/pool`` ``reuse_release``
-     - A no-detect burst's context is reused 32 cycles after its release was accepted, while
-       that release waits behind two datapath releases in the release engine. The new burst
-       opens on a context the pool has not closed, and the old release would free its pages.
    * - ``dv/top`` ``pitch_throughput_short_255``
      - The verdict of the third pitch-1 burst of carrier 3 (tag 0x3432, 255 data symbols) comes
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall

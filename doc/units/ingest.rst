@@ -216,7 +216,9 @@ has finished writing. A page is finished when its last word has been written, an
 the burst is finished once the burst's last word has been written or the pool has stopped
 storing it. A limit past the written words therefore frees the full pages and keeps the page
 being filled, because the writer goes on writing into it. ``release_all`` frees all its pages
-and closes the burst. The release engine frees one page a cycle. You must not release a page
+and closes the burst. ``o_open`` shows which contexts hold an open burst, from the broadcast
+until that close. The time plan gives a context to a new burst only after its bit has fallen,
+because a release that still waits in the engine would otherwise free the new burst's pages. The release engine frees one page a cycle. You must not release a page
 while your reads of it are outstanding. A release of a context that is not open is ignored.
 
 ``o_pages_in_use`` counts the pages out of the free list. ``o_idle`` is set when no burst is open
@@ -291,6 +293,9 @@ Ports
    * - ``o_aborted``
      - 32
      - Burst aborted after its window notice, per context.
+   * - ``o_open``
+     - 32
+     - Burst open (broadcast taken and not yet closed), per context, from a register.
    * - ``o_outcome_*``
      - ``outcome_t``
      - Over capacity or overrun of a burst the pool ended itself.
@@ -422,6 +427,11 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
      - Four bursts in step run out of pages before their window notices, and each context is
        taken by a new burst as soon as its outcome has been accepted. No release of an overrun
        may reach the new burst, which must fill and complete.
+   * - ``reuse_release``
+     - Two long held bursts release on the datapath port, and a no-detect burst's
+       ``release_all`` is queued behind them. Its context is taken again 32 cycles after that
+       release was accepted, but not before the pool has closed it (``o_open``). The context
+       must still be open when the 32 cycles are up, so the release really waited.
    * - ``full_rate_overlap``
      - All eight carriers at k = 3, so one sample a cycle without gaps. Carriers 0 to 3 each send
        a 128-symbol burst, 256 ticks apart, and carriers 0 and 1 send a second burst one symbol
@@ -433,7 +443,8 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
 A burst's consumer model reads the window (detector port, up to the burst's last word if the
 burst ends first), re-reads the unique word (estimator port), then reads every word as it fills
 (datapath port) and releases pages behind itself. Every read is compared with the sample values
-the source sent. Each test ends with all pages returned and ``o_idle`` set.
+the source sent. As in the time plan, a context is taken again only after its ``o_open`` bit
+has fallen. Each test ends with all pages returned and ``o_idle`` set.
 
 .. list-table:: Measured figures (seed 1)
    :header-rows: 1

@@ -171,7 +171,8 @@ outstanding. Each accepted write response is registered before it is used, becau
 late in the cycle from the interconnect. In the cycle after the response, in order, the
 producer index ``o_report_producer`` advances, ``o_report_valid`` pulses with the status and
 latency, and ``o_ctx_release`` returns the burst's context. The producer index therefore never
-names a report that memory has not acknowledged.
+names a report that memory has not acknowledged. The time plan gives the context to a new burst
+only once the pool has also closed it (:doc:`timeplan`).
 
 A response other than OKAY halts report writing. ``o_write_error`` pulses once, the producer index
 stays where it was, and no new write is started. Contexts are held from then on. Bursts keep

@@ -51,10 +51,19 @@ Port                        Dir    Type               Use
 ``o_burst``                 out    ``burst_t``        the accepted burst
 ``o_rate_*``                out    ``rate_change_t``  accepted rate change to the ingest (valid/ready)
 ``o_outcome_*``             out    ``outcome_t``      rejection or rate acknowledgement (valid/ready)
-``i_ctx_release_*``         in     ``ctx_t``          context free again, its report is written
+``i_ctx_release_*``         in     ``ctx_t``          context's report is written
+``i_pool_open``             in     32                 per context, the pool still holds the burst open
 ``o_read_error``            out    1                  one-cycle pulse on an AXI read error
 ``o_idle``                  out    1                  nothing in flight and every context free
 =========================== ====== ================== ==================================================
+
+A released context is held back until the pool has closed it, and only then joins the free
+list (``pbd_timeplan_contexts``). The pool's own release of the burst can still wait in its
+release engine when the report is written, and it would free the pages of a new burst on the
+context. ``i_pool_open`` is registered on entry, so a close is seen one cycle late. An open is
+never missed this way, because a context opens again only after it has been allocated. One
+closed context joins the free list a cycle, the lowest first. The free count that limits
+fetching counts free contexts only, so a context still closing is never fetched for.
 
 Every output is driven from a register. ``o_idle`` is registered after the state it summarizes,
 so it follows that state by one cycle. Every outcome and accepted rate change is presented on a
@@ -353,7 +362,8 @@ Assertions and formal accounting
 
 Each module ends with concurrent assertions: AR payload stable until accepted, read data only
 when beats are due, single read ID, descriptor FIFO never overflowing, contexts allocated only
-when free and released only when held, free count equal to the free map population, capacity
+when free and released only when held, no free context open in the pool, free count equal to
+the free map population, capacity
 entries never inserted during a query, output registers stable while not accepted, and one
 result per decision. The top level keeps two counters (descriptors taken into the check
 pipeline and descriptors decided) and asserts that decisions never pass arrivals and that every
@@ -371,7 +381,10 @@ change only while no descriptor is being decided, and contexts are released only
 points, so the reference sees the same state as the engine.
 
 The slave model fails a test on any request that is not whole descriptors, crosses 4 KB or
-leaves the ring. On every request the testbench checks the report-slot and context limits.
+leaves the ring. On every request the testbench checks the report-slot and context limits. A
+pool model opens a context with its burst and closes it a set or random number of cycles after
+its release (at once unless a test says otherwise), and a burst on a context the model holds
+open fails the test.
 
 ================ ==========================================================================
 Test             What it checks
@@ -389,6 +402,10 @@ rate_many        61 rate changes through a four-slot report ring consumed slowly
 wrap             160 bursts through an eight-entry ring that crosses a 4 KB boundary
 contexts         40 bursts with no release: fetch stops at 32, resumes by exactly the
                  number of contexts released
+contexts_closing three contexts released and closed by the pool 200 cycles later: no fetch
+                 150 cycles after the release, three fetches once closed, each context
+                 taken again
+random_closing   5,000 random descriptors with every close up to 80 cycles after its release
 read_error       SLVERR on the second beat of descriptor 11: one error pulse, consumer
                  stops at 11, no further requests
 disable          enable cleared with descriptors in flight: no new request, fetched
@@ -403,7 +420,7 @@ reset            one-cycle reset in mid-traffic, then a fresh ring from index 0
 throughput       back-to-back bursts and rate changes with no back-pressure
 ================ ==========================================================================
 
-All sixteen tests pass. In every test the engine must be idle with all contexts free at the end,
+All eighteen tests pass. In every test the engine must be idle with all contexts free at the end,
 and from the second cycle of any reset the testbench requires ``arvalid``, ``rready`` and every
 valid output to be low. The link model is reset with the engine. The unit's files are part of
 the line and branch coverage that ``make check`` measures over ``rtl/`` with every testbench

@@ -48,6 +48,7 @@ module pbd_pool
     input  pool_release_t i_dp_release,
 
     output logic [NUM_CONTEXTS-1:0] o_aborted,
+    output logic [NUM_CONTEXTS-1:0] o_open,
 
     output logic     o_outcome_valid,
     input  logic     i_outcome_ready,
@@ -663,6 +664,7 @@ module pbd_pool
     for (int x = 0; x < NUM_CONTEXTS; x++) begin
       any_open = any_open || open_r[x];
       o_aborted[x] = aborted_r[x];
+      o_open[x] = open_r[x];
     end
   end
 

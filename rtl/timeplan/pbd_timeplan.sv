@@ -51,13 +51,14 @@ module pbd_timeplan
     input  logic     i_outcome_ready,
     output outcome_t o_outcome,
 
-    input logic i_ctx_release_valid,
-    input ctx_t i_ctx_release,
+    input logic                    i_ctx_release_valid,
+    input ctx_t                    i_ctx_release,
+    input logic [NUM_CONTEXTS-1:0] i_pool_open,
 
     output logic o_read_error,
     output logic o_idle,
 
-    input  carrier_t   i_debug_carrier,
+    input carrier_t i_debug_carrier,
     output logic [5:0] o_debug_carrier,
     output logic [7:0] o_debug_state
 );
@@ -181,7 +182,8 @@ module pbd_timeplan
       .o_free_count   (free_contexts),
       .o_all_free     (all_free),
       .i_release_valid(i_ctx_release_valid),
-      .i_release      (i_ctx_release)
+      .i_release      (i_ctx_release),
+      .i_pool_open    (i_pool_open)
   );
 
   pbd_timeplan_capacity u_capacity (

@@ -12,27 +12,42 @@ module pbd_timeplan_contexts
     output logic [CTX_W:0] o_free_count,
     output logic           o_all_free,
 
-    input logic i_release_valid,
-    input ctx_t i_release
+    input logic                    i_release_valid,
+    input ctx_t                    i_release,
+    input logic [NUM_CONTEXTS-1:0] i_pool_open
 );
 
   logic [NUM_CONTEXTS-1:0] free_r, free_nxt;
+  logic [NUM_CONTEXTS-1:0] closing_r, closing_nxt;
+  logic [NUM_CONTEXTS-1:0] pool_open_r;
+  logic [NUM_CONTEXTS-1:0] closed;
+  logic [NUM_CONTEXTS-1:0] closed_lowest;
+  logic closed_valid;
   logic [CTX_W:0] count_r, count_nxt;
   ctx_t next_r, next_nxt;
   logic allocate_d_r;
   gen_t gen_r[NUM_CONTEXTS];
 
+  // Pick the lowest released context that the pool has closed
+  // A released context waits here until the pool has walked its own release, because a
+  // release still queued in the pool would free the pages of the next burst. The pool's open
+  // bits are registered once more here. That copy can only lag a close, never an open, since a
+  // context opens again only after it has been allocated.
+  assign closed = closing_r & ~pool_open_r;
+  assign closed_lowest = closed & (~closed + 1'b1);
+  assign closed_valid = closed != '0;
+
   // Update the free map
   always_comb begin
-    free_nxt  = free_r;
-    count_nxt = count_r;
+    free_nxt    = free_r | closed_lowest;
+    closing_nxt = closing_r & ~closed_lowest;
     if (i_allocate) begin
       free_nxt[next_r] = 1'b0;
     end
     if (i_release_valid) begin
-      free_nxt[i_release] = 1'b1;
+      closing_nxt[i_release] = 1'b1;
     end
-    count_nxt = count_r - (CTX_W + 1)'(i_allocate) + (CTX_W + 1)'(i_release_valid);
+    count_nxt = count_r - (CTX_W + 1)'(i_allocate) + (CTX_W + 1)'(closed_valid);
   end
 
   // Pick the lowest free context for the next allocation
@@ -48,11 +63,15 @@ module pbd_timeplan_contexts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
+      closing_r <= '0;
+      pool_open_r <= '0;
       count_r <= (CTX_W + 1)'(NUM_CONTEXTS);
       next_r <= '0;
       allocate_d_r <= 1'b0;
     end else begin
       free_r <= free_nxt;
+      closing_r <= closing_nxt;
+      pool_open_r <= i_pool_open;
       count_r <= count_nxt;
       next_r <= next_nxt;
       allocate_d_r <= i_allocate;
@@ -85,10 +104,18 @@ module pbd_timeplan_contexts
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> !free_r[i_release] && !(i_allocate && next_r == i_release));
+    i_release_valid |-> !free_r[i_release] && !closing_r[i_release] &&
+      !(i_allocate && next_r == i_release));
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(free_r));
+
+  a_free_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_r & i_pool_open) == '0)
+  else $error("pbd_timeplan_contexts: a free context is still open in the pool");
+
+  a_allocate_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> !i_pool_open[next_r]);
 `endif
 
 endmodule

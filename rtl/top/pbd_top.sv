@@ -155,6 +155,7 @@ module pbd_top
   logic pool_dp_release_ready;
   pool_release_t dp_release;
   logic [NUM_CONTEXTS-1:0] pool_aborted;
+  logic [NUM_CONTEXTS-1:0] pool_open;
 
   // Acquisition
   logic det_result_valid;
@@ -536,6 +537,7 @@ module pbd_top
       .o_dp_release_ready (pool_dp_release_ready),
       .i_dp_release       (dp_release),
       .o_aborted          (pool_aborted),
+      .o_open             (pool_open),
       .o_outcome_valid    (outcome_valid[1]),
       .i_outcome_ready    (outcome_ready_gated[1]),
       .o_outcome          (outcome[1]),
@@ -590,6 +592,7 @@ module pbd_top
       .o_outcome          (outcome[0]),
       .i_ctx_release_valid(out_ctx_release_valid),
       .i_ctx_release      (out_ctx_release),
+      .i_pool_open        (pool_open),
       .o_read_error       (tp_read_error),
       .o_idle             (unit_idle[2]),
       .i_debug_carrier    (debug_read_index[CARRIER_W-1:0]),

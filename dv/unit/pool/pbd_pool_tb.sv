@@ -90,6 +90,7 @@ module pbd_pool_tb;
   logic release_ready[2];
   pool_release_t release_request[2];
   logic [NUM_CONTEXTS-1:0] aborted;
+  logic [NUM_CONTEXTS-1:0] pool_open;
   logic outcome_valid;
   logic outcome_ready = 1'b0;
   outcome_t outcome;
@@ -134,6 +135,7 @@ module pbd_pool_tb;
       .o_dp_release_ready (release_ready[1]),
       .i_dp_release       (release_request[1]),
       .o_aborted          (aborted),
+      .o_open             (pool_open),
       .o_outcome_valid    (outcome_valid),
       .i_outcome_ready    (outcome_ready),
       .o_outcome          (outcome),
@@ -262,7 +264,9 @@ module pbd_pool_tb;
     int ctx;
     int unsigned end_time;
     int e = epoch;
-    while (free_contexts.size() == 0 || int'(cycle) < quarantine_until[free_contexts[0]]) begin
+    // Take a context only once the pool has closed it, as the time plan does
+    while (free_contexts.size() == 0 || int'(cycle) < quarantine_until[free_contexts[0]] ||
+           pool_open[free_contexts[0]]) begin
       tick();
       if (epoch != e) return;
     end
@@ -1075,6 +1079,12 @@ module pbd_pool_tb;
     miss_ctx = plan_ctx[miss];
     while (record[miss_ctx].live) tick();
     freed_at = int'(cycle);
+    repeat (quarantine_cycles) tick();
+    if (!pool_open[miss_ctx]) begin
+      $display("ERROR: ctx %0d closed within the reuse delay, so its release never waited",
+               miss_ctx);
+      errors++;
+    end
     add_plan(2, grid_start(2, now - FIRST_TICK + 1500), 300, 64);
     next = plans.size() - 1;
     open_burst(next);

@@ -76,6 +76,7 @@ module pbd_timeplan_tb;
   outcome_t outcome;
   logic release_valid;
   ctx_t release_ctx;
+  logic [NUM_CONTEXTS-1:0] pool_open;
   logic read_error;
   logic idle;
 
@@ -122,6 +123,7 @@ module pbd_timeplan_tb;
       .o_outcome          (outcome),
       .i_ctx_release_valid(release_valid),
       .i_ctx_release      (release_ctx),
+      .i_pool_open        (pool_open),
       .o_read_error       (read_error),
       .o_idle             (idle)
   );
@@ -189,6 +191,9 @@ module pbd_timeplan_tb;
   int carrier_k[NUM_CARRIERS];
   int decisions[$];
   int allocations[NUM_CONTEXTS];
+  int close_delay_max;
+  bit close_pending[NUM_CONTEXTS];
+  longint unsigned close_at[NUM_CONTEXTS];
 
   function automatic void fail(input string message);
     $display("ERROR: %s", message);
@@ -474,6 +479,9 @@ module pbd_timeplan_tb;
         fail($sformatf("descriptor %0d accepted, expected %s", index, expected.status.name()));
       end
       if (live.exists(int'(got.ctx))) fail($sformatf("context %0d allocated twice", got.ctx));
+      if (pool_open[got.ctx]) begin
+        fail($sformatf("context %0d allocated while the pool still holds it open", got.ctx));
+      end
       expected.burst.ctx = got.ctx;
       expected.burst.gen = gen_t'(allocations[int'(got.ctx)]);
       allocations[int'(got.ctx)] += 1;
@@ -574,6 +582,29 @@ module pbd_timeplan_tb;
       if (release_valid) $display("%0d release %0d", cycle, release_ctx);
     end
 
+  // Pool model: a context opens with its burst and closes when the pool has walked its release,
+  // which can come a while after the context release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pool_open <= '0;
+      foreach (close_pending[index]) close_pending[index] = 1'b0;
+    end else begin
+      for (int index = 0; index < NUM_CONTEXTS; index++) begin
+        if (close_pending[index] && cycle >= close_at[index]) begin
+          pool_open[index] <= 1'b0;
+          close_pending[index] = 1'b0;
+        end
+      end
+      if (burst_valid) pool_open[burst.ctx] <= 1'b1;
+    end
+  end
+
+  function automatic int closing_count();
+    int count = 0;
+    foreach (close_pending[index]) count += int'(close_pending[index]);
+    return count;
+  endfunction
+
   // Random ready on the outcome and rate outputs, report ring consumer
   always @(negedge clk) begin
     outcome_ready <= $urandom_range(99) < outcome_ready_percent;
@@ -669,11 +700,16 @@ module pbd_timeplan_tb;
     repeat (4) @(negedge clk);
   endtask
 
-  task automatic release_oldest(input int count);
+  // Release the oldest contexts, each closed by the pool model after close_delay cycles or, when
+  // close_delay is negative, after a random delay up to close_delay_max
+  task automatic release_oldest(input int count, input int close_delay = -1);
     for (int n = 0; n < count && held.size() != 0; n++) begin
       int context_index;
       context_index = held.pop_front();
       live.delete(context_index);
+      close_pending[context_index] = 1'b1;
+      close_at[context_index] = cycle +
+          longint'(close_delay >= 0 ? close_delay : $urandom_range(close_delay_max));
       release_valid <= 1'b1;
       release_ctx   <= ctx_t'(context_index);
       releases_done += 1;
@@ -1131,6 +1167,36 @@ module pbd_timeplan_tb;
     release_oldest(NUM_CONTEXTS);
   endtask
 
+  // Release three contexts that the pool closes 200 cycles later, and check that none is taken
+  // or fetched for until then
+  task automatic test_contexts_closing();
+    int fetched_before;
+    int released[3];
+    start_carriers(0, 5, 2, 3);
+    run_valid_bursts(40, stream_time[0] + 64'd100000);
+    repeat (3000) @(negedge clk);
+    if (held.size() != NUM_CONTEXTS)
+      fail($sformatf("%0d contexts held, expected all", held.size()));
+    fetched_before = fetched;
+    for (int n = 0; n < 3; n++) released[n] = held[n];
+    release_oldest(3, 200);
+    repeat (150) @(negedge clk);
+    $display("contexts_closing: %0d fetched 150 cycles after three releases still open in the pool",
+             fetched - fetched_before);
+    if (fetched != fetched_before)
+      fail($sformatf("fetched %0d before the pool closed the contexts", fetched - fetched_before));
+    repeat (400) @(negedge clk);
+    $display("contexts_closing: %0d fetched after the pool closed them", fetched - fetched_before);
+    if (fetched != fetched_before + 3)
+      fail($sformatf("fetched %0d after the pool closed three contexts", fetched - fetched_before));
+    foreach (released[n]) begin
+      if (!live.exists(released[n])) fail($sformatf("context %0d not taken again", released[n]));
+    end
+    release_oldest(NUM_CONTEXTS);
+    wait_quiet();
+    release_oldest(NUM_CONTEXTS);
+  endtask
+
   // Fail one read beat and check that fetching halts
   task automatic test_read_error();
     int index;
@@ -1423,6 +1489,7 @@ module pbd_timeplan_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "checks";
     if (!$value$plusargs("cases=%s", cases)) cases = "build/timeplan/cases";
     if (!$value$plusargs("count=%d", count)) count = 2000;
+    if (!$value$plusargs("close_delay=%d", close_delay_max)) close_delay_max = 0;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 2000000;
     if (!$value$plusargs("outcome_ready=%d", outcome_ready_percent)) outcome_ready_percent = 60;
     if (!$value$plusargs("rate_ready=%d", rate_ready_percent)) rate_ready_percent = 50;
@@ -1468,6 +1535,7 @@ module pbd_timeplan_tb;
       "rate_many": test_rate_many();
       "wrap": test_wrap();
       "contexts": test_contexts();
+      "contexts_closing": test_contexts_closing();
       "read_error": test_read_error();
       "disable": test_disable();
       "reenable": test_reenable();
@@ -1479,6 +1547,7 @@ module pbd_timeplan_tb;
     endcase
 
     // Check that every context came back and the engine is idle
+    while (closing_count() != 0) @(negedge clk);
     repeat (50) @(negedge clk);
     if (test_name != "read_error") begin
       if (held.size() != 0) fail("contexts still held at the end");
