@@ -363,9 +363,8 @@ Assertions and formal accounting
 Each module ends with concurrent assertions: AR payload stable until accepted, read data only
 when beats are due, single read ID, descriptor FIFO never overflowing, contexts allocated only
 when free and released only when held, no free context open in the pool, free count equal to
-the free map population, capacity
-entries never inserted during a query, output registers stable while not accepted, and one
-result per decision. The top level keeps two counters (descriptors taken into the check
+the free map population, capacity entries never inserted during a query, output registers
+stable while not accepted, and one result per decision. The top level keeps two counters (descriptors taken into the check
 pipeline and descriptors decided) and asserts that decisions never pass arrivals and that every
 decision produces exactly one burst broadcast or one new outcome. These counters and
 properties are the starting point for a SymbiYosys proof at reduced sizes.
