@@ -234,50 +234,31 @@ module pbd_track_gains
   // Shift the determinant left until its top bit is set, in steps of 32, 16, 8, 4, 2 and 1, and
   // the numerators with it. The determinant is never zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  always_ff @(posedge i_clk) begin
-    logic [DETERMINANT_W-1:0] divisor_shifted;
-    logic [DETERMINANT_W-1:0] phase_shifted;
-    logic [DETERMINANT_W-1:0] slope_shifted;
+  logic [DETERMINANT_W-1:0] divisor_shifted;
+  logic [DETERMINANT_W-1:0] phase_shifted;
+  logic [DETERMINANT_W-1:0] slope_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
     divisor_shifted = determinant_r;
     phase_shifted   = DETERMINANT_W'(weighted_second_r);
     slope_shifted   = DETERMINANT_W'(weighted_first_r);
-    if (divisor_shifted[DETERMINANT_W-1-:32] == '0) begin
-      divisor_shifted = divisor_shifted << 32;
-      phase_shifted   = phase_shifted << 32;
-      slope_shifted   = slope_shifted << 32;
+    for (int level = 5; level >= 0; level--) begin
+      if ((divisor_shifted >> (DETERMINANT_W - (1 << level))) == '0) begin
+        divisor_shifted = divisor_shifted << (1 << level);
+        phase_shifted   = phase_shifted << (1 << level);
+        slope_shifted   = slope_shifted << (1 << level);
+      end
     end
-    if (divisor_shifted[DETERMINANT_W-1-:16] == '0) begin
-      divisor_shifted = divisor_shifted << 16;
-      phase_shifted   = phase_shifted << 16;
-      slope_shifted   = slope_shifted << 16;
-    end
-    if (divisor_shifted[DETERMINANT_W-1-:8] == '0) begin
-      divisor_shifted = divisor_shifted << 8;
-      phase_shifted   = phase_shifted << 8;
-      slope_shifted   = slope_shifted << 8;
-    end
-    if (divisor_shifted[DETERMINANT_W-1-:4] == '0) begin
-      divisor_shifted = divisor_shifted << 4;
-      phase_shifted   = phase_shifted << 4;
-      slope_shifted   = slope_shifted << 4;
-    end
-    if (divisor_shifted[DETERMINANT_W-1-:2] == '0) begin
-      divisor_shifted = divisor_shifted << 2;
-      phase_shifted   = phase_shifted << 2;
-      slope_shifted   = slope_shifted << 2;
-    end
-    if (divisor_shifted[DETERMINANT_W-1-:1] == '0) begin
-      divisor_shifted = divisor_shifted << 1;
-      phase_shifted   = phase_shifted << 1;
-      slope_shifted   = slope_shifted << 1;
-    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (32'(step_r) == AT_SHIFT) begin
       divisor_r         <= divisor_shifted[DETERMINANT_W-1-:NORM_W];
       phase_numerator_r <= phase_shifted[DETERMINANT_W-1-:NORM_W];
       slope_numerator_r <= slope_shifted[DETERMINANT_W-1-:NORM_W];
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Divide 2^47 by the divisor, two quotient bits a cycle from bit 25 down. The three trial
   // subtractions run side by side, and the remainder stays below the divisor, so the digit is the
