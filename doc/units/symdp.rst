@@ -568,21 +568,23 @@ gives those ports 40% of the cycle as input delay, while at the top they come
 from registers of ``pbd_csr`` and ``pbd_coarse``. That run predates the
 look-ahead read and was not repeated.
 
-Tracking (``pbd_track``) synthesized alone with
-``NUM_CORES=2 scripts/synth.sh pbd_track rtl/top/top.f`` has 162,231 cells, 37 macros and
-31,392 um^2, of which the phase estimator (``pbd_track_closer``) takes 26,518 cells and the
-smoother gains (``pbd_track_gains``) 20,665. Timed before placement (slow corner, data pins
-only), every path from a register to a register meets 600 MHz with at least +63.9 ps, in the
-gains' phase-gain multiplier. Twenty endpoints fail, by up to -145.4 ps (TNS -1,883.4 ps), all
-on paths from the ``i_gardner_gain`` port into the first stage of the Gardner loop's gain
-multiplier, because the run gives the port 40% of the cycle as input delay. At the top level
-the port comes from a register of ``pbd_csr``. The Gardner loop did not change, and the run
-before the read order and the gains changes met every endpoint with at least +36.9 ps. The
-cause of the difference was not traced, and tracking alone does not meet 600 MHz with these
-port constraints. Registering the gain at the input of tracking would remove the port path and
-has not been done. A first run of the smoother build failed by up to
--631.8 ps because the input buffer's read select drove the symbol bits into the write pins of
-every macro of both symbol buffer copies, which is why the buffer writes are registered.
+Tracking (``pbd_track``) synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 NUM_CORES=1
+scripts/synth.sh pbd_track rtl/top/top.f`` has 173,996 cells, 37 macros and 32,834 um^2, of which
+the phase estimator (``pbd_track_closer``) takes 27,794 cells and the smoother gains
+(``pbd_track_gains``) 23,515. Timed before placement (slow corner, data pins only), every endpoint
+meets 600 MHz. OpenSTA's ``report_checks`` on the netlist, run by hand with the port paths in
+groups of their own, puts the worst path from a register to a register at +198.6 ps, into the
+first stage of the phase estimator's slope-gain multiplier, and the gains' own multipliers have at
+least +320.1 ps. The worst paths of the run start at the ``i_dd_gain`` (+54.6 ps) and
+``i_gardner_gain`` (+124.3 ps) ports, which the run gives 40% of the cycle as input delay. At the
+top level both come from the configuration register of ``pbd_csr``. At the default keep size of
+``syn/asap7/config.mk`` (40,000 gate equivalents) the multipliers are flattened into their units,
+and the same design then has 162,117 cells and fails by up to -145.4 ps (TNS -1,883.4 ps) on 20
+endpoints from ``i_gardner_gain`` into the first stage of the Gardner loop's gain multiplier,
+while every path from a register to a register meets with at least +158.9 ps. A first run of the
+smoother build failed by up to -631.8 ps because the input buffer's read select drove the symbol
+bits into the write pins of every macro of both symbol buffer copies, which is why the buffer
+writes are registered.
 
 Verification
 ------------
