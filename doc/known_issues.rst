@@ -414,6 +414,16 @@ where the real neighbour drives from a register.
      - ``s_apb_paddr`` into the read data register, with 50% of the cycle as input delay (two
        cores). Earlier: +264 ps, 33,200 cells. Before the request was registered: -110 ps, TNS -110 ps, 27,536 cells, from
        ``s_apb_paddr`` to ``o_debug_write``
+   * - ``pbd_track``
+     - 173,996
+     - 32,834
+     - +55
+     - 0
+     - ``i_dd_gain`` port into the decision-directed gain multiplier (one core, commit c8ae8b2,
+       37 macros). Worst register path +199 ps, into the first stage of the slope gain
+       multiply. With modules under 40,000 flattened instead: 162,117 cells, -145.4 ps
+       (TNS -1,883 ps) on 20 endpoints from the ``i_gardner_gain`` port only, register paths
+       +158.9 ps
    * - ``pbd_debug``
      - 24,532
      - 3,824
