@@ -22,10 +22,16 @@ module pbd_timeplan_check
     output logic o_idle
 );
 
-  localparam int STAGES = 16;
-  localparam int PILOT_STAGE = 11;
-  localparam int ROWS_INPUT_STAGE = 7;
-  localparam int ROWS_STAGE = 15;
+  // Stages that take a late result. A quotient is taken 2 + QUOTIENT_W stages after its
+  // dividend, and the pilot product three stages after the pilot block count.
+  localparam int PILOT_QUOTIENT_W = 8;
+  localparam int COLUMN_QUOTIENT_W = 6;
+  localparam int CLAMP_STAGE = 7;
+  localparam int PILOT_STAGE = 1 + PILOT_QUOTIENT_W + 2;
+  localparam int TOTAL_STAGE = PILOT_STAGE + 3;
+  localparam int SPAN_STAGE = TOTAL_STAGE + 1;
+  localparam int ROWS_STAGE = CLAMP_STAGE + COLUMN_QUOTIENT_W + 2;
+  localparam int STAGES = ROWS_STAGE + 1;
 
   check_work_t work_r[1:STAGES];
   check_work_t work_nxt[1:STAGES];
@@ -43,9 +49,9 @@ module pbd_timeplan_check
   logic take;
 
   // Sub-unit results
-  logic [7:0] pilot_blocks;
+  logic [PILOT_QUOTIENT_W-1:0] pilot_blocks;
   logic pilot_overflow;
-  logic [5:0] column_quotient;
+  logic [COLUMN_QUOTIENT_W-1:0] column_quotient;
   logic column_overflow_unused;
   logic [11:0] pilot_product_a_r;
   logic [11:0] pilot_product_b_r;
@@ -90,7 +96,7 @@ module pbd_timeplan_check
   pbd_timeplan_divide #(
       .DIVIDEND_W(14),
       .DIVISOR_W (9),
-      .QUOTIENT_W(8)
+      .QUOTIENT_W(PILOT_QUOTIENT_W)
   ) u_pilot_divide (
       .i_clk     (i_clk),
       .i_advance (advance),
@@ -103,12 +109,12 @@ module pbd_timeplan_check
   pbd_timeplan_divide #(
       .DIVIDEND_W(14),
       .DIVISOR_W (8),
-      .QUOTIENT_W(6)
+      .QUOTIENT_W(COLUMN_QUOTIENT_W)
   ) u_column_divide (
       .i_clk     (i_clk),
       .i_advance (advance),
-      .i_dividend(work_r[ROWS_INPUT_STAGE].coded_span[13:0]),
-      .i_divisor (work_r[ROWS_INPUT_STAGE].rec.code.zc),
+      .i_dividend(work_r[CLAMP_STAGE].coded_span[13:0]),
+      .i_divisor (work_r[CLAMP_STAGE].rec.code.zc),
       .o_quotient(column_quotient),
       .o_overflow(column_overflow_unused)
   );
@@ -131,6 +137,7 @@ module pbd_timeplan_check
     logic [LIFT_SIZES-1:0] fit;
     logic [LIFT_SIZES-1:0] first_fit;
     logic bad;
+    logic [15:0] total;
 
     for (int stage = 1; stage <= STAGES; stage++) begin
       work_nxt[stage] = (stage == 1) ? '0 : work_r[stage-1];
@@ -249,8 +256,8 @@ module pbd_timeplan_check
 
     // Count the coded bits that reach the circular buffer
     work_nxt[6].coded_span = 17'(work_r[5].rec.code.e_bits) + 17'(work_r[5].rec.code.filler);
-    if (work_r[6].coded_span > 17'(work_r[6].rec.code.ncb)) begin
-      work_nxt[7].coded_span = 17'(work_r[6].rec.code.ncb);
+    if (work_r[CLAMP_STAGE-1].coded_span > 17'(work_r[CLAMP_STAGE-1].rec.code.ncb)) begin
+      work_nxt[CLAMP_STAGE].coded_span = 17'(work_r[CLAMP_STAGE-1].rec.code.ncb);
     end
 
     // Take the pilot block count
@@ -260,15 +267,17 @@ module pbd_timeplan_check
     end
 
     // Add up the symbols, derive the spans
-    work_nxt[14].total_wide = 17'(work_r[13].base_symbols) + 17'(pilot_product_b_r);
-    work_nxt[15].rec.total_symbols = work_r[14].total_wide[15:0];
-    work_nxt[15].rec.sample_count = work_r[14].total_wide[15:0] + work_r[14].total_wide[15:0]
+    work_nxt[TOTAL_STAGE].total_wide = 17'(work_r[TOTAL_STAGE-1].base_symbols)
+        + 17'(pilot_product_b_r);
+    total = work_r[SPAN_STAGE-1].total_wide[15:0];
+    work_nxt[SPAN_STAGE].rec.total_symbols = total;
+    work_nxt[SPAN_STAGE].rec.sample_count = total + total
         + 16'(WINDOW_LEAD_SAMPLES + WINDOW_TAIL_SAMPLES - 1);
-    work_nxt[15].rec.end_span = work_r[14].total_wide[15:0] + work_r[14].total_wide[15:0] - 16'd2;
-    work_nxt[15].rec.edge_span = work_r[14].total_wide[15:0] + work_r[14].total_wide[15:0]
-        + 16'(WINDOW_TAIL_SAMPLES - 2);
-    if (work_r[14].rec.kind == KIND_BURST && work_r[14].total_wide < 17'(MIN_BURST_SYMBOLS)) begin
-      work_nxt[15].rec.field_invalid = 1'b1;
+    work_nxt[SPAN_STAGE].rec.end_span = total + total - 16'd2;
+    work_nxt[SPAN_STAGE].rec.edge_span = total + total + 16'(WINDOW_TAIL_SAMPLES - 2);
+    if (work_r[SPAN_STAGE-1].rec.kind == KIND_BURST
+        && work_r[SPAN_STAGE-1].total_wide < 17'(MIN_BURST_SYMBOLS)) begin
+      work_nxt[SPAN_STAGE].rec.field_invalid = 1'b1;
     end
 
     // Find the rows used from the last transmitted column
