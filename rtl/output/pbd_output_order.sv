@@ -85,6 +85,8 @@ module pbd_output_order
   logic [CARRIERS-1:0] ready_r;
   logic [CARRIERS-1:0] popped_r;
   logic [CARRIERS-1:0] eligible;
+  logic [CARRIERS-1:0] list_pop;
+  logic [CARRIERS-1:0] list_append;
   logic [CARRIER_W-1:0] pointer_r;
   logic retire_found;
   carrier_t retire_carrier;
@@ -233,6 +235,14 @@ module pbd_output_order
   assign take_retire = report_space && stream_space && retire_found && !take_reject;
   assign o_reject_ready = take_reject;
 
+  // Decode the carrier of each list change
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      list_pop[carrier] = take_retire && (32'(retire_carrier) == carrier);
+      list_append[carrier] = i_burst_valid && (32'(i_burst.carrier) == carrier);
+    end
+  end
+
   // Maintain the carrier lists
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -245,19 +255,15 @@ module pbd_output_order
       prefer_reject_r <= 1'b0;
     end else begin
       for (int carrier = 0; carrier < CARRIERS; carrier++) begin
-        logic pop;
-        logic append;
-        pop = take_retire && (32'(retire_carrier) == carrier);
-        append = i_burst_valid && (32'(i_burst.carrier) == carrier);
-        if (append && !pop) begin
+        if (list_append[carrier] && !list_pop[carrier]) begin
           count_r[carrier] <= count_r[carrier] + 1'b1;
-        end else if (pop && !append) begin
+        end else if (list_pop[carrier] && !list_append[carrier]) begin
           count_r[carrier] <= count_r[carrier] - 1'b1;
         end
         ready_r[carrier] <= (count_r[carrier] != '0) && done_r[head_r[carrier]]
             && (!esn0_awaited_r[head_r[carrier]] || esn0_seen_r[head_r[carrier]]);
-        popped_r[carrier] <= pop;
       end
+      popped_r <= list_pop;
       if (take_retire) begin
         pointer_r <= (32'(retire_carrier) == CARRIERS - 1) ? '0 : retire_carrier + 1'b1;
       end
@@ -271,14 +277,10 @@ module pbd_output_order
 
   always_ff @(posedge i_clk) begin
     for (int carrier = 0; carrier < CARRIERS; carrier++) begin
-      logic pop;
-      logic append;
       logic [COUNT_W-1:0] left;
-      pop = take_retire && (32'(retire_carrier) == carrier);
-      append = i_burst_valid && (32'(i_burst.carrier) == carrier);
-      left = count_r[carrier] - COUNT_W'(pop);
-      if (pop) head_r[carrier] <= next_r[head_r[carrier]];
-      if (append) begin
+      left = count_r[carrier] - COUNT_W'(list_pop[carrier]);
+      if (list_pop[carrier]) head_r[carrier] <= next_r[head_r[carrier]];
+      if (list_append[carrier]) begin
         if (left == '0) begin
           head_r[carrier] <= i_burst.ctx;
         end else begin
