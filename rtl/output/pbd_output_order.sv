@@ -42,9 +42,6 @@ module pbd_output_order
 );
 
   localparam int COUNT_W = CTX_W + 1;
-  localparam int BURST_FIELDS_W = CARRIER_W + 16 + 16 + 32 + KPRIME_W;
-  localparam int COARSE_FIELDS_W = 32 + 32 + 16;
-  localparam int VERDICT_FIELDS_W = $bits(status_e) + ITER_W + PAYBUF_W + 32;
 
   typedef struct packed {
     carrier_t carrier;
@@ -122,7 +119,7 @@ module pbd_output_order
   // Context fields, one writer each
   pbd_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH(BURST_FIELDS_W),
+      .WIDTH($bits(burst_fields_t)),
       .READ_LATENCY(1)
   ) u_burst_ram (
       .i_clk(i_clk),
@@ -142,7 +139,7 @@ module pbd_output_order
 
   pbd_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH(COARSE_FIELDS_W),
+      .WIDTH($bits(coarse_fields_t)),
       .READ_LATENCY(1)
   ) u_coarse_ram (
       .i_clk          (i_clk),
@@ -170,7 +167,7 @@ module pbd_output_order
 
   pbd_ram_1r1w #(
       .DEPTH(CONTEXTS),
-      .WIDTH(VERDICT_FIELDS_W),
+      .WIDTH($bits(verdict_fields_t)),
       .READ_LATENCY(1)
   ) u_verdict_ram (
       .i_clk(i_clk),
