@@ -87,6 +87,7 @@ module pbd_top
 );
 
   localparam int OUTCOME_SOURCES = 4;
+  localparam int UNGATED_STREAMS = 16;
 
   // Unit resets, one pipeline register each
   logic ingest_rst_n;
@@ -381,7 +382,7 @@ module pbd_top
   logic [7:0] pool_debug_pages;
   logic [NUM_LLR_BUFFERS-1:0] ds_debug_queue_valid;
   ctx_t ds_debug_queue_ctx[NUM_LLR_BUFFERS];
-  logic [15:0] ungated_valid;
+  logic [UNGATED_STREAMS-1:0] ungated_valid;
 
   // Start every unit's reset tree at its own register. The port registers take i_rst_n
   // directly, so the ports are quiet from the first reset edge.
@@ -1910,7 +1911,6 @@ module pbd_top
     axi_wvalid
   };
 
-
   // Stop the symbol gates no finer than the symbol gates after them
   assign track_symbol_granularity = coarser_granularity(
       granularity[GATE_TRACK_SYMBOL], granularity[GATE_DEMAP_LLR]
@@ -1938,7 +1938,7 @@ module pbd_top
 
   // Debug run control, monitors and readout
   pbd_debug #(
-      .UNGATED(16)
+      .UNGATED(UNGATED_STREAMS)
   ) u_debug (
       .i_clk(i_clk),
       .i_rst_n(debug_rst_n),
