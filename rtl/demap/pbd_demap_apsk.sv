@@ -49,14 +49,25 @@ module pbd_demap_apsk
   apsk_shape_t shape_r, shape_nxt;
   logic [OPERAND_W-1:0] operand_a_r, operand_a_nxt;
   logic [OPERAND_W-1:0] operand_b_r, operand_b_nxt;
-  logic [2*OPERAND_W-1:0] product_r[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The product of unsigned operands has no sign
+  logic signed [2*OPERAND_W+1:0] product_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2*OPERAND_W-1:0] product;
   logic product_ready;
 
   // Multiply in two register stages
-  always_ff @(posedge i_clk) begin
-    product_r[0] <= operand_a_r * operand_b_r;
-    product_r[1] <= product_r[0];
-  end
+  pbd_demap_multiply #(
+      .A_W(OPERAND_W + 1),
+      .B_W(OPERAND_W + 1)
+  ) u_multiply (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, operand_a_r}),
+      .i_b      ({1'b0, operand_b_r}),
+      .o_product(product_signed)
+  );
+
+  assign product = product_signed[2*OPERAND_W-1:0];
 
   assign product_ready = (wait_r == 2'd3);
 
@@ -96,7 +107,7 @@ module pbd_demap_apsk
 
       APSK_OUTER: begin
         if (product_ready) begin
-          outer_nxt = OPERAND_W'(product_r[1] >> 12);
+          outer_nxt = OPERAND_W'(product >> 12);
           operand_a_nxt = OPERAND_W'(trial_r);
           operand_b_nxt = OPERAND_W'(trial_r);
           state_nxt = APSK_TRIAL_SQUARE;
@@ -105,7 +116,7 @@ module pbd_demap_apsk
 
       APSK_TRIAL_SQUARE: begin
         if (product_ready) begin
-          trial_square_nxt = 32'(product_r[1]);
+          trial_square_nxt = 32'(product);
           operand_a_nxt = outer_r;
           operand_b_nxt = outer_r;
           state_nxt = APSK_OUTER_SQUARE;
@@ -114,7 +125,7 @@ module pbd_demap_apsk
 
       APSK_OUTER_SQUARE: begin
         if (product_ready) begin
-          energy_nxt = ENERGY_W'(product_r[1]) * 12;
+          energy_nxt = ENERGY_W'(product) * 12;
           state_nxt  = APSK_SUM;
         end
       end
@@ -139,10 +150,10 @@ module pbd_demap_apsk
 
       APSK_RADII: begin
         if (product_ready) begin
-          outer_nxt = OPERAND_W'(product_r[1] >> 12);
+          outer_nxt = OPERAND_W'(product >> 12);
           shape_nxt.inner_half = inner_r >> 1;
-          shape_nxt.outer_half = RADIUS_W'(product_r[1] >> 13);
-          operand_a_nxt = OPERAND_W'(product_r[1] >> 12);
+          shape_nxt.outer_half = RADIUS_W'(product >> 13);
+          operand_a_nxt = OPERAND_W'(product >> 12);
           operand_b_nxt = OPERAND_W'(COS15_HALF_ROOT);
           state_nxt = APSK_COS;
         end
@@ -150,7 +161,7 @@ module pbd_demap_apsk
 
       APSK_COS: begin
         if (product_ready) begin
-          shape_nxt.outer_cos = RADIUS_W'(product_r[1] >> 12);
+          shape_nxt.outer_cos = RADIUS_W'(product >> 12);
           operand_b_nxt = OPERAND_W'(SIN15_HALF_ROOT);
           state_nxt = APSK_SIN;
         end
@@ -158,7 +169,7 @@ module pbd_demap_apsk
 
       APSK_SIN: begin
         if (product_ready) begin
-          shape_nxt.outer_sin = RADIUS_W'(product_r[1] >> 12);
+          shape_nxt.outer_sin = RADIUS_W'(product >> 12);
           operand_a_nxt = OPERAND_W'(inner_r);
           operand_b_nxt = OPERAND_W'(inner_r);
           state_nxt = APSK_INNER_SQUARE;
@@ -167,16 +178,16 @@ module pbd_demap_apsk
 
       APSK_INNER_SQUARE: begin
         if (product_ready) begin
-          operand_a_nxt = OPERAND_W'(product_r[1] >> 12);
+          operand_a_nxt = OPERAND_W'(product >> 12);
           operand_b_nxt = OPERAND_W'(OFFSET_GAIN);
-          shape_nxt.inner_energy = RADIUS_W'(product_r[1] >> 12);
+          shape_nxt.inner_energy = RADIUS_W'(product >> 12);
           state_nxt = APSK_INNER_OFFSET;
         end
       end
 
       APSK_INNER_OFFSET: begin
         if (product_ready) begin
-          shape_nxt.inner_offset = OFFSET_W'(product_r[1] >> 12);
+          shape_nxt.inner_offset = OFFSET_W'(product >> 12);
           operand_a_nxt = outer_r;
           operand_b_nxt = outer_r;
           state_nxt = APSK_OUTER_POWER;
@@ -185,16 +196,16 @@ module pbd_demap_apsk
 
       APSK_OUTER_POWER: begin
         if (product_ready) begin
-          operand_a_nxt = OPERAND_W'(product_r[1] >> 12);
+          operand_a_nxt = OPERAND_W'(product >> 12);
           operand_b_nxt = OPERAND_W'(OFFSET_GAIN);
-          shape_nxt.outer_energy = RADIUS_W'(product_r[1] >> 12);
+          shape_nxt.outer_energy = RADIUS_W'(product >> 12);
           state_nxt = APSK_OUTER_OFFSET;
         end
       end
 
       APSK_OUTER_OFFSET: begin
         if (product_ready) begin
-          shape_nxt.outer_offset = OFFSET_W'(product_r[1] >> 12);
+          shape_nxt.outer_offset = OFFSET_W'(product >> 12);
           state_nxt = APSK_DONE;
         end
       end

@@ -32,15 +32,21 @@ module pbd_demap_esn0
   logic [15:0] count_norm_r;
   logic signed [EXPONENT_W-1:0] exponent_x_r;
   logic signed [EXPONENT_W-1:0] exponent_y_r;
-  logic [31:0] product_x_r[2];
-  logic [31:0] product_y_r[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The products of unsigned operands have no sign
+  logic signed [33:0] square;
+  logic signed [33:0] scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] product_x;
+  logic [31:0] product_y;
   logic signed [EXPONENT_W-1:0] offset_r;
   logic [WIDE_W-1:0] aligned_x_r;
   logic [WIDE_W-1:0] noise_r;
   logic signed [LOG_W-1:0] log_x_r;
   logic signed [LOG_W-1:0] log_noise_r;
   logic signed [LOG_W-1:0] log_ratio_r;
-  logic signed [LOG_W+16:0] decibel_r[3];
+  logic signed [LOG_W+16:0] decibel;
+  logic signed [LOG_W+16:0] decibel_r;
   logic [8:0] index_r;
   logic signed [15:0] apsk16_db;
 
@@ -96,36 +102,63 @@ module pbd_demap_esn0
   end
 
   // Square the correlation and scale the power, two register stages each
-  // A refitted ratio arrives as mantissas and replaces both products.
+  pbd_demap_multiply #(
+      .A_W(17),
+      .B_W(17)
+  ) u_square (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, correlation_norm_r}),
+      .i_b      ({1'b0, correlation_norm_r}),
+      .o_product(square)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(17),
+      .B_W(17)
+  ) u_scale (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, count_norm_r}),
+      .i_b      ({1'b0, power_norm_r}),
+      .o_product(scaled)
+  );
+
+  // A refitted ratio arrives as mantissas and replaces both products. Its select is held for the
+  // whole estimate.
+  assign product_x = request_r.refit ? request_r.refit_ratio.signal : square[31:0];
+  assign product_y = request_r.refit ? request_r.refit_ratio.total : scaled[31:0];
+
   always_ff @(posedge i_clk) begin
-    product_x_r[0] <= correlation_norm_r * correlation_norm_r;
-    product_y_r[0] <= count_norm_r * power_norm_r;
-    product_x_r[1] <= request_r.refit ? request_r.refit_ratio.signal : product_x_r[0];
-    product_y_r[1] <= request_r.refit ? request_r.refit_ratio.total : product_y_r[0];
     offset_r <= exponent_y_r - exponent_x_r;
   end
 
   // Subtract the signal from the total power
   always_ff @(posedge i_clk) begin
-    if (offset_r < 0) aligned_x_r <= (offset_r < -1) ? '1 : WIDE_W'(product_x_r[1]) << 1;
+    if (offset_r < 0) aligned_x_r <= (offset_r < -1) ? '1 : WIDE_W'(product_x) << 1;
     else if (offset_r > EXPONENT_W'(WIDE_W - 1)) aligned_x_r <= '0;
-    else aligned_x_r <= WIDE_W'(product_x_r[1]) >> offset_r;
-    noise_r <= (WIDE_W'(product_y_r[1]) > aligned_x_r) ? WIDE_W'(product_y_r[1]) - aligned_x_r
-        : WIDE_W'(1);
+    else aligned_x_r <= WIDE_W'(product_x) >> offset_r;
+    noise_r <= (WIDE_W'(product_y) > aligned_x_r) ? WIDE_W'(product_y) - aligned_x_r : WIDE_W'(1);
   end
 
   // Take the log ratio and convert it to decibels
   always_ff @(posedge i_clk) begin
-    log_x_r <= log2_of(WIDE_W'(product_x_r[1]));
+    log_x_r <= log2_of(WIDE_W'(product_x));
     log_noise_r <= log2_of(noise_r);
     log_ratio_r <= log_x_r - log_noise_r - LOG_W'({offset_r, 16'd0});
-    decibel_r[0] <= log_ratio_r * signed'(17'(DB_PER_OCTAVE));
-    decibel_r[1] <= decibel_r[0];
   end
+
+  pbd_demap_multiply #(
+      .A_W(LOG_W),
+      .B_W(17)
+  ) u_decibel (
+      .i_clk    (i_clk),
+      .i_a      (log_ratio_r),
+      .i_b      (17'(DB_PER_OCTAVE)),
+      .o_product(decibel)
+  );
 
   // Move a decoder-aided value onto its table, which starts at -8 dB
   always_ff @(posedge i_clk) begin
-    decibel_r[2] <= decibel_r[1] + (request_r.aided ? AIDED_OFFSET : '0);
+    decibel_r <= decibel + (request_r.aided ? AIDED_OFFSET : '0);
   end
 
   // Read the 16APSK table of the burst's ring ratio
@@ -145,9 +178,9 @@ module pbd_demap_esn0
 
   // Remove the bias of the estimate
   always_ff @(posedge i_clk) begin
-    if (decibel_r[2] < 0) index_r <= '0;
-    else if (decibel_r[2][LOG_W+16:35] != '0) index_r <= '1;
-    else index_r <= decibel_r[2][34:26];
+    if (decibel_r < 0) index_r <= '0;
+    else if (decibel_r[LOG_W+16:35] != '0) index_r <= '1;
+    else index_r <= decibel_r[34:26];
     if (step_r[STEPS-1]) begin
       case ({
         request_r.aided, request_r.modulation

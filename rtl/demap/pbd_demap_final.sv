@@ -43,7 +43,11 @@ module pbd_demap_final
   logic [3:0] scale_msb_r;
   logic [15:0] reciprocal_r;
   logic signed [AMOUNT_W-1:0] amount_r;
-  logic [PRODUCT_W-1:0] product_r[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The product of unsigned operands has no sign
+  logic signed [PRODUCT_W+1:0] product_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] product;
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
   logic aided;
@@ -133,15 +137,22 @@ module pbd_demap_final
   end
 
   // Convert the disagreement to correlation units, two register stages
-  always_ff @(posedge i_clk) begin
-    product_r[0] <= disagreement_r * reciprocal_r;
-    product_r[1] <= product_r[0];
-  end
+  pbd_demap_multiply #(
+      .A_W(DISAGREEMENT_W + 1),
+      .B_W(17)
+  ) u_convert (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, disagreement_r}),
+      .i_b      ({1'b0, reciprocal_r}),
+      .o_product(product_signed)
+  );
+
+  assign product = product_signed[PRODUCT_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (step_r[4]) begin
-      if (amount_r >= 0) delta_r <= DELTA_W'(product_r[1]) << amount_r;
-      else delta_r <= DELTA_W'(product_r[1]) >> (-amount_r);
+      if (amount_r >= 0) delta_r <= DELTA_W'(product) << amount_r;
+      else delta_r <= DELTA_W'(product) >> (-amount_r);
     end
   end
 

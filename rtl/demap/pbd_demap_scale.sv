@@ -26,8 +26,11 @@ module pbd_demap_scale
   logic [7:0] mantissa_r;
   logic [SHIFT_W-1:0] exponent_r;
   logic [15:0] reciprocal_r;
-  logic [15:0] gain_r[2];
-  logic [31:0] product_r[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The products of unsigned operands have no sign, and the scale keeps bits 31:15
+  logic signed [17:0] gain_product;
+  logic signed [33:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Find the leading one of the error sum
   always_comb begin
@@ -45,7 +48,7 @@ module pbd_demap_scale
     end
   end
 
-  // Clamp at the floor, normalise, look up and multiply
+  // Clamp at the floor, normalise and look up
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       error_r <= (i_error < UW_ERROR_W'(ERROR_FLOOR)) ? UW_ERROR_W'(ERROR_FLOOR) : i_error;
@@ -55,14 +58,31 @@ module pbd_demap_scale
     mantissa_r <= 8'(error_r >> (msb_r - MSB_W'(8)));
     exponent_r <= SHIFT_W'(msb_r - MSB_W'(8));
     reciprocal_r <= reciprocal(mantissa_r);
-    gain_r[0] <= 16'(count_r * LLR_GAIN);
-    gain_r[1] <= gain_r[0];
-    product_r[0] <= 32'(gain_r[1] * reciprocal_r);
-    product_r[1] <= product_r[0];
   end
 
+  // Scale the reciprocal by the UW length, two register stages each
+  pbd_demap_multiply #(
+      .A_W(UW_COUNT_W + 1),
+      .B_W(9)
+  ) u_gain (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, count_r}),
+      .i_b      (9'(LLR_GAIN)),
+      .o_product(gain_product)
+  );
+
+  pbd_demap_multiply #(
+      .A_W(17),
+      .B_W(17)
+  ) u_product (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, gain_product[15:0]}),
+      .i_b      ({1'b0, reciprocal_r}),
+      .o_product(product)
+  );
+
   assign o_done  = step_r[STEPS-1];
-  assign o_scale = (product_r[1][31:15] > 17'hffff) ? '1 : product_r[1][30:15];
+  assign o_scale = (product[31:15] > 17'hffff) ? '1 : product[30:15];
   assign o_shift = exponent_r + SHIFT_W'(8);
 
 endmodule
