@@ -81,11 +81,6 @@ module pbd_symdp_sched
   gen_t gen_r[NUM_CONTEXTS];
   gen_t fill_gen;
   logic fill_current;
-
-  // Take a fill notice only for the burst that the context holds now
-  assign fill_gen = (i_burst_valid && i_burst.ctx == i_fill_data.ctx) ? i_burst.gen :
-      gen_r[i_fill_data.ctx];
-  assign fill_current = i_fill && i_fill_data.gen == fill_gen;
   logic [NUM_CONTEXTS-1:0] in_flight_r;
   logic [NUM_CONTEXTS-1:0] abort_seen_r;
   llr_state_e llr_state_r[NUM_CONTEXTS];
@@ -125,6 +120,11 @@ module pbd_symdp_sched
   logic tree_valid_r[LEVELS+1][NUM_CONTEXTS];
   ctx_t tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
   stime_t tree_time_r[LEVELS+1][NUM_CONTEXTS];
+
+  // Take a fill notice only for the burst that the context holds now
+  assign fill_gen = (i_burst_valid && i_burst.ctx == i_fill_data.ctx) ? i_burst.gen :
+      gen_r[i_fill_data.ctx];
+  assign fill_current = i_fill && i_fill_data.gen == fill_gen;
 
   // A burst is ready when it owns a buffer, has no chunk in flight and its next period has arrived
   always_comb begin

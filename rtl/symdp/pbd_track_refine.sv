@@ -37,6 +37,10 @@ module pbd_track_refine
   localparam int MEAN_W = SUM_W + REFINE_RECIPROCAL_W + 1;
   localparam int ORDER_GAIN_W = 16;
 
+  // Cycles from the sum to the correction, through the lookup and both multiplies
+  localparam int FINISH_CORRECTION = 7;
+  localparam int FINISH_W = FINISH_CORRECTION + 1;
+
   // Tag carried with each symbol through the rotation and the CORDIC
   typedef struct packed {
     logic data;
@@ -90,6 +94,7 @@ module pbd_track_refine
   logic signed [PHASE_W-1:0] mean_r;
   logic signed [PHASE_W+ORDER_GAIN_W:0] correction_product;
   logic [PHASE_W-1:0] correction_r;
+  logic [FINISH_W-1:0] finish_d_r;
   logic result_push;
   logic job_fifo_ready;
   logic job_fifo_valid;
@@ -292,6 +297,7 @@ module pbd_track_refine
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of the shifted mean form the phase
   always_ff @(posedge i_clk) begin
     logic signed [MEAN_W-1:0] mean_shifted;
     mean_shifted = mean_product >>> REFINE_MEAN_SHIFT;
@@ -309,13 +315,8 @@ module pbd_track_refine
       .o_product(correction_product)
   );
 
-  // Cycles from the sum to the correction, through the lookup and both multiplies
-  localparam int FINISH_CORRECTION = 7;
-  localparam int FINISH_W = FINISH_CORRECTION + 1;
-
-  logic [FINISH_W-1:0] finish_d_r;
-
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of the shifted correction form the phase
   always_ff @(posedge i_clk) begin
     logic signed [PHASE_W+ORDER_GAIN_W:0] correction_shifted;
     correction_shifted = correction_product >>> ORDER_GAIN_W;
