@@ -54,6 +54,7 @@ module pbd_track_closer
   logic [15:0] cordic_phase;
   logic [15:0] measured_r;
   /* verilator lint_off UNUSEDSIGNAL */
+  // Each product keeps only the bits of its own scale
   logic signed [LINE_W+DISTANCE_W:0] predicted;
   logic signed [ERROR_W+PHASE_GAIN_W:0] phase_product;
   logic signed [ERROR_W+SLOPE_GAIN_W:0] slope_product;
@@ -229,6 +230,7 @@ module pbd_track_closer
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the integer bits of the start phase are read out
   always_ff @(posedge i_clk) begin
     logic [LINE_W-1:0] start_phase;
     start_phase = line_r.phase + start_product[LINE_W-1:0];

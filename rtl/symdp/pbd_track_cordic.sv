@@ -75,6 +75,7 @@ module pbd_track_cordic #(
 
   // Round to 2^-16 cycles
   /* verilator lint_off UNUSEDSIGNAL */
+  // The rounding drops the low bits of the angle
   always_ff @(posedge i_clk) begin
     logic [ANGLE_FRACTION-1:0] rounded;
     rounded = z_r[ITERATIONS] + ANGLE_FRACTION'(1 << (ANGLE_FRACTION - 17));

@@ -53,6 +53,7 @@ module pbd_track_gains
 
   // Products
   /* verilator lint_off UNUSEDSIGNAL */
+  // Each product keeps only the bits of its own scale
   logic signed [WEIGHT_W+DISTANCE_W+1:0] weight_distance;
   logic signed [2*DISTANCE_W+1:0] distance_square;
   logic signed [FIRST_W+DISTANCE_W+1:0] first_distance;
@@ -320,6 +321,7 @@ module pbd_track_gains
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bits of the gain field are kept from each rounded product
   always_ff @(posedge i_clk) begin
     logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] phase_rounded;
     logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] slope_rounded;
