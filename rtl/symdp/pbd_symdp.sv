@@ -109,6 +109,7 @@ module pbd_symdp
   // The outcome takes some static fields and the chunk set-up takes the others
   /* verilator lint_off UNUSEDSIGNAL */
   burst_static_t static_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [START_W-1:0] start_read_data;
   logic [PROGRESS_W-1:0] progress_read_data;
   logic progress_write;
@@ -116,6 +117,8 @@ module pbd_symdp
   // Running chunk
   ctx_t active_ctx_r;
   logic active_started_r;
+  // The chunk set-up takes only the layout fields, and the phase only the low product bits
+  /* verilator lint_off UNUSEDSIGNAL */
   burst_static_t static_r;
   logic signed [40:0] phase_product;
   /* verilator lint_on UNUSEDSIGNAL */
