@@ -31,9 +31,9 @@ and ``burst_last`` on the last data beat of the chunk. When the burst's last chu
 its Es/N0 sums are stored, and the estimate is presented on ``o_esn0`` after the engine that
 decodes the burst has reported its result (see Es/N0 estimate).
 
-Every multiply of the symbol pipeline, the LLR scale included, is split in
+Every multiply of the unit, in the symbol pipeline and in the Es/N0 estimate, is split in
 ``pbd_demap_multiply``: the partial products of the low and high halves of one operand are
-registered, then added in the next stage. The pipeline keeps its 12 stages.
+registered, then added in the next stage. The symbol pipeline keeps its 12 stages.
 
 Ports
 ~~~~~
