@@ -86,6 +86,13 @@ module pbd_track_gains
   logic [PHASE_GAIN_W-1:0] phase_gain_r;
   logic [SLOPE_GAIN_W-1:0] slope_gain_r;
 
+  // Normalised determinant and numerators, of which only the top bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DETERMINANT_W-1:0] divisor_shifted;
+  logic [DETERMINANT_W-1:0] phase_shifted;
+  logic [DETERMINANT_W-1:0] slope_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
@@ -234,12 +241,6 @@ module pbd_track_gains
 
   // Shift the determinant left until its top bit is set, in steps of 32, 16, 8, 4, 2 and 1, and
   // the numerators with it. The determinant is never zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DETERMINANT_W-1:0] divisor_shifted;
-  logic [DETERMINANT_W-1:0] phase_shifted;
-  logic [DETERMINANT_W-1:0] slope_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
     divisor_shifted = determinant_r;
     phase_shifted   = DETERMINANT_W'(weighted_second_r);
