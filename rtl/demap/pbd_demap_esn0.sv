@@ -50,16 +50,7 @@ module pbd_demap_esn0
   logic [8:0] index_r;
   logic signed [15:0] apsk16_db;
 
-  // Leading one and log2 of a wide value
-  function automatic logic [5:0] leading_one(input logic [WIDE_W+5:0] value);
-    logic [5:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < WIDE_W + 6; bit_index++) begin
-      if (value[bit_index]) position = 6'(bit_index);
-    end
-    return position;
-  endfunction
-
+  // Normalisation and log2 of a wide value
   function automatic logic [15:0] normalise(input logic [WIDE_W+5:0] value, input logic [5:0] msb);
     if (msb >= 6'd15) return 16'(value >> (msb - 6'd15));
     return 16'(value << (6'd15 - msb));
@@ -68,7 +59,7 @@ module pbd_demap_esn0
   function automatic logic signed [LOG_W-1:0] log2_of(input logic [WIDE_W-1:0] value);
     logic [5:0] msb;
     logic [7:0] fraction;
-    msb = leading_one((WIDE_W + 6)'(value));
+    msb = leading_one(64'(value));
     fraction = 8'((value << (6'(WIDE_W - 1) - msb)) >> (WIDE_W - 9));
     return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
   endfunction
@@ -87,9 +78,9 @@ module pbd_demap_esn0
   // The sums hold for the whole estimate, so each stage settles one cycle after the one before.
   always_ff @(posedge i_clk) begin
     if (i_start) request_r <= i_request;
-    msb_correlation_r <= leading_one((WIDE_W + 6)'(request_r.correlation));
-    msb_power_r <= leading_one((WIDE_W + 6)'(request_r.power));
-    msb_count_r <= leading_one((WIDE_W + 6)'(request_r.energy));
+    msb_correlation_r <= leading_one(64'(request_r.correlation));
+    msb_power_r <= leading_one(64'(request_r.power));
+    msb_count_r <= leading_one(64'(request_r.energy));
     correlation_norm_r <= normalise((WIDE_W + 6)'(request_r.correlation), msb_correlation_r);
     power_norm_r <= normalise((WIDE_W + 6)'(request_r.power), msb_power_r);
     count_norm_r <= normalise((WIDE_W + 6)'(request_r.energy), msb_count_r);

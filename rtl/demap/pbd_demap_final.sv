@@ -54,16 +54,6 @@ module pbd_demap_final
   refit_t refit;
   esn0_final_t push_r;
 
-  // Leading one of the 16-bit scale
-  function automatic logic [3:0] scale_msb(input logic [SCALE_W-1:0] value);
-    logic [3:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < SCALE_W; bit_index++) begin
-      if (value[bit_index]) position = 4'(bit_index);
-    end
-    return position;
-  endfunction
-
   // Store the blind sums of every finished burst
   pbd_ram_1r1w #(
       .DEPTH       (CONTEXTS),
@@ -128,7 +118,7 @@ module pbd_demap_final
   always_ff @(posedge i_clk) begin
     if (step_r[0]) begin
       record_r <= record;
-      scale_msb_r <= scale_msb(record.scale);
+      scale_msb_r <= 4'(leading_one(64'(record.scale)));
     end
     if (step_r[1]) begin
       reciprocal_r <= reciprocal(8'({record_r.scale, 8'd0} >> scale_msb_r));

@@ -185,6 +185,16 @@ package pbd_demap_pkg;
     logic [ENERGY_SUM_W-1:0] energy;
   } esn0_request_t;
 
+  // Highest set bit of a value up to 64 bits wide, 0 when none is set
+  function automatic logic [5:0] leading_one(input logic [63:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (value[bit_index]) position = 6'(bit_index);
+    end
+    return position;
+  endfunction
+
   // Saturated sum of two LLRs
   function automatic llr_t llr_add(input llr_t a, input llr_t b);
     logic signed [LLR_W:0] sum;

@@ -65,16 +65,6 @@ module pbd_demap_refit
   logic [5:0] msb_scaled_r;
   refit_t refit_r;
 
-  // Leading one of a value of up to 64 bits
-  function automatic logic [5:0] leading_one(input logic [63:0] value);
-    logic [5:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < 64; bit_index++) begin
-      if (value[bit_index]) position = 6'(bit_index);
-    end
-    return position;
-  endfunction
-
   // Mantissa with its leading one at the top of a given width
   function automatic logic [63:0] normalise(input logic [63:0] value, input logic [5:0] msb,
                                             input int width);

@@ -59,16 +59,7 @@ module pbd_demap_report
   logic signed [16:0] result_r;
   logic signed [15:0] esn0_db_r;
 
-  // Leading one and log2 of a count
-  function automatic logic [3:0] count_msb(input logic [15:0] value);
-    logic [3:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < 16; bit_index++) begin
-      if (value[bit_index]) position = 4'(bit_index);
-    end
-    return position;
-  endfunction
-
+  // Log2 of a count
   function automatic logic signed [LOG_W-1:0] count_log2(input logic [15:0] value,
                                                          input logic [3:0] msb);
     logic [7:0] fraction;
@@ -173,8 +164,8 @@ module pbd_demap_report
 
   // Find the logs of both symbol counts and the spread ratio of the blind estimate
   always_ff @(posedge i_clk) begin
-    msb_data_r  <= count_msb(16'(sums_r.data_count));
-    msb_known_r <= count_msb(16'(sums_r.known_count));
+    msb_data_r  <= 4'(leading_one(64'(sums_r.data_count)));
+    msb_known_r <= 4'(leading_one(64'(sums_r.known_count)));
     if (blind_db_r < -16'sd2048) spread_index_r <= '0;
     else if (blind_db_r >= 16'sd6144) spread_index_r <= '1;
     else spread_index_r <= 7'((blind_db_r + 16'sd2048) >>> 6);
