@@ -33,12 +33,7 @@ module pbd_demap_scale
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Find the leading one of the error sum
-  always_comb begin
-    msb = '0;
-    for (int bit_index = 0; bit_index < UW_ERROR_W; bit_index++) begin
-      if (error_r[bit_index]) msb = MSB_W'(bit_index);
-    end
-  end
+  assign msb = MSB_W'(leading_one(64'(error_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
