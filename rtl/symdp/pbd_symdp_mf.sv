@@ -125,4 +125,12 @@ module pbd_symdp_mf
   assign o_real[1] = result_r[2];
   assign o_imag[1] = result_r[3];
 
+`ifndef SYNTHESIS
+  // The adder tree is laid out for nine unique taps
+  initial begin
+    assert (MF_UNIQUE_TAPS == 9)
+    else $fatal(1, "pbd_symdp_mf: the adder tree takes exactly nine unique taps");
+  end
+`endif
+
 endmodule
