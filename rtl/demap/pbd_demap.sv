@@ -33,6 +33,7 @@ module pbd_demap
 
   localparam int FIFO_DEPTH = 32;
   localparam int FIFO_SLACK = 16;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef enum logic [3:0] {
     DEMAP_IDLE,
@@ -103,7 +104,7 @@ module pbd_demap
   logic fifo_valid;
   logic fifo_pop;
   llr_beat_t fifo_out;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
   logic out_valid_r;
   llr_beat_t out_r;
 
@@ -261,9 +262,8 @@ module pbd_demap
 
   // Stop after the unique word until its estimate has set the scale
   assign waiting_for_scale = !context_r.scale_valid && (uw_accepted_r == uw_length_r);
-  assign o_symbol_ready = (state_r == DEMAP_RUN) && !waiting_for_scale && (fifo_count <= ($bits(
-      fifo_count
-  ))'(FIFO_DEPTH - FIFO_SLACK));
+  assign o_symbol_ready = (state_r == DEMAP_RUN) && !waiting_for_scale
+      && (fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH - FIFO_SLACK));
   assign symbol_accept = i_symbol_valid && o_symbol_ready;
 
   pbd_demap_symbol u_symbol (
