@@ -43,22 +43,16 @@ module pbd_demap_final
   logic [3:0] scale_msb_r;
   logic [15:0] reciprocal_r;
   logic signed [AMOUNT_W-1:0] amount_r;
-  logic [PRODUCT_W-1:0] product_r[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The product of unsigned operands has no sign
+  logic signed [PRODUCT_W+1:0] product_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PRODUCT_W-1:0] product;
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
   logic aided;
   refit_t refit;
   esn0_final_t push_r;
-
-  // Leading one of the 16-bit scale
-  function automatic logic [3:0] scale_msb(input logic [SCALE_W-1:0] value);
-    logic [3:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < SCALE_W; bit_index++) begin
-      if (value[bit_index]) position = 4'(bit_index);
-    end
-    return position;
-  endfunction
 
   // Store the blind sums of every finished burst
   pbd_ram_1r1w #(
@@ -124,7 +118,7 @@ module pbd_demap_final
   always_ff @(posedge i_clk) begin
     if (step_r[0]) begin
       record_r <= record;
-      scale_msb_r <= scale_msb(record.scale);
+      scale_msb_r <= 4'(leading_one(64'(record.scale)));
     end
     if (step_r[1]) begin
       reciprocal_r <= reciprocal(8'({record_r.scale, 8'd0} >> scale_msb_r));
@@ -133,15 +127,22 @@ module pbd_demap_final
   end
 
   // Convert the disagreement to correlation units, two register stages
-  always_ff @(posedge i_clk) begin
-    product_r[0] <= disagreement_r * reciprocal_r;
-    product_r[1] <= product_r[0];
-  end
+  pbd_demap_multiply #(
+      .A_W(DISAGREEMENT_W + 1),
+      .B_W(17)
+  ) u_convert (
+      .i_clk    (i_clk),
+      .i_a      ({1'b0, disagreement_r}),
+      .i_b      ({1'b0, reciprocal_r}),
+      .o_product(product_signed)
+  );
+
+  assign product = product_signed[PRODUCT_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (step_r[4]) begin
-      if (amount_r >= 0) delta_r <= DELTA_W'(product_r[1]) << amount_r;
-      else delta_r <= DELTA_W'(product_r[1]) >> (-amount_r);
+      if (amount_r >= 0) delta_r <= DELTA_W'(product) << amount_r;
+      else delta_r <= DELTA_W'(product) >> (-amount_r);
     end
   end
 

@@ -53,6 +53,7 @@ module pbd_track_gains
 
   // Products
   /* verilator lint_off UNUSEDSIGNAL */
+  // Each product keeps only the bits of its own scale
   logic signed [WEIGHT_W+DISTANCE_W+1:0] weight_distance;
   logic signed [2*DISTANCE_W+1:0] distance_square;
   logic signed [FIRST_W+DISTANCE_W+1:0] first_distance;
@@ -84,6 +85,13 @@ module pbd_track_gains
   logic [GAIN_RECIPROCAL_W-1:0] quotient_r;
   logic [PHASE_GAIN_W-1:0] phase_gain_r;
   logic [SLOPE_GAIN_W-1:0] slope_gain_r;
+
+  // Normalised determinant and numerators, of which only the top bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DETERMINANT_W-1:0] divisor_shifted;
+  logic [DETERMINANT_W-1:0] phase_shifted;
+  logic [DETERMINANT_W-1:0] slope_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,12 +241,6 @@ module pbd_track_gains
 
   // Shift the determinant left until its top bit is set, in steps of 32, 16, 8, 4, 2 and 1, and
   // the numerators with it. The determinant is never zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DETERMINANT_W-1:0] divisor_shifted;
-  logic [DETERMINANT_W-1:0] phase_shifted;
-  logic [DETERMINANT_W-1:0] slope_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
     divisor_shifted = determinant_r;
     phase_shifted   = DETERMINANT_W'(weighted_second_r);
@@ -320,6 +322,7 @@ module pbd_track_gains
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bits of the gain field are kept from each rounded product
   always_ff @(posedge i_clk) begin
     logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] phase_rounded;
     logic [DIVISOR_W+GAIN_RECIPROCAL_W:0] slope_rounded;
