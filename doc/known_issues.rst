@@ -53,33 +53,6 @@ Failing tests
        15,752 cycles after its last symbol, against the limit of 15,000. Pitch-1 periods fall
        below the input's symbol rate in tracking (datapath row under Weaknesses). Every Es/N0
        report of the run before it lies within 11.59 to 12.09 dB at 12 dB.
-   * - ``dv/top`` ``pool_exhausted``
-     - After the pool has run out and every burst of the shortage has been reported, the first
-       burst accepted in frame 4 (carrier 0, tag 0x3240) is reported overrun (status 4, with its
-       coarse metrics, before its end time), although the pool has pages free and the burst
-       needs at most 8. In a run of the same plan that allowed overrun for the later bursts, the
-       first burst of frame 5 (carrier 0, tag 0x3250), posted after every frame 4 burst had been
-       reported, was reported overrun too, and the other fourteen decoded. In a plan with later
-       bursts on carriers 1 to 7 only, the first of them (carrier 1) was the one reported
-       overrun, so the fault follows the order of acceptance, most likely one context left in an
-       aborted state, and not the carrier. Runs of variants that are not kept narrow the cause
-       to the carrier 7 burst that finds no free page after its window notice while it waits
-       for an LLR buffer (tag 0x3174). The later bursts fail in the same way with complete
-       bursts in place of the six ended at 16 pages, and with no over-capacity burst, and they
-       all decode when the shortage has only the over-capacity burst. The specification allows
-       overrun only for a burst that finds no free page or page-table entry while it is stored,
-       so the design is taken to be at fault. ``pool_exhausted_shortage`` checks the shortage
-       alone and passes.
-   * - ``dv/top`` ``pool_exhausted_trailing``
-     - The design's assertion ``a_single_verdict`` in ``pbd_output_order`` fails at cycle
-       143,473, 65 cycles after the seven 16-page bursts ask for a seventeenth page and about
-       750 cycles after the single-period burst of carrier 7 asked for the page of its trailing
-       words while the pool was empty. A burst thus appears to get two verdicts, against the
-       rule that every descriptor gets exactly one report. A variant that is not kept, with
-       complete 16-page bursts in place of the seven, passes, and the carrier 7 burst decodes
-       with CRC pass. ``pool_exhausted_shortage`` has the seventeenth-page aborts without the
-       trailing request and passes. The fault therefore needs both, most likely the moot abort
-       of the carrier 7 burst, still flagged when the other aborts are handled.
    * - ``dv/top`` ``idle_latency_limit_long_period`` (``make long``)
      - The verdict of its burst comes 5,102 cycles after the last symbol on the design at commits
        329582b and 16d8b5a (5,046 at commit afd7197), against the idle target of 4,800 cycles. The burst is
@@ -851,10 +824,10 @@ Weaknesses
    * - Datapath
      - The rule that a pool abort after the datapath has taken up a burst's last period is moot
        is swept in the datapath testbench (``abort_end_*``). At the top level
-       ``pool_exhausted_trailing`` runs the pool out while a burst's trailing words are stored,
-       but it fails (see Failing tests), and its trailing page is asked for 512 cycles after
-       the last needed word, about when the datapath finishes reading the burst, so the ports
-       cannot show whether the abort was raised and found moot or never raised. The withdrawal
+       ``pool_exhausted_trailing`` runs the pool out before a burst's trailing words are
+       stored, but in a run with prints added to a copy of the design the datapath's
+       ``release_all`` closed that burst about 100 cycles before its trailing word arrived, so
+       no abort was raised, and the ports cannot show the difference. The withdrawal
        of an abort offer at the save of a finished burst is not shown to be needed, because the
        sweep also passes without it.
    * - Output

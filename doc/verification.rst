@@ -586,14 +586,13 @@ Test plan
        decode, and so must a burst on every carrier in frames 4 and 5, in all three modulations.
        ``PAGES_IN_USE`` must peak at 128 and the LLR buffer owners at 16. The model (``pool``)
        gives the pages out in tick order, and its self-check requires the requests that fill the
-       pool and the first two shortages to lie at least 256 ticks from any other request. The
-       test is listed in :doc:`known_issues`.
+       pool and the first two shortages to lie at least 256 ticks from any other request.
      - sample pool out of pages (no free page at window open, no free page later, 16 pages
        held), every LLR buffer held, bursts waiting for an LLR buffer, contexts reused after a
        shortage
    * - ``pool_exhausted_shortage``
      - The plan of ``pool_exhausted`` up to the end of the shortage, with no later bursts, so
-       that the outcomes of the shortage are checked while ``pool_exhausted`` fails.
+       that the outcomes of the shortage are checked alone.
      - as ``pool_exhausted``, without the reuse of contexts
    * - ``pool_exhausted_trailing``
      - Carriers 0 to 6 at rate 3 and carrier 7 at rate 7, with the payload hold of
@@ -607,8 +606,7 @@ Test plan
        for a seventeenth 688 ticks later and must end as overrun. The model (``pool``) checks
        the order of these events with at least 256 ticks between them. Whether the trailing
        request comes before the datapath has finished reading the burst cannot be seen at the
-       ports, and the outcome is the same either way. The test is listed in
-       :doc:`known_issues`.
+       ports, and the outcome is the same either way.
      - pool out of pages while a burst's trailing words are stored, after its last period was
        taken up
 

@@ -84,6 +84,11 @@ burst then completes normally. An abort offer that is already registered when
 the burst's last chunk is saved is withdrawn, so a finished burst never gets an
 ``o_llr_abort``, an overrun outcome or a second ``release_all``.
 
+Aborted bursts are offered to the chunk sequencer one at a time, lowest context first. An offer
+is held until the sequencer has closed its burst or the offer is withdrawn, even when a lower
+context is aborted in the meantime, because the sequencer keeps the context that it took. A
+latched abort is cleared when the context is given a new burst.
+
 Datapath arithmetic
 -------------------
 
@@ -1221,6 +1226,14 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
      - An abort while a chunk of the burst is in flight: one overrun outcome,
        one ``release_all`` and one LLR abort, all after the chunk has left
        rate recovery, and no further read of the burst.
+   * - ``abort_reuse``
+     - An abort while a chunk of the burst is in flight, then a new burst in the same context
+       once the overrun outcome and the ``release_all`` have left. The new burst must be read in
+       full with no outcome.
+   * - ``abort_order``, ``abort_order_stall``
+     - Two bursts that hold a buffer and wait for samples are aborted two cycles apart, the
+       higher context first, so that the lower one is aborted while the higher one is closed.
+       Each must get one overrun outcome, one ``release_all`` and one LLR abort.
    * - ``abort_end_*``
      - An abort of a burst with slow sample arrival, ``abort_delay`` cycles after the fill
        reaches four words before its last needed sample: every delay from 40 to 72 (across the

@@ -92,6 +92,7 @@ module pbd_symdp_sched
   ctx_t request_pick;
   logic abort_any;
   ctx_t abort_pick;
+  logic [NUM_CONTEXTS-1:0] abort_clear;
 
   // Acceptance pipeline
   logic [1:0] accept_r;
@@ -136,6 +137,8 @@ module pbd_symdp_sched
           && (llr_state_r[c] != LLR_REQUESTED);
     end
   end
+
+  assign abort_clear = i_burst_valid ? NUM_CONTEXTS'(1) << i_burst.ctx : '0;
 
   // Find the lowest candidate of each kind
   always_comb begin
@@ -247,7 +250,6 @@ module pbd_symdp_sched
         fill_complete_r[i_burst.ctx] <= 1'b0;
         owned_r[i_burst.ctx]         <= 1'b0;
         started_r[i_burst.ctx]       <= 1'b0;
-        abort_seen_r[i_burst.ctx]    <= 1'b0;
         llr_state_r[i_burst.ctx]     <= LLR_NONE;
       end
       if (accept_r[1]) begin
@@ -262,8 +264,8 @@ module pbd_symdp_sched
         owned_r[init_ctx_r]      <= 1'b1;
       end
 
-      // Latch aborts of owned bursts
-      abort_seen_r <= abort_seen_r | (i_aborted & owned_r);
+      // Latch aborts of owned bursts and forget them when the context takes a new burst
+      abort_seen_r <= (abort_seen_r | (i_aborted & owned_r)) & ~abort_clear;
 
       // Send the lowest context that still needs a buffer
       if (request_valid_r && i_llr_request_ready) begin
@@ -293,12 +295,15 @@ module pbd_symdp_sched
       end
 
       // Offer one aborted burst at a time
-      abort_valid_r <= abort_any;
-      abort_ctx_r   <= abort_pick;
-      abort_llr_r   <= llr_state_r[abort_pick] == LLR_GRANTED;
+      // Hold an offer until it is taken or withdrawn, because the datapath captures the context
+      // when it takes the offer and the pick would move to a lower context aborted meanwhile.
       if (i_abort_taken) begin
-        owned_r[o_abort_ctx] <= 1'b0;
+        owned_r[abort_ctx_r] <= 1'b0;
         abort_valid_r        <= 1'b0;
+      end else if (!o_abort_valid) begin
+        abort_valid_r <= abort_any;
+        abort_ctx_r   <= abort_pick;
+        abort_llr_r   <= llr_state_r[abort_pick] == LLR_GRANTED;
       end
     end
   end
@@ -353,6 +358,17 @@ module pbd_symdp_sched
   a_stale_fill_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stale_fill_r |-> {fill_complete_r[stale_ctx_r], fill_words_r[stale_ctx_r]} == stale_before_r);
+
+  a_abort_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_abort_valid && !i_abort_taken |=> $stable(
+      o_abort_ctx
+  ) && $stable(
+      o_abort_llr
+  ));
+
+  a_abort_taken_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_taken |-> o_abort_valid);
 
   a_chunk_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -229,6 +229,7 @@ module pbd_symdp_tb;
   longint job_start[MAX_JOBS];
   int job_fill_period[MAX_JOBS];
   int job_abort_at[MAX_JOBS];
+  longint job_abort_cycle[MAX_JOBS];
   int job_phase[MAX_JOBS];
   int job_reference[MAX_JOBS];
 
@@ -331,6 +332,7 @@ module pbd_symdp_tb;
     job_start[job_count]       = start;
     job_fill_period[job_count] = fill_period;
     job_abort_at[job_count]    = -1;
+    job_abort_cycle[job_count] = -1;
     job_phase[job_count]       = phase;
     job_reference[job_count]   = reference;
     job_count++;
@@ -428,6 +430,21 @@ module pbd_symdp_tb;
         job_abort_at[1] = 300;
         add_job(3, 8, 40, 0, 0, -1);
       end
+      "abort_reuse": begin
+        // The second burst takes the context of the aborted first one once it is reported
+        add_job(6, 7, 20, 12, 0, -1);
+        job_abort_at[0] = 300;
+        add_job(6, 7, 10, 0, 1, -1);
+        add_job(3, 8, 10, 0, 1, -1);
+      end
+      "abort_order": begin
+        // Two bursts that wait for samples are aborted two cycles apart, the higher context first
+        add_job(0, 9, 20, 100000, 0, -1);
+        add_job(6, 3, 20, 100000, 0, -1);
+        job_abort_cycle[0] = 600;
+        job_abort_cycle[1] = 602;
+        add_job(3, 5, 1000, 0, 0, -1);
+      end
       "abort_end": begin
         add_job(0, 2, 20, 12, 0, -1);
         add_job(6, 7, 20, 12, 0, -1);
@@ -524,7 +541,9 @@ module pbd_symdp_tb;
 
   function automatic bit phase_open(int phase);
     for (int j = 0; j < job_count; j++) begin
-      if (job_phase[j] < phase && job_done_time[j] < 0 && !job_aborted[j]) return 0;
+      if (job_phase[j] < phase && job_done_time[j] < 0 && !(job_aborted[j]
+          && job_outcomes[j] > 0 && job_release_all[j] > 0))
+        return 0;
     end
     return 1;
   endfunction
@@ -1058,6 +1077,20 @@ module pbd_symdp_tb;
           aborted[job_ctx[j]] <= 1'b1;
           $display("cycle %0d: abort ctx %0d after %0d symbols, %0d chunks open", cycle,
                    job_ctx[j], job_dp_count[j], job_chunks_open[j]);
+        end
+        if (job_abort_cycle[j] >= 0 && !job_aborted[j] && job_accepted[j]
+            && cycle >= job_abort_cycle[j]) begin
+          job_aborted[j] = 1;
+          aborted[job_ctx[j]] <= 1'b1;
+          $display("cycle %0d: abort ctx %0d after %0d symbols", cycle, job_ctx[j],
+                   job_dp_count[j]);
+        end
+      end
+
+      // Clear the abort once the burst's release_all has closed it, as the pool does
+      for (int j = 0; j < job_count; j++) begin
+        if (job_aborted[j] && job_release_all[j] > 0 && ctx_job[job_ctx[j]] == j) begin
+          aborted[job_ctx[j]] <= 1'b0;
         end
       end
     end
