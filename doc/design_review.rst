@@ -7,13 +7,13 @@ Each row gives the failing case, its severity, the change made or the reason for
 test or run that covers it, and the state of that test or run.
 
 The states of unit tests, top-level tests and proofs come from the ``make check`` of one
-``.ci/run`` on a clean clone of commit 3104f69, read from its result lines. The states of the
+``.ci/run`` on a clean clone of commit fd47514, read from its result lines. The states of the
 long runs come from ``make long`` on commit 16d8b5a, whose figures :doc:`verification` and
-the README give, and ``idle_latency_limit_short_pitch`` from its run alone on commit 8af997a.
-Between those commits the debug gates and their tests, the pilot block limit in the model and
-tests, the shared APB requester of the register and debug testbenches, a scheduler test and an
-assertion comment, the mutant records and documents changed. A failing test is listed in
-:doc:`known_issues`.
+the README give, ``idle_latency_limit_short_pitch`` from its run alone on commit 8af997a and
+``full_load_latency_long_period`` from its run alone on the RTL of commit f675752. Between
+16d8b5a and fd47514 the RTL changed in the debug gates, the pool's overrun outcome, the time
+plan's context release, the datapath's abort handling and the detector's peak readback, and
+the long runs were not repeated on it. A failing test is listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -270,4 +270,4 @@ Second set of cases
      - ``dv/unit/pool`` ``reuse_release``; ``dv/unit/timeplan`` ``contexts_closing`` and
        ``random_closing``; the assertions ``a_free_closed`` and ``a_allocate_closed`` in
        ``pbd_timeplan_contexts``, which every top-level test holds
-     - all pass when run alone, not yet in a ``make check``
+     - all pass

@@ -288,9 +288,11 @@ Targets not met or not yet measured
        finish.
 
    * - ``make check`` within about half an hour on 8 cores
-     - Missed. On eight cores ``.ci/run`` took 28 minutes 54 seconds (``make check`` 1,704 s,
-       commit 22ed545, empty HOME) while a ``make long`` run shared the machine, so it was not
-       measured alone, and it has not been measured on eight cores since. On two cores it took
+     - Met on eight cores: ``.ci/run`` took 14 minutes 41 seconds (``make check`` 860 s, commit
+       fd47514, empty HOME) while a whole-design synthesis ran on the same machine. Earlier it
+       took 28 minutes 54 seconds at commit 22ed545 beside a ``make long`` run. Two cores were
+       not measured at commit fd47514, which adds six top-level and eight unit tests (about
+       400 CPU-seconds). On two cores it took
        54 minutes 2 seconds (``make check`` 3,202 s, commit 3104f69, pinned with ``taskset -c
        0,1``, empty HOME, with ``make loss`` on the other six cores), within the 75 minutes that
        a 2-core machine allows. The mutant rows and equivalence proofs came from
@@ -951,7 +953,7 @@ Weaknesses
 Coverage
 --------
 
-Line and branch coverage meet the 90% target (98.8% and 97.0% in ``make check``, over the unit
+Line and branch coverage meet the 90% target (99.0% and 97.7% in ``make check`` at commit fd47514, over the unit
 and top-level tests). Of the test plan's cover points nine have no cover property yet:
 
 .. list-table::
@@ -965,7 +967,8 @@ and top-level tests). Of the test plan's cover points nine have no cover propert
        right after a cycle with ``m_axi_arvalid`` high. ``reset_on_read_data`` resets right after
        a cycle with ``m_axi_rvalid`` high and ``m_axi_arvalid`` low, and hits it once in a
        coverage build of that case alone (``COVERAGE=1 scripts/run_tests.sh --only
-       dv/top:reset_on_read_data``). ``make coverage`` has not been run with it.
+       dv/top:reset_on_read_data``). ``make coverage`` at commit fd47514 ran with both cases and
+       hit all 36 cover properties.
    * - Nine further points of the plan
      - No cover property yet (listed under Coverage in :doc:`verification`).
 

@@ -1815,7 +1815,14 @@ On two cores (``taskset -c 0,1``, otherwise the same) ``.ci/run`` took 54 minute
 clean clone of commit e0e56f5, which differs from 22ed545 only in documents, with ``make check``
 at 3,249 s, 104 CPU-minutes and the same results.
 
-The latest run was made on a clean clone of commit 3104f69, pinned to two cores with an empty
+The latest run was made on a clean clone of commit fd47514 on eight cores, with an empty HOME,
+while a whole-design synthesis ran on the same machine. ``.ci/run`` took 14 minutes 41
+seconds and ``make check`` 860 s of it: lint and elaboration clean, 315 simulation tests
+passed with 8 known failures, line coverage 99.0%, branch coverage 97.7% and all 36 cover
+properties hit, all six proofs passed, and the 34 mutant rows gave 27 killed and 5 proved
+equivalent from their committed records and 2 waived.
+
+The run before it was made on a clean clone of commit 3104f69, pinned to two cores with an empty
 HOME while ``make loss`` used the other six. ``.ci/run`` took 54 minutes 2 seconds and
 ``make check`` 3,202 s of it: lint and elaboration clean, 301 simulation tests passed with 8
 known failures, line coverage 99.1%, branch coverage 97.7% and all 36 cover properties hit,
