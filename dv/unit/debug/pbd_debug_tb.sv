@@ -1338,24 +1338,7 @@ module pbd_debug_tb;
     logic [31:0] reset_value[$];
     logic [31:0] value;
     bit error;
-    address = {
-      16'h0800,
-      16'h0804,
-      16'h0808,
-      16'h080C,
-      16'h0810,
-      16'h0820,
-      16'h0824,
-      16'h0830,
-      16'h0834,
-      16'h0838,
-      16'h0A00
-    };
-    for (int monitor = 0; monitor < 4; monitor++) begin
-      for (int offset = 0; offset < 20; offset += 4)
-      address.push_back(16'h0900 + 16'(32 * monitor + offset));
-    end
-    for (int word = 0; word < 8; word++) address.push_back(16'h0A20 + 16'(4 * word));
+    debug_registers(address);
 
     // Reset values are zero
     foreach (address[index]) begin
