@@ -273,19 +273,24 @@ Targets not met or not yet measured
        level (1 missed burst in 2,000 and 0 false detections in 2,000 empty slots,
        ``acquisition_run`` in ``make long``). The unit figure is at the limit: one of its two misses is a carrier's first burst.
    * - Timing at 600 MHz
-     - Not closed. ``make synth`` on the RTL of commit d2e9b6a, with the registered ports, the
-       registered APB request and the demapper's split multiplies, gives 2,736,977 cells, 413
-       macros and 614,094 um^2, and WNS -58.5 ps and TNS -391.1 ps over 16 endpoints before
-       placement (-247.7 ps over 2,290 endpoints on commit 8def44a, -542 ps over 4,686 on
-       bd2e50f). Fifteen endpoints are in tracking, into ``term_real_r`` from a flattened
-       control register (-58.5 ps), and one runs from ``m_axis_payload_tready`` into the debug
-       unit's pass counter (-12.7 ps). The run took 4 hours 6 minutes with a peak of 7.9 GB. It
-       timed the reset as a false path. Since then ``i_rst_n`` is a registered input that
-       reaches each unit through its own ``pbd_reset_pipe`` copy, and the pass counter counts
-       from a register of the gate flags (rows "Port inputs through the stop gates" and "Reset
-       fan-out before placement" below). The whole design has not been synthesized on either
-       change, so closure is not shown. The only layout tried, of ``pbd_decsched``, did not
-       finish.
+     - Not closed. ``make synth`` on the RTL of commit f675752, with the reset change, the
+       phase smoother, the decoder-aided refit and the registered debug gate flags, gives
+       2,811,175 cells, 438 macros and 630,178 um^2, and WNS -204.6 ps and TNS -12,938.0 ps over
+       72 endpoints before placement. Every failing endpoint is the write enable of one of the
+       36 ``fakeregfile_64x64`` tiles of an LDPC engine's APP memory (-204.6 ps in engine 1,
+       -154.8 ps in engine 0). The path starts at ``u_syndrome.o_verdict_iteration`` and
+       reaches the write enable at 621 ps through the decoder's control logic, and then one
+       ``AO21x1`` drives all 36 macro pins and takes 1,170 ps, because synthesis builds no
+       buffer tree on a net that leaves the module into the kept RAM wrapper. The tracking
+       paths (-58.5 ps) and the pass counter path (-12.7 ps) of the run on commit d2e9b6a no
+       longer fail, and no other path fails. A write enable registered once per tile, or a
+       buffer tree in the wrapper, is the fix to try, and it moves the engine's write timing,
+       so it needs the engine tests again. Synthesis took 3 hours 15 minutes with a peak of
+       8.2 GB (``NUM_CORES=2``), and the whole run 3 hours 23 minutes. The RTL merged after
+       commit f675752 (debug step hold, context release, datapath abort fixes, the detector's
+       registered peak select and the demapper's two-stage multiplies) has not been
+       synthesized as a whole. Earlier runs: -58.5 ps over 16 endpoints on commit d2e9b6a,
+       -247.7 ps over 2,290 on 8def44a and -542 ps over 4,686 on bd2e50f.
 
    * - ``make check`` within about half an hour on 8 cores
      - Met on eight cores: ``.ci/run`` took 14 minutes 41 seconds (``make check`` 860 s, commit
@@ -482,41 +487,27 @@ where the real neighbour drives from a register.
        measures 10,259 cycles for its last verdict against 10,258 on the design before the
        port registers, and ``one_carrier_qpsk`` 1,279 against 1,287.
    * - ``make synth`` on ``pbd_top``
-     - Run on the RTL of commit 8def44a, the design before the port registers, the registered
-       APB request and debug window and the demapper's split multiplies. Synthesis took 3 hours
-       27 minutes with a peak of 7.8 GB, with modules under 40,000 gate equivalents flattened.
-       The design has 2,719,360 cells, 413 macros and 612,172 um^2: the LDPC engines 452,319
-       and 452,246 cells, the detector 531,128, rate recovery 221,039, the symbol datapath
-       256,570, the coarse estimator 158,248, the pool 138,456, tracking 106,042, the demapper
-       97,713, the output 77,595, the time plan 74,537, the ingest 28,887 and the top level
-       with the flattened units 124,580. Timed at the slow corner on data pins, WNS is
-       -247.7 ps and TNS -155,569 ps over 2,290 failing endpoints. The detector and the LDPC
-       engines, which held most of the failures of the run on commit bd2e50f, meet the clock.
-       By end unit: the demapper -247.7 ps over 115 endpoints (``u_symbol`` from ``carry_r``
-       into ``product_r``), the registers -157.2 ps over 2,042 (from ``s_apb_paddr`` into the
-       configuration registers), the debug monitors -110.1 ps over 55 (from ``m_axi_bvalid``),
-       the time plan -109.6 ps over 9 (from ``m_axi_rvalid`` into the descriptor consumer
-       index) and tracking -199.2 ps over 69. The first four were changed in the RTL after this
-       commit (split multiplies, the APB request taken into registers in the setup phase, and
-       register slices on the read data and write response channels), and the whole design has
-       not been synthesized again since, so whether they close is not shown. The tracking group
-       starts at one register of ``pbd_track``'s own logic, flattened into the top level and
-       named ``_211081_`` in the netlist, and ends at ``term_real_r`` and the Gardner loop's
-       ``previous_r``. A synthesis of ``pbd_track`` alone showed the same kind of path: the
-       input buffer's read select drove the symbol bits, which also went to the write pins of
-       every macro of both symbol buffer copies. The buffer writes are now registered. With the
-       current read order and gains, ``pbd_track`` alone meets 600 MHz before placement on every
-       path from a register to a register (+63.9 ps) but fails by -145.4 ps on 20 endpoints from
-       the ``i_gardner_gain`` port, which the run gives 40% of the cycle as input delay, into the
-       Gardner loop's gain multiplier (datapath page). The whole design has not been synthesized
-       with these changes.
+     - Run on the RTL of commit f675752 with modules under 40,000 gate equivalents flattened
+       (Timing at 600 MHz above). By unit: the LDPC engines 452,781 and 450,159 cells, the
+       detector 531,372, the symbol datapath 257,915, rate recovery 223,568, the coarse
+       estimator 160,077, the demapper 155,144, the pool 138,592, tracking 129,325, the output
+       76,278, the time plan 73,836, the ingest 29,228 and the top level with the flattened
+       units 132,900 (``pbd_csr`` 4,317 and ``pbd_debug`` 2,826 of them named). The run on
+       commit 8def44a, before the port registers, the registered APB request and the
+       demapper's split multiplies, failed by -247.7 ps over 2,290 endpoints in the demapper,
+       the registers, the debug monitors, the time plan and tracking. None of these fails on
+       commit f675752.
    * - Undriven wire warnings in ``make synth``
      - The flow's generic synthesis of the whole design warns that wires of ``pbd_pool`` (two
-       slang temporaries of 7 and 15 bits) and ``pbd_debug_readout`` (one of 6 bits) are used
-       but have no driver. ``make elab`` and a Yosys check of ``pbd_top`` read with the flow's
-       own slang options (``--keep-hierarchy --compat=vcs --ignore-assertions`` and the macro
-       define) report no problem, so the warnings come from a later step of the flow. They
-       have not been traced to the statements involved.
+       slang temporaries of 7 and 15 bits), ``pbd_debug_readout`` (one of 6 bits) and
+       ``pbd_demap_report`` (the 12-bit return value of the package function
+       ``known_weight``) are used but have no driver. ``make elab``, and a Yosys run by hand
+       that reads ``pbd_top`` with the flow's own slang options and macro blackboxes, purges,
+       runs ``proc`` and ``check``, report no problem, so the warnings come from a step of the
+       flow that was not reproduced. In the netlist of commit f675752 the register that takes
+       ``known_weight`` (``u_report.weight_r``) is driven by mapped logic from its index
+       register, so that path was not lost. The pool and readout temporaries have not been
+       traced to their statements.
    * - Units flattened into the top level
      - At 40,000 gate equivalents the registers (``pbd_csr``), the debug unit with its stop
        gates, the decoder scheduler and the logic of tracking and rate recovery outside their
@@ -576,11 +567,10 @@ where the real neighbour drives from a register.
        units (an LDPC engine holds about 450,000 cells) have not been checked this way, and
        the trees are timed without wire until placement.
    * - Paths of the whole design
-     - Timed on the RTL of commit 8def44a (above). The port registers, the registered APB
-       request and the demapper's split multiplies came later and were timed with each unit
-       alone, so paths that cross units have not been timed on the current RTL.
+     - Timed on the RTL of commit f675752 (Timing at 600 MHz above). No path between units
+       fails there.
    * - Size
-     - The whole design has 2,719,360 cells (``make synth``, commit 8def44a), so it is far
+     - The whole design has 2,811,175 cells (``make synth``, commit f675752), so it is far
        past the 40,000 cells at which the layout goes unit by unit.
 
 Layout

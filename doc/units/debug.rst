@@ -344,7 +344,7 @@ cycle.
        The design in which the step gate stays closed fails the first step with STOPPED not
        reached.
    * - ``stopped``
-          - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
+     - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
        changes, is reached with a beat offered to a stuck consumer, and raises the interrupt.
    * - ``monitors``
      - Twelve rounds of random monitor settings on random beats of every source, hit counts

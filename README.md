@@ -110,7 +110,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | Debug event, source cycle to every stop gate | fixed latency (5 in the specification) | 5 cycles for an APB stop, `i_debug_event` and a monitor hit | `make test` (`unit_debug:latency`) | current |
 | Stop, write and read gates: no beat dropped, duplicated, changed or withdrawn; event network: every gate sees an event exactly `EVENT_LATENCY` cycles after the network's source cycle | proved | proved unbounded (abc pdr) | `make formal` | fd47514 |
 | APB access timing: four wait states in the debug window, none elsewhere, back to back | as specified in `doc/interface.rst` | checked cycle by cycle on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
-| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,736,977 cells, 413 macros, 614,094 um^2, WNS -58.5 ps, TNS -391.1 ps over 16 endpoints, before the reset change, with the reset still set false | `make synth` | d2e9b6a |
+| Whole design, cells and worst setup slack at the slow corner before placement | no negative slack | 2,811,175 cells, 438 macros, 630,178 um^2, WNS -204.6 ps, TNS -12,938.0 ps over 72 endpoints, all the write enables of the LDPC engines' APP memory tiles (missed, see known issues) | `make synth` | f675752 |
 | Rate recovery alone, cells and worst setup slack | no negative slack | 254,558 cells, +40 ps | `scripts/synth.sh pbd_raterec` | not recorded |
 | One LDPC engine alone, cells and worst setup slack | no negative slack | 454,027 cells, +85 ps | `scripts/synth.sh pbd_ldpc` (file list in known issues) | not recorded |
 | Registers and debug unit alone, cells and worst setup slack | no negative slack | `pbd_csr` 32,414 cells, +285 ps; `pbd_debug` 24,532 cells, +342 ps | `scripts/synth.sh MODULE rtl/top/top.f` | 7a2f515, `pbd_debug` again at f675752 |
@@ -122,7 +122,7 @@ current design. Where a figure needs more explanation, `doc/verification.rst` an
 | `.ci/run` on a clean clone, empty HOME, two cores (`taskset -c 0,1`) | within the 75 minutes of a 2-core machine | 54 minutes 2 seconds, `make check` 3,202 s | `.ci/run` (`make check`) | 3104f69 |
 
 The layout goes unit by unit, from one flow configuration and one SDC, because the whole
-design has about 2.5 million cells, far past 40,000.
+design has about 2.8 million cells, far past 40,000.
 
 ## Running the checks
 
