@@ -622,6 +622,16 @@ module pbd_debug_tb;
     end
   endtask
 
+  // Stop every gate after random traffic of both directions
+  task automatic stop_under_traffic(output int waited);
+    traffic_on = 1'b1;
+    valid_percent = 80;
+    ready_percent = 80;
+    wait_cycles($urandom_range(20, 200));
+    write_register(16'h0800, 32'h1);
+    wait_stopped(5000, waited);
+  endtask
+
   // Drain the streams with the gates open and check nothing was lost
   task automatic drain_and_check(input string what);
     traffic_on = 1'b0;
@@ -839,12 +849,7 @@ module pbd_debug_tb;
       longint units_before;
       step_gate = $urandom_range(0, GATES - 1);
       set_granularity(step_gate, 2'($urandom_range(0, 2)));
-      traffic_on = 1'b1;
-      valid_percent = 80;
-      ready_percent = 80;
-      wait_cycles($urandom_range(20, 200));
-      write_register(16'h0800, 32'h1);
-      wait_stopped(5000, waited);
+      stop_under_traffic(waited);
       write_register(16'h0810, 32'h0);
       write_register(16'h0800, 32'(step_gate) << 16);
       previous = step_units;
@@ -909,12 +914,7 @@ module pbd_debug_tb;
 
       // Stop at element granularity
       set_granularity(SYMBOL_GATE, 2'd0);
-      traffic_on = 1'b1;
-      valid_percent = 80;
-      ready_percent = 80;
-      wait_cycles($urandom_range(20, 200));
-      write_register(16'h0800, 32'h1);
-      wait_stopped(5000, waited);
+      stop_under_traffic(waited);
 
       // Go on only where the symbol burst needs more source beats than one step gives
       if (!in_burst[SYMBOL_GATE] || burst_left[SYMBOL_GATE] <= credits + 2) begin
