@@ -303,7 +303,7 @@ Run control
    * - 0
      - STOPPED
      - RO
-          - Every gate is closed and every unit is idle or waits on a closed gate, as decided by the
+     - Every gate is closed and every unit is idle or waits on a closed gate, as decided by the
        rule in the interface specification.
    * - 1
      - STOP_PENDING
@@ -419,7 +419,7 @@ A mask bit of 1 compares that bit, so a zero mask matches every value.
      - every report written (its write response received)
      - report status code
      - latency field
-      * - 6
+   * - 6
      - PAYLOAD
      - the last beat of every payload packet
      - 0
