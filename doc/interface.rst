@@ -612,9 +612,12 @@ jobs, and no data is lost.
 The latency figures under Performance assume a stream that is never held. While ``tready`` is
 low, a packet cannot free its payload buffer, and once all eight buffers hold payloads the next
 decode job waits in the scheduler. After ``tready`` returns, a buffer is free again within one
-packet, and the waiting jobs are dispatched in end-time order. A burst's verdict then comes at
-most 15,000 cycles plus the number of cycles in which ``tready`` was low after the burst's last
-sample, after its last symbol.
+packet, and the waiting jobs are dispatched in end-time order. While no burst waits for an LLR
+buffer, a burst's verdict then comes at most 15,000 cycles plus the number of cycles in which
+``tready`` was low after the burst's last sample, after its last symbol. A longer hold fills
+every LLR buffer with waiting jobs, so new bursts wait in the pool for a buffer and can end
+overrun when the pool runs out of pages. No latency bound is given once a burst has waited for
+an LLR buffer.
 
 Errors and their outcomes
 -------------------------
