@@ -1,11 +1,11 @@
 Known issues
 ============
 
-This page holds what is still open: the tests that fail, the targets that are missed, the
-features not built and the weaknesses known. A test marked ``xfail`` in its ``tests`` file runs
+This page lists what is still open: the tests that fail, the targets that are missed, the
+features not built and the known weaknesses. A test marked ``xfail`` in its ``tests`` file runs
 in every ``make test`` (``make long`` for ``dv/top/long_tests``) and is reported as a known
-failure. Remove its row when it passes. Measured figures that meet their targets are in the
-README, and how each check is run is in :doc:`verification`.
+failure. Remove its row when it passes. Figures that meet their targets are in the README, and
+how each check is run is in :doc:`verification`.
 
 Failing tests
 -------------
@@ -15,50 +15,38 @@ Failing tests
    :widths: 30 70
 
    * - Test
-     - Figure and reason
+     - Figure and cause
    * - ``unit_symdp:throughput_full_pitch1``, ``unit_symdp:throughput_full_pitch4``
-     - 0.103 symbols a busy cycle at pilot pitch 1 and 0.199 at pitch 4 with samples at the
-       full input rate, against the input's 0.5. Every pilot block costs about 30 cycles in
-       tracking (29 for the smoother gains), and every segment start waits for the timing step
-       of segment ``g - 2``.
+     - 0.103 symbols a busy cycle at pitch 1 and 0.199 at pitch 4 at the full input rate,
+       against 0.5, because every pilot block costs about 30 cycles in tracking (Limitations in
+       :doc:`units/symdp`).
    * - ``unit_demap:esn0_combined_accuracy_8psk_5db``
-     - 95th percentile of 0.61 dB at 5 dB over 96 bursts that do not converge (0.50 dB over
-       500 bursts in ``esn0_study.py``), against 0.5 dB. 1.96 times the Cramér-Rao bound of the
-       burst's 1,000 data and 128 UW and pilot symbols is 0.48 dB there.
+     - 95th percentile of 0.61 dB over 96 bursts that do not converge (0.50 dB over 500 in
+       ``esn0_study.py``) against 0.5 dB, where 1.96 times the Cramér-Rao bound is 0.48 dB.
    * - ``unit_demap:residual_accuracy_16apsk``
-     - Converged 16APSK bursts with a residual phase error of 3 degrees rms and gain error of
-       2% rms read low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at
-       11, 13, 14 and 15 dB (0.53 to 0.72 dB), 40 bursts a point. The 16APSK decoder-aided
-       estimate is formed over the whole burst. A ring-by-ring refit halves the bias in
-       ``coherence_study.py`` but needs a division and was not built, and decisions turned wrong
-       by the phase error leave a bias that no refit removes.
+     - With 3 degrees rms of phase and 2% rms of gain residual, converged 16APSK bursts read
+       low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at 11, 13, 14 and
+       15 dB (0.53 to 0.72 dB), 40 bursts a point, because the estimate is formed over the whole
+       burst (Slow residual errors in :doc:`units/demap`).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
-     - With the same residual errors, bursts that do not converge read low at high Es/N0,
-       because the combined estimate keeps its whole-burst sums: means down to -0.41 dB (QPSK,
-       8PSK) and -0.35 dB (16APSK) at 15 dB, 48 bursts a point. The 95th percentile misses at
-       QPSK 3, 13 and 15 dB, 8PSK 6 and 13 to 15 dB (0.52 to 0.63 dB) and 16APSK 9 and 13 to
-       15 dB (0.53 to 0.62 dB). The misses at QPSK 3 dB, 8PSK 6 dB and 16APSK 9 dB lie at the edge
-       that the Cramér-Rao bound leaves and come from spread, not from the residual errors. A
-       refit
-       of the blind part removes the bias for QPSK and 8PSK in ``coherence_study.py`` (15 dB:
-       -0.00 against -0.41 dB) but adds spread at low Es/N0, so it would need switching by the
-       Es/N0.
+     - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
+       to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
+       because the combined estimate keeps whole-burst sums. The 95th percentile misses at QPSK
+       3, 13 and 15 dB, 8PSK 6 and 13 to 15 dB (0.52 to 0.63 dB) and 16APSK 9 and 13 to 15 dB
+       (0.53 to 0.62 dB). The misses at 3, 6 and 9 dB come from spread at the Cramér-Rao edge.
    * - ``top:pitch_throughput_short_255``
-     - The third pitch-1 burst of carrier 3 (tag 0x3432, 255 data symbols) gets its verdict
-       15,752 cycles after its last symbol, against 15,000, because pitch-1 periods fall below
-       the input rate in tracking (first row). Every Es/N0 report before it lies within 11.59
-       to 12.09 dB at 12 dB.
+     - The third pitch-1 burst of carrier 3 (tag 0x3432) gets its verdict after 15,752 cycles
+       against 15,000, because pitch-1 periods fall below the input rate (first row). Every
+       Es/N0 report before it lies within 11.59 to 12.09 dB at 12 dB.
    * - ``top:idle_latency_limit_long_period`` (``make long``)
-     - 5,102 cycles at commit 16d8b5a against 4,800 (report latency field 5,308), for 19
-       periods of 256 data symbols and a block of 15 (A = 1,896, E = 9,728, 10 iterations,
-       CRC fail). Against ``idle_latency_limit`` it loses 384 cycles because the last needed
+     - 5,102 cycles at commit 16d8b5a against 4,800 (latency field 5,308), A = 1,896,
+       E = 9,728. Against ``idle_latency_limit`` it loses 384 cycles because the last needed
        sample opens its pool word and 110 because its last chunk holds 97 symbols more (Budgets
        in :doc:`specification`).
    * - ``top:idle_latency_limit_word_edge`` (``make long``)
      - 4,996 cycles at commit 16d8b5a against 4,800, 386 more than ``idle_latency_limit``,
-       whose burst it sends one sample later (-0.3 sample) so that the last needed sample opens
-       its pool word. A last period of 196 symbols meets the target only when that sample falls
-       late in its word.
+       because the last needed sample opens its pool word. A last period of 196 symbols meets
+       the target only when that sample falls late in its word.
 
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The long
 runs were last made at commit 16d8b5a, apart from ``idle_latency_limit_short_pitch`` (commit
@@ -77,117 +65,69 @@ Targets not met
    * - Target
      - State
    * - Es/N0 within ±0.5 dB from 0 to 15 dB, demapper alone
-     - Converged bursts meet both statistics. Bursts that do not converge miss the 95th
-       percentile below 3 dB (QPSK), 6 dB (8PSK) and 9 dB (16APSK), up to 0.75, 0.91 and
-       1.21 dB, where 1.96 times the Cramér-Rao bound of the burst's symbols exceeds 0.5 dB
-       itself except at 8PSK 5 dB (failing test above). More UW or pilot symbols lower the
-       bound. Every point, with the study's figure and the bound, is under Accuracy in
-       :doc:`units/demap`. The statistics are taken in the default burst format only.
+     - Bursts that do not converge miss the 95th percentile below 3 dB (QPSK), 6 dB (8PSK) and
+       9 dB (16APSK), up to 0.75, 0.91 and 1.21 dB, where 1.96 times the Cramér-Rao bound itself
+       exceeds 0.5 dB except at 8PSK 5 dB (Accuracy in :doc:`units/demap`). More UW or pilot
+       symbols would lower the bound. Only the default burst format is measured.
    * - Es/N0 within ±0.5 dB from 0 to 15 dB, top level (``make long``, ``esn0_sweep_*``,
        commit 16d8b5a)
-     - Every mean lies within ±0.5 dB (-0.32 to +0.04 dB), and every sweep misses the 95th
-       percentile at some points (tables below). Bursts that fail CRC miss where 1.96 times the
-       bound exceeds 0.5 dB, and also at QPSK 3 dB (0.54 dB) and 8PSK 6 dB (0.56 dB). For
-       converged bursts 1.96 times the bound of the 1,128 known symbols is 0.43 dB at 0 dB,
-       0.35 dB at 3 dB and at most 0.30 dB from 6 dB, so their misses come from the receiver's
-       own error on the tracked symbols. The segment refit cannot restore decisions that a
-       phase error has turned wrong, 16APSK and the combined estimate keep whole-burst sums,
-       and at QPSK 0 dB the pilot estimate leaves about 0.3 dB of error vector magnitude loss
-       (``phase_study.py``).
+     - Every mean lies within ±0.5 dB, and every sweep misses the 95th percentile at some
+       points (table below). Bursts that fail CRC miss where 1.96 times the bound exceeds
+       0.5 dB, and also at QPSK 3 dB and 8PSK 6 dB. For converged bursts 1.96 times the bound of
+       the 1,128 known symbols is 0.43 dB at 0 dB, 0.35 dB at 3 dB and at most 0.30 dB from
+       6 dB, so their misses come from the receiver's own error on the tracked symbols (wrong
+       decisions, whole-burst sums, and about 0.3 dB of error vector magnitude loss from the
+       pilot estimate at QPSK 0 dB in ``phase_study.py``).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed at the longest pilot period and at a word edge (failing tests above). No idle
        run decodes a codeword that converges in the tenth iteration, whose final parity check
-       covers every row (2,344 cycles in the engine testbench against 2,286 at the top level)
-       and whose decoder-aided Es/N0 path has not been timed at the top level.
+       covers every row (2,344 cycles in the engine testbench against 2,286 at the top level), and
+       the decoder-aided Es/N0 path after such a decode has not been timed at the top level.
    * - Idle latency, savings found but not built
      - About 300 cycles are missing at the longest period. Writing a slow carrier's open pool
-       word at every sample near a burst's end would remove the word rounding (up to 384 cycles
-       at rate 7), but it changes the ingest, the pool, the fill notice and the datapath's
-       ready test and needs a design review. Forming the combined Es/N0
-       estimate once a burst's sums are stored would save about 65 of the 70 cycles after the
-       engine result. Overlapping the restart after the look-ahead block with its drain saves
-       at most 54 cycles. Two symbols a cycle through readout, demapper and rate recovery for
-       the last two periods would save about 135 cycles.
+       word at every sample near a burst's end would save up to 384 cycles at rate 7 but
+       changes the ingest, the pool, the fill notice and the datapath's ready test. Forming the combined Es/N0 estimate early would save about 65, an
+       overlapped restart after the look-ahead block at most 54, and two symbols a cycle through
+       the last two periods about 135.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
-     - Met by the point estimates (table below), but the 95% interval of the 16APSK loss runs
-       from 0.23 to 0.58 dB, so the run does not exclude a loss above 0.4 dB. More packets a
-       point are needed to show the target with confidence. How the loss splits by cause is
-       under Loss by cause in :doc:`units/symdp`.
+     - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
+       0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
+       does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
+       the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
    * - Timing at 600 MHz (``make synth``, commit f675752)
-     - Not closed. All 72 failing endpoints are write enables of the 36 ``fakeregfile_64x64``
-       tiles of an LDPC engine's APP memory (-204.6 ps in engine 1, -154.8 ps in engine 0).
-       The path from ``u_syndrome.o_verdict_iteration`` reaches the write enable at 621 ps,
-       and one ``AO21x1`` then drives all 36 macro pins in 1,170 ps, because synthesis builds
-       no buffer tree on a net into the kept RAM wrapper. The fix to try is a write enable
-       registered once per tile, or a buffer tree in the wrapper. The RTL merged after commit
-       f675752 (debug step hold, context release, datapath abort fixes, the detector's
-       registered peak select, the demapper's two-stage multiplies) has not been synthesized
-       as a whole. Cells by unit: LDPC engines 452,781 and 450,159, detector 531,372, symbol
-       datapath 257,915, rate recovery 223,568, coarse estimator 160,077, demapper 155,144,
-       pool 138,592, tracking 129,325, output 76,278, time plan 73,836, ingest 29,228, top
-       level with flattened units 132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826). Synthesis
-       took 3 hours 15 minutes at a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours 23 minutes.
+     - Not closed: 2,811,175 cells, 438 macros, 630,178 um^2, WNS -204.6 ps, TNS -12,938.0 ps.
+       All 72 failing endpoints are write enables of the 36 ``fakeregfile_64x64`` tiles of an
+       LDPC engine's APP memory (-204.6 ps in engine 1, -154.8 ps in engine 0), where one
+       ``AO21x1`` drives all 36 macro pins in 1,170 ps because synthesis builds no buffer tree
+       into the kept RAM wrapper. A write enable registered once per tile, or a buffer tree in
+       the wrapper, should fix it. The RTL merged after commit f675752 has not been synthesized
+       as a whole. Cells by unit:
+       LDPC engines 452,781 and 450,159, detector 531,372, symbol datapath 257,915, rate
+       recovery 223,568, coarse estimator 160,077, demapper 155,144, pool 138,592, tracking
+       129,325, output 76,278, time plan 73,836, ingest 29,228, top level with flattened units
+       132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826). Synthesis took 3 hours 15 minutes at
+       a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours 23 minutes.
    * - Layout of every unit
-     - Only ``pbd_decsched`` has been laid out. The rows under Layout below give the state of
-       the others.
+     - Only ``pbd_decsched`` has been laid out (Layout below).
    * - ``make check`` on two cores
-     - Not measured at commit fd47514, which adds six top-level and eight unit tests (about
-       400 CPU-seconds) to the two-core run of commit 3104f69 in the README.
+     - Not measured at commit fd47514, which adds about 400 CPU-seconds of tests to the
+       two-core run of commit 3104f69 in the README.
 
-.. table:: Es/N0 sweeps at commit 16d8b5a, errors in dB, a miss marked with an asterisk
+.. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
 
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
-   Es/N0   QPSK rate 1/5          QPSK rate 3/4          8PSK rate 1/5
-   ------  ---------------------  ---------------------  ---------------------
-   dB      Pass  Mean     p95     Pass  Mean     p95     Pass  Mean     p95
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
-   0       42    -0.32    1.09 *  0     -0.09    0.88 *  35    -0.14    0.71 *
-   1       42    -0.27    0.78 *  0     -0.03    0.58 *  42    -0.25    0.66 *
-   2       42    -0.14    0.53 *  0     -0.09    0.62 *  42    -0.24    0.72 *
-   3       42    -0.23    0.66 *  0     -0.08    0.54 *  42    -0.25    0.91 *
-   4       42    -0.11    0.47    1     -0.05    0.41    42    -0.20    0.68 *
-   5       42    -0.04    0.41    42    -0.05    0.41    42    -0.23    0.88 *
-   6       42    -0.02    0.41    42    -0.10    0.34    42    -0.18    0.49
-   7       42    -0.04    0.28    42    -0.01    0.22    42    -0.18    0.54 *
-   8       42    +0.01    0.28    42    -0.05    0.28    42    -0.13    0.53 *
-   9       42    -0.02    0.34    42    -0.03    0.34    42    -0.09    0.41
-   10      42    -0.03    0.34    42    -0.02    0.28    42    -0.01    0.29
-   11      42    -0.01    0.28    42    -0.03    0.34    42    -0.05    0.29
-   12      42    -0.04    0.34    42    -0.03    0.22    42    -0.06    0.30
-   13      42    -0.03    0.28    42    -0.01    0.28    42    -0.05    0.27
-   14      42    -0.04    0.22    42    -0.04    0.28    42    -0.04    0.22
-   15      42    -0.02    0.22    42    -0.04    0.28    42    -0.06    0.35
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
-
-.. table:: Es/N0 sweeps at commit 16d8b5a, continued
-
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
-   Es/N0   8PSK rate 0.64         16APSK rate 1/5        16APSK rate 0.48
-   ------  ---------------------  ---------------------  ---------------------
-   dB      Pass  Mean     p95     Pass  Mean     p95     Pass  Mean     p95
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
-   0       0     +0.04    0.79 *  0     -0.19    0.84 *  0     -0.09    1.09 *
-   1       0     -0.01    0.65 *  0     -0.11    1.13 *  0     -0.04    1.15 *
-   2       0     -0.03    0.57 *  4     -0.07    1.04 *  0     -0.22    1.36 *
-   3       0     -0.04    0.51 *  38    -0.14    0.57 *  0     -0.02    0.77 *
-   4       0     -0.05    0.48    42    -0.17    0.57 *  0     -0.14    0.75 *
-   5       0     +0.02    0.48    42    -0.18    0.48    0     -0.05    0.86 *
-   6       0     +0.01    0.56 *  42    -0.24    0.71 *  0     -0.14    0.58 *
-   7       31    -0.09    0.35    42    -0.14    0.74 *  10    +0.01    0.67 *
-   8       42    -0.19    0.42    42    -0.12    0.48    42    -0.15    0.48
-   9       42    -0.13    0.41    42    -0.19    0.60 *  42    -0.17    0.52 *
-   10      42    -0.14    0.42    42    -0.13    0.47    42    -0.08    0.47
-   11      42    -0.09    0.29    42    -0.14    0.53 *  42    -0.15    0.41
-   12      42    -0.04    0.30    42    -0.09    0.30    42    -0.22    0.59 *
-   13      42    -0.08    0.42    42    -0.10    0.30    42    -0.11    0.47
-   14      42    -0.05    0.41    42    -0.14    0.52 *  42    -0.07    0.33
-   15      42    -0.08    0.42    42    -0.08    0.35    42    -0.08    0.35
-   ======  ====  =======  ======  ====  =======  ======  ====  =======  ======
+   ==============  ========================================  ==============  ===========================================================================================
+   Sweep           CRC pass                                  Mean            95th percentile above 0.5 dB, at Es/N0 (dB)
+   ==============  ========================================  ==============  ===========================================================================================
+   QPSK 1/5        42 at every point                         -0.32 to +0.01  1.09 at 0, 0.78 at 1, 0.53 at 2, 0.66 at 3
+   QPSK 3/4        none to 3 dB, 1 at 4 dB, 42 from 5 dB     -0.10 to -0.01  0.88 at 0, 0.58 at 1, 0.62 at 2, 0.54 at 3
+   8PSK 1/5        35 at 0 dB, 42 from 1 dB                  -0.25 to -0.01  0.71 at 0, 0.66 at 1, 0.72 at 2, 0.91 at 3, 0.68 at 4, 0.88 at 5, 0.54 at 7, 0.53 at 8
+   8PSK 0.64       none to 6 dB, 31 at 7 dB, 42 from 8 dB    -0.19 to +0.04  0.79 at 0, 0.65 at 1, 0.57 at 2, 0.51 at 3, 0.56 at 6
+   16APSK 1/5      none to 1 dB, 4 at 2, 38 at 3, 42 from 4  -0.24 to -0.07  0.84 at 0, 1.13 at 1, 1.04 at 2, 0.57 at 3, 0.57 at 4, 0.71 at 6, 0.74 at 7, 0.60 at 9, 0.53 at 11, 0.52 at 14
+   16APSK 0.48     none to 6 dB, 10 at 7 dB, 42 from 8 dB    -0.22 to +0.01  1.09 at 0, 1.15 at 1, 1.36 at 2, 0.77 at 3, 0.75 at 4, 0.86 at 5, 0.58 at 6, 0.67 at 7, 0.52 at 9, 0.59 at 12
+   ==============  ========================================  ==============  ===========================================================================================
 
 Every burst of every sweep was detected and reported an Es/N0, and every frequency and timing
-report lay within its bound, so each point holds 42 errors.
-A point at which only some bursts converge is counted above with the kind that most of its
-bursts belong to.
+report lay within its bound.
 
 .. table:: Implementation loss at commit c6c08a5, 2,016 packets a point unless stopped at 100 errors
 
@@ -221,49 +161,43 @@ Not built
      - State
    * - 8PSK decision-directed loop
      - Not built and not planned. 8PSK segments get the pilot tracking and the per-segment
-       correction, but not the 16APSK loop. ``phase_study.py`` finds that a decision-directed
-       estimate over 200 8PSK symbols at 6 dB removes only 7% of a common phase offset.
+       correction but not the 16APSK loop, because a decision-directed estimate over 200 8PSK
+       symbols at 6 dB removes only 7% of a common phase offset (``phase_study.py``).
 
-Synthesis
----------
+Synthesis of units
+------------------
 
-Each unit below was synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh
-MODULE rtl/top/top.f`` and timed on data pins at the slow corner before placement, except rate
-recovery (``scripts/synth.sh pbd_raterec``) and one LDPC engine
-(``SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_ldpc`` with a file list of
-``rtl/common/common.f`` and ``rtl/ldpc/ldpc.f``, the Es/N0 unit included). WNS and TNS are over
-all paths, ports included, and a unit that is the top of its run takes the SDC's default port
-delays (40% of the cycle on unit inputs and outputs, 50% on AXI and APB inputs). Where no commit
-is given, it was not recorded.
+Each unit was synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
+rtl/top/top.f`` and timed on data pins at the slow corner before placement, except rate recovery
+(``scripts/synth.sh pbd_raterec``) and one LDPC engine (``SYNTH_MINIMUM_KEEP_SIZE=40000
+scripts/synth.sh pbd_ldpc`` on ``rtl/common/common.f`` and ``rtl/ldpc/ldpc.f``, with the Es/N0
+unit). WNS and TNS include ports at the SDC's default unit port delays (40% of the cycle, 50% on
+AXI and APB inputs). ``pbd_symdp`` meets +161 ps and ``pbd_track`` +199 ps from register to
+register. Runs were made on two cores for ``pbd_ingest``, ``pbd_decsched`` (modules under 40,000
+flattened), ``pbd_csr`` (commit 7a2f515) and ``pbd_debug`` (commit 7a2f515, and one core at
+commit f675752), and on one core for ``pbd_demap`` (commit f675752) and ``pbd_track`` (commit
+c8ae8b2). Other commits were not recorded.
 
 .. table:: Units synthesized alone at 600 MHz
 
-   ==================  =======  ===========  ========  =========  ==============================================
+   ==================  =======  ===========  ========  =========  ================================================
    Module              Cells    Area (um^2)  WNS (ps)  TNS (ps)   Worst path
-   ==================  =======  ===========  ========  =========  ==============================================
+   ==================  =======  ===========  ========  =========  ================================================
    ``pbd_detect``      551,205  73,222       +216      0          segment bank into the product multipliers
    ``pbd_coarse``      167,090  21,876       +30       0          CORDIC first stage
    ``pbd_symdp``       267,308  36,046       -397      -95,999    ``i_mf_taps`` port into the matched filter
-                                                                  multipliers (+161 ps register to register)
-   ``pbd_demap``       161,242  23,007       +119      0          refit reciprocal into the correlation share
-                                                                  multiply (one core, commit f675752)
+   ``pbd_demap``       161,242  23,007       +119      0          refit reciprocal into the share multiply
    ``pbd_timeplan``    76,255   11,047       +43       0          ``m_axi_rvalid`` into the consumer index
    ``pbd_pool``        128,196  57,027       +137      0          debug context port into the page readout
-   ``pbd_ingest``      29,038   4,262        +260      0          into the window index registers (two cores)
+   ``pbd_ingest``      29,038   4,262        +260      0          into the window index registers
    ``pbd_output``      75,742   11,354       +170      0          report base port into the address adder
-   ``pbd_decsched``    13,150   1,731        +617      0          ``i_job_valid`` into the queue slots (two
-                                                                  cores, modules under 40,000 flattened)
+   ``pbd_decsched``    13,150   1,731        +617      0          ``i_job_valid`` into the queue slots
    ``pbd_csr``         32,414   4,147        +285      0          ``s_apb_paddr`` into the read data register
-                                                                  (two cores, commit 7a2f515)
    ``pbd_track``       173,996  32,834       +55       0          ``i_dd_gain`` port into the gain multiplier
-                                                                  (one core, commit c8ae8b2, worst register
-                                                                  path +199 ps)
    ``pbd_debug``       24,532   3,824        +342      0          ``i_address`` into the granularity registers
-                                                                  (two cores at commit 7a2f515, one core at
-                                                                  commit f675752)
    ``pbd_raterec``     254,558  153,256      +40       0          engine read buffer input to the macro address
    ``pbd_ldpc``        454,027  101,365      +85       0          macro write addresses
-   ==================  =======  ===========  ========  =========  ==============================================
+   ==================  =======  ===========  ========  =========  ================================================
 
 Layout
 ------
@@ -277,9 +211,9 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
    * - Unit
      - State
    * - ``pbd_decsched``
-     - Meets the layout target (README), but detailed routing was stopped twice for memory and
-       resumed with ``RESUME=1``, so the run was not made in one piece. The detailed router
-       peaked at 4.9 GB, little room for units of twice its size on a shared machine.
+     - Meets the layout target with 13,854 cells and 1,856 um^2 at 43%, but detailed routing
+       was stopped twice for memory and resumed with ``RESUME=1``, so the run was not made in
+       one piece. The detailed router peaked at 4.9 GB.
    * - ``pbd_ingest``
      - Not laid out. Its gate-level settings and port wrapper are in place, and its 4,288 um^2
        of cells and about 900 port bits fit the default floorplan (a core of about 104 um).
@@ -290,9 +224,8 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
    * - ``pbd_pool``
      - Not laid out, too large: 139,648 cells (21,513 flops) and 12 ``fakeram7_2048x39``
        macros, 58,517 um^2 with 40,246 in macros (flow synthesis, commit 16d8b5a). The default
-       floorplan (386 um die) meets setup with +125.7 ps, but bank 2 has one macro at the lower
-       left and two at the lower right, 236 um and more apart, so watch its address and read
-       data paths first.
+       floorplan (386 um die) meets setup with +125.7 ps, but the macros of bank 2 are placed
+       236 um and more apart, so watch its address and read data paths first.
    * - ``pbd_timeplan``
      - Not laid out, too large: 73,619 cells, 14,104 flops and 6,069 ``BUFx2`` (flow
        synthesis, commit 16d8b5a). The default floorplan (166 um die) misses setup at WC by
@@ -317,191 +250,161 @@ Weaknesses
    * - Area
      - Weakness
    * - Pool
-     - The wait for a free page inside a burst is never reached by the tests. The prefetch queue
-       keeps at least two pages while a refill is on its way (:doc:`units/ingest`, Filling a
-       burst), and the free-list proof, with two prefetched pages, does not cover the wait.
+     - The wait for a free page inside a burst is never reached by the tests or the free-list
+       proof (Filling a burst in :doc:`units/ingest`).
    * - Pool
      - Only two windows a carrier can be open at once, which relies on the time plan's rules.
    * - Pool
-     - At the full input rate the worst case leaves nine words waiting against a ready
-       threshold of ten (``unit_pool:full_rate_all_overlap`` measures nine). A wait for a
-       returning page at that moment would lower ``tready`` for a few cycles, untested.
+     - At the full input rate the worst case leaves nine words waiting against a ready threshold
+       of ten (``unit_pool:full_rate_all_overlap``), so a wait for a returning page at that
+       moment would lower ``tready`` for a few cycles. This is untested.
    * - Pool
-     - A carrier's queue of bursts waiting for a slot holds 32 entries, and an entry of a burst
-       that ended before its slot was loaded stays until it reaches the head. An assertion
-       checks the room, and no unit ends a burst that early today.
+     - The entry of a burst that ended before its slot was loaded stays in the carrier's
+       32-entry queue until it reaches the head. An assertion checks the room, and no unit ends
+       a burst that early today.
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Time plan
      - At most two pending rate changes a carrier. The latency bound of the capacity rule
-       relies on two release properties of the datapath and tracking that are measured and
-       argued, not proved, and excludes the cases listed under the bound in
-       :doc:`units/timeplan`.
+       relies on release properties that are measured and argued, not proved, and excludes the
+       cases listed under Decode capacity in :doc:`units/timeplan`.
    * - Time plan
      - A plan fetched well ahead may hold at most 21,200 worst-case decode cycles in any 36,400
        ticks (about 30% of the two engines), because the capacity rule counts live bursts on
-       both sides of a new burst's end. A plan posted in end-time order may hold that much in
-       any 18,200 ticks.
+       both sides of a burst's end. A plan posted in end-time order may do so in any 18,200.
    * - Datapath
-     - Pitch-1 bursts run at 0.082 symbols a busy cycle and pitch-32 bursts at 0.63, one chunk
-       overhead included (``unit_symdp:throughput_pitch1``, ``throughput_pitch32``). The 8-bit
-       block count sets the limit of 255 pilot blocks, so a pitch-1 burst holds at most 255
-       data symbols.
+     - Pitch-1 bursts run at 0.082 symbols a busy cycle and pitch-32 bursts at 0.63
+       (``unit_symdp:throughput_pitch1``, ``throughput_pitch32``), and a burst holds at most 255
+       pilot blocks.
    * - Datapath
      - The last chunk of a slow burst takes 1,014 cycles to leave tracking
-       (``unit_symdp:latency``) against the plan's estimate of about 530, because it holds the
-       last two periods behind the last block and two pass set-ups, and the refinement reads
-       each period once more. Eight bursts whose last periods of 271 symbols end together leave
-       tracking 1,016 to 5,650 cycles after their last samples, about 662 cycles apart
-       (``unit_symdp:eight_worst``, up to 669 at the top level), so the last job is released up
-       to 7,525 cycles after its last symbol.
+       (``unit_symdp:latency``) against the plan's estimate of about 530, because its last two
+       periods are read after its last samples (Performance in :doc:`units/symdp`).
    * - Datapath
-     - The time plan's bound (Decode capacity in :doc:`units/timeplan`) gives 14,627 cycles if
-       every job is released within 2,842 cycles of its last symbol when no other last chunk
-       waits, and otherwise in runs of at most eight jobs at most 669 cycles apart. The spacing
-       is measured only for eight bursts ending together at 2.34 Mbaud. The bound does not
-       cover a run's first chunk waiting beyond its 373 cycles of margin, a run of more than
-       eight jobs, or a last chunk of more than two periods. Its worst case,
-       ``full_load_latency_long_period``, released its jobs 2,605 to 6,897 cycles after their
-       last symbols.
+     - The release spacing that the time plan's latency bound needs is measured only for eight
+       bursts ending together at 2.34 Mbaud. The bound does not cover a run's first chunk
+       waiting beyond its margin, a run of more than eight jobs or a last chunk of more than two
+       periods (Decode capacity in :doc:`units/timeplan`).
    * - Datapath
-     - ``unit_symdp:abort_end_*`` sweeps the rule that a pool abort is moot once the datapath
-       has taken up a burst's last period. In ``pool_exhausted_trailing`` the datapath closed
-       the burst about 100 cycles before its trailing word arrived (seen with prints in a copy
-       of the design), so no abort was raised there. The withdrawal of an abort offer at the
-       save of a finished burst is not shown to be needed.
+     - In ``pool_exhausted_trailing`` the datapath closed the burst about 100 cycles before its
+       trailing word arrived (seen with prints in a copy of the design), so no top-level test
+       raised an abort after the last period was taken up. Only ``unit_symdp:abort_end_*``
+       sweeps that rule, and the withdrawal of an abort offer at the save of a finished burst
+       is not shown to be needed.
    * - Tracking
-     - The per-segment correction removes a constant phase error over a pilot period but not a
-       slope, and the 16APSK loop restarts every period and applies an update 32 symbols late.
-       The smoother leaves 0.07 dB (QPSK rate 1/2 at 2.7 dB) and 0.12 dB (16APSK rate 3/4 at
-       11.3 dB) of error vector magnitude loss against true-phase symbols (``phase_study.py``).
+     - The per-segment correction removes a constant phase error but not a slope, and the
+       16APSK loop restarts every period and applies an update 32 symbols late. The smoother
+       leaves 0.07 dB (QPSK 1/2 at 2.7 dB) and 0.12 dB (16APSK 3/4 at 11.3 dB) of error vector
+       magnitude loss (``phase_study.py``).
    * - Tracking
-     - A wrong decision folds the per-segment error back toward zero. Over 200 data symbols the
-       correction removes 28% of a common phase offset for QPSK at 2.7 dB, 17% for 16APSK at
-       11.3 dB and 56% at 15.5 dB (``phase_study.py``).
+     - A wrong decision folds the per-segment error back toward zero, so the correction removes
+       only part of a common phase offset (56% for 16APSK at 15.5 dB, Verification in
+       :doc:`units/symdp`).
    * - Tracking
-     - The correction removes ``1/(2D)`` of the noise power of a segment of ``D`` data symbols,
-       which no Es/N0 estimate accounts for, so periods of 16 to about 32 data symbols read up
-       to 0.14 dB high. Periods of 8 to 15 data symbols are left uncorrected, which changed the
-       QPSK phase error at 12 dB from 3.59 to 3.79 degrees rms at pitch 8 (``pitch_study.py``).
-       No packet error rates were run at these pitches.
+     - Periods of 16 to about 32 data symbols read up to 0.14 dB high, and shorter ones are
+       not corrected (Short pilot periods in :doc:`units/symdp`). No packet error rates were run
+       at these pitches.
    * - Detector
-     - An empty slot whose window holds a neighbour 10 dB above the acquisition point is taken
-       for a burst in 0.8% of cases (1.6% at 23 dB, ``detect_study.py``), and an undetected
-       slot with such a neighbour raises the carrier's noise estimate for a few windows.
+     - An empty slot next to a neighbour 10 dB above the acquisition point is taken for a burst
+       in 0.8% of cases and raises the noise estimate (Limitations in :doc:`units/detect`).
    * - Detector
-     - A carrier's first windows after reset are tested on the normalized statistic alone,
-       which misses about 0.1% of bursts at -3 dB. One of the two misses of
-       ``unit_detect:acquisition`` is such a first burst, so that figure is at the limit.
+     - A carrier's first windows after reset take the normalized test alone. One of the two
+       misses of ``unit_detect:acquisition`` is such a first burst, so that figure is at the
+       limit.
    * - Coarse estimator
-     - The gain is 2.6% high on average and up to about 8% high (8.5% in one burst of
-       ``timing_truth``), because the quadratic interpolation loses amplitude between samples.
+     - The gain is 2.6% high on average and up to about 8% high, from the quadratic
+       interpolation (Limitations in :doc:`units/detect`).
    * - Coarse estimator
-     - When the detector's lag is not the sample nearest to the UW start (about 10% of bursts
-       at -3 dB) the timing fit is pulled toward the lag by about 0.15 sample at 20 dB, and a
-       start more than a sample from the lag gives a raw offset of 0.
+     - The timing fit is pulled toward the detector's lag when that is not the sample nearest
+       to the UW start, about 10% of bursts at -3 dB (Limitations in :doc:`units/detect`).
    * - Coarse estimator
      - The bias table holds for root-raised cosine taps with roll-off 0.25 only.
    * - Coarse estimator
-     - In the QPSK rate-1/2 loss format the first data period keeps 0.058 sample rms of timing
-       error against 0.047 in the fifth (``timing_study.py``), about 0.01 dB in the model.
+     - The first data period keeps more timing error than later ones, about 0.01 dB in the
+       model for the QPSK rate-1/2 loss format (Timing bias table in :doc:`units/detect`).
    * - Rate recovery
      - The column word that ``pbd_raterec_stream`` offers can change while it waits for ready,
-       because a lower row whose word fills takes priority. No word is lost, but the offer
-       breaks the valid-stable rule, and ``a_word_stable`` checks only the marker. A fix would
-       change the order in which repeated LLRs are added.
+       when a lower row's word fills. No word is lost, but the valid-stable rule is broken and
+       ``a_word_stable`` checks only the marker. A fix would change the order of LLR additions.
    * - Demapper
      - The LLR scale comes from a blind estimate over the UW that runs high at low Es/N0.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
-       Es/N0 of such bursts slightly high at low Es/N0. Only the top-level Es/N0 reports cover
-       the sum.
+       Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.
    * - Loss reference
-     - py3gpp's default decoder (version 0.6.0), the reference of ``floatref`` and
-       ``make loss``, uses the unscaled min-sum update. For QPSK rate 1/2 (A = 976) at 2.0 dB it
-       failed 158 of 500 packets against 1 for the engine's model
-       (``dv/unit/ldpc/normalization.py``). The engine's decoder reaches 1% 0.18 dB lower for
-       16APSK rate 3/4 and more than 0.2 dB lower for QPSK rate 1/2 with the true phase, so the
-       measured losses understate the cost of tracking. The reference needs to be checked.
-   * - Output
-     - The latency bound for a held payload stream in :doc:`interface` fails once the hold is
-       long enough for bursts to wait for an LLR buffer. An earlier plan of
-       ``pool_exhausted`` with seven such bursts gave 19,983 cycles against 18,241. The plan in
-       the repository keeps two, which meet the bound.
+     - py3gpp's default decoder (version 0.6.0), the reference of ``floatref`` and ``make
+       loss``, uses the unscaled min-sum update and loses more packets than the engine's model
+       (:doc:`units/ldpc`). The engine's decoder reaches 1% 0.18 dB lower for 16APSK 3/4 and more
+       than 0.2 dB lower for QPSK 1/2 with the true phase, so the measured losses understate the
+       cost of tracking. The reference needs to be checked.
    * - Output
      - About half of its area is per-context report fields in flops, each array being below the
        macro threshold.
    * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
    * - Debug
-     - STOPPED means 256 quiet cycles with every gate closed and each engine idle or held. A
+     - STOPPED means 256 quiet cycles with every gate closed and each engine idle or held, so a
        unit that worked longer without an ungated transfer would be reported stopped early. The
        bound is argued, not proved.
    * - Debug
      - While a symbol gate waits for its marker, the AXI gates, PAYLOAD_OUT and the HARD gates
-       still close. That rate recovery never needs them to finish a burst is argued, not
-       proved, and ``debug_stop_burst_midburst`` and ``debug_stop_granularity`` exercise it.
+       still close. That rate recovery never needs them to finish a burst is argued, not proved
+       (exercised by ``debug_stop_burst_midburst`` and ``debug_stop_granularity``).
    * - Debug
-     - A burst-granularity stop on the symbol gates can take the rest of a burst's air time
-       plus the idle latency. It is measured only on rate-2 bursts of 4,300 to 5,400 cycles (at
-       most 2,100 cycles to ``STOPPED``, ``debug_stop_burst_midburst``).
+     - A burst-granularity stop on the symbol gates can take the rest of a burst plus the idle
+       latency. It is measured only on rate-2 bursts of 4,300 to 5,400 cycles (at most 2,100
+       cycles to ``STOPPED``, ``debug_stop_burst_midburst``).
    * - Debug
      - At the top level only the symbol, LLR, hard-decision and payload gates have burst
        markers, and their wiring is checked only with every gate open.
    * - Unit port timing
-     - Alone, ``pbd_symdp`` fails only from ``i_mf_taps`` (-397 ps) and ``i_init`` (-37 ps),
-       ``pbd_track`` with modules under 40,000 flattened only from ``i_gardner_gain`` (162,117
-       cells, -145.4 ps, TNS -1,883 ps, register paths +158.9 ps), and ``pbd_demap_symbol``
-       (62,223 cells, +177 ps register to register) only from ``i_apsk``, ``i_apsk_zero`` and
-       ``i_apsk_one`` (-368 ps, 755 endpoints). At the top these ports come from registers, so
-       they are not counted as failures.
+     - Alone, ``pbd_symdp`` and ``pbd_track`` fail only from input ports (Synthesis in
+       :doc:`units/symdp`), and ``pbd_demap_symbol`` (62,223 cells, +177 ps register to
+       register) only from ``i_apsk``, ``i_apsk_zero`` and ``i_apsk_one`` (-368 ps, 755
+       endpoints). At the top these ports come from registers, so they are not failures.
    * - Hold at macro inputs
      - OpenSTA by hand on the ``pbd_demap`` and ``pbd_debug`` netlists of commit f675752 gives
-       -60 ps hold from ``i_symbol`` and ``i_burst`` straight into a ``fakeregfile_64x64``
-       address pin, with the SDC's 20 ps minimum input delay. This is left to hold repair in
-       layout.
+       -60 ps hold from ``i_symbol`` and ``i_burst`` into a ``fakeregfile_64x64`` address pin at
+       the SDC's 20 ps minimum input delay. This is left to hold repair in layout.
    * - LDPC engine
-     - The worst endpoints of one engine are the macro write addresses, whose fanout to 36 tiles
-       is not buffered. The decoder alone (``scripts/synth.sh pbd_ldpc_decoder``) fails only
-       from its input ports (WNS -281 ps, TNS -58,444 ps, 271 endpoints).
+     - The macro write addresses fan out to 36 tiles unbuffered. The decoder alone fails only
+       from its input ports (:doc:`units/ldpc`).
    * - ``make synth``
      - The flow warns of undriven wires in ``pbd_pool`` (two slang temporaries of 7 and 15
-       bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (the return value of
-       ``known_weight``). ``make elab`` reports none, ``u_report.weight_r`` is driven in the
-       netlist of commit f675752, and the other two have not been traced.
+       bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (``known_weight``).
+       ``make elab`` reports none, ``u_report.weight_r`` is driven in the netlist of commit
+       f675752, and the other two have not been traced.
    * - ``make synth``
-     - At 40,000 gate equivalents ``pbd_csr``, the debug unit, the decoder scheduler and parts
-       of tracking and rate recovery are flattened into ``pbd_top``, and their failing paths
-       are assigned by register name. A run with ``SYNTH_KEEP_MODULES`` has not finished.
+     - ``pbd_csr``, the debug unit, the decoder scheduler and parts of tracking and rate
+       recovery fall below 40,000 gate equivalents and are flattened into ``pbd_top``, so their
+       failing paths are assigned by register name. A run with ``SYNTH_KEEP_MODULES`` has not
+       finished.
    * - Reset fan-out
      - One ``pbd_reset_pipe`` copy resetting 16,000 flops (``scripts/synth.sh pbd_reset_fanout
        syn/asap7/reset_fanout/reset_fanout.f``) has +1,309 ps flattened and +1,314 ps with kept
        banks, and ``pbd_decsched``, ``pbd_debug`` and ``pbd_csr`` have +682, +577 and +684 ps
-       from ``i_rst_n`` at 40% input delay (+1,274, +1,233 and +1,344 ps when a flop drives the
-       port, OpenSTA by hand). The largest units are not checked, and no tree is
-       timed with wire before placement.
+       from ``i_rst_n`` at 40% input delay (+1,274, +1,233 and +1,344 ps from a flop, OpenSTA by
+       hand). The largest units are not checked, and no tree is timed with wire.
    * - Gate-level check
      - ``make gates`` simulates ``DFFHQx4_ASAP7_75t_R`` with a plain model (``dv/gates``),
        because the PDK's model failed the ingest netlist in Verilator 5.052 for a reason not
-       found. The Icarus reset check still uses the PDK's model and holds every input low, and
-       the unit tests on a netlist start from random values, not from X. In ``pbd_ingest`` five
-       of the eleven checked outputs are also cleared by the low ``i_enable``.
+       found. The Icarus reset check still uses the PDK's model and holds every input low, the
+       unit tests on a netlist start from random values, not from X, and in
+       ``pbd_ingest`` five of the eleven checked outputs are also cleared by a low ``i_enable``.
    * - Assertions
      - Verilator 5.052 evaluates ``|=>``, ``|-> ##1``, ``$past`` and ``$stable`` wrongly on a
-       signal declared inside a generate loop, after the first iteration. A new property with a
-       clock delay inside a generate loop must read module-level signals (as
-       ``a_schedule_cleared`` does) or register by hand (as ``a_job_stable`` does), and nothing
-       checks this.
+       signal declared inside a generate loop, after the first iteration. Such a property must
+       read module-level signals (``a_schedule_cleared``) or register by hand
+       (``a_job_stable``), and nothing checks this.
    * - Tests
      - The model's floating-point receiver uses the true phase and frequency, so it leaves out
        the pilot phase loss, which decides whether a 16APSK rate-0.9 top-level case passes.
    * - Tests
-     - Each ``offset_edges`` case sends one burst for each window edge and frequency sign, so
-       it shows a margin above the 1% point, not a packet error rate. The 8PSK rate-2/3 point
-       comes from 400 packets a point.
+     - Each ``offset_edges`` case shows a margin above the 1% point, not a packet error rate.
+       The 8PSK rate-2/3 point comes from 400 packets a point.
    * - Tests
      - ``debug_apb_registers`` reads contexts one word at a time, so a context reused with the
-       same first two words between reads would pass unnoticed. The debug stand-in of
+       same first two words between reads would pass. The debug stand-in of
        ``dv/top/selftest`` answers with the setup-phase value.
    * - Tests
      - A carrier re-enabled after five seconds and descriptors more than 2^30 ticks ahead are
@@ -514,22 +417,20 @@ Weaknesses
      - A plan that ends in empty slots must set a longer ``tail_ticks``, as ``acquisition_run``
        does, or its last windows never complete.
    * - Tests
-     - The frame-pulse mismatch error, the quiesce-then-reset sequence with the memory left
-       running and the implementation loss at the instance are not covered by ``make test``.
-       ``eight_ends_ci`` checks full-load latency at rate 3 only, where the filter tail is 16
-       times shorter than at rate 7.
+     - ``make test`` does not cover the frame-pulse mismatch error, the quiesce-then-reset
+       sequence with the memory left running or the implementation loss. ``eight_ends_ci``
+       checks full load at rate 3 only, where the filter tail is 16 times shorter than at rate 7.
    * - Continuous integration
-     - A mutant row runs again at about 100 s of CPU time whenever a file its testbench reads
+     - A mutant row runs again (about 100 s of CPU time) whenever a file its testbench reads
        changes. A change to the model, a case script or the register description voids 22 of
        the 29 simulated rows, about 20 minutes on 2 cores, and ``rtl/common`` voids all.
    * - Continuous integration
      - ``TEST_TIMEOUT`` (900 s), ``FORMAL_TIMEOUT`` (900 s) and ``EQUIV_TIMEOUT`` (1,800 s)
        are wall-clock limits, which a loaded 2-core machine can push a long test or proof past.
    * - Continuous integration
-     - The top-level build compiles 106 C++ files, and the testbench classes alone took about
-       10 minutes of CPU time at Verilator's default ``-Os``. No top-level test starts before
-       the build ends. The model's self-checks run twice, for ``dv/top`` and
-       ``dv/top/selftest``.
+     - The top-level build compiles 106 C++ files (the testbench classes alone about 10 minutes
+       of CPU time at Verilator's default ``-Os``), and no top-level test starts before it ends.
+       The model's self-checks run twice, for ``dv/top`` and ``dv/top/selftest``.
 
 Coverage
 --------
@@ -552,8 +453,8 @@ Formal proofs
    * - Proof
      - Weakness
    * - Output order
-     - Proved at 3 contexts, 2 carriers and 2 payload buffers, on one freely chosen pair of
-       bursts. abc pdr had not finished after 25 minutes.
+     - Proved at reduced size on one freely chosen pair of bursts. abc pdr had not finished
+       after 25 minutes.
    * - Time plan engine
      - No proof that every fetched descriptor becomes exactly one accepted burst or rejection,
        only the unit's tests. Reports and their order are proved in the output unit.
@@ -567,8 +468,8 @@ Formal proofs
      - The invariants read internal registers by name and may need rewriting after a change.
        The probe runs and faults that showed each proof can fail are not repeated by a script.
    * - Scheduler and rate recovery
-     - Their properties are not bound into the simulations, where only related unit
-       assertions run.
+     - Their properties are not bound into the simulations, where only related unit assertions
+       run.
    * - Event network
      - Assumes a step gate setting stable in the second and third cycles after a step command,
        which simulations assert and the four wait states of the debug window make impossible
