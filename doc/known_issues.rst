@@ -81,12 +81,13 @@ Targets not met
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed at the longest pilot period and at a word edge (failing tests above). No idle
        run decodes a codeword that converges in the tenth iteration, whose final parity check
-       covers every row (2,344 cycles in the engine testbench against 2,286 at the top level), and
-       the decoder-aided Es/N0 path after such a decode has not been timed at the top level.
+       covers every row (2,344 cycles in the engine testbench against 2,286 at the top level),
+       and the decoder-aided Es/N0 path after such a decode has not been timed at the top level.
    * - Idle latency, savings found but not built
      - About 300 cycles are missing at the longest period. Writing a slow carrier's open pool
-       word at every sample near a burst's end would save up to 384 cycles at rate 7 but
-       changes the ingest, the pool, the fill notice and the datapath's ready test. Forming the combined Es/N0 estimate early would save about 65, an
+       word at every sample near a burst's end would save up to 384 cycles at rate 7, but it
+       changes the ingest, the pool, the fill notice and the datapath's ready test and needs a
+       design review. Forming the combined Es/N0 estimate early would save about 65 cycles, an
        overlapped restart after the look-ahead block at most 54, and two symbols a cycle through
        the last two periods about 135.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
@@ -99,14 +100,14 @@ Targets not met
        All 72 failing endpoints are write enables of the 36 ``fakeregfile_64x64`` tiles of an
        LDPC engine's APP memory (-204.6 ps in engine 1, -154.8 ps in engine 0), where one
        ``AO21x1`` drives all 36 macro pins in 1,170 ps because synthesis builds no buffer tree
-       into the kept RAM wrapper. A write enable registered once per tile, or a buffer tree in
-       the wrapper, should fix it. The RTL merged after commit f675752 has not been synthesized
-       as a whole. Cells by unit:
-       LDPC engines 452,781 and 450,159, detector 531,372, symbol datapath 257,915, rate
-       recovery 223,568, coarse estimator 160,077, demapper 155,144, pool 138,592, tracking
-       129,325, output 76,278, time plan 73,836, ingest 29,228, top level with flattened units
-       132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826). Synthesis took 3 hours 15 minutes at
-       a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours 23 minutes.
+       into the kept RAM wrapper. The fix to try is a write enable registered once per tile, or
+       a buffer tree in the wrapper. The RTL merged after commit f675752 has not been
+       synthesized as a whole. Cells by unit: LDPC engines 452,781 and 450,159, detector
+       531,372, symbol datapath 257,915, rate recovery 223,568, coarse estimator 160,077,
+       demapper 155,144, pool 138,592, tracking 129,325, output 76,278, time plan 73,836, ingest
+       29,228, top level with flattened units 132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826).
+       Synthesis took 3 hours 15 minutes at a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours
+       23 minutes.
    * - Layout of every unit
      - Only ``pbd_decsched`` has been laid out (Layout below).
    * - ``make check`` on two cores
@@ -115,16 +116,31 @@ Targets not met
 
 .. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
 
-   ==============  ========================================  ==============  ===========================================================================================
-   Sweep           CRC pass                                  Mean            95th percentile above 0.5 dB, at Es/N0 (dB)
-   ==============  ========================================  ==============  ===========================================================================================
-   QPSK 1/5        42 at every point                         -0.32 to +0.01  1.09 at 0, 0.78 at 1, 0.53 at 2, 0.66 at 3
-   QPSK 3/4        none to 3 dB, 1 at 4 dB, 42 from 5 dB     -0.10 to -0.01  0.88 at 0, 0.58 at 1, 0.62 at 2, 0.54 at 3
-   8PSK 1/5        35 at 0 dB, 42 from 1 dB                  -0.25 to -0.01  0.71 at 0, 0.66 at 1, 0.72 at 2, 0.91 at 3, 0.68 at 4, 0.88 at 5, 0.54 at 7, 0.53 at 8
-   8PSK 0.64       none to 6 dB, 31 at 7 dB, 42 from 8 dB    -0.19 to +0.04  0.79 at 0, 0.65 at 1, 0.57 at 2, 0.51 at 3, 0.56 at 6
-   16APSK 1/5      none to 1 dB, 4 at 2, 38 at 3, 42 from 4  -0.24 to -0.07  0.84 at 0, 1.13 at 1, 1.04 at 2, 0.57 at 3, 0.57 at 4, 0.71 at 6, 0.74 at 7, 0.60 at 9, 0.53 at 11, 0.52 at 14
-   16APSK 0.48     none to 6 dB, 10 at 7 dB, 42 from 8 dB    -0.22 to +0.01  1.09 at 0, 1.15 at 1, 1.36 at 2, 0.77 at 3, 0.75 at 4, 0.86 at 5, 0.58 at 6, 0.67 at 7, 0.52 at 9, 0.59 at 12
-   ==============  ========================================  ==============  ===========================================================================================
+   ===========  ========================================  ==============  =========================
+   Sweep        CRC pass                                  Mean            p95 misses (value at dB)
+   ===========  ========================================  ==============  =========================
+   QPSK 1/5     42 at every point                         -0.32 to +0.01  1.09 at 0, 0.78 at 1,
+                                                                          0.53 at 2, 0.66 at 3
+   QPSK 3/4     none to 3 dB, 1 at 4, 42 from 5           -0.10 to -0.01  0.88 at 0, 0.58 at 1,
+                                                                          0.62 at 2, 0.54 at 3
+   8PSK 1/5     35 at 0 dB, 42 from 1                     -0.25 to -0.01  0.71 at 0, 0.66 at 1,
+                                                                          0.72 at 2, 0.91 at 3,
+                                                                          0.68 at 4, 0.88 at 5,
+                                                                          0.54 at 7, 0.53 at 8
+   8PSK 0.64    none to 6 dB, 31 at 7, 42 from 8          -0.19 to +0.04  0.79 at 0, 0.65 at 1,
+                                                                          0.57 at 2, 0.51 at 3,
+                                                                          0.56 at 6
+   16APSK 1/5   none to 1 dB, 4 at 2, 38 at 3, 42 from 4  -0.24 to -0.07  0.84 at 0, 1.13 at 1,
+                                                                          1.04 at 2, 0.57 at 3,
+                                                                          0.57 at 4, 0.71 at 6,
+                                                                          0.74 at 7, 0.60 at 9,
+                                                                          0.53 at 11, 0.52 at 14
+   16APSK 0.48  none to 6 dB, 10 at 7, 42 from 8          -0.22 to +0.01  1.09 at 0, 1.15 at 1,
+                                                                          1.36 at 2, 0.77 at 3,
+                                                                          0.75 at 4, 0.86 at 5,
+                                                                          0.58 at 6, 0.67 at 7,
+                                                                          0.52 at 9, 0.59 at 12
+   ===========  ========================================  ==============  =========================
 
 Every burst of every sweep was detected and reported an Es/N0, and every frequency and timing
 report lay within its bound.
