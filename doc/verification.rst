@@ -393,7 +393,8 @@ The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point w
 floating-point chain (``python -m pbd_model.floatref``) still loses packets (60 packets, seed
 5), and that chain lost none of 100 packets (seed 9) at the chosen point. The Es/N0 of each
 ``offset_edges`` case lies 1.5 dB above the 1% packet error point of the floating-point model,
-rounded to 0.1 dB, to leave room for the implementation loss.
+rounded to 0.1 dB, to leave room for the implementation loss. They are the last three rows
+below, and the three cases step through 1, 2 and 3 bits a symbol.
 
 ==========================  =====  =======  ===================================================
 Burst                       Ratio  Chosen   Reference
