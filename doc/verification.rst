@@ -988,39 +988,32 @@ the instance fetches. ``settings`` overrides the defaults in ``case.py`` (frame 
 start, ring sizes, link latencies, back-pressure, bounds, watchdog, error slots, link holds,
 ``early_stop_disable``, ``apsk_ratio`` and ``apsk_labels`` per rate index, ``tail_ticks``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Key
-     - Effect
-   * - ``stream_only``
-     - The carriers stream samples but no rate change enables them.
-   * - ``replaces_plan``
-     - A listed rate change takes the ring position of its ``post`` instead of the automatic
-       descriptor of the same plan entry.
-   * - ``after_enable``
-     - A second part that runs after ``ENABLE`` is cleared and set again. A first-part rate
-       change marked ``pending_at_end`` names its frame as ``frame_after_enable``.
-   * - ``codeword``, ``iterations``
-     - ``codeword`` false sends random bits in place of the codeword, and ``iterations`` gives
-       the exact count that the report must show.
-   * - ``probes``
-     - The register probes above.
-   * - ``reset_at``, ``after_reset``
-     - Reset at that cycle and run again from a later counter start, with the plan and settings
-       of ``after_reset`` where they differ.
-   * - ``reset_on_read``, ``reset_on_read_data``
-     - Reset right after the first edge from ``reset_at`` on that ends a cycle with
-       ``m_axi_arvalid`` or ``m_axi_rvalid`` high (``m_axi_rvalid`` only with
-       ``reset_on_read_data``), failing when none comes within the given cycles.
-   * - ``reset_trigger``
-     - ``reset_at`` becomes the last cycle by which the condition of ``reset_in_flight`` must be
-       reached.
-   * - ``read_hold``, ``write_hold``, ``payload_hold``
-     - Stimulus, not checks: hold the rest of the read burst of a descriptor (named by tag), the
-       write response of its report, or ``tready`` after a number of beats of one packet or from
-       enable until the payload buffers are full (``until_full`` with its ``limit``).
+======================  ===========================================================================
+Key                     Effect
+======================  ===========================================================================
+``stream_only``         The carriers stream samples but no rate change enables them.
+``replaces_plan``       A listed rate change takes the ring position of its ``post`` instead of the
+                        automatic descriptor of the same plan entry.
+``after_enable``        A second part that runs after ``ENABLE`` is cleared and set again. A
+                        first-part rate change marked ``pending_at_end`` names its frame as
+                        ``frame_after_enable``.
+``codeword``            False sends random bits in place of the codeword.
+``iterations``          The exact count that the report must show.
+``probes``              The register probes above.
+``reset_at``            Reset at that cycle and run again from a later counter start, with the plan
+                        and settings of ``after_reset`` where they differ.
+``reset_on_read``       Reset right after the first edge from ``reset_at`` on that ends a cycle
+                        with ``m_axi_arvalid`` or ``m_axi_rvalid`` high, failing when none comes
+                        within the given cycles.
+``reset_on_read_data``  The same with ``m_axi_rvalid`` only.
+``reset_trigger``       ``reset_at`` becomes the last cycle by which the condition of
+                        ``reset_in_flight`` must be reached.
+``read_hold``           Stimulus, not a check: hold the rest of the read burst of a descriptor
+                        (named by tag).
+``write_hold``          Hold the write response of a descriptor's report.
+``payload_hold``        Hold ``tready`` after a number of beats of one packet, or from enable until
+                        the payload buffers are full (``until_full`` with its ``limit``).
+======================  ===========================================================================
 
 ===================  ==============================================================================
 File                 Lines
