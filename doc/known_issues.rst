@@ -270,6 +270,10 @@ Weaknesses
        proof (Filling a burst in :doc:`units/ingest`).
    * - Pool
      - Only two windows a carrier can be open at once, which relies on the time plan's rules.
+   * - Payload output
+     - No latency bound is given for a payload once a burst has waited for an LLR buffer. A
+       ``tready`` held low long enough fills every LLR buffer, and new bursts then wait in the
+       pool and can end overrun (Payload stream in :doc:`interface`).
    * - Pool
      - At the full input rate the worst case leaves nine words waiting against a ready threshold
        of ten (``unit_pool:full_rate_all_overlap``), so a wait for a returning page at that
