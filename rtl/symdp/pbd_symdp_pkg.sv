@@ -67,12 +67,31 @@ package pbd_symdp_pkg;
   localparam int ERROR_W = 24;
   localparam int DISTANCE_W = 11;
 
+  localparam int CENTRE_W = SYMBOL_INDEX_W + 1;
+  localparam int MOMENT_W = 29;
+  localparam int GAINS_DEPTH = 16;
+
+  // Layout walk of the smoother gains at one block. The moments are taken about the UW centre,
+  // and centre counts from there, while position is the block centre in the burst.
   typedef struct packed {
+    logic more;
+    logic [CENTRE_W-1:0] centre;
+    logic [CENTRE_W-1:0] position;
+    logic [DISTANCE_W-1:0] distance;
+    logic [13:0] rest;
     logic [WEIGHT_W-1:0] weight;
-    logic [FIRST_W-1:0] first;
+    logic [MOMENT_W-1:0] first;
     logic [SECOND_W-1:0] second;
-    logic [DETERMINANT_W-1:0] determinant;
-  } layout_sums_t;
+  } gains_walk_t;
+
+  // Gains of one block, with the walk at the block after it
+  typedef struct packed {
+    logic [PHASE_GAIN_W-1:0] phase_gain;
+    logic [SLOPE_GAIN_W-1:0] slope_gain;
+    logic [CENTRE_W-1:0] position;
+    logic [DISTANCE_W-1:0] distance;
+    gains_walk_t after;
+  } gains_entry_t;
 
   typedef struct packed {
     logic [LINE_W-1:0] phase;
@@ -154,18 +173,13 @@ package pbd_symdp_pkg;
     modulation_e modulation;
   } track_static_t;
 
-  // Input side of a burst between chunks. The sums and gains are those of the next block, which
-  // lies ahead_distance half symbols after centre, and ahead_rest data symbols follow that block.
+  // Input side of a burst between chunks, with the layout walk at the next block to take in
   typedef struct packed {
     logic [SEGMENT_W-1:0] segment;
     logic [SYMBOL_INDEX_W-1:0] next_symbol;
     logic [SEGMENT_W-1:0] absorbed;
     logic [SYMBOL_INDEX_W:0] centre;
-    logic [DISTANCE_W-1:0] ahead_distance;
-    logic [13:0] ahead_rest;
-    logic [PHASE_GAIN_W-1:0] phase_gain;
-    logic [SLOPE_GAIN_W-1:0] slope_gain;
-    layout_sums_t sums;
+    gains_walk_t walk;
   } track_progress_t;
 
   // Pilot block measurement handed to the phase estimator

@@ -107,17 +107,11 @@ module pbd_track
   buffered_t last_entry_r;
   logic [RING_W-1:0] frontier_r;
 
-  // Layout walk to the next block
+  // Layout walk at the next block to take in
   logic [SYMBOL_INDEX_W:0] centre_before_r;
-  logic [SYMBOL_INDEX_W:0] next_centre_r;
-  logic [DISTANCE_W-1:0] ahead_distance_r;
-  logic [13:0] ahead_rest_r;
-  logic [8:0] first_data_r;
-  logic kick_r;
+  gains_walk_t walk_r;
+  gains_walk_t load_walk;
   logic commit;
-  logic [8:0] walk_data;
-  logic [DISTANCE_W-1:0] walk_distance;
-  logic [DISTANCE_W-1:0] first_distance;
 
   // Beat decode
   logic take;
@@ -148,18 +142,13 @@ module pbd_track
   ctx_t ctx_d_r[2];
 
   // Smoother gains
-  logic gains_start;
-  logic gains_busy;
-  logic gains_load;
-  layout_sums_t gains_load_sums;
-  layout_sums_t gains_sums;
-  logic [DISTANCE_W-1:0] gains_distance;
-  logic [PHASE_GAIN_W-1:0] phase_gain;
-  logic [SLOPE_GAIN_W-1:0] slope_gain;
+  logic gains_valid;
+  gains_entry_t gains_entry;
 
   // Job toward the phase estimator
   logic job_valid_r;
   logic job_gains_r;
+  logic job_ahead_first_r;
   // The gains and the centre of the newest block are filled in at the hand-over
   /* verilator lint_off UNDRIVEN */
   close_job_t job_r;
@@ -249,7 +238,7 @@ module pbd_track
   end
 
   // Load the burst state at the first symbol of each chunk and save it after the last job
-  assign save_ready = !job_valid_r && (last_d_r == '0) && !gains_busy && !kick_r;
+  assign save_ready = !job_valid_r && (last_d_r == '0);
 
   always_comb begin
     state_nxt      = state_r;
@@ -288,15 +277,11 @@ module pbd_track
   end
 
   always_comb begin
-    progress_write_data.segment        = segment_r;
-    progress_write_data.next_symbol    = symbol_r;
-    progress_write_data.absorbed       = absorbed_r;
-    progress_write_data.centre         = centre_before_r;
-    progress_write_data.ahead_distance = ahead_distance_r;
-    progress_write_data.ahead_rest     = ahead_rest_r;
-    progress_write_data.phase_gain     = phase_gain;
-    progress_write_data.slope_gain     = slope_gain;
-    progress_write_data.sums           = gains_sums;
+    progress_write_data.segment     = segment_r;
+    progress_write_data.next_symbol = symbol_r;
+    progress_write_data.absorbed    = absorbed_r;
+    progress_write_data.centre      = centre_before_r;
+    progress_write_data.walk        = walk_r;
   end
 
   pbd_fifo #(
@@ -474,76 +459,55 @@ module pbd_track
     end
   end
 
-  // Walk the layout one block ahead of the fit, so that the gains of the next block are formed
-  // while the period before it arrives
+  // Start the walk at the first pilot block of a new burst, with the UW alone in the sums
+  always_comb begin
+    logic [8:0] first_data;
+    logic [DISTANCE_W-1:0] first_distance;
+    first_data = (static_read.data_symbols > 14'(static_read.pilot_pitch)) ? static_read.pilot_pitch
+        : 9'(static_read.data_symbols);
+    first_distance = DISTANCE_W'(static_read.uw_length) + DISTANCE_W'({first_data, 1'b0})
+        + DISTANCE_W'(static_read.pilot_length);
+    if (started_now_r) begin
+      load_walk = progress_read.walk;
+    end else begin
+      load_walk          = '0;
+      load_walk.more     = 1'b1;
+      load_walk.centre   = CENTRE_W'(first_distance);
+      load_walk.position = CENTRE_W'(static_read.uw_length) - 1'b1 + CENTRE_W'(first_distance);
+      load_walk.distance = first_distance;
+      load_walk.rest     = static_read.data_symbols - 14'(first_data);
+      load_walk.weight   = WEIGHT_W'(static_read.uw_length);
+    end
+  end
+
+  // Follow the walk as blocks are taken into the fit
   assign commit = job_go && job_ready && job_gains_r;
-  assign walk_data = (ahead_rest_r > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(ahead_rest_r);
-  assign walk_distance = DISTANCE_W'({walk_data, 1'b0}) + DISTANCE_W'({static_r.pilot_length, 1'b0});
-  assign first_distance = DISTANCE_W'(static_r.uw_length) + DISTANCE_W'({first_data_r, 1'b0})
-      + DISTANCE_W'(static_r.pilot_length);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kick_r <= 1'b0;
-    end else begin
-      kick_r <= (state_r == INPUT_LOAD) && !started_now_r;
-    end
     if (state_r == INPUT_LOAD) begin
+      walk_r <= load_walk;
       if (started_now_r) begin
         centre_before_r <= progress_read.centre;
-        next_centre_r <= progress_read.centre + (SYMBOL_INDEX_W + 1)'(progress_read.ahead_distance);
-        ahead_distance_r <= progress_read.ahead_distance;
-        ahead_rest_r <= progress_read.ahead_rest;
       end else begin
         centre_before_r <= (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
-        if (static_read.data_symbols > 14'(static_read.pilot_pitch)) begin
-          first_data_r <= static_read.pilot_pitch;
-          ahead_rest_r <= static_read.data_symbols - 14'(static_read.pilot_pitch);
-        end else begin
-          first_data_r <= 9'(static_read.data_symbols);
-          ahead_rest_r <= '0;
-        end
       end
-    end else if (kick_r) begin
-      next_centre_r    <= centre_before_r + (SYMBOL_INDEX_W + 1)'(first_distance);
-      ahead_distance_r <= first_distance;
     end else if (commit) begin
-      centre_before_r <= next_centre_r;
-      if (ahead_rest_r != '0) begin
-        next_centre_r    <= next_centre_r + (SYMBOL_INDEX_W + 1)'(walk_distance);
-        ahead_distance_r <= walk_distance;
-        ahead_rest_r     <= ahead_rest_r - 14'(walk_data);
-      end
+      walk_r          <= gains_entry.after;
+      centre_before_r <= gains_entry.position;
     end
   end
 
-  assign gains_start    = kick_r || (commit && (ahead_rest_r != '0));
-  assign gains_distance = kick_r ? first_distance : walk_distance;
-  assign gains_load     = state_r == INPUT_LOAD;
-
-  always_comb begin
-    if (started_now_r) begin
-      gains_load_sums = progress_read.sums;
-    end else begin
-      gains_load_sums        = '0;
-      gains_load_sums.weight = WEIGHT_W'(static_read.uw_length);
-    end
-  end
-
+  // Form the gains of the coming blocks ahead of their measurements
   pbd_track_gains u_gains (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_load           (gains_load),
-      .i_load_sums      (gains_load_sums),
-      .i_load_phase_gain(progress_read.phase_gain),
-      .i_load_slope_gain(progress_read.slope_gain),
-      .i_start          (gains_start),
-      .i_distance       (gains_distance),
-      .i_weight         (static_r.pilot_length),
-      .o_busy           (gains_busy),
-      .o_phase_gain     (phase_gain),
-      .o_slope_gain     (slope_gain),
-      .o_sums           (gains_sums)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (state_r == INPUT_LOAD),
+      .i_load_walk  (load_walk),
+      .i_pilot_pitch(static_r.pilot_pitch),
+      .i_weight     (static_r.pilot_length),
+      .o_valid      (gains_valid),
+      .i_take       (commit),
+      .o_entry      (gains_entry)
   );
 
   // Hand the block to the phase estimator two cycles after its last symbol
@@ -594,7 +558,7 @@ module pbd_track
     next_second.valid        = 1'b1;
     next_second.follow       = 1'b1;
     next_second.start        = write_pointer_r[RING_W-1:0] + RING_W'(release_count_r);
-    next_second.count        = (HALF_INDEX_W + 1)'(ahead_distance_r >> 1);
+    next_second.count        = '0;
     next_second.first_symbol = symbol_r + SYMBOL_INDEX_W'(release_count_r);
     absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
     if (!i_rst_n) begin
@@ -617,17 +581,18 @@ module pbd_track
       end
     end
     if (last_d_r[1]) begin
-      job_r.ctx        <= ctx_d_r[1];
-      job_r.is_uw      <= is_uw_d_r[1];
-      job_r.absorb     <= absorb;
-      job_r.corr_real  <= corr_real_r;
-      job_r.corr_imag  <= corr_imag_r;
-      job_r.chunk_last <= job_chunk_last_d_r[1];
-      job_r.refine     <= static_r.modulation == MOD_16APSK;
-      job_r.modulation <= static_r.modulation;
-      job_r.load_state <= first_job_r;
-      job_r.line       <= loaded_line_r;
-      job_gains_r      <= absorb && !is_uw_d_r[1];
+      job_r.ctx         <= ctx_d_r[1];
+      job_r.is_uw       <= is_uw_d_r[1];
+      job_r.absorb      <= absorb;
+      job_r.corr_real   <= corr_real_r;
+      job_r.corr_imag   <= corr_imag_r;
+      job_r.chunk_last  <= job_chunk_last_d_r[1];
+      job_r.refine      <= static_r.modulation == MOD_16APSK;
+      job_r.modulation  <= static_r.modulation;
+      job_r.load_state  <= first_job_r;
+      job_r.line        <= loaded_line_r;
+      job_gains_r       <= absorb && !is_uw_d_r[1];
+      job_ahead_first_r <= ahead_first_d_r[1];
       if (ahead_first_d_r[1]) begin
         job_r.previous <= next_first;
         job_r.own      <= next_second;
@@ -638,16 +603,20 @@ module pbd_track
     end
   end
 
-  // Take the gains and the centre of the newest block once they are ready
+  // Take the gains and the centre of the newest block once they are ready. The last period, which
+  // a look-ahead block at the start of a chunk releases, is as long as the block's distance.
   always_comb begin
     job_out            = job_r;
-    job_out.centre     = job_gains_r ? next_centre_r : centre_before_r;
-    job_out.distance   = ahead_distance_r;
-    job_out.phase_gain = phase_gain;
-    job_out.slope_gain = slope_gain;
+    job_out.centre     = job_gains_r ? gains_entry.position : centre_before_r;
+    job_out.distance   = gains_entry.distance;
+    job_out.phase_gain = gains_entry.phase_gain;
+    job_out.slope_gain = gains_entry.slope_gain;
+    if (job_ahead_first_r) begin
+      job_out.own.count = (HALF_INDEX_W + 1)'(gains_entry.distance >> 1);
+    end
   end
 
-  assign job_go = job_valid_r && !(job_gains_r && (gains_busy || kick_r));
+  assign job_go = job_valid_r && !(job_gains_r && !gains_valid);
 
   // Measure the block phase and set up the rotations
   pbd_track_closer u_closer (
@@ -720,7 +689,7 @@ module pbd_track
 
   assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
-      && !gains_busy && !kick_r && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
+      && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
 
@@ -752,7 +721,7 @@ module pbd_track
 
   // Every block taken into the fit has its gains formed from the layout walk
   a_gains_for_every_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !gains_busy && !kick_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> gains_valid);
 
   // The moved chunk end never meets a symbol write
   a_mark_alone :
