@@ -630,7 +630,8 @@ module pbd_track
       .o_readout      (estimate),
       .o_save_valid   (line_save_valid),
       .o_save_ctx     (line_save_ctx),
-      .o_save         (line_save)
+      .o_save         (line_save),
+      .o_idle         (closer_idle)
   );
 
   // Correct the segment phase from its own decisions
@@ -687,7 +688,6 @@ module pbd_track
       .o_timing      (o_timing)
   );
 
-  assign closer_idle = job_ready;
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
       && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;

@@ -11,6 +11,7 @@ rtl/symdp/pbd_symdp.sv
 rtl/symdp/pbd_track_cordic.sv
 rtl/symdp/pbd_track_gains.sv
 rtl/symdp/pbd_track_gardner.sv
+rtl/symdp/pbd_track_mac.sv
 rtl/symdp/pbd_track_closer.sv
 rtl/symdp/pbd_track_dd.sv
 rtl/symdp/pbd_track_refine.sv
