@@ -167,13 +167,13 @@ module pbd_symdp
   logic abort_llr_r;
   logic any_owned;
 
-  // Timing steps by context and segment parity
-  logic signed [STEP_W-1:0] step_r[NUM_CONTEXTS][2];
-  logic [1:0] step_valid_r[NUM_CONTEXTS];
-  logic active_step_valid_r[2];
-  logic signed [STEP_W-1:0] active_step_r[2];
+  // Timing steps by context and segment modulo TIMING_SLOTS
+  logic signed [STEP_W-1:0] step_r[NUM_CONTEXTS][TIMING_SLOTS];
+  logic [TIMING_SLOTS-1:0] step_valid_r[NUM_CONTEXTS];
+  logic active_step_valid_r[TIMING_SLOTS];
+  logic signed [STEP_W-1:0] active_step_r[TIMING_SLOTS];
   logic step_take;
-  logic step_parity;
+  logic [TIMING_SLOT_W-1:0] step_slot;
 
   // Reader and derotator
   logic [SEGMENT_W-1:0] head_segment;
@@ -587,24 +587,25 @@ module pbd_symdp
       end
     end else begin
       if (step_take) begin
-        step_valid_r[active_ctx_r][step_parity] <= 1'b0;
+        step_valid_r[active_ctx_r][step_slot] <= 1'b0;
       end
       if (init_take) begin
         step_valid_r[i_init.ctx] <= '0;
       end
       if (i_timing_valid && o_timing_ready) begin
-        step_valid_r[i_timing.ctx][i_timing.period[0]] <= 1'b1;
+        step_valid_r[i_timing.ctx][i_timing.period[TIMING_SLOT_W-1:0]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_timing_valid && o_timing_ready) begin
-      step_r[i_timing.ctx][i_timing.period[0]] <= i_timing.step;
+      step_r[i_timing.ctx][i_timing.period[TIMING_SLOT_W-1:0]] <= i_timing.step;
     end
-    for (int parity = 0; parity < 2; parity++) begin
-      active_step_valid_r[parity] <= step_valid_r[active_ctx_r][parity] && !(step_take && step_parity == parity[0]);
-      active_step_r[parity] <= step_r[active_ctx_r][parity];
+    for (int slot = 0; slot < TIMING_SLOTS; slot++) begin
+      active_step_valid_r[slot] <= step_valid_r[active_ctx_r][slot]
+          && !(step_take && step_slot == TIMING_SLOT_W'(slot));
+      active_step_r[slot] <= step_r[active_ctx_r][slot];
     end
   end
 
@@ -708,7 +709,7 @@ module pbd_symdp
       .i_step_valid   (active_step_valid_r),
       .i_step         (active_step_r),
       .o_step_take    (step_take),
-      .o_step_parity  (step_parity),
+      .o_step_slot    (step_slot),
       .i_head_segment (head_segment),
       .i_end_valid    (end_valid),
       .i_end_segment  (end_segment),

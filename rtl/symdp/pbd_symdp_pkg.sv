@@ -23,6 +23,10 @@ package pbd_symdp_pkg;
 
   // Loop constants
   localparam int TIMING_DELAY_PERIODS = 2;
+  localparam int TIMING_SPAN = 30;
+  localparam int TIMING_SLOTS = 16;
+  localparam int TIMING_SLOT_W = 4;
+  localparam int TIMING_DELAY_W = 5;
   localparam int GARDNER_SHIFT = 10;
   localparam int SLOPE_W = 24;
   localparam int DD_DELAY = 32;
@@ -50,6 +54,32 @@ package pbd_symdp_pkg;
   endfunction
 
   localparam trig_table_t QUARTER_TABLE = make_quarter_table();
+
+  // A timing step applies at the first segment that starts TIMING_SPAN symbols or more after the
+  // end of the segment that measured it. The periods after the UW are equal, so that segment
+  // lies a fixed number of segments on, 2 for periods of TIMING_SPAN symbols or more.
+  typedef logic [TIMING_DELAY_W-1:0] delay_table_t[TIMING_SPAN];
+
+  function automatic delay_table_t make_delay_table();
+    delay_table_t table_values;
+    for (int period = 0; period < TIMING_SPAN; period++) begin
+      table_values[period] = (period < 2) ? TIMING_DELAY_W'(TIMING_SLOTS)
+          : TIMING_DELAY_W'(1 + (TIMING_SPAN + period - 1) / period);
+    end
+    return table_values;
+  endfunction
+
+  localparam delay_table_t TIMING_DELAY_TABLE = make_delay_table();
+
+  function automatic logic [TIMING_DELAY_W-1:0] timing_delay(input logic [8:0] pilot_pitch,
+                                                             input logic [3:0] pilot_length);
+    logic [9:0] period;
+    period = 10'(pilot_pitch) + 10'(pilot_length);
+    if (period >= 10'(TIMING_SPAN)) begin
+      return TIMING_DELAY_W'(TIMING_DELAY_PERIODS);
+    end
+    return TIMING_DELAY_TABLE[period[4:0]];
+  endfunction
 
   // Phase smoother: line state, layout sums and gains
   localparam int LINE_W = 32;

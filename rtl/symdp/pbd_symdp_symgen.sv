@@ -27,11 +27,11 @@ module pbd_symdp_symgen
     input logic        [               3:0] i_pilot_length,
     input logic        [              15:0] i_filter_first,
 
-    // Timing steps of the running burst, by segment parity
-    input  logic                     i_step_valid [2],
-    input  logic signed [STEP_W-1:0] i_step       [2],
-    output logic                     o_step_take,
-    output logic                     o_step_parity,
+    // Timing steps of the running burst, by segment modulo TIMING_SLOTS
+    input  logic                            i_step_valid[TIMING_SLOTS],
+    input  logic signed [       STEP_W-1:0] i_step      [TIMING_SLOTS],
+    output logic                            o_step_take,
+    output logic        [TIMING_SLOT_W-1:0] o_step_slot,
 
     // Reader decisions
     input logic [SEGMENT_W-1:0] i_head_segment,
@@ -77,6 +77,9 @@ module pbd_symdp_symgen
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
   logic [3:0] pilot_length_r;
+  logic [TIMING_DELAY_W-1:0] timing_delay_r;
+  logic [TIMING_SLOT_W-1:0] slot;
+  logic [TIMING_SLOT_W-1:0] next_slot;
 
   // Generator registers
   logic [POSITION_W-1:0] nominal_r, nominal_nxt;
@@ -130,6 +133,7 @@ module pbd_symdp_symgen
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
       pilot_length_r <= i_pilot_length;
+      timing_delay_r <= timing_delay(i_pilot_pitch, i_pilot_length);
     end
   end
 
@@ -140,8 +144,10 @@ module pbd_symdp_symgen
   assign chunk_closes = lookahead_r ? close_r : last_segment_r;
   assign burst_closes = last_segment_r && !lookahead_r;
   assign cand_free = !cand_valid_r || cand_issue;
-  assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[segment_r[0]]);
-  assign offset_second = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[!segment_r[0]]);
+  assign slot = segment_r[TIMING_SLOT_W-1:0];
+  assign next_slot = slot + 1'b1;
+  assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[slot]);
+  assign offset_second = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[next_slot]);
 
   function automatic logic signed [OFFSET_W-1:0] clamp_offset(input logic signed [OFFSET_W:0] sum);
     if (sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
@@ -168,12 +174,12 @@ module pbd_symdp_symgen
     o_step_take       = 1'b0;
 
     case (state_r)
-      // Apply the timing step measured two segments back. A look-ahead block leaves the step in
-      // place for the pass that reads its period.
+      // Apply the timing step measured timing_delay segments back. A look-ahead block leaves the
+      // step in place for the pass that reads its period.
       GEN_SEGMENT: begin
-        if (segment_r < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
+        if (segment_r < SEGMENT_W'(timing_delay_r)) begin
           state_nxt = two_steps_r ? GEN_SECOND : GEN_COUNT;
-        end else if (i_step_valid[segment_r[0]]) begin
+        end else if (i_step_valid[slot]) begin
           o_step_take = !lookahead_r;
           offset_nxt  = clamp_offset(offset_sum);
           state_nxt   = two_steps_r ? GEN_SECOND : GEN_COUNT;
@@ -182,9 +188,9 @@ module pbd_symdp_symgen
 
       // A look-ahead block of the period after the next also applies the step of that period
       GEN_SECOND: begin
-        if (segment_r + 1'b1 < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
+        if (segment_r + 1'b1 < SEGMENT_W'(timing_delay_r)) begin
           state_nxt = GEN_COUNT;
-        end else if (i_step_valid[!segment_r[0]]) begin
+        end else if (i_step_valid[next_slot]) begin
           offset_nxt = clamp_offset(offset_second);
           state_nxt  = GEN_COUNT;
         end
@@ -344,7 +350,7 @@ module pbd_symdp_symgen
   assign o_imag         = window_imag_r;
   assign o_mu           = mu_r;
   assign o_tag          = tag_r;
-  assign o_step_parity  = segment_r[0];
+  assign o_step_slot    = slot;
   assign o_done         = done_r;
   assign o_progress     = progress_r;
   assign o_burst_done   = burst_done_r;

@@ -681,6 +681,7 @@ module pbd_track
       .i_ctx         (beat.ctx),
       .i_segment     (segment_r),
       .i_pilot_blocks(static_r.pilot_blocks),
+      .i_delay       (timing_delay(static_r.pilot_pitch, static_r.pilot_length)),
       .i_gain        (i_gardner_gain),
       .o_room        (gardner_room),
       .o_timing_valid(o_timing_valid),

@@ -8,16 +8,17 @@ module pbd_track_gardner
     input logic i_rst_n,
 
     // Accepted symbols
-    input  logic                    i_valid,
-    input  symbol_t                 i_symbol,
-    input  symbol_t                 i_half,
-    input  logic                    i_first,
-    input  logic                    i_last,
-    input  ctx_t                    i_ctx,
-    input  logic    [SEGMENT_W-1:0] i_segment,
-    input  logic    [          7:0] i_pilot_blocks,
-    input  logic    [          7:0] i_gain,
-    output logic                    o_room,
+    input  logic                         i_valid,
+    input  symbol_t                      i_symbol,
+    input  symbol_t                      i_half,
+    input  logic                         i_first,
+    input  logic                         i_last,
+    input  ctx_t                         i_ctx,
+    input  logic    [     SEGMENT_W-1:0] i_segment,
+    input  logic    [               7:0] i_pilot_blocks,
+    input  logic    [TIMING_DELAY_W-1:0] i_delay,
+    input  logic    [               7:0] i_gain,
+    output logic                         o_room,
 
     // Corrections toward the datapath
     output logic           o_timing_valid,
@@ -39,6 +40,7 @@ module pbd_track_gardner
     ctx_t ctx;
     logic [SEGMENT_W-1:0] segment;
     logic [7:0] pilot_blocks;
+    logic [TIMING_DELAY_W-1:0] delay;
   } side_t;
 
   logic [LATENCY-1:0] valid_r;
@@ -73,7 +75,8 @@ module pbd_track_gardner
         last: i_last,
         ctx: i_ctx,
         segment: i_segment,
-        pilot_blocks: i_pilot_blocks
+        pilot_blocks: i_pilot_blocks,
+        delay: i_delay
     };
     for (int stage = 1; stage < LATENCY; stage++) begin
       side_r[stage] <= side_r[stage-1];
@@ -143,7 +146,7 @@ module pbd_track_gardner
     logic signed [LOOP_W-1:0] scaled;
     logic [SEGMENT_W:0] target;
     scaled = -(loop_product >>> GARDNER_SHIFT);
-    target = (SEGMENT_W + 1)'(side_r[6].segment) + (SEGMENT_W + 1)'(TIMING_DELAY_PERIODS);
+    target = (SEGMENT_W + 1)'(side_r[6].segment) + (SEGMENT_W + 1)'(side_r[6].delay);
     update_r.ctx    <= side_r[6].ctx;
     update_r.period <= target[7:0];
     if (scaled > LOOP_W'(32767)) begin

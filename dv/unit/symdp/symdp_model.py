@@ -7,6 +7,7 @@ import numpy as np
 PI = 3.141592653589793
 SYMBOL_ONE = 4096
 TIMING_DELAY_PERIODS = 2
+TIMING_SPAN = 30
 GARDNER_SHIFT = 10
 REFINE_MEAN_SHIFT = 16
 REFINE_ORDER = {0: (4, 32768, 16384), 1: (8, 0, 8192), 2: (12, 32768, 5461)}
@@ -105,6 +106,15 @@ def matched_filter(samples_i, samples_q, burst, taps):
     return sat(yi >> 15, 16), sat(yq >> 15, 16)
 
 
+def timing_delay(pilot_pitch, pilot_length):
+    """Segments from the one that measures a timing step to the one that takes it.
+
+    The step applies at the first segment that starts at least TIMING_SPAN symbols after the
+    measuring segment ends, which for the equal periods after the UW is a fixed count."""
+    period = pilot_pitch + pilot_length
+    return 1 + max(1, -(-TIMING_SPAN // period))
+
+
 def datapath(samples_i, samples_q, burst, taps, gardner_gain, offsets=None):
     """Symbols with half samples before tracking, and the timing steps.
 
@@ -118,8 +128,9 @@ def datapath(samples_i, samples_q, burst, taps, gardner_gain, offsets=None):
     out = np.zeros((total, 4), dtype=np.int64)
     steps = {}
     offset = 0
+    delay = timing_delay(burst["pilot_pitch"], burst["pilot_length"])
     for g, seg in enumerate(segments):
-        if g >= TIMING_DELAY_PERIODS:
+        if g >= delay:
             offset = int(np.clip(offset + steps[g], -OFFSET_LIMIT, OFFSET_LIMIT - 1))
         if offsets is not None:
             offsets.append(offset)
@@ -138,7 +149,7 @@ def datapath(samples_i, samples_q, burst, taps, gardner_gain, offsets=None):
             e = ((out[n, 0] - out[n - 1, 0]) * out[n, 2] + (out[n, 1] - out[n - 1, 1]) * out[n, 3]) >> 12
             total_error += int(e)
         step = int(sat(-((total_error * gardner_gain) >> GARDNER_SHIFT), 16))
-        steps[g + TIMING_DELAY_PERIODS] = step
+        steps[g + delay] = step
     return kinds, segments, out
 
 
