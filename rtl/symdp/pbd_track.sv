@@ -145,14 +145,28 @@ module pbd_track
   logic gains_valid;
   gains_entry_t gains_entry;
 
-  // Job toward the phase estimator
-  logic job_valid_r;
-  logic job_gains_r;
-  logic job_ahead_first_r;
-  // The gains and the centre of the newest block are filled in at the hand-over
-  /* verilator lint_off UNDRIVEN */
-  close_job_t job_r;
-  /* verilator lint_on UNDRIVEN */
+  // Jobs toward the phase estimator, of which the gains and the centre of the newest block are
+  // filled in at the hand-over
+  typedef struct packed {
+    close_job_t job;
+    logic gains;
+    logic ahead_first;
+  } built_job_t;
+
+  localparam int JOBS = 4;
+
+  logic segment_absorb;
+  logic absorb_d_r[2];
+  logic load_state_d_r[2];
+  logic [RING_W-1:0] pointer_d_r[2];
+  logic [SYMBOL_INDEX_W-1:0] symbol_d_r[2];
+  built_job_t job_built;
+  held_segment_t own_segment;
+  logic job_valid;
+  logic [$bits(built_job_t)-1:0] job_data;
+  built_job_t job_head;
+  logic [$clog2(JOBS+1)-1:0] job_count;
+  logic job_room;
   close_job_t job_out;
   logic job_go;
   logic job_ready;
@@ -238,7 +252,7 @@ module pbd_track
   end
 
   // Load the burst state at the first symbol of each chunk and save it after the last job
-  assign save_ready = !job_valid_r && (last_d_r == '0);
+  assign save_ready = (job_count == '0) && (last_d_r == '0);
 
   always_comb begin
     state_nxt      = state_r;
@@ -309,8 +323,8 @@ module pbd_track
   assign chunk_end = is_last && beat.chunk_last;
   assign first_pilot = (beat.kind == SYM_PILOT || ahead) && (pilot_count_r == '0);
   assign ring_space = (write_pointer_r - read_pointer) < (RING_W + 1)'(1 << RING_W);
-  assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room
-      && !((is_last || segment_first_flag_r) && (job_valid_r || (last_d_r != '0)));
+  assign job_room = (32'(job_count) + 32'(last_d_r[0]) + 32'(last_d_r[1])) < JOBS;
+  assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room && !(is_last && !job_room);
   assign take = beat_valid && can_take;
   assign keep = take && !ahead;
 
@@ -365,7 +379,7 @@ module pbd_track
         prereleased_r <= 1'b1;
       end
     end
-    if (last_d_r[1]) begin
+    if (take && is_last) begin
       first_job_r <= 1'b0;
     end
   end
@@ -447,9 +461,12 @@ module pbd_track
   // Decide at the first symbol of a segment whether its block is new to the fit
   assign block_index = ahead_first ? segment_r + 1'b1 : segment_r;
 
+  assign segment_absorb = segment_first_flag_r ? (beat.kind != SYM_UW) && (block_index > absorbed_r)
+      : segment_absorb_r;
+
   always_ff @(posedge i_clk) begin
     if (take && segment_first_flag_r) begin
-      segment_absorb_r <= (beat.kind != SYM_UW) && (block_index > absorbed_r);
+      segment_absorb_r <= segment_absorb;
       release_count_r  <= (HALF_INDEX_W + 1)'(static_r.pilot_pitch) + (HALF_INDEX_W + 1)'(static_r.pilot_length);
     end
     if (state_r == INPUT_LOAD) begin
@@ -481,7 +498,7 @@ module pbd_track
   end
 
   // Follow the walk as blocks are taken into the fit
-  assign commit = job_go && job_ready && job_gains_r;
+  assign commit = job_go && job_ready && job_head.gains;
 
   always_ff @(posedge i_clk) begin
     if (state_r == INPUT_LOAD) begin
@@ -535,12 +552,20 @@ module pbd_track
     first_d_r[1]          <= first_d_r[0];
     ctx_d_r[0]            <= ctx_r;
     ctx_d_r[1]            <= ctx_d_r[0];
+    absorb_d_r[0]         <= segment_absorb;
+    absorb_d_r[1]         <= absorb_d_r[0];
+    load_state_d_r[0]     <= first_job_r;
+    load_state_d_r[1]     <= load_state_d_r[0];
+    pointer_d_r[0]        <= write_pointer_r[RING_W-1:0];
+    pointer_d_r[1]        <= pointer_d_r[0];
+    symbol_d_r[0]         <= symbol_r;
+    symbol_d_r[1]         <= symbol_d_r[0];
   end
 
   // Build the job. The UW releases itself, a new block releases the held period, and the last
   // period releases itself with the line of the period before it. A look-ahead block at the
   // start of a chunk releases the last two periods of the burst, which follow it.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     held_segment_t own;
     held_segment_t next_first;
     held_segment_t next_second;
@@ -552,71 +577,86 @@ module pbd_track
     own.first_symbol         = first_d_r[1];
     next_first.valid         = 1'b1;
     next_first.follow        = 1'b1;
-    next_first.start         = write_pointer_r[RING_W-1:0];
+    next_first.start         = pointer_d_r[1];
     next_first.count         = release_count_r;
-    next_first.first_symbol  = symbol_r;
+    next_first.first_symbol  = symbol_d_r[1];
     next_second.valid        = 1'b1;
     next_second.follow       = 1'b1;
-    next_second.start        = write_pointer_r[RING_W-1:0] + RING_W'(release_count_r);
+    next_second.start        = pointer_d_r[1] + RING_W'(release_count_r);
     next_second.count        = '0;
-    next_second.first_symbol = symbol_r + SYMBOL_INDEX_W'(release_count_r);
-    absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
-    if (!i_rst_n) begin
-      job_valid_r <= 1'b0;
-      held_r      <= '0;
+    next_second.first_symbol = symbol_d_r[1] + SYMBOL_INDEX_W'(release_count_r);
+    absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || absorb_d_r[1];
+    own_segment              = own;
+    job_built                = '0;
+    job_built.job.ctx        = ctx_d_r[1];
+    job_built.job.is_uw      = is_uw_d_r[1];
+    job_built.job.absorb     = absorb;
+    job_built.job.corr_real  = corr_real_r;
+    job_built.job.corr_imag  = corr_imag_r;
+    job_built.job.chunk_last = job_chunk_last_d_r[1];
+    job_built.job.refine     = static_r.modulation == MOD_16APSK;
+    job_built.job.modulation = static_r.modulation;
+    job_built.job.load_state = load_state_d_r[1];
+    job_built.job.line       = loaded_line_r;
+    job_built.gains          = absorb && !is_uw_d_r[1];
+    job_built.ahead_first    = ahead_first_d_r[1];
+    if (ahead_first_d_r[1]) begin
+      job_built.job.previous = next_first;
+      job_built.job.own      = next_second;
     end else begin
-      if (state_r == INPUT_LOAD) begin
-        held_r <= '0;
-      end else if (last_d_r[1]) begin
-        if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
-          held_r <= '0;
-        end else begin
-          held_r <= own;
-        end
-      end
-      if (last_d_r[1]) begin
-        job_valid_r <= 1'b1;
-      end else if (job_go && job_ready) begin
-        job_valid_r <= 1'b0;
-      end
+      job_built.job.previous = (absorb && !is_uw_d_r[1]) ? held_r : '0;
+      job_built.job.own = (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own
+          : '0;
     end
-    if (last_d_r[1]) begin
-      job_r.ctx         <= ctx_d_r[1];
-      job_r.is_uw       <= is_uw_d_r[1];
-      job_r.absorb      <= absorb;
-      job_r.corr_real   <= corr_real_r;
-      job_r.corr_imag   <= corr_imag_r;
-      job_r.chunk_last  <= job_chunk_last_d_r[1];
-      job_r.refine      <= static_r.modulation == MOD_16APSK;
-      job_r.modulation  <= static_r.modulation;
-      job_r.load_state  <= first_job_r;
-      job_r.line        <= loaded_line_r;
-      job_gains_r       <= absorb && !is_uw_d_r[1];
-      job_ahead_first_r <= ahead_first_d_r[1];
-      if (ahead_first_d_r[1]) begin
-        job_r.previous <= next_first;
-        job_r.own      <= next_second;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (state_r == INPUT_LOAD) begin
+      held_r <= '0;
+    end else if (last_d_r[1]) begin
+      if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
+        held_r <= '0;
       end else begin
-        job_r.previous <= (absorb && !is_uw_d_r[1]) ? held_r : '0;
-        job_r.own      <= (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own : '0;
+        held_r <= own_segment;
       end
     end
   end
+
+  pbd_fifo #(
+      .WIDTH($bits(built_job_t)),
+      .DEPTH(JOBS)
+  ) u_jobs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(last_d_r[1]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_data (job_built),
+      .o_valid(job_valid),
+      .i_ready(job_go && job_ready),
+      .o_data (job_data),
+      .o_count(job_count)
+  );
+
+  assign job_head = built_job_t'(job_data);
 
   // Take the gains and the centre of the newest block once they are ready. The last period, which
   // a look-ahead block at the start of a chunk releases, is as long as the block's distance.
   always_comb begin
-    job_out            = job_r;
-    job_out.centre     = job_gains_r ? gains_entry.position : centre_before_r;
+    job_out            = job_head.job;
+    job_out.centre     = job_head.gains ? gains_entry.position : centre_before_r;
     job_out.distance   = gains_entry.distance;
     job_out.phase_gain = gains_entry.phase_gain;
     job_out.slope_gain = gains_entry.slope_gain;
-    if (job_ahead_first_r) begin
+    if (job_head.ahead_first) begin
       job_out.own.count = (HALF_INDEX_W + 1)'(gains_entry.distance >> 1);
     end
   end
 
-  assign job_go = job_valid_r && !(job_gains_r && !gains_valid);
+  assign job_go = job_valid && !(job_head.gains && !gains_valid);
 
   // Measure the block phase and set up the rotations
   pbd_track_closer u_closer (
@@ -689,7 +729,7 @@ module pbd_track
       .o_timing      (o_timing)
   );
 
-  assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
+  assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && (job_count == '0) && (last_d_r == '0) && closer_idle
       && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
@@ -718,7 +758,12 @@ module pbd_track
 
   a_lookahead_block_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_d_r[1] && lookahead_d_r[1] |-> segment_absorb_r);
+    last_d_r[1] && lookahead_d_r[1] |-> absorb_d_r[1]);
+
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_d_r[1] |-> job_count < ($clog2(
+      JOBS + 1
+  ))'(JOBS));
 
   // Every block taken into the fit has its gains formed from the layout walk
   a_gains_for_every_block :

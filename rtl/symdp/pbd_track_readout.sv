@@ -90,9 +90,9 @@ module pbd_track_readout
   );
 
   // Step through the segment with credit for the output queue
-  assign o_readout_ready = !active_r;
   assign read = active_r && ((32'(in_flight_r) + 32'(queue_count)) < OUTPUT_DEPTH - 1);
   assign last_read = read && (index_r + 1'b1 == job_r.count);
+  assign o_readout_ready = !active_r || last_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,7 +242,7 @@ module pbd_track_readout
 `ifndef SYNTHESIS
   a_segments_in_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_readout_valid && o_readout_ready |-> i_readout.start == pointer_r[RING_W-1:0]);
+    i_readout_valid && o_readout_ready |-> i_readout.start == pointer_r[RING_W-1:0] + RING_W'(read));
 
   a_no_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refined_valid |-> queue_ready);

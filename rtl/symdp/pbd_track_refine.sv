@@ -28,7 +28,7 @@ module pbd_track_refine
     output logic o_busy
 );
 
-  localparam int JOBS = 2;
+  localparam int JOBS = 16;
   localparam int JOB_W = $bits(readout_t);
   localparam int JOB_COUNT_W = $clog2(JOBS + 1);
   localparam int READ_LATENCY = 2;
@@ -118,11 +118,11 @@ module pbd_track_refine
       .o_read_data    (read_data)
   );
 
-  // Take a segment while the job queue has room
-  assign o_job_ready = !active_r && job_fifo_ready;
-  assign take = i_job_valid && o_job_ready;
+  // Take a segment while the job queue has room, in the cycle of the last read at the earliest
   assign read = active_r && (!follow_r || pointer_r != i_frontier);
   assign last_read = read && (index_r + 1'b1 == read_count_r);
+  assign o_job_ready = (!active_r || last_read) && job_fifo_ready;
+  assign take = i_job_valid && o_job_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
