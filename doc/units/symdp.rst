@@ -142,14 +142,27 @@ For each segment *g*, tracking sums the Gardner error over the pairs of
 consecutive symbols inside the segment,
 ``e(n) = ((yi(n) - yi(n-1))*hi(n) + (yq(n) - yq(n-1))*hq(n)) >> 12``, where *h*
 is the half sample carried with symbol *n*. The step
-``sat16(-((S*gardner_gain) >> 10))`` is sent as ``timing_update_t`` with
-``period = g + 2`` (8 bits), unless ``g + 2`` is past the last segment. The
-datapath adds the step to *O* at the start of segment ``g + 2`` of the same
-burst, and waits there until the step has arrived. Steps are stored per
-context and segment parity, so a step that arrives after its burst's chunk has
-ended is applied in the burst's next chunk. Because each correction is tied to
-a segment of its own burst, the symbols do not depend on the chunk cuts or on
-other bursts.
+``sat16(-((S*gardner_gain) >> 10))`` applies at the first segment that starts 30 symbols or
+more after the end of segment *g*. The periods after the UW all have
+``P = pilot_pitch + pilot_length`` symbols (only the last one can be shorter, and it never
+measures a step that is used), so that segment is ``g + d`` for every *g*, with the delay
+
+``d = 1 + ceil(30 / P)``, which is 2 for ``P`` of 30 or more and at most 16 (``P = 2``).
+
+The step is sent as ``timing_update_t`` with ``period = g + d`` (8 bits), unless ``g + d`` is
+past the last segment. The datapath adds the step to *O* at the start of segment ``g + d`` of the
+same burst, and waits there until the step has arrived. Segments below *d* take no step. The
+datapath keeps 16 steps per context, indexed by ``period mod 16``, so a step that arrives after
+its burst's chunk has ended is applied in the burst's next chunk. Tracking sends the step of
+``g + d`` only after it has taken segment *g*, by which time the datapath has taken the step of
+``g + d - 16`` or earlier, so a slot is never written twice before it is read. Because each
+correction is tied to a segment of its own burst, the symbols do not depend on the chunk cuts or
+on other bursts.
+
+The 30 symbols cover the loop from the datapath's last symbol of segment *g* through tracking
+and back, which takes about 31 cycles, so that at short periods the datapath does not wait at
+segment starts. A delay of two segments, as for long periods, would hold every segment start
+of a pitch-1 burst for about 27 cycles.
 
 Pilot phase
 ~~~~~~~~~~~
@@ -217,10 +230,10 @@ correction gains nothing (see Short pilot periods).
      - 5461
      - 15 + 30k degrees, both rings
 
-The pass runs while the previous segment is read out, so it costs no throughput
-on long periods. It adds about one period plus 36 cycles to the latency of a
-burst's last segment. The two passes hold at most two segments between the phase
-estimator and the readout.
+The pass runs while earlier segments are read out, and it takes the next segment in the cycle of
+its last read, so it costs no throughput. It adds about one period plus 36 cycles to the latency
+of a burst's last segment. Up to 16 segments wait between the phase estimator and the readout
+for their corrections, which covers the 36 cycles at the shortest periods.
 
 16APSK loop
 ~~~~~~~~~~~
@@ -280,8 +293,8 @@ Every symbol *n* of the period is rotated, before the segment refinement and the
 
 where *n0* is the first symbol of the period, which is the stepped form that the readout uses.
 
-The sums depend on the layout alone, so the gains of each block are formed (``pbd_track_gains``)
-one block ahead of the fit, and only the innovation waits for the block measurement. With
+The sums depend on the layout alone, so the gains of the blocks are formed (``pbd_track_gains``)
+ahead of the fit as a stream, and only the innovation waits for the block measurement. With
 ``sample_count`` below 2^16 the half-symbol span of a burst is below 2^16 and ``W`` below 2^12,
 so the state needs these widths:
 
@@ -311,21 +324,51 @@ so the state needs these widths:
      - 17, unsigned
      - the centre of the last block taken in
 
-The adds of ``Q'`` and ``D'`` are wider than 32 bits and are split into halves over two cycles.
-The normalization is a leading-one search over 56 bits and one left shift by ``55 - lead``,
-whose top 23 bits are ``n(v)``. ``R`` comes from a restoring divider with a 24-bit remainder
-that starts at 2^21 and takes two quotient bits a cycle, comparing the shifted remainder with
-one, two and three times the divisor side by side, which gives the same 26 bits as one bit a
-cycle. Every product is a two-stage multiply, and one set of gains takes 29 cycles.
+The gains are not formed by the recursion above but from plain moments about the UW centre,
+which give the same integers. With *c* the block centre counted from the UW centre and the
+moments ``W``, ``S1 = sum w*c`` and ``S2 = sum w*c^2`` of the blocks before it (the UW adds only
+its weight), the moved sums are
 
-Tracking walks the layout one block ahead of the fit. When a block is taken in, the next
-block's distance ``2*(d + pilot_length)`` follows from the data count *d* of the period
-between them, and its gains start at once. A new burst starts the gains of its first pilot
-block when its first chunk is loaded, at a distance of ``uw_length + 2*d + pilot_length``.
-The burst state saved at a chunk end holds the sums and gains of the next block with its
-distance and the data symbols after it, so a chunk never waits for gains at its start. A
-block waits for its gains only when the period before it reaches tracking in fewer than the
-29 cycles of one set.
+* ``-X' = W*c - S1``,
+* ``Q' = S2 - 2*c*S1 + W*c^2``,
+* ``D' = (W + w)*Q' - X'^2``,
+
+each taken modulo 2^28, 2^44 and 2^56, where it fits exactly. The moments are sums of layout
+constants, so the only loop is the accumulation of ``W``, ``S1`` and ``S2`` (modulo 2^44), one
+block a cycle. A walk steps through the block centres, each at ``2*(d + pilot_length)`` after
+the one before it for a period of *d* data symbols, and the first at ``uw_length + 2*d +
+pilot_length``. Behind it the moved sums, the normalization (a leading-one search over 56 bits
+and a left shift by ``55 - lead`` in two stages, whose top 23 bits are ``n(v)``), the reciprocal
+and the gains form a pipeline that takes a block every cycle. ``R`` comes from an unrolled
+restoring divider with a 24-bit remainder that starts at 2^21, 13 stages of two quotient bits,
+each comparing the shifted remainder with one, two and three times the divisor side by side,
+which gives the same 26 bits as one bit a stage. Every product is a two-stage multiply, and a
+block's gains leave 31 cycles after the walk issues it.
+
+The gains wait in a queue of 16 blocks in layout order, and the walk issues a block only while
+the queue has a slot for it. Each entry also holds the walk and the moments after its block.
+When a block is taken into the fit, the burst keeps that walk, and the burst state saved at a
+chunk end holds it. The next chunk of the burst restarts the walk there and drops whatever the
+queue held. A chunk therefore waits up to 31 cycles for the gains of its first new block, which
+overlaps with the arrival of its first period, and from then on the queue runs ahead of the
+blocks.
+
+The phase estimator (``pbd_track_closer``) queues up to eight blocks. Each block enters the
+CORDIC when it is queued, so the measurements are in flight together, and the line update takes
+the blocks in order, four cycles for a block taken into the fit and one for the UW or a block
+that only releases a period. The four cycles hold the recursion above exactly:
+
+* the product ``b*L`` is added to ``a`` for ``pred`` and taken from ``m*2^16 + 255 - a``, whose
+  bits 31:8 are then the innovation *e* (the 255 turns the truncation of ``pred >> 8`` into that
+  of the difference),
+* the products ``e*Ka`` and ``e*Kb`` are added to ``pred*2^16 + 2^15`` and ``b*2^24 + 2^23``,
+  whose top bits are ``a'`` and, after the clamp, ``b'``,
+
+each product a two-stage multiply whose second stage also takes the sum or difference. The new
+line goes straight into the next block's prediction. The rotations of the released periods are
+then set up behind the update, one a cycle, and wait in a queue of eight toward the segment
+refinement. The line saved at a chunk end is that of the chunk's last job, and it is written
+before any symbol of that job leaves tracking, so the next chunk of the burst always loads it.
 
 Look-ahead read
 ~~~~~~~~~~~~~~~
@@ -336,7 +379,7 @@ until the closing block of period ``g + 1`` has been measured. At the end of a c
 not end the burst, the datapath reads the closing pilot block of the next period once more on
 its own, a look-ahead block. It restarts the reader and the filter at the block, interpolates
 the block with the timing offset of the next period (whose step is already stored, because it
-comes from segment ``g - 1``, and is left in place for the pass that reads that period) and
+comes from segment ``g + 1 - d``, at the latest ``g - 1``, and is left in place for the pass that reads that period) and
 sends its ``pilot_length`` symbols right after the period, with ``chunk_last`` on the last of
 them. Since the look-ahead block has the same samples and timing offset as the block read in
 its own period, its symbols are bit-identical to those, so the fit does not depend on the cuts
@@ -375,7 +418,7 @@ Symbol buffer
 
 Symbols wait in the symbol buffer until their period's line is known and the
 segment has been refined. The buffer is a 2,048-entry ring of segments rather
-than fixed halves, because the estimator takes about 30 cycles per block. It holds
+than fixed halves, so that many short periods can wait at once. It holds
 at least four periods of 271 symbols: one in the readout, one in the refinement
 pass, one waiting for the next block and one filling. It is kept twice (two
 ``pbd_ram_1r1w`` instances written together), one copy for the refinement pass
@@ -480,49 +523,85 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
      - 50
    * - Chunk overhead, last symbol issued to the next dispatch (``throughput``)
      - 8
-   * - Phase estimator per block (block end to refinement start)
-     - about 30
-   * - Smoother gains of one block, formed while the period before it arrives
-     - 29
+   * - Phase estimator, line update per block taken into the fit
+     - 4
+   * - Smoother gains, walk issue to the gains in the queue (one block a cycle)
+     - 31
    * - Refinement pass, last symbol of the segment to its correction
      - about 36
    * - Last needed sample of a burst (last periods of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
-     - 1,014
+     - 1,011
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol (``eight_ends``)
-     - 2,865
+     - 2,869
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol (``eight_worst``)
-     - 1,016 and 5,650
+     - 1,013 and 5,640
    * - Two long bursts back to back (2,050 symbols, pitch 256, ``throughput``)
-     - 0.81 symbols per cycle
+     - 0.87 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
        (``throughput_pitch32``)
-     - 0.63 symbols per cycle
+     - 0.65 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
        (``throughput_pitch1``)
-     - 0.082 symbols per cycle
-   * - Samples at the full input rate, pitch 24, 16, 4 and 1, symbols per busy cycle against
-       the input's 0.5 (``throughput_full_pitch24`` and the others)
-     - 0.649, 0.537, 0.199 and 0.103
+     - 0.37 symbols per cycle
+   * - Catch-up with every sample stored, pitch 16 and 256, symbols per busy cycle
+       (``catch_up_pitch16``, ``catch_up_pitch256``)
+     - 0.878 and 0.889
    * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
        closed (``gate_stop_ahead``)
-     - 605
+     - 813
+
+Samples at the full input rate give the following rates, in symbols per busy cycle against the
+input's 0.5 (``throughput_full_pitch1`` and the others, pilot blocks as in the Tests table).
+
+.. list-table:: Full input rate
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Pitch, pilot symbols
+     - Test
+     - Symbols per busy cycle
+   * - 1, 2
+     - ``throughput_full_pitch1``
+     - 0.504
+   * - 1, 1
+     - ``throughput_full_pitch1_pilot1``
+     - 0.393 (fails)
+   * - 4, 2
+     - ``throughput_full_pitch4``
+     - 0.577
+   * - 16, 2
+     - ``throughput_full_pitch16``
+     - 0.648
+   * - 24, 4
+     - ``throughput_full_pitch24``
+     - 0.666
+   * - 32, 2
+     - ``throughput_full_pitch32``
+     - 0.526
+   * - 256, 2
+     - ``throughput_full_pitch256``
+     - 0.828
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
-costs one cycle in the datapath, plus a wait for the step of segment ``g - 2``
-when segment ``g - 1`` is shorter than the timing loop. Every look-ahead block and
-every restart after one cost a pass set-up of about 50 cycles, so a chunk that ends
-before the last period costs one more and the last chunk of a burst two more.
-Tracking takes the first symbol of a segment only after the previous block has
-gone to the phase estimator, and the estimator takes a block only once its gains
-are ready. The gains are formed while the period before the block arrives, so they
-hold up only periods shorter than about 29 symbols. Short pilot pitches are
-therefore slower, as the table shows. With a pitch of 1 the wait for the timing
-step of segment ``g - 2`` and the phase estimator take most of the time.
+costs one cycle in the datapath, in which it applies the segment's timing step and sets up its
+symbol runs. The timing delay *d* keeps the step ahead of the segment at every pitch. Every
+look-ahead block and every restart after one cost a pass set-up of about 50 cycles, so a chunk
+that ends before the last period costs one more and the last chunk of a burst two more.
+Tracking takes a symbol a cycle. It holds its input only while four blocks wait for the phase
+estimator, which takes one every four cycles, so tracking keeps up with periods of two symbols
+or more at the input's rate. At a pitch of 1 the segment starts and the pass set-ups take most
+of the time beyond one cycle a symbol.
+
+At the full input rate the datapath reads a burst close behind its samples. It then waits for
+the samples of each segment inside the chunk, and these cycles count as busy. With pilot blocks
+of one symbol at pitch 1 they were 579 of the 1,462 busy cycles of
+``throughput_full_pitch1_pilot1``, which therefore falls below 0.5 although tracking stalled the
+datapath for only 95 cycles.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -1273,13 +1352,19 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
    * - ``last_period_cuts``
      - The same burst again with slow sample arrival and stalls, compared bit
        for bit with the first run.
-   * - ``throughput_full_pitch1``, ``throughput_full_pitch4``,
-       ``throughput_full_pitch16``, ``throughput_full_pitch24``
-     - One burst with pilot pitch 1, 4, 16 or 24 (200, 800, 1,600 and 1,440 data symbols,
-       pilot blocks of 2, 2, 2 and 4 symbols) whose samples arrive at the full input rate, one
-       pool word of four samples every four cycles. The datapath must issue at least 0.5
-       symbols a busy cycle, the input's symbol rate, because a datapath that keeps up is idle
-       for the rest. Pitches 1 and 4 fail and are marked xfail (see Limitations).
+   * - ``throughput_full_pitch1``, ``throughput_full_pitch1_pilot1``,
+       ``throughput_full_pitch4``, ``throughput_full_pitch16``, ``throughput_full_pitch24``,
+       ``throughput_full_pitch32``, ``throughput_full_pitch256``
+     - One burst with pilot pitch 1, 1, 4, 16, 24, 32 or 256 (200, 255, 800, 1,600, 1,440, 256
+       and 1,200 data symbols, pilot blocks of 2, 1, 2, 2, 4, 2 and 2 symbols) whose samples
+       arrive at the full input rate, one pool word of four samples every four cycles. The
+       datapath must issue at least 0.5 symbols a busy cycle, the input's symbol rate, because
+       a datapath that keeps up is idle for the rest. ``throughput_full_pitch1_pilot1`` fails
+       and is marked xfail (see Limitations).
+   * - ``catch_up_pitch16``, ``catch_up_pitch256``
+     - The bursts of ``throughput_full_pitch16`` and ``throughput_full_pitch256`` with every
+       sample stored before the start, so that the datapath and tracking run at their own
+       rate. The symbols are compared bit for bit, and the rate is measured.
    * - ``noise_balance``
      - A QPSK burst with a pilot block of one symbol after every data symbol (255 data
        symbols, 12 dB). The error of each tracked data symbol against its transmitted point is
@@ -1339,17 +1424,19 @@ Limitations
   correction, so the Es/N0 of a burst whose periods hold 16 data symbols reads up to
   0.14 dB high. The last period of a burst is refined only if it holds 16 data symbols or
   more, whatever the pitch.
-* The first timing step reaches the datapath two periods after the UW, so the first pilot
-  period keeps the coarse timing error (0.025 sample rms at 11.4 dB for the 16APSK rate-3/4
+* The first timing step reaches the datapath *d* periods after the UW (two for periods of 30
+  symbols or more), so the first pilot period keeps the coarse timing error (0.025 sample rms at 11.4 dB for the 16APSK rate-3/4
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* The smoother gains take 29 cycles a block and the phase estimator handles one
-  block at a time in about 30 cycles, and each segment start waits for the timing
-  step of segment ``g - 2``. Pilot periods shorter than about 30 symbols therefore
-  stall the input of tracking, and periods shorter than about 15 symbols fall below
-  the input's 0.5 symbols a cycle. At the full input rate, pitch 16 (18-symbol
-  periods) keeps up and pitches 4 and 1 do not (see Performance).
+* At the full input rate a burst with pitch 1 and pilot blocks of one symbol reaches 0.393
+  symbols a busy cycle, below the input's 0.5 (``throughput_full_pitch1_pilot1``). The
+  datapath waits for samples inside its chunk for 579 of the 1,462 busy cycles and spends one
+  cycle at each of the 255 segment starts, while tracking holds it for 95 cycles (see
+  Performance).
+* At periods shorter than 30 symbols the timing loop waits longer than two periods for each
+  step, up to 15 periods of two symbols at pitch 1. Its steps still come about 30 symbols after
+  the measurement, as they do at long periods.
 * The datapath waits for the samples up to 11 past the last symbol of a
   segment, although the last of them is needed only when the timing offset
   has reached +1 sample. This adds up to one sample (128 cycles at the slowest

@@ -62,7 +62,6 @@ module pbd_symdp_symgen
     GEN_IDLE,
     GEN_SEGMENT,
     GEN_SECOND,
-    GEN_COUNT,
     GEN_SYMBOLS,
     GEN_FINISH
   } gen_state_e;
@@ -80,6 +79,12 @@ module pbd_symdp_symgen
   logic [TIMING_DELAY_W-1:0] timing_delay_r;
   logic [TIMING_SLOT_W-1:0] slot;
   logic [TIMING_SLOT_W-1:0] next_slot;
+
+  // Symbol runs of the next segment
+  symbol_kind_e run_kind;
+  logic [8:0] run_length;
+  logic [13:0] run_data_left;
+  logic run_last_segment;
 
   // Generator registers
   logic [POSITION_W-1:0] nominal_r, nominal_nxt;
@@ -158,6 +163,30 @@ module pbd_symdp_symgen
     return sum[OFFSET_W-1:0];
   endfunction
 
+  // Set up the symbol runs of the segment, in the cycle that applies its timing step
+  always_comb begin
+    run_data_left = data_left_r;
+    if (lookahead_r) begin
+      run_kind         = SYM_AHEAD;
+      run_length       = 9'(pilot_length_r);
+      run_last_segment = 1'b1;
+    end else if (segment_r == '0) begin
+      run_kind         = SYM_UW;
+      run_length       = 9'(uw_length_r);
+      run_last_segment = 1'b0;
+    end else if (data_left_r > 14'(pilot_pitch_r)) begin
+      run_kind         = SYM_DATA;
+      run_length       = pilot_pitch_r;
+      run_data_left    = data_left_r - 14'(pilot_pitch_r);
+      run_last_segment = 1'b0;
+    end else begin
+      run_kind         = SYM_DATA;
+      run_length       = 9'(data_left_r);
+      run_data_left    = '0;
+      run_last_segment = 1'b1;
+    end
+  end
+
   always_comb begin
     state_nxt         = state_r;
     nominal_nxt       = nominal_r;
@@ -177,47 +206,35 @@ module pbd_symdp_symgen
       // Apply the timing step measured timing_delay segments back. A look-ahead block leaves the
       // step in place for the pass that reads its period.
       GEN_SEGMENT: begin
-        if (segment_r < SEGMENT_W'(timing_delay_r)) begin
-          state_nxt = two_steps_r ? GEN_SECOND : GEN_COUNT;
-        end else if (i_step_valid[slot]) begin
-          o_step_take = !lookahead_r;
-          offset_nxt  = clamp_offset(offset_sum);
-          state_nxt   = two_steps_r ? GEN_SECOND : GEN_COUNT;
+        if (segment_r < SEGMENT_W'(timing_delay_r) || i_step_valid[slot]) begin
+          if (segment_r >= SEGMENT_W'(timing_delay_r)) begin
+            o_step_take = !lookahead_r;
+            offset_nxt  = clamp_offset(offset_sum);
+          end
+          if (two_steps_r) begin
+            state_nxt = GEN_SECOND;
+          end else begin
+            kind_nxt         = run_kind;
+            run_left_nxt     = run_length;
+            data_left_nxt    = run_data_left;
+            last_segment_nxt = run_last_segment;
+            state_nxt        = GEN_SYMBOLS;
+          end
         end
       end
 
       // A look-ahead block of the period after the next also applies the step of that period
       GEN_SECOND: begin
-        if (segment_r + 1'b1 < SEGMENT_W'(timing_delay_r)) begin
-          state_nxt = GEN_COUNT;
-        end else if (i_step_valid[next_slot]) begin
-          offset_nxt = clamp_offset(offset_second);
-          state_nxt  = GEN_COUNT;
+        if (segment_r + 1'b1 < SEGMENT_W'(timing_delay_r) || i_step_valid[next_slot]) begin
+          if (segment_r + 1'b1 >= SEGMENT_W'(timing_delay_r)) begin
+            offset_nxt = clamp_offset(offset_second);
+          end
+          kind_nxt         = run_kind;
+          run_left_nxt     = run_length;
+          data_left_nxt    = run_data_left;
+          last_segment_nxt = run_last_segment;
+          state_nxt        = GEN_SYMBOLS;
         end
-      end
-
-      // Set up the symbol runs of the segment
-      GEN_COUNT: begin
-        if (lookahead_r) begin
-          kind_nxt         = SYM_AHEAD;
-          run_left_nxt     = 9'(pilot_length_r);
-          last_segment_nxt = 1'b1;
-        end else if (segment_r == '0) begin
-          kind_nxt         = SYM_UW;
-          run_left_nxt     = 9'(uw_length_r);
-          last_segment_nxt = 1'b0;
-        end else if (data_left_r > 14'(pilot_pitch_r)) begin
-          kind_nxt         = SYM_DATA;
-          run_left_nxt     = pilot_pitch_r;
-          data_left_nxt    = data_left_r - 14'(pilot_pitch_r);
-          last_segment_nxt = 1'b0;
-        end else begin
-          kind_nxt         = SYM_DATA;
-          run_left_nxt     = 9'(data_left_r);
-          data_left_nxt    = '0;
-          last_segment_nxt = 1'b1;
-        end
-        state_nxt = GEN_SYMBOLS;
       end
 
       // Emit one symbol a cycle

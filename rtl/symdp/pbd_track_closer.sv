@@ -73,8 +73,10 @@ module pbd_track_closer
 
   // Line update, four cycles a block taken in
   logic [3:0] update_r;
+  // The update reads only the gains and the fields that go on to the rotations
+  /* verilator lint_off UNUSEDSIGNAL */
   close_job_t work_r;
-  logic [15:0] work_measured_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_t line_r;
   line_t line_now;
   line_t start_line;
@@ -85,7 +87,10 @@ module pbd_track_closer
   logic [LINE_W-1:0] phase_before_r;
   logic signed [LINE_W-1:0] slope_before_r;
   logic [LINE_W-1:0] predicted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits 7:0 of the difference lie below the innovation
   logic [LINE_W-1:0] innovation_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LINE_W-1:0] predicted_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the bits of the line are kept from each sum
@@ -209,7 +214,6 @@ module pbd_track_closer
   always_ff @(posedge i_clk) begin
     if (start) begin
       work_r            <= head;
-      work_measured_r   <= measured;
       innovation_base_r <= {measured, 16'd255} - start_line.phase;
       phase_before_r    <= start_line.phase;
       slope_before_r    <= start_line.slope;

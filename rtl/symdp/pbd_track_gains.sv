@@ -46,7 +46,11 @@ module pbd_track_gains
   logic [SLOT_W:0] head_r;
   logic [SLOT_W:0] tail_r;
   logic [GAINS_DEPTH-1:0] ready_r;
-  gains_entry_t entry_r[GAINS_DEPTH];
+  logic [CENTRE_W-1:0] position_r[GAINS_DEPTH];
+  logic [DISTANCE_W-1:0] distance_r[GAINS_DEPTH];
+  gains_walk_t after_r[GAINS_DEPTH];
+  logic [PHASE_GAIN_W-1:0] phase_gain_r[GAINS_DEPTH];
+  logic [SLOPE_GAIN_W-1:0] slope_gain_r[GAINS_DEPTH];
   logic issue;
   logic [8:0] period_data;
 
@@ -198,7 +202,9 @@ module pbd_track_gains
     weight_centre_r[1] <= weight_centre_r[0];
   end
 
-  // Sum the moments in block order and keep the walk after each block
+  // Sum the moments in block order and keep the walk after each block. The moments of the walk
+  // issued with a block are stale and are replaced by the sums.
+  /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge i_clk) begin
     issue_t done;
     done = walk_issue_r[WALK_LATENCY];
@@ -207,17 +213,18 @@ module pbd_track_gains
       first_sum_r  <= i_load_walk.first;
       second_sum_r <= i_load_walk.second;
     end else if (walk_valid_r[WALK_LATENCY]) begin
-      weight_sum_r                    <= weight_sum_r + WEIGHT_W'(i_weight);
-      first_sum_r                     <= first_sum_r + weight_centre_r[1];
-      second_sum_r                    <= second_sum_r + SECOND_W'(weight_square);
-      entry_r[done.slot].position     <= done.position;
-      entry_r[done.slot].distance     <= done.distance;
-      entry_r[done.slot].after        <= done.next;
-      entry_r[done.slot].after.weight <= weight_sum_r + WEIGHT_W'(i_weight);
-      entry_r[done.slot].after.first  <= first_sum_r + weight_centre_r[1];
-      entry_r[done.slot].after.second <= second_sum_r + SECOND_W'(weight_square);
+      weight_sum_r              <= weight_sum_r + WEIGHT_W'(i_weight);
+      first_sum_r               <= first_sum_r + weight_centre_r[1];
+      second_sum_r              <= second_sum_r + SECOND_W'(weight_square);
+      position_r[done.slot]     <= done.position;
+      distance_r[done.slot]     <= done.distance;
+      after_r[done.slot]        <= done.next;
+      after_r[done.slot].weight <= weight_sum_r + WEIGHT_W'(i_weight);
+      after_r[done.slot].first  <= first_sum_r + weight_centre_r[1];
+      after_r[done.slot].second <= second_sum_r + SECOND_W'(weight_square);
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -458,8 +465,8 @@ module pbd_track_gains
     phase_rounded = phase_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (PHASE_GAIN_SHIFT - 1));
     slope_rounded = slope_product + (DIVISOR_W + GAIN_RECIPROCAL_W + 1)'(1 << (SLOPE_GAIN_SHIFT - 1));
     if (valid_r[STAGES-1]) begin
-      entry_r[slot_r[STAGES-1]].phase_gain <= phase_rounded[PHASE_GAIN_SHIFT+:PHASE_GAIN_W];
-      entry_r[slot_r[STAGES-1]].slope_gain <= slope_rounded[SLOPE_GAIN_SHIFT+:SLOPE_GAIN_W];
+      phase_gain_r[slot_r[STAGES-1]] <= phase_rounded[PHASE_GAIN_SHIFT+:PHASE_GAIN_W];
+      slope_gain_r[slot_r[STAGES-1]] <= slope_rounded[SLOPE_GAIN_SHIFT+:SLOPE_GAIN_W];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -480,7 +487,13 @@ module pbd_track_gains
   end
 
   assign o_valid = ready_r[head_r[SLOT_W-1:0]];
-  assign o_entry = entry_r[head_r[SLOT_W-1:0]];
+  assign o_entry = '{
+          phase_gain: phase_gain_r[head_r[SLOT_W-1:0]],
+          slope_gain: slope_gain_r[head_r[SLOT_W-1:0]],
+          position: position_r[head_r[SLOT_W-1:0]],
+          distance: distance_r[head_r[SLOT_W-1:0]],
+          after: after_r[head_r[SLOT_W-1:0]]
+      };
 
 `ifndef SYNTHESIS
   a_take_when_ready :

@@ -17,8 +17,11 @@ module pbd_track_mac #(
     output logic        [OUT_W-1:0] o_difference
 );
 
+  // An output narrower than the product leaves the top partial-product bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [A_W+LOW_W:0] low_r;
   logic signed [A_W+HIGH_W-1:0] high_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [OUT_W-1:0] sum_r;
   logic [OUT_W-1:0] difference_r;
 
