@@ -1298,6 +1298,11 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
    * - ``cuts``, ``cuts_stall``
      - The same bursts again with slow sample arrival (many chunk cuts), other
        contexts and random stalls, compared bit for bit with the first run.
+   * - ``short_cuts``
+     - The pitch-1 bursts of ``throughput_full_pitch1`` and ``throughput_full_pitch1_pilot1``
+       (periods of three and two symbols, timing delays of 11 and 16 segments), each read in
+       one chunk and then with slow sample arrival and random stalls in many chunks, compared
+       bit for bit with the first run.
    * - ``r3``, ``r3_stall``
      - Two pitch-32 bursts alone, then together with real-time arrival so that
        their chunks alternate, compared bit for bit with the single runs.

@@ -418,6 +418,13 @@ module pbd_symdp_tb;
         for (int b = 0; b < 7; b++) add_job(b, b, 20 + 10 * b, 0, 0, -1);
         for (int b = 0; b < 7; b++) add_job(b, 31 - b, 10 + 30 * b, 8 + 3 * b, 1, b);
       end
+      "short_cuts": begin
+        // Periods of two and three symbols keep up to 16 timing steps of a burst in flight
+        add_job(14, 0, 20, 0, 0, -1);
+        add_job(18, 1, 30, 0, 0, -1);
+        add_job(14, 2, 10, 9, 1, 0);
+        add_job(18, 3, 40, 13, 1, 1);
+      end
       "r3": begin
         add_job(1, 4, 20, 0, 0, -1);
         add_job(2, 5, 20, 0, 0, -1);
