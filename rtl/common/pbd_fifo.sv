@@ -8,6 +8,7 @@ module pbd_fifo #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_flush,
     input  logic               i_valid,
     output logic               o_ready,
     input  logic [  WIDTH-1:0] i_data,
@@ -28,8 +29,8 @@ module pbd_fifo #(
   assign o_valid = (count_r != '0);
   assign o_data = entry_r[head_r];
   assign o_count = count_r;
-  assign push = i_valid && o_ready;
-  assign pop = o_valid && i_ready;
+  assign push = i_valid && o_ready && !i_flush;
+  assign pop = o_valid && i_ready && !i_flush;
 
   // Advance the pointers
   always_comb begin
@@ -49,6 +50,13 @@ module pbd_fifo #(
       count_nxt = count_r + 1'b1;
     end else if (pop && !push) begin
       count_nxt = count_r - 1'b1;
+    end
+
+    // Empty on a flush, dropping any entry offered in the same cycle
+    if (i_flush) begin
+      head_nxt  = '0;
+      tail_nxt  = '0;
+      count_nxt = '0;
     end
   end
 
@@ -77,9 +85,12 @@ module pbd_fifo #(
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
+    o_valid && !i_ready && !i_flush |=> o_valid && $stable(
       o_data
   ));
+
+  a_flush_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !o_valid && o_ready);
 `endif
 
 endmodule

@@ -287,6 +287,7 @@ module pbd_debug_monitors
   ) u_report_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(report_data_valid_r && report_data_last_r && !report_first_r),
       .o_ready(report_push_ready),
       .i_data (report_push),

@@ -512,6 +512,7 @@ module pbd_demap
   ) u_llr_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (fifo_in),

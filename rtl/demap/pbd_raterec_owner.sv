@@ -333,6 +333,7 @@ module pbd_raterec_owner
   ) u_job_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(job_push),
       .o_ready(job_fifo_ready),
       .i_data ({i_marker.ctx, i_marker.buffer}),

@@ -134,6 +134,7 @@ module pbd_detect_reader
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(i_data_valid),
       .o_ready(fifo_ready),
       .i_data (i_data),

@@ -598,6 +598,7 @@ module pbd_ingest
   ) u_output_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (fifo_input),

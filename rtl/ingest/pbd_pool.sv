@@ -334,6 +334,7 @@ module pbd_pool
   ) u_window (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(window_push_r),
       .o_ready(window_ready),
       .i_data (i3_ctx_r),
@@ -528,6 +529,7 @@ module pbd_pool
   ) u_endings (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(over_capacity || overrun),
       .o_ready(ending_ready),
       .i_data (ending_push),

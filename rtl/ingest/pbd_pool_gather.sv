@@ -410,6 +410,7 @@ module pbd_pool_gather
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
         .i_valid(emit[j]),
         .o_ready(queue_ready[j]),
         .i_data (word[j]),

@@ -78,6 +78,7 @@ module pbd_pool_reader
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(lookup_valid_r[1]),
       .o_ready(queue_ready),
       .i_data (lookup),

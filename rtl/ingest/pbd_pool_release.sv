@@ -73,6 +73,7 @@ module pbd_pool_release
   ) u_internal (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(i_internal_valid),
       .o_ready(internal_ready),
       .i_data (i_internal_ctx),

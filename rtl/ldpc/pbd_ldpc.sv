@@ -330,6 +330,7 @@ module pbd_ldpc
   ) u_hard_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(decoder_hard_valid && (decoder_hard_column < COLUMN_W'(BG2_INFO_COLUMNS))),
       .o_ready(fifo_ready),
       .i_data ({decoder_hard_column, decoder_hard_bits}),

@@ -116,6 +116,7 @@ module pbd_output_intake
     ) u_beat_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
         .i_valid(i_hard_valid[engine]),
         .o_ready(o_hard_ready[engine]),
         .i_data (i_hard[engine]),

@@ -364,6 +364,7 @@ module pbd_output_order
   ) u_report_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(stage_valid_r),
       .o_ready(report_ready),
       .i_data (entry),
@@ -379,6 +380,7 @@ module pbd_output_order
   ) u_stream_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(push_stream),
       .o_ready(stream_ready),
       .i_data (stream_job),

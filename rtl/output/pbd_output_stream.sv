@@ -164,6 +164,7 @@ module pbd_output_stream
   ) u_beat_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(read_valid_r),
       .o_ready(beat_ready),
       .i_data (beat),

@@ -84,6 +84,7 @@ module pbd_output_verdict
     ) u_outcome_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
         .i_valid(i_outcome_valid[source]),
         .o_ready(o_outcome_ready[source]),
         .i_data (i_outcome[source]),

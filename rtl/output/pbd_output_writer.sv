@@ -188,6 +188,7 @@ module pbd_output_writer
   ) u_inflight_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(load),
       .o_ready(inflight_push_ready),
       .i_data (inflight_entry),

@@ -828,6 +828,7 @@ module pbd_symdp
   ) u_symbol_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(interp_valid),
       .o_ready(queue_ready),
       .i_data (interp_beat),

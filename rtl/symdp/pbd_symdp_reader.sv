@@ -374,7 +374,8 @@ module pbd_symdp_reader
       .DEPTH(FIFO_DEPTH)
   ) u_data_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_flush),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(i_data_valid),
       .o_ready(fifo_ready),
       .i_data (i_data),

@@ -305,6 +305,7 @@ module pbd_track
   ) u_input (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(i_symbol_valid),
       .o_ready(o_symbol_ready),
       .i_data (i_symbol),

@@ -177,6 +177,7 @@ module pbd_track_gardner
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(push_r),
       .o_ready(fifo_ready),
       .i_data (update_r),

@@ -214,6 +214,7 @@ module pbd_track_readout
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(refined_valid),
       .o_ready(queue_ready),
       .i_data (refined_beat),

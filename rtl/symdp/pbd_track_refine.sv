@@ -157,6 +157,7 @@ module pbd_track_refine
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(take),
       .o_ready(job_fifo_ready),
       .i_data (i_job),
@@ -340,6 +341,7 @@ module pbd_track_refine
   ) u_results (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(result_push),
       .o_ready(result_ready),
       .i_data (correction_r),

@@ -261,6 +261,7 @@ module pbd_timeplan_fetch
   ) u_desc_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(push),
       .o_ready(fifo_ready),
       .i_data ({receive_index_r, m_axi_rdata, first_beat_r}),

@@ -1,0 +1,2 @@
+rtl/common/pbd_fifo.sv
+dv/unit/fifo/pbd_fifo_tb.sv
