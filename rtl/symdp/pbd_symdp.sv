@@ -64,6 +64,7 @@ module pbd_symdp
 );
 
   localparam int OUTPUT_DEPTH = 32;
+  localparam int PREPARE_STEPS = 5;
   localparam int OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int STATIC_W = $bits(burst_static_t);
   localparam int START_W = $bits(burst_start_t);
@@ -85,12 +86,9 @@ module pbd_symdp
     CHUNK_RUN,
     CHUNK_DRAIN,
     CHUNK_NEXT,
-    CHUNK_AHEAD_COUNT,
+    CHUNK_RESTART,
     CHUNK_AHEAD_SYMBOL,
     CHUNK_SAVE_COUNT,
-    CHUNK_SAVE_END,
-    CHUNK_SAVE_SECOND,
-    CHUNK_SAVE_NEED,
     CHUNK_SAVE,
     ABORT_WAIT,
     ABORT_LOAD,
@@ -134,18 +132,29 @@ module pbd_symdp
   logic [8:0] save_data_r;
   logic [13:0] save_rest_r;
   logic [15:0] save_second_r;
-  logic [8:0] ahead_data_r;
+  logic restart_follows;
+  logic [PREPARE_STEPS-1:0] prepare_r;
+  logic prepared_r;
+  logic [15:0] setup_symbol;
+  logic setup_word;
+  logic setup_offset;
+  logic setup_phase;
   logic lookahead_r;
   logic ahead_first_r;
   logic ahead_first;
   logic resume_r;
   logic reader_resume;
+  logic through_r;
+  logic reader_through;
   logic [15:0] save_history_r;
   logic [15:0] save_end_r;
+  logic [15:0] save_symbol_r;
+  logic [16:0] save_base_r;
   logic [15:0] save_need_r;
   burst_progress_t saved_r;
   logic saved_done_r;
   logic chunk_start;
+  logic phase_load;
   logic flush;
 
   // Scheduler links
@@ -343,6 +352,7 @@ module pbd_symdp
     state_read_ctx = sched_pick;
     dispatch       = 1'b0;
     chunk_start    = 1'b0;
+    phase_load     = 1'b0;
     flush          = 1'b0;
     save           = 1'b0;
     progress_write = 1'b0;
@@ -363,17 +373,23 @@ module pbd_symdp
           state_nxt  = CHUNK_WAIT;
         end
       end
-      CHUNK_WAIT:         state_nxt = CHUNK_LOAD;
-      CHUNK_LOAD:         state_nxt = CHUNK_FIRST_AHEAD;
-      CHUNK_FIRST_AHEAD:  state_nxt = CHUNK_WORD;
-      CHUNK_WORD:         state_nxt = CHUNK_OFFSET;
-      CHUNK_OFFSET:       state_nxt = CHUNK_PRODUCT;
-      CHUNK_PRODUCT:      state_nxt = CHUNK_PRODUCT_WAIT;
+      CHUNK_WAIT:        state_nxt = CHUNK_LOAD;
+      CHUNK_LOAD:        state_nxt = CHUNK_FIRST_AHEAD;
+      CHUNK_FIRST_AHEAD: state_nxt = CHUNK_WORD;
+      CHUNK_WORD:        state_nxt = CHUNK_OFFSET;
+      CHUNK_OFFSET:      state_nxt = CHUNK_PRODUCT;
+
+      // Start the reader and the generator while the phase is worked out, because the first
+      // samples cannot arrive before the phase is loaded
+      CHUNK_PRODUCT: begin
+        chunk_start = 1'b1;
+        state_nxt   = CHUNK_PRODUCT_WAIT;
+      end
       CHUNK_PRODUCT_WAIT: state_nxt = CHUNK_PHASE;
       CHUNK_PHASE:        state_nxt = CHUNK_START;
       CHUNK_START: begin
-        chunk_start = 1'b1;
-        state_nxt   = CHUNK_RUN;
+        phase_load = 1'b1;
+        state_nxt  = CHUNK_RUN;
       end
       CHUNK_RUN: begin
         if (generator_done) begin
@@ -390,22 +406,22 @@ module pbd_symdp
       // Read the next closing block after a period that leaves the burst unfinished, then go on
       // with the last period or save
       CHUNK_NEXT: begin
-        if (lookahead_r && ahead_first_r) begin
-          state_nxt = CHUNK_WORD;
-        end else if (!lookahead_r && !saved_done_r && !ahead_first_r) begin
-          state_nxt = CHUNK_AHEAD_COUNT;
-        end else if (lookahead_r && resume_r) begin
-          state_nxt = CHUNK_WORD;
+        if (restart_follows) begin
+          state_nxt = CHUNK_RESTART;
+        end else if (!lookahead_r && !saved_done_r && !ahead_first_r && !through_r) begin
+          state_nxt = CHUNK_AHEAD_SYMBOL;
         end else begin
           state_nxt = CHUNK_SAVE_COUNT;
         end
       end
-      CHUNK_AHEAD_COUNT:  state_nxt = CHUNK_AHEAD_SYMBOL;
       CHUNK_AHEAD_SYMBOL: state_nxt = CHUNK_WORD;
-      CHUNK_SAVE_COUNT:   state_nxt = CHUNK_SAVE_END;
-      CHUNK_SAVE_END:     state_nxt = CHUNK_SAVE_SECOND;
-      CHUNK_SAVE_SECOND:  state_nxt = CHUNK_SAVE_NEED;
-      CHUNK_SAVE_NEED:    state_nxt = CHUNK_SAVE;
+
+      // The restart after a look-ahead block was set up while the block was read
+      CHUNK_RESTART: begin
+        chunk_start = 1'b1;
+        state_nxt   = CHUNK_START;
+      end
+      CHUNK_SAVE_COUNT: state_nxt = CHUNK_SAVE;
       CHUNK_SAVE: begin
         if (release_ready) begin
           save                     = 1'b1;
@@ -417,8 +433,8 @@ module pbd_symdp
           state_nxt                = CHUNK_IDLE;
         end
       end
-      ABORT_WAIT:         state_nxt = ABORT_LOAD;
-      ABORT_LOAD:         state_nxt = ABORT_SEND;
+      ABORT_WAIT:       state_nxt = ABORT_LOAD;
+      ABORT_LOAD:       state_nxt = ABORT_SEND;
       ABORT_SEND: begin
         if (release_ready && outcome_ready) begin
           release_push             = 1'b1;
@@ -430,7 +446,7 @@ module pbd_symdp
           state_nxt                = CHUNK_IDLE;
         end
       end
-      default:            state_nxt = CHUNK_IDLE;
+      default:          state_nxt = CHUNK_IDLE;
     endcase
   end
 
@@ -449,9 +465,29 @@ module pbd_symdp
   assign ahead_first = (progress_r.next_segment != '0) && (progress_r.data_left > 14'(static_r.pilot_pitch))
       && (progress_r.data_left <= 14'({static_r.pilot_pitch, 1'b0}));
 
+  // Set up the restart after a look-ahead block from the saved progress while the block is read
+  assign restart_follows = lookahead_r && (ahead_first_r || resume_r);
+  assign setup_symbol = prepare_r[0] ? saved_r.next_symbol : progress_r.next_symbol;
+  assign setup_word = (state_r == CHUNK_WORD) || prepare_r[0];
+  assign setup_offset = (state_r == CHUNK_OFFSET) || prepare_r[1];
+  assign setup_phase = (state_r == CHUNK_PHASE) || prepare_r[PREPARE_STEPS-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prepare_r  <= '0;
+      prepared_r <= 1'b0;
+    end else begin
+      prepare_r <= {prepare_r[PREPARE_STEPS-2:0], (state_r == CHUNK_START) && restart_follows};
+      if (prepare_r[PREPARE_STEPS-1]) begin
+        prepared_r <= 1'b1;
+      end else if (state_r == CHUNK_RESTART || state_r == CHUNK_IDLE) begin
+        prepared_r <= 1'b0;
+      end
+    end
+  end
+
   // Find the first sample of the filter history
-  assign history_start = {1'b0, start_r.start_sample} + {progress_r.next_symbol, 1'b0}
-      - 17'(HISTORY_MARGIN);
+  assign history_start = {1'b0, start_r.start_sample} + {setup_symbol, 1'b0} - 17'(HISTORY_MARGIN);
 
   // Capture the burst state and set up the chunk
   always_ff @(posedge i_clk) begin
@@ -485,12 +521,9 @@ module pbd_symdp
     end
 
     // Set up the look-ahead pass at the block, and the last period after it, from the saved state
-    if (state_r == CHUNK_AHEAD_COUNT) begin
-      ahead_data_r <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(saved_r.data_left);
-    end
     if (state_r == CHUNK_AHEAD_SYMBOL) begin
       progress_r             <= saved_r;
-      progress_r.next_symbol <= saved_r.next_symbol + 16'(ahead_data_r);
+      progress_r.next_symbol <= saved_r.next_symbol + 16'(save_data_r);
     end
     if (state_r == CHUNK_NEXT && lookahead_r && (resume_r || ahead_first_r)) begin
       progress_r <= saved_r;
@@ -512,14 +545,14 @@ module pbd_symdp
     // First word of the filter history and the nominal position. A burst found at the first lag
     // can start up to one sample before the window, so its history is cut at the first stored
     // sample, which still holds the 11 samples that the filter and interpolator need.
-    if (state_r == CHUNK_WORD) begin
+    if (setup_word) begin
       history_r <= history_start[16] ? '0 : history_start[15:0];
       position_r <= {start_r.start_sample, start_r.timing_fraction, 8'd0}
-          + {progress_r.next_symbol[14:0], 17'd0};
+          + {setup_symbol[14:0], 17'd0};
     end
 
     // Phase of the first sample read
-    if (state_r == CHUNK_OFFSET) begin
+    if (setup_offset) begin
       first_word_r <= history_r >> 2;
       phase_offset_r <= $signed(
           {1'b0, history_r[15:2], 2'b00}
@@ -529,7 +562,7 @@ module pbd_symdp
       filter_first_r <= {history_r[15:2], 2'b00} - 16'(MF_UNIQUE_TAPS - 1);
     end
 
-    if (state_r == CHUNK_PHASE) begin
+    if (setup_phase) begin
       phase_start_r <= {start_r.phase, 8'd0} + phase_product[PHASE_W-1:0];
     end
   end
@@ -550,33 +583,34 @@ module pbd_symdp
       saved_r      <= generator_progress;
       saved_done_r <= generator_burst_done;
       resume_r     <= reader_resume;
+      through_r    <= reader_through;
     end else if (state_r == CHUNK_FIRST_AHEAD) begin
       saved_r <= progress_r;
     end
 
-    // The next chunk waits for the end of its second period, or of its first when that is the last
-    if (state_r == CHUNK_SAVE_COUNT) begin
-      save_data_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(saved_r.data_left);
-      save_rest_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ?
-          saved_r.data_left - 14'(static_r.pilot_pitch) : '0;
-      save_history_r <= start_r.start_sample - 16'(HISTORY_MARGIN) + (saved_r.next_symbol << 1);
+  end
+
+  // Follow the saved progress with the release point and the words that the next chunk waits
+  // for, the end of its second period or of its first when that is the last. The chunk is saved
+  // no earlier than three cycles after the progress settles.
+  always_ff @(posedge i_clk) begin
+    save_data_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(saved_r.data_left);
+    save_rest_r    <= (saved_r.data_left > 14'(static_r.pilot_pitch)) ?
+        saved_r.data_left - 14'(static_r.pilot_pitch) : '0;
+    save_history_r <= start_r.start_sample - 16'(HISTORY_MARGIN) + (saved_r.next_symbol << 1);
+    save_symbol_r <= saved_r.next_symbol;
+
+    save_end_r <= save_symbol_r + 16'(save_data_r) + 16'(static_r.pilot_length) - 16'd1;
+    if (save_rest_r == '0) begin
+      save_second_r <= '0;
+    end else if (save_rest_r > 14'(static_r.pilot_pitch)) begin
+      save_second_r <= 16'(static_r.pilot_pitch) + 16'(static_r.pilot_length);
+    end else begin
+      save_second_r <= 16'(save_rest_r) + 16'(static_r.pilot_length);
     end
-    if (state_r == CHUNK_SAVE_END) begin
-      save_end_r <= saved_r.next_symbol + 16'(save_data_r) + 16'(static_r.pilot_length) - 16'd1;
-      if (save_rest_r == '0) begin
-        save_second_r <= '0;
-      end else if (save_rest_r > 14'(static_r.pilot_pitch)) begin
-        save_second_r <= 16'(static_r.pilot_pitch) + 16'(static_r.pilot_length);
-      end else begin
-        save_second_r <= 16'(save_rest_r) + 16'(static_r.pilot_length);
-      end
-    end
-    if (state_r == CHUNK_SAVE_SECOND) begin
-      save_end_r <= save_end_r + save_second_r;
-    end
-    if (state_r == CHUNK_SAVE_NEED) begin
-      save_need_r <= 16'((17'(start_r.start_sample) + 17'(NEED_ROUND) + {save_end_r, 1'b0}) >> 2);
-    end
+    save_base_r <= 17'(start_r.start_sample) + 17'(NEED_ROUND);
+
+    save_need_r <= 16'((save_base_r + {16'(save_end_r + save_second_r), 1'b0}) >> 2);
   end
 
   // Keep timing steps until their segment starts
@@ -625,6 +659,7 @@ module pbd_symdp
       .i_uw_length    (static_r.uw_length),
       .i_pilot_pitch  (static_r.pilot_pitch),
       .i_pilot_length (static_r.pilot_length),
+      .i_phase_load   (phase_load),
       .i_phase        (phase_start_r),
       .i_frequency    (start_r.frequency),
       .i_fill_words   (active_fill_words),
@@ -639,6 +674,7 @@ module pbd_symdp
       .o_end_valid    (end_valid),
       .o_end_segment  (end_segment),
       .o_resume       (reader_resume),
+      .o_through      (reader_through),
       .i_sample_limit (sample_limit),
       .o_pair_valid   (pair_valid),
       .o_pair         (pair),
@@ -712,6 +748,7 @@ module pbd_symdp
       .i_head_segment (head_segment),
       .i_end_valid    (end_valid),
       .i_end_segment  (end_segment),
+      .i_through      (reader_through),
       .i_filter_valid (filter_valid),
       .i_filter_real  (filter_real),
       .i_filter_imag  (filter_imag),
@@ -910,10 +947,19 @@ module pbd_symdp
 
   // A look-ahead pass follows only a period that leaves its burst unfinished
   a_lookahead_before_burst_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHUNK_AHEAD_COUNT |-> !saved_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHUNK_AHEAD_SYMBOL |-> !saved_done_r);
+
+  a_restart_prepared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHUNK_RESTART |-> prepared_r);
 
   a_lookahead_no_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookahead_r |-> !dispatch && !save);
+
+  // The release point and the next need follow the saved progress three cycles late
+  a_save_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CHUNK_SAVE |-> $past(
+      saved_r, 3
+  ) == saved_r);
 
   a_flush_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !reader_busy);

@@ -23,6 +23,7 @@ module pbd_symdp_reader
     input logic        [               7:0] i_uw_length,
     input logic        [               8:0] i_pilot_pitch,
     input logic        [               3:0] i_pilot_length,
+    input logic                             i_phase_load,
     input logic        [       PHASE_W-1:0] i_phase,
     input logic signed [              23:0] i_frequency,
 
@@ -43,6 +44,7 @@ module pbd_symdp_reader
     output logic                 o_end_valid,
     output logic [SEGMENT_W-1:0] o_end_segment,
     output logic                 o_resume,
+    output logic                 o_through,
 
     // Sample pairs toward the derotator
     input  logic    [       15:0] i_sample_limit,
@@ -55,17 +57,22 @@ module pbd_symdp_reader
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int PLAN_DEPTH = 2;
 
+  // Words from the first one of a pass that its first segment always needs (history, one
+  // symbol and the tail), so they are read before the plan is ready
+  localparam int EARLY_WORDS = 5;
+
+  // Periods up to this pitch are read through to their closing block rather than restarted at it
+  localparam int THROUGH_PITCH = 32;
+
   typedef enum logic [1:0] {
     READ_IDLE,
     READ_RUN,
     READ_DONE
   } read_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     PLAN_IDLE,
     PLAN_COUNT,
-    PLAN_END,
-    PLAN_NEXT,
     PLAN_WORD,
     PLAN_PUSH
   } plan_state_e;
@@ -86,11 +93,12 @@ module pbd_symdp_reader
   logic [SEGMENT_W-1:0] plan_segment_r, plan_segment_nxt;
   logic [SYMBOL_INDEX_W-1:0] plan_first_r, plan_first_nxt;
   logic [13:0] plan_data_left_r, plan_data_left_nxt;
-  logic [8:0] plan_data_r, plan_data_nxt;
+  logic [8:0] plan_data;
   logic [SYMBOL_INDEX_W-1:0] plan_end_r, plan_end_nxt;
-  logic [SYMBOL_INDEX_W-1:0] plan_need_end_r, plan_need_end_nxt;
-  logic [15:0] plan_word_r, plan_word_nxt;
-  logic [15:0] plan_need_word_r, plan_need_word_nxt;
+  logic [15:0] plan_sum_r, plan_sum_nxt;
+  logic [SYMBOL_INDEX_W-1:0] plan_next_length_r, plan_next_length_nxt;
+  logic [15:0] plan_word;
+  logic [15:0] plan_need_word;
   logic plan_last_r, plan_last_nxt;
 
   // Planned segments, oldest first
@@ -110,6 +118,8 @@ module pbd_symdp_reader
   logic [SEGMENT_W-1:0] head_segment_r, head_segment_nxt;
   logic end_valid_r, end_valid_nxt;
   logic resume_r, resume_nxt;
+  logic through_r, through_nxt;
+  logic [15:0] early_last_r;
   logic [SEGMENT_W-1:0] end_segment_r, end_segment_nxt;
   logic credit;
   logic next_filled;
@@ -123,6 +133,7 @@ module pbd_symdp_reader
   logic half_r, half_nxt;
   logic [15:0] pair_index_r, pair_index_nxt;
   logic [PHASE_W-1:0] phase_r, phase_nxt;
+  logic phase_ready_r;
   logic [PHASE_W-1:0] phase_step_r;
   logic [PHASE_W-1:0] frequency_r;
   logic pair_valid_r;
@@ -137,6 +148,7 @@ module pbd_symdp_reader
       lookahead_r    <= i_lookahead;
       straight_r     <= i_straight;
       tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
+      early_last_r   <= i_first_word + 16'(EARLY_WORDS);
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
       pilot_length_r <= i_pilot_length;
@@ -147,55 +159,52 @@ module pbd_symdp_reader
 
   // Plan one segment at a time: its data count, last symbol and last word
   always_comb begin
-    plan_state_nxt     = plan_state_r;
-    plan_segment_nxt   = plan_segment_r;
-    plan_first_nxt     = plan_first_r;
-    plan_data_left_nxt = plan_data_left_r;
-    plan_data_nxt      = plan_data_r;
-    plan_end_nxt       = plan_end_r;
-    plan_need_end_nxt  = plan_need_end_r;
-    plan_word_nxt      = plan_word_r;
-    plan_need_word_nxt = plan_need_word_r;
-    plan_last_nxt      = plan_last_r;
-    queue_push         = 1'b0;
+    if (plan_segment_r == '0 || lookahead_r) begin
+      plan_data = '0;
+    end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
+      plan_data = pilot_pitch_r;
+    end else begin
+      plan_data = 9'(plan_data_left_r);
+    end
+  end
+
+  assign plan_word      = plan_sum_r >> 2;
+  assign plan_need_word = (plan_sum_r + (plan_next_length_r << 1)) >> 2;
+
+  always_comb begin
+    plan_state_nxt       = plan_state_r;
+    plan_segment_nxt     = plan_segment_r;
+    plan_first_nxt       = plan_first_r;
+    plan_data_left_nxt   = plan_data_left_r;
+    plan_end_nxt         = plan_end_r;
+    plan_sum_nxt         = plan_sum_r;
+    plan_next_length_nxt = plan_next_length_r;
+    plan_last_nxt        = plan_last_r;
+    queue_push           = 1'b0;
 
     case (plan_state_r)
       PLAN_COUNT: begin
-        if (plan_segment_r == '0 || lookahead_r) begin
-          plan_data_nxt = '0;
-        end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
-          plan_data_nxt = pilot_pitch_r;
-        end else begin
-          plan_data_nxt = 9'(plan_data_left_r);
-        end
-        plan_state_nxt = PLAN_END;
-      end
-      PLAN_END: begin
         if (plan_segment_r == '0) begin
           plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(uw_length_r) - 1'b1;
         end else begin
-          plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(plan_data_r) + SYMBOL_INDEX_W'(pilot_length_r) - 1'b1;
+          plan_end_nxt = plan_first_r + SYMBOL_INDEX_W'(plan_data) + SYMBOL_INDEX_W'(pilot_length_r) - 1'b1;
         end
-        plan_data_left_nxt = plan_data_left_r - 14'(plan_data_r);
-        plan_last_nxt = lookahead_r || ((plan_segment_r != '0) && (plan_data_left_r == 14'(plan_data_r)));
-        plan_state_nxt = PLAN_NEXT;
+        plan_data_left_nxt = plan_data_left_r - 14'(plan_data);
+        plan_last_nxt = lookahead_r || ((plan_segment_r != '0) && (plan_data_left_r == 14'(plan_data)));
+        plan_state_nxt = PLAN_WORD;
       end
 
       // A period goes on only when the closing block of the next one is stored
-      PLAN_NEXT: begin
-        if (plan_last_r) begin
-          plan_need_end_nxt = plan_end_r;
-        end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
-          plan_need_end_nxt = plan_end_r + SYMBOL_INDEX_W'(pilot_pitch_r) + SYMBOL_INDEX_W'(pilot_length_r);
-        end else begin
-          plan_need_end_nxt = plan_end_r + SYMBOL_INDEX_W'(plan_data_left_r) + SYMBOL_INDEX_W'(pilot_length_r);
-        end
-        plan_state_nxt = PLAN_WORD;
-      end
       PLAN_WORD: begin
-        plan_word_nxt      = 16'((tail_base_r + (plan_end_r << 1)) >> 2);
-        plan_need_word_nxt = 16'((tail_base_r + (plan_need_end_r << 1)) >> 2);
-        plan_state_nxt     = PLAN_PUSH;
+        plan_sum_nxt = tail_base_r + (plan_end_r << 1);
+        if (plan_last_r) begin
+          plan_next_length_nxt = '0;
+        end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin
+          plan_next_length_nxt = SYMBOL_INDEX_W'(pilot_pitch_r) + SYMBOL_INDEX_W'(pilot_length_r);
+        end else begin
+          plan_next_length_nxt = SYMBOL_INDEX_W'(plan_data_left_r) + SYMBOL_INDEX_W'(pilot_length_r);
+        end
+        plan_state_nxt = PLAN_PUSH;
       end
       PLAN_PUSH: begin
         if (queue_count_r != 2'(PLAN_DEPTH) || queue_pop) begin
@@ -243,8 +252,8 @@ module pbd_symdp_reader
     if (queue_push) begin
       logic [0:0] slot;
       slot = (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) ? 1'b0 : 1'b1;
-      queue_word_r[slot]    <= plan_word_r;
-      queue_need_r[slot]    <= plan_need_word_r;
+      queue_word_r[slot]    <= plan_word;
+      queue_need_r[slot]    <= plan_need_word;
       queue_segment_r[slot] <= plan_segment_r;
       queue_last_r[slot]    <= plan_last_r;
     end
@@ -263,6 +272,7 @@ module pbd_symdp_reader
     end_valid_nxt    = end_valid_r;
     end_segment_nxt  = end_segment_r;
     resume_nxt       = resume_r;
+    through_nxt      = through_r;
     queue_pop        = 1'b0;
 
     if (read_valid_r && i_read_ready) begin
@@ -271,7 +281,14 @@ module pbd_symdp_reader
 
     case (read_state_r)
       READ_RUN: begin
-        if (queue_count_r != '0) begin
+        if (queue_count_r == '0) begin
+          if (word_r <= early_last_r && credit && (!read_valid_r || i_read_ready)) begin
+            read_valid_nxt = 1'b1;
+            read_nxt.ctx   = ctx_r;
+            read_nxt.word  = word_r;
+            word_nxt       = word_r + 1'b1;
+          end
+        end else begin
           if (word_r <= queue_word_r[0]) begin
             if (credit && (!read_valid_r || i_read_ready)) begin
               read_valid_nxt = 1'b1;
@@ -279,6 +296,8 @@ module pbd_symdp_reader
               read_nxt.word  = word_r;
               word_nxt       = word_r + 1'b1;
             end
+          end else if (through_r) begin
+            read_state_nxt = READ_DONE;
           end else if (queue_last_r[0]) begin
             queue_pop       = 1'b1;
             end_valid_nxt   = 1'b1;
@@ -295,11 +314,14 @@ module pbd_symdp_reader
               queue_pop        = 1'b1;
               head_segment_nxt = queue_segment_r[1];
             end else begin
+              // A short next period is read on to its closing block, which then ends the chunk
+              // as its look-ahead block
               resume_nxt      = queue_last_r[1] && next_filled && !i_abort;
+              through_nxt     = !resume_nxt && (pilot_pitch_r <= 9'(THROUGH_PITCH));
               queue_pop       = 1'b1;
               end_valid_nxt   = 1'b1;
               end_segment_nxt = queue_segment_r[0];
-              read_state_nxt  = READ_DONE;
+              read_state_nxt  = through_nxt ? READ_RUN : READ_DONE;
             end
           end
         end
@@ -313,12 +335,14 @@ module pbd_symdp_reader
       head_segment_nxt = i_first_segment;
       end_valid_nxt    = 1'b0;
       resume_nxt       = 1'b0;
+      through_nxt      = 1'b0;
     end
 
     if (i_flush) begin
       read_state_nxt = READ_IDLE;
       end_valid_nxt  = 1'b0;
       resume_nxt     = 1'b0;
+      through_nxt    = 1'b0;
     end
   end
 
@@ -341,6 +365,7 @@ module pbd_symdp_reader
       outstanding_r <= '0;
       end_valid_r   <= 1'b0;
       resume_r      <= 1'b0;
+      through_r     <= 1'b0;
     end else begin
       read_state_r  <= read_state_nxt;
       plan_state_r  <= plan_state_nxt;
@@ -349,23 +374,22 @@ module pbd_symdp_reader
       outstanding_r <= outstanding_nxt;
       end_valid_r   <= end_valid_nxt;
       resume_r      <= resume_nxt;
+      through_r     <= through_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    plan_segment_r   <= plan_segment_nxt;
-    plan_first_r     <= plan_first_nxt;
-    plan_data_left_r <= plan_data_left_nxt;
-    plan_data_r      <= plan_data_nxt;
-    plan_end_r       <= plan_end_nxt;
-    plan_need_end_r  <= plan_need_end_nxt;
-    plan_word_r      <= plan_word_nxt;
-    plan_need_word_r <= plan_need_word_nxt;
-    plan_last_r      <= plan_last_nxt;
-    word_r           <= word_nxt;
-    read_r           <= read_nxt;
-    head_segment_r   <= head_segment_nxt;
-    end_segment_r    <= end_segment_nxt;
+    plan_segment_r     <= plan_segment_nxt;
+    plan_first_r       <= plan_first_nxt;
+    plan_data_left_r   <= plan_data_left_nxt;
+    plan_end_r         <= plan_end_nxt;
+    plan_sum_r         <= plan_sum_nxt;
+    plan_next_length_r <= plan_next_length_nxt;
+    plan_last_r        <= plan_last_nxt;
+    word_r             <= word_nxt;
+    read_r             <= read_nxt;
+    head_segment_r     <= head_segment_nxt;
+    end_segment_r      <= end_segment_nxt;
   end
 
   // Hold returned words
@@ -386,7 +410,7 @@ module pbd_symdp_reader
   );
 
   // Unpack two samples a cycle while the filter buffer has room
-  assign pair_go  = fifo_valid && (pair_index_r < i_sample_limit);
+  assign pair_go  = fifo_valid && phase_ready_r && (pair_index_r < i_sample_limit);
   assign fifo_pop = pair_go && half_r;
 
   always_comb begin
@@ -401,17 +425,21 @@ module pbd_symdp_reader
     if (i_start) begin
       half_nxt       = 1'b0;
       pair_index_nxt = i_first_word << 2;
-      phase_nxt      = i_phase;
+    end
+    if (i_phase_load) begin
+      phase_nxt = i_phase;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      half_r       <= 1'b0;
-      pair_valid_r <= 1'b0;
+      half_r        <= 1'b0;
+      pair_valid_r  <= 1'b0;
+      phase_ready_r <= 1'b0;
     end else begin
-      half_r       <= half_nxt;
-      pair_valid_r <= pair_go;
+      half_r        <= half_nxt;
+      pair_valid_r  <= pair_go;
+      phase_ready_r <= i_phase_load || (phase_ready_r && !i_start);
     end
   end
 
@@ -432,6 +460,7 @@ module pbd_symdp_reader
   assign o_end_valid    = end_valid_r;
   assign o_end_segment  = end_segment_r;
   assign o_resume       = resume_r;
+  assign o_through      = through_r;
   assign o_pair_valid   = pair_valid_r;
   assign o_pair         = pair_r;
   assign o_pair_phase   = pair_phase_r;
@@ -451,8 +480,18 @@ module pbd_symdp_reader
   a_resume_with_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_r |-> end_valid_r);
 
+  a_through_not_resumed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) through_r |-> end_valid_r && !resume_r);
+
+  // Only the segment after the chunk end is read on
+  a_through_one_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) through_r |-> !queue_pop);
+
   a_lookahead_one_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookahead_r && queue_push |-> plan_last_r);
+
+  a_phase_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_phase_load |-> !pair_valid_r && !fifo_pop);
 
   a_no_unexpected_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

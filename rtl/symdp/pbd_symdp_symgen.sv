@@ -37,6 +37,7 @@ module pbd_symdp_symgen
     input logic [SEGMENT_W-1:0] i_head_segment,
     input logic                 i_end_valid,
     input logic [SEGMENT_W-1:0] i_end_segment,
+    input logic                 i_through,
 
     // Filter outputs
     input  logic                       i_filter_valid,
@@ -87,6 +88,11 @@ module pbd_symdp_symgen
   logic [8:0] run_left_r, run_left_nxt;
   symbol_kind_e kind_r, kind_nxt;
   logic last_segment_r, last_segment_nxt;
+  logic through_r, through_nxt;
+  logic [8:0] through_data;
+  logic [POSITION_W-1:0] through_nominal;
+  logic skip_window;
+  logic step_ready;
 
   // Candidate stage
   logic cand_valid_r, cand_valid_nxt;
@@ -135,13 +141,17 @@ module pbd_symdp_symgen
 
   // Decide the chunk end at the last symbol of a segment
   assign segment_end = (run_left_r == 9'd1) && (kind_r != SYM_DATA);
-  assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r);
+  assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r)
+      || through_r;
   assign chunk_ends = i_end_valid && (i_end_segment == segment_r);
   assign chunk_closes = lookahead_r ? close_r : last_segment_r;
-  assign burst_closes = last_segment_r && !lookahead_r;
+  assign burst_closes = last_segment_r && !lookahead_r && !through_r;
   assign cand_free = !cand_valid_r || cand_issue;
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[segment_r[0]]);
   assign offset_second = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[!segment_r[0]]);
+  assign through_data = (data_left_r > 14'(pilot_pitch_r)) ? pilot_pitch_r : 9'(data_left_r);
+  assign through_nominal = nominal_r + {through_data, 17'd0};
+  assign step_ready = (segment_r < SEGMENT_W'(TIMING_DELAY_PERIODS)) || i_step_valid[segment_r[0]];
 
   function automatic logic signed [OFFSET_W-1:0] clamp_offset(input logic signed [OFFSET_W:0] sum);
     if (sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
@@ -162,21 +172,44 @@ module pbd_symdp_symgen
     run_left_nxt      = run_left_r;
     kind_nxt          = kind_r;
     last_segment_nxt  = last_segment_r;
+    through_nxt       = through_r;
+    skip_window       = 1'b0;
     cand_valid_nxt    = cand_valid_r && !cand_issue;
     cand_position_nxt = cand_position_r;
     cand_tag_nxt      = cand_tag_r;
     o_step_take       = 1'b0;
 
     case (state_r)
-      // Apply the timing step measured two segments back. A look-ahead block leaves the step in
-      // place for the pass that reads its period.
+      // Apply the timing step measured two segments back and set up the symbol runs of the
+      // segment. A look-ahead block leaves the step in place for the pass that reads its period.
       GEN_SEGMENT: begin
-        if (segment_r < SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
-          state_nxt = two_steps_r ? GEN_SECOND : GEN_COUNT;
-        end else if (i_step_valid[segment_r[0]]) begin
-          o_step_take = !lookahead_r;
-          offset_nxt  = clamp_offset(offset_sum);
-          state_nxt   = two_steps_r ? GEN_SECOND : GEN_COUNT;
+        if (step_ready) begin
+          if (segment_r >= SEGMENT_W'(TIMING_DELAY_PERIODS)) begin
+            o_step_take = !lookahead_r && !through_r;
+            offset_nxt  = clamp_offset(offset_sum);
+          end
+          if (two_steps_r) begin
+            state_nxt = GEN_SECOND;
+          end else if (lookahead_r || through_r) begin
+            state_nxt = GEN_COUNT;
+          end else if (segment_r == '0) begin
+            kind_nxt         = SYM_UW;
+            run_left_nxt     = 9'(uw_length_r);
+            last_segment_nxt = 1'b0;
+            state_nxt        = GEN_SYMBOLS;
+          end else if (data_left_r > 14'(pilot_pitch_r)) begin
+            kind_nxt         = SYM_DATA;
+            run_left_nxt     = pilot_pitch_r;
+            data_left_nxt    = data_left_r - 14'(pilot_pitch_r);
+            last_segment_nxt = 1'b0;
+            state_nxt        = GEN_SYMBOLS;
+          end else begin
+            kind_nxt         = SYM_DATA;
+            run_left_nxt     = 9'(data_left_r);
+            data_left_nxt    = '0;
+            last_segment_nxt = 1'b1;
+            state_nxt        = GEN_SYMBOLS;
+          end
         end
       end
 
@@ -190,28 +223,23 @@ module pbd_symdp_symgen
         end
       end
 
-      // Set up the symbol runs of the segment
+      // Set up a look-ahead block
       GEN_COUNT: begin
-        if (lookahead_r) begin
+        if (!through_r) begin
           kind_nxt         = SYM_AHEAD;
           run_left_nxt     = 9'(pilot_length_r);
           last_segment_nxt = 1'b1;
-        end else if (segment_r == '0) begin
-          kind_nxt         = SYM_UW;
-          run_left_nxt     = 9'(uw_length_r);
-          last_segment_nxt = 1'b0;
-        end else if (data_left_r > 14'(pilot_pitch_r)) begin
-          kind_nxt         = SYM_DATA;
-          run_left_nxt     = pilot_pitch_r;
-          data_left_nxt    = data_left_r - 14'(pilot_pitch_r);
-          last_segment_nxt = 1'b0;
-        end else begin
-          kind_nxt         = SYM_DATA;
-          run_left_nxt     = 9'(data_left_r);
-          data_left_nxt    = '0;
+          state_nxt        = GEN_SYMBOLS;
+        end else if (!cand_valid_r) begin
+          // Skip the data symbols once the last candidate has left, and let the window move on
+          skip_window      = 1'b1;
+          nominal_nxt      = through_nominal;
+          symbol_nxt       = symbol_r + SYMBOL_INDEX_W'(through_data);
+          kind_nxt         = SYM_AHEAD;
+          run_left_nxt     = 9'(pilot_length_r);
           last_segment_nxt = 1'b1;
+          state_nxt        = GEN_SYMBOLS;
         end
-        state_nxt = GEN_SYMBOLS;
       end
 
       // Emit one symbol a cycle
@@ -231,8 +259,12 @@ module pbd_symdp_symgen
               kind_nxt     = SYM_PILOT;
               run_left_nxt = 9'(pilot_length_r);
             end else begin
+              // A chunk that ends before a short period reads on to that period's closing block
               segment_nxt = segment_r + 1'b1;
-              state_nxt   = (chunk_ends || last_segment_r) ? GEN_FINISH : GEN_SEGMENT;
+              if (chunk_ends && i_through && !last_segment_r) begin
+                through_nxt = 1'b1;
+              end
+              state_nxt = (chunk_ends && !through_nxt) || last_segment_r ? GEN_FINISH : GEN_SEGMENT;
             end
           end
         end
@@ -249,6 +281,7 @@ module pbd_symdp_symgen
 
     if (i_start) begin
       state_nxt     = GEN_SEGMENT;
+      through_nxt   = 1'b0;
       nominal_nxt   = i_position;
       offset_nxt    = i_offset;
       symbol_nxt    = i_first_symbol;
@@ -259,6 +292,7 @@ module pbd_symdp_symgen
     if (i_flush) begin
       state_nxt      = GEN_IDLE;
       cand_valid_nxt = 1'b0;
+      through_nxt    = 1'b0;
     end
   end
 
@@ -270,12 +304,14 @@ module pbd_symdp_symgen
     if (!i_rst_n) begin
       state_r      <= GEN_IDLE;
       cand_valid_r <= 1'b0;
+      through_r    <= 1'b0;
       issue_r      <= 1'b0;
       done_r       <= 1'b0;
       burst_done_r <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       cand_valid_r <= cand_valid_nxt;
+      through_r    <= through_nxt;
       issue_r      <= cand_issue && !i_flush;
       done_r       <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE);
       burst_done_r <= (state_r == GEN_FINISH) && (state_nxt == GEN_IDLE) && burst_closes;
@@ -283,20 +319,26 @@ module pbd_symdp_symgen
   end
 
   always_ff @(posedge i_clk) begin
-    nominal_r               <= nominal_nxt;
-    offset_r                <= offset_nxt;
-    symbol_r                <= symbol_nxt;
-    segment_r               <= segment_nxt;
-    data_left_r             <= data_left_nxt;
-    run_left_r              <= run_left_nxt;
-    kind_r                  <= kind_nxt;
-    last_segment_r          <= last_segment_nxt;
-    cand_position_r         <= cand_position_nxt;
-    cand_tag_r              <= cand_tag_nxt;
-    progress_r.next_symbol  <= symbol_r;
-    progress_r.next_segment <= segment_r;
-    progress_r.data_left    <= data_left_r;
-    progress_r.offset       <= offset_r;
+    nominal_r       <= nominal_nxt;
+    offset_r        <= offset_nxt;
+    symbol_r        <= symbol_nxt;
+    segment_r       <= segment_nxt;
+    data_left_r     <= data_left_nxt;
+    run_left_r      <= run_left_nxt;
+    kind_r          <= kind_nxt;
+    last_segment_r  <= last_segment_nxt;
+    cand_position_r <= cand_position_nxt;
+    cand_tag_r      <= cand_tag_nxt;
+  end
+
+  // Keep the progress at the chunk end while the closing block of the next period is read
+  always_ff @(posedge i_clk) begin
+    if (!through_r || state_r == GEN_SEGMENT) begin
+      progress_r.next_symbol  <= symbol_r;
+      progress_r.next_segment <= segment_r;
+      progress_r.data_left    <= data_left_r;
+      progress_r.offset       <= offset_r;
+    end
   end
 
   // Write the filter outputs into the window buffer
@@ -321,6 +363,9 @@ module pbd_symdp_symgen
       end
       if (cand_issue) begin
         oldest_r <= cand_sample - 16'd2;
+      end
+      if (skip_window) begin
+        oldest_r <= through_nominal[POSITION_W-1-:16] - 16'd3;
       end
     end
   end
@@ -356,6 +401,13 @@ module pbd_symdp_symgen
   a_lookahead_pilots_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cand_issue && lookahead_r |-> cand_tag_r.kind == SYM_AHEAD && !cand_tag_r.burst_last);
+
+  a_through_no_step_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_take |-> !through_r);
+
+  a_through_block_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    through_r && state_r == GEN_SYMBOLS |-> kind_r == SYM_AHEAD && last_segment_r);
 
   a_two_steps_only_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == GEN_SECOND |-> lookahead_r);
