@@ -477,9 +477,17 @@ module pbd_symdp_tb;
         add_job(13, 5, 20, 0, 0, -1);
         add_job(13, 11, 10, 8, 1, 0);
       end
-      "single": begin
+      "single", "catchup": begin
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 0;
         add_job(single_burst, 1, 20, 0, 0, -1);
+      end
+      "through": begin
+        // Slow arrival, so that most chunks end before a period
+        int fill_period;
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 16;
+        if (!$value$plusargs("fill=%d", fill_period)) fill_period = 8;
+        add_job(single_burst, 1, 20, 0, 0, -1);
+        add_job(single_burst, 6, 10, fill_period, 1, 0);
       end
       "noise_balance": begin
         add_job(NOISE_BURST, 1, 20, 0, 0, -1);
@@ -1096,6 +1104,20 @@ module pbd_symdp_tb;
     end
   end
 
+  // Count the look-ahead blocks read on from a period and those read in a pass of their own
+  int through_blocks;
+  int ahead_passes;
+  bit through_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      through_seen = 0;
+    end else begin
+      if (u_symdp.reader_through && !through_seen) through_blocks++;
+      through_seen = u_symdp.reader_through;
+      if (u_symdp.state_r == u_symdp.CHUNK_AHEAD_SYMBOL) ahead_passes++;
+    end
+  end
+
   // Measure the chunk overhead
   longint stall_track, stall_window, stall_credit, stall_step;
   longint dispatch_cycle, lead_cycles, tail_cycles, last_symbol_cycle;
@@ -1244,6 +1266,8 @@ module pbd_symdp_tb;
     last_passed_ahead_end = 0;
     gate_granularity = (test_name == "gate_stop") ? GRAN_TRANSACTION : GRAN_ELEMENT;
     dispatches = 0;
+    through_blocks = 0;
+    ahead_passes = 0;
     first_dp_cycle = -1;
     last_dp_cycle = -1;
     last_chunk_ctx = -1;
@@ -1406,6 +1430,34 @@ module pbd_symdp_tb;
           real'(dp_symbols) / real'(busy_cycles));
       if (2 * dp_symbols < busy_cycles) begin
         $display("ERROR: the datapath falls below the input rate");
+        errors++;
+      end
+    end
+    // With its samples in the pool the datapath must outrun the input, or it never catches up
+    if (test_name == "catchup") begin
+      $display(
+          "measure: catch-up at pitch %0d, %0d symbols in %0d busy cycles, %.3f symbols per busy cycle",
+          field(single_burst, F_PITCH), dp_symbols, busy_cycles,
+          real'(dp_symbols) / real'(busy_cycles));
+      if (2 * dp_symbols <= busy_cycles) begin
+        $display("ERROR: the datapath does not outrun the input's 0.5 symbols a cycle");
+        errors++;
+      end
+    end
+    // A chunk that ends before a period of a short pitch reads on to its closing block, and one
+    // of a long pitch restarts at it
+    if (test_name == "through") begin
+      $display("measure: pitch %0d, %0d look-ahead blocks read on, %0d look-ahead passes", field(
+               single_burst, F_PITCH), through_blocks, ahead_passes);
+      // Only a chunk that runs into the last period may still read a block in a pass of its own
+      if (field(
+              single_burst, F_PITCH
+          ) <= 32 && (through_blocks < 3 || ahead_passes > job_count)) begin
+        $display("ERROR: expected look-ahead blocks read on from their period");
+        errors++;
+      end
+      if (field(single_burst, F_PITCH) > 32 && (through_blocks != 0 || ahead_passes < 3)) begin
+        $display("ERROR: expected only look-ahead passes");
         errors++;
       end
     end
