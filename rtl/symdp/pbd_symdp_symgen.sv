@@ -141,8 +141,7 @@ module pbd_symdp_symgen
 
   // Decide the chunk end at the last symbol of a segment
   assign segment_end = (run_left_r == 9'd1) && (kind_r != SYM_DATA);
-  assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r)
-      || through_r;
+  assign decided = (i_head_segment > segment_r) || (i_end_valid && i_end_segment == segment_r);
   assign chunk_ends = i_end_valid && (i_end_segment == segment_r);
   assign chunk_closes = lookahead_r ? close_r : last_segment_r;
   assign burst_closes = last_segment_r && !lookahead_r && !through_r;
@@ -244,7 +243,7 @@ module pbd_symdp_symgen
 
       // Emit one symbol a cycle
       GEN_SYMBOLS: begin
-        if (cand_free && (!segment_end || decided)) begin
+        if (cand_free && (!segment_end || decided || through_r)) begin
           cand_valid_nxt          = 1'b1;
           cand_position_nxt       = nominal_r + POSITION_W'(offset_r);
           cand_tag_nxt.ctx        = ctx_r;
