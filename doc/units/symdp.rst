@@ -549,7 +549,7 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
        (``throughput_pitch1``)
      - 0.37 symbols per cycle
    * - Catch-up with every sample stored, pitch 16 and 256, symbols per busy cycle
-       (``catch_up_pitch16``, ``catch_up_pitch256``)
+       (``catchup_pitch16``, ``catchup_pitch256``)
      - 0.878 and 0.889
    * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
        closed (``gate_stop_ahead``)
@@ -1366,10 +1366,10 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        datapath must issue at least 0.5 symbols a busy cycle, the input's symbol rate, because
        a datapath that keeps up is idle for the rest. ``throughput_full_pitch1_pilot1`` fails
        and is marked xfail (see Limitations).
-   * - ``catch_up_pitch16``, ``catch_up_pitch256``
+   * - ``catchup_pitch16``, ``catchup_pitch256``
      - The bursts of ``throughput_full_pitch16`` and ``throughput_full_pitch256`` with every
        sample stored before the start, so that the datapath and tracking run at their own
-       rate. The symbols are compared bit for bit, and the rate is measured.
+       rate, which must exceed 0.5 symbols a busy cycle.
    * - ``noise_balance``
      - A QPSK burst with a pilot block of one symbol after every data symbol (255 data
        symbols, 12 dB). The error of each tracked data symbol against its transmitted point is

@@ -304,6 +304,7 @@ module pbd_track
   ) u_input (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(i_symbol_valid),
       .o_ready(o_symbol_ready),
       .i_data (i_symbol),
@@ -630,6 +631,7 @@ module pbd_track
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(last_d_r[1]),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),

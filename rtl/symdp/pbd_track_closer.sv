@@ -138,6 +138,7 @@ module pbd_track_closer
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(job_push),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
@@ -170,6 +171,7 @@ module pbd_track_closer
   ) u_measured (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(cordic_valid),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
@@ -318,6 +320,7 @@ module pbd_track_closer
   ) u_done (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(done_push),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
@@ -420,6 +423,7 @@ module pbd_track_closer
   ) u_outputs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(set_up_valid_r[SET_UP_LATENCY-1]),
       .o_ready(output_ready),
       .i_data (set_up_out),
