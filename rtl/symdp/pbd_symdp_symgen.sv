@@ -155,7 +155,7 @@ module pbd_symdp_symgen
   assign offset_sum = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[slot]);
   assign offset_second = (OFFSET_W + 1)'(offset_r) + (OFFSET_W + 1)'(i_step[next_slot]);
   assign through_data = (data_left_r > 14'(pilot_pitch_r)) ? pilot_pitch_r : 9'(data_left_r);
-  assign through_nominal = nominal_r + {through_data, 17'd0};
+  assign through_nominal = nominal_r + POSITION_W'({through_data, 17'd0});
   assign step_ready = (segment_r < SEGMENT_W'(timing_delay_r)) || i_step_valid[slot];
 
   function automatic logic signed [OFFSET_W-1:0] clamp_offset(input logic signed [OFFSET_W:0] sum);
