@@ -262,15 +262,15 @@ iterations.
      - 1,024
    * - Last chunk of one burst through the datapath and tracking, the last two periods
        rotated after the closing block (``eight_worst`` in ``dv/unit/symdp``, longest period)
-     - 1,016
+     - 1,003
    * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
        cycles each, CRC
      - at most 2,400
    * - Es/N0 estimate and report write
      - about 80
-   * - Idle decoders, one burst (1,024 + 1,016 + 2,400 + 80)
-     - about 4,520 against 4,800
-   * - Eight bursts. The datapath releases the jobs of the last chunks about 660 cycles apart,
+   * - Idle decoders, one burst (1,024 + 1,003 + 2,400 + 80)
+     - about 4,507 against 4,800
+   * - Eight bursts. The datapath releases the jobs of the last chunks about 640 cycles apart,
        the engines start at about 2,600 and 3,300 and run four decodes each
      - about 12,100 against 15,000
 

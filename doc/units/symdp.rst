@@ -47,8 +47,10 @@ to an earlier burst of the context and is ignored. ``words`` is taken as the num
 written so far (words ``0 .. words-1`` can be read), and ``complete`` as all
 ``sample_count`` samples stored. The reader then extends the chunk segment by
 segment, as long as the words of the segment after the next are in the pool
-(or the next is the last) when it finishes reading the current one. The selection is a five-level pipelined tree, so a
-burst that becomes ready is seen about six cycles later.
+(or the next is the last) when it finishes reading the current one. A chunk that stops before
+a period of pitch 32 or less reads on to that period's closing block (see Look-ahead read).
+The selection is a five-level pipelined tree, so a burst that becomes ready is seen about six
+cycles later.
 
 A burst that has no LLR buffer is never dispatched. Its samples wait in its
 pages and the other bursts go on. Requests leave one at a time, lowest context
@@ -385,11 +387,22 @@ them. Since the look-ahead block has the same samples and timing offset as the b
 its own period, its symbols are bit-identical to those, so the fit does not depend on the cuts
 and the model needs no look-ahead path.
 
+When ``pilot_pitch`` is 32 or less, a restart would cost more than the period itself, so the
+chunk reads on instead. The reader carries on through the words of the next period, the filter
+runs through its samples, and the generator skips its data symbols without sending them and
+sends the closing block as the look-ahead block. The generator applies the period's timing step
+without taking it, as a look-ahead pass does, and the burst state saved at the chunk end is the
+one at the end of the period before. The filter takes the skipped samples at two a cycle, so a
+chunk that ends before a short period spends about one cycle for each of its data symbols
+rather than a pass set-up.
+
 The last two periods of a burst are read in the order that keeps the tail short. A chunk that
 starts in period ``L - 1`` of a burst of *L* periods (``L`` at least 3, so that it is not the
 first chunk) reads the closing block of period *L* first, with the timing offset of period *L*,
 which applies the stored steps of periods ``L - 1`` and *L* without taking them. It then
-restarts at the first symbol of period ``L - 1`` and reads both periods in one pass. Tracking
+restarts at the first symbol of period ``L - 1`` and reads both periods in one pass. The
+restart is set up from the saved state while the block is read, so the reader starts again
+two cycles after the block has drained. Tracking
 takes the block into the fit and releases both periods before their symbols arrive, so that the
 segment refinement reads each period behind its writes and the readout follows one period
 later. A chunk that starts earlier and runs into the last period reads period ``L - 1``, then
@@ -406,12 +419,14 @@ the next block, the number of blocks taken in and the centre of the last one.
 A period is ready when the samples of the next period's closing block are in the pool. The
 scheduler and the reader therefore compare the fill with the word that ends period ``g + 1``,
 ``(start_sample + 2*n_last(g + 1) + 11) >> 2``, and with the end of period *g* only when *g* is
-the last. The reader still reads only up to the end of the period it is in, and the look-ahead
-pass reads the block's own words. In the middle of a burst this delays each period by one
+the last. The reader still reads only up to the end of the period it is in, and a look-ahead
+pass reads only the block's own words. In the middle of a burst this delays each period by one
 period. At the end of a burst the last two periods become ready together when the last samples
-arrive, and the unit testbench measures a tail of 1,014 cycles at 2.34 Mbaud, against 977
+arrive, and the unit testbench measures a tail of 1,002 cycles at 2.34 Mbaud, against 977
 cycles before the smoother and 1,361 cycles with the look-ahead block between the last two
-periods (``latency``, see Performance).
+periods (``latency``, see Performance). Tracking waits for the phase of the block before it
+releases the first period, so setting up the restart during the block shortened the tail by
+only 2 cycles.
 
 Symbol buffer
 ~~~~~~~~~~~~~
@@ -512,6 +527,11 @@ Performance
 -----------
 
 The figures below were measured by the unit testbench (``measure:`` lines of the tests named).
+A busy cycle is one in which the chunk sequencer of ``pbd_symdp`` is not idle, and rates count
+the symbols that the datapath sends to tracking, without look-ahead blocks. The catch-up rate
+is the rate at which a burst whose samples are all in the pool is read, in symbols a busy
+cycle. It must exceed the input's 0.5 symbols a cycle, or the datapath never catches up with
+a burst after its acquisition.
 
 .. list-table:: Measured figures
    :header-rows: 1
@@ -520,9 +540,9 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
    * - Quantity
      - Cycles
    * - Chunk overhead, dispatch to first symbol issued (``throughput``)
-     - 50
+     - 41.5 (50 before the set-up was shortened)
    * - Chunk overhead, last symbol issued to the next dispatch (``throughput``)
-     - 8
+     - 5 (8 before)
    * - Phase estimator, line update per block taken into the fit
      - 4
    * - Smoother gains, walk issue to the gains in the queue (one block a cycle)
@@ -531,26 +551,25 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
      - about 36
    * - Last needed sample of a burst (last periods of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
-     - 1,011
+     - 1,002
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol (``eight_ends``)
-     - 2,869
+     - 2,718
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol (``eight_worst``)
-     - 1,013 and 5,640
+     - 1,003 and 5,484
    * - Two long bursts back to back (2,050 symbols, pitch 256, ``throughput``)
-     - 0.87 symbols per cycle
+     - 0.89 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
        (``throughput_pitch32``)
-     - 0.65 symbols per cycle
+     - 0.69 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
        (``throughput_pitch1``)
-     - 0.37 symbols per cycle
-   * - Catch-up with every sample stored, pitch 16 and 256, symbols per busy cycle
-       (``catchup_pitch16``, ``catchup_pitch256``)
-     - 0.878 and 0.889
+     - 0.45 symbols per cycle
+   * - Catch-up rate, pitch 16 and 256 (``catchup_pitch16``, ``catchup_pitch256``)
+     - 0.891 and 0.908 symbols per busy cycle
    * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
        closed (``gate_stop_ahead``)
      - 813
@@ -567,41 +586,49 @@ input's 0.5 (``throughput_full_pitch1`` and the others, pilot blocks as in the T
      - Symbols per busy cycle
    * - 1, 2
      - ``throughput_full_pitch1``
-     - 0.504
+     - 0.592
    * - 1, 1
      - ``throughput_full_pitch1_pilot1``
-     - 0.393 (fails)
+     - 0.464 (fails)
    * - 4, 2
      - ``throughput_full_pitch4``
-     - 0.577
+     - 0.664
    * - 16, 2
      - ``throughput_full_pitch16``
-     - 0.648
+     - 0.741
    * - 24, 4
      - ``throughput_full_pitch24``
-     - 0.666
+     - 0.732
    * - 32, 2
      - ``throughput_full_pitch32``
-     - 0.526
+     - 0.588
    * - 256, 2
      - ``throughput_full_pitch256``
-     - 0.828
+     - 0.856
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
 costs one cycle in the datapath, in which it applies the segment's timing step and sets up its
-symbol runs. The timing delay *d* keeps the step ahead of the segment at every pitch. Every
-look-ahead block and every restart after one cost a pass set-up of about 50 cycles, so a chunk
-that ends before the last period costs one more and the last chunk of a burst two more.
+symbol runs. The timing delay *d* keeps the step ahead of the segment at every pitch. A pass
+set-up, from the dispatch or the restart to the first symbol issued, takes about 41 cycles: 6
+to load the burst state and find the first word, about 4 for the first read to return, 15
+through the derotator and the filter, and about 12 to fill the interpolator window with the
+filter history. The first words are read before the reader has planned the first segment, and
+the phase of the first sample is worked out while they are read. A chunk that ends before the
+last period costs one more set-up for its look-ahead block when the pitch is above 32, and
+about one cycle for each data symbol of the next period otherwise. The last chunk of a burst
+costs two set-ups, of which the restart is prepared while the block is read. The save at the
+end of a chunk follows the last symbol by 5 cycles.
+
 Tracking takes a symbol a cycle. It holds its input only while four blocks wait for the phase
 estimator, which takes one every four cycles, so tracking keeps up with periods of two symbols
 or more at the input's rate. At a pitch of 1 the segment starts and the pass set-ups take most
 of the time beyond one cycle a symbol.
 
-At the full input rate the datapath reads a burst close behind its samples. It then waits for
-the samples of each segment inside the chunk, and these cycles count as busy. With pilot blocks
-of one symbol at pitch 1 they were 579 of the 1,462 busy cycles of
-``throughput_full_pitch1_pilot1``, which therefore falls below 0.5 although tracking stalled the
-datapath for only 95 cycles.
+At the full input rate the datapath reads a burst close behind its samples, and the cycles in
+which it waits inside a chunk count as busy. With pilot blocks of one symbol at pitch 1
+(``throughput_full_pitch1_pilot1``, 1,238 busy cycles) tracking held the datapath for 537
+cycles, the 255 segment starts took 493 cycles, one each and the rest waiting for timing steps,
+and the interpolator waited for samples for 125 cycles. The burst therefore stays below 0.5.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -615,28 +642,28 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
        the pool word that holds the last of them is full)
      - 1,408 to 1,792
    * - Last chunk through the datapath and tracking
-     - 1,014
+     - 1,002
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 4,822 to 5,206
+     - 4,810 to 5,194
 
 The tail is counted here as the 11 samples that the datapath waits for after
 the last symbol, rounded up to a whole pool word. The last chunk reads the last block, then
 the last two periods in one pass, and the segment refinement follows each period as it is
-written. On paper the budget exceeds the 4,800-cycle target by 22 to 406 cycles, because
+written. On paper the budget exceeds the 4,800-cycle target by 10 to 394 cycles, because
 the 2,400 cycles of a decode are an upper bound and the word rounding depends on where the
 burst's last sample falls. The specification (Budgets) gives the steps measured at the top
 level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
-this design, measured 4,592 cycles from the last symbol to the verdict at the
-iteration limit, against 4,449 before the smoother. When eight bursts end together
-with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
-against 264 in the plan, because each last chunk holds 542 symbols and two pass
-set-ups. The first one is out after 1,408 + 1,016 = 2,424 cycles and the last after
-1,408 + 5,650 = 7,058 cycles. The time plan's latency bound (Decode capacity in
+this design before the chunk set-up was shortened, measured 4,592 cycles from the last
+symbol to the verdict at the iteration limit, against 4,449 before the smoother. When eight
+bursts end together with last periods of 271 symbols each, a burst leaves tracking every 639
+to 641 cycles, against 264 in the plan, because each last chunk holds 542 symbols and two pass
+set-ups. The first one is out after 1,408 + 1,003 = 2,411 cycles and the last after
+1,408 + 5,484 = 6,892 cycles. The time plan's latency bound (Decode capacity in
 :doc:`timeplan`) takes the release of the first job and the spacing of the others from
 these figures (see Limitations). ``full_load_latency`` of
-``make long``, run on its own on this design, measured the verdicts of the eight-burst
+``make long``, run on its own before the chunk set-up was shortened, measured the verdicts of the eight-burst
 plan at the top level within 4,589 to 11,734 cycles of their last symbols, against
 4,441 to 11,424 before the smoother.
 
@@ -1370,6 +1397,12 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
      - The bursts of ``throughput_full_pitch16`` and ``throughput_full_pitch256`` with every
        sample stored before the start, so that the datapath and tracking run at their own
        rate, which must exceed 0.5 symbols a busy cycle.
+   * - ``through_pitch16``, ``through_pitch4``, ``through_pitch64``
+     - A burst with pitch 16, 4 or 64 read in one chunk, then with slow sample arrival and
+       random stalls in many chunks, compared bit for bit with the first run. At pitch 16 and
+       4 at least three chunks must end with a look-ahead block read on from its period, and no
+       look-ahead pass may be run except in a chunk that runs into the last period. At pitch 64
+       no block may be read on, and at least three look-ahead passes must be run.
    * - ``noise_balance``
      - A QPSK burst with a pilot block of one symbol after every data symbol (255 data
        symbols, 12 dB). The error of each tracked data symbol against its transmitted point is
@@ -1412,9 +1445,9 @@ Limitations
   two periods of a burst are read after its last samples arrive. Reading the last
   block first keeps the tail within 37 cycles of the figure before the smoother at
   2.34 Mbaud, but a burst's last chunk still holds the datapath and the readout for
-  both periods, so eight bursts that end together leave tracking about 660 cycles
+  both periods, so eight bursts that end together leave tracking about 640 cycles
   apart (see Performance). The last of eight such bursts at 2.34 Mbaud leaves
-  tracking 7,058 cycles after its last symbol, before the demapper and rate recovery.
+  tracking 6,892 cycles after its last symbol, before the demapper and rate recovery.
   Rotating both periods after the last block takes at least 542 readout cycles a burst,
   so no read order releases eight such jobs much closer together. The time plan's
   latency bound (Decode capacity in :doc:`timeplan`) counts on this release sequence,
@@ -1434,10 +1467,9 @@ Limitations
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* At the full input rate a burst with pitch 1 and pilot blocks of one symbol reaches 0.393
-  symbols a busy cycle, below the input's 0.5 (``throughput_full_pitch1_pilot1``). The
-  datapath waits for samples inside its chunk for 579 of the 1,462 busy cycles and spends one
-  cycle at each of the 255 segment starts, while tracking holds it for 95 cycles (see
+* At the full input rate a burst with pitch 1 and pilot blocks of one symbol reaches 0.464
+  symbols a busy cycle, below the input's 0.5 (``throughput_full_pitch1_pilot1``). Tracking
+  holds the datapath for 537 of the 1,238 busy cycles and the segment starts take 493 (see
   Performance).
 * At periods shorter than 30 symbols the timing loop waits longer than two periods for each
   step, up to 15 periods of two symbols at pitch 1. Its steps still come about 30 symbols after
