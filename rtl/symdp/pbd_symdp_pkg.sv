@@ -23,6 +23,10 @@ package pbd_symdp_pkg;
 
   // Loop constants
   localparam int TIMING_DELAY_PERIODS = 2;
+  localparam int TIMING_SPAN = 30;
+  localparam int TIMING_SLOTS = 16;
+  localparam int TIMING_SLOT_W = 4;
+  localparam int TIMING_DELAY_W = 5;
   localparam int GARDNER_SHIFT = 10;
   localparam int SLOPE_W = 24;
   localparam int DD_DELAY = 32;
@@ -51,6 +55,32 @@ package pbd_symdp_pkg;
 
   localparam trig_table_t QUARTER_TABLE = make_quarter_table();
 
+  // A timing step applies at the first segment that starts TIMING_SPAN symbols or more after the
+  // end of the segment that measured it. The periods after the UW are equal, so that segment
+  // lies a fixed number of segments on, 2 for periods of TIMING_SPAN symbols or more.
+  typedef logic [TIMING_DELAY_W-1:0] delay_table_t[TIMING_SPAN];
+
+  function automatic delay_table_t make_delay_table();
+    delay_table_t table_values;
+    for (int period = 0; period < TIMING_SPAN; period++) begin
+      table_values[period] = (period < 2) ? TIMING_DELAY_W'(TIMING_SLOTS)
+          : TIMING_DELAY_W'(1 + (TIMING_SPAN + period - 1) / period);
+    end
+    return table_values;
+  endfunction
+
+  localparam delay_table_t TIMING_DELAY_TABLE = make_delay_table();
+
+  function automatic logic [TIMING_DELAY_W-1:0] timing_delay(input logic [8:0] pilot_pitch,
+                                                             input logic [3:0] pilot_length);
+    logic [9:0] period;
+    period = 10'(pilot_pitch) + 10'(pilot_length);
+    if (period >= 10'(TIMING_SPAN)) begin
+      return TIMING_DELAY_W'(TIMING_DELAY_PERIODS);
+    end
+    return TIMING_DELAY_TABLE[period[4:0]];
+  endfunction
+
   // Phase smoother: line state, layout sums and gains
   localparam int LINE_W = 32;
   localparam int LINE_FRACTION = 8;
@@ -67,12 +97,31 @@ package pbd_symdp_pkg;
   localparam int ERROR_W = 24;
   localparam int DISTANCE_W = 11;
 
+  localparam int CENTRE_W = SYMBOL_INDEX_W + 1;
+  localparam int MOMENT_W = 29;
+  localparam int GAINS_DEPTH = 16;
+
+  // Layout walk of the smoother gains at one block. The moments are taken about the UW centre,
+  // and centre counts from there, while position is the block centre in the burst.
   typedef struct packed {
+    logic more;
+    logic [CENTRE_W-1:0] centre;
+    logic [CENTRE_W-1:0] position;
+    logic [DISTANCE_W-1:0] distance;
+    logic [13:0] rest;
     logic [WEIGHT_W-1:0] weight;
-    logic [FIRST_W-1:0] first;
+    logic [MOMENT_W-1:0] first;
     logic [SECOND_W-1:0] second;
-    logic [DETERMINANT_W-1:0] determinant;
-  } layout_sums_t;
+  } gains_walk_t;
+
+  // Gains of one block, with the walk at the block after it
+  typedef struct packed {
+    logic [PHASE_GAIN_W-1:0] phase_gain;
+    logic [SLOPE_GAIN_W-1:0] slope_gain;
+    logic [CENTRE_W-1:0] position;
+    logic [DISTANCE_W-1:0] distance;
+    gains_walk_t after;
+  } gains_entry_t;
 
   typedef struct packed {
     logic [LINE_W-1:0] phase;
@@ -154,18 +203,13 @@ package pbd_symdp_pkg;
     modulation_e modulation;
   } track_static_t;
 
-  // Input side of a burst between chunks. The sums and gains are those of the next block, which
-  // lies ahead_distance half symbols after centre, and ahead_rest data symbols follow that block.
+  // Input side of a burst between chunks, with the layout walk at the next block to take in
   typedef struct packed {
     logic [SEGMENT_W-1:0] segment;
     logic [SYMBOL_INDEX_W-1:0] next_symbol;
     logic [SEGMENT_W-1:0] absorbed;
     logic [SYMBOL_INDEX_W:0] centre;
-    logic [DISTANCE_W-1:0] ahead_distance;
-    logic [13:0] ahead_rest;
-    logic [PHASE_GAIN_W-1:0] phase_gain;
-    logic [SLOPE_GAIN_W-1:0] slope_gain;
-    layout_sums_t sums;
+    gains_walk_t walk;
   } track_progress_t;
 
   // Pilot block measurement handed to the phase estimator

@@ -107,17 +107,11 @@ module pbd_track
   buffered_t last_entry_r;
   logic [RING_W-1:0] frontier_r;
 
-  // Layout walk to the next block
+  // Layout walk at the next block to take in
   logic [SYMBOL_INDEX_W:0] centre_before_r;
-  logic [SYMBOL_INDEX_W:0] next_centre_r;
-  logic [DISTANCE_W-1:0] ahead_distance_r;
-  logic [13:0] ahead_rest_r;
-  logic [8:0] first_data_r;
-  logic kick_r;
+  gains_walk_t walk_r;
+  gains_walk_t load_walk;
   logic commit;
-  logic [8:0] walk_data;
-  logic [DISTANCE_W-1:0] walk_distance;
-  logic [DISTANCE_W-1:0] first_distance;
 
   // Beat decode
   logic take;
@@ -148,22 +142,31 @@ module pbd_track
   ctx_t ctx_d_r[2];
 
   // Smoother gains
-  logic gains_start;
-  logic gains_busy;
-  logic gains_load;
-  layout_sums_t gains_load_sums;
-  layout_sums_t gains_sums;
-  logic [DISTANCE_W-1:0] gains_distance;
-  logic [PHASE_GAIN_W-1:0] phase_gain;
-  logic [SLOPE_GAIN_W-1:0] slope_gain;
+  logic gains_valid;
+  gains_entry_t gains_entry;
 
-  // Job toward the phase estimator
-  logic job_valid_r;
-  logic job_gains_r;
-  // The gains and the centre of the newest block are filled in at the hand-over
-  /* verilator lint_off UNDRIVEN */
-  close_job_t job_r;
-  /* verilator lint_on UNDRIVEN */
+  // Jobs toward the phase estimator, of which the gains and the centre of the newest block are
+  // filled in at the hand-over
+  typedef struct packed {
+    close_job_t job;
+    logic gains;
+    logic ahead_first;
+  } built_job_t;
+
+  localparam int JOBS = 4;
+
+  logic segment_absorb;
+  logic absorb_d_r[2];
+  logic load_state_d_r[2];
+  logic [RING_W-1:0] pointer_d_r[2];
+  logic [SYMBOL_INDEX_W-1:0] symbol_d_r[2];
+  built_job_t job_built;
+  held_segment_t own_segment;
+  logic job_valid;
+  logic [$bits(built_job_t)-1:0] job_data;
+  built_job_t job_head;
+  logic [$clog2(JOBS+1)-1:0] job_count;
+  logic job_room;
   close_job_t job_out;
   logic job_go;
   logic job_ready;
@@ -249,7 +252,7 @@ module pbd_track
   end
 
   // Load the burst state at the first symbol of each chunk and save it after the last job
-  assign save_ready = !job_valid_r && (last_d_r == '0) && !gains_busy && !kick_r;
+  assign save_ready = (job_count == '0) && (last_d_r == '0);
 
   always_comb begin
     state_nxt      = state_r;
@@ -288,15 +291,11 @@ module pbd_track
   end
 
   always_comb begin
-    progress_write_data.segment        = segment_r;
-    progress_write_data.next_symbol    = symbol_r;
-    progress_write_data.absorbed       = absorbed_r;
-    progress_write_data.centre         = centre_before_r;
-    progress_write_data.ahead_distance = ahead_distance_r;
-    progress_write_data.ahead_rest     = ahead_rest_r;
-    progress_write_data.phase_gain     = phase_gain;
-    progress_write_data.slope_gain     = slope_gain;
-    progress_write_data.sums           = gains_sums;
+    progress_write_data.segment     = segment_r;
+    progress_write_data.next_symbol = symbol_r;
+    progress_write_data.absorbed    = absorbed_r;
+    progress_write_data.centre      = centre_before_r;
+    progress_write_data.walk        = walk_r;
   end
 
   pbd_fifo #(
@@ -305,6 +304,7 @@ module pbd_track
   ) u_input (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
       .i_valid(i_symbol_valid),
       .o_ready(o_symbol_ready),
       .i_data (i_symbol),
@@ -324,8 +324,8 @@ module pbd_track
   assign chunk_end = is_last && beat.chunk_last;
   assign first_pilot = (beat.kind == SYM_PILOT || ahead) && (pilot_count_r == '0);
   assign ring_space = (write_pointer_r - read_pointer) < (RING_W + 1)'(1 << RING_W);
-  assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room
-      && !((is_last || segment_first_flag_r) && (job_valid_r || (last_d_r != '0)));
+  assign job_room = (32'(job_count) + 32'(last_d_r[0]) + 32'(last_d_r[1])) < JOBS;
+  assign can_take = (state_r == INPUT_RUN) && ring_space && gardner_room && !(is_last && !job_room);
   assign take = beat_valid && can_take;
   assign keep = take && !ahead;
 
@@ -380,7 +380,7 @@ module pbd_track
         prereleased_r <= 1'b1;
       end
     end
-    if (last_d_r[1]) begin
+    if (take && is_last) begin
       first_job_r <= 1'b0;
     end
   end
@@ -462,9 +462,12 @@ module pbd_track
   // Decide at the first symbol of a segment whether its block is new to the fit
   assign block_index = ahead_first ? segment_r + 1'b1 : segment_r;
 
+  assign segment_absorb = segment_first_flag_r ? (beat.kind != SYM_UW) && (block_index > absorbed_r)
+      : segment_absorb_r;
+
   always_ff @(posedge i_clk) begin
     if (take && segment_first_flag_r) begin
-      segment_absorb_r <= (beat.kind != SYM_UW) && (block_index > absorbed_r);
+      segment_absorb_r <= segment_absorb;
       release_count_r  <= (HALF_INDEX_W + 1)'(static_r.pilot_pitch) + (HALF_INDEX_W + 1)'(static_r.pilot_length);
     end
     if (state_r == INPUT_LOAD) begin
@@ -474,76 +477,55 @@ module pbd_track
     end
   end
 
-  // Walk the layout one block ahead of the fit, so that the gains of the next block are formed
-  // while the period before it arrives
-  assign commit = job_go && job_ready && job_gains_r;
-  assign walk_data = (ahead_rest_r > 14'(static_r.pilot_pitch)) ? static_r.pilot_pitch : 9'(ahead_rest_r);
-  assign walk_distance = DISTANCE_W'({walk_data, 1'b0}) + DISTANCE_W'({static_r.pilot_length, 1'b0});
-  assign first_distance = DISTANCE_W'(static_r.uw_length) + DISTANCE_W'({first_data_r, 1'b0})
-      + DISTANCE_W'(static_r.pilot_length);
+  // Start the walk at the first pilot block of a new burst, with the UW alone in the sums
+  always_comb begin
+    logic [8:0] first_data;
+    logic [DISTANCE_W-1:0] first_distance;
+    first_data = (static_read.data_symbols > 14'(static_read.pilot_pitch)) ? static_read.pilot_pitch
+        : 9'(static_read.data_symbols);
+    first_distance = DISTANCE_W'(static_read.uw_length) + DISTANCE_W'({first_data, 1'b0})
+        + DISTANCE_W'(static_read.pilot_length);
+    if (started_now_r) begin
+      load_walk = progress_read.walk;
+    end else begin
+      load_walk          = '0;
+      load_walk.more     = 1'b1;
+      load_walk.centre   = CENTRE_W'(first_distance);
+      load_walk.position = CENTRE_W'(static_read.uw_length) - 1'b1 + CENTRE_W'(first_distance);
+      load_walk.distance = first_distance;
+      load_walk.rest     = static_read.data_symbols - 14'(first_data);
+      load_walk.weight   = WEIGHT_W'(static_read.uw_length);
+    end
+  end
+
+  // Follow the walk as blocks are taken into the fit
+  assign commit = job_go && job_ready && job_head.gains;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kick_r <= 1'b0;
-    end else begin
-      kick_r <= (state_r == INPUT_LOAD) && !started_now_r;
-    end
     if (state_r == INPUT_LOAD) begin
+      walk_r <= load_walk;
       if (started_now_r) begin
         centre_before_r <= progress_read.centre;
-        next_centre_r <= progress_read.centre + (SYMBOL_INDEX_W + 1)'(progress_read.ahead_distance);
-        ahead_distance_r <= progress_read.ahead_distance;
-        ahead_rest_r <= progress_read.ahead_rest;
       end else begin
         centre_before_r <= (SYMBOL_INDEX_W + 1)'(static_read.uw_length) - 1'b1;
-        if (static_read.data_symbols > 14'(static_read.pilot_pitch)) begin
-          first_data_r <= static_read.pilot_pitch;
-          ahead_rest_r <= static_read.data_symbols - 14'(static_read.pilot_pitch);
-        end else begin
-          first_data_r <= 9'(static_read.data_symbols);
-          ahead_rest_r <= '0;
-        end
       end
-    end else if (kick_r) begin
-      next_centre_r    <= centre_before_r + (SYMBOL_INDEX_W + 1)'(first_distance);
-      ahead_distance_r <= first_distance;
     end else if (commit) begin
-      centre_before_r <= next_centre_r;
-      if (ahead_rest_r != '0) begin
-        next_centre_r    <= next_centre_r + (SYMBOL_INDEX_W + 1)'(walk_distance);
-        ahead_distance_r <= walk_distance;
-        ahead_rest_r     <= ahead_rest_r - 14'(walk_data);
-      end
+      walk_r          <= gains_entry.after;
+      centre_before_r <= gains_entry.position;
     end
   end
 
-  assign gains_start    = kick_r || (commit && (ahead_rest_r != '0));
-  assign gains_distance = kick_r ? first_distance : walk_distance;
-  assign gains_load     = state_r == INPUT_LOAD;
-
-  always_comb begin
-    if (started_now_r) begin
-      gains_load_sums = progress_read.sums;
-    end else begin
-      gains_load_sums        = '0;
-      gains_load_sums.weight = WEIGHT_W'(static_read.uw_length);
-    end
-  end
-
+  // Form the gains of the coming blocks ahead of their measurements
   pbd_track_gains u_gains (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_load           (gains_load),
-      .i_load_sums      (gains_load_sums),
-      .i_load_phase_gain(progress_read.phase_gain),
-      .i_load_slope_gain(progress_read.slope_gain),
-      .i_start          (gains_start),
-      .i_distance       (gains_distance),
-      .i_weight         (static_r.pilot_length),
-      .o_busy           (gains_busy),
-      .o_phase_gain     (phase_gain),
-      .o_slope_gain     (slope_gain),
-      .o_sums           (gains_sums)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (state_r == INPUT_LOAD),
+      .i_load_walk  (load_walk),
+      .i_pilot_pitch(static_r.pilot_pitch),
+      .i_weight     (static_r.pilot_length),
+      .o_valid      (gains_valid),
+      .i_take       (commit),
+      .o_entry      (gains_entry)
   );
 
   // Hand the block to the phase estimator two cycles after its last symbol
@@ -571,12 +553,20 @@ module pbd_track
     first_d_r[1]          <= first_d_r[0];
     ctx_d_r[0]            <= ctx_r;
     ctx_d_r[1]            <= ctx_d_r[0];
+    absorb_d_r[0]         <= segment_absorb;
+    absorb_d_r[1]         <= absorb_d_r[0];
+    load_state_d_r[0]     <= first_job_r;
+    load_state_d_r[1]     <= load_state_d_r[0];
+    pointer_d_r[0]        <= write_pointer_r[RING_W-1:0];
+    pointer_d_r[1]        <= pointer_d_r[0];
+    symbol_d_r[0]         <= symbol_r;
+    symbol_d_r[1]         <= symbol_d_r[0];
   end
 
   // Build the job. The UW releases itself, a new block releases the held period, and the last
   // period releases itself with the line of the period before it. A look-ahead block at the
   // start of a chunk releases the last two periods of the burst, which follow it.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     held_segment_t own;
     held_segment_t next_first;
     held_segment_t next_second;
@@ -588,66 +578,87 @@ module pbd_track
     own.first_symbol         = first_d_r[1];
     next_first.valid         = 1'b1;
     next_first.follow        = 1'b1;
-    next_first.start         = write_pointer_r[RING_W-1:0];
+    next_first.start         = pointer_d_r[1];
     next_first.count         = release_count_r;
-    next_first.first_symbol  = symbol_r;
+    next_first.first_symbol  = symbol_d_r[1];
     next_second.valid        = 1'b1;
     next_second.follow       = 1'b1;
-    next_second.start        = write_pointer_r[RING_W-1:0] + RING_W'(release_count_r);
-    next_second.count        = (HALF_INDEX_W + 1)'(ahead_distance_r >> 1);
-    next_second.first_symbol = symbol_r + SYMBOL_INDEX_W'(release_count_r);
-    absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || segment_absorb_r;
-    if (!i_rst_n) begin
-      job_valid_r <= 1'b0;
-      held_r      <= '0;
+    next_second.start        = pointer_d_r[1] + RING_W'(release_count_r);
+    next_second.count        = '0;
+    next_second.first_symbol = symbol_d_r[1] + SYMBOL_INDEX_W'(release_count_r);
+    absorb                   = lookahead_d_r[1] || is_uw_d_r[1] || absorb_d_r[1];
+    own_segment              = own;
+    job_built                = '0;
+    job_built.job.ctx        = ctx_d_r[1];
+    job_built.job.is_uw      = is_uw_d_r[1];
+    job_built.job.absorb     = absorb;
+    job_built.job.corr_real  = corr_real_r;
+    job_built.job.corr_imag  = corr_imag_r;
+    job_built.job.chunk_last = job_chunk_last_d_r[1];
+    job_built.job.refine     = static_r.modulation == MOD_16APSK;
+    job_built.job.modulation = static_r.modulation;
+    job_built.job.load_state = load_state_d_r[1];
+    job_built.job.line       = loaded_line_r;
+    job_built.gains          = absorb && !is_uw_d_r[1];
+    job_built.ahead_first    = ahead_first_d_r[1];
+    if (ahead_first_d_r[1]) begin
+      job_built.job.previous = next_first;
+      job_built.job.own      = next_second;
     end else begin
-      if (state_r == INPUT_LOAD) begin
+      job_built.job.previous = (absorb && !is_uw_d_r[1]) ? held_r : '0;
+      job_built.job.own = (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own
+          : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (state_r == INPUT_LOAD) begin
+      held_r <= '0;
+    end else if (last_d_r[1]) begin
+      if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
         held_r <= '0;
-      end else if (last_d_r[1]) begin
-        if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
-          held_r <= '0;
-        end else begin
-          held_r <= own;
-        end
-      end
-      if (last_d_r[1]) begin
-        job_valid_r <= 1'b1;
-      end else if (job_go && job_ready) begin
-        job_valid_r <= 1'b0;
-      end
-    end
-    if (last_d_r[1]) begin
-      job_r.ctx        <= ctx_d_r[1];
-      job_r.is_uw      <= is_uw_d_r[1];
-      job_r.absorb     <= absorb;
-      job_r.corr_real  <= corr_real_r;
-      job_r.corr_imag  <= corr_imag_r;
-      job_r.chunk_last <= job_chunk_last_d_r[1];
-      job_r.refine     <= static_r.modulation == MOD_16APSK;
-      job_r.modulation <= static_r.modulation;
-      job_r.load_state <= first_job_r;
-      job_r.line       <= loaded_line_r;
-      job_gains_r      <= absorb && !is_uw_d_r[1];
-      if (ahead_first_d_r[1]) begin
-        job_r.previous <= next_first;
-        job_r.own      <= next_second;
       end else begin
-        job_r.previous <= (absorb && !is_uw_d_r[1]) ? held_r : '0;
-        job_r.own      <= (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own : '0;
+        held_r <= own_segment;
       end
     end
   end
 
-  // Take the gains and the centre of the newest block once they are ready
+  pbd_fifo #(
+      .WIDTH($bits(built_job_t)),
+      .DEPTH(JOBS)
+  ) u_jobs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(last_d_r[1]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_data (job_built),
+      .o_valid(job_valid),
+      .i_ready(job_go && job_ready),
+      .o_data (job_data),
+      .o_count(job_count)
+  );
+
+  assign job_head = built_job_t'(job_data);
+
+  // Take the gains and the centre of the newest block once they are ready. The last period, which
+  // a look-ahead block at the start of a chunk releases, is as long as the block's distance.
   always_comb begin
-    job_out            = job_r;
-    job_out.centre     = job_gains_r ? next_centre_r : centre_before_r;
-    job_out.distance   = ahead_distance_r;
-    job_out.phase_gain = phase_gain;
-    job_out.slope_gain = slope_gain;
+    job_out            = job_head.job;
+    job_out.centre     = job_head.gains ? gains_entry.position : centre_before_r;
+    job_out.distance   = gains_entry.distance;
+    job_out.phase_gain = gains_entry.phase_gain;
+    job_out.slope_gain = gains_entry.slope_gain;
+    if (job_head.ahead_first) begin
+      job_out.own.count = (HALF_INDEX_W + 1)'(gains_entry.distance >> 1);
+    end
   end
 
-  assign job_go = job_valid_r && !(job_gains_r && (gains_busy || kick_r));
+  assign job_go = job_valid && !(job_head.gains && !gains_valid);
 
   // Measure the block phase and set up the rotations
   pbd_track_closer u_closer (
@@ -661,7 +672,8 @@ module pbd_track
       .o_readout      (estimate),
       .o_save_valid   (line_save_valid),
       .o_save_ctx     (line_save_ctx),
-      .o_save         (line_save)
+      .o_save         (line_save),
+      .o_idle         (closer_idle)
   );
 
   // Correct the segment phase from its own decisions
@@ -711,6 +723,7 @@ module pbd_track
       .i_ctx         (beat.ctx),
       .i_segment     (segment_r),
       .i_pilot_blocks(static_r.pilot_blocks),
+      .i_delay       (timing_delay(static_r.pilot_pitch, static_r.pilot_length)),
       .i_gain        (i_gardner_gain),
       .o_room        (gardner_room),
       .o_timing_valid(o_timing_valid),
@@ -718,9 +731,8 @@ module pbd_track
       .o_timing      (o_timing)
   );
 
-  assign closer_idle = job_ready;
-  assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && !job_valid_r && (last_d_r == '0) && closer_idle
-      && !gains_busy && !kick_r && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
+  assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && (job_count == '0) && (last_d_r == '0) && closer_idle
+      && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;
   assign o_debug_state = 8'(state_r);
 
@@ -748,11 +760,16 @@ module pbd_track
 
   a_lookahead_block_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_d_r[1] && lookahead_d_r[1] |-> segment_absorb_r);
+    last_d_r[1] && lookahead_d_r[1] |-> absorb_d_r[1]);
+
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_d_r[1] |-> job_count < ($clog2(
+      JOBS + 1
+  ))'(JOBS));
 
   // Every block taken into the fit has its gains formed from the layout walk
   a_gains_for_every_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !gains_busy && !kick_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> gains_valid);
 
   // The moved chunk end never meets a symbol write
   a_mark_alone :
