@@ -70,11 +70,14 @@ def test_pool_wrap_open_word_takes_the_last_fresh_page():
     requests = sorted((tick, entry["tag"], page) for entry in entries for page, tick in enumerate(pool.page_ticks(entry["times"])))
     order = [(tag, page) for _, tag, page in requests]
 
-    # The slow burst's first page is the last never-used page, and its second a returned one
+    # The slow burst's first page is the last never-used page, and its second a returned one.
+    # Keep other requests clear of the whole first word, so that a pool that takes the page at
+    # the word's first sample hands out the same page.
     first = order.index((slow["tag"], 0))
     assert first == pool.POOL_PAGES - 1
     tick = requests[first][0]
-    assert all(abs(other - tick) >= 128 for other, tag, _ in requests if tag != slow["tag"])
+    quiet = (sample_tick(slow, 0) - 1024, tick + 1024)
+    assert all(not quiet[0] <= other <= quiet[1] for other, tag, _ in requests if tag != slow["tag"])
     assert len(requests) > pool.POOL_PAGES
 
     # The last needed sample opens a word on the page taken after the wrap
