@@ -108,7 +108,7 @@ one-cycle pulses that the receiver always takes.
        with variable latency, and the requester takes every response.
    * - ``pool_fill_t``
      - pool to datapath
-     - Words of the burst written so far, and whether the burst is complete.
+     - Samples of the burst stored so far, and whether the burst is complete.
    * - ``pool_release_t``
      - detector, datapath to pool
      - Pages wholly below a word index are consumed, or every page of the burst is.
@@ -258,8 +258,8 @@ iterations.
 
    * - Step
      - Cycles
-   * - Filter tail after the last symbol (4 symbols of 256 cycles)
-     - 1,024
+   * - Last sample that the datapath needs (11 samples of 128 cycles) and its fill notice
+     - 1,430
    * - Last chunk of one burst through the datapath and tracking, the last two periods
        rotated after the closing block (``eight_worst`` in ``dv/unit/symdp``, longest period)
      - 1,016
@@ -268,14 +268,87 @@ iterations.
      - at most 2,400
    * - Es/N0 estimate and report write
      - about 80
-   * - Idle decoders, one burst (1,024 + 1,016 + 2,400 + 80)
-     - about 4,520 against 4,800
+   * - Idle decoders, one burst (step by step under Worst case with idle decoders)
+     - 4,848 against 4,800
    * - Eight bursts. The datapath releases the jobs of the last chunks about 660 cycles apart,
        the engines start at about 2,600 and 3,300 and run four decodes each
      - about 12,100 against 15,000
 
-The measured idle runs are higher, 4,610 to 5,102 cycles, and are listed under Measured idle
-latency below.
+Worst case with idle decoders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The idle target is tightest for one burst at rate 7 (2.34 Mbaud) whose last period is the
+longest that a descriptor allows (256 data symbols and a pilot block of 15) and whose codeword
+is found in the tenth iteration. The final parity check then runs over all 42 rows, and the
+report takes the decoder-aided Es/N0 estimate with its refit. The burst is QPSK rate 1/5 with
+``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
+last symbol to the report write. The second column is the step in the design as it is, with
+the open-word writes of the pool (Open words in :doc:`units/ingest`) already counted. The
+third column is the saving expected from work on the step that is not yet in the design.
+
+.. list-table:: Idle worst case at rate 7 (cycles)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Now
+     - Expected saving
+     - Budget
+   * - Last sample that the datapath needs, 11 samples of 128 cycles after the last symbol,
+       written as an open word, and its fill notice (about 22)
+     - 1,430
+     - 0
+     - 1,430
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 79
+     - 0
+     - 79
+   * - Look-ahead block of 15 symbols, restart and the last two periods of 271 symbols through
+       the datapath and tracking
+     - 941
+     - 50
+     - 891
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 0
+     - 34
+   * - Decode, 10 iterations of 42 rows and the final parity check over every row
+       (``zc192_full_rows`` in ``dv/unit/ldpc``)
+     - 2,344
+     - 0
+     - 2,344
+   * - Result to the decoder-aided Es/N0 estimate with its refit
+     - 60
+     - 0
+     - 60
+   * - Report written
+     - 10
+     - 0
+     - 10
+   * - Total, against 4,800
+     - 4,898
+     - 50
+     - 4,848
+
+The datapath waits for sample ``start_sample + 2 n + 11`` of the last symbol ``n``. A burst whose
+last symbol centre lies on a sample, with a timing estimate at or just above it, puts that
+sample 11 samples after the input cycle of the last symbol. Any other timing puts it 10 samples
+after (1,302 cycles with the notice), which is what the measured runs below show. The open-word
+write removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
+
+The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
+:doc:`units/symdp`), which overlapping the restart with the block is expected to save. Forming
+the combined Es/N0 estimate as soon as a burst's sums are stored is expected to cut the 70
+cycles from result to estimate of a burst without a codeword to about 10. It saves nothing in
+this case, because the decoder-aided estimate needs the engine's disagreement sum.
+
+The budget exceeds the target by 48 cycles, so it has no margin. With a tail of 10 samples it
+is 4,720, a margin of 80 cycles. The remaining 48 cycles, and a margin, must come from the
+datapath and tracking tail, which holds 317 cycles from the last datapath symbol to the last
+tracked symbol in ``idle_latency_limit_word_edge``, or from the sample margin of the reader.
+The target is therefore not yet met by this budget for every burst format.
+
+The measured idle runs are listed under Measured idle latency below.
 
 The latency field of a report is defined differently in :doc:`interface`. It counts by
 ``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It

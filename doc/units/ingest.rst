@@ -149,12 +149,47 @@ with and every gathered word carries it. The pool writes a word only when its ge
 the context's, so a word of an ended burst is never written into the burst that reuses the
 context.
 
+Open words
+~~~~~~~~~~
+
+A word is normally written once, when its fourth sample or the burst's last sample arrives.
+At rate 7 the three samples that follow the last sample the datapath needs take 384 cycles,
+so the end of a slow burst also writes its open word. A window of a burst with ``k`` at least
+6 (``OPEN_WORD_MIN_K``) writes the word that holds sample ``s`` at every sample with
+``s >= sample_count - 136`` (``OPEN_WORD_SAMPLES``), not only at the word's last sample. The
+written word holds the samples received so far and zeros in the later positions. Every later
+write of the same word adds samples and changes none, and the word's last write is the usual
+closing write. The 136 samples cover the last sample that the datapath can need at any lag
+of the search window, which lies at most 131 samples before the end of the window.
+
+Open-word writes wait in a queue of their own (four entries, ``OPEN_QUEUE_DEPTH``), and the
+writer takes one only in a cycle in which both word queues are empty. An open-word write that
+finds its queue full is skipped, and the next sample of the window makes a new one with one
+more sample. The closing write is never skipped. Because an open word can be overtaken by a
+later write of its window, the writer compares its sample count with the count that the burst
+already holds and drops it unless it adds samples. An open-word write that finds no free page
+or a full page table ends the burst in the same way as a closing write (see Page shortages),
+at most three samples earlier.
+
+An open word is rewritten at the bank address of its first write, through the page that the
+first write took, so the wrap of the pool or of the page table needs nothing more. After an
+abort, an overrun or a ``release_all`` the window stores nothing more, open or closing. The time
+plan engine rejects a window that crosses a rate change of its carrier, so ``k`` of the slot is
+the rate of every sample the window takes.
+
+The fill of a burst counts samples. After a write of word ``w`` holding samples up to
+position ``j``, the burst holds ``4 w + j + 1`` samples, and every sample below that count can
+be read. Since a write that adds no samples is dropped, the count never falls. A page is
+finished when the sample count reaches its end, that is, after the closing write of its last
+word.
+
 Input rate
 ~~~~~~~~~~
 
 The pool takes one sample a cycle in every plan that the time plan engine accepts, so
 ``o_sample_ready`` (and with it ``tready``) stays high outside reset and debug stops. The
-argument is made on word counts, because a sample only ever completes a word.
+argument is made on closing words first, because a sample closes at most one word of each
+window, and open-word writes are added at the end.
 
 At most two windows of a carrier are open at once (see above), so at most 16 windows are open
 over the eight carriers. A sample enters both windows of its carrier, and a window completes a
@@ -167,6 +202,10 @@ eight samples of one round of the input can complete 16 words in eight cycles, o
 writer has taken seven. Over any run of ``n`` samples of one carrier, its two windows complete at
 most ``2 * ceil(n / 4)`` words, plus one where a window ends, so a carrier adds at most one word
 to the backlog over one word a cycle, and at most nine words wait in the two queues together.
+The writer takes an open-word write only while both word queues are empty, so at most one
+open word is written ahead of each period in which the word queues hold words, and it delays
+their words by one cycle. The backlog is therefore at most one word above the closing-word
+backlog, ten words in the two queues. The open queue has no part in ``o_sample_ready``.
 Each queue holds 16 words and the ready register falls only when a queue holds more than ten.
 The other six entries take the samples that are already accepted when ``o_sample_ready`` falls
 (the ready register and three compare stages), which bounds the queues when the writer stalls.
@@ -177,6 +216,17 @@ one write and one request from each of the three read ports. The detector and es
 read at most about one word a cycle and the datapath reads 0.5 (two samples a cycle), so a bank
 conflict only delays a reader, and readers accept any latency. The free list, the slot loader and
 the page tables live in RAMs of their own and share no port with the banks.
+
+Open-word writes raise the write rate only while a slow window ends. The two windows of a
+carrier end at least 256 samples apart, because bursts of one carrier do not overlap and hold
+at least 128 symbols, so one sample makes at most one open-word write. With eight carriers at
+``k = 3`` (the full input rate) no window writes open words and the writes stay at 0.5 a cycle.
+A slow carrier makes up to 1.25 writes a sample while one of its windows ends (one for the
+ending window and a quarter for the next), against 0.5 otherwise. The highest rate comes from
+three carriers at ``k = 6`` whose windows end together and five carriers at ``k = 2, 2, 2, 3``
+and 4 that fill the rest of the input, about 0.53 writes a cycle for at most 136 samples of
+rate 6 (8,704 cycles). A port that reads consecutive words loses about the write rate, so the
+datapath reads up to 6% below its 0.5 words a cycle during that time.
 
 The writer stalls only while it waits for a page that is still on its way out of the free-list
 RAM, which the prefetch queue avoids (see Filling a burst).
@@ -190,9 +240,9 @@ after word ``(152 + 2 * uw_length) / 4``. A burst ends before that sample only w
 word fills it (``uw_length`` at least ``total_symbols``), and its notice is then sent with its
 last word. The detector must then read no further than that word.
 
-Fill notices (``o_fill``) carry the number of words written and ``complete`` when the last word
-is written. They are merged, so a notice always reports the current count, and contexts are
-served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
+Fill notices (``o_fill``) carry the number of samples stored (``pool_fill_t.samples``, see
+Open words) and ``complete`` when the last word is written. They are merged, so a notice always
+reports the current count, and contexts are served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
 still be delivered after its burst was released and its context taken again, and you must
 ignore a notice whose generation differs from that of the burst you hold. Such a notice can
 only be late by one burst of the context, because the next one needs its own notices, so two
@@ -203,8 +253,11 @@ Reads
 
 Each read port takes a request ``{ctx, word}``, with ``word`` the word index in the burst, and
 returns 96-bit data in request order, with no ready on the data. Without contention the data
-arrives 6 cycles after the request. The request must name a word that has been written and that
-lies on a page not yet released (an assertion checks both). Each port translates through its
+arrives 6 cycles after the request. The request must name a word that holds at least one stored
+sample (``4 word`` below the fill) and that lies on a page not yet released (an assertion checks
+both). A read of an open word returns the samples stored when the bank is read, which are at
+least those counted by the fill notice you acted on, and zeros or later samples above them. You
+must not use a sample at or above the count you waited for. Each port translates through its
 own copy of the page tables and keeps up to eight requests in flight. Every bank serves the
 write first and the read ports round robin.
 
@@ -212,7 +265,7 @@ Releases
 ~~~~~~~~
 
 ``word_limit`` frees every page of the burst that lies wholly below that word and that the pool
-has finished writing. A page is finished when its last word has been written, and every page of
+has finished writing. A page is finished when its last word has been closed, and every page of
 the burst is finished once the burst's last word has been written or the pool has stopped
 storing it. A limit past the written words therefore frees the full pages and keeps the page
 being filled, because the writer goes on writing into it. ``release_all`` frees all its pages
@@ -280,7 +333,7 @@ Ports
      - Window notice to the detector.
    * - ``o_fill_*``
      - ``pool_fill_t``
-     - Fill notices to the datapath.
+     - Fill notices to the datapath, in samples.
    * - ``i_det_read_*``, ``i_coarse_read_*``, ``i_dp_read_*``
      - ``pool_read_t``
      - Read requests of the detector, estimator and datapath.

@@ -37,16 +37,22 @@ burst is ready when all of these hold:
   when there is one, because a period is rotated with the closing block of the
   next (see Look-ahead read).
 
-The samples needed by segment *g* end at word
-``(start_sample + 2*n_last + 11) >> 2``, where ``n_last`` is the last symbol of
+The samples needed by segment *g* end at sample
+``start_sample + 2*n_last + 11``, where ``n_last`` is the last symbol of
 the segment. The 11 samples cover one sample of timing offset, two of
-interpolation and eight of filter. The scheduler compares the word of segment
-``g + 1``, or of *g* when it is the last, with the last ``pool_fill_t``
-for the context. A notice whose generation differs from the one in the burst's broadcast belongs
-to an earlier burst of the context and is ignored. ``words`` is taken as the number of words of the burst
-written so far (words ``0 .. words-1`` can be read), and ``complete`` as all
-``sample_count`` samples stored. The reader then extends the chunk segment by
-segment, as long as the words of the segment after the next are in the pool
+interpolation and eight of filter. The segment is in the pool when the fill
+holds ``start_sample + 2*n_last + 12`` samples. The scheduler compares this
+count for segment ``g + 1``, or for *g* when it is the last, with the last
+``pool_fill_t`` for the context. A notice whose generation differs from the one in the burst's broadcast belongs
+to an earlier burst of the context and is ignored. ``samples`` is taken as the number of samples of the burst
+stored so far (samples ``0 .. samples-1`` can be read, and a word can be read
+when it holds one of them), and ``complete`` as all ``sample_count`` samples
+stored. The word that holds the last needed sample can be open, so the reader
+reads it with zeros or later samples above the count. The datapath uses no
+sample past ``start_sample + 2*n_last + 11`` for a symbol up to ``n_last``, and
+every pass reads its samples afresh, so an open word never changes a symbol.
+The reader then extends the chunk segment by
+segment, as long as the samples of the segment after the next are in the pool
 (or the next is the last) when it finishes reading the current one. The selection is a five-level pipelined tree, so a
 burst that becomes ready is seen about six cycles later.
 
@@ -361,9 +367,9 @@ chunk, so the burst state saved at a chunk end holds the line, the layout sums, 
 the next block, the number of blocks taken in and the centre of the last one.
 
 A period is ready when the samples of the next period's closing block are in the pool. The
-scheduler and the reader therefore compare the fill with the word that ends period ``g + 1``,
-``(start_sample + 2*n_last(g + 1) + 11) >> 2``, and with the end of period *g* only when *g* is
-the last. The reader still reads only up to the end of the period it is in, and the look-ahead
+scheduler and the reader therefore compare the fill with the sample count that ends period
+``g + 1``, ``start_sample + 2*n_last(g + 1) + 12``, and with the end of period *g* only when *g*
+is the last. The reader still reads only up to the end of the period it is in, and the look-ahead
 pass reads the block's own words. In the middle of a burst this delays each period by one
 period. At the end of a burst the last two periods become ready together when the last samples
 arrive, and the unit testbench measures a tail of 1,014 cycles at 2.34 Mbaud, against 977
@@ -532,23 +538,22 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
 
    * - Step
      - Cycles
-   * - Samples after the last symbol (11 samples of 128 cycles, and up to 3 more until
-       the pool word that holds the last of them is full)
-     - 1,408 to 1,792
+   * - Samples after the last symbol (11 samples of 128 cycles, the pool writing the
+       open word that holds the last of them)
+     - 1,408
    * - Last chunk through the datapath and tracking
      - 1,014
    * - One worst-case decode, load and CRC
      - 2,400
    * - Total before demapping and rate recovery
-     - 4,822 to 5,206
+     - 4,822
 
 The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol, rounded up to a whole pool word. The last chunk reads the last block, then
+the last symbol. The last chunk reads the last block, then
 the last two periods in one pass, and the segment refinement follows each period as it is
-written. On paper the budget exceeds the 4,800-cycle target by 22 to 406 cycles, because
-the 2,400 cycles of a decode are an upper bound and the word rounding depends on where the
-burst's last sample falls. The specification (Budgets) gives the steps measured at the top
-level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
+written. On paper the budget exceeds the 4,800-cycle target by 22 cycles, because
+the 2,400 cycles of a decode are an upper bound. The specification (Budgets) gives the
+worst-case budget step by step and the steps measured at the top level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
 this design, measured 4,592 cycles from the last symbol to the verdict at the
 iteration limit, against 4,449 before the smoother. When eight bursts end together
 with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
