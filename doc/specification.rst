@@ -268,19 +268,23 @@ iterations.
      - at most 2,400
    * - Es/N0 estimate and report write
      - about 80
-   * - Idle decoders, one burst (step by step under Worst case with idle decoders)
-     - 4,848 against 4,800
    * - Eight bursts. The datapath releases the jobs of the last chunks about 660 cycles apart,
-       the engines start at about 2,600 and 3,300 and run four decodes each
-     - about 12,100 against 15,000
+       the engines start at about 2,600 and 3,300 and each runs four decodes back to back, so
+       the last verdict comes at 3,300 + 4 x 2,400 and its report about 80 cycles later
+     - about 13,000 against 15,000
+
+The idle case is given step by step under Worst case with idle decoders below.
 
 Worst case with idle decoders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The idle target is tightest for one burst at rate 7 (2.34 Mbaud) whose last period is the
-longest that a descriptor allows (256 data symbols and a pilot block of 15) and whose codeword
-is found in the tenth iteration. The final parity check then runs over all 42 rows, and the
-report takes the decoder-aided Es/N0 estimate with its refit. The burst is QPSK rate 1/5 with
+longest that a descriptor allows (256 data symbols and a pilot block of 15) and whose final
+parity check runs over all 42 rows. That happens when the codeword is found in the tenth
+iteration, and the report then takes the decoder-aided Es/N0 estimate with its refit (60
+cycles). It also happens when a decode ends without a codeword and only the last row checked
+fails, and the report then takes the combined estimate (70 cycles), which is the longer of
+the two. The burst is QPSK rate 1/5 with
 ``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
 last symbol to the report write. The second column is the step in the design as it is, with
 the open-word writes of the pool (Open words in :doc:`units/ingest`) already counted. The
@@ -317,17 +321,17 @@ third column is the saving expected from work on the step that is not yet in the
      - 2,344
      - 0
      - 2,344
-   * - Result to the decoder-aided Es/N0 estimate with its refit
-     - 60
-     - 0
+   * - Result to the Es/N0 estimate, combined (70) or decoder-aided with its refit (60)
+     - 70
+     - 10
      - 60
    * - Report written
      - 10
      - 0
      - 10
    * - Total, against 4,800
-     - 4,898
-     - 50
+     - 4,908
+     - 60
      - 4,848
 
 The datapath waits for sample ``start_sample + 2 n + 11`` of the last symbol ``n``. A burst whose
@@ -339,14 +343,19 @@ write removes the wait of up to three more samples (384 cycles) for the rest of 
 The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
 :doc:`units/symdp`), which overlapping the restart with the block is expected to save. Forming
 the combined Es/N0 estimate as soon as a burst's sums are stored is expected to cut the 70
-cycles from result to estimate of a burst without a codeword to about 10. It saves nothing in
-this case, because the decoder-aided estimate needs the engine's disagreement sum.
+cycles from result to estimate of a burst without a codeword to about 10. The step then takes
+the decoder-aided 60 cycles, because that estimate needs the engine's disagreement sum, so the
+saving here is 10 cycles.
 
-The budget exceeds the target by 48 cycles, so it has no margin. With a tail of 10 samples it
-is 4,720, a margin of 80 cycles. The remaining 48 cycles, and a margin, must come from the
-datapath and tracking tail, which holds 317 cycles from the last datapath symbol to the last
-tracked symbol in ``idle_latency_limit_word_edge``, or from the sample margin of the reader.
-The target is therefore not yet met by this budget for every burst format.
+The design as it is takes 4,908 cycles in this case, 108 over the target, and with both savings
+in place the budget is 4,848, still 48 over, so the target is missed at rate 7 for a burst whose
+last symbol centre lies on a sample. With a tail of 10 samples, which every other timing gives,
+the budget is 4,720, a margin of 80 cycles. The tail can be made 10 samples for every timing by
+an exact ready test of the last segment. The last symbol uses samples up to ``m + 10``, with
+``m`` the integer part of its position, and ``m`` exceeds ``start_sample + 2 n`` only when the
+timing fraction and the timing offset of the last period add up to a whole sample. That offset
+applies steps of earlier periods, so it can be known at the last dispatch. With that test the
+budget is 4,720 with both savings and 4,780 without them, a margin of 20 cycles.
 
 The measured idle runs are listed under Measured idle latency below.
 
@@ -380,8 +389,9 @@ The large memories are organised as follows.
      - 42 rows x 192 lanes, compressed min-sum state
      - about 200,000
 
-The pool serves at most about two word accesses a cycle. The ingest writes up to 0.5 (one
-sample a cycle, shared by two overlapping windows), the datapath reads 0.5, and the detector
+The pool serves at most about two word accesses a cycle. The ingest writes up to about 0.53
+(0.5 for one sample a cycle shared by two overlapping windows, and the open-word writes at the
+end of slow windows), the datapath reads 0.5, and the detector
 and estimator read up to 1. The datapath runs at twice the input rate less its chunk
 overhead. The minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 256
 cycles, and every per-burst cost (detection, estimation, context switch) is checked against

@@ -172,8 +172,11 @@ or a full page table ends the burst in the same way as a closing write (see Page
 at most three samples earlier.
 
 An open word is rewritten at the bank address of its first write, through the page that the
-first write took, so the wrap of the pool or of the page table needs nothing more. After an
-abort, an overrun or a ``release_all`` the window stores nothing more, open or closing. The time
+first write took, so the wrap of the pool or of the page table needs nothing more. When the
+writer takes a write, open or closing, it checks that the pool still stores the burst. The pool
+stops storing a burst at an abort or an overrun, and at a ``release_all`` in the cycle in which
+the release engine takes it, before the walk frees a page. A write that is still queued when
+its burst stops is therefore dropped and never reaches a freed page. The time
 plan engine rejects a window that crosses a rate change of its carrier, so ``k`` of the slot is
 the rate of every sample the window takes.
 
@@ -181,7 +184,8 @@ The fill of a burst counts samples. After a write of word ``w`` holding samples 
 position ``j``, the burst holds ``4 w + j + 1`` samples, and every sample below that count can
 be read. Since a write that adds no samples is dropped, the count never falls. A page is
 finished when the sample count reaches its end, that is, after the closing write of its last
-word.
+word. The burst is complete when the count reaches ``sample_count``, with the closing write of
+its last word, and an open write of the last word leaves it incomplete.
 
 Input rate
 ~~~~~~~~~~
@@ -217,16 +221,19 @@ read at most about one word a cycle and the datapath reads 0.5 (two samples a cy
 conflict only delays a reader, and readers accept any latency. The free list, the slot loader and
 the page tables live in RAMs of their own and share no port with the banks.
 
-Open-word writes raise the write rate only while a slow window ends. The two windows of a
-carrier end at least 256 samples apart, because bursts of one carrier do not overlap and hold
-at least 128 symbols, so one sample makes at most one open-word write. With eight carriers at
+Open-word writes raise the write rate while a slow window ends, which recurs with every window
+end of a slow carrier. The two windows of a carrier end at least 255 samples apart, because
+bursts of one carrier do not overlap and hold at least 128 symbols, so one sample makes at most
+one open-word write. With eight carriers at
 ``k = 3`` (the full input rate) no window writes open words and the writes stay at 0.5 a cycle.
 A slow carrier makes up to 1.25 writes a sample while one of its windows ends (one for the
 ending window and a quarter for the next), against 0.5 otherwise. The highest rate comes from
 three carriers at ``k = 6`` whose windows end together and five carriers at ``k = 2, 2, 2, 3``
-and 4 that fill the rest of the input, about 0.53 writes a cycle for at most 136 samples of
-rate 6 (8,704 cycles). A port that reads consecutive words loses about the write rate, so the
-datapath reads up to 6% below its 0.5 words a cycle during that time.
+and 4 that fill the rest of the input, about 0.53 writes a cycle for 136 samples of rate 6
+(8,704 cycles) at each such end. A carrier that sends bursts of 128 symbols back to back spends
+136 of every 255 samples there and makes about 0.8 writes a sample. A port that reads
+consecutive words loses about the write rate, so the datapath reads up to 6% below its 0.5
+words a cycle during that time, which is still 1.88 samples a cycle.
 
 The writer stalls only while it waits for a page that is still on its way out of the free-list
 RAM, which the prefetch queue avoids (see Filling a burst).
@@ -241,7 +248,7 @@ word fills it (``uw_length`` at least ``total_symbols``), and its notice is then
 last word. The detector must then read no further than that word.
 
 Fill notices (``o_fill``) carry the number of samples stored (``pool_fill_t.samples``, see
-Open words) and ``complete`` when the last word is written. They are merged, so a notice always
+Open words) and ``complete`` when that number reaches ``sample_count``. They are merged, so a notice always
 reports the current count, and contexts are served round robin. A notice also carries the burst's generation (``pool_fill_t.gen``). It can
 still be delivered after its burst was released and its context taken again, and you must
 ignore a notice whose generation differs from that of the burst you hold. Such a notice can
@@ -265,10 +272,11 @@ Releases
 ~~~~~~~~
 
 ``word_limit`` frees every page of the burst that lies wholly below that word and that the pool
-has finished writing. A page is finished when its last word has been closed, and every page of
-the burst is finished once the burst's last word has been written or the pool has stopped
-storing it. A limit past the written words therefore frees the full pages and keeps the page
-being filled, because the writer goes on writing into it. ``release_all`` frees all its pages
+has finished writing. A page is finished when the burst's sample count reaches its end, and
+every page of the burst is finished once the count reaches ``sample_count`` or the pool has
+stopped storing the burst. A limit past the stored samples therefore frees the full pages and
+keeps the page being filled, open last word included, because the writer goes on writing into
+it. ``release_all`` frees all its pages
 and closes the burst. ``o_open`` shows which contexts hold an open burst, from the broadcast
 until that close. The time plan gives a context to a new burst only after its bit has fallen,
 because a release that still waits in the engine would otherwise free the new burst's pages. The release engine frees one page a cycle. You must not release a page

@@ -33,9 +33,9 @@ burst is ready when all of these hold:
   and ``i_llr_grant`` answered it),
 * its previous chunk has left rate recovery (``i_chunk_done`` for that context),
 * it has not been aborted,
-* the pool holds every word of its next segment and of the segment after it,
-  when there is one, because a period is rotated with the closing block of the
-  next (see Look-ahead read).
+* the fill holds ``start_sample + 2*n_last + 12`` samples for its next segment
+  and for the segment after it, when there is one, because a period is rotated
+  with the closing block of the next (see Look-ahead read).
 
 The samples needed by segment *g* end at sample
 ``start_sample + 2*n_last + 11``, where ``n_last`` is the last symbol of
@@ -543,17 +543,13 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
      - 1,408
    * - Last chunk through the datapath and tracking
      - 1,014
-   * - One worst-case decode, load and CRC
-     - 2,400
-   * - Total before demapping and rate recovery
-     - 4,822
 
 The tail is counted here as the 11 samples that the datapath waits for after
 the last symbol. The last chunk reads the last block, then
 the last two periods in one pass, and the segment refinement follows each period as it is
-written. On paper the budget exceeds the 4,800-cycle target by 22 cycles, because
-the 2,400 cycles of a decode are an upper bound. The specification (Budgets) gives the
-worst-case budget step by step and the steps measured at the top level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
+written. The specification (Worst case with idle decoders, under Budgets) adds the fill
+notice, the steps after tracking and the decode, and gives the steps measured at the top
+level. The top-level test ``idle_latency_limit`` of ``make long``, run on its own on
 this design, measured 4,592 cycles from the last symbol to the verdict at the
 iteration limit, against 4,449 before the smoother. When eight bursts end together
 with last periods of 271 symbols each, a burst leaves tracking every 662 cycles,
