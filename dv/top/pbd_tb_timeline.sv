@@ -91,7 +91,7 @@ module pbd_tb_timeline
           && int'(i_sample_count[31:0] - end_time[i_fill.ctx]) >= 0) begin
         tail[i_fill.ctx] = 1;
         event_line(i_fill.ctx, $sformatf(
-                   "pool fill %0d words%0s", i_fill.words, i_fill.complete ? " complete" : ""));
+                   "pool fill %0d samples%0s", i_fill.samples, i_fill.complete ? " complete" : ""));
       end
 
       // Mark the datapath and tracking streams of the tail

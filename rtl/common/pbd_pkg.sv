@@ -226,7 +226,7 @@ package pbd_pkg;
 
   typedef struct packed {
     ctx_t ctx;
-    logic [15:0] words;
+    logic [15:0] samples;
     logic complete;
     gen_t gen;
   } pool_fill_t;

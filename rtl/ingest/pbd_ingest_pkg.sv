@@ -17,6 +17,12 @@ package pbd_ingest_pkg;
   localparam int SLOTS = 2;
   localparam int BURST_WORD_W = 14;
   localparam int WORD_COUNT_W = 16;
+  localparam int SAMPLE_COUNT_W = 16;
+  localparam int POSITION_W = 2;
+
+  // Slow windows write their open word at each of their last samples
+  localparam int OPEN_WORD_MIN_K = 6;
+  localparam int OPEN_WORD_SAMPLES = 136;
 
   // Last window sample: search history, 64 lag samples, the unique word and the filter tail
   localparam int WINDOW_BASE_SAMPLES =
@@ -33,6 +39,7 @@ package pbd_ingest_pkg;
     ctx_t ctx;
     gen_t gen;
     logic [BURST_WORD_W-1:0] word;
+    logic [POSITION_W-1:0] position;
     logic last;
     pool_data_t data;
   } pool_word_t;

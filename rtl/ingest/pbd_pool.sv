@@ -90,7 +90,7 @@ module pbd_pool
   logic aborted_r[NUM_CONTEXTS];
   logic complete_r[NUM_CONTEXTS];
   logic dirty_r[NUM_CONTEXTS];
-  logic [WORD_COUNT_W-1:0] words_r[NUM_CONTEXTS];
+  logic [SAMPLE_COUNT_W-1:0] samples_r[NUM_CONTEXTS];
   page_index_t allocated_r[NUM_CONTEXTS];
   page_index_t base_r[NUM_CONTEXTS];
   page_t current_r[NUM_CONTEXTS];
@@ -101,9 +101,13 @@ module pbd_pool
   logic word_valid[SLOTS];
   logic word_ready[SLOTS];
   pool_word_t word[SLOTS];
+  logic open_valid;
+  logic open_ready;
+  pool_word_t open_word;
   logic end_valid[2];
   ctx_t end_ctx[2];
   logic gather_busy;
+  logic open_busy;
 
   pbd_pool_gather u_gather (
       .i_clk         (i_clk),
@@ -118,7 +122,11 @@ module pbd_pool
       .o_word_valid  (word_valid),
       .i_word_ready  (word_ready),
       .o_word        (word),
-      .o_busy        (gather_busy)
+      .o_open_valid  (open_valid),
+      .i_open_ready  (open_ready),
+      .o_open        (open_word),
+      .o_busy        (gather_busy),
+      .o_open_busy   (open_busy)
   );
 
   // Free pages
@@ -190,32 +198,43 @@ module pbd_pool
 
   // Count the pages the writer has finished, every page while it no longer writes the burst
   assign written_pages = writing_r[release_ctx] ?
-      page_index_t'(words_r[release_ctx] >> PAGE_OFFSET_W) : allocated_r[release_ctx];
+      page_index_t'(samples_r[release_ctx] >> (PAGE_OFFSET_W + POSITION_W)) :
+      allocated_r[release_ctx];
 
-  // Take one word a cycle from the gather queues
+  // Take one word a cycle from the gather queues, an open word only when both are empty
   logic i2_valid_r;
+  logic i2_open_r;
   pool_word_t i2_word_r;
+  logic i3_valid_r;
+  ctx_t i3_ctx_r;
+  logic [SAMPLE_COUNT_W-1:0] i3_samples_r;
   logic rotate_r;
   logic stall;
   logic advance;
   logic take[SLOTS];
+  logic take_open;
 
   assign advance = !i2_valid_r || !stall;
 
   always_comb begin
-    take[0] = advance && word_valid[0] && (!rotate_r || !word_valid[1]);
-    take[1] = advance && word_valid[1] && (rotate_r || !word_valid[0]);
+    take[0]   = advance && word_valid[0] && (!rotate_r || !word_valid[1]);
+    take[1]   = advance && word_valid[1] && (rotate_r || !word_valid[0]);
+    take_open = advance && open_valid && !word_valid[0] && !word_valid[1];
     for (int j = 0; j < SLOTS; j++) begin
       word_ready[j] = take[j];
     end
   end
 
+  assign open_ready = take_open;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       i2_valid_r <= 1'b0;
+      i2_open_r  <= 1'b0;
       rotate_r   <= 1'b0;
     end else if (advance) begin
-      i2_valid_r <= take[0] || take[1];
+      i2_valid_r <= take[0] || take[1] || take_open;
+      i2_open_r  <= take_open;
       if (take[0] || take[1]) begin
         rotate_r <= take[0];
       end
@@ -224,7 +243,11 @@ module pbd_pool
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      i2_word_r <= take[1] ? word[1] : word[0];
+      if (take[0] || take[1]) begin
+        i2_word_r <= take[1] ? word[1] : word[0];
+      end else begin
+        i2_word_r <= open_word;
+      end
     end
   end
 
@@ -242,12 +265,21 @@ module pbd_pool
   logic over_capacity;
   logic abort;
   logic overrun;
+  logic [SAMPLE_COUNT_W-1:0] i2_samples;
+  logic [SAMPLE_COUNT_W-1:0] held_samples;
+  logic stale;
 
   assign i2_ctx = i2_word_r.ctx;
+
+  // Drop an open word that a later write of its burst has overtaken
+  assign i2_samples = {i2_word_r.word, i2_word_r.position} + 1'b1;
+  assign held_samples = (i3_valid_r && i3_ctx_r == i2_ctx) ? i3_samples_r : samples_r[i2_ctx];
+  assign stale = i2_open_r && i2_samples <= held_samples;
+
   assign page_index = page_index_t'(i2_word_r.word[BURST_WORD_W-1:PAGE_OFFSET_W]);
   // A word gathered for an earlier burst of the context is dropped
   assign current = i2_word_r.gen == gen_r[i2_ctx];
-  assign writing = i2_valid_r && current && writing_r[i2_ctx] &&
+  assign writing = i2_valid_r && current && writing_r[i2_ctx] && !stale &&
       !(closing_valid && closing_ctx == i2_ctx);
   assign need_page = !started_r[i2_ctx] || page_index == allocated_r[i2_ctx];
   assign same_page = started_r[i2_ctx] && page_index == allocated_r[i2_ctx] - 1'b1;
@@ -274,9 +306,6 @@ module pbd_pool
   assign end_ctx[1] = closing_ctx;
 
   // Register the bank write and the page table update
-  logic i3_valid_r;
-  ctx_t i3_ctx_r;
-  logic [BURST_WORD_W-1:0] i3_word_r;
   logic i3_last_r;
   bank_t i3_bank_r;
   bank_addr_t i3_address_r;
@@ -294,7 +323,7 @@ module pbd_pool
 
   always_ff @(posedge i_clk) begin
     i3_ctx_r <= i2_ctx;
-    i3_word_r <= i2_word_r.word;
+    i3_samples_r <= i2_samples;
     i3_last_r <= i2_word_r.last;
     i3_bank_r <= i2_word_r.word[BANK_W-1:0];
     i3_address_r <= {
@@ -307,16 +336,14 @@ module pbd_pool
 
   // Commit the written word
   logic [WORD_COUNT_W-1:0] i2_count;
-  logic [WORD_COUNT_W-1:0] i3_count;
   logic notice;
   logic window_push_r;
   logic window_ready;
 
   // Decide the window notice with the write so that the next word of the burst sees it
   assign i2_count = WORD_COUNT_W'(i2_word_r.word) + 1'b1;
-  assign notice = write && !notice_r[i2_ctx] &&
+  assign notice = write && !i2_open_r && !notice_r[i2_ctx] &&
       (i2_count >= WORD_COUNT_W'(threshold_r[i2_ctx]) || i2_word_r.last);
-  assign i3_count = WORD_COUNT_W'(i3_word_r) + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,7 +409,7 @@ module pbd_pool
   always_ff @(posedge i_clk) begin
     if (fill_take) begin
       fill_r.ctx      <= fill_pick;
-      fill_r.words    <= words_r[fill_pick];
+      fill_r.samples  <= samples_r[fill_pick];
       fill_r.complete <= complete_r[fill_pick];
       fill_r.gen      <= gen_r[fill_pick];
     end
@@ -489,13 +516,13 @@ module pbd_pool
 
   always_ff @(posedge i_clk) begin
     if (i3_valid_r) begin
-      words_r[i3_ctx_r] <= i3_count;
+      samples_r[i3_ctx_r] <= i3_samples_r;
     end
     if (allocate) begin
       current_r[i2_ctx] <= free_page;
     end
     if (i_burst_valid) begin
-      words_r[i_burst.ctx]     <= '0;
+      samples_r[i_burst.ctx]   <= '0;
       threshold_r[i_burst.ctx] <= window_words;
       gen_r[i_burst.ctx]       <= i_burst.gen;
     end
@@ -674,7 +701,8 @@ module pbd_pool
       idle_r         <= 1'b0;
     end else begin
       pages_in_use_r <= (PAGE_W + 1)'(NUM_PAGES) - free_count;
-      idle_r <= !any_open && !gather_busy && !i2_valid_r && !i3_valid_r && !release_busy &&
+      idle_r <= !any_open && !gather_busy && !open_busy && !i2_valid_r && !i3_valid_r &&
+          !release_busy &&
           !port_busy[0] && !port_busy[1] && !port_busy[2] && !ending_valid &&
           (out_state_r == OUT_IDLE) && !fill_valid_r && !o_window_valid;
     end
@@ -738,6 +766,14 @@ module pbd_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_take && fill_pick_valid |-> open_r[fill_pick]);
 
+  a_fill_grows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i3_valid_r |-> i3_samples_r > samples_r[i3_ctx_r]);
+
+  a_open_not_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i2_valid_r && i2_open_r |-> !i2_word_r.last && i2_word_r.position != 2'd3);
+
   a_words_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i2_valid_r && writing && !need_page |-> same_page);
@@ -763,7 +799,7 @@ module pbd_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       port_read_valid[p] && port_read_ready[p] |->
         open_r[request_seen.ctx] && started_r[request_seen.ctx] &&
-        request_seen.word < words_r[request_seen.ctx] &&
+        32'(request_seen.word) * SAMPLES_PER_WORD < 32'(samples_r[request_seen.ctx]) &&
         page_index_t'(request_seen.word[WORD_COUNT_W-1:PAGE_OFFSET_W]) >= base_r[request_seen.ctx])
     else
       $error(

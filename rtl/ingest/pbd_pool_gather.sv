@@ -7,7 +7,8 @@ module pbd_pool_gather
     // Ten words below the ready threshold, because eight carriers with two open windows can
     // leave nine words queued at the full input rate. Six more cover the ready register and
     // the compare stages.
-    parameter int WORD_QUEUE_DEPTH = 16
+    parameter int WORD_QUEUE_DEPTH = 16,
+    parameter int OPEN_QUEUE_DEPTH = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,7 +30,12 @@ module pbd_pool_gather
     input  logic       i_word_ready[SLOTS],
     output pool_word_t o_word      [SLOTS],
 
-    output logic o_busy
+    output logic       o_open_valid,
+    input  logic       i_open_ready,
+    output pool_word_t o_open,
+
+    output logic o_busy,
+    output logic o_open_busy
 );
 
   localparam int QUEUE_COUNT_W = $clog2(WORD_QUEUE_DEPTH + 1);
@@ -74,6 +80,7 @@ module pbd_pool_gather
   stime_t slot_start_r[NUM_CARRIERS][SLOTS];
   logic [15:0] slot_last_r[NUM_CARRIERS][SLOTS];
   logic [2:0] slot_k_r[NUM_CARRIERS][SLOTS];
+  logic [15:0] slot_open_from_r[NUM_CARRIERS][SLOTS];
   gen_t slot_gen_r[NUM_CARRIERS][SLOTS];
   sample_t slot_partial_r[NUM_CARRIERS][SLOTS][SAMPLES_PER_WORD-1];
 
@@ -91,6 +98,7 @@ module pbd_pool_gather
   logic [SLOT_W-1:0] pick_slot;
   burst_params_t params_write;
   burst_params_t params_read;
+  logic [15:0] open_from;
 
   assign params_write.window_start = i_burst.window_start;
   assign params_write.sample_count = i_burst.sample_count;
@@ -165,6 +173,17 @@ module pbd_pool_gather
     if (load_state_r == LOAD_CHECK) begin
       load_ctx_r   <= entry_read.ctx;
       load_order_r <= entry_read.order;
+    end
+  end
+
+  // Start open-word writes 136 samples before the end of a slow window, never for a fast one
+  always_comb begin
+    if (params_read.rate_k < 3'(OPEN_WORD_MIN_K)) begin
+      open_from = '1;
+    end else if (params_read.sample_count > 16'(OPEN_WORD_SAMPLES)) begin
+      open_from = params_read.sample_count - 16'(OPEN_WORD_SAMPLES);
+    end else begin
+      open_from = '0;
     end
   end
 
@@ -262,6 +281,7 @@ module pbd_pool_gather
   ctx_t g1_ctx_r[SLOTS];
   logic [2:0] g1_k_r[SLOTS];
   logic [15:0] g1_last_r[SLOTS];
+  logic [15:0] g1_open_from_r[SLOTS];
   gen_t g1_gen_r[SLOTS];
   stime_t g1_delta_r[SLOTS];
 
@@ -281,6 +301,7 @@ module pbd_pool_gather
       g1_ctx_r[j]        <= slot_ctx_r[g0_sample_r.carrier][j];
       g1_k_r[j]          <= slot_k_r[g0_sample_r.carrier][j];
       g1_last_r[j]       <= slot_last_r[g0_sample_r.carrier][j];
+      g1_open_from_r[j]  <= slot_open_from_r[g0_sample_r.carrier][j];
       g1_gen_r[j]        <= slot_gen_r[g0_sample_r.carrier][j];
       g1_delta_r[j]      <= g0_sample_r.stamp - slot_start_r[g0_sample_r.carrier][j];
     end
@@ -293,6 +314,7 @@ module pbd_pool_gather
   logic g2_hit_r[SLOTS];
   logic g2_passed_r[SLOTS];
   logic g2_is_last_r[SLOTS];
+  logic g2_open_r[SLOTS];
   ctx_t g2_ctx_r[SLOTS];
   gen_t g2_gen_r[SLOTS];
   logic [15:0] g2_index_r[SLOTS];
@@ -317,6 +339,7 @@ module pbd_pool_gather
       g2_hit_r[j]     <= g1_slot_valid_r[j] && in_window;
       g2_passed_r[j]  <= g1_slot_valid_r[j] && !g1_delta_r[j][STIME_W-1] && !in_window;
       g2_is_last_r[j] <= shifted[15:0] == g1_last_r[j];
+      g2_open_r[j]    <= shifted[15:0] >= g1_open_from_r[j];
       g2_ctx_r[j]     <= g1_ctx_r[j];
       g2_gen_r[j]     <= g1_gen_r[j];
       g2_index_r[j]   <= shifted[15:0];
@@ -326,7 +349,8 @@ module pbd_pool_gather
   // Gather four samples into a word
   logic live[SLOTS];
   logic emit[SLOTS];
-  logic [1:0] position[SLOTS];
+  logic emit_open[SLOTS];
+  logic [POSITION_W-1:0] position[SLOTS];
   pool_word_t word[SLOTS];
   logic queue_ready[SLOTS];
 
@@ -336,9 +360,11 @@ module pbd_pool_gather
           slot_ctx_r[g2_carrier_r][j] == g2_ctx_r[j] && slot_gen_r[g2_carrier_r][j] == g2_gen_r[j];
       position[j] = g2_index_r[j][1:0];
       emit[j] = live[j] && g2_hit_r[j] && (position[j] == 2'd3 || g2_is_last_r[j]);
+      emit_open[j] = live[j] && g2_hit_r[j] && g2_open_r[j] && !emit[j];
       word[j].ctx = g2_ctx_r[j];
       word[j].gen = g2_gen_r[j];
       word[j].word = g2_index_r[j][15:2];
+      word[j].position = position[j];
       word[j].last = g2_is_last_r[j];
       for (int p = 0; p < SAMPLES_PER_WORD; p++) begin
         if (p < int'(position[j])) begin
@@ -381,11 +407,12 @@ module pbd_pool_gather
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       for (int j = 0; j < SLOTS; j++) begin
         if (load_live && load_carrier_r == carrier_t'(c) && load_slot_r == SLOT_W'(j)) begin
-          slot_ctx_r[c][j]   <= load_ctx_r;
-          slot_gen_r[c][j]   <= params_read.gen;
-          slot_start_r[c][j] <= params_read.window_start;
-          slot_last_r[c][j]  <= params_read.sample_count - 1'b1;
-          slot_k_r[c][j]     <= params_read.rate_k;
+          slot_ctx_r[c][j]       <= load_ctx_r;
+          slot_gen_r[c][j]       <= params_read.gen;
+          slot_start_r[c][j]     <= params_read.window_start;
+          slot_last_r[c][j]      <= params_read.sample_count - 1'b1;
+          slot_k_r[c][j]         <= params_read.rate_k;
+          slot_open_from_r[c][j] <= open_from;
           for (int p = 0; p < SAMPLES_PER_WORD - 1; p++) begin
             slot_partial_r[c][j][p] <= '0;
           end
@@ -420,6 +447,34 @@ module pbd_pool_gather
     );
   end
 
+  // Queue open words apart from the closing words
+  // The two windows of a carrier never write open words together, so slot 0 wins only in a
+  // plan that breaks the time plan rules, and the assertion below reports it.
+  logic open_push;
+  logic open_room;
+  pool_word_t open_word;
+  logic [$clog2(OPEN_QUEUE_DEPTH+1)-1:0] open_count;
+
+  assign open_push = (emit_open[0] || emit_open[1]) && open_room;
+  assign open_word = emit_open[0] ? word[0] : word[1];
+
+  pbd_fifo #(
+      .WIDTH($bits(pool_word_t)),
+      .DEPTH(OPEN_QUEUE_DEPTH)
+  ) u_open_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(open_push),
+      .o_ready(open_room),
+      .i_data (open_word),
+      .o_valid(o_open_valid),
+      .i_ready(i_open_ready),
+      .o_data (o_open),
+      .o_count(open_count)
+  );
+
+  assign o_open_busy = open_count != '0;
+
   // Samples in the compare stages are left out of busy. Once every slot has closed they belong
   // to no burst, and the input never stops while the carriers run.
   assign o_busy = (load_state_r != LOAD_IDLE) || (queue_count[0] != '0) || (queue_count[1] != '0);
@@ -429,6 +484,9 @@ module pbd_pool_gather
     a_queue_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) emit[j] |-> queue_ready[j]);
   end
+
+  a_one_open_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit_open[0] && emit_open[1]));
 
   // A burst loaded after its first sample passed would lose samples without notice
   stime_t last_stamp_r [NUM_CARRIERS];

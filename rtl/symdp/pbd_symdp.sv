@@ -155,7 +155,7 @@ module pbd_symdp
   logic dispatch;
   logic init_busy;
   logic init_take;
-  logic [15:0] active_fill_words;
+  logic [15:0] active_fill_count;
   logic active_fill_complete;
   logic active_abort;
   logic save;
@@ -322,12 +322,12 @@ module pbd_symdp
       .o_pick_started        (sched_pick_started),
       .i_dispatch            (dispatch),
       .i_active_ctx          (active_ctx_r),
-      .o_active_fill_words   (active_fill_words),
+      .o_active_fill_count   (active_fill_count),
       .o_active_fill_complete(active_fill_complete),
       .o_active_abort        (active_abort),
       .i_save                (save),
       .i_save_ctx            (active_ctx_r),
-      .i_save_need_words     (save_need_r),
+      .i_save_need_count     (save_need_r),
       .i_save_burst_done     (saved_done_r),
       .o_abort_valid         (abort_valid),
       .o_abort_ctx           (abort_ctx),
@@ -575,7 +575,7 @@ module pbd_symdp
       save_end_r <= save_end_r + save_second_r;
     end
     if (state_r == CHUNK_SAVE_NEED) begin
-      save_need_r <= 16'((17'(start_r.start_sample) + 17'(NEED_ROUND) + {save_end_r, 1'b0}) >> 2);
+      save_need_r <= 16'(17'(start_r.start_sample) + 17'(NEED_MARGIN) + {save_end_r, 1'b0});
     end
   end
 
@@ -627,7 +627,7 @@ module pbd_symdp
       .i_pilot_length (static_r.pilot_length),
       .i_phase        (phase_start_r),
       .i_frequency    (start_r.frequency),
-      .i_fill_words   (active_fill_words),
+      .i_fill_count   (active_fill_count),
       .i_fill_complete(active_fill_complete),
       .i_abort        (active_abort),
       .o_read_valid   (o_read_valid),

@@ -33,7 +33,7 @@ package pbd_symdp_pkg;
   // datapath waits for 11 of the 12 tail samples that the pool stores.
   localparam int HISTORY_MARGIN = FILTER_HISTORY_SAMPLES;
   localparam int TAIL_MARGIN = FILTER_TAIL_SAMPLES - 1;
-  localparam int NEED_ROUND = TAIL_MARGIN + SAMPLES_PER_WORD;
+  localparam int NEED_MARGIN = TAIL_MARGIN + 1;
 
   localparam int QUARTER_ENTRIES = 257;
 

@@ -27,7 +27,7 @@ module pbd_symdp_reader
     input logic signed [              23:0] i_frequency,
 
     // Live fill state of the running burst
-    input logic [15:0] i_fill_words,
+    input logic [15:0] i_fill_count,
     input logic        i_fill_complete,
     input logic        i_abort,
 
@@ -90,7 +90,7 @@ module pbd_symdp_reader
   logic [SYMBOL_INDEX_W-1:0] plan_end_r, plan_end_nxt;
   logic [SYMBOL_INDEX_W-1:0] plan_need_end_r, plan_need_end_nxt;
   logic [15:0] plan_word_r, plan_word_nxt;
-  logic [15:0] plan_need_word_r, plan_need_word_nxt;
+  logic [15:0] plan_need_last_r, plan_need_last_nxt;
   logic plan_last_r, plan_last_nxt;
 
   // Planned segments, oldest first
@@ -155,7 +155,7 @@ module pbd_symdp_reader
     plan_end_nxt       = plan_end_r;
     plan_need_end_nxt  = plan_need_end_r;
     plan_word_nxt      = plan_word_r;
-    plan_need_word_nxt = plan_need_word_r;
+    plan_need_last_nxt = plan_need_last_r;
     plan_last_nxt      = plan_last_r;
     queue_push         = 1'b0;
 
@@ -194,7 +194,7 @@ module pbd_symdp_reader
       end
       PLAN_WORD: begin
         plan_word_nxt      = 16'((tail_base_r + (plan_end_r << 1)) >> 2);
-        plan_need_word_nxt = 16'((tail_base_r + (plan_need_end_r << 1)) >> 2);
+        plan_need_last_nxt = 16'(tail_base_r + (plan_need_end_r << 1));
         plan_state_nxt     = PLAN_PUSH;
       end
       PLAN_PUSH: begin
@@ -244,7 +244,7 @@ module pbd_symdp_reader
       logic [0:0] slot;
       slot = (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) ? 1'b0 : 1'b1;
       queue_word_r[slot]    <= plan_word_r;
-      queue_need_r[slot]    <= plan_need_word_r;
+      queue_need_r[slot]    <= plan_need_last_r;
       queue_segment_r[slot] <= plan_segment_r;
       queue_last_r[slot]    <= plan_last_r;
     end
@@ -252,7 +252,7 @@ module pbd_symdp_reader
 
   // Issue reads for the head segment and decide whether to go on
   assign credit = (32'(outstanding_r) + 32'(fifo_count) + 32'(read_valid_r)) < FIFO_DEPTH;
-  assign next_filled = i_fill_complete || (queue_need_r[1] < i_fill_words);
+  assign next_filled = i_fill_complete || (queue_need_r[1] < i_fill_count);
 
   always_comb begin
     read_state_nxt   = read_state_r;
@@ -360,7 +360,7 @@ module pbd_symdp_reader
     plan_end_r       <= plan_end_nxt;
     plan_need_end_r  <= plan_need_end_nxt;
     plan_word_r      <= plan_word_nxt;
-    plan_need_word_r <= plan_need_word_nxt;
+    plan_need_last_r <= plan_need_last_nxt;
     plan_last_r      <= plan_last_nxt;
     word_r           <= word_nxt;
     read_r           <= read_nxt;

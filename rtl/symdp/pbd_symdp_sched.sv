@@ -43,14 +43,14 @@ module pbd_symdp_sched
 
     // Running burst
     input  ctx_t        i_active_ctx,
-    output logic [15:0] o_active_fill_words,
+    output logic [15:0] o_active_fill_count,
     output logic        o_active_fill_complete,
     output logic        o_active_abort,
 
     // Chunk end
     input logic        i_save,
     input ctx_t        i_save_ctx,
-    input logic [15:0] i_save_need_words,
+    input logic [15:0] i_save_need_count,
     input logic        i_save_burst_done,
 
     // Aborted bursts ready to be closed
@@ -73,8 +73,8 @@ module pbd_symdp_sched
   // Per-burst registers
   stime_t end_time_r[NUM_CONTEXTS];
   logic [15:0] need_symbol_r[NUM_CONTEXTS];
-  logic [15:0] need_words_r[NUM_CONTEXTS];
-  logic [15:0] fill_words_r[NUM_CONTEXTS];
+  logic [15:0] need_count_r[NUM_CONTEXTS];
+  logic [15:0] fill_count_r[NUM_CONTEXTS];
   logic [NUM_CONTEXTS-1:0] fill_complete_r;
   logic [NUM_CONTEXTS-1:0] owned_r;
   logic [NUM_CONTEXTS-1:0] started_r;
@@ -131,7 +131,7 @@ module pbd_symdp_sched
   always_comb begin
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       ready[c] = owned_r[c] && (llr_state_r[c] == LLR_GRANTED) && !in_flight_r[c] && !abort_seen_r[c]
-          && (fill_complete_r[c] || fill_words_r[c] >= need_words_r[c]);
+          && (fill_complete_r[c] || fill_count_r[c] >= need_count_r[c]);
       request_candidate[c] = owned_r[c] && (llr_state_r[c] == LLR_NONE) && !abort_seen_r[c];
       abort_candidate[c] = owned_r[c] && abort_seen_r[c] && !in_flight_r[c]
           && (llr_state_r[c] != LLR_REQUESTED);
@@ -209,7 +209,7 @@ module pbd_symdp_sched
     end
   end
 
-  // Work out the words the first chunk needs once the start sample is known
+  // Work out the samples the first chunk needs once the start sample is known
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_stage_r <= 1'b0;
@@ -228,8 +228,8 @@ module pbd_symdp_sched
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         end_time_r[c]    <= '0;
         need_symbol_r[c] <= '0;
-        need_words_r[c]  <= '0;
-        fill_words_r[c]  <= '0;
+        need_count_r[c]  <= '0;
+        fill_count_r[c]  <= '0;
         gen_r[c]         <= '0;
         llr_state_r[c]   <= LLR_NONE;
       end
@@ -246,7 +246,7 @@ module pbd_symdp_sched
       if (i_burst_valid) begin
         end_time_r[i_burst.ctx]      <= i_burst.end_time;
         gen_r[i_burst.ctx]           <= i_burst.gen;
-        fill_words_r[i_burst.ctx]    <= '0;
+        fill_count_r[i_burst.ctx]    <= '0;
         fill_complete_r[i_burst.ctx] <= 1'b0;
         owned_r[i_burst.ctx]         <= 1'b0;
         started_r[i_burst.ctx]       <= 1'b0;
@@ -256,11 +256,11 @@ module pbd_symdp_sched
         need_symbol_r[accept_ctx_r[1]] <= accept_first_r + accept_second_r;
       end
       if (fill_current) begin
-        fill_words_r[i_fill_data.ctx]    <= i_fill_data.words;
+        fill_count_r[i_fill_data.ctx] <= i_fill_data.samples;
         fill_complete_r[i_fill_data.ctx] <= i_fill_data.complete;
       end
       if (init_stage_r) begin
-        need_words_r[init_ctx_r] <= 16'((init_sum_r + 17'(NEED_ROUND)) >> 2);
+        need_count_r[init_ctx_r] <= 16'(init_sum_r + 17'(NEED_MARGIN));
         owned_r[init_ctx_r]      <= 1'b1;
       end
 
@@ -288,7 +288,7 @@ module pbd_symdp_sched
         started_r[o_pick]   <= 1'b1;
       end
       if (i_save) begin
-        need_words_r[i_save_ctx] <= i_save_need_words;
+        need_count_r[i_save_ctx] <= i_save_need_count;
         if (i_save_burst_done) begin
           owned_r[i_save_ctx] <= 1'b0;
         end
@@ -310,7 +310,7 @@ module pbd_symdp_sched
 
   // Show the running burst
   always_ff @(posedge i_clk) begin
-    o_active_fill_words    <= fill_words_r[i_active_ctx];
+    o_active_fill_count    <= fill_count_r[i_active_ctx];
     o_active_fill_complete <= fill_complete_r[i_active_ctx];
     o_active_abort         <= abort_seen_r[i_active_ctx] || i_aborted[i_active_ctx];
   end
@@ -352,12 +352,12 @@ module pbd_symdp_sched
       stale_fill_r <= i_fill && !fill_current && !(i_burst_valid && i_burst.ctx == i_fill_data.ctx);
     end
     stale_ctx_r    <= i_fill_data.ctx;
-    stale_before_r <= {fill_complete_r[i_fill_data.ctx], fill_words_r[i_fill_data.ctx]};
+    stale_before_r <= {fill_complete_r[i_fill_data.ctx], fill_count_r[i_fill_data.ctx]};
   end
 
   a_stale_fill_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stale_fill_r |-> {fill_complete_r[stale_ctx_r], fill_words_r[stale_ctx_r]} == stale_before_r);
+    stale_fill_r |-> {fill_complete_r[stale_ctx_r], fill_count_r[stale_ctx_r]} == stale_before_r);
 
   a_abort_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

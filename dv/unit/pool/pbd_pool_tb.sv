@@ -10,6 +10,9 @@ module pbd_pool_tb;
   localparam int TAIL_SAMPLES = 2 * SEARCH_SYMBOLS + FILTER_TAIL_SAMPLES;
   localparam int PORTS = 3;
   localparam int TABLE_W = CTX_W + 4;
+  localparam int OPEN_WORD_MIN_K = 6;
+  localparam int OPEN_WORD_SAMPLES = 136;
+  localparam int OPEN_NOTICE_LIMIT = 40;
 
   typedef enum int {
     EXPECT_NONE,
@@ -31,6 +34,8 @@ module pbd_pool_tb;
     int walk_delay;
     bit early_release;
     bit behind_busy;
+    int open_race_delay;
+    bit open_walk;
   } plan_t;
 
   typedef struct {
@@ -46,7 +51,8 @@ module pbd_pool_tb;
     int delivered;
     bit notice;
     bit pool_ended;
-    int fill_words;
+    int fill_samples;
+    int unsigned delivered_cycle;
     bit complete;
     bit aborted_seen;
     int released_below;
@@ -57,6 +63,7 @@ module pbd_pool_tb;
   typedef struct {
     int ctx;
     int word;
+    int known;
     bit [POOL_DATA_W-1:0] data;
     int unsigned issued;
   } read_t;
@@ -170,6 +177,10 @@ module pbd_pool_tb;
   int first_ready_low = -1;
   int peak_source_queue = 0;
   int peak_waiting_words = 0;
+  bit watch_open = 1'b0;
+  int open_fills = 0;
+  int open_reads = 0;
+  int open_races_met = 0;
   int busy_plans[$];
 
   plan_t plans[$];
@@ -240,6 +251,8 @@ module pbd_pool_tb;
     p.walk_delay = -1;
     p.early_release = 0;
     p.behind_busy = 0;
+    p.open_race_delay = -1;
+    p.open_walk = 0;
     plans.push_back(p);
     plan_ctx.push_back(-1);
     plan_outcome.push_back(-1);
@@ -326,11 +339,32 @@ module pbd_pool_tb;
     while (outstanding[ctx] != 0 && epoch == e) tick();
   endtask
 
-  task automatic queue_read(int port, int ctx, int word);
-    read_pending[port].push_back('{ctx: ctx, word: word, data: expected_word(ctx, word),
-                                 issued: 0});
+  task automatic queue_read(int port, int ctx, int word, int known = SAMPLES_PER_WORD);
+    read_pending[port].push_back('{ctx: ctx, word: word, known: known,
+                                 data: expected_word(ctx, word), issued: 0});
     outstanding[ctx]++;
   endtask
+
+  // Words that hold a stored sample
+  function automatic int words_of(int samples);
+    return (samples + SAMPLES_PER_WORD - 1) / SAMPLES_PER_WORD;
+  endfunction
+
+  // Compare an open word: the known samples exactly, each later one as zero or its value
+  function automatic bit word_matches(read_t want, bit [POOL_DATA_W-1:0] got);
+    for (int j = 0; j < SAMPLES_PER_WORD; j++) begin
+      bit [2*SAMPLE_W-1:0] value;
+      bit [2*SAMPLE_W-1:0] expected;
+      value = got[j*2*SAMPLE_W+:2*SAMPLE_W];
+      expected = want.data[j*2*SAMPLE_W+:2*SAMPLE_W];
+      if (j < want.known) begin
+        if (value != expected) return 0;
+      end else if (value != '0 && value != expected) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
 
   task automatic queue_release(int port, int ctx, int word_limit, bit release_all);
     pool_release_t r;
@@ -391,6 +425,41 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Close the burst around the next open-word write of a k = 6 window, one sample after the one
+  // seen, so that the release meets that write in the open queue, the writer or the bank write
+  task automatic open_race_release(int ctx, int delay, int e);
+    while (!(u_dut.u_gather.open_push && int'(u_dut.u_gather.open_word.ctx) == ctx) &&
+           record[ctx].live && epoch == e) begin
+      tick();
+    end
+    repeat ((1 << record[ctx].rate_k) - 6 + delay) tick();
+    $display("ctx %0d: release all %0d cycles into the next open-word write", ctx, delay);
+    release_and_wait(0, ctx, 0, 1, e);
+  endtask
+
+  // Release past the stored samples while the last word is open, then wait for its closing write
+  task automatic open_walk_release(int ctx, int e);
+    int last_word_start;
+    int held;
+    last_word_start = ((record[ctx].sample_count - 1) / 4) * 4;
+    while (!(record[ctx].fill_samples > last_word_start) && epoch == e) tick();
+    if (record[ctx].complete) begin
+      $display("ERROR: ctx %0d was complete before the release past its stored samples", ctx);
+      errors++;
+    end
+    release_and_wait(0, ctx, 16'hFFFF, 0, e);
+    while (u_dut.release_busy && epoch == e) tick();
+    held = 0;
+    foreach (page_owner[i]) if (page_owner[i] == ctx) held++;
+    $display("ctx %0d: released past %0d of %0d samples, %0d page held", ctx,
+             record[ctx].fill_samples, record[ctx].sample_count, held);
+    if (held != 1) begin
+      $display("ERROR: ctx %0d holds %0d pages with its last word open, expected 1", ctx, held);
+      errors++;
+    end
+    while (!record[ctx].complete && epoch == e) tick();
+  endtask
+
   // Let the held bursts release on the datapath port and wait until the engine walks the first
   // and holds the second, so a detector release queued next waits behind both
   task automatic release_busy_plans(int e);
@@ -441,7 +510,9 @@ module pbd_pool_tb;
       release_and_wait(0, ctx, 16'hFFFF, 0, e);
       if (p.walk_delay >= 0) walk_release(ctx, p.walk_delay, e);
       if (p.behind_busy) release_busy_plans(e);
+      if (p.open_walk) open_walk_release(ctx, e);
       if (p.race_delay >= 0) race_release(ctx, p.race_delay, e);
+      else if (p.open_race_delay >= 0) open_race_release(ctx, p.open_race_delay, e);
       else release_and_wait(0, ctx, 0, 1, e);
       finish_burst(ctx, e);
       return;
@@ -458,11 +529,17 @@ module pbd_pool_tb;
     position = 0;
     while (position < record[ctx].total_words && !aborted[ctx] && epoch == e) begin
       int upto;
-      while (record[ctx].fill_words <= position && !aborted[ctx] && epoch == e) tick();
+      while (words_of(record[ctx].fill_samples) <= position && !aborted[ctx] && epoch == e) tick();
       if (aborted[ctx] || epoch != e) break;
-      upto = record[ctx].fill_words;
+      upto = words_of(record[ctx].fill_samples);
       if (upto > position + 64) upto = position + 64;
-      for (int w = position; w < upto; w++) queue_read(2, ctx, w);
+      for (int w = position; w < upto; w++) begin
+        int known;
+        known = record[ctx].fill_samples - SAMPLES_PER_WORD * w;
+        if (known > SAMPLES_PER_WORD || record[ctx].complete) known = SAMPLES_PER_WORD;
+        if (known < SAMPLES_PER_WORD) open_reads++;
+        queue_read(2, ctx, w, known);
+      end
       wait_reads(ctx, e);
       position = upto;
       if (!p.hold && position - 8 >= record[ctx].released_below + 64) begin
@@ -549,6 +626,7 @@ module pbd_pool_tb;
             delta = sample.stamp - record[x].window_start;
             if (int'(delta) >= 0 && (delta >> record[x].rate_k) < record[x].sample_count) begin
               record[x].delivered++;
+              record[x].delivered_cycle = cycle;
             end
           end
         end
@@ -568,7 +646,7 @@ module pbd_pool_tb;
             errors++;
           end else begin
             want = read_issued[p].pop_front();
-            if (data[p] !== want.data) begin
+            if (!word_matches(want, data[p])) begin
               $display("ERROR: port %0d ctx %0d word %0d read %024h, expected %024h", p, want.ctx,
                        want.word, data[p], want.data);
               errors++;
@@ -613,19 +691,30 @@ module pbd_pool_tb;
         end else if (!record[x].live || int'(fill.gen) != record[x].gen) begin
           late_fills++;
         end else begin
-          if (int'(fill.words) < record[x].fill_words ||
-              int'(fill.words) > (record[x].delivered + 3) / 4) begin
-            $display("ERROR: fill of ctx %0d reports %0d words after %0d (%0d samples delivered)",
-                     x, fill.words, record[x].fill_words, record[x].delivered);
+          int samples;
+          bit open;
+          samples = int'(fill.samples);
+          open = samples % SAMPLES_PER_WORD != 0 && samples != record[x].sample_count;
+          if (samples < record[x].fill_samples || samples > record[x].delivered) begin
+            $display("ERROR: fill of ctx %0d reports %0d samples after %0d (%0d delivered)", x,
+                     samples, record[x].fill_samples, record[x].delivered);
             errors++;
           end
-          if (fill.complete != (int'(fill.words) == record[x].total_words)) begin
-            $display("ERROR: fill of ctx %0d complete %0b at %0d of %0d words", x, fill.complete,
-                     fill.words, record[x].total_words);
+          if (fill.complete != (samples == record[x].sample_count)) begin
+            $display("ERROR: fill of ctx %0d complete %0b at %0d of %0d samples", x, fill.complete,
+                     samples, record[x].sample_count);
             errors++;
           end
-          record[x].fill_words = fill.words;
-          record[x].complete   = fill.complete;
+          // Only the end of a slow window writes open words
+          if (open && (record[x].rate_k < OPEN_WORD_MIN_K ||
+                       samples <= record[x].sample_count - OPEN_WORD_SAMPLES)) begin
+            $display("ERROR: fill of ctx %0d at k = %0d reports an open word at %0d of %0d samples",
+                     x, record[x].rate_k, samples, record[x].sample_count);
+            errors++;
+          end
+          if (open) open_fills++;
+          record[x].fill_samples = samples;
+          record[x].complete     = fill.complete;
         end
       end
       if (outcome_valid && outcome_ready) begin
@@ -674,8 +763,9 @@ module pbd_pool_tb;
       end
       write_page = int'(u_dut.i3_address_r >> ($bits(u_dut.i3_address_r) - PAGE_W));
       if (u_dut.i3_valid_r && page_owner[write_page] != int'(u_dut.i3_ctx_r)) begin
-        $display("ERROR: cycle %0d: word %0d of ctx %0d written to page %0d, held by ctx %0d",
-                 cycle, u_dut.i3_word_r, u_dut.i3_ctx_r, write_page, page_owner[write_page]);
+        $display("ERROR: cycle %0d: sample %0d of ctx %0d written to page %0d, held by ctx %0d",
+                 cycle, int'(u_dut.i3_samples_r) - 1, u_dut.i3_ctx_r, write_page,
+                 page_owner[write_page]);
         errors++;
       end
       if (u_dut.free_push) begin
@@ -686,6 +776,49 @@ module pbd_pool_tb;
         end
         page_owner[u_dut.free_push_page] = -1;
       end
+    end
+  end
+
+  // Check that every sample at the end of a slow window reaches a fill notice in time
+  always @(posedge clk) begin
+    if (rst_n && watch_open) begin
+      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+        if (record[x].live && record[x].rate_k >= OPEN_WORD_MIN_K && !aborted[x] &&
+            !record[x].pool_ended && record[x].delivered > record[x].fill_samples &&
+            record[x].delivered > record[x].sample_count - OPEN_WORD_SAMPLES &&
+            int'(cycle - record[x].delivered_cycle) == OPEN_NOTICE_LIMIT) begin
+          $display(
+              "ERROR: cycle %0d: ctx %0d sample %0d of %0d not in a fill notice %0d cycles after it was taken (fill %0d)",
+              cycle, x, record[x].delivered - 1, record[x].sample_count, OPEN_NOTICE_LIMIT,
+              record[x].fill_samples);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Count releases that begin while an open write of their burst is still on its way
+  always @(posedge clk) begin
+    if (rst_n && u_dut.closing_valid) begin
+      if ((u_dut.u_gather.o_open_valid &&
+           u_dut.u_gather.o_open.ctx == u_dut.closing_ctx) ||
+          (u_dut.i2_valid_r && u_dut.i2_open_r && u_dut.i2_word_r.ctx == u_dut.closing_ctx) ||
+          (u_dut.u_gather.open_push && u_dut.u_gather.open_word.ctx == u_dut.closing_ctx)) begin
+        open_races_met++;
+      end
+    end
+  end
+
+  // Change the rate of one carrier at a given tick
+  int rate_change_carrier = -1;
+  int unsigned rate_change_tick;
+  int rate_change_k;
+
+  always @(posedge clk) begin
+    if (rate_change_carrier >= 0 && now == rate_change_tick) begin
+      carrier_rate[rate_change_carrier] = rate_change_k;
+      $display("cycle %0d: carrier %0d moves to k = %0d", cycle, rate_change_carrier,
+               rate_change_k);
     end
   end
 
@@ -894,6 +1027,127 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Slow bursts that end in each word phase, a k = 5 carrier that writes no open words and a
+  // k = 2 carrier for background words
+  task automatic plan_open_word();
+    int last[3];
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 7;
+    carrier_rate[1] = 6;
+    carrier_rate[2] = 6;
+    carrier_rate[3] = 5;
+    carrier_rate[4] = 2;
+    add_plan(0, grid_start(0, 1000), 130, 32);
+    last[0] = plans.size() - 1;
+    add_plan(0, next_start(last[0], 3), 131, 40);
+    add_plan(1, grid_start(1, 1500), 200, 64);
+    last[1] = plans.size() - 1;
+    add_plan(1, next_start(last[1], 1), 161, 32);
+    add_plan(1, next_start(last[1] + 1, 1), 300, 128);
+    add_plan(2, grid_start(2, 2100), 129, 32);
+    last[2] = plans.size() - 1;
+    add_plan(2, next_start(last[2], 5), 402, 64);
+    add_plan(3, grid_start(3, 1200), 500, 64);
+    add_plan(3, next_start(plans.size() - 1, 2), 333, 64);
+    add_plan(4, grid_start(4, 1000), 12000, 64);
+  endtask
+
+  // Three k = 6 windows end together while five faster carriers fill the rest of the input
+  // with overlapping bursts, the highest write rate that open words reach
+  task automatic plan_open_word_bandwidth();
+    int rates[8] = '{6, 6, 6, 2, 2, 2, 3, 4};
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = rates[c];
+    sample_gap_percent = 0;
+    for (int c = 0; c < 3; c++) add_plan(c, grid_start(c, 1000), 300, 64);
+    for (int c = 3; c < NUM_CARRIERS; c++) begin
+      int last;
+      int count;
+      count = (300 << 6) / (256 << rates[c]) + 2;
+      add_plan(c, grid_start(c, 1000 + 64 * c), 128, 96);
+      last = plans.size() - 1;
+      for (int i = 1; i < count; i++) begin
+        add_plan(c, next_start(last, 1), 128, 96);
+        last = plans.size() - 1;
+      end
+    end
+  endtask
+
+  // A k = 6 burst whose second page is the last fresh page and whose open words cross into a
+  // returned page, behind a k = 2 filler that takes the other fresh pages
+  task automatic plan_open_word_wrap();
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 6;
+    carrier_rate[1] = 2;
+    add_plan(1, grid_start(1, 1000), 19000, 64);
+    add_plan(0, grid_start(0, 113000), 200, 64);
+  endtask
+
+  // Carrier 0 moves from k = 7 to k = 2 at a frame boundary between its bursts, while a k = 6
+  // burst of carrier 1 is open across the change
+  task automatic plan_open_word_rate_change();
+    int first;
+    int unsigned change;
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 7;
+    carrier_rate[1] = 6;
+    add_plan(0, grid_start(0, 1000), 140, 32);
+    first = plans.size() - 1;
+    add_plan(1, grid_start(1, 20000), 400, 64);
+    change = plans[first].start_time + burst_ticks(140, 7) + (TAIL_SAMPLES << 7) + 256;
+    change = (change + 127) & ~32'd127;
+    rate_change_carrier = 0;
+    rate_change_tick = change;
+    rate_change_k = 2;
+    carrier_rate[0] = 2;
+    add_plan(0, change + 2048, 400, 64);
+    add_plan(0, next_start(plans.size() - 1, 1), 300, 64);
+    carrier_rate[0] = 7;
+  endtask
+
+  // Carriers 0 to 6 at k = 3 send chains of bursts one symbol apart whose windows close words
+  // in the same tick every 32 cycles, so 14 words queue at each multiple of 64 ticks. Carrier 7
+  // at k = 6 is served last in that tick, so its open word waits in the open queue while the
+  // no-detect burst is released at different delays.
+  task automatic plan_open_word_release_race();
+    int last;
+    int count;
+    int unsigned start;
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 3;
+    carrier_rate[7] = 6;
+    sample_gap_percent = 0;
+    last = -1;
+    for (int delay = 0; delay < 13; delay++) begin
+      if (last < 0) add_plan(7, grid_start(7, 1000), 128, 32, 1);
+      else add_plan(7, next_start(last, 10), 128, 32, 1);
+      last = plans.size() - 1;
+      plans[last].open_race_delay = delay;
+    end
+    count = int'(next_start(last, 0) - FIRST_TICK) / 2048 + 2;
+    // Window start at 8 modulo 32 ticks closes words at multiples of 32
+    start = FIRST_TICK + 512 + 8 + (HISTORY_SAMPLES << 3);
+    for (int c = 0; c < 7; c++) begin
+      add_plan(c, start, 128, 96);
+      last = plans.size() - 1;
+      for (int i = 1; i < count; i++) begin
+        add_plan(c, next_start(last, 1), 128, 96);
+        last = plans.size() - 1;
+      end
+    end
+  endtask
+
+  // The last word stays open across a release past the stored samples, at k = 7 and k = 6
+  task automatic plan_open_word_walk();
+    for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+    carrier_rate[0] = 7;
+    carrier_rate[1] = 6;
+    carrier_rate[2] = 2;
+    add_plan(0, grid_start(0, 1000), 130, 32, 1);
+    plans[plans.size()-1].open_walk = 1;
+    add_plan(1, grid_start(1, 3000), 200, 32, 1);
+    plans[plans.size()-1].open_walk = 1;
+    add_plan(2, grid_start(2, 1000), 6000, 64);
+  endtask
+
   task automatic plan_release_race();
     int last;
     for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
@@ -979,8 +1233,8 @@ module pbd_pool_tb;
     while (!(fill_valid && fill.ctx == ctx_t'(held_ctx))) tick();
     while (record[held_ctx].live) tick();
     open_burst(q);
-    $display("reuse: plan %0d took ctx %0d with the notice of plan %0d waiting (%0d words)", q,
-             plan_ctx[q], p, fill.words);
+    $display("reuse: plan %0d took ctx %0d with the notice of plan %0d waiting (%0d samples)", q,
+             plan_ctx[q], p, fill.samples);
     if (plan_ctx[q] != held_ctx) begin
       $display("ERROR: ctx %0d not reused", held_ctx);
       errors++;
@@ -1291,8 +1545,8 @@ module pbd_pool_tb;
           finished[p] = 0;
           if (round == 1 || p == 2) begin
             for (int w = 0; w < 512; w++)
-            read_pending[p].push_back('{ctx: ctx, word: w, data: expected_word(ctx, w),
-                                      issued: 0});
+            read_pending[p].push_back('{ctx: ctx, word: w, known: SAMPLES_PER_WORD,
+                                      data: expected_word(ctx, w), issued: 0});
             outstanding[ctx] += 512;
           end
         end
@@ -1348,6 +1602,94 @@ module pbd_pool_tb;
           $display("ERROR: plan %0d ended by the pool", i);
           errors++;
         end
+      end
+    end else if (test_name == "open_word") begin
+      plan_open_word();
+      watch_open = 1'b1;
+      run_plan();
+      check_drained("open_word");
+      $display("open_word: %0d fill notices and %0d reads of open words", open_fills, open_reads);
+      if (open_fills == 0 || open_reads == 0) begin
+        $display("ERROR: no open word was noticed or read");
+        errors++;
+      end
+    end else if (test_name == "open_word_bandwidth") begin
+      plan_open_word_bandwidth();
+      repeat (2) tick();
+      watch_ready = 1'b1;
+      watch_open  = 1'b1;
+      run_plan();
+      check_drained("open_word_bandwidth");
+      watch_ready = 1'b0;
+      $display("open_word_bandwidth: sample ready low in %0d cycles, peak input lag %0d samples",
+               ready_low, peak_source_queue);
+      $display("open_word_bandwidth: at most %0d gathered words waiting, %0d open-word notices",
+               peak_waiting_words, open_fills);
+      if (ready_low != 0 || peak_waiting_words > 10 || open_fills == 0) begin
+        $display("ERROR: ready fell, more than ten words waited or no open word was written");
+        errors++;
+      end
+    end else if (test_name == "open_word_wrap") begin
+      int y;
+      plan_open_word_wrap();
+      watch_open = 1'b1;
+      run_plan();
+      check_drained("open_word_wrap");
+      y = plan_ctx[1];
+      $display("open_word_wrap: ctx %0d took %0d pages:", y, table_pages[y].size());
+      foreach (table_pages[y][i]) $display("  page %0d", table_pages[y][i]);
+      // Burst page 2 starts at sample 512, inside the last 136 samples of 551
+      if (table_pages[y].size() != 3 || table_pages[y][1] != NUM_PAGES - 1 ||
+          table_pages[y][2] >= NUM_PAGES - 1 || open_fills == 0) begin
+        $display("ERROR: the open words did not cross from the last fresh page to a returned one");
+        errors++;
+      end
+    end else if (test_name == "open_word_table_full") begin
+      int y;
+      int at_abort;
+      for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 0;
+      carrier_rate[0] = 6;
+      // Burst page 16 starts at sample 4,096, inside the last 136 samples of 4,151
+      add_plan(0, grid_start(0, 1000), 2000, 64, 0, 1, EXPECT_ABORT);
+      watch_open = 1'b1;
+      fork
+        run_plan();
+      join_none
+      while (plan_ctx[0] < 0) tick();
+      y = plan_ctx[0];
+      while (!aborted[y] && cycle < 400000) tick();
+      at_abort = record[y].delivered;
+      $display("open_word_table_full: aborted after %0d samples with %0d pages in use", at_abort,
+               pages_in_use);
+      if (at_abort != 4097 || pages_in_use != PAGE_TABLE_ENTRIES) begin
+        $display("ERROR: expected the open write of sample 4096 to abort the burst at 16 pages");
+        errors++;
+      end
+      record[y].release_now = 1;
+      check_drained("open_word_table_full");
+    end else if (test_name == "open_word_release") begin
+      plan_open_word_release_race();
+      run_plan();
+      check_drained("open_word_release");
+      $display("open_word_release: %0d releases began with an open write of their burst on its way",
+               open_races_met);
+      if (open_races_met == 0) begin
+        $display("ERROR: no release met an open write on its way");
+        errors++;
+      end
+    end else if (test_name == "open_word_walk") begin
+      plan_open_word_walk();
+      watch_open = 1'b1;
+      run_plan();
+      check_drained("open_word_walk");
+    end else if (test_name == "open_word_rate_change") begin
+      plan_open_word_rate_change();
+      watch_open = 1'b1;
+      run_plan();
+      check_drained("open_word_rate_change");
+      if (open_fills == 0) begin
+        $display("ERROR: no open word was noticed");
+        errors++;
       end
     end else if (test_name == "random") begin
       plan_random(400000);

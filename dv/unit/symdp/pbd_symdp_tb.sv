@@ -237,7 +237,7 @@ module pbd_symdp_tb;
   bit job_accepted[MAX_JOBS];
   bit job_init_sent[MAX_JOBS];
   longint job_init_time[MAX_JOBS];
-  int job_fill_words[MAX_JOBS];
+  int job_fill_samples[MAX_JOBS];
   bit job_fill_complete[MAX_JOBS];
   bit job_fill_reported[MAX_JOBS];
   longint job_fill_next[MAX_JOBS];
@@ -286,9 +286,13 @@ module pbd_symdp_tb;
   typedef struct {
     int job;
     int word;
+    int known;
     longint due;
   } pending_read_t;
   pending_read_t read_queue[$];
+  bit sample_fill;
+  int fill_scale;
+  int open_reads = 0;
 
   // LLR model
   int grant_queue[$];
@@ -341,7 +345,7 @@ module pbd_symdp_tb;
   task automatic clear_job(int j);
     job_accepted[j]      = 0;
     job_init_sent[j]     = 0;
-    job_fill_words[j]    = 0;
+    job_fill_samples[j]  = 0;
     job_fill_complete[j] = 0;
     job_fill_reported[j] = 0;
     job_fill_next[j]     = 0;
@@ -375,6 +379,8 @@ module pbd_symdp_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/symdp/cases";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    sample_fill = $test$plusargs("sample_fill");
+    if (!$value$plusargs("fill_scale=%d", fill_scale)) fill_scale = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
     $display("symdp tb: test %s, cases from %s", test_name, cases_dir);
@@ -620,20 +626,25 @@ module pbd_symdp_tb;
       // Grow the fill and report it
       for (int j = 0; j < job_count; j++) begin
         if (job_accepted[j] && !job_fill_complete[j] && cycle >= job_fill_next[j]) begin
+          // Grow by a word, or by a sample as the pool does at the end of a slow burst
           if (job_fill_period[j] == 0) begin
-            job_fill_words[j] = int'(field(job_burst[j], F_WORDS));
+            job_fill_samples[j] = int'(field(job_burst[j], F_SAMPLES));
           end else begin
-            job_fill_words[j]++;
+            job_fill_samples[j] += sample_fill ? 1 : SAMPLES_PER_WORD;
           end
-          if (job_fill_words[j] >= int'(field(job_burst[j], F_WORDS))) job_fill_complete[j] = 1;
+          if (job_fill_samples[j] >= int'(field(job_burst[j], F_SAMPLES))) begin
+            job_fill_samples[j]  = int'(field(job_burst[j], F_SAMPLES));
+            job_fill_complete[j] = 1;
+          end
           job_fill_reported[j] = 0;
           // The last sample a burst needs lies 11 past its last symbol
           last_needed = int'(field(job_burst[j], F_START)) +
               2 * (int'(field(job_burst[j], F_TOTAL)) - 1) + 11;
-          if (job_last_sample_time[j] < 0 && job_fill_words[j] * 4 > last_needed) begin
+          if (job_last_sample_time[j] < 0 && job_fill_samples[j] > last_needed) begin
             job_last_sample_time[j] = cycle;
           end
-          job_fill_next[j] = cycle + job_fill_period[j];
+          job_fill_next[j] = cycle + (sample_fill ?
+              (job_fill_period[j] * fill_scale + 3) / SAMPLES_PER_WORD : job_fill_period[j]);
           job_last_fill_time[j] = cycle;
         end
       end
@@ -642,7 +653,7 @@ module pbd_symdp_tb;
           job_init_sent[1] && cycle >= job_init_time[1] + 30) begin
         // Repeat the first burst's last notice once the context holds the second burst
         fill.ctx      <= CTX_W'(job_ctx[0]);
-        fill.words    <= 16'(field(job_burst[0], F_WORDS));
+        fill.samples  <= 16'(field(job_burst[0], F_SAMPLES));
         fill.complete <= 1'b1;
         fill.gen      <= gen_t'(job_gen[0]);
         fill_valid    <= 1'b1;
@@ -652,7 +663,7 @@ module pbd_symdp_tb;
         for (int j = 0; j < job_count; j++) begin
           if (job_accepted[j] && !job_fill_reported[j] && !job_aborted[j]) begin
             fill.ctx      <= CTX_W'(job_ctx[j]);
-            fill.words    <= 16'(job_fill_words[j]);
+            fill.samples  <= 16'(job_fill_samples[j]);
             fill.complete <= job_fill_complete[j];
             fill.gen      <= gen_t'(job_gen[j]);
             fill_valid    <= 1'b1;
@@ -673,9 +684,16 @@ module pbd_symdp_tb;
     end else begin
       if (read_valid && read_ready) begin
         pending_read_t entry;
-        entry.job  = ctx_job[read.ctx];
-        entry.word = int'(read.word);
-        entry.due  = cycle + 2 + $urandom_range(stall_percent > 0 ? 6 : 1);
+        entry.job   = ctx_job[read.ctx];
+        entry.word  = int'(read.word);
+        // Return only the samples stored when the read arrives, as an open pool word does
+        entry.known = job_fill_samples[entry.job] - SAMPLES_PER_WORD * entry.word;
+        if (entry.known > SAMPLES_PER_WORD || job_fill_complete[entry.job]) begin
+          entry.known = SAMPLES_PER_WORD;
+        end
+        if (entry.known < 0) entry.known = 0;
+        if (entry.known < SAMPLES_PER_WORD) open_reads++;
+        entry.due = cycle + 2 + $urandom_range(stall_percent > 0 ? 6 : 1);
         if (read_queue.size() > 0 && read_queue[$].due > entry.due) entry.due = read_queue[$].due;
         if (job_aborted[entry.job] && job_chunks_open[entry.job] == 0 && entry.job != sweep_job)
         begin
@@ -684,9 +702,9 @@ module pbd_symdp_tb;
         end
         if (entry.word >= int'(field(
                 job_burst[entry.job], F_WORDS
-            )) || (entry.word >= job_fill_words[entry.job] && !job_fill_complete[entry.job])) begin
+            )) || (SAMPLES_PER_WORD * entry.word >= job_fill_samples[entry.job])) begin
           $display("ERROR: read of word %0d of ctx %0d beyond the fill %0d", entry.word, read.ctx,
-                   job_fill_words[entry.job]);
+                   job_fill_samples[entry.job]);
           errors++;
         end
         if (entry.word < job_word_limit[entry.job]) begin
@@ -699,7 +717,8 @@ module pbd_symdp_tb;
         pending_read_t head;
         head = read_queue.pop_front();
         data_valid <= 1'b1;
-        data <= word_mem[job_burst[head.job]*MAX_WORDS+head.word];
+        data <= word_mem[job_burst[head.job]*MAX_WORDS+head.word] &
+            ~({POOL_DATA_W{1'b1}} << (2 * SAMPLE_W * head.known));
       end
       read_ready <= !stall();
     end
@@ -1044,11 +1063,11 @@ module pbd_symdp_tb;
         j = sweep_job;
         last_needed = int'(field(job_burst[j], F_START)) +
             2 * (int'(field(job_burst[j], F_TOTAL)) - 1) + 11;
-        if (sweep_reference < 0 && job_fill_words[j] * 4 > last_needed - 16) begin
+        if (sweep_reference < 0 && job_fill_samples[j] > last_needed - 16) begin
           sweep_reference = cycle;
         end
         if (sweep_notice_time < 0 && fill_valid && fill_ready && int'(fill.ctx) == job_ctx[j]
-            && int'(fill.words) * 4 > last_needed) begin
+            && int'(fill.samples) > last_needed) begin
           sweep_notice_time = cycle;
         end
         if (u_symdp.dispatch && int'(u_symdp.sched_pick) == job_ctx[j]) begin
@@ -1447,6 +1466,11 @@ module pbd_symdp_tb;
     if (test_name == "latency") begin
       $display("measure: last sample of the burst to its last tracked symbol %0d cycles",
                job_done_time[0] - job_last_sample_time[0]);
+    end
+    $display("%0d reads of open pool words", open_reads);
+    if (sample_fill && open_reads == 0) begin
+      $display("ERROR: no read found an open pool word");
+      errors++;
     end
 
     if (errors == 0) begin
