@@ -500,6 +500,31 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``full_rate_all_overlap``
      - The same with chains of four bursts one symbol apart on all eight carriers, starting in
        the same tick, so 16 windows of one word phase are open together.
+   * - ``open_word``
+     - Bursts at k = 7 and 6 that end in both word phases, beside a k = 5 carrier whose fill must
+       stay in whole words and a k = 2 carrier. Every sample in the last 136 of a slow window
+       must reach a fill notice within 40 cycles, and reads of open words must return the counted
+       samples exactly and zeros or the right samples above them.
+   * - ``open_word_bandwidth``
+     - Three k = 6 windows end together while carriers at k = 2, 2, 2, 3 and 4 send overlapping
+       bursts, the highest write rate of open words. ``o_sample_ready`` must never fall and at
+       most ten words may wait.
+   * - ``open_word_wrap``
+     - A k = 6 burst takes the last fresh page as its second page behind a k = 2 filler, and its
+       open words cross into a returned page at sample 512.
+   * - ``open_word_table_full``
+     - A held k = 6 burst of 4,151 samples. The open write of sample 4,096 needs a seventeenth
+       page and must abort the burst at that sample.
+   * - ``open_word_release``
+     - Seven carriers at k = 3 close 14 words in one tick every 64 cycles, so the open word of a
+       k = 6 no-detect burst waits in its queue. Each of 13 bursts is released 0 to 12 cycles into
+       an open-word write, and no write may reach a freed page.
+   * - ``open_word_walk``
+     - A release past the stored samples while the last word of a k = 7 and of a k = 6 burst is
+       open must keep the last page, and the burst must still complete.
+   * - ``open_word_rate_change``
+     - Carrier 0 moves from k = 7 to k = 2 between its bursts while a k = 6 burst of carrier 1 is
+       open across the change.
 
 A burst's consumer model reads the window (detector port, up to the burst's last word if the
 burst ends first), re-reads the unique word (estimator port), then reads every word as it fills
@@ -525,6 +550,8 @@ has fallen. Each test ends with all pages returned and ``o_idle`` set.
      - 13 cycles
    * - Peak words waiting for the writer, ``full_rate_all_overlap``
      - 9
+   * - Peak words waiting for the writer, ``open_word_bandwidth``
+     - 5
 
 A port that reads consecutive words visits the banks in turn, so it loses one cycle whenever a
 write takes the bank it needs next. Its sustained rate is therefore about one word a cycle less

@@ -1299,6 +1299,11 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
    * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
        ``latency``, ``eight_ends``, ``eight_worst``
      - The figures in the performance table.
+   * - ``cuts_sample_fill``, ``latency_sample_fill``, ``abort_sample_fill``
+     - The pool model counts its fill in single samples, as the pool does at the end of a slow
+       burst, and every read returns only the samples stored when it arrives, zeros above. The
+       symbols must still match the model bit for bit, and at least one read must find an open
+       word (80, 1 and 1 reads).
 
 Every test also checks reads against the fill and against released words,
 ``burst_last`` and ``chunk_last`` placement on both streams, monotonic releases and the
