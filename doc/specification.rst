@@ -405,7 +405,8 @@ The idle-decoder runs of ``make long`` print the timeline of their burst, becaus
 them, run on the design at commit 329582b. Each step is counted from the end of the step above
 it, and the first from the input cycle of the last symbol as defined under Budgets. All three
 bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations of 42 rows and ends
-with CRC fail. The two runs over 4,800 cycles are listed in :doc:`known_issues`.
+with CRC fail. That design waited for the whole pool word, and the second table gives the two
+runs that missed 4,800 cycles again with the open-word writes of the pool.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -458,6 +459,43 @@ last chunk holds 557 symbols (a block of 15, then two periods of 271) against 46
 then periods of 260 and 196), which costs 110 cycles more. The decode step is 10 cycles longer
 than the settled decode under Timing in :doc:`units/ldpc`, because these decodes end without a
 codeword and run the final parity check up to its first odd row.
+
+The pool now writes the open word at every sample at the end of a slow window (Open words in
+:doc:`units/ingest`), so the notice follows the last needed sample by about 22 cycles wherever
+that sample falls in its word. The runs below were made on the design at commit 97ecf63, each
+with ``TESTS_FILE`` naming a file that lists the test and ``scripts/run_tests.sh --only dv/top``.
+
+.. list-table:: Measured idle latency with open-word writes (cycles)
+   :header-rows: 1
+   :widths: 58 21 21
+
+   * - Step
+     - ``idle_latency_limit_word_edge``
+     - ``idle_latency_limit_long_period``
+   * - Samples until the pool notices the last sample that the datapath needs
+     - 1,302
+     - 1,302
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 79
+     - 78
+   * - Look-ahead block and last two periods through the datapath and tracking
+     - 831
+     - 941
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,286
+     - 2,286
+   * - Result to the Es/N0 estimate taken by the output unit
+     - 70
+     - 70
+   * - Report written
+     - 14
+     - 8
+   * - Total, against 4,800
+     - 4,616
+     - 4,719
 
 
 Es/N0 estimate spread
