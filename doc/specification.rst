@@ -108,7 +108,7 @@ one-cycle pulses that the receiver always takes.
        with variable latency, and the requester takes every response.
    * - ``pool_fill_t``
      - pool to datapath
-     - Words of the burst written so far, and whether the burst is complete.
+     - Samples of the burst stored so far, and whether the burst is complete.
    * - ``pool_release_t``
      - detector, datapath to pool
      - Pages wholly below a word index are consumed, or every page of the burst is.
@@ -258,8 +258,8 @@ iterations.
 
    * - Step
      - Cycles
-   * - Filter tail after the last symbol (4 symbols of 256 cycles)
-     - 1,024
+   * - Last sample that the datapath needs (11 samples of 128 cycles) and its fill notice
+     - 1,430
    * - Last chunk of one burst through the datapath and tracking, the last two periods
        rotated after the closing block (``eight_worst`` in ``dv/unit/symdp``, longest period)
      - 1,003
@@ -268,14 +268,96 @@ iterations.
      - at most 2,400
    * - Es/N0 estimate and report write
      - about 80
-   * - Idle decoders, one burst (1,024 + 1,003 + 2,400 + 80)
-     - about 4,507 against 4,800
-   * - Eight bursts. The datapath releases the jobs of the last chunks about 640 cycles apart,
-       the engines start at about 2,600 and 3,300 and run four decodes each
-     - about 12,100 against 15,000
+   * - Eight bursts. The datapath releases the jobs of the last chunks about 660 cycles apart,
+       the engines start at about 2,600 and 3,300 and each runs four decodes back to back, so
+       the last verdict comes at 3,300 + 4 x 2,400 and its report about 80 cycles later
+     - about 13,000 against 15,000
 
-The measured idle runs are higher, 4,610 to 5,102 cycles, and are listed under Measured idle
-latency below.
+The idle case is given step by step under Worst case with idle decoders below.
+
+Worst case with idle decoders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The idle target is tightest for one burst at rate 7 (2.34 Mbaud) whose last period is the
+longest that a descriptor allows (256 data symbols and a pilot block of 15) and whose final
+parity check runs over all 42 rows. That happens when the codeword is found in the tenth
+iteration, and the report then takes the decoder-aided Es/N0 estimate with its refit (60
+cycles). It also happens when a decode ends without a codeword and only the last row checked
+fails, and the report then takes the combined estimate (70 cycles), which is the longer of
+the two. The burst is QPSK rate 1/5 with
+``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
+last symbol to the report write. The second column is the step in the design as it is, with
+the open-word writes of the pool (Open words in :doc:`units/ingest`) already counted. The
+third column is the saving expected from work on the step that is not yet in the design.
+
+.. list-table:: Idle worst case at rate 7 (cycles)
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Step
+     - Now
+     - Expected saving
+     - Budget
+   * - Last sample that the datapath needs, 11 samples of 128 cycles after the last symbol,
+       written as an open word, and its fill notice (about 22)
+     - 1,430
+     - 0
+     - 1,430
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 79
+     - 0
+     - 79
+   * - Look-ahead block of 15 symbols, restart and the last two periods of 271 symbols through
+       the datapath and tracking
+     - 941
+     - 50
+     - 891
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 0
+     - 34
+   * - Decode, 10 iterations of 42 rows and the final parity check over every row
+       (``zc192_full_rows`` in ``dv/unit/ldpc``)
+     - 2,344
+     - 0
+     - 2,344
+   * - Result to the Es/N0 estimate, combined (70) or decoder-aided with its refit (60)
+     - 70
+     - 10
+     - 60
+   * - Report written
+     - 10
+     - 0
+     - 10
+   * - Total, against 4,800
+     - 4,908
+     - 60
+     - 4,848
+
+The datapath waits for sample ``start_sample + 2 n + 11`` of the last symbol ``n``. A burst whose
+last symbol centre lies on a sample, with a timing estimate at or just above it, puts that
+sample 11 samples after the input cycle of the last symbol. Any other timing puts it 10 samples
+after (1,302 cycles with the notice), which is what the measured runs below show. The open-word
+write removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
+
+The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
+:doc:`units/symdp`), which overlapping the restart with the block is expected to save. Forming
+the combined Es/N0 estimate as soon as a burst's sums are stored is expected to cut the 70
+cycles from result to estimate of a burst without a codeword to about 10. The step then takes
+the decoder-aided 60 cycles, because that estimate needs the engine's disagreement sum, so the
+saving here is 10 cycles.
+
+The design as it is takes 4,908 cycles in this case, 108 over the target, and with both savings
+in place the budget is 4,848, still 48 over, so the target is missed at rate 7 for a burst whose
+last symbol centre lies on a sample. With a tail of 10 samples, which every other timing gives,
+the budget is 4,720, a margin of 80 cycles. The tail can be made 10 samples for every timing by
+an exact ready test of the last segment. The last symbol uses samples up to ``m + 10``, with
+``m`` the integer part of its position, and ``m`` exceeds ``start_sample + 2 n`` only when the
+timing fraction and the timing offset of the last period add up to a whole sample. That offset
+applies steps of earlier periods, so it can be known at the last dispatch. With that test the
+budget is 4,720 with both savings and 4,780 without them, a margin of 20 cycles.
+
+The measured idle runs are listed under Measured idle latency below.
 
 The latency field of a report is defined differently in :doc:`interface`. It counts by
 ``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It
@@ -307,8 +389,9 @@ The large memories are organised as follows.
      - 42 rows x 192 lanes, compressed min-sum state
      - about 200,000
 
-The pool serves at most about two word accesses a cycle. The ingest writes up to 0.5 (one
-sample a cycle, shared by two overlapping windows), the datapath reads 0.5, and the detector
+The pool serves at most about two word accesses a cycle. The ingest writes up to about 0.53
+(0.5 for one sample a cycle shared by two overlapping windows, and the open-word writes at the
+end of slow windows), the datapath reads 0.5, and the detector
 and estimator read up to 1. The datapath runs at twice the input rate less its chunk
 overhead. The minimum burst of 128 symbols bounds the aggregate burst rate to one burst per 256
 cycles, and every per-burst cost (detection, estimation, context switch) is checked against
@@ -322,7 +405,8 @@ The idle-decoder runs of ``make long`` print the timeline of their burst, becaus
 them, run on the design at commit 329582b. Each step is counted from the end of the step above
 it, and the first from the input cycle of the last symbol as defined under Budgets. All three
 bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations of 42 rows and ends
-with CRC fail. The two runs over 4,800 cycles are listed in :doc:`known_issues`.
+with CRC fail. That design waited for the whole pool word, and the second table gives the two
+runs that missed 4,800 cycles again with the open-word writes of the pool.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -375,6 +459,43 @@ last chunk holds 557 symbols (a block of 15, then two periods of 271) against 46
 then periods of 260 and 196), which costs 110 cycles more. The decode step is 10 cycles longer
 than the settled decode under Timing in :doc:`units/ldpc`, because these decodes end without a
 codeword and run the final parity check up to its first odd row.
+
+The pool now writes the open word at every sample at the end of a slow window (Open words in
+:doc:`units/ingest`), so the notice follows the last needed sample by about 22 cycles wherever
+that sample falls in its word. The runs below were made on the design at commit 97ecf63, each
+with ``TESTS_FILE`` naming a file that lists the test and ``scripts/run_tests.sh --only dv/top``.
+
+.. list-table:: Measured idle latency with open-word writes (cycles)
+   :header-rows: 1
+   :widths: 58 21 21
+
+   * - Step
+     - ``idle_latency_limit_word_edge``
+     - ``idle_latency_limit_long_period``
+   * - Samples until the pool notices the last sample that the datapath needs
+     - 1,302
+     - 1,302
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 79
+     - 78
+   * - Look-ahead block and last two periods through the datapath and tracking
+     - 831
+     - 941
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,286
+     - 2,286
+   * - Result to the Es/N0 estimate taken by the output unit
+     - 70
+     - 70
+   * - Report written
+     - 14
+     - 8
+   * - Total, against 4,800
+     - 4,616
+     - 4,719
 
 
 Es/N0 estimate spread

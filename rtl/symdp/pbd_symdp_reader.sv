@@ -28,7 +28,7 @@ module pbd_symdp_reader
     input logic signed [              23:0] i_frequency,
 
     // Live fill state of the running burst
-    input logic [15:0] i_fill_words,
+    input logic [15:0] i_fill_count,
     input logic        i_fill_complete,
     input logic        i_abort,
 
@@ -98,7 +98,7 @@ module pbd_symdp_reader
   logic [15:0] plan_sum_r, plan_sum_nxt;
   logic [SYMBOL_INDEX_W-1:0] plan_next_length_r, plan_next_length_nxt;
   logic [15:0] plan_word;
-  logic [15:0] plan_need_word;
+  logic [15:0] plan_need_count;
   logic plan_last_r, plan_last_nxt;
 
   // Planned segments, oldest first
@@ -168,8 +168,8 @@ module pbd_symdp_reader
     end
   end
 
-  assign plan_word      = plan_sum_r >> 2;
-  assign plan_need_word = (plan_sum_r + (plan_next_length_r << 1)) >> 2;
+  assign plan_word       = plan_sum_r >> 2;
+  assign plan_need_count = plan_sum_r + (plan_next_length_r << 1);
 
   always_comb begin
     plan_state_nxt       = plan_state_r;
@@ -253,7 +253,7 @@ module pbd_symdp_reader
       logic [0:0] slot;
       slot = (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) ? 1'b0 : 1'b1;
       queue_word_r[slot]    <= plan_word;
-      queue_need_r[slot]    <= plan_need_word;
+      queue_need_r[slot]    <= plan_need_count;
       queue_segment_r[slot] <= plan_segment_r;
       queue_last_r[slot]    <= plan_last_r;
     end
@@ -261,7 +261,7 @@ module pbd_symdp_reader
 
   // Issue reads for the head segment and decide whether to go on
   assign credit = (32'(outstanding_r) + 32'(fifo_count) + 32'(read_valid_r)) < FIFO_DEPTH;
-  assign next_filled = i_fill_complete || (queue_need_r[1] < i_fill_words);
+  assign next_filled = i_fill_complete || (queue_need_r[1] < i_fill_count);
 
   always_comb begin
     read_state_nxt   = read_state_r;
