@@ -68,8 +68,9 @@ module pbd_ldpc
   logic [COLUMN_W-1:0] data_column_r;
   logic [LLR_WORD_W-1:0] data_r;
   logic [1:0] zero_count_r;
-  logic load_write;
-  logic [COLUMN_W-1:0] load_column;
+  logic [1:0] zero_count_nxt;
+  logic load_write_next;
+  logic [COLUMN_W-1:0] load_column_next;
   app_word_t load_word;
   logic release_valid_r;
   logic load_done_r;
@@ -221,19 +222,32 @@ module pbd_ldpc
   end
 
   // Zero the two punctured columns while the first reads are in flight
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      zero_count_r <= '0;
-    end else if (start) begin
-      zero_count_r <= 2'd2;
+  always_comb begin
+    if (start) begin
+      zero_count_nxt = 2'd2;
     end else if (zero_count_r != '0) begin
-      zero_count_r <= zero_count_r - 1'b1;
+      zero_count_nxt = zero_count_r - 1'b1;
+    end else begin
+      zero_count_nxt = '0;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_count_r <= '0;
+    end else begin
+      zero_count_r <= zero_count_nxt;
+    end
+  end
+
+  // Give the write enable and column a cycle ahead of the word, the decoder registers them
   always_comb begin
-    load_write  = data_valid_r || (zero_count_r != '0);
-    load_column = data_valid_r ? data_column_r : COLUMN_W'(zero_count_r - 1'b1);
+    load_write_next = read_pending_r[READ_LATENCY-1] || (zero_count_nxt != '0);
+    if (read_pending_r[READ_LATENCY-1]) begin
+      load_column_next = read_pending_column_r[READ_LATENCY-1] + COLUMN_W'(2);
+    end else begin
+      load_column_next = COLUMN_W'(zero_count_nxt - 1'b1);
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       load_word[lane] = data_valid_r ? APP_W'($signed(data_r[lane*LLR_W+:LLR_W])) : '0;
     end
@@ -242,27 +256,27 @@ module pbd_ldpc
   pbd_ldpc_decoder #(
       .SLOTS(SLOTS)
   ) u_decoder (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_start          (start_r),
-      .i_zc             (job_r.zc),
-      .i_ils            (job_r.ils),
-      .i_rows           (job_r.rows),
-      .i_iteration_limit(job_r.iteration_limit),
-      .i_early_stop     (job_r.early_stop),
-      .i_lane_mask      (lane_mask_r),
-      .i_go             (load_done_r),
-      .i_load_write     (load_write),
-      .i_load_column    (load_column),
-      .i_load_word      (load_word),
-      .i_hard_request   (hard_request),
-      .i_hard_column    (hard_column_r),
-      .o_done           (done),
-      .o_iterations     (iterations),
-      .o_converged      (converged),
-      .o_hard_valid     (decoder_hard_valid),
-      .o_hard_column    (decoder_hard_column),
-      .o_hard_bits      (decoder_hard_bits)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (start_r),
+      .i_zc              (job_r.zc),
+      .i_ils             (job_r.ils),
+      .i_rows            (job_r.rows),
+      .i_iteration_limit (job_r.iteration_limit),
+      .i_early_stop      (job_r.early_stop),
+      .i_lane_mask       (lane_mask_r),
+      .i_go              (load_done_r),
+      .i_load_write_next (load_write_next),
+      .i_load_column_next(load_column_next),
+      .i_load_word       (load_word),
+      .i_hard_request    (hard_request),
+      .i_hard_column     (hard_column_r),
+      .o_done            (done),
+      .o_iterations      (iterations),
+      .o_converged       (converged),
+      .o_hard_valid      (decoder_hard_valid),
+      .o_hard_column     (decoder_hard_column),
+      .o_hard_bits       (decoder_hard_bits)
   );
 
   always_ff @(posedge i_clk) begin

@@ -9,8 +9,8 @@ module pbd_ldpc_check
     input  logic                                i_flush,
     input  logic [       ZC_W-1:0]              i_zc,
     input  logic [      LANES-1:0]              i_lane_mask,
-    input  logic                                i_write,
-    input  logic [   COLUMN_W-1:0]              i_write_column,
+    input  logic                                i_write_next,
+    input  logic [   COLUMN_W-1:0]              i_write_column_next,
     input  logic [      LANES-1:0]              i_write_hard,
     input  logic [BG2_COLUMNS-1:0][SHIFT_W-1:0] i_domain,
     input  logic                                i_record,
@@ -20,6 +20,7 @@ module pbd_ldpc_check
     input  logic                                i_record_last,
     input  logic                                i_begin,
     output logic                                o_done,
+    output logic                                o_done_next,
     output logic                                o_pass
 );
 
@@ -71,7 +72,12 @@ module pbd_ldpc_check
   logic verdict_final_r;
   logic [GROUPS-1:0] odd_groups_r;
   logic done_r;
+  logic done_nxt;
   logic pass_r;
+
+  // Hard-decision writes, one registered copy per memory
+  logic [PORTS-1:0] write_r;
+  logic [PORTS-1:0][COLUMN_W-1:0] write_column_r;
 
   // Record the circulants as the last iteration issues them
   assign record_chunk = row_chunk_r + CHUNK_W'(i_record_position[POSITION_W-1:PORT_W]);
@@ -146,16 +152,33 @@ module pbd_ldpc_check
     shift_r  <= entry_shift_r[walk_chunk_r];
   end
 
-  // Read the hard decisions and work out each rotation from the stored column's shift
+  // Read the hard decisions and work out each rotation from the stored column's shift.
+  // Each memory registers its own copy of the write enable and column from the values of
+  // the next cycle, so that no gate drives the write pins of every tile. The copies are
+  // kept apart in synthesis.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r[port] <= 1'b0;
+      end else begin
+        write_r[port] <= i_write_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      write_column_r[port] <= i_write_column_next;
+    end
+
     pbd_ram_1r1w #(
         .DEPTH       (BG2_COLUMNS),
         .WIDTH       (LANES),
         .READ_LATENCY(2)
     ) u_hard_memory (
         .i_clk          (i_clk),
-        .i_write        (i_write),
-        .i_write_address(i_write_column),
+        .i_write        (write_r[port]),
+        .i_write_address(write_column_r[port]),
         .i_write_data   (i_write_hard),
         .i_read         (valid_r[1][port]),
         .i_read_address (column_r[port]),
@@ -212,29 +235,32 @@ module pbd_ldpc_check
     verdict_final_r <= check_final_r;
   end
 
+  // Give the decoder the end of the check a cycle early as well
+  assign done_nxt = i_rst_n && !i_flush && verdict_r && ((|odd_groups_r) || verdict_final_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       check_r <= 1'b0;
       check_final_r <= 1'b0;
       verdict_r <= 1'b0;
-      done_r <= 1'b0;
       pass_r <= 1'b0;
     end else begin
       check_r <= row_end_r[STAGES];
       check_final_r <= final_r[STAGES];
       verdict_r <= check_r;
-      done_r <= verdict_r && ((|odd_groups_r) || verdict_final_r);
       pass_r <= !(|odd_groups_r);
     end
+    done_r <= done_nxt;
   end
 
   assign o_done = done_r;
+  assign o_done_next = done_nxt;
   assign o_pass = pass_r;
 
 `ifndef SYNTHESIS
   // Every update is written before the check begins, and nothing is written during it
   a_no_write_while_checking :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (running_r || (|valid_r)) |-> !i_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (running_r || (|valid_r)) |-> !(|write_r));
 
   a_begin_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,8 +18,8 @@ module pbd_ldpc_decoder
     input  logic                     i_early_stop,
     input  logic      [   LANES-1:0] i_lane_mask,
     input  logic                     i_go,
-    input  logic                     i_load_write,
-    input  logic      [COLUMN_W-1:0] i_load_column,
+    input  logic                     i_load_write_next,
+    input  logic      [COLUMN_W-1:0] i_load_column_next,
     input  app_word_t                i_load_word,
     input  logic                     i_hard_request,
     input  logic      [COLUMN_W-1:0] i_hard_column,
@@ -58,7 +58,9 @@ module pbd_ldpc_decoder
 
   logic decoding_r;
   logic go_r;
+  logic go_next;
   logic halt;
+  logic halt_next;
 
   // Schedule head and issue
   logic head_valid;
@@ -146,8 +148,12 @@ module pbd_ldpc_decoder
   app_word_t wb_2_word_r;
 
   // APP memory ports
+  logic load_write_r;
+  logic [COLUMN_W-1:0] load_column_r;
   logic app_write;
   logic [COLUMN_W-1:0] app_write_column;
+  logic app_write_next;
+  logic [COLUMN_W-1:0] app_write_column_next;
   app_word_t app_write_data;
   logic [LANES-1:0] app_write_hard;
 
@@ -155,23 +161,23 @@ module pbd_ldpc_decoder
   logic verdict_valid;
   logic verdict_converged;
   logic [ITER_W-1:0] verdict_iteration;
+  logic verdict_valid_next;
+  logic verdict_converged_next;
+  logic [ITER_W-1:0] verdict_iteration_next;
+  logic check_done_next;
 
   // Hold the run state
+  assign go_next = i_rst_n && !halt && (go_r || i_go);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decoding_r <= 1'b0;
-      go_r <= 1'b0;
     end else if (halt) begin
       decoding_r <= 1'b0;
-      go_r <= 1'b0;
-    end else begin
-      if (i_start) begin
-        decoding_r <= 1'b1;
-      end
-      if (i_go) begin
-        go_r <= 1'b1;
-      end
+    end else if (i_start) begin
+      decoding_r <= 1'b1;
     end
+    go_r <= go_next;
   end
 
   // A decode that ends its last iteration unsettled may still have reached a codeword, so
@@ -188,6 +194,11 @@ module pbd_ldpc_decoder
 
   assign halt = check_done
              || (verdict_valid && verdict_converged && (i_early_stop || verdict_last));
+
+  // Predict the halt of the next cycle from the values the verdict and check registers take
+  assign halt_next = check_done_next
+                  || (verdict_valid_next && verdict_converged_next
+                      && (i_early_stop || (verdict_iteration_next + 1'b1 == i_iteration_limit)));
 
   pbd_ldpc_schedule u_schedule (
       .i_clk            (i_clk),
@@ -354,19 +365,52 @@ module pbd_ldpc_decoder
     endcase
   end
 
-  pbd_ram_1r1w #(
-      .DEPTH       (BG2_COLUMNS),
-      .WIDTH       ($bits(app_word_t)),
-      .READ_LATENCY(2)
-  ) u_app_memory (
-      .i_clk          (i_clk),
-      .i_write        (app_write),
-      .i_write_address(app_write_column),
-      .i_write_data   (app_write_data),
-      .i_read         (issue || hard_issue),
-      .i_read_address (read_column),
-      .o_read_data    (app_read_data)
-  );
+  // The APP memory is split into groups of three tiles, and each group registers its own
+  // copy of the write enable and column from the values of the next cycle, because one
+  // gate cannot drive the write pins of every tile within the clock. The copies are kept
+  // apart in synthesis.
+  localparam int APP_GROUP_LANES = 24;
+  localparam int APP_GROUPS = LANES / APP_GROUP_LANES;
+  localparam int APP_GROUP_W = APP_GROUP_LANES * APP_W;
+
+  logic [$bits(app_word_t)-1:0] app_write_bits;
+  logic [$bits(app_word_t)-1:0] app_read_bits;
+
+  assign app_write_bits = app_write_data;
+  assign app_read_data  = app_read_bits;
+
+  for (genvar group = 0; group < APP_GROUPS; group++) begin : g_app_group
+    logic write_r;
+    logic [COLUMN_W-1:0] write_column_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= app_write_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      write_column_r <= app_write_column_next;
+    end
+
+    pbd_ram_1r1w #(
+        .DEPTH       (BG2_COLUMNS),
+        .WIDTH       (APP_GROUP_W),
+        .READ_LATENCY(2)
+    ) u_app_memory (
+        .i_clk          (i_clk),
+        .i_write        (write_r),
+        .i_write_address(write_column_r),
+        .i_write_data   (app_write_bits[group*APP_GROUP_W+:APP_GROUP_W]),
+        .i_read         (issue || hard_issue),
+        .i_read_address (read_column),
+        .o_read_data    (app_read_bits[group*APP_GROUP_W+:APP_GROUP_W])
+    );
+  end
 
   pbd_ldpc_shifter u_shifter (
       .i_clk      (i_clk),
@@ -656,10 +700,26 @@ module pbd_ldpc_decoder
       .o_flip     (wb_flip)
   );
 
-  // Write back, or load the channel LLRs before decoding
-  assign app_write = go_r ? (wb_valid_r && !halt) : i_load_write;
-  assign app_write_column = go_r ? wb_r.column : i_load_column;
+  // Write back, or load the channel LLRs before decoding. The enable and column are
+  // also worked out a cycle ahead for the registered copies at the tiles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_write_r <= 1'b0;
+    end else begin
+      load_write_r <= i_load_write_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_column_r <= i_load_column_next;
+  end
+
+  assign app_write = go_r ? (wb_valid_r && !halt) : load_write_r;
+  assign app_write_column = go_r ? wb_r.column : load_column_r;
   assign app_write_data = go_r ? wb_word : i_load_word;
+
+  assign app_write_next = go_next ? (add_valid_r && !halt_next) : i_load_write_next;
+  assign app_write_column_next = go_next ? add_r.column : i_load_column_next;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -668,40 +728,44 @@ module pbd_ldpc_decoder
   end
 
   pbd_ldpc_syndrome u_syndrome (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_flush             (halt || i_start),
-      .i_lane_mask         (i_lane_mask),
-      .i_row_valid         (valid_r[5] && stage_r[5].last),
-      .i_row_parity        (parity_r),
-      .i_row_odd           (stage_r[5].iteration[0]),
-      .i_flip_valid        (wb_valid_r),
-      .i_flip              (wb_flip),
-      .i_flip_iteration_end(wb_r.iteration_end),
-      .i_flip_iteration    (wb_r.iteration),
-      .o_verdict_valid     (verdict_valid),
-      .o_verdict_converged (verdict_converged),
-      .o_verdict_iteration (verdict_iteration)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_flush                 (halt || i_start),
+      .i_lane_mask             (i_lane_mask),
+      .i_row_valid             (valid_r[5] && stage_r[5].last),
+      .i_row_parity            (parity_r),
+      .i_row_odd               (stage_r[5].iteration[0]),
+      .i_flip_valid            (wb_valid_r),
+      .i_flip                  (wb_flip),
+      .i_flip_iteration_end    (wb_r.iteration_end),
+      .i_flip_iteration        (wb_r.iteration),
+      .o_verdict_valid         (verdict_valid),
+      .o_verdict_converged     (verdict_converged),
+      .o_verdict_iteration     (verdict_iteration),
+      .o_verdict_valid_next    (verdict_valid_next),
+      .o_verdict_converged_next(verdict_converged_next),
+      .o_verdict_iteration_next(verdict_iteration_next)
   );
 
   pbd_ldpc_check u_check (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (halt || i_start),
-      .i_zc             (i_zc),
-      .i_lane_mask      (i_lane_mask),
-      .i_write          (app_write),
-      .i_write_column   (app_write_column),
-      .i_write_hard     (app_write_hard),
-      .i_domain         (written_domain_r),
-      .i_record         (check_record),
-      .i_record_column  (head.column),
-      .i_record_shift   (head.shift),
-      .i_record_position(head.position),
-      .i_record_last    (head.last),
-      .i_begin          (check_begin),
-      .o_done           (check_done),
-      .o_pass           (check_pass)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (halt || i_start),
+      .i_zc               (i_zc),
+      .i_lane_mask        (i_lane_mask),
+      .i_write_next       (app_write_next),
+      .i_write_column_next(app_write_column_next),
+      .i_write_hard       (app_write_hard),
+      .i_domain           (written_domain_r),
+      .i_record           (check_record),
+      .i_record_column    (head.column),
+      .i_record_shift     (head.shift),
+      .i_record_position  (head.position),
+      .i_record_last      (head.last),
+      .i_begin            (check_begin),
+      .o_done             (check_done),
+      .o_done_next        (check_done_next),
+      .o_pass             (check_pass)
   );
 
   assign o_done = halt;
@@ -759,7 +823,22 @@ module pbd_ldpc_decoder
     |-> (slot_row_r[check_write_slot_r] != stage_r[1].row));
 
   a_no_load_while_decoding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !i_load_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !load_write_r);
+
+  // The registered write copies at the tiles match the write worked out in the cycle
+  a_halt_predicted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt == $past(halt_next));
+
+  for (genvar group = 0; group < APP_GROUPS; group++) begin : g_app_copy
+    a_write_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_app_group[group].write_r == app_write
+      && (!app_write || g_app_group[group].write_column_r == app_write_column));
+  end
+
+  a_hard_write_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&u_check.write_r) == app_write && (|u_check.write_r) == app_write);
 
   a_no_hard_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);

@@ -17,7 +17,10 @@ module pbd_ldpc_syndrome
     input  logic [ITER_W-1:0] i_flip_iteration,
     output logic              o_verdict_valid,
     output logic              o_verdict_converged,
-    output logic [ITER_W-1:0] o_verdict_iteration
+    output logic [ITER_W-1:0] o_verdict_iteration,
+    output logic              o_verdict_valid_next,
+    output logic              o_verdict_converged_next,
+    output logic [ITER_W-1:0] o_verdict_iteration_next
 );
 
   // A row fails when its parity is odd in any used lane. An iteration converged when
@@ -39,8 +42,11 @@ module pbd_ldpc_syndrome
   logic flip_any;
   logic flip_odd;
   logic verdict_valid_r;
+  logic verdict_valid_nxt;
   logic verdict_converged_r;
+  logic verdict_converged_nxt;
   logic [ITER_W-1:0] verdict_iteration_r;
+  logic [ITER_W-1:0] verdict_iteration_nxt;
 
   // Reduce each group of lanes
   always_ff @(posedge i_clk) begin
@@ -82,23 +88,36 @@ module pbd_ldpc_syndrome
     end
   end
 
+  // Work out the verdict of the next cycle, which the decoder also needs a cycle early
+  always_comb begin
+    if (!i_rst_n || i_flush) begin
+      verdict_valid_nxt = 1'b0;
+      verdict_converged_nxt = 1'b0;
+      verdict_iteration_nxt = '0;
+    end else begin
+      verdict_valid_nxt = flip_valid_r && flip_end_r;
+      verdict_converged_nxt = !(fail_r[flip_odd] || flip_any || (row_fail && (row_odd_r == flip_odd)));
+      verdict_iteration_nxt = flip_iteration_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       fail_r <= '0;
-      verdict_valid_r <= 1'b0;
-      verdict_converged_r <= 1'b0;
-      verdict_iteration_r <= '0;
     end else begin
       fail_r <= fail_nxt;
-      verdict_valid_r <= flip_valid_r && flip_end_r;
-      verdict_converged_r <= !(fail_r[flip_odd] || flip_any || (row_fail && (row_odd_r == flip_odd)));
-      verdict_iteration_r <= flip_iteration_r;
     end
+    verdict_valid_r <= verdict_valid_nxt;
+    verdict_converged_r <= verdict_converged_nxt;
+    verdict_iteration_r <= verdict_iteration_nxt;
   end
 
   assign o_verdict_valid = verdict_valid_r;
   assign o_verdict_converged = verdict_converged_r;
   assign o_verdict_iteration = verdict_iteration_r;
+  assign o_verdict_valid_next = verdict_valid_nxt;
+  assign o_verdict_converged_next = verdict_converged_nxt;
+  assign o_verdict_iteration_next = verdict_iteration_nxt;
 
 `ifndef SYNTHESIS
   // The last row of an iteration is checked long before its last update
