@@ -146,6 +146,16 @@ miss an order entry written by the issue in that cycle, but a row's write-back f
 circulant has reached the subtract stage, three cycles after its last entry was written, and
 an assertion checks the looked-up position at every write-back.
 
+In the whole design (``make synth`` on commit f675752) one gate drove the write enable of
+all 24 APP tiles and 12 hard-decision tiles, and it missed the clock by 204.6 ps in the
+worst engine, because the flow builds no buffer tree on a net into the kept RAM wrapper. The
+registered copies described under Memories replace it. ``dv/unit/ldpc_macros/write_pins.py``
+shows the structure without synthesis. It elaborates ``pbd_ldpc`` with Yosys and the flow's
+front-end options, with the macros as black boxes, flattens and optimizes it, and fails unless
+the write enable and address pins of the 36 tiles are each driven by a flop that drives at
+most three tiles and nothing else. It also prints the drivers of the data and read pins. Run
+it from the repository root with the project's Python.
+
 The final parity check adds about 62,000 cells, mostly its four one-bit shifters and the
 recorded circulants. The 1,000 worst endpoints are macro write addresses and enables, led by
 the load or write-back choice of the APP and hard-decision memory write ports.
@@ -327,6 +337,19 @@ Hard decisions  4 x 52 x 192   1R1W      sign of every APP word, one copy per re
 All of them use a read latency of two cycles. The state slots (4 x 4,992 bits), the row
 state of the subtract stage and the running minima are registers.
 
+The APP memory is built as eight wrappers of 192 bits, and each of the four hard-decision
+memories is one more. Each of these twelve groups of three tiles has its own registers for
+the write enable and column, so no gate drives the write pins of more than three tiles. The
+registers are loaded a cycle ahead and every write lands in the same cycle as with a single
+enable, so the forwarding and hazard rules below are unchanged. The write-back column is taken
+from the add stage, the load path gives its write and column a cycle before the word, and the
+halt that cancels a write-back is predicted from the values that the verdict registers of the
+syndrome check and the done register of the final parity check take at the next edge. The
+write data and the read ports are not copied. Each write data bit reaches at most five tiles
+(the sign bit goes to the APP memory and to the four hard-decision copies), and the APP read
+enable and read column still reach all 24 APP tiles from one gate each, because the issue
+decision cannot be made a cycle earlier without lengthening the hazard loop.
+
 Verification
 ------------
 
@@ -391,8 +414,9 @@ after reset carries a valid job. It checks that every ready and valid output is 
 each cycle that follows a clock edge in reset. It holds the engine's assertions off until
 the first clock edge of the initial reset, because the control registers are random before
 that edge and the address checks of the RAM wrappers would see random enables. Assertions
-in the RTL check that no read is issued to a pending column, that no write-back falls
-outside the forwarding window, that the Q buffer is never read in the cycle its word is
+in the RTL check that no read is issued to a pending column, that the registered write
+enable and column of every tile group equal the write of that cycle and that the predicted
+halt matches the halt, that no write-back falls outside the forwarding window, that the Q buffer is never read in the cycle its word is
 written, that the write-back position looked up a cycle ahead matches the slot's order
 when it fires, that nothing is written while the final parity check runs, and the
 handshakes. The testbench also counts the reads served by each forwarding path (3,423 in
