@@ -138,6 +138,10 @@ module pbd_ldpc_decoder
   logic add_valid_r;
   writeback_t add_r;
   qbuf_word_t qbuf_read_data;
+  logic qbuf_write_r;
+  logic [SLOT_W+POSITION_W-1:0] qbuf_write_address_r;
+  logic qbuf_read_r;
+  logic [SLOT_W-1:0] qbuf_read_slot_r;
   logic wb_valid_r;
   writeback_t wb_r;
   app_word_t wb_word;
@@ -177,6 +181,10 @@ module pbd_ldpc_decoder
     end else if (i_start) begin
       decoding_r <= 1'b1;
     end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
     go_r <= go_next;
   end
 
@@ -536,17 +544,40 @@ module pbd_ldpc_decoder
       .o_final   (final_state)
   );
 
+  // The Q buffer takes its write enable and address from its own copies of the stage 5
+  // registers, and it is read in every decoding cycle with its own copy of the write-back
+  // slot, so that no pipeline register or write-back decision drives all 27 tiles. Only
+  // the words read for a firing write-back are used. The copies are kept apart in synthesis.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt) begin
+      qbuf_write_r <= 1'b0;
+    end else begin
+      qbuf_write_r <= valid_r[4] && !stage_r[4].hard;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    qbuf_write_address_r <= {stage_r[4].slot, stage_r[4].position};
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    qbuf_read_r <= go_next;
+  end
+
   pbd_ram_1r1w #(
       .DEPTH       (QBUF_DEPTH),
       .WIDTH       ($bits(qbuf_word_t)),
       .READ_LATENCY(2)
   ) u_q_buffer (
       .i_clk          (i_clk),
-      .i_write        (valid_r[5]),
-      .i_write_address({stage_r[5].slot, stage_r[5].position}),
+      .i_write        (qbuf_write_r),
+      .i_write_address(qbuf_write_address_r),
       .i_write_data   ({hard_before, q}),
-      .i_read         (p2_fire),
-      .i_read_address ({p2_slot_r, p2_position_r}),
+      .i_read         (qbuf_read_r),
+      .i_read_address ({qbuf_read_slot_r, p2_position_r}),
       .o_read_data    (qbuf_read_data)
   );
 
@@ -623,6 +654,7 @@ module pbd_ldpc_decoder
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || halt || i_start) begin
       p2_slot_r <= '0;
@@ -657,6 +689,15 @@ module pbd_ldpc_decoder
       p2_column_slot_r <= '0;
     end else if (p2_fire && p2_layer_end) begin
       p2_column_slot_r <= p2_slot_r + 1'b1;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || halt || i_start) begin
+      qbuf_read_slot_r <= '0;
+    end else if (p2_fire && p2_layer_end) begin
+      qbuf_read_slot_r <= p2_slot_r + 1'b1;
     end
   end
 
@@ -811,7 +852,14 @@ module pbd_ldpc_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p2_fire |-> p2_position_r == slot_order_r[p2_slot_r][p2_step_r]
       && p2_shift_position_r == p2_position_r && p2_column_position_r == p2_position_r
-      && p2_shift_slot_r == p2_slot_r && p2_column_slot_r == p2_slot_r);
+      && p2_shift_slot_r == p2_slot_r && p2_column_slot_r == p2_slot_r
+      && qbuf_read_r && qbuf_read_slot_r == p2_slot_r);
+
+  // The Q buffer write copies match the stage 5 registers
+  a_q_write_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    qbuf_write_r == valid_r[5]
+    && (!valid_r[5] || qbuf_write_address_r == {stage_r[5].slot, stage_r[5].position}));
 
   a_slot_loaded_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
