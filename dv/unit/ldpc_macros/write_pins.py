@@ -94,13 +94,24 @@ def main(path):
                 elif count > GROUP_TILES or loads[bit] != count:
                     failures.append(f"{pin} bit {bit} from {driver[bit][1]} reaches {count} "
                                     f"tiles and {loads[bit]} loads")
+    # Check that the Q buffer's enables and addresses come straight from flops
+    for pin in ("wen_in", "waddr_in", "ren_in", "raddr_in"):
+        bits = {bit for cell in tiles["Q buffer"] for bit in cell["connections"][pin]}
+        kinds = collections.Counter(kind(bit) for bit in bits)
+        widest = max(loads[bit] for bit in bits if not isinstance(bit, str))
+        print(f"write_pins: Q buffer {pin}: drivers {dict(kinds)}, at most {widest} loads per bit")
+        for bit in bits:
+            if kind(bit) not in FLOPS:
+                failures.append(f"Q buffer {pin} bit {bit} driven by {kind(bit)}")
+
     for line in failures[:20]:
         print(f"write_pins: FAIL {line}")
     if failures:
         print(f"write_pins: {len(failures)} failures")
         return 1
     print("write_pins: every APP and hard-decision tile takes its write enable and address "
-          f"from flops that drive at most {GROUP_TILES} tiles and nothing else")
+          f"from flops that drive at most {GROUP_TILES} tiles and nothing else, and the Q "
+          "buffer takes its enables and addresses from flops")
     return 0
 
 
