@@ -153,19 +153,39 @@ registered copies described under Memories replace it. ``dv/unit/ldpc_macros/wri
 shows the structure without synthesis. It elaborates ``pbd_ldpc`` with Yosys and the flow's
 front-end options, with the macros as black boxes, flattens and optimizes it, and fails unless
 the write enable and address pins of the 36 tiles are each driven by a flop that drives at
-most three tiles and nothing else. It also prints the drivers of the data and read pins. Run
-it from the repository root with the project's Python.
+most three tiles and nothing else, and unless every enable and address pin of the Q buffer is
+driven by a flop. It also prints the drivers of the data and read pins. Run it from the
+repository root with the project's Python.
 
 The final parity check adds about 62,000 cells, mostly its four one-bit shifters and the
-recorded circulants. The 1,000 worst endpoints are macro write addresses and enables, led by
-the load or write-back choice of the APP and hard-decision memory write ports.
+recorded circulants. In the engine run of the table, the 1,000 worst endpoints were macro
+write addresses and enables, led by the load or write-back choice of the APP and
+hard-decision memory write ports, which the write copies now take off those pins.
 
-The decoder synthesized alone (``scripts/synth.sh pbd_ldpc_decoder`` with the same file list
-and setting) has 429,187 cells, of which 62,272 are the final check, and reports WNS -281 ps
-and TNS -58,444 ps. Every one of its 271 failing endpoints starts at an input port (the LLR
-load column, the hard-decision read-out column and the iteration limit), which the SDC gives
-an input delay only because the decoder is the top of that run. In the engine these inputs come
-from registers, and the worst path that starts at a register has +244 ps.
+The decoder synthesized alone with the write copies (``SYNTH_MINIMUM_KEEP_SIZE=20000
+NUM_CORES=1 scripts/synth.sh pbd_ldpc_decoder rtl/top/top.f``) has 431,903 cells and
+89,905 um^2, and reports WNS -239.4 ps and TNS -3,587.2 ps over 32 endpoints. Every failing
+endpoint starts at an input port (the read-out column and the iteration limit), which the SDC
+gives an input delay only because the decoder is the top of that run. In the engine these
+inputs come from registers. The paths that start at a register give these slacks:
+
+================================================ ===========
+Endpoints                                        Worst slack
+================================================ ===========
+Any (schedule head into the read pipeline)       +58.2 ps
+APP and hard-decision write enables and columns  +1,459.2 ps
+Registered write copies (their data pins)        +779.1 ps
+Q buffer enables and addresses                   +1,256.1 ps
+APP read enable (one gate, 24 tiles)             +255.0 ps
+APP read column                                  +420.1 ps
+================================================ ===========
+
+The same run on the RTL before the write copies has 427,542 cells and gives WNS -675.9 ps and
+TNS -82,792.2 ps over 308 endpoints, and -122.8 ps from the verdict iteration register of the
+syndrome check to the APP write enables. A run with the APP copies but without the Q buffer
+copies failed by -325.2 ps from the write-back slot to ``p2_gap_r``, because an inverter on
+the write-back decision (908 ps) drove the 27 Q buffer read enables. The whole design has not
+been synthesized with these changes.
 
 Fixed-point algorithm
 ---------------------
@@ -350,6 +370,12 @@ write data and the read ports are not copied. Each write data bit reaches at mos
 enable and read column still reach all 24 APP tiles from one gate each, because the issue
 decision cannot be made a cycle earlier without lengthening the hazard loop.
 
+The Q buffer (27 tiles) takes its write enable and address from its own copies of the stage 5
+registers. It is read in every decoding cycle at the write-back position, with its own copy of
+the write-back slot, and only the words read for a firing write-back are used. Its read
+enable therefore comes from a register and not from the write-back decision, which drove all
+27 read enable pins through one gate before.
+
 Verification
 ------------
 
@@ -410,16 +436,16 @@ macro models and runs zc192_full_rows and random_jobs as ``macros_zc192`` and
 ``scripts/run_tests.sh --only dv/unit/ldpc`` and the two other folder names.
 
 After a reset the testbench offers the job again from inside the reset, so the first cycle
-after reset carries a valid job. It checks that every ready and valid output is low in
-each cycle that follows a clock edge in reset. It holds the engine's assertions off until
-the first clock edge of the initial reset, because the control registers are random before
-that edge and the address checks of the RAM wrappers would see random enables. Assertions
-in the RTL check that no read is issued to a pending column, that the registered write
-enable and column of every tile group equal the write of that cycle and that the predicted
-halt matches the halt, that no write-back falls outside the forwarding window, that the Q buffer is never read in the cycle its word is
-written, that the write-back position looked up a cycle ahead matches the slot's order
-when it fires, that nothing is written while the final parity check runs, and the
-handshakes. The testbench also counts the reads served by each forwarding path (3,423 in
+after reset carries a valid job. It checks that every ready and valid output is low in each
+cycle that follows a clock edge in reset. It holds the engine's assertions off until the first
+clock edge of the initial reset, because the control registers are random before that edge and
+the address checks of the RAM wrappers would see random enables. Assertions in the RTL check
+that no read is issued to a pending column, that the registered write enable and column of
+every tile group equal the write of that cycle and that the predicted halt matches the halt,
+that no write-back falls outside the forwarding window, that no write-back reads the Q buffer
+in the cycle its word is written, that the write-back position looked up a cycle ahead matches
+the slot's order when it fires, that nothing is written while the final parity check runs, and
+the handshakes. The testbench also counts the reads served by each forwarding path (3,423 in
 zc192_full_rows).
 
 Five faults were applied to copies of an earlier RTL, in which a check pass stood where the
