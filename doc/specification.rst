@@ -266,7 +266,8 @@ iterations.
    * - One worst-case decode: load, 10 iterations of 197 circulants plus at most 20 hazard
        cycles each, CRC
      - at most 2,400
-   * - Es/N0 estimate and report write
+   * - Es/N0 estimate and report write, decoder-aided (about 15 when the codeword does not
+       converge, because the combined estimate is formed before the result)
      - about 80
    * - Idle decoders, one burst (1,024 + 1,016 + 2,400 + 80)
      - about 4,520 against 4,800

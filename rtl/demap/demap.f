@@ -5,6 +5,7 @@ rtl/demap/pbd_demap_symbol.sv
 rtl/demap/pbd_demap_scale.sv
 rtl/demap/pbd_demap_apsk.sv
 rtl/demap/pbd_demap_esn0.sv
+rtl/demap/pbd_demap_combined.sv
 rtl/demap/pbd_demap_report.sv
 rtl/demap/pbd_demap_refit.sv
 rtl/demap/pbd_demap_final.sv

@@ -29,8 +29,10 @@ module pbd_demap_final
 
   logic held_valid_r[NUM_ENGINES];
   engine_result_t held_r[NUM_ENGINES];
+  logic blocked[NUM_ENGINES];
   logic launch;
   logic launch_engine;
+  ctx_t launch_ctx;
   logic busy_r;
   logic [STEPS-1:0] step_r;
   logic push_valid_r;
@@ -51,8 +53,21 @@ module pbd_demap_final
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
   logic aided;
+  logic direct;
   refit_t refit;
   esn0_final_t push_r;
+
+  logic [CONTEXTS-1:0] pending_r;
+  logic early_read;
+  logic [RAM_ADDR_W-1:0] early_address;
+  logic early_start_r;
+  logic early_active_r;
+  ctx_t early_ctx_r;
+  logic combined_ready;
+  logic combined_done;
+  ctx_t combined_ctx;
+  logic signed [15:0] combined_db;
+  logic signed [15:0] early_db;
 
   // Store the blind sums of every finished burst
   pbd_ram_1r1w #(
@@ -64,16 +79,84 @@ module pbd_demap_final
       .i_write        (i_sums_valid && o_sums_ready),
       .i_write_address(RAM_ADDR_W'(i_sums.ctx)),
       .i_write_data   (i_sums),
-      .i_read         (launch),
-      .i_read_address (RAM_ADDR_W'(held_r[launch_engine].ctx)),
+      .i_read         (launch || early_read),
+      .i_read_address (launch ? RAM_ADDR_W'(launch_ctx) : early_address),
       .o_read_data    (record)
   );
 
   assign o_sums_ready = 1'b1;
 
-  // Hold one result per engine until the pipeline is free
-  assign launch_engine = !held_valid_r[0];
-  assign launch = !busy_r && (held_valid_r[0] || held_valid_r[1]);
+  // Queue the combined estimate of every stored burst
+  always_comb begin
+    early_address = '0;
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (pending_r[index]) early_address = RAM_ADDR_W'(index);
+    end
+  end
+
+  // The result launch has the read port first, so an estimate waits a cycle behind it.
+  assign early_read = !launch && (pending_r != '0) && combined_ready && !early_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      early_start_r <= 1'b0;
+      early_active_r <= 1'b0;
+    end else begin
+      early_start_r <= early_read;
+      if (early_read) begin
+        pending_r[early_address] <= 1'b0;
+        early_active_r <= 1'b1;
+      end else if (combined_done) begin
+        early_active_r <= 1'b0;
+      end
+      if (i_sums_valid && o_sums_ready) pending_r[RAM_ADDR_W'(i_sums.ctx)] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (early_read) early_ctx_r <= ctx_t'(early_address);
+  end
+
+  pbd_demap_combined u_combined (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (early_start_r),
+      .o_ready  (combined_ready),
+      .i_sums   (record),
+      .o_done   (combined_done),
+      .o_ctx    (combined_ctx),
+      .o_esn0_db(combined_db)
+  );
+
+  // Keep the combined estimate until the engine result
+  pbd_ram_1r1w #(
+      .DEPTH       (CONTEXTS),
+      .WIDTH       (16),
+      .READ_LATENCY(1)
+  ) u_early_ram (
+      .i_clk          (i_clk),
+      .i_write        (combined_done),
+      .i_write_address(RAM_ADDR_W'(combined_ctx)),
+      .i_write_data   (combined_db),
+      .i_read         (launch),
+      .i_read_address (RAM_ADDR_W'(launch_ctx)),
+      .o_read_data    (early_db)
+  );
+
+  // Hold each result until its burst's combined estimate is stored and the pipeline is free
+  // A result can come a few cycles after its sums, while the estimate is still being formed.
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      blocked[engine] = pending_r[RAM_ADDR_W'(held_r[engine].ctx)]
+          || (early_active_r && (early_ctx_r == held_r[engine].ctx))
+          || (i_sums_valid && (i_sums.ctx == held_r[engine].ctx));
+    end
+  end
+
+  assign launch_engine = !(held_valid_r[0] && !blocked[0]);
+  assign launch = !busy_r && ((held_valid_r[0] && !blocked[0]) || (held_valid_r[1] && !blocked[1]));
+  assign launch_ctx = held_r[launch_engine].ctx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,9 +182,10 @@ module pbd_demap_final
       step_r <= '0;
       push_valid_r <= 1'b0;
     end else begin
-      step_r <= {step_r[STEPS-2:0], launch};
+      if (direct) step_r <= '0;
+      else step_r <= {step_r[STEPS-2:0], launch};
       if (launch) busy_r <= 1'b1;
-      if (step_r[STEPS-1]) push_valid_r <= 1'b1;
+      if (direct || step_r[STEPS-1]) push_valid_r <= 1'b1;
       else if (push_ready) push_valid_r <= 1'b0;
       if (push_valid_r && push_ready) busy_r <= 1'b0;
     end
@@ -163,9 +247,17 @@ module pbd_demap_final
   // The correction of 16APSK holds only for labels that match the reset labels, so other labels
   // take the combined estimate even when the codeword converged.
   assign aided = converged_r && ((record_r.modulation != MOD_16APSK) || record_r.labels_match);
+  assign direct = step_r[0] && !(converged_r && ((record.modulation != MOD_16APSK)
+      || record.labels_match));
   assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
 
   always_ff @(posedge i_clk) begin
+    if (direct) begin
+      push_r.sums <= record;
+      push_r.sums.aided <= 1'b0;
+      push_r.refit <= 1'b0;
+      push_r.combined_db <= early_db;
+    end
     if (step_r[STEPS-1]) begin
       push_r.sums <= record_r;
       push_r.sums.aided <= aided;
@@ -193,7 +285,8 @@ module pbd_demap_final
       .o_esn0      (o_esn0)
   );
 
-  assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid && push_ready;
+  assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid && push_ready
+      && (pending_r == '0) && !early_active_r;
 
 `ifndef SYNTHESIS
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_checks
@@ -205,6 +298,18 @@ module pbd_demap_final
 
   a_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !busy_r);
+
+  a_estimate_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch |-> !pending_r[RAM_ADDR_W'(launch_ctx)]
+      && !(early_active_r && (early_ctx_r == launch_ctx)));
+
+  a_one_estimate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_start_r |-> combined_ready);
+
+  a_estimate_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    combined_done |-> early_active_r && (combined_ctx == early_ctx_r));
 `endif
 
 endmodule

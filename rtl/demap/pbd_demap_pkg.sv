@@ -169,6 +169,7 @@ package pbd_demap_pkg;
     esn0_sums_t sums;
     logic refit;
     refit_t refit_ratio;
+    logic signed [15:0] combined_db;
   } esn0_final_t;
 
   typedef logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_table_t;

@@ -69,6 +69,15 @@ module pbd_demap_tb;
   int first_cycle = -1;
   int last_cycle = 0;
   bit checking = 1'b0;
+  int decode_delay = 40;
+  int latency_limit = -1;
+  int decoded_at[int];
+  int latency_max = 0;
+  int latency_count = 0;
+  int waited_cycles = 0;
+  int stored_at[int];
+  int estimate_max = 0;
+  bit expect_wait = 1'b0;
 
   int llr_fd;
   int decoded_count = 0;
@@ -146,6 +155,33 @@ module pbd_demap_tb;
       llr_checked++;
       last_cycle <= cycle;
       if (llr.burst_last) burst_drained[llr.ctx] = 1'b1;
+    end
+  end
+
+  // Time each combined estimate from its engine result to its first cycle on the port
+  always @(posedge clk) begin
+    if (rst_n && checking) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (decoded_valid[engine] && !decoded[engine].converged)
+          decoded_at[int'(decoded[engine].ctx)] = cycle;
+      end
+      if (esn0_valid && decoded_at.exists(int'(esn0.ctx))) begin
+        int latency;
+        latency = cycle - decoded_at[int'(esn0.ctx)];
+        decoded_at.delete(int'(esn0.ctx));
+        if (latency > latency_max) latency_max = latency;
+        latency_count++;
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (dut.u_final.held_valid_r[engine] && dut.u_final.blocked[engine]) waited_cycles++;
+      end
+      if (dut.u_final.i_sums_valid) stored_at[int'(dut.u_final.i_sums.ctx)] = cycle;
+      if (dut.u_final.combined_done && stored_at.exists(int'(dut.u_final.combined_ctx))) begin
+        int formed;
+        formed = cycle - stored_at[int'(dut.u_final.combined_ctx)];
+        stored_at.delete(int'(dut.u_final.combined_ctx));
+        if (formed > estimate_max) estimate_max = formed;
+      end
     end
   end
 
@@ -252,7 +288,7 @@ module pbd_demap_tb;
           @(negedge clk);
           wait_cycles++;
         end
-        repeat (40) @(negedge clk);
+        repeat (decode_delay) @(negedge clk);
         burst_drained[fields[0]] = 1'b0;
         result = '0;
         result.ctx = ctx_t'(fields[0]);
@@ -356,6 +392,9 @@ module pbd_demap_tb;
     accuracy = $test$plusargs("accuracy");
     void'($value$plusargs("accuracy_from=%d", accuracy_from));
     void'($value$plusargs("accuracy_to=%d", accuracy_to));
+    void'($value$plusargs("decode_delay=%d", decode_delay));
+    void'($value$plusargs("latency_limit=%d", latency_limit));
+    expect_wait = $test$plusargs("expect_wait");
     $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
              out_stall_percent);
 
@@ -373,6 +412,20 @@ module pbd_demap_tb;
              symbols_sent, llr_checked, esn0_checked, held_cycles);
     $display("cycles from first symbol to last LLR %0d", last_cycle - first_cycle);
     report_accuracy();
+    $display("combined estimates timed %0d, most cycles from engine result to o_esn0_valid %0d",
+             latency_count, latency_max);
+    $display("cycles a result waited for its combined estimate %0d", waited_cycles);
+    $display("most cycles from stored sums to stored combined estimate %0d", estimate_max);
+    if (latency_limit >= 0) begin
+      if (latency_count == 0) fail("no combined estimate was timed");
+      if (latency_max > latency_limit)
+        fail($sformatf(
+             "combined estimate %0d cycles after the engine result, limit %0d",
+             latency_max,
+             latency_limit
+             ));
+    end
+    if (expect_wait && waited_cycles == 0) fail("no result came while its estimate was formed");
     if (llr_checked == 0 || esn0_checked == 0) fail("nothing was checked");
     if (errors != 0) $fatal(1, "ERROR: %0d errors", errors);
     $display("TEST PASSED");

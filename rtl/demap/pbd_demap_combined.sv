@@ -1,0 +1,202 @@
+// Combined Es/N0 estimate of one burst
+
+module pbd_demap_combined
+  import pbd_pkg::*;
+  import pbd_demap_pkg::*;
+  import pbd_demap_tables_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    output logic               o_ready,
+    input  esn0_sums_t         i_sums,
+    output logic               o_done,
+    output ctx_t               o_ctx,
+    output logic signed [15:0] o_esn0_db
+);
+
+  localparam int STEPS = 9;
+  localparam int LOG_W = 22;
+  localparam int PRODUCT_W = 17 + 14;
+  localparam int WEIGHT_OFFSET = 8 << 16;
+
+  typedef enum logic [1:0] {
+    COMBINED_IDLE,
+    COMBINED_BLIND,
+    COMBINED_KNOWN,
+    COMBINED_WEIGHT
+  } combined_state_e;
+
+  combined_state_e state_r;
+  logic [STEPS-1:0] step_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The LLR scale, refit and label fields belong to the decoder-aided estimate
+  esn0_sums_t sums_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic start;
+  esn0_request_t request;
+  logic convert_done;
+  logic signed [15:0] convert_db;
+  logic done_r;
+
+  logic signed [15:0] blind_db_r;
+  logic signed [15:0] known_db_r;
+  logic [3:0] msb_data_r;
+  logic [3:0] msb_known_r;
+  logic signed [LOG_W-1:0] log_data_r;
+  logic signed [LOG_W-1:0] log_known_r;
+  logic [6:0] spread_index_r;
+  logic signed [16:0] difference_r;
+  logic signed [LOG_W-1:0] exponent_r;
+  logic [7:0] weight_index_r;
+  logic signed [13:0] weight_r;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [16:0] result_r;
+  logic signed [15:0] esn0_db_r;
+
+  // Log2 of a count
+  function automatic logic signed [LOG_W-1:0] count_log2(input logic [15:0] value,
+                                                         input logic [3:0] msb);
+    logic [7:0] fraction;
+    fraction = 8'({value, 8'd0} >> msb);
+    return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
+  endfunction
+
+  // Choose the blind or the known-symbol conversion
+  always_comb begin
+    request = '0;
+    request.aided = 1'b0;
+    request.modulation = sums_r.modulation;
+    request.ring = sums_r.ring;
+    request.correlation = sums_r.correlation;
+    request.power = sums_r.power;
+    request.energy = sums_r.energy;
+    if (state_r == COMBINED_KNOWN) begin
+      request.aided = 1'b1;
+      request.modulation = MOD_QPSK;
+      request.correlation = (sums_r.known_correlation > 0) ? CORRELATION_W'(sums_r.known_correlation)
+          : CORRELATION_W'(1);
+      request.power = POWER_W'(sums_r.known_power);
+      request.energy = ENERGY_SUM_W'({sums_r.known_count, 12'd0});
+    end
+  end
+
+  pbd_demap_esn0 u_convert (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (start),
+      .i_request(request),
+      .o_done   (convert_done),
+      .o_esn0_db(convert_db)
+  );
+
+  assign o_ready = (state_r == COMBINED_IDLE);
+
+  // Sequence the two conversions and the weight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= COMBINED_IDLE;
+      start   <= 1'b0;
+      step_r  <= '0;
+      done_r  <= 1'b0;
+    end else begin
+      start  <= 1'b0;
+      done_r <= 1'b0;
+      step_r <= {step_r[STEPS-2:0], 1'b0};
+      case (state_r)
+        COMBINED_IDLE: begin
+          if (i_valid) begin
+            start   <= 1'b1;
+            state_r <= COMBINED_BLIND;
+          end
+        end
+        COMBINED_BLIND: begin
+          if (convert_done) begin
+            start   <= 1'b1;
+            state_r <= COMBINED_KNOWN;
+          end
+        end
+        COMBINED_KNOWN: begin
+          if (convert_done) begin
+            step_r[0] <= 1'b1;
+            state_r   <= COMBINED_WEIGHT;
+          end
+        end
+        COMBINED_WEIGHT: begin
+          if (step_r[STEPS-1]) begin
+            done_r  <= 1'b1;
+            state_r <= COMBINED_IDLE;
+          end
+        end
+        default: state_r <= COMBINED_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ready && i_valid) sums_r <= i_sums;
+    if (convert_done && state_r == COMBINED_BLIND) blind_db_r <= convert_db;
+    if (convert_done && state_r == COMBINED_KNOWN) known_db_r <= convert_db;
+  end
+
+  // Find the logs of both symbol counts and the spread ratio of the blind estimate
+  always_ff @(posedge i_clk) begin
+    msb_data_r  <= 4'(leading_one(64'(sums_r.data_count)));
+    msb_known_r <= 4'(leading_one(64'(sums_r.known_count)));
+    if (blind_db_r < -16'sd2048) spread_index_r <= '0;
+    else if (blind_db_r >= 16'sd6144) spread_index_r <= '1;
+    else spread_index_r <= 7'((blind_db_r + 16'sd2048) >>> 6);
+    difference_r <= 17'(known_db_r) - 17'(blind_db_r);
+  end
+
+  // Weight the known-symbol estimate by the ratio of the spreads
+  always_ff @(posedge i_clk) begin
+    logic signed [15:0] spread;
+    case (sums_r.modulation)
+      MOD_8PSK: spread = psk8_spread(spread_index_r);
+      MOD_16APSK: spread = apsk16_spread(spread_index_r);
+      default: spread = qpsk_spread(spread_index_r);
+    endcase
+    log_data_r  <= count_log2(16'(sums_r.data_count), msb_data_r);
+    log_known_r <= count_log2(16'(sums_r.known_count), msb_known_r);
+    exponent_r  <= log_data_r - log_known_r + (LOG_W'(spread) <<< 4);
+    if (exponent_r < -LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '0;
+    else if (exponent_r >= LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '1;
+    else weight_index_r <= 8'((exponent_r + LOG_W'(WEIGHT_OFFSET)) >>> 12);
+    weight_r <= 14'(known_weight(weight_index_r));
+  end
+
+  pbd_demap_multiply #(
+      .A_W(17),
+      .B_W(14)
+  ) u_weight (
+      .i_clk    (i_clk),
+      .i_a      (difference_r),
+      .i_b      (weight_r),
+      .o_product(product)
+  );
+
+  // Add the weighted difference to the blind estimate
+  always_ff @(posedge i_clk) begin
+    result_r <= 17'(blind_db_r) + 17'((product + PRODUCT_W'(2048)) >>> 12);
+    if (step_r[STEPS-1]) begin
+      if (result_r > 17'sd32767) esn0_db_r <= 16'sh7FFF;
+      else if (result_r < -17'sd32768) esn0_db_r <= -16'sd32768;
+      else esn0_db_r <= 16'(result_r);
+    end
+  end
+
+  assign o_done = done_r;
+  assign o_ctx = sums_r.ctx;
+  assign o_esn0_db = esn0_db_r;
+
+`ifndef SYNTHESIS
+  a_counts_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == COMBINED_WEIGHT |-> sums_r.known_count != '0 && sums_r.data_count != '0);
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_ready);
+`endif
+
+endmodule
