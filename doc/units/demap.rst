@@ -585,6 +585,380 @@ sums, because the margin at those points is spread, not bias. At high Es/N0 the 
 remove the bias of the combined estimate too (QPSK at 15 dB -0.00 against -0.41 dB), which is
 listed in :doc:`../known_issues`.
 
+Refit over decoded symbols (planned, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This subsection specifies a planned change. The RTL does not contain it yet, and every report
+is still formed as described above.
+
+At the top level the decoder-aided estimate of converged bursts misses the 95th percentile at
+low and middle Es/N0 (QPSK 0 to 3 dB, 8PSK 1 to 8 dB and several 16APSK points in ``make
+long``), although a data-aided estimate over every symbol of a decoded burst has 1.96 times its
+Cramér-Rao bound at 0.44 dB or less. The tracked symbols carry phase and gain errors faster
+than the pilot blocks follow, and these errors also turn decisions wrong, which the
+disagreement sum counts but the refit over decided points cannot restore.
+
+Once the codeword has converged, every transmitted point is known. The planned estimate fits
+one complex gain to every segment of 32 data symbols against the transmitted points, at every
+Es/N0 and for every modulation, and for 16APSK one gain to each ring of the segment. A UW or
+pilot symbol joins the segment that is open when it arrives, so the UW belongs to the first. With
+``P`` the power of all ``N`` symbols of the burst, ``Z`` the correlation of a fit with its
+points, ``E`` their energy and ``J`` the number of fits, the fitted energy is
+``F = sum |Z|^2 / E`` and
+
+* the noise per symbol is ``(P - F) / (N - J)``,
+* the signal is ``F - J (P - F) / (N - J)``, and
+* the report is ``10 log10(signal / (N noise))``.
+
+The fits take the noise of ``J`` complex dimensions, which is put back in closed form, so the
+ratio has no bias to remove and needs no table.
+
+``dv/unit/demap/decoded_study.py`` sends bursts of the top-level sweeps (1,000 data symbols,
+a UW of 128 symbols, 4 pilots after every 200 data symbols, random bits, frequency within ±2 %
+of the symbol rate, timing and phase drawn as in ``make loss``) through the datapath, tracking
+and 16APSK loop models with the reset gains (Gardner 16, 16APSK loop 32) and through the
+demapper model, and takes every codeword as converged with its sent bits. The table gives the
+mean error and the 95th percentile of the absolute error in dB, over 200 bursts a point
+(``decoded_study.py --bursts 200 --known-lengths 0 24``), for the decoder-aided estimate as
+built (now) and for the planned refit. The bound is 1.96 times the Cramér-Rao bound with every
+symbol known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 13 13 13 13 13 13 12
+
+   * - Es/N0
+     - QPSK now
+     - QPSK refit
+     - 8PSK now
+     - 8PSK refit
+     - 16APSK now
+     - 16APSK refit
+     - Bound
+   * - 0 dB
+     - -0.29, 0.97
+     - -0.06, 0.50
+     - -0.34, 1.06
+     - -0.03, 0.44
+     - -0.38, 1.22
+     - -0.04, 0.47
+     - 0.44
+   * - 1 dB
+     - -0.19, 0.85
+     - -0.03, 0.43
+     - -0.23, 0.79
+     - -0.03, 0.40
+     - -0.27, 0.93
+     - -0.01, 0.38
+     - 0.40
+   * - 2 dB
+     - -0.16, 0.53
+     - -0.01, 0.36
+     - -0.23, 0.87
+     - -0.02, 0.39
+     - -0.25, 0.90
+     - -0.02, 0.38
+     - 0.38
+   * - 3 dB
+     - -0.10, 0.47
+     - -0.00, 0.39
+     - -0.22, 0.77
+     - -0.01, 0.36
+     - -0.19, 0.64
+     - -0.01, 0.37
+     - 0.36
+   * - 4 dB
+     - -0.08, 0.47
+     - -0.02, 0.31
+     - -0.22, 0.61
+     - -0.03, 0.35
+     - -0.20, 0.76
+     - -0.05, 0.37
+     - 0.34
+   * - 5 dB
+     - -0.07, 0.41
+     - -0.04, 0.32
+     - -0.18, 0.57
+     - -0.04, 0.34
+     - -0.20, 0.70
+     - -0.05, 0.38
+     - 0.32
+   * - 6 dB
+     - -0.04, 0.41
+     - -0.04, 0.34
+     - -0.13, 0.49
+     - -0.01, 0.33
+     - -0.15, 0.61
+     - -0.05, 0.31
+     - 0.31
+   * - 7 dB
+     - -0.04, 0.34
+     - -0.04, 0.32
+     - -0.17, 0.54
+     - -0.04, 0.29
+     - -0.12, 0.48
+     - -0.01, 0.31
+     - 0.30
+   * - 8 dB
+     - -0.04, 0.34
+     - -0.05, 0.32
+     - -0.14, 0.48
+     - -0.04, 0.31
+     - -0.17, 0.58
+     - -0.04, 0.30
+     - 0.29
+   * - 9 dB
+     - -0.06, 0.34
+     - -0.07, 0.32
+     - -0.12, 0.47
+     - -0.05, 0.31
+     - -0.17, 0.52
+     - -0.06, 0.34
+     - 0.28
+   * - 10 dB
+     - -0.06, 0.34
+     - -0.07, 0.30
+     - -0.10, 0.35
+     - -0.05, 0.27
+     - -0.12, 0.47
+     - -0.04, 0.32
+     - 0.28
+   * - 11 dB
+     - -0.07, 0.35
+     - -0.07, 0.33
+     - -0.12, 0.40
+     - -0.08, 0.34
+     - -0.16, 0.47
+     - -0.07, 0.35
+     - 0.27
+   * - 12 dB
+     - -0.07, 0.34
+     - -0.08, 0.35
+     - -0.11, 0.40
+     - -0.10, 0.35
+     - -0.16, 0.49
+     - -0.11, 0.37
+     - 0.27
+   * - 13 dB
+     - -0.10, 0.41
+     - -0.11, 0.37
+     - -0.12, 0.42
+     - -0.13, 0.37
+     - -0.09, 0.39
+     - -0.07, 0.34
+     - 0.26
+   * - 14 dB
+     - -0.14, 0.41
+     - -0.15, 0.44
+     - -0.15, 0.48
+     - -0.15, 0.46
+     - -0.15, 0.46
+     - -0.14, 0.45
+     - 0.26
+   * - 15 dB
+     - -0.17, 0.47
+     - -0.19, 0.48
+     - -0.17, 0.48
+     - -0.17, 0.49
+     - -0.16, 0.47
+     - -0.17, 0.46
+     - 0.26
+
+The study reproduces the misses of the top level in the decoder-aided estimate. The refit meets
+both statistics at every point of 8PSK and 16APSK and of QPSK from 1 dB, and QPSK at 0 dB lies
+on the edge (0.50 dB against a bound of 0.44 dB). From 13 dB every estimate reads 0.07 to
+0.19 dB low, including the refit and a fit over the whole burst, and the 95th percentile rises
+to 0.45 to 0.49 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
+remove, but the floor of the symbols that the datapath delivers (see 16APSK loss study), so it
+is left to the datapath. With 42 bursts a point, as in ``make long``, the 95th percentile of a
+point whose study figure lies within about 0.05 dB of the target can still miss.
+
+Segments of 16, 32 and 64 data symbols give figures within 0.04 dB of each other at every
+point, also at 0 dB, where the fits' own error is largest (QPSK 0.53, 0.50 and 0.49 dB). The
+fit's error therefore stays well inside the margin at every length that follows the tracking
+error, and the early estimate is not needed to choose the length. One length of 32 is planned.
+
+The per-segment information must include the received value of every symbol whose decision was
+wrong. A refit that keeps the per-segment correlation against the decisions and corrects its
+real part by the segment's disagreement, which the engine could return per segment, reads low
+and spreads as much as the present estimate (QPSK 0 dB -0.30 and 0.91 dB, 8PSK 3 dB -0.16 and
+0.65 dB, 16APSK 8 dB -0.27 and 0.63 dB, ``llr32`` in the study). A wrong decision moves the
+correlation in both parts, and the imaginary part needs the received value, which the 6-bit
+saturated LLR copy in the engine does not hold (for QPSK it is the metric of the other bit, for
+8PSK and 16APSK no single metric gives it). The planned design therefore makes a second pass
+over stored symbols:
+
+#. The demapper writes every symbol it takes into a circular symbol store of 16,384 entries,
+   I and Q rounded to 9 bits each in steps of 1/64 of ``SYMBOL_ONE``, and keeps the burst's
+   first address and symbol count in its context. The rounding lowers the estimate by less than
+   0.01 dB at 15 dB.
+#. During its disagreement pass each engine already reads the hard decisions of every codeword
+   column. It also sends each column word to the demapper, which writes it into a decoded-bit
+   memory of 50 x 192 bits for that engine. This adds no engine cycles, and the change to
+   ``pbd_ldpc_esn0`` is one column port in its hookup.
+#. After the engine result the demapper reads the burst's stored symbols, four a cycle. For each
+   data symbol it takes the ``Qm`` bits from ``Qm`` row pointers through the decoded-bit memory,
+   skipping filler positions, which is the walk that rate recovery makes when it writes, and
+   maps them through the burst's labels to the transmitted point. UW and pilot points come from
+   the UW table and the pilot rule. ``Z`` and ``E`` are summed per segment and ring, and at the
+   close of a fit ``|Z|^2 / E`` is added to ``F``, with the reciprocal of ``E`` from the count
+   table ``V(n)`` and the ring energy.
+#. The ratio above takes the mantissa path of the present refit and an aided conversion through
+   the identity table.
+
+A burst whose stored symbols were overwritten before its engine result, or that is longer than
+the store, keeps the present decoder-aided estimate.
+
+================================  ===================================================
+Cost                              Amount
+================================  ===================================================
+Symbol store                      16,384 x 18 bits (288 kbit), ``pbd_ram_1r1w``
+Decoded-bit memories              2 x 50 x 192 bits, ``pbd_ram_1r1w``
+Point products                    16 multipliers of 9 by 13 bits, two stages each
+Converged report                  about ``N / 4 + 30`` more cycles after the result
+================================  ===================================================
+
+The store holds the roughly 7,500 symbols that the input can carry (half a symbol a cycle) in
+the 15,000 cycles of the verdict budget, twice over. It is about a third of the size of the 16
+LLR buffers (921,600 bits). A converged burst of the sweep format (1,148 symbols) is reported
+about 317 cycles later than now, which adds to the latency of converged bursts with idle
+decoders (the budget under Budgets in :doc:`../specification` assumes about 80 cycles for the
+Es/N0 step). The refit of the known-symbol part of the combined estimate gives no gain on the
+tracked symbols (below), so only the decoded path changes.
+
+Bursts whose codeword does not converge keep the combined estimate. Refitting its known-symbol
+part over the whole burst or over segments of 24 known symbols changes the 95th percentile by
+at most 0.04 dB at the points where the bound allows the target (QPSK 3 dB 0.54 and 0.55 dB
+against 0.53 dB, 8PSK 6 dB 0.40 and 0.40 dB against 0.39 dB), so that refit is not planned. The
+table gives the combined estimate as built on the same tracked bursts, and 1.96 times the
+Cramér-Rao bound with only the UW and pilot symbols known. The bound exceeds the target at QPSK
+0 to 2 dB, 8PSK 0 to 4 dB and 16APSK 0 to 8 dB. Of the other points, only QPSK at 3 dB misses
+(0.53 dB against a bound of 0.47 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - Es/N0
+     - QPSK
+     - QPSK bound
+     - 8PSK
+     - 8PSK bound
+     - 16APSK
+     - 16APSK bound
+   * - 0 dB
+     - -0.03, 0.86
+     - 0.76
+     - +0.06, 0.91
+     - 0.85
+     - -0.01, 0.75
+     - 0.99
+   * - 1 dB
+     - -0.06, 0.72
+     - 0.64
+     - +0.03, 0.67
+     - 0.74
+     - +0.06, 0.72
+     - 0.90
+   * - 2 dB
+     - -0.07, 0.63
+     - 0.54
+     - +0.05, 0.72
+     - 0.65
+     - +0.05, 0.68
+     - 0.82
+   * - 3 dB
+     - -0.02, 0.53
+     - 0.47
+     - +0.05, 0.55
+     - 0.57
+     - +0.00, 0.63
+     - 0.76
+   * - 4 dB
+     - -0.04, 0.45
+     - 0.41
+     - -0.01, 0.64
+     - 0.52
+     - -0.01, 0.62
+     - 0.71
+   * - 5 dB
+     - -0.04, 0.38
+     - 0.37
+     - -0.03, 0.48
+     - 0.47
+     - -0.02, 0.66
+     - 0.66
+   * - 6 dB
+     - -0.02, 0.35
+     - 0.34
+     - +0.01, 0.39
+     - 0.43
+     - -0.00, 0.57
+     - 0.61
+   * - 7 dB
+     - -0.03, 0.30
+     - 0.31
+     - -0.04, 0.43
+     - 0.40
+     - +0.04, 0.55
+     - 0.57
+   * - 8 dB
+     - -0.04, 0.32
+     - 0.29
+     - -0.05, 0.40
+     - 0.37
+     - +0.01, 0.56
+     - 0.52
+   * - 9 dB
+     - -0.05, 0.31
+     - 0.28
+     - -0.04, 0.38
+     - 0.34
+     - -0.03, 0.48
+     - 0.47
+   * - 10 dB
+     - -0.05, 0.28
+     - 0.28
+     - -0.05, 0.33
+     - 0.32
+     - -0.02, 0.46
+     - 0.42
+   * - 11 dB
+     - -0.06, 0.33
+     - 0.27
+     - -0.08, 0.38
+     - 0.30
+     - -0.07, 0.43
+     - 0.37
+   * - 12 dB
+     - -0.06, 0.33
+     - 0.27
+     - -0.10, 0.40
+     - 0.28
+     - -0.10, 0.40
+     - 0.33
+   * - 13 dB
+     - -0.09, 0.35
+     - 0.26
+     - -0.11, 0.36
+     - 0.27
+     - -0.07, 0.41
+     - 0.30
+   * - 14 dB
+     - -0.13, 0.43
+     - 0.26
+     - -0.15, 0.47
+     - 0.26
+     - -0.13, 0.42
+     - 0.28
+   * - 15 dB
+     - -0.17, 0.48
+     - 0.26
+     - -0.16, 0.46
+     - 0.26
+     - -0.15, 0.47
+     - 0.27
+
 Accuracy
 ~~~~~~~~
 
@@ -1372,6 +1746,8 @@ Limitations
   over the whole burst, so a slow residual phase or gain error of the symbols lowers them (see
   Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
   not change decisions.
+* The refit over decoded symbols, which the tracked symbols of the top level need at low and
+  middle Es/N0, is specified but not built (see Refit over decoded symbols).
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is

@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Es/N0 of tracked bursts refitted over their known symbols, in the top-level sweep format."""
+
+import argparse
+import concurrent.futures
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+
+import apsk_study  # noqa: E402
+import demap_model  # noqa: E402
+import esn0_study  # noqa: E402
+from apsk_study import symdp_model  # noqa: E402
+from pbd_model import modem  # noqa: E402
+
+RATIO = 11674
+DD_GAIN = 32
+MODULATIONS = {"qpsk": (0, "QPSK", 2), "8psk": (1, "8PSK", 3), "16apsk": (2, "16APSK", 4)}
+LENGTHS = (16, 32, 64, 128, 0)
+
+
+def known_fit(received, sent, length, rings):
+    """Es/N0 from a complex gain fitted to every segment of length symbols (0: the whole burst)
+    and, with rings, to each ring within it. The noise that the fits take is put back in closed
+    form, so the noise estimate is unbiased."""
+    count = len(received)
+    length = length or count
+    starts = np.arange(0, count, length)
+    term = received * np.conj(sent)
+    energy = np.abs(sent) ** 2
+    groups = (np.abs(sent) > 1).astype(int) if rings else np.zeros(count, int)
+    fitted = 0.0
+    fits = 0
+    for group in np.unique(groups):
+        mask = groups == group
+        correlation = np.add.reduceat(np.where(mask, term, 0), starts)
+        weight = np.add.reduceat(np.where(mask, energy, 0), starts)
+        used = weight > 0
+        fitted += float((np.abs(correlation[used]) ** 2 / weight[used]).sum())
+        fits += int(used.sum())
+    power = float((np.abs(received) ** 2).sum())
+    noise = (power - fitted) / (count - fits)
+    signal = max(fitted - fits * noise, 1e-12)
+    return 10 * math.log10(signal / (count * noise))
+
+
+def segment_ratio(received, points, segment, correction, groups):
+    """Es/N0 from one complex gain a segment and group, given the correlation against the points
+    and the real part that each segment's wrong decisions take back."""
+    term = received * np.conj(points)
+    energy = np.abs(points) ** 2
+    fitted = 0.0
+    fits = 0
+    for group in np.unique(groups):
+        mask = groups == group
+        count = segment.max() + 1
+        correlation = np.bincount(segment[mask], term[mask].real, count) + 1j * np.bincount(
+            segment[mask], term[mask].imag, count)
+        correlation -= np.bincount(segment[mask], correction[mask], count)
+        weight = np.bincount(segment[mask], energy[mask], count)
+        used = weight > 0
+        fitted += float((np.abs(correlation[used]) ** 2 / weight[used]).sum())
+        fits += int(used.sum())
+    power = float((np.abs(received) ** 2).sum())
+    noise = (power - fitted) / (len(received) - fits)
+    signal = max(fitted - fits * noise, 1e-12)
+    return 10 * math.log10(signal / (len(received) * noise))
+
+
+def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, known_lengths):
+    """Reports of one burst, old and refitted over the known symbols."""
+    rng = np.random.default_rng(seed)
+    labels = modem.default_apsk_labels()
+    bits = rng.integers(0, 2, data_symbols * bits_per_symbol)
+    symbols = modem.map_bits(bits, name, RATIO, labels)
+    uw_bits = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62) | \
+        (int(rng.integers(0, 1 << 62)) << 124) | (int(rng.integers(0, 1 << 62)) << 186)
+
+    # Send the burst through the datapath and tracking models
+    impaired = apsk_study.impaired_burst(rng, uw_bits, symbols, esn0_db)
+    burst, kinds, segments, dp = apsk_study.datapath_symbols(impaired, symdp_model.mf_taps(), modulation, "coarse")
+    tracked = apsk_study.tracked_symbols(impaired, burst, kinds, segments, dp, uw_bits, "smoother-exact",
+                                         DD_GAIN)
+
+    # Run the demapper model and the disagreement of a converged codeword
+    uw = [(uw_bits >> (2 * n)) & 3 for n in range(apsk_study.UW_LENGTH)]
+    demapper = demap_model.Burst(modulation, RATIO, labels, uw)
+    disagreement = 0
+    data_index = 0
+    wrong = np.zeros(len(kinds))
+    for n, (kind, (i, q)) in enumerate(zip(kinds, tracked)):
+        llrs = demapper.symbol(int(kind), int(i), int(q))
+        if llrs is not None:
+            for lane in range(bits_per_symbol):
+                if (llrs[lane] < 0) != bool(bits[data_index * bits_per_symbol + lane]):
+                    disagreement += abs(llrs[lane])
+                    wrong[n] += abs(llrs[lane])
+            data_index += 1
+    result = dict(aided=demapper.aided_esn0(disagreement) / 256, combined=demapper.esn0() / 256,
+                  blind=demapper.blind_esn0() / 256)
+
+    # Refit over every symbol, all of them known once the codeword converged
+    sent = np.full(len(kinds), (1 + 1j) / math.sqrt(2))
+    for n in range(apsk_study.UW_LENGTH):
+        a, b = symdp_model.uw_reference(uw_bits, n)
+        sent[n] = (a + 1j * b) / math.sqrt(2)
+    sent[kinds == 1] = symbols
+    received = (tracked[:, 0] + 1j * tracked[:, 1]) / demap_model.SYMBOL_ONE
+    for length in LENGTHS:
+        result[f"refit{length}"] = known_fit(received, sent, length, modulation == 2)
+
+    # Refit over segments of data symbols against the decisions, each segment's real part
+    # corrected by its own disagreement, the imaginary part left as decided
+    scale, shift = demapper.scale
+    correction = 2 * wrong * 2.0 ** shift / scale / demap_model.SYMBOL_ONE / math.sqrt(2)
+    points = modem.constellation(name, RATIO, labels)[0]
+    decided = points[np.argmin(np.abs(received[:, None] - points[None, :]), axis=1)]
+    reference = np.where(kinds == 1, decided, sent)
+    data_before = np.concatenate([[0], np.cumsum(kinds == 1)[:-1]])
+    for length in (16, 32, 64):
+        segment = data_before // length
+        result[f"llr{length}"] = segment_ratio(received, reference, segment, correction,
+                                               np.zeros(len(kinds), int))
+        if modulation == 2:
+            rings = (np.abs(reference) > 1).astype(int)
+            result[f"llrring{length}"] = segment_ratio(received, reference, segment, correction, rings)
+        result[f"sentseg{length}"] = segment_ratio(received, sent, segment, np.zeros(len(kinds)),
+                                                   (np.abs(sent) > 1).astype(int) if modulation == 2
+                                                   else np.zeros(len(kinds), int))
+
+    # Refit the known-symbol part of the combined estimate over the UW and pilots alone
+    known = kinds != 1
+    for length in known_lengths:
+        known_db = known_fit(received[known], sent[known], length, False)
+        known_q88 = int(round(known_db * 256))
+        result[f"combined{length}"] = demap_model.combine(
+            demapper.blind_esn0(), known_q88, demapper.data_count, demapper.known_count, modulation) / 256
+    return result
+
+
+def run_point(arguments):
+    label, esn0_db, bursts, seed, data_symbols, known_lengths = arguments
+    modulation, name, bits_per_symbol = MODULATIONS[label]
+    rows = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
+                      data_symbols, known_lengths) for k in range(bursts)]
+    points = modem.constellation(name, RATIO, modem.default_apsk_labels())[0]
+    bound_rng = np.random.default_rng([seed, modulation, int(esn0_db * 10)])
+    known = apsk_study.UW_LENGTH + apsk_study.PILOT_LENGTH * -(-data_symbols // apsk_study.PILOT_PITCH)
+    bounds = (1.96 * esn0_study.crb_db(points, esn0_db, 0, data_symbols + known, bound_rng),
+              1.96 * esn0_study.crb_db(points, esn0_db, data_symbols, known, bound_rng))
+    return label, esn0_db, {key: np.array([row[key] for row in rows]) for key in rows[0]}, bounds
+
+
+def statistics(values, truth):
+    error = values - truth
+    return f"{error.mean():+.2f} {np.percentile(np.abs(error), 95):.2f}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--bursts", type=int, default=100)
+    parser.add_argument("--data", type=int, default=1000)
+    parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--modulations", nargs="+", default=list(MODULATIONS))
+    parser.add_argument("--points", nargs="+", type=float, default=[float(p) for p in range(16)])
+    parser.add_argument("--known-lengths", nargs="+", type=int, default=[0, 4, 24],
+                        help="segments of the UW and pilot refit of the combined estimate")
+    args = parser.parse_args()
+    print(f"decoded_study: {args.bursts} bursts a point, {args.data} data symbols, UW "
+          f"{apsk_study.UW_LENGTH}, {apsk_study.PILOT_LENGTH} pilots every {apsk_study.PILOT_PITCH}, "
+          f"Gardner {apsk_study.GARDNER_GAIN}, 16APSK loop {DD_GAIN}", flush=True)
+    print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; "
+          "refitN: gains fitted to the sent points over segments of N symbols in arrival order (0: whole "
+          "burst); sentsegN: the same over segments of N data symbols, known symbols joining the open "
+          "segment; llrN: those segments against the decided points, the real part corrected by the "
+          "segment's disagreement; combinedN: combined estimate with its known part refitted over N "
+          "known symbols; bound: 1.96 times the Cramer-Rao bound with every symbol known (decoded) and "
+          "with only the UW and pilots known (not decoded)", flush=True)
+    work = [(label, esn0_db, args.bursts, args.seed, args.data, args.known_lengths)
+            for label in args.modulations for esn0_db in args.points]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for label, esn0_db, result, bounds in pool.map(run_point, work):
+            row = "  ".join(f"{key} {statistics(values, esn0_db)}" for key, values in result.items())
+            print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  {row}  bound decoded {bounds[0]:.2f} "
+                  f"not decoded {bounds[1]:.2f}", flush=True)
+
+
+if __name__ == "__main__":
+    main()
