@@ -790,8 +790,8 @@ over stored symbols:
 
 #. The demapper writes every symbol it takes into a circular symbol store of 16,384 entries,
    I and Q rounded to 9 bits each in steps of 1/64 of ``SYMBOL_ONE``, and keeps the burst's
-   first address and symbol count in its context. The rounding lowers the estimate by less than
-   0.01 dB at 15 dB.
+   first address and symbol count in its context. The rounding adds a noise of a sixth of the
+   squared step, which lowers the estimate by about 0.006 dB at 15 dB.
 #. During its disagreement pass each engine already reads the hard decisions of every codeword
    column. It also sends each column word to the demapper, which writes it into a decoded-bit
    memory of 50 x 192 bits for that engine. This adds no engine cycles, and the change to
