@@ -799,7 +799,9 @@ over stored symbols:
 #. After the engine result the demapper reads the burst's stored symbols, four a cycle. For each
    data symbol it takes the ``Qm`` bits from ``Qm`` row pointers through the decoded-bit memory,
    skipping filler positions, which is the walk that rate recovery makes when it writes, and
-   maps them through the burst's labels to the transmitted point. UW and pilot points come from
+   maps them through the burst's labels to the transmitted point. The pointers start at the
+   rows' first codeword positions and the filler start that rate recovery derives at setup
+   (see Offsets), which are therefore kept with the burst (``Qm`` + 1 column and lane pairs). UW and pilot points come from
    the UW table and the pilot rule. ``Z`` and ``E`` are summed per segment and ring, and at the
    close of a fit ``|Z|^2 / E`` is added to ``F``, with the reciprocal of ``E`` from the count
    table ``V(n)`` and the ring energy.
