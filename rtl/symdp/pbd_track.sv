@@ -153,7 +153,7 @@ module pbd_track
     logic ahead_first;
   } built_job_t;
 
-  localparam int JOBS = 4;
+  localparam int JOBS = 8;
 
   logic segment_absorb;
   logic absorb_d_r[2];

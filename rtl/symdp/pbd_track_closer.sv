@@ -26,7 +26,7 @@ module pbd_track_closer
 );
 
   localparam int CORDIC_ITERATIONS = 16;
-  localparam int JOBS = 8;
+  localparam int JOBS = 16;
   localparam int DONE_JOBS = 4;
   localparam int OUTPUTS = 8;
   localparam int COUNT_W = $clog2(JOBS + 1);
@@ -66,6 +66,7 @@ module pbd_track_closer
   logic [$bits(close_job_t)-1:0] job_data;
   logic [COUNT_W-1:0] job_count;
   close_job_t head;
+  close_job_t queued_job;
   logic cordic_valid;
   logic [15:0] cordic_phase;
   logic measure_valid;
@@ -143,7 +144,7 @@ module pbd_track_closer
       /* verilator lint_off PINCONNECTEMPTY */
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .i_data (i_job),
+      .i_data (queued_job),
       .o_valid(job_valid),
       .i_ready(job_pop),
       .o_data (job_data),
@@ -151,6 +152,13 @@ module pbd_track_closer
   );
 
   assign head = close_job_t'(job_data);
+
+  // Queue the job without its correlation, which goes to the CORDIC at once
+  always_comb begin
+    queued_job           = i_job;
+    queued_job.corr_real = '0;
+    queued_job.corr_imag = '0;
+  end
 
   pbd_track_cordic #(
       .IN_W      (CORR_W + 2),
