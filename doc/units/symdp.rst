@@ -353,7 +353,7 @@ queue held. A chunk therefore waits up to 31 cycles for the gains of its first n
 overlaps with the arrival of its first period, and from then on the queue runs ahead of the
 blocks.
 
-The phase estimator (``pbd_track_closer``) queues up to eight blocks. Each block enters the
+The phase estimator (``pbd_track_closer``) queues up to 16 blocks. Each block enters the
 CORDIC when it is queued, so the measurements are in flight together, and the line update takes
 the blocks in order, four cycles for a block taken into the fit and one for the UW or a block
 that only releases a period. The four cycles hold the recursion above exactly:
@@ -531,26 +531,26 @@ The figures below were measured by the unit testbench (``measure:`` lines of the
      - about 36
    * - Last needed sample of a burst (last periods of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
-     - 1,011
+     - 1,002
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol (``eight_ends``)
-     - 2,869
+     - 2,718
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol (``eight_worst``)
-     - 1,013 and 5,640
+     - 1,003 and 5,484
    * - Two long bursts back to back (2,050 symbols, pitch 256, ``throughput``)
-     - 0.87 symbols per cycle
+     - 0.89 symbols per cycle
    * - One burst of 304 symbols with pitch 32, including its chunk overhead
        (``throughput_pitch32``)
-     - 0.65 symbols per cycle
+     - 0.69 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
        (``throughput_pitch1``)
-     - 0.37 symbols per cycle
+     - 0.47 symbols per cycle
    * - Catch-up with every sample stored, pitch 16 and 256, symbols per busy cycle
        (``catchup_pitch16``, ``catchup_pitch256``)
-     - 0.878 and 0.889
+     - 0.891 and 0.908
    * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
        closed (``gate_stop_ahead``)
      - 813
@@ -567,41 +567,38 @@ input's 0.5 (``throughput_full_pitch1`` and the others, pilot blocks as in the T
      - Symbols per busy cycle
    * - 1, 2
      - ``throughput_full_pitch1``
-     - 0.504
+     - 0.601
    * - 1, 1
      - ``throughput_full_pitch1_pilot1``
-     - 0.393 (fails)
+     - 0.503
    * - 4, 2
      - ``throughput_full_pitch4``
-     - 0.577
+     - 0.664
    * - 16, 2
      - ``throughput_full_pitch16``
-     - 0.648
+     - 0.741
    * - 24, 4
      - ``throughput_full_pitch24``
-     - 0.666
+     - 0.732
    * - 32, 2
      - ``throughput_full_pitch32``
-     - 0.526
+     - 0.588
    * - 256, 2
      - ``throughput_full_pitch256``
-     - 0.828
+     - 0.856
 
 Inside a chunk the datapath issues one symbol a cycle. Each segment start
 costs one cycle in the datapath, in which it applies the segment's timing step and sets up its
 symbol runs. The timing delay *d* keeps the step ahead of the segment at every pitch. Every
 look-ahead block and every restart after one cost a pass set-up of about 50 cycles, so a chunk
 that ends before the last period costs one more and the last chunk of a burst two more.
-Tracking takes a symbol a cycle. It holds its input only while four blocks wait for the phase
-estimator, which takes one every four cycles, so tracking keeps up with periods of two symbols
-or more at the input's rate. At a pitch of 1 the segment starts and the pass set-ups take most
-of the time beyond one cycle a symbol.
-
-At the full input rate the datapath reads a burst close behind its samples. It then waits for
-the samples of each segment inside the chunk, and these cycles count as busy. With pilot blocks
-of one symbol at pitch 1 they were 579 of the 1,462 busy cycles of
-``throughput_full_pitch1_pilot1``, which therefore falls below 0.5 although tracking stalled the
-datapath for only 95 cycles.
+Tracking takes a symbol a cycle. It holds its input only while eight blocks wait to be handed to
+the phase estimator and 16 more wait in it. The estimator takes a block every four cycles, which
+is the input's rate for periods of two symbols, so at that length tracking keeps up with the input
+but not with a datapath that catches up. In ``throughput_full_pitch1_pilot1`` it held the datapath
+for 441 of the 1,142 busy cycles, which leaves 0.503 symbols a busy cycle, just above the 0.5 that
+the test requires. The queues let tracking fall behind the datapath while it catches up on a
+chunk, and tracking then catches up while the datapath waits for samples.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -1434,11 +1431,11 @@ Limitations
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* At the full input rate a burst with pitch 1 and pilot blocks of one symbol reaches 0.393
-  symbols a busy cycle, below the input's 0.5 (``throughput_full_pitch1_pilot1``). The
-  datapath waits for samples inside its chunk for 579 of the 1,462 busy cycles and spends one
-  cycle at each of the 255 segment starts, while tracking holds it for 95 cycles (see
-  Performance).
+* The line update takes four cycles a block, because each block needs two dependent two-stage
+  multiplies. At pitch 1 with pilot blocks of one symbol this is exactly the input's rate, and
+  ``throughput_full_pitch1_pilot1`` passes with 0.503 symbols a busy cycle only because the
+  queues absorb the datapath's catch-up. A burst of that layout with a longer catch-up than in
+  this test was not measured (see Performance).
 * At periods shorter than 30 symbols the timing loop waits longer than two periods for each
   step, up to 15 periods of two symbols at pitch 1. Its steps still come about 30 symbols after
   the measurement, as they do at long periods.

@@ -129,6 +129,9 @@ module pbd_track_gains
     end else if (issue) begin
       walk_r <= walk_next;
     end
+    if (!i_rst_n) begin
+      walk_r.more <= 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
