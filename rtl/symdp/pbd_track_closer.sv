@@ -62,6 +62,9 @@ module pbd_track_closer
   // Jobs and their measurements in order
   logic job_push;
   logic job_pop;
+  logic queue_valid;
+  logic queue_ready;
+  logic [$bits(close_job_t)-1:0] queue_data;
   logic job_valid;
   logic [$bits(close_job_t)-1:0] job_data;
   logic [COUNT_W-1:0] job_count;
@@ -130,7 +133,7 @@ module pbd_track_closer
   logic output_ready;
 
   // Queue the jobs and measure their blocks in flight
-  assign o_job_ready = job_count < COUNT_W'(JOBS);
+  assign o_job_ready = (32'(job_count) + 32'(job_valid)) < JOBS;
   assign job_push = i_job_valid && o_job_ready;
 
   pbd_fifo #(
@@ -145,10 +148,25 @@ module pbd_track_closer
       .o_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .i_data (queued_job),
+      .o_valid(queue_valid),
+      .i_ready(queue_ready),
+      .o_data (queue_data),
+      .o_count(job_count)
+  );
+
+  // Hold the next job in a register of its own, so that the queue's read select does not reach
+  // the line update
+  pbd_symdp_outreg #(
+      .WIDTH($bits(close_job_t))
+  ) u_next (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(queue_valid),
+      .o_ready(queue_ready),
+      .i_data (queue_data),
       .o_valid(job_valid),
       .i_ready(job_pop),
-      .o_data (job_data),
-      .o_count(job_count)
+      .o_data (job_data)
   );
 
   assign head = close_job_t'(job_data);
@@ -441,7 +459,7 @@ module pbd_track_closer
       .o_count(output_count)
   );
 
-  assign o_idle = (job_count == '0) && !measure_valid && (update_r == '0) && !done_later_r && !done_valid
+  assign o_idle = (job_count == '0) && !job_valid && !measure_valid && (update_r == '0) && !done_later_r && !done_valid
       && (set_up_valid_r == '0) && (output_count == '0);
 
 `ifndef SYNTHESIS
