@@ -693,7 +693,41 @@ endpoints from ``i_gardner_gain`` into the first stage of the Gardner loop's gai
 while every path from a register to a register meets with at least +158.9 ps. A first run of the
 smoother build failed by up to -631.8 ps because the input buffer's read select drove the symbol
 bits into the write pins of every macro of both symbol buffer copies, which is why the buffer
-writes are registered.
+writes are registered. These figures predate the streamed gains and the pipelined phase
+estimator, and ``pbd_track`` was not synthesized again as a whole.
+
+The two rebuilt units were synthesized on their own in the same way (``SYNTH_MINIMUM_KEEP_SIZE=20000
+NUM_CORES=1 scripts/synth.sh pbd_track_closer rtl/top/top.f``, and the same for
+``pbd_track_gains``), and the paths from a register to a register were timed by hand with
+OpenSTA's ``report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins]`` on
+the netlist (slow corner, before placement, data pins only).
+
+.. list-table:: Rebuilt tracking units
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Worst slack at 600 MHz
+   * - ``pbd_track_closer``
+     - 61,270
+     - 8,185
+     - +196.5 ps register to register, into the slope product of the line update, and +148.3 ps
+       from a port
+   * - ``pbd_track_gains``
+     - 68,081
+     - 9,446
+     - +242.0 ps register to register, into the first stage of ``X'^2``
+
+The phase estimator grew from 27,794 to 61,270 cells, mostly in its queues of jobs, finished
+jobs and rotations (the job queue's logic alone takes 3,629 cells, besides the flops of 16 jobs).
+The gains grew from 23,515 to 68,081 cells for the unrolled divider, the queue of 16
+entries and the moment products. In the gains run, eight paths from the ``i_pilot_pitch`` port into
+the walk fail by up to -62.8 ps, because the run gives the port 40% of the cycle as input delay.
+Inside ``pbd_track`` the port is driven by the register of the burst's static fields. A first
+run of the phase estimator failed by -16.7 ps from the read select of its job queue into the
+line update, which is why the next job is held in a register of its own.
 
 Verification
 ------------
