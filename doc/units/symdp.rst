@@ -694,9 +694,14 @@ while every path from a register to a register meets with at least +158.9 ps. A 
 smoother build failed by up to -631.8 ps because the input buffer's read select drove the symbol
 bits into the write pins of every macro of both symbol buffer copies, which is why the buffer
 writes are registered. These figures predate the streamed gains and the pipelined phase
-estimator, and ``pbd_track`` was not synthesized again as a whole.
+estimator.
 
-The two rebuilt units were synthesized on their own in the same way (``SYNTH_MINIMUM_KEEP_SIZE=20000
+With them, the same run gives 261,488 cells, 36 macros and 45,166 um^2, of which the gains take
+67,452 cells, and every endpoint meets 600 MHz. The worst path starts at the ``i_dd_gain`` port
+(+57.1 ps with 40% of the cycle as input delay), and the worst path from a register to a register,
+timed by hand as below, has +201.9 ps, into the phase estimator's slope product.
+
+The two rebuilt units were also synthesized on their own in the same way (``SYNTH_MINIMUM_KEEP_SIZE=20000
 NUM_CORES=1 scripts/synth.sh pbd_track_closer rtl/top/top.f``, and the same for
 ``pbd_track_gains``), and the paths from a register to a register were timed by hand with
 OpenSTA's ``report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins]`` on
