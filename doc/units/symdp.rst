@@ -361,7 +361,7 @@ queue held. A chunk therefore waits up to 31 cycles for the gains of its first n
 overlaps with the arrival of its first period, and from then on the queue runs ahead of the
 blocks.
 
-The phase estimator (``pbd_track_closer``) queues up to eight blocks. Each block enters the
+The phase estimator (``pbd_track_closer``) queues up to 16 blocks. Each block enters the
 CORDIC when it is queued, so the measurements are in flight together, and the line update takes
 the blocks in order, four cycles for a block taken into the fit and one for the UW or a block
 that only releases a period. The four cycles hold the recursion above exactly:
@@ -573,7 +573,7 @@ a burst after its acquisition.
      - 0.69 symbols per cycle
    * - One burst of 208 symbols with pitch 1, including its chunk overhead
        (``throughput_pitch1``)
-     - 0.45 symbols per cycle
+     - 0.47 symbols per cycle
    * - Catch-up rate, pitch 16 and 256 (``catchup_pitch16``, ``catchup_pitch256``)
      - 0.891 and 0.908 symbols per busy cycle
    * - Transaction stop of both symbol gates at look-ahead blocks, longest stop to both gates
@@ -592,10 +592,10 @@ input's 0.5 (``throughput_full_pitch1`` and the others, pilot blocks as in the T
      - Symbols per busy cycle
    * - 1, 2
      - ``throughput_full_pitch1``
-     - 0.592
+     - 0.601
    * - 1, 1
      - ``throughput_full_pitch1_pilot1``
-     - 0.464 (fails)
+     - 0.503
    * - 4, 2
      - ``throughput_full_pitch4``
      - 0.664
@@ -625,16 +625,13 @@ about one cycle for each data symbol of the next period otherwise. The last chun
 costs two set-ups, of which the restart is prepared while the block is read. The save at the
 end of a chunk follows the last symbol by 5 cycles.
 
-Tracking takes a symbol a cycle. It holds its input only while four blocks wait for the phase
-estimator, which takes one every four cycles, so tracking keeps up with periods of two symbols
-or more at the input's rate. At a pitch of 1 the segment starts and the pass set-ups take most
-of the time beyond one cycle a symbol.
-
-At the full input rate the datapath reads a burst close behind its samples, and the cycles in
-which it waits inside a chunk count as busy. With pilot blocks of one symbol at pitch 1
-(``throughput_full_pitch1_pilot1``, 1,238 busy cycles) tracking held the datapath for 537
-cycles, the 255 segment starts took 493 cycles, one each and the rest waiting for timing steps,
-and the interpolator waited for samples for 125 cycles. The burst therefore stays below 0.5.
+Tracking takes a symbol a cycle. It holds its input only while eight blocks wait to be handed to
+the phase estimator and 16 more wait in it. The estimator takes a block every four cycles, which
+is the input's rate for periods of two symbols, so at that length tracking keeps up with the input
+but not with a datapath that catches up. In ``throughput_full_pitch1_pilot1`` it held the datapath
+for 441 of the 1,142 busy cycles, which leaves 0.503 symbols a busy cycle, just above the 0.5 that
+the test requires. The queues let tracking fall behind the datapath while it catches up on a
+chunk, and tracking then catches up while the datapath waits for samples.
 
 With idle decoders at 2.34 Mbaud the latency budget becomes:
 
@@ -697,7 +694,46 @@ endpoints from ``i_gardner_gain`` into the first stage of the Gardner loop's gai
 while every path from a register to a register meets with at least +158.9 ps. A first run of the
 smoother build failed by up to -631.8 ps because the input buffer's read select drove the symbol
 bits into the write pins of every macro of both symbol buffer copies, which is why the buffer
-writes are registered.
+writes are registered. These figures predate the streamed gains and the pipelined phase
+estimator.
+
+With them, the same run gives 261,488 cells, 36 macros and 45,166 um^2, of which the gains take
+67,452 cells, and every endpoint meets 600 MHz. The worst path starts at the ``i_dd_gain`` port
+(+57.1 ps with 40% of the cycle as input delay), and the worst path from a register to a register,
+timed by hand as below, has +201.9 ps, into the phase estimator's slope product.
+
+The two rebuilt units were also synthesized on their own in the same way (``SYNTH_MINIMUM_KEEP_SIZE=20000
+NUM_CORES=1 scripts/synth.sh pbd_track_closer rtl/top/top.f``, and the same for
+``pbd_track_gains``), and the paths from a register to a register were timed by hand with
+OpenSTA's ``report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins]`` on
+the netlist (slow corner, before placement, data pins only).
+
+.. list-table:: Rebuilt tracking units
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Worst slack at 600 MHz
+   * - ``pbd_track_closer``
+     - 61,270
+     - 8,185
+     - +196.5 ps register to register, into the slope product of the line update, and +148.3 ps
+       from a port
+   * - ``pbd_track_gains``
+     - 68,081
+     - 9,446
+     - +242.0 ps register to register, into the first stage of ``X'^2``
+
+The phase estimator grew from 27,794 to 61,270 cells, mostly in its queues of jobs, finished
+jobs and rotations (the job queue's logic alone takes 3,629 cells, besides the flops of 16 jobs).
+The gains grew from 23,515 to 68,081 cells for the unrolled divider, the queue of 16
+entries and the moment products. In the gains run, eight paths from the ``i_pilot_pitch`` port into
+the walk fail by up to -62.8 ps, because the run gives the port 40% of the cycle as input delay.
+Inside ``pbd_track`` the port is driven by the register of the burst's static fields. A first
+run of the phase estimator failed by -16.7 ps from the read select of its job queue into the
+line update, which is why the next job is held in a register of its own.
 
 Verification
 ------------
@@ -1392,8 +1428,7 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        and 1,200 data symbols, pilot blocks of 2, 1, 2, 2, 4, 2 and 2 symbols) whose samples
        arrive at the full input rate, one pool word of four samples every four cycles. The
        datapath must issue at least 0.5 symbols a busy cycle, the input's symbol rate, because
-       a datapath that keeps up is idle for the rest. ``throughput_full_pitch1_pilot1`` fails
-       and is marked xfail (see Limitations).
+       a datapath that keeps up is idle for the rest.
    * - ``catchup_pitch16``, ``catchup_pitch256``
      - The bursts of ``throughput_full_pitch16`` and ``throughput_full_pitch256`` with every
        sample stored before the start, so that the datapath and tracking run at their own
@@ -1473,10 +1508,11 @@ Limitations
   format of ``make loss``, see Verification).
 * Segment counters are 9 bits wide and ``pilot_blocks`` is 8 bits wide, so a
   burst may have at most 255 pilot blocks.
-* At the full input rate a burst with pitch 1 and pilot blocks of one symbol reaches 0.464
-  symbols a busy cycle, below the input's 0.5 (``throughput_full_pitch1_pilot1``). Tracking
-  holds the datapath for 537 of the 1,238 busy cycles and the segment starts take 493 (see
-  Performance).
+* The line update takes four cycles a block, because each block needs two dependent two-stage
+  multiplies. At pitch 1 with pilot blocks of one symbol this is exactly the input's rate, and
+  ``throughput_full_pitch1_pilot1`` passes with 0.503 symbols a busy cycle only because the
+  queues absorb the datapath's catch-up. A burst of that layout with a longer catch-up than in
+  this test was not measured (see Performance).
 * At periods shorter than 30 symbols the timing loop waits longer than two periods for each
   step, up to 15 periods of two symbols at pitch 1. Its steps still come about 30 symbols after
   the measurement, as they do at long periods.
