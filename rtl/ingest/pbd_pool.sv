@@ -255,6 +255,7 @@ module pbd_pool
   ctx_t i2_ctx;
   page_index_t page_index;
   logic current;
+  logic storing;
   logic writing;
   logic need_page;
   logic same_page;
@@ -274,20 +275,23 @@ module pbd_pool
   // Drop an open word that a later write of its burst has overtaken
   assign i2_samples = {i2_word_r.word, i2_word_r.position} + 1'b1;
   assign held_samples = (i3_valid_r && i3_ctx_r == i2_ctx) ? i3_samples_r : samples_r[i2_ctx];
-  assign stale = i2_open_r && i2_samples <= held_samples;
+  assign stale = i2_open_r && ({i2_word_r.word, i2_word_r.position} < held_samples);
 
   assign page_index = page_index_t'(i2_word_r.word[BURST_WORD_W-1:PAGE_OFFSET_W]);
   // A word gathered for an earlier burst of the context is dropped
   assign current = i2_word_r.gen == gen_r[i2_ctx];
-  assign writing = i2_valid_r && current && writing_r[i2_ctx] && !stale &&
+  assign storing = i2_valid_r && current && writing_r[i2_ctx] &&
       !(closing_valid && closing_ctx == i2_ctx);
+  assign writing = storing && !stale;
   assign need_page = !started_r[i2_ctx] || page_index == allocated_r[i2_ctx];
   assign same_page = started_r[i2_ctx] && page_index == allocated_r[i2_ctx] - 1'b1;
   assign table_full = started_r[i2_ctx] &&
       (page_index - base_r[i2_ctx]) >= page_index_t'(PAGE_TABLE_ENTRIES);
 
-  // A page still on its way back from the store is waited for, not reported as missing
-  assign stall = writing && need_page && !table_full && !free_available && free_pending;
+  // A page still on its way back from the store is waited for, not reported as missing.
+  // The stall leaves out the staleness compare to keep it off the take path. A stale word
+  // never needs a page, since the later write that overtook it has taken that page.
+  assign stall = storing && need_page && !table_full && !free_available && free_pending;
   assign fail = writing && (need_page ? (table_full || (!free_available && !free_pending)) :
       !same_page);
   assign write = writing && !stall && !fail;
@@ -779,6 +783,9 @@ module pbd_pool
   a_words_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i2_valid_r && writing && !need_page |-> same_page);
+
+  a_stale_has_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) storing && stale |-> !need_page);
 
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
