@@ -519,15 +519,27 @@ module pbd_pool
     end
   end
 
+  // Count the samples each burst holds
   always_ff @(posedge i_clk) begin
-    if (i3_valid_r) begin
-      samples_r[i3_ctx_r] <= i3_samples_r;
+    if (!i_rst_n) begin
+      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+        samples_r[x] <= '0;
+      end
+    end else begin
+      if (i3_valid_r) begin
+        samples_r[i3_ctx_r] <= i3_samples_r;
+      end
+      if (i_burst_valid) begin
+        samples_r[i_burst.ctx] <= '0;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (allocate) begin
       current_r[i2_ctx] <= free_page;
     end
     if (i_burst_valid) begin
-      samples_r[i_burst.ctx]   <= '0;
       threshold_r[i_burst.ctx] <= window_words;
       gen_r[i_burst.ctx]       <= i_burst.gen;
     end
