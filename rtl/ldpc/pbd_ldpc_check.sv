@@ -236,7 +236,7 @@ module pbd_ldpc_check
   end
 
   // Give the decoder the end of the check a cycle early as well
-  assign done_nxt = i_rst_n && !i_flush && verdict_r && ((|odd_groups_r) || verdict_final_r);
+  assign done_nxt = !i_flush && verdict_r && ((|odd_groups_r) || verdict_final_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -250,7 +250,14 @@ module pbd_ldpc_check
       verdict_r <= check_r;
       pass_r <= !(|odd_groups_r);
     end
-    done_r <= done_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= done_nxt;
+    end
   end
 
   assign o_done = done_r;

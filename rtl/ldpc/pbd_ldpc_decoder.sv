@@ -171,7 +171,7 @@ module pbd_ldpc_decoder
   logic check_done_next;
 
   // Hold the run state
-  assign go_next = i_rst_n && !halt && (go_r || i_go);
+  assign go_next = !halt && (go_r || i_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,7 +185,11 @@ module pbd_ldpc_decoder
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    go_r <= go_next;
+    if (!i_rst_n) begin
+      go_r <= 1'b0;
+    end else begin
+      go_r <= go_next;
+    end
   end
 
   // A decode that ends its last iteration unsettled may still have reached a codeword, so
@@ -564,7 +568,11 @@ module pbd_ldpc_decoder
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    qbuf_read_r <= go_next;
+    if (!i_rst_n) begin
+      qbuf_read_r <= 1'b0;
+    end else begin
+      qbuf_read_r <= go_next;
+    end
   end
 
   pbd_ram_1r1w #(
@@ -873,7 +881,9 @@ module pbd_ldpc_decoder
   a_no_load_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !load_write_r);
 
-  // The registered write copies at the tiles match the write worked out in the cycle
+  // The registered write copies at the tiles match the write worked out in the cycle. The
+  // halt is predicted exactly from the first cycle after reset, because the reset of at least
+  // two cycles has cleared the verdict and check registers that the prediction reads.
   a_halt_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halt == $past(halt_next));
 

@@ -90,7 +90,7 @@ module pbd_ldpc_syndrome
 
   // Work out the verdict of the next cycle, which the decoder also needs a cycle early
   always_comb begin
-    if (!i_rst_n || i_flush) begin
+    if (i_flush) begin
       verdict_valid_nxt = 1'b0;
       verdict_converged_nxt = 1'b0;
       verdict_iteration_nxt = '0;
@@ -107,9 +107,18 @@ module pbd_ldpc_syndrome
     end else begin
       fail_r <= fail_nxt;
     end
-    verdict_valid_r <= verdict_valid_nxt;
-    verdict_converged_r <= verdict_converged_nxt;
-    verdict_iteration_r <= verdict_iteration_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_valid_r <= 1'b0;
+      verdict_converged_r <= 1'b0;
+      verdict_iteration_r <= '0;
+    end else begin
+      verdict_valid_r <= verdict_valid_nxt;
+      verdict_converged_r <= verdict_converged_nxt;
+      verdict_iteration_r <= verdict_iteration_nxt;
+    end
   end
 
   assign o_verdict_valid = verdict_valid_r;
