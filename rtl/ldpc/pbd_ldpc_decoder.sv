@@ -898,6 +898,20 @@ module pbd_ldpc_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&u_check.write_r) == app_write && (|u_check.write_r) == app_write);
 
+  logic hard_columns_match;
+
+  always_comb begin
+    hard_columns_match = 1'b1;
+    foreach (u_check.write_column_r[port]) begin
+      if (u_check.write_column_r[port] != app_write_column) begin
+        hard_columns_match = 1'b0;
+      end
+    end
+  end
+
+  a_hard_column_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) app_write |-> hard_columns_match);
+
   a_no_hard_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);
 
