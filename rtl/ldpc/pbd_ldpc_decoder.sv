@@ -385,6 +385,11 @@ module pbd_ldpc_decoder
   localparam int APP_GROUPS = LANES / APP_GROUP_LANES;
   localparam int APP_GROUP_W = APP_GROUP_LANES * APP_W;
 
+  // Reject lanes that no group would cover
+  if (LANES % APP_GROUP_LANES != 0) begin : g_lanes_not_grouped
+    $error("pbd_ldpc_decoder: LANES (%0d) must be a multiple of %0d", LANES, APP_GROUP_LANES);
+  end
+
   logic [$bits(app_word_t)-1:0] app_write_bits;
   logic [$bits(app_word_t)-1:0] app_read_bits;
 
