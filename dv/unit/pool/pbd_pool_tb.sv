@@ -1389,6 +1389,10 @@ module pbd_pool_tb;
       $display("ERROR: ready high in reset");
       errors++;
     end
+    if (fill_valid !== 1'b0 || window_valid !== 1'b0 || outcome_valid !== 1'b0) begin
+      $display("ERROR: valid high in reset");
+      errors++;
+    end
     @(negedge clk);
     rst_n = 1'b1;
 
@@ -1708,6 +1712,10 @@ module pbd_pool_tb;
       repeat (3) @(posedge clk);
       if (sample_ready !== 1'b0 || read_ready[2] !== 1'b0 || release_ready[1] !== 1'b0) begin
         $display("ERROR: ready high in reset");
+        errors++;
+      end
+      if (fill_valid !== 1'b0 || window_valid !== 1'b0 || outcome_valid !== 1'b0) begin
+        $display("ERROR: valid high in reset");
         errors++;
       end
       plans.delete();
