@@ -171,7 +171,7 @@ module pbd_ldpc_decoder
   logic check_done_next;
 
   // Hold the run state
-  assign go_next = i_rst_n && !halt && (go_r || i_go);
+  assign go_next = !halt && (go_r || i_go);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,7 +185,11 @@ module pbd_ldpc_decoder
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    go_r <= go_next;
+    if (!i_rst_n) begin
+      go_r <= 1'b0;
+    end else begin
+      go_r <= go_next;
+    end
   end
 
   // A decode that ends its last iteration unsettled may still have reached a codeword, so
@@ -381,6 +385,11 @@ module pbd_ldpc_decoder
   localparam int APP_GROUPS = LANES / APP_GROUP_LANES;
   localparam int APP_GROUP_W = APP_GROUP_LANES * APP_W;
 
+  // Reject lanes that no group would cover
+  if (LANES % APP_GROUP_LANES != 0) begin : g_lanes_not_grouped
+    $error("pbd_ldpc_decoder: LANES (%0d) must be a multiple of %0d", LANES, APP_GROUP_LANES);
+  end
+
   logic [$bits(app_word_t)-1:0] app_write_bits;
   logic [$bits(app_word_t)-1:0] app_read_bits;
 
@@ -564,7 +573,11 @@ module pbd_ldpc_decoder
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    qbuf_read_r <= go_next;
+    if (!i_rst_n) begin
+      qbuf_read_r <= 1'b0;
+    end else begin
+      qbuf_read_r <= go_next;
+    end
   end
 
   pbd_ram_1r1w #(
@@ -873,7 +886,9 @@ module pbd_ldpc_decoder
   a_no_load_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !load_write_r);
 
-  // The registered write copies at the tiles match the write worked out in the cycle
+  // The registered write copies at the tiles match the write worked out in the cycle. The
+  // halt is predicted exactly from the first cycle after reset, because the reset of at least
+  // two cycles has cleared the verdict and check registers that the prediction reads.
   a_halt_predicted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halt == $past(halt_next));
 
@@ -887,6 +902,20 @@ module pbd_ldpc_decoder
   a_hard_write_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&u_check.write_r) == app_write && (|u_check.write_r) == app_write);
+
+  logic hard_columns_match;
+
+  always_comb begin
+    hard_columns_match = 1'b1;
+    foreach (u_check.write_column_r[port]) begin
+      if (u_check.write_column_r[port] != app_write_column) begin
+        hard_columns_match = 1'b0;
+      end
+    end
+  end
+
+  a_hard_column_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) app_write |-> hard_columns_match);
 
   a_no_hard_while_decoding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decoding_r |-> !i_hard_request);
