@@ -29,7 +29,9 @@ module pbd_demap_final
 
   logic held_valid_r[NUM_ENGINES];
   engine_result_t held_r[NUM_ENGINES];
-  logic blocked[NUM_ENGINES];
+  logic held_take[NUM_ENGINES];
+  ctx_t held_ctx_nxt[NUM_ENGINES];
+  logic blocked_r[NUM_ENGINES];
   logic launch;
   logic launch_engine;
   ctx_t launch_ctx;
@@ -57,9 +59,18 @@ module pbd_demap_final
   refit_t refit;
   esn0_final_t push_r;
 
-  logic [CONTEXTS-1:0] pending_r;
+  logic sums_write;
+  logic [CONTEXTS-1:0] pending_r, pending_nxt;
+  logic [CONTEXTS-1:0] queued_r;
+  logic queue_push;
+  logic queue_room;
+  logic queue_valid;
+  logic [$clog2(CONTEXTS+1)-1:0] queue_count;
+  logic queue_pop;
+  ctx_t queue_ctx;
+  logic next_valid_r;
+  ctx_t next_ctx_r;
   logic early_read;
-  logic [RAM_ADDR_W-1:0] early_address;
   logic early_start_r;
   logic early_active_r;
   ctx_t early_ctx_r;
@@ -69,6 +80,8 @@ module pbd_demap_final
   logic signed [15:0] combined_db;
   logic signed [15:0] early_db;
 
+  assign sums_write = i_sums_valid && o_sums_ready;
+
   // Store the blind sums of every finished burst
   pbd_ram_1r1w #(
       .DEPTH       (CONTEXTS),
@@ -76,46 +89,62 @@ module pbd_demap_final
       .READ_LATENCY(1)
   ) u_sums_ram (
       .i_clk          (i_clk),
-      .i_write        (i_sums_valid && o_sums_ready),
+      .i_write        (sums_write),
       .i_write_address(RAM_ADDR_W'(i_sums.ctx)),
       .i_write_data   (i_sums),
       .i_read         (launch || early_read),
-      .i_read_address (launch ? RAM_ADDR_W'(launch_ctx) : early_address),
+      .i_read_address (RAM_ADDR_W'(launch ? launch_ctx : next_ctx_r)),
       .o_read_data    (record)
   );
 
   assign o_sums_ready = 1'b1;
 
-  // Queue the combined estimate of every stored burst
-  always_comb begin
-    early_address = '0;
-    for (int index = CONTEXTS - 1; index >= 0; index--) begin
-      if (pending_r[index]) early_address = RAM_ADDR_W'(index);
-    end
-  end
+  // Queue each stored burst once, in arrival order
+  // A ctx written again after its queue entry left is queued again, so its estimate is redone
+  // from the newer sums.
+  assign queue_push = sums_write && !queued_r[RAM_ADDR_W'(i_sums.ctx)];
+  assign queue_pop = queue_valid && !next_valid_r;
 
+  pbd_fifo #(
+      .WIDTH($bits(ctx_t)),
+      .DEPTH(CONTEXTS)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(queue_push),
+      .o_ready(queue_room),
+      .i_data (i_sums.ctx),
+      .o_valid(queue_valid),
+      .i_ready(!next_valid_r),
+      .o_data (queue_ctx),
+      .o_count(queue_count)
+  );
+
+  // Read the sums of the next estimate from a registered address
   // The result launch has the read port first, so an estimate waits a cycle behind it.
-  assign early_read = !launch && (pending_r != '0) && combined_ready && !early_start_r;
+  assign early_read = next_valid_r && combined_ready && !launch && !early_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= '0;
+      queued_r <= '0;
+      next_valid_r <= 1'b0;
       early_start_r <= 1'b0;
       early_active_r <= 1'b0;
     end else begin
+      if (queue_pop) queued_r[RAM_ADDR_W'(queue_ctx)] <= 1'b0;
+      if (queue_push) queued_r[RAM_ADDR_W'(i_sums.ctx)] <= 1'b1;
+      if (queue_pop) next_valid_r <= 1'b1;
+      else if (early_read) next_valid_r <= 1'b0;
       early_start_r <= early_read;
-      if (early_read) begin
-        pending_r[early_address] <= 1'b0;
-        early_active_r <= 1'b1;
-      end else if (combined_done) begin
-        early_active_r <= 1'b0;
-      end
-      if (i_sums_valid && o_sums_ready) pending_r[RAM_ADDR_W'(i_sums.ctx)] <= 1'b1;
+      if (early_read) early_active_r <= 1'b1;
+      else if (combined_done) early_active_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (early_read) early_ctx_r <= ctx_t'(early_address);
+    if (queue_pop) next_ctx_r <= queue_ctx;
+    if (early_read) early_ctx_r <= next_ctx_r;
   end
 
   pbd_demap_combined u_combined (
@@ -144,18 +173,40 @@ module pbd_demap_final
       .o_read_data    (early_db)
   );
 
+  // Mark each burst from its stored sums to its stored estimate
+  // An estimate that finishes while its ctx is written or queued again stays pending.
+  always_comb begin
+    pending_nxt = pending_r;
+    if (combined_done && !queued_r[RAM_ADDR_W'(combined_ctx)]
+        && !(next_valid_r && (next_ctx_r == combined_ctx))) begin
+      pending_nxt[RAM_ADDR_W'(combined_ctx)] = 1'b0;
+    end
+    if (sums_write) pending_nxt[RAM_ADDR_W'(i_sums.ctx)] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pending_r <= '0;
+    else pending_r <= pending_nxt;
+  end
+
   // Hold each result until its burst's combined estimate is stored and the pipeline is free
-  // A result can come a few cycles after its sums, while the estimate is still being formed.
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      blocked[engine] = pending_r[RAM_ADDR_W'(held_r[engine].ctx)]
-          || (early_active_r && (early_ctx_r == held_r[engine].ctx))
-          || (i_sums_valid && (i_sums.ctx == held_r[engine].ctx));
+      held_take[engine] = i_decoded_valid[engine];
+      held_ctx_nxt[engine] = held_take[engine] ? i_decoded[engine].ctx : held_r[engine].ctx;
     end
   end
 
-  assign launch_engine = !(held_valid_r[0] && !blocked[0]);
-  assign launch = !busy_r && ((held_valid_r[0] && !blocked[0]) || (held_valid_r[1] && !blocked[1]));
+  // Register the blocked test of the next cycle's held results
+  always_ff @(posedge i_clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      blocked_r[engine] <= pending_nxt[RAM_ADDR_W'(held_ctx_nxt[engine])];
+    end
+  end
+
+  assign launch_engine = !(held_valid_r[0] && !blocked_r[0]);
+  assign launch = !busy_r
+      && ((held_valid_r[0] && !blocked_r[0]) || (held_valid_r[1] && !blocked_r[1]));
   assign launch_ctx = held_r[launch_engine].ctx;
 
   always_ff @(posedge i_clk) begin
@@ -163,7 +214,7 @@ module pbd_demap_final
       for (int engine = 0; engine < NUM_ENGINES; engine++) held_valid_r[engine] <= 1'b0;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (i_decoded_valid[engine]) held_valid_r[engine] <= 1'b1;
+        if (held_take[engine]) held_valid_r[engine] <= 1'b1;
         else if (launch && (32'(launch_engine) == engine)) held_valid_r[engine] <= 1'b0;
       end
     end
@@ -171,7 +222,7 @@ module pbd_demap_final
 
   always_ff @(posedge i_clk) begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (i_decoded_valid[engine]) held_r[engine] <= i_decoded[engine];
+      if (held_take[engine]) held_r[engine] <= i_decoded[engine];
     end
   end
 
@@ -286,7 +337,7 @@ module pbd_demap_final
   );
 
   assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid && push_ready
-      && (pending_r == '0) && !early_active_r;
+      && (pending_r == '0);
 
 `ifndef SYNTHESIS
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_checks
@@ -294,6 +345,10 @@ module pbd_demap_final
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_decoded_valid[engine] |-> !held_valid_r[engine]
         || (launch && (32'(launch_engine) == engine)));
+
+    a_blocked_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_valid_r[engine] |-> blocked_r[engine] == pending_r[RAM_ADDR_W'(held_r[engine].ctx)]);
   end
 
   a_one_at_a_time :
@@ -302,7 +357,19 @@ module pbd_demap_final
   a_estimate_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch |-> !pending_r[RAM_ADDR_W'(launch_ctx)]
-      && !(early_active_r && (early_ctx_r == launch_ctx)));
+      && !(early_active_r && (early_ctx_r == launch_ctx))
+      && !(sums_write && (i_sums.ctx == launch_ctx)));
+
+  a_queued_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (queued_r & ~pending_r) == '0 && (!next_valid_r || pending_r[RAM_ADDR_W'(next_ctx_r)])
+      && (!early_active_r || pending_r[RAM_ADDR_W'(early_ctx_r)]));
+
+  a_queue_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!queue_push || queue_room) && (32'(queue_count) == $countones(
+      queued_r
+  )));
 
   a_one_estimate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_start_r |-> combined_ready);

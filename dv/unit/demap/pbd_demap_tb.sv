@@ -173,7 +173,7 @@ module pbd_demap_tb;
         latency_count++;
       end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (dut.u_final.held_valid_r[engine] && dut.u_final.blocked[engine]) waited_cycles++;
+        if (dut.u_final.held_valid_r[engine] && dut.u_final.blocked_r[engine]) waited_cycles++;
       end
       if (dut.u_final.i_sums_valid) stored_at[int'(dut.u_final.i_sums.ctx)] = cycle;
       if (dut.u_final.combined_done && stored_at.exists(int'(dut.u_final.combined_ctx))) begin
