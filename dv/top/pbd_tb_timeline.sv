@@ -190,7 +190,7 @@ bind pbd_top pbd_tb_timeline u_timeline (
     .i_hard_ready          ({out_hard_ready[1], out_hard_ready[0]}),
     .i_hard                ({ldpc_hard[1], ldpc_hard[0]}),
     .i_result_valid        ({ldpc_result_valid_gated[1], ldpc_result_valid_gated[0]}),
-    .i_result_ready        ({out_result_ready[1], out_result_ready[0]}),
+    .i_result_ready        ({result_ready[1], result_ready[0]}),
     .i_result              ({ldpc_result[1], ldpc_result[0]}),
     .i_esn0_valid          (demap_esn0_valid_gated),
     .i_esn0_ready          (out_esn0_ready),

@@ -13,6 +13,7 @@ module pbd_demap_final
     output logic           o_sums_ready,
     input  esn0_sums_t     i_sums,
     input  logic           i_decoded_valid[NUM_ENGINES],
+    output logic           o_decoded_ready[NUM_ENGINES],
     input  engine_result_t i_decoded      [NUM_ENGINES],
     output logic           o_esn0_valid,
     input  logic           i_esn0_ready,
@@ -190,9 +191,12 @@ module pbd_demap_final
   end
 
   // Hold each result until its burst's combined estimate is stored and the pipeline is free
+  // Take a new result only into an empty holding register. A result can come well after its
+  // sums while estimates of other bursts are formed first, and the engine waits meanwhile.
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      held_take[engine] = i_decoded_valid[engine];
+      o_decoded_ready[engine] = !held_valid_r[engine];
+      held_take[engine] = i_decoded_valid[engine] && !held_valid_r[engine];
       held_ctx_nxt[engine] = held_take[engine] ? i_decoded[engine].ctx : held_r[engine].ctx;
     end
   end
@@ -341,11 +345,6 @@ module pbd_demap_final
 
 `ifndef SYNTHESIS
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_checks
-    a_held_not_lost :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_decoded_valid[engine] |-> !held_valid_r[engine]
-        || (launch && (32'(launch_engine) == engine)));
-
     a_blocked_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_valid_r[engine] |-> blocked_r[engine] == pending_r[RAM_ADDR_W'(held_r[engine].ctx)]);

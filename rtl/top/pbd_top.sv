@@ -217,6 +217,9 @@ module pbd_top
   logic out_result_ready[NUM_ENGINES];
   engine_result_t ldpc_result[NUM_ENGINES];
   logic ldpc_result_taken[NUM_ENGINES];
+  logic demap_result_ready[NUM_ENGINES];
+  logic result_ready[NUM_ENGINES];
+  logic out_result_valid[NUM_ENGINES];
   logic out_paybuf_release_valid;
   paybuf_t out_paybuf_release;
 
@@ -727,8 +730,10 @@ module pbd_top
       .o_debug_state (unit_state[6])
   );
 
-  // Es/N0 estimator and demapper, which sees every engine result the output unit takes
+  // Es/N0 estimator and demapper, which takes every engine result together with the output unit
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_result_taken
+    assign result_ready[engine] = out_result_ready[engine] && demap_result_ready[engine];
+    assign out_result_valid[engine] = ldpc_result_valid_gated[engine] && demap_result_ready[engine];
     assign ldpc_result_taken[engine] = ldpc_result_valid_gated[engine] && out_result_ready[engine];
   end
 
@@ -747,6 +752,7 @@ module pbd_top
       .i_llr_ready    (rr_llr_ready_gated),
       .o_llr          (demap_llr),
       .i_decoded_valid(ldpc_result_taken),
+      .o_decoded_ready(demap_result_ready),
       .i_decoded      (ldpc_result),
       .o_esn0_valid   (demap_esn0_valid),
       .i_esn0_ready   (out_esn0_ready_gated),
@@ -854,7 +860,7 @@ module pbd_top
       .i_hard_valid          (ldpc_hard_valid_gated),
       .o_hard_ready          (out_hard_ready),
       .i_hard                (ldpc_hard),
-      .i_result_valid        (ldpc_result_valid_gated),
+      .i_result_valid        (out_result_valid),
       .o_result_ready        (out_result_ready),
       .i_result              (ldpc_result),
       .o_paybuf_release_valid(out_paybuf_release_valid),
@@ -1682,7 +1688,7 @@ module pbd_top
         .i_burst_last (1'b0),
         .i_chunk_last (1'b0),
         .o_valid      (ldpc_result_valid_gated[engine]),
-        .i_ready      (out_result_ready[engine]),
+        .i_ready      (result_ready[engine]),
         .o_closed     (gate_closed[GATE_RESULT+engine]),
         .o_held       (gate_held[GATE_RESULT+engine]),
         .o_waiting    (gate_waiting[GATE_RESULT+engine]),

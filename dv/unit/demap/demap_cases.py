@@ -48,7 +48,7 @@ def slow_walk(rng, length, rms):
 
 
 def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_index=0,
-               pitch=PILOT_PITCH, block=PILOT_LENGTH, residual=None):
+               pitch=PILOT_PITCH, block=PILOT_LENGTH, residual=None, single_chunks=False):
     kinds = [KIND_UW] * UW_LENGTH
     ends = []
     remaining = data_symbols
@@ -84,7 +84,9 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
         received = received * drift
     i = np.clip(np.rint(received.real), -32768, 32767).astype(int)
     q = np.clip(np.rint(received.imag), -32768, 32767).astype(int)
-    # Chunks of one to three pilot periods
+    # Chunks of one to three pilot periods, or of one period each
+    if single_chunks:
+        return kinds, i, q, list(ends), sent
     chunk_ends = []
     position = 0
     while position < len(ends):
@@ -138,8 +140,12 @@ def check_blind_tables():
 
 
 def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
-               block=PILOT_LENGTH, residual=None):
-    """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate."""
+               block=PILOT_LENGTH, residual=None, single_chunks=False, results_after_group=False):
+    """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate.
+
+    converged is a flag for every burst or the set of ctx whose codeword converged. With
+    results_after_group the engine results of a group follow its last symbol.
+    """
     stimulus = []
     for entry in range(UW_ENTRIES):
         word = sum(int(value) << (2 * k) for k, value in enumerate(UW_TABLE[entry]))
@@ -157,7 +163,7 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
             gain = float(rng.uniform(0.9, 1.1))
             uw_index = int(rng.integers(0, UW_ENTRIES))
             kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index,
-                                                       uw_index, pitch, block, residual)
+                                                       uw_index, pitch, block, residual, single_chunks)
             stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index}")
             model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
                           UW_TABLE[uw_index, :UW_LENGTH])
@@ -165,6 +171,7 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
                                model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
                                rate_index=rate_index, sent=sent, disagreement=0))
         active = list(bursts)
+        results = []
         while active:
             for burst in list(active):
                 end = burst["ends"][burst["chunk"]]
@@ -195,14 +202,20 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
                 if burst["chunk"] == len(burst["ends"]):
                     active.remove(burst)
                     # Decoder result: every bit decoded as sent, with alternating engines
-                    stimulus.append(f"D {burst['ctx']} {burst['disagreement']} {int(converged)}")
-                    value = burst["model"].aided_esn0(burst["disagreement"], converged)
-                    aided = converged and (burst["model"].modulation != 2
+                    burst_converged = converged if isinstance(converged, bool) else burst["ctx"] in converged
+                    result = f"D {burst['ctx']} {burst['disagreement']} {int(burst_converged)}"
+                    if results_after_group:
+                        results.append(result)
+                    else:
+                        stimulus.append(result)
+                    value = burst["model"].aided_esn0(burst["disagreement"], burst_converged)
+                    aided = burst_converged and (burst["model"].modulation != 2
                                            or demap_model.labels_match(APSK_LABELS[burst["rate_index"]]))
                     # The refitted ratio of QPSK and 8PSK is exact, the older 16APSK path is not
                     tolerance = 51 if aided and burst["qm"] == 4 else 0
                     esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
                     errors.append((burst["db"], value / 256 - burst["db"]))
+        stimulus += results
     stimulus.append("E")
     (folder / f"{name}.txt").write_text("\n".join(stimulus) + "\n")
     (folder / f"{name}.llr").write_text("\n".join(llr_lines) + "\nE\n")
@@ -269,6 +282,11 @@ def main():
             errors = write_case(folder, name, sweep, rng, converged=converged, pitch=pitch, block=4,
                                 residual=(RESIDUAL_PHASE, RESIDUAL_GAIN))
             print_errors(name, errors)
+    # Short bursts whose sums are stored back to back and whose results follow at once
+    group = [(ctx, 4.0 + ctx % 7, ctx % 3, 7) for ctx in (9, 2, 17, 30, 5, 12)]
+    write_case(folder, "back_to_back", [group, [(ctx, 12.0, 0) for ctx in (3, 28, 1, 9)]], rng,
+               data_symbols=48, converged={2, 30, 28}, pitch=4, block=4, single_chunks=True,
+               results_after_group=True)
 
 
 def print_errors(name, errors):

@@ -22,6 +22,7 @@ module pbd_demap_tb;
   logic llr_ready;
   llr_beat_t llr;
   logic decoded_valid[NUM_ENGINES];
+  logic decoded_ready[NUM_ENGINES];
   engine_result_t decoded[NUM_ENGINES];
   logic esn0_valid;
   logic esn0_ready;
@@ -43,6 +44,7 @@ module pbd_demap_tb;
       .i_llr_ready    (llr_ready),
       .o_llr          (llr),
       .i_decoded_valid(decoded_valid),
+      .o_decoded_ready(decoded_ready),
       .i_decoded      (decoded),
       .o_esn0_valid   (esn0_valid),
       .i_esn0_ready   (esn0_ready),
@@ -78,11 +80,16 @@ module pbd_demap_tb;
   int stored_at[int];
   int estimate_max = 0;
   bit expect_wait = 1'b0;
+  bit expect_result_wait = 1'b0;
+  int result_waits = 0;
 
   int llr_fd;
   int decoded_count = 0;
   bit burst_drained[NUM_CONTEXTS];
   int esn0_fd;
+  int expected_db[int][$];
+  int expected_tolerance[int][$];
+  real expected_truth[int][$];
   real error_sum[POINTS];
   real error_list[POINTS][$];
 
@@ -162,7 +169,7 @@ module pbd_demap_tb;
   always @(posedge clk) begin
     if (rst_n && checking) begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (decoded_valid[engine] && !decoded[engine].converged)
+        if (decoded_valid[engine] && decoded_ready[engine] && !decoded[engine].converged)
           decoded_at[int'(decoded[engine].ctx)] = cycle;
       end
       if (esn0_valid && decoded_at.exists(int'(esn0.ctx))) begin
@@ -185,21 +192,41 @@ module pbd_demap_tb;
     end
   end
 
+  // Read expected Es/N0 reports up to the next one for a ctx
+  // Results of the two engines may be reported in either order, so reports are matched by ctx
+  // and kept in order within each ctx.
+  function automatic bit expect_report(input int ctx);
+    string command;
+    int line_ctx;
+    int value;
+    int tolerance;
+    real truth;
+    forever begin
+      if (expected_db.exists(ctx)) begin
+        if (expected_db[ctx].size() != 0) return 1'b1;
+      end
+      if ($fscanf(esn0_fd, " %s", command) != 1 || command != "N") return 1'b0;
+      void'($fscanf(esn0_fd, " %d %d %f %d", line_ctx, value, truth, tolerance));
+      expected_db[line_ctx].push_back(value);
+      expected_truth[line_ctx].push_back(truth);
+      expected_tolerance[line_ctx].push_back(tolerance);
+    end
+  endfunction
+
   // Compare every Es/N0 report with the model and record the error against truth
   always @(posedge clk) begin
     if (rst_n && checking && esn0_valid && esn0_ready) begin
-      string command;
-      int ctx;
-      int value;
-      int tolerance;
+      int  ctx;
+      int  value;
+      int  tolerance;
       real truth;
-      if ($fscanf(
-              esn0_fd, " %s %d %d %f %d", command, ctx, value, truth, tolerance
-          ) != 5 || command != "N") begin
-        fail("Es/N0 report beyond the expected list");
+      ctx = int'(esn0.ctx);
+      if (!expect_report(ctx)) begin
+        fail($sformatf("Es/N0 report for ctx %0d beyond the expected list", ctx));
       end else begin
-        if (esn0.ctx != ctx_t'(ctx))
-          fail($sformatf("Es/N0 for ctx %0d, expected %0d", esn0.ctx, ctx));
+        value = expected_db[ctx].pop_front();
+        truth = expected_truth[ctx].pop_front();
+        tolerance = expected_tolerance[ctx].pop_front();
         if (int'(esn0.esn0_db) > value + tolerance || int'(esn0.esn0_db) < value - tolerance) begin
           fail($sformatf("ctx %0d Es/N0 %0d/256 dB, model %0d/256 dB", ctx, esn0.esn0_db, value));
         end
@@ -217,6 +244,9 @@ module pbd_demap_tb;
 
   task automatic apply_reset();
     foreach (burst_drained[c]) burst_drained[c] = 1'b0;
+    expected_db.delete();
+    expected_truth.delete();
+    expected_tolerance.delete();
     rst_n = 1'b0;
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
@@ -225,6 +255,12 @@ module pbd_demap_tb;
   // Note each transfer at the clock edge that makes it
   bit symbol_taken;
   always @(posedge clk) symbol_taken <= symbol_valid && symbol_ready;
+  bit decoded_taken[NUM_ENGINES];
+  always @(posedge clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      decoded_taken[engine] <= decoded_valid[engine] && decoded_ready[engine];
+    end
+  end
 
   task automatic send_symbol(input symbol_beat_t beat);
     if ($urandom_range(99) < stall_percent) begin
@@ -296,7 +332,11 @@ module pbd_demap_tb;
         result.converged = fields[2][0];
         decoded[decoded_count%NUM_ENGINES] = result;
         decoded_valid[decoded_count%NUM_ENGINES] = 1'b1;
-        @(negedge clk);
+        // Offer the result until the unit takes it
+        do begin
+          @(negedge clk);
+          if (!decoded_taken[decoded_count%NUM_ENGINES]) result_waits++;
+        end while (!decoded_taken[decoded_count%NUM_ENGINES]);
         decoded_valid[decoded_count%NUM_ENGINES] = 1'b0;
         decoded_count++;
       end else if (command == "S") begin
@@ -335,6 +375,9 @@ module pbd_demap_tb;
       end
       if ($fscanf(llr_fd, " %s", command) != 1 || command != "E")
         fail("expected LLR beats missing");
+      foreach (expected_db[c]) begin
+        if (expected_db[c].size() != 0) fail($sformatf("Es/N0 report for ctx %0d missing", c));
+      end
       if ($fscanf(esn0_fd, " %s", command) != 1 || command != "E")
         fail("expected Es/N0 reports missing");
     end
@@ -395,6 +438,7 @@ module pbd_demap_tb;
     void'($value$plusargs("decode_delay=%d", decode_delay));
     void'($value$plusargs("latency_limit=%d", latency_limit));
     expect_wait = $test$plusargs("expect_wait");
+    expect_result_wait = $test$plusargs("expect_result_wait");
     $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
              out_stall_percent);
 
@@ -416,6 +460,7 @@ module pbd_demap_tb;
              latency_count, latency_max);
     $display("cycles a result waited for its combined estimate %0d", waited_cycles);
     $display("most cycles from stored sums to stored combined estimate %0d", estimate_max);
+    $display("cycles an engine result was offered and not taken %0d", result_waits);
     if (latency_limit >= 0) begin
       if (latency_count == 0) fail("no combined estimate was timed");
       if (latency_max > latency_limit)
@@ -426,6 +471,7 @@ module pbd_demap_tb;
              ));
     end
     if (expect_wait && waited_cycles == 0) fail("no result came while its estimate was formed");
+    if (expect_result_wait && result_waits == 0) fail("no engine result had to wait to be taken");
     if (llr_checked == 0 || esn0_checked == 0) fail("nothing was checked");
     if (errors != 0) $fatal(1, "ERROR: %0d errors", errors);
     $display("TEST PASSED");
