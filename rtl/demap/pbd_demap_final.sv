@@ -55,7 +55,6 @@ module pbd_demap_final
   logic [PRODUCT_W-1:0] product;
   logic [DELTA_W-1:0] delta_r;
   logic [CORRELATION_W:0] difference;
-  logic aided;
   logic direct;
   refit_t refit;
   esn0_final_t push_r;
@@ -298,10 +297,10 @@ module pbd_demap_final
       .o_refit      (refit)
   );
 
-  // Correct the correlation, or keep the blind sums for the combined estimate
+  // Report the combined estimate at once, or correct the correlation of a decoder-aided burst
   // The correction of 16APSK holds only for labels that match the reset labels, so other labels
-  // take the combined estimate even when the codeword converged.
-  assign aided = converged_r && ((record_r.modulation != MOD_16APSK) || record_r.labels_match);
+  // take the combined estimate even when the codeword converged. Every other burst reaches the
+  // last step decoder-aided.
   assign direct = step_r[0] && !(converged_r && ((record.modulation != MOD_16APSK)
       || record.labels_match));
   assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
@@ -313,18 +312,18 @@ module pbd_demap_final
       push_r.refit <= 1'b0;
       push_r.combined_db <= early_db;
     end
+    // Clear the combined estimate, which the aided conversion replaces
     if (step_r[STEPS-1]) begin
       push_r.sums <= record_r;
-      push_r.sums.aided <= aided;
-      push_r.refit <= aided && (record_r.modulation != MOD_16APSK);
+      push_r.sums.aided <= 1'b1;
+      push_r.refit <= (record_r.modulation != MOD_16APSK);
       push_r.refit_ratio <= refit;
-      if (aided) begin
-        if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
-            || (difference == '0)) begin
-          push_r.sums.correlation <= CORRELATION_W'(1);
-        end else begin
-          push_r.sums.correlation <= difference[CORRELATION_W-1:0];
-        end
+      push_r.combined_db <= '0;
+      if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
+          || (difference == '0)) begin
+        push_r.sums.correlation <= CORRELATION_W'(1);
+      end else begin
+        push_r.sums.correlation <= difference[CORRELATION_W-1:0];
       end
     end
   end
@@ -369,6 +368,11 @@ module pbd_demap_final
     (!queue_push || queue_room) && (32'(queue_count) == $countones(
       queued_r
   )));
+
+  a_aided_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_r[STEPS-1] |-> converged_r
+      && ((record_r.modulation != MOD_16APSK) || record_r.labels_match));
 
   a_one_estimate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_start_r |-> combined_ready);
