@@ -5,20 +5,32 @@ module pbd_demap_combined
   import pbd_demap_pkg::*;
   import pbd_demap_tables_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
-    output logic               o_ready,
-    input  esn0_sums_t         i_sums,
-    output logic               o_done,
-    output ctx_t               o_ctx,
-    output logic signed [15:0] o_esn0_db
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  esn0_sums_t                  i_sums,
+    output logic                        o_done,
+    output ctx_t                        o_ctx,
+    output logic signed [ESN0_DB_W-1:0] o_esn0_db
 );
 
   localparam int STEPS = 9;
+  localparam int COUNT_W = 16;
+  localparam int COUNT_MSB_W = $clog2(COUNT_W);
+  localparam int FRACTION_W = 8;
+  localparam int LOG_FRACTION_W = 16;
   localparam int LOG_W = 22;
-  localparam int PRODUCT_W = 17 + 14;
-  localparam int WEIGHT_OFFSET = 8 << 16;
+  localparam int SPREAD_W = 16;
+  localparam int SPREAD_INDEX_W = 7;
+  localparam int WEIGHT_INDEX_W = 8;
+  localparam int WEIGHT_W = 14;
+  localparam int WEIGHT_FRACTION_W = 12;
+  localparam int DIFFERENCE_W = ESN0_DB_W + 1;
+  localparam int PRODUCT_W = DIFFERENCE_W + WEIGHT_W;
+  localparam int WEIGHT_OFFSET = 8 << LOG_FRACTION_W;
+  localparam int ESN0_DB_MAX = (1 << (ESN0_DB_W - 1)) - 1;
+  localparam int ESN0_DB_MIN = -(1 << (ESN0_DB_W - 1));
 
   typedef enum logic [1:0] {
     COMBINED_IDLE,
@@ -36,30 +48,30 @@ module pbd_demap_combined
   logic start;
   esn0_request_t request;
   logic convert_done;
-  logic signed [15:0] convert_db;
+  logic signed [ESN0_DB_W-1:0] convert_db;
   logic done_r;
 
-  logic signed [15:0] blind_db_r;
-  logic signed [15:0] known_db_r;
-  logic [3:0] msb_data_r;
-  logic [3:0] msb_known_r;
+  logic signed [ESN0_DB_W-1:0] blind_db_r;
+  logic signed [ESN0_DB_W-1:0] known_db_r;
+  logic [COUNT_MSB_W-1:0] msb_data_r;
+  logic [COUNT_MSB_W-1:0] msb_known_r;
   logic signed [LOG_W-1:0] log_data_r;
   logic signed [LOG_W-1:0] log_known_r;
-  logic [6:0] spread_index_r;
-  logic signed [16:0] difference_r;
+  logic [SPREAD_INDEX_W-1:0] spread_index_r;
+  logic signed [DIFFERENCE_W-1:0] difference_r;
   logic signed [LOG_W-1:0] exponent_r;
-  logic [7:0] weight_index_r;
-  logic signed [13:0] weight_r;
+  logic [WEIGHT_INDEX_W-1:0] weight_index_r;
+  logic signed [WEIGHT_W-1:0] weight_r;
   logic signed [PRODUCT_W-1:0] product;
-  logic signed [16:0] result_r;
-  logic signed [15:0] esn0_db_r;
+  logic signed [DIFFERENCE_W-1:0] result_r;
+  logic signed [ESN0_DB_W-1:0] esn0_db_r;
 
   // Log2 of a count
-  function automatic logic signed [LOG_W-1:0] count_log2(input logic [15:0] value,
-                                                         input logic [3:0] msb);
-    logic [7:0] fraction;
-    fraction = 8'({value, 8'd0} >> msb);
-    return LOG_W'({msb, 16'd0}) + LOG_W'(log2_fraction(fraction));
+  function automatic logic signed [LOG_W-1:0] count_log2(input logic [COUNT_W-1:0] value,
+                                                         input logic [COUNT_MSB_W-1:0] msb);
+    logic [FRACTION_W-1:0] fraction;
+    fraction = FRACTION_W'({value, FRACTION_W'(0)} >> msb);
+    return LOG_W'({msb, LOG_FRACTION_W'(0)}) + LOG_W'(log2_fraction(fraction));
   endfunction
 
   // Choose the blind or the known-symbol conversion
@@ -141,34 +153,34 @@ module pbd_demap_combined
 
   // Find the logs of both symbol counts and the spread ratio of the blind estimate
   always_ff @(posedge i_clk) begin
-    msb_data_r  <= 4'(leading_one(64'(sums_r.data_count)));
-    msb_known_r <= 4'(leading_one(64'(sums_r.known_count)));
-    if (blind_db_r < -16'sd2048) spread_index_r <= '0;
-    else if (blind_db_r >= 16'sd6144) spread_index_r <= '1;
-    else spread_index_r <= 7'((blind_db_r + 16'sd2048) >>> 6);
-    difference_r <= 17'(known_db_r) - 17'(blind_db_r);
+    msb_data_r  <= COUNT_MSB_W'(leading_one(64'(sums_r.data_count)));
+    msb_known_r <= COUNT_MSB_W'(leading_one(64'(sums_r.known_count)));
+    if (blind_db_r < -ESN0_DB_W'(2048)) spread_index_r <= '0;
+    else if (blind_db_r >= ESN0_DB_W'(6144)) spread_index_r <= '1;
+    else spread_index_r <= SPREAD_INDEX_W'((blind_db_r + ESN0_DB_W'(2048)) >>> 6);
+    difference_r <= DIFFERENCE_W'(known_db_r) - DIFFERENCE_W'(blind_db_r);
   end
 
   // Weight the known-symbol estimate by the ratio of the spreads
   always_ff @(posedge i_clk) begin
-    logic signed [15:0] spread;
+    logic signed [SPREAD_W-1:0] spread;
     case (sums_r.modulation)
       MOD_8PSK: spread = psk8_spread(spread_index_r);
       MOD_16APSK: spread = apsk16_spread(spread_index_r);
       default: spread = qpsk_spread(spread_index_r);
     endcase
-    log_data_r  <= count_log2(16'(sums_r.data_count), msb_data_r);
-    log_known_r <= count_log2(16'(sums_r.known_count), msb_known_r);
+    log_data_r  <= count_log2(COUNT_W'(sums_r.data_count), msb_data_r);
+    log_known_r <= count_log2(COUNT_W'(sums_r.known_count), msb_known_r);
     exponent_r  <= log_data_r - log_known_r + (LOG_W'(spread) <<< 4);
     if (exponent_r < -LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '0;
     else if (exponent_r >= LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '1;
-    else weight_index_r <= 8'((exponent_r + LOG_W'(WEIGHT_OFFSET)) >>> 12);
-    weight_r <= 14'(known_weight(weight_index_r));
+    else weight_index_r <= WEIGHT_INDEX_W'((exponent_r + LOG_W'(WEIGHT_OFFSET)) >>> 12);
+    weight_r <= WEIGHT_W'(known_weight(weight_index_r));
   end
 
   pbd_demap_multiply #(
-      .A_W(17),
-      .B_W(14)
+      .A_W(DIFFERENCE_W),
+      .B_W(WEIGHT_W)
   ) u_weight (
       .i_clk    (i_clk),
       .i_a      (difference_r),
@@ -178,11 +190,12 @@ module pbd_demap_combined
 
   // Add the weighted difference to the blind estimate
   always_ff @(posedge i_clk) begin
-    result_r <= 17'(blind_db_r) + 17'((product + PRODUCT_W'(2048)) >>> 12);
+    result_r <= DIFFERENCE_W'(blind_db_r) + DIFFERENCE_W'(
+        (product + PRODUCT_W'(1 << (WEIGHT_FRACTION_W - 1))) >>> WEIGHT_FRACTION_W);
     if (step_r[STEPS-1]) begin
-      if (result_r > 17'sd32767) esn0_db_r <= 16'sh7FFF;
-      else if (result_r < -17'sd32768) esn0_db_r <= -16'sd32768;
-      else esn0_db_r <= 16'(result_r);
+      if (result_r > DIFFERENCE_W'(ESN0_DB_MAX)) esn0_db_r <= ESN0_DB_W'(ESN0_DB_MAX);
+      else if (result_r < DIFFERENCE_W'(ESN0_DB_MIN)) esn0_db_r <= ESN0_DB_W'(ESN0_DB_MIN);
+      else esn0_db_r <= ESN0_DB_W'(result_r);
     end
   end
 

@@ -77,8 +77,8 @@ module pbd_demap_final
   logic combined_ready;
   logic combined_done;
   ctx_t combined_ctx;
-  logic signed [15:0] combined_db;
-  logic signed [15:0] early_db;
+  logic signed [ESN0_DB_W-1:0] combined_db;
+  logic signed [ESN0_DB_W-1:0] early_db;
 
   assign sums_write = i_sums_valid && o_sums_ready;
 
@@ -161,7 +161,7 @@ module pbd_demap_final
   // Keep the combined estimate until the engine result
   pbd_ram_1r1w #(
       .DEPTH       (CONTEXTS),
-      .WIDTH       (16),
+      .WIDTH       (ESN0_DB_W),
       .READ_LATENCY(1)
   ) u_early_ram (
       .i_clk          (i_clk),

@@ -95,6 +95,7 @@ package pbd_demap_pkg;
   localparam int EXPONENT_W = 8;
   localparam int RING_STEPS = 9;
   localparam int RING_MIN = 8192;
+  localparam int ESN0_DB_W = 16;
   localparam logic [63:0] APSK_RESET_LABELS = 64'h2310AF94_CD76BE85;
 
   localparam int APSK_POINTS = 16;
@@ -169,7 +170,7 @@ package pbd_demap_pkg;
     esn0_sums_t sums;
     logic refit;
     refit_t refit_ratio;
-    logic signed [15:0] combined_db;
+    logic signed [ESN0_DB_W-1:0] combined_db;
   } esn0_final_t;
 
   typedef logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_table_t;
