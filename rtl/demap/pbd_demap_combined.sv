@@ -55,24 +55,21 @@ module pbd_demap_combined
   logic signed [ESN0_DB_W-1:0] known_db_r;
   logic [COUNT_MSB_W-1:0] msb_data_r;
   logic [COUNT_MSB_W-1:0] msb_known_r;
+  logic [FRACTION_W-1:0] fraction_data_r;
+  logic [FRACTION_W-1:0] fraction_known_r;
   logic signed [LOG_W-1:0] log_data_r;
   logic signed [LOG_W-1:0] log_known_r;
+  logic signed [LOG_W-1:0] log_difference_r;
   logic [SPREAD_INDEX_W-1:0] spread_index_r;
+  logic signed [SPREAD_W-1:0] spread_r;
   logic signed [DIFFERENCE_W-1:0] difference_r;
   logic signed [LOG_W-1:0] exponent_r;
   logic [WEIGHT_INDEX_W-1:0] weight_index_r;
   logic signed [WEIGHT_W-1:0] weight_r;
   logic signed [PRODUCT_W-1:0] product;
+  logic signed [DIFFERENCE_W-1:0] rounded_r;
   logic signed [DIFFERENCE_W-1:0] result_r;
   logic signed [ESN0_DB_W-1:0] esn0_db_r;
-
-  // Log2 of a count
-  function automatic logic signed [LOG_W-1:0] count_log2(input logic [COUNT_W-1:0] value,
-                                                         input logic [COUNT_MSB_W-1:0] msb);
-    logic [FRACTION_W-1:0] fraction;
-    fraction = FRACTION_W'({value, FRACTION_W'(0)} >> msb);
-    return LOG_W'({msb, LOG_FRACTION_W'(0)}) + LOG_W'(log2_fraction(fraction));
-  endfunction
 
   // Choose the blind or the known-symbol conversion
   always_comb begin
@@ -151,7 +148,9 @@ module pbd_demap_combined
     if (convert_done && state_r == COMBINED_KNOWN) known_db_r <= convert_db;
   end
 
-  // Find the logs of both symbol counts and the spread ratio of the blind estimate
+  // Find the leading ones of both symbol counts and the spread index of the blind estimate
+  // The weight path runs every cycle from registers that are stable long before the weight steps;
+  // only the difference waits for the known-symbol estimate.
   always_ff @(posedge i_clk) begin
     msb_data_r  <= COUNT_MSB_W'(leading_one(64'(sums_r.data_count)));
     msb_known_r <= COUNT_MSB_W'(leading_one(64'(sums_r.known_count)));
@@ -161,17 +160,33 @@ module pbd_demap_combined
     difference_r <= DIFFERENCE_W'(known_db_r) - DIFFERENCE_W'(blind_db_r);
   end
 
+  // Take the 8 bits below each leading one
+  always_ff @(posedge i_clk) begin
+    fraction_data_r  <= FRACTION_W'({COUNT_W'(sums_r.data_count), FRACTION_W'(0)} >> msb_data_r);
+    fraction_known_r <= FRACTION_W'({COUNT_W'(sums_r.known_count), FRACTION_W'(0)} >> msb_known_r);
+  end
+
+  // Add the log2 of each fraction to its leading one
+  always_ff @(posedge i_clk) begin
+    log_data_r <= LOG_W'({msb_data_r, LOG_FRACTION_W'(0)}) + LOG_W'(log2_fraction(fraction_data_r));
+    log_known_r <= LOG_W'({msb_known_r, LOG_FRACTION_W'(0)}) + LOG_W'(log2_fraction(
+        fraction_known_r
+    ));
+  end
+
+  // Read the spread ratio and subtract the logs
+  always_ff @(posedge i_clk) begin
+    case (sums_r.modulation)
+      MOD_8PSK: spread_r <= psk8_spread(spread_index_r);
+      MOD_16APSK: spread_r <= apsk16_spread(spread_index_r);
+      default: spread_r <= qpsk_spread(spread_index_r);
+    endcase
+    log_difference_r <= log_data_r - log_known_r;
+  end
+
   // Weight the known-symbol estimate by the ratio of the spreads
   always_ff @(posedge i_clk) begin
-    logic signed [SPREAD_W-1:0] spread;
-    case (sums_r.modulation)
-      MOD_8PSK: spread = psk8_spread(spread_index_r);
-      MOD_16APSK: spread = apsk16_spread(spread_index_r);
-      default: spread = qpsk_spread(spread_index_r);
-    endcase
-    log_data_r  <= count_log2(COUNT_W'(sums_r.data_count), msb_data_r);
-    log_known_r <= count_log2(COUNT_W'(sums_r.known_count), msb_known_r);
-    exponent_r  <= log_data_r - log_known_r + (LOG_W'(spread) <<< 4);
+    exponent_r <= log_difference_r + (LOG_W'(spread_r) <<< 4);
     if (exponent_r < -LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '0;
     else if (exponent_r >= LOG_W'(WEIGHT_OFFSET)) weight_index_r <= '1;
     else weight_index_r <= WEIGHT_INDEX_W'((exponent_r + LOG_W'(WEIGHT_OFFSET)) >>> 12);
@@ -188,10 +203,11 @@ module pbd_demap_combined
       .o_product(product)
   );
 
-  // Add the weighted difference to the blind estimate
+  // Round the weighted difference and add it to the blind estimate
   always_ff @(posedge i_clk) begin
-    result_r <= DIFFERENCE_W'(blind_db_r) + DIFFERENCE_W'(
+    rounded_r <= DIFFERENCE_W'(
         (product + PRODUCT_W'(1 << (WEIGHT_FRACTION_W - 1))) >>> WEIGHT_FRACTION_W);
+    result_r <= DIFFERENCE_W'(blind_db_r) + rounded_r;
     if (step_r[STEPS-1]) begin
       if (result_r > DIFFERENCE_W'(ESN0_DB_MAX)) esn0_db_r <= ESN0_DB_W'(ESN0_DB_MAX);
       else if (result_r < DIFFERENCE_W'(ESN0_DB_MIN)) esn0_db_r <= ESN0_DB_W'(ESN0_DB_MIN);
@@ -207,6 +223,13 @@ module pbd_demap_combined
   a_counts_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == COMBINED_WEIGHT |-> sums_r.known_count != '0 && sums_r.data_count != '0);
+
+  // The weight reaches the multiplier 5 cycles after the blind estimate, so the known-symbol
+  // conversion that runs in between must take longer.
+  a_weight_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] |-> $past(
+      state_r == COMBINED_KNOWN, 8
+  ));
 
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_ready);
