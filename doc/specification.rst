@@ -298,11 +298,11 @@ third column is the saving expected from work on the step that is not yet in the
      - Now
      - Expected saving
      - Budget
-   * - Last sample that the datapath needs, 11 samples of 128 cycles after the last symbol,
+   * - Last sample that the datapath needs, 10 samples of 128 cycles after the last symbol,
        written as an open word, and its fill notice (about 22)
-     - 1,430
+     - 1,302
      - 0
-     - 1,430
+     - 1,302
    * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
      - 79
      - 0
@@ -330,15 +330,18 @@ third column is the saving expected from work on the step that is not yet in the
      - 0
      - 10
    * - Total, against 4,800
-     - 4,908
+     - 4,780
      - 60
-     - 4,848
+     - 4,720
 
-The datapath waits for sample ``start_sample + 2 n + 11`` of the last symbol ``n``. A burst whose
-last symbol centre lies on a sample, with a timing estimate at or just above it, puts that
-sample 11 samples after the input cycle of the last symbol. Any other timing puts it 10 samples
-after (1,302 cycles with the notice), which is what the measured runs below show. The open-word
-write removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
+The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
+position (timing fraction and timing offset of the last period included), and the datapath
+waits for exactly that sample once the offset of the last period is known (Chunks in
+:doc:`units/symdp`). The sample then lies 10 samples after the input cycle of the last symbol
+for every timing. Before, the datapath waited for sample ``start_sample + 2 n + 11``, which a
+burst whose last symbol centre lies on a sample, with a timing estimate at or just above it,
+put 11 samples after, and the step took 1,430 cycles (4,908 in all). The open-word write
+removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
 
 The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
 :doc:`units/symdp`), which overlapping the restart with the block is expected to save. Forming
@@ -347,15 +350,12 @@ cycles from result to estimate of a burst without a codeword to about 10. The st
 the decoder-aided 60 cycles, because that estimate needs the engine's disagreement sum, so the
 saving here is 10 cycles.
 
-The design as it is takes 4,908 cycles in this case, 108 over the target, and with both savings
-in place the budget is 4,848, still 48 over, so the target is missed at rate 7 for a burst whose
-last symbol centre lies on a sample. With a tail of 10 samples, which every other timing gives,
-the budget is 4,720, a margin of 80 cycles. The tail can be made 10 samples for every timing by
-an exact ready test of the last segment. The last symbol uses samples up to ``m + 10``, with
-``m`` the integer part of its position, and ``m`` exceeds ``start_sample + 2 n`` only when the
-timing fraction and the timing offset of the last period add up to a whole sample. That offset
-applies steps of earlier periods, so it can be known at the last dispatch. With that test the
-budget is 4,720 with both savings and 4,780 without them, a margin of 20 cycles.
+The design as it is takes 4,780 cycles in this case, a margin of 20 cycles, and with both
+savings in place the budget is 4,720, a margin of 80 cycles. The exact wait needs the timing
+steps of the last two periods stored before the last samples arrive, and at rate 7 they come
+from segments that left rate recovery long before. The first chunk of a burst of one or two
+periods, and a last chunk whose steps are still on their way, wait for the fixed bound, one
+sample longer.
 
 The measured idle runs are listed under Measured idle latency below.
 

@@ -33,9 +33,9 @@ burst is ready when all of these hold:
   and ``i_llr_grant`` answered it),
 * its previous chunk has left rate recovery (``i_chunk_done`` for that context),
 * it has not been aborted,
-* the fill holds ``start_sample + 2*n_last + 12`` samples for its next segment
-  and for the segment after it, when there is one, because a period is rotated
-  with the closing block of the next (see Look-ahead read).
+* the fill holds the samples of its next segment and of the segment after it,
+  when there is one, because a period is rotated with the closing block of the
+  next (see Look-ahead read).
 
 The samples needed by segment *g* end at sample
 ``start_sample + 2*n_last + 11``, where ``n_last`` is the last symbol of
@@ -43,17 +43,36 @@ the segment. The 11 samples cover one sample of timing offset, two of
 interpolation and eight of filter. The segment is in the pool when the fill
 holds ``start_sample + 2*n_last + 12`` samples. The scheduler compares this
 count for segment ``g + 1``, or for *g* when it is the last, with the last
-``pool_fill_t`` for the context. A notice whose generation differs from the one in the burst's broadcast belongs
+``pool_fill_t`` for the context.
+
+The last segment *L* of a burst is waited for exactly once its timing offset is known. Its last
+symbol uses samples up to ``m + 10``, where ``m = P(n_last) >> 16`` (see Datapath arithmetic),
+so the segment is in the pool when the fill holds ``m + 11`` samples. This is one sample fewer
+than the fixed bound when the timing fraction and the offset of the segment add up to less than
+one sample, and two fewer when they add up to less than zero. The offset of *L* is the offset
+saved at the end of the chunk before, with the stored steps of the periods from the next one up
+to *L* applied and clamped as the generator does. Those steps come from segments up to ``L - d``,
+so they have all been measured once the chunk before has left rate recovery, but a step can
+still be on its way from tracking when that chunk is saved. The datapath therefore keeps the
+saved offset, the timing fraction and the fixed count of a context whose next chunk starts in
+period ``L - 1`` or *L*, visits one such context a cycle, and once the steps it needs are stored
+lowers the scheduler's count to ``m + 11`` about six cycles later. A chunk dispatched on the
+lowered count reads the words of *L* only up to the word that holds sample ``m + 10``. Until
+then, and for the first chunk, whose offset depends on steps of the chunk itself, the fixed
+bound stays in force. A notice whose generation differs from the one in the burst's broadcast belongs
 to an earlier burst of the context and is ignored. ``samples`` is taken as the number of samples of the burst
 stored so far (samples ``0 .. samples-1`` can be read, and a word can be read
 when it holds one of them), and ``complete`` as all ``sample_count`` samples
 stored. The word that holds the last needed sample can be open, so the reader
 reads it with zeros or later samples above the count. The datapath uses no
-sample past ``start_sample + 2*n_last + 11`` for a symbol up to ``n_last``, and
+sample past ``m + 10`` for a symbol at integer position ``m``, and
 every pass reads its samples afresh, so an open word never changes a symbol.
 The reader then extends the chunk segment by
 segment, as long as the samples of the segment after the next are in the pool
-(or the next is the last) when it finishes reading the current one. A chunk that stops before
+(or the next is the last) when it finishes reading the current one. The reader compares the
+fill with the fixed bound of a segment, and with ``m + 11`` for the last segment only in a chunk
+that was dispatched on the lowered count. A chunk that starts before period ``L - 1`` can measure
+the step of *L* itself, so it keeps the fixed bound when it runs on into *L*. A chunk that stops before
 a period of pitch 32 or less reads on to that period's closing block (see Look-ahead read).
 The selection is a five-level pipelined tree, so a burst that becomes ready is seen about six
 cycles later.
@@ -79,8 +98,8 @@ a running chunk of that burst ends with the segment that is being read. The
 last period is taken up when a chunk that starts in it or in the period before it is
 dispatched, or when the reader carries a running chunk on into it after the look-ahead
 block of the period before it. A chunk that ends early because of an abort still sends its
-look-ahead block. Each of these needs every word of the burst stored, and from then on the
-burst completes whatever ``i_aborted`` does. Once no chunk of the burst is in flight (its last
+look-ahead block. Each of these needs every sample that the last period reads stored, and from
+then on the burst completes whatever ``i_aborted`` does. Once no chunk of the burst is in flight (its last
 ``i_chunk_done`` has arrived) and no LLR request of it is waiting for a grant,
 the datapath starts, in the same cycle, ``release_all`` for the burst, an
 ``o_outcome`` with ``STATUS_OVERRUN`` (with the carrier, tag and descriptor
@@ -424,8 +443,8 @@ the next block, the number of blocks taken in and the centre of the last one.
 
 A period is ready when the samples of the next period's closing block are in the pool. The
 scheduler and the reader therefore compare the fill with the sample count that ends period
-``g + 1``, ``start_sample + 2*n_last(g + 1) + 12``, and with the end of period *g* only when *g*
-is the last. The reader still reads only up to the end of the period it is in, and the look-ahead
+``g + 1``, ``start_sample + 2*n_last(g + 1) + 12`` or the exact count when ``g + 1`` is the last
+(see Chunks), and with the end of period *g* only when *g* is the last. The reader still reads only up to the end of the period it is in, and the look-ahead
 pass reads the block's own words. In the middle of a burst this delays each period by one
 period. At the end of a burst the last two periods become ready together when the last samples
 arrive, and the unit testbench measures a tail of 1,002 cycles at 2.34 Mbaud, against 977
@@ -558,6 +577,12 @@ a burst after its acquisition.
    * - Last needed sample of a burst (last periods of 256 data and 15 pilot
        symbols, 2.34 Mbaud) to its last symbol out of tracking (``latency``)
      - 1,002
+   * - The same with the fill counted by sample, from the last sample that the model's last
+       symbol uses (``latency_exact_need``)
+     - 1,002
+   * - The same from sample ``start_sample + 2*n_last + 11``, the fixed bound
+       (``latency_sample_fill``)
+     - 875 (1,003 with the fixed bound)
    * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
        (last periods of 2 to 271 symbols), worst of the eight from last sample
        to last tracked symbol (``eight_ends``)
@@ -644,14 +669,17 @@ With idle decoders at 2.34 Mbaud the latency budget becomes:
 
    * - Step
      - Cycles
-   * - Samples after the last symbol (11 samples of 128 cycles, the pool writing the
+   * - Samples after the last symbol (10 samples of 128 cycles, the pool writing the
        open word that holds the last of them)
-     - 1,408
+     - 1,280
    * - Last chunk through the datapath and tracking
      - 1,002
 
-The tail is counted here as the 11 samples that the datapath waits for after
-the last symbol. The last chunk reads the last block, then
+The tail is counted here as the 10 samples that the datapath waits for after
+the sample that holds the last symbol, which the exact need of the last segment gives for every
+timing. The fixed bound waited for 11 whenever the timing fraction and offset of the last period
+added up to less than one sample, which the bursts of the unit testbench all do, and
+``latency_sample_fill`` gains 128 cycles from it. The last chunk reads the last block, then
 the last two periods in one pass, and the segment refinement follows each period as it is
 written. The specification (Worst case with idle decoders, under Budgets) adds the fill
 notice, the steps after tracking and the decode, and gives the steps measured at the top
@@ -660,8 +688,8 @@ this design before the chunk set-up was shortened, measured 4,592 cycles from th
 symbol to the verdict at the iteration limit, against 4,449 before the smoother. When eight
 bursts end together with last periods of 271 symbols each, a burst leaves tracking every 639
 to 641 cycles, against 264 in the plan, because each last chunk holds 542 symbols and two pass
-set-ups. The first one is out after 1,408 + 1,003 = 2,411 cycles and the last after
-1,408 + 5,484 = 6,892 cycles. The time plan's latency bound (Decode capacity in
+set-ups. Counted with a tail of 11 samples, as ``eight_worst`` measures it, the first one is out
+after 1,408 + 1,003 = 2,411 cycles and the last after 1,408 + 5,484 = 6,892 cycles. The time plan's latency bound (Decode capacity in
 :doc:`timeplan`) takes the release of the first job and the spacing of the others from
 these figures (see Limitations). ``full_load_latency`` of
 ``make long``, run on its own before the chunk set-up was shortened, measured the verdicts of the eight-burst
@@ -1426,7 +1454,12 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
      - The pool model counts its fill in single samples, as the pool does at the end of a slow
        burst, and every read returns only the samples stored when it arrives, zeros above. The
        symbols must still match the model bit for bit, and at least one read must find an open
-       word (80, 1 and 1 reads).
+       word (84, 1 and 1 reads). ``abort_sample_fill`` adds a fourth burst, whose last needed
+       sample opens its word, because the exact need of the other bursts ends on a closed word.
+   * - ``latency_exact_need``
+     - ``latency_sample_fill``, with the last chunk of the burst required to be dispatched at a
+       fill of exactly one sample past the last sample that the model's last symbol uses (its
+       ``exact_need`` field from ``make_bursts.py``), which lies below the fixed bound.
 
 Every test also checks reads against the fill and against released words,
 ``burst_last`` and ``chunk_last`` placement on both streams, monotonic releases and the

@@ -184,6 +184,37 @@ module pbd_symdp
   logic step_take;
   logic [TIMING_SLOT_W-1:0] step_slot;
 
+  // Exact need of the last segment, worked out once its timing steps are stored
+  localparam int TAIL_STAGES = 5;
+  logic [TIMING_DELAY_W-1:0] save_delay_r;
+  logic save_first_step_r;
+  logic save_second_step_r;
+  logic save_last_next_r;
+  logic [NUM_CONTEXTS-1:0] tail_pending_r;
+  logic [NUM_CONTEXTS-1:0] tail_first_step_r;
+  logic [NUM_CONTEXTS-1:0] tail_second_step_r;
+  logic [TIMING_SLOT_W-1:0] tail_slot_r[NUM_CONTEXTS];
+  logic signed [OFFSET_W-1:0] tail_offset_r[NUM_CONTEXTS];
+  logic [7:0] tail_fraction_r[NUM_CONTEXTS];
+  logic [15:0] tail_need_r[NUM_CONTEXTS];
+  logic [1:0] tail_relief_r[NUM_CONTEXTS];
+  ctx_t tail_pointer_r;
+  logic tail_pick;
+  logic [TIMING_SLOT_W-1:0] tail_next_slot;
+  logic [TAIL_STAGES-1:0] tail_valid_r;
+  ctx_t tail_ctx_r[TAIL_STAGES];
+  logic signed [OFFSET_W-1:0] tail_offset_stage_r[3];
+  logic signed [STEP_W-1:0] tail_step_r[2];
+  logic signed [STEP_W-1:0] tail_second_r;
+  logic signed [OFFSET_W:0] tail_sum_r;
+  logic [1:0] tail_relief_stage_r;
+  logic relief_valid_r;
+  logic relief_valid;
+  ctx_t relief_ctx_r;
+  logic [15:0] relief_need_r;
+  logic [1:0] relief_r;
+  logic [1:0] active_relief_r;
+
   // Reader and derotator
   logic [SEGMENT_W-1:0] head_segment;
   logic end_valid;
@@ -338,6 +369,9 @@ module pbd_symdp
       .i_save_ctx            (active_ctx_r),
       .i_save_need_count     (save_need_r),
       .i_save_burst_done     (saved_done_r),
+      .i_relief_valid        (relief_valid),
+      .i_relief_ctx          (relief_ctx_r),
+      .i_relief_need         (relief_need_r),
       .o_abort_valid         (abort_valid),
       .o_abort_ctx           (abort_ctx),
       .o_abort_llr           (abort_llr),
@@ -494,6 +528,7 @@ module pbd_symdp
     if (dispatch) begin
       active_ctx_r     <= sched_pick;
       active_started_r <= sched_pick_started;
+      active_relief_r  <= tail_relief_r[sched_pick];
     end
     if (state_r == CHUNK_IDLE && abort_valid) begin
       abort_ctx_r <= abort_ctx;
@@ -611,7 +646,101 @@ module pbd_symdp
     save_base_r <= 17'(start_r.start_sample) + 17'(NEED_MARGIN);
 
     save_need_r <= 16'(save_base_r + {16'(save_end_r + save_second_r), 1'b0});
+
+    // Mark a need that ends the burst's last segment, with the steps that its offset takes
+    save_delay_r <= timing_delay(static_r.pilot_pitch, static_r.pilot_length);
+    save_last_next_r <= !saved_done_r && (save_rest_r <= 14'(static_r.pilot_pitch));
+    save_first_step_r <= saved_r.next_segment >= SEGMENT_W'(save_delay_r);
+    save_second_step_r <= (save_rest_r != '0)
+        && (saved_r.next_segment + 1'b1 >= SEGMENT_W'(save_delay_r));
   end
+
+  // Keep what the exact need of a burst's last segment takes until its steps are stored
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_pending_r <= '0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        tail_relief_r[c] <= '0;
+      end
+    end else begin
+      if (relief_valid) begin
+        tail_pending_r[relief_ctx_r] <= 1'b0;
+      end
+      if (relief_valid && !(dispatch && sched_pick == relief_ctx_r)) begin
+        tail_relief_r[relief_ctx_r] <= relief_r;
+      end
+      if (dispatch) begin
+        tail_pending_r[sched_pick] <= 1'b0;
+      end
+      if (save) begin
+        tail_pending_r[active_ctx_r] <= save_last_next_r;
+        tail_relief_r[active_ctx_r]  <= '0;
+      end
+      if (i_burst_valid) begin
+        tail_pending_r[i_burst.ctx] <= 1'b0;
+        tail_relief_r[i_burst.ctx]  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (save) begin
+      tail_first_step_r[active_ctx_r]  <= save_first_step_r;
+      tail_second_step_r[active_ctx_r] <= save_second_step_r;
+      tail_slot_r[active_ctx_r]        <= saved_r.next_segment[TIMING_SLOT_W-1:0];
+      tail_offset_r[active_ctx_r]      <= saved_r.offset;
+      tail_fraction_r[active_ctx_r]    <= start_r.timing_fraction;
+      tail_need_r[active_ctx_r]        <= save_need_r;
+    end
+  end
+
+  // Visit one context a cycle and take it once the steps of its last periods are stored
+  assign tail_next_slot = tail_slot_r[tail_pointer_r] + 1'b1;
+  assign tail_pick = tail_pending_r[tail_pointer_r]
+      && (!tail_first_step_r[tail_pointer_r] || step_valid_r[tail_pointer_r][tail_slot_r[tail_pointer_r]])
+      && (!tail_second_step_r[tail_pointer_r] || step_valid_r[tail_pointer_r][tail_next_slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_pointer_r <= '0;
+      tail_valid_r   <= '0;
+      relief_valid_r <= 1'b0;
+    end else begin
+      tail_pointer_r <= tail_pointer_r + 1'b1;
+      tail_valid_r   <= {tail_valid_r[TAIL_STAGES-2:0], tail_pick};
+      relief_valid_r <= tail_valid_r[TAIL_STAGES-1];
+    end
+    tail_ctx_r[0] <= tail_pointer_r;
+    for (int stage = 1; stage < TAIL_STAGES; stage++) begin
+      tail_ctx_r[stage] <= tail_ctx_r[stage-1];
+    end
+
+    // Read the saved offset and the steps of the last two periods
+    tail_offset_stage_r[0] <= tail_offset_r[tail_pointer_r];
+    tail_step_r[0] <= tail_first_step_r[tail_pointer_r] ?
+        step_r[tail_pointer_r][tail_slot_r[tail_pointer_r]] : '0;
+    tail_step_r[1] <= tail_second_step_r[tail_pointer_r] ? step_r[tail_pointer_r][tail_next_slot] : '0;
+
+    // Apply the steps as the generator does, one a stage
+    tail_offset_stage_r[1] <= limit_offset(
+        (OFFSET_W + 1)'(tail_offset_stage_r[0]) + (OFFSET_W + 1)'(tail_step_r[0])
+    );
+    tail_second_r <= tail_step_r[1];
+    tail_offset_stage_r[2] <= limit_offset(
+        (OFFSET_W + 1)'(tail_offset_stage_r[1]) + (OFFSET_W + 1)'(tail_second_r)
+    );
+
+    // Add the timing fraction and lower the need by the samples that the fixed bound leaves unused
+    tail_sum_r <= (OFFSET_W + 1)'({tail_fraction_r[tail_ctx_r[2]], 8'd0})
+        + (OFFSET_W + 1)'(tail_offset_stage_r[2]);
+    tail_relief_stage_r <= 2'(TAIL_MARGIN - EXACT_MARGIN) - 2'(tail_sum_r[OFFSET_W:16]);
+    relief_ctx_r <= tail_ctx_r[TAIL_STAGES-1];
+    relief_r <= tail_relief_stage_r;
+    relief_need_r <= tail_need_r[tail_ctx_r[TAIL_STAGES-1]] - 16'(tail_relief_stage_r);
+  end
+
+  // Drop a result whose burst was dispatched, replaced or given a new need since its pick
+  assign relief_valid = relief_valid_r && tail_pending_r[relief_ctx_r];
 
   // Keep timing steps until their segment starts
   always_ff @(posedge i_clk) begin
@@ -666,6 +795,7 @@ module pbd_symdp
       .i_fill_count   (active_fill_count),
       .i_fill_complete(active_fill_complete),
       .i_abort        (active_abort),
+      .i_tail_relief  (active_relief_r),
       .o_read_valid   (o_read_valid),
       .i_read_ready   (i_read_ready),
       .o_read         (o_read),

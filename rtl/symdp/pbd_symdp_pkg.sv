@@ -34,7 +34,10 @@ package pbd_symdp_pkg;
 
   // Sample margins around a symbol, in samples. The last symbol of a segment needs at most 11 samples
   // after its nominal position (one of timing offset, two of interpolation, eight of filter), so the
-  // datapath waits for 11 of the 12 tail samples that the pool stores.
+  // datapath waits for 11 of the 12 tail samples that the pool stores. Once the timing offset of a
+  // burst's last segment is known, its last symbol waits only for 10 samples past the integer part
+  // of its position.
+  localparam int EXACT_MARGIN = 10;
   localparam int HISTORY_MARGIN = FILTER_HISTORY_SAMPLES;
   localparam int TAIL_MARGIN = FILTER_TAIL_SAMPLES - 1;
   localparam int NEED_MARGIN = TAIL_MARGIN + 1;
@@ -79,6 +82,16 @@ package pbd_symdp_pkg;
       return TIMING_DELAY_W'(TIMING_DELAY_PERIODS);
     end
     return TIMING_DELAY_TABLE[period[4:0]];
+  endfunction
+
+  // Clamp a timing offset to one sample either way
+  function automatic logic signed [OFFSET_W-1:0] limit_offset(input logic signed [OFFSET_W:0] sum);
+    if (sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
+      return OFFSET_W'(OFFSET_LIMIT - 1);
+    end else if (sum < -(OFFSET_W + 1)'(OFFSET_LIMIT)) begin
+      return -OFFSET_W'(OFFSET_LIMIT);
+    end
+    return sum[OFFSET_W-1:0];
   endfunction
 
   // Phase smoother: line state, layout sums and gains

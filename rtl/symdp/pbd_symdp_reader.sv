@@ -31,6 +31,7 @@ module pbd_symdp_reader
     input logic [15:0] i_fill_count,
     input logic        i_fill_complete,
     input logic        i_abort,
+    input logic [ 1:0] i_tail_relief,
 
     // Pool read port
     output logic                         o_read_valid,
@@ -85,6 +86,7 @@ module pbd_symdp_reader
   logic lookahead_r;
   logic straight_r;
   logic [15:0] tail_base_r;
+  logic [15:0] tail_last_r;
   logic [7:0] uw_length_r;
   logic [8:0] pilot_pitch_r;
   logic [3:0] pilot_length_r;
@@ -148,6 +150,7 @@ module pbd_symdp_reader
       lookahead_r    <= i_lookahead;
       straight_r     <= i_straight;
       tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
+      tail_last_r    <= i_start_sample + 16'(TAIL_MARGIN) - 16'(i_tail_relief);
       early_last_r   <= i_first_word + 16'(EARLY_WORDS);
       uw_length_r    <= i_uw_length;
       pilot_pitch_r  <= i_pilot_pitch;
@@ -194,9 +197,10 @@ module pbd_symdp_reader
         plan_state_nxt = PLAN_WORD;
       end
 
-      // A period goes on only when the closing block of the next one is stored
+      // A period goes on only when the closing block of the next one is stored. The last
+      // segment of a burst ends at its exact last sample when the chunk was dispatched on it.
       PLAN_WORD: begin
-        plan_sum_nxt = tail_base_r + (plan_end_r << 1);
+        plan_sum_nxt = (plan_last_r ? tail_last_r : tail_base_r) + (plan_end_r << 1);
         if (plan_last_r) begin
           plan_next_length_nxt = '0;
         end else if (plan_data_left_r > 14'(pilot_pitch_r)) begin

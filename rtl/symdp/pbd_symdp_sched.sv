@@ -53,6 +53,11 @@ module pbd_symdp_sched
     input logic [15:0] i_save_need_count,
     input logic        i_save_burst_done,
 
+    // Exact need of a last segment
+    input logic        i_relief_valid,
+    input ctx_t        i_relief_ctx,
+    input logic [15:0] i_relief_need,
+
     // Aborted bursts ready to be closed
     output logic o_abort_valid,
     output ctx_t o_abort_ctx,
@@ -287,6 +292,9 @@ module pbd_symdp_sched
         in_flight_r[o_pick] <= 1'b1;
         started_r[o_pick]   <= 1'b1;
       end
+      if (i_relief_valid) begin
+        need_count_r[i_relief_ctx] <= i_relief_need;
+      end
       if (i_save) begin
         need_count_r[i_save_ctx] <= i_save_need_count;
         if (i_save_burst_done) begin
@@ -369,6 +377,12 @@ module pbd_symdp_sched
 
   a_abort_taken_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_taken |-> o_abort_valid);
+
+  // An exact need only lowers the fixed bound, by up to two samples
+  a_relief_lowers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_relief_valid && !i_save |-> i_relief_need <= need_count_r[i_relief_ctx]
+        && 17'(i_relief_need) + 17'd2 >= 17'(need_count_r[i_relief_ctx]));
 
   a_chunk_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -128,10 +128,18 @@ def main():
 
     fields = ["uw_length", "pilot_pitch", "pilot_length", "data_symbols", "pilot_blocks", "total_symbols",
               "sample_count", "start_sample", "timing_fraction", "frequency", "phase", "gain", "uw_index",
-              "end_time", "rate_k", "words", "modulation"]
+              "end_time", "rate_k", "words", "modulation", "exact_need"]
     with open(os.path.join(out_dir, "bursts.hex"), "w") as fb:
         for index, case in enumerate(CASES):
             burst, samples_i, samples_q, symbols = make_burst(case, uw_table, taps, index)
+
+            # Run the reference chain and find the last sample that the last symbol uses
+            offsets = []
+            kinds, segments, dp = model.datapath(samples_i, samples_q, burst, taps, GARDNER_GAIN, offsets)
+            last_position = (burst["start_sample"] << 16) + (burst["timing_fraction"] << 8) + \
+                ((burst["total_symbols"] - 1) << 17) + offsets[-1]
+            # The interpolator reads y[m + 2], and the filter reaches half its taps beyond that
+            burst["exact_need"] = (last_position >> 16) + 2 + model.MF_TAPS // 2
             for name in fields:
                 fb.write(hex_line(burst[name], 8) + "\n")
 
@@ -147,8 +155,6 @@ def main():
                         word |= sample << (24 * j)
                     f.write(hex_line(word, 24) + "\n")
 
-            # Run the reference chain
-            kinds, segments, dp = model.datapath(samples_i, samples_q, burst, taps, GARDNER_GAIN)
             tr = model.tracking(dp, kinds, segments, burst, uw_table[burst["uw_index"]])
             pilot_only = tr
             if burst["modulation"] == 2:

@@ -9,7 +9,7 @@ module pbd_symdp_tb;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
-  localparam int FIELDS = 17;
+  localparam int FIELDS = 18;
   localparam int TOLERANCE = 0;
   localparam int CASES = 19;
   localparam int NOISE_BURST = 18;
@@ -34,6 +34,7 @@ module pbd_symdp_tb;
   localparam int F_RATE = 14;
   localparam int F_WORDS = 15;
   localparam int F_MODULATION = 16;
+  localparam int F_EXACT_NEED = 17;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -260,6 +261,9 @@ module pbd_symdp_tb;
   int job_chunks_open[MAX_JOBS];
   bit job_in_chunk[MAX_JOBS];
   longint job_last_sample_time[MAX_JOBS];
+  longint job_exact_sample_time[MAX_JOBS];
+  int job_dispatch_fill[MAX_JOBS];
+  bit exact_need;
   longint job_done_time[MAX_JOBS];
   int job_max_error[MAX_JOBS];
   real job_radial_sum[MAX_JOBS];
@@ -365,6 +369,8 @@ module pbd_symdp_tb;
     job_chunks_open[j]      = 0;
     job_in_chunk[j]         = 0;
     job_last_sample_time[j] = -1;
+    job_exact_sample_time[j] = -1;
+    job_dispatch_fill[j] = -1;
     job_done_time[j]        = -1;
     job_max_error[j]        = 0;
     job_radial_sum[j]       = 0.0;
@@ -380,6 +386,7 @@ module pbd_symdp_tb;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/symdp/cases";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     sample_fill = $test$plusargs("sample_fill");
+    exact_need = $test$plusargs("exact_need");
     if (!$value$plusargs("fill_scale=%d", fill_scale)) fill_scale = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
@@ -442,6 +449,9 @@ module pbd_symdp_tb;
         add_job(6, 7, 20, 12, 0, -1);
         job_abort_at[1] = 300;
         add_job(3, 8, 40, 0, 0, -1);
+        // Add a burst whose last needed sample opens its pool word, because the exact need of
+        // the other last segments ends on a closed word
+        if (sample_fill) add_job(7, 9, 60, 12, 0, -1);
       end
       "abort_reuse": begin
         // The second burst takes the context of the aborted first one once it is reported
@@ -657,6 +667,11 @@ module pbd_symdp_tb;
               2 * (int'(field(job_burst[j], F_TOTAL)) - 1) + 11;
           if (job_last_sample_time[j] < 0 && job_fill_samples[j] > last_needed) begin
             job_last_sample_time[j] = cycle;
+          end
+          // The model gives the last sample that the last symbol uses at its own timing offset
+          if (job_exact_sample_time[j] < 0
+              && job_fill_samples[j] > int'(field(job_burst[j], F_EXACT_NEED))) begin
+            job_exact_sample_time[j] = cycle;
           end
           job_fill_next[j] = cycle + (sample_fill ?
               (job_fill_period[j] * fill_scale + 3) / SAMPLES_PER_WORD : job_fill_period[j]);
@@ -1153,6 +1168,11 @@ module pbd_symdp_tb;
       if (u_symdp.dispatch) begin
         dispatch_cycle = cycle;
         waiting_first  = 1;
+        for (int j = 0; j < job_count; j++) begin
+          if (job_accepted[j] && job_ctx[j] == int'(u_symdp.sched_pick)) begin
+            job_dispatch_fill[j] = job_fill_samples[j];
+          end
+        end
       end
       if (waiting_first && u_symdp.issue) begin
         lead_cycles += cycle - dispatch_cycle;
@@ -1525,6 +1545,27 @@ module pbd_symdp_tb;
     if (test_name == "latency") begin
       $display("measure: last sample of the burst to its last tracked symbol %0d cycles",
                job_done_time[0] - job_last_sample_time[0]);
+      $display("measure: exact last sample of the burst to its last tracked symbol %0d cycles",
+               job_done_time[0] - job_exact_sample_time[0]);
+    end
+
+    // Expect the last chunk on the last sample that the model's last symbol uses, below the
+    // fixed bound of 11 samples past its nominal position
+    if (exact_need) begin
+      int exact, bound;
+      exact = int'(field(job_burst[0], F_EXACT_NEED)) + 1;
+      bound = int'(field(job_burst[0], F_START)) + 2 * (int'(field(job_burst[0], F_TOTAL)) - 1) + 12;
+      $display("last chunk dispatched at a fill of %0d samples, exact need %0d, fixed bound %0d",
+               job_dispatch_fill[0], exact, bound);
+      if (exact >= bound) begin
+        $display("ERROR: the burst's last symbol needs the fixed bound, so the case misses the exact need");
+        errors++;
+      end
+      if (job_dispatch_fill[0] < exact || job_dispatch_fill[0] >= bound) begin
+        $display("ERROR: last chunk dispatched at %0d samples, expected %0d", job_dispatch_fill[0],
+                 exact);
+        errors++;
+      end
     end
     $display("%0d reads of open pool words", open_reads);
     if (sample_fill && open_reads == 0) begin
