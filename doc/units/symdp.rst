@@ -43,11 +43,18 @@ the segment. The 11 samples cover one sample of timing offset, two of
 interpolation and eight of filter. The segment is in the pool when the fill
 holds ``start_sample + 2*n_last + 12`` samples. The scheduler compares this
 count for segment ``g + 1``, or for *g* when it is the last, with the last
-``pool_fill_t`` for the context.
+``pool_fill_t`` for the context. A notice whose generation differs from the one in the burst's broadcast belongs
+to an earlier burst of the context and is ignored. ``samples`` is taken as the number of samples of the burst
+stored so far (samples ``0 .. samples-1`` can be read, and a word can be read
+when it holds one of them), and ``complete`` as all ``sample_count`` samples
+stored. The word that holds the last needed sample can be open, so the reader
+reads it with zeros or later samples above the count. The datapath uses no
+sample past ``m + 10`` for a symbol at integer position ``m`` (``m = P >> 16``, see Datapath
+arithmetic), and every pass reads its samples afresh, so an open word never changes a symbol.
 
 The last segment *L* of a burst is waited for exactly once its timing offset is known. Its last
-symbol uses samples up to ``m + 10``, where ``m = P(n_last) >> 16`` (see Datapath arithmetic),
-so the segment is in the pool when the fill holds ``m + 11`` samples. This is one sample fewer
+symbol uses samples up to ``m + 10``, where ``m = P(n_last) >> 16``, so the segment is in the
+pool when the fill holds ``m + 11`` samples. This is one sample fewer
 than the fixed bound when the timing fraction and the offset of the segment add up to less than
 one sample, and two fewer when they add up to less than zero. The offset of *L* is the offset
 saved at the end of the chunk before, with the stored steps of the periods from the next one up
@@ -59,15 +66,9 @@ period ``L - 1`` or *L*, visits one such context a cycle, and once the steps it 
 lowers the scheduler's count to ``m + 11`` about six cycles later. A chunk dispatched on the
 lowered count reads the words of *L* only up to the word that holds sample ``m + 10``. Until
 then, and for the first chunk, whose offset depends on steps of the chunk itself, the fixed
-bound stays in force. A notice whose generation differs from the one in the burst's broadcast belongs
-to an earlier burst of the context and is ignored. ``samples`` is taken as the number of samples of the burst
-stored so far (samples ``0 .. samples-1`` can be read, and a word can be read
-when it holds one of them), and ``complete`` as all ``sample_count`` samples
-stored. The word that holds the last needed sample can be open, so the reader
-reads it with zeros or later samples above the count. The datapath uses no
-sample past ``m + 10`` for a symbol at integer position ``m``, and
-every pass reads its samples afresh, so an open word never changes a symbol.
-The reader then extends the chunk segment by
+bound stays in force.
+
+After the dispatch, the reader extends the chunk segment by
 segment, as long as the samples of the segment after the next are in the pool
 (or the next is the last) when it finishes reading the current one. The reader compares the
 fill with the fixed bound of a segment, and with ``m + 11`` for the last segment only in a chunk
@@ -583,10 +584,11 @@ a burst after its acquisition.
    * - The same from sample ``start_sample + 2*n_last + 11``, the fixed bound
        (``latency_sample_fill``)
      - 875 (1,003 with the fixed bound)
-   * - Eight bursts whose last samples arrive in the same cycle at 2.34 Mbaud
-       (last periods of 2 to 271 symbols), worst of the eight from last sample
-       to last tracked symbol (``eight_ends``)
-     - 2,718
+   * - Eight bursts whose samples ``start_sample + 2*n_last + 11`` arrive in the same cycle at
+       2.34 Mbaud (last periods of 2 to 271 symbols), worst of the eight from that sample to the
+       last tracked symbol (``eight_ends``)
+     - 2,249 (2,718 with the fixed bound, because the exact need moves some last chunks a pool
+       word earlier)
    * - Eight bursts whose last periods of 271 symbols end in the same cycle at
        2.34 Mbaud, first and last of the eight from last sample to last tracked
        symbol (``eight_worst``)

@@ -206,7 +206,10 @@ module pbd_symdp
   logic signed [OFFSET_W-1:0] tail_offset_stage_r[3];
   logic signed [STEP_W-1:0] tail_step_r[2];
   logic signed [STEP_W-1:0] tail_second_r;
+  // Only the whole samples of the sum are used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [OFFSET_W:0] tail_sum_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] tail_relief_stage_r;
   logic relief_valid_r;
   logic relief_valid;
