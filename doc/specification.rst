@@ -258,8 +258,8 @@ iterations.
 
    * - Step
      - Cycles
-   * - Last sample that the datapath needs (11 samples of 128 cycles) and its fill notice
-     - 1,430
+   * - Last sample that the datapath needs (10 samples of 128 cycles) and its fill notice
+     - 1,302
    * - Last chunk of one burst through the datapath and tracking, the last two periods
        rotated after the closing block (``eight_worst`` in ``dv/unit/symdp``, longest period)
      - 1,003
@@ -337,8 +337,9 @@ third column is the saving expected from work on the step that is not yet in the
 The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
 position (timing fraction and timing offset of the last period included), and the datapath
 waits for exactly that sample once the offset of the last period is known (Chunks in
-:doc:`units/symdp`). The sample then lies 10 samples after the input cycle of the last symbol
-for every timing. Before, the datapath waited for sample ``start_sample + 2 n + 11``, which a
+:doc:`units/symdp`). The sample then lies at most 10 samples after the input cycle of the
+last symbol, and 9 when the symbol centre lies between two samples, as in the measured runs
+below. Before, the datapath waited for sample ``start_sample + 2 n + 11``, which a
 burst whose last symbol centre lies on a sample, with a timing estimate at or just above it,
 put 11 samples after, and the step took 1,430 cycles (4,908 in all). The open-word write
 removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
@@ -496,6 +497,62 @@ with ``TESTS_FILE`` naming a file that lists the test and ``scripts/run_tests.sh
    * - Total, against 4,800
      - 4,616
      - 4,719
+
+The datapath now waits for the exact last sample of the last segment. The runs below were made
+with ``TESTS_FILE=long_tests scripts/run_tests.sh --jobs 1 --only dv/top:NAME``, one test at a
+time. ``idle_latency_worst`` was run on the design just before that change and on the design
+with it, and the two others only with it. The first step of ``idle_latency_worst`` shows the
+sample saved, and the decode of that burst converges in its tenth iteration.
+
+.. list-table:: Measured idle latency with the exact last-segment wait (cycles)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Step
+     - ``idle_latency_worst`` before
+     - ``idle_latency_worst``
+     - ``idle_latency_limit_word_edge``
+     - ``idle_latency_limit_long_period``
+   * - Samples until the pool notices the last sample that the datapath needs
+     - 1,302
+     - 1,174
+     - 1,174
+     - 1,174
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 70
+     - 70
+     - 71
+     - 70
+   * - Look-ahead block and last two periods through the datapath and tracking
+     - 935
+     - 935
+     - 838
+     - 935
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,344
+     - 2,344
+     - 2,286
+     - 2,286
+   * - Result to the Es/N0 estimate taken by the output unit
+     - 46
+     - 46
+     - 70
+     - 70
+   * - Report written
+     - 10
+     - 13
+     - 14
+     - 12
+   * - Total, against 4,800
+     - 4,741
+     - 4,616
+     - 4,487
+     - 4,581
 
 
 Es/N0 estimate spread
