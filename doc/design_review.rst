@@ -254,3 +254,82 @@ Second set of cases
        ``unit_timeplan:random_closing``, and the assertions ``a_free_closed`` and
        ``a_allocate_closed`` of ``pbd_timeplan_contexts`` in every test that holds the unit
      - all pass
+
+Review of the open pool words
+-----------------------------
+
+The change that lets a slow carrier's open pool word be read before it is complete, with the
+fill counted in samples, was reviewed from its specification alone before it was built. The
+reviewer had the requirements, the plan and the changed pages of the unit specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 7 23 24 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+     - State
+   * - P1
+     - The idle worst case at rate 7 (last period of 256 data symbols and a block of 15, last
+       symbol centre on a sample, final parity check over every row) adds up to 4,898 cycles,
+       and the budget's summary row showed a figure that counted a saving not yet built.
+     - high
+     - The budget states the design's own figure and the miss. The ready test of a burst's
+       last segment waits for the exact last needed sample once the timing offset of that
+       segment is known, which removes one sample of wait (128 cycles at rate 7).
+     - ``long:idle_latency_worst``, ``long:idle_latency_limit_word_edge``,
+       ``long:idle_latency_limit_long_period``, ``unit_symdp:latency``
+     - see :doc:`known_issues`
+   * - P2
+     - A decode without a codeword whose only failing row is the last one checked also runs the
+       full parity check, and then took the combined Es/N0 path (70 cycles), longer than the
+       decoder-aided one.
+     - medium
+     - The combined estimate is formed when the burst's sums are stored, so its report follows
+       the engine result within 4 cycles.
+     - ``unit_demap:esn0_combined_latency``, ``unit_demap:esn0_combined_early_result``
+     - both pass
+   * - P3
+     - The budget's summary table and the datapath page's latency table disagreed with the
+       detailed worst case.
+     - medium
+     - The summary refers to the detailed table, and the datapath page gives only its own step.
+     - documents only
+     - no test
+   * - P4
+     - The eight-burst figure (about 12,100 cycles) was below what its own steps give.
+     - medium
+     - Stated as about 13,000 cycles with its arithmetic.
+     - ``long:full_load_latency``, ``long:full_load_latency_long_period``
+     - both pass
+   * - P5
+     - An open-word write queued just before its burst's ``release_all`` is taken after a freed
+       page has gone to another burst, and overwrites that burst's word.
+     - medium
+     - Storing stops when the release engine takes the release, before any page is freed, and a
+       queued write of a burst that no longer stores is dropped when it is taken.
+     - ``unit_pool:open_word_release``
+     - pass
+   * - P6
+     - ``complete`` and "page finished" fired on the first open write of a burst's last word,
+       so a symbol could depend on read timing and a page could be freed with samples still due.
+     - medium
+     - Both are defined on the sample count.
+     - ``unit_pool:open_word_walk`` and the fill check of every pool test
+     - pass
+   * - P7
+     - The bandwidth text said the higher write rate occurs once; it recurs at every slow window
+       end (136 of every 255 samples).
+     - low
+     - Text and figures corrected (peak about 0.53 writes a cycle).
+     - ``unit_pool:open_word_bandwidth``, ``top:full_rate_open_word``
+     - both pass
+   * - P8
+     - The datapath's ready rule still said "every word of its next segment".
+     - low
+     - Stated in samples.
+     - documents only
+     - no test

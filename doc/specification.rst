@@ -322,17 +322,18 @@ third column is the saving expected from work on the step that is not yet in the
      - 2,344
      - 0
      - 2,344
-   * - Result to the Es/N0 estimate, combined (70) or decoder-aided with its refit (60)
-     - 70
-     - 10
+   * - Result to the Es/N0 estimate, decoder-aided with its refit (60), or a combined
+       estimate formed before the result (4)
+     - 60
+     - 0
      - 60
    * - Report written
      - 10
      - 0
      - 10
    * - Total, against 4,800
-     - 4,780
-     - 60
+     - 4,770
+     - 50
      - 4,720
 
 The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
@@ -346,14 +347,15 @@ put 11 samples after, and the step took 1,430 cycles (4,908 in all). The open-wo
 removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
 
 The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
-:doc:`units/symdp`), which overlapping the restart with the block is expected to save. Forming
-the combined Es/N0 estimate as soon as a burst's sums are stored is expected to cut the 70
-cycles from result to estimate of a burst without a codeword to about 10. The step then takes
-the decoder-aided 60 cycles, because that estimate needs the engine's disagreement sum, so the
-saving here is 10 cycles.
+:doc:`units/symdp`), which overlapping the restart with the block is expected to save. Setting
+up the restart while the block is read saved 2 of them, and the rest is not built. The combined
+Es/N0 estimate of a burst without a codeword is formed as soon as the burst's sums are stored,
+so its report follows the engine result within 4 cycles (``esn0_combined_latency`` in
+``dv/unit/demap``). The step therefore takes the decoder-aided 60 cycles, because that estimate
+needs the engine's disagreement sum.
 
-The design as it is takes 4,780 cycles in this case, a margin of 20 cycles, and with both
-savings in place the budget is 4,720, a margin of 80 cycles. The exact wait needs the timing
+The design as it is takes 4,770 cycles in this case, a margin of 30 cycles, and with the restart
+overlapped the budget is 4,720, a margin of 80 cycles. The exact wait needs the timing
 steps of the last two periods stored before the last samples arrive, and at rate 7 they come
 from segments that left rate recovery long before. The first chunk of a burst of one or two
 periods, and a last chunk whose steps are still on their way, wait for the fixed bound, one
@@ -404,106 +406,15 @@ Measured idle latency
 
 The idle-decoder runs of ``make long`` print the timeline of their burst, because
 ``dv/top/long_tests`` gives them ``+timeline``. The table below splits the latency of three of
-them, run on the design at commit 329582b. Each step is counted from the end of the step above
-it, and the first from the input cycle of the last symbol as defined under Budgets. All three
-bursts are QPSK at rate 7 with A = 1,896, and each decode runs 10 iterations of 42 rows and ends
-with CRC fail. That design waited for the whole pool word, and the second table gives the two
-runs that missed 4,800 cycles again with the open-word writes of the pool.
-
-.. list-table:: Measured idle latency (cycles)
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Step
-     - ``idle_latency_limit``
-     - ``idle_latency_limit_word_edge``
-     - ``idle_latency_limit_long_period``
-   * - Samples until the pool notices the last word that the datapath needs
-     - 1,302
-     - 1,686
-     - 1,686
-   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
-     - 79
-     - 79
-     - 78
-   * - Look-ahead block and last two periods through the datapath and tracking
-     - 831
-     - 831
-     - 941
-   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
-     - 34
-     - 34
-     - 34
-   * - Decode, acceptance to result
-     - 2,286
-     - 2,286
-     - 2,286
-   * - Result to the Es/N0 estimate taken by the output unit
-     - 70
-     - 70
-     - 70
-   * - Report written
-     - 8
-     - 10
-     - 7
-   * - Total, against 4,800
-     - 4,610
-     - 4,996
-     - 5,102
-
-The datapath needs the samples up to 11 after the nominal sample of the last symbol, and the
-pool holds whole words of four samples, so the word that holds the last of them fills 0 to 3
-samples later. At rate 7 that adds up to 384 cycles, and the notice follows the last sample by
-about 22 cycles. ``idle_latency_limit`` has the best case, in which that sample ends its word.
-``idle_latency_limit_word_edge`` is the same burst with the timing one sample later, so that the
-sample opens its word, the worst case. The long-period burst has the worst case too, and its
-last chunk holds 557 symbols (a block of 15, then two periods of 271) against 460 (a block of 4,
-then periods of 260 and 196), which costs 110 cycles more. The decode step is 10 cycles longer
-than the settled decode under Timing in :doc:`units/ldpc`, because these decodes end without a
-codeword and run the final parity check up to its first odd row.
-
-The pool now writes the open word at every sample at the end of a slow window (Open words in
-:doc:`units/ingest`), so the notice follows the last needed sample by about 22 cycles wherever
-that sample falls in its word. The runs below were made on the design at commit 97ecf63, each
-with ``TESTS_FILE`` naming a file that lists the test and ``scripts/run_tests.sh --only dv/top``.
-
-.. list-table:: Measured idle latency with open-word writes (cycles)
-   :header-rows: 1
-   :widths: 58 21 21
-
-   * - Step
-     - ``idle_latency_limit_word_edge``
-     - ``idle_latency_limit_long_period``
-   * - Samples until the pool notices the last sample that the datapath needs
-     - 1,302
-     - 1,302
-   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
-     - 79
-     - 78
-   * - Look-ahead block and last two periods through the datapath and tracking
-     - 831
-     - 941
-   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
-     - 34
-     - 34
-   * - Decode, acceptance to result
-     - 2,286
-     - 2,286
-   * - Result to the Es/N0 estimate taken by the output unit
-     - 70
-     - 70
-   * - Report written
-     - 14
-     - 8
-   * - Total, against 4,800
-     - 4,616
-     - 4,719
-
-The datapath now waits for the exact last sample of the last segment. The runs below were made
-with ``TESTS_FILE=long_tests scripts/run_tests.sh --jobs 1 --only dv/top:NAME``, one test at a
-time. ``idle_latency_worst`` was run on the design just before that change and on the design
-with it, and the two others only with it. The first step of ``idle_latency_worst`` shows the
-sample saved, and the decode of that burst converges in its tenth iteration.
+them. Each step is counted from the end of the step above it, and the first from the input cycle
+of the last symbol as defined under Budgets. All three bursts are QPSK at rate 7 with A = 1,896.
+The decode of ``idle_latency_worst`` converges in its tenth iteration, and the two others run 10
+iterations of 42 rows and end with CRC fail. The runs were made one at a time with
+``TESTS_FILE=long_tests scripts/run_tests.sh --jobs 1 --only dv/top:NAME`` on the design of
+commit 8447ecb, and ``idle_latency_worst`` also on the design just before the exact
+last-segment wait. That design did not yet form the combined Es/N0 estimate before the engine
+result, so the two runs without a codeword show 70 cycles from result to estimate, where the
+current design takes 4 (``esn0_combined_latency`` in ``dv/unit/demap``).
 
 .. list-table:: Measured idle latency with the exact last-segment wait (cycles)
    :header-rows: 1
