@@ -16,10 +16,6 @@ Failing tests
 
    * - Test
      - Figure and cause
-   * - ``unit_symdp:throughput_full_pitch1``, ``unit_symdp:throughput_full_pitch4``
-     - 0.103 symbols a busy cycle at pitch 1 and 0.199 at pitch 4 at the full input rate,
-       against 0.5, because every pilot block costs about 30 cycles in tracking (Limitations in
-       :doc:`units/symdp`).
    * - ``unit_demap:esn0_combined_accuracy_8psk_5db``
      - 95th percentile of 0.61 dB over 96 bursts that do not converge (0.50 dB over 500 in
        ``esn0_study.py``) against 0.5 dB, where 1.96 times the Cramér-Rao bound is 0.48 dB.
@@ -34,26 +30,14 @@ Failing tests
        because the combined estimate keeps whole-burst sums. The 95th percentile misses at QPSK
        3, 13 and 15 dB, 8PSK 6 and 13 to 15 dB (0.52 to 0.63 dB) and 16APSK 9 and 13 to 15 dB
        (0.53 to 0.62 dB). The misses at 3, 6 and 9 dB come from spread at the Cramér-Rao edge.
-   * - ``top:pitch_throughput_short_255``
-     - The third pitch-1 burst of carrier 3 (tag 0x3432) gets its verdict after 15,752 cycles
-       against 15,000, because pitch-1 periods fall below the input rate (first row). Every
-       Es/N0 report before it lies within 11.59 to 12.09 dB at 12 dB.
-   * - ``top:idle_latency_limit_long_period`` (``make long``)
-     - 5,102 cycles at commit 16d8b5a against 4,800 (latency field 5,308), A = 1,896,
-       E = 9,728. Against ``idle_latency_limit`` it loses 384 cycles because the last needed
-       sample opens its pool word and 110 because its last chunk holds 97 symbols more (Budgets
-       in :doc:`specification`).
-   * - ``top:idle_latency_limit_word_edge`` (``make long``)
-     - 4,996 cycles at commit 16d8b5a against 4,800, 386 more than ``idle_latency_limit``,
-       because the last needed sample opens its pool word. A last period of 196 symbols meets
-       the target only when that sample falls late in its word.
 
-``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The long
-runs were last made at commit 16d8b5a, apart from ``idle_latency_limit_short_pitch`` (commit
-8af997a) and ``full_load_latency_long_period`` (commit f675752). The RTL has since changed in
-the debug gates, the pool's overrun outcome, the time plan's context release, the datapath's
-abort handling and the detector's peak readback, and the long runs have not been repeated on
-it.
+``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
+``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
+``idle_latency_worst``, ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period``
+at commit 8447ecb, ``full_load_latency`` and ``full_load_latency_long_period`` at commit
+97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a. The RTL has changed in every unit
+from the pool to the demapper since commit 16d8b5a, so the other long runs, the Es/N0 sweeps
+and ``make loss`` have not been repeated on it.
 
 Targets not met
 ---------------
@@ -77,42 +61,52 @@ Targets not met
        the 1,128 known symbols is 0.43 dB at 0 dB, 0.35 dB at 3 dB and at most 0.30 dB from
        6 dB, so their misses come from the receiver's own error on the tracked symbols (wrong
        decisions, whole-burst sums, and about 0.3 dB of error vector magnitude loss from the
-       pilot estimate at QPSK 0 dB in ``phase_study.py``).
+       pilot estimate at QPSK 0 dB in ``phase_study.py``). A refit of each segment's gain on the
+       decoded symbols is specified but not built (Refit over decoded symbols in
+       :doc:`units/demap`). In ``decoded_study.py`` (200 bursts a point) it meets both statistics
+       at every converged point, QPSK 0 dB at the edge (0.50 dB against 1.96 times the bound,
+       0.44 dB), and 14 and 15 dB read 0.10 to 0.19 dB low from the datapath's own error floor.
+       It needs a 288-kbit symbol store and adds about 300 cycles to a converged report, which
+       the idle budget cannot take today. A known-symbol refit of bursts that do not converge
+       gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Missed at the longest pilot period and at a word edge (failing tests above). No idle
-       run decodes a codeword that converges in the tenth iteration, whose final parity check
-       covers every row (2,344 cycles in the engine testbench against 2,286 at the top level),
-       and the decoder-aided Es/N0 path after such a decode has not been timed at the top level.
-   * - Idle latency, savings found but not built
-     - About 300 cycles are missing at the longest period. Writing a slow carrier's open pool
-       word at every sample near a burst's end would save up to 384 cycles at rate 7, but it
-       changes the ingest, the pool, the fill notice and the datapath's ready test and needs a
-       design review. Forming the combined Es/N0 estimate early would save about 65 cycles, an
-       overlapped restart after the look-ahead block at most 54, and two symbols a cycle through
-       the last two periods about 135.
+     - Met in every measured run, but the budget of the worst case has a margin of 30 cycles
+       only (4,770 cycles, Worst case with idle decoders in :doc:`specification`). That case,
+       a last symbol centre on a sample with a timing estimate just above it, has not been run,
+       and the measured runs need one sample less (``idle_latency_worst`` 4,616 cycles). The
+       first chunk of a burst of one or two periods and a last chunk whose timing steps are still
+       on their way wait one sample longer than the budget. An overlapped restart after the
+       look-ahead block (about 48 cycles) is not built.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
        does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
        the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
    * - Timing at 600 MHz (``make synth``, commit f675752)
-     - Not closed: 2,811,175 cells, 438 macros, 630,178 um^2, WNS -204.6 ps, TNS -12,938.0 ps.
-       All 72 failing endpoints are write enables of the 36 ``fakeregfile_64x64`` tiles of an
-       LDPC engine's APP memory (-204.6 ps in engine 1, -154.8 ps in engine 0), where one
-       ``AO21x1`` drives all 36 macro pins in 1,170 ps because synthesis builds no buffer tree
-       into the kept RAM wrapper. The fix to try is a write enable registered once per tile, or
-       a buffer tree in the wrapper. The RTL merged after commit f675752 has not been
-       synthesized as a whole. Cells by unit: LDPC engines 452,781 and 450,159, detector
+     - Not shown: 2,811,175 cells, 438 macros, 630,178 um^2, WNS -204.6 ps, TNS -12,938.0 ps.
+       All 72 failing endpoints were write enables of the 36 ``fakeregfile_64x64`` tiles of an
+       LDPC engine's APP memory, where one ``AO21x1`` drove all 36 macro pins. The write enables
+       and columns of the APP and hard-decision tiles now have a register for every group of
+       three tiles, and the Q buffer's enables and addresses come from registers
+       (``dv/unit/ldpc_macros/write_pins.py`` checks the drivers). ``pbd_ldpc_decoder`` alone
+       then has +58.2 ps from registers and +1,459 ps at the write pins, against -122.8 ps from
+       the verdict register before (WNS -239.4 ps over 32 endpoints, all from its input ports,
+       ``scripts/synth.sh pbd_ldpc_decoder``, commit 6189f49). The design has not been
+       synthesized as a whole since commit f675752, and the tracking, datapath, pool and
+       demapper changes made since are timed only as listed under Synthesis of units and
+       Weaknesses. Cells by unit: LDPC engines 452,781 and 450,159, detector
        531,372, symbol datapath 257,915, rate recovery 223,568, coarse estimator 160,077,
        demapper 155,144, pool 138,592, tracking 129,325, output 76,278, time plan 73,836, ingest
        29,228, top level with flattened units 132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826).
        Synthesis took 3 hours 15 minutes at a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours
        23 minutes.
    * - Layout of every unit
-     - Only ``pbd_decsched`` has been laid out (Layout below).
+     - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
+       port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
    * - ``make check`` on two cores
-     - Not measured at commit fd47514, which adds about 400 CPU-seconds of tests to the
-       two-core run of commit 3104f69 in the README.
+     - Not measured since commit 3104f69 (54 minutes). The tests added since then take about
+       1,000 CPU-seconds more, and the figure for the current design is estimated from the CPU
+       time of the eight-core run in the README.
 
 .. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
 
@@ -209,11 +203,18 @@ c8ae8b2). Other commits were not recorded.
    ``pbd_output``      75,742   11,354       +170      0          report base port into the address adder
    ``pbd_decsched``    13,150   1,731        +617      0          ``i_job_valid`` into the queue slots
    ``pbd_csr``         32,414   4,147        +285      0          ``s_apb_paddr`` into the read data register
-   ``pbd_track``       173,996  32,834       +55       0          ``i_dd_gain`` port into the gain multiplier
+   ``pbd_track``       261,488  45,166       see text  see text   register to register +201.9 ps (commit 25b3499)
    ``pbd_debug``       24,532   3,824        +342      0          ``i_address`` into the granularity registers
    ``pbd_raterec``     254,558  153,256      +40       0          engine read buffer input to the macro address
    ``pbd_ldpc``        454,027  101,365      +85       0          macro write addresses
    ==================  =======  ===========  ========  =========  ================================================
+
+``pbd_track`` was run again after the streamed smoother gains (commit 25b3499): every endpoint
+meets 600 MHz, and the worst path from a register has +201.9 ps. ``pbd_track_gains`` alone
+fails on 8 paths from its ``i_pilot_pitch`` port (-62.8 ps at the 40% input delay), which
+``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone (431,903 cells, one core) is
+under Timing at 600 MHz above. The new datapath, pool and demapper logic of the
+last changes has not been synthesized (Weaknesses).
 
 Layout
 ------
@@ -230,9 +231,26 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
      - Meets the layout target with 13,854 cells and 1,856 um^2 at 43%, but detailed routing
        was stopped twice for memory and resumed with ``RESUME=1``, so the run was not made in
        one piece. The detailed router peaked at 4.9 GB.
+   * - ``pbd_csr``
+     - First attempt (``NUM_CORES=4 make pnr UNIT=pbd_csr``, commit 3e44635): 37,625 cells,
+       4,728 um^2 at 46%, every net routed, 0 DRC and 0 antenna violations, hold met at BC
+       (+20.3 ps), setup missed at WC by -48.2 ps (TNS -817.8 ps). Every failing path starts at
+       ``i_rst_n``: hold repair put a chain of about 13 buffers on the port, because its 20 ps
+       minimum input delay is measured against an ideal clock while the flops see about 213 ps
+       of clock tree, and the reset tree then misses setup. In ``pbd_top`` the unit's reset
+       comes from its own pipeline register on the same clock tree. The layout flow has no
+       gate-level row for ``pbd_csr``. Detailed routing took 93 minutes at up to 12 GB.
+   * - ``pbd_debug``
+     - First attempt (same command and commit): stopped in clock tree synthesis, where hold
+       repair found 2,354 endpoints with hold violations and stopped at the flow's buffer limit
+       after 5,210 buffers. The cause is the one of ``pbd_csr``, on the unit's many input ports.
+       The next attempt must model the unit's input and reset ports as launched from the same
+       clock tree (for example with a virtual clock whose source latency is the unit's clock
+       insertion delay), with the reason written in the SDC.
    * - ``pbd_ingest``
      - Not laid out. Its gate-level settings and port wrapper are in place, and its 4,288 um^2
-       of cells and about 900 port bits fit the default floorplan (a core of about 104 um).
+       of cells and about 900 port bits fit the default floorplan (a core of about 104 um). The
+       open-word change of the pool did not touch ``pbd_ingest``.
    * - ``pbd_detect``, ``pbd_ldpc``, ``pbd_symdp``, ``pbd_raterec``, ``pbd_coarse``,
        ``pbd_demap``, ``pbd_output``
      - Not laid out. A layout of 60,000 cells needs about 18 GB, and these machines have
@@ -293,13 +311,24 @@ Weaknesses
        ticks (about 30% of the two engines), because the capacity rule counts live bursts on
        both sides of a burst's end. A plan posted in end-time order may do so in any 18,200.
    * - Datapath
-     - Pitch-1 bursts run at 0.082 symbols a busy cycle and pitch-32 bursts at 0.63
-       (``unit_symdp:throughput_pitch1``, ``throughput_pitch32``), and a burst holds at most 255
-       pilot blocks.
+     - With every sample already in the pool, pitch-1 bursts run at 0.45 symbols a busy cycle
+       and pitch-32 bursts at 0.69 (``unit_symdp:throughput_pitch1``, ``throughput_pitch32``),
+       and a burst holds at most 255 pilot blocks. At the full input rate every pitch keeps up,
+       pitch 1 with one-symbol pilot blocks only just (0.503, ``throughput_full_pitch1_pilot1``).
    * - Datapath
-     - The last chunk of a slow burst takes 1,014 cycles to leave tracking
+     - The last chunk of a slow burst takes 1,002 cycles to leave tracking
        (``unit_symdp:latency``) against the plan's estimate of about 530, because its last two
        periods are read after its last samples (Performance in :doc:`units/symdp`).
+   * - Datapath
+     - Three new paths hold more than one add in a stage and have not been synthesized: the
+       reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
+       the symbol generator's choice of one of 16 stored timing steps into an add and the offset
+       clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
+       five-stage pipeline that is covered by simulation only, and every testbench burst gains
+       exactly one sample from it.
+   * - Datapath
+     - ``pbd_fifo`` keeps ``o_ready`` and ``o_valid`` high during ``i_flush`` while it drops the
+       beat. The only flush in use comes with no read outstanding.
    * - Datapath
      - The release spacing that the time plan's latency bound needs is measured only for eight
        bursts ending together at 2.34 Mbaud. The bound does not cover a run's first chunk
@@ -311,6 +340,14 @@ Weaknesses
        raised an abort after the last period was taken up. Only ``unit_symdp:abort_end_*``
        sweeps that rule, and the withdrawal of an abort offer at the save of a finished burst
        is not shown to be needed.
+   * - Tracking
+     - The line update takes 4 cycles a block, so periods of two symbols run at the input's rate
+       with no margin, and tracking grew from 173,996 to 261,488 cells. The slope clamp of the
+       line update is reached only in a Python check, and the new modules have no proof.
+   * - Tracking
+     - A timing step now applies ``1 + ceil(30 / (pitch + pilot_length))`` periods after the
+       one it was measured on (at most 16). The rule and the streamed gains were not given a
+       separate design review.
    * - Tracking
      - The per-segment correction removes a constant phase error but not a slope, and the
        16APSK loop restarts every period and applies an update 32 symbols late. The smoother
@@ -348,6 +385,14 @@ Weaknesses
        ``a_word_stable`` checks only the marker. A fix would change the order of LLR additions.
    * - Demapper
      - The LLR scale comes from a blind estimate over the UW that runs high at low Es/N0.
+   * - Demapper
+     - An engine result is taken only when the output unit and the demapper are both ready, and
+       Es/N0 reports from the two engines can leave in another order than their results. The
+       output page does not say so, this change of flow control had no design review, and the
+       combined estimate's queue and conversion unit have not been synthesized.
+   * - Pool
+     - The rule that drops an open-word write adding no sample is never reached by a test, and
+       by the queue backlog bound it cannot be in a legal plan.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
        Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.
@@ -387,8 +432,9 @@ Weaknesses
        -60 ps hold from ``i_symbol`` and ``i_burst`` into a ``fakeregfile_64x64`` address pin at
        the SDC's 20 ps minimum input delay. This is left to hold repair in layout.
    * - LDPC engine
-     - The macro write addresses fan out to 36 tiles unbuffered. The decoder alone fails only
-       from its input ports (:doc:`units/ldpc`).
+     - The APP read enable and read column still reach all 24 APP tiles from one gate each
+       (+255.0 and +420.1 ps before placement in the decoder alone). The Q buffer now reads in
+       every decoding cycle.
    * - ``make synth``
      - The flow warns of undriven wires in ``pbd_pool`` (two slang temporaries of 7 and 15
        bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (``known_weight``).

@@ -254,25 +254,30 @@ Bench                    Tests  What it covers
 =======================  =====  ===================================================================
 ``dv/unit/ingest``       8      Sample ingest, frame numbering, rate changes, holds
                                 (:doc:`units/ingest`)
-``dv/unit/pool``         20     Page pool, windows, wrap, capacity, release races, bandwidth
-                                (:doc:`units/ingest`)
+``dv/unit/pool``         27     Page pool, windows, wrap, capacity, release races, bandwidth,
+                                open words at the end of slow windows (:doc:`units/ingest`)
 ``dv/unit/timeplan``     18     Descriptor fetch and checks, rate schedule, contexts, capacity
                                 rule, stale times (:doc:`units/timeplan`)
 ``dv/unit/detect``       9      Unique-word detection against a bit-true model, acquisition
                                 (:doc:`units/detect`)
 ``dv/unit/coarse``       9      Coarse estimation against a floating-point model
                                 (:doc:`units/detect`)
-``dv/unit/symdp``        86     Symbol datapath and tracking chained, bit for bit whatever the
-                                chunk cuts, aborts at every offset, throughput, latency, stop gates
+``dv/unit/symdp``        99     Symbol datapath and tracking chained, bit for bit whatever the
+                                chunk cuts, aborts at every offset, reads served with only the
+                                samples stored so far, throughput at the full input rate, catch-up,
+                                latency and the exact last-segment wait, stop gates
                                 (:doc:`units/symdp`)
-``dv/unit/demap``        34     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics
-                                (:doc:`units/demap`)
+``dv/unit/demap``        38     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
+                                the combined estimate formed before the engine result and engine
+                                results held while it is formed (:doc:`units/demap`)
 ``dv/unit/raterec``      10     Rate recovery against py3gpp's rate matcher, buffer ownership,
                                 aborts (:doc:`units/demap`)
 ``dv/unit/ldpc``         13     One engine against its fixed-point model, timing at Zc 192
                                 (:doc:`units/ldpc`)
 ``dv/unit/ldpc_slots``   4      The engine with two state slots
-``dv/unit/ldpc_macros``  2      The engine on the ASAP7 macro models
+``dv/unit/ldpc_macros``  2      The engine on the ASAP7 macro models. ``write_pins.py`` beside it
+                                checks, without synthesis, that every write enable and column pin
+                                of the memory tiles is driven by a flop of its own group
 ``dv/unit/ram``          1      The RAM wrappers, behavioural
 ``dv/unit/ram_macros``   1      The RAM wrappers on the ASAP7 macro models
 ``dv/unit/decsched``     5      Earliest-deadline-first scheduling, payload buffer reservation
@@ -286,6 +291,8 @@ Bench                    Tests  What it covers
 ``dv/unit/skid``         6      The port slice ``pbd_skid``: numbered beats leave once, in order
                                 and unchanged, and ready is low only while two beats are held,
                                 under random traffic, stalls and resets
+``dv/unit/fifo``         4      ``pbd_fifo`` against a reference queue under random traffic, with
+                                synchronous flushes (also when full) and resets in mid-traffic
 ``dv/top/selftest``      7      The top-level testbench around ``pbd_tb_stub``, and the debug steps
                                 against a stand-in
 =======================  =====  ===================================================================
@@ -387,6 +394,19 @@ Test                                  What it covers
                                       was taken up, and it still decodes. Whether the trailing
                                       request comes before the datapath has read the burst cannot
                                       be seen at the ports.
+``pool_wrap_open_word``               A rate-7 burst whose first page is the 128th page request of
+                                      the run and whose second, a returned page, holds the open
+                                      last word
+``full_rate_open_word``               Eight carriers at rates 2, 2, 2, 3, 4, 5, 6 and 6, one sample a
+                                      cycle, two windows open on every carrier while a rate-6
+                                      burst's open last word fills
+``overrun_open_word``                 A rate-7 burst whose last needed sample is the first of a page
+                                      that finds the pool empty ends overrun, and the next burst of
+                                      the carrier decodes
+``rate_change_open_word``             A rate-5 burst whose last stored sample lies one sample before
+                                      a change of its carrier to rate 3, with its last word open
+``pitch_throughput_fine``             Four carriers at rate 2 with pitch-2 and pitch-8 bursts back to
+                                      back, no overrun, every verdict within 15,000 cycles
 ====================================  =============================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
@@ -758,6 +778,13 @@ Run                                 Plan and limit
 ``idle_latency_limit_word_edge``    The burst of ``idle_latency_limit`` one sample later, so that
                                     the last needed sample is the first of its pool word. 4,800
                                     cycles.
+``idle_latency_worst``              The idle worst case: QPSK rate 0.2 with Zc = 192 at rate 7, the
+                                    longest last period, the last needed sample opening its pool
+                                    word, and a codeword reached in the tenth iteration, so that the
+                                    final parity check covers every row. CRC pass, 10 iterations and
+                                    4,800 cycles. The Es/N0 (-2.65 dB) and seed were chosen so that
+                                    the decode needs exactly ten iterations, and a design change can
+                                    move that, which the iteration check reports.
 ``acquisition_run``                 2,000 bursts and 2,000 empty slots on eight carriers at -3 dB
                                     with a 128-symbol UW, timing uniform over the ±32-symbol window
                                     and frequency over ±2.5%, every carrier's first slot a burst.

@@ -50,27 +50,33 @@ are on the Known issues page in `doc/`.
 | --- | --- | --- | --- | --- |
 | Idle verdict latency, 2.34 Mbaud, Zc 192, QPSK 0.2, -2 dB | 4,800 cycles | 3,935 | `make long` (`idle_latency_slowest`) | 16d8b5a |
 | The same at the iteration limit (CRC fail) | 4,800 cycles | 4,610 | `make long` (`idle_latency_limit`) | 16d8b5a |
-| The same, longest pilot period (19 x 256 + 15) | 4,800 cycles | 5,102, missed | `make long` (`idle_latency_limit_long_period`) | 16d8b5a |
+| The same, longest pilot period (19 x 256 + 15) | 4,800 cycles | 4,581 | `make long` (`idle_latency_limit_long_period`) | 8447ecb |
 | The same, 16APSK, pilot every 10 symbols | 4,800 cycles | 4,320 | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
-| The same, last sample opening its pool word | 4,800 cycles | 4,996, missed | `make long` (`idle_latency_limit_word_edge`) | 16d8b5a |
-| Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 16d8b5a |
-| Full load, longest last periods | 15,000 cycles | 12,125 last, 4,980 first, 10 iterations | `make long` (`full_load_latency_long_period`) | f675752 |
-| Verdict latency, every CI top-level test | 15,000 cycles | at most 10,326 | `make test` (`dv/top`) | current |
-| Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,258 | `make test` (`eight_ends_ci`) | current |
+| The same, last sample opening its pool word | 4,800 cycles | 4,487 | `make long` (`idle_latency_limit_word_edge`) | 8447ecb |
+| The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 8447ecb |
+| Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
+| Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
+| Verdict latency, every CI top-level test | 15,000 cycles | at most 10,794 | `make test` (`dv/top`) | current |
+| Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,745 | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles, 17 hazard | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Worst LDPC decode, load to result | 2,400 cycles | 2,344 | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Acquisition, -3 dB, UW 128, detector | ≤ 2 misses, ≤ 2 false in 2,000 | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
 | Acquisition, -3 dB, UW 128, top level | ≤ 2 misses, ≤ 2 false in 2,000 | 1 miss, 0 false | `make long` (`acquisition_run`) | 16d8b5a |
 | Detector cycles a burst, UW 128 | 256 | 249 | `make test` (`unit_detect:acquisition`) | current |
 | Descriptor checks | one burst per 256 cycles | 14.8 cycles each | `make test` (`unit_timeplan:throughput`) | current |
-| Symbol datapath, pitch 256 and 32 | about 1 symbol a cycle | 0.81 and 0.63 | `make test` (`unit_symdp:throughput*`) | current |
-| Datapath at full input rate, pitch 24, 16, 4, 1 | 0.5 symbols a cycle | 0.649, 0.537, 0.199, 0.103 | `make test` (`unit_symdp:throughput_full_pitch*`) | current |
-| Top level at full input rate, pitches 16, 24, 256 | keeps up | 20 of 20 decode, at most 1,637 cycles | `make test` (`pitch_throughput`) | afd7197 |
+| Symbol datapath, pitch 256 and 32 | about 1 symbol a cycle | 0.89 and 0.69, 46.5 cycles a chunk | `make test` (`unit_symdp:throughput*`) | current |
+| Datapath at full input rate, pitch 256, 32, 16, 4, 1 | 0.5 symbols a busy cycle | 0.856, 0.588, 0.741, 0.664, 0.601 | `make test` (`unit_symdp:throughput_full_pitch*`) | current |
+| The same, pitch 1 with one-symbol pilot blocks | 0.5 symbols a busy cycle | 0.503 | `make test` (`unit_symdp:throughput_full_pitch1_pilot1`) | current |
+| Catch-up rate, pitch 16 and 256 | catches up (above the input's 0.5) | 0.891 and 0.908 | `make test` (`unit_symdp:catchup_pitch*`) | current |
+| Top level at full input rate, pitches 16, 24, 256 | keeps up, 15,000 cycles | 20 of 20 decode, at most 2,540 cycles | `make test` (`pitch_throughput`) | current |
+| The same, pitches 2 and 8 | keeps up, 15,000 cycles | 20 of 20 decode, at most 2,003 cycles | `make test` (`pitch_throughput_fine`) | current |
+| The same, pitch 1 | 15,000 cycles | at most 1,794 cycles | `make test` (`pitch_throughput_short_255`) | current |
 | Pool, three read ports at once | 0.5 words a cycle | 0.81 each | `make test` (`unit_pool:bandwidth`) | current |
 | Es/N0, converged, demapper alone | mean, p95 within 0.5 dB | mean within ±0.12 dB, p95 at most 0.47 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
 | Es/N0 with phase and gain residuals | mean, p95 within 0.5 dB | 16APSK missed from 11 dB | `make test` (`unit_demap:residual_accuracy_*`) | current |
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
+| Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
 | Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | fd47514 |
@@ -80,8 +86,11 @@ are on the Known issues page in `doc/`.
 | Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | fd47514 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
-| Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed | `make synth` | f675752 |
+| Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed (LDPC write enables, since registered) | `make synth` | f675752 |
+| LDPC decoder alone, before placement | no negative slack | +58.2 ps from registers, -239.4 ps from input ports | `scripts/synth.sh pbd_ldpc_decoder` | 6189f49 |
+| Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
 | Layout of `pbd_decsched` | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps, hold +14.3 ps | `make pnr UNIT=pbd_decsched` | afd7197 |
+| Layout of `pbd_csr` | routed, no DRC or negative slack | 0 DRC, 0 antenna, hold +20.3 ps, setup -48.2 ps from `i_rst_n`, missed | `make pnr UNIT=pbd_csr` | 3e44635 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched`, synthesized `pbd_ingest` | `make gates`, `scripts/gates.py` | afd7197 |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 14 min 41 s (`make check` 860 s), 8 known failures | `.ci/run` | fd47514 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
