@@ -158,15 +158,6 @@ module pbd_symdp_symgen
   assign through_nominal = nominal_r + POSITION_W'({through_data, 17'd0});
   assign step_ready = (segment_r < SEGMENT_W'(timing_delay_r)) || i_step_valid[slot];
 
-  function automatic logic signed [OFFSET_W-1:0] clamp_offset(input logic signed [OFFSET_W:0] sum);
-    if (sum >= (OFFSET_W + 1)'(OFFSET_LIMIT)) begin
-      return OFFSET_W'(OFFSET_LIMIT - 1);
-    end else if (sum < -(OFFSET_W + 1)'(OFFSET_LIMIT)) begin
-      return -OFFSET_W'(OFFSET_LIMIT);
-    end
-    return sum[OFFSET_W-1:0];
-  endfunction
-
   always_comb begin
     state_nxt         = state_r;
     nominal_nxt       = nominal_r;
@@ -192,7 +183,7 @@ module pbd_symdp_symgen
         if (step_ready) begin
           if (segment_r >= SEGMENT_W'(timing_delay_r)) begin
             o_step_take = !lookahead_r && !through_r;
-            offset_nxt  = clamp_offset(offset_sum);
+            offset_nxt  = limit_offset(offset_sum);
           end
           if (two_steps_r) begin
             state_nxt = GEN_SECOND;
@@ -224,7 +215,7 @@ module pbd_symdp_symgen
         if (segment_r + 1'b1 < SEGMENT_W'(timing_delay_r)) begin
           state_nxt = GEN_COUNT;
         end else if (i_step_valid[next_slot]) begin
-          offset_nxt = clamp_offset(offset_second);
+          offset_nxt = limit_offset(offset_second);
           state_nxt  = GEN_COUNT;
         end
       end
