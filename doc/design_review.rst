@@ -10,12 +10,10 @@ Tests are named as ``bench:test`` (``top`` for ``dv/top/tests``, ``long`` for
 ``dv/top/long_tests``, ``unit_<name>`` for ``dv/unit/<name>/tests``) and proofs by their file
 under ``dv/formal``. Every name was checked against its ``tests`` file. The state of a test
 without the ``xfail`` mark is a pass in the last recorded ``make check`` (``.ci/run`` on a
-clean clone of commit fd47514, 315 passed and the 8 ``xfail`` tests failing as expected), and
+clean clone of commit f869286, 351 passed and the 5 ``xfail`` tests failing as expected), and
 the state of a proof is its pass in the same run. A test marked ``xfail`` fails, as listed in
-:doc:`known_issues`. A long run's state comes from the known issues: the last ``make long`` at
-commit 16d8b5a, ``idle_latency_limit_short_pitch`` alone at commit 8af997a and
-``full_load_latency_long_period`` alone at commit f675752, none of them repeated on the RTL of
-commit fd47514.
+:doc:`known_issues`. A long run's state comes from the known issues, where the commit of each
+run is given. None of the long runs was repeated on the RTL of commit f869286.
 
 First review
 ------------
@@ -124,11 +122,9 @@ First review
      - ``unit_symdp:latency``; ``make long``: ``long:idle_latency_slowest``,
        ``long:idle_latency_limit``, ``long:idle_latency_limit_pitch10``,
        ``long:idle_latency_limit_short_pitch``, ``long:idle_latency_limit_long_period``,
-       ``long:idle_latency_limit_word_edge``
-     - ``latency`` passes. The slowest, limit, pitch-10 and short-pitch runs passed.
-       ``idle_latency_limit_long_period`` (5,102 cycles) and ``idle_latency_limit_word_edge``
-       (4,996 cycles) fail (``xfail``), so the case is met only for last periods of up to 196
-       symbols whose last sample falls late in its pool word
+       ``long:idle_latency_limit_word_edge``, ``long:idle_latency_worst``
+     - ``latency`` passes, and every listed long run passed when it was last made (4,581,
+       4,487 and 4,616 cycles for the last three)
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.

@@ -104,9 +104,10 @@ Targets not met
      - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
        port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
    * - ``make check`` on two cores
-     - Not measured since commit 3104f69 (54 minutes). The tests added since then take about
-       1,000 CPU-seconds more, and the figure for the current design is estimated from the CPU
-       time of the eight-core run in the README.
+     - Not measured since commit 3104f69 (54 minutes). ``.ci/run`` on eight cores at commit
+       f869286 used 4,517 CPU-seconds in 10 minutes 15 seconds, so about 38 minutes of CPU time
+       a core on two cores, before the top-level build's serial part. The 75-minute limit of a
+       two-core machine is therefore expected to hold but is not shown.
 
 .. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
 

@@ -79,11 +79,11 @@ are on the Known issues page in `doc/`.
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
-| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | fd47514 |
-| Branch coverage of `rtl/` | 90% | 97.7% | `make coverage` | fd47514 |
-| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | fd47514 |
-| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | fd47514 |
-| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | fd47514 |
+| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | f869286 |
+| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` | f869286 |
+| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | f869286 |
+| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | f869286 |
+| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | f869286 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed (LDPC write enables, since registered) | `make synth` | f675752 |
@@ -92,7 +92,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_decsched` | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps, hold +14.3 ps | `make pnr UNIT=pbd_decsched` | afd7197 |
 | Layout of `pbd_csr` | routed, no DRC or negative slack | 0 DRC, 0 antenna, hold +20.3 ps, setup -48.2 ps from `i_rst_n`, missed | `make pnr UNIT=pbd_csr` | 3e44635 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched`, synthesized `pbd_ingest` | `make gates`, `scripts/gates.py` | afd7197 |
-| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 14 min 41 s (`make check` 860 s), 8 known failures | `.ci/run` | fd47514 |
+| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 10 min 15 s, 351 passed, 5 known failures, 4,517 CPU-seconds | `.ci/run` | f869286 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
 
 ## Running the checks
