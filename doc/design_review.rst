@@ -256,7 +256,8 @@ Review of the open pool words
 
 The change that lets a slow carrier's open pool word be read before it is complete, with the
 fill counted in samples, was reviewed from its specification alone before it was built. The
-reviewer had the requirements, the plan and the changed pages of the unit specification.
+review worked from the requirements, the plan and the changed pages of the unit specification
+only.
 
 .. list-table::
    :header-rows: 1
