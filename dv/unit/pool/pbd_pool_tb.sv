@@ -270,6 +270,17 @@ module pbd_pool_tb;
     return FIRST_TICK + ((shifted + step - 1) / step) * step;
   endfunction
 
+  // Add a chain of 128-symbol bursts of one carrier, each one symbol after the previous
+  task automatic add_chain(int carrier, int unsigned start_time, int length);
+    int last;
+    add_plan(carrier, start_time, 128, 96);
+    last = plans.size() - 1;
+    for (int i = 1; i < length; i++) begin
+      add_plan(carrier, next_start(last, 1), 128, 96);
+      last = plans.size() - 1;
+    end
+  endtask
+
   // Broadcast one burst
   task automatic open_burst(int plan_index, bit immediate = 0);
     plan_t p = plans[plan_index];
@@ -1015,15 +1026,7 @@ module pbd_pool_tb;
     for (int c = 0; c < NUM_CARRIERS; c++) carrier_rate[c] = 3;
     sample_gap_percent = 0;
     for (int c = 0; c < burst_carriers; c++) begin
-      int last;
-      add_plan(c, grid_start(c, 1000 + spacing * c), 128, 96);
-      last = plans.size() - 1;
-      if (c < chain_carriers) begin
-        for (int i = 1; i < chain_length; i++) begin
-          add_plan(c, next_start(last, 1), 128, 96);
-          last = plans.size() - 1;
-        end
-      end
+      add_chain(c, grid_start(c, 1000 + spacing * c), (c < chain_carriers) ? chain_length : 1);
     end
   endtask
 
@@ -1060,15 +1063,7 @@ module pbd_pool_tb;
     sample_gap_percent = 0;
     for (int c = 0; c < 3; c++) add_plan(c, grid_start(c, 1000), 300, 64);
     for (int c = 3; c < NUM_CARRIERS; c++) begin
-      int last;
-      int count;
-      count = (300 << 6) / (256 << rates[c]) + 2;
-      add_plan(c, grid_start(c, 1000 + 64 * c), 128, 96);
-      last = plans.size() - 1;
-      for (int i = 1; i < count; i++) begin
-        add_plan(c, next_start(last, 1), 128, 96);
-        last = plans.size() - 1;
-      end
+      add_chain(c, grid_start(c, 1000 + 64 * c), (300 << 6) / (256 << rates[c]) + 2);
     end
   endtask
 
@@ -1125,14 +1120,7 @@ module pbd_pool_tb;
     count = int'(next_start(last, 0) - FIRST_TICK) / 2048 + 2;
     // Window start at 8 modulo 32 ticks closes words at multiples of 32
     start = FIRST_TICK + 512 + 8 + (HISTORY_SAMPLES << 3);
-    for (int c = 0; c < 7; c++) begin
-      add_plan(c, start, 128, 96);
-      last = plans.size() - 1;
-      for (int i = 1; i < count; i++) begin
-        add_plan(c, next_start(last, 1), 128, 96);
-        last = plans.size() - 1;
-      end
-    end
+    for (int c = 0; c < 7; c++) add_chain(c, start, count);
   endtask
 
   // The last word stays open across a release past the stored samples, at k = 7 and k = 6
