@@ -21,8 +21,10 @@ def read_report(path):
 
 
 # Summary written by syn/asap7/pnr_report.tcl
-SUMMARY_LINE = re.compile(r"^(cells|macros|routed|max WC worst slack|max WC tns|min BC worst slack|min BC tns)"
-                          r" (-?[0-9.]+)$")
+CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("max", "min")]
+SUMMARY_KEYS = {"cells", "macros", "routed"} | {f"{check} {corner} {figure}" for check, corner in CHECKS
+                                                for figure in ("worst slack", "tns")}
+SUMMARY_LINE = re.compile(r"^(" + "|".join(sorted(SUMMARY_KEYS)) + r") (-?[0-9.]+)$")
 
 
 def parse_summary(lines):
@@ -32,8 +34,7 @@ def parse_summary(lines):
         if not match:
             raise ReportError(f"pnr_summary.txt line {number}: cannot parse '{line}'")
         values[match.group(1)] = float(match.group(2))
-    missing = {"cells", "macros", "routed", "max WC worst slack", "max WC tns", "min BC worst slack",
-               "min BC tns"} - values.keys()
+    missing = SUMMARY_KEYS - values.keys()
     if missing:
         raise ReportError(f"pnr_summary.txt: no {', '.join(sorted(missing))}")
     return values
@@ -83,8 +84,10 @@ def main():
         area = last_match(read_report(logs / "6_report.log"), AREA_LINE, "6_report.log")
         drc = int(last_match(read_report(logs / "5_2_route.log"), VIOLATIONS_LINE, "5_2_route.log").group(1))
         antennas = int(last_match(read_report(logs / "5_2_route.log"), ANTENNA_LINE, "5_2_route.log").group(1))
-        setup = worst_path(read_report(build / "pnr_setup_path.txt"), "pnr_setup_path.txt")
-        hold = worst_path(read_report(build / "pnr_hold_path.txt"), "pnr_hold_path.txt")
+        paths = {}
+        for check, corner in CHECKS:
+            name = f"pnr_{'setup' if check == 'max' else 'hold'}_path_{corner}.txt"
+            paths[check, corner] = worst_path(read_report(build / name), name)
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
@@ -95,18 +98,22 @@ def main():
         ("Cells", f"{summary['cells']:,.0f}"),
         ("Macros", f"{summary['macros']:,.0f}"),
         ("Every net routed", "yes" if summary["routed"] else "no"),
-        ("Setup WNS at WC (ps)", f"{min(summary['max WC worst slack'], 0.0):.1f}"),
-        ("Setup TNS at WC (ps)", f"{summary['max WC tns']:.1f}"),
-        ("Hold WNS at BC (ps)", f"{min(summary['min BC worst slack'], 0.0):.1f}"),
-        ("Hold TNS at BC (ps)", f"{summary['min BC tns']:.1f}"),
+    ]
+    for check, corner in CHECKS:
+        name = "Setup" if check == "max" else "Hold"
+        rows.append((f"{name} WNS at {corner} (ps)", f"{min(summary[f'{check} {corner} worst slack'], 0.0):.1f}"))
+        rows.append((f"{name} TNS at {corner} (ps)", f"{summary[f'{check} {corner} tns']:.1f}"))
+    rows += [
         ("DRC violations", f"{drc}"),
         ("Antenna violations (nets)", f"{antennas}"),
     ]
     print(f"\nLayout of {args.design}")
     for label, value in rows:
         print(f"{label:<28} {value:>12}")
-    print(f"\nWorst setup path at WC, slack {setup['slack']:.1f} ps: {setup['Startpoint']} -> {setup['Endpoint']}")
-    print(f"Worst hold path at BC, slack {hold['slack']:.1f} ps: {hold['Startpoint']} -> {hold['Endpoint']}")
+    print()
+    for (check, corner), path in paths.items():
+        name = "setup" if check == "max" else "hold"
+        print(f"Worst {name} path at {corner}, slack {path['slack']:.1f} ps: {path['Startpoint']} -> {path['Endpoint']}")
 
     # Judge against the layout target
     misses = []
@@ -114,10 +121,9 @@ def main():
         misses.append("unrouted nets")
     if drc:
         misses.append(f"{drc} DRC violations")
-    if summary["max WC worst slack"] < 0:
-        misses.append("negative setup slack at WC")
-    if summary["min BC worst slack"] < 0:
-        misses.append("negative hold slack at BC")
+    for check, corner in CHECKS:
+        if summary[f"{check} {corner} worst slack"] < 0:
+            misses.append(f"negative {'setup' if check == 'max' else 'hold'} slack at {corner}")
     if misses:
         print(f"\nreport: {args.design} misses the layout target: {', '.join(misses)}")
         return 1

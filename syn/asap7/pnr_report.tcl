@@ -21,8 +21,8 @@ puts $out "macros $macros"
 # Check that every signal net has its route
 puts $out "routed [expr {[design_is_routed] ? 1 : 0}]"
 
-# Setup at the slow corner, hold at the fast corner
-foreach {check corner} {max WC min BC} {
+# Setup and hold at both corners
+foreach {check corner} {max WC min WC max BC min BC} {
   set scene [sta::find_scene $corner]
   set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $check]]
   set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $check]]
@@ -32,5 +32,7 @@ foreach {check corner} {max WC min BC} {
 close $out
 
 # Keep the worst path of each check
-report_checks -path_delay max -scenes WC -format full > $reports/pnr_setup_path.txt
-report_checks -path_delay min -scenes BC -format full > $reports/pnr_hold_path.txt
+foreach corner {WC BC} {
+  report_checks -path_delay max -scenes $corner -format full > $reports/pnr_setup_path_$corner.txt
+  report_checks -path_delay min -scenes $corner -format full > $reports/pnr_hold_path_$corner.txt
+}
