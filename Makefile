@@ -12,16 +12,35 @@ export TMPDIR ?= /tmp
 check:
 	scripts/check.sh
 
-lint: lint-verilator lint-slang
+# Lint both shipped builds: the RTL as simulated, and the build that synth and pnr map, in which
+# every large RAM goes through the ASAP7 macro wrappers to the macro models. Every run goes ahead
+# after a failure, and the target fails if any of them failed.
+LINT_BUILDS := rtl asap7
+LINT_FILES_rtl := -f $(TOP_FILES)
+LINT_FILES_asap7 := -f $(TOP_FILES) -f syn/asap7/models/models.f
+LINT_DEFINES_asap7 := PBD_ASAP7_MACROS
+LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
 
-# Verilator -Wall on the shipped build, waivers with their reasons in rtl/lint/waivers.vlt
+lint:
+	@$(MAKE) --no-print-directory -k $(LINT_VERILATOR) $(LINT_SLANG)
+
 lint-verilator:
-	@echo "lint: verilator -Wall on pbd_top"
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(TOP_FILES) --top-module pbd_top
+	@$(MAKE) --no-print-directory -k $(LINT_VERILATOR)
 
 lint-slang:
-	@echo "lint: slang on pbd_top"
-	slang --quiet -f $(TOP_FILES) --top pbd_top
+	@$(MAKE) --no-print-directory -k $(LINT_SLANG)
+
+# Verilator -Wall, waivers with their reasons in rtl/lint/waivers.vlt
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint: verilator -Wall on pbd_top, $* build"
+	verilator --lint-only -Wall rtl/lint/waivers.vlt $(addprefix +define+,$(LINT_DEFINES_$*)) \
+	  $(LINT_FILES_$*) --top-module pbd_top
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang on pbd_top, $* build"
+	slang --quiet $(addprefix -D ,$(LINT_DEFINES_$*)) $(LINT_FILES_$*) --top pbd_top
 
 # Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets
 elab:

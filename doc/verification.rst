@@ -31,8 +31,13 @@ Target                         What it runs
                                in the background, the tests built once with coverage, the coverage
                                report and the mutants, with as many jobs as the machine has cores.
                                It prints when each part finishes.
-``lint``                       Verilator ``-Wall`` and slang on ``pbd_top``, waivers with their
-                               reasons in ``rtl/lint/waivers.vlt``.
+``lint``                       Verilator ``-Wall`` and slang on ``pbd_top`` in two builds: the RTL
+                               as simulated, and the RAM mapping that ``synth`` and ``pnr`` use
+                               (``PBD_ASAP7_MACROS`` defined, with the macro models of
+                               ``syn/asap7/models``). Both builds keep the assertions, because
+                               ``SYNTHESIS`` is not defined. Waivers and their reasons are in
+                               ``rtl/lint/waivers.vlt``. Every run goes ahead after a failure, and
+                               the target fails if any of the four fails.
 ``elab``                       Yosys reads the whole design (``syn/elab.ys``) and rejects latches,
                                loops, undriven and multiply driven nets.
 ``test``                       Every testbench under ``dv`` with its ``tests`` file.

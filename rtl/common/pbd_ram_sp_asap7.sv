@@ -47,13 +47,11 @@ module pbd_ram_sp_asap7 #(
     int best = 0;
     longint best_cost = 64'h7fff_ffff_ffff;
     for (int index = 0; index < CANDIDATES; index++) begin
-      longint rows = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-      longint columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      longint cost = rows * columns * (macro_depth(
-          index
-      ) * macro_width(
-          index
-      ) + MACRO_OVERHEAD_BITS);
+      longint depth = longint'(macro_depth(index));
+      longint width = longint'(macro_width(index));
+      longint rows = (longint'(DEPTH) + depth - 1) / depth;
+      longint columns = (longint'(WIDTH) + width - 1) / width;
+      longint cost = rows * columns * (depth * width + MACRO_OVERHEAD_BITS);
       if (cost < best_cost) begin
         best = index;
         best_cost = cost;
