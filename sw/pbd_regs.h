@@ -214,7 +214,6 @@
 #define PBD_DBG_READ_SELECT_INDEX_MASK           0x00001F00u
 #define PBD_DBG_READ_DATA(word)                  (0x0A20u + 4u * (word))
 #define PBD_DBG_READ_DATA_WORDS                  8u
-#define PBD_DBG_READ_DELAY                       8u
 #define PBD_DBG_OBJECT_CONTEXT                   0u
 #define PBD_DBG_OBJECT_CARRIER                   1u
 #define PBD_DBG_OBJECT_POOL                      2u
