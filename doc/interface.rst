@@ -212,8 +212,11 @@ Carrier ``c`` runs at rate ``k(c)`` from 2 to 7, or is disabled. Its samples are
 ``2^k`` ticks apart (600/2^k Msample/s) and it carries two samples a symbol, so its symbol
 rate is 300/2^k Mbaud (75 to 2.34 Mbaud). The channelizer delivers at most one sample a cycle
 in total, so the sum of ``2^-k`` over the enabled carriers must not exceed one.
+The channelizer must send every sample of an enabled carrier. It may hold the stream, but it
+must not skip samples.
 
-After ``CTRL.ENABLE`` is set, the first frame pulse gives the reference time ``T_ref``
+The first frame pulse at the ports from the setup cycle of the write that sets ``CTRL.ENABLE``
+on gives the reference time ``T_ref``
 (``FRAME_REF``), and the frame number ``N_ref`` carried by the first marker ingested after
 that pulse belongs to it. The channelizer's latency from a frame start to its markers must
 be below one frame period. Frame ``n`` then starts at ``T_ref + (n - N_ref) * FRAME_PERIOD``,
@@ -291,8 +294,8 @@ samples after the nominal last symbol.
 Symbol maps
 ~~~~~~~~~~~
 
-All constellations have unit average energy. Bits are taken in the order of the rate
-matcher's output ``e``.
+All constellations have unit average energy. Bits are taken in the order of the bit
+interleaver's output ``f`` (TS 38.212 section 5.4.2.2).
 
 UW and pilot symbols
    UW symbol ``n`` is the 2-bit value ``s`` at bits ``2n+1:2n`` of the UW entry and maps to
@@ -463,7 +466,8 @@ again once its report has been written and the sample pool has closed the burst,
 ended it. The pool closes a burst when it has walked the release that frees its last pages, and
 that release can wait behind other releases after the report is written. An AXI read error halts
 fetching, sets the sticky descriptor-read error and its interrupt, and nothing from the failed
-beat is used. Fetching stays halted until reset.
+beat is used. A read address can still leave the port up to two cycles after the beat with the
+error response. Its data is discarded and not consumed. Fetching stays halted until reset.
 
 Report ring
 -----------
@@ -491,7 +495,7 @@ where it was.
      - Status, see below
    * - 2
      - 1
-     - Carrier
+     - Carrier, bits 2:0 of the descriptor's carrier byte
    * - 3
      - 1
      - LDPC iterations used (bits 3:0), 0 when not decoded
@@ -500,7 +504,8 @@ where it was.
      - Tag
    * - 6
      - 2
-     - Sequence number of the burst on its carrier (accepted bursts only)
+     - Sequence number of the burst on its carrier (accepted bursts only). The first accepted
+       burst of each carrier after reset has sequence number 0.
    * - 8
      - 4
      - Descriptor index (the ring index the descriptor was read from)
@@ -609,15 +614,15 @@ sequence number. Packets of one carrier leave in sequence order, and the order b
 carriers is free. Back-pressure on ``tready`` fills the payload buffers and then holds decode
 jobs, and no data is lost.
 
-The latency figures under Performance assume a stream that is never held. While ``tready`` is
-low, a packet cannot free its payload buffer, and once all eight buffers hold payloads the next
-decode job waits in the scheduler. After ``tready`` returns, a buffer is free again within one
-packet, and the waiting jobs are dispatched in end-time order. While no burst waits for an LLR
-buffer, a burst's verdict then comes at most 15,000 cycles plus the number of cycles in which
-``tready`` was low after the burst's last sample, after its last symbol. A longer hold fills
-every LLR buffer with waiting jobs, so new bursts wait in the pool for a buffer and can end
-overrun when the pool runs out of pages. No latency bound is given once a burst has waited for
-an LLR buffer.
+The latency figures under Performance assume a stream that is never held. Beyond the eight
+payload buffers, the output path holds up to seven beats. While ``tready`` is low and all eight
+buffers hold payloads, the next decode job waits in the scheduler. After ``tready`` returns, a
+buffer is free again within one packet, and the waiting jobs are dispatched in end-time order.
+While no burst waits for an LLR buffer, a burst's verdict then comes at most 15,000 cycles plus
+the number of cycles in which ``tready`` was low after the burst's last sample, after its last
+symbol. A longer hold fills every LLR buffer with waiting jobs, so new bursts wait in the pool
+for a buffer and can end overrun when the pool runs out of pages. No latency bound is given once
+a burst has waited for an LLR buffer.
 
 Errors and their outcomes
 -------------------------
@@ -1071,7 +1076,8 @@ Performance
      - at most 4,800 cycles (8 us)
    * - Implementation loss at 1% packet error rate, QPSK rate 1/2 and 16APSK rate 3/4
      - within 0.4 dB of the floating-point model
-   * - Acquisition at the QPSK rate-1/5 operating point
+   * - Acquisition at the QPSK rate-1/5 operating point with a 128-symbol UW. Shorter UWs miss
+       more bursts and take more empty slots for bursts at the same ``DETECT_THRESHOLD``.
      - at most 2 missed bursts in 2,000 and 2 false detections in 2,000 empty slots
    * - Es/N0 report from 0 to 15 dB, bursts of 1,000 symbols or more
      - within 0.5 dB, for the statistic stated in the specification

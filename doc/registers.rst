@@ -186,14 +186,16 @@ Processing settings
      - Frame period in ticks of the 600 MHz clock, a multiple of 128. Bits 6:0 read as zero.
        The reset value, 600,064, is the multiple nearest 1 ms.
    * - FRAME_REF_LO/HI
-     - Sample counter value recorded at the first frame pulse after enable.
+     - Sample counter value at the frame pulse that gives the reference time (interface
+       specification, section Time base).
    * - SETUP_MARGIN
      - Ticks by which a window start must lie ahead of the carrier's stream time.
    * - DETECT
      - Bits 15:0 DETECT_THRESHOLD, bits 19:16 NOISE_SHIFT, as the detector defines them.
    * - ITERATION_LIMIT
      - Bits 3:0, the most LDPC iterations per decode, 1 to 10. A write of 0 stores 1 and a write
-       of 11 to 15 stores 10.
+       of 11 to 15 stores 10. A decode takes the values of ITERATION_LIMIT and
+       CTRL.EARLY_STOP_DISABLE in force when it is dispatched to an engine.
    * - LOOP_GAINS
      - Bits 7:0 GARDNER_GAIN, bits 15:8 DD_GAIN.
    * - UW_LENGTH[n]
@@ -393,7 +395,7 @@ A mask bit of 1 compares that bit, so a zero mask matches every value.
      - DETECT
      - every detector verdict: a detection (DETECT_RESULT) or a no-detect outcome
      - 0 detected, 2 no detect
-     - UW metric, peak over noise, unsigned Q8.8 (0 for no detect)
+     - the UW metric of the report (lambda at the peak lag), unsigned Q8.8 (0 for no detect)
    * - 1
      - COARSE
      - coarse estimator report metrics (COARSE_METRICS)

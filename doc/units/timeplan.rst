@@ -128,7 +128,9 @@ Sequence numbers are kept, because the output unit orders reports by them across
 A beat with ``rresp`` SLVERR or DECERR sets a sticky halt and pulses ``o_read_error``. Nothing of
 the failed beat is used. The descriptor it belongs to and every later one are dropped and are not
 consumed, remaining beats of requests already issued are accepted and discarded, and no further
-request is issued until reset. Descriptors that arrived before the error are decided normally.
+request is issued until reset. A read address can still leave the port up to two cycles after
+the beat with the error response. Its data is discarded and not consumed. Descriptors that
+arrived before the error are decided normally.
 
 Checks
 ------
@@ -158,7 +160,7 @@ OVER_CAPACITY       the decode load rule below fails
 Status              Rate change
 =================== ======================================================================
 INVALID             a field is out of range or a zero byte is not zero, the effective time
-                    is not the frame reference plus a whole number of frame periods (or the
+                    is not the frame reference plus zero or more whole frame periods (or the
                     frame period is 0), or it is more than 2^30 ticks after the carrier's
                     stream time
 LATE                the effective time is not after stream time plus setup margin
@@ -227,8 +229,8 @@ cost = 10 x (C(rows) + 20) + 200, where C(rows) is the number of BG2 circulants 
 decoded (8 for one row, 197 for all 42). The largest cost is 2,370 cycles, within the
 2,400-cycle worst-case decode of one engine.
 
-The rule accepts a new burst B when the costs of all live bursts whose end times lie within
-H = 18,200 ticks of B's end time, plus B's own cost, sum to at most L = 21,200. Live means the
+The rule accepts a new burst B when the costs of all live bursts whose end times are at most
+H = 18,200 ticks from B's end time, plus B's own cost, sum to at most L = 21,200. Live means the
 burst holds a context. The check compares all 32 live end times in parallel (wrap-safe, low 32
 bits) and adds the masked costs in a 6-cycle pipeline.
 
