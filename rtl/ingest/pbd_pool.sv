@@ -6,6 +6,7 @@ module pbd_pool
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_enable,
 
     input logic   i_burst_valid,
     input burst_t i_burst,
@@ -49,6 +50,7 @@ module pbd_pool
 
     output logic [NUM_CONTEXTS-1:0] o_aborted,
     output logic [NUM_CONTEXTS-1:0] o_open,
+    output logic [NUM_CONTEXTS-1:0] o_cleared,
 
     output logic     o_outcome_valid,
     input  logic     i_outcome_ready,
@@ -88,6 +90,7 @@ module pbd_pool
   logic started_r[NUM_CONTEXTS];
   logic notice_r[NUM_CONTEXTS];
   logic aborted_r[NUM_CONTEXTS];
+  logic cleared_r[NUM_CONTEXTS];
   logic complete_r[NUM_CONTEXTS];
   logic dirty_r[NUM_CONTEXTS];
   logic [SAMPLE_COUNT_W-1:0] samples_r[NUM_CONTEXTS];
@@ -301,11 +304,45 @@ module pbd_pool
   assign over_capacity = fail && !started_r[i2_ctx];
   assign abort = fail && started_r[i2_ctx] && notice_r[i2_ctx];
   assign overrun = fail && started_r[i2_ctx] && !notice_r[i2_ctx];
-  assign internal_valid = overrun;
-  assign internal_ctx = i2_ctx;
 
-  assign end_valid[0] = fail;
-  assign end_ctx[0] = i2_ctx;
+  // Sweep the contexts while disabled
+  // The ingest drops every sample while the enable is clear, and a burst still being stored
+  // would wait for ever, so the sweep ends it. It keeps clear of the writer stages and of a
+  // context that is being closed or taken again, and comes back to it one round later.
+  logic disabled_r;
+  ctx_t sweep_ctx_r;
+  logic sweep;
+  logic sweep_empty;
+  logic sweep_overrun;
+  logic sweep_abort;
+  logic drop;
+  ctx_t drop_ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disabled_r  <= 1'b1;
+      sweep_ctx_r <= '0;
+    end else begin
+      disabled_r  <= !i_enable;
+      sweep_ctx_r <= sweep_ctx_r + 1'b1;
+    end
+  end
+
+  assign sweep = disabled_r && !i2_valid_r && !i3_valid_r && writing_r[sweep_ctx_r] &&
+      !(closing_valid && closing_ctx == sweep_ctx_r) &&
+      !(i_burst_valid && i_burst.ctx == sweep_ctx_r);
+  assign sweep_empty = sweep && !started_r[sweep_ctx_r];
+  assign sweep_overrun = sweep && started_r[sweep_ctx_r] && !notice_r[sweep_ctx_r];
+  assign sweep_abort = sweep && started_r[sweep_ctx_r] && notice_r[sweep_ctx_r];
+
+  // End a burst for a failed word or for the sweep, which never meet
+  assign drop = fail || sweep;
+  assign drop_ctx = i2_valid_r ? i2_ctx : sweep_ctx_r;
+  assign internal_valid = overrun || sweep_overrun;
+  assign internal_ctx = drop_ctx;
+
+  assign end_valid[0] = drop;
+  assign end_ctx[0] = drop_ctx;
   assign end_valid[1] = closing_valid;
   assign end_ctx[1] = closing_ctx;
 
@@ -432,6 +469,7 @@ module pbd_pool
         started_r[x]  <= 1'b0;
         notice_r[x]   <= 1'b0;
         aborted_r[x]  <= 1'b0;
+        cleared_r[x]  <= 1'b0;
         complete_r[x] <= 1'b0;
         dirty_r[x]    <= 1'b0;
       end
@@ -454,14 +492,17 @@ module pbd_pool
       if (notice) begin
         notice_r[i2_ctx] <= 1'b1;
       end
-      if (fail) begin
-        writing_r[i2_ctx] <= 1'b0;
-        dirty_r[i2_ctx]   <= 1'b0;
-        if (over_capacity) begin
-          open_r[i2_ctx] <= 1'b0;
+      if (drop) begin
+        writing_r[drop_ctx] <= 1'b0;
+        dirty_r[drop_ctx]   <= 1'b0;
+        if (over_capacity || sweep_empty) begin
+          open_r[drop_ctx] <= 1'b0;
         end
-        if (abort) begin
-          aborted_r[i2_ctx] <= 1'b1;
+        if (abort || sweep_abort) begin
+          aborted_r[drop_ctx] <= 1'b1;
+        end
+        if (sweep_abort) begin
+          cleared_r[drop_ctx] <= 1'b1;
         end
       end
 
@@ -482,6 +523,7 @@ module pbd_pool
         started_r[i_burst.ctx]  <= 1'b0;
         notice_r[i_burst.ctx]   <= 1'b0;
         aborted_r[i_burst.ctx]  <= 1'b0;
+        cleared_r[i_burst.ctx]  <= 1'b0;
         complete_r[i_burst.ctx] <= 1'b0;
         dirty_r[i_burst.ctx]    <= 1'b0;
       end
@@ -558,7 +600,7 @@ module pbd_pool
   logic outcome_valid_r;
   outcome_t outcome_r;
 
-  assign ending_push.ctx = i2_ctx;
+  assign ending_push.ctx = drop_ctx;
   assign ending_push.status = over_capacity ? STATUS_OVER_CAPACITY : STATUS_OVERRUN;
 
   // Hold an overrun until its own release has closed the context. The outcome lets the context
@@ -573,7 +615,7 @@ module pbd_pool
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(over_capacity || overrun),
+      .i_valid(over_capacity || overrun || sweep_empty || sweep_overrun),
       .o_ready(ending_ready),
       .i_data (ending_push),
       .o_valid(ending_valid),
@@ -710,6 +752,7 @@ module pbd_pool
       any_open = any_open || open_r[x];
       o_aborted[x] = aborted_r[x];
       o_open[x] = open_r[x];
+      o_cleared[x] = cleared_r[x];
     end
   end
 
@@ -774,7 +817,33 @@ module pbd_pool
 
   a_ending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    over_capacity || overrun |-> ending_ready);
+    over_capacity || overrun || sweep_empty || sweep_overrun |-> ending_ready);
+
+  a_sweep_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep |-> !fail && !write);
+
+  a_sweep_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep |-> disabled_r);
+
+  // A context is swept only while it is open and still stored to
+  a_sweep_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep |-> open_r[sweep_ctx_r] && !complete_r[sweep_ctx_r]);
+
+  // Once disabled with the writer stages empty, no burst is stored to for longer than a sweep
+  logic [CTX_W:0] quiet_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !disabled_r || i2_valid_r || i3_valid_r || i_burst_valid || closing_valid) begin
+      quiet_cycles_r <= '0;
+    end else if (quiet_cycles_r != '1) begin
+      quiet_cycles_r <= quiet_cycles_r + 1'b1;
+    end
+  end
+
+  a_sweep_ends_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(quiet_cycles_r) > NUM_CONTEXTS |-> !writing_r[sweep_ctx_r]);
 
   a_written_word_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,8 +15,9 @@ module pbd_output
     output logic  [          31:0] o_report_producer,
     input  time_t                  i_sample_count,
 
-    input logic   i_burst_valid,
-    input burst_t i_burst,
+    input logic                      i_burst_valid,
+    input burst_t                    i_burst,
+    input logic   [NUM_CONTEXTS-1:0] i_cleared,
 
     input  logic     i_outcome_valid[OUTCOME_SOURCES],
     output logic     o_outcome_ready[OUTCOME_SOURCES],
@@ -192,6 +193,7 @@ module pbd_output
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (i_burst_valid),
       .i_burst        (i_burst),
+      .i_cleared      (i_cleared),
       .i_coarse_valid (i_coarse_valid && metrics_ready_r),
       .i_coarse       (i_coarse),
       .i_esn0_valid   (i_esn0_valid && metrics_ready_r),

@@ -12,11 +12,12 @@ module pbd_output_order
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic   i_burst_valid,
+    input logic i_burst_valid,
     // Acquisition and code fields of the broadcast are used by other units
     /* verilator lint_off UNUSEDSIGNAL */
     input burst_t i_burst,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CONTEXTS-1:0] i_cleared,
 
     input logic            i_coarse_valid,
     input coarse_metrics_t i_coarse,
@@ -104,7 +105,10 @@ module pbd_output_order
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage_coarse_seen_r;
   logic stage_esn0_seen_r;
+  logic stage_cleared_r;
   report_t report;
+  logic decoded;
+  status_e burst_status;
   logic detected;
   report_entry_t entry;
   stream_job_t stream_job;
@@ -304,13 +308,20 @@ module pbd_output_order
       stage_reject_r <= i_reject;
       stage_coarse_seen_r <= coarse_seen_r[retire_ctx];
       stage_esn0_seen_r <= esn0_seen_r[retire_ctx];
+      stage_cleared_r <= i_cleared[retire_ctx];
     end
   end
 
+  // Report a burst that a clear of the enable ended as overrun, with no metrics
+  // The pool marks it when it sweeps it after the window notice, so the detector may still have
+  // reported no detect. A burst that was decoded after all keeps its verdict.
+  assign decoded = (verdict_read.status == STATUS_CRC_PASS) ||
+      (verdict_read.status == STATUS_CRC_FAIL);
+  assign burst_status = (stage_cleared_r && !decoded) ? STATUS_OVERRUN : verdict_read.status;
+
   // Only bursts that were detected carry metrics and a latency
-  assign detected = (verdict_read.status == STATUS_CRC_PASS) ||
-      (verdict_read.status == STATUS_CRC_FAIL) ||
-      ((verdict_read.status == STATUS_OVERRUN) && stage_coarse_seen_r);
+  assign detected = decoded ||
+      ((verdict_read.status == STATUS_OVERRUN) && stage_coarse_seen_r && !stage_cleared_r);
 
   // Assemble the report
   always_comb begin
@@ -319,7 +330,7 @@ module pbd_output_order
     stream_job = '0;
     if (stage_is_burst_r) begin
       report.desc_type = DESC_BURST;
-      report.status = 8'(verdict_read.status);
+      report.status = 8'(burst_status);
       report.carrier = 8'(burst_read.carrier);
       report.iterations = 8'(verdict_read.iterations);
       report.tag = burst_read.tag;
@@ -337,7 +348,7 @@ module pbd_output_order
       end
       entry.has_ctx = 1'b1;
       entry.ctx = stage_ctx_r;
-      entry.status = verdict_read.status;
+      entry.status = burst_status;
       entry.latency = report.latency;
     end else begin
       report.desc_type = stage_reject_r.desc_type;

@@ -157,6 +157,7 @@ module pbd_top
   pool_release_t dp_release;
   logic [NUM_CONTEXTS-1:0] pool_aborted;
   logic [NUM_CONTEXTS-1:0] pool_open;
+  logic [NUM_CONTEXTS-1:0] pool_cleared;
 
   // Acquisition
   logic det_result_valid;
@@ -508,6 +509,7 @@ module pbd_top
   pbd_pool u_pool (
       .i_clk              (i_clk),
       .i_rst_n            (pool_rst_n),
+      .i_enable           (config_r.enable),
       .i_burst_valid      (tp_burst_valid),
       .i_burst            (tp_burst),
       .i_sample_valid     (ingest_sample_valid_gated),
@@ -542,6 +544,7 @@ module pbd_top
       .i_dp_release       (dp_release),
       .o_aborted          (pool_aborted),
       .o_open             (pool_open),
+      .o_cleared          (pool_cleared),
       .o_outcome_valid    (outcome_valid[1]),
       .i_outcome_ready    (outcome_ready_gated[1]),
       .o_outcome          (outcome[1]),
@@ -848,6 +851,7 @@ module pbd_top
       .i_sample_count        (sample_count_r),
       .i_burst_valid         (tp_burst_valid),
       .i_burst               (tp_burst),
+      .i_cleared             (pool_cleared),
       .i_outcome_valid       (outcome_valid_gated),
       .o_outcome_ready       (outcome_ready),
       .i_outcome             (outcome),

@@ -8,21 +8,22 @@ module pbd_output_order_formal
     parameter int CARRIERS = 2,
     parameter int PAYLOAD_BUFFERS = 2
 ) (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic            i_burst_valid,
-    input burst_t          i_burst,
-    input logic            i_coarse_valid,
-    input coarse_metrics_t i_coarse,
-    input logic            i_esn0_valid,
-    input esn0_metrics_t   i_esn0,
-    input logic            i_verdict_valid,
-    input verdict_t        i_verdict,
-    input logic            i_reject_valid,
-    input outcome_t        i_reject,
-    input logic            i_report_ready,
-    input logic            i_stream_ready,
-    input logic            i_watch
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_burst_valid,
+    input burst_t                         i_burst,
+    input logic            [CONTEXTS-1:0] i_cleared,
+    input logic                           i_coarse_valid,
+    input coarse_metrics_t                i_coarse,
+    input logic                           i_esn0_valid,
+    input esn0_metrics_t                  i_esn0,
+    input logic                           i_verdict_valid,
+    input verdict_t                       i_verdict,
+    input logic                           i_reject_valid,
+    input outcome_t                       i_reject,
+    input logic                           i_report_ready,
+    input logic                           i_stream_ready,
+    input logic                           i_watch
 );
 
   localparam int REPORT_DEPTH = 2;
@@ -45,6 +46,7 @@ module pbd_output_order_formal
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (i_burst_valid),
       .i_burst        (i_burst),
+      .i_cleared      (i_cleared),
       .i_coarse_valid (i_coarse_valid),
       .i_coarse       (i_coarse),
       .i_esn0_valid   (i_esn0_valid),

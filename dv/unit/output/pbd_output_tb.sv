@@ -35,6 +35,7 @@ module pbd_output_tb;
   logic [31:0] report_producer;
   logic burst_valid;
   burst_t burst;
+  logic [NUM_CONTEXTS-1:0] cleared = '0;
   logic outcome_valid[OUTCOME_SOURCES];
   logic outcome_ready[OUTCOME_SOURCES];
   outcome_t outcome[OUTCOME_SOURCES];
@@ -100,6 +101,7 @@ module pbd_output_tb;
       .i_sample_count        (sample_count),
       .i_burst_valid         (burst_valid),
       .i_burst               (burst),
+      .i_cleared             (cleared),
       .i_outcome_valid       (outcome_valid),
       .o_outcome_ready       (outcome_ready),
       .i_outcome             (outcome),
@@ -188,6 +190,8 @@ module pbd_output_tb;
   int b_iterations[MAX_BURSTS];
   bit b_converged[MAX_BURSTS];
   bit b_has_coarse[MAX_BURSTS];
+  bit b_cleared[MAX_BURSTS];
+  int cleared_percent = 0;
   bit b_has_esn0[MAX_BURSTS];
   logic [31:0] b_frequency[MAX_BURSTS];
   logic [31:0] b_timing[MAX_BURSTS];
@@ -366,7 +370,12 @@ module pbd_output_tb;
       item.code.zc = ZC_W'($urandom_range(2, 192));
     end
     burst_queue.push_back(item);
+    cleared[ctx] = 1'b0;
     while (burst_queue.size() != 0 || burst_valid) @(posedge clk);
+
+    // Mark some bursts as ended by a clear of the enable, as the pool does after the broadcast
+    b_cleared[id] = $urandom_range(0, 99) < cleared_percent;
+    cleared[ctx]  = b_cleared[id];
 
     if (b_has_coarse[id]) begin
       coarse_item.ctx = ctx_t'(ctx);
@@ -576,6 +585,8 @@ module pbd_output_tb;
       status = (case_crc_ok[b_case[id]] != 0 && b_converged[id]) ? STATUS_CRC_PASS :
           STATUS_CRC_FAIL;
       report[31:24] = 8'(b_iterations[id]);
+    end else if (b_cleared[id]) begin
+      status = STATUS_OVERRUN;
     end else begin
       status = b_early_status[id];
     end
@@ -587,7 +598,7 @@ module pbd_output_tb;
     report[63:48] = 16'(b_seq[id]);
     report[95:64] = b_desc[id];
     detected = b_kind[id] == KIND_DECODE ||
-        (b_early_status[id] == STATUS_OVERRUN && b_has_coarse[id]);
+        (b_early_status[id] == STATUS_OVERRUN && b_has_coarse[id] && !b_cleared[id]);
     if (detected && b_has_esn0[id]) report[111:96] = b_esn0[id];
     if (detected && b_has_coarse[id]) begin
       report[127:112] = b_uw[id];
@@ -666,7 +677,8 @@ module pbd_output_tb;
     if (low < 0) low = 0;
     if (high < 0) high = 0;
     latency = longint'(data[223:192]);
-    if (b_kind[id] == KIND_EARLY && !(b_early_status[id] == STATUS_OVERRUN && b_has_coarse[id])) begin
+    if (b_kind[id] == KIND_EARLY &&
+        !(b_early_status[id] == STATUS_OVERRUN && b_has_coarse[id] && !b_cleared[id])) begin
       // Bursts that were never detected report no latency
       low  = 0;
       high = 0;
@@ -1039,6 +1051,11 @@ module pbd_output_tb;
         gap_max = 30;
         decode_delay_max = 600;
       end
+      "cleared": begin
+        gap_max = 30;
+        decode_delay_max = 600;
+        cleared_percent = 30;
+      end
       "backpressure": begin
         t_ready_percent = 3;
         gap_max = 5;
@@ -1079,7 +1096,7 @@ module pbd_output_tb;
         wait_drained();
         final_checks();
       end
-      "order", "axi_random": begin
+      "order", "axi_random", "cleared": begin
         run_mix(600, 50, 15);
         wait_drained();
         final_checks();
@@ -1344,6 +1361,7 @@ module pbd_output_tb;
     burst_queue.delete();
     coarse_queue.delete();
     esn0_queue.delete();
+    cleared = '0;
     handed_over = 0;
     to_hand_over = 0;
     reports_checked = 0;

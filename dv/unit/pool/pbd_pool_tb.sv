@@ -76,6 +76,7 @@ module pbd_pool_tb;
   // Clock, reset and DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic enable = 1'b1;
 
   logic burst_valid = 1'b0;
   burst_t burst = '0;
@@ -98,6 +99,7 @@ module pbd_pool_tb;
   pool_release_t release_request[2];
   logic [NUM_CONTEXTS-1:0] aborted;
   logic [NUM_CONTEXTS-1:0] pool_open;
+  logic [NUM_CONTEXTS-1:0] cleared;
   logic outcome_valid;
   logic outcome_ready = 1'b0;
   outcome_t outcome;
@@ -109,6 +111,7 @@ module pbd_pool_tb;
   pbd_pool u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
+      .i_enable           (enable),
       .i_burst_valid      (burst_valid),
       .i_burst            (burst),
       .i_sample_valid     (sample_valid),
@@ -143,6 +146,7 @@ module pbd_pool_tb;
       .i_dp_release       (release_request[1]),
       .o_aborted          (aborted),
       .o_open             (pool_open),
+      .o_cleared          (cleared),
       .o_outcome_valid    (outcome_valid),
       .i_outcome_ready    (outcome_ready),
       .o_outcome          (outcome),
@@ -1296,6 +1300,108 @@ module pbd_pool_tb;
     end
   endtask
 
+  // Clear the enable with bursts at every stage of storing, then run the carrier again
+  task automatic test_disable();
+    int a, b, c, d, e, f, g;
+    int unsigned clear_tick;
+    int unsigned clear_cycle;
+    int stored_until;
+    int ended_until;
+    for (int x = 0; x < NUM_CARRIERS; x++) carrier_rate[x] = 0;
+    carrier_rate[0] = 2;
+    carrier_rate[1] = 3;
+    carrier_rate[2] = 5;
+    sample_gap_percent = 0;
+    clear_tick = FIRST_TICK + 9000;
+
+    // Stored before the clear, stored past its notice, then two queued behind on carrier 0
+    add_plan(0, grid_start(0, 1000), 200, 64);
+    a = plans.size() - 1;
+    add_plan(0, next_start(a, 1), 2000, 64, 0, 0, EXPECT_ABORT);
+    b = plans.size() - 1;
+    add_plan(0, next_start(b, 1), 300, 64, 0, 0, EXPECT_OVERRUN);
+    e = plans.size() - 1;
+    add_plan(0, next_start(e, 1), 300, 64, 0, 0, EXPECT_OVERRUN);
+    f = plans.size() - 1;
+
+    // Started without its notice on carrier 1, waiting in its slot on carrier 2
+    add_plan(1, grid_start(1, 8800), 400, 64, 0, 0, EXPECT_OVERRUN);
+    c = plans.size() - 1;
+    add_plan(2, grid_start(2, 12000), 200, 64, 0, 0, EXPECT_OVERRUN);
+    d = plans.size() - 1;
+    foreach (plans[i]) open_burst(i);
+
+    // Clear the enable and drop the samples that are not yet taken, as the ingest does
+    while (int'(now - clear_tick) < 0) tick();
+    @(negedge clk);
+    enable = 1'b0;
+    sources_on = 1'b0;
+    source_queue.delete();
+    clear_cycle = cycle;
+    $display("cycle %0d: enable cleared, %0d pages in use", cycle, pages_in_use);
+    if (!record[plan_ctx[a]].complete && record[plan_ctx[a]].live) begin
+      $display("ERROR: plan %0d not stored before the clear", a);
+      errors++;
+    end
+    if (!record[plan_ctx[b]].notice || record[plan_ctx[c]].notice ||
+        record[plan_ctx[c]].delivered == 0 || record[plan_ctx[d]].delivered != 0) begin
+      $display("ERROR: the bursts are not at the stages under test when the enable is cleared");
+      errors++;
+    end
+
+    // Check that every burst stops being stored and every pool outcome leaves within a bound
+    stored_until = -1;
+    ended_until  = -1;
+    for (int waited = 0; waited < 2000 && ended_until < 0; waited++) begin
+      bit storing;
+      storing = 1'b0;
+      for (int x = 0; x < NUM_CONTEXTS; x++) storing = storing || u_dut.writing_r[x];
+      if (!storing && stored_until < 0) stored_until = waited;
+      if (stored_until >= 0 && plan_outcome[c] >= 0 && plan_outcome[d] >= 0 &&
+          plan_outcome[e] >= 0 && plan_outcome[f] >= 0) begin
+        ended_until = waited;
+      end
+      tick();
+    end
+    $display("enable clear: storing stopped after %0d cycles, pool outcomes after %0d cycles",
+             stored_until, ended_until);
+    if (stored_until < 0 || stored_until > 100) begin
+      $display("ERROR: bursts still stored %0d cycles after the enable was cleared", stored_until);
+      errors++;
+    end
+    if (ended_until < 0) begin
+      $display("ERROR: pool outcomes missing after the enable was cleared");
+      errors++;
+    end
+    if (!cleared[plan_ctx[b]] || $countones(cleared) != 1) begin
+      $display("ERROR: clear flags %08h, expected only ctx %0d", cleared, plan_ctx[b]);
+      errors++;
+    end
+    check_drained("disable");
+    if (!record[plan_ctx[b]].aborted_seen) begin
+      $display("ERROR: plan %0d was not aborted toward the datapath", b);
+      errors++;
+    end
+    if (plan_outcome[a] >= 0 || plan_outcome[b] >= 0) begin
+      $display("ERROR: plans %0d and %0d must not be ended by the pool", a, b);
+      errors++;
+    end
+    $display("cycle %0d: idle %0d cycles after the clear", cycle, cycle - clear_cycle);
+
+    // Set the enable again and store a later burst of carrier 0 normally
+    @(negedge clk);
+    enable = 1'b1;
+    sources_on = 1'b1;
+    add_plan(0, grid_start(0, now - FIRST_TICK + 1000), 300, 64);
+    g = plans.size() - 1;
+    run_plan_from(g);
+    check_drained("disable_again");
+    if (!record[plan_ctx[g]].complete || plan_outcome[g] >= 0 || cleared[plan_ctx[g]]) begin
+      $display("ERROR: plan %0d not stored normally after the enable was set again", g);
+      errors++;
+    end
+  endtask
+
   // Reuse the context of a no-detect burst as soon as the report round trip allows, while its
   // release waits behind two long datapath releases in the release engine
   task automatic test_reuse_release();
@@ -1740,6 +1846,8 @@ module pbd_pool_tb;
       test_reuse_notice();
     end else if (test_name == "reuse_overrun") begin
       test_reuse_overrun();
+    end else if (test_name == "disable") begin
+      test_disable();
     end else if (test_name == "reuse_release") begin
       test_reuse_release();
     end else if (test_name == "release_race") begin
