@@ -252,6 +252,23 @@ reset, in the ingest and in the time plan engine alike. While the bit is clear:
   invalid, whatever its type, and no rate change reaches the ingest.
 
 Samples keep being accepted and are dropped and counted. Per-carrier sequence numbers are kept.
+
+A burst that was accepted before the clear is settled by how much of its window the pool
+holds. The window runs from the window start to 32 symbols and 12 samples after the burst's end
+time. A burst whose window is stored in full carries on and is reported as usual. Every other
+burst that still waits for samples is ended with exactly one report with status overrun and
+bytes 12 to 27 zero, and its pages, its context and any LLR buffer it holds are released. This
+holds whether the burst was still waiting for its first sample, partly stored, or already
+detected. The one exception is a burst whose last pilot period the datapath has already taken
+up, because every sample it needs is then stored. It is decoded and reported with its CRC
+verdict, as after a page shortage (see Errors and their outcomes). Reports of a carrier stay in
+sequence order, and the bursts of the carrier that are accepted after ``CTRL.ENABLE`` is set
+again are reported normally.
+
+``STATUS.IDLE`` is set once these reports are written and the bursts that carry on have been
+decoded and reported. No bound is given on that time, because it includes the decodes of the
+bursts that carry on and the write responses of the report ring.
+
 When you set ``CTRL.ENABLE`` again, the next frame pulse gives a new reference as described
 above, and every carrier must be enabled again by a rate-change descriptor. Set the bit again
 only once ``STATUS.IDLE`` is set, because a descriptor still under check would otherwise be
@@ -530,7 +547,7 @@ where it was.
      - Zero
 
 Bytes 12 to 27 are meaningful only for bursts that were detected (status 0 or 1, and 4 when
-the overrun happened after detection). Other reports hold zero there. An overrun burst
+a page shortage ended the burst after detection). Other reports hold zero there. An overrun burst
 reports Es/N0 as zero, because its estimate needs a decoder result.
 
 The Es/N0 of a decoded burst whose codeword converged is decoder-aided: the correlation of
@@ -574,7 +591,8 @@ most 0.5 dB.
      - Rejected by the capacity rule, or no free sample page at window open
    * - 4
      - overrun
-     - No free page or page-table entry while the burst was being stored
+     - No free page or page-table entry while the burst was being stored, or ``CTRL.ENABLE``
+       cleared before the burst's window was stored (bytes 12 to 27 zero, pages released)
    * - 5
      - invalid
      - Malformed or unsupported descriptor
@@ -639,6 +657,9 @@ Errors and their outcomes
    * - No free page or page-table entry later
      - Burst aborted, report with status overrun, its pages and buffer released, unless the
        datapath has taken up the burst's last period (see below)
+   * - ``CTRL.ENABLE`` cleared before a burst's window is stored
+     - Burst ended, report with status overrun and bytes 12 to 27 zero, its pages, context and
+       buffer released, unless the datapath has taken up the burst's last period (see below)
    * - UW not found
      - Report with status no detect
    * - Decoder not converged or CRC failed
@@ -654,9 +675,10 @@ Errors and their outcomes
    * - Payload back-pressure
      - Payload buffers fill, then decode jobs wait, nothing lost
 
-A burst gets exactly one report. The symbol datapath alone decides whether a page failure after
-the window notice ends the burst, and it decides once, when it takes up the burst's last pilot
-period (a chunk starts in that period, or a running chunk carries on into it). The datapath does
+A burst gets exactly one report. The symbol datapath alone decides whether a page failure or a
+clear of ``CTRL.ENABLE`` after the window notice ends the burst, and it decides once, when it
+takes up the burst's last pilot period (a chunk starts in that period, or a running chunk
+carries on into it). The datapath does
 that only when every sample word of the period is stored. A failure seen before that point ends
 the burst with status overrun. A failure after it is moot, because every sample the burst needs
 is stored, so the burst is decoded and reported with its CRC verdict. Either way the pages, the

@@ -105,9 +105,10 @@ Control and status
    * - 0
      - ENABLE
      - Fetch descriptors and process bursts. Clearing it disables every carrier, discards the
-       pending rate changes and drops the frame reference (interface specification, section
-       Clearing enable). Clear it and wait for STATUS.IDLE before you set it again, and before
-       you reset the instance while the interconnect keeps running.
+       pending rate changes, drops the frame reference and ends every burst that still waits
+       for samples with status overrun (interface specification, section Clearing enable).
+       Clear it and wait for STATUS.IDLE before you set it again, and before you reset the
+       instance while the interconnect keeps running.
    * - 1
      - EARLY_STOP_DISABLE
      - Run every decode to ITERATION_LIMIT instead of stopping on a zero syndrome.

@@ -254,8 +254,9 @@ Bench                    Tests  What it covers
 =======================  =====  ===================================================================
 ``dv/unit/ingest``       8      Sample ingest, frame numbering, rate changes, holds
                                 (:doc:`units/ingest`)
-``dv/unit/pool``         27     Page pool, windows, wrap, capacity, release races, bandwidth,
-                                open words at the end of slow windows (:doc:`units/ingest`)
+``dv/unit/pool``         28     Page pool, windows, wrap, capacity, release races, bandwidth,
+                                open words at the end of slow windows, bursts ended when the
+                                enable is cleared (:doc:`units/ingest`)
 ``dv/unit/timeplan``     18     Descriptor fetch and checks, rate schedule, contexts, capacity
                                 rule, stale times (:doc:`units/timeplan`)
 ``dv/unit/detect``       9      Unique-word detection against a bit-true model, acquisition
@@ -282,7 +283,8 @@ Bench                    Tests  What it covers
 ``dv/unit/ram_macros``   1      The RAM wrappers on the ASAP7 macro models
 ``dv/unit/decsched``     5      Earliest-deadline-first scheduling, payload buffer reservation
                                 (:doc:`units/output`)
-``dv/unit/output``       7      CRC24A, per-carrier order, report and payload writers, write errors
+``dv/unit/output``       8      CRC24A, per-carrier order, report and payload writers, write errors,
+                                reports of bursts ended by a clear of the enable
                                 (:doc:`units/output`)
 ``dv/unit/csr``          9      Register file with a debug stand-in, access timing cycle by cycle
                                 (:doc:`units/debug`)

@@ -126,6 +126,35 @@ stored word.
        If the datapath has already taken up the burst's last period, the abort is moot and its
        ordinary ``release_all`` clears the flag.
 
+Clearing the enable
+~~~~~~~~~~~~~~~~~~~
+
+While ``i_enable`` is low the ingest drops every sample, so a burst that the pool still stores
+would wait for ever. The pool therefore sweeps its contexts, one a cycle and round and round,
+and ends every burst that it still stores, through the same paths as a page shortage.
+
+.. list-table:: Bursts ended by the sweep
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Burst
+     - Outcome
+   * - No page taken yet (waiting in its carrier queue or its slot)
+     - ``o_outcome`` with ``STATUS_OVERRUN``. Its queue entry or slot is dropped.
+   * - Stored short of its window notice
+     - ``o_outcome`` with ``STATUS_OVERRUN`` once the pool has released its pages, as for an
+       overrun.
+   * - Stored past its window notice
+     - The pool sets ``o_aborted[ctx]`` and ``o_cleared[ctx]``. The unit that holds the burst
+       ends it as for an abort, and the output reports it as overrun without metrics unless it
+       was decoded. ``o_cleared[ctx]`` stays set until the context takes a new burst.
+
+A burst whose window is stored in full is left alone. The sweep acts only in a cycle in which
+the writer stages hold no word, so it never meets a word's own page failure, and it skips a
+context that is being closed or broadcast in that cycle. Once the words that were on their way
+at the clear have been written or dropped, one round of 32 cycles ends every such burst. In the
+``disable`` test below the last burst stopped being stored 34 cycles after the clear.
+
 A page that is on its way back from the free-list RAM is waited for with a short stall of the
 writer and is never reported as missing. The prefetch queue is refilled from the RAM at one page
 a cycle, each page arriving two cycles after its read. Whenever the RAM queue holds a page, the
@@ -330,6 +359,9 @@ Ports
    * - Port
      - Width
      - Description
+   * - ``i_enable``
+     - 1
+     - Instance enable. While it is low, every burst still being stored is ended.
    * - ``i_burst_valid``, ``i_burst``
      - ``burst_t``
      - Accepted burst, one cycle.
@@ -357,6 +389,10 @@ Ports
    * - ``o_open``
      - 32
      - Burst open (broadcast taken and not yet closed), per context, from a register.
+   * - ``o_cleared``
+     - 32
+     - Burst aborted by the sweep after its window notice, per context, until the context takes
+       a new burst.
    * - ``o_outcome_*``
      - ``outcome_t``
      - Over capacity or overrun of a burst the pool ended itself.
@@ -525,6 +561,13 @@ mismatch count, and, at quiet points, every stream time and ``o_frame_reference`
    * - ``open_word_rate_change``
      - Carrier 0 moves from k = 7 to k = 2 between its bursts while a k = 6 burst of carrier 1 is
        open across the change.
+   * - ``disable``
+     - The enable is cleared and the stream stops with one burst stored, one past its window
+       notice, one stored short of its notice, one waiting in its slot on another carrier, and
+       two behind on carrier 0, one in a slot and one in the carrier queue. Within 100 cycles no burst may be stored, the four bursts without a notice
+       must get overrun outcomes, and only the burst past its notice may be aborted and flagged
+       in ``o_cleared``. A later burst of carrier 0 after the enable is set again must be stored
+       normally.
 
 A burst's consumer model reads the window (detector port, up to the burst's last word if the
 burst ends first), re-reads the unique word (estimator port), then reads every word as it fills

@@ -114,6 +114,10 @@ The report is assembled from the burst broadcast, the coarse metrics, the Es/N0 
 verdict and, for rejections, the outcome itself. Bytes 12 to 27 are filled only for bursts that
 were detected, which means CRC pass, CRC fail, or an overrun that came after the coarse metrics.
 They are zero in every other report, and a metric that never arrived also reads as zero.
+A burst that the pool ended after its window notice because ENABLE was cleared
+(``i_cleared[ctx]``, read when the burst leaves its list) is reported with status overrun and
+bytes 12 to 27 zero, whatever its early outcome was. A decoded burst keeps its verdict, because
+its samples were all stored before the clear.
 The coarse metrics must arrive before the burst's outcome or result. The Es/N0 metric of a
 decoded burst is computed after its engine result, so a report with status CRC pass or CRC
 fail is held until that burst's Es/N0 has arrived. Every decoded burst must therefore get
@@ -222,6 +226,9 @@ Ports
    * - ``i_burst_valid``, ``i_burst``
      - in
      - Burst broadcast at acceptance, taken every cycle.
+   * - ``i_cleared``
+     - in
+     - Per context, the burst was ended by the pool's sweep after a clear of ENABLE.
    * - ``i_outcome_valid[s]``, ``o_outcome_ready[s]``, ``i_outcome[s]``
      - in
      - Outcomes from the time plan engine (0), pool (1), detector (2) and datapath (3).
@@ -293,6 +300,10 @@ comes from the summary table of the register map through ``dv/unit/csr/prepare``
      - 600 mixed descriptors with decodes finishing out of order on two engines, early outcomes
        from three sources and rejections: per-carrier sequence order of reports and payloads,
        rejection order, every report field.
+   * - output ``cleared``
+     - The ``order`` mix with 30% of the bursts flagged in ``i_cleared`` after their broadcast:
+       every flagged burst that was not decoded must report overrun with bytes 12 to 27 zero,
+       and every flagged decoded burst its verdict and metrics.
    * - output ``backpressure``
      - Stream ready 3% of the time: payload buffers fill, jobs wait, nothing is lost.
    * - output ``axi_random``
