@@ -821,6 +821,7 @@ package pbd_tb_pkg;
     u64_t end_tick;
     int latency_limit;
     int iterations;
+    bit zeroed;
     bit seen;
   } expected_report_t;
 
@@ -831,6 +832,21 @@ package pbd_tb_pkg;
     bit optional;
     byte unsigned data[$];
   } expected_payload_t;
+
+  // Count the words of a line separated by blanks
+  function automatic int words(string line);
+    int count;
+    bit in_word;
+    count  = 0;
+    in_word = 0;
+    for (int index = 0; index < line.len(); index++) begin
+      bit blank;
+      blank = line[index] == " " || line[index] == "\t" || line[index] == "\n";
+      if (!blank && !in_word) count++;
+      in_word = !blank;
+    end
+    return count;
+  endfunction
 
   // Checks reports and payloads against the model
   class Scoreboard;
@@ -891,7 +907,10 @@ package pbd_tb_pkg;
               report.payload_bytes,
               report.measured
           );
-          if (fields == 8 && report.measured)
+
+          // An unmeasured report may add a flag that its bytes 12 to 27 must be zero
+          if (fields == 8 && !report.measured && words(line) == 10) report.zeroed = 1;
+          if (fields == 8 && report.measured) begin
             fields = $sscanf(
                 line,
                 "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
@@ -914,6 +933,7 @@ package pbd_tb_pkg;
                 report.latency_limit,
                 report.iterations
             );
+          end
           if (fields != (report.measured ? 18 : 8)) fail({"cannot parse expectation ", line});
           reports[report.index] = report;
           if (report.sequence_number >= 0) burst_order[report.carrier].push_back(report.index);
@@ -1046,8 +1066,13 @@ package pbd_tb_pkg;
           check_latency(expected, verdict_cycle, latency, samples);
         end
         if (uw_metric == 0) fail($sformatf("report %0d detected with UW metric 0", index));
-      end else if (status != 4 && raw[223:96] != 0)
-        fail($sformatf("report %0d status %0d has measurements", index, status));
+      end else if ((status != 4 || expected.zeroed) && raw[223:96] != 0)
+        fail($sformatf(
+             "report %0d status %0d has measurements in bytes 12 to 27 (%h), expected zero",
+             index,
+             status,
+             raw[223:96]
+             ));
       if (status == 0 && expected.payload_bytes != 0 && payload_bytes != expected.payload_bytes)
         fail($sformatf(
              "report %0d payload bytes %0d, expected %0d",

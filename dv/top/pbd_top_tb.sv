@@ -133,6 +133,8 @@ module pbd_top_tb;
   bit stream_started;
   u64_t frame_reference;
   u64_t frame_period;
+  u64_t pulse_extra;
+  u64_t pulse_missing;
   u64_t report_consumer;
   int unsigned latency_field_carry;
 
@@ -162,6 +164,28 @@ module pbd_top_tb;
   int unsigned first_at_least;
   int probe_period;
   int probe_polls;
+
+  // Registers that every poll within a window of ticks must read under a mask
+  typedef struct {
+    string name;
+    bit [15:0] address;
+    bit [31:0] mask;
+    bit [31:0] value;
+    u64_t from_tick;
+    u64_t until_tick;
+    int unsigned reads;
+  } expect_probe_t;
+  expect_probe_t expect_probes[$];
+  u64_t probe_until;
+  bit mismatch_on;
+  bit [15:0] mismatch_status;
+  bit [31:0] mismatch_status_mask;
+  bit [15:0] mismatch_irq;
+  bit [31:0] mismatch_irq_mask;
+  int unsigned mismatch_expected;
+  u64_t mismatch_first;
+  int unsigned mismatch_events;
+  u64_t disable_cycle;
 
   // Note a read address or read data beat on the AXI port, sampled in the middle of the cycle
   logic read_address_seen;
@@ -196,7 +220,9 @@ module pbd_top_tb;
     cycle <= cycle + 1;
     sample_count <= sample_count + 1;
     offset = longint'(sample_count + 1 - frame_reference);
-    frame_pulse <= frame_period != 0 && offset % longint'(frame_period) == 0;
+    frame_pulse <= (frame_period != 0 && offset % longint'(frame_period) == 0 &&
+                    sample_count + 1 != pulse_missing) ||
+        (pulse_extra != 0 && sample_count + 1 == pulse_extra);
     if (memory != null) begin
       memory.cycle = cycle;
       memory.step(!rst_n);
@@ -328,6 +354,9 @@ module pbd_top_tb;
     int unsigned high;
     int unsigned other;
     bit [31:0] mask;
+    bit [31:0] irq_mask;
+    u64_t from_tick;
+    u64_t until_tick;
     peak_probe_t peak;
     peak_probes.delete();
     ones_probes.delete();
@@ -340,6 +369,10 @@ module pbd_top_tb;
     first_seen = 0;
     probe_polls = 0;
     probe_period = 0;
+    expect_probes.delete();
+    probe_until = 0;
+    mismatch_on = 0;
+    mismatch_events = 0;
     if (config_values.get("probes") == 0) return;
     handle = $fopen(case_file("probe.txt"), "r");
     if (handle == 0) fail("cannot open probe.txt");
@@ -370,6 +403,32 @@ module pbd_top_tb;
         backlog_on = 1;
         backlog_address = 16'(address);
         backlog_max = int'(low);
+      end else if (kind == "expect" && $sscanf(
+              line, "expect %h %h %h %h %h %s", address, mask, other, from_tick, until_tick, name
+          ) == 6) begin
+        expect_probes.push_back('{name: name, address: 16'(address), mask: mask, value: other,
+                                 from_tick: from_tick, until_tick: until_tick, reads: 0});
+        if (until_tick > probe_until) probe_until = until_tick;
+      end else if (kind == "mismatch" && $sscanf(
+              line,
+              "mismatch %h %h %h %h %d %h %h %s",
+              address,
+              mask,
+              other,
+              irq_mask,
+              low,
+              from_tick,
+              until_tick,
+              name
+          ) == 8) begin
+        mismatch_on = 1;
+        mismatch_status = 16'(address);
+        mismatch_status_mask = mask;
+        mismatch_irq = 16'(other);
+        mismatch_irq_mask = irq_mask;
+        mismatch_expected = low;
+        mismatch_first = from_tick;
+        if (until_tick > probe_until) probe_until = until_tick;
       end else if (kind == "first" && $sscanf(
               line, "first %h %d %h %d %s", address, low, other, high, name
           ) == 5) begin
@@ -383,8 +442,10 @@ module pbd_top_tb;
     end
     $fclose(handle);
     if (probe_period < 1) fail("probe.txt gives no poll period");
-    $display("[%0d] probes: %0d registers, %0d readouts, %0d windows, every %0d cycles", cycle,
-             peak_probes.size(), ones_probes.size(), window_keys.size(), probe_period);
+    $display(
+        "[%0d] probes: %0d registers, %0d readouts, %0d windows, %0d expected reads, every %0d cycles",
+        cycle, peak_probes.size(), ones_probes.size(), window_keys.size(), expect_probes.size(),
+        probe_period);
   endtask
 
   // Poll the probe registers while traffic runs
@@ -432,6 +493,30 @@ module pbd_top_tb;
         end
       end
 
+      // Check the registers whose window holds this poll
+      foreach (expect_probes[index]) begin
+        if (sample_count < expect_probes[index].from_tick ||
+            sample_count > expect_probes[index].until_tick)
+          continue;
+        apb.read(expect_probes[index].address, value);
+        expect_probes[index].reads++;
+        if ((value & expect_probes[index].mask) != expect_probes[index].value)
+          fail($sformatf(
+               "probe %s: register %h reads %h at reference + %0d ticks (cycle %0d%s), expected %h under mask %h",
+               expect_probes[index].name,
+               expect_probes[index].address,
+               value,
+               sample_count - frame_reference,
+               cycle,
+               disable_cycle != 0 ? $sformatf(", %0d after ENABLE was cleared", cycle - disable_cycle) : "",
+               expect_probes[index].value,
+               expect_probes[index].mask
+               ));
+      end
+
+      // Count frame-mismatch events, clearing the status and interrupt bits after each
+      if (mismatch_on) check_mismatch();
+
       // Read the later count first, so it cannot include events after the trigger
       if (first_on && !first_seen) begin
         apb.read(first_then, other);
@@ -451,6 +536,54 @@ module pbd_top_tb;
         end
       end
     end
+  endtask
+
+  // Take one frame-mismatch event if the status bit is set, and clear it
+  task automatic check_mismatch();
+    bit [31:0] status;
+    bit [31:0] interrupt;
+    apb.read(mismatch_status, status);
+    if ((status & mismatch_status_mask) == 0) return;
+    apb.read(mismatch_irq, interrupt);
+    mismatch_events++;
+    $display("[%0d] probe frame mismatch event %0d at reference + %0d ticks, IRQ_STATUS %h, o_irq %0d",
+             cycle, mismatch_events, sample_count - frame_reference, interrupt, irq);
+    if ((interrupt & mismatch_irq_mask) == 0 || !irq)
+      fail($sformatf(
+           "STATUS.FRAME_MISMATCH set by reference + %0d ticks without its interrupt: IRQ_STATUS %h, o_irq %0d",
+           sample_count - frame_reference,
+           interrupt,
+           irq
+           ));
+    if (mismatch_events > mismatch_expected)
+      fail($sformatf(
+           "frame mismatch event %0d seen by reference + %0d ticks, the model expects %0d%s",
+           mismatch_events,
+           sample_count - frame_reference,
+           mismatch_expected,
+           mismatch_expected != 0 ? $sformatf(
+               " (the pulse at reference + %0d)", mismatch_first - frame_reference) : ""
+           ));
+    if (mismatch_events == 1 && sample_count < mismatch_first)
+      fail($sformatf(
+           "frame mismatch seen by reference + %0d ticks, before the pulse off the frame grid at reference + %0d",
+           sample_count - frame_reference,
+           mismatch_first - frame_reference
+           ));
+    apb.write(mismatch_status, mismatch_status_mask);
+    apb.write(mismatch_irq, mismatch_irq_mask);
+  endtask
+
+  // Clear ENABLE at the case's tick, with the stream already held by the model
+  task automatic disable_at(u64_t tick, int own_phase);
+    while (sample_count < tick) begin
+      if (aborted(own_phase)) return;
+      @(posedge clk);
+    end
+    apb.write(16'(registers.get("CONTROL")), 32'h0);
+    disable_cycle = cycle;
+    $display("[%0d] ENABLE cleared at reference + %0d ticks, %0d samples sent", cycle,
+             sample_count - frame_reference, samples.accepted);
   endtask
 
   // Check one polled peak against its bounds
@@ -481,6 +614,22 @@ module pbd_top_tb;
     end
     if (first_on && !first_seen)
       fail($sformatf("probe %s: trigger count never reached", first_name));
+    foreach (expect_probes[index]) begin
+      $display("probe %s: %0d reads from tick %0d to %0d", expect_probes[index].name,
+               expect_probes[index].reads, expect_probes[index].from_tick,
+               expect_probes[index].until_tick);
+      if (expect_probes[index].reads == 0)
+        fail($sformatf("probe %s: no read in its window", expect_probes[index].name));
+    end
+    if (mismatch_on) begin
+      check_mismatch();
+      $display("probe frame mismatch: %0d events, %0d expected", mismatch_events, mismatch_expected
+               );
+      if (mismatch_events != mismatch_expected)
+        fail($sformatf(
+             "%0d frame mismatch events, the model expects %0d", mismatch_events, mismatch_expected
+             ));
+    end
   endtask
 
   // Run one case folder from configuration to the last report
@@ -501,6 +650,9 @@ module pbd_top_tb;
     scoreboard.latency_field_max = latency_field_carry;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
+    pulse_extra = config_values.get("pulse_extra");
+    pulse_missing = config_values.get("pulse_missing");
+    disable_cycle = 0;
     report_consumer = config_values.get("report_start");
     apb.set_timing(config_values);
     stream_started = 0;
@@ -555,9 +707,12 @@ module pbd_top_tb;
       debug.run();
       if (probe_period > 0) run_probes(own_phase);
       if (config_values.get("payload_hold_full") != 0) release_when_full(own_phase);
+      if (config_values.get("disable_tick") != 0)
+        disable_at(config_values.get("disable_tick"), own_phase);
     join_none
     forever begin
-      if (aborted(own_phase) || (scoreboard.complete() && samples.done())) break;
+      if (aborted(own_phase)) break;
+      if (scoreboard.complete() && samples.done() && sample_count > probe_until) break;
       repeat (1000) @(posedge clk);
       if (cycle - start > config_values.get("watchdog"))
         fail($sformatf(
@@ -842,6 +997,8 @@ module pbd_top_tb;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
     frame_pulse = 1'b0;
+    pulse_extra = 0;
+    pulse_missing = 0;
     latency_field_carry = 0;
     reset_cycle = 1'b0;
     reset_cycle_last = 1'b0;

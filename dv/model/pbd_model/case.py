@@ -59,7 +59,17 @@ DEFAULTS = {
     "report_count_base": [0] * 9,
     "dropped_base": 0,
     "reenable": 0,
+    "enable": True,
+    "stream_start_frame": 0,
+    "extra_pulse": [],
+    "missing_pulse": -1,
+    "disable": {},
 }
+
+# Ticks between the end of a held stream and the clear of ENABLE, so that every sample sent is
+# taken while the instance is still enabled
+HOLD_LEAD_TICKS = 64
+
 
 BURST_DEFAULTS = {
     "modulation": "QPSK",
@@ -186,6 +196,7 @@ class Case:
         return entry, descriptor
 
     def build_plan(self):
+        self.pulse_ticks(self.frame_reference)
         self.add_rate_changes()
         for change in self.definition.get("rate_changes", []):
             self.descriptors.append({"kind": "rate_change", **change})
@@ -216,6 +227,7 @@ class Case:
                 raise CaseError(f"descriptor {entry.get('tag')} is {outcome}, the case intends {intended}")
             self.expect_outcome(entry, burst, descriptor, outcome, detail)
         self.apply_write_error()
+        self.apply_disable()
 
     def apply_write_error(self):
         """Reports from the failing slot on are never published, and their payloads may or may not leave."""
@@ -226,6 +238,77 @@ class Case:
         for payload in self.expected_payloads:
             if payload["index"] >= first:
                 payload["optional"] = True
+
+    def entry_of(self, tag):
+        for entry in self.descriptors:
+            if entry.get("tag") == tag:
+                return entry
+        raise CaseError(f"no descriptor with tag {tag}")
+
+    def disable_ticks(self):
+        """Tick at which ENABLE is cleared and tick from which the channelizer sends nothing."""
+        disable = self.settings["disable"]
+        entry = self.entry_of(disable["tag"])
+        lead = self.settings["channel_delay"] + HOLD_LEAD_TICKS
+        if "after_post" in disable:
+            clear = entry["post_tick"] + disable["after_post"]
+            return clear, clear - lead
+        times = entry.get("times")
+        if times is None:
+            raise CaseError(f"descriptor {disable['tag']} has no window to clear ENABLE in")
+        sample = spec.sample_ticks(times.rate)
+        stored = int(disable["window_fraction"] * (times.sample_end - times.window_start)) // sample
+        hold = times.window_start + stored * sample
+        return hold + lead, hold
+
+    def apply_disable(self):
+        """Outcome of a clear of ENABLE with the stream held.
+
+        Every accepted burst whose stored samples are not all sent before the hold ends with
+        status overrun and zero measurements, and no payload. Descriptors must be decided, and
+        rate changes in force, before the clear, so that nothing else depends on it.
+        """
+        self.disable_tick = self.hold_tick = 0
+        if not self.settings["disable"]:
+            return
+        self.disable_tick, self.hold_tick = self.disable_ticks()
+        cut_indices = set()
+        for entry in self.descriptors:
+            if entry["post_tick"] + self.settings["check_allowance"] > self.disable_tick:
+                raise CaseError(f"descriptor {entry.get('tag')} may be decided after ENABLE is cleared")
+            if entry["kind"] == "rate_change" and self.frame_start(entry["frame"]) >= self.hold_tick:
+                raise CaseError(f"rate change {entry.get('tag')} is still pending when ENABLE is cleared")
+            if "times" not in entry:
+                continue
+            cut = entry["times"].sample_end >= self.hold_tick
+            if cut != (entry.get("expect") == "overrun"):
+                raise CaseError(f"burst {entry['tag']} is {'cut off' if cut else 'complete'} at the clear, against its expect")
+            if cut:
+                cut_indices.add(entry["index"])
+        for report in self.expected_reports:
+            if report["index"] in cut_indices:
+                report.update({"statuses": [spec.STATUS["overrun"]], "measured": False, "zeroed": True, "payload_bytes": 0})
+        self.expected_payloads = [payload for payload in self.expected_payloads if payload["index"] not in cut_indices]
+
+    def pulse_ticks(self, until):
+        """Frame pulses from the reference up to a tick, with the case's extra and missing pulse."""
+        pulses = set(range(self.frame_reference, until + 1, self.frame_period))
+        missing = self.settings["missing_pulse"]
+        extra = self.settings["extra_pulse"]
+        if missing == 0:
+            raise CaseError("the reference pulse cannot be left out")
+        if missing > 0:
+            pulses.discard(self.frame_start(missing))
+        if extra:
+            tick = self.frame_start(extra[0]) + extra[1]
+            if tick <= self.frame_reference:
+                raise CaseError("an extra pulse must come after the reference pulse")
+            pulses.add(tick)
+        return sorted(pulses)
+
+    def frame_mismatches(self, until):
+        """Pulses that fall on no computed frame start T_ref + m * FRAME_PERIOD."""
+        return [tick for tick in self.pulse_ticks(until) if (tick - self.frame_reference) % self.frame_period]
 
     def expect_outcome(self, entry, burst, descriptor, outcome, detail):
         report = {
@@ -337,12 +420,15 @@ class Case:
         end = self.stream_end()
         frames = -(-(end - self.frame_reference) // self.frame_period)
         columns = {"tick": [], "carrier": [], "tuser": [], "i": [], "q": []}
+        first_frame = self.settings["stream_start_frame"]
+        if self.settings["disable"]:
+            end = min(end, self.hold_tick)
         for carrier in sorted(self.rate_plan):
             ticks, users = [], []
-            for frame in range(frames):
+            for frame in range(first_frame, frames):
                 rate = self.channel_rate(carrier, frame)
-                if frame == 0 and rate == 0:
-                    rate = self.channel_rate(carrier, 1)
+                if frame == first_frame and rate == 0:
+                    rate = self.channel_rate(carrier, frame + 1)
                 if rate == 0:
                     continue
                 count = self.frame_period >> rate
@@ -409,7 +495,7 @@ class Case:
         program.check("DESC_SIZE_LOG2", settings["desc_log2"])
         program.check("UW_LENGTH", len(self.uw[-1]), 0xFF, spec.UW_ENTRIES - 1)
         program.write("IRQ_ENABLE", 0xF)
-        control = registers.field("CONTROL", "ENABLE")
+        control = registers.field("CONTROL", "ENABLE") if settings["enable"] else 0
         if settings["early_stop_disable"]:
             control |= registers.field("CONTROL", "EARLY_STOP_DISABLE")
         program.write("CONTROL", control)
@@ -422,9 +508,10 @@ class Case:
         program = registers.program()
 
         # Clearing ENABLE after a write error may drop the reference, which the map leaves open
+        reference = self.frame_reference if self.settings["enable"] and not self.settings["disable"] else 0
         if self.settings["write_error_index"] < 0:
-            program.check("FRAME_REFERENCE_LO", self.frame_reference & 0xFFFFFFFF)
-            program.check("FRAME_REFERENCE_HI", self.frame_reference >> 32)
+            program.check("FRAME_REFERENCE_LO", reference & 0xFFFFFFFF)
+            program.check("FRAME_REFERENCE_HI", reference >> 32)
         idle = registers.field("STATUS", "IDLE")
         errors = 0
         for name in ("DESC_READ_ERROR", "REPORT_WRITE_ERROR", "FRAME_MISMATCH"):
@@ -459,6 +546,9 @@ class Case:
                 enabled[ticks >= effective] = rate != 0
             dropped += int(np.count_nonzero(~enabled))
         return dropped
+
+    def has_probes(self):
+        return "probes" in self.definition or bool(self.settings["disable"])
 
     def hold_index(self, hold):
         """Ring index of the descriptor that a hold names by its tag."""
@@ -541,6 +631,8 @@ class Case:
                     line += esn0 + frequency + timing
                     line += [f"{report['last_symbol_tick']:x}", f"{report['end_tick']:x}", report["latency_limit"]]
                     line += [report["iterations"]]
+                elif report.get("zeroed"):
+                    line.append(1)
                 handle.write(" ".join(str(item) for item in line) + "\n")
             for payload in self.expected_payloads:
                 data = payload["data"]
@@ -551,7 +643,7 @@ class Case:
             handle.write(self.final_program(registers, stream).text())
         with open(os.path.join(outdir, "regmap.txt"), "w") as handle:
             handle.write(registers.tb_names())
-        if "probes" in self.definition:
+        if self.has_probes():
             with open(os.path.join(outdir, "probe.txt"), "w") as handle:
                 handle.write(probe.lines(self, registers))
         with open(os.path.join(outdir, "config.txt"), "w") as handle:
@@ -590,7 +682,10 @@ class Case:
                 "iterations_expected": settings["iteration_limit"] if settings["early_stop_disable"] else 0,
                 "reenable": settings["reenable"],
                 "report_start": settings["index_base"],
-                "probes": int("probes" in self.definition),
+                "probes": int(self.has_probes()),
+                "disable_tick": self.disable_tick,
+                "pulse_extra": self.frame_start(settings["extra_pulse"][0]) + settings["extra_pulse"][1] if settings["extra_pulse"] else 0,
+                "pulse_missing": self.frame_start(settings["missing_pulse"]) if settings["missing_pulse"] > 0 else 0,
                 "apb_wait_states": spec.APB_WAIT_STATES,
                 "apb_debug_wait_states": spec.APB_DEBUG_WAIT_STATES,
                 "apb_debug_low": spec.DEBUG_WINDOW[0],

@@ -14,6 +14,11 @@ BUFFERS_OBJECT = 3
 LLR_BUFFER_WORDS = 4
 LLR_VALID_MASK = 0x01010101
 
+# Cycles after the clear of ENABLE within which the cut-off bursts must be reported and the
+# instance idle (the idle-decoder latency), and how long that state is watched
+DISABLE_IDLE_WITHIN = spec.LATENCY_IDLE
+DISABLE_WATCH = 20000
+
 # Burst sample whose pool word completes the window notice, less the UW length term
 NOTICE_SAMPLE_BASE = spec.window_lead_samples() + 2 * spec.SEARCH_SYMBOLS + spec.FILTER_TAIL_SAMPLES
 
@@ -50,10 +55,47 @@ def notice_tick(times, uw_length):
     return times.window_start + sample * spec.sample_ticks(times.rate)
 
 
+def expected_reads(case, registers):
+    """Register values that every poll within a window of ticks must read, as probe lines."""
+    probes = case.definition.get("probes", {})
+    reads = []
+    for item in probes.get("expect", []):
+        mask = registers.field(item["register"], item["field"]) if "field" in item else 0xFFFFFFFF
+        value = item["value"] * (mask & -mask)
+        window = (case.frame_reference + item["from"], case.frame_reference + item["until"])
+        reads.append((registers.address(item["register"]), mask, value, window, item["name"]))
+
+    # After a clear of ENABLE, the cut-off bursts are reported, their pages freed and the instance idle
+    disable = case.settings["disable"]
+    if disable:
+        start = case.disable_tick + disable.get("idle_within", DISABLE_IDLE_WITHIN)
+        window = (start, case.disable_tick + disable.get("watch", DISABLE_WATCH))
+        idle = registers.field("STATUS", "IDLE")
+        reports = case.settings["index_base"] + len(case.expected_reports)
+        reads.append((registers.address("STATUS"), idle, idle, window, "idle_after_disable"))
+        reads.append((registers.address("PAGES_IN_USE"), 0xFFFFFFFF, 0, window, "pages_after_disable"))
+        reads.append((registers.address("REPORT_PRODUCER"), 0xFFFFFFFF, reports, window, "reports_after_disable"))
+    return [f"expect {address:x} {mask:x} {value:x} {low:x} {high:x} {name}" for address, mask, value, (low, high), name in reads]
+
+
+def mismatch_line(case, registers):
+    """Frame-mismatch events that the polls must count, and the tick of the first."""
+    until = case.frame_start(case.definition["probes"]["mismatch"]["until_frame"])
+    events = case.frame_mismatches(until) if case.settings["enable"] else []
+    status = registers.field("STATUS", "FRAME_MISMATCH")
+    interrupt = registers.field("IRQ", "FRAME_MISMATCH")
+    first = events[0] if events else 0
+    return (f"mismatch {registers.address('STATUS'):x} {status:x} {registers.address('IRQ_STATUS'):x} {interrupt:x} "
+            f"{len(events)} {first:x} {until:x} frame_mismatch")
+
+
 def lines(case, registers):
     """The probe file: poll period, watched window samples and the checks on polled values."""
-    probes = case.definition["probes"]
+    probes = case.definition.get("probes", {})
     text = [f"period {probes.get('period', 16)}"]
+    text += expected_reads(case, registers)
+    if "mismatch" in probes:
+        text.append(mismatch_line(case, registers))
 
     # Watch the window notice sample of every accepted burst
     if "backlog" in probes:

@@ -23,6 +23,10 @@ def second_definition(definition, first):
     second.setdefault("name", definition.get("name", "case") + "/after_enable")
     settings = dict(definition.get("settings", {}))
     settings.pop("reenable", None)
+
+    # The clear of ENABLE and the pulses of the first part do not repeat
+    for name in ("disable", "extra_pulse", "missing_pulse"):
+        settings.pop(name, None)
     # Draw new payloads, so that a payload left over from the first part cannot pass
     settings["seed"] = settings.get("seed", case.DEFAULTS["seed"]) + 1000
     settings.update(second.get("settings", {}))
