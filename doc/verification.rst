@@ -107,7 +107,8 @@ a cycle from one ``always`` block, and random choices use ``$urandom`` on the si
 Component         Behaviour
 ================  =================================================================================
 Time base         Drives ``i_sample_count`` from the case's start value and pulses
-                  ``i_frame_pulse`` at every frame start.
+                  ``i_frame_pulse`` at every frame start, leaving out the pulse of one frame or
+                  adding one pulse off the frame grid where the case says so.
 ``SampleDriver``  Plays ``samples.txt`` as the channelizer, a sample no earlier than its tick plus
                   the channel delay and at most one a cycle, held until ``tready``.
 ``AxiMemory``     AXI4 slave holding both rings, with the case's latencies and random ready delays.
@@ -151,7 +152,8 @@ Report publication  Both words of a report are written and their responses given
                     producer index shows it, and the producer never runs more than a ring ahead.
 Measurements        For status 0 and 1: iterations 1 to 10, UW metric not zero, and Es/N0,
                     frequency and timing within the bounds below. Other statuses except 4 hold zero
-                    in bytes 12 to 27. Bytes 30 and 31 are zero.
+                    in bytes 12 to 27, and so does status 4 where the model marks the burst as cut
+                    off by a clear of ``ENABLE``. Bytes 30 and 31 are zero.
 Payload             Bit for bit equal to the model's payload, in sequence order per carrier, with
                     tag and sequence number in ``tuser``. No payload for a burst that the model
                     does not pass.
@@ -168,17 +170,23 @@ Re-enable           In a case with a second part, ``ENABLE`` is cleared after th
                     ``DESC_CONSUMER`` and ``REPORT_PRODUCER`` keep their counts. The second part is
                     checked like a case of its own, with ring indices, sequence numbers and
                     statistics counted on.
+Disable             In a case with ``disable``, ``ENABLE`` is cleared at the model's tick, after
+                    the channelizer has stopped sending. Every accepted burst whose stored samples
+                    were not all sent must report status overrun with bytes 12 to 27 zero. From
+                    4,800 cycles after the clear (the idle-decoder latency) until 20,000 cycles
+                    after it, every poll must read ``STATUS.IDLE`` set, ``PAGES_IN_USE`` zero and
+                    ``REPORT_PRODUCER`` at the last expected report.
 Registers           ``ID`` reads its value and an undefined address answers with ``pslverr``. Every
                     access is checked cycle by cycle: ``pready`` is low for exactly the wait states
                     of its address range (``APB_WAIT_STATES`` and ``APB_DEBUG_WAIT_STATES`` in the
                     model), a write completes with ``prdata`` zero, ``pready`` is high outside
                     access phases and reset cycles, and ``pslverr`` comes only in a completing
                     cycle. After the run ``FRAME_REFERENCE`` equals the first frame pulse after
-                    enable, the error bits of ``STATUS`` are as expected, ``PAGES_IN_USE`` and
-                    ``REPORTS_DISCARDED`` are zero, ``REPORT_COUNT`` matches the statuses (where
-                    every status is exact), ``SAMPLES_DROPPED`` equals the samples that the model's
-                    rate schedule leaves disabled, and ``MAX_LATENCY`` equals the largest latency
-                    field.
+                    enable (zero where ``ENABLE`` was never set or was cleared), the error bits of
+                    ``STATUS`` are as expected, ``PAGES_IN_USE`` and ``REPORTS_DISCARDED`` are
+                    zero, ``REPORT_COUNT`` matches the statuses (where every status is exact),
+                    ``SAMPLES_DROPPED`` equals the samples that the model's rate schedule leaves
+                    disabled, and ``MAX_LATENCY`` equals the largest latency field.
 Interrupt           ``IRQ_STATUS`` holds exactly the expected events, ``o_irq`` follows it, and it
                     falls after the bits are cleared.
 Sample stream       ``tready`` is never low outside reset cycles and debug stops once the stream
@@ -221,7 +229,9 @@ Register probes
 
 A case with ``probes`` programs counting monitors (no stop, no metric) after enable and has the
 model write ``probe.txt``. The testbench reads the named registers every ``period`` cycles
-beside the ring accesses and checks them at the end of the run.
+(16 unless the case says otherwise) beside the ring accesses and checks them at the end of the
+run, or at once where a value is given for a window of ticks. A run does not end before the last
+such window has passed.
 
 ===============  ==================================================================================
 Probe            Check
@@ -237,6 +247,14 @@ Probe            Check
                  peak tolerates.
 ``first``        When one monitor's hits first reach a count, another monitor's hits, read just
                  before, must be at least a given count.
+``expect``       Every poll within a window of ticks, given from the frame reference, must read a
+                 register field at a given value (``register``, ``field``, ``value``, ``from``,
+                 ``until``). A case with ``disable`` adds the reads of the Disable check.
+``mismatch``     ``STATUS.FRAME_MISMATCH`` is polled up to the start of frame ``until_frame``. Each
+                 time it is set, ``IRQ_STATUS.FRAME_MISMATCH`` and ``o_irq`` must be set too, both
+                 bits are cleared, and one event is counted. The events must equal the pulses
+                 that the model finds off the computed frame starts, and the first must come no
+                 earlier than the first such pulse.
 ===============  ==================================================================================
 
 Test plan
@@ -407,6 +425,26 @@ Test                                  What it covers
                                       a change of its carrier to rate 3, with its last word open
 ``pitch_throughput_fine``             Four carriers at rate 2 with pitch-2 and pitch-8 bursts back to
                                       back, no overrun, every verdict within 15,000 cycles
+``idle_while_streaming``              ``ENABLE`` never set while carriers 0 to 3 stream at rate 2,
+                                      one sample a cycle. ``STATUS.IDLE`` must be set in every poll
+                                      from 256 cycles after the first sample, a bound for the
+                                      ingest pipeline alone, because a dropped sample is not in
+                                      flight
+``disable_before_window``             ``ENABLE`` cleared 8,192 ticks after the post of a rate-2
+                                      burst (UW 32, 94 data symbols) whose start lies 20,000 ticks
+                                      beyond the earliest start that is not late. One overrun
+                                      report, then idle, and a later burst of the carrier decodes
+                                      after re-enable
+``disable_mid_window``                ``ENABLE`` cleared when half of a burst's stored samples
+                                      (UW 64, 600 data symbols) have arrived, with the same checks
+``stream_after_reference``            The channelizer starts two frames after the reference pulse
+                                      with that frame's number. The burst decodes and no frame
+                                      mismatch is raised
+``frame_pulse_extra``                 One extra pulse half a frame after a correct one gives
+                                      exactly one frame-mismatch event and interrupt, and the
+                                      bursts decode
+``frame_pulse_missing``               One correct pulse left out gives no frame mismatch, and the
+                                      bursts decode
 ====================================  =============================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
@@ -1019,6 +1057,18 @@ start, ring sizes, link latencies, back-pressure, bounds, watchdog, error slots,
 Key                     Effect
 ======================  ===========================================================================
 ``stream_only``         The carriers stream samples but no rate change enables them.
+``enable``              False leaves ``ENABLE`` clear for the whole run.
+``stream_start_frame``  The channelizer sends nothing before the start of this frame, whose marker
+                        carries its own frame number.
+``extra_pulse``         One more frame pulse, ``[frame, ticks]`` after the start of that frame.
+``missing_pulse``       The frame whose pulse is left out. The reference pulse cannot be.
+``disable``             Clear ``ENABLE`` at ``after_post`` ticks after the post of the descriptor
+                        with ``tag``, or when the fraction ``window_fraction`` of that burst's
+                        stored samples has been sent. The stream ends 88 ticks before the clear
+                        (the channel delay and 64 ticks), so every sample is taken while enabled.
+                        A burst that the clear cuts off must carry ``"expect": "overrun"``, and
+                        the model refuses a case with a descriptor posted later than
+                        ``check_allowance`` before the clear or a rate change pending at it.
 ``replaces_plan``       A listed rate change takes the ring position of its ``post`` instead of the
                         automatic descriptor of the same plan entry.
 ``after_enable``        A second part that runs after ``ENABLE`` is cleared and set again. A
@@ -1052,9 +1102,11 @@ File                 Lines
 ``final.txt``        register checks after the last report, in the same form
 ``regmap.txt``       register names and offsets for the testbench
 ``expect.txt``       ``R`` lines with a report's identity, allowed statuses, sequence number,
-                     payload size, bounds and watched ticks, and ``P`` lines with each expected
+                     payload size, bounds and watched ticks (or a trailing 1 where bytes 12 to 27
+                     of an unmeasured report must be zero), and ``P`` lines with each expected
                      payload
-``config.txt``       time base, ring placement, link settings, counts and the watchdog
+``config.txt``       time base, added and missing pulses, the tick of a clear of ``ENABLE``, ring
+                     placement, link settings, counts and the watchdog
 ``probe.txt``        poll period, watched window samples and the probe checks
 ===================  ==============================================================================
 

@@ -837,7 +837,7 @@ package pbd_tb_pkg;
   function automatic int words(string line);
     int count;
     bit in_word;
-    count  = 0;
+    count   = 0;
     in_word = 0;
     for (int index = 0; index < line.len(); index++) begin
       bit blank;

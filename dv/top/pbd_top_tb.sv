@@ -407,7 +407,7 @@ module pbd_top_tb;
               line, "expect %h %h %h %h %h %s", address, mask, other, from_tick, until_tick, name
           ) == 6) begin
         expect_probes.push_back('{name: name, address: 16'(address), mask: mask, value: other,
-                                 from_tick: from_tick, until_tick: until_tick, reads: 0});
+                                from_tick: from_tick, until_tick: until_tick, reads: 0});
         if (until_tick > probe_until) probe_until = until_tick;
       end else if (kind == "mismatch" && $sscanf(
               line,
@@ -508,7 +508,9 @@ module pbd_top_tb;
                value,
                sample_count - frame_reference,
                cycle,
-               disable_cycle != 0 ? $sformatf(", %0d after ENABLE was cleared", cycle - disable_cycle) : "",
+               disable_cycle != 0 ? $sformatf(
+                   ", %0d after ENABLE was cleared", cycle - disable_cycle
+               ) : "",
                expect_probes[index].value,
                expect_probes[index].mask
                ));
@@ -546,8 +548,9 @@ module pbd_top_tb;
     if ((status & mismatch_status_mask) == 0) return;
     apb.read(mismatch_irq, interrupt);
     mismatch_events++;
-    $display("[%0d] probe frame mismatch event %0d at reference + %0d ticks, IRQ_STATUS %h, o_irq %0d",
-             cycle, mismatch_events, sample_count - frame_reference, interrupt, irq);
+    $display(
+        "[%0d] probe frame mismatch event %0d at reference + %0d ticks, IRQ_STATUS %h, o_irq %0d",
+        cycle, mismatch_events, sample_count - frame_reference, interrupt, irq);
     if ((interrupt & mismatch_irq_mask) == 0 || !irq)
       fail($sformatf(
            "STATUS.FRAME_MISMATCH set by reference + %0d ticks without its interrupt: IRQ_STATUS %h, o_irq %0d",
@@ -562,7 +565,8 @@ module pbd_top_tb;
            sample_count - frame_reference,
            mismatch_expected,
            mismatch_expected != 0 ? $sformatf(
-               " (the pulse at reference + %0d)", mismatch_first - frame_reference) : ""
+               " (the pulse at reference + %0d)", mismatch_first - frame_reference
+           ) : ""
            ));
     if (mismatch_events == 1 && sample_count < mismatch_first)
       fail($sformatf(
@@ -623,8 +627,8 @@ module pbd_top_tb;
     end
     if (mismatch_on) begin
       check_mismatch();
-      $display("probe frame mismatch: %0d events, %0d expected", mismatch_events, mismatch_expected
-               );
+      $display("probe frame mismatch: %0d events, %0d expected", mismatch_events,
+               mismatch_expected);
       if (mismatch_events != mismatch_expected)
         fail($sformatf(
              "%0d frame mismatch events, the model expects %0d", mismatch_events, mismatch_expected
