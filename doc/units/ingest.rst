@@ -130,7 +130,7 @@ Clearing the enable
 ~~~~~~~~~~~~~~~~~~~
 
 While ``i_enable`` is low the ingest drops every sample, so a burst that the pool still stores
-would wait for ever. The pool therefore sweeps its contexts, one a cycle and round and round,
+would wait for ever. The pool therefore sweeps its contexts in a continuous round, one a cycle,
 and ends every burst that it still stores, through the same paths as a page shortage.
 
 .. list-table:: Bursts ended by the sweep
@@ -151,9 +151,10 @@ and ends every burst that it still stores, through the same paths as a page shor
 
 A burst whose window is stored in full is left alone. The sweep acts only in a cycle in which
 the writer stages hold no word, so it never meets a word's own page failure, and it skips a
-context that is being closed or broadcast in that cycle. Once the words that were on their way
-at the clear have been written or dropped, one round of 32 cycles ends every such burst. In the
-``disable`` test below the last burst stopped being stored 34 cycles after the clear.
+context that is being closed or broadcast in that cycle and ends it one round later. Once the
+words that were on their way at the clear have been written or dropped, a round of 32 cycles
+ends every such burst. In the ``disable`` test below (``make test``) the last burst stopped
+being stored 34 cycles after the clear.
 
 A page that is on its way back from the free-list RAM is waited for with a short stall of the
 writer and is never reported as missing. The prefetch queue is refilled from the RAM at one page
