@@ -214,14 +214,26 @@ rate is 300/2^k Mbaud (75 to 2.34 Mbaud). The channelizer delivers at most one s
 in total, so the sum of ``2^-k`` over the enabled carriers must not exceed one.
 
 After ``CTRL.ENABLE`` is set, the first frame pulse gives the reference time ``T_ref``
-(``FRAME_REF``), and the frame number ``N_ref`` carried by the first marker ingested after
-that pulse belongs to it. The channelizer's latency from a frame start to its markers must
-be below one frame period. Frame ``n`` then starts at ``T_ref + (n - N_ref) * FRAME_PERIOD``,
-where ``n`` is unwrapped from the 16-bit marker field. A carrier's sample ``i`` after its
-marker of frame ``n`` is stamped with that frame start plus ``i * 2^k``. Later frame pulses
-are only compared with the computed frame starts, and a pulse that does not fall on one sets
-the sticky frame-mismatch error and its interrupt. Stamps keep the computed time, so holding
-the stream for any length changes no stamp.
+(``FRAME_REF``). This is the first pulse at the ports in or after the setup phase of the APB
+write that sets the bit. The computed frame starts are ``T_ref + m * FRAME_PERIOD`` for every
+whole ``m``.
+
+The channelizer's latency from a frame start to its markers must be below one frame period.
+The first marker taken at the sample port after the reference pulse therefore belongs to the
+latest computed frame start at or before its own cycle, ``S_1``, and the number ``N_1`` that it
+carries is the number of that frame. Frame ``n`` then starts at
+``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from the 16-bit marker field. A
+carrier's sample ``i`` after its marker of frame ``n`` is stamped with that frame start plus
+``i * 2^k``. The channelizer may start any number of frames after the reference. Note that
+the latency is counted to the cycle in which the port takes the marker, so a debug stop that
+holds the first marker after the reference for a frame period or more shifts every stamp by
+whole frames.
+
+Later frame pulses are only compared with the computed frame starts. A pulse that does not
+fall on one sets the sticky frame-mismatch error and its interrupt, and a missing pulse sets
+nothing. An extra pulse therefore gives one error and leaves the later pulses correct. After
+the first marker, stamps follow the frame numbers alone. Holding the stream for any length
+then changes no stamp.
 
 The stream time of a carrier is the stamp of its latest ingested sample. A carrier that has
 had no sample since enable takes the newest frame start seen on any carrier. Every decision

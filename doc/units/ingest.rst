@@ -16,16 +16,22 @@ Time stamps
 
 After ``i_enable`` rises, every carrier is disabled and the ingest waits for the first
 ``i_frame_pulse``. The value of ``i_sample_count`` in that cycle is the reference ``T_ref``
-(``o_frame_reference``). The first frame marker (``tuser[0]``) ingested in a later cycle, on any
-carrier, carries the reference frame number ``N_ref`` in ``tuser[16:1]``. A marker ingested in
-the same cycle as the pulse belongs to the time before the reference and is ignored.
+(``o_frame_reference``). From then on the ingest keeps a running frame start, the latest
+``T_ref + m * period`` at or before ``i_sample_count``, and steps it by one period when the
+count reaches the next one.
 
-Each marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its own
-carrier, or, for the first marker of a carrier, against the newest marker of any carrier. Frame
-``n`` starts at ``T_ref + (n - N_ref) * i_frame_period``. Sample ``i`` after a carrier's marker is
-stamped ``frame_start + i * 2^k``, with ``k`` the carrier's rate in that frame. Markers are
-followed on every carrier, enabled or not, so a carrier that is enabled late starts from the
-right frame.
+The first frame marker (``tuser[0]``) ingested in a later cycle, on any carrier, takes the
+running frame start of the cycle in which it is ingested, ``S_1``, and its frame number ``N_1``
+(``tuser[16:1]``). This is right because the channelizer's latency from a frame start to its
+markers is below one period. A marker ingested in the same cycle as the pulse belongs to the
+time before the reference and is ignored.
+
+Each later marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its
+own carrier, or, for the first marker of a carrier, against the newest marker of any carrier.
+Frame ``n`` starts at ``S_1 + (n - N_1) * i_frame_period``. Sample ``i`` after a carrier's
+marker is stamped ``frame_start + i * 2^k``, with ``k`` the carrier's rate in that frame.
+Markers are followed on every carrier, enabled or not, so a carrier that is enabled late starts
+from the right frame.
 
 The frame start is not computed with a long multiply. A frame step ``d`` is measured against an
 anchor, the newest marker whose start is already known, and ``pbd_ingest_frame_start`` forms
@@ -35,10 +41,17 @@ anchor, which holds whenever any carrier sends markers. A carrier whose own prev
 more than 32,767 frames old is unwrapped wrongly, so such a carrier needs a new enable of the
 instance.
 
-Later frame pulses are only checked. Pulse ``m`` after the reference must fall on
-``T_ref + m * period``, and a pulse elsewhere gives a one-cycle ``o_frame_mismatch``. Stamps never
-depend on when a sample or a pulse arrives, so holding the stream for any length changes no
-stamp.
+The running frame start needs only compares and adds. The count is compared with the next
+frame start in two registered 32-bit halves, and the next start is stepped by the period with
+the carry into its upper half a cycle later. The running start therefore trails the count by
+two cycles at each frame start. The first marker's frame start is taken one cycle after the
+marker, from the compare of the marker's own cycle, so that this delay does not matter.
+
+Later frame pulses are only checked. A later pulse must fall on a computed frame start
+``T_ref + m * period`` for some whole ``m``, and a pulse elsewhere gives a one-cycle
+``o_frame_mismatch`` three cycles after the pulse at ``i_frame_pulse``. A missing pulse gives
+nothing, and an extra pulse one event. After the first marker, stamps depend on the frame
+numbers only, so holding the stream for any length changes no stamp.
 
 Carriers and rate changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -426,6 +439,19 @@ reference written in the testbench from the rules above, with random stalls on f
      - Enable cleared in frame 5 with a change pending for frame 9, idle, enable set again in
        frame 6 with the stream running. Frame 7 gives the new reference, the pending change never
        applies and new changes enable three carriers.
+   * - ``late_start``
+     - The channelizer is silent for two frames after the reference and then starts three
+       carriers, so the first marker names frame 2.
+   * - ``late_start_delay``
+     - The ``late_start`` case with every sample delivered 1,984 ticks after its time, just under
+       the frame period of 2,048.
+   * - ``late_start_no_latency``
+     - The ``late_start`` case with a sample taken in the cycle of its own time, so the first
+       marker arrives while the running frame start still trails the count.
+   * - ``extra_pulse``
+     - An extra pulse half a frame after the pulse of frame 5 gives exactly one mismatch event.
+   * - ``missing_pulse``
+     - The pulse of frame 5 is left out, and no mismatch event follows.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
 mismatch count, and, at quiet points, every stream time and ``o_frame_reference``.

@@ -75,14 +75,21 @@ module pbd_ingest
   logic in_marker_r;
   frame_number_t in_number_r;
 
-  // Frame reference and pulse check
+  // Frame reference, running frame start and pulse check
   logic pulse_r;
   time_t count_r;
   logic reference_valid_r;
   time_t reference_r;
-  time_t expected_r;
-  logic expected_carry_r;
-  logic expected_pending_r;
+  time_t frame_now_r;
+  time_t frame_next_r;
+  logic next_carry_r;
+  logic advanced_r;
+  logic reach_low_r;
+  logic hit_low_r;
+  logic reach_high_r;
+  logic hit_high_r;
+  logic compare_valid_r;
+  logic pulse_check_r;
   logic mismatch_r;
 
   // Frame numbering, per carrier and newest of all
@@ -94,6 +101,7 @@ module pbd_ingest
 
   // Anchor: newest resolved frame and its start
   logic anchor_valid_r;
+  logic anchor_fresh_r;
   frame_index_t anchor_frame_r;
   time_t anchor_start_r;
 
@@ -161,42 +169,68 @@ module pbd_ingest
     period_r <= i_frame_period;
   end
 
-  // Capture the reference and check later pulses
-  logic [32:0] expected_low_sum;
+  // Capture the reference and keep the running frame start
+  logic [32:0] next_low_sum;
+  logic reached;
+  time_t arrival_start;
 
-  assign expected_low_sum = {1'b0, expected_r[31:0]} + {1'b0, period_r};
+  assign next_low_sum = {1'b0, reference_valid_r ? frame_next_r[31:0] : count_r[31:0]} +
+      {1'b0, period_r};
+  assign reached = compare_valid_r && !advanced_r && (reach_high_r || (hit_high_r && reach_low_r));
+  assign arrival_start = reached ? frame_next_r : frame_now_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      reference_valid_r  <= 1'b0;
-      reference_r        <= '0;
-      expected_r         <= '0;
-      expected_carry_r   <= 1'b0;
-      expected_pending_r <= 1'b0;
-      mismatch_r         <= 1'b0;
+      reference_valid_r <= 1'b0;
+      reference_r       <= '0;
+      frame_now_r       <= '0;
+      frame_next_r      <= '0;
+      next_carry_r      <= 1'b0;
+      advanced_r        <= 1'b0;
     end else begin
-      mismatch_r <= 1'b0;
-      if (pulse_r) begin
-        if (!reference_valid_r) begin
-          reference_valid_r <= 1'b1;
-          reference_r       <= count_r;
-          expected_r        <= count_r;
-        end else begin
-          mismatch_r <= (count_r != expected_r);
-        end
-        expected_pending_r <= 1'b1;
+      advanced_r <= reached;
+
+      // Take the reference and the first frame start from the pulse
+      if (pulse_r && !reference_valid_r) begin
+        reference_valid_r   <= 1'b1;
+        reference_r         <= count_r;
+        frame_now_r         <= count_r;
+        frame_next_r[63:32] <= count_r[63:32];
       end
 
-      // Advance the expected pulse in two halves
-      if (expected_pending_r) begin
-        expected_r[31:0]   <= expected_low_sum[31:0];
-        expected_carry_r   <= expected_low_sum[32];
-        expected_pending_r <= 1'b0;
+      // Step to the next frame start, its high half a cycle later
+      if (reached) begin
+        frame_now_r <= frame_next_r;
       end
-      if (expected_carry_r) begin
-        expected_r[63:32] <= expected_r[63:32] + 1'b1;
-        expected_carry_r  <= 1'b0;
+      if (reached || (pulse_r && !reference_valid_r)) begin
+        frame_next_r[31:0] <= next_low_sum[31:0];
+        next_carry_r       <= next_low_sum[32];
       end
+      if (next_carry_r) begin
+        frame_next_r[63:32] <= frame_next_r[63:32] + 1'b1;
+        next_carry_r        <= 1'b0;
+      end
+    end
+  end
+
+  // Compare the count with the next frame start in halves
+  always_ff @(posedge i_clk) begin
+    reach_low_r  <= count_r[31:0] >= frame_next_r[31:0];
+    hit_low_r    <= count_r[31:0] == frame_next_r[31:0];
+    reach_high_r <= count_r[63:32] > frame_next_r[63:32];
+    hit_high_r   <= count_r[63:32] == frame_next_r[63:32];
+  end
+
+  // Check a later pulse against the next frame start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      compare_valid_r <= 1'b0;
+      pulse_check_r   <= 1'b0;
+      mismatch_r      <= 1'b0;
+    end else begin
+      compare_valid_r <= reference_valid_r && !next_carry_r;
+      pulse_check_r   <= pulse_r && reference_valid_r;
+      mismatch_r      <= pulse_check_r && !(compare_valid_r && hit_high_r && hit_low_r);
     end
   end
 
@@ -297,7 +331,7 @@ module pbd_ingest
   always_ff @(posedge i_clk) begin
     p2_r       <= p1_r;
     p2_delta_r <= p1_r.frame - anchor_frame_r;
-    p2_base_r  <= anchor_start_r;
+    p2_base_r  <= anchor_fresh_r ? arrival_start : anchor_start_r;
   end
 
   // Compute the frame start over five stages
@@ -476,17 +510,25 @@ module pbd_ingest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       anchor_valid_r <= 1'b0;
+      anchor_fresh_r <= 1'b0;
       anchor_frame_r <= '0;
       anchor_start_r <= '0;
       time_valid_r   <= 1'b0;
-    end else if (marker_ok && !anchor_valid_r) begin
-      anchor_valid_r <= 1'b1;
-      anchor_frame_r <= marker_frame;
-      anchor_start_r <= reference_r;
-    end else if (p8_valid_r && p8_r.newest) begin
-      anchor_frame_r <= p8_r.frame;
-      anchor_start_r <= p8_start_r;
-      time_valid_r   <= 1'b1;
+    end else begin
+      anchor_fresh_r <= marker_ok && !anchor_valid_r;
+      if (marker_ok && !anchor_valid_r) begin
+        anchor_valid_r <= 1'b1;
+        anchor_frame_r <= marker_frame;
+      end else if (p8_valid_r && p8_r.newest) begin
+        anchor_frame_r <= p8_r.frame;
+        anchor_start_r <= p8_start_r;
+        time_valid_r   <= 1'b1;
+      end
+
+      // Start the first marker's frame where it arrived, a cycle later
+      if (anchor_fresh_r) begin
+        anchor_start_r <= arrival_start;
+      end
     end
   end
 
@@ -646,6 +688,7 @@ module pbd_ingest
   assign o_frame_reference = reference_r;
   assign o_frame_mismatch = mismatch_r;
   assign o_sample_dropped = dropped_r;
+
   logic idle_r;
 
   always_ff @(posedge i_clk) begin
@@ -690,6 +733,10 @@ module pbd_ingest
 
   a_occupancy_covers_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= occupancy_r);
+
+  a_running_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+    reference_valid_r |-> count_r - frame_now_r <= TIME_W'(period_r) + 1);
 
   a_fifo_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);

@@ -8,12 +8,14 @@ module pbd_ingest_tb;
   localparam int FIRST_NUMBER = 65530;
   localparam int FRAMES = 14;
   localparam int QUIET_CYCLES = 48;
+  localparam int DRAIN_CYCLES = 1000;
 
   typedef struct {
     bit [2:0] carrier;
     bit [23:0] data;
     bit marker;
     bit [15:0] number;
+    longint unsigned due;
   } beat_t;
 
   typedef struct {
@@ -93,11 +95,15 @@ module pbd_ingest_tb;
   // Test settings
   string test_name;
   int frame_period = 2048;
+  int channel_delay = 0;
+  int channel_lead = 0;
   int stall_percent;
   int busy_percent;
   int reset_frame;
   int hold_frame;
   int disable_frame;
+  int extra_pulse_frame;
+  int missing_pulse_frame;
   int shifted_pulse_frame[2];
   int shifted_pulse_ticks[2];
   change_t changes[$];
@@ -169,8 +175,9 @@ module pbd_ingest_tb;
       longint u;
       longint unsigned start;
       if (!model_first_done) begin
+        // The first marker belongs to the latest frame start at or before its arrival
         u = beat.number;
-        model_uref = u;
+        model_uref = u - longint'((BASE_TICK + accept_cycle - model_tref) / frame_period);
         model_first_done = 1;
       end else begin
         longint  base_u = model_seen[c] ? model_u[c] : model_newest_u;
@@ -234,6 +241,8 @@ module pbd_ingest_tb;
     reset_frame = -1;
     hold_frame = -1;
     disable_frame = -1;
+    extra_pulse_frame = -1;
+    missing_pulse_frame = -1;
     shifted_pulse_frame = '{-1, -1};
     shifted_pulse_ticks = '{0, 0};
     if (test_name == "rate_change") begin
@@ -246,6 +255,16 @@ module pbd_ingest_tb;
       end
       plan_fill(4, 10, FRAMES - 1, 3);
       add_change(8, 4, 1, 3, 10);
+    end else if (test_name == "late_start") begin
+      // The channelizer is silent for two frames after the reference, then starts
+      plan_fill(0, 2, FRAMES - 1, 2);
+      plan_fill(1, 2, FRAMES - 1, 4);
+      plan_fill(2, 4, FRAMES - 1, 7);
+      add_change(0, 0, 1, 2, 2);
+      add_change(0, 1, 1, 4, 3);
+      add_change(1, 2, 1, 7, 5);
+      stall_percent = 10;
+      busy_percent  = 20;
     end else begin
       plan_fill(0, 0, FRAMES - 1, 2);
       plan_fill(1, 0, FRAMES - 1, 4);
@@ -265,6 +284,10 @@ module pbd_ingest_tb;
       if (test_name == "mismatch") begin
         shifted_pulse_frame = '{4, 7};
         shifted_pulse_ticks = '{3, -5};
+      end else if (test_name == "extra_pulse") begin
+        extra_pulse_frame = 5;
+      end else if (test_name == "missing_pulse") begin
+        missing_pulse_frame = 5;
       end else if (test_name == "reset") begin
         reset_frame = 4;
         add_change(5, 1, 1, 4, 6);
@@ -293,14 +316,15 @@ module pbd_ingest_tb;
     end
   endtask
 
-  // Generate channelizer samples for this tick
+  // Generate channelizer samples for this tick. With a lead of one tick a beat can be
+  // accepted in the cycle in which the count equals its own tick.
   always @(posedge clk) begin
     longint unsigned tick;
     longint unsigned since;
     int frame;
     int offset;
     int k;
-    tick = BASE_TICK + cycle;
+    tick = BASE_TICK + cycle + channel_lead;
     if (rst_n && tick >= frame_tick(0)) begin
       since  = tick - frame_tick(0);
       frame  = int'(since / frame_period);
@@ -309,7 +333,7 @@ module pbd_ingest_tb;
         k = channel_rate(c, frame);
         if (k != 0 && offset % (1 << k) == 0) begin
           channel.push_back('{carrier: 3'(c), data: 24'($urandom), marker: (offset == 0),
-                            number: 16'(FIRST_NUMBER + frame)});
+                            number: 16'(FIRST_NUMBER + frame), due: tick + channel_delay});
         end
       end
     end
@@ -334,10 +358,9 @@ module pbd_ingest_tb;
           model_tref = sample_count;
           model_pulse_cycle = cycle;
         end else begin
+          // A later pulse must fall on some frame start after the reference
           model_pulses++;
-          if (sample_count != model_tref + longint'(model_pulses) * frame_period) begin
-            mismatch_expected++;
-          end
+          if ((sample_count - model_tref) % frame_period != 0) mismatch_expected++;
         end
       end
       if (rate_valid && rate_ready) begin
@@ -383,7 +406,8 @@ module pbd_ingest_tb;
     for (int f = 0; f < FRAMES; f++) begin
       shift = 0;
       for (int s = 0; s < 2; s++) if (shifted_pulse_frame[s] == f) shift = shifted_pulse_ticks[s];
-      if (tick == frame_tick(f) + shift) frame_pulse <= 1'b1;
+      if (tick == frame_tick(f) + shift && f != missing_pulse_frame) frame_pulse <= 1'b1;
+      if (f == extra_pulse_frame && tick == frame_tick(f) + frame_period / 2) frame_pulse <= 1'b1;
     end
     if (!tvalid || beat_taken) begin
       if (force_beat) begin
@@ -391,7 +415,8 @@ module pbd_ingest_tb;
         tid <= 3'd3;
         tdata <= 24'h5a5a5a;
         tuser <= '0;
-      end else if (!quiet && channel.size() > 0 && ($urandom % 100) >= stall_percent) begin
+      end else if (!quiet && channel.size() > 0 && channel[0].due <= tick &&
+                   ($urandom % 100) >= stall_percent) begin
         tvalid <= 1'b1;
         tid <= channel[0].carrier;
         tdata <= channel[0].data;
@@ -412,11 +437,26 @@ module pbd_ingest_tb;
     end
   end
 
+  // Wait for every expected sample, and give up on the ones that never come
+  task automatic wait_drained(string label);
+    int waited = 0;
+    while (expected.size() != 0 && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (expected.size() != 0) begin
+      $display("ERROR: %s: %0d expected samples missing, first carrier %0d stamp %08h", label,
+               expected.size(), expected[0].carrier, expected[0].stamp);
+      errors++;
+      expected.delete();
+    end
+  endtask
+
   // Compare stream times once the pipeline has drained
   task automatic check_quiet(string label);
     quiet = 1'b1;
     repeat (QUIET_CYCLES) @(posedge clk);
-    while (expected.size() != 0) @(posedge clk);
+    wait_drained(label);
     repeat (4) @(posedge clk);
     if (!idle) begin
       $display("ERROR: %s: ingest not idle after drain", label);
@@ -462,7 +502,10 @@ module pbd_ingest_tb;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "rate_change";
     void'($value$plusargs("period=%d", frame_period));
-    $display("pbd_ingest_tb: test %s, frame period %0d", test_name, frame_period);
+    void'($value$plusargs("delay=%d", channel_delay));
+    void'($value$plusargs("lead=%d", channel_lead));
+    $display("pbd_ingest_tb: test %s, frame period %0d, channel delay %0d, lead %0d", test_name,
+             frame_period, channel_delay, channel_lead);
     configure();
     model_reset();
     repeat (5) @(posedge clk);
@@ -521,7 +564,7 @@ module pbd_ingest_tb;
         // Drain, clear enable and wait for idle while the stream is quiet
         quiet = 1'b1;
         repeat (QUIET_CYCLES) @(posedge clk);
-        while (expected.size() != 0) @(posedge clk);
+        wait_drained("disable");
         @(negedge clk);
         enable = 1'b0;
         model_reset();
