@@ -263,7 +263,8 @@ reset, in the ingest and in the time plan engine alike. While the bit is clear:
 * a descriptor that the engine decides (one fetched before the clear) is reported with status
   invalid, whatever its type, and no rate change reaches the ingest.
 
-Samples keep being accepted and are dropped and counted. Per-carrier sequence numbers are kept.
+Samples keep being accepted and are dropped and counted, and they do not hold ``STATUS.IDLE``
+low. Per-carrier sequence numbers are kept.
 When you set ``CTRL.ENABLE`` again, the next frame pulse gives a new reference as described
 above, and every carrier must be enabled again by a rate-change descriptor. Set the bit again
 only once ``STATUS.IDLE`` is set, because a descriptor still under check would otherwise be

@@ -252,8 +252,8 @@ bench's ``tests`` file and described on the unit's page.
 =======================  =====  ===================================================================
 Bench                    Tests  What it covers
 =======================  =====  ===================================================================
-``dv/unit/ingest``       13     Sample ingest, frame numbering, rate changes, holds, pulse checks
-                                (:doc:`units/ingest`)
+``dv/unit/ingest``       15     Sample ingest, frame numbering, rate changes, holds, pulse checks,
+                                idle (:doc:`units/ingest`)
 ``dv/unit/pool``         27     Page pool, windows, wrap, capacity, release races, bandwidth,
                                 open words at the end of slow windows (:doc:`units/ingest`)
 ``dv/unit/timeplan``     18     Descriptor fetch and checks, rate schedule, contexts, capacity

@@ -87,6 +87,11 @@ an input beat is accepted only while the pipeline and the queue together hold fe
 samples, so ``tready`` stays high while the pool takes one sample a cycle. ``tready`` and
 ``o_rate_ready`` are low in reset.
 
+``o_idle`` is set when no rate change is held and no sample on its way to the pool is in the
+pipeline or the queue. Samples that will be dropped do not count. While no carrier is enabled
+and no change is pending, as with ``i_enable`` low, the flag is set as soon as the samples kept
+before have left the queue, whatever the channelizer sends.
+
 Sample pool
 -----------
 
@@ -334,7 +339,7 @@ Ports
      - One-cycle events for the register file.
    * - ``o_idle``
      - 1
-     - No sample or rate change in flight.
+     - No sample for the pool and no rate change in flight.
 
 .. list-table:: pbd_pool
    :header-rows: 1
@@ -452,9 +457,17 @@ reference written in the testbench from the rules above, with random stalls on f
      - An extra pulse half a frame after the pulse of frame 5 gives exactly one mismatch event.
    * - ``missing_pulse``
      - The pulse of frame 5 is left out, and no mismatch event follows.
+   * - ``idle_disabled``
+     - Enable is never set while carriers 0 to 3 fill every cycle at k = 2. ``o_idle`` is high in
+       every cycle from 14 cycles after reset.
+   * - ``idle_clear``
+     - Enable is cleared in frame 6 while carriers 0 to 3 fill every cycle at k = 2. Samples
+       accepted before the clear leave in order, at most 10 of them are dropped on the way, and
+       ``o_idle`` is high in every cycle from 64 cycles after the clear.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
-mismatch count, and, at quiet points, every stream time and ``o_frame_reference``.
+mismatch count, and, at quiet points, every stream time and ``o_frame_reference``. It also
+checks in every cycle that ``o_idle`` is low while a sample waits at the output.
 
 .. list-table:: Pool tests
    :header-rows: 1

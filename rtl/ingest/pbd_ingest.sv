@@ -689,13 +689,47 @@ module pbd_ingest
   assign o_frame_mismatch = mismatch_r;
   assign o_sample_dropped = dropped_r;
 
+  // Count the kept samples from stage 9 to the pool
+  logic [COUNT_W-1:0] kept_r;
+  logic [COUNT_W-1:0] kept_nxt;
+
+  always_comb begin
+    kept_nxt = kept_r;
+    if (keep) begin
+      kept_nxt = kept_nxt + 1'b1;
+    end
+    if (fifo_pop) begin
+      kept_nxt = kept_nxt - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r <= '0;
+    end else begin
+      kept_r <= kept_nxt;
+    end
+  end
+
+  // Find whether any carrier can keep a sample
+  logic schedule_clear;
+
+  always_comb begin
+    schedule_clear = !rate_held_r;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      schedule_clear &= !enabled_r[c] && (pending_count_r[c] == '0);
+    end
+  end
+
+  // Leave out samples that will be dropped. With every carrier disabled the channelizer may
+  // keep sending, and the ingest must still read idle.
   logic idle_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= (occupancy_nxt == '0) && !rate_held_nxt;
+      idle_r <= !rate_held_nxt && ((occupancy_nxt == '0) || (schedule_clear && (kept_nxt == '0)));
     end
   end
 
@@ -733,6 +767,10 @@ module pbd_ingest
 
   a_occupancy_covers_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= occupancy_r);
+
+  a_kept_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kept_r <= occupancy_r && fifo_count <= kept_r);
 
   a_running_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)

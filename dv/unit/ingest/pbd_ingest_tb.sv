@@ -8,7 +8,9 @@ module pbd_ingest_tb;
   localparam int FIRST_NUMBER = 65530;
   localparam int FRAMES = 14;
   localparam int QUIET_CYCLES = 48;
+  localparam int IDLE_BOUND = 64;
   localparam int DRAIN_CYCLES = 1000;
+  localparam int IN_FLIGHT_MAX = 10;
 
   typedef struct {
     bit [2:0] carrier;
@@ -102,6 +104,8 @@ module pbd_ingest_tb;
   int reset_frame;
   int hold_frame;
   int disable_frame;
+  int clear_frame;
+  bit enable_never;
   int extra_pulse_frame;
   int missing_pulse_frame;
   int shifted_pulse_frame[2];
@@ -122,6 +126,9 @@ module pbd_ingest_tb;
   int mismatch_seen = 0;
   int mismatch_expected = 0;
   longint unsigned min_latency = 64'hFFFF_FFFF;
+  longint unsigned idle_from = 0;
+  int not_idle_cycles = 0;
+  int idle_cycles_checked = 0;
 
   // Reference model state
   bit model_ref_valid;
@@ -241,6 +248,8 @@ module pbd_ingest_tb;
     reset_frame = -1;
     hold_frame = -1;
     disable_frame = -1;
+    clear_frame = -1;
+    enable_never = 0;
     extra_pulse_frame = -1;
     missing_pulse_frame = -1;
     shifted_pulse_frame = '{-1, -1};
@@ -255,6 +264,15 @@ module pbd_ingest_tb;
       end
       plan_fill(4, 10, FRAMES - 1, 3);
       add_change(8, 4, 1, 3, 10);
+    end else if (test_name == "idle_disabled" || test_name == "idle_clear") begin
+      // Carriers 0 to 3 fill every cycle at k=2
+      for (int c = 0; c < 4; c++) plan_fill(c, 0, FRAMES - 1, 2);
+      if (test_name == "idle_disabled") begin
+        enable_never = 1;
+      end else begin
+        for (int c = 0; c < 4; c++) add_change(0, c, 1, 2, 1);
+        clear_frame = 6;
+      end
     end else if (test_name == "late_start") begin
       // The channelizer is silent for two frames after the reference, then starts
       plan_fill(0, 2, FRAMES - 1, 2);
@@ -392,6 +410,14 @@ module pbd_ingest_tb;
       end
       if (sample_dropped) dropped_seen++;
       if (frame_mismatch) mismatch_seen++;
+      if (idle && out_valid) begin
+        $display("ERROR: idle at cycle %0d with a sample waiting for the pool", cycle);
+        errors++;
+      end
+      if (idle_from != 0 && cycle >= idle_from) begin
+        idle_cycles_checked++;
+        if (!idle) not_idle_cycles++;
+      end
     end
     cycle <= cycle + 1;
   end
@@ -517,7 +543,12 @@ module pbd_ingest_tb;
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
     @(negedge clk);
-    enable = 1'b1;
+    if (enable_never) begin
+      idle_from = cycle + 4;
+      $display("enable left clear, idle checked from cycle %0d", idle_from);
+    end else begin
+      enable = 1'b1;
+    end
 
     for (int f = 0; f < FRAMES; f++) begin
       while (BASE_TICK + cycle < frame_tick(f) + 150) @(posedge clk);
@@ -560,6 +591,29 @@ module pbd_ingest_tb;
         $display("reset done, first beat offered in the first cycle after reset and accepted");
         continue;
       end
+      if (f == clear_frame) begin
+        // Clear enable with the stream running. Samples kept before the clear still leave in
+        // order, and the few still ahead of the rate decision may be dropped instead.
+        expect_t before_clear[$];
+        int lost;
+        @(negedge clk);
+        enable = 1'b0;
+        before_clear = expected;
+        model_reset();
+        expected = before_clear;
+        rate_queue.delete();
+        idle_from = cycle + IDLE_BOUND;
+        repeat (IDLE_BOUND) @(posedge clk);
+        lost = expected.size();
+        if (lost > IN_FLIGHT_MAX) begin
+          $display("ERROR: %0d samples accepted before the clear were not passed on", lost);
+          errors++;
+        end
+        expected.delete();
+        model_drops += lost;
+        $display("enable cleared at cycle %0d with the stream running, %0d in flight dropped",
+                 cycle - IDLE_BOUND, lost);
+      end
       if (f == disable_frame) begin
         // Drain, clear enable and wait for idle while the stream is quiet
         quiet = 1'b1;
@@ -581,7 +635,7 @@ module pbd_ingest_tb;
         channel.delete();
         quiet = 1'b0;
       end
-      if (f == disable_frame + 1) begin
+      if (disable_frame >= 0 && f == disable_frame + 1) begin
         // Enable again in mid-frame, with the stream running
         while (BASE_TICK + cycle < frame_tick(f) + frame_period / 2) @(posedge clk);
         @(negedge clk);
@@ -609,9 +663,17 @@ module pbd_ingest_tb;
       $display("ERROR: %0d frame mismatches, expected %0d", mismatch_seen, mismatch_expected);
       errors++;
     end
-    if (outputs == 0) begin
+    if (outputs == 0 && !enable_never) begin
       $display("ERROR: no samples ingested");
       errors++;
+    end
+    if (idle_from != 0) begin
+      $display("idle checked in %0d cycles from cycle %0d, low in %0d", idle_cycles_checked,
+               idle_from, not_idle_cycles);
+      if (idle_cycles_checked < 4 * frame_period || not_idle_cycles != 0) begin
+        $display("ERROR: ingest not idle with every carrier disabled");
+        errors++;
+      end
     end
     $display(
         "summary: %0d samples stamped, %0d dropped, %0d mismatches (expected %0d), latency %0d cycles",
