@@ -206,7 +206,8 @@ Time base
 ---------
 
 Absolute time is ``i_sample_count`` in ticks of 1/600 MHz. Frames have a fixed period, set
-in ``FRAME_PERIOD``, which must be a multiple of 128 ticks.
+in ``FRAME_PERIOD``, which must be a nonzero multiple of 128 ticks. Change it only while
+``CTRL.ENABLE`` is clear.
 
 Carrier ``c`` runs at rate ``k(c)`` from 2 to 7, or is disabled. Its samples are
 ``2^k`` ticks apart (600/2^k Msample/s) and it carries two samples a symbol, so its symbol
