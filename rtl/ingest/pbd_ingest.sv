@@ -190,6 +190,12 @@ module pbd_ingest
     end else begin
       advanced_r <= reached;
 
+      // Carry into the high half of the next frame start
+      if (next_carry_r) begin
+        frame_next_r[63:32] <= frame_next_r[63:32] + 1'b1;
+        next_carry_r        <= 1'b0;
+      end
+
       // Take the reference and the first frame start from the pulse
       if (pulse_r && !reference_valid_r) begin
         reference_valid_r   <= 1'b1;
@@ -198,17 +204,13 @@ module pbd_ingest
         frame_next_r[63:32] <= count_r[63:32];
       end
 
-      // Step to the next frame start, its high half a cycle later
+      // Step to the next frame start
       if (reached) begin
         frame_now_r <= frame_next_r;
       end
       if (reached || (pulse_r && !reference_valid_r)) begin
         frame_next_r[31:0] <= next_low_sum[31:0];
         next_carry_r       <= next_low_sum[32];
-      end
-      if (next_carry_r) begin
-        frame_next_r[63:32] <= frame_next_r[63:32] + 1'b1;
-        next_carry_r        <= 1'b0;
       end
     end
   end
