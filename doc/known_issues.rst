@@ -200,7 +200,7 @@ c8ae8b2). Other commits were not recorded.
    ``pbd_demap``       161,242  23,007       +119      0          refit reciprocal into the share multiply
    ``pbd_timeplan``    76,255   11,047       +43       0          ``m_axi_rvalid`` into the consumer index
    ``pbd_pool``        128,196  57,027       +137      0          debug context port into the page readout
-   ``pbd_ingest``      29,038   4,262        +260      0          into the window index registers
+   ``pbd_ingest``      30,453   4,413        +378      0          period register into the frame start product
    ``pbd_output``      75,742   11,354       +170      0          report base port into the address adder
    ``pbd_decsched``    13,150   1,731        +617      0          ``i_job_valid`` into the queue slots
    ``pbd_csr``         32,414   4,147        +285      0          ``s_apb_paddr`` into the read data register

@@ -400,12 +400,9 @@ rtl/top/top.f`` and timed before placement (slow corner, data pins only).
      - 57,027 (40,248 in the four bank macros)
      - +137 ps, debug context port into the page readout
    * - ``pbd_ingest``
-     - 29,589
-     - 4,298
-     - -177 ps from the ``i_frame_period`` port, +380 ps register to register
-
-The ingest fails only from ``i_frame_period``, which the run gives 40% of the cycle as input
-delay. At the top it comes from the configuration register of ``pbd_csr``.
+     - 30,453
+     - 4,413
+     - +378 ps, registered period into the first product stage of ``pbd_ingest_frame_start``
 
 The pool has not been laid out, because it is too large to route on these machines, as
 :doc:`../known_issues` describes.
