@@ -206,7 +206,8 @@ Time base
 ---------
 
 Absolute time is ``i_sample_count`` in ticks of 1/600 MHz. Frames have a fixed period, set
-in ``FRAME_PERIOD``, which must be a multiple of 128 ticks.
+in ``FRAME_PERIOD``, which must be a nonzero multiple of 128 ticks. Change it only while
+``CTRL.ENABLE`` is clear.
 
 Carrier ``c`` runs at rate ``k(c)`` from 2 to 7, or is disabled. Its samples are
 ``2^k`` ticks apart (600/2^k Msample/s) and it carries two samples a symbol, so its symbol
@@ -216,15 +217,25 @@ The channelizer must send every sample of an enabled carrier. It may hold the st
 must not skip samples.
 
 The first frame pulse at the ports from the setup cycle of the write that sets ``CTRL.ENABLE``
-on gives the reference time ``T_ref``
-(``FRAME_REF``), and the frame number ``N_ref`` carried by the first marker ingested after
-that pulse belongs to it. The channelizer's latency from a frame start to its markers must
-be below one frame period. Frame ``n`` then starts at ``T_ref + (n - N_ref) * FRAME_PERIOD``,
-where ``n`` is unwrapped from the 16-bit marker field. A carrier's sample ``i`` after its
-marker of frame ``n`` is stamped with that frame start plus ``i * 2^k``. Later frame pulses
-are only compared with the computed frame starts, and a pulse that does not fall on one sets
-the sticky frame-mismatch error and its interrupt. Stamps keep the computed time, so holding
-the stream for any length changes no stamp.
+on gives the reference time ``T_ref`` (``FRAME_REF``). The computed frame starts are
+``T_ref + m * FRAME_PERIOD`` for every whole ``m``.
+
+The channelizer's latency from a frame start to its markers must be below one frame period.
+The first marker taken at the sample port after the reference pulse therefore belongs to the
+latest computed frame start at or before its own cycle, ``S_1``, and the number ``N_1`` that it
+carries is the number of that frame. Frame ``n`` then starts at
+``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from the 16-bit marker field. A
+carrier's sample ``i`` after its marker of frame ``n`` is stamped with that frame start plus
+``i * 2^k``. The channelizer may start any number of frames after the reference. Note that
+the latency is counted to the cycle in which the port takes the marker, so a debug stop that
+holds the first marker after the reference for a frame period or more shifts every stamp by
+whole frames.
+
+Later frame pulses are only compared with the computed frame starts. A pulse that does not
+fall on one sets the sticky frame-mismatch error and its interrupt, and a missing pulse sets
+nothing. An extra pulse therefore gives one error and leaves the later pulses correct. After
+the first marker, stamps follow the frame numbers alone. Holding the stream for any length
+then changes no stamp.
 
 The stream time of a carrier is the stamp of its latest ingested sample. A carrier that has
 had no sample since enable takes the newest frame start seen on any carrier. Every decision
@@ -254,7 +265,8 @@ reset, in the ingest and in the time plan engine alike. While the bit is clear:
 * a descriptor that the engine decides (one fetched before the clear) is reported with status
   invalid, whatever its type, and no rate change reaches the ingest.
 
-Samples keep being accepted and are dropped and counted. Per-carrier sequence numbers are kept.
+Samples keep being accepted and are dropped and counted, and they do not hold ``STATUS.IDLE``
+low. Per-carrier sequence numbers are kept.
 
 A burst that was accepted before the clear is settled by how much of its window the pool
 holds. The window runs from the window start to 32 symbols and 12 samples after the burst's end

@@ -275,8 +275,8 @@ bench's ``tests`` file and described on the unit's page.
 =======================  =====  ===================================================================
 Bench                    Tests  What it covers
 =======================  =====  ===================================================================
-``dv/unit/ingest``       8      Sample ingest, frame numbering, rate changes, holds
-                                (:doc:`units/ingest`)
+``dv/unit/ingest``       15     Sample ingest, frame numbering, rate changes, holds, pulse checks,
+                                idle (:doc:`units/ingest`)
 ``dv/unit/pool``         28     Page pool, windows, wrap, capacity, release races, bandwidth,
                                 open words at the end of slow windows, bursts ended when the
                                 enable is cleared (:doc:`units/ingest`)
