@@ -619,9 +619,9 @@ module pbd_top_tb;
     if (first_on && !first_seen)
       fail($sformatf("probe %s: trigger count never reached", first_name));
     foreach (expect_probes[index]) begin
-      $display("probe %s: %0d reads from tick %0d to %0d", expect_probes[index].name,
-               expect_probes[index].reads, expect_probes[index].from_tick,
-               expect_probes[index].until_tick);
+      $display("probe %s: %0d reads from reference + %0d to %0d ticks", expect_probes[index].name,
+               expect_probes[index].reads, expect_probes[index].from_tick - frame_reference,
+               expect_probes[index].until_tick - frame_reference);
       if (expect_probes[index].reads == 0)
         fail($sformatf("probe %s: no read in its window", expect_probes[index].name));
     end
