@@ -1068,7 +1068,9 @@ Key                     Effect
                         (the channel delay and 64 ticks), so every sample is taken while enabled.
                         A burst that the clear cuts off must carry ``"expect": "overrun"``, and
                         the model refuses a case with a descriptor posted later than
-                        ``check_allowance`` before the clear or a rate change pending at it.
+                        ``check_allowance`` before the clear, a rate change pending at it, or a
+                        burst whose last pilot period is stored but not its whole window, because
+                        the datapath may take that period up on either side of the clear.
 ``replaces_plan``       A listed rate change takes the ring position of its ``post`` instead of the
                         automatic descriptor of the same plan entry.
 ``after_enable``        A second part that runs after ``ENABLE`` is cleared and set again. A

@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import channel, code, esn0, modem, plan, probe, ring, spec
+from . import channel, code, esn0, modem, plan, pool, probe, ring, spec
 
 DEFAULTS = {
     "seed": 1,
@@ -280,7 +280,12 @@ class Case:
                 raise CaseError(f"rate change {entry.get('tag')} is still pending when ENABLE is cleared")
             if "times" not in entry:
                 continue
-            cut = entry["times"].sample_end >= self.hold_tick
+            # Once the last pilot period is stored, the datapath may take it up before or after
+            # the clear, so the outcome would depend on its timing
+            times = entry["times"]
+            cut = times.sample_end >= self.hold_tick
+            if cut and pool.last_word_tick(times, entry.get("timing", 0.0)) < self.hold_tick:
+                raise CaseError(f"burst {entry['tag']} has its last period stored but not its window at the clear")
             if cut != (entry.get("expect") == "overrun"):
                 raise CaseError(f"burst {entry['tag']} is {'cut off' if cut else 'complete'} at the clear, against its expect")
             if cut:

@@ -60,7 +60,7 @@ def test_disable_watches_idle_pages_and_reports_after_the_clear():
 def test_burst_complete_before_the_clear_keeps_its_outcome():
     source = definition("disable_mid_window")
     source["settings"]["disable"] = {"tag": source["bursts"][0]["tag"], "window_fraction": 1.5}
-    with pytest.raises(case.CaseError):
+    with pytest.raises(case.CaseError, match="against its expect"):
         built(source)
     source["bursts"][0].pop("expect")
     result = built(source)
@@ -68,10 +68,17 @@ def test_burst_complete_before_the_clear_keeps_its_outcome():
     assert len(result.expected_payloads) == 1
 
 
+def test_clear_after_the_last_period_is_stored_is_refused():
+    source = definition("disable_mid_window")
+    source["settings"]["disable"]["window_fraction"] = 0.97
+    with pytest.raises(case.CaseError, match="last period stored"):
+        built(source)
+
+
 def test_descriptor_decided_after_the_clear_is_refused():
     source = definition("disable_before_window")
     source["settings"]["disable"]["after_post"] = 100
-    with pytest.raises(case.CaseError):
+    with pytest.raises(case.CaseError, match="decided after"):
         built(source)
 
 
@@ -103,7 +110,7 @@ def test_extra_pulse_is_one_mismatch_and_missing_pulse_none():
 def test_reference_pulse_cannot_be_left_out():
     source = copy.deepcopy(definition("frame_pulse_missing"))
     source["settings"]["missing_pulse"] = 0
-    with pytest.raises(case.CaseError):
+    with pytest.raises(case.CaseError, match="reference pulse"):
         built(source)
 
 
