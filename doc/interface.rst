@@ -281,8 +281,10 @@ sequence order, and the bursts of the carrier that are accepted after ``CTRL.ENA
 again are reported normally.
 
 ``STATUS.IDLE`` is set once these reports are written and the bursts that carry on have been
-decoded and reported. No bound is given on that time, because it includes the decodes of the
-bursts that carry on and the write responses of the report ring.
+decoded and reported. A burst that carries on has its last symbol before the clear, so its
+verdict comes within the latency of Performance, and ``STATUS.IDLE`` follows once the write
+responses of the report ring have returned. The time to IDLE therefore depends on the
+interconnect, and no bound in cycles is given.
 
 When you set ``CTRL.ENABLE`` again, the next frame pulse gives a new reference as described
 above, and every carrier must be enabled again by a rate-change descriptor. Set the bit again
