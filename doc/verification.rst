@@ -1038,8 +1038,9 @@ Key                     Effect
 ``read_hold``           Stimulus, not a check: hold the rest of the read burst of a descriptor
                         (named by tag).
 ``write_hold``          Hold the write response of a descriptor's report.
-``payload_hold``        Hold ``tready`` after a number of beats of one packet, or from enable until
-                        the payload buffers are full (``until_full`` with its ``limit``).
+``payload_hold``        Hold ``tready`` after a number of beats of one packet, from enable until
+                        the payload buffers are full (``until_full`` with its ``limit``), or from
+                        enable for a number of cycles (``from_enable`` with ``cycles``).
 ======================  ===========================================================================
 
 ===================  ==============================================================================

@@ -541,6 +541,8 @@ module pbd_top_tb;
     watch_samples();
     load_probes();
     if (config_values.get("payload_hold_full") != 0) sink.hold(cycle, 0);
+    if (config_values.get("payload_hold_enable") != 0)
+      sink.hold(cycle, cycle + config_values.get("payload_hold_cycles"));
     stream_started = 1;
 
     // Run traffic until every report and payload is in

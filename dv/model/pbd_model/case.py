@@ -478,9 +478,12 @@ class Case:
         unit_shift = (registers.field("STATUS", "UNIT_IDLE") & -registers.field("STATUS", "UNIT_IDLE")).bit_length() - 1
         busy = sum(1 << (unit_shift + spec.UNITS.index(name)) for name in settings["busy_units"])
         until_full = bool(payload_hold.get("until_full"))
-        if until_full and settings["backpressure"]:
-            raise CaseError("a payload hold until the buffers are full needs no random back-pressure")
-        if payload_hold and not until_full and payload_hold.get("beats", 1) < 1:
+        from_enable = bool(payload_hold.get("from_enable"))
+        if (until_full or from_enable) and settings["backpressure"]:
+            raise CaseError("a payload hold from enable needs no random back-pressure")
+        if from_enable and (until_full or payload_hold.get("cycles", 0) < 1):
+            raise CaseError("a payload hold from enable lasts a number of cycles")
+        if payload_hold and not (until_full or from_enable) and payload_hold.get("beats", 1) < 1:
             raise CaseError("a packet is held after at least one beat")
         read_index = self.hold_index(read_hold)
         write_index = self.hold_index(write_hold)
@@ -491,10 +494,11 @@ class Case:
             "read_hold_cycles": read_hold.get("cycles", 0),
             "write_hold_index": write_index,
             "write_hold_cycles": write_hold.get("cycles", 0),
-            "payload_hold_packet": 0 if until_full else payload_hold.get("packet", 0),
+            "payload_hold_packet": 0 if until_full or from_enable else payload_hold.get("packet", 0),
             "payload_hold_beats": payload_hold.get("beats", 1),
             "payload_hold_cycles": 0 if until_full else payload_hold.get("cycles", 0),
             "payload_hold_full": int(until_full),
+            "payload_hold_enable": int(from_enable),
             "payload_hold_limit": payload_hold.get("limit", 0),
             "payload_buffers": spec.PAYLOAD_BUFFERS,
             "readout_select": registers.address("DBG_READ_SELECT"),
