@@ -407,6 +407,19 @@ Test                                  What it covers
                                       a change of its carrier to rate 3, with its last word open
 ``pitch_throughput_fine``             Four carriers at rate 2 with pitch-2 and pitch-8 bursts back to
                                       back, no overrun, every verdict within 15,000 cycles
+``payload_hold_order``                47 short QPSK bursts back to back on two carriers at rate 2,
+                                      ``tready`` held for 60,000 cycles from enable, so that jobs
+                                      wait in every LLR buffer and later bursts in the pool. Two
+                                      descriptors of different carriers are swapped in the ring, so
+                                      that a waiting burst holds a higher context than later bursts
+                                      of its carrier. Order per carrier and latency after the hold
+``idle_latency_two_periods``          A QPSK burst of A = 24 in two pilot periods of 256 with blocks
+                                      of 15 at rate 7, 10 iterations, within 4,800 cycles
+``idle_latency_one_period``           The same in one period, with the last symbol centre on a
+                                      sample
+``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
+                                      carriers at rate 2, reset ring ratio of rate index 0, the Es/N0
+                                      sanity bound on every report
 ====================================  =============================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
