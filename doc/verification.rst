@@ -320,6 +320,12 @@ Test                                  What it covers
                                       waiting
 ``payload_hold``                      ``tready`` low until all payload buffers are owned and a job
                                       waits, then order and latency
+``payload_hold_order``                47 short QPSK bursts back to back on two carriers at rate 2,
+                                      ``tready`` held for 60,000 cycles from enable, so that jobs
+                                      wait in every LLR buffer and later bursts in the pool. Two
+                                      descriptors of different carriers are swapped in the ring, so
+                                      that a waiting burst holds a higher context than later bursts
+                                      of its carrier. Order per carrier and latency after the hold
 ``reset_mid_traffic``                 Reset with AXI and stream transfers in flight and the link
                                       models reset, ``ID`` read in the first cycle, ring indices 0,
                                       then the case again
@@ -354,8 +360,15 @@ Test                                  What it covers
                                       pair rejected
 ``eight_ends_ci``                     Eight QPSK rate-0.2 bursts with Zc = 192 ending together at
                                       rate 3, 10 iterations, capacity load 18,960
+``idle_latency_two_periods``          A QPSK burst of A = 24 in two pilot periods of 256 with blocks
+                                      of 15 at rate 7, 10 iterations, within 4,800 cycles
+``idle_latency_one_period``           The same in one period, with the last symbol centre on a
+                                      sample
 ``apsk_operating_points``             8PSK and 16APSK near their thresholds (table below),
                                       programmed ring ratios and label tables
+``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
+                                      carriers at rate 2, reset ring ratio of rate index 0, the Es/N0
+                                      sanity bound on every report
 ``neighbour_tail_empty_slot``         Empty slots next to a 10 dB stronger burst report no-detect
 ``neighbour_strong_both_sides``       A weak burst between two 10 dB stronger neighbours
 ``enable_toggle``                     Disable with a rate change pending, a new frame reference,
@@ -407,19 +420,6 @@ Test                                  What it covers
                                       a change of its carrier to rate 3, with its last word open
 ``pitch_throughput_fine``             Four carriers at rate 2 with pitch-2 and pitch-8 bursts back to
                                       back, no overrun, every verdict within 15,000 cycles
-``payload_hold_order``                47 short QPSK bursts back to back on two carriers at rate 2,
-                                      ``tready`` held for 60,000 cycles from enable, so that jobs
-                                      wait in every LLR buffer and later bursts in the pool. Two
-                                      descriptors of different carriers are swapped in the ring, so
-                                      that a waiting burst holds a higher context than later bursts
-                                      of its carrier. Order per carrier and latency after the hold
-``idle_latency_two_periods``          A QPSK burst of A = 24 in two pilot periods of 256 with blocks
-                                      of 15 at rate 7, 10 iterations, within 4,800 cycles
-``idle_latency_one_period``           The same in one period, with the last symbol centre on a
-                                      sample
-``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
-                                      carriers at rate 2, reset ring ratio of rate index 0, the Es/N0
-                                      sanity bound on every report
 ====================================  =============================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
