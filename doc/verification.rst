@@ -262,10 +262,11 @@ Bench                    Tests  What it covers
                                 (:doc:`units/detect`)
 ``dv/unit/coarse``       9      Coarse estimation against a floating-point model
                                 (:doc:`units/detect`)
-``dv/unit/symdp``        99     Symbol datapath and tracking chained, bit for bit whatever the
+``dv/unit/symdp``        101    Symbol datapath and tracking chained, bit for bit whatever the
                                 chunk cuts, aborts at every offset, reads served with only the
                                 samples stored so far, throughput at the full input rate, catch-up,
-                                latency and the exact last-segment wait, stop gates
+                                latency and the exact last-segment wait, stop gates, LLR buffer
+                                request order
                                 (:doc:`units/symdp`)
 ``dv/unit/demap``        38     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
                                 the combined estimate formed before the engine result and engine

@@ -79,10 +79,23 @@ The selection is a five-level pipelined tree, so a burst that becomes ready is s
 cycles later.
 
 A burst that has no LLR buffer is never dispatched. Its samples wait in its
-pages and the other bursts go on. Requests leave one at a time, lowest context
-first. Note that a request held by a low ``i_llr_request_ready`` also holds the
-requests behind it, so rate recovery should take requests at once and answer
-them when a buffer is free.
+pages and the other bursts go on. Requests leave one at a time. Each names the
+burst with the earliest ``end_time`` (wrap-safe, lower context first on a tie)
+among the bursts that wait for a buffer, and it is held until rate recovery
+takes it. A burst waits from the acceptance of its initial state. The choice is
+made by a second five-level pipelined tree, and a request is sent only once the
+tree has seen the current set of waiting bursts, six cycles after the set last
+changed. Note that a held request also holds back a burst that starts to wait
+later with an earlier end time.
+
+The bursts of a carrier are given their initial states in sequence order, so
+they request and are granted their buffers in sequence order, whatever their
+context numbers. A granted burst is dispatched ahead of every later burst of
+its carrier when both are ready, and its samples arrive first, so its last
+chunk, and with it its decode job, leaves ahead of theirs. Assertions in
+``pbd_symdp_sched`` check the three steps in every simulation:
+``a_request_earliest``, ``a_carrier_grant_order`` and
+``a_carrier_finish_order``.
 
 Pages are released with ``o_release`` at the end of each chunk. ``word_limit``
 is the first word that the next chunk of the burst will read,
@@ -1435,6 +1448,13 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
    * - ``edf``
      - Four bursts become ready while a long chunk runs, and must then start
        in end-time order, one end time lying across the 32-bit wrap.
+   * - ``buffer_order``, ``buffer_order_stall``
+     - Two bursts take the only two buffers and finish. Seven bursts of four carriers then
+       wait with no buffer free, on contexts reused out of order, the later bursts of two
+       carriers on lower contexts than the earlier ones, with one end time across the 32-bit
+       wrap and one tie between carriers. Buffers are then freed one and then two at a time.
+       The grants must follow end-time order, ties to the lower context, and every carrier's
+       bursts must be granted and must finish in sequence order.
    * - ``apsk_refinement``
      - Two 16APSK bursts with the segment refinement and the loop, in one chunk
        and in several chunks with stalls.

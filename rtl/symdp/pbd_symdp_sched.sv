@@ -95,6 +95,7 @@ module pbd_symdp_sched
   logic [NUM_CONTEXTS-1:0] abort_candidate;
   logic request_any;
   ctx_t request_pick;
+  logic request_send;
   logic abort_any;
   ctx_t abort_pick;
   logic [NUM_CONTEXTS-1:0] abort_clear;
@@ -118,6 +119,9 @@ module pbd_symdp_sched
   // Request and abort selection
   logic request_valid_r;
   ctx_t request_r;
+  logic [NUM_CONTEXTS-1:0] request_candidate_r;
+  logic request_changed;
+  logic [$clog2(LEVELS+1)-1:0] request_settle_r;
   logic abort_valid_r;
   ctx_t abort_ctx_r;
   logic abort_llr_r;
@@ -126,6 +130,11 @@ module pbd_symdp_sched
   logic tree_valid_r[LEVELS+1][NUM_CONTEXTS];
   ctx_t tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
   stime_t tree_time_r[LEVELS+1][NUM_CONTEXTS];
+
+  // Tree of earliest end times among bursts that wait for a buffer
+  logic request_tree_valid_r[LEVELS+1][NUM_CONTEXTS];
+  ctx_t request_tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
+  stime_t request_tree_time_r[LEVELS+1][NUM_CONTEXTS];
 
   // Take a fill notice only for the burst that the context holds now
   assign fill_gen = (i_burst_valid && i_burst.ctx == i_fill_data.ctx) ? i_burst.gen :
@@ -145,23 +154,62 @@ module pbd_symdp_sched
 
   assign abort_clear = i_burst_valid ? NUM_CONTEXTS'(1) << i_burst.ctx : '0;
 
-  // Find the lowest candidate of each kind
+  // Find the lowest aborted candidate
   always_comb begin
-    request_any  = 1'b0;
-    request_pick = '0;
-    abort_any    = 1'b0;
-    abort_pick   = '0;
+    abort_any  = 1'b0;
+    abort_pick = '0;
     for (int c = NUM_CONTEXTS - 1; c >= 0; c--) begin
-      if (request_candidate[c]) begin
-        request_any  = 1'b1;
-        request_pick = CTX_W'(c);
-      end
       if (abort_candidate[c]) begin
         abort_any  = 1'b1;
         abort_pick = CTX_W'(c);
       end
     end
   end
+
+  // Take the earliest end time among bursts that wait for a buffer, lower context on a tie
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      request_tree_valid_r[0][c] <= request_candidate[c];
+      request_tree_ctx_r[0][c]   <= CTX_W'(c);
+      request_tree_time_r[0][c]  <= end_time_r[c];
+    end
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int k = 0; k < (NUM_CONTEXTS >> (level + 1)); k++) begin
+        logic take_first;
+        take_first = request_tree_valid_r[level][2*k] &&
+            (!request_tree_valid_r[level][2*k+1] ||
+             $signed(request_tree_time_r[level][2*k] - request_tree_time_r[level][2*k+1]) <= 0);
+        request_tree_valid_r[level+1][k] <= request_tree_valid_r[level][2*k]
+            || request_tree_valid_r[level][2*k+1];
+        request_tree_ctx_r[level+1][k] <= take_first ? request_tree_ctx_r[level][2*k] :
+            request_tree_ctx_r[level][2*k+1];
+        request_tree_time_r[level+1][k] <= take_first ? request_tree_time_r[level][2*k] :
+            request_tree_time_r[level][2*k+1];
+      end
+    end
+  end
+
+  // Use the root only once it has seen the waiting set of this cycle. An older root can still
+  // name the burst just requested, or miss a burst that began waiting with an earlier end time.
+  assign request_changed = request_candidate != request_candidate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_candidate_r <= '0;
+      request_settle_r    <= ($bits(request_settle_r))'(LEVELS);
+    end else begin
+      request_candidate_r <= request_candidate;
+      if (request_changed) begin
+        request_settle_r <= ($bits(request_settle_r))'(LEVELS);
+      end else if (request_settle_r != '0) begin
+        request_settle_r <= request_settle_r - 1'b1;
+      end
+    end
+  end
+
+  assign request_pick = request_tree_ctx_r[LEVELS][0];
+  assign request_any = request_tree_valid_r[LEVELS][0] && !request_changed && request_settle_r == '0;
+  assign request_send = !request_valid_r && request_any;
 
   // Take the earliest end time, lower context on a tie
   always_ff @(posedge i_clk) begin
@@ -272,10 +320,10 @@ module pbd_symdp_sched
       // Latch aborts of owned bursts and forget them when the context takes a new burst
       abort_seen_r <= (abort_seen_r | (i_aborted & owned_r)) & ~abort_clear;
 
-      // Send the lowest context that still needs a buffer
+      // Send the waiting burst that ends first and hold it until rate recovery takes it
       if (request_valid_r && i_llr_request_ready) begin
         request_valid_r <= 1'b0;
-      end else if (!request_valid_r && request_any) begin
+      end else if (request_send) begin
         request_valid_r           <= 1'b1;
         request_r                 <= request_pick;
         llr_state_r[request_pick] <= LLR_REQUESTED;
@@ -347,6 +395,69 @@ module pbd_symdp_sched
   a_grant_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_llr_grant_valid |-> llr_state_r[i_llr_grant.ctx] == LLR_REQUESTED);
+
+  // A request names the waiting burst that ends first, the lower context on a tie
+  logic request_passed_over;
+
+  always_comb begin
+    request_passed_over = 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      logic signed [STIME_W-1:0] lead;
+      lead = end_time_r[c] - end_time_r[request_pick];
+      if (request_candidate[c] && (lead < 0 || (lead == 0 && CTX_W'(c) < request_pick))) begin
+        request_passed_over = 1'b1;
+      end
+    end
+  end
+
+  a_request_earliest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    request_send |-> request_candidate[request_pick] && !request_passed_over);
+
+  // Follow the carriers so that their bursts can be checked in sequence order
+  carrier_t carrier_r[NUM_CONTEXTS];
+  stime_t granted_end_r[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] granted_r;
+  carrier_t grant_carrier;
+  logic signed [STIME_W-1:0] grant_lead;
+  logic finish_passes_earlier;
+
+  always_ff @(posedge i_clk) begin
+    if (i_burst_valid) begin
+      carrier_r[i_burst.ctx] <= i_burst.carrier;
+    end
+    if (!i_rst_n) begin
+      granted_r <= '0;
+    end else if (i_llr_grant_valid) begin
+      granted_r[grant_carrier]     <= 1'b1;
+      granted_end_r[grant_carrier] <= end_time_r[i_llr_grant.ctx];
+    end
+  end
+
+  assign grant_carrier = carrier_r[i_llr_grant.ctx];
+  assign grant_lead = end_time_r[i_llr_grant.ctx] - granted_end_r[grant_carrier];
+
+  // Bursts of one carrier take their buffers in end-time order
+  a_carrier_grant_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_llr_grant_valid && granted_r[grant_carrier] |-> grant_lead > 0);
+
+  // No burst of a carrier finishes while an earlier one of that carrier is still owned
+  always_comb begin
+    finish_passes_earlier = 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      logic signed [STIME_W-1:0] lead;
+      lead = end_time_r[c] - end_time_r[i_save_ctx];
+      if (owned_r[c] && !abort_seen_r[c] && !i_aborted[c] && CTX_W'(c) != i_save_ctx
+          && carrier_r[c] == carrier_r[i_save_ctx] && lead < 0) begin
+        finish_passes_earlier = 1'b1;
+      end
+    end
+  end
+
+  a_carrier_finish_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_save && i_save_burst_done |-> !finish_passes_earlier);
 
   // A notice of an earlier burst of the context changes nothing
   logic stale_fill_r;

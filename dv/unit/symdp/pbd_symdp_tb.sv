@@ -227,6 +227,7 @@ module pbd_symdp_tb;
   int job_count;
   int job_burst[MAX_JOBS];
   int job_ctx[MAX_JOBS];
+  int job_carrier[MAX_JOBS];
   longint job_start[MAX_JOBS];
   int job_fill_period[MAX_JOBS];
   int job_abort_at[MAX_JOBS];
@@ -298,9 +299,12 @@ module pbd_symdp_tb;
   int fill_scale;
   int open_reads = 0;
 
-  // LLR model
+  // LLR model, with a count of free buffers when it is not negative
   int grant_queue[$];
   longint grant_due[$];
+  int llr_free = -1;
+  int grant_order[$];
+  longint order_next_release = -1;
   int done_queue[$];
   longint done_due[$];
 
@@ -330,6 +334,22 @@ module pbd_symdp_tb;
     endcase
   endfunction
 
+  // Four carriers whose later bursts sit on lower contexts, one end time across the 32-bit wrap
+  // and one tie between carriers
+  function automatic logic [31:0] order_end_time(int j);
+    case (j)
+      0: return 32'hFFFF_F000;
+      1: return 32'hFFFF_F100;
+      2: return 32'hFFFF_FF80;
+      3: return 32'h0000_0100;
+      4: return 32'h0000_0300;
+      5: return 32'h0000_0500;
+      6: return 32'h0000_0700;
+      7: return 32'h0000_0100;
+      default: return 32'h0000_0200;
+    endcase
+  endfunction
+
   function automatic bit stall();
     return stall_percent > 0 && ($urandom_range(99) < stall_percent);
   endfunction
@@ -337,6 +357,7 @@ module pbd_symdp_tb;
   task automatic add_job(int b, int ctx, longint start, int fill_period, int phase, int reference);
     job_burst[job_count]       = b;
     job_ctx[job_count]         = ctx;
+    job_carrier[job_count]     = job_count;
     job_start[job_count]       = start;
     job_fill_period[job_count] = fill_period;
     job_abort_at[job_count]    = -1;
@@ -524,6 +545,29 @@ module pbd_symdp_tb;
         add_job(6, 1, 20, 0, 0, -1);
         add_job(6, 2, 10, 8, 1, 0);
       end
+      "buffer_order": begin
+        // Two bursts take the only buffers, and their contexts are reused out of order below
+        add_job(5, 4, 20, 0, 0, -1);
+        add_job(5, 1, 30, 0, 0, -1);
+        job_carrier[0] = 4;
+        job_carrier[1] = 5;
+        // Initial states follow the job order, 40 cycles apart, as bursts of a carrier do
+        add_job(5, 20, 10, 0, 1, -1);
+        add_job(5, 17, 50, 0, 1, -1);
+        add_job(5, 9, 90, 0, 1, -1);
+        add_job(5, 4, 130, 0, 1, -1);
+        add_job(5, 1, 170, 0, 1, -1);
+        add_job(5, 13, 210, 0, 1, -1);
+        add_job(5, 6, 250, 0, 1, -1);
+        job_carrier[2] = 2;
+        job_carrier[3] = 0;
+        job_carrier[4] = 1;
+        job_carrier[5] = 0;
+        job_carrier[6] = 1;
+        job_carrier[7] = 3;
+        job_carrier[8] = 2;
+        llr_free = 2;
+      end
       "edf": begin
         add_job(6, 0, 5, 0, 0, -1);
         add_job(1, 11, 40, 0, 0, -1);
@@ -596,11 +640,13 @@ module pbd_symdp_tb;
             b = job_burst[j];
             burst <= '0;
             burst.ctx <= CTX_W'(job_ctx[j]);
-            burst.carrier <= CARRIER_W'(j);
+            burst.carrier <= CARRIER_W'(job_carrier[j]);
             burst.tag <= 16'(j + 100);
             burst.desc_index <= 32'(j + 1000);
             burst.rate_k <= 3'(field(b, F_RATE));
             burst.end_time <= (test_name == "edf") ? edf_end_time(
+                j
+            ) : (test_name == "buffer_order") ? order_end_time(
                 j
             ) : field(
                 b, F_END_TIME
@@ -761,6 +807,13 @@ module pbd_symdp_tb;
     return 1;
   endfunction
 
+  function automatic bit waiting_inits_sent();
+    for (int j = 0; j < job_count; j++) begin
+      if (job_phase[j] > 0 && !job_init_sent[j]) return 0;
+    end
+    return 1;
+  endfunction
+
   // Grant LLR buffers and report chunks that left rate recovery
   always @(posedge clk) begin
     llr_grant_valid  <= 1'b0;
@@ -775,6 +828,18 @@ module pbd_symdp_tb;
       if (llr_request_valid && llr_request_ready) begin
         grant_queue.push_back(int'(llr_request));
         grant_due.push_back(cycle + 3 + $urandom_range(stall_percent > 0 ? 40 : 2));
+        if (llr_free > 0) llr_free--;
+      end
+      // Free one buffer and then two every 400 cycles once every later burst waits for one
+      if (test_name == "buffer_order" && job_accepted[job_count-1] && waiting_inits_sent()) begin
+        if (order_next_release < 0) begin
+          order_next_release = cycle + 100;
+          $display("cycle %0d: all %0d later bursts wait with no buffer free", cycle,
+                   job_count - 2);
+        end else if (cycle >= order_next_release && grant_order.size() < job_count) begin
+          llr_free += (grant_order.size() > 2) ? 2 : 1;
+          order_next_release = cycle + 400;
+        end
       end
       // Hold back the first job's buffer until every other burst is through
       if (test_name == "no_buffer" && grant_queue.size() > 0 && grant_queue[0] == job_ctx[0]
@@ -783,8 +848,12 @@ module pbd_symdp_tb;
       end
       if (grant_queue.size() > 0 && grant_due[0] <= cycle) begin
         llr_grant_valid  <= 1'b1;
-        llr_grant.ctx    <= CTX_W'(grant_queue.pop_front());
+        llr_grant.ctx    <= CTX_W'(grant_queue[0]);
         llr_grant.buffer <= '0;
+        grant_order.push_back(ctx_job[grant_queue[0]]);
+        $display("cycle %0d: buffer granted to ctx %0d (job %0d)", cycle, grant_queue[0],
+                 ctx_job[grant_queue[0]]);
+        void'(grant_queue.pop_front());
         void'(grant_due.pop_front());
       end
       if (tr_valid && tr_ready && tr_beat.chunk_last) begin
@@ -798,7 +867,7 @@ module pbd_symdp_tb;
         void'(done_queue.pop_front());
         void'(done_due.pop_front());
       end
-      llr_request_ready <= !stall();
+      llr_request_ready <= !stall() && llr_free != 0;
     end
   end
 
@@ -1064,7 +1133,7 @@ module pbd_symdp_tb;
         j = ctx_job[outcome.ctx];
         job_outcomes[j]++;
         if (outcome.status != STATUS_OVERRUN || !outcome.has_ctx || outcome.tag != 16'(j + 100)
-            || outcome.desc_index != 32'(j + 1000) || outcome.carrier != CARRIER_W'(j)) begin
+            || outcome.desc_index != 32'(j + 1000) || outcome.carrier != CARRIER_W'(job_carrier[j])) begin
           $display("ERROR: bad outcome for ctx %0d", outcome.ctx);
           errors++;
         end
@@ -1442,6 +1511,56 @@ module pbd_symdp_tb;
         end
       end
       $display("measure: start order %p", start_order);
+    end
+    if (test_name == "buffer_order") begin
+      int expected[$];
+      // Sort the later bursts by end time, lower context on a tie. The first of them ends first
+      // and is asked for as soon as it waits, so this is the order of their grants.
+      for (int j = 2; j < job_count; j++) begin
+        int place;
+        place = expected.size();
+        for (int k = 0; k < expected.size(); k++) begin
+          int lead;
+          lead = int'(order_end_time(j) - order_end_time(expected[k]));
+          if (lead < 0 || (lead == 0 && job_ctx[j] < job_ctx[expected[k]])) begin
+            place = k;
+            break;
+          end
+        end
+        expected.insert(place, j);
+      end
+      $display("measure: grant order %p, expected %p after jobs 0 and 1", grant_order, expected);
+      for (int k = 0; k < expected.size(); k++) begin
+        if (k + 2 >= grant_order.size() || grant_order[k+2] != expected[k]) begin
+          $display("ERROR: grant %0d went to job %0d, expected job %0d", k + 2,
+                   k + 2 < grant_order.size() ? grant_order[k+2] : -1, expected[k]);
+          errors++;
+        end
+      end
+      // Check every carrier's bursts in sequence order at the grant and at the last symbol
+      for (int j = 0; j < job_count; j++) begin
+        for (int k = j + 1; k < job_count; k++) begin
+          int grant_j, grant_k;
+          if (job_carrier[j] != job_carrier[k]) continue;
+          grant_j = -1;
+          grant_k = -1;
+          foreach (grant_order[g]) begin
+            if (grant_order[g] == j) grant_j = g;
+            if (grant_order[g] == k) grant_k = g;
+          end
+          if (grant_j < 0 || grant_k < 0 || grant_j > grant_k) begin
+            $display("ERROR: carrier %0d: job %0d granted at place %0d, later job %0d at place %0d",
+                     job_carrier[j], j, grant_j, k, grant_k);
+            errors++;
+          end
+          if (job_done_time[j] < 0 || job_done_time[k] < 0 || job_done_time[j] > job_done_time[k])
+          begin
+            $display("ERROR: carrier %0d: job %0d done at cycle %0d, later job %0d at cycle %0d",
+                     job_carrier[j], j, job_done_time[j], k, job_done_time[k]);
+            errors++;
+          end
+        end
+      end
     end
     // A burst of one period has no look-ahead block, and a burst read in one chunk has one, after
     // the period before the last
