@@ -88,12 +88,13 @@ tree has seen the current set of waiting bursts, six cycles after the set last
 changed. Note that a held request also holds back a burst that starts to wait
 later with an earlier end time.
 
-The bursts of a carrier are given their initial states in sequence order, so
-they request and are granted their buffers in sequence order, whatever their
-context numbers. A granted burst is dispatched ahead of every later burst of
-its carrier when both are ready, and its samples arrive first, so its last
-chunk, and with it its decode job, leaves ahead of theirs. Assertions in
-``pbd_symdp_sched`` check the three steps in every simulation:
+The bursts of a carrier are given their initial states in sequence order, and
+rate recovery grants buffers in the order in which it takes the requests, so a
+carrier's bursts get their buffers in sequence order whatever their context
+numbers. Once both hold a buffer, an earlier burst is dispatched ahead of a
+later burst of its carrier whenever both are ready, and its samples are stored
+first, so its last chunk, and with it its decode job, leaves ahead. Three
+assertions in ``pbd_symdp_sched`` check these steps in every simulation:
 ``a_request_earliest``, ``a_carrier_grant_order`` and
 ``a_carrier_finish_order``.
 
