@@ -1451,7 +1451,7 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        in end-time order, one end time lying across the 32-bit wrap.
    * - ``buffer_order``, ``buffer_order_stall``
      - Two bursts take the only two buffers and finish. Seven bursts of four carriers then
-       wait with no buffer free, on contexts reused out of order, the later bursts of two
+       wait with no buffer free, on contexts reused out of order, the later bursts of three
        carriers on lower contexts than the earlier ones, with one end time across the 32-bit
        wrap and one tie between carriers. Buffers are then freed one and then two at a time.
        The grants must follow end-time order, ties to the lower context, and every carrier's
