@@ -164,6 +164,10 @@ module pbd_symdp
   logic dispatch;
   logic init_busy;
   logic init_take;
+  logic first_tail_valid;
+  ctx_t first_tail_ctx;
+  logic [15:0] first_tail_need;
+  logic first_tail_step;
   logic [15:0] active_fill_count;
   logic active_fill_complete;
   logic active_abort;
@@ -186,6 +190,7 @@ module pbd_symdp
 
   // Exact need of the last segment, worked out once its timing steps are stored
   localparam int TAIL_STAGES = 5;
+  localparam logic signed [STEP_W-1:0] STEP_MAX = {1'b0, {(STEP_W - 1) {1'b1}}};
   logic [TIMING_DELAY_W-1:0] save_delay_r;
   logic save_first_step_r;
   logic save_second_step_r;
@@ -198,11 +203,15 @@ module pbd_symdp
   logic [7:0] tail_fraction_r[NUM_CONTEXTS];
   logic [15:0] tail_need_r[NUM_CONTEXTS];
   logic [1:0] tail_relief_r[NUM_CONTEXTS];
+  logic [1:0] tail_generation_r[NUM_CONTEXTS];
   ctx_t tail_pointer_r;
   logic tail_pick;
+  logic tail_stored;
   logic [TIMING_SLOT_W-1:0] tail_next_slot;
   logic [TAIL_STAGES-1:0] tail_valid_r;
   ctx_t tail_ctx_r[TAIL_STAGES];
+  logic [1:0] tail_generation_stage_r[TAIL_STAGES];
+  logic [TAIL_STAGES-1:0] tail_final_r;
   logic signed [OFFSET_W-1:0] tail_offset_stage_r[3];
   logic signed [STEP_W-1:0] tail_step_r[2];
   logic signed [STEP_W-1:0] tail_second_r;
@@ -213,6 +222,8 @@ module pbd_symdp
   logic [1:0] tail_relief_stage_r;
   logic relief_valid_r;
   logic relief_valid;
+  logic relief_final_r;
+  logic [1:0] relief_generation_r;
   ctx_t relief_ctx_r;
   logic [15:0] relief_need_r;
   logic [1:0] relief_r;
@@ -350,6 +361,10 @@ module pbd_symdp
       .i_init_ctx            (i_init.ctx),
       .i_init_start_sample   (i_init.start_sample),
       .o_init_busy           (init_busy),
+      .o_first_tail_valid    (first_tail_valid),
+      .o_first_tail_ctx      (first_tail_ctx),
+      .o_first_tail_need     (first_tail_need),
+      .o_first_tail_step     (first_tail_step),
       .i_fill                (i_fill_valid && o_fill_ready),
       .i_fill_data           (i_fill),
       .i_aborted             (i_aborted),
@@ -658,15 +673,17 @@ module pbd_symdp
         && (saved_r.next_segment + 1'b1 >= SEGMENT_W'(save_delay_r));
   end
 
-  // Keep what the exact need of a burst's last segment takes until its steps are stored
+  // Keep what the exact need of a burst's last segment takes until its steps are stored. A first
+  // chunk that ends its burst starts from offset 0, and its second period takes the UW's step.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_pending_r <= '0;
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
-        tail_relief_r[c] <= '0;
+        tail_relief_r[c]     <= '0;
+        tail_generation_r[c] <= '0;
       end
     end else begin
-      if (relief_valid) begin
+      if (relief_valid && relief_final_r) begin
         tail_pending_r[relief_ctx_r] <= 1'b0;
       end
       if (relief_valid && !(dispatch && sched_pick == relief_ctx_r)) begin
@@ -676,8 +693,14 @@ module pbd_symdp
         tail_pending_r[sched_pick] <= 1'b0;
       end
       if (save) begin
-        tail_pending_r[active_ctx_r] <= save_last_next_r;
-        tail_relief_r[active_ctx_r]  <= '0;
+        tail_pending_r[active_ctx_r]    <= save_last_next_r;
+        tail_relief_r[active_ctx_r]     <= '0;
+        tail_generation_r[active_ctx_r] <= tail_generation_r[active_ctx_r] + 1'b1;
+      end
+      if (first_tail_valid) begin
+        tail_pending_r[first_tail_ctx]    <= 1'b1;
+        tail_relief_r[first_tail_ctx]     <= '0;
+        tail_generation_r[first_tail_ctx] <= tail_generation_r[first_tail_ctx] + 1'b1;
       end
       if (i_burst_valid) begin
         tail_pending_r[i_burst.ctx] <= 1'b0;
@@ -687,20 +710,31 @@ module pbd_symdp
   end
 
   always_ff @(posedge i_clk) begin
+    if (init_take) begin
+      tail_fraction_r[i_init.ctx] <= i_init.timing_fraction;
+    end
+    if (first_tail_valid) begin
+      tail_first_step_r[first_tail_ctx]  <= 1'b0;
+      tail_second_step_r[first_tail_ctx] <= first_tail_step;
+      tail_slot_r[first_tail_ctx]        <= TIMING_SLOT_W'(1);
+      tail_offset_r[first_tail_ctx]      <= '0;
+      tail_need_r[first_tail_ctx]        <= first_tail_need;
+    end
     if (save) begin
       tail_first_step_r[active_ctx_r]  <= save_first_step_r;
       tail_second_step_r[active_ctx_r] <= save_second_step_r;
       tail_slot_r[active_ctx_r]        <= saved_r.next_segment[TIMING_SLOT_W-1:0];
       tail_offset_r[active_ctx_r]      <= saved_r.offset;
-      tail_fraction_r[active_ctx_r]    <= start_r.timing_fraction;
       tail_need_r[active_ctx_r]        <= save_need_r;
     end
   end
 
-  // Visit one context a cycle and take it once the steps of its last periods are stored
+  // Visit one pending context a cycle. A step still on its way counts as the largest step, so
+  // the need is lowered at once by what that bound allows, and exactly once the step is stored.
   assign tail_next_slot = tail_slot_r[tail_pointer_r] + 1'b1;
-  assign tail_pick = tail_pending_r[tail_pointer_r]
-      && (!tail_first_step_r[tail_pointer_r] || step_valid_r[tail_pointer_r][tail_slot_r[tail_pointer_r]])
+  assign tail_pick = tail_pending_r[tail_pointer_r];
+  assign tail_stored =
+      (!tail_first_step_r[tail_pointer_r] || step_valid_r[tail_pointer_r][tail_slot_r[tail_pointer_r]])
       && (!tail_second_step_r[tail_pointer_r] || step_valid_r[tail_pointer_r][tail_next_slot]);
 
   always_ff @(posedge i_clk) begin
@@ -714,15 +748,29 @@ module pbd_symdp
       relief_valid_r <= tail_valid_r[TAIL_STAGES-1];
     end
     tail_ctx_r[0] <= tail_pointer_r;
+    tail_generation_stage_r[0] <= tail_generation_r[tail_pointer_r];
+    tail_final_r <= {tail_final_r[TAIL_STAGES-2:0], tail_stored};
     for (int stage = 1; stage < TAIL_STAGES; stage++) begin
       tail_ctx_r[stage] <= tail_ctx_r[stage-1];
+      tail_generation_stage_r[stage] <= tail_generation_stage_r[stage-1];
     end
 
     // Read the saved offset and the steps of the last two periods
     tail_offset_stage_r[0] <= tail_offset_r[tail_pointer_r];
-    tail_step_r[0] <= tail_first_step_r[tail_pointer_r] ?
-        step_r[tail_pointer_r][tail_slot_r[tail_pointer_r]] : '0;
-    tail_step_r[1] <= tail_second_step_r[tail_pointer_r] ? step_r[tail_pointer_r][tail_next_slot] : '0;
+    if (!tail_first_step_r[tail_pointer_r]) begin
+      tail_step_r[0] <= '0;
+    end else if (step_valid_r[tail_pointer_r][tail_slot_r[tail_pointer_r]]) begin
+      tail_step_r[0] <= step_r[tail_pointer_r][tail_slot_r[tail_pointer_r]];
+    end else begin
+      tail_step_r[0] <= STEP_MAX;
+    end
+    if (!tail_second_step_r[tail_pointer_r]) begin
+      tail_step_r[1] <= '0;
+    end else if (step_valid_r[tail_pointer_r][tail_next_slot]) begin
+      tail_step_r[1] <= step_r[tail_pointer_r][tail_next_slot];
+    end else begin
+      tail_step_r[1] <= STEP_MAX;
+    end
 
     // Apply the steps as the generator does, one a stage
     tail_offset_stage_r[1] <= limit_offset(
@@ -738,12 +786,15 @@ module pbd_symdp
         + (OFFSET_W + 1)'(tail_offset_stage_r[2]);
     tail_relief_stage_r <= 2'(TAIL_MARGIN - EXACT_MARGIN) - 2'(tail_sum_r[OFFSET_W:16]);
     relief_ctx_r <= tail_ctx_r[TAIL_STAGES-1];
+    relief_generation_r <= tail_generation_stage_r[TAIL_STAGES-1];
+    relief_final_r <= tail_final_r[TAIL_STAGES-1];
     relief_r <= tail_relief_stage_r;
     relief_need_r <= tail_need_r[tail_ctx_r[TAIL_STAGES-1]] - 16'(tail_relief_stage_r);
   end
 
   // Drop a result whose burst was dispatched, replaced or given a new need since its pick
-  assign relief_valid = relief_valid_r && tail_pending_r[relief_ctx_r];
+  assign relief_valid = relief_valid_r && tail_pending_r[relief_ctx_r]
+      && (tail_generation_r[relief_ctx_r] == relief_generation_r);
 
   // Keep timing steps until their segment starts
   always_ff @(posedge i_clk) begin
@@ -1097,6 +1148,12 @@ module pbd_symdp
 
   a_flush_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !reader_busy);
+
+  // A symbol uses samples up to m + 10, and every one of them must be stored already
+  a_symbol_samples_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_symgen.cand_issue |-> active_fill_complete
+        || (32'(u_symgen.cand_sample) + 32'(EXACT_MARGIN) < 32'(active_fill_count)));
 `endif
 
 endmodule

@@ -18,6 +18,12 @@ module pbd_symdp_sched
     input logic [15:0] i_init_start_sample,
     output logic o_init_busy,
 
+    // Fixed need of a first chunk that ends its burst
+    output logic        o_first_tail_valid,
+    output ctx_t        o_first_tail_ctx,
+    output logic [15:0] o_first_tail_need,
+    output logic        o_first_tail_step,
+
     // Pool fill and abort notices
     input logic                          i_fill,
     input pool_fill_t                    i_fill_data,
@@ -109,6 +115,11 @@ module pbd_symdp_sched
   logic [15:0] accept_fixed_r;
   logic [15:0] accept_first_r;
   logic [15:0] accept_second_r;
+  logic accept_last_r;
+  logic accept_step_r;
+  logic [TIMING_DELAY_W-1:0] accept_delay;
+  logic [NUM_CONTEXTS-1:0] first_last_r;
+  logic [NUM_CONTEXTS-1:0] first_step_r;
 
   // Init pipeline
   logic init_stage_r;
@@ -188,6 +199,8 @@ module pbd_symdp_sched
       && !abort_seen_r[tree_ctx_r[LEVELS][0]];
   assign o_pick_started = started_r[tree_ctx_r[LEVELS][0]];
 
+  assign accept_delay = timing_delay(accept_pitch_r, accept_pilots_r);
+
   // Work out at acceptance where the second period ends, or the first when it is the only one,
   // because a period waits for the closing block of the next
   always_ff @(posedge i_clk) begin
@@ -212,6 +225,20 @@ module pbd_symdp_sched
     end else begin
       accept_second_r <= 16'(accept_rest_r) + 16'(accept_pilots_r);
     end
+
+    // Mark a first chunk that ends the burst, and whether its second period takes the UW's step
+    accept_last_r <= accept_rest_r <= 14'(accept_pitch_r);
+    accept_step_r <= (accept_rest_r != '0) && (accept_delay <= TIMING_DELAY_W'(2));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_last_r <= '0;
+      first_step_r <= '0;
+    end else if (accept_r[1]) begin
+      first_last_r[accept_ctx_r[1]] <= accept_last_r;
+      first_step_r[accept_ctx_r[1]] <= accept_step_r;
+    end
   end
 
   // Work out the samples the first chunk needs once the start sample is known
@@ -226,6 +253,11 @@ module pbd_symdp_sched
   end
 
   assign o_init_busy = init_stage_r;
+
+  assign o_first_tail_valid = init_stage_r && first_last_r[init_ctx_r];
+  assign o_first_tail_ctx = init_ctx_r;
+  assign o_first_tail_need = 16'(init_sum_r + 17'(NEED_MARGIN));
+  assign o_first_tail_step = first_step_r[init_ctx_r];
 
   // Keep the per-burst registers
   always_ff @(posedge i_clk) begin

@@ -32,6 +32,10 @@ CASES = [
     dict(uw=32, pitch=16, pilots=2, data=1600, esn0=18.0, freq=0.012, seed=27),
     dict(uw=48, pitch=24, pilots=4, data=1440, esn0=18.0, freq=-0.015, seed=28),
     dict(uw=64, pitch=1, pilots=1, data=255, esn0=12.0, freq=-0.016, seed=29),
+    # Bursts read in their first chunk: two periods, and one period whose last symbol centre lies
+    # on a sample
+    dict(uw=64, pitch=256, pilots=15, data=512, esn0=20.0, freq=0.01, seed=30, tau=0.25),
+    dict(uw=64, pitch=256, pilots=15, data=256, esn0=20.0, freq=-0.01, seed=31, tau=0.0),
 ]
 
 GAMMA = 2.75

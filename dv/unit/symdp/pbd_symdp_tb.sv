@@ -5,13 +5,13 @@ module pbd_symdp_tb;
   import pbd_pkg::*;
   import pbd_debug_pkg::*;
 
-  localparam int MAX_BURSTS = 19;
+  localparam int MAX_BURSTS = 21;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 18;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 19;
+  localparam int CASES = 21;
   localparam int NOISE_BURST = 18;
   localparam real NOISE_RATIO_LOW = 0.6;
   localparam real NOISE_RATIO_HIGH = 1.6;
@@ -548,6 +548,10 @@ module pbd_symdp_tb;
       end
       "latency": begin
         add_job(7, 6, 20, 512, 0, -1);
+      end
+      "first_chunk": begin
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 19;
+        add_job(single_burst, 6, 20, 512, 0, -1);
       end
       default: begin
         $display("ERROR: unknown test %s", test_name);
@@ -1542,7 +1546,7 @@ module pbd_symdp_tb;
       end
       $display("measure: eight bursts, worst last sample to last tracked symbol %0d cycles", worst);
     end
-    if (test_name == "latency") begin
+    if (test_name == "latency" || test_name == "first_chunk") begin
       $display("measure: last sample of the burst to its last tracked symbol %0d cycles",
                job_done_time[0] - job_last_sample_time[0]);
       $display("measure: exact last sample of the burst to its last tracked symbol %0d cycles",
@@ -1550,25 +1554,41 @@ module pbd_symdp_tb;
     end
 
     // Expect the last chunk on the last sample that the model's last symbol uses, below the
-    // fixed bound of 11 samples past its nominal position
+    // fixed bound of 11 samples past its nominal position. A burst of two periods of 30 symbols or
+    // more read in one chunk applies the UW's timing step to its second period, and that step is
+    // measured in the same chunk, so the chunk waits for the largest step that it can take.
     if (exact_need) begin
-      int exact, bound;
-      exact = int'(field(job_burst[0], F_EXACT_NEED)) + 1;
-      bound = int'(field(job_burst[0], F_START)) + 2 * (int'(field(job_burst[0], F_TOTAL)) - 1) + 12;
-      $display("last chunk dispatched at a fill of %0d samples, exact need %0d, fixed bound %0d",
-               job_dispatch_fill[0], exact, bound);
-      if (exact >= bound) begin
+      int b, exact, bound, expected, periods, step_bound;
+      b = job_burst[0];
+      exact = int'(field(b, F_EXACT_NEED)) + 1;
+      bound = int'(field(b, F_START)) + 2 * (int'(field(b, F_TOTAL)) - 1) + 12;
+      expected = exact;
+      periods = (int'(field(b, F_DATA)) + int'(field(b, F_PITCH)) - 1) / int'(field(b, F_PITCH));
+      if (test_name == "first_chunk" && periods == 2
+          && int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS)) >= 30) begin
+        step_bound = bound - 1 + ((int'(field(b, F_FRACTION)) * 256 + 32767) >> 16);
+        if (step_bound > expected) expected = step_bound;
+      end
+      $display("last chunk dispatched at a fill of %0d samples, exact need %0d, expected %0d, fixed bound %0d",
+               job_dispatch_fill[0], exact, expected, bound);
+      if (expected >= bound) begin
         $display("ERROR: the burst's last symbol needs the fixed bound, so the case misses the exact need");
         errors++;
       end
-      if (job_dispatch_fill[0] < exact || job_dispatch_fill[0] >= bound) begin
+      if (job_dispatch_fill[0] != expected) begin
         $display("ERROR: last chunk dispatched at %0d samples, expected %0d", job_dispatch_fill[0],
-                 exact);
+                 expected);
+        errors++;
+      end
+      if (test_name == "first_chunk" && job_chunks[0] != 1) begin
+        $display("ERROR: the burst took %0d chunks, expected one", job_chunks[0]);
         errors++;
       end
     end
     $display("%0d reads of open pool words", open_reads);
-    if (sample_fill && open_reads == 0) begin
+    // A burst read in one chunk reads its last words hundreds of cycles after the dispatch, when
+    // later samples have filled them
+    if (sample_fill && open_reads == 0 && test_name != "first_chunk") begin
       $display("ERROR: no read found an open pool word");
       errors++;
     end
