@@ -34,7 +34,7 @@ Failing tests
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
 ``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
 ``idle_latency_worst``, ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period``
-at commit 8447ecb, ``full_load_latency`` and ``full_load_latency_long_period`` at commit
+at commit 18d3a7c, ``full_load_latency`` and ``full_load_latency_long_period`` at commit
 97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a. The RTL has changed in every unit
 from the pool to the demapper since commit 16d8b5a, so the other long runs, the Es/N0 sweeps
 and ``make loss`` have not been repeated on it.
@@ -70,13 +70,17 @@ Targets not met
        the idle budget cannot take today. A known-symbol refit of bursts that do not converge
        gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Met in every measured run, but the budget of the worst case has a margin of 30 cycles
-       only (4,770 cycles, Worst case with idle decoders in :doc:`specification`). That case,
-       a last symbol centre on a sample with a timing estimate just above it, has not been run,
-       and the measured runs need one sample less (``idle_latency_worst`` 4,616 cycles). The
-       first chunk of a burst of one or two periods and a last chunk whose timing steps are still
-       on their way wait one sample longer than the budget. An overlapped restart after the
-       look-ahead block (about 48 cycles) is not built.
+     - Missed by a burst of two periods read in its first chunk at rate 7: 5,025 cycles for QPSK
+       with a 128-symbol UW, periods of 256 data and 15 pilot symbols, ``A = 24`` and 10
+       iterations, and 128 more when its timing fraction is above 128 (Bursts read in one chunk
+       in :doc:`specification`). The chunk reads the first period before the look-ahead block
+       of the second, so tracking refines and reads out both periods after that block, about
+       460 cycles more than a last chunk. That run and the one-period burst (4,669 cycles) were
+       made with case files that are not in the test lists. Bursts of three periods or more meet
+       the target in every measured run, but their budget has a margin of 30 cycles only (4,770
+       cycles). Its worst case, a last symbol centre on a sample with a timing estimate just
+       above it, has not been run. An overlapped restart after the look-ahead block (about 48
+       cycles) is not built.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
@@ -326,7 +330,9 @@ Weaknesses
        the symbol generator's choice of one of 16 stored timing steps into an add and the offset
        clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
        five-stage pipeline that is covered by simulation only, and every testbench burst gains
-       exactly one sample from it.
+       exactly one sample from it. No test requires a need lowered by the bound of a step still on
+       its way to be lowered again once the step is stored. Only the assertions on the lowered
+       need and on stored samples and the symbol checks cover it.
    * - Datapath
      - ``pbd_fifo`` keeps ``o_ready`` and ``o_valid`` high during ``i_flush`` while it drops the
        beat. The only flush in use comes with no read outstanding.

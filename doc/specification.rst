@@ -279,14 +279,13 @@ The idle case is given step by step under Worst case with idle decoders below.
 Worst case with idle decoders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The idle target is tightest for one burst at rate 7 (2.34 Mbaud) whose last period is the
-longest that a descriptor allows (256 data symbols and a pilot block of 15) and whose final
-parity check runs over all 42 rows. That happens when the codeword is found in the tenth
-iteration, and the report then takes the decoder-aided Es/N0 estimate with its refit (60
-cycles). It also happens when a decode ends without a codeword and only the last row checked
-fails, and the report then takes the combined estimate (70 cycles), which is the longer of
-the two. The burst is QPSK rate 1/5 with
-``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
+The idle target is tightest at rate 7 (2.34 Mbaud). A burst of three periods or more is
+slowest when its last period is the longest that a descriptor allows (256 data symbols and a
+pilot block of 15) and its final parity check runs over all 42 rows. That happens when the
+codeword is found in the tenth iteration, and the report then takes the decoder-aided Es/N0
+estimate with its refit (60 cycles). It also happens when a decode ends without a codeword and
+only the last row checked fails, and the report then takes the combined estimate (4 cycles).
+The burst is QPSK rate 1/5 with ``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
 last symbol to the report write. The second column is the step in the design as it is, with
 the open-word writes of the pool (Open words in :doc:`units/ingest`) already counted. The
 third column is the saving expected from work on the step that is not yet in the design.
@@ -338,30 +337,25 @@ third column is the saving expected from work on the step that is not yet in the
 
 The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
 position (timing fraction and timing offset of the last period included), and the datapath
-waits for exactly that sample once the offset of the last period is known (Chunks in
+waits for exactly that sample once the steps of the last period are stored (Chunks in
 :doc:`units/symdp`). The sample then lies at most 10 samples after the input cycle of the
 last symbol, and 9 when the symbol centre lies between two samples, as in the measured runs
-below. Before, the datapath waited for sample ``start_sample + 2 n + 11``, which a
-burst whose last symbol centre lies on a sample, with a timing estimate at or just above it,
-put 11 samples after, and the step took 1,430 cycles (4,908 in all). The open-word write
-removes the wait of up to three more samples (384 cycles) for the rest of the pool word.
+below. A step that is still on its way counts as the largest step, half a sample, which can
+cost one more sample. At rate 7 the steps of the last two periods come from segments that left
+rate recovery long before, so no step is on its way in this case. The open-word write removes
+the wait of up to three more samples (384 cycles) for the rest of the pool word.
 
 The restart after the look-ahead block costs a pass set-up of about 50 cycles (Performance in
-:doc:`units/symdp`), which overlapping the restart with the block is expected to save. Setting
-up the restart while the block is read saved 2 of them, and the rest is not built. The combined
+:doc:`units/symdp`), although it is set up while the block is read. Overlapping the restart with
+the block is expected to save about 48 of them and is not built. The combined
 Es/N0 estimate of a burst without a codeword is formed as soon as the burst's sums are stored,
 so its report follows the engine result within 4 cycles (``esn0_combined_latency`` in
 ``dv/unit/demap``). The step therefore takes the decoder-aided 60 cycles, because that estimate
 needs the engine's disagreement sum.
 
 The design as it is takes 4,770 cycles in this case, a margin of 30 cycles, and with the restart
-overlapped the budget is 4,720, a margin of 80 cycles. The exact wait needs the timing
-steps of the last two periods stored before the last samples arrive, and at rate 7 they come
-from segments that left rate recovery long before. The first chunk of a burst of one or two
-periods, and a last chunk whose steps are still on their way, wait for the fixed bound, one
-sample longer.
-
-The measured idle runs are listed under Measured idle latency below.
+overlapped the budget is 4,720, a margin of 80 cycles. The measured idle runs are listed under
+Measured idle latency below.
 
 The latency field of a report is defined differently in :doc:`interface`. It counts by
 ``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It
@@ -401,6 +395,66 @@ overhead. The minimum burst of 128 symbols bounds the aggregate burst rate to on
 cycles, and every per-burst cost (detection, estimation, context switch) is checked against
 that figure in the unit pages.
 
+Bursts read in one chunk
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst of one or two periods is read in its first chunk, which starts from timing offset 0. It
+waits for its last needed sample by the same rule. A burst of two periods of 30 symbols or
+more applies the step measured on its UW to its second period, and that step is measured in
+the same chunk, so it counts as the largest step. Such a burst waits one sample less than the
+fixed bound ``start_sample + 2 n + 11`` when its timing fraction is at most 128, and for the
+fixed bound otherwise, which adds 128 cycles to the first step below.
+
+The chunk reads the UW and the first period, then the look-ahead block of the second period,
+and restarts at the second period. Tracking refines the first period only once that block is
+measured, and it reads out both periods after that refinement, so the step through the datapath
+and tracking is about 460 cycles longer than for a last chunk. The decode is no longer than in
+the table above, because a burst of 512 data symbols or fewer uses all 42 rows only up to
+``Zc = 44``.
+
+The table gives the steps of two such bursts, QPSK at rate 7 with a UW of 128 symbols, pitch
+256 with 15-symbol pilot blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE``
+set, so that the decode runs 10 iterations over all 42 rows. The first has two periods (512
+data symbols) at a timing of 0.3 samples, and the second one period (256 data symbols) with the
+centre of its last symbol on a sample. Each was run alone at the top level with
+``+timeline`` on the design of commit 18d3a7c, from a case file that is not in the test lists.
+
+.. list-table:: Idle latency of bursts read in one chunk (cycles)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Two periods
+     - One period
+   * - Samples until the pool notices the last sample that the datapath needs
+     - 1,174
+     - 1,174
+   * - Chunk dispatch and pass set-up, to the first symbol
+     - 70
+     - 70
+   * - UW and both periods through the datapath and tracking
+     - 1,398
+     - 1,032
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,276
+     - 2,276
+   * - Result to the Es/N0 estimate taken by the output unit
+     - 61
+     - 61
+   * - Report written
+     - 12
+     - 22
+   * - Total, against 4,800
+     - 5,025
+     - 4,669
+
+A burst of two periods therefore misses the idle target, by 225 cycles here and by 353 with a
+timing fraction above 128. The excess lies in the read order of the first chunk, which no
+change to the wait can remove.
+
 Measured idle latency
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -409,34 +463,28 @@ The idle-decoder runs of ``make long`` print the timeline of their burst, becaus
 them. Each step is counted from the end of the step above it, and the first from the input cycle
 of the last symbol as defined under Budgets. All three bursts are QPSK at rate 7 with A = 1,896.
 The decode of ``idle_latency_worst`` converges in its tenth iteration, and the two others run 10
-iterations of 42 rows and end with CRC fail. The runs were made one at a time with
-``TESTS_FILE=long_tests scripts/run_tests.sh --jobs 1 --only dv/top:NAME`` on the design of
-commit 8447ecb, and ``idle_latency_worst`` also on the design just before the exact
-last-segment wait. That design did not yet form the combined Es/N0 estimate before the engine
-result, so the two runs without a codeword show 70 cycles from result to estimate, where the
-current design takes 4 (``esn0_combined_latency`` in ``dv/unit/demap``).
+iterations of 42 rows and end with CRC fail, so their reports take the combined Es/N0 estimate
+4 cycles after the result. The runs were made with
+``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` on the design of
+commit 18d3a7c.
 
-.. list-table:: Measured idle latency with the exact last-segment wait (cycles)
+.. list-table:: Measured idle latency (cycles)
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 46 18 18 18
 
    * - Step
-     - ``idle_latency_worst`` before
      - ``idle_latency_worst``
      - ``idle_latency_limit_word_edge``
      - ``idle_latency_limit_long_period``
    * - Samples until the pool notices the last sample that the datapath needs
-     - 1,302
      - 1,174
      - 1,174
      - 1,174
    * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
      - 70
-     - 70
      - 71
      - 70
    * - Look-ahead block and last two periods through the datapath and tracking
-     - 935
      - 935
      - 838
      - 935
@@ -444,27 +492,22 @@ current design takes 4 (``esn0_combined_latency`` in ``dv/unit/demap``).
      - 34
      - 34
      - 34
-     - 34
    * - Decode, acceptance to result
-     - 2,344
      - 2,344
      - 2,286
      - 2,286
    * - Result to the Es/N0 estimate taken by the output unit
      - 46
-     - 46
-     - 70
-     - 70
+     - 4
+     - 4
    * - Report written
-     - 10
      - 13
-     - 14
-     - 12
+     - 7
+     - 28
    * - Total, against 4,800
-     - 4,741
      - 4,616
-     - 4,487
-     - 4,581
+     - 4,414
+     - 4,531
 
 
 Es/N0 estimate spread

@@ -62,17 +62,26 @@ to *L* applied and clamped as the generator does. Those steps come from segments
 so they have all been measured once the chunk before has left rate recovery, but a step can
 still be on its way from tracking when that chunk is saved. The datapath therefore keeps the
 saved offset, the timing fraction and the fixed count of a context whose next chunk starts in
-period ``L - 1`` or *L*, visits one such context a cycle, and once the steps it needs are stored
-lowers the scheduler's count to ``m + 11`` about six cycles later. A chunk dispatched on the
-lowered count reads the words of *L* only up to the word that holds sample ``m + 10``. Until
-then, and for the first chunk, whose offset depends on steps of the chunk itself, the fixed
-bound stays in force.
+period ``L - 1`` or *L*, and visits one such context a cycle. A step that is not stored yet is
+counted as the largest step (32,767), so about six cycles after the save the scheduler's count
+is lowered by what that bound allows, and to ``m + 11`` once the steps are stored.
+
+A burst of one or two periods is read in its first chunk, which starts from offset 0 and the
+coarse timing fraction. Its context enters the same pipeline when its initial state is
+accepted. A burst of one period, or of two periods shorter than 30 symbols, takes no step, so
+its count is lowered to ``m + 11``, one sample below the fixed bound. A burst of two periods of
+30 symbols or more applies the step measured on its UW to its second period, and that step is
+measured in the same chunk. Its count is therefore lowered by one sample when the timing
+fraction is at most 128, and stays at the fixed bound otherwise.
+
+A chunk dispatched on a lowered count reads the words of *L* only up to the word that holds its
+last needed sample.
 
 After the dispatch, the reader extends the chunk segment by
 segment, as long as the samples of the segment after the next are in the pool
 (or the next is the last) when it finishes reading the current one. The reader compares the
-fill with the fixed bound of a segment, and with ``m + 11`` for the last segment only in a chunk
-that was dispatched on the lowered count. A chunk that starts before period ``L - 1`` can measure
+fill with the fixed bound of a segment, and with the lowered count for the last segment only in
+a chunk that was dispatched on it. A chunk that starts before period ``L - 1`` can measure
 the step of *L* itself, so it keeps the fixed bound when it runs on into *L*. A chunk that stops before
 a period of pitch 32 or less reads on to that period's closing block (see Look-ahead read).
 The selection is a five-level pipelined tree, so a burst that becomes ready is seen about six
@@ -584,6 +593,12 @@ a burst after its acquisition.
    * - The same from sample ``start_sample + 2*n_last + 11``, the fixed bound
        (``latency_sample_fill``)
      - 875 (1,003 with the fixed bound)
+   * - Last sample that the model's last symbol uses to the last symbol out of tracking, for a
+       burst read in its first chunk: a UW of 64 and two periods of 256 data and 15 pilot
+       symbols (``first_chunk_two_periods``)
+     - 1,397 (1,525 with the fixed bound)
+   * - The same for one period (``first_chunk_one_period``)
+     - 1,037 (1,165 with the fixed bound)
    * - Eight bursts whose samples ``start_sample + 2*n_last + 11`` arrive in the same cycle at
        2.34 Mbaud (last periods of 2 to 271 symbols), worst of the eight from that sample to the
        last tracked symbol (``eight_ends``)
@@ -694,6 +709,13 @@ these figures (see Limitations). ``full_load_latency`` of
 ``make long``, run on its own before the chunk set-up was shortened, measured the verdicts of the eight-burst
 plan at the top level within 4,589 to 11,734 cycles of their last symbols, against
 4,441 to 11,424 before the smoother.
+
+A burst of two periods read in its first chunk does not read its last block first. It reads the UW and
+the first period, then the look-ahead block of the second period and the second period, so
+tracking starts to refine the first period only after that block and reads out both periods
+after the refinement of the first. Its tail is 1,397 cycles in ``first_chunk_two_periods``,
+395 more than the last chunk of a longer burst, and it does not fit the idle target at
+2.34 Mbaud (Bursts read in one chunk, under Budgets in the specification).
 
 Synthesis
 ---------
@@ -1497,6 +1519,12 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
      - ``latency_sample_fill``, with the last chunk of the burst required to be dispatched at a
        fill of exactly one sample past the last sample that the model's last symbol uses (its
        ``exact_need`` field from ``make_bursts.py``), which lies below the fixed bound.
+   * - ``first_chunk_two_periods``, ``first_chunk_one_period``
+     - A burst of two periods and one of one period (timing 0.25 and 0, the last symbol centre
+       on a sample) are filled sample by sample and must be read in one chunk, dispatched at
+       exactly the model's exact need. The two-period burst may instead wait for the bound of
+       the UW's step, ``start_sample + 2*n_last + 11 + ((256*timing_fraction + 32767) >> 16)``,
+       when that is higher. Both fail when the first chunk waits for the fixed bound.
 
 Every test also checks reads against the fill and against released words,
 ``burst_last`` and ``chunk_last`` placement on both streams, monotonic releases and the

@@ -50,11 +50,11 @@ are on the Known issues page in `doc/`.
 | --- | --- | --- | --- | --- |
 | Idle verdict latency, 2.34 Mbaud, Zc 192, QPSK 0.2, -2 dB | 4,800 cycles | 3,935 | `make long` (`idle_latency_slowest`) | 16d8b5a |
 | The same at the iteration limit (CRC fail) | 4,800 cycles | 4,610 | `make long` (`idle_latency_limit`) | 16d8b5a |
-| The same, longest pilot period (19 x 256 + 15) | 4,800 cycles | 4,581 | `make long` (`idle_latency_limit_long_period`) | 8447ecb |
+| The same, longest pilot period (19 x 256 + 15) | 4,800 cycles | 4,531 | `make long` (`idle_latency_limit_long_period`) | 18d3a7c |
 | The same, 16APSK, pilot every 10 symbols | 4,800 cycles | 4,320 | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
-| The same, last sample opening its pool word | 4,800 cycles | 4,487 | `make long` (`idle_latency_limit_word_edge`) | 8447ecb |
-| The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 8447ecb |
+| The same, last sample opening its pool word | 4,800 cycles | 4,414 | `make long` (`idle_latency_limit_word_edge`) | 18d3a7c |
+| The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 18d3a7c |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Verdict latency, every CI top-level test | 15,000 cycles | at most 10,794 | `make test` (`dv/top`) | current |
