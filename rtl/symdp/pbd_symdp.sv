@@ -188,7 +188,7 @@ module pbd_symdp
   logic step_take;
   logic [TIMING_SLOT_W-1:0] step_slot;
 
-  // Exact need of the last segment, worked out once its timing steps are stored
+  // Need of the last segment, bounded while its timing steps are on their way
   localparam int TAIL_STAGES = 5;
   localparam logic signed [STEP_W-1:0] STEP_MAX = {1'b0, {(STEP_W - 1) {1'b1}}};
   logic [TIMING_DELAY_W-1:0] save_delay_r;

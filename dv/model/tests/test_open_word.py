@@ -30,6 +30,12 @@ def needed_sample(entry):
     return math.floor(position) + pool.SAMPLES_AFTER_LAST_SYMBOL
 
 
+def exact_needed_sample(entry):
+    """Burst sample index of the last sample that a burst read in its first chunk without a
+    timing step waits for, 10 samples past the integer part of its last symbol's position."""
+    return needed_sample(entry) - 1
+
+
 def sample_tick(entry, index):
     return entry["times"].window_start + index * spec.sample_ticks(entry["times"].rate)
 
@@ -109,7 +115,8 @@ def test_overrun_open_word_fails_at_the_page_of_its_open_word():
     slow = [entry for entry in ordered if entry["carrier"] == 7]
     single, follower = slow
     assert single["expect"] == "overrun" and follower.get("expect", "crc_pass") == "crc_pass"
-    assert opens_word(single) and needed_sample(single) % pool.PAGE_SAMPLES == 0
+    needed = exact_needed_sample(single)
+    assert needed % pool.WORD_SAMPLES == 0 and needed % pool.PAGE_SAMPLES == 0
 
     # Give out pages to the bursts that wait for an LLR buffer, as in pool_exhausted_trailing
     early = [entry for entry in ordered if entry["carrier"] != 7][: spec.PAYLOAD_BUFFERS + 16 - 1]
@@ -121,10 +128,10 @@ def test_overrun_open_word_fails_at_the_page_of_its_open_word():
     full = next(tick for tick, _, _, free in log if free == 0)
 
     # The request for the page of the open word finds the pool empty, before any holder fails
-    page = needed_sample(single) // pool.PAGE_SAMPLES
+    page = needed // pool.PAGE_SAMPLES
     assert items[0].failed == "overrun" and items[0].pages == page
     assert items[0].failed_tick == pool.page_ticks(single["times"])[page]
-    assert full + 256 <= sample_tick(single, needed_sample(single))
+    assert full + 256 <= sample_tick(single, needed)
     for item, entry in zip(items[1:], holders):
         assert (item.failed or "crc_pass") == entry.get("expect", "crc_pass"), hex(item.name)
         assert item.failed_tick == 0 or item.failed_tick >= items[0].failed_tick + 256
