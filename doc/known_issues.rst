@@ -24,6 +24,8 @@ Failing tests
        low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at 11, 13, 14 and
        15 dB (0.53 to 0.72 dB), 40 bursts a point, because the estimate is formed over the whole
        burst (Slow residual errors in :doc:`units/demap`).
+   * - ``top:idle_latency_two_periods``
+     - Verdict 5,153 cycles after the last symbol against 4,800 (Targets not met below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
      - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
        to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
@@ -70,17 +72,18 @@ Targets not met
        the idle budget cannot take today. A known-symbol refit of bursts that do not converge
        gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Missed by a burst of two periods read in its first chunk at rate 7: 5,025 cycles for QPSK
-       with a 128-symbol UW, periods of 256 data and 15 pilot symbols, ``A = 24`` and 10
-       iterations, and 128 more when its timing fraction is above 128 (Bursts read in one chunk
+     - Missed by a burst of two periods read in its first chunk at rate 7:
+       ``idle_latency_two_periods`` (``dv/top/tests``, commit 20e7b9c) takes 5,153 cycles, and
+       such a burst with a timing fraction of at most 128 about 5,025 (Bursts read in one chunk
        in :doc:`specification`). The chunk reads the first period before the look-ahead block
        of the second, so tracking refines and reads out both periods after that block, about
-       460 cycles more than a last chunk. That run and the one-period burst (4,669 cycles) were
-       made with case files that are not in the test lists. Bursts of three periods or more meet
-       the target in every measured run, but their budget has a margin of 30 cycles only (4,770
-       cycles). Its worst case, a last symbol centre on a sample with a timing estimate just
-       above it, has not been run. An overlapped restart after the look-ahead block (about 48
-       cycles) is not built.
+       460 cycles more than a last chunk. The second period applies the step measured on the UW
+       in the same chunk, so the wait takes the bound of that step. A burst of one period meets
+       the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). Bursts
+       of three periods or more meet it in every measured run, but their budget has a margin of
+       30 cycles only (4,770 cycles). Its worst case, a last symbol centre on a sample with a
+       timing estimate just above it, has not been run. An overlapped restart after the
+       look-ahead block (about 48 cycles) is not built.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run

@@ -403,7 +403,8 @@ waits for its last needed sample by the same rule. A burst of two periods of 30 
 more applies the step measured on its UW to its second period, and that step is measured in
 the same chunk, so it counts as the largest step. Such a burst waits one sample less than the
 fixed bound ``start_sample + 2 n + 11`` when its timing fraction is at most 128, and for the
-fixed bound otherwise, which adds 128 cycles to the first step below.
+fixed bound otherwise. The fixed bound lies 10 samples after the input cycle of the last symbol
+when the symbol centre lies between two samples, one more than the exact wait.
 
 The chunk reads the UW and the first period, then the look-ahead block of the second period,
 and restarts at the second period. Tracking refines the first period only once that block is
@@ -412,28 +413,29 @@ and tracking is about 460 cycles longer than for a last chunk. The decode is no 
 the table above, because a burst of 512 data symbols or fewer uses all 42 rows only up to
 ``Zc = 44``.
 
-The table gives the steps of two such bursts, QPSK at rate 7 with a UW of 128 symbols, pitch
-256 with 15-symbol pilot blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE``
-set, so that the decode runs 10 iterations over all 42 rows. The first has two periods (512
-data symbols) at a timing of 0.3 samples, and the second one period (256 data symbols) with the
-centre of its last symbol on a sample. Each was run alone at the top level with
-``+timeline`` on the design of commit 18d3a7c, from a case file that is not in the test lists.
+The table gives the steps of ``idle_latency_two_periods`` and ``idle_latency_one_period`` of
+``dv/top/tests``, QPSK at rate 7 with a UW of 128 symbols, pitch 256 with 15-symbol pilot
+blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so that the decode
+runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
+fraction above 128, so it waits for the fixed bound. The second has one period (256 data
+symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
+Both were run with ``+timeline`` on the design of commit 20e7b9c.
 
 .. list-table:: Idle latency of bursts read in one chunk (cycles)
    :header-rows: 1
    :widths: 52 24 24
 
    * - Step
-     - Two periods
-     - One period
+     - ``idle_latency_two_periods``
+     - ``idle_latency_one_period``
    * - Samples until the pool notices the last sample that the datapath needs
-     - 1,174
-     - 1,174
+     - 1,302
+     - 1,302
    * - Chunk dispatch and pass set-up, to the first symbol
-     - 70
-     - 70
+     - 71
+     - 71
    * - UW and both periods through the datapath and tracking
-     - 1,398
+     - 1,396
      - 1,032
    * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
      - 34
@@ -445,15 +447,16 @@ centre of its last symbol on a sample. Each was run alone at the top level with
      - 61
      - 61
    * - Report written
-     - 12
-     - 22
+     - 13
+     - 19
    * - Total, against 4,800
-     - 5,025
-     - 4,669
+     - 5,153
+     - 4,795
 
-A burst of two periods therefore misses the idle target, by 225 cycles here and by 353 with a
-timing fraction above 128. The excess lies in the read order of the first chunk, which no
-change to the wait can remove.
+A burst of two periods therefore misses the idle target, by 353 cycles here and by about 225
+with a timing fraction of at most 128. The excess lies in the read order of the first chunk,
+which no change to the wait can remove. A burst of one period meets it with a margin of 5
+cycles.
 
 Measured idle latency
 ~~~~~~~~~~~~~~~~~~~~~
