@@ -79,7 +79,10 @@ Targets not met
        of the second, so tracking refines and reads out both periods after that block, about
        460 cycles more than a last chunk. The second period applies the step measured on the UW
        in the same chunk, so the wait takes the bound of that step. A burst of one period meets
-       the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). Bursts
+       the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). The
+       report write after the Es/N0 estimate took 7 to 28 cycles in the idle runs, so a burst of
+       one period whose report write takes longer, or whose decode runs at a larger lifting
+       size, can miss by a few cycles. No such run was made. Bursts
        of three periods or more meet it in every measured run, but their budget has a margin of
        30 cycles only (4,770 cycles). Its worst case, a last symbol centre on a sample with a
        timing estimate just above it, has not been run. An overlapped restart after the
