@@ -541,7 +541,10 @@ segment of 16 data symbols, so that a slow phase or gain error left by tracking 
 the report. Every other
 decoded burst, CRC pass or fail, reports the combined estimate: a blind decision-directed
 estimate over the data symbols and a data-aided estimate over the UW and pilot symbols,
-averaged with weights that follow their expected spreads. A 16APSK burst also reports the
+averaged with weights that follow their expected spreads. A converged burst of any modulation
+whose decoder-aided value lies more than 1 dB below its combined estimate reports the combined
+estimate, because a tracking error large enough to move symbols across decision boundaries
+adds to the disagreement as if it were noise. A 16APSK burst also reports the
 combined estimate when the labels of its rate index do not match the reset labels, that is,
 when they are not a permutation of the 16 points or some pair of points differs in another
 number of bits than under the reset labels, because the decoder-aided correction holds only

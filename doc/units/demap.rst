@@ -110,7 +110,9 @@ Es/N0 estimate
 Every decoded burst reports one of two estimates. When the engine that decoded the burst
 reports a converged codeword, the report is decoder-aided: the engine tells the demapper how
 far the channel LLRs disagree with the decoded codeword, and the demapper corrects its blind
-sums to the correlation with the transmitted symbols. Every other burst, CRC pass or fail,
+sums to the correlation with the transmitted symbols. If that value lies more than 1 dB below
+the burst's combined estimate, the combined estimate is reported instead (see Tracking errors
+that turn decisions). Every other burst, CRC pass or fail,
 reports the combined estimate: a blind estimate over the data symbols and a data-aided
 estimate over the UW and pilot symbols, averaged with weights that follow their expected
 spreads. A 16APSK burst whose labels do not match the reset labels also takes the combined
@@ -205,6 +207,11 @@ simulation (200,000 symbols a point) of the unsegmented correction with 6-bit sa
 refit and the unsegmented 8PSK correction differ by less than 0.02 dB in the mean, so the 8PSK
 table serves both (see Slow residual errors).
 
+Fall-back. In the cycle in which the last aided conversion ends, its value ``a`` is compared
+with the burst's combined estimate ``m``, which was read from its memory when the result was
+taken. If ``a + 256 < m`` (both Q8.8), ``m`` is reported, otherwise ``a``. The comparison adds no
+cycle.
+
 Combined estimate. The report of every other burst is formed in six steps:
 
 #. The blind value ``b`` is a blind conversion of ``(C, P, E)`` through the decision-directed
@@ -238,7 +245,7 @@ arrival order, and forms one estimate at a time, 41 cycles each. An estimate is 
 43 cycles after its sums when no other estimate is queued, and 41 cycles later for every
 estimate queued or being formed ahead of it. When the sums of several bursts are stored within a
 few cycles, the last of ``n`` such bursts has its estimate about ``43 + 41 (n - 1)`` cycles after
-its sums. A burst whose result is decoder-aided never reads it.
+its sums. A decoder-aided report reads it for the fall-back above.
 
 An engine result must not arrive for a ``ctx`` before the burst's sums were written, which the
 decode order guarantees. It can arrive while the combined estimate is still queued or being
@@ -594,6 +601,68 @@ sums, because the margin at those points is spread, not bias. At high Es/N0 the 
 remove the bias of the combined estimate too (QPSK at 15 dB -0.00 against -0.41 dB), which is
 listed in :doc:`../known_issues`.
 
+Tracking errors that turn decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With few pilot symbols the phase error that tracking leaves grows over each pilot period, and
+in some bursts it reaches tens of degrees. For 16APSK (outer points 30 degrees apart) and
+8PSK it then moves many symbols across a decision boundary, although the codeword still
+converges. Each such bit adds to the disagreement sum as if noise had turned it, so the
+decoder-aided estimate reads 2 to 5 dB low. A refit over the decided points does not help,
+because the decisions turned by the error break the coherence of each segment's fit. The
+combined estimate does not use the disagreement sum, and its blind part follows the turned
+decisions, so it stays close to the channel's Es/N0. The fall-back to it is what keeps such
+bursts within the spread bound of :doc:`../specification` (Es/N0 estimate spread).
+
+``decoded_study.py`` (see Refit over decoded symbols) measures this on 16APSK bursts of the format with one pilot symbol every
+128 data symbols (``--data 226 --uw 64 --pitch 128 --block 1``, 100 bursts a point, every
+codeword taken as converged). The table gives the mean error and the 95th percentile of the
+absolute error in dB, and the number of bursts outside the spread bound, for the report as
+built (``aided``), the decoder-aided value without the fall-back (``unbounded``), the refit of
+the QPSK and 8PSK design over decided points with one gain a ring (``decidedring16``) and a
+fit against the sent points, which the design does not have (``sentseg16``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Es/N0
+     - Report
+     - Without fall-back
+     - Refit, decided points
+     - Fit, sent points
+   * - 6 dB
+     - -0.09, 1.14, 0
+     - -0.64, 2.09, 5
+     - -0.68, 2.09, 4
+     - -0.05, 0.68, 0
+   * - 8 dB
+     - -0.14, 1.00, 0
+     - -0.64, 2.38, 6
+     - -0.74, 2.38, 7
+     - -0.06, 0.69, 0
+   * - 9.3 dB
+     - -0.13, 1.02, 0
+     - -0.61, 2.79, 7
+     - -0.71, 2.87, 8
+     - -0.02, 0.64, 0
+   * - 12 dB
+     - -0.34, 1.06, 0
+     - -0.45, 1.35, 2
+     - -0.52, 1.40, 2
+     - -0.11, 0.56, 0
+   * - 15 dB
+     - -0.33, 1.27, 0
+     - -0.36, 1.27, 1
+     - -0.31, 1.06, 1
+     - -0.18, 0.66, 0
+
+In the unit testbench ``one_pilot_16apsk`` sends 144 such bursts at 8, 9.3 and 12 dB through
+the datapath and tracking models. Every one decodes in the engine's model, and every report
+lies within the spread bound, the closest 0.37 dB inside it. The margin of 1 dB keeps the fall-back rare in the default
+format, where the combined estimate is noisier than the decoder-aided one. It changes the
+figures of Accuracy below only at 0 to 5 dB.
+
 Refit over decoded symbols (planned, not built)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -628,8 +697,8 @@ of the symbol rate, timing and phase drawn as in ``make loss``) through the data
 and 16APSK loop models with the reset gains (Gardner 16, 16APSK loop 32) and through the
 demapper model, and takes every codeword as converged with its sent bits. The table gives the
 mean error and the 95th percentile of the absolute error in dB, over 200 bursts a point
-(``decoded_study.py --bursts 200 --known-lengths 0 24``), for the decoder-aided estimate as
-built (now) and for the planned refit. The bound is 1.96 times the Cramér-Rao bound with every
+(``decoded_study.py --bursts 200 --known-lengths 0 24``), for the present decoder-aided value
+without its fall-back (now, ``unbounded`` in the output) and for the planned refit. The bound is 1.96 times the Cramér-Rao bound with every
 symbol known.
 
 .. list-table::
@@ -1009,33 +1078,33 @@ Every judged point meets both statistics.
      - 16APSK mean
      - 16APSK p95
    * - 0 dB
-     - -0.02
-     - 0.41
+     - +0.00
+     - 0.47
      - -0.00
      - 0.34 (*)
-     - +0.07
-     - 0.47 (*)
+     - +0.13
+     - 0.62 (*)
    * - 1 dB
      - -0.01
      - 0.34
-     - -0.04
-     - 0.47 (*)
-     - -0.04
-     - 0.54 (*)
+     - -0.01
+     - 0.50 (*)
+     - -0.02
+     - 0.58 (*)
    * - 2 dB
      - +0.04
      - 0.34
      - -0.03
      - 0.41
-     - -0.01
-     - 0.48 (*)
+     - +0.02
+     - 0.53 (*)
    * - 3 dB
      - -0.01
      - 0.47
      - -0.01
      - 0.26
-     - -0.00
-     - 0.43 (*)
+     - +0.06
+     - 0.60 (*)
    * - 4 dB
      - +0.06
      - 0.28
@@ -1048,7 +1117,7 @@ Every judged point meets both statistics.
      - 0.34
      - +0.00
      - 0.27
-     - -0.00
+     - +0.02
      - 0.40
    * - 6 dB
      - -0.01
@@ -1150,8 +1219,8 @@ marked ``xfail``.
      - 0.41
      - +0.03
      - 0.56 (*)
-     - -0.06
-     - 0.44 (*)
+     - +0.16
+     - 1.24 (*)
    * - 2 dB
      - -0.03
      - 0.47
@@ -1164,15 +1233,15 @@ marked ``xfail``.
      - 0.34
      - -0.00
      - 0.32
-     - -0.08
-     - 0.38 (*)
+     - -0.03
+     - 0.52 (*)
    * - 4 dB
      - -0.06
      - 0.34
      - -0.03
      - 0.30
-     - -0.04
-     - 0.35 (*)
+     - -0.01
+     - 0.37 (*)
    * - 5 dB
      - -0.06
      - 0.47

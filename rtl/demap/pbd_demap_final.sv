@@ -305,20 +305,19 @@ module pbd_demap_final
       || record.labels_match));
   assign difference = {1'b0, record_r.correlation} - (CORRELATION_W + 1)'(delta_r);
 
+  // Keep the combined estimate, which also bounds a decoder-aided report from below
   always_ff @(posedge i_clk) begin
+    if (step_r[0]) push_r.combined_db <= early_db;
     if (direct) begin
       push_r.sums <= record;
       push_r.sums.aided <= 1'b0;
       push_r.refit <= 1'b0;
-      push_r.combined_db <= early_db;
     end
-    // Clear the combined estimate, which the aided conversion replaces
     if (step_r[STEPS-1]) begin
       push_r.sums <= record_r;
       push_r.sums.aided <= 1'b1;
       push_r.refit <= (record_r.modulation != MOD_16APSK);
       push_r.refit_ratio <= refit;
-      push_r.combined_db <= '0;
       if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
           || (difference == '0)) begin
         push_r.sums.correlation <= CORRELATION_W'(1);

@@ -16,6 +16,7 @@ module pbd_demap_report
 );
 
   localparam logic signed [15:0] REFIT_FROM = 16'sd1536;
+  localparam logic signed [16:0] AIDED_MARGIN = 17'sd256;
 
   typedef enum logic [1:0] {
     REPORT_IDLE,
@@ -35,6 +36,8 @@ module pbd_demap_report
   esn0_request_t request;
   logic convert_done;
   logic signed [15:0] convert_db;
+  logic signed [15:0] combined_db_r;
+  logic below_combined;
   logic signed [15:0] esn0_db_r;
 
   // Choose the whole-burst or the refitted conversion
@@ -97,15 +100,21 @@ module pbd_demap_report
     end
   end
 
+  // Fall back to the combined estimate more than 1 dB above a decoder-aided one
+  // A tracking error that turns decisions adds to the disagreement sum as if it were noise, and
+  // the combined estimate, which does not use that sum, then reads well above.
+  assign below_combined = (17'(convert_db) + AIDED_MARGIN) < 17'(combined_db_r);
+
   always_ff @(posedge i_clk) begin
     if (o_ready && i_valid) begin
       sums_r <= i_sums.sums;
       refit_r <= i_sums.refit;
       refit_ratio_r <= i_sums.refit_ratio;
+      combined_db_r <= i_sums.combined_db;
       esn0_db_r <= i_sums.combined_db;
     end
     if ((state_r == REPORT_AIDED || state_r == REPORT_REFIT) && convert_done) begin
-      esn0_db_r <= convert_db;
+      esn0_db_r <= below_combined ? combined_db_r : convert_db;
     end
   end
 

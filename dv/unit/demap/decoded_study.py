@@ -16,7 +16,7 @@ import apsk_study  # noqa: E402
 import demap_model  # noqa: E402
 import esn0_study  # noqa: E402
 from apsk_study import symdp_model  # noqa: E402
-from pbd_model import modem  # noqa: E402
+from pbd_model import esn0, modem  # noqa: E402
 
 RATIO = 11674
 DD_GAIN = 32
@@ -72,6 +72,31 @@ def segment_ratio(received, points, segment, correction, groups):
     return 10 * math.log10(signal / (len(received) * noise))
 
 
+def decided_refit(received, decided, share, length, rings):
+    """Es/N0 from one complex gain a segment of length data symbols fitted to the decided points
+    (with rings, one gain to each ring of the segment), the signal scaled by the square of the
+    correlation share that the disagreement leaves, as the design refits QPSK and 8PSK."""
+    count = len(received)
+    segment = np.arange(count) // length
+    groups = (np.abs(decided) > 1).astype(int) if rings else np.zeros(count, int)
+    fitted = 0.0
+    fits = 0
+    for group in np.unique(groups):
+        mask = groups == group
+        total = segment[-1] + 1
+        term = received[mask] * np.conj(decided[mask])
+        correlation = np.bincount(segment[mask], term.real, total) + 1j * np.bincount(
+            segment[mask], term.imag, total)
+        weight = np.bincount(segment[mask], np.abs(decided[mask]) ** 2, total)
+        used = weight > 0
+        fitted += float((np.abs(correlation[used]) ** 2 / weight[used]).sum())
+        fits += int(used.sum())
+    power = float((np.abs(received) ** 2).sum())
+    noise = (power - fitted) * count / (count - fits)
+    signal = max(max(power - noise, 1e-12) * (1 - share) ** 2, 1e-12)
+    return 10 * math.log10(signal / max(power - signal, 1e-12))
+
+
 def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, known_lengths):
     """Reports of one burst, old and refitted over the known symbols."""
     rng = np.random.default_rng(seed)
@@ -101,7 +126,9 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
                     disagreement += abs(llrs[lane])
                     wrong[n] += abs(llrs[lane])
             data_index += 1
-    result = dict(aided=demapper.aided_esn0(disagreement) / 256, combined=demapper.esn0() / 256,
+    result = dict(aided=demapper.aided_esn0(disagreement) / 256,
+                  unbounded=demapper.aided_esn0(disagreement, margin=None) / 256,
+                  combined=demapper.esn0() / 256,
                   blind=demapper.blind_esn0() / 256)
 
     # Refit over every symbol, all of them known once the codeword converged
@@ -122,6 +149,14 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
     decided = points[np.argmin(np.abs(received[:, None] - points[None, :]), axis=1)]
     reference = np.where(kinds == 1, decided, sent)
     data_before = np.concatenate([[0], np.cumsum(kinds == 1)[:-1]])
+    delta = demapper.correction(disagreement)
+    share = min(delta / max(demapper.correlation, 1), 1.0)
+    data = kinds == 1
+    for length in (16, 32):
+        result[f"decided{length}"] = decided_refit(received[data], decided[data], share, length, False)
+        if modulation == 2:
+            result[f"decidedring{length}"] = decided_refit(received[data], decided[data], share, length,
+                                                           True)
     for length in (16, 32, 64):
         segment = data_before // length
         result[f"llr{length}"] = segment_ratio(received, reference, segment, correction,
@@ -144,7 +179,8 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
 
 
 def run_point(arguments):
-    label, esn0_db, bursts, seed, data_symbols, known_lengths = arguments
+    label, esn0_db, bursts, seed, data_symbols, known_lengths, layout = arguments
+    apsk_study.UW_LENGTH, apsk_study.PILOT_PITCH, apsk_study.PILOT_LENGTH = layout
     modulation, name, bits_per_symbol = MODULATIONS[label]
     rows = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
                       data_symbols, known_lengths) for k in range(bursts)]
@@ -153,7 +189,8 @@ def run_point(arguments):
     known = apsk_study.UW_LENGTH + apsk_study.PILOT_LENGTH * -(-data_symbols // apsk_study.PILOT_PITCH)
     bounds = (1.96 * esn0_study.crb_db(points, esn0_db, 0, data_symbols + known, bound_rng),
               1.96 * esn0_study.crb_db(points, esn0_db, data_symbols, known, bound_rng))
-    return label, esn0_db, {key: np.array([row[key] for row in rows]) for key in rows[0]}, bounds
+    tolerance = esn0.sanity_tolerance_db(data_symbols, esn0_db, name, RATIO)
+    return label, esn0_db, {key: np.array([row[key] for row in rows]) for key in rows[0]}, bounds, tolerance
 
 
 def statistics(values, truth):
@@ -166,29 +203,42 @@ def main():
     parser.add_argument("--bursts", type=int, default=100)
     parser.add_argument("--data", type=int, default=1000)
     parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--uw", type=int, default=apsk_study.UW_LENGTH, help="UW symbols")
+    parser.add_argument("--pitch", type=int, default=apsk_study.PILOT_PITCH, help="data symbols a period")
+    parser.add_argument("--block", type=int, default=apsk_study.PILOT_LENGTH, help="pilots a block")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--modulations", nargs="+", default=list(MODULATIONS))
     parser.add_argument("--points", nargs="+", type=float, default=[float(p) for p in range(16)])
     parser.add_argument("--known-lengths", nargs="+", type=int, default=[0, 4, 24],
                         help="segments of the UW and pilot refit of the combined estimate")
     args = parser.parse_args()
+    apsk_study.UW_LENGTH = args.uw
+    apsk_study.PILOT_PITCH = args.pitch
+    apsk_study.PILOT_LENGTH = args.block
     print(f"decoded_study: {args.bursts} bursts a point, {args.data} data symbols, UW "
           f"{apsk_study.UW_LENGTH}, {apsk_study.PILOT_LENGTH} pilots every {apsk_study.PILOT_PITCH}, "
           f"Gardner {apsk_study.GARDNER_GAIN}, 16APSK loop {DD_GAIN}", flush=True)
-    print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; "
+    print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; aided: "
+          "the decoder-aided report, unbounded: the same without the fall-back to the combined estimate; "
           "refitN: gains fitted to the sent points over segments of N symbols in arrival order (0: whole "
           "burst); sentsegN: the same over segments of N data symbols, known symbols joining the open "
-          "segment; llrN: those segments against the decided points, the real part corrected by the "
+          "segment; decidedN and decidedringN: the design's refit of QPSK and 8PSK over segments of N data "
+          "symbols against the decided points, for 16APSK also with one gain a ring; llrN: those segments against the decided points, the real part corrected by the "
           "segment's disagreement; combinedN: combined estimate with its known part refitted over N "
           "known symbols; bound: 1.96 times the Cramer-Rao bound with every symbol known (decoded) and "
           "with only the UW and pilots known (not decoded)", flush=True)
-    work = [(label, esn0_db, args.bursts, args.seed, args.data, args.known_lengths)
+    layout = (args.uw, args.pitch, args.block)
+    work = [(label, esn0_db, args.bursts, args.seed, args.data, args.known_lengths, layout)
             for label in args.modulations for esn0_db in args.points]
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for label, esn0_db, result, bounds in pool.map(run_point, work):
+        for label, esn0_db, result, bounds, tolerance in pool.map(run_point, work):
             row = "  ".join(f"{key} {statistics(values, esn0_db)}" for key, values in result.items())
             print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  {row}  bound decoded {bounds[0]:.2f} "
                   f"not decoded {bounds[1]:.2f}", flush=True)
+            outside = "  ".join(f"{key} {int(np.sum(np.abs(values - esn0_db) > tolerance))}"
+                                for key, values in result.items())
+            print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  bursts more than {tolerance:.2f} dB "
+                  f"off: {outside}", flush=True)
 
 
 if __name__ == "__main__":

@@ -95,6 +95,51 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
     return kinds, i, q, chunk_ends, sent
 
 
+def tracked_burst(rng, esn0_db, rate_index, uw_index):
+    """A 16APSK burst with one pilot symbol every 128 data symbols (A = 246, 226 data symbols),
+    sent through the datapath and tracking models, whose phase error then grows over each period.
+    The engine's model decodes the burst's own LLRs to tell whether the codeword converges."""
+    import apsk_study
+    from apsk_study import symdp_model
+    from pbd_model import code, modem
+    apsk_study.UW_LENGTH, apsk_study.PILOT_PITCH, apsk_study.PILOT_LENGTH = UW_LENGTH, 128, 1
+    ratio, labels = APSK_RATIO[rate_index], APSK_LABELS[rate_index]
+    params = code.code_params(246, 226, 4)
+    block, _, bits = code.encode_payload(rng.integers(0, 2, 246), params)
+    symbols = modem.map_bits(bits, "16APSK", ratio, labels)
+    uw = UW_TABLE[uw_index, :UW_LENGTH]
+    uw_bits = sum(int(value) << (2 * n) for n, value in enumerate(uw))
+
+    # Sample, filter and track the burst
+    impaired = apsk_study.impaired_burst(rng, uw_bits, symbols, esn0_db)
+    burst, kinds, segments, samples = apsk_study.datapath_symbols(impaired, symdp_model.mf_taps(), 2,
+                                                                  "coarse")
+    tracked = apsk_study.tracked_symbols(impaired, burst, kinds, segments, samples, uw_bits,
+                                         "smoother-exact", apsk_study.DD_GAIN)
+    i = tracked[:, 0].astype(int)
+    q = tracked[:, 1].astype(int)
+
+    # Decode the demapper model's LLRs
+    model = Burst(2, ratio, labels, uw)
+    llrs = []
+    for kind, i_value, q_value in zip(kinds, i, q):
+        out = model.symbol(int(kind), int(i_value), int(q_value))
+        if out is not None:
+            llrs.extend(out)
+    decodes = bool(np.array_equal(apsk_study.engine_decode(llrs, params), block))
+    sent = np.zeros((len(kinds), 4), dtype=int)
+    sent[kinds == KIND_DATA] = bits.reshape(-1, 4)
+
+    # Chunks of one to three pilot periods
+    ends = [segment["last"] for segment in segments[1:]]
+    chunk_ends = []
+    position = 0
+    while position < len(ends):
+        position = min(len(ends), position + int(rng.integers(1, 4)))
+        chunk_ends.append(ends[position - 1])
+    return kinds, i, q, chunk_ends, sent, decodes
+
+
 def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
     """Floating-point max-log LLRs in quarter nats, with N0 from the same unique-word error sum."""
     if modulation == 0:
@@ -140,11 +185,13 @@ def check_blind_tables():
 
 
 def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
-               block=PILOT_LENGTH, residual=None, single_chunks=False, results_after_group=False):
+               block=PILOT_LENGTH, residual=None, single_chunks=False, results_after_group=False,
+               maker=None):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate.
 
     converged is a flag for every burst or the set of ctx whose codeword converged. With
-    results_after_group the engine results of a group follow its last symbol.
+    results_after_group the engine results of a group follow its last symbol. A maker draws
+    each burst in place of make_burst and decides whether its codeword converged.
     """
     stimulus = []
     for entry in range(UW_ENTRIES):
@@ -162,14 +209,19 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
             rate_index = rest[0] if rest else 3
             gain = float(rng.uniform(0.9, 1.1))
             uw_index = int(rng.integers(0, UW_ENTRIES))
-            kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index,
-                                                       uw_index, pitch, block, residual, single_chunks)
+            decodes = None
+            if maker is None:
+                kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation,
+                                                           rate_index, uw_index, pitch, block, residual,
+                                                           single_chunks)
+            else:
+                kinds, i, q, chunk_ends, sent, decodes = maker(rng, esn0_db, rate_index, uw_index)
             stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index}")
             model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
                           UW_TABLE[uw_index, :UW_LENGTH])
             bursts.append(dict(ctx=ctx, db=esn0_db, kinds=kinds, i=i, q=q, ends=chunk_ends,
                                model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
-                               rate_index=rate_index, sent=sent, disagreement=0))
+                               rate_index=rate_index, sent=sent, disagreement=0, decodes=decodes))
         active = list(bursts)
         results = []
         while active:
@@ -203,6 +255,8 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
                     active.remove(burst)
                     # Decoder result: every bit decoded as sent, with alternating engines
                     burst_converged = converged if isinstance(converged, bool) else burst["ctx"] in converged
+                    if burst["decodes"] is not None:
+                        burst_converged = burst["decodes"]
                     result = f"D {burst['ctx']} {burst['disagreement']} {int(burst_converged)}"
                     if results_after_group:
                         results.append(result)
@@ -282,6 +336,11 @@ def main():
             errors = write_case(folder, name, sweep, rng, converged=converged, pitch=pitch, block=4,
                                 residual=(RESIDUAL_PHASE, RESIDUAL_GAIN))
             print_errors(name, errors)
+    # Tracked 16APSK bursts with one pilot symbol every 128 data symbols, decoded by the model
+    plan = [[(2 * pair % 32, esn0_db, 2, 7), ((2 * pair + 1) % 32, esn0_db, 2, 7)]
+            for esn0_db in (8.0, 9.3, 12.0) for pair in range(24)]
+    errors = write_case(folder, "one_pilot_16apsk", plan, rng, maker=tracked_burst)
+    print_errors("one_pilot_16apsk", errors)
     # Short bursts whose sums are stored back to back and whose results follow at once
     group = [(ctx, 4.0 + ctx % 7, ctx % 3, 7) for ctx in (9, 2, 17, 30, 5, 12)]
     write_case(folder, "back_to_back", [group, [(ctx, 12.0, 0) for ctx in (3, 28, 1, 9)]], rng,

@@ -224,6 +224,7 @@ SEGMENT = 1 << SEGMENT_BITS
 FIT_SHIFT = 13
 SEGMENT_INVERSE = [0] + [round(32768 / n) for n in range(1, SEGMENT)]
 REFIT_FROM = 6 * 256
+AIDED_MARGIN = 256
 
 
 @functools.lru_cache(maxsize=None)
@@ -408,22 +409,28 @@ class Burst:
         return combine(self.blind_esn0(), self.known_esn0(), self.data_count, self.known_count,
                        self.modulation)
 
-    def aided_esn0(self, disagreement, converged=True):
-        """Final estimate after decoding: the correlation less twice the metric of every
-        channel LLR whose sign disagrees with the decoded bit."""
-        if not converged or (self.modulation == 2 and not labels_match(self.labels)):
-            return self.esn0()
+    def correction(self, disagreement):
+        """The disagreement in correlation units, twice the metric of every wrong bit."""
         scale, shift = self.scale
         msb = scale.bit_length() - 1
         mantissa = ((scale >> (msb - 8)) if msb >= 8 else (scale << (8 - msb))) & 0xFF
         product = disagreement * reciprocal(mantissa)
         amount = shift - msb - 14
-        delta = (product << amount) if amount >= 0 else (product >> -amount)
+        return (product << amount) if amount >= 0 else (product >> -amount)
+
+    def aided_esn0(self, disagreement, converged=True, margin=AIDED_MARGIN):
+        """Final estimate after decoding: the correlation less twice the metric of every
+        channel LLR whose sign disagrees with the decoded bit."""
+        if not converged or (self.modulation == 2 and not labels_match(self.labels)):
+            return self.esn0()
+        delta = self.correction(disagreement)
         correlation = max(self.correlation - delta, 1)
-        whole = esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
-        if self.modulation == 2 or whole < REFIT_FROM:
-            return whole
-        x, x_exponent, y, y_exponent = refit_parts(
-            self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
-            self.data_count, self.correlation, delta)
-        return convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
+        value = esn0_q88(correlation, self.power, self.count, aided_table(self.modulation), aided=True)
+        if self.modulation != 2 and value >= REFIT_FROM:
+            x, x_exponent, y, y_exponent = refit_parts(
+                self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
+                self.data_count, self.correlation, delta)
+            value = convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
+        # A decoder-aided value more than 1 dB below the combined estimate gives way to it
+        combined = self.esn0()
+        return combined if margin is not None and value + margin < combined else value

@@ -76,6 +76,17 @@ module pbd_demap_tb;
   int decoded_at[int];
   int latency_max = 0;
   int latency_count = 0;
+  int aided_at[int];
+  int aided_latency_max = 0;
+  int aided_latency_count = 0;
+  bit sanity = 1'b0;
+  int sanity_checked = 0;
+  real sanity_margin = 1.0e9;
+  int data_symbols[NUM_CONTEXTS];
+  modulation_e burst_modulation[NUM_CONTEXTS];
+  int burst_rate[NUM_CONTEXTS];
+  int spread_symbols[int][$];
+  real spread_kappa[int][$];
   int waited_cycles = 0;
   int stored_at[int];
   int estimate_max = 0;
@@ -171,6 +182,8 @@ module pbd_demap_tb;
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if (decoded_valid[engine] && decoded_ready[engine] && !decoded[engine].converged)
           decoded_at[int'(decoded[engine].ctx)] = cycle;
+        if (decoded_valid[engine] && decoded_ready[engine] && decoded[engine].converged)
+          aided_at[int'(decoded[engine].ctx)] = cycle;
       end
       if (esn0_valid && decoded_at.exists(int'(esn0.ctx))) begin
         int latency;
@@ -178,6 +191,13 @@ module pbd_demap_tb;
         decoded_at.delete(int'(esn0.ctx));
         if (latency > latency_max) latency_max = latency;
         latency_count++;
+      end
+      if (esn0_valid && aided_at.exists(int'(esn0.ctx))) begin
+        int latency;
+        latency = cycle - aided_at[int'(esn0.ctx)];
+        aided_at.delete(int'(esn0.ctx));
+        if (latency > aided_latency_max) aided_latency_max = latency;
+        aided_latency_count++;
       end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if (dut.u_final.held_valid_r[engine] && dut.u_final.blocked_r[engine]) waited_cycles++;
@@ -228,8 +248,10 @@ module pbd_demap_tb;
         truth = expected_truth[ctx].pop_front();
         tolerance = expected_tolerance[ctx].pop_front();
         if (int'(esn0.esn0_db) > value + tolerance || int'(esn0.esn0_db) < value - tolerance) begin
-          fail($sformatf("ctx %0d Es/N0 %0d/256 dB, model %0d/256 dB", ctx, esn0.esn0_db, value));
+          fail($sformatf(
+               "ctx %0d Es/N0 %0d/256 dB, model %0d/256 dB", ctx, int'(esn0.esn0_db), value));
         end
+        if (sanity) check_spread(ctx, real'(esn0.esn0_db) / 256.0, truth);
         if (truth >= 0 && truth < POINTS && truth == $floor(truth)) begin
           error_list[int'(truth)].push_back(real'(esn0.esn0_db) / 256.0 - truth);
           error_sum[int'(truth)] += real'(esn0.esn0_db) / 256.0 - truth;
@@ -242,8 +264,51 @@ module pbd_demap_tb;
     end
   end
 
+  // Check a report against the spread bound of its burst's data symbols
+  task automatic check_spread(input int ctx, input real esn0_db, input real truth);
+    int  count;
+    real kappa;
+    real rho;
+    real bound;
+    if (spread_symbols[ctx].size() == 0) begin
+      fail($sformatf("ctx %0d reported with no burst finished", ctx));
+      return;
+    end
+    count = spread_symbols[ctx].pop_front();
+    kappa = spread_kappa[ctx].pop_front();
+    rho   = 10.0 ** (truth / 10.0);
+    bound = 1.0 + 3.0 * (10.0 / $ln(10.0)) * $sqrt((1.0 + 2.0 / rho + kappa) / count);
+    if (bound - (esn0_db > truth ? esn0_db - truth : truth - esn0_db) < sanity_margin)
+      sanity_margin = bound - (esn0_db > truth ? esn0_db - truth : truth - esn0_db);
+    if (esn0_db > truth + bound || esn0_db < truth - bound) begin
+      fail($sformatf(
+           "ctx %0d Es/N0 %.2f dB outside %.2f to %.2f dB (%0d data symbols)",
+           ctx,
+           esn0_db,
+           truth - bound,
+           truth + bound,
+           count
+           ));
+    end
+    sanity_checked++;
+  endtask
+
+  // Variance of the point energy of the burst's constellation
+  function automatic real energy_variance(input modulation_e modulation, input int ratio);
+    real gamma;
+    real inner;
+    real outer;
+    if (modulation != MOD_16APSK) return 0.0;
+    gamma = real'(ratio) / 4096.0;
+    inner = 16.0 / (4.0 + 12.0 * gamma * gamma);
+    outer = gamma * gamma * inner;
+    return (4.0 * inner * inner + 12.0 * outer * outer) / 16.0 - 1.0;
+  endfunction
+
   task automatic apply_reset();
     foreach (burst_drained[c]) burst_drained[c] = 1'b0;
+    spread_symbols.delete();
+    spread_kappa.delete();
     expected_db.delete();
     expected_truth.delete();
     expected_tolerance.delete();
@@ -311,6 +376,9 @@ module pbd_demap_tb;
         burst.rate_index = RATE_INDEX_W'(fields[2]);
         burst.uw_length = 8'(fields[3]);
         burst.uw_index = UW_INDEX_W'(fields[4]);
+        burst_modulation[fields[0]] = modulation_e'(fields[1]);
+        burst_rate[fields[0]] = fields[2];
+        data_symbols[fields[0]] = 0;
         burst_valid = 1'b1;
         @(negedge clk);
         burst_valid = 1'b0;
@@ -326,6 +394,9 @@ module pbd_demap_tb;
         end
         repeat (decode_delay) @(negedge clk);
         burst_drained[fields[0]] = 1'b0;
+        spread_symbols[fields[0]].push_back(data_symbols[fields[0]]);
+        spread_kappa[fields[0]].push_back(
+            energy_variance(burst_modulation[fields[0]], int'(apsk_ratio[burst_rate[fields[0]]])));
         result = '0;
         result.ctx = ctx_t'(fields[0]);
         result.disagreement = DISAGREEMENT_W'(fields[1]);
@@ -348,6 +419,7 @@ module pbd_demap_tb;
         beat.symbol.q = SYMBOL_W'(fields[3]);
         beat.chunk_last = fields[4][0];
         beat.burst_last = fields[5][0];
+        if (beat.kind == SYM_DATA) data_symbols[fields[0]]++;
         send_symbol(beat);
         if (symbols_sent == reset_at) begin
           $display("reset in mid-burst after %0d symbols", symbols_sent);
@@ -433,6 +505,7 @@ module pbd_demap_tb;
     void'($value$plusargs("out_stall=%d", out_stall_percent));
     void'($value$plusargs("reset_at=%d", reset_at));
     accuracy = $test$plusargs("accuracy");
+    sanity   = $test$plusargs("sanity");
     void'($value$plusargs("accuracy_from=%d", accuracy_from));
     void'($value$plusargs("accuracy_to=%d", accuracy_to));
     void'($value$plusargs("decode_delay=%d", decode_delay));
@@ -458,6 +531,13 @@ module pbd_demap_tb;
     report_accuracy();
     $display("combined estimates timed %0d, most cycles from engine result to o_esn0_valid %0d",
              latency_count, latency_max);
+    $display("decoder-aided reports timed %0d, most cycles from engine result to o_esn0_valid %0d",
+             aided_latency_count, aided_latency_max);
+    if (sanity) begin
+      $display("reports checked against the spread bound %0d, smallest margin %.2f dB",
+               sanity_checked, sanity_margin);
+      if (sanity_checked == 0) fail("no report was checked against the spread bound");
+    end
     $display("cycles a result waited for its combined estimate %0d", waited_cycles);
     $display("most cycles from stored sums to stored combined estimate %0d", estimate_max);
     $display("cycles an engine result was offered and not taken %0d", result_waits);
