@@ -394,6 +394,14 @@ Weaknesses
    * - Pool
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
+   * - Demapper
+     - When tracking errors turn decisions of a converged burst, its Es/N0 report is kept within
+       the spread bound only by the fall-back to the combined estimate at a margin of 1 dB. It
+       still reads 0.1 to 0.35 dB low on average, with a 95th percentile of about 1 dB, and a few
+       QPSK bursts at 3 and 6 dB stay outside the bound (Tracking errors that turn decisions in
+       :doc:`units/demap`). A fit against the sent points would remove the error but adds about
+       ``N / 4 + 30`` cycles after the engine result. Only 16APSK at 8 to 12 dB is tested in the
+       RTL (``unit_demap:one_pilot_16apsk``).
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
        Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.

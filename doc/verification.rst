@@ -267,9 +267,10 @@ Bench                    Tests  What it covers
                                 samples stored so far, throughput at the full input rate, catch-up,
                                 latency and the exact last-segment wait, stop gates
                                 (:doc:`units/symdp`)
-``dv/unit/demap``        38     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
+``dv/unit/demap``        39     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
                                 the combined estimate formed before the engine result and engine
-                                results held while it is formed (:doc:`units/demap`)
+                                results held while it is formed, reports of tracked bursts
+                                against the spread bound (:doc:`units/demap`)
 ``dv/unit/raterec``      10     Rate recovery against py3gpp's rate matcher, buffer ownership,
                                 aborts (:doc:`units/demap`)
 ``dv/unit/ldpc``         13     One engine against its fixed-point model, timing at Zc 192

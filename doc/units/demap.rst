@@ -657,6 +657,12 @@ fit against the sent points, which the design does not have (``sentseg16``).
      - -0.31, 1.06, 1
      - -0.18, 0.66, 0
 
+In the same format with 273 data symbols (8PSK, 4 to 12 dB) the fall-back brings every burst
+within the bound, against 4 to 7 of 100 outside without it. With 410 data symbols (QPSK, 1 to
+12 dB) one burst of 100 stays outside at 3 dB and one at 6 dB, because the combined estimate
+reads low there too. Only the fit against the sent points keeps every burst of the three
+modulations within the bound.
+
 In the unit testbench ``one_pilot_16apsk`` sends 144 such bursts at 8, 9.3 and 12 dB through
 the datapath and tracking models. Every one decodes in the engine's model, and every report
 lies within the spread bound, the closest 0.37 dB inside it. The margin of 1 dB keeps the fall-back rare in the default
