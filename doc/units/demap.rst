@@ -208,8 +208,8 @@ refit and the unsegmented 8PSK correction differ by less than 0.02 dB in the mea
 table serves both (see Slow residual errors).
 
 Fall-back. In the cycle in which the last aided conversion ends, its value ``a`` is compared
-with the burst's combined estimate ``m``, which was read from its memory when the result was
-taken. If ``a + 256 < m`` (both Q8.8), ``m`` is reported, otherwise ``a``. The comparison adds no
+with the burst's combined estimate ``m``, which was read from its memory when the correction
+of the result started. If ``a + 256 < m`` (both Q8.8), ``m`` is reported, otherwise ``a``. The comparison adds no
 cycle.
 
 Combined estimate. The report of every other burst is formed in six steps:
@@ -614,9 +614,9 @@ combined estimate does not use the disagreement sum, and its blind part follows 
 decisions, so it stays close to the channel's Es/N0. The fall-back to it is what keeps such
 bursts within the spread bound of :doc:`../specification` (Es/N0 estimate spread).
 
-``decoded_study.py`` (see Refit over decoded symbols) measures this on 16APSK bursts of the format with one pilot symbol every
-128 data symbols (``--data 226 --uw 64 --pitch 128 --block 1``, 100 bursts a point, every
-codeword taken as converged). The table gives the mean error and the 95th percentile of the
+``decoded_study.py`` (see Refit over decoded symbols) measures this on 16APSK bursts of the
+format with one pilot symbol every 128 data symbols (``--data 226 --uw 64 --pitch 128 --block
+1``, 100 bursts a point, every codeword taken as converged). The table gives the mean error and the 95th percentile of the
 absolute error in dB, and the number of bursts outside the spread bound, for the report as
 built (``aided``), the decoder-aided value without the fall-back (``unbounded``), the refit of
 the QPSK and 8PSK design over decided points with one gain a ring (``decidedring16``) and a
