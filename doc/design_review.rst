@@ -36,7 +36,9 @@ First review
      - A payload buffer is reserved before a job is dispatched, and jobs go out in end-time
        order, so the oldest burst of a carrier always holds one. Eight payload buffers.
      - ``unit_decsched:long_burst``, ``top:limit_burst_short_followers``, the proof
-       ``decsched/pbd_decsched`` (``a_progress`` in the RTL as SVA)
+       ``decsched/pbd_decsched`` (``a_progress`` in the RTL as SVA). The end-time order of a
+       carrier's jobs after an LLR buffer shortage: ``top:payload_hold_order``,
+       ``unit_symdp:buffer_order``, ``unit_symdp:buffer_order_stall``
      - all pass
    * - R2
      - A rate change and the next frame's bursts are fetched during the current frame, the
@@ -84,8 +86,10 @@ First review
      - Frame period in a register, frame starts computed from the frame numbers carried by
        the stream, pulses only checked.
      - ``unit_ingest:hold`` (stream held 2.5 frames), ``top:debug_stop_frames`` (stop held
-       three frames with a rate change pending)
-     - both pass
+       three frames with a rate change pending), ``top:stream_after_reference`` (first marker
+       two frames after the reference), ``top:frame_pulse_extra``, ``top:frame_pulse_missing``,
+       ``unit_ingest:late_start``, ``unit_ingest:extra_pulse``, ``unit_ingest:missing_pulse``
+     - all pass
    * - R7
      - Reset after a report write's first beat: the interconnect takes the next write's beat
        as the missing one and a late response publishes a report never written.
@@ -94,7 +98,9 @@ First review
        software clears enable and waits for idle.
      - ``top:reset_in_flight``, ``top:reset_mid_bursts``, ``top:reset_mid_traffic``,
        ``top:reset_rejections``, ``top:desc_write_error`` (disable, then idle), each with the
-       link models reset with the instance. No test runs the clear-enable, wait-for-idle and
+       link models reset with the instance. ``top:idle_while_streaming``,
+       ``top:disable_before_window`` and ``top:disable_mid_window`` clear enable and wait for
+       idle with bursts waiting for samples. No test runs the clear-enable, wait-for-idle and
        reset sequence with the memory left running.
      - all pass. The software sequence has no test
    * - R8

@@ -239,9 +239,10 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
    * - Unit
      - State
    * - ``pbd_decsched``
-     - Meets the layout target with 13,854 cells and 1,856 um^2 at 43%, but detailed routing
-       was stopped twice for memory and resumed with ``RESUME=1``, so the run was not made in
-       one piece. The detailed router peaked at 4.9 GB.
+     - Meets the layout target at both corners in one run (``NUM_CORES=3 make pnr
+       UNIT=pbd_decsched``, commit 2e99561): 13,854 cells and 1,856 um^2 at 43%, setup +283.0 ps
+       at WC and +663.0 ps at BC, hold +63.5 ps at WC and +14.3 ps at BC. The run took 36
+       minutes, detailed routing 25 minutes at a peak of 4.8 GB.
    * - ``pbd_csr``
      - First attempt (``NUM_CORES=4 make pnr UNIT=pbd_csr``, commit 3e44635): 37,625 cells,
        4,728 um^2 at 46%, every net routed, 0 DRC and 0 antenna violations, hold met at BC
@@ -303,6 +304,12 @@ Weaknesses
      - No latency bound is given for a payload once a burst has waited for an LLR buffer. A
        ``tready`` held low long enough fills every LLR buffer, and new bursts then wait in the
        pool and can end overrun (Payload stream in :doc:`interface`).
+   * - Datapath
+     - LLR buffer requests go out in end-time order, but a request is held until rate recovery
+       takes it, so a burst of another carrier that starts waiting later with an earlier end time
+       waits behind it. Order within a carrier is kept. ``payload_hold_order`` reproduces the old
+       order fault only because two descriptors of different carriers are swapped in the ring,
+       and it is tuned to 16 LLR buffers and 8 payload buffers.
    * - Pool
      - At the full input rate the worst case leaves nine words waiting against a ready threshold
        of ten (``unit_pool:full_rate_all_overlap``), so a wait for a returning page at that
@@ -313,6 +320,21 @@ Weaknesses
        a burst that early today.
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
+   * - Ingest
+     - The first marker after the reference takes the frame start of the cycle in which the port
+       takes it. A debug stop that holds that marker for a frame period or more shifts every
+       stamp by whole frames (Time base in :doc:`interface`). No test holds it.
+   * - Enable clear
+     - No bound in cycles is given for ``STATUS.IDLE`` after ``CTRL.ENABLE`` is cleared, because
+       it includes the write responses of the report ring. The tests ``disable_before_window``
+       and ``disable_mid_window`` require it within 4,800 cycles with no burst carrying on.
+   * - Enable clear
+     - A burst whose last pilot period the datapath has taken up when ``CTRL.ENABLE`` is cleared
+       is decoded and reported with its verdict, not ended overrun. A burst whose detector finds
+       no UW around the clear is reported no-detect or overrun, depending on timing. Either way
+       it gets exactly one report.
+   * - Enable clear
+     - The pool's sweep of the contexts while disabled has assertions but no proof.
    * - Time plan
      - At most two pending rate changes a carrier. The latency bound of the capacity rule
        relies on release properties that are measured and argued, not proved, and excludes the
@@ -466,6 +488,10 @@ Weaknesses
        recovery fall below 40,000 gate equivalents and are flattened into ``pbd_top``, so their
        failing paths are assigned by register name. A run with ``SYNTH_KEEP_MODULES`` has not
        finished.
+   * - Lint
+     - ``make lint`` checks the RTL build and the macro build (``PBD_ASAP7_MACROS``), but not
+       with ``SYNTHESIS`` defined as the flow does. Verilator ``-Wall`` then gives 41 warnings on
+       signals used only in assertions. slang is clean on that build.
    * - Reset fan-out
      - One ``pbd_reset_pipe`` copy resetting 16,000 flops (``scripts/synth.sh pbd_reset_fanout
        syn/asap7/reset_fanout/reset_fanout.f``) has +1,309 ps flattened and +1,314 ps with kept
@@ -504,7 +530,7 @@ Weaknesses
      - A plan that ends in empty slots must set a longer ``tail_ticks``, as ``acquisition_run``
        does, or its last windows never complete.
    * - Tests
-     - ``make test`` does not cover the frame-pulse mismatch error, the quiesce-then-reset
+     - ``make test`` does not cover the quiesce-then-reset
        sequence with the memory left running or the implementation loss. ``eight_ends_ci``
        checks full load at rate 3 only, where the filter tail is 16 times shorter than at rate 7.
    * - Continuous integration

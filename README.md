@@ -89,9 +89,9 @@ are on the Known issues page in `doc/`.
 | Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed (LDPC write enables, since registered) | `make synth` | f675752 |
 | LDPC decoder alone, before placement | no negative slack | +58.2 ps from registers, -239.4 ps from input ports | `scripts/synth.sh pbd_ldpc_decoder` | 6189f49 |
 | Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
-| Layout of `pbd_decsched` | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps, hold +14.3 ps | `make pnr UNIT=pbd_decsched` | afd7197 |
+| Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps WC and +663.0 ps BC, hold +63.5 ps WC and +14.3 ps BC | `make pnr UNIT=pbd_decsched` | 2e99561 |
 | Layout of `pbd_csr` | routed, no DRC or negative slack | 0 DRC, 0 antenna, hold +20.3 ps, setup -48.2 ps from `i_rst_n`, missed | `make pnr UNIT=pbd_csr` | 3e44635 |
-| Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched`, synthesized `pbd_ingest` | `make gates`, `scripts/gates.py` | afd7197 |
+| Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 10 min 15 s, 351 passed, 5 known failures, 4,517 CPU-seconds | `.ci/run` | f869286 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
 
