@@ -123,6 +123,10 @@ module pbd_demap_report
   assign o_esn0.esn0_db = esn0_db_r;
 
 `ifndef SYNTHESIS
+  a_not_below_combined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_esn0_valid |-> (17'(esn0_db_r) + AIDED_MARGIN) >= 17'(combined_db_r));
+
   a_esn0_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_esn0_valid && !i_esn0_ready |=> o_esn0_valid && $stable(
