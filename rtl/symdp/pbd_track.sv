@@ -98,9 +98,11 @@ module pbd_track
   held_segment_t held_r;
 
   // Look-ahead blocks. One at the start of a chunk belongs to the period after the next and
-  // releases the next two periods before their symbols arrive.
+  // releases the next two periods before their symbols arrive. One inside a chunk is followed by
+  // the burst's last period, which it releases with the held period.
   logic ahead;
   logic ahead_first;
+  logic ahead_resume;
   logic prereleased_r;
   logic [HALF_INDEX_W:0] release_count_r;
   logic mark_r;
@@ -133,6 +135,7 @@ module pbd_track
   logic [1:0] last_d_r;
   logic lookahead_d_r[2];
   logic ahead_first_d_r[2];
+  logic ahead_resume_d_r[2];
   logic own_last_d_r[2];
   logic job_chunk_last_d_r[2];
   logic is_uw_d_r[2];
@@ -150,7 +153,7 @@ module pbd_track
   typedef struct packed {
     close_job_t job;
     logic gains;
-    logic ahead_first;
+    logic distance_count;
   } built_job_t;
 
   localparam int JOBS = 8;
@@ -320,6 +323,7 @@ module pbd_track
   assign segment_last = !ahead && ((beat.kind == SYM_UW) ? (symbol_r == uw_last_r)
       : ((beat.kind == SYM_PILOT) && (pilot_count_r == static_r.pilot_length - 1'b1)));
   assign lookahead_last = ahead && (pilot_count_r == static_r.pilot_length - 1'b1);
+  assign ahead_resume = lookahead_last && !first_job_r && !beat.chunk_last;
   assign is_last = segment_last || lookahead_last;
   assign chunk_end = is_last && beat.chunk_last;
   assign first_pilot = (beat.kind == SYM_PILOT || ahead) && (pilot_count_r == '0);
@@ -376,7 +380,7 @@ module pbd_track
       if (segment_last) begin
         segment_r <= segment_r + 1'b1;
       end
-      if (ahead_first) begin
+      if (ahead_first || ahead_resume) begin
         prereleased_r <= 1'b1;
       end
     end
@@ -539,6 +543,8 @@ module pbd_track
     lookahead_d_r[1]      <= lookahead_d_r[0];
     ahead_first_d_r[0]    <= ahead_first;
     ahead_first_d_r[1]    <= ahead_first_d_r[0];
+    ahead_resume_d_r[0]   <= ahead_resume;
+    ahead_resume_d_r[1]   <= ahead_resume_d_r[0];
     own_last_d_r[0]       <= beat.burst_last;
     own_last_d_r[1]       <= own_last_d_r[0];
     job_chunk_last_d_r[0] <= chunk_end;
@@ -565,7 +571,8 @@ module pbd_track
 
   // Build the job. The UW releases itself, a new block releases the held period, and the last
   // period releases itself with the line of the period before it. A look-ahead block at the
-  // start of a chunk releases the last two periods of the burst, which follow it.
+  // start of a chunk releases the last two periods of the burst, which follow it, and one that
+  // the chunk's last period follows releases the held period and the last one.
   always_comb begin
     held_segment_t own;
     held_segment_t next_first;
@@ -600,10 +607,13 @@ module pbd_track
     job_built.job.load_state = load_state_d_r[1];
     job_built.job.line       = loaded_line_r;
     job_built.gains          = absorb && !is_uw_d_r[1];
-    job_built.ahead_first    = ahead_first_d_r[1];
+    job_built.distance_count = ahead_first_d_r[1] || ahead_resume_d_r[1];
     if (ahead_first_d_r[1]) begin
       job_built.job.previous = next_first;
       job_built.job.own      = next_second;
+    end else if (ahead_resume_d_r[1]) begin
+      job_built.job.previous = held_r;
+      job_built.job.own      = next_first;
     end else begin
       job_built.job.previous = (absorb && !is_uw_d_r[1]) ? held_r : '0;
       job_built.job.own = (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own
@@ -646,14 +656,14 @@ module pbd_track
   assign job_head = built_job_t'(job_data);
 
   // Take the gains and the centre of the newest block once they are ready. The last period, which
-  // a look-ahead block at the start of a chunk releases, is as long as the block's distance.
+  // a look-ahead block releases, is as long as the block's distance.
   always_comb begin
     job_out            = job_head.job;
     job_out.centre     = job_head.gains ? gains_entry.position : centre_before_r;
     job_out.distance   = gains_entry.distance;
     job_out.phase_gain = gains_entry.phase_gain;
     job_out.slope_gain = gains_entry.slope_gain;
-    if (job_head.ahead_first) begin
+    if (job_head.distance_count) begin
       job_out.own.count = (HALF_INDEX_W + 1)'(gains_entry.distance >> 1);
     end
   end
@@ -757,6 +767,11 @@ module pbd_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && segment_first_flag_r && (beat.kind != SYM_UW) && (block_index > absorbed_r)
         |-> block_index == absorbed_r + 1'b1);
+
+  // A look-ahead block inside a chunk releases a held period
+  a_resume_releases_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    last_d_r[1] && ahead_resume_d_r[1] |-> held_r.valid);
 
   a_lookahead_block_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
