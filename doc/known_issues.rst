@@ -25,7 +25,7 @@ Failing tests
        15 dB (0.53 to 0.72 dB), 40 bursts a point, because the estimate is formed over the whole
        burst (Slow residual errors in :doc:`units/demap`).
    * - ``top:idle_latency_two_periods``
-     - Verdict 5,153 cycles after the last symbol against 4,800 (Targets not met below).
+     - Verdict 5,125 cycles after the last symbol against 4,800 (Targets not met below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
      - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
        to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
@@ -73,11 +73,12 @@ Targets not met
        gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:
-       ``idle_latency_two_periods`` (``dv/top/tests``, commit 20e7b9c) takes 5,153 cycles, and
-       such a burst with a timing fraction of at most 128 about 5,025 (Bursts read in one chunk
+       ``idle_latency_two_periods`` (``dv/top/tests``, commit 07ccc77) takes 5,125 cycles, and
+       such a burst with a timing fraction of at most 128 about 5,000 (Bursts read in one chunk
        in :doc:`specification`). The chunk reads the first period before the look-ahead block
-       of the second, so tracking refines and reads out both periods after that block, about
-       460 cycles more than a last chunk. The second period applies the step measured on the UW
+       of the second, so tracking refines the first period after that block and reads out both
+       periods after that refinement, about 420 cycles more than a last chunk. No read order
+       within one chunk meets the target, and a chunk of its own for the UW is not built. The second period applies the step measured on the UW
        in the same chunk, so the wait takes the bound of that step. A burst of one period meets
        the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). The
        report write after the Es/N0 estimate took 7 to 28 cycles in the idle runs, so a burst of

@@ -407,9 +407,10 @@ fixed bound otherwise. The fixed bound lies 10 samples after the input cycle of 
 when the symbol centre lies between two samples, one more than the exact wait.
 
 The chunk reads the UW and the first period, then the look-ahead block of the second period,
-and restarts at the second period. Tracking refines the first period only once that block is
-measured, and it reads out both periods after that refinement, so the step through the datapath
-and tracking is about 460 cycles longer than for a last chunk. The decode is no longer than in
+and restarts at the second period. That block releases both periods, so the refinement of the
+second period follows its writes. The first period is refined only once the block is measured,
+and the readout of both periods follows that refinement, so the step through the datapath and
+tracking is about 420 cycles longer than for a last chunk. The decode is no longer than in
 the table above, because a burst of 512 data symbols or fewer uses all 42 rows only up to
 ``Zc = 44``.
 
@@ -419,7 +420,9 @@ blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so t
 runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
 fraction above 128, so it waits for the fixed bound. The second has one period (256 data
 symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
-Both were run with ``+timeline`` on the design of commit 20e7b9c.
+Both were run with ``+timeline``, the first on the design of commit 07ccc77 and the second on
+that of commit 20e7b9c. The one-period case reads no look-ahead block inside its chunk, which
+is the only place where the two designs differ.
 
 .. list-table:: Idle latency of bursts read in one chunk (cycles)
    :header-rows: 1
@@ -435,7 +438,7 @@ Both were run with ``+timeline`` on the design of commit 20e7b9c.
      - 71
      - 71
    * - UW and both periods through the datapath and tracking
-     - 1,396
+     - 1,358
      - 1,032
    * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
      - 34
@@ -447,15 +450,22 @@ Both were run with ``+timeline`` on the design of commit 20e7b9c.
      - 61
      - 61
    * - Report written
-     - 13
+     - 23
      - 19
    * - Total, against 4,800
-     - 5,153
+     - 5,125
      - 4,795
 
-A burst of two periods therefore misses the idle target, by 353 cycles here and by about 225
+A burst of two periods therefore misses the idle target, by 325 cycles here and by about 200
 with a timing fraction of at most 128. The excess lies in the read order of the first chunk,
-which no change to the wait can remove. A burst of one period meets it with a margin of 5
+which no change to the wait can remove. No order within one chunk leaves a margin either,
+because the readout of both periods (542 symbols at one a cycle) must follow the refinement of
+the first period, and that period can be written no earlier than 399 symbols after the chunk
+starts. With the other steps of the table this comes to about 4,800 cycles even if both blocks
+cost nothing. Reading the UW in a chunk of its own, which ends with the first period's closing
+block, would let the last chunk read the second block first as a longer burst does. From the
+steps of the table above and of the idle worst case that is expected to take about 4,710
+cycles, and it is not built. A burst of one period meets it with a margin of 5
 cycles.
 
 Measured idle latency

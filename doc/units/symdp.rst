@@ -456,7 +456,8 @@ takes the block into the fit and releases both periods before their symbols arri
 segment refinement reads each period behind its writes and the readout follows one period
 later. A chunk that starts earlier and runs into the last period reads period ``L - 1``, then
 the look-ahead block of period *L*, and restarts at the first symbol of period *L* within the
-same chunk, unless the burst was aborted before that.
+same chunk, unless the burst was aborted before that. Tracking releases the held period
+``L - 1`` and period *L* at that block, so the refinement reads period *L* behind its writes.
 
 Tracking measures a look-ahead block, takes it into the fit and drops the block's symbols.
 They go neither into the symbol buffer nor into the Gardner sums. A block that the fit has
@@ -610,7 +611,7 @@ a burst after its acquisition.
    * - Last sample that the model's last symbol uses to the last symbol out of tracking, for a
        burst read in its first chunk: a UW of 64 and two periods of 256 data and 15 pilot
        symbols (``first_chunk_two_periods``)
-     - 1,397 (1,525 with the fixed bound)
+     - 1,361
    * - The same for one period (``first_chunk_one_period``)
      - 1,037 (1,165 with the fixed bound)
    * - Eight bursts whose samples ``start_sample + 2*n_last + 11`` arrive in the same cycle at
@@ -727,9 +728,10 @@ plan at the top level within 4,589 to 11,734 cycles of their last symbols, again
 A burst of two periods read in its first chunk does not read its last block first. It reads the UW and
 the first period, then the look-ahead block of the second period and the second period, so
 tracking starts to refine the first period only after that block and reads out both periods
-after the refinement of the first. Its tail is 1,397 cycles in ``first_chunk_two_periods``,
-395 more than the last chunk of a longer burst, and it does not fit the idle target at
-2.34 Mbaud (Bursts read in one chunk, under Budgets in the specification).
+after the refinement of the first. The block releases the second period too, which gains 36
+cycles over a release at the period's last symbol. Its tail is 1,361 cycles in
+``first_chunk_two_periods``, 359 more than the last chunk of a longer burst, and it does not fit
+the idle target at 2.34 Mbaud (Bursts read in one chunk, under Budgets in the specification).
 
 Synthesis
 ---------
