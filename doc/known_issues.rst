@@ -78,8 +78,9 @@ Targets not met
        in :doc:`specification`). The chunk reads the first period before the look-ahead block
        of the second, so tracking refines the first period after that block and reads out both
        periods after that refinement, about 420 cycles more than a last chunk. No read order
-       within one chunk meets the target, and a chunk of its own for the UW is not built. The second period applies the step measured on the UW
-       in the same chunk, so the wait takes the bound of that step. A burst of one period meets
+       within one chunk leaves the target a margin, and a chunk of its own for the UW is not
+       built. The second period applies the step measured on the UW in the same chunk, so the
+       wait takes the bound of that step. A burst of one period meets
        the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). The
        report write after the Es/N0 estimate took 7 to 28 cycles in the idle runs, so a burst of
        one period whose report write takes longer, or whose decode runs at a larger lifting

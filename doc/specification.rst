@@ -420,9 +420,7 @@ blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so t
 runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
 fraction above 128, so it waits for the fixed bound. The second has one period (256 data
 symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
-Both were run with ``+timeline``, the first on the design of commit 07ccc77 and the second on
-that of commit 20e7b9c. The one-period case reads no look-ahead block inside its chunk, which
-is the only place where the two designs differ.
+Both were run with ``+timeline`` on the design of commit 07ccc77.
 
 .. list-table:: Idle latency of bursts read in one chunk (cycles)
    :header-rows: 1
@@ -456,17 +454,17 @@ is the only place where the two designs differ.
      - 5,125
      - 4,795
 
-A burst of two periods therefore misses the idle target, by 325 cycles here and by about 200
-with a timing fraction of at most 128. The excess lies in the read order of the first chunk,
-which no change to the wait can remove. No order within one chunk leaves a margin either,
-because the readout of both periods (542 symbols at one a cycle) must follow the refinement of
-the first period, and that period can be written no earlier than 399 symbols after the chunk
-starts. With the other steps of the table this comes to about 4,800 cycles even if both blocks
-cost nothing. Reading the UW in a chunk of its own, which ends with the first period's closing
-block, would let the last chunk read the second block first as a longer burst does. From the
-steps of the table above and of the idle worst case that is expected to take about 4,710
-cycles, and it is not built. A burst of one period meets it with a margin of 5
-cycles.
+A burst of one period meets the idle target with a margin of 5 cycles. A burst of two periods
+misses it, by 325 cycles here and by about 200 with a timing fraction of at most 128. The
+excess lies in the read order of the first chunk, which no change to the wait can remove.
+
+No order within one chunk leaves a margin either. The readout of both periods (542 symbols at
+one a cycle) must follow the refinement of the first period, and that period can be written no
+earlier than 399 symbols after the chunk starts. With the other steps of the table this comes
+to about 4,790 cycles even if both blocks cost nothing. Reading the UW in a chunk of its own,
+which ends with the first period's closing block, would let the last chunk read the second
+block first as a longer burst does. From the steps of the table above and of the idle worst
+case, that is expected to take about 4,710 cycles. It is not built.
 
 Measured idle latency
 ~~~~~~~~~~~~~~~~~~~~~
