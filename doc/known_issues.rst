@@ -35,8 +35,9 @@ Failing tests
 
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
 ``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
-``idle_latency_worst``, ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period``
-at commit 18d3a7c, ``full_load_latency`` and ``full_load_latency_long_period`` at commit
+``idle_latency_worst`` at commit 07ccc77 (4,616 cycles, as at commit 18d3a7c),
+``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at commit 18d3a7c,
+``full_load_latency`` and ``full_load_latency_long_period`` at commit
 97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a. The RTL has changed in every unit
 from the pool to the demapper since commit 16d8b5a, so the other long runs, the Es/N0 sweeps
 and ``make loss`` have not been repeated on it.
