@@ -55,6 +55,8 @@ are on the Known issues page in `doc/`.
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The same, last sample opening its pool word | 4,800 cycles | 4,414 | `make long` (`idle_latency_limit_word_edge`) | 18d3a7c |
 | The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 18d3a7c |
+| The same, QPSK Zc 8, one period read in one chunk | 4,800 cycles | 4,795 | `make test` (`idle_latency_one_period`) | current |
+| The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | current |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Verdict latency, every CI top-level test | 15,000 cycles | at most 10,794 | `make test` (`dv/top`) | current |
