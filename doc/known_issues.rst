@@ -118,8 +118,8 @@ Targets not met
        port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
    * - ``make check`` on two cores
      - Not measured since commit 3104f69 (54 minutes). ``.ci/run`` on eight cores at commit
-       f869286 used 4,517 CPU-seconds in 10 minutes 15 seconds, so about 38 minutes of CPU time
-       a core on two cores, before the top-level build's serial part. The 75-minute limit of a
+       961c8f4 used 4,972 CPU-seconds in 15 minutes 26 seconds, beside a layout run, so about
+       41 minutes of CPU time a core on two cores, before the top-level build's serial part. The 75-minute limit of a
        two-core machine is therefore expected to hold but is not shown.
 
 .. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
@@ -247,14 +247,18 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
        at WC and +663.0 ps at BC, hold +63.5 ps at WC and +14.3 ps at BC. The run took 36
        minutes, detailed routing 25 minutes at a peak of 4.8 GB.
    * - ``pbd_csr``
-     - First attempt (``NUM_CORES=4 make pnr UNIT=pbd_csr``, commit 3e44635): 37,625 cells,
-       4,728 um^2 at 46%, every net routed, 0 DRC and 0 antenna violations, hold met at BC
-       (+20.3 ps), setup missed at WC by -48.2 ps (TNS -817.8 ps). Every failing path starts at
+     - ``NUM_CORES=3 make pnr UNIT=pbd_csr`` at commit 2e99561 (the same figures as the first
+       run at commit 3e44635): 37,625 cells, 4,728 um^2 at 46%, every net routed, 0 DRC and
+       0 antenna violations, hold met at WC (+70.8 ps) and BC (+20.3 ps), setup met at BC
+       (+348.4 ps) and missed at WC by -48.2 ps (TNS -817.8 ps). Every failing path starts at
        ``i_rst_n``: hold repair put a chain of about 13 buffers on the port, because its 20 ps
        minimum input delay is measured against an ideal clock while the flops see about 213 ps
        of clock tree, and the reset tree then misses setup. In ``pbd_top`` the unit's reset
        comes from its own pipeline register on the same clock tree. The layout flow has no
-       gate-level row for ``pbd_csr``. Detailed routing took 93 minutes at up to 12 GB.
+       gate-level row for ``pbd_csr``, so ``make pnr`` also fails at its gate-level step.
+       Routing took 94 minutes on three cores. A fix in the SDC, launching the unit's inputs at
+       the clock arrival of one of its own registers (``set_input_delay -reference_pin``), has
+       not been tried, and it would need the other layouts run again with the same SDC.
    * - ``pbd_debug``
      - First attempt (same command and commit): stopped in clock tree synthesis, where hold
        repair found 2,354 endpoints with hold violations and stopped at the flow's buffer limit
