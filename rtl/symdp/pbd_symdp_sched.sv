@@ -137,15 +137,13 @@ module pbd_symdp_sched
   ctx_t abort_ctx_r;
   logic abort_llr_r;
 
-  // Tree of earliest end times
-  logic tree_valid_r[LEVELS+1][NUM_CONTEXTS];
-  ctx_t tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
-  stime_t tree_time_r[LEVELS+1][NUM_CONTEXTS];
+  // Earliest ready chunk
+  logic pick_valid;
+  ctx_t pick_ctx;
 
-  // Tree of earliest end times among bursts that wait for a buffer
-  logic request_tree_valid_r[LEVELS+1][NUM_CONTEXTS];
-  ctx_t request_tree_ctx_r[LEVELS+1][NUM_CONTEXTS];
-  stime_t request_tree_time_r[LEVELS+1][NUM_CONTEXTS];
+  // Earliest burst waiting for a buffer
+  logic request_root_valid;
+  ctx_t request_root_ctx;
 
   // Take a fill notice only for the burst that the context holds now
   assign fill_gen = (i_burst_valid && i_burst.ctx == i_fill_data.ctx) ? i_burst.gen :
@@ -178,27 +176,13 @@ module pbd_symdp_sched
   end
 
   // Take the earliest end time among bursts that wait for a buffer, lower context on a tie
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      request_tree_valid_r[0][c] <= request_candidate[c];
-      request_tree_ctx_r[0][c]   <= CTX_W'(c);
-      request_tree_time_r[0][c]  <= end_time_r[c];
-    end
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int k = 0; k < (NUM_CONTEXTS >> (level + 1)); k++) begin
-        logic take_first;
-        take_first = request_tree_valid_r[level][2*k] &&
-            (!request_tree_valid_r[level][2*k+1] ||
-             $signed(request_tree_time_r[level][2*k] - request_tree_time_r[level][2*k+1]) <= 0);
-        request_tree_valid_r[level+1][k] <= request_tree_valid_r[level][2*k]
-            || request_tree_valid_r[level][2*k+1];
-        request_tree_ctx_r[level+1][k] <= take_first ? request_tree_ctx_r[level][2*k] :
-            request_tree_ctx_r[level][2*k+1];
-        request_tree_time_r[level+1][k] <= take_first ? request_tree_time_r[level][2*k] :
-            request_tree_time_r[level][2*k+1];
-      end
-    end
-  end
+  pbd_symdp_earliest u_request_earliest (
+      .i_clk  (i_clk),
+      .i_valid(request_candidate),
+      .i_time (end_time_r),
+      .o_valid(request_root_valid),
+      .o_ctx  (request_root_ctx)
+  );
 
   // Use the root only once it has seen the waiting set of this cycle. An older root can still
   // name the burst just requested, or miss a burst that began waiting with an earlier end time.
@@ -218,34 +202,22 @@ module pbd_symdp_sched
     end
   end
 
-  assign request_pick = request_tree_ctx_r[LEVELS][0];
-  assign request_any = request_tree_valid_r[LEVELS][0] && !request_changed && request_settle_r == '0;
+  assign request_pick = request_root_ctx;
+  assign request_any = request_root_valid && !request_changed && request_settle_r == '0;
   assign request_send = !request_valid_r && request_any;
 
-  // Take the earliest end time, lower context on a tie
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      tree_valid_r[0][c] <= ready[c];
-      tree_ctx_r[0][c]   <= CTX_W'(c);
-      tree_time_r[0][c]  <= end_time_r[c];
-    end
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int k = 0; k < (NUM_CONTEXTS >> (level + 1)); k++) begin
-        logic take_first;
-        take_first = tree_valid_r[level][2*k] &&
-            (!tree_valid_r[level][2*k+1] ||
-             $signed(tree_time_r[level][2*k] - tree_time_r[level][2*k+1]) <= 0);
-        tree_valid_r[level+1][k] <= tree_valid_r[level][2*k] || tree_valid_r[level][2*k+1];
-        tree_ctx_r[level+1][k] <= take_first ? tree_ctx_r[level][2*k] : tree_ctx_r[level][2*k+1];
-        tree_time_r[level+1][k] <= take_first ? tree_time_r[level][2*k] : tree_time_r[level][2*k+1];
-      end
-    end
-  end
+  // Take the earliest end time among ready chunks, lower context on a tie
+  pbd_symdp_earliest u_pick_earliest (
+      .i_clk  (i_clk),
+      .i_valid(ready),
+      .i_time (end_time_r),
+      .o_valid(pick_valid),
+      .o_ctx  (pick_ctx)
+  );
 
-  assign o_pick = tree_ctx_r[LEVELS][0];
-  assign o_pick_valid   = tree_valid_r[LEVELS][0] && ready_r[tree_ctx_r[LEVELS][0]]
-      && !abort_seen_r[tree_ctx_r[LEVELS][0]];
-  assign o_pick_started = started_r[tree_ctx_r[LEVELS][0]];
+  assign o_pick = pick_ctx;
+  assign o_pick_valid = pick_valid && ready_r[pick_ctx] && !abort_seen_r[pick_ctx];
+  assign o_pick_started = started_r[pick_ctx];
 
   assign accept_delay = timing_delay(accept_pitch_r, accept_pilots_r);
 

@@ -6,6 +6,7 @@ rtl/symdp/pbd_symdp_mf.sv
 rtl/symdp/pbd_symdp_farrow.sv
 rtl/symdp/pbd_symdp_reader.sv
 rtl/symdp/pbd_symdp_symgen.sv
+rtl/symdp/pbd_symdp_earliest.sv
 rtl/symdp/pbd_symdp_sched.sv
 rtl/symdp/pbd_symdp.sv
 rtl/symdp/pbd_track_cordic.sv
