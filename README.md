@@ -81,11 +81,11 @@ are on the Known issues page in `doc/`.
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
-| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | 961c8f4 |
-| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` | 961c8f4 |
-| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 961c8f4 |
-| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 961c8f4 |
-| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 961c8f4 |
+| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | 29d276c |
+| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` | 29d276c |
+| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 29d276c |
+| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 29d276c |
+| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 29d276c |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed (LDPC write enables, since registered) | `make synth` | f675752 |
@@ -94,7 +94,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps WC and +663.0 ps BC, hold +63.5 ps WC and +14.3 ps BC | `make pnr UNIT=pbd_decsched` | 2e99561 |
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -48.2 ps WC from `i_rst_n` (missed) and +348.4 ps BC, hold +70.8 ps WC and +20.3 ps BC | `make pnr UNIT=pbd_csr` | 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
-| `.ci/run`, clean clone, empty HOME, 8 cores shared with a layout run | about half an hour | 15 min 26 s, 374 passed, 6 known failures, 4,972 CPU-seconds | `.ci/run` | 961c8f4 |
+| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 9 min 56 s, 374 passed, 6 known failures, 4,374 CPU-seconds | `.ci/run` | 29d276c |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
 
 ## Running the checks
