@@ -669,33 +669,94 @@ lies within the spread bound, the closest 0.37 dB inside it. The margin of 1 dB 
 format, where the combined estimate is noisier than the decoder-aided one. It changes the
 figures of Accuracy below only at 0 to 5 dB.
 
-Refit over decoded symbols (planned, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Fit over decoded symbols
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-This subsection specifies a planned change. The RTL does not contain it yet, and every report
-is still formed as described above.
+Once a codeword has converged, every transmitted point of the burst is known, so the Es/N0 of a
+converged burst is measured against the sent points instead of the decisions. The demapper keeps
+the data symbols of every burst in a symbol store, each engine hands over the hard decisions of
+its final pass, and after the engine result a walk over the stored symbols fits one complex gain
+to every segment of 32 data symbols, for 16APSK one gain to each ring of the segment. A slow
+phase or gain error that tracking leaves on the symbols is absorbed by the gains, and a decision
+that such an error turned is measured against its sent point, so neither counts as noise. The
+walk takes one data symbol a cycle and runs beside the normal correction, which still forms the
+decoder-aided value described above.
 
-At the top level the decoder-aided estimate of converged bursts misses the 95th percentile at
-low and middle Es/N0 (QPSK 0 to 3 dB, 8PSK 1 to 8 dB and several 16APSK points in ``make
-long``), although a data-aided estimate over every symbol of a decoded burst has 1.96 times its
-Cramér-Rao bound at 0.44 dB or less. The tracked symbols carry phase and gain errors faster
-than the pilot blocks follow, and these errors also turn decisions wrong, which the
-disagreement sum counts but the refit over decided points cannot restore.
+Symbol store. Each data symbol that leaves the symbol pipeline is rounded to
+``v = min(max((x + 32) >>> 6, -255), 255)`` for ``x`` = I and Q, that is, 9 bits each in steps of
+1/64 of ``SYMBOL_ONE``, and written to a store of 16,384 entries (``pbd_ram_1r1w``, 18 bits). The
+store is divided into 256 pages of 64 symbols, which are taken in turn. A page is taken whenever
+a burst's data symbol ``j`` with ``j mod 64 = 0`` and ``j < 2,048`` arrives, and the page's serial
+number (16 bits, counting every page taken) is written to entry ``(ctx, j >> 6)`` of a page table
+of 32 x 32 entries. Data symbols from 2,048 on are not stored. A page is overwritten when the
+store comes round to it again, so no page is ever freed. A page is fresh while the serial of the
+next page to be taken exceeds its own by at most 250, which leaves room for the pages that the
+demapper can take while the walk reads one page.
 
-Once the codeword has converged, every transmitted point is known. The planned estimate fits
-one complex gain to every segment of 32 data symbols against the transmitted points, at every
-Es/N0 and for every modulation, and for 16APSK one gain to each ring of the segment. A UW or
-pilot symbol joins the segment that is open when it arrives, so the UW belongs to the first. With
-``P`` the power of all ``N`` symbols of the burst, ``Z`` the correlation of a fit with its
-points, ``E`` their energy and ``J`` the number of fits, the fitted energy is
-``F = sum |Z|^2 / E`` and
+Decoded bits. During the disagreement pass each engine sends the hard decisions of every buffer
+column (``decoded_column_t``: the pass number, the buffer column 0 to 49 and 192 bits, lane
+``l`` at bit ``l``). The pass number counts the engine's passes modulo 8, and the engine result
+carries the number of its pass. The demapper writes each column into one of two banks per
+engine, bank ``pass mod 2``, and notes the pass number of each bank.
 
-* the noise per symbol is ``(P - F) / (N - J)``,
-* the signal is ``F - J (P - F) / (N - J)``, and
-* the report is ``10 log10(signal / (N noise))``.
+Row positions. At the set-up of a burst, rate recovery sends the first codeword position of
+every interleaver row with the buffer shape (``raterec_start_t``, see Offsets). The walk steps
+each row through the circular buffer exactly as rate recovery writes it (Writing a burst): lane
+by lane, from the filler start to column 8, and after column 49 to column 0. Bit ``i`` of data
+symbol ``j`` is the decoded bit at row ``i``'s ``j``-th position.
 
-The fits take the noise of ``J`` complex dimensions, which is put back in closed form, so the
-ratio has no bias to remove and needs no table.
+Sent points. The bits ``b0 .. b(Qm-1)`` of a symbol select its point as at the transmitter
+(Symbol maps in :doc:`../interface`), with the labels of the burst's rate index for 16APSK. The
+walk uses unit points with 13-bit coefficients ``c = round(4096 cos a)`` and
+``s = round(4096 sin a)`` for the point's angle ``a``. A gain is fitted to each group of points of
+one magnitude, so the ring ratio is not needed: QPSK and 8PSK have one group, and 16APSK has the
+inner ring (points 0 to 3) and the outer ring (points 4 to 15).
+
+Fit. Each stored data symbol ``(vi, vq)`` adds ``vi^2 + vq^2`` to ``P`` and is counted in ``N``.
+Its terms ``tr = vi c + vq s`` and ``ti = vq c - vi s`` are added to ``Zr`` and ``Zi`` of its
+segment (``j >> 5``) and group, and the group's count ``n`` is raised by one. When a segment
+closes (after its 32nd symbol, or at the end of the walk), every group with ``n > 0`` gives
+``a = (Zr + 32) >>> 6`` and ``b = (Zi + 32) >>> 6`` and adds
+``((a^2 + b^2) V(n) + 2^26) >> 27`` to ``F``, where ``V(n) = round(2^15 / n)``, and each such
+group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in the units of ``P``.
+A page that is not fresh when its first symbol is read is skipped: its symbols add nothing and
+its two segments give no fit.
+
+Ratio. With ``N`` data symbols and ``J`` fits, the noise of one symbol is ``(P - F) / (N - J)``
+and the signal is ``F`` less the noise that the fits took, so
+
+``Es/N0 = (N F - J P) / (N (P - F))``.
+
+The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose difference is
+``N (P - F)``, and reduces each to a 32-bit mantissa with its leading one at bit 31 and an
+exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
+table, which is the identity. The fall-back to the combined estimate applies to the result as to
+every decoder-aided report. No fit is reported when ``N`` is below 64.
+
+When a walk is made. The walk starts when the correction of a converged result starts, if no
+other walk is running, the burst has 64 data symbols or more, and the report can still be
+written within the idle target. For that test the demapper keeps each burst's end time, moved by
+its detected timing offset (``coarse_metrics_t``, converted to cycles as
+``(offset <<< k) >>> 8`` at rate ``k``), and starts the walk only if the cycles since that time by
+``i_sample_count`` plus ``min(Nd, 2,048)`` are at most 4,480. The sample count runs ahead of the
+stamps of the input by the channelizer's delay, so the test never underestimates the latency.
+Every other converged burst is reported as described under Es/N0 estimate. So is a walked burst
+whose bank was written by a later pass of its engine before or during the walk, or whose fit has
+fewer than 64 stored symbols. A walked burst's correction parks its report until the walk ends,
+and it does not hold up the results that follow.
+
+================================  ===================================================
+Cost                              Amount
+================================  ===================================================
+Symbol store                      16,384 x 18 bits, ``pbd_ram_1r1w``
+Page table                        1,024 x 16 bits, ``pbd_ram_1r1w``
+Decoded bits                      2 engines x 2 banks x 50 x 192 bits
+Row positions                     32 x 86 bits
+Walk                              ``min(Nd, 2,048)`` cycles plus about 30, one symbol a cycle
+================================  ===================================================
+
+Choice of the fit
+~~~~~~~~~~~~~~~~~
 
 ``dv/unit/demap/decoded_study.py`` sends bursts of the top-level sweeps (1,000 data symbols,
 a UW of 128 symbols, 4 pilots after every 200 data symbols, random bits, frequency within ±2 %
@@ -862,55 +923,13 @@ point, also at 0 dB, where the fits' own error is largest (QPSK 0.53, 0.50 and 0
 fit's error therefore stays well inside the margin at every length that follows the tracking
 error, and the early estimate is not needed to choose the length. One length of 32 is planned.
 
-The per-segment information must include the received value of every symbol whose decision was
-wrong. A refit that keeps the per-segment correlation against the decisions and corrects its
-real part by the segment's disagreement, which the engine could return per segment, reads low
-and spreads as much as the present estimate (QPSK 0 dB -0.30 and 0.91 dB, 8PSK 3 dB -0.16 and
-0.65 dB, 16APSK 8 dB -0.27 and 0.63 dB, ``llr32`` in the study). A wrong decision moves the
-correlation in both parts, and the imaginary part needs the received value, which the 6-bit
-saturated LLR copy in the engine does not hold (for QPSK it is the metric of the other bit, for
-8PSK and 16APSK no single metric gives it). The planned design therefore makes a second pass
-over stored symbols:
-
-#. The demapper writes every symbol it takes into a circular symbol store of 16,384 entries,
-   I and Q rounded to 9 bits each in steps of 1/64 of ``SYMBOL_ONE``, and keeps the burst's
-   first address and symbol count in its context. The rounding adds a noise of a sixth of the
-   squared step, which lowers the estimate by about 0.006 dB at 15 dB.
-#. During its disagreement pass each engine already reads the hard decisions of every codeword
-   column. It also sends each column word to the demapper, which writes it into a decoded-bit
-   memory of 50 x 192 bits for that engine. This adds no engine cycles, and the change to
-   ``pbd_ldpc_esn0`` is one column port in its hookup.
-#. After the engine result the demapper reads the burst's stored symbols, four a cycle. For each
-   data symbol it takes the ``Qm`` bits from ``Qm`` row pointers through the decoded-bit memory,
-   skipping filler positions, which is the walk that rate recovery makes when it writes, and
-   maps them through the burst's labels to the transmitted point. The pointers start at the
-   rows' first codeword positions and the filler start that rate recovery derives at setup
-   (see Offsets), which are therefore kept with the burst (``Qm`` + 1 column and lane pairs). UW and pilot points come from
-   the UW table and the pilot rule. ``Z`` and ``E`` are summed per segment and ring, and at the
-   close of a fit ``|Z|^2 / E`` is added to ``F``, with the reciprocal of ``E`` from the count
-   table ``V(n)`` and the ring energy.
-#. The ratio above takes the mantissa path of the present refit and an aided conversion through
-   the identity table.
-
-A burst whose stored symbols were overwritten before its engine result, or that is longer than
-the store, keeps the present decoder-aided estimate.
-
-================================  ===================================================
-Cost                              Amount
-================================  ===================================================
-Symbol store                      16,384 x 18 bits (288 kbit), ``pbd_ram_1r1w``
-Decoded-bit memories              2 x 50 x 192 bits, ``pbd_ram_1r1w``
-Point products                    16 multipliers of 9 by 13 bits, two stages each
-Converged report                  about ``N / 4 + 30`` more cycles after the result
-================================  ===================================================
-
-The store holds the roughly 7,500 symbols that the input can carry (half a symbol a cycle) in
-the 15,000 cycles of the verdict budget, twice over. It is about a third of the size of the 16
-LLR buffers (921,600 bits). A converged burst of the sweep format (1,148 symbols) is reported
-about 317 cycles later than now, which adds to the latency of converged bursts with idle
-decoders (the budget under Budgets in :doc:`../specification` assumes about 80 cycles for the
-Es/N0 step). The refit of the known-symbol part of the combined estimate gives no gain on the
-tracked symbols (below), so only the decoded path changes.
+The fit needs the received value of every symbol whose decision was wrong. A refit that keeps
+the per-segment correlation against the decisions and corrects its real part by the segment's
+disagreement, which the engine could return per segment, reads low and spreads as much as the
+whole-burst estimate (QPSK 0 dB -0.30 and 0.91 dB, 8PSK 3 dB -0.16 and 0.65 dB, 16APSK 8 dB -0.27
+and 0.63 dB, ``llr32`` in the study). A wrong decision moves the correlation in both parts, and
+the imaginary part needs the received value, which the 6-bit saturated LLR copy in the engine does
+not hold. The design therefore stores the symbols.
 
 Bursts whose codeword does not converge keep the combined estimate. Refitting its known-symbol
 part over the whole burst or over segments of 24 known symbols changes the 95th percentile by

@@ -74,6 +74,7 @@ package pbd_pkg;
 
   // Sum of channel LLR magnitudes that disagree with the decoded codeword
   localparam int DISAGREEMENT_W = 19;
+  localparam int PASS_W = 3;
   localparam int MAX_ITERATIONS = 10;
   localparam int ITER_W = 4;
   localparam int CRC_W = 24;
@@ -331,7 +332,15 @@ package pbd_pkg;
     logic [ITER_W-1:0] iterations;
     logic converged;
     logic [DISAGREEMENT_W-1:0] disagreement;
+    logic [PASS_W-1:0] pass;
   } engine_result_t;
+
+  // Hard decisions of one buffer column from an engine's final pass, toward the demapper
+  typedef struct packed {
+    logic [PASS_W-1:0] pass;
+    logic [COLUMN_W-1:0] column;
+    logic [LANES-1:0] bits;
+  } decoded_column_t;
 
   // Configuration from the register file
   typedef struct packed {

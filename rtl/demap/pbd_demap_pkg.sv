@@ -38,6 +38,12 @@ package pbd_demap_pkg;
     row_position_t [QM_MAX-1:0] row;
   } raterec_context_t;
 
+  // First positions of a burst's rows, sent by rate recovery at set-up
+  typedef struct packed {
+    ctx_t ctx;
+    raterec_context_t rows;
+  } raterec_start_t;
+
   typedef struct packed {
     logic [KPRIME_W-1:0] kprime;
     logic [ZC_W-1:0] zc;
@@ -174,6 +180,40 @@ package pbd_demap_pkg;
   } esn0_final_t;
 
   typedef logic [UW_ENTRIES-1:0][2*UW_MAX_SYMBOLS-1:0] uw_table_t;
+
+  // Symbol store and the fit over decoded symbols
+  localparam int STORE_SYMBOL_W = 9;
+  localparam int STORE_ROUND_SHIFT = 6;
+  localparam int STORE_PAGE_W = 6;
+  localparam int STORE_PAGES = 256;
+  localparam int STORE_DEPTH = STORE_PAGES << STORE_PAGE_W;
+  localparam int STORE_LIMIT = 2048;
+  localparam int STORE_INDEX_W = $clog2(STORE_LIMIT);
+  localparam int PAGE_SERIAL_W = 16;
+  localparam int FRESH_PAGES = 250;
+  localparam int FIT_SEGMENT_W = 5;
+  localparam int FIT_MINIMUM = 64;
+  localparam int WALK_LIMIT = 4480;
+
+  typedef struct packed {
+    logic signed [STORE_SYMBOL_W-1:0] i;
+    logic signed [STORE_SYMBOL_W-1:0] q;
+  } stored_symbol_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic [$clog2(NUM_ENGINES)-1:0] engine;
+    logic [PASS_W-1:0] pass;
+    modulation_e modulation;
+    logic [63:0] labels;
+    logic [DATA_COUNT_W-1:0] data_count;
+  } walk_request_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic fitted;
+    refit_t ratio;
+  } walk_result_t;
 
   // One conversion of three sums to Es/N0 through a table
   typedef struct packed {
