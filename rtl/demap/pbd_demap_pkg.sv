@@ -194,6 +194,7 @@ package pbd_demap_pkg;
   localparam int FIT_SEGMENT_W = 5;
   localparam int FIT_MINIMUM = 64;
   localparam int WALK_LIMIT = 4480;
+  localparam int STORE_READ_LATENCY = 2;
 
   typedef struct packed {
     logic signed [STORE_SYMBOL_W-1:0] i;

@@ -740,6 +740,18 @@ module pbd_top
     assign ldpc_result_taken[engine] = ldpc_result_valid_gated[engine] && out_result_ready[engine];
   end
 
+  // Placeholders until rate recovery and the engines drive them
+  logic rr_start_valid;
+  pbd_demap_pkg::raterec_start_t rr_start;
+  logic ldpc_column_valid[NUM_ENGINES];
+  decoded_column_t ldpc_column[NUM_ENGINES];
+  assign rr_start_valid = 1'b0;
+  assign rr_start = '0;
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_column_placeholder
+    assign ldpc_column_valid[engine] = 1'b0;
+    assign ldpc_column[engine] = '0;
+  end
+
   pbd_demap u_demap (
       .i_clk          (i_clk),
       .i_rst_n        (demap_rst_n),
@@ -757,6 +769,13 @@ module pbd_top
       .i_decoded_valid(ldpc_result_taken),
       .o_decoded_ready(demap_result_ready),
       .i_decoded      (ldpc_result),
+      .i_sample_count (sample_count_r),
+      .i_coarse_valid (coarse_metrics_valid_gated && out_coarse_ready),
+      .i_coarse       (coarse_metrics),
+      .i_start_valid  (rr_start_valid),
+      .i_start        (rr_start),
+      .i_column_valid (ldpc_column_valid),
+      .i_column       (ldpc_column),
       .o_esn0_valid   (demap_esn0_valid),
       .i_esn0_ready   (out_esn0_ready_gated),
       .o_esn0         (demap_esn0),
