@@ -9,6 +9,10 @@ rtl/demap/pbd_demap_combined.sv
 rtl/demap/pbd_demap_report.sv
 rtl/demap/pbd_demap_refit.sv
 rtl/demap/pbd_demap_final.sv
+rtl/demap/pbd_demap_store.sv
+rtl/demap/pbd_demap_decoded.sv
+rtl/demap/pbd_demap_fit.sv
+rtl/demap/pbd_demap_walk.sv
 rtl/demap/pbd_demap.sv
 rtl/demap/pbd_raterec_divider.sv
 rtl/demap/pbd_raterec_owner.sv

@@ -38,6 +38,11 @@ package pbd_demap_pkg;
     row_position_t [QM_MAX-1:0] row;
   } raterec_context_t;
 
+  typedef struct packed {
+    row_position_t position;
+    logic leaving;
+  } row_step_t;
+
   // First positions of a burst's rows, sent by rate recovery at set-up
   typedef struct packed {
     ctx_t ctx;
@@ -194,7 +199,7 @@ package pbd_demap_pkg;
   localparam int FIT_SEGMENT_W = 5;
   localparam int FIT_MINIMUM = 64;
   localparam int WALK_LIMIT = 4480;
-  localparam int STORE_READ_LATENCY = 2;
+  localparam int STORE_READ_LATENCY = 3;
 
   typedef struct packed {
     logic signed [STORE_SYMBOL_W-1:0] i;
@@ -211,8 +216,8 @@ package pbd_demap_pkg;
   } walk_request_t;
 
   typedef struct packed {
-    ctx_t ctx;
-    logic fitted;
+    ctx_t   ctx;
+    logic   fitted;
     refit_t ratio;
   } walk_result_t;
 
@@ -236,6 +241,36 @@ package pbd_demap_pkg;
       if (value[bit_index]) position = 6'(bit_index);
     end
     return position;
+  endfunction
+
+  // Next position of an interleaver row in the circular buffer
+  // A row leaves its column after its last lane, or before the filler start, from which it jumps
+  // to the first parity column.
+  function automatic row_step_t row_step(input row_position_t position, input buffer_shape_t shape);
+    row_step_t step;
+    logic end_filler;
+    logic end_column;
+    logic [COLUMN_W-1:0] column_next;
+    end_column = (position.lane == shape.zc - 1'b1);
+    end_filler = shape.has_filler && shape.filler_lane != '0
+        && position.column == shape.filler_column && position.lane == shape.filler_lane - 1'b1;
+    column_next = position.column + 1'b1;
+    step.leaving = end_column || end_filler;
+    step.position.lane = position.lane + 1'b1;
+    step.position.column = position.column;
+    if (end_filler) begin
+      step.position = '{column: COLUMN_W'(INFO_BUFFER_COLUMNS), lane: '0};
+    end else if (end_column) begin
+      step.position.lane = '0;
+      if (shape.has_filler && shape.filler_lane == '0 && column_next == shape.filler_column) begin
+        step.position.column = COLUMN_W'(INFO_BUFFER_COLUMNS);
+      end else if (position.column == COLUMN_W'(LLR_COLUMNS - 1)) begin
+        step.position.column = '0;
+      end else begin
+        step.position.column = column_next;
+      end
+    end
+    return step;
   endfunction
 
   // Saturated sum of two LLRs

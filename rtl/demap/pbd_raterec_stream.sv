@@ -27,8 +27,6 @@ module pbd_raterec_stream
     output logic             [3:0] o_debug_state
 );
 
-  localparam int LAST_COLUMN = LLR_COLUMNS - 1;
-
   typedef enum logic [3:0] {
     STREAM_IDLE,
     STREAM_LOAD,
@@ -94,33 +92,11 @@ module pbd_raterec_stream
   // Step every row through the circular buffer
   always_comb begin
     for (int row = 0; row < QM_MAX; row++) begin
-      row_position_t position;
-      logic end_filler;
-      logic end_column;
-      logic [COLUMN_W-1:0] column_next;
-      position = context_r.row[row];
+      row_step_t step;
+      step = row_step(context_r.row[row], context_r.shape);
       row_active[row] = (3'(row) < context_r.qm);
-      end_column = (position.lane == context_r.shape.zc - 1'b1);
-      end_filler = context_r.shape.has_filler && context_r.shape.filler_lane != '0
-          && position.column == context_r.shape.filler_column
-          && position.lane == context_r.shape.filler_lane - 1'b1;
-      leaving[row] = end_column || end_filler;
-      column_next = position.column + 1'b1;
-      next_position[row].lane = position.lane + 1'b1;
-      next_position[row].column = position.column;
-      if (end_filler) begin
-        next_position[row] = '{column: COLUMN_W'(INFO_BUFFER_COLUMNS), lane: '0};
-      end else if (end_column) begin
-        next_position[row].lane = '0;
-        if (context_r.shape.has_filler && context_r.shape.filler_lane == '0
-            && column_next == context_r.shape.filler_column) begin
-          next_position[row].column = COLUMN_W'(INFO_BUFFER_COLUMNS);
-        end else if (position.column == COLUMN_W'(LAST_COLUMN)) begin
-          next_position[row].column = '0;
-        end else begin
-          next_position[row].column = column_next;
-        end
-      end
+      leaving[row] = step.leaving;
+      next_position[row] = step.position;
       gather_any[row] = |gather_mask_r[row];
     end
   end
