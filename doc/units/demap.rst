@@ -674,30 +674,32 @@ Fit over decoded symbols
 
 Once a codeword has converged, every transmitted point of the burst is known, so the Es/N0 of a
 converged burst is measured against the sent points instead of the decisions. The demapper keeps
-the data symbols of every burst in a symbol store, each engine hands over the hard decisions of
-its final pass, and after the engine result a walk over the stored symbols fits one complex gain
-to every segment of 32 data symbols, for 16APSK one gain to each ring of the segment. A slow
-phase or gain error that tracking leaves on the symbols is absorbed by the gains, and a decision
-that such an error turned is measured against its sent point, so neither counts as noise. The
-walk takes one data symbol a cycle and runs beside the normal correction, which still forms the
-decoder-aided value described above.
+the first 1,024 data symbols of every burst in a symbol store, each engine hands over the hard
+decisions of its final pass, and after the engine result a walk over the stored symbols fits one
+complex gain to every segment of 32 data symbols, for 16APSK one gain to each ring of the
+segment. A slow phase or gain error that tracking leaves on the symbols is absorbed by the
+gains, and a decision that such an error turned is measured against its sent point, so neither
+counts as noise. The walk takes two data symbols a cycle and runs beside the normal correction,
+which still forms the decoder-aided value described above. Whether a burst is walked depends
+only on its descriptor and its decode, never on timing, so a debug stop or a held stream
+changes no report (Determinism in :doc:`../specification`).
 
 Symbol store. Each data symbol that leaves the symbol pipeline is rounded to
 ``v = min(max((x + 32) >>> 6, -255), 255)`` for ``x`` = I and Q, that is, 9 bits each in steps of
-1/64 of ``SYMBOL_ONE``, and written to a store of 16,384 entries (``pbd_ram_1r1w``, 18 bits). The
-store is divided into 256 pages of 64 symbols, which are taken in turn. A page is taken whenever
-a burst's data symbol ``j`` with ``j mod 64 = 0`` and ``j < 2,048`` arrives, and the page's serial
-number (16 bits, counting every page taken) is written to entry ``(ctx, j >> 6)`` of a page table
-of 32 x 32 entries. Data symbols from 2,048 on are not stored. A page is overwritten when the
-store comes round to it again, so no page is ever freed. A page is fresh while the serial of the
-next page to be taken exceeds its own by at most 250, which leaves room for the pages that the
-demapper can take while the walk reads one page.
+1/64 of ``SYMBOL_ONE``. Data symbol ``j`` of the burst in ``ctx`` is written to entry
+``(ctx, j)`` for ``j`` below 1,024, and later data symbols are not stored. The store holds 1,024
+symbols for each of the 32 contexts in two memories of 16,384 x 18 bits (``pbd_ram_1r1w``), one
+for even and one for odd ``j``, so that the walk reads two symbols a cycle. A context's entries
+are written only by its own burst, and the context is reused only after the burst's report, so
+no stored symbol of a burst is overwritten before its walk.
 
 Decoded bits. During the disagreement pass each engine sends the hard decisions of every buffer
 column (``decoded_column_t``: the pass number, the buffer column 0 to 49 and 192 bits, lane
 ``l`` at bit ``l``). The pass number counts the engine's passes modulo 8, and the engine result
 carries the number of its pass. The demapper writes each column into one of two banks per
-engine, bank ``pass mod 2``, and notes the pass number of each bank.
+engine, bank ``pass mod 2``. A bank is not written again before the walk that reads it has
+ended, because the demapper takes an engine's next result only once that engine's previous walk
+has ended, and an engine makes its next pass only after its result was taken.
 
 Row positions. At the set-up of a burst, rate recovery sends the first codeword position of
 every interleaver row with the buffer shape (``raterec_start_t``, see Offsets). The walk steps
@@ -707,10 +709,11 @@ symbol ``j`` is the decoded bit at row ``i``'s ``j``-th position.
 
 Sent points. The bits ``b0 .. b(Qm-1)`` of a symbol select its point as at the transmitter
 (Symbol maps in :doc:`../interface`), with the labels of the burst's rate index for 16APSK. The
-walk uses unit points with 13-bit coefficients ``c = round(4096 cos a)`` and
+walk uses unit points with 14-bit signed coefficients ``c = round(4096 cos a)`` and
 ``s = round(4096 sin a)`` for the point's angle ``a``. A gain is fitted to each group of points of
 one magnitude, so the ring ratio is not needed: QPSK and 8PSK have one group, and 16APSK has the
-inner ring (points 0 to 3) and the outer ring (points 4 to 15).
+inner ring (points 0 to 3) and the outer ring (points 4 to 15). Any label table works, also one
+that is not a permutation, because the walk maps the bits exactly as the transmitter does.
 
 Fit. Each stored data symbol ``(vi, vq)`` adds ``vi^2 + vq^2`` to ``P`` and is counted in ``N``.
 Its terms ``tr = vi c + vq s`` and ``ti = vq c - vi s`` are added to ``Zr`` and ``Zi`` of its
@@ -719,40 +722,35 @@ closes (after its 32nd symbol, or at the end of the walk), every group with ``n 
 ``a = (Zr + 32) >>> 6`` and ``b = (Zi + 32) >>> 6`` and adds
 ``((a^2 + b^2) V(n) + 2^26) >> 27`` to ``F``, where ``V(n) = round(2^15 / n)``, and each such
 group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in the units of ``P``.
-A page that is not fresh when its first symbol is read is skipped: its symbols add nothing and
-its two segments give no fit.
 
-Ratio. With ``N`` data symbols and ``J`` fits, the noise of one symbol is ``(P - F) / (N - J)``
-and the signal is ``F`` less the noise that the fits took, so
+Ratio. With ``N = min(Nd, 1,024)`` data symbols and ``J`` fits, the noise of one symbol is
+``(P - F) / (N - J)`` and the signal is ``F`` less the noise that the fits took, so
 
 ``Es/N0 = (N F - J P) / (N (P - F))``.
 
 The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose difference is
 ``N (P - F)``, and reduces each to a 32-bit mantissa with its leading one at bit 31 and an
 exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
-table, which is the identity. The fall-back to the combined estimate applies to the result as to
-every decoder-aided report. No fit is reported when ``N`` is below 64.
+table, which is the identity, and the conversion limits the noise to at least one unit. The
+fall-back to the combined estimate applies to the result as to every decoder-aided report, so a
+codeword that converged to a wrong word, whose fit reads far too low, still reports a value
+within the spread bound.
 
-When a walk is made. The walk starts when the correction of a converged result starts, if no
-other walk is running, the burst has 64 data symbols or more, and the report can still be
-written within the idle target. For that test the demapper keeps each burst's end time, moved by
-its detected timing offset (``coarse_metrics_t``, converted to cycles as
-``(offset <<< k) >>> 8`` at rate ``k``), and starts the walk only if the cycles since that time by
-``i_sample_count`` plus ``min(Nd, 2,048)`` are at most 4,480. The sample count runs ahead of the
-stamps of the input by the channelizer's delay, so the test never underestimates the latency.
-Every other converged burst is reported as described under Es/N0 estimate. So is a walked burst
-whose bank was written by a later pass of its engine before or during the walk, or whose fit has
-fewer than 64 stored symbols. A walked burst's correction parks its report until the walk ends,
-and it does not hold up the results that follow.
+Which bursts are walked. A converged burst is walked when it has 64 data symbols or more and its
+carrier's rate ``k`` is 6 or less. At rate 7 the steps before the result take up the idle
+latency target (Worst case with idle decoders in :doc:`../specification`), so those bursts keep
+the decoder-aided value described under Es/N0 estimate. Every other burst is reported as
+described there. Walks are made one at a time in the order of their results. A walked burst's
+correction parks its report until its walk ends, and the next result of the other engine is not
+held up by it. The next result of the same engine waits until the walk has ended.
 
 ================================  ===================================================
 Cost                              Amount
 ================================  ===================================================
-Symbol store                      16,384 x 18 bits, ``pbd_ram_1r1w``
-Page table                        1,024 x 16 bits, ``pbd_ram_1r1w``
+Symbol store                      2 x 16,384 x 18 bits, ``pbd_ram_1r1w``
 Decoded bits                      2 engines x 2 banks x 50 x 192 bits
 Row positions                     32 x 86 bits
-Walk                              ``min(Nd, 2,048)`` cycles plus about 30, one symbol a cycle
+Walk                              ``min(Nd, 1,024) / 2`` cycles plus about 30
 ================================  ===================================================
 
 Choice of the fit

@@ -184,17 +184,13 @@ package pbd_demap_pkg;
   // Symbol store and the fit over decoded symbols
   localparam int STORE_SYMBOL_W = 9;
   localparam int STORE_ROUND_SHIFT = 6;
-  localparam int STORE_PAGE_W = 6;
-  localparam int STORE_PAGES = 256;
-  localparam int STORE_DEPTH = STORE_PAGES << STORE_PAGE_W;
-  localparam int STORE_LIMIT = 2048;
+  localparam int STORE_LIMIT = 1024;
   localparam int STORE_INDEX_W = $clog2(STORE_LIMIT);
-  localparam int PAGE_SERIAL_W = 16;
-  localparam int FRESH_PAGES = 250;
+  localparam int STORE_READ_LATENCY = 1;
   localparam int FIT_SEGMENT_W = 5;
   localparam int FIT_MINIMUM = 64;
-  localparam int WALK_LIMIT = 4480;
-  localparam int STORE_READ_LATENCY = 2;
+  localparam int FIT_SLOWEST_RATE = 6;
+  localparam int POINT_W = 14;
 
   typedef struct packed {
     logic signed [STORE_SYMBOL_W-1:0] i;
