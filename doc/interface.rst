@@ -944,7 +944,11 @@ Each gate has a number, which selects it in ``DBG_GRANULARITY``, ``DBG_CTRL.STEP
 Signals that answer a transfer already accepted are not gated, because holding them would cut
 that transfer: pool read data, LLR buffer grants, chunk-done and abort notices, LLR buffer
 reads and releases by the engines, payload buffer and context releases, and the burst context
-broadcast of the time plan engine. They drain while the instance stops.
+broadcast of the time plan engine. They drain while the instance stops. The same holds for the
+two streams toward the demapper that have no ready: the row starts that rate recovery sends at
+the end of each buffer setup, and the decoded columns that each engine sends during its final
+pass (see :doc:`units/demap` and :doc:`units/ldpc`). The result that follows an engine's
+columns passes its RESULT gate.
 
 Granularity
 ~~~~~~~~~~~

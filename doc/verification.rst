@@ -296,8 +296,8 @@ Bench                    Tests  What it covers
                                 the combined estimate formed before the engine result and engine
                                 results held while it is formed, reports of tracked bursts
                                 against the spread bound (:doc:`units/demap`)
-``dv/unit/raterec``      10     Rate recovery against py3gpp's rate matcher, buffer ownership,
-                                aborts (:doc:`units/demap`)
+``dv/unit/raterec``      11     Rate recovery against py3gpp's rate matcher, row starts at setup,
+                                buffer ownership, aborts (:doc:`units/demap`)
 ``dv/unit/ldpc``         13     One engine against its fixed-point model, timing at Zc 192
                                 (:doc:`units/ldpc`)
 ``dv/unit/ldpc_slots``   4      The engine with two state slots

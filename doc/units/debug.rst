@@ -183,11 +183,12 @@ between units. The instance counts as stopped after 256 cycles (``QUIET_CYCLES``
 stop is in force, every gate is closed or still offers a beat that its consumer does not take,
 no beat passes any gate, no AXI transaction is in flight, each engine is idle or
 holds a beat at its HARD or RESULT gate, no ungated signal moves (pool read data, LLR
-buffer grants, aborts and chunk-done notices, engine buffer reads and releases, payload buffer
-and context releases, the burst context broadcast, and the AXI read data, write data and write
-responses), and no unit's main state register changes. An engine in mid-decode is the only unit that works for long without any of these signals,
-so it is named on its own. Every other unit finishes its work between two of them in far fewer
-cycles. A gate that offered a beat before the stop cannot close until its consumer takes the
+buffer grants, aborts and chunk-done notices, the row starts of rate recovery, engine buffer
+reads and releases, the engines' decoded columns, payload buffer and context releases, the
+burst context broadcast, and the AXI read data, write data and write responses), and no unit's
+main state register changes. An engine in mid-decode is the only unit that works for long
+without any of these signals, so it is named on its own. Every other unit finishes its work
+between two of them in far fewer cycles. A gate that offered a beat before the stop cannot close until its consumer takes the
 beat, and that consumer may itself wait on a closed gate further on. This happens after a
 single step, because the step gate closes five cycles before the others, so such a gate counts
 as stopped while its beat waits. ``DBG_GATE_STOPPED`` still shows it as open.

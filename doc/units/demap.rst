@@ -1537,6 +1537,7 @@ Port                     Direction  Description
 ``o_chunk_done_*``       out        ``ctx`` pulse when a chunk's LLRs are written
 ``i_llr_*``              in         ``llr_beat_t`` stream from the demapper
 ``o_job_*``              out        ``decode_job_t`` to the decoder scheduler
+``o_start_*``            out        ``raterec_start_t`` pulse at the end of each setup
 ``i_read_*``             in         per engine: buffer and column request
 ``o_read_data``          out        per engine: column word, two cycles after the request
 ``i_release_*``          in         per engine: buffer released
@@ -1555,6 +1556,14 @@ of data symbols ``D``, the filler start ``p0 = K' - 2 Zc`` as column and lane, a
 interleaver row ``i`` its first codeword position: ``q = (i D) mod (Ncb - F)``, plus ``F`` when
 ``q >= p0``, split into column and lane. A setup takes at most ``(1 + 2 Qm) * 17`` cycles plus a
 few.
+
+Once the offsets are known, in the cycle before the grant, rate recovery asserts
+``o_start_valid`` for one cycle. ``o_start`` (``raterec_start_t``) carries the ``ctx`` and the
+context that the writes start from: the buffer, ``Qm``, the shape (``Zc``, whether the code has
+fillers, and the filler start as column and lane) and the first column and lane of every row.
+Rows from ``Qm`` up are zero. The demapper keeps the beat for the fit over decoded symbols. It
+has no ready and is not gated by the debug gates. Every setup sends exactly one, including a
+setup that an abort cuts short and whose grant is therefore suppressed.
 
 Writing a burst
 ~~~~~~~~~~~~~~~
@@ -1716,7 +1725,12 @@ interleaver for three rows itself, after checking that interleaver against py3gp
 The expected buffers come from an index map of the bit selection, which is checked against
 py3gpp's output for every burst. py3gpp's encoder only handles K above 640, so the small lifting
 sizes use random parity bits. Each burst is read back through the engine port, all 50 columns,
-and the job fields and chunk-done count are checked.
+and the job fields and chunk-done count are checked. Each ``o_start`` beat is compared with the
+row starts taken from that index map (the map's entry for bit ``i`` of symbol 0, that is
+e-position ``i D``) and with the first filler position of py3gpp's codeword, or ``K' - 2 Zc``
+for a code without fillers. Every grant must follow exactly one such beat for its ``ctx``,
+naming the granted buffer. Breaking lane bit 0 of row 1 in the beat, on a copy of the RTL, made
+``qpsk_clean`` fail.
 
 ======================  ======================================================================
 Test                    Checks
@@ -1729,9 +1743,11 @@ Test                    Checks
 ``abort``               a burst aborted after two chunks; it never reaches the decoder
 ``reset_mid_burst``     reset after 700 beats, then the whole case again
 ``reset_after_abort``   reset after an abort, then the whole case again
-``abort_sweep``         aborts at each of 140 delays around the grant and 24 around a chunk end
+``abort_sweep``         aborts at each of 140 delays around the grant and 24 around a chunk end,
+                        exactly one ``o_start`` beat for every setup
 ``abort_after_last``    aborts at each of 40 delays after a burst's last beat while its job waits
                         behind another job: never offered, buffer returned
+``no_filler``           a Qm 2 and a Qm 4 burst whose codes have no filler bits
 ======================  ======================================================================
 
 Every rate recovery test ends by requesting all 16 buffers again and checking that a seventeenth

@@ -24,38 +24,60 @@ then works through four phases:
    :doc:`../specification`, and lanes at or above Zc are zero.
    It reads the remaining columns up to rows+9 as well and, against a copy of the loaded
    LLRs, sums the magnitudes of the channel LLRs that disagree with the decisions
-   (``pbd_ldpc_esn0``, described with the Es/N0 estimate in :doc:`demap`).
-4. It sends one result beat with the number of iterations used, the converged flag and
-   that disagreement sum.
+   (``pbd_ldpc_esn0``, described with the Es/N0 estimate in :doc:`demap`). In the same
+   pass it sends every buffer column to the demapper (see Decoded columns below).
+4. It sends one result beat with the number of iterations used, the converged flag, that
+   disagreement sum and the pass number.
 
 The next job is accepted only after the result beat has been taken. ``o_idle`` is
 high exactly when no job is held. The engine decodes all 10*Zc information bits, so
 ``kprime`` is not used. Fillers need no special handling because rate recovery writes
 them as +31.
 
+Decoded columns
+~~~~~~~~~~~~~~~
+
+The demapper fits its Es/N0 estimate to the decoded codeword, so each engine hands over the
+hard decisions of its final pass on ``o_column`` (``decoded_column_t``). There is one beat for
+each buffer column, columns 0 to 49 in order, and codeword columns 0 and 1 are not sent. Bit
+``l`` of a beat is the decision of lane ``l``, 1 for a decoded 1 as in the hard beats, and lanes
+at or above Zc are 0. Buffer columns above rows+7 hold no transmitted bit. The engine sends
+them as zeros after the last decoded column. The port has no ready, because the demapper
+takes every beat, and the debug gates do not stop it.
+
+Every decode makes exactly one such pass, converged or not. A 3-bit pass counter
+(``PASS_W``), cleared by the reset, advances after each pass. Every beat of a pass and the
+result that follows it carry its number in their ``pass`` field. The result is presented no
+earlier than the cycle after the pass's last beat. Because the next job is accepted only after
+the result has been taken, a pass never starts while the previous result waits. The shortest
+gap from a result to the first beat of the next pass in the unit tests was 237 cycles
+(``back_to_back``).
+
 Ports
 -----
 
-==================== ========= =============== ===================================================================================
-Port                 Direction Type            Use
-==================== ========= =============== ===================================================================================
-``i_job_valid``      in        logic           job offered
-``o_job_ready``      out       logic           engine idle and not in reset
-``i_job``            in        engine_job_t    ctx, buffers, zc, ils, rows, iteration limit (1 to 10), early_stop
-``o_read_valid``     out       logic           LLR buffer read request
-``o_read_buffer``    out       llrbuf_t        buffer of the job
-``o_read_column``    out       COLUMN_W bits   buffer column (codeword column minus 2)
-``i_read_data``      in        LLR_WORD_W bits word, exactly two cycles after the request
-``o_release_valid``  out       logic           single-cycle pulse, buffer no longer needed
-``o_release_buffer`` out       llrbuf_t        buffer released
-``o_hard_valid``     out       logic           hard beat valid
-``i_hard_ready``     in        logic           hard beat taken
-``o_hard``           out       hard_beat_t     one information column
-``o_result_valid``   out       logic           result valid
-``i_result_ready``   in        logic           result taken
-``o_result``         out       engine_result_t ctx, payload buffer, iterations used, converged flag, disagreement sum
-``o_idle``           out       logic           no job held
-==================== ========= =============== ===================================================================================
+==================== ========= ================ ===================================================================================
+Port                 Direction Type             Use
+==================== ========= ================ ===================================================================================
+``i_job_valid``      in        logic            job offered
+``o_job_ready``      out       logic            engine idle and not in reset
+``i_job``            in        engine_job_t     ctx, buffers, zc, ils, rows, iteration limit (1 to 10), early_stop
+``o_read_valid``     out       logic            LLR buffer read request
+``o_read_buffer``    out       llrbuf_t         buffer of the job
+``o_read_column``    out       COLUMN_W bits    buffer column (codeword column minus 2)
+``i_read_data``      in        LLR_WORD_W bits  word, exactly two cycles after the request
+``o_release_valid``  out       logic            single-cycle pulse, buffer no longer needed
+``o_release_buffer`` out       llrbuf_t         buffer released
+``o_hard_valid``     out       logic            hard beat valid
+``i_hard_ready``     in        logic            hard beat taken
+``o_hard``           out       hard_beat_t      one information column
+``o_result_valid``   out       logic            result valid
+``i_result_ready``   in        logic            result taken
+``o_result``         out       engine_result_t  ctx, payload buffer, iterations used, converged flag, disagreement sum, pass number
+``o_column_valid``   out       logic            decoded column valid, no ready
+``o_column``         out       decoded_column_t pass number, buffer column and hard decisions of its 192 lanes
+``o_idle``           out       logic            no job held
+==================== ========= ================ ===================================================================================
 
 Every output is driven by a register, and the reset clears every ready and valid register, so
 they are low after the first edge of the unit's reset. A reset drops the job in any phase.
@@ -77,6 +99,11 @@ One iteration                             214            ``zc192_full_rows``
 Final parity check that finds a codeword  68             ``zc192_full_rows``
 Worst-case decode, 10 iterations          2,344          ``zc192_full_rows``
 ========================================= ============== ========================
+
+A job with fewer than 31 rows has more zero columns to send than the disagreement sum takes
+to finish, so its result waits 31 - rows cycles longer (27 at 4 rows, 3 at 28 rows in
+``back_to_back``). From 31 rows on, and at the 42 rows of the worst case, the columns add no
+cycles.
 
 The worst case is a decode whose tenth iteration reaches a codeword without settling in it, so
 the final parity check runs over every row. It takes 2,344 cycles against the 2,400-cycle
@@ -391,9 +418,13 @@ lifted parity-check matrix.
 
 Every job is compared with a NumPy model of the algorithm above
 (``dv/unit/ldpc/ldpc_model.py``): hard bits, iterations and converged flag must match
-exactly. Where py3gpp's floating-point normalized min-sum decoder (scaling 0.75, same
-iteration limit) decodes a frame, the engine must return the transmitted bits, and its
-decode success must agree with the model on every frame.
+exactly. Every decoded-column beat is compared with the model's decisions of that buffer
+column, so each job must send all 50 columns in order with lanes at or above Zc zero. The pass
+numbers must count up from 0 after each reset, and each result must carry the pass of its
+beats and follow the last of them. A beat while no job is held is an error. Where py3gpp's
+floating-point normalized min-sum decoder (scaling 0.75, same iteration limit) decodes a
+frame, the engine must return the transmitted bits, and its decode success must agree with
+the model on every frame.
 
 ======================= ============================================================ ======
 Test                    What it checks                                               Result
@@ -453,6 +484,10 @@ final parity check is now, and they have not been applied to the current RTL. Fo
 They removed the forwarding from the write port, the pending check, the check that a Q word
 was written, and the shift restore after an early stop. The fifth removed the slot stall,
 passed every full-size test and failed two_slots_zc192.
+
+Two faults were applied together to a copy of the current RTL to show that the column checks
+can fail: lane 0 of every column beat flipped, and the result numbered one pass ahead of its
+beats. ``back_to_back`` failed with errors from both checks.
 
 The frame error counts behind the rounding choice come from the model, not the RTL,
 on 60 frames per point at Zc 96 with 10 iterations and early stop. At 1.0 dB and rate

@@ -35,6 +35,8 @@ module pbd_raterec_owner
     output logic                   o_shape_valid,
     output llrbuf_t                o_shape_buffer,
     output buffer_shape_t          o_shape,
+    output logic                   o_start_valid,
+    output raterec_start_t         o_start,
     input  logic                   i_active,
     input  ctx_t                   i_active_ctx,
     input  logic                   i_marker_valid,
@@ -314,6 +316,11 @@ module pbd_raterec_owner
   assign o_shape_valid = (setup_r == SETUP_WRITE) && i_context_ready;
   assign o_shape_buffer = setup_buffer_r;
   assign o_shape = context_r.shape;
+
+  // Announce the row starts once per set-up, aborted or not, a cycle ahead of the grant
+  assign o_start_valid = (setup_r == SETUP_GRANT);
+  assign o_start.ctx = setup_ctx_r;
+  assign o_start.rows = context_r;
 
   // Queue finished bursts for the decoder scheduler
   assign job_push = i_marker_valid && i_marker.burst_end && !i_marker.discard

@@ -6,25 +6,27 @@ module pbd_ldpc
 #(
     parameter int SLOTS = STATE_SLOTS
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_job_valid,
-    output logic                            o_job_ready,
-    input  engine_job_t                     i_job,
-    output logic                            o_read_valid,
-    output llrbuf_t                         o_read_buffer,
-    output logic           [  COLUMN_W-1:0] o_read_column,
-    input  logic           [LLR_WORD_W-1:0] i_read_data,
-    output logic                            o_release_valid,
-    output llrbuf_t                         o_release_buffer,
-    output logic                            o_hard_valid,
-    input  logic                            i_hard_ready,
-    output hard_beat_t                      o_hard,
-    output logic                            o_result_valid,
-    input  logic                            i_result_ready,
-    output engine_result_t                  o_result,
-    output logic                            o_idle,
-    output logic           [           7:0] o_debug_state
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_job_valid,
+    output logic                             o_job_ready,
+    input  engine_job_t                      i_job,
+    output logic                             o_read_valid,
+    output llrbuf_t                          o_read_buffer,
+    output logic            [  COLUMN_W-1:0] o_read_column,
+    input  logic            [LLR_WORD_W-1:0] i_read_data,
+    output logic                             o_release_valid,
+    output llrbuf_t                          o_release_buffer,
+    output logic                             o_hard_valid,
+    input  logic                             i_hard_ready,
+    output hard_beat_t                       o_hard,
+    output logic                             o_result_valid,
+    input  logic                             i_result_ready,
+    output engine_result_t                   o_result,
+    output logic                             o_column_valid,
+    output decoded_column_t                  o_column,
+    output logic                             o_idle,
+    output logic            [           7:0] o_debug_state
 );
 
   localparam int READ_LATENCY = 2;
@@ -107,6 +109,17 @@ module pbd_ldpc
   logic disagreement_done_r;
   logic [DISAGREEMENT_W-1:0] disagreement;
 
+  // Decoded columns
+  logic [PASS_W-1:0] pass_r;
+  logic decoded_beat;
+  logic decoded_end;
+  logic fill_r;
+  logic [COLUMN_W-1:0] fill_column_r;
+  logic last_column;
+  logic columns_sent_r;
+  logic column_valid_r;
+  decoded_column_t column_r;
+
   assign start = i_job_valid && o_job_ready;
   assign hard_accept = o_hard_valid && i_hard_ready;
 
@@ -131,7 +144,7 @@ module pbd_ldpc
       end
       STATE_OUTPUT: begin
         if ((hard_sent_r || (hard_accept && hard_r.last))
-            && (disagreement_done_r || disagreement_done)) begin
+            && (disagreement_done_r || disagreement_done) && columns_sent_r) begin
           state_nxt = STATE_RESULT;
         end
       end
@@ -324,6 +337,61 @@ module pbd_ldpc
       .o_disagreement(disagreement)
   );
 
+  // Send every buffer column of the pass. Columns past the decoded rows hold no transmitted
+  // bit and go out as zeros after the last decoded one, so the result waits for them.
+  assign decoded_beat = decoder_hard_valid && (decoder_hard_column >= COLUMN_W'(2));
+  assign decoded_end = decoder_hard_valid && (decoder_hard_column == hard_last_r);
+  assign last_column = (decoded_beat && decoder_hard_column == COLUMN_W'(BG2_COLUMNS - 1))
+                    || (fill_r && fill_column_r == COLUMN_W'(LLR_COLUMNS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= 1'b0;
+      column_valid_r <= 1'b0;
+      columns_sent_r <= 1'b0;
+    end else begin
+      if (decoded_end && !last_column) begin
+        fill_r <= 1'b1;
+      end else if (last_column) begin
+        fill_r <= 1'b0;
+      end
+      column_valid_r <= decoded_beat || fill_r;
+      if (start) begin
+        columns_sent_r <= 1'b0;
+      end else if (last_column) begin
+        columns_sent_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decoded_end) begin
+      fill_column_r <= hard_last_r - COLUMN_W'(1);
+    end else if (fill_r) begin
+      fill_column_r <= fill_column_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    column_r.pass <= pass_r;
+    if (decoded_beat) begin
+      column_r.column <= decoder_hard_column - COLUMN_W'(2);
+      column_r.bits   <= decoder_hard_bits;
+    end else if (fill_r) begin
+      column_r.column <= fill_column_r;
+      column_r.bits   <= '0;
+    end
+  end
+
+  // Number the passes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_r <= '0;
+    end else if (state_r == STATE_OUTPUT && state_nxt == STATE_RESULT) begin
+      pass_r <= pass_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hard_column_r <= '0;
@@ -394,6 +462,7 @@ module pbd_ldpc
       result_r.iterations <= iterations_r;
       result_r.converged <= converged_r;
       result_r.disagreement <= disagreement;
+      result_r.pass <= pass_r;
     end
   end
 
@@ -408,6 +477,8 @@ module pbd_ldpc
   assign o_hard = hard_r;
   assign o_result_valid = result_valid_r;
   assign o_result = result_r;
+  assign o_column_valid = column_valid_r;
+  assign o_column = column_r;
   assign o_idle = idle_r;
   assign o_debug_state = 8'(state_r);
 
@@ -439,6 +510,37 @@ module pbd_ldpc
   a_read_columns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_read_valid |-> o_read_column < COLUMN_W'(LLR_COLUMNS));
+
+  // Every pass sends the buffer columns in order, all of them before its result
+  logic [COLUMN_W-1:0] next_column_r;
+  logic [  COLUMN_W:0] column_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_column_r  <= '0;
+      column_count_r <= '0;
+    end else begin
+      if (start) column_count_r <= '0;
+      if (o_column_valid) begin
+        next_column_r <= (o_column.column == COLUMN_W'(LLR_COLUMNS - 1)) ? '0
+            : o_column.column + 1'b1;
+        column_count_r <= column_count_r + 1'b1;
+      end
+    end
+  end
+
+  a_column_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_column_valid |-> o_column.column == next_column_r);
+
+  a_columns_before_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_result_valid
+  ) |-> column_count_r == (COLUMN_W + 1)'(LLR_COLUMNS) && !o_column_valid);
+
+  a_column_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_column_valid |-> o_column.pass == pass_r);
 
   a_idle_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

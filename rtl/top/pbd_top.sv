@@ -87,7 +87,7 @@ module pbd_top
 );
 
   localparam int OUTCOME_SOURCES = 4;
-  localparam int UNGATED_STREAMS = 16;
+  localparam int UNGATED_STREAMS = 19;
 
   // Unit resets, one pipeline register each
   logic ingest_rst_n;
@@ -197,6 +197,8 @@ module pbd_top
   ctx_t dp_llr_abort;
   logic rr_chunk_done_valid;
   ctx_t rr_chunk_done;
+  logic rr_start_valid;
+  pbd_demap_pkg::raterec_start_t rr_start;
 
   // Decoding
   logic rr_job_valid;
@@ -218,6 +220,8 @@ module pbd_top
   logic out_result_ready[NUM_ENGINES];
   engine_result_t ldpc_result[NUM_ENGINES];
   logic ldpc_result_taken[NUM_ENGINES];
+  logic ldpc_column_valid[NUM_ENGINES];
+  decoded_column_t ldpc_column[NUM_ENGINES];
   logic demap_result_ready[NUM_ENGINES];
   logic result_ready[NUM_ENGINES];
   logic out_result_valid[NUM_ENGINES];
@@ -740,18 +744,6 @@ module pbd_top
     assign ldpc_result_taken[engine] = ldpc_result_valid_gated[engine] && out_result_ready[engine];
   end
 
-  // Placeholders until rate recovery and the engines drive them
-  logic rr_start_valid;
-  pbd_demap_pkg::raterec_start_t rr_start;
-  logic ldpc_column_valid[NUM_ENGINES];
-  decoded_column_t ldpc_column[NUM_ENGINES];
-  assign rr_start_valid = 1'b0;
-  assign rr_start = '0;
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_column_placeholder
-    assign ldpc_column_valid[engine] = 1'b0;
-    assign ldpc_column[engine] = '0;
-  end
-
   pbd_demap u_demap (
       .i_clk          (i_clk),
       .i_rst_n        (demap_rst_n),
@@ -804,6 +796,8 @@ module pbd_top
       .o_job_valid        (rr_job_valid),
       .i_job_ready        (ds_job_ready_gated),
       .o_job              (rr_job),
+      .o_start_valid      (rr_start_valid),
+      .o_start            (rr_start),
       .i_read_valid       (ldpc_read_valid),
       .i_read_buffer      (ldpc_read_buffer),
       .i_read_column      (ldpc_read_column),
@@ -854,6 +848,8 @@ module pbd_top
         .o_result_valid  (ldpc_result_valid[engine]),
         .i_result_ready  (out_result_ready_gated[engine]),
         .o_result        (ldpc_result[engine]),
+        .o_column_valid  (ldpc_column_valid[engine]),
+        .o_column        (ldpc_column[engine]),
         .o_idle          (unit_idle[11+engine]),
         .o_debug_state   (unit_state[11+engine])
     );
@@ -1928,10 +1924,13 @@ module pbd_top
     rr_llr_grant_valid,
     dp_llr_abort_valid,
     rr_chunk_done_valid,
+    rr_start_valid,
     ldpc_read_valid[0],
     ldpc_read_valid[1],
     ldpc_release_valid[0],
     ldpc_release_valid[1],
+    ldpc_column_valid[0],
+    ldpc_column_valid[1],
     out_paybuf_release_valid,
     out_ctx_release_valid,
     tp_burst_valid,

@@ -95,11 +95,14 @@ def make_job(rng, zc, rows, kprime, snr_db, limit, early_stop, noiseless=False):
 
     # Fixed-point model of the engine
     app = llr.reshape(52, zc)
-    hard, iterations, converged = ldpc_model.decode(app, zc, ils, rows, limit, early_stop, LAYER_ROWS)
+    codeword, iterations, converged = ldpc_model.decode_codeword(app, zc, ils, rows, limit,
+                                                                 early_stop, LAYER_ROWS)
+    hard = codeword[:10]
     model_ok = bool(np.array_equal(hard, truth))
     return dict(zc=zc, ils=ils, rows=rows, kprime=kprime, limit=limit, early_stop=int(early_stop),
-                llr=app, truth=truth, hard=hard, iterations=iterations, converged=int(converged),
-                float_ok=int(float_ok), model_ok=int(model_ok), snr_db=snr_db)
+                llr=app, truth=truth, hard=hard, decoded=codeword[2:], iterations=iterations,
+                converged=int(converged), float_ok=int(float_ok), model_ok=int(model_ok),
+                snr_db=snr_db)
 
 
 def word_hex(values, width):
@@ -132,6 +135,14 @@ def write_case(folder, name, jobs):
                     lanes = np.zeros(LANES, dtype=int)
                     lanes[:job["zc"]] = job[key][column]
                     handle.write(word_hex(lanes, 1) + "\n")
+
+    # Decoded codeword of every buffer column, as the engine sends it to the demapper
+    with open(os.path.join(path, "decoded.hex"), "w") as handle:
+        for job in jobs:
+            for column in range(LLR_COLUMNS):
+                lanes = np.zeros(LANES, dtype=int)
+                lanes[:job["zc"]] = job["decoded"][column]
+                handle.write(word_hex(lanes, 1) + "\n")
     successes = sum(job["model_ok"] for job in jobs)
     floats = sum(job["float_ok"] for job in jobs)
     print(f"prepare: {name}: {len(jobs)} jobs, model decodes {successes}, float decodes {floats}")

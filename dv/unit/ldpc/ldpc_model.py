@@ -33,6 +33,13 @@ def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows, scaling=SC
     Returns (hard bits of the 10 information columns as a (10, zc) array,
     iterations used, converged).
     """
+    hard, iterations, converged = decode_codeword(app_columns, zc, ils, rows, limit, early_stop,
+                                                  layer_rows, scaling)
+    return hard[:INFO_COLUMNS], iterations, converged
+
+
+def decode_codeword(app_columns, zc, ils, rows, limit, early_stop, layer_rows, scaling=SCALING):
+    """Decode one job as decode() does, returning the hard bits of all 52 columns."""
     base = _load_basegraph(ils, 2).astype(int)
     app = np.array(app_columns, dtype=np.int32)
     layers = [row for row in layer_rows if row < rows]
@@ -83,7 +90,7 @@ def decode(app_columns, zc, ils, rows, limit, early_stop, layer_rows, scaling=SC
     if not converged:
         converged = syndrome_zero(app, base, zc, layers, edges)
 
-    hard = (app[:INFO_COLUMNS] < 0).astype(np.uint8)
+    hard = (app < 0).astype(np.uint8)
     return hard, iteration + 1, converged
 
 

@@ -42,6 +42,8 @@ module pbd_ldpc_tb #(
   logic result_valid;
   logic result_ready;
   engine_result_t result;
+  logic column_valid;
+  decoded_column_t column;
   logic idle;
 
   pbd_ldpc #(
@@ -64,6 +66,8 @@ module pbd_ldpc_tb #(
       .o_result_valid  (result_valid),
       .i_result_ready  (result_ready),
       .o_result        (result),
+      .o_column_valid  (column_valid),
+      .o_column        (column),
       .o_idle          (idle)
   );
 
@@ -85,6 +89,7 @@ module pbd_ldpc_tb #(
   logic [LLR_WORD_W-1:0] llr_memory[MAX_JOBS*LLR_COLUMNS];
   logic [LANES-1:0] model_memory[MAX_JOBS*BG2_INFO_COLUMNS];
   logic [LANES-1:0] truth_memory[MAX_JOBS*BG2_INFO_COLUMNS];
+  logic [LANES-1:0] decoded_memory[MAX_JOBS*LLR_COLUMNS];
 
   // LLR buffer model
   logic [LLR_WORD_W-1:0] buffer_memory[NUM_LLR_BUFFERS][LLR_COLUMNS];
@@ -108,6 +113,11 @@ module pbd_ldpc_tb #(
   int decode_cycles[MAX_JOBS];
   int decoded_jobs;
   int converged_jobs;
+  int expected_decoded;
+  int expected_pass;
+  int result_cycle;
+  int pass_gap;
+  int column_beats;
 
   // Clock
   initial begin
@@ -170,6 +180,7 @@ module pbd_ldpc_tb #(
     $readmemh({data_folder, "/llr.hex"}, llr_memory, 0, job_count * LLR_COLUMNS - 1);
     $readmemh({data_folder, "/model.hex"}, model_memory, 0, job_count * BG2_INFO_COLUMNS - 1);
     $readmemh({data_folder, "/truth.hex"}, truth_memory, 0, job_count * BG2_INFO_COLUMNS - 1);
+    $readmemh({data_folder, "/decoded.hex"}, decoded_memory, 0, job_count * LLR_COLUMNS - 1);
     $display("tb: %0d jobs from %s, %0d state slots, hard stall %0d%%, result stall %0d%%",
              job_count, data_folder, SLOTS, hard_stall, result_stall);
   end
@@ -220,8 +231,8 @@ module pbd_ldpc_tb #(
     end
 
     // Check the outputs in every cycle that follows a reset edge
-    if (reset_edge_r
-        && (job_ready || hard_valid || result_valid || read_valid || release_valid)) begin
+    if (reset_edge_r && (job_ready || hard_valid || result_valid || read_valid || release_valid
+        || column_valid)) begin
       $display("ERROR: engine output active after a reset edge at cycle %0d", cycle);
       errors <= errors + 1;
     end
@@ -233,6 +244,9 @@ module pbd_ldpc_tb #(
       job_held <= 1'b0;
       buffer_owned <= '0;
       gap_count <= 0;
+      expected_decoded <= 0;
+      expected_pass <= 0;
+      result_cycle <= -1;
       if (job_held) begin
         next_job <= active_job;
         present_job(active_job);
@@ -248,6 +262,7 @@ module pbd_ldpc_tb #(
         accept_cycle <= cycle;
         release_count <= 0;
         expected_column <= 0;
+        expected_decoded <= 0;
         buffer_owned[job.buffer] <= 1'b1;
         next_job <= next_job + 1;
         gap_count <= job_gap == 0 ? 0 : $urandom_range(job_gap, 0);
@@ -328,6 +343,34 @@ module pbd_ldpc_tb #(
         expected_column <= expected_column + 1;
       end
 
+      // Every buffer column of the decoded codeword goes to the demapper once, in order
+      if (column_valid) begin
+        if (!job_held) begin
+          $display("ERROR: decoded column %0d sent while no job is held at cycle %0d",
+                   column.column, cycle);
+          errors <= errors + 1;
+        end else begin
+          if (int'(column.column) != expected_decoded || int'(column.pass) != expected_pass) begin
+            $display("ERROR: job %0d decoded column %0d pass %0d, expected column %0d pass %0d",
+                     active_job, column.column, column.pass, expected_decoded, expected_pass);
+            errors <= errors + 1;
+          end
+          if (expected_decoded < LLR_COLUMNS
+              && column.bits != decoded_memory[active_job*LLR_COLUMNS+expected_decoded]) begin
+            $display("ERROR: job %0d decoded column %0d differs from the model in %0d bits",
+                     active_job, expected_decoded, $countones(
+                     column.bits ^ decoded_memory[active_job*LLR_COLUMNS+expected_decoded]));
+            errors <= errors + 1;
+          end
+        end
+        if (expected_decoded == 0 && result_cycle >= 0
+            && (pass_gap < 0 || cycle - result_cycle < pass_gap)) begin
+          pass_gap <= cycle - result_cycle;
+        end
+        expected_decoded <= expected_decoded + 1;
+        column_beats <= column_beats + 1;
+      end
+
       // The result closes the job
       if (result_valid && result_ready) begin
         int wrong;
@@ -336,6 +379,14 @@ module pbd_ldpc_tb #(
           wrong +=
               $countones(received_bits[column] ^ truth_memory[active_job*BG2_INFO_COLUMNS+column]);
         end
+        if (expected_decoded != LLR_COLUMNS || column_valid
+            || int'(result.pass) != expected_pass) begin
+          $display("ERROR: job %0d result of pass %0d after %0d decoded columns of pass %0d",
+                   active_job, result.pass, expected_decoded, expected_pass);
+          errors <= errors + 1;
+        end
+        expected_pass <= (expected_pass + 1) % (1 << PASS_W);
+        result_cycle <= cycle;
         if (!job_held || expected_column != BG2_INFO_COLUMNS || result.ctx != CTX_W'(active_job)
             || result.payload_buffer != PAYBUF_W'(active_job % NUM_PAYLOAD_BUFFERS)) begin
           $display("ERROR: job %0d result ctx %0d after %0d hard beats", active_job, result.ctx,
@@ -388,6 +439,11 @@ module pbd_ldpc_tb #(
     buffer_owned = '0;
     decoded_jobs = 0;
     converged_jobs = 0;
+    expected_decoded = 0;
+    expected_pass = 0;
+    result_cycle = -1;
+    pass_gap = -1;
+    column_beats = 0;
     truth_errors = 0;
     hard_ready = 1'b1;
     result_ready = 1'b1;
@@ -409,6 +465,12 @@ module pbd_ldpc_tb #(
       report_timing();
       $display("tb: %0d jobs decoded, %0d converged, %0d information bit errors", decoded_jobs,
                converged_jobs, truth_errors);
+      $display("tb: %0d decoded columns checked, first column of a pass at least %0d cycles after the previous result",
+               column_beats, pass_gap);
+      if (column_beats < decoded_jobs * LLR_COLUMNS) begin
+        $display("ERROR: %0d decoded columns for %0d jobs", column_beats, decoded_jobs);
+        errors++;
+      end
       $display(
           "tb: %0d reads forwarded from the write-back (written 0, 1 and 2 cycles before use: %0d, %0d, %0d)",
           forwarded[1] + forwarded[2] + forwarded[3], forwarded[1], forwarded[2], forwarded[3]);

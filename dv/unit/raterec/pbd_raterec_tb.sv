@@ -26,6 +26,8 @@ module pbd_raterec_tb;
   logic job_valid;
   logic job_ready;
   decode_job_t job;
+  logic start_valid;
+  pbd_demap_pkg::raterec_start_t start;
   logic read_valid[NUM_ENGINES];
   llrbuf_t read_buffer[NUM_ENGINES];
   logic [COLUMN_W-1:0] read_column[NUM_ENGINES];
@@ -54,6 +56,8 @@ module pbd_raterec_tb;
       .o_job_valid        (job_valid),
       .i_job_ready        (job_ready),
       .o_job              (job),
+      .o_start_valid      (start_valid),
+      .o_start            (start),
       .i_read_valid       (read_valid),
       .i_read_buffer      (read_buffer),
       .i_read_column      (read_column),
@@ -90,6 +94,15 @@ module pbd_raterec_tb;
   int held_cycles = 0;
   int first_beat_cycle = -1;
 
+  // Expected set-up beats, from the case file
+  pbd_demap_pkg::raterec_start_t start_expected[NUM_CONTEXTS];
+  bit start_known[NUM_CONTEXTS];
+  int start_count[NUM_CONTEXTS];
+  llrbuf_t start_buffer[NUM_CONTEXTS];
+  pbd_demap_pkg::raterec_start_t short_start;
+  bit short_known = 1'b0;
+  int starts_checked = 0;
+
   // Expected read data, indexed by port and column
   logic signed [LLR_W-1:0] expected[NUM_ENGINES][LLR_COLUMNS][LANES];
   bit pipe_valid[2][NUM_ENGINES];
@@ -119,15 +132,35 @@ module pbd_raterec_tb;
   );
 
   always @(negedge clk) begin
-    if (reset_edge && (llr_ready || grant_valid || job_valid || chunk_done_valid)) begin
+    if (reset_edge && (llr_ready || grant_valid || job_valid || chunk_done_valid || start_valid))
+    begin
       fail("port active after a reset edge");
     end
   end
 
-  // Monitor grants, jobs and chunk completions
+  // Monitor set-up beats, grants, jobs and chunk completions
   always @(posedge clk) begin
     if (rst_n) begin
+      if (start_valid) begin
+        pbd_demap_pkg::raterec_start_t want;
+        want = start_expected[start.ctx];
+        want.rows.buffer = start.rows.buffer;
+        if (!start_known[start.ctx]) begin
+          fail($sformatf("set-up beat for ctx %0d, which has no expected row starts", start.ctx));
+        end else if (start != want) begin
+          fail($sformatf("set-up beat of ctx %0d: %h, expected %h (buffer aside)", start.ctx,
+                         start, want));
+        end
+        start_count[start.ctx] <= start_count[start.ctx] + 1;
+        start_buffer[start.ctx] <= start.rows.buffer;
+        starts_checked <= starts_checked + 1;
+      end
       if (grant_valid) begin
+        if (start_count[grant.ctx] != 1 || start_buffer[grant.ctx] != grant.buffer) begin
+          fail($sformatf("grant of ctx %0d buffer %0d after %0d set-up beats (buffer %0d)",
+                         grant.ctx, grant.buffer, start_count[grant.ctx],
+                         start_buffer[grant.ctx]));
+        end
         if (granted[grant.ctx]) fail($sformatf("second grant for ctx %0d", grant.ctx));
         granted[grant.ctx] <= 1'b1;
         granted_buffer[grant.ctx] <= grant.buffer;
@@ -183,7 +216,42 @@ module pbd_raterec_tb;
       aborted[c] = 1'b0;
       chunks_sent[c] = 0;
       chunks_done[c] = 0;
+      start_known[c] = 1'b0;
+      start_count[c] = 0;
     end
+  endtask
+
+  // Read the expected set-up beat of a burst: filler flag, column and lane, then a column
+  // and lane for each of the four rows
+  task automatic read_start(input int fd, output pbd_demap_pkg::raterec_start_t value);
+    int fields[3+2*QM_MAX];
+    for (int f = 0; f < 3 + 2 * QM_MAX; f++) begin
+      if ($fscanf(fd, " %d", fields[f]) != 1) fail("short row start line");
+    end
+    value = '0;
+    value.rows.shape.has_filler = fields[0][0];
+    value.rows.shape.filler_column = COLUMN_W'(fields[1]);
+    value.rows.shape.filler_lane = ZC_W'(fields[2]);
+    for (int row = 0; row < QM_MAX; row++) begin
+      value.rows.row[row].column = COLUMN_W'(fields[3+2*row]);
+      value.rows.row[row].lane = ZC_W'(fields[4+2*row]);
+    end
+  endtask
+
+  // Expect the set-up beat of a burst just announced
+  task automatic expect_start(input int ctx, input pbd_demap_pkg::raterec_start_t value);
+    start_expected[ctx] = value;
+    start_expected[ctx].ctx = ctx_t'(ctx);
+    start_expected[ctx].rows.qm = code_of[ctx].qm;
+    start_expected[ctx].rows.shape.zc = code_of[ctx].zc;
+    start_known[ctx] = 1'b1;
+    start_count[ctx] = 0;
+  endtask
+
+  // Expect the row starts of the short bursts that the testbench makes itself
+  task automatic expect_short(input int ctx);
+    if (!short_known) fail("the case file gives no row starts for short bursts");
+    expect_start(ctx, short_start);
   endtask
 
   task automatic apply_reset();
@@ -305,6 +373,7 @@ module pbd_raterec_tb;
     for (int delay = 60; delay < 200; delay++) begin
       granted[30] = 1'b0;
       send_burst(30, 2, 96, 900, 60, 4800, 500, 1030, 6, 1000);
+      expect_short(30);
       request_valid = 1'b1;
       request = ctx_t'(30);
       while (!request_ready) @(negedge clk);
@@ -314,6 +383,10 @@ module pbd_raterec_tb;
       send_abort(30);
       repeat (200) @(negedge clk);
       if (granted[30]) grants++;
+      if (start_count[30] != 1) begin
+        fail($sformatf("%0d set-up beats for a set-up aborted %0d cycles after the request",
+                       start_count[30], delay));
+      end
     end
     $display("abort sweep: 140 aborts, %0d after the grant", grants);
     if (grants == 0 || grants == 140) fail("abort sweep missed the grant cycle");
@@ -323,6 +396,7 @@ module pbd_raterec_tb;
       llr_beat_t beat;
       granted[29] = 1'b0;
       send_burst(29, 2, 96, 900, 60, 4800, 500, 1029, 5, 1000);
+      expect_short(29);
       send_request(29);
       beat = '0;
       beat.ctx = ctx_t'(29);
@@ -344,6 +418,7 @@ module pbd_raterec_tb;
     granted[ctx]  = 1'b0;
     job_seen[ctx] = 1'b0;
     send_burst(ctx, 2, 96, 900, 60, 4800, 500, 1000 + ctx, ctx % 8, 1000);
+    expect_short(ctx);
     send_request(ctx);
     beat = '0;
     beat.ctx = ctx_t'(ctx);
@@ -391,6 +466,7 @@ module pbd_raterec_tb;
     for (int c = 16; c < 16 + NUM_LLR_BUFFERS; c++) begin
       granted[c] = 1'b0;
       send_burst(c, 2, 96, 900, 60, 4800, 500, 1000 + c, c % 8, 1000);
+      expect_short(c);
       send_request(c);
     end
     if (request_ready) fail("a seventeenth buffer was offered");
@@ -403,6 +479,7 @@ module pbd_raterec_tb;
     int ctx;
     int fields[10];
     llr_beat_t beat;
+    pbd_demap_pkg::raterec_start_t expected_start;
     interrupted = 1'b0;
     fd = $fopen(case_path, "r");
     if (fd == 0) $fatal(1, "ERROR: cannot open %s", case_path);
@@ -417,6 +494,15 @@ module pbd_raterec_tb;
           for (int f = 0; f < 10; f++) void'($fscanf(fd, " %d", fields[f]));
           send_burst(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6],
                      fields[7], fields[8], fields[9]);
+        end
+        "Q": begin
+          read_start(fd, short_start);
+          short_known = 1'b1;
+        end
+        "S": begin
+          void'($fscanf(fd, " %d", ctx));
+          read_start(fd, expected_start);
+          expect_start(ctx, expected_start);
         end
         "R": begin
           void'($fscanf(fd, " %d", ctx));
@@ -500,7 +586,9 @@ module pbd_raterec_tb;
 
     $display("beats %0d, cycles held by the unit %0d, column reads %0d, lanes %0d", beats_sent,
              held_cycles, reads_checked, lanes_checked);
+    $display("set-up beats checked against the row starts %0d", starts_checked);
     if (reads_checked == 0) fail("no column was checked");
+    if (starts_checked == 0) fail("no set-up beat was checked");
     if (errors != 0) $fatal(1, "ERROR: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -56,6 +56,23 @@ def position_map(p):
     return np.where(q >= start, q + p["filler"], q)
 
 
+def row_starts(p, word):
+    """Expected set-up beat: the filler start and the first position of every row, each as
+    column and lane, from the index map, which is checked against py3gpp's rate matcher."""
+    zc, d = p["zc"], p["data_symbols"]
+    bits = rate_match(word, p)
+    positions = position_map(p)
+    assert np.array_equal(word[positions], bits.reshape(d, p["qm"]).T.reshape(-1)), \
+        "bit selection map disagrees with py3gpp"
+    fillers = np.flatnonzero(word == -1)
+    filler_start = int(fillers[0]) if fillers.size else p["kprime"] - 2 * zc
+    fields = [int(fillers.size > 0), filler_start // zc, filler_start % zc]
+    for row in range(4):
+        first = int(positions[row * d]) if row < p["qm"] else 0
+        fields += [first // zc, first % zc]
+    return " ".join(str(field) for field in fields)
+
+
 def check_interleaver(rng):
     for qm in (2, 4):
         p = code_params(700, 600, qm)
@@ -101,7 +118,10 @@ def columns(p, expected, touched):
 
 def write_case(folder, name, bursts, rng, abort=None, mode_chunks=(40, 300)):
     """bursts: list of (ctx, payload_bits, data_symbols, qm, mode, magnitude)."""
-    lines = []
+    # Row starts of the short bursts that the testbench sends itself (ctx 16 to 31)
+    short = code_params(876, 500, 2)
+    assert (short["kprime"], short["zc"], short["filler"], short["ncb"]) == (900, 96, 60, 4800)
+    lines = [f"Q {row_starts(short, codeword(short, np.random.default_rng(96)))}"]
     plans = []
     for ctx, payload, dsym, qm, mode, magnitude in bursts:
         p = code_params(payload, dsym, qm)
@@ -118,6 +138,7 @@ def write_case(folder, name, bursts, rng, abort=None, mode_chunks=(40, 300)):
               f"E {p['e']} repetition {repeated} mode {mode}")
         lines.append(f"B {ctx} {qm} {p['zc']} {p['kprime']} {p['filler']} {p['ncb']} {dsym} "
                      f"{1000 + ctx} {ctx % 8} {p['e']}")
+        lines.append(f"S {ctx} {row_starts(p, word)}")
         cuts = []
         position = 0
         while position < dsym:
@@ -174,6 +195,8 @@ def main():
                                          (12, 300, 400, 3, "noisy", 10)], rng, mode_chunks=(5, 40))
     write_case(folder, "abort", [(13, 900, 1500, 2, "clean", 12), (14, 1000, 1300, 4, "noisy", 10),
                                  (15, 800, 1100, 2, "clean", 7)], rng, abort=(14, 2))
+    write_case(folder, "no_filler", [(0, 936, 1100, 2, "noisy", 14),
+                                     (8, 1416, 900, 4, "clean", 31)], rng)
 
 
 if __name__ == "__main__":
