@@ -605,69 +605,160 @@ Tracking errors that turn decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With few pilot symbols the phase error that tracking leaves grows over each pilot period, and
-in some bursts it reaches tens of degrees. For 16APSK (outer points 30 degrees apart) and
-8PSK it then moves many symbols across a decision boundary, although the codeword still
-converges. Each such bit adds to the disagreement sum as if noise had turned it, so the
-decoder-aided estimate reads 2 to 5 dB low. A refit over the decided points does not help,
-because the decisions turned by the error break the coherence of each segment's fit. The
-combined estimate does not use the disagreement sum, and its blind part follows the turned
-decisions, so it stays close to the channel's Es/N0. The fall-back to it is what keeps such
-bursts within the spread bound of :doc:`../specification` (Es/N0 estimate spread).
+in some bursts it reaches tens of degrees. For 16APSK (outer points 30 degrees apart), 8PSK and
+at low Es/N0 also QPSK it then moves many symbols across a decision boundary, although the
+codeword still converges. The disagreement sum counts each such bit as if noise had turned it,
+so the decoder-aided value of such a burst reads 2 to 5 dB low.
 
-``decoded_study.py`` (see Refit over decoded symbols) measures this on 16APSK bursts of the
-format with one pilot symbol every 128 data symbols (``--data 226 --uw 64 --pitch 128 --block
-1``, 100 bursts a point, every codeword taken as converged). The table gives the mean error and the 95th percentile of the
-absolute error in dB, and the number of bursts outside the spread bound, for the report as
-built (``aided``), the decoder-aided value without the fall-back (``unbounded``), the refit of
-the QPSK and 8PSK design over decided points with one gain a ring (``decidedring16``) and a
-fit against the sent points, which the design does not have (``sentseg16``).
+The fit over decoded symbols removes this error. Every stored symbol is measured against its
+sent point, and the gain of each segment of 32 data symbols follows the phase error, so a
+turned decision costs no more than its noise. The fall-back to the combined estimate is kept.
+It stays as a guard on the fit, and it keeps the report of a converged burst that is not walked within the
+spread bound of :doc:`../specification` (Es/N0 estimate spread).
+
+``decoded_study.py`` (see Choice of the fit) measures this in formats with a UW of 64 symbols
+and one pilot symbol after every 128 data symbols, every codeword taken as converged. The table
+gives the mean error and the 95th percentile of the absolute error in dB, and the number of
+bursts outside the spread bound (1.99 to 2.14 dB here), for 16APSK bursts of 226 data symbols,
+100 bursts a point:
+
+``decoded_study.py --data 226 --uw 64 --pitch 128 --block 1 --bursts 100 --modulations 16apsk
+--points 6 8 9.3 12 15``
+
+The columns are the report of a converged burst that is not walked (``aided`` in the output),
+the decoder-aided value without the fall-back (``unbounded``), the fit without the fall-back
+(``fitunbounded``) and the report of a walked burst (``fit``). The bound is 1.96 times the
+Cramér-Rao bound over the data symbols with every point known (``stored``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 22 22 22
+   :widths: 10 18 18 18 18 10
 
    * - Es/N0
-     - Report
+     - Not walked
      - Without fall-back
-     - Refit, decided points
-     - Fit, sent points
+     - Fit alone
+     - Walked
+     - Bound
    * - 6 dB
      - -0.09, 1.14, 0
      - -0.64, 2.09, 5
-     - -0.68, 2.09, 4
-     - -0.05, 0.68, 0
+     - -0.04, 0.77, 0
+     - +0.04, 0.82, 0
+     - 0.69
    * - 8 dB
      - -0.14, 1.00, 0
      - -0.64, 2.38, 6
-     - -0.74, 2.38, 7
-     - -0.06, 0.69, 0
+     - -0.05, 0.74, 0
+     - -0.01, 0.74, 0
+     - 0.65
    * - 9.3 dB
      - -0.13, 1.02, 0
      - -0.61, 2.79, 7
-     - -0.71, 2.87, 8
-     - -0.02, 0.64, 0
+     - -0.03, 0.76, 0
+     - -0.00, 0.84, 0
+     - 0.63
    * - 12 dB
      - -0.34, 1.06, 0
      - -0.45, 1.35, 2
-     - -0.52, 1.40, 2
-     - -0.11, 0.56, 0
+     - -0.13, 0.62, 0
+     - -0.13, 0.62, 0
+     - 0.60
    * - 15 dB
      - -0.33, 1.27, 0
      - -0.36, 1.27, 1
-     - -0.31, 1.06, 1
-     - -0.18, 0.66, 0
+     - -0.20, 0.62, 0
+     - -0.20, 0.62, 0
+     - 0.58
 
-In the same format with 273 data symbols (8PSK, 4 to 12 dB) the fall-back brings every burst
-within the bound, against 4 to 7 of 100 outside without it. With 410 data symbols (QPSK, 1 to
-12 dB) one burst of 100 stays outside at 3 dB and one at 6 dB, because the combined estimate
-reads low there too. Only the fit against the sent points keeps every burst of the three
-modulations within the bound.
+The same runs for 8PSK with 273 data symbols at 4 to 12 dB and for QPSK with 410 data symbols
+at 1 to 12 dB (``--data 273 --modulations 8psk --points 4 5 6 7 8 9 10 11 12`` and ``--data 410
+--modulations qpsk --points 1 2 3 4 5 6 7 8 9 10 11 12``, with the other options as above) give
+the same picture. A walked burst lies within the spread bound at every point, with a mean error
+of -0.10 to +0.04 dB (8PSK) and -0.12 to +0.01 dB (QPSK) and a 95th percentile of 0.52 to
+0.86 dB and 0.43 to 0.69 dB. Without the fall-back the decoder-aided value leaves up to 11 of 100
+8PSK bursts and up to 29 QPSK bursts outside the bound. With it, every 8PSK burst lies within
+the bound, but a QPSK burst that is not walked still falls outside at 3 to 7 dB (1 to 3 of 100
+a point), because the combined estimate reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
 
-In the unit testbench ``one_pilot_16apsk`` sends 144 such bursts at 8, 9.3 and 12 dB through
-the datapath and tracking models. Every one decodes in the engine's model, and every report
-lies within the spread bound, the closest 0.37 dB inside it. The margin of 1 dB keeps the fall-back rare in the default
-format, where the combined estimate is noisier than the decoder-aided one. It changes the
-figures of Accuracy below only at 0 to 5 dB.
+The accuracy target applies from 1,000 symbols. With 1,000 data symbols in the same pilot
+pattern, 200 bursts a point (``--data 1000 --uw 64 --pitch 128 --block 1 --bursts 200``), a
+walked burst meets both statistics at every point measured, and no report of it leaves the
+spread bound. The report of a converged burst that is not walked misses the 95th percentile at
+every point and the mean at QPSK 3 dB. The combined estimate, which a burst that does not
+converge reports, misses the 95th percentile at every point. At QPSK 3 dB, 8PSK 5 dB and 16APSK
+9 dB 1.96 times its own bound (UW and pilots known) reaches the target (0.50 to 0.52 dB), but
+not at the other points (0.28 to 0.39 dB). The bound in the table is that of the fit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 10
+
+   * - Point
+     - Not walked
+     - Walked
+     - Combined
+     - Bound
+   * - QPSK 3 dB
+     - -0.52, 1.41, 7
+     - -0.02, 0.39, 0
+     - -0.34, 1.30, 3
+     - 0.38
+   * - QPSK 6 dB
+     - -0.22, 0.72, 3
+     - -0.03, 0.36, 0
+     - -0.17, 0.72, 3
+     - 0.33
+   * - 8PSK 5 dB
+     - -0.29, 0.82, 0
+     - -0.02, 0.36, 0
+     - +0.01, 0.56, 0
+     - 0.34
+   * - 8PSK 8 dB
+     - -0.42, 0.99, 1
+     - -0.05, 0.35, 0
+     - -0.14, 0.53, 0
+     - 0.31
+   * - 8PSK 12 dB
+     - -0.17, 0.52, 0
+     - -0.09, 0.40, 0
+     - -0.14, 0.54, 0
+     - 0.29
+   * - 16APSK 9 dB
+     - -0.34, 0.81, 0
+     - -0.07, 0.33, 0
+     - -0.04, 0.58, 0
+     - 0.30
+   * - 16APSK 12 dB
+     - -0.40, 0.92, 2
+     - -0.11, 0.38, 0
+     - -0.20, 0.71, 0
+     - 0.29
+   * - 16APSK 15 dB
+     - -0.29, 0.77, 2
+     - -0.18, 0.45, 0
+     - -0.23, 0.63, 0
+     - 0.28
+
+The combined estimate reads low in this format because the phase error between the single
+pilots is large for a correlation over the whole burst, and its blind part counts that error as
+noise. A single gain fitted over the whole burst to the sent points (``refit0``) reads 0.75 dB
+low at QPSK 3 dB and 0.28 dB low at 8PSK 8 dB. Note that the study takes every codeword as
+converged, also in bursts in which tracking left such an error, so it does not say how many of
+these bursts would decode.
+
+In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3
+and 12 dB through the datapath and tracking models. Every one decodes in the engine's model, and
+every report of the RTL lies within the spread bound, the closest 0.37 dB inside it. These
+reports are decoder-aided values with the fall-back, because the RTL does not walk yet (see
+Limitations).
+
+Where the fall-back acts on a walked burst, it replaces the fit by a noisier value. In the
+226- and 273-symbol formats it acts in up to 6 of 100 bursts at the lowest points and raises the
+95th percentile by up to 0.11 dB (8PSK 5 dB, 0.61 to 0.72 dB), and it acts in 2 QPSK bursts at
+1 dB. The sweep format is given under Choice of the fit. In no burst of these runs does the
+fall-back bring a walked report back within the spread bound, because the fit alone never
+leaves it.
 
 Fit over decoded symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,166 +853,179 @@ Choice of the fit
 a UW of 128 symbols, 4 pilots after every 200 data symbols, random bits, frequency within ±2 %
 of the symbol rate, timing and phase drawn as in ``make loss``) through the datapath, tracking
 and 16APSK loop models with the reset gains (Gardner 16, 16APSK loop 32) and through the
-demapper model, and takes every codeword as converged with its sent bits. The table gives the
-mean error and the 95th percentile of the absolute error in dB, over 200 bursts a point
-(``decoded_study.py --bursts 200 --known-lengths 0 24``), for the present decoder-aided value
-without its fall-back (now, ``unbounded`` in the output) and for the planned refit. The bound is 1.96 times the Cramér-Rao bound with every
-symbol known.
+demapper model, and takes every codeword as converged with its sent bits. The ``fit`` column
+of its output is the report of a walked burst. It applies the formula of Ratio (see Fit over
+decoded symbols) in floating point to the data symbols as the symbol store rounds them, over the
+first 2,048 in segments of 32 with one gain a ring for 16APSK, and then the fall-back to the
+combined estimate at 1 dB. A burst of fewer than 64 data symbols keeps the decoder-aided report.
+
+The table gives the mean error and the 95th percentile of the absolute error in dB over 200
+bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a converged burst
+that is not walked (``aided`` in the output) and for a walked burst (``fit``). The bound is 1.96
+times the Cramér-Rao bound over the 1,000 data symbols with every point known (``stored``).
 
 .. list-table::
    :header-rows: 1
    :widths: 10 13 13 13 13 13 13 12
 
    * - Es/N0
-     - QPSK now
-     - QPSK refit
-     - 8PSK now
-     - 8PSK refit
-     - 16APSK now
-     - 16APSK refit
+     - QPSK not walked
+     - QPSK walked
+     - 8PSK not walked
+     - 8PSK walked
+     - 16APSK not walked
+     - 16APSK walked
      - Bound
    * - 0 dB
-     - -0.29, 0.97
-     - -0.06, 0.50
-     - -0.34, 1.06
-     - -0.03, 0.44
-     - -0.38, 1.22
-     - -0.04, 0.47
-     - 0.44
+     - -0.19, 0.86
+     - -0.04, 0.60
+     - -0.14, 0.91
+     - -0.01, 0.56
+     - -0.16, 0.79
+     - -0.02, 0.58
+     - 0.47
    * - 1 dB
      - -0.19, 0.85
-     - -0.03, 0.43
-     - -0.23, 0.79
-     - -0.03, 0.40
-     - -0.27, 0.93
-     - -0.01, 0.38
-     - 0.40
+     - -0.02, 0.45
+     - -0.17, 0.71
+     - -0.02, 0.44
+     - -0.14, 0.77
+     - +0.01, 0.46
+     - 0.43
    * - 2 dB
-     - -0.16, 0.53
-     - -0.01, 0.36
-     - -0.23, 0.87
-     - -0.02, 0.39
-     - -0.25, 0.90
-     - -0.02, 0.38
-     - 0.38
+     - -0.14, 0.53
+     - -0.01, 0.40
+     - -0.16, 0.72
+     - -0.02, 0.44
+     - -0.16, 0.80
+     - -0.02, 0.43
+     - 0.40
    * - 3 dB
      - -0.10, 0.47
-     - -0.00, 0.39
-     - -0.22, 0.77
-     - -0.01, 0.36
-     - -0.19, 0.64
-     - -0.01, 0.37
-     - 0.36
+     - -0.01, 0.38
+     - -0.18, 0.59
+     - -0.02, 0.38
+     - -0.14, 0.57
+     - -0.00, 0.43
+     - 0.38
    * - 4 dB
      - -0.08, 0.47
-     - -0.02, 0.31
-     - -0.22, 0.61
-     - -0.03, 0.35
-     - -0.20, 0.76
-     - -0.05, 0.37
-     - 0.34
+     - -0.02, 0.34
+     - -0.21, 0.61
+     - -0.03, 0.34
+     - -0.18, 0.70
+     - -0.04, 0.43
+     - 0.36
    * - 5 dB
      - -0.07, 0.41
-     - -0.04, 0.32
+     - -0.04, 0.35
      - -0.18, 0.57
-     - -0.04, 0.34
-     - -0.20, 0.70
-     - -0.05, 0.38
-     - 0.32
+     - -0.04, 0.37
+     - -0.19, 0.70
+     - -0.05, 0.40
+     - 0.34
    * - 6 dB
      - -0.04, 0.41
-     - -0.04, 0.34
+     - -0.03, 0.38
      - -0.13, 0.49
-     - -0.01, 0.33
-     - -0.15, 0.61
-     - -0.05, 0.31
-     - 0.31
+     - -0.01, 0.32
+     - -0.13, 0.61
+     - -0.04, 0.33
+     - 0.33
    * - 7 dB
      - -0.04, 0.34
-     - -0.04, 0.32
+     - -0.04, 0.35
      - -0.17, 0.54
-     - -0.04, 0.29
+     - -0.04, 0.34
      - -0.12, 0.48
-     - -0.01, 0.31
-     - 0.30
+     - -0.01, 0.35
+     - 0.32
    * - 8 dB
      - -0.04, 0.34
-     - -0.05, 0.32
+     - -0.05, 0.34
      - -0.14, 0.48
-     - -0.04, 0.31
+     - -0.03, 0.31
      - -0.17, 0.58
-     - -0.04, 0.30
-     - 0.29
+     - -0.04, 0.33
+     - 0.31
    * - 9 dB
      - -0.06, 0.34
-     - -0.07, 0.32
+     - -0.07, 0.33
      - -0.12, 0.47
-     - -0.05, 0.31
+     - -0.04, 0.33
      - -0.17, 0.52
      - -0.06, 0.34
-     - 0.28
+     - 0.30
    * - 10 dB
      - -0.06, 0.34
      - -0.07, 0.30
      - -0.10, 0.35
-     - -0.05, 0.27
+     - -0.05, 0.26
      - -0.12, 0.47
      - -0.04, 0.32
-     - 0.28
+     - 0.29
    * - 11 dB
      - -0.07, 0.35
-     - -0.07, 0.33
+     - -0.07, 0.37
      - -0.12, 0.40
-     - -0.08, 0.34
+     - -0.08, 0.36
      - -0.16, 0.47
-     - -0.07, 0.35
-     - 0.27
+     - -0.07, 0.36
+     - 0.29
    * - 12 dB
      - -0.07, 0.34
      - -0.08, 0.35
      - -0.11, 0.40
-     - -0.10, 0.35
+     - -0.09, 0.36
      - -0.16, 0.49
      - -0.11, 0.37
-     - 0.27
+     - 0.29
    * - 13 dB
      - -0.10, 0.41
-     - -0.11, 0.37
+     - -0.10, 0.39
      - -0.12, 0.42
-     - -0.13, 0.37
+     - -0.11, 0.38
      - -0.09, 0.39
-     - -0.07, 0.34
-     - 0.26
+     - -0.06, 0.34
+     - 0.28
    * - 14 dB
      - -0.14, 0.41
-     - -0.15, 0.44
+     - -0.14, 0.40
      - -0.15, 0.48
      - -0.15, 0.46
      - -0.15, 0.46
-     - -0.14, 0.45
-     - 0.26
+     - -0.14, 0.48
+     - 0.28
    * - 15 dB
      - -0.17, 0.47
-     - -0.19, 0.48
+     - -0.18, 0.48
      - -0.17, 0.48
-     - -0.17, 0.49
+     - -0.16, 0.46
      - -0.16, 0.47
-     - -0.17, 0.46
-     - 0.26
+     - -0.16, 0.45
+     - 0.28
 
-The study reproduces the misses of the top level in the decoder-aided estimate. The refit meets
-both statistics at every point of 8PSK and 16APSK and of QPSK from 1 dB, and QPSK at 0 dB lies
-on the edge (0.50 dB against a bound of 0.44 dB). From 13 dB every estimate reads 0.07 to
-0.19 dB low, including the refit and a fit over the whole burst, and the 95th percentile rises
-to 0.45 to 0.49 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
+A walked burst meets both statistics at every point at which the decoder-aided estimate is
+judged (see Accuracy), except QPSK at 0 dB (0.60 dB). The fit uses only the data symbols, 87 %
+of the symbols of this format, so 1.96 times its bound there is 0.47 dB, and the fit alone
+reaches 0.54 dB (``fitunbounded``). The fall-back adds the rest. It acts in 3 bursts of 200
+there, and the combined estimate that it reports has a 95th percentile of 0.86 dB. At 8PSK and
+16APSK 0 dB, which are not judged, the walked burst reaches 0.56 and 0.58 dB. The fall-back acts
+only from 0 to 3 dB, in at most 4 bursts of 200 a point.
+
+From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.06 to 0.18 dB, within
+0.03 dB of a fit over the whole burst (``refit0``), and the 95th percentile of the walked burst
+rises to 0.40 to 0.48 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
 remove, but the floor of the symbols that the datapath delivers (see 16APSK loss study), so it
-is left to the datapath. With 42 bursts a point, as in ``make long``, the 95th percentile of a
-point whose study figure lies within about 0.05 dB of the target can still miss.
+is left to the datapath. With
+42 bursts a point, as in ``make long``, the 95th percentile of a point whose study figure lies
+within about 0.05 dB of the target can still miss.
 
-Segments of 16, 32 and 64 data symbols give figures within 0.04 dB of each other at every
-point, also at 0 dB, where the fits' own error is largest (QPSK 0.53, 0.50 and 0.49 dB). The
-fit's error therefore stays well inside the margin at every length that follows the tracking
-error, and the early estimate is not needed to choose the length. One length of 32 is planned.
+Segments of 16, 32 and 64 data symbols (``sentseg16`` to ``sentseg64``) give figures within
+0.04 dB of each other at every point, also at 0 dB, where the fits' own error is largest (QPSK
+0.53, 0.50 and 0.49 dB). The fit's error therefore stays well inside the margin at every length
+that follows the tracking error, and the early estimate is not needed to choose the length. The
+design uses 32.
 
 The fit needs the received value of every symbol whose decision was wrong. A refit that keeps
 the per-segment correlation against the decisions and corrects its real part by the segment's
@@ -934,7 +1038,7 @@ not hold. The design therefore stores the symbols.
 Bursts whose codeword does not converge keep the combined estimate. Refitting its known-symbol
 part over the whole burst or over segments of 24 known symbols changes the 95th percentile by
 at most 0.04 dB at the points where the bound allows the target (QPSK 3 dB 0.54 and 0.55 dB
-against 0.53 dB, 8PSK 6 dB 0.40 and 0.40 dB against 0.39 dB), so that refit is not planned. The
+against 0.53 dB, 8PSK 6 dB 0.40 and 0.40 dB against 0.39 dB), so that refit is not made. The
 table gives the combined estimate as built on the same tracked bursts, and 1.96 times the
 Cramér-Rao bound with only the UW and pilot symbols known. The bound exceeds the target at QPSK
 0 to 2 dB, 8PSK 0 to 4 dB and 16APSK 0 to 8 dB. Of the other points, only QPSK at 3 dB misses
@@ -1860,7 +1964,7 @@ Limitations
   Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
   not change decisions.
 * The refit over decoded symbols, which the tracked symbols of the top level need at low and
-  middle Es/N0, is specified but not built (see Refit over decoded symbols).
+  middle Es/N0, is specified but not built (see Fit over decoded symbols).
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is

@@ -22,6 +22,10 @@ RATIO = 11674
 DD_GAIN = 32
 MODULATIONS = {"qpsk": (0, "QPSK", 2), "8psk": (1, "8PSK", 3), "16apsk": (2, "16APSK", 4)}
 LENGTHS = (16, 32, 64, 128, 0)
+STORED_SYMBOLS = 2048
+FIT_SEGMENT = 32
+FIT_MINIMUM = 64
+FALLBACK_MARGIN = 1.0
 
 
 def known_fit(received, sent, length, rings):
@@ -72,33 +76,32 @@ def segment_ratio(received, points, segment, correction, groups):
     return 10 * math.log10(signal / (len(received) * noise))
 
 
-def decided_refit(received, decided, share, length, rings):
-    """Es/N0 from one complex gain a segment of length data symbols fitted to the decided points
-    (with rings, one gain to each ring of the segment), the signal scaled by the square of the
-    correlation share that the disagreement leaves, as the design refits QPSK and 8PSK."""
-    count = len(received)
-    segment = np.arange(count) // length
-    groups = (np.abs(decided) > 1).astype(int) if rings else np.zeros(count, int)
-    fitted = 0.0
-    fits = 0
-    for group in np.unique(groups):
-        mask = groups == group
-        total = segment[-1] + 1
-        term = received[mask] * np.conj(decided[mask])
-        correlation = np.bincount(segment[mask], term.real, total) + 1j * np.bincount(
-            segment[mask], term.imag, total)
-        weight = np.bincount(segment[mask], np.abs(decided[mask]) ** 2, total)
-        used = weight > 0
-        fitted += float((np.abs(correlation[used]) ** 2 / weight[used]).sum())
-        fits += int(used.sum())
+def decoded_fit(tracked, kinds, symbols, rings):
+    """Es/N0 of the fit over the stored data symbols against their sent points, as the walk forms
+    it, in floating point after the store's rounding (None below the shortest fitted burst)."""
+    data = tracked[kinds == 1][:STORED_SYMBOLS]
+    count = len(data)
+    if count < FIT_MINIMUM:
+        return None
+    stored = np.clip((data + 32) >> 6, -255, 255)
+    received = stored[:, 0] + 1j * stored[:, 1]
+    sent = symbols[:count]
+    groups = (np.abs(sent) > 1).astype(int) if rings else np.zeros(count, int)
+    index = 2 * (np.arange(count) // FIT_SEGMENT) + groups
+    term = received * np.conj(sent / np.abs(sent))
+    total = int(index.max()) + 1
+    correlation = np.bincount(index, term.real, total) + 1j * np.bincount(index, term.imag, total)
+    number = np.bincount(index, minlength=total)
+    used = number > 0
+    fitted = float((np.abs(correlation[used]) ** 2 / number[used]).sum())
+    fits = int(used.sum())
     power = float((np.abs(received) ** 2).sum())
-    noise = (power - fitted) * count / (count - fits)
-    signal = max(max(power - noise, 1e-12) * (1 - share) ** 2, 1e-12)
-    return 10 * math.log10(signal / max(power - signal, 1e-12))
+    signal = max(count * fitted - fits * power, 1e-12)
+    return 10 * math.log10(signal / (count * (power - fitted)))
 
 
 def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, known_lengths):
-    """Reports of one burst, old and refitted over the known symbols."""
+    """Reports of one burst, as built and refitted over the known symbols."""
     rng = np.random.default_rng(seed)
     labels = modem.default_apsk_labels()
     bits = rng.integers(0, 2, data_symbols * bits_per_symbol)
@@ -131,6 +134,14 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
                   combined=demapper.esn0() / 256,
                   blind=demapper.blind_esn0() / 256)
 
+    # Fit the stored data symbols to their sent points and fall back as the design does
+    walked = decoded_fit(tracked, kinds, symbols, modulation == 2)
+    fallback = walked is not None and walked + FALLBACK_MARGIN < result["combined"]
+    if walked is None:
+        result.update(fit=result["aided"], fitunbounded=result["unbounded"])
+    else:
+        result.update(fit=result["combined"] if fallback else walked, fitunbounded=walked)
+
     # Refit over every symbol, all of them known once the codeword converged
     sent = np.full(len(kinds), (1 + 1j) / math.sqrt(2))
     for n in range(apsk_study.UW_LENGTH):
@@ -149,14 +160,6 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
     decided = points[np.argmin(np.abs(received[:, None] - points[None, :]), axis=1)]
     reference = np.where(kinds == 1, decided, sent)
     data_before = np.concatenate([[0], np.cumsum(kinds == 1)[:-1]])
-    delta = demapper.correction(disagreement)
-    share = min(delta / max(demapper.correlation, 1), 1.0)
-    data = kinds == 1
-    for length in (16, 32):
-        result[f"decided{length}"] = decided_refit(received[data], decided[data], share, length, False)
-        if modulation == 2:
-            result[f"decidedring{length}"] = decided_refit(received[data], decided[data], share, length,
-                                                           True)
     for length in (16, 32, 64):
         segment = data_before // length
         result[f"llr{length}"] = segment_ratio(received, reference, segment, correction,
@@ -175,22 +178,26 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
         known_q88 = int(round(known_db * 256))
         result[f"combined{length}"] = demap_model.combine(
             demapper.blind_esn0(), known_q88, demapper.data_count, demapper.known_count, modulation) / 256
-    return result
+    return result, fallback
 
 
 def run_point(arguments):
     label, esn0_db, bursts, seed, data_symbols, known_lengths, layout = arguments
     apsk_study.UW_LENGTH, apsk_study.PILOT_PITCH, apsk_study.PILOT_LENGTH = layout
     modulation, name, bits_per_symbol = MODULATIONS[label]
-    rows = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
-                      data_symbols, known_lengths) for k in range(bursts)]
+    reports = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
+                        data_symbols, known_lengths) for k in range(bursts)]
+    rows = [row for row, _ in reports]
+    fallbacks = sum(fallback for _, fallback in reports)
     points = modem.constellation(name, RATIO, modem.default_apsk_labels())[0]
     bound_rng = np.random.default_rng([seed, modulation, int(esn0_db * 10)])
     known = apsk_study.UW_LENGTH + apsk_study.PILOT_LENGTH * -(-data_symbols // apsk_study.PILOT_PITCH)
     bounds = (1.96 * esn0_study.crb_db(points, esn0_db, 0, data_symbols + known, bound_rng),
-              1.96 * esn0_study.crb_db(points, esn0_db, data_symbols, known, bound_rng))
+              1.96 * esn0_study.crb_db(points, esn0_db, data_symbols, known, bound_rng),
+              1.96 * esn0_study.crb_db(points, esn0_db, 0, min(data_symbols, STORED_SYMBOLS), bound_rng))
     tolerance = esn0.sanity_tolerance_db(data_symbols, esn0_db, name, RATIO)
-    return label, esn0_db, {key: np.array([row[key] for row in rows]) for key in rows[0]}, bounds, tolerance
+    results = {key: np.array([row[key] for row in rows]) for key in rows[0]}
+    return label, esn0_db, results, bounds, tolerance, fallbacks
 
 
 def statistics(values, truth):
@@ -220,25 +227,27 @@ def main():
           f"Gardner {apsk_study.GARDNER_GAIN}, 16APSK loop {DD_GAIN}", flush=True)
     print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; aided: "
           "the decoder-aided report, unbounded: the same without the fall-back to the combined estimate; "
+          "fit: the report of the fit over decoded symbols as built, fitunbounded: the same fit without "
+          "the fall-back; "
           "refitN: gains fitted to the sent points over segments of N symbols in arrival order (0: whole "
           "burst); sentsegN: the same over segments of N data symbols, known symbols joining the open "
-          "segment; decidedN and decidedringN: the design's refit of QPSK and 8PSK over segments of N data "
-          "symbols against the decided points, for 16APSK also with one gain a ring; llrN: those segments against the decided points, the real part corrected by the "
+          "segment; llrN: those segments against the decided points, the real part corrected by the "
           "segment's disagreement; combinedN: combined estimate with its known part refitted over N "
-          "known symbols; bound: 1.96 times the Cramer-Rao bound with every symbol known (decoded) and "
-          "with only the UW and pilots known (not decoded)", flush=True)
+          "known symbols; bound: 1.96 times the Cramer-Rao bound with every symbol known (decoded), "
+          "with only the UW and pilots known (not decoded) and over the stored data symbols alone, all "
+          "known (stored)", flush=True)
     layout = (args.uw, args.pitch, args.block)
     work = [(label, esn0_db, args.bursts, args.seed, args.data, args.known_lengths, layout)
             for label in args.modulations for esn0_db in args.points]
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for label, esn0_db, result, bounds, tolerance in pool.map(run_point, work):
+        for label, esn0_db, result, bounds, tolerance, fallbacks in pool.map(run_point, work):
             row = "  ".join(f"{key} {statistics(values, esn0_db)}" for key, values in result.items())
             print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  {row}  bound decoded {bounds[0]:.2f} "
-                  f"not decoded {bounds[1]:.2f}", flush=True)
+                  f"not decoded {bounds[1]:.2f} stored {bounds[2]:.2f}", flush=True)
             outside = "  ".join(f"{key} {int(np.sum(np.abs(values - esn0_db) > tolerance))}"
                                 for key, values in result.items())
             print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  bursts more than {tolerance:.2f} dB "
-                  f"off: {outside}", flush=True)
+                  f"off: {outside}  fit reports falling back {fallbacks}", flush=True)
 
 
 if __name__ == "__main__":
