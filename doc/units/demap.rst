@@ -823,9 +823,9 @@ The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose d
 ``N (P - F)``, and reduces each to a 32-bit mantissa with its leading one at bit 31 and an
 exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
 table, which is the identity, and the conversion limits the noise to at least one unit. The
-fall-back to the combined estimate applies to the result as to every decoder-aided report, so a
-codeword that converged to a wrong word, whose fit reads far too low, still reports a value
-within the spread bound.
+result is reported as it is. The fall-back to the combined estimate is not applied, because the
+fit does not take turned decisions as noise and the fall-back would only add the combined
+estimate's spread (see Tracking errors that turn decisions).
 
 Which bursts are walked. A converged burst is walked when it has 64 data symbols or more and its
 carrier's rate ``k`` is 6 or less. At rate 7 the steps before the result take up the idle
