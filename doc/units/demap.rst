@@ -605,99 +605,192 @@ Tracking errors that turn decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With few pilot symbols the phase error that tracking leaves grows over each pilot period, and
-in some bursts it reaches tens of degrees. For 16APSK (outer points 30 degrees apart) and
-8PSK it then moves many symbols across a decision boundary, although the codeword still
-converges. Each such bit adds to the disagreement sum as if noise had turned it, so the
-decoder-aided estimate reads 2 to 5 dB low. A refit over the decided points does not help,
-because the decisions turned by the error break the coherence of each segment's fit. The
-combined estimate does not use the disagreement sum, and its blind part follows the turned
-decisions, so it stays close to the channel's Es/N0. The fall-back to it is what keeps such
-bursts within the spread bound of :doc:`../specification` (Es/N0 estimate spread).
+in some bursts it reaches tens of degrees. For 16APSK (outer points 30 degrees apart), 8PSK and
+at low Es/N0 also QPSK it then moves many symbols across a decision boundary, although the
+codeword still converges. The disagreement sum counts each such bit as if noise had turned it,
+so the decoder-aided value of such a burst reads 2 to 5 dB low.
 
-``decoded_study.py`` (see Refit over decoded symbols) measures this on 16APSK bursts of the
-format with one pilot symbol every 128 data symbols (``--data 226 --uw 64 --pitch 128 --block
-1``, 100 bursts a point, every codeword taken as converged). The table gives the mean error and the 95th percentile of the
-absolute error in dB, and the number of bursts outside the spread bound, for the report as
-built (``aided``), the decoder-aided value without the fall-back (``unbounded``), the refit of
-the QPSK and 8PSK design over decided points with one gain a ring (``decidedring16``) and a
-fit against the sent points, which the design does not have (``sentseg16``).
+The fit over decoded symbols removes this error. Every stored symbol is measured against its
+sent point, and the gain of each segment of 32 data symbols follows the phase error, so a
+turned decision costs no more than its noise. The fall-back to the combined estimate is kept.
+It stays as a guard on the fit, and it keeps the report of a converged burst that is not walked within the
+spread bound of :doc:`../specification` (Es/N0 estimate spread).
+
+``decoded_study.py`` (see Choice of the fit) measures this in formats with a UW of 64 symbols
+and one pilot symbol after every 128 data symbols, every codeword taken as converged. The table
+gives the mean error and the 95th percentile of the absolute error in dB, and the number of
+bursts outside the spread bound (1.99 to 2.14 dB here), for 16APSK bursts of 226 data symbols,
+100 bursts a point:
+
+``decoded_study.py --data 226 --uw 64 --pitch 128 --block 1 --bursts 100 --modulations 16apsk
+--points 6 8 9.3 12 15``
+
+The columns are the report of a converged burst that is not walked (``aided`` in the output),
+the decoder-aided value without the fall-back (``unbounded``), the fit without the fall-back
+(``fitunbounded``) and the report of a walked burst (``fit``). The bound is 1.96 times the
+Cramér-Rao bound over the data symbols with every point known (``stored``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 22 22 22 22
+   :widths: 10 18 18 18 18 10
 
    * - Es/N0
-     - Report
+     - Not walked
      - Without fall-back
-     - Refit, decided points
-     - Fit, sent points
+     - Fit alone
+     - Walked
+     - Bound
    * - 6 dB
      - -0.09, 1.14, 0
      - -0.64, 2.09, 5
-     - -0.68, 2.09, 4
-     - -0.05, 0.68, 0
+     - -0.04, 0.77, 0
+     - +0.04, 0.82, 0
+     - 0.69
    * - 8 dB
      - -0.14, 1.00, 0
      - -0.64, 2.38, 6
-     - -0.74, 2.38, 7
-     - -0.06, 0.69, 0
+     - -0.05, 0.74, 0
+     - -0.01, 0.74, 0
+     - 0.65
    * - 9.3 dB
      - -0.13, 1.02, 0
      - -0.61, 2.79, 7
-     - -0.71, 2.87, 8
-     - -0.02, 0.64, 0
+     - -0.03, 0.76, 0
+     - -0.00, 0.84, 0
+     - 0.63
    * - 12 dB
      - -0.34, 1.06, 0
      - -0.45, 1.35, 2
-     - -0.52, 1.40, 2
-     - -0.11, 0.56, 0
+     - -0.13, 0.62, 0
+     - -0.13, 0.62, 0
+     - 0.60
    * - 15 dB
      - -0.33, 1.27, 0
      - -0.36, 1.27, 1
-     - -0.31, 1.06, 1
-     - -0.18, 0.66, 0
+     - -0.20, 0.62, 0
+     - -0.20, 0.62, 0
+     - 0.58
 
-In the same format with 273 data symbols (8PSK, 4 to 12 dB) the fall-back brings every burst
-within the bound, against 4 to 7 of 100 outside without it. With 410 data symbols (QPSK, 1 to
-12 dB) one burst of 100 stays outside at 3 dB and one at 6 dB, because the combined estimate
-reads low there too. Only the fit against the sent points keeps every burst of the three
-modulations within the bound.
+The same runs for 8PSK with 273 data symbols at 4 to 12 dB and for QPSK with 410 data symbols
+at 1 to 12 dB (``--data 273 --modulations 8psk --points 4 5 6 7 8 9 10 11 12`` and ``--data 410
+--modulations qpsk --points 1 2 3 4 5 6 7 8 9 10 11 12``, with the other options as above) give
+the same picture. A walked burst lies within the spread bound at every point, with a mean error
+of -0.10 to +0.04 dB (8PSK) and -0.12 to +0.01 dB (QPSK) and a 95th percentile of 0.52 to
+0.86 dB and 0.43 to 0.69 dB. Without the fall-back the decoder-aided value leaves up to 11 of 100
+8PSK bursts and up to 29 QPSK bursts outside the bound. With it, every 8PSK burst lies within
+the bound, but a QPSK burst that is not walked still falls outside at 3 to 7 dB (1 to 3 of 100
+a point), because the combined estimate reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
 
-In the unit testbench ``one_pilot_16apsk`` sends 144 such bursts at 8, 9.3 and 12 dB through
-the datapath and tracking models. Every one decodes in the engine's model, and every report
-lies within the spread bound, the closest 0.37 dB inside it. The margin of 1 dB keeps the fall-back rare in the default
-format, where the combined estimate is noisier than the decoder-aided one. It changes the
-figures of Accuracy below only at 0 to 5 dB.
+The accuracy target applies from 1,000 symbols. With 1,000 data symbols in the same pilot
+pattern, 200 bursts a point (``--data 1000 --uw 64 --pitch 128 --block 1 --bursts 200``), a
+walked burst meets both statistics at every point measured, and no report of it leaves the
+spread bound. The report of a converged burst that is not walked misses the 95th percentile at
+every point and the mean at QPSK 3 dB. The combined estimate, which a burst that does not
+converge reports, misses the 95th percentile at every point. At QPSK 3 dB, 8PSK 5 dB and 16APSK
+9 dB 1.96 times its own bound (UW and pilots known) reaches the target (0.50 to 0.52 dB), but
+not at the other points (0.28 to 0.39 dB). The bound in the table is that of the fit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 10
+
+   * - Point
+     - Not walked
+     - Walked
+     - Combined
+     - Bound
+   * - QPSK 3 dB
+     - -0.52, 1.41, 7
+     - -0.02, 0.39, 0
+     - -0.34, 1.30, 3
+     - 0.38
+   * - QPSK 6 dB
+     - -0.22, 0.72, 3
+     - -0.03, 0.36, 0
+     - -0.17, 0.72, 3
+     - 0.33
+   * - 8PSK 5 dB
+     - -0.29, 0.82, 0
+     - -0.02, 0.36, 0
+     - +0.01, 0.56, 0
+     - 0.34
+   * - 8PSK 8 dB
+     - -0.42, 0.99, 1
+     - -0.05, 0.35, 0
+     - -0.14, 0.53, 0
+     - 0.31
+   * - 8PSK 12 dB
+     - -0.17, 0.52, 0
+     - -0.09, 0.40, 0
+     - -0.14, 0.54, 0
+     - 0.29
+   * - 16APSK 9 dB
+     - -0.34, 0.81, 0
+     - -0.07, 0.33, 0
+     - -0.04, 0.58, 0
+     - 0.30
+   * - 16APSK 12 dB
+     - -0.40, 0.92, 2
+     - -0.11, 0.38, 0
+     - -0.20, 0.71, 0
+     - 0.29
+   * - 16APSK 15 dB
+     - -0.29, 0.77, 2
+     - -0.18, 0.45, 0
+     - -0.23, 0.63, 0
+     - 0.28
+
+The combined estimate reads low in this format because the phase error between the single
+pilots is large for a correlation over the whole burst, and its blind part counts that error as
+noise. A single gain fitted over the whole burst to the sent points (``refit0``) reads 0.75 dB
+low at QPSK 3 dB and 0.28 dB low at 8PSK 8 dB. Note that the study takes every codeword as
+converged, also in bursts in which tracking left such an error, so it does not say how many of
+these bursts would decode.
+
+In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3
+and 12 dB through the datapath and tracking models. Every one decodes in the engine's model, and
+every report of the RTL lies within the spread bound, the closest 0.37 dB inside it. These
+reports are decoder-aided values with the fall-back, because the RTL does not walk yet (see
+Limitations).
+
+Where the fall-back acts on a walked burst, it replaces the fit by a noisier value. In the
+226- and 273-symbol formats it acts in up to 6 of 100 bursts at the lowest points and raises the
+95th percentile by up to 0.11 dB (8PSK 5 dB, 0.61 to 0.72 dB), and it acts in 2 QPSK bursts at
+1 dB. The sweep format is given under Choice of the fit. In no burst of these runs does the
+fall-back bring a walked report back within the spread bound, because the fit alone never
+leaves it.
 
 Fit over decoded symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Once a codeword has converged, every transmitted point of the burst is known, so the Es/N0 of a
 converged burst is measured against the sent points instead of the decisions. The demapper keeps
-the data symbols of every burst in a symbol store, each engine hands over the hard decisions of
-its final pass, and after the engine result a walk over the stored symbols fits one complex gain
-to every segment of 32 data symbols, for 16APSK one gain to each ring of the segment. A slow
-phase or gain error that tracking leaves on the symbols is absorbed by the gains, and a decision
-that such an error turned is measured against its sent point, so neither counts as noise. The
-walk takes one data symbol a cycle and runs beside the normal correction, which still forms the
-decoder-aided value described above.
+the first 1,024 data symbols of every burst in a symbol store, each engine hands over the hard
+decisions of its final pass, and after the engine result a walk over the stored symbols fits one
+complex gain to every segment of 32 data symbols, for 16APSK one gain to each ring of the
+segment. A slow phase or gain error that tracking leaves on the symbols is absorbed by the
+gains, and a decision that such an error turned is measured against its sent point, so neither
+counts as noise. The walk takes two data symbols a cycle and runs beside the normal correction,
+which still forms the decoder-aided value described above. Whether a burst is walked depends
+only on its descriptor and its decode, never on timing, so a debug stop or a held stream
+changes no report (Determinism in :doc:`../specification`).
 
 Symbol store. Each data symbol that leaves the symbol pipeline is rounded to
 ``v = min(max((x + 32) >>> 6, -255), 255)`` for ``x`` = I and Q, that is, 9 bits each in steps of
-1/64 of ``SYMBOL_ONE``, and written to a store of 16,384 entries (``pbd_ram_1r1w``, 18 bits). The
-store is divided into 256 pages of 64 symbols, which are taken in turn. A page is taken whenever
-a burst's data symbol ``j`` with ``j mod 64 = 0`` and ``j < 2,048`` arrives, and the page's serial
-number (16 bits, counting every page taken) is written to entry ``(ctx, j >> 6)`` of a page table
-of 32 x 32 entries. Data symbols from 2,048 on are not stored. A page is overwritten when the
-store comes round to it again, so no page is ever freed. A page is fresh while the serial of the
-next page to be taken exceeds its own by at most 250, which leaves room for the pages that the
-demapper can take while the walk reads one page.
+1/64 of ``SYMBOL_ONE``. Data symbol ``j`` of the burst in ``ctx`` is written to entry
+``(ctx, j)`` for ``j`` below 1,024, and later data symbols are not stored. The store holds 1,024
+symbols for each of the 32 contexts in two memories of 16,384 x 18 bits (``pbd_ram_1r1w``), one
+for even and one for odd ``j``, so that the walk reads two symbols a cycle. A context's entries
+are written only by its own burst, and the context is reused only after the burst's report, so
+no stored symbol of a burst is overwritten before its walk.
 
 Decoded bits. During the disagreement pass each engine sends the hard decisions of every buffer
 column (``decoded_column_t``: the pass number, the buffer column 0 to 49 and 192 bits, lane
 ``l`` at bit ``l``). The pass number counts the engine's passes modulo 8, and the engine result
 carries the number of its pass. The demapper writes each column into one of two banks per
-engine, bank ``pass mod 2``, and notes the pass number of each bank.
+engine, bank ``pass mod 2``. A bank is not written again before the walk that reads it has
+ended, because the demapper takes an engine's next result only once that engine's previous walk
+has ended, and an engine makes its next pass only after its result was taken.
 
 Row positions. At the set-up of a burst, rate recovery sends the first codeword position of
 every interleaver row with the buffer shape (``raterec_start_t``, see Offsets). The walk steps
@@ -707,10 +800,11 @@ symbol ``j`` is the decoded bit at row ``i``'s ``j``-th position.
 
 Sent points. The bits ``b0 .. b(Qm-1)`` of a symbol select its point as at the transmitter
 (Symbol maps in :doc:`../interface`), with the labels of the burst's rate index for 16APSK. The
-walk uses unit points with 13-bit coefficients ``c = round(4096 cos a)`` and
+walk uses unit points with 14-bit signed coefficients ``c = round(4096 cos a)`` and
 ``s = round(4096 sin a)`` for the point's angle ``a``. A gain is fitted to each group of points of
 one magnitude, so the ring ratio is not needed: QPSK and 8PSK have one group, and 16APSK has the
-inner ring (points 0 to 3) and the outer ring (points 4 to 15).
+inner ring (points 0 to 3) and the outer ring (points 4 to 15). Any label table works, also one
+that is not a permutation, because the walk maps the bits exactly as the transmitter does.
 
 Fit. Each stored data symbol ``(vi, vq)`` adds ``vi^2 + vq^2`` to ``P`` and is counted in ``N``.
 Its terms ``tr = vi c + vq s`` and ``ti = vq c - vi s`` are added to ``Zr`` and ``Zi`` of its
@@ -719,40 +813,35 @@ closes (after its 32nd symbol, or at the end of the walk), every group with ``n 
 ``a = (Zr + 32) >>> 6`` and ``b = (Zi + 32) >>> 6`` and adds
 ``((a^2 + b^2) V(n) + 2^26) >> 27`` to ``F``, where ``V(n) = round(2^15 / n)``, and each such
 group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in the units of ``P``.
-A page that is not fresh when its first symbol is read is skipped: its symbols add nothing and
-its two segments give no fit.
 
-Ratio. With ``N`` data symbols and ``J`` fits, the noise of one symbol is ``(P - F) / (N - J)``
-and the signal is ``F`` less the noise that the fits took, so
+Ratio. With ``N = min(Nd, 1,024)`` data symbols and ``J`` fits, the noise of one symbol is
+``(P - F) / (N - J)`` and the signal is ``F`` less the noise that the fits took, so
 
 ``Es/N0 = (N F - J P) / (N (P - F))``.
 
 The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose difference is
 ``N (P - F)``, and reduces each to a 32-bit mantissa with its leading one at bit 31 and an
 exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
-table, which is the identity. The fall-back to the combined estimate applies to the result as to
-every decoder-aided report. No fit is reported when ``N`` is below 64.
+table, which is the identity, and the conversion limits the noise to at least one unit. The
+result is reported as it is. The fall-back to the combined estimate is not applied, because the
+fit does not take turned decisions as noise and the fall-back would only add the combined
+estimate's spread (see Tracking errors that turn decisions).
 
-When a walk is made. The walk starts when the correction of a converged result starts, if no
-other walk is running, the burst has 64 data symbols or more, and the report can still be
-written within the idle target. For that test the demapper keeps each burst's end time, moved by
-its detected timing offset (``coarse_metrics_t``, converted to cycles as
-``(offset <<< k) >>> 8`` at rate ``k``), and starts the walk only if the cycles since that time by
-``i_sample_count`` plus ``min(Nd, 2,048)`` are at most 4,480. The sample count runs ahead of the
-stamps of the input by the channelizer's delay, so the test never underestimates the latency.
-Every other converged burst is reported as described under Es/N0 estimate. So is a walked burst
-whose bank was written by a later pass of its engine before or during the walk, or whose fit has
-fewer than 64 stored symbols. A walked burst's correction parks its report until the walk ends,
-and it does not hold up the results that follow.
+Which bursts are walked. A converged burst is walked when it has 64 data symbols or more and its
+carrier's rate ``k`` is 6 or less. At rate 7 the steps before the result take up the idle
+latency target (Worst case with idle decoders in :doc:`../specification`), so those bursts keep
+the decoder-aided value described under Es/N0 estimate. Every other burst is reported as
+described there. Walks are made one at a time in the order of their results. A walked burst's
+correction parks its report until its walk ends, and the next result of the other engine is not
+held up by it. The next result of the same engine waits until the walk has ended.
 
 ================================  ===================================================
 Cost                              Amount
 ================================  ===================================================
-Symbol store                      16,384 x 18 bits, ``pbd_ram_1r1w``
-Page table                        1,024 x 16 bits, ``pbd_ram_1r1w``
+Symbol store                      2 x 16,384 x 18 bits, ``pbd_ram_1r1w``
 Decoded bits                      2 engines x 2 banks x 50 x 192 bits
 Row positions                     32 x 86 bits
-Walk                              ``min(Nd, 2,048)`` cycles plus about 30, one symbol a cycle
+Walk                              ``min(Nd, 1,024) / 2`` cycles plus about 30
 ================================  ===================================================
 
 Choice of the fit
@@ -762,166 +851,179 @@ Choice of the fit
 a UW of 128 symbols, 4 pilots after every 200 data symbols, random bits, frequency within ±2 %
 of the symbol rate, timing and phase drawn as in ``make loss``) through the datapath, tracking
 and 16APSK loop models with the reset gains (Gardner 16, 16APSK loop 32) and through the
-demapper model, and takes every codeword as converged with its sent bits. The table gives the
-mean error and the 95th percentile of the absolute error in dB, over 200 bursts a point
-(``decoded_study.py --bursts 200 --known-lengths 0 24``), for the present decoder-aided value
-without its fall-back (now, ``unbounded`` in the output) and for the planned refit. The bound is 1.96 times the Cramér-Rao bound with every
-symbol known.
+demapper model, and takes every codeword as converged with its sent bits. The ``fit`` column
+of its output is the report of a walked burst. It applies the formula of Ratio (see Fit over
+decoded symbols) in floating point to the data symbols as the symbol store rounds them, over the
+first 2,048 in segments of 32 with one gain a ring for 16APSK, and then the fall-back to the
+combined estimate at 1 dB. A burst of fewer than 64 data symbols keeps the decoder-aided report.
+
+The table gives the mean error and the 95th percentile of the absolute error in dB over 200
+bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a converged burst
+that is not walked (``aided`` in the output) and for a walked burst (``fit``). The bound is 1.96
+times the Cramér-Rao bound over the 1,000 data symbols with every point known (``stored``).
 
 .. list-table::
    :header-rows: 1
    :widths: 10 13 13 13 13 13 13 12
 
    * - Es/N0
-     - QPSK now
-     - QPSK refit
-     - 8PSK now
-     - 8PSK refit
-     - 16APSK now
-     - 16APSK refit
+     - QPSK not walked
+     - QPSK walked
+     - 8PSK not walked
+     - 8PSK walked
+     - 16APSK not walked
+     - 16APSK walked
      - Bound
    * - 0 dB
-     - -0.29, 0.97
-     - -0.06, 0.50
-     - -0.34, 1.06
-     - -0.03, 0.44
-     - -0.38, 1.22
-     - -0.04, 0.47
-     - 0.44
+     - -0.19, 0.86
+     - -0.04, 0.60
+     - -0.14, 0.91
+     - -0.01, 0.56
+     - -0.16, 0.79
+     - -0.02, 0.58
+     - 0.47
    * - 1 dB
      - -0.19, 0.85
-     - -0.03, 0.43
-     - -0.23, 0.79
-     - -0.03, 0.40
-     - -0.27, 0.93
-     - -0.01, 0.38
-     - 0.40
+     - -0.02, 0.45
+     - -0.17, 0.71
+     - -0.02, 0.44
+     - -0.14, 0.77
+     - +0.01, 0.46
+     - 0.43
    * - 2 dB
-     - -0.16, 0.53
-     - -0.01, 0.36
-     - -0.23, 0.87
-     - -0.02, 0.39
-     - -0.25, 0.90
-     - -0.02, 0.38
-     - 0.38
+     - -0.14, 0.53
+     - -0.01, 0.40
+     - -0.16, 0.72
+     - -0.02, 0.44
+     - -0.16, 0.80
+     - -0.02, 0.43
+     - 0.40
    * - 3 dB
      - -0.10, 0.47
-     - -0.00, 0.39
-     - -0.22, 0.77
-     - -0.01, 0.36
-     - -0.19, 0.64
-     - -0.01, 0.37
-     - 0.36
+     - -0.01, 0.38
+     - -0.18, 0.59
+     - -0.02, 0.38
+     - -0.14, 0.57
+     - -0.00, 0.43
+     - 0.38
    * - 4 dB
      - -0.08, 0.47
-     - -0.02, 0.31
-     - -0.22, 0.61
-     - -0.03, 0.35
-     - -0.20, 0.76
-     - -0.05, 0.37
-     - 0.34
+     - -0.02, 0.34
+     - -0.21, 0.61
+     - -0.03, 0.34
+     - -0.18, 0.70
+     - -0.04, 0.43
+     - 0.36
    * - 5 dB
      - -0.07, 0.41
-     - -0.04, 0.32
+     - -0.04, 0.35
      - -0.18, 0.57
-     - -0.04, 0.34
-     - -0.20, 0.70
-     - -0.05, 0.38
-     - 0.32
+     - -0.04, 0.37
+     - -0.19, 0.70
+     - -0.05, 0.40
+     - 0.34
    * - 6 dB
      - -0.04, 0.41
-     - -0.04, 0.34
+     - -0.03, 0.38
      - -0.13, 0.49
-     - -0.01, 0.33
-     - -0.15, 0.61
-     - -0.05, 0.31
-     - 0.31
+     - -0.01, 0.32
+     - -0.13, 0.61
+     - -0.04, 0.33
+     - 0.33
    * - 7 dB
      - -0.04, 0.34
-     - -0.04, 0.32
+     - -0.04, 0.35
      - -0.17, 0.54
-     - -0.04, 0.29
+     - -0.04, 0.34
      - -0.12, 0.48
-     - -0.01, 0.31
-     - 0.30
+     - -0.01, 0.35
+     - 0.32
    * - 8 dB
      - -0.04, 0.34
-     - -0.05, 0.32
+     - -0.05, 0.34
      - -0.14, 0.48
-     - -0.04, 0.31
+     - -0.03, 0.31
      - -0.17, 0.58
-     - -0.04, 0.30
-     - 0.29
+     - -0.04, 0.33
+     - 0.31
    * - 9 dB
      - -0.06, 0.34
-     - -0.07, 0.32
+     - -0.07, 0.33
      - -0.12, 0.47
-     - -0.05, 0.31
+     - -0.04, 0.33
      - -0.17, 0.52
      - -0.06, 0.34
-     - 0.28
+     - 0.30
    * - 10 dB
      - -0.06, 0.34
      - -0.07, 0.30
      - -0.10, 0.35
-     - -0.05, 0.27
+     - -0.05, 0.26
      - -0.12, 0.47
      - -0.04, 0.32
-     - 0.28
+     - 0.29
    * - 11 dB
      - -0.07, 0.35
-     - -0.07, 0.33
+     - -0.07, 0.37
      - -0.12, 0.40
-     - -0.08, 0.34
+     - -0.08, 0.36
      - -0.16, 0.47
-     - -0.07, 0.35
-     - 0.27
+     - -0.07, 0.36
+     - 0.29
    * - 12 dB
      - -0.07, 0.34
      - -0.08, 0.35
      - -0.11, 0.40
-     - -0.10, 0.35
+     - -0.09, 0.36
      - -0.16, 0.49
      - -0.11, 0.37
-     - 0.27
+     - 0.29
    * - 13 dB
      - -0.10, 0.41
-     - -0.11, 0.37
+     - -0.10, 0.39
      - -0.12, 0.42
-     - -0.13, 0.37
+     - -0.11, 0.38
      - -0.09, 0.39
-     - -0.07, 0.34
-     - 0.26
+     - -0.06, 0.34
+     - 0.28
    * - 14 dB
      - -0.14, 0.41
-     - -0.15, 0.44
+     - -0.14, 0.40
      - -0.15, 0.48
      - -0.15, 0.46
      - -0.15, 0.46
-     - -0.14, 0.45
-     - 0.26
+     - -0.14, 0.48
+     - 0.28
    * - 15 dB
      - -0.17, 0.47
-     - -0.19, 0.48
+     - -0.18, 0.48
      - -0.17, 0.48
-     - -0.17, 0.49
+     - -0.16, 0.46
      - -0.16, 0.47
-     - -0.17, 0.46
-     - 0.26
+     - -0.16, 0.45
+     - 0.28
 
-The study reproduces the misses of the top level in the decoder-aided estimate. The refit meets
-both statistics at every point of 8PSK and 16APSK and of QPSK from 1 dB, and QPSK at 0 dB lies
-on the edge (0.50 dB against a bound of 0.44 dB). From 13 dB every estimate reads 0.07 to
-0.19 dB low, including the refit and a fit over the whole burst, and the 95th percentile rises
-to 0.45 to 0.49 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
+A walked burst meets both statistics at every point at which the decoder-aided estimate is
+judged (see Accuracy), except QPSK at 0 dB (0.60 dB). The fit uses only the data symbols, 87 %
+of the symbols of this format, so 1.96 times its bound there is 0.47 dB, and the fit alone
+reaches 0.54 dB (``fitunbounded``). The fall-back adds the rest. It acts in 3 bursts of 200
+there, and the combined estimate that it reports has a 95th percentile of 0.86 dB. At 8PSK and
+16APSK 0 dB, which are not judged, the walked burst reaches 0.56 and 0.58 dB. The fall-back acts
+only from 0 to 3 dB, in at most 4 bursts of 200 a point.
+
+From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.06 to 0.18 dB, within
+0.03 dB of a fit over the whole burst (``refit0``), and the 95th percentile of the walked burst
+rises to 0.40 to 0.48 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
 remove, but the floor of the symbols that the datapath delivers (see 16APSK loss study), so it
-is left to the datapath. With 42 bursts a point, as in ``make long``, the 95th percentile of a
-point whose study figure lies within about 0.05 dB of the target can still miss.
+is left to the datapath. With
+42 bursts a point, as in ``make long``, the 95th percentile of a point whose study figure lies
+within about 0.05 dB of the target can still miss.
 
-Segments of 16, 32 and 64 data symbols give figures within 0.04 dB of each other at every
-point, also at 0 dB, where the fits' own error is largest (QPSK 0.53, 0.50 and 0.49 dB). The
-fit's error therefore stays well inside the margin at every length that follows the tracking
-error, and the early estimate is not needed to choose the length. One length of 32 is planned.
+Segments of 16, 32 and 64 data symbols (``sentseg16`` to ``sentseg64``) give figures within
+0.04 dB of each other at every point, also at 0 dB, where the fits' own error is largest (QPSK
+0.53, 0.50 and 0.49 dB). The fit's error therefore stays well inside the margin at every length
+that follows the tracking error, and the early estimate is not needed to choose the length. The
+design uses 32.
 
 The fit needs the received value of every symbol whose decision was wrong. A refit that keeps
 the per-segment correlation against the decisions and corrects its real part by the segment's
@@ -934,7 +1036,7 @@ not hold. The design therefore stores the symbols.
 Bursts whose codeword does not converge keep the combined estimate. Refitting its known-symbol
 part over the whole burst or over segments of 24 known symbols changes the 95th percentile by
 at most 0.04 dB at the points where the bound allows the target (QPSK 3 dB 0.54 and 0.55 dB
-against 0.53 dB, 8PSK 6 dB 0.40 and 0.40 dB against 0.39 dB), so that refit is not planned. The
+against 0.53 dB, 8PSK 6 dB 0.40 and 0.40 dB against 0.39 dB), so that refit is not made. The
 table gives the combined estimate as built on the same tracked bursts, and 1.96 times the
 Cramér-Rao bound with only the UW and pilot symbols known. The bound exceeds the target at QPSK
 0 to 2 dB, 8PSK 0 to 4 dB and 16APSK 0 to 8 dB. Of the other points, only QPSK at 3 dB misses
@@ -1537,6 +1639,7 @@ Port                     Direction  Description
 ``o_chunk_done_*``       out        ``ctx`` pulse when a chunk's LLRs are written
 ``i_llr_*``              in         ``llr_beat_t`` stream from the demapper
 ``o_job_*``              out        ``decode_job_t`` to the decoder scheduler
+``o_start_*``            out        ``raterec_start_t`` pulse at the end of each setup
 ``i_read_*``             in         per engine: buffer and column request
 ``o_read_data``          out        per engine: column word, two cycles after the request
 ``i_release_*``          in         per engine: buffer released
@@ -1555,6 +1658,14 @@ of data symbols ``D``, the filler start ``p0 = K' - 2 Zc`` as column and lane, a
 interleaver row ``i`` its first codeword position: ``q = (i D) mod (Ncb - F)``, plus ``F`` when
 ``q >= p0``, split into column and lane. A setup takes at most ``(1 + 2 Qm) * 17`` cycles plus a
 few.
+
+Once the offsets are known, in the cycle before the grant, rate recovery asserts
+``o_start_valid`` for one cycle. ``o_start`` (``raterec_start_t``) carries the ``ctx`` and the
+context that the writes start from: the buffer, ``Qm``, the shape (``Zc``, whether the code has
+fillers, and the filler start as column and lane) and the first column and lane of every row.
+Rows from ``Qm`` up are zero. The demapper keeps the beat for the fit over decoded symbols. It
+has no ready and is not gated by the debug gates. Every setup sends exactly one, including a
+setup that an abort cuts short and whose grant is therefore suppressed.
 
 Writing a burst
 ~~~~~~~~~~~~~~~
@@ -1716,7 +1827,12 @@ interleaver for three rows itself, after checking that interleaver against py3gp
 The expected buffers come from an index map of the bit selection, which is checked against
 py3gpp's output for every burst. py3gpp's encoder only handles K above 640, so the small lifting
 sizes use random parity bits. Each burst is read back through the engine port, all 50 columns,
-and the job fields and chunk-done count are checked.
+and the job fields and chunk-done count are checked. Each ``o_start`` beat is compared with the
+row starts taken from that index map (the map's entry for bit ``i`` of symbol 0, that is
+e-position ``i D``) and with the first filler position of py3gpp's codeword, or ``K' - 2 Zc``
+for a code without fillers. Every grant must follow exactly one such beat for its ``ctx``,
+naming the granted buffer. Breaking lane bit 0 of row 1 in the beat, on a copy of the RTL, made
+``qpsk_clean`` fail.
 
 ======================  ======================================================================
 Test                    Checks
@@ -1729,9 +1845,11 @@ Test                    Checks
 ``abort``               a burst aborted after two chunks; it never reaches the decoder
 ``reset_mid_burst``     reset after 700 beats, then the whole case again
 ``reset_after_abort``   reset after an abort, then the whole case again
-``abort_sweep``         aborts at each of 140 delays around the grant and 24 around a chunk end
+``abort_sweep``         aborts at each of 140 delays around the grant and 24 around a chunk end,
+                        exactly one ``o_start`` beat for every setup
 ``abort_after_last``    aborts at each of 40 delays after a burst's last beat while its job waits
                         behind another job: never offered, buffer returned
+``no_filler``           a Qm 2 and a Qm 4 burst whose codes have no filler bits
 ======================  ======================================================================
 
 Every rate recovery test ends by requesting all 16 buffers again and checking that a seventeenth
@@ -1860,7 +1978,7 @@ Limitations
   Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
   not change decisions.
 * The refit over decoded symbols, which the tracked symbols of the top level need at low and
-  middle Es/N0, is specified but not built (see Refit over decoded symbols).
+  middle Es/N0, is specified but not built (see Fit over decoded symbols).
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
