@@ -11,9 +11,7 @@ module pbd_demap_decoded
     input  logic                           i_column_valid[NUM_ENGINES],
     input  decoded_column_t                i_column      [NUM_ENGINES],
     input  logic            [ENGINE_W-1:0] i_engine,
-    input  logic            [  PASS_W-1:0] i_pass,
-    output logic                           o_holds,
-    output logic                           o_arrival,
+    input  logic                           i_bank,
     input  logic                           i_load,
     input  logic            [         2:0] i_qm,
     input  buffer_shape_t                  i_shape,
@@ -21,20 +19,18 @@ module pbd_demap_decoded
     input  logic                           i_fetch,
     output logic                           o_ready,
     input  logic                           i_step,
-    output logic            [  QM_MAX-1:0] o_bits
+    output logic            [  QM_MAX-1:0] o_even_bits,
+    output logic            [  QM_MAX-1:0] o_odd_bits
 );
 
   localparam int BANKS = 2;
   localparam int ROW_W = $clog2(QM_MAX);
-  localparam int READ_LATENCY = 2;
 
   typedef logic [LANES-1:0] word_t;
 
   // Column writes
   logic column_valid_r[NUM_ENGINES];
   decoded_column_t column_r[NUM_ENGINES];
-  logic [PASS_W-1:0] bank_pass_r[NUM_ENGINES][BANKS];
-  logic bank_filled_r[NUM_ENGINES][BANKS];
   word_t bank_data[NUM_ENGINES][BANKS];
 
   // Row words
@@ -47,8 +43,8 @@ module pbd_demap_decoded
   logic next_valid_r[QM_MAX];
   word_t current_word_r[QM_MAX];
   word_t next_word_r[QM_MAX];
-  logic [READ_LATENCY-1:0] tag_valid_r;
-  logic [ROW_W-1:0] tag_row_r[READ_LATENCY];
+  logic tag_valid_r;
+  logic [ROW_W-1:0] tag_row_r;
 
   logic [QM_MAX-1:0] row_active;
   logic [QM_MAX-1:0] wants;
@@ -56,9 +52,10 @@ module pbd_demap_decoded
   logic fetch;
   logic [ROW_W-1:0] fetch_row;
   logic arrival;
-  logic [ROW_W-1:0] arrival_row;
   word_t arrival_word;
-  row_step_t step[QM_MAX];
+  row_step_t first_step[QM_MAX];
+  row_step_t second_step[QM_MAX];
+  logic [1:0] pops[QM_MAX];
 
   // Column that a row enters after leaving the given one
   function automatic logic [COLUMN_W-1:0] column_after(input logic [COLUMN_W-1:0] column,
@@ -78,46 +75,32 @@ module pbd_demap_decoded
     return after.position.column;
   endfunction
 
-  // Register the columns and note the pass of each bank
+  // Register the columns into the bank of their pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        column_valid_r[engine] <= 1'b0;
-        for (int bank = 0; bank < BANKS; bank++) bank_filled_r[engine][bank] <= 1'b0;
-      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) column_valid_r[engine] <= 1'b0;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         column_valid_r[engine] <= i_column_valid[engine];
-        if (i_column_valid[engine]) begin
-          bank_filled_r[engine][i_column[engine].pass[0]] <= 1'b1;
-        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      column_r[engine] <= i_column[engine];
-      if (i_column_valid[engine])
-        bank_pass_r[engine][i_column[engine].pass[0]] <= i_column[engine].pass;
-    end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) column_r[engine] <= i_column[engine];
   end
-
-  assign o_holds = bank_filled_r[i_engine][i_pass[0]]
-      && (bank_pass_r[i_engine][i_pass[0]] == i_pass);
-  assign o_arrival = i_column_valid[i_engine] && (i_column[i_engine].pass[0] == i_pass[0]);
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic write;
       logic read;
       assign write = i_rst_n && column_valid_r[engine] && (column_r[engine].pass[0] == 1'(bank));
-      assign read  = fetch && (i_engine == ENGINE_W'(engine)) && (i_pass[0] == 1'(bank));
+      assign read  = fetch && (i_engine == ENGINE_W'(engine)) && (i_bank == 1'(bank));
 
       pbd_ram_1r1w #(
           .DEPTH       (LLR_COLUMNS),
           .WIDTH       (LANES),
-          .READ_LATENCY(READ_LATENCY)
+          .READ_LATENCY(1)
       ) u_bank (
           .i_clk          (i_clk),
           .i_write        (write),
@@ -131,11 +114,11 @@ module pbd_demap_decoded
   end
 
   // Prefetch column words through the bank's one read port
-  // Each row holds its current word and the next one and counts its reads in flight, so it never
-  // asks for more than two. A row needs a new word at most every Zc symbols, which lets one port
-  // serve four rows at a symbol a cycle for large Zc. Below a Zc of about 8, and at the short
-  // column before the filler, a row can run dry and the walk stalls until its word arrives.
-  // The row with no word at all goes first.
+  // Each row holds its current word and the next one and counts its read in flight, so it never
+  // asks for more than two. A row takes a new word at most once in Zc / 2 cycles, so one port
+  // keeps four rows going at a pair of symbols a cycle from a Zc of about 12. Below that, and at
+  // the short column before the filler, a row can run dry and the walk stalls until its word
+  // arrives. A row without a word goes first.
   always_comb begin
     fetch_row = '0;
     for (int row = 0; row < QM_MAX; row++) begin
@@ -152,31 +135,37 @@ module pbd_demap_decoded
     fetch = (wants != '0);
   end
 
-  assign arrival = tag_valid_r[READ_LATENCY-1];
-  assign arrival_row = tag_row_r[READ_LATENCY-1];
-  assign arrival_word = bank_data[i_engine][i_pass[0]];
-
-  // Track the reads in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_valid_r <= '0;
+      tag_valid_r <= 1'b0;
     end else begin
-      tag_valid_r <= {tag_valid_r[READ_LATENCY-2:0], fetch};
+      tag_valid_r <= fetch;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tag_row_r[0] <= fetch_row;
-    for (int stage = 1; stage < READ_LATENCY; stage++) tag_row_r[stage] <= tag_row_r[stage-1];
+    tag_row_r <= fetch_row;
   end
 
-  // Take the bits of the current words and step the rows
+  assign arrival = tag_valid_r;
+  assign arrival_word = bank_data[i_engine][i_bank];
+
+  // Take two positions of every row a step
+  // The second position lies in the next word when the first one leaves its column, and it
+  // then sits in lane 0. A column of one lane at the filler start can make a row leave twice.
   always_comb begin
     o_ready = 1'b1;
     for (int row = 0; row < QM_MAX; row++) begin
-      step[row]   = row_step(position_r[row], shape_r);
-      o_bits[row] = row_active[row] && current_word_r[row][position_r[row].lane];
-      if (row_active[row] && !current_valid_r[row]) o_ready = 1'b0;
+      first_step[row] = row_step(position_r[row], shape_r);
+      second_step[row] = row_step(first_step[row].position, shape_r);
+      pops[row] = 2'(first_step[row].leaving) + 2'(second_step[row].leaving);
+      o_even_bits[row] = row_active[row] && current_word_r[row][position_r[row].lane];
+      o_odd_bits[row] = row_active[row] && (first_step[row].leaving ? next_word_r[row][0]
+          : current_word_r[row][first_step[row].position.lane]);
+      if (row_active[row] && (!current_valid_r[row]
+          || (first_step[row].leaving && !next_valid_r[row]))) begin
+        o_ready = 1'b0;
+      end
     end
   end
 
@@ -196,39 +185,46 @@ module pbd_demap_decoded
       end
     end else begin
       for (int row = 0; row < QM_MAX; row++) begin
-        logic pop;
         logic push;
-        pop  = i_step && row_active[row] && step[row].leaving;
-        push = arrival && (arrival_row == ROW_W'(row));
-        in_flight_r[row] <= in_flight_r[row] + 2'(fetch && fetch_row == ROW_W'(row)) - 2'(push);
-        if (pop) begin
-          current_valid_r[row] <= next_valid_r[row] || push;
-          next_valid_r[row] <= next_valid_r[row] && push;
-        end else if (push) begin
-          current_valid_r[row] <= 1'b1;
-          next_valid_r[row] <= current_valid_r[row];
+        logic current_valid;
+        logic next_valid;
+        push = arrival && (tag_row_r == ROW_W'(row));
+        current_valid = current_valid_r[row];
+        next_valid = next_valid_r[row];
+        if (i_step && row_active[row] && pops[row] == 2'd1) begin
+          current_valid = next_valid;
+          next_valid = 1'b0;
+        end else if (i_step && row_active[row] && pops[row] == 2'd2) begin
+          current_valid = 1'b0;
+          next_valid = 1'b0;
         end
+        if (push && current_valid) next_valid = 1'b1;
+        if (push) current_valid = 1'b1;
+        current_valid_r[row] <= current_valid;
+        next_valid_r[row] <= next_valid;
+        in_flight_r[row] <= in_flight_r[row] + 2'(fetch && fetch_row == ROW_W'(row)) - 2'(push);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < QM_MAX; row++) begin
-      logic pop;
       logic push;
-      pop  = i_step && row_active[row] && step[row].leaving;
-      push = arrival && (arrival_row == ROW_W'(row));
-      if (pop) begin
-        current_word_r[row] <= next_valid_r[row] ? next_word_r[row] : arrival_word;
-        if (push) next_word_r[row] <= arrival_word;
-      end else if (push) begin
-        if (current_valid_r[row]) next_word_r[row] <= arrival_word;
-        else current_word_r[row] <= arrival_word;
+      logic current_valid;
+      push = arrival && (tag_row_r == ROW_W'(row));
+      current_valid = current_valid_r[row];
+      if (i_step && row_active[row] && pops[row] == 2'd1) begin
+        current_word_r[row] <= next_word_r[row];
+        current_valid = next_valid_r[row];
+      end else if (i_step && row_active[row] && pops[row] == 2'd2) begin
+        current_valid = 1'b0;
       end
+      if (push && current_valid) next_word_r[row] <= arrival_word;
+      if (push && !current_valid) current_word_r[row] <= arrival_word;
     end
   end
 
-  // Load the first positions and advance them with every symbol
+  // Load the first positions and advance them with every step
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       qm_r <= i_qm;
@@ -241,7 +237,7 @@ module pbd_demap_decoded
       if (fetch) fetch_column_r[fetch_row] <= column_after(fetch_column_r[fetch_row], shape_r);
       if (i_step) begin
         for (int row = 0; row < QM_MAX; row++) begin
-          if (row_active[row]) position_r[row] <= step[row].position;
+          if (row_active[row]) position_r[row] <= second_step[row].position;
         end
       end
     end
@@ -251,12 +247,12 @@ module pbd_demap_decoded
   for (genvar row = 0; row < QM_MAX; row++) begin : g_row_checks
     a_word_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arrival && arrival_row == ROW_W'(row) |-> !next_valid_r[row]
-        || (i_step && row_active[row] && step[row].leaving));
+      arrival && tag_row_r == ROW_W'(row) |-> !next_valid_r[row]
+        || (i_step && row_active[row] && pops[row] != '0));
 
     a_word_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arrival && arrival_row == ROW_W'(row) |-> in_flight_r[row] != '0);
+      arrival && tag_row_r == ROW_W'(row) |-> in_flight_r[row] != '0);
 
     a_lane_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -268,7 +264,7 @@ module pbd_demap_decoded
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> o_ready && !i_load);
 
   a_load_without_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> tag_valid_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !tag_valid_r);
 
   a_engine_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_engine) < NUM_ENGINES);

@@ -4,30 +4,34 @@ module pbd_demap_fit
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_clear,
-    input  modulation_e                       i_modulation,
-    input  logic           [            63:0] i_labels,
-    input  logic                              i_symbol_valid,
-    input  logic                              i_flush,
-    input  logic           [      QM_MAX-1:0] i_bits,
-    input  logic           [STORE_PAGE_W-1:0] i_offset,
-    input  logic                              i_store_valid,
-    input  logic                              i_store_fresh,
-    input  stored_symbol_t                    i_store_symbol,
-    output logic                              o_done,
-    output logic                              o_enough,
-    output refit_t                            o_ratio
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_clear,
+    input  modulation_e                        i_modulation,
+    input  logic           [             63:0] i_labels,
+    input  logic                               i_pair_valid,
+    input  logic                               i_odd_valid,
+    input  logic                               i_flush,
+    input  logic           [       QM_MAX-1:0] i_even_bits,
+    input  logic           [       QM_MAX-1:0] i_odd_bits,
+    input  logic           [FIT_SEGMENT_W-2:0] i_pair_offset,
+    input  logic                               i_store_valid,
+    input  stored_symbol_t                     i_store_even,
+    input  stored_symbol_t                     i_store_odd,
+    output logic                               o_done,
+    output logic                               o_enough,
+    output refit_t                             o_ratio
 );
 
+  localparam int HALVES = 2;
   localparam int GROUPS = 2;
-  localparam int COEFFICIENT_W = 14;
-  localparam int PRODUCT_W = STORE_SYMBOL_W + COEFFICIENT_W;
+  localparam int PRODUCT_W = STORE_SYMBOL_W + POINT_W;
   // A stored symbol's correlation with a point stays below 255 (2896 + 2896) < 2^21
   localparam int TERM_W = 22;
+  localparam int PAIR_TERM_W = TERM_W + 1;
   localparam int SQUARE_W = 2 * STORE_SYMBOL_W;
   localparam int SYMBOL_POWER_W = SQUARE_W + 1;
+  localparam int PAIR_POWER_W = SYMBOL_POWER_W + 1;
   localparam int SUM_W = TERM_W + FIT_SEGMENT_W;
   localparam int COUNT_W = FIT_SEGMENT_W + 1;
   localparam int ROUND_SHIFT = 6;
@@ -48,9 +52,10 @@ module pbd_demap_fit
   localparam int RATIO_STEPS = 8;
   localparam int ANSWER = STORE_READ_LATENCY;
   localparam int TAKEN = ANSWER + 1;
-  localparam int SUM = TAKEN + 3;
+  localparam int TERMS = TAKEN + 3;
+  localparam int SUM = TERMS + 1;
 
-  typedef logic signed [COEFFICIENT_W-1:0] coefficient_t;
+  typedef logic signed [POINT_W-1:0] coefficient_t;
 
   // Rounded cosines of the point angles in units of 4096
   localparam coefficient_t ONE = 14'sd4096;
@@ -64,31 +69,35 @@ module pbd_demap_fit
     coefficient_t s;
   } point_t;
 
-  // Symbol stages
+  // Pair stages
   logic [SUM-1:0] valid_r;
   logic [SUM-1:0] close_r;
   logic [SUM-1:0] final_r;
-  logic [QM_MAX-1:0] bits_r;
-  logic [ANSWER-1:0] first_r;
-  point_t point_r[2:TAKEN];
-  logic group_r[2:SUM];
-  logic counted_r[TAKEN:SUM];
-  stored_symbol_t symbol_r;
-  logic page_fresh_r;
+  logic [ANSWER-1:0] odd_r;
+  logic [QM_MAX-1:0] bits_r[HALVES];
+  point_t point[HALVES];
+  logic group[HALVES];
+  point_t point_r[HALVES][2:TAKEN];
+  logic group_r[HALVES][2:TERMS];
+  logic counted_r[HALVES][TAKEN:TERMS];
+  stored_symbol_t symbol_r[HALVES];
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit only repeats the sign, because no product of a point reaches 2^20
-  logic signed [PRODUCT_W-1:0] product_ic;
-  logic signed [PRODUCT_W-1:0] product_qs;
-  logic signed [PRODUCT_W-1:0] product_qc;
-  logic signed [PRODUCT_W-1:0] product_is;
+  logic signed [PRODUCT_W-1:0] product_ic[HALVES];
+  logic signed [PRODUCT_W-1:0] product_qs[HALVES];
+  logic signed [PRODUCT_W-1:0] product_qc[HALVES];
+  logic signed [PRODUCT_W-1:0] product_is[HALVES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [SQUARE_W-1:0] square_i;
-  logic signed [SQUARE_W-1:0] square_q;
-  logic signed [TERM_W-1:0] real_term_r;
-  logic signed [TERM_W-1:0] imag_term_r;
-  logic [SYMBOL_POWER_W-1:0] power_term_r;
-  point_t point;
-  logic group;
+  logic signed [SQUARE_W-1:0] square_i[HALVES];
+  logic signed [SQUARE_W-1:0] square_q[HALVES];
+  logic signed [TERM_W-1:0] real_term_r[HALVES];
+  logic signed [TERM_W-1:0] imag_term_r[HALVES];
+  logic [SYMBOL_POWER_W-1:0] power_term_r[HALVES];
+  logic signed [PAIR_TERM_W-1:0] real_pair_r[GROUPS];
+  logic signed [PAIR_TERM_W-1:0] imag_pair_r[GROUPS];
+  logic [1:0] count_pair_r[GROUPS];
+  logic [PAIR_POWER_W-1:0] power_pair_r;
+  logic [1:0] symbols_pair_r;
 
   // Segment sums
   logic signed [SUM_W-1:0] real_sum_r[GROUPS];
@@ -222,145 +231,167 @@ module pbd_demap_fit
     return MANTISSA_W'(value << (6'(MANTISSA_W - 1) - msb));
   endfunction
 
-  // Pass the symbol flags down the pipeline
-  // Bit k - 1 of each flag register holds the entry k cycles after its step. The store answers at
-  // ANSWER, the symbol meets its point in the multipliers at TAKEN and the sums take the entry at
-  // SUM. A flush entry carries no symbol and closes the open segment.
+  // Pass the pair flags down the pipeline
+  // Bit k - 1 of each flag register holds the pair k cycles after its step. The store answers at
+  // ANSWER, the symbols meet their points in the multipliers at TAKEN, their terms are summed by
+  // group at TERMS and the segment sums take the pair at SUM. A flush entry carries no symbol and
+  // closes the open segment.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       final_r <= '0;
     end else begin
-      valid_r <= {valid_r[SUM-2:0], i_symbol_valid || i_flush};
+      valid_r <= {valid_r[SUM-2:0], i_pair_valid || i_flush};
       final_r <= {final_r[SUM-2:0], i_flush};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    close_r <= {close_r[SUM-2:0], i_flush || (i_offset[FIT_SEGMENT_W-1:0] == '1)};
-    first_r <= {first_r[ANSWER-2:0], (i_offset == '0) && !i_flush};
-    bits_r  <= i_bits;
+    close_r <= {close_r[SUM-2:0], i_flush || (i_pair_offset == '1)};
+    odd_r <= ANSWER'({odd_r, i_odd_valid && !i_flush});
+    bits_r[0] <= i_even_bits;
+    bits_r[1] <= i_odd_bits;
   end
 
-  // Map the decoded bits to the sent point and its group
+  // Map the decoded bits of both symbols to their sent points and groups
   always_comb begin
-    logic [APSK_BITS-1:0] label;
-    logic [APSK_BITS-1:0] value;
-    value = {bits_r[0], bits_r[1], bits_r[2], bits_r[3]};
-    label = i_labels[4*value+:4];
-    group = 1'b0;
-    case (i_modulation)
-      MOD_8PSK: point = psk8_point(value[3:1]);
-      MOD_16APSK: begin
-        point = apsk_point(label);
-        group = (label >= 4'd4);
-      end
-      default: begin
-        point.c = bits_r[0] ? -COS_45 : COS_45;
-        point.s = bits_r[1] ? -COS_45 : COS_45;
-      end
-    endcase
+    for (int half = 0; half < HALVES; half++) begin
+      logic [APSK_BITS-1:0] label;
+      logic [APSK_BITS-1:0] value;
+      value = {bits_r[half][0], bits_r[half][1], bits_r[half][2], bits_r[half][3]};
+      label = i_labels[4*value+:4];
+      group[half] = 1'b0;
+      case (i_modulation)
+        MOD_8PSK: point[half] = psk8_point(value[3:1]);
+        MOD_16APSK: begin
+          point[half] = apsk_point(label);
+          group[half] = (label >= 4'd4);
+        end
+        default: begin
+          point[half].c = bits_r[half][0] ? -COS_45 : COS_45;
+          point[half].s = bits_r[half][1] ? -COS_45 : COS_45;
+        end
+      endcase
+    end
   end
 
-  // Take the stored symbol, or nothing when its page is stale
+  // Take the stored pair, without the odd symbol past the end of the walk
   always_ff @(posedge i_clk) begin
-    logic counted;
-    point_r[2] <= point;
-    for (int stage = 3; stage <= TAKEN; stage++) point_r[stage] <= point_r[stage-1];
-    counted = valid_r[ANSWER-1] && !final_r[ANSWER-1]
-        && (first_r[ANSWER-1] ? i_store_fresh : page_fresh_r);
-    if (valid_r[ANSWER-1] && first_r[ANSWER-1]) page_fresh_r <= i_store_fresh;
-    counted_r[TAKEN] <= counted;
-    symbol_r <= counted ? i_store_symbol : '0;
+    for (int half = 0; half < HALVES; half++) begin
+      logic counted;
+      counted = valid_r[ANSWER-1] && !final_r[ANSWER-1] && (half == 0 || odd_r[ANSWER-1]);
+      point_r[half][2] <= point[half];
+      for (int stage = 3; stage <= TAKEN; stage++) point_r[half][stage] <= point_r[half][stage-1];
+      group_r[half][2] <= group[half];
+      for (int stage = 3; stage <= TERMS; stage++) group_r[half][stage] <= group_r[half][stage-1];
+      counted_r[half][TAKEN] <= counted;
+      for (int stage = TAKEN + 1; stage <= TERMS; stage++) begin
+        counted_r[half][stage] <= counted_r[half][stage-1];
+      end
+    end
+    symbol_r[0] <= (valid_r[ANSWER-1] && !final_r[ANSWER-1]) ? i_store_even : '0;
+    symbol_r[1] <= (valid_r[ANSWER-1] && !final_r[ANSWER-1] && odd_r[ANSWER-1]) ? i_store_odd : '0;
   end
 
   // Multiply by the conjugate of the point and square the components
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(COEFFICIENT_W)
-  ) u_product_ic (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.i),
-      .i_b      (point_r[TAKEN].c),
-      .o_product(product_ic)
-  );
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(POINT_W)
+    ) u_product_ic (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].i),
+        .i_b      (point_r[half][TAKEN].c),
+        .o_product(product_ic[half])
+    );
 
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(COEFFICIENT_W)
-  ) u_product_qs (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.q),
-      .i_b      (point_r[TAKEN].s),
-      .o_product(product_qs)
-  );
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(POINT_W)
+    ) u_product_qs (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].q),
+        .i_b      (point_r[half][TAKEN].s),
+        .o_product(product_qs[half])
+    );
 
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(COEFFICIENT_W)
-  ) u_product_qc (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.q),
-      .i_b      (point_r[TAKEN].c),
-      .o_product(product_qc)
-  );
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(POINT_W)
+    ) u_product_qc (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].q),
+        .i_b      (point_r[half][TAKEN].c),
+        .o_product(product_qc[half])
+    );
 
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(COEFFICIENT_W)
-  ) u_product_is (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.i),
-      .i_b      (point_r[TAKEN].s),
-      .o_product(product_is)
-  );
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(POINT_W)
+    ) u_product_is (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].i),
+        .i_b      (point_r[half][TAKEN].s),
+        .o_product(product_is[half])
+    );
 
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(STORE_SYMBOL_W)
-  ) u_square_i (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.i),
-      .i_b      (symbol_r.i),
-      .o_product(square_i)
-  );
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(STORE_SYMBOL_W)
+    ) u_square_i (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].i),
+        .i_b      (symbol_r[half].i),
+        .o_product(square_i[half])
+    );
 
-  pbd_demap_multiply #(
-      .A_W(STORE_SYMBOL_W),
-      .B_W(STORE_SYMBOL_W)
-  ) u_square_q (
-      .i_clk    (i_clk),
-      .i_a      (symbol_r.q),
-      .i_b      (symbol_r.q),
-      .o_product(square_q)
-  );
-
-  always_ff @(posedge i_clk) begin
-    for (int stage = TAKEN + 1; stage <= SUM; stage++) counted_r[stage] <= counted_r[stage-1];
-    group_r[2] <= group;
-    for (int stage = 3; stage <= SUM; stage++) group_r[stage] <= group_r[stage-1];
+    pbd_demap_multiply #(
+        .A_W(STORE_SYMBOL_W),
+        .B_W(STORE_SYMBOL_W)
+    ) u_square_q (
+        .i_clk    (i_clk),
+        .i_a      (symbol_r[half].q),
+        .i_b      (symbol_r[half].q),
+        .o_product(square_q[half])
+    );
   end
 
-  // Add the products of the symbol
+  // Add the products of each symbol
   always_ff @(posedge i_clk) begin
-    real_term_r  <= TERM_W'(product_ic) + TERM_W'(product_qs);
-    imag_term_r  <= TERM_W'(product_qc) - TERM_W'(product_is);
-    power_term_r <= SYMBOL_POWER_W'(unsigned'(square_i)) + SYMBOL_POWER_W'(unsigned'(square_q));
+    for (int half = 0; half < HALVES; half++) begin
+      real_term_r[half] <= TERM_W'(product_ic[half]) + TERM_W'(product_qs[half]);
+      imag_term_r[half] <= TERM_W'(product_qc[half]) - TERM_W'(product_is[half]);
+      power_term_r[half] <= SYMBOL_POWER_W'(unsigned'(square_i[half]))
+          + SYMBOL_POWER_W'(unsigned'(square_q[half]));
+    end
   end
 
-  // Accumulate the segment of each group and close it after its last symbol
+  // Sum the pair's terms by group
   always_ff @(posedge i_clk) begin
-    logic counted;
-    counted = valid_r[SUM-1] && counted_r[SUM];
+    for (int index = 0; index < GROUPS; index++) begin
+      logic [1:0] member;
+      for (int half = 0; half < HALVES; half++) begin
+        member[half] = counted_r[half][TERMS] && (group_r[half][TERMS] == 1'(index));
+      end
+      real_pair_r[index] <= (member[0] ? PAIR_TERM_W'(real_term_r[0]) : '0)
+          + (member[1] ? PAIR_TERM_W'(real_term_r[1]) : '0);
+      imag_pair_r[index] <= (member[0] ? PAIR_TERM_W'(imag_term_r[0]) : '0)
+          + (member[1] ? PAIR_TERM_W'(imag_term_r[1]) : '0);
+      count_pair_r[index] <= 2'(member[0]) + 2'(member[1]);
+    end
+    power_pair_r   <= PAIR_POWER_W'(power_term_r[0]) + PAIR_POWER_W'(power_term_r[1]);
+    symbols_pair_r <= 2'(counted_r[0][TERMS]) + 2'(counted_r[1][TERMS]);
+  end
+
+  // Accumulate the segment of each group and close it after its last pair
+  always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
       logic signed [SUM_W-1:0] real_sum;
       logic signed [SUM_W-1:0] imag_sum;
       logic [COUNT_W-1:0] count;
-      logic member;
-      member = counted && (group_r[SUM] == 1'(index));
-      real_sum = real_sum_r[index] + (member ? SUM_W'(real_term_r) : '0);
-      imag_sum = imag_sum_r[index] + (member ? SUM_W'(imag_term_r) : '0);
-      count = count_r[index] + COUNT_W'(member);
+      real_sum = real_sum_r[index] + SUM_W'(real_pair_r[index]);
+      imag_sum = imag_sum_r[index] + SUM_W'(imag_pair_r[index]);
+      count = count_r[index] + COUNT_W'(count_pair_r[index]);
       if (i_clear || (valid_r[SUM-1] && close_r[SUM-1])) begin
         real_sum_r[index] <= '0;
         imag_sum_r[index] <= '0;
@@ -379,9 +410,9 @@ module pbd_demap_fit
     if (i_clear) begin
       power_r   <= '0;
       symbols_r <= '0;
-    end else if (counted) begin
-      power_r   <= power_r + POWER_SUM_W'(power_term_r);
-      symbols_r <= symbols_r + 1'b1;
+    end else if (valid_r[SUM-1]) begin
+      power_r   <= power_r + POWER_SUM_W'(power_pair_r);
+      symbols_r <= symbols_r + SYMBOLS_W'(symbols_pair_r);
     end
   end
 
@@ -537,7 +568,7 @@ module pbd_demap_fit
 `ifndef SYNTHESIS
   a_store_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_store_valid == (valid_r[ANSWER-1] && !final_r[ANSWER-1]));
+    valid_r[ANSWER-1] && !final_r[ANSWER-1] |-> i_store_valid);
 
   a_closes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,60 +14,31 @@ module pbd_demap_store
     input  symbol_t                            i_write_symbol,
     input  logic                               i_read_valid,
     input  ctx_t                               i_read_ctx,
-    input  logic           [STORE_INDEX_W-1:0] i_read_index,
+    input  logic           [STORE_INDEX_W-2:0] i_read_pair,
     output logic                               o_read_valid,
-    output logic                               o_read_fresh,
-    output stored_symbol_t                     o_read_symbol
+    output stored_symbol_t                     o_read_even,
+    output stored_symbol_t                     o_read_odd
 );
 
   localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
-  localparam int TABLE_PAGES = STORE_LIMIT >> STORE_PAGE_W;
-  localparam int TABLE_PAGE_W = $clog2(TABLE_PAGES);
-  localparam int TABLE_DEPTH = CONTEXTS * TABLE_PAGES;
-  localparam int TABLE_ADDRESS_W = CONTEXT_W + TABLE_PAGE_W;
-  localparam int SLOT_W = $clog2(STORE_PAGES);
-  localparam int STORE_ADDRESS_W = SLOT_W + STORE_PAGE_W;
+  localparam int PAIR_W = STORE_INDEX_W - 1;
+  localparam int DEPTH = CONTEXTS << PAIR_W;
+  localparam int ADDRESS_W = CONTEXT_W + PAIR_W;
   localparam int BIASED_W = SYMBOL_W + 1;
   localparam int ROUNDED_W = BIASED_W - STORE_ROUND_SHIFT;
   localparam int SYMBOL_MAX = (1 << (STORE_SYMBOL_W - 1)) - 1;
 
-  typedef logic [PAGE_SERIAL_W-1:0] serial_t;
-  typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [TABLE_PAGE_W-1:0] table_page_t;
-
-  // Write side
-  logic write_valid_r;
-  logic [CONTEXT_W-1:0] write_ctx_r;
-  logic [STORE_INDEX_W-1:0] write_index_r;
-  stored_symbol_t write_symbol_r;
-  serial_t serial_r;
-  // Packed, so that synthesis keeps the write address register in front of the store
-  slot_t [CONTEXTS-1:0] slot_r;
-  logic [CONTEXTS-1:0] taken_r;
-  table_page_t [CONTEXTS-1:0] first_page_r;
-
-  logic take;
-  logic keep;
-  slot_t write_slot;
-  table_page_t write_page;
-  logic symbol_write_r;
-  logic [STORE_ADDRESS_W-1:0] symbol_address_r;
-  stored_symbol_t symbol_data_r;
-  logic table_write_r;
-  logic [TABLE_ADDRESS_W-1:0] table_address_r;
-  serial_t table_data_r;
-
-  // Read side
-  logic [CONTEXT_W-1:0] read_ctx;
-  table_page_t read_page;
-  logic read_known;
-  logic [STORE_READ_LATENCY-1:0] read_valid_r;
-  logic [STORE_PAGE_W-1:0] read_offset_r[2];
-  logic read_known_r;
-  logic [1:0] read_fresh_r;
-  serial_t read_serial;
-  slot_t read_slot_r;
-  serial_t read_age;
+  logic write_even;
+  logic write_odd;
+  logic [ADDRESS_W-1:0] write_address;
+  stored_symbol_t write_symbol;
+  logic write_even_r;
+  logic write_odd_r;
+  logic [ADDRESS_W-1:0] even_address_r;
+  logic [ADDRESS_W-1:0] odd_address_r;
+  stored_symbol_t even_symbol_r;
+  stored_symbol_t odd_symbol_r;
+  logic read_valid_r;
 
   // Round one component to the store's resolution
   function automatic logic signed [STORE_SYMBOL_W-1:0] round_component(input symbol_comp_t value);
@@ -80,128 +51,80 @@ module pbd_demap_store
     return STORE_SYMBOL_W'(rounded);
   endfunction
 
-  // Register the symbol with its rounding
+  // Register the rounded symbol and its entry for the memory of its parity
+  // Each memory gets registers of its own, because the ASAP7 build tiles each one from 128
+  // macros and a shared register would drive 256 macro pins.
+  assign write_even = i_write_valid && (i_write_index < DATA_COUNT_W'(STORE_LIMIT))
+      && !i_write_index[0];
+  assign write_odd = i_write_valid && (i_write_index < DATA_COUNT_W'(STORE_LIMIT))
+      && i_write_index[0];
+  assign write_address = {CONTEXT_W'(i_write_ctx), i_write_index[STORE_INDEX_W-1:1]};
+  assign write_symbol.i = round_component(i_write_symbol.i);
+  assign write_symbol.q = round_component(i_write_symbol.q);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_valid_r <= 1'b0;
+      write_even_r <= 1'b0;
+      write_odd_r  <= 1'b0;
     end else begin
-      write_valid_r <= i_write_valid && (i_write_index < DATA_COUNT_W'(STORE_LIMIT));
+      write_even_r <= write_even;
+      write_odd_r  <= write_odd;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    write_ctx_r <= CONTEXT_W'(i_write_ctx);
-    write_index_r <= STORE_INDEX_W'(i_write_index);
-    write_symbol_r.i <= round_component(i_write_symbol.i);
-    write_symbol_r.q <= round_component(i_write_symbol.q);
-  end
-
-  // Take a new page at the first symbol of every 64
-  // A symbol inside a page is dropped when its ctx has taken no page since reset, because its
-  // page is unknown.
-  assign take = write_valid_r && (write_index_r[STORE_PAGE_W-1:0] == '0);
-  assign keep = take || (write_valid_r && taken_r[write_ctx_r]);
-  assign write_slot = take ? slot_t'(serial_r) : slot_r[write_ctx_r];
-  assign write_page = table_page_t'(write_index_r >> STORE_PAGE_W);
-
-  // Drive the memories straight from registers
-  // The ASAP7 build tiles the store from 128 macros, so every address bit has a fanout of 128 and
-  // no logic is left in front of it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      symbol_write_r <= 1'b0;
-      table_write_r  <= 1'b0;
-    end else begin
-      symbol_write_r <= keep;
-      table_write_r  <= take;
+    if (write_even) begin
+      even_address_r <= write_address;
+      even_symbol_r  <= write_symbol;
+    end
+    if (write_odd) begin
+      odd_address_r <= write_address;
+      odd_symbol_r  <= write_symbol;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    symbol_address_r <= {write_slot, write_index_r[STORE_PAGE_W-1:0]};
-    symbol_data_r <= write_symbol_r;
-    table_address_r <= TABLE_ADDRESS_W'({write_ctx_r, write_page});
-    table_data_r <= serial_r;
-  end
-
+  // Keep even and odd symbols apart, so that a pair is read in one cycle
+  // Entries are never cleared, so a walk must read only entries that its own burst wrote since
+  // the last reset.
   pbd_ram_1r1w #(
-      .DEPTH       (STORE_DEPTH),
+      .DEPTH       (DEPTH),
       .WIDTH       ($bits(stored_symbol_t)),
-      .READ_LATENCY(1)
-  ) u_symbols (
+      .READ_LATENCY(STORE_READ_LATENCY)
+  ) u_even (
       .i_clk          (i_clk),
-      .i_write        (symbol_write_r),
-      .i_write_address(symbol_address_r),
-      .i_write_data   (symbol_data_r),
-      .i_read         (read_valid_r[1]),
-      .i_read_address (STORE_ADDRESS_W'({read_slot_r, read_offset_r[1]})),
-      .o_read_data    (o_read_symbol)
+      .i_write        (write_even_r),
+      .i_write_address(even_address_r),
+      .i_write_data   (even_symbol_r),
+      .i_read         (i_read_valid),
+      .i_read_address ({CONTEXT_W'(i_read_ctx), i_read_pair}),
+      .o_read_data    (o_read_even)
   );
 
   pbd_ram_1r1w #(
-      .DEPTH       (TABLE_DEPTH),
-      .WIDTH       (PAGE_SERIAL_W),
-      .READ_LATENCY(1)
-  ) u_page_table (
+      .DEPTH       (DEPTH),
+      .WIDTH       ($bits(stored_symbol_t)),
+      .READ_LATENCY(STORE_READ_LATENCY)
+  ) u_odd (
       .i_clk          (i_clk),
-      .i_write        (table_write_r),
-      .i_write_address(table_address_r),
-      .i_write_data   (table_data_r),
+      .i_write        (write_odd_r),
+      .i_write_address(odd_address_r),
+      .i_write_data   (odd_symbol_r),
       .i_read         (i_read_valid),
-      .i_read_address (TABLE_ADDRESS_W'({read_ctx, read_page})),
-      .o_read_data    (read_serial)
+      .i_read_address ({CONTEXT_W'(i_read_ctx), i_read_pair}),
+      .o_read_data    (o_read_odd)
   );
 
-  // Count the pages and note each burst's pages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      serial_r <= '0;
-      taken_r <= '0;
-      first_page_r <= '0;
-    end else if (take) begin
-      serial_r <= serial_r + 1'b1;
-      taken_r[write_ctx_r] <= 1'b1;
-      if (!taken_r[write_ctx_r] || write_page == '0) first_page_r[write_ctx_r] <= write_page;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) slot_r[write_ctx_r] <= slot_t'(serial_r);
-  end
-
-  // Look up the page, register it for the same fanout, then read the symbol
-  // An entry that its ctx has not written since reset reads as not fresh, whatever the table
-  // holds, so a walk after a reset skips pages of bursts that were stored before it.
-  assign read_ctx   = CONTEXT_W'(i_read_ctx);
-  assign read_page  = table_page_t'(i_read_index >> STORE_PAGE_W);
-  assign read_known = taken_r[read_ctx] && (read_page >= first_page_r[read_ctx]);
-  assign read_age   = serial_r - read_serial;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_valid_r <= '0;
+      read_valid_r <= 1'b0;
     end else begin
-      read_valid_r <= {read_valid_r[STORE_READ_LATENCY-2:0], i_read_valid};
+      read_valid_r <= i_read_valid;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    read_offset_r[0] <= i_read_index[STORE_PAGE_W-1:0];
-    read_offset_r[1] <= read_offset_r[0];
-    read_known_r <= read_known;
-    read_slot_r <= slot_t'(read_serial);
-    read_fresh_r <= {read_fresh_r[0], read_known_r && (read_age <= serial_t'(FRESH_PAGES))};
-  end
-
-  assign o_read_valid = read_valid_r[STORE_READ_LATENCY-1];
-  assign o_read_fresh = read_fresh_r[1];
+  assign o_read_valid = read_valid_r;
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (STORE_READ_LATENCY == 3)
-    else $fatal(1, "pbd_demap_store: the read takes the page table, a register and the store");
-  end
-
   logic order_known_r[CONTEXTS];
   logic [DATA_COUNT_W-1:0] next_index_r[CONTEXTS];
 
@@ -213,6 +136,11 @@ module pbd_demap_store
       order_known_r[CONTEXT_W'(i_write_ctx)] <= 1'b1;
       next_index_r[CONTEXT_W'(i_write_ctx)]  <= i_write_index + 1'b1;
     end
+  end
+
+  initial begin
+    assert (STORE_READ_LATENCY == 1)
+    else $fatal(1, "pbd_demap_store: a read takes one memory cycle");
   end
 
   a_write_ctx_in_range :
@@ -228,14 +156,10 @@ module pbd_demap_store
     i_write_valid && i_write_index != '0 && order_known_r[CONTEXT_W'(i_write_ctx)]
       |-> i_write_index == next_index_r[CONTEXT_W'(i_write_ctx)]);
 
-  a_read_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read_valid |-> ##STORE_READ_LATENCY o_read_valid);
-
   a_symbol_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    keep |-> write_symbol_r.i >= -STORE_SYMBOL_W'(SYMBOL_MAX)
-      && write_symbol_r.q >= -STORE_SYMBOL_W'(SYMBOL_MAX));
+    i_write_valid |-> write_symbol.i >= -STORE_SYMBOL_W'(SYMBOL_MAX)
+      && write_symbol.q >= -STORE_SYMBOL_W'(SYMBOL_MAX));
 `endif
 
 endmodule

@@ -17,10 +17,10 @@ module pbd_demap_walk
     input  walk_request_t                       i_request,
     output logic                                o_store_read_valid,
     output ctx_t                                o_store_read_ctx,
-    output logic            [STORE_INDEX_W-1:0] o_store_read_index,
+    output logic            [STORE_INDEX_W-2:0] o_store_read_pair,
     input  logic                                i_store_valid,
-    input  logic                                i_store_fresh,
-    input  stored_symbol_t                      i_store_symbol,
+    input  stored_symbol_t                      i_store_even,
+    input  stored_symbol_t                      i_store_odd,
     output logic                                o_result_valid,
     input  logic                                i_result_ready,
     output walk_result_t                        o_result,
@@ -28,8 +28,8 @@ module pbd_demap_walk
 );
 
   localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
-  localparam int ENGINE_W = $clog2(NUM_ENGINES);
   localparam int LENGTH_W = STORE_INDEX_W + 1;
+  localparam int PAIR_W = STORE_INDEX_W - 1;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -43,29 +43,28 @@ module pbd_demap_walk
 
   walk_state_e state_r, state_nxt;
   logic ready_r;
+  logic reading_r;
   walk_request_t request_r;
-  logic [STORE_INDEX_W-1:0] index_r, index_nxt;
-  logic spoiled_r, spoiled_nxt;
+  logic [PAIR_W-1:0] pair_r, pair_nxt;
   walk_result_t result_r, result_nxt;
   logic known_r[CONTEXTS];
 
   logic accept;
   logic [LENGTH_W-1:0] length;
+  logic [LENGTH_W-1:0] odd_index;
+  logic last_pair;
   logic skip;
   /* verilator lint_off UNUSEDSIGNAL */
   // The walk reads the decoded bits, not the LLR buffer
   raterec_context_t rows;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENGINE_W-1:0] engine;
-  logic [PASS_W-1:0] pass;
-  logic holds;
-  logic arrival;
   logic load;
   logic fetch;
   logic ready;
   logic step;
   logic flush;
-  logic [QM_MAX-1:0] bits;
+  logic [QM_MAX-1:0] even_bits;
+  logic [QM_MAX-1:0] odd_bits;
   logic fit_done;
   logic fit_enough;
   refit_t fit_ratio;
@@ -97,19 +96,13 @@ module pbd_demap_walk
     end
   end
 
-  // Check the bank at acceptance and watch it for columns until the result is formed
-  assign engine = (state_r == WALK_IDLE) ? i_request.engine : request_r.engine;
-  assign pass   = (state_r == WALK_IDLE) ? i_request.pass : request_r.pass;
-
   pbd_demap_decoded u_decoded (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_column_valid(i_column_valid),
       .i_column      (i_column),
-      .i_engine      (engine),
-      .i_pass        (pass),
-      .o_holds       (holds),
-      .o_arrival     (arrival),
+      .i_engine      (request_r.engine),
+      .i_bank        (request_r.pass[0]),
       .i_load        (load),
       .i_qm          (rows.qm),
       .i_shape       (rows.shape),
@@ -117,28 +110,29 @@ module pbd_demap_walk
       .i_fetch       (fetch),
       .o_ready       (ready),
       .i_step        (step),
-      .o_bits        (bits)
+      .o_even_bits   (even_bits),
+      .o_odd_bits    (odd_bits)
   );
 
-  // A burst whose bank or row positions are unknown, or that has no symbols, is not walked
-  assign skip = !holds || arrival || !known_r[CONTEXT_W'(i_request.ctx)]
-      || (i_request.data_count == '0);
+  // Walk every burst whose row positions are known and that has symbols
+  // A ctx whose positions were sent while the unit was in reset gives no fit.
+  assign skip = !known_r[CONTEXT_W'(i_request.ctx)] || (i_request.data_count == '0);
   assign load = (state_r == WALK_LOAD);
   assign fetch = (state_r == WALK_RUN);
   assign step = (state_r == WALK_RUN) && ready;
   assign flush = (state_r == WALK_FLUSH);
+  assign odd_index = LENGTH_W'({pair_r, 1'b1});
+  assign last_pair = (LENGTH_W'({pair_r, 1'b0}) + LENGTH_W'(2) >= length);
 
   // Sequence one walk
   always_comb begin
-    state_nxt   = state_r;
-    index_nxt   = index_r;
-    spoiled_nxt = spoiled_r || arrival;
-    result_nxt  = result_r;
+    state_nxt  = state_r;
+    pair_nxt   = pair_r;
+    result_nxt = result_r;
 
     case (state_r)
       WALK_IDLE: begin
-        index_nxt   = '0;
-        spoiled_nxt = 1'b0;
+        pair_nxt = '0;
         if (accept) begin
           result_nxt = '0;
           result_nxt.ctx = i_request.ctx;
@@ -150,8 +144,8 @@ module pbd_demap_walk
 
       WALK_RUN: begin
         if (step) begin
-          index_nxt = index_r + 1'b1;
-          if (LENGTH_W'(index_r) == length - 1'b1) state_nxt = WALK_GAP;
+          pair_nxt = pair_r + 1'b1;
+          if (last_pair) state_nxt = WALK_GAP;
         end
       end
 
@@ -163,14 +157,13 @@ module pbd_demap_walk
 
       WALK_DRAIN: begin
         if (fit_done) begin
-          result_nxt.fitted = !spoiled_nxt && fit_enough;
-          result_nxt.ratio = (!spoiled_nxt && fit_enough) ? fit_ratio : '0;
+          result_nxt.fitted = fit_enough;
+          result_nxt.ratio = fit_enough ? fit_ratio : '0;
           state_nxt = WALK_RESULT;
         end
       end
 
       WALK_RESULT: begin
-        spoiled_nxt = spoiled_r;
         if (i_result_ready) state_nxt = WALK_IDLE;
       end
 
@@ -180,42 +173,47 @@ module pbd_demap_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= WALK_IDLE;
-      ready_r <= 1'b0;
+      state_r   <= WALK_IDLE;
+      ready_r   <= 1'b0;
+      reading_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-      ready_r <= (state_nxt == WALK_IDLE);
+      state_r   <= state_nxt;
+      ready_r   <= (state_nxt == WALK_IDLE);
+      reading_r <= (state_nxt == WALK_RUN);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    index_r   <= index_nxt;
-    spoiled_r <= spoiled_nxt;
-    result_r  <= result_nxt;
+    pair_r   <= pair_nxt;
+    result_r <= result_nxt;
     if (accept) request_r <= i_request;
   end
 
-  // Read the stored symbol of every step
-  assign o_store_read_valid = step;
+  // Read the pair at the walk's position in every cycle of the walk
+  // The read does not wait for the step, because it enables 256 macros in the ASAP7 build. A
+  // stalled cycle reads the same pair again.
+  assign o_store_read_valid = reading_r;
   assign o_store_read_ctx   = request_r.ctx;
-  assign o_store_read_index = index_r;
+  assign o_store_read_pair  = pair_r;
 
   pbd_demap_fit u_fit (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (accept),
-      .i_modulation  (request_r.modulation),
-      .i_labels      (request_r.labels),
-      .i_symbol_valid(step),
-      .i_flush       (flush),
-      .i_bits        (bits),
-      .i_offset      (index_r[STORE_PAGE_W-1:0]),
-      .i_store_valid (i_store_valid),
-      .i_store_fresh (i_store_fresh),
-      .i_store_symbol(i_store_symbol),
-      .o_done        (fit_done),
-      .o_enough      (fit_enough),
-      .o_ratio       (fit_ratio)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (accept),
+      .i_modulation (request_r.modulation),
+      .i_labels     (request_r.labels),
+      .i_pair_valid (step),
+      .i_odd_valid  (odd_index < length),
+      .i_flush      (flush),
+      .i_even_bits  (even_bits),
+      .i_odd_bits   (odd_bits),
+      .i_pair_offset(pair_r[FIT_SEGMENT_W-2:0]),
+      .i_store_valid(i_store_valid),
+      .i_store_even (i_store_even),
+      .i_store_odd  (i_store_odd),
+      .o_done       (fit_done),
+      .o_enough     (fit_enough),
+      .o_ratio      (fit_ratio)
   );
 
   assign o_request_ready = ready_r;
@@ -225,6 +223,25 @@ module pbd_demap_walk
 
 `ifndef SYNTHESIS
   logic outstanding_r;
+  logic [PASS_W-1:0] bank_pass_r[NUM_ENGINES][2];
+  logic bank_filled_r[NUM_ENGINES][2];
+
+  // Note the pass that each bank holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        bank_filled_r[engine][0] <= 1'b0;
+        bank_filled_r[engine][1] <= 1'b0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (i_column_valid[engine]) begin
+          bank_filled_r[engine][i_column[engine].pass[0]] <= 1'b1;
+          bank_pass_r[engine][i_column[engine].pass[0]]   <= i_column[engine].pass;
+        end
+      end
+    end
+  end
 
   // Count the requests that still owe a result
   always_ff @(posedge i_clk) begin
@@ -270,6 +287,23 @@ module pbd_demap_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_valid == $past(
       o_store_read_valid, STORE_READ_LATENCY
   ));
+
+  // The demapper takes an engine's next result only after the walk, so the walked bank holds the
+  // result's pass and stays untouched until the last read
+  a_bank_holds_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && !skip |-> bank_filled_r[i_request.engine][i_request.pass[0]]
+      && bank_pass_r[i_request.engine][i_request.pass[0]] == i_request.pass);
+
+  a_bank_untouched_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && !skip |-> !(i_column_valid[i_request.engine]
+      && i_column[i_request.engine].pass[0] == i_request.pass[0]));
+
+  a_bank_untouched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {WALK_LOAD, WALK_RUN, WALK_GAP} |-> !(i_column_valid[request_r.engine]
+      && i_column[request_r.engine].pass[0] == request_r.pass[0]));
 
   a_request_ctx_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
