@@ -569,7 +569,16 @@ Bytes 12 to 27 are meaningful only for bursts that were detected (status 0 or 1,
 a page shortage ended the burst after detection). Other reports hold zero there. An overrun burst
 reports Es/N0 as zero, because its estimate needs a decoder result.
 
-The Es/N0 of a decoded burst whose codeword converged is decoder-aided: the correlation of
+The Es/N0 of a decoded burst whose codeword converged is fitted against the decoded symbols
+when the burst has 64 data symbols or more and its carrier runs at rate ``k`` of 6 or less.
+The decoded codeword gives every sent point, and the first 1,024 data symbols are fitted with one
+complex gain in every segment of 32 data symbols, one for each ring of a segment for 16APSK, so
+that neither a slow phase or gain error left by tracking nor a decision that such an error
+turned counts as noise. This choice depends only on the descriptor and the decode, so a held
+stream or a debug stop never changes it. The fit is reported as it is, for every modulation and
+label table.
+
+Any other converged burst is decoder-aided: the correlation of
 the data symbols is corrected with every channel LLR whose sign disagrees with the decoded
 codeword, so that it is close to a data-aided estimate over all data symbols. For QPSK and 8PSK
 bursts whose estimate reaches 6 dB, the signal is then fitted with its own complex gain in every
@@ -577,14 +586,14 @@ segment of 16 data symbols, so that a slow phase or gain error left by tracking 
 the report. Every other
 decoded burst, CRC pass or fail, reports the combined estimate: a blind decision-directed
 estimate over the data symbols and a data-aided estimate over the UW and pilot symbols,
-averaged with weights that follow their expected spreads. A converged burst of any modulation
-whose decoder-aided value lies more than 1 dB below its combined estimate reports the combined
+averaged with weights that follow their expected spreads. A converged burst that is not fitted
+and whose decoder-aided value lies more than 1 dB below its combined estimate reports the combined
 estimate, because a tracking error large enough to move symbols across decision boundaries
-adds to the disagreement as if it were noise. A 16APSK burst also reports the
+adds to the disagreement as if it were noise. A 16APSK burst that is not fitted also reports the
 combined estimate when the labels of its rate index do not match the reset labels, that is,
 when they are not a permutation of the 16 points or some pair of points differs in another
 number of bits than under the reset labels, because the decoder-aided correction holds only
-for such labels. The demapper page gives both estimates exactly.
+for such labels. The demapper page gives every estimate exactly.
 
 The accuracy target is within ±0.5 dB from 0 to 15 dB for bursts of 1,000 data symbols or
 more. It covers every modulation and code rate, CRC pass and fail, ring ratios from 2.0 to 4.0

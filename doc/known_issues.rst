@@ -64,13 +64,10 @@ Targets not met
        the 1,128 known symbols is 0.43 dB at 0 dB, 0.35 dB at 3 dB and at most 0.30 dB from
        6 dB, so their misses come from the receiver's own error on the tracked symbols (wrong
        decisions, whole-burst sums, and about 0.3 dB of error vector magnitude loss from the
-       pilot estimate at QPSK 0 dB in ``phase_study.py``). A refit of each segment's gain on the
-       decoded symbols is specified but not built (Refit over decoded symbols in
-       :doc:`units/demap`). In ``decoded_study.py`` (200 bursts a point) it meets both statistics
-       at every converged point, QPSK 0 dB at the edge (0.50 dB against 1.96 times the bound,
-       0.44 dB), and 14 and 15 dB read 0.10 to 0.19 dB low from the datapath's own error floor.
-       It needs a 288-kbit symbol store and adds about 300 cycles to a converged report, which
-       the idle budget cannot take today. A known-symbol refit of bursts that do not converge
+       pilot estimate at QPSK 0 dB in ``phase_study.py``). A fit of each segment's gain on the
+       decoded symbols is now built for bursts at rate 6 and faster (Fit over decoded symbols in
+       :doc:`units/demap`) and has not been measured at the top level. The figures of the study
+       are on that page. A known-symbol refit of bursts that do not converge
        gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:

@@ -241,6 +241,8 @@ per-burst state when the chunk's end marker passes it, and a burst is not dispat
 until its previous chunk has left rate recovery. A Gardner timing correction measured on pilot
 period ``p`` is applied at a fixed later period of the same burst, and corrections still pending
 at a chunk end are saved with the burst, so the result does not depend on where chunks are cut.
+The demapper fits a converged burst over its decoded symbols by its rate and data symbol count
+alone, and a busy walk delays the report instead of changing it.
 
 Budgets
 -------
@@ -273,6 +275,19 @@ iterations.
        the engines start at about 2,600 and 3,300 and each runs four decodes back to back, so
        the last verdict comes at 3,300 + 4 x 2,400 and its report about 80 cycles later
      - about 13,000 against 15,000
+
+The Es/N0 step of a converged burst whose decoded symbols are walked (Fit over decoded symbols
+in :doc:`units/demap`) is longer. The walk takes ``min(Nd, 1,024) / 2`` plus about 30 cycles and
+the report one conversion after it, so the step takes about ``min(Nd, 1,024) / 2 + 50`` cycles,
+560 for a burst of 1,024 data symbols or more. The engine that decoded the burst takes its next
+job only after the walk, which can also wait for the walk of the other engine's burst. Bursts at
+rate 7 are not walked, so both worst cases of this section keep their figures, and a walk is
+only made where the idle target is still met. At rate 6 the last sample that the datapath needs
+comes 640 cycles sooner (10 samples of 64 cycles), which pays for the walk. The idle case then
+takes about 4,770 - 640 - 60 + 560 = 4,630 cycles, and under full load each engine's four
+decodes take about 560 cycles more each, so the last report comes after about 13,000 - 640 +
+4 x 560 = 14,600 cycles. These two figures are estimates from the steps above and have not been
+measured.
 
 The idle case is given step by step under Worst case with idle decoders below.
 

@@ -43,20 +43,29 @@ Ports
 Port               Direction  Description
 =================  =========  ======================================================
 ``i_burst_valid``  in         burst broadcast, one cycle, always taken
-``i_burst``        in         ``burst_t``; modulation, rate index, UW index and length used
+``i_burst``        in         ``burst_t``; modulation, rate index, UW index and length,
+                              and rate ``k`` used
 ``i_uw_symbols``   in         UW table, 8 entries of 128 2-bit symbols (``UW_SYMBOLS``)
 ``i_apsk_ratio``   in         16APSK ring ratio per rate index, unsigned Q4.12
 ``i_apsk_labels``  in         16APSK point of each bit value per rate index
 ``i_symbol_*``     in         ``symbol_beat_t`` stream from tracking (valid/ready)
 ``o_llr_*``        out        ``llr_beat_t`` stream to rate recovery (valid/ready)
 ``i_decoded_*``    in         per engine, ``engine_result_t`` (valid/ready with the output unit)
+``i_start_*``      in         ``raterec_start_t`` from rate recovery at a burst's set-up, one
+                              cycle, always taken
+``i_column_*``     in         per engine, ``decoded_column_t`` of the final pass, one cycle,
+                              always taken
 ``o_esn0_*``       out        ``esn0_metrics_t`` per burst, Es/N0 in dB, signed Q8.8
-``o_idle``         out        no chunk, LLR beat or estimate in flight
+``o_idle``         out        no chunk, LLR beat, estimate, walk or parked report in flight
+``o_debug_state``  out        chunk state (bits 3:0) and the count of the walk's store reads
+                              modulo 16 (bits 7:4)
 =================  =========  ======================================================
 
 ``o_symbol_ready`` is low in reset, between chunks, during the UW scale step and when the output
 queue (32 beats) could not take every symbol already in the pipeline. ``o_decoded_ready`` of an
-engine is low while the unit still holds that engine's previous result. An engine result counts
+engine is low while the unit still holds that engine's previous result, and from the start of
+the correction of a converged result of that engine to the end of its walk (see Fit over decoded
+symbols). An engine result counts
 as taken only when the output unit and the demapper are both ready, so the top level gives each
 of them the other's ready. Every valid output leaves
 a register that the reset clears, so it is low after the first edge of the unit's reset.
@@ -107,8 +116,9 @@ max-log demapper using the same noise estimate to within 0.64 LLR units for all 
 Es/N0 estimate
 ~~~~~~~~~~~~~~
 
-Every decoded burst reports one of two estimates. When the engine that decoded the burst
-reports a converged codeword, the report is decoder-aided: the engine tells the demapper how
+Every decoded burst reports one of three estimates. A converged burst that is walked reports
+the fit over its decoded symbols (see Fit over decoded symbols). When the engine that decoded
+any other burst reports a converged codeword, the report is decoder-aided: the engine tells the demapper how
 far the channel LLRs disagree with the decoded codeword, and the demapper corrects its blind
 sums to the correlation with the transmitted symbols. If that value lies more than 1 dB below
 the burst's combined estimate, the combined estimate is reported instead (see Tracking errors
@@ -835,6 +845,18 @@ described there. Walks are made one at a time in the order of their results. A w
 correction parks its report until its walk ends, and the next result of the other engine is not
 held up by it. The next result of the same engine waits until the walk has ended.
 
+Parked report. The walk is decided in the first step of the correction, when the burst's sums
+have been read, whatever the modulation and labels. The request joins a queue of two, one place
+per engine, which the walk takes one at a time. The correction of a walked burst runs to its end
+as for any other burst, and its finished record then waits in its engine's slot instead of going
+to the report, so the correction takes the next result at once. When the walk's result comes,
+the fitted ratio replaces the record's refitted ratio and takes one aided conversion through the
+QPSK table, without the 6 dB threshold of the refit and without the fall-back. A parked record
+and a record of the correction that are ready in the same cycle go to the report in that order.
+A parked record comes at most once a walk, so the correction waits for one report at most.
+Because the decision needs the burst's sums, the engine of every converged result is held from
+the start of its correction, one cycle longer than before when the burst is not walked.
+
 ================================  ===================================================
 Cost                              Amount
 ================================  ===================================================
@@ -842,6 +864,7 @@ Symbol store                      2 x 16,384 x 18 bits, ``pbd_ram_1r1w``
 Decoded bits                      2 engines x 2 banks x 50 x 192 bits
 Row positions                     32 x 86 bits
 Walk                              ``min(Nd, 1,024) / 2`` cycles plus about 30
+Parked records                    2 x ``esn0_final_t``, walk queue of 2 requests
 ================================  ===================================================
 
 Choice of the fit
@@ -1711,6 +1734,7 @@ Code parameters, job fields       32 x 61, 118     ``pbd_ram_1r1w``
 Demapper context                  32 x 313         ``pbd_ram_1r1w``
 Es/N0 final-estimate sums         32 x 228         ``pbd_ram_1r1w``
 Combined Es/N0 estimates          32 x 16          ``pbd_ram_1r1w``
+Symbol store, even and odd        2 x 16,384 x 18  ``pbd_ram_1r1w``
 LLR copy in each LDPC engine      50 x 1152        ``pbd_ram_sp``
 ================================  ===============  ==========================================
 
@@ -1718,7 +1742,8 @@ The LLR buffers and the two Es/N0 memories can be written at the first edge of a
 relies on its contents after a reset. A buffer column is read only when its written bit, which the
 reset clears, is set. The sums of a burst are written when its last chunk is saved, long before
 the decoder can return its result, and a result is taken only once the combined estimate of its
-``ctx``, started by those sums, is stored.
+``ctx``, started by those sums, is stored. The walk uses only symbol store entries that its own
+burst has written.
 
 Throughput
 ~~~~~~~~~~
@@ -1761,7 +1786,7 @@ The final estimate (``u_final``, with the refit, the combined estimate and their
 before the 6 dB threshold of the refit was added to ``pbd_demap_report``, which adds one state
 and a 16-bit comparison, and before the combined estimate got its own conversion unit
 (``pbd_demap_combined``) and its 32 x 16 memory. That second conversion unit has not been
-synthesized.
+synthesized, and neither have the symbol store, the walk and the parked records.
 
 Verification
 ------------
@@ -1977,8 +2002,9 @@ Limitations
   over the whole burst, so a slow residual phase or gain error of the symbols lowers them (see
   Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
   not change decisions.
-* The refit over decoded symbols, which the tracked symbols of the top level need at low and
-  middle Es/N0, is specified but not built (see Fit over decoded symbols).
+* Converged bursts at rate 7 and bursts of fewer than 64 data symbols are not walked, so they
+  keep the decoder-aided estimate and its errors on tracked symbols. Only the first 1,024 data
+  symbols of a burst are fitted.
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is

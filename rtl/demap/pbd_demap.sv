@@ -6,34 +6,34 @@ module pbd_demap
 #(
     parameter int CONTEXTS = NUM_CONTEXTS
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_burst_valid,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_burst_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the modulation, code rate and unique word of a burst are used
-    input  burst_t                                 i_burst,
+    // Only the modulation, code rate, unique word and rate of a burst are used
+    input  burst_t                                  i_burst,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  uw_table_t                              i_uw_symbols,
-    input  logic           [APSK_TABLES-1:0][15:0] i_apsk_ratio,
-    input  logic           [APSK_TABLES-1:0][63:0] i_apsk_labels,
-    input  logic                                   i_symbol_valid,
-    output logic                                   o_symbol_ready,
-    input  symbol_beat_t                           i_symbol,
-    output logic                                   o_llr_valid,
-    input  logic                                   i_llr_ready,
-    output llr_beat_t                              o_llr,
-    input  logic                                   i_decoded_valid[NUM_ENGINES],
-    output logic                                   o_decoded_ready[NUM_ENGINES],
-    input  engine_result_t                         i_decoded      [NUM_ENGINES],
-    input  logic                                   i_start_valid,
-    input  raterec_start_t                         i_start,
-    input  logic                                   i_column_valid [NUM_ENGINES],
-    input  decoded_column_t                        i_column       [NUM_ENGINES],
-    output logic                                   o_esn0_valid,
-    input  logic                                   i_esn0_ready,
-    output esn0_metrics_t                          o_esn0,
-    output logic                                   o_idle,
-    output logic           [            7:0]       o_debug_state
+    input  uw_table_t                               i_uw_symbols,
+    input  logic            [APSK_TABLES-1:0][15:0] i_apsk_ratio,
+    input  logic            [APSK_TABLES-1:0][63:0] i_apsk_labels,
+    input  logic                                    i_symbol_valid,
+    output logic                                    o_symbol_ready,
+    input  symbol_beat_t                            i_symbol,
+    output logic                                    o_llr_valid,
+    input  logic                                    i_llr_ready,
+    output llr_beat_t                               o_llr,
+    input  logic                                    i_decoded_valid[NUM_ENGINES],
+    output logic                                    o_decoded_ready[NUM_ENGINES],
+    input  engine_result_t                          i_decoded      [NUM_ENGINES],
+    input  logic                                    i_start_valid,
+    input  raterec_start_t                          i_start,
+    input  logic                                    i_column_valid [NUM_ENGINES],
+    input  decoded_column_t                         i_column       [NUM_ENGINES],
+    output logic                                    o_esn0_valid,
+    input  logic                                    i_esn0_ready,
+    output esn0_metrics_t                           o_esn0,
+    output logic                                    o_idle,
+    output logic            [            7:0]       o_debug_state
 );
 
   localparam int FIFO_DEPTH = 32;
@@ -130,6 +130,23 @@ module pbd_demap
   logic final_idle;
   esn0_sums_t esn0_sums;
 
+  logic [2:0] burst_rate_k_r[CONTEXTS];
+  ctx_t lookup_ctx;
+  logic store_read_valid;
+  ctx_t store_read_ctx;
+  logic [STORE_INDEX_W-2:0] store_read_pair;
+  logic store_valid;
+  stored_symbol_t store_even;
+  stored_symbol_t store_odd;
+  logic walk_valid;
+  logic walk_ready;
+  walk_request_t walk_request;
+  logic fit_valid;
+  logic fit_ready;
+  walk_result_t fit;
+  logic walk_idle;
+  logic [3:0] walk_reads_r;
+
   // Note each accepted burst's modulation
   always_ff @(posedge i_clk) begin
     if (i_burst_valid) begin
@@ -137,6 +154,7 @@ module pbd_demap
       burst_uw_length_r[i_burst.ctx]  <= i_burst.uw_length;
       burst_uw_index_r[i_burst.ctx]   <= i_burst.uw_index;
       burst_rate_index_r[i_burst.ctx] <= i_burst.rate_index;
+      burst_rate_k_r[i_burst.ctx]     <= i_burst.rate_k;
     end
   end
 
@@ -574,6 +592,48 @@ module pbd_demap
     else ring = RING_W'(step);
   end
 
+  // Store the data symbols of every burst by their index in the burst
+  pbd_demap_store #(
+      .CONTEXTS(CONTEXTS)
+  ) u_store (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write_valid (accumulate),
+      .i_write_ctx   (pipe_symbol.ctx),
+      .i_write_index (context_r.data_count),
+      .i_write_symbol(pipe_symbol.symbol),
+      .i_read_valid  (store_read_valid),
+      .i_read_ctx    (store_read_ctx),
+      .i_read_pair   (store_read_pair),
+      .o_read_valid  (store_valid),
+      .o_read_even   (store_even),
+      .o_read_odd    (store_odd)
+  );
+
+  pbd_demap_walk #(
+      .CONTEXTS(CONTEXTS)
+  ) u_walk (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start_valid     (i_start_valid),
+      .i_start           (i_start),
+      .i_column_valid    (i_column_valid),
+      .i_column          (i_column),
+      .i_request_valid   (walk_valid),
+      .o_request_ready   (walk_ready),
+      .i_request         (walk_request),
+      .o_store_read_valid(store_read_valid),
+      .o_store_read_ctx  (store_read_ctx),
+      .o_store_read_pair (store_read_pair),
+      .i_store_valid     (store_valid),
+      .i_store_even      (store_even),
+      .i_store_odd       (store_odd),
+      .o_result_valid    (fit_valid),
+      .i_result_ready    (fit_ready),
+      .o_result          (fit),
+      .o_idle            (walk_idle)
+  );
+
   pbd_demap_final #(
       .CONTEXTS(CONTEXTS)
   ) u_final (
@@ -585,14 +645,34 @@ module pbd_demap
       .i_decoded_valid(i_decoded_valid),
       .o_decoded_ready(o_decoded_ready),
       .i_decoded      (i_decoded),
+      .o_lookup_ctx   (lookup_ctx),
+      .i_lookup_rate_k(burst_rate_k_r[lookup_ctx]),
+      .i_lookup_labels(i_apsk_labels[burst_rate_index_r[lookup_ctx]]),
+      .o_walk_valid   (walk_valid),
+      .i_walk_ready   (walk_ready),
+      .o_walk         (walk_request),
+      .i_fit_valid    (fit_valid),
+      .o_fit_ready    (fit_ready),
+      .i_fit          (fit),
+      .i_column_valid (i_column_valid),
+      .i_column       (i_column),
       .o_esn0_valid   (o_esn0_valid),
       .i_esn0_ready   (i_esn0_ready),
       .o_esn0         (o_esn0),
       .o_idle         (final_idle)
   );
 
-  assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && final_idle;
-  assign o_debug_state = 8'(state_r);
+  assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && final_idle && walk_idle;
+
+  // Count the walk's store reads into the debug state
+  // The debug unit takes the instance as stopped only once no unit state has moved for 256
+  // cycles, and a walk can read for longer than that without any other sign of activity.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) walk_reads_r <= '0;
+    else if (store_read_valid) walk_reads_r <= walk_reads_r + 1'b1;
+  end
+
+  assign o_debug_state = {walk_reads_r, 4'(state_r)};
 
 `ifndef SYNTHESIS
   a_fifo_room :

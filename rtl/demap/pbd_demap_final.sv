@@ -7,18 +7,32 @@ module pbd_demap_final
 #(
     parameter int CONTEXTS = NUM_CONTEXTS
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  logic           i_sums_valid,
-    output logic           o_sums_ready,
-    input  esn0_sums_t     i_sums,
-    input  logic           i_decoded_valid[NUM_ENGINES],
-    output logic           o_decoded_ready[NUM_ENGINES],
-    input  engine_result_t i_decoded      [NUM_ENGINES],
-    output logic           o_esn0_valid,
-    input  logic           i_esn0_ready,
-    output esn0_metrics_t  o_esn0,
-    output logic           o_idle
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_sums_valid,
+    output logic                   o_sums_ready,
+    input  esn0_sums_t             i_sums,
+    input  logic                   i_decoded_valid[NUM_ENGINES],
+    output logic                   o_decoded_ready[NUM_ENGINES],
+    input  engine_result_t         i_decoded      [NUM_ENGINES],
+    output ctx_t                   o_lookup_ctx,
+    input  logic            [ 2:0] i_lookup_rate_k,
+    input  logic            [63:0] i_lookup_labels,
+    output logic                   o_walk_valid,
+    input  logic                   i_walk_ready,
+    output walk_request_t          o_walk,
+    input  logic                   i_fit_valid,
+    output logic                   o_fit_ready,
+    input  walk_result_t           i_fit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the pass numbers of the decoded columns are checked here
+    input  logic                   i_column_valid [NUM_ENGINES],
+    input  decoded_column_t        i_column       [NUM_ENGINES],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   o_esn0_valid,
+    input  logic                   i_esn0_ready,
+    output esn0_metrics_t          o_esn0,
+    output logic                   o_idle
 );
 
   // The refit settles within 20 cycles of the disagreement, which is ready at step 5
@@ -27,6 +41,13 @@ module pbd_demap_final
   localparam int DELTA_W = 64;
   localparam int AMOUNT_W = 8;
   localparam int RAM_ADDR_W = $clog2(CONTEXTS);
+  localparam int ENGINE_W = $clog2(NUM_ENGINES);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_WAIT,
+    SLOT_PARKED
+  } slot_state_e;
 
   logic held_valid_r[NUM_ENGINES];
   engine_result_t held_r[NUM_ENGINES];
@@ -79,6 +100,27 @@ module pbd_demap_final
   ctx_t combined_ctx;
   logic signed [ESN0_DB_W-1:0] combined_db;
   logic signed [ESN0_DB_W-1:0] early_db;
+
+  logic walk_hold_r[NUM_ENGINES];
+  logic [ENGINE_W-1:0] walk_engine_r;
+  logic [PASS_W-1:0] walk_pass_r;
+  logic [63:0] walk_labels_r;
+  logic walk_rate_r;
+  logic walk_start;
+  walk_request_t walk_request;
+  logic walk_queue_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // At most one walk per engine is queued, so the count is not needed
+  logic [1:0] walk_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic walked_r;
+  logic [ENGINE_W-1:0] running_engine_r;
+  slot_state_e slot_state_r[NUM_ENGINES];
+  esn0_final_t slot_r[NUM_ENGINES];
+  logic parked_offer;
+  logic report_valid;
+  logic report_ready;
+  esn0_final_t report_sums;
 
   assign sums_write = i_sums_valid && o_sums_ready;
 
@@ -192,10 +234,12 @@ module pbd_demap_final
   // Hold each result until its burst's combined estimate is stored and the pipeline is free
   // Take a new result only into an empty holding register. A result can come well after its
   // sums while estimates of other bursts are formed first, and the engine waits meanwhile.
+  // An engine that may still have a walk waits with its next result, because its next pass but
+  // one would write the bank that the walk reads.
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      o_decoded_ready[engine] = !held_valid_r[engine];
-      held_take[engine] = i_decoded_valid[engine] && !held_valid_r[engine];
+      o_decoded_ready[engine] = !held_valid_r[engine] && !walk_hold_r[engine];
+      held_take[engine] = i_decoded_valid[engine] && o_decoded_ready[engine];
       held_ctx_nxt[engine] = held_take[engine] ? i_decoded[engine].ctx : held_r[engine].ctx;
     end
   end
@@ -312,11 +356,13 @@ module pbd_demap_final
       push_r.sums <= record;
       push_r.sums.aided <= 1'b0;
       push_r.refit <= 1'b0;
+      push_r.sent <= 1'b0;
     end
     if (step_r[STEPS-1]) begin
       push_r.sums <= record_r;
       push_r.sums.aided <= 1'b1;
       push_r.refit <= (record_r.modulation != MOD_16APSK);
+      push_r.sent <= 1'b0;
       push_r.refit_ratio <= refit;
       if ((delta_r[DELTA_W-1:CORRELATION_W] != '0) || difference[CORRELATION_W]
           || (difference == '0)) begin
@@ -327,19 +373,136 @@ module pbd_demap_final
     end
   end
 
+  // Note the engine, pass, labels and rate of the launched result for its walk
+  assign o_lookup_ctx = launch_ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      walk_engine_r <= launch_engine;
+      walk_pass_r   <= held_r[launch_engine].pass;
+      walk_labels_r <= i_lookup_labels;
+      walk_rate_r   <= (i_lookup_rate_k <= 3'(FIT_SLOWEST_RATE));
+    end
+  end
+
+  // Walk every converged burst of 64 data symbols or more below the slowest rate
+  assign walk_start = step_r[0] && converged_r && walk_rate_r
+      && (record.data_count >= DATA_COUNT_W'(FIT_MINIMUM));
+
+  // Hold an engine's next result from the launch of a converged result to the end of its walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) walk_hold_r[engine] <= 1'b0;
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (launch && (32'(launch_engine) == engine) && held_r[engine].converged) begin
+          walk_hold_r[engine] <= 1'b1;
+        end else if (step_r[0] && !walk_start && (32'(walk_engine_r) == engine)) begin
+          walk_hold_r[engine] <= 1'b0;
+        end else if (i_fit_valid && o_fit_ready && (32'(running_engine_r) == engine)) begin
+          walk_hold_r[engine] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queue the walks in the order of their results, at most one per engine
+  always_comb begin
+    walk_request.ctx = record.ctx;
+    walk_request.engine = walk_engine_r;
+    walk_request.pass = walk_pass_r;
+    walk_request.modulation = record.modulation;
+    walk_request.labels = walk_labels_r;
+    walk_request.data_count = record.data_count;
+  end
+
+  pbd_fifo #(
+      .WIDTH($bits(walk_request_t)),
+      .DEPTH(NUM_ENGINES)
+  ) u_walk_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(walk_start),
+      .o_ready(walk_queue_room),
+      .i_data (walk_request),
+      .o_valid(o_walk_valid),
+      .i_ready(i_walk_ready),
+      .o_data (o_walk),
+      .o_count(walk_queue_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (o_walk_valid && i_walk_ready) running_engine_r <= o_walk.engine;
+  end
+
+  // Park the finished record of a walked burst in its engine's slot until the walk ends
+  // The slot is claimed when the walk is queued, so the record always finds it free and the
+  // correction takes the next result at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walked_r <= 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) slot_state_r[engine] <= SLOT_FREE;
+    end else begin
+      if (walk_start) walked_r <= 1'b1;
+      else if (push_valid_r && push_ready) walked_r <= 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        case (slot_state_r[engine])
+          SLOT_FREE: begin
+            if (walk_start && (32'(walk_engine_r) == engine)) slot_state_r[engine] <= SLOT_WAIT;
+          end
+          SLOT_WAIT: begin
+            if (push_valid_r && walked_r && (32'(walk_engine_r) == engine)) begin
+              slot_state_r[engine] <= SLOT_PARKED;
+            end
+          end
+          SLOT_PARKED: begin
+            if (i_fit_valid && o_fit_ready && (32'(running_engine_r) == engine)) begin
+              slot_state_r[engine] <= SLOT_FREE;
+            end
+          end
+          default: slot_state_r[engine] <= SLOT_FREE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_valid_r && walked_r) slot_r[walk_engine_r] <= push_r;
+  end
+
+  // Present a parked record ahead of the correction's next one
+  // A parked record comes at most once a walk, so the correction waits for one report at most.
+  assign parked_offer = i_fit_valid && (slot_state_r[running_engine_r] == SLOT_PARKED);
+  assign o_fit_ready  = (slot_state_r[running_engine_r] == SLOT_PARKED) && report_ready;
+  assign report_valid = parked_offer || (push_valid_r && !walked_r);
+  assign push_ready   = walked_r || (report_ready && !parked_offer);
+
+  always_comb begin
+    report_sums = push_r;
+    if (parked_offer) begin
+      report_sums = slot_r[running_engine_r];
+      if (i_fit.fitted) begin
+        report_sums.sent = 1'b1;
+        report_sums.refit_ratio = i_fit.ratio;
+      end
+    end
+  end
+
   pbd_demap_report u_report (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (push_valid_r),
-      .o_ready     (push_ready),
-      .i_sums      (push_r),
+      .i_valid     (report_valid),
+      .o_ready     (report_ready),
+      .i_sums      (report_sums),
       .o_esn0_valid(o_esn0_valid),
       .i_esn0_ready(i_esn0_ready),
       .o_esn0      (o_esn0)
   );
 
-  assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid && push_ready
-      && (pending_r == '0);
+  assign o_idle = !busy_r && !held_valid_r[0] && !held_valid_r[1] && !o_esn0_valid
+      && report_ready && (pending_r == '0) && (slot_state_r[0] == SLOT_FREE)
+      && (slot_state_r[1] == SLOT_FREE);
 
 `ifndef SYNTHESIS
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_checks
@@ -379,6 +542,84 @@ module pbd_demap_final
   a_estimate_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     combined_done |-> early_active_r && (combined_ctx == early_ctx_r));
+
+  // Count the walks of each engine without a result and the records owed to the report per ctx
+  int walks_open_r[NUM_ENGINES];
+  logic walk_running_r;
+  logic [PASS_W-1:0] walk_pass_of_r[NUM_ENGINES];
+  int owed_r[CONTEXTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_running_r <= 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) walks_open_r[engine] <= 0;
+      for (int index = 0; index < CONTEXTS; index++) owed_r[index] <= 0;
+    end else begin
+      if (o_walk_valid && i_walk_ready) walk_running_r <= 1'b1;
+      else if (i_fit_valid && o_fit_ready) walk_running_r <= 1'b0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        walks_open_r[engine] <= walks_open_r[engine]
+            + ((walk_start && (32'(walk_engine_r) == engine)) ? 1 : 0)
+            - ((i_fit_valid && o_fit_ready && (32'(running_engine_r) == engine)) ? 1 : 0);
+      end
+      for (int index = 0; index < CONTEXTS; index++) begin
+        owed_r[index] <= owed_r[index]
+            + ((launch && (32'(launch_ctx) == index)) ? 1 : 0)
+            - ((report_valid && report_ready && (32'(report_sums.sums.ctx) == index)) ? 1 : 0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_start) walk_pass_of_r[walk_engine_r] <= walk_pass_r;
+  end
+
+  a_one_walk_per_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_start |-> walk_queue_room && (walks_open_r[walk_engine_r] == 0));
+
+  a_walk_holds_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walks_open_r[0] == 32'(slot_state_r[0] != SLOT_FREE))
+      && (walks_open_r[1] == 32'(slot_state_r[1] != SLOT_FREE)));
+
+  a_walk_holds_engine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_state_r[0] == SLOT_FREE || walk_hold_r[0])
+      && (slot_state_r[1] == SLOT_FREE || walk_hold_r[1]));
+
+  a_result_of_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fit_valid |-> walk_running_r && (walks_open_r[running_engine_r] == 1));
+
+  a_walk_after_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_walk_valid && i_walk_ready |-> !walk_running_r);
+
+  a_one_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_valid_r && walked_r |-> slot_state_r[walk_engine_r] == SLOT_WAIT);
+
+  a_parked_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    parked_offer |-> i_fit.ctx == slot_r[running_engine_r].sums.ctx);
+
+  a_reported_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    report_valid && report_ready |-> owed_r[RAM_ADDR_W'(report_sums.sums.ctx)] > 0);
+
+  a_fit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fit_valid && !o_fit_ready |=> i_fit_valid && $stable(
+      i_fit
+  ));
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_bank_checks
+    a_bank_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_column_valid[engine] && (slot_state_r[engine] != SLOT_FREE)
+        |-> i_column[engine].pass[0] != walk_pass_of_r[engine][0]);
+  end
 `endif
 
 endmodule

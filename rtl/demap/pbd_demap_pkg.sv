@@ -172,9 +172,11 @@ package pbd_demap_pkg;
     logic signed [EXPONENT_W-1:0] total_exponent;
   } refit_t;
 
+  // A record of a fitted walk carries the walk's ratio in refit_ratio
   typedef struct packed {
     esn0_sums_t sums;
     logic refit;
+    logic sent;
     refit_t refit_ratio;
     logic signed [ESN0_DB_W-1:0] combined_db;
   } esn0_final_t;

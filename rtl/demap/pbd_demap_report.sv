@@ -31,6 +31,7 @@ module pbd_demap_report
   esn0_sums_t sums_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic refit_r;
+  logic sent_r;
   refit_t refit_ratio_r;
   logic start;
   esn0_request_t request;
@@ -41,11 +42,13 @@ module pbd_demap_report
   logic signed [15:0] esn0_db_r;
 
   // Choose the whole-burst or the refitted conversion
+  // A fit over the sent points takes the refit conversion through the QPSK table, which is the
+  // identity, whatever the modulation.
   always_comb begin
     request.aided = 1'b1;
     request.refit = (state_r == REPORT_REFIT);
     request.refit_ratio = refit_ratio_r;
-    request.modulation = sums_r.modulation;
+    request.modulation = sent_r ? MOD_QPSK : sums_r.modulation;
     request.ring = sums_r.ring;
     request.correlation = sums_r.correlation;
     request.power = sums_r.power;
@@ -73,7 +76,10 @@ module pbd_demap_report
       case (state_r)
         // Present the combined estimate, formed when the sums were stored, at once
         REPORT_IDLE: begin
-          if (i_valid) begin
+          if (i_valid && i_sums.sent) begin
+            start   <= 1'b1;
+            state_r <= REPORT_REFIT;
+          end else if (i_valid) begin
             start   <= i_sums.sums.aided;
             state_r <= i_sums.sums.aided ? REPORT_AIDED : REPORT_OUTPUT;
           end
@@ -102,19 +108,21 @@ module pbd_demap_report
 
   // Fall back to the combined estimate more than 1 dB above a decoder-aided one
   // A tracking error that turns decisions adds to the disagreement sum as if it were noise, and
-  // the combined estimate, which does not use that sum, then reads well above.
+  // the combined estimate, which does not use that sum, then reads well above. A fit over the
+  // sent points takes no such noise and is reported as it is.
   assign below_combined = (17'(convert_db) + AIDED_MARGIN) < 17'(combined_db_r);
 
   always_ff @(posedge i_clk) begin
     if (o_ready && i_valid) begin
       sums_r <= i_sums.sums;
       refit_r <= i_sums.refit;
+      sent_r <= i_sums.sent;
       refit_ratio_r <= i_sums.refit_ratio;
       combined_db_r <= i_sums.combined_db;
       esn0_db_r <= i_sums.combined_db;
     end
     if ((state_r == REPORT_AIDED || state_r == REPORT_REFIT) && convert_done) begin
-      esn0_db_r <= below_combined ? combined_db_r : convert_db;
+      esn0_db_r <= (below_combined && !sent_r) ? combined_db_r : convert_db;
     end
   end
 
@@ -125,7 +133,7 @@ module pbd_demap_report
 `ifndef SYNTHESIS
   a_not_below_combined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_esn0_valid |-> (17'(esn0_db_r) + AIDED_MARGIN) >= 17'(combined_db_r));
+    o_esn0_valid && !sent_r |-> (17'(esn0_db_r) + AIDED_MARGIN) >= 17'(combined_db_r));
 
   a_esn0_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
