@@ -409,6 +409,11 @@ class Burst:
         return combine(self.blind_esn0(), self.known_esn0(), self.data_count, self.known_count,
                        self.modulation)
 
+    def fall_back(self, value, margin=AIDED_MARGIN):
+        """A decoder-aided value more than 1 dB below the combined estimate gives way to it."""
+        combined = self.esn0()
+        return combined if value + margin < combined else value
+
     def correction(self, disagreement):
         """The disagreement in correlation units, twice the metric of every wrong bit."""
         scale, shift = self.scale
@@ -431,6 +436,187 @@ class Burst:
                 self.fitted, self.segment_real, self.segment_imag, self.segment_count, self.power,
                 self.data_count, self.correlation, delta)
             value = convert(x, y, y_exponent - x_exponent, aided_table(self.modulation), aided=True)
-        # A decoder-aided value more than 1 dB below the combined estimate gives way to it
-        combined = self.esn0()
-        return combined if margin is not None and value + margin < combined else value
+        return value if margin is None else self.fall_back(value, margin)
+
+
+
+STORE_SHIFT = 6
+STORE_MAX = 255
+PAGE = 64
+STORE_PAGES = 256
+STORE_LIMIT = 2048
+SERIAL_MASK = 0xFFFF
+FRESH_PAGES = 250
+FIT_SEGMENT = 32
+FIT_MINIMUM = 64
+WALK_LIMIT = 4480
+BUFFER_COLUMNS = 50
+INFO_COLUMNS = 8
+FIT_INVERSE = [0] + [((1 << 16) + n) // (2 * n) for n in range(1, FIT_SEGMENT + 1)]
+
+
+def stored_value(x):
+    """A symbol component in steps of 1/64 of SYMBOL_ONE, 9 bits."""
+    return min(max((x + 32) >> STORE_SHIFT, -STORE_MAX), STORE_MAX)
+
+
+class SymbolStore:
+    """Pages of stored data symbols, taken in turn by every burst, and the page table."""
+
+    def __init__(self):
+        self.next_serial = 0
+        self.pages = [[(0, 0)] * PAGE for _ in range(STORE_PAGES)]
+        self.table = {}
+
+    def write(self, ctx, index, i, q):
+        """Store data symbol index of a burst; returns True when it took a page."""
+        if index >= STORE_LIMIT:
+            return False
+        taken = index % PAGE == 0
+        if taken:
+            self.table[(ctx, index // PAGE)] = self.next_serial & SERIAL_MASK
+            self.pages[self.next_serial % STORE_PAGES] = [(0, 0)] * PAGE
+            self.next_serial += 1
+        serial = self.table[(ctx, index // PAGE)]
+        self.pages[serial % STORE_PAGES][index % PAGE] = (stored_value(i), stored_value(q))
+        return taken
+
+    def fresh(self, ctx, count, next_serial=None):
+        """Whether each page of a burst's first count data symbols is still fresh."""
+        following = self.next_serial if next_serial is None else next_serial
+        return [((following - self.table[(ctx, page)]) & SERIAL_MASK) <= FRESH_PAGES
+                for page in range((min(count, STORE_LIMIT) + PAGE - 1) // PAGE)]
+
+
+def row_starts(kprime, zc, filler, data_symbols, qm):
+    """First buffer position of every interleaver row, as rate recovery derives it at set-up."""
+    size = BUFFER_COLUMNS * zc
+    filler_start = kprime - 2 * zc
+    starts = []
+    for row in range(qm):
+        position = (row * data_symbols) % (size - filler)
+        if position >= filler_start:
+            position += filler
+        starts.append(position)
+    return starts
+
+
+class RowWalk:
+    """Buffer positions of the interleaver rows, stepped as rate recovery writes them."""
+
+    def __init__(self, zc, filler_start, has_filler, starts):
+        self.zc = zc
+        self.filler_start = filler_start
+        self.has_filler = has_filler
+        self.size = BUFFER_COLUMNS * zc
+        self.start = list(starts)
+
+    def step(self, position):
+        position += 1
+        if position == self.size:
+            position = 0
+        if self.has_filler and position == self.filler_start:
+            position = INFO_COLUMNS * self.zc
+        return position
+
+    def positions(self, count):
+        """Positions of every row for data symbols 0 to count - 1, a list per symbol."""
+        rows = list(self.start)
+        result = []
+        for _ in range(count):
+            result.append(rows)
+            rows = [self.step(p) for p in rows]
+        return result
+
+
+@functools.lru_cache(maxsize=None)
+def point_table(modulation, labels=None):
+    """Unit point coefficients (round(4096 cos a), round(4096 sin a)) and group of every bit
+    value, the first bit of the symbol being the most significant."""
+    table = []
+    for value in range((4, 8, 16)[modulation]):
+        if modulation == 0:
+            angle = math.atan2(1 - 2 * (value & 1), 1 - 2 * (value >> 1))
+            group = 0
+        elif modulation == 1:
+            angle = math.pi / 4 * GRAY8[value]
+            group = 0
+        else:
+            point = labels[value]
+            if point < 4:
+                angle = math.pi / 4 + point * math.pi / 2
+                group = 0
+            else:
+                angle = math.pi / 12 + (point - 4) * math.pi / 6
+                group = 1
+        table.append((int(math.floor(4096 * math.cos(angle) + 0.5)),
+                      int(math.floor(4096 * math.sin(angle) + 0.5)), group))
+    return table
+
+
+def fit_sums(pages, values, fresh, count):
+    """Walk sums over count stored symbols: pages[k] holds data symbols 64k on, values[j] is the
+    point table entry of data symbol j, and pages that are not fresh are skipped."""
+    power = fitted = symbols = fits = 0
+    for page, page_fresh in enumerate(fresh):
+        if not page_fresh:
+            continue
+        stored = pages[page]
+        first = page * PAGE
+        for start in range(first, min(first + PAGE, count), FIT_SEGMENT):
+            groups = {}
+            for j in range(start, min(start + FIT_SEGMENT, count)):
+                vi, vq = stored[j - first]
+                c, s, group = values[j]
+                power += vi * vi + vq * vq
+                symbols += 1
+                real, imag, n = groups.get(group, (0, 0, 0))
+                groups[group] = (real + vi * c + vq * s, imag + vq * c - vi * s, n + 1)
+            for real, imag, n in groups.values():
+                a = (real + 32) >> 6
+                b = (imag + 32) >> 6
+                fitted += ((a * a + b * b) * FIT_INVERSE[n] + (1 << 26)) >> 27
+                fits += 1
+    return power, fitted, symbols, fits
+
+
+def fit_ratio(power, fitted, symbols, fits):
+    """Es/N0 (Q8.8) of the walk sums through the QPSK aided table, or None below FIT_MINIMUM."""
+    if symbols < FIT_MINIMUM:
+        return None
+    signal = max(symbols * fitted - fits * power, 1)
+    total = max((symbols - fits) * power, 1)
+    signal_mantissa, signal_exponent = mantissa(signal, 32)
+    total_mantissa, total_exponent = mantissa(total, 32)
+    return convert(signal_mantissa, total_mantissa, total_exponent - signal_exponent, aided_table(0),
+                   aided=True)
+
+
+def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk, fresh=None):
+    """The walk over the stored symbols of a converged burst against its decoded bits. Returns
+    the sums and the Es/N0 before the fall-back, None when fewer than FIT_MINIMUM symbols were
+    fitted."""
+    count = min(data_count, STORE_LIMIT)
+    if fresh is None:
+        fresh = store.fresh(ctx, count)
+    table = point_table(modulation, None if labels is None else tuple(labels))
+    values = []
+    for rows in walk.positions(count):
+        value = 0
+        for position in rows:
+            value = 2 * value + int(buffer[position])
+        values.append(table[value])
+    pages = [store.pages[store.table[(ctx, page)] % STORE_PAGES] for page in range(len(fresh))]
+    power, fitted, symbols, fits = fit_sums(pages, values, fresh, count)
+    return dict(power=power, fitted=fitted, symbols=symbols, fits=fits,
+                skipped=fresh.count(False), value=fit_ratio(power, fitted, symbols, fits))
+
+
+def timing_cycles(offset, rate_k):
+    """Detected timing offset (1/256 sample) in cycles at rate k."""
+    return (offset << rate_k) >> 8
+
+
+def walk_admitted(data_count, elapsed):
+    """Deadline test of a walk: cycles since the moved end time plus the walk's symbols."""
+    return elapsed + min(data_count, STORE_LIMIT) <= WALK_LIMIT
