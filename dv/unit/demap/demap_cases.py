@@ -1,5 +1,6 @@
 """Demapper test cases: bursts with AWGN, expected LLRs and Es/N0 from the fixed-point model."""
 
+import math
 import sys
 from pathlib import Path
 
@@ -7,6 +8,9 @@ import numpy as np
 
 import demap_model
 from demap_model import Burst
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from pbd_model import code  # noqa: E402
 
 UW_LENGTH = 64
 PILOT_PITCH = 128
@@ -16,17 +20,26 @@ COMBINED_BURSTS = 96
 RESIDUAL_PHASE = np.radians(3.0)
 RESIDUAL_GAIN = 0.02
 
+# Result flags of the stimulus: taken at once, or held until the walk of the engine's previous
+# result has ended
+PROMPT, HELD = 1, 2
+KPRIME_MIN = 48
+KPRIME_MAX = 1920
+FAST_RATES = range(2, demap_model.FIT_SLOWEST_RATE + 1)
+ALL_RATES = range(2, 8)
+
 
 GRAY8 = [0, 1, 3, 2, 7, 6, 4, 5]
 RESET_LABELS = [5, 14, 8, 11, 4, 15, 9, 10, 6, 13, 7, 12, 0, 3, 1, 2]
-APSK_RATIO = {3: 11674, 7: 11674, 9: 10650, 11: 8192, 12: 16384, 13: 9830, 14: 13517}
+APSK_RATIO = {3: 11674, 5: 11674, 7: 11674, 9: 10650, 11: 8192, 12: 16384, 13: 9830, 14: 13517}
 APSK_LABELS = {3: [12, 14, 15, 13, 4, 0, 8, 10, 2, 6, 7, 3, 11, 9, 1, 5],
                7: RESET_LABELS,
                9: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11],
                11: RESET_LABELS,
                12: RESET_LABELS,
                13: [1, 7, 0, 13, 2, 4, 15, 5, 9, 12, 14, 3, 8, 6, 10, 11],
-               14: [3, 0, 9, 12, 6, 15, 1, 10, 13, 4, 7, 2, 11, 8, 14, 5]}
+               14: [3, 0, 9, 12, 6, 15, 1, 10, 13, 4, 7, 2, 11, 8, 14, 5],
+               5: [5, 8, 14, 11, 6, 7, 13, 13, 4, 9, 15, 10, 0, 1, 3, 3]}
 UW_ENTRIES = 8
 UW_SYMBOLS = 128
 UW_TABLE = np.random.default_rng(5).integers(0, 4, (UW_ENTRIES, UW_SYMBOLS))
@@ -40,6 +53,18 @@ def apsk_points(ratio):
     return np.array(points)
 
 
+def data_points(bits, modulation, rate_index):
+    """Sent points of the data symbols from their bits, b0 first (Symbol maps of the interface)."""
+    bits = np.asarray(bits, dtype=int)
+    if modulation == 0:
+        return ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
+    if modulation == 1:
+        value = 4 * bits[:, 0] + 2 * bits[:, 1] + bits[:, 2]
+        return np.exp(1j * np.pi / 4 * np.array(GRAY8)[value])
+    value = 8 * bits[:, 0] + 4 * bits[:, 1] + 2 * bits[:, 2] + bits[:, 3]
+    return apsk_points(APSK_RATIO[rate_index])[np.array(APSK_LABELS[rate_index])[value]]
+
+
 def slow_walk(rng, length, rms):
     """A random walk with its mean removed, scaled to the given rms over the burst."""
     walk = np.cumsum(rng.normal(size=length))
@@ -47,8 +72,68 @@ def slow_walk(rng, length, rms):
     return walk * (rms / np.sqrt(np.mean(walk ** 2)))
 
 
-def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_index=0,
-               pitch=PILOT_PITCH, block=PILOT_LENGTH, residual=None, single_chunks=False):
+def choose_code(rng, data_symbols, qm):
+    """Code parameters of a burst with K' drawn log-uniformly over the valid range."""
+    high = min(KPRIME_MAX, (9 * qm * data_symbols) // 10)
+    kprime = int(round(math.exp(rng.uniform(math.log(KPRIME_MIN), math.log(high)))))
+    params = code.code_params(kprime - 24, data_symbols, qm)
+    if not params.valid:
+        sys.exit(f"no valid code for {data_symbols} data symbols at Qm {qm}")
+    return params
+
+
+class CodedBits:
+    """The decoded buffer of a burst and the bits of its data symbols, taken row by row through
+    the buffer as rate recovery writes them."""
+
+    def __init__(self, params, buffer):
+        zc = params.zc
+        self.params = params
+        self.buffer = np.asarray(buffer, dtype=int)
+        self.filler_start = params.k_prime - 2 * zc
+        self.starts = demap_model.row_starts(params.k_prime, zc, params.filler, params.data_symbols,
+                                             params.bits_per_symbol)
+        self.walk = demap_model.RowWalk(zc, self.filler_start, params.filler > 0, self.starts)
+        positions = np.array(self.walk.positions(params.data_symbols))
+        self.bits = self.buffer[positions]
+
+        # Check the row walk against the bit selection and interleaver of the reference model
+        codeword = self.buffer.copy()
+        codeword[self.filler_start:self.filler_start + params.filler] = -1
+        reference = code.rate_match(codeword, params).reshape(-1, params.bits_per_symbol)
+        if not np.array_equal(reference, self.bits):
+            sys.exit("row walk disagrees with the rate matching of the reference model")
+
+    @classmethod
+    def random(cls, rng, params):
+        buffer = rng.integers(0, 2, 50 * params.zc)
+        start = params.k_prime - 2 * params.zc
+        buffer[start:start + params.filler] = 0
+        return cls(params, buffer)
+
+    def start_fields(self, ctx):
+        """Fields of the start beat: ctx, LLR buffer, Qm, shape and the first position of each row."""
+        zc = self.params.zc
+        rows = []
+        for row in range(4):
+            position = self.starts[row] if row < len(self.starts) else 0
+            rows += [position // zc, position % zc]
+        return [ctx, ctx % 16, self.params.bits_per_symbol, zc, int(self.params.filler > 0),
+                self.filler_start // zc, self.filler_start % zc] + rows
+
+    def column_words(self):
+        """Hard decisions of the 50 buffer columns, lane l at bit l."""
+        zc = self.params.zc
+        words = []
+        for column in range(50):
+            lanes = self.buffer[column * zc:(column + 1) * zc]
+            words.append(int("".join(str(int(b)) for b in lanes[::-1]), 2))
+        return words
+
+
+def make_burst(rng, esn0_db, coded, gain, modulation, rate_index=3, uw_index=0, pitch=PILOT_PITCH,
+               block=PILOT_LENGTH, residual=None, single_chunks=False, noisier_from=None):
+    data_symbols = len(coded.bits)
     kinds = [KIND_UW] * UW_LENGTH
     ends = []
     remaining = data_symbols
@@ -58,25 +143,22 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
         remaining -= period
         ends.append(len(kinds) - 1)
     kinds = np.array(kinds)
-    bits = rng.integers(0, 2, (len(kinds), 2))
-    points = ((1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])) / np.sqrt(2)
-    sent = bits
-    if modulation == 1:
-        labels = rng.integers(0, 8, len(kinds))
-        psk8 = np.exp(1j * np.pi / 4 * np.array(GRAY8)[labels])
-        points = np.where(kinds == KIND_DATA, psk8, points)
-        sent = (labels[:, None] >> np.array([2, 1, 0])) & 1
-    if modulation == 2:
-        values = rng.integers(0, 16, len(kinds))
-        apsk = apsk_points(APSK_RATIO[rate_index])[np.array(APSK_LABELS[rate_index])[values]]
-        points = np.where(kinds == KIND_DATA, apsk, points)
-        sent = (values[:, None] >> np.array([3, 2, 1, 0])) & 1
+    qm = modulation + 2
+    sent = np.zeros((len(kinds), qm), dtype=int)
+    sent[kinds == KIND_DATA] = coded.bits
+    points = np.full(len(kinds), (1 + 1j) / np.sqrt(2))
+    points[kinds == KIND_DATA] = data_points(coded.bits, modulation, rate_index)
     uw = UW_TABLE[uw_index, :UW_LENGTH]
     points[:UW_LENGTH] = ((1 - 2 * (uw & 1)) + 1j * (1 - 2 * (uw >> 1))) / np.sqrt(2)
-    points[kinds == KIND_PILOT] = (1 + 1j) / np.sqrt(2)
     n0 = 10 ** (-esn0_db / 10)
     noise = np.sqrt(n0 / 2) * (rng.normal(size=len(kinds)) + 1j * rng.normal(size=len(kinds)))
+
+    # Double the noise amplitude from a given data symbol on
+    if noisier_from is not None:
+        data_index = np.cumsum(kinds == KIND_DATA) - 1
+        noise = np.where((kinds == KIND_DATA) & (data_index >= noisier_from), 2 * noise, noise)
     received = (gain * points + gain * noise) * 4096
+
     # Apply the slow phase and gain error that tracking leaves on signal and noise alike
     if residual is not None:
         phase_rms, gain_rms = residual
@@ -84,35 +166,42 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
         received = received * drift
     i = np.clip(np.rint(received.real), -32768, 32767).astype(int)
     q = np.clip(np.rint(received.imag), -32768, 32767).astype(int)
-    # Chunks of one to three pilot periods, or of one period each
     if single_chunks:
         return kinds, i, q, list(ends), sent
-    chunk_ends = []
+    return kinds, i, q, chunk_ends(rng, ends), sent
+
+
+def chunk_ends(rng, ends):
+    """Chunks of one to three pilot periods."""
+    result = []
     position = 0
     while position < len(ends):
         position = min(len(ends), position + int(rng.integers(1, 4)))
-        chunk_ends.append(ends[position - 1])
-    return kinds, i, q, chunk_ends, sent
+        result.append(ends[position - 1])
+    return result
 
 
-def tracked_burst(rng, esn0_db, rate_index, uw_index):
-    """A 16APSK burst with one pilot symbol every 128 data symbols (A = 246, 226 data symbols),
-    sent through the datapath and tracking models, whose phase error then grows over each period.
-    The engine's model decodes the burst's own LLRs to tell whether the codeword converges."""
+def tracked_burst(rng, esn0_db, rate_index, uw_index, modulation=2, data_symbols=226, decode=True):
+    """A burst with one pilot symbol every 128 data symbols, sent through the datapath and
+    tracking models, whose phase error then grows over each period. With decode the engine's
+    model decodes the burst's own LLRs to tell whether the codeword converges, otherwise every
+    codeword is taken as converged."""
     import apsk_study
     from apsk_study import symdp_model
-    from pbd_model import code, modem
+    from pbd_model import modem
     apsk_study.UW_LENGTH, apsk_study.PILOT_PITCH, apsk_study.PILOT_LENGTH = UW_LENGTH, 128, 1
     ratio, labels = APSK_RATIO[rate_index], APSK_LABELS[rate_index]
-    params = code.code_params(246, 226, 4)
-    block, _, bits = code.encode_payload(rng.integers(0, 2, 246), params)
-    symbols = modem.map_bits(bits, "16APSK", ratio, labels)
+    qm = modulation + 2
+    params = code.code_params(246, data_symbols, qm)
+    block, codeword, bits = code.encode_payload(rng.integers(0, 2, 246), params)
+    coded = CodedBits(params, np.where(codeword < 0, 0, codeword))
+    symbols = modem.map_bits(bits, ["QPSK", "8PSK", "16APSK"][modulation], ratio, labels)
     uw = UW_TABLE[uw_index, :UW_LENGTH]
     uw_bits = sum(int(value) << (2 * n) for n, value in enumerate(uw))
 
     # Sample, filter and track the burst
     impaired = apsk_study.impaired_burst(rng, uw_bits, symbols, esn0_db)
-    burst, kinds, segments, samples = apsk_study.datapath_symbols(impaired, symdp_model.mf_taps(), 2,
+    burst, kinds, segments, samples = apsk_study.datapath_symbols(impaired, symdp_model.mf_taps(), modulation,
                                                                   "coarse")
     tracked = apsk_study.tracked_symbols(impaired, burst, kinds, segments, samples, uw_bits,
                                          "smoother-exact", apsk_study.DD_GAIN)
@@ -120,24 +209,19 @@ def tracked_burst(rng, esn0_db, rate_index, uw_index):
     q = tracked[:, 1].astype(int)
 
     # Decode the demapper model's LLRs
-    model = Burst(2, ratio, labels, uw)
-    llrs = []
-    for kind, i_value, q_value in zip(kinds, i, q):
-        out = model.symbol(int(kind), int(i_value), int(q_value))
-        if out is not None:
-            llrs.extend(out)
-    decodes = bool(np.array_equal(apsk_study.engine_decode(llrs, params), block))
-    sent = np.zeros((len(kinds), 4), dtype=int)
-    sent[kinds == KIND_DATA] = bits.reshape(-1, 4)
-
-    # Chunks of one to three pilot periods
+    decodes = True
+    if decode:
+        model = Burst(modulation, ratio, labels, uw)
+        llrs = []
+        for kind, i_value, q_value in zip(kinds, i, q):
+            out = model.symbol(int(kind), int(i_value), int(q_value))
+            if out is not None:
+                llrs.extend(out)
+        decodes = bool(np.array_equal(apsk_study.engine_decode(llrs, params), block))
+    sent = np.zeros((len(kinds), qm), dtype=int)
+    sent[kinds == KIND_DATA] = bits.reshape(-1, qm)
     ends = [segment["last"] for segment in segments[1:]]
-    chunk_ends = []
-    position = 0
-    while position < len(ends):
-        position = min(len(ends), position + int(rng.integers(1, 4)))
-        chunk_ends.append(ends[position - 1])
-    return kinds, i, q, chunk_ends, sent, decodes
+    return dict(kinds=kinds, i=i, q=q, ends=chunk_ends(rng, ends), sent=sent, decodes=decodes, coded=coded)
 
 
 def float_llrs(i, q, modulation, ratio, labels, uw_error, uw_count):
@@ -184,109 +268,391 @@ def check_blind_tables():
             sys.exit(f"{label} blind table differs from the model's curve by {worst:.3f} dB")
 
 
+class Report:
+    """Expected Es/N0 report of one engine result."""
+
+    def __init__(self, case, burst, converged):
+        model = burst["model"]
+        self.burst = burst
+        self.walk = demap_model.walked(converged, model.data_count, burst["rate_k"])
+        if self.walk:
+            fit = demap_model.fit_over_decoded(case.store, burst["ctx"], model.data_count, model.modulation,
+                                               APSK_LABELS[burst["rate_index"]], burst["coded"].buffer,
+                                               burst["coded"].walk)
+            self.value = fit["value"]
+            self.tolerance = 0
+        else:
+            self.value = model.aided_esn0(burst["disagreement"], converged)
+            aided = converged and (model.modulation != 2 or demap_model.labels_match(APSK_LABELS[burst["rate_index"]]))
+            # The refitted ratio of QPSK and 8PSK is exact, the older 16APSK path is not
+            self.tolerance = 51 if aided and burst["qm"] == 4 else 0
+        # Keep the report without a walk, to count the bursts in which the walk changes it
+        self.plain = model.aided_esn0(burst["disagreement"], converged)
+
+
+class Case:
+    """Stimulus and expected output of one case file, with the symbol store and the engines' pass
+    numbers that span its bursts."""
+
+    def __init__(self, name):
+        self.name = name
+        self.stimulus = []
+        for entry in range(UW_ENTRIES):
+            word = sum(int(value) << (2 * k) for k, value in enumerate(UW_TABLE[entry]))
+            self.stimulus.append(f"U {entry} {word:064x}")
+        for index, ratio in APSK_RATIO.items():
+            word = sum(label << (4 * v) for v, label in enumerate(APSK_LABELS[index]))
+            self.stimulus.append(f"T {index} {ratio} {word:016x}")
+        self.llr_lines = []
+        self.reports = []
+        self.store = demap_model.SymbolStore()
+        self.passes = [0, 0]
+        self.results = 0
+        self.symbols = 0
+
+    def open(self, rng, ctx, esn0_db, modulation, rate_index, drawn, rates=FAST_RATES):
+        """Announce a burst: broadcast and row positions."""
+        rate_k = int(rng.choice(list(rates)))
+        uw_index = drawn["uw_index"]
+        burst = dict(drawn, ctx=ctx, db=esn0_db, next=0, chunk=0, qm=modulation + 2, rate_index=rate_index,
+                     disagreement=0, data_index=0, rate_k=rate_k,
+                     model=Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
+                                 UW_TABLE[uw_index, :UW_LENGTH]))
+        self.stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index} {rate_k}")
+        self.stimulus.append("R " + " ".join(str(v) for v in burst["coded"].start_fields(ctx)))
+        return burst
+
+    def chunk(self, burst):
+        """Send the next chunk of a burst; returns True after its last chunk."""
+        end = burst["ends"][burst["chunk"]]
+        pending = None
+        model = burst["model"]
+        burst_last = 0
+        for index in range(burst["next"], end + 1):
+            kind = int(burst["kinds"][index])
+            i, q = int(burst["i"][index]), int(burst["q"][index])
+            burst_last = int(index == len(burst["kinds"]) - 1)
+            self.stimulus.append(f"S {burst['ctx']} {kind} {i} {q} {int(index == end)} {burst_last}")
+            self.symbols += 1
+            llrs = model.symbol(kind, i, q)
+            if llrs is None:
+                continue
+            self.store.write(burst["ctx"], burst["data_index"], i, q)
+            burst["data_index"] += 1
+            if len(REFERENCE_ERRORS[model.modulation]) < 20000:
+                reference = float_llrs(i, q, model.modulation, APSK_RATIO[burst["rate_index"]],
+                                       APSK_LABELS[burst["rate_index"]], model.uw_error, model.uw_count)
+                REFERENCE_ERRORS[model.modulation] += [abs(a - b) for a, b in zip(llrs, reference)]
+            for value, bit in zip(llrs, burst["sent"][index]):
+                if (value < 0) != bool(bit):
+                    burst["disagreement"] += abs(value)
+            if pending is not None:
+                self.llr_lines.append(f"L {burst['ctx']} {pending} 0 0")
+            pending = " ".join(str(v) for v in llrs + [0] * (4 - len(llrs)))
+        self.llr_lines.append(f"L {burst['ctx']} {pending} 1 {burst_last}")
+        burst["next"] = end + 1
+        burst["chunk"] += 1
+        return burst["chunk"] == len(burst["ends"])
+
+    def result(self, burst, converged, flags=0, engine=None, columns=None):
+        """Engine result of a burst, after the decoded columns of its pass."""
+        if engine is None:
+            engine = self.results % 2
+        self.results += 1
+        pass_number = self.passes[engine]
+        self.passes[engine] = (pass_number + 1) % 8
+        if columns is None:
+            columns = converged and burst["model"].data_count >= demap_model.FIT_MINIMUM
+        words = burst["coded"].column_words() if columns else []
+        report = Report(self, burst, converged)
+        self.stimulus.append(f"D {burst['ctx']} {burst['disagreement']} {int(converged)} {engine} {pass_number} "
+                             f"{flags} {int(report.walk)} {len(words)}")
+        self.stimulus += [f"C {column} {word:048x}" for column, word in enumerate(words)]
+        self.reports.append(report)
+        return report
+
+    def write(self, folder):
+        esn0_lines = []
+        errors = []
+        for report in self.reports:
+            burst = report.burst
+            esn0_lines.append(f"N {burst['ctx']} {report.value} {burst['db']} {report.tolerance}")
+            errors.append((burst["db"], report.value / 256 - burst["db"]))
+        self.stimulus.append("E")
+        (folder / f"{self.name}.txt").write_text("\n".join(self.stimulus) + "\n")
+        (folder / f"{self.name}.llr").write_text("\n".join(self.llr_lines) + "\nE\n")
+        (folder / f"{self.name}.esn0").write_text("\n".join(esn0_lines) + "\nE\n")
+        walks = [report for report in self.reports if report.walk]
+        differ = sum(report.value != report.plain for report in walks)
+        print(f"{self.name}: {self.symbols} symbols, {len(self.llr_lines)} LLR beats, {len(esn0_lines)} bursts, "
+              f"{len(walks)} walked, {differ} of them reported other than without the walk")
+        return errors
+
+
+def draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, single_chunks,
+               noisier_from=None):
+    """A burst of random decoded bits with AWGN, in the unit's burst format."""
+    gain = float(rng.uniform(0.9, 1.1))
+    uw_index = int(rng.integers(0, UW_ENTRIES))
+    coded = CodedBits.random(rng, choose_code(rng, data_symbols, modulation + 2))
+    kinds, i, q, ends, sent = make_burst(rng, esn0_db, coded, gain, modulation, rate_index, uw_index, pitch,
+                                         block, residual, single_chunks, noisier_from)
+    return dict(kinds=kinds, i=i, q=q, ends=ends, sent=sent, decodes=None, coded=coded, uw_index=uw_index)
+
+
 def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
                block=PILOT_LENGTH, residual=None, single_chunks=False, results_after_group=False,
-               maker=None):
+               maker=None, rates=FAST_RATES):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate.
 
     converged is a flag for every burst or the set of ctx whose codeword converged. With
     results_after_group the engine results of a group follow its last symbol. A maker draws
-    each burst in place of make_burst and decides whether its codeword converged.
+    each burst in place of draw_burst and decides whether its codeword converged. Each burst's
+    carrier rate is drawn from rates.
     """
-    stimulus = []
-    for entry in range(UW_ENTRIES):
-        word = sum(int(value) << (2 * k) for k, value in enumerate(UW_TABLE[entry]))
-        stimulus.append(f"U {entry} {word:064x}")
-    llr_lines = []
-    esn0_lines = []
-    errors = []
-    for index, ratio in APSK_RATIO.items():
-        word = sum(label << (4 * v) for v, label in enumerate(APSK_LABELS[index]))
-        stimulus.append(f"T {index} {ratio} {word:016x}")
+    case = Case(name)
     for group in plan:
         bursts = []
         for ctx, esn0_db, modulation, *rest in group:
             rate_index = rest[0] if rest else 3
-            gain = float(rng.uniform(0.9, 1.1))
-            uw_index = int(rng.integers(0, UW_ENTRIES))
-            decodes = None
             if maker is None:
-                kinds, i, q, chunk_ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation,
-                                                           rate_index, uw_index, pitch, block, residual,
-                                                           single_chunks)
+                drawn = draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual,
+                                   single_chunks)
             else:
-                kinds, i, q, chunk_ends, sent, decodes = maker(rng, esn0_db, rate_index, uw_index)
-            stimulus.append(f"B {ctx} {modulation} {rate_index} {UW_LENGTH} {uw_index}")
-            model = Burst(modulation, APSK_RATIO[rate_index], APSK_LABELS[rate_index],
-                          UW_TABLE[uw_index, :UW_LENGTH])
-            bursts.append(dict(ctx=ctx, db=esn0_db, kinds=kinds, i=i, q=q, ends=chunk_ends,
-                               model=model, next=0, chunk=0, qm=[2, 3, 4][modulation],
-                               rate_index=rate_index, sent=sent, disagreement=0, decodes=decodes))
+                drawn = maker(rng, esn0_db, rate_index, int(rng.integers(0, UW_ENTRIES)))
+            bursts.append(case.open(rng, ctx, esn0_db, modulation, rate_index, drawn, rates))
         active = list(bursts)
-        results = []
+        finished = []
         while active:
             for burst in list(active):
-                end = burst["ends"][burst["chunk"]]
-                pending = None
-                for index in range(burst["next"], end + 1):
-                    kind = int(burst["kinds"][index])
-                    chunk_last = int(index == end)
-                    burst_last = int(index == len(burst["kinds"]) - 1)
-                    stimulus.append(f"S {burst['ctx']} {kind} {burst['i'][index]} {burst['q'][index]} "
-                                    f"{chunk_last} {burst_last}")
-                    llrs = burst["model"].symbol(kind, int(burst["i"][index]), int(burst["q"][index]))
-                    if llrs is not None and len(REFERENCE_ERRORS[burst["qm"] - 2]) < 20000:
-                        model = burst["model"]
-                        reference = float_llrs(int(burst["i"][index]), int(burst["q"][index]), model.modulation,
-                                               APSK_RATIO[burst["rate_index"]], APSK_LABELS[burst["rate_index"]],
-                                               model.uw_error, model.uw_count)
-                        REFERENCE_ERRORS[model.modulation] += [abs(a - b) for a, b in zip(llrs, reference)]
-                    if llrs is not None:
-                        for value, bit in zip(llrs, burst["sent"][index]):
-                            if (value < 0) != bool(bit):
-                                burst["disagreement"] += abs(value)
-                        if pending is not None:
-                            llr_lines.append(f"L {burst['ctx']} {pending} 0 0")
-                        pending = " ".join(str(v) for v in llrs + [0] * (4 - len(llrs)))
-                llr_lines.append(f"L {burst['ctx']} {pending} 1 {burst_last}")
-                burst["next"] = end + 1
-                burst["chunk"] += 1
-                if burst["chunk"] == len(burst["ends"]):
-                    active.remove(burst)
-                    # Decoder result: every bit decoded as sent, with alternating engines
-                    burst_converged = converged if isinstance(converged, bool) else burst["ctx"] in converged
-                    if burst["decodes"] is not None:
-                        burst_converged = burst["decodes"]
-                    result = f"D {burst['ctx']} {burst['disagreement']} {int(burst_converged)}"
-                    if results_after_group:
-                        results.append(result)
-                    else:
-                        stimulus.append(result)
-                    value = burst["model"].aided_esn0(burst["disagreement"], burst_converged)
-                    aided = burst_converged and (burst["model"].modulation != 2
-                                           or demap_model.labels_match(APSK_LABELS[burst["rate_index"]]))
-                    # The refitted ratio of QPSK and 8PSK is exact, the older 16APSK path is not
-                    tolerance = 51 if aided and burst["qm"] == 4 else 0
-                    esn0_lines.append(f"N {burst['ctx']} {value} {burst['db']} {tolerance}")
-                    errors.append((burst["db"], value / 256 - burst["db"]))
-        stimulus += results
-    stimulus.append("E")
-    (folder / f"{name}.txt").write_text("\n".join(stimulus) + "\n")
-    (folder / f"{name}.llr").write_text("\n".join(llr_lines) + "\nE\n")
-    (folder / f"{name}.esn0").write_text("\n".join(esn0_lines) + "\nE\n")
-    print(f"{name}: {len(stimulus)} symbols, {len(llr_lines)} LLR beats, {len(esn0_lines)} bursts")
-    return errors
+                if case.chunk(burst):
+                    active = [other for other in active if other is not burst]
+                    finished.append(burst)
+                    if not results_after_group:
+                        case.result(burst, burst_converged(burst, converged))
+        if results_after_group:
+            for burst in finished:
+                case.result(burst, burst_converged(burst, converged))
+    return case.write(folder)
+
+
+def burst_converged(burst, converged):
+    if burst["decodes"] is not None:
+        return burst["decodes"]
+    return converged if isinstance(converged, bool) else burst["ctx"] in converged
+
+
+def single(case, rng, ctx, esn0_db, modulation, rate_index=7, data_symbols=1000, pitch=PILOT_PITCH,
+           block=PILOT_LENGTH, rates=FAST_RATES, noisier_from=None, residual=None):
+    """Open one burst and send all of its chunks."""
+    drawn = draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, False,
+                       noisier_from)
+    burst = case.open(rng, ctx, esn0_db, modulation, rate_index, drawn, rates)
+    while not case.chunk(burst):
+        pass
+    return burst
+
+
+def fit_tracked(folder, name, rng, modulation, points, bursts, data_symbols, rate_index=7):
+    """Converged bursts with one-symbol pilot blocks through the datapath and tracking models."""
+    def maker(rng, esn0_db, rate_index, uw_index):
+        drawn = tracked_burst(rng, esn0_db, rate_index, uw_index, modulation, data_symbols, decode=False)
+        return dict(drawn, uw_index=uw_index)
+    plan = [[(2 * pair % 32, esn0_db, modulation, rate_index), ((2 * pair + 1) % 32, esn0_db, modulation, rate_index)]
+            for esn0_db in points for pair in range(bursts // 2)]
+    return write_case(folder, name, plan, rng, maker=maker)
+
+
+def fit_labels(folder, rng):
+    """16APSK with labels other than the reset labels, one table not a permutation, with slow
+    residual errors: every burst walked."""
+    plan = []
+    for step, esn0_db in enumerate(range(6, 16)):
+        for pair in range(2):
+            rate_index = (3, 9, 13, 14, 5)[(2 * step + pair) % 5]
+            plan.append([(2 * pair, float(esn0_db), 2, rate_index), (2 * pair + 1, float(esn0_db), 2, 7)])
+    return write_case(folder, "fit_labels", plan, rng, residual=(RESIDUAL_PHASE, RESIDUAL_GAIN))
+
+
+def fit_rate7(folder, rng):
+    """Converged bursts at rate 7, which keep the decoder-aided report, next to bursts at rate 6,
+    which are walked, with slow residual errors so that the two reports differ."""
+    case = Case("fit_rate7")
+    for esn0_db in range(16):
+        for modulation in (0, 1, 2):
+            rate_index = 7 if esn0_db % 4 else 13
+            pair = [single(case, rng, 2 * modulation + k, float(esn0_db), modulation, rate_index, rates=(rate_k,),
+                           residual=(RESIDUAL_PHASE, RESIDUAL_GAIN)) for k, rate_k in enumerate((7, 6))]
+            for burst in pair:
+                case.result(burst, True)
+    return case.write(folder)
+
+
+def fit_short(folder, rng):
+    """Converged bursts around the 64 data symbols that a walk needs."""
+    case = Case("fit_short")
+    ctx = 0
+    for modulation in (0, 1, 2):
+        for data_symbols in (40, 63, 64, 65, 100, 127, 128):
+            burst = single(case, rng, ctx, 12.0, modulation, data_symbols=data_symbols, pitch=32, block=2)
+            case.result(burst, True, columns=True)
+            ctx = (ctx + 1) % 32
+    return case.write(folder)
+
+
+def fit_store_limit(folder, rng):
+    """Converged bursts longer than the store, 6 dB noisier from data symbol 1,024 on, so that a fit
+    over more symbols would read low."""
+    case = Case("fit_store_limit")
+    plan = [(0, 1023), (0, 1024), (0, 1025), (0, 1300), (0, 4000), (1, 1500), (2, 1100), (2, 3000)]
+    for ctx, (modulation, data_symbols) in enumerate(plan):
+        burst = single(case, rng, ctx, 12.0, modulation, data_symbols=data_symbols,
+                       noisier_from=demap_model.STORE_LIMIT)
+        case.result(burst, True)
+    return case.write(folder)
+
+
+def fit_all_contexts(folder, rng):
+    """Bursts in all 32 contexts with chunks interleaved, each result given as its burst ends while
+    the others still write the store, at every rate, converged or not."""
+    case = Case("fit_all_contexts")
+    for _ in range(2):
+        bursts = []
+        for ctx in range(32):
+            modulation = int(rng.integers(0, 3))
+            data_symbols = int(rng.integers(70, 1200))
+            esn0_db = float(rng.integers(4, 16))
+            drawn = draw_burst(rng, esn0_db, modulation, 7, data_symbols, 64, 2, None, False)
+            bursts.append(case.open(rng, ctx, esn0_db, modulation, 7, drawn, ALL_RATES))
+        active = list(bursts)
+        while active:
+            for burst in list(active):
+                if case.chunk(burst):
+                    active = [other for other in active if other is not burst]
+                    case.result(burst, bool(rng.random() < 0.8))
+    return case.write(folder)
+
+
+def fit_back_to_back(folder, rng):
+    """Pairs of results whose second arrives while the walk of the first runs: on the other engine,
+    walked or not, converged or not, which is taken at once, and on the same engine, which is held
+    until that walk has ended."""
+    case = Case("fit_back_to_back")
+    kinds = ("other", "other_rate7", "other_failed", "same", "both")
+    for index in range(15):
+        kind = kinds[index % len(kinds)]
+        modulation = index % 3
+        ctxs = [(3 * index + k) % 32 for k in range(3 if kind == "both" else 2)]
+        rates = [FAST_RATES] * len(ctxs)
+        if kind == "other_rate7":
+            rates[1] = (7,)
+        bursts = [case.open(rng, ctx, 10.0, modulation, 7,
+                            draw_burst(rng, 10.0, modulation, 7, 1000, PILOT_PITCH, PILOT_LENGTH, None, False),
+                            rate)
+                  for ctx, rate in zip(ctxs, rates)]
+        active = list(bursts)
+        while active:
+            for burst in list(active):
+                if case.chunk(burst):
+                    active = [other for other in active if other is not burst]
+        engine = index % 2
+        case.result(bursts[0], True, flags=PROMPT, engine=engine)
+        if kind == "same":
+            case.result(bursts[1], True, flags=HELD, engine=engine)
+        elif kind == "both":
+            case.result(bursts[1], True, flags=PROMPT, engine=1 - engine)
+            case.result(bursts[2], True, flags=HELD, engine=engine)
+        else:
+            case.result(bursts[1], kind != "other_failed", flags=PROMPT, engine=1 - engine, columns=True)
+    return case.write(folder)
+
+
+def fit_float(stored, points, groups):
+    """Es/N0 of a gain fitted to every segment of 32 data symbols and group, in floating point."""
+    count = len(stored)
+    segment = np.arange(count) // demap_model.FIT_SEGMENT
+    term = stored * np.conj(points)
+    fitted = 0.0
+    fits = 0
+    for group in np.unique(groups):
+        mask = groups == group
+        total = segment[-1] + 1
+        correlation = np.bincount(segment[mask], term[mask].real, total) + 1j * np.bincount(
+            segment[mask], term[mask].imag, total)
+        weight = np.bincount(segment[mask], np.abs(points[mask]) ** 2, total)
+        used = weight > 0
+        fitted += float((np.abs(correlation[used]) ** 2 / weight[used]).sum())
+        fits += int(used.sum())
+    power = float((np.abs(stored) ** 2).sum())
+    return 10 * math.log10((count * fitted - fits * power) / (count * (power - fitted)))
+
+
+def check_fit(rng):
+    """The fit without noise reads the top of the QPSK table, and with noise alone it agrees with a
+    floating-point fit on the same stored symbols and, over many bursts, with the channel's Es/N0."""
+    top = demap_model.aided_table(0)[511]
+    failed = False
+    count = demap_model.STORE_LIMIT
+    for modulation, label in enumerate(("QPSK", "8PSK", "16APSK")):
+        qm = modulation + 2
+        table = demap_model.point_table(modulation, tuple(APSK_LABELS[7]))
+        for esn0_db in (None, 0.0, 5.0, 10.0, 15.0):
+            bursts = 1 if esn0_db is None else 100
+            values = []
+            worst = 0.0
+            for _ in range(bursts):
+                bits = rng.integers(0, 2, (count, qm))
+                points = data_points(bits, modulation, 7)
+                gain = rng.uniform(0.9, 1.1) * np.exp(1j * rng.uniform(-np.pi, np.pi))
+                received = gain * points
+                if esn0_db is not None:
+                    n0 = 10 ** (-esn0_db / 10)
+                    noise = rng.normal(size=count) + 1j * rng.normal(size=count)
+                    received = received + gain * np.sqrt(n0 / 2) * noise
+                i = np.clip(np.rint(received.real * 4096), -32768, 32767).astype(int)
+                q = np.clip(np.rint(received.imag * 4096), -32768, 32767).astype(int)
+                stored = [(demap_model.stored_value(int(a)), demap_model.stored_value(int(b))) for a, b in zip(i, q)]
+                weights = 1 << np.arange(qm - 1, -1, -1)
+                entries = [table[int(v)] for v in bits @ weights]
+                value = demap_model.fit_ratio(*demap_model.fit_sums(stored, entries))
+                if esn0_db is None:
+                    quantized = np.array([complex(a, b) for a, b in stored]) / 64
+                    snr = 10 * math.log10(np.sum(np.abs(points) ** 2)
+                                          / np.sum(np.abs(quantized / gain - points) ** 2))
+                    print(f"{label}: fit without noise {value / 256:.3f} dB, top of the table {top / 256:.3f} dB, "
+                          f"stored symbols {snr:.1f} dB")
+                    failed |= value != top
+                    continue
+                unit = np.exp(1j * np.angle(points))
+                groups = (np.abs(points) > 0.75).astype(int)
+                reference = fit_float(np.array([complex(a, b) for a, b in stored]), unit, groups)
+                worst = max(worst, abs(value / 256 - reference))
+                values.append(value / 256 - esn0_db)
+            if esn0_db is None:
+                continue
+            rho = 10 ** (esn0_db / 10)
+            kappa = 0.237 if modulation == 2 else 0.0
+            sigma = 10 / math.log(10) * math.sqrt((1 + 2 / rho + kappa) / count)
+            mean = float(np.mean(values))
+            print(f"{label} {esn0_db:4.1f} dB: fit mean error {mean:+.3f} dB over {bursts} bursts (allowed "
+                  f"{3 * sigma / math.sqrt(bursts) + 0.04:.3f}), largest difference to the floating-point fit "
+                  f"{worst:.3f} dB")
+            # The conversion reads 8-bit log2 mantissas and a table in steps of 1/16 dB
+            failed |= abs(mean) > 3 * sigma / math.sqrt(bursts) + 0.04 or worst > 0.1
+    if failed:
+        sys.exit("the fit over decoded symbols disagrees with its floating-point form or with the channel")
 
 
 def main():
     folder = Path(sys.argv[1])
     folder.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(7)
-    write_case(folder, "qpsk_pair", [[(3, 3.0, 0), (12, 10.0, 0)], [(3, 0.0, 0), (20, 15.0, 0)]], rng)
-    write_case(folder, "qpsk_low", [[(1, -2.0, 0), (2, 1.0, 0)]], rng, data_symbols=300)
+    check_fit(np.random.default_rng(11))
+    write_case(folder, "qpsk_pair", [[(3, 3.0, 0), (12, 10.0, 0)], [(3, 0.0, 0), (20, 15.0, 0)]], rng, rates=ALL_RATES)
+    write_case(folder, "qpsk_low", [[(1, -2.0, 0), (2, 1.0, 0)]], rng, data_symbols=300, rates=ALL_RATES)
     write_case(folder, "apsk16_mixed", [[(8, 12.0, 2, 3), (9, 8.0, 0)], [(10, 16.0, 2, 9), (8, 20.0, 2, 3)],
-                                        [(11, 9.0, 1), (12, 14.0, 2, 9)]], rng)
-    write_case(folder, "psk8_mixed", [[(5, 6.0, 1), (6, 4.0, 0)], [(7, 12.0, 1), (5, 18.0, 1)]], rng)
+                                        [(11, 9.0, 1), (12, 14.0, 2, 9)]], rng, rates=ALL_RATES)
+    write_case(folder, "psk8_mixed", [[(5, 6.0, 1), (6, 4.0, 0)], [(7, 12.0, 1), (5, 18.0, 1)]], rng, rates=ALL_RATES)
     failed = False
     for modulation, label in enumerate(("QPSK", "8PSK", "16APSK")):
         errors = np.array(REFERENCE_ERRORS[modulation])
@@ -339,13 +705,28 @@ def main():
     # Tracked 16APSK bursts with one pilot symbol every 128 data symbols, decoded by the model
     plan = [[(2 * pair % 32, esn0_db, 2, 7), ((2 * pair + 1) % 32, esn0_db, 2, 7)]
             for esn0_db in (8.0, 9.3, 12.0) for pair in range(24)]
-    errors = write_case(folder, "one_pilot_16apsk", plan, rng, maker=tracked_burst)
+
+    def decoded_maker(rng, esn0_db, rate_index, uw_index):
+        return dict(tracked_burst(rng, esn0_db, rate_index, uw_index), uw_index=uw_index)
+    errors = write_case(folder, "one_pilot_16apsk", plan, rng, maker=decoded_maker)
     print_errors("one_pilot_16apsk", errors)
     # Short bursts whose sums are stored back to back and whose results follow at once
     group = [(ctx, 4.0 + ctx % 7, ctx % 3, 7) for ctx in (9, 2, 17, 30, 5, 12)]
     write_case(folder, "back_to_back", [group, [(ctx, 12.0, 0) for ctx in (3, 28, 1, 9)]], rng,
                data_symbols=48, converged={2, 30, 28}, pitch=4, block=4, single_chunks=True,
                results_after_group=True)
+    # The fit over decoded symbols
+    for modulation, label, points, data_symbols in ((2, "16apsk", (8.0, 9.3, 12.0), 226),
+                                                     (1, "8psk", (4.0, 8.0, 12.0), 273),
+                                                     (0, "qpsk", (3.0, 6.0, 9.0), 410)):
+        name = f"fit_one_pilot_{label}"
+        print_errors(name, fit_tracked(folder, name, rng, modulation, points, 24, data_symbols))
+    print_errors("fit_labels", fit_labels(folder, rng))
+    print_errors("fit_rate7", fit_rate7(folder, rng))
+    fit_short(folder, rng)
+    print_errors("fit_store_limit", fit_store_limit(folder, rng))
+    fit_all_contexts(folder, rng)
+    fit_back_to_back(folder, rng)
 
 
 def print_errors(name, errors):

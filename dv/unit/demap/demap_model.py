@@ -440,16 +440,13 @@ class Burst:
 
 
 
+
 STORE_SHIFT = 6
 STORE_MAX = 255
-PAGE = 64
-STORE_PAGES = 256
-STORE_LIMIT = 2048
-SERIAL_MASK = 0xFFFF
-FRESH_PAGES = 250
+STORE_LIMIT = 1024
 FIT_SEGMENT = 32
 FIT_MINIMUM = 64
-WALK_LIMIT = 4480
+FIT_SLOWEST_RATE = 6
 BUFFER_COLUMNS = 50
 INFO_COLUMNS = 8
 FIT_INVERSE = [0] + [((1 << 16) + n) // (2 * n) for n in range(1, FIT_SEGMENT + 1)]
@@ -461,31 +458,23 @@ def stored_value(x):
 
 
 class SymbolStore:
-    """Pages of stored data symbols, taken in turn by every burst, and the page table."""
+    """The first STORE_LIMIT data symbols of every context, as the symbol store rounds them."""
 
     def __init__(self):
-        self.next_serial = 0
-        self.pages = [[(0, 0)] * PAGE for _ in range(STORE_PAGES)]
-        self.table = {}
+        self.entries = {}
 
     def write(self, ctx, index, i, q):
-        """Store data symbol index of a burst; returns True when it took a page."""
-        if index >= STORE_LIMIT:
-            return False
-        taken = index % PAGE == 0
-        if taken:
-            self.table[(ctx, index // PAGE)] = self.next_serial & SERIAL_MASK
-            self.pages[self.next_serial % STORE_PAGES] = [(0, 0)] * PAGE
-            self.next_serial += 1
-        serial = self.table[(ctx, index // PAGE)]
-        self.pages[serial % STORE_PAGES][index % PAGE] = (stored_value(i), stored_value(q))
-        return taken
+        if index < STORE_LIMIT:
+            self.entries[(ctx, index)] = (stored_value(i), stored_value(q))
 
-    def fresh(self, ctx, count, next_serial=None):
-        """Whether each page of a burst's first count data symbols is still fresh."""
-        following = self.next_serial if next_serial is None else next_serial
-        return [((following - self.table[(ctx, page)]) & SERIAL_MASK) <= FRESH_PAGES
-                for page in range((min(count, STORE_LIMIT) + PAGE - 1) // PAGE)]
+    def read(self, ctx, count):
+        return [self.entries[(ctx, j)] for j in range(min(count, STORE_LIMIT))]
+
+
+def walked(converged, data_count, rate_k):
+    """Whether the burst of a result is walked: a converged codeword, 64 data symbols or more and
+    a carrier rate of 6 or less."""
+    return converged and data_count >= FIT_MINIMUM and rate_k <= FIT_SLOWEST_RATE
 
 
 def row_starts(kprime, zc, filler, data_symbols, qm):
@@ -554,36 +543,28 @@ def point_table(modulation, labels=None):
     return table
 
 
-def fit_sums(pages, values, fresh, count):
-    """Walk sums over count stored symbols: pages[k] holds data symbols 64k on, values[j] is the
-    point table entry of data symbol j, and pages that are not fresh are skipped."""
-    power = fitted = symbols = fits = 0
-    for page, page_fresh in enumerate(fresh):
-        if not page_fresh:
-            continue
-        stored = pages[page]
-        first = page * PAGE
-        for start in range(first, min(first + PAGE, count), FIT_SEGMENT):
-            groups = {}
-            for j in range(start, min(start + FIT_SEGMENT, count)):
-                vi, vq = stored[j - first]
-                c, s, group = values[j]
-                power += vi * vi + vq * vq
-                symbols += 1
-                real, imag, n = groups.get(group, (0, 0, 0))
-                groups[group] = (real + vi * c + vq * s, imag + vq * c - vi * s, n + 1)
-            for real, imag, n in groups.values():
-                a = (real + 32) >> 6
-                b = (imag + 32) >> 6
-                fitted += ((a * a + b * b) * FIT_INVERSE[n] + (1 << 26)) >> 27
-                fits += 1
-    return power, fitted, symbols, fits
+def fit_sums(stored, values):
+    """Walk sums over the stored symbols, where values[j] is the point table entry of data symbol j."""
+    power = fitted = fits = 0
+    count = len(stored)
+    for start in range(0, count, FIT_SEGMENT):
+        groups = {}
+        for j in range(start, min(start + FIT_SEGMENT, count)):
+            vi, vq = stored[j]
+            c, s, group = values[j]
+            power += vi * vi + vq * vq
+            real, imag, n = groups.get(group, (0, 0, 0))
+            groups[group] = (real + vi * c + vq * s, imag + vq * c - vi * s, n + 1)
+        for real, imag, n in groups.values():
+            a = (real + 32) >> 6
+            b = (imag + 32) >> 6
+            fitted += ((a * a + b * b) * FIT_INVERSE[n] + (1 << 26)) >> 27
+            fits += 1
+    return power, fitted, count, fits
 
 
 def fit_ratio(power, fitted, symbols, fits):
-    """Es/N0 (Q8.8) of the walk sums through the QPSK aided table, or None below FIT_MINIMUM."""
-    if symbols < FIT_MINIMUM:
-        return None
+    """Es/N0 (Q8.8) of the walk sums through the QPSK aided table."""
     signal = max(symbols * fitted - fits * power, 1)
     total = max((symbols - fits) * power, 1)
     signal_mantissa, signal_exponent = mantissa(signal, 32)
@@ -592,13 +573,10 @@ def fit_ratio(power, fitted, symbols, fits):
                    aided=True)
 
 
-def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk, fresh=None):
-    """The walk over the stored symbols of a converged burst against its decoded bits. Returns
-    the sums and the Es/N0 before the fall-back, None when fewer than FIT_MINIMUM symbols were
-    fitted."""
+def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk):
+    """The walk over the stored symbols of a converged burst against its decoded bits: the sums
+    and the Es/N0 that is reported."""
     count = min(data_count, STORE_LIMIT)
-    if fresh is None:
-        fresh = store.fresh(ctx, count)
     table = point_table(modulation, None if labels is None else tuple(labels))
     values = []
     for rows in walk.positions(count):
@@ -606,17 +584,6 @@ def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk, f
         for position in rows:
             value = 2 * value + int(buffer[position])
         values.append(table[value])
-    pages = [store.pages[store.table[(ctx, page)] % STORE_PAGES] for page in range(len(fresh))]
-    power, fitted, symbols, fits = fit_sums(pages, values, fresh, count)
+    power, fitted, symbols, fits = fit_sums(store.read(ctx, count), values)
     return dict(power=power, fitted=fitted, symbols=symbols, fits=fits,
-                skipped=fresh.count(False), value=fit_ratio(power, fitted, symbols, fits))
-
-
-def timing_cycles(offset, rate_k):
-    """Detected timing offset (1/256 sample) in cycles at rate k."""
-    return (offset << rate_k) >> 8
-
-
-def walk_admitted(data_count, elapsed):
-    """Deadline test of a walk: cycles since the moved end time plus the walk's symbols."""
-    return elapsed + min(data_count, STORE_LIMIT) <= WALK_LIMIT
+                value=fit_ratio(power, fitted, symbols, fits))

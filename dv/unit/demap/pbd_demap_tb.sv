@@ -7,6 +7,14 @@ module pbd_demap_tb;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int POINTS = 16;
 
+  // Result flags of the stimulus
+  localparam int PROMPT = 1;
+  localparam int HELD = 2;
+
+  // A walk takes two stored symbols a cycle
+  localparam int WALK_SYMBOLS_PER_CYCLE = 2;
+  localparam int WAIT_LIMIT = 100_000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -28,6 +36,10 @@ module pbd_demap_tb;
   logic esn0_ready;
   esn0_metrics_t esn0;
   logic idle;
+  logic start_valid;
+  pbd_demap_pkg::raterec_start_t start;
+  logic column_valid[NUM_ENGINES];
+  decoded_column_t column[NUM_ENGINES];
 
   pbd_demap dut (
       .i_clk          (clk),
@@ -46,6 +58,10 @@ module pbd_demap_tb;
       .i_decoded_valid(decoded_valid),
       .o_decoded_ready(decoded_ready),
       .i_decoded      (decoded),
+      .i_start_valid  (start_valid),
+      .i_start        (start),
+      .i_column_valid (column_valid),
+      .i_column       (column),
       .o_esn0_valid   (esn0_valid),
       .i_esn0_ready   (esn0_ready),
       .o_esn0         (esn0),
@@ -93,6 +109,24 @@ module pbd_demap_tb;
   bit expect_wait = 1'b0;
   bit expect_result_wait = 1'b0;
   int result_waits = 0;
+
+  // Walks over decoded symbols
+  int walk_ends[int][$];
+  bit result_walked[int][$];
+  bit result_converged[int][$];
+  int offered_at[int];
+  int last_walk_end = 0;
+  int engine_walk_end[NUM_ENGINES];
+  int walks = 0;
+  int take_limit = 4;
+  int take_max = 0;
+  int held_min = 1_000_000;
+  int min_walked = 0;
+  int aided_latency_limit = -1;
+  int plain_latency_max = 0;
+  int plain_latency_count = 0;
+  int walked_latency_min = 1_000_000;
+  int walked_latency_max = 0;
 
   int llr_fd;
   int decoded_count = 0;
@@ -251,6 +285,7 @@ module pbd_demap_tb;
           fail($sformatf(
                "ctx %0d Es/N0 %0d/256 dB, model %0d/256 dB", ctx, int'(esn0.esn0_db), value));
         end
+        check_walk_report(ctx);
         if (sanity) check_spread(ctx, real'(esn0.esn0_db) / 256.0, truth);
         if (truth >= 0 && truth < POINTS && truth == $floor(truth)) begin
           error_list[int'(truth)].push_back(real'(esn0.esn0_db) / 256.0 - truth);
@@ -305,8 +340,101 @@ module pbd_demap_tb;
     return (4.0 * inner * inner + 12.0 * outer * outer) / 16.0 - 1.0;
   endfunction
 
+  // Time a report against its engine result and the walk it waits for
+  task automatic check_walk_report(input int ctx);
+    int latency;
+    int walk_end;
+    bit walked;
+    bit converged;
+    if (!result_walked.exists(ctx) || result_walked[ctx].size() == 0) begin
+      fail($sformatf("ctx %0d reported before its engine result was taken", ctx));
+      return;
+    end
+    walked = result_walked[ctx].pop_front();
+    converged = result_converged[ctx].pop_front();
+    walk_end = walk_ends[ctx].pop_front();
+    if (!offered_at.exists(ctx)) return;
+    latency = cycle - offered_at[ctx];
+    offered_at.delete(ctx);
+    if (walked) begin
+      // Allow two cycles for the sampling points of the result and the report
+      if (cycle + 2 < walk_end)
+        fail($sformatf(
+             "ctx %0d reported %0d cycles before its walk can have ended", ctx, walk_end - cycle));
+      if (latency < walked_latency_min) walked_latency_min = latency;
+      if (latency > walked_latency_max) walked_latency_max = latency;
+    end else if (converged) begin
+      if (latency > plain_latency_max) plain_latency_max = latency;
+      plain_latency_count++;
+    end
+  endtask
+
+  // Note a taken engine result. Walks run one at a time in the order of their results, so the
+  // earliest end of each walk follows from the earliest end of the one before.
+  task automatic take_result(input int ctx, input int engine, input bit converged, input bit walked,
+                             input int flags, input int offered);
+    int length;
+    int walk_end;
+    if ((flags & PROMPT) && cycle - offered > take_limit)
+      fail($sformatf(
+           "ctx %0d: engine %0d result taken %0d cycles after its offer, limit %0d",
+           ctx,
+           engine,
+           cycle - offered,
+           take_limit
+           ));
+    if (cycle - offered > take_max && (flags & PROMPT)) take_max = cycle - offered;
+    if (flags & HELD) begin
+      if (cycle < engine_walk_end[engine])
+        fail($sformatf(
+             "ctx %0d: engine %0d result taken %0d cycles before its previous walk can have ended",
+             ctx,
+             engine,
+             engine_walk_end[engine] - cycle
+             ));
+      if (cycle - offered < held_min) held_min = cycle - offered;
+    end
+    walk_end = 0;
+    if (walked) begin
+      length = data_symbols[ctx] < pbd_demap_pkg::STORE_LIMIT ? data_symbols[ctx] : pbd_demap_pkg::STORE_LIMIT;
+      walk_end = (cycle > last_walk_end ? cycle : last_walk_end) + length / WALK_SYMBOLS_PER_CYCLE;
+      last_walk_end = walk_end;
+      engine_walk_end[engine] = walk_end;
+      walks++;
+    end
+    walk_ends[ctx].push_back(walk_end);
+    result_walked[ctx].push_back(walked);
+    result_converged[ctx].push_back(converged);
+  endtask
+
+  // Send the decoded columns of one engine pass, one a cycle
+  task automatic send_columns(input int fd, input int engine, input int pass_number,
+                              input int count);
+    string command;
+    int column_index;
+    logic [LANES-1:0] bits;
+    for (int k = 0; k < count; k++) begin
+      if ($fscanf(fd, " %s %d %h", command, column_index, bits) != 3 || command != "C") begin
+        fail("decoded column missing");
+        break;
+      end
+      column_valid[engine]  = 1'b1;
+      column[engine].pass   = PASS_W'(pass_number);
+      column[engine].column = COLUMN_W'(column_index);
+      column[engine].bits   = bits;
+      @(negedge clk);
+    end
+    column_valid[engine] = 1'b0;
+  endtask
+
   task automatic apply_reset();
     foreach (burst_drained[c]) burst_drained[c] = 1'b0;
+    walk_ends.delete();
+    result_walked.delete();
+    result_converged.delete();
+    offered_at.delete();
+    last_walk_end = 0;
+    foreach (engine_walk_end[e]) engine_walk_end[e] = 0;
     spread_symbols.delete();
     spread_kappa.delete();
     expected_db.delete();
@@ -369,8 +497,9 @@ module pbd_demap_tb;
         void'($fscanf(fd, " %h", word));
         uw_symbols[fields[0]] = word;
       end else if (command == "B") begin
-        for (int f = 0; f < 5; f++) void'($fscanf(fd, " %d", fields[f]));
+        for (int f = 0; f < 6; f++) void'($fscanf(fd, " %d", fields[f]));
         burst = '0;
+        burst.rate_k = 3'(fields[5]);
         burst.ctx = ctx_t'(fields[0]);
         burst.modulation = modulation_e'(fields[1]);
         burst.rate_index = RATE_INDEX_W'(fields[2]);
@@ -382,17 +511,43 @@ module pbd_demap_tb;
         burst_valid = 1'b1;
         @(negedge clk);
         burst_valid = 1'b0;
+      end else if (command == "R") begin
+        int start_fields[15];
+        for (int f = 0; f < 15; f++) void'($fscanf(fd, " %d", start_fields[f]));
+        start = '0;
+        start.ctx = ctx_t'(start_fields[0]);
+        start.rows.buffer = llrbuf_t'(start_fields[1]);
+        start.rows.qm = 3'(start_fields[2]);
+        start.rows.shape.zc = ZC_W'(start_fields[3]);
+        start.rows.shape.has_filler = start_fields[4][0];
+        start.rows.shape.filler_column = COLUMN_W'(start_fields[5]);
+        start.rows.shape.filler_lane = ZC_W'(start_fields[6]);
+        for (int row = 0; row < QM_MAX; row++) begin
+          start.rows.row[row].column = COLUMN_W'(start_fields[7+2*row]);
+          start.rows.row[row].lane   = ZC_W'(start_fields[8+2*row]);
+        end
+        start_valid = 1'b1;
+        @(negedge clk);
+        start_valid = 1'b0;
       end else if (command == "D") begin
         int wait_cycles;
+        int engine;
+        int flags;
+        int walked;
+        int columns;
+        int offered;
         engine_result_t result;
-        for (int f = 0; f < 3; f++) void'($fscanf(fd, " %d", fields[f]));
+        for (int f = 0; f < 5; f++) void'($fscanf(fd, " %d", fields[f]));
+        void'($fscanf(fd, " %d %d %d", flags, walked, columns));
+        engine = fields[3];
         // Give the result only after the burst's last LLR left, as a decoder would
         wait_cycles = 0;
-        while (!burst_drained[fields[0]] && wait_cycles < 100000) begin
+        while (!burst_drained[fields[0]] && wait_cycles < WAIT_LIMIT) begin
           @(negedge clk);
           wait_cycles++;
         end
         repeat (decode_delay) @(negedge clk);
+        send_columns(fd, engine, fields[4], columns);
         burst_drained[fields[0]] = 1'b0;
         spread_symbols[fields[0]].push_back(data_symbols[fields[0]]);
         spread_kappa[fields[0]].push_back(
@@ -401,15 +556,19 @@ module pbd_demap_tb;
         result.ctx = ctx_t'(fields[0]);
         result.disagreement = DISAGREEMENT_W'(fields[1]);
         result.converged = fields[2][0];
-        decoded[decoded_count%NUM_ENGINES] = result;
-        decoded_valid[decoded_count%NUM_ENGINES] = 1'b1;
+        result.pass = PASS_W'(fields[4]);
+        decoded[engine] = result;
+        decoded_valid[engine] = 1'b1;
+        offered = cycle;
+        offered_at[fields[0]] = cycle;
         // Offer the result until the unit takes it
         do begin
           @(negedge clk);
-          if (!decoded_taken[decoded_count%NUM_ENGINES]) result_waits++;
-        end while (!decoded_taken[decoded_count%NUM_ENGINES]);
-        decoded_valid[decoded_count%NUM_ENGINES] = 1'b0;
+          if (!decoded_taken[engine]) result_waits++;
+        end while (!decoded_taken[engine]);
+        decoded_valid[engine] = 1'b0;
         decoded_count++;
+        take_result(fields[0], engine, fields[2][0], walked[0], flags, offered);
       end else if (command == "S") begin
         for (int f = 0; f < 6; f++) void'($fscanf(fd, " %d", fields[f]));
         beat = '0;
@@ -493,7 +652,12 @@ module pbd_demap_tb;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       decoded_valid[engine] = 1'b0;
       decoded[engine] = '0;
+      column_valid[engine] = 1'b0;
+      column[engine] = '0;
+      engine_walk_end[engine] = 0;
     end
+    start_valid = 1'b0;
+    start = '0;
     burst = '0;
     symbol = '0;
     apsk_ratio = '0;
@@ -510,6 +674,9 @@ module pbd_demap_tb;
     void'($value$plusargs("accuracy_to=%d", accuracy_to));
     void'($value$plusargs("decode_delay=%d", decode_delay));
     void'($value$plusargs("latency_limit=%d", latency_limit));
+    void'($value$plusargs("aided_latency_limit=%d", aided_latency_limit));
+    void'($value$plusargs("min_walked=%d", min_walked));
+    void'($value$plusargs("take_limit=%d", take_limit));
     expect_wait = $test$plusargs("expect_wait");
     expect_result_wait = $test$plusargs("expect_result_wait");
     $display("case %s, input stall %0d%%, output stall %0d%%", name, stall_percent,
@@ -541,6 +708,24 @@ module pbd_demap_tb;
     $display("cycles a result waited for its combined estimate %0d", waited_cycles);
     $display("most cycles from stored sums to stored combined estimate %0d", estimate_max);
     $display("cycles an engine result was offered and not taken %0d", result_waits);
+    $display(
+        "walked bursts %0d, reports from the first offer of their result: fewest cycles %0d, most %0d",
+        walks, walks != 0 ? walked_latency_min : 0, walked_latency_max);
+    $display("converged reports without a walk %0d, most cycles from the first offer %0d",
+             plain_latency_count, plain_latency_max);
+    $display("most cycles a result offered at once waited %0d, fewest a held result waited %0d",
+             take_max, held_min);
+    if (walks < min_walked)
+      fail($sformatf("%0d bursts walked, at least %0d expected", walks, min_walked));
+    if (aided_latency_limit >= 0) begin
+      if (plain_latency_count == 0) fail("no converged report without a walk was timed");
+      if (plain_latency_max > aided_latency_limit)
+        fail($sformatf(
+             "converged report without a walk %0d cycles after its first offer, limit %0d",
+             plain_latency_max,
+             aided_latency_limit
+             ));
+    end
     if (latency_limit >= 0) begin
       if (latency_count == 0) fail("no combined estimate was timed");
       if (latency_max > latency_limit)
