@@ -1774,6 +1774,23 @@ stops if any LLR differs by more than 2 units or fewer than 99 % are within 1 un
 matches each Es/N0 report with the expected reports of its ``ctx``, in order within a ``ctx``,
 because results of the two engines can be reported in either order.
 
+Every burst of the cases has code parameters (``Zc``, ``K'`` and ``F`` for a code rate drawn
+per burst) and random decoded bits at every buffer position. The bits of each data symbol are
+taken by stepping the rows from the starts of Offsets, which is checked against the bit
+selection and interleaver of the reference model (``pbd_model.code``) for every burst. The
+testbench sends the row starts after the burst broadcast and, before each engine result, the
+decoded columns of that engine's pass, one a cycle. Whether a burst is walked follows from its
+rate, its decode and its data count, so the expected report of every burst is fixed when the
+case is written. ``prepare`` also checks the fit itself: without noise it reads the top of the
+QPSK table, and with noise alone it lies within 0.1 dB of the same fit in floating point on the
+stored symbols, burst by burst, and its mean over 100 bursts at 0, 5, 10 and 15 dB lies within
+three standard errors (and 0.04 dB for the table steps) of the channel's Es/N0.
+
+The testbench also times the walks. A walked report must not leave before its walk can have
+ended, counting two stored symbols a cycle and one walk at a time in the order of the results,
+and a result that a test marks as held must not be taken before the walk of its engine's
+previous result can have ended.
+
 ==================================  ===============================================================
 Test                                Checks
 ==================================  ===============================================================
@@ -1785,8 +1802,8 @@ Test                                Checks
 ``reset_mid_burst``                 reset after 2,500 symbols, then the whole case again
 ``blind_fallback``                  bursts reported as not converged get the combined estimate,
                                     exactly as the model, with output backpressure
-``esn0_sweep_*``                    640 converged bursts for each order: RTL estimate equals the
-                                    model (exactly for QPSK and 8PSK, within 51/256 dB for 16APSK)
+``esn0_sweep_*``                    640 converged bursts for each order at rates 2 to 6, all
+                                    walked: every report equals the model exactly
 ``esn0_accuracy_*``                 the two statistics of the converged sweeps against truth, from
                                     0 to 15 dB
 ``esn0_combined_*``                 1,536 bursts for each order that did not converge, 96 a point in
@@ -1796,9 +1813,8 @@ Test                                Checks
 ``esn0_combined_accuracy_*``        the two statistics of those sweeps against truth at the points
                                     where the bound allows the target (see Accuracy)
 ``residual_sweep_*``                640 converged bursts for each order with a slow residual phase
-                                    (3 degrees rms) and gain (2 % rms) error: RTL estimate equals
-                                    the model as in ``esn0_sweep_*``, which checks the segment sums
-                                    across chunk boundaries
+                                    (3 degrees rms) and gain (2 % rms) error, all walked: every
+                                    report equals the model exactly
 ``residual_accuracy_*``             the two statistics of those sweeps against truth, from the same
                                     points as ``esn0_accuracy_*``
 ``residual_combined_*``             768 bursts for each order that did not converge, 48 a point in the
@@ -1819,7 +1835,33 @@ Test                                Checks
                                     group: results wait for queued estimates, an engine waits to
                                     hand over its next result, and every report equals the model
 ``esn0_back_to_back_stalls``        the same bursts with input and output backpressure
+``one_pilot_16apsk``                144 16APSK bursts with one pilot symbol every 128 data symbols
+                                    through the datapath and tracking models, decoded by the
+                                    engine's model: every report equals the model and lies within
+                                    the spread bound
+``fit_one_pilot_*``                 72 converged bursts for each order in the same format (226, 273
+                                    and 410 data symbols for 16APSK, 8PSK and QPSK), all walked:
+                                    every report equals the model and lies within the spread bound
+``fit_labels``                      40 walked 16APSK bursts with residual errors, half of them with
+                                    other labels than the reset labels, one table not a
+                                    permutation: every report equals the model exactly
+``fit_rate7``                       96 converged bursts with residual errors, half at rate 7, which
+                                    keep the decoder-aided report (within 51/256 dB for 16APSK with
+                                    the reset labels, otherwise exactly), half at rate 6, walked
+``fit_short``                       converged bursts of 40 to 128 data symbols: walked from 64 on
+``fit_store_limit``                 walked bursts of 1,023 to 4,000 data symbols, 6 dB noisier from
+                                    data symbol 1,024 on: only the stored symbols are fitted
+``fit_all_contexts``                bursts in all 32 contexts with interleaved chunks at every rate,
+                                    converged or not, each result right after its burst while the
+                                    others still write the store
+``fit_back_to_back``                results that arrive during a walk: a result of the other engine
+                                    is taken within 4 cycles of its offer, and its report leaves
+                                    within 70 cycles when it is not walked, while a result of the
+                                    same engine is held until the walk can have ended
 ==================================  ===============================================================
+
+The cases of ``qpsk_llr`` to ``reset_mid_burst`` in the table draw each burst's rate from 2 to
+7, so their stalls and the reset meet walked bursts and converged bursts that are not walked.
 
 Rate recovery (``dv/unit/raterec``). Codewords come from py3gpp's LDPC encoder (base graph 2) and
 the transmitted bits from py3gpp's rate matcher for Qm 2 and 4. For Qm 3 the script applies the
