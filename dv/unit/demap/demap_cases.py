@@ -2,6 +2,7 @@
 
 import math
 import sys
+import zlib
 from pathlib import Path
 
 import numpy as np
@@ -105,6 +106,25 @@ class CodedBits:
             sys.exit("row walk disagrees with the rate matching of the reference model")
 
     @classmethod
+    def holding(cls, rng, bits):
+        """A code without repetition and a buffer whose rows hold the given bits of every data
+        symbol, its other positions random."""
+        data_symbols, qm = bits.shape
+        for _ in range(1000):
+            params = choose_code(rng, data_symbols, qm)
+            if params.e <= params.n - params.filler:
+                break
+        else:
+            sys.exit(f"no code without repetition for {data_symbols} data symbols at Qm {qm}")
+        buffer = rng.integers(0, 2, params.n)
+        start = params.k_prime - 2 * params.zc
+        buffer[start:start + params.filler] = 0
+        starts = demap_model.row_starts(params.k_prime, params.zc, params.filler, data_symbols, qm)
+        walk = demap_model.RowWalk(params.zc, start, params.filler > 0, starts)
+        buffer[np.array(walk.positions(data_symbols))] = bits
+        return cls(params, buffer)
+
+    @classmethod
     def random(cls, rng, params):
         buffer = rng.integers(0, 2, 50 * params.zc)
         start = params.k_prime - 2 * params.zc
@@ -131,9 +151,10 @@ class CodedBits:
         return words
 
 
-def make_burst(rng, esn0_db, coded, gain, modulation, rate_index=3, uw_index=0, pitch=PILOT_PITCH,
-               block=PILOT_LENGTH, residual=None, single_chunks=False, noisier_from=None):
-    data_symbols = len(coded.bits)
+def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_index=0, pitch=PILOT_PITCH,
+               block=PILOT_LENGTH, residual=None, single_chunks=False, noisier_from=None, data_bits=None):
+    """A burst in the unit's format with AWGN. Without data_bits the bits of every symbol are
+    drawn here, in the order that the cases have always drawn them."""
     kinds = [KIND_UW] * UW_LENGTH
     ends = []
     remaining = data_symbols
@@ -143,11 +164,17 @@ def make_burst(rng, esn0_db, coded, gain, modulation, rate_index=3, uw_index=0, 
         remaining -= period
         ends.append(len(kinds) - 1)
     kinds = np.array(kinds)
-    qm = modulation + 2
-    sent = np.zeros((len(kinds), qm), dtype=int)
-    sent[kinds == KIND_DATA] = coded.bits
+    if data_bits is None:
+        sent = rng.integers(0, 2, (len(kinds), 2))
+        if modulation == 1:
+            sent = (rng.integers(0, 8, len(kinds))[:, None] >> np.array([2, 1, 0])) & 1
+        if modulation == 2:
+            sent = (rng.integers(0, 16, len(kinds))[:, None] >> np.array([3, 2, 1, 0])) & 1
+    else:
+        sent = np.zeros((len(kinds), modulation + 2), dtype=int)
+        sent[kinds == KIND_DATA] = data_bits
     points = np.full(len(kinds), (1 + 1j) / np.sqrt(2))
-    points[kinds == KIND_DATA] = data_points(coded.bits, modulation, rate_index)
+    points[kinds == KIND_DATA] = data_points(sent[kinds == KIND_DATA], modulation, rate_index)
     uw = UW_TABLE[uw_index, :UW_LENGTH]
     points[:UW_LENGTH] = ((1 - 2 * (uw & 1)) + 1j * (1 - 2 * (uw >> 1))) / np.sqrt(2)
     n0 = 10 ** (-esn0_db / 10)
@@ -296,6 +323,7 @@ class Case:
 
     def __init__(self, name):
         self.name = name
+        self.plan = np.random.default_rng(zlib.crc32(name.encode()))
         self.stimulus = []
         for entry in range(UW_ENTRIES):
             word = sum(int(value) << (2 * k) for k, value in enumerate(UW_TABLE[entry]))
@@ -310,9 +338,9 @@ class Case:
         self.results = 0
         self.symbols = 0
 
-    def open(self, rng, ctx, esn0_db, modulation, rate_index, drawn, rates=FAST_RATES):
+    def open(self, ctx, esn0_db, modulation, rate_index, drawn, rates=FAST_RATES):
         """Announce a burst: broadcast and row positions."""
-        rate_k = int(rng.choice(list(rates)))
+        rate_k = int(self.plan.choice(list(rates)))
         uw_index = drawn["uw_index"]
         burst = dict(drawn, ctx=ctx, db=esn0_db, next=0, chunk=0, qm=modulation + 2, rate_index=rate_index,
                      disagreement=0, data_index=0, rate_k=rate_k,
@@ -384,19 +412,32 @@ class Case:
         (folder / f"{self.name}.esn0").write_text("\n".join(esn0_lines) + "\nE\n")
         walks = [report for report in self.reports if report.walk]
         differ = sum(report.value != report.plain for report in walks)
-        print(f"{self.name}: {self.symbols} symbols, {len(self.llr_lines)} LLR beats, {len(esn0_lines)} bursts, "
-              f"{len(walks)} walked, {differ} of them reported other than without the walk")
+        repeated = sum(report.burst["coded"].params.e > report.burst["coded"].params.n - report.burst["coded"].params.filler
+                       for report in self.reports)
+        print(f"{self.name}: {self.symbols} symbols, {len(self.llr_lines)} LLR beats, {len(esn0_lines)} bursts "
+              f"({repeated} with repeated bits), {len(walks)} walked, {differ} of them reported other than without "
+              f"the walk")
         return errors
 
 
-def draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, single_chunks,
-               noisier_from=None):
-    """A burst of random decoded bits with AWGN, in the unit's burst format."""
+def draw_burst(rng, plan, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, single_chunks,
+               noisier_from=None, fresh=False):
+    """A burst with AWGN in the unit's burst format. A fresh burst draws random bits for every
+    buffer position of a code drawn over the whole range, repetition included. Otherwise the
+    symbol bits are drawn as the cases always drew them, and the code (without repetition) and
+    the rest of the buffer come from the case's own plan generator, so that the symbols of the
+    established cases stay as they were."""
     gain = float(rng.uniform(0.9, 1.1))
     uw_index = int(rng.integers(0, UW_ENTRIES))
-    coded = CodedBits.random(rng, choose_code(rng, data_symbols, modulation + 2))
-    kinds, i, q, ends, sent = make_burst(rng, esn0_db, coded, gain, modulation, rate_index, uw_index, pitch,
-                                         block, residual, single_chunks, noisier_from)
+    data_bits = None
+    coded = None
+    if fresh:
+        coded = CodedBits.random(rng, choose_code(rng, data_symbols, modulation + 2))
+        data_bits = coded.bits
+    kinds, i, q, ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index, uw_index, pitch,
+                                         block, residual, single_chunks, noisier_from, data_bits)
+    if coded is None:
+        coded = CodedBits.holding(plan, sent[kinds == KIND_DATA])
     return dict(kinds=kinds, i=i, q=q, ends=ends, sent=sent, decodes=None, coded=coded, uw_index=uw_index)
 
 
@@ -416,11 +457,12 @@ def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch
         for ctx, esn0_db, modulation, *rest in group:
             rate_index = rest[0] if rest else 3
             if maker is None:
-                drawn = draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual,
-                                   single_chunks)
+                drawn = draw_burst(rng, case.plan, esn0_db, modulation, rate_index, data_symbols, pitch, block,
+                                   residual, single_chunks)
             else:
+                rng.uniform(0.9, 1.1)
                 drawn = maker(rng, esn0_db, rate_index, int(rng.integers(0, UW_ENTRIES)))
-            bursts.append(case.open(rng, ctx, esn0_db, modulation, rate_index, drawn, rates))
+            bursts.append(case.open(ctx, esn0_db, modulation, rate_index, drawn, rates))
         active = list(bursts)
         finished = []
         while active:
@@ -445,9 +487,9 @@ def burst_converged(burst, converged):
 def single(case, rng, ctx, esn0_db, modulation, rate_index=7, data_symbols=1000, pitch=PILOT_PITCH,
            block=PILOT_LENGTH, rates=FAST_RATES, noisier_from=None, residual=None):
     """Open one burst and send all of its chunks."""
-    drawn = draw_burst(rng, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, False,
-                       noisier_from)
-    burst = case.open(rng, ctx, esn0_db, modulation, rate_index, drawn, rates)
+    drawn = draw_burst(rng, case.plan, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, False,
+                       noisier_from, fresh=True)
+    burst = case.open(ctx, esn0_db, modulation, rate_index, drawn, rates)
     while not case.chunk(burst):
         pass
     return burst
@@ -522,8 +564,8 @@ def fit_all_contexts(folder, rng):
             modulation = int(rng.integers(0, 3))
             data_symbols = int(rng.integers(70, 1200))
             esn0_db = float(rng.integers(4, 16))
-            drawn = draw_burst(rng, esn0_db, modulation, 7, data_symbols, 64, 2, None, False)
-            bursts.append(case.open(rng, ctx, esn0_db, modulation, 7, drawn, ALL_RATES))
+            drawn = draw_burst(rng, case.plan, esn0_db, modulation, 7, data_symbols, 64, 2, None, False, fresh=True)
+            bursts.append(case.open(ctx, esn0_db, modulation, 7, drawn, ALL_RATES))
         active = list(bursts)
         while active:
             for burst in list(active):
@@ -546,8 +588,9 @@ def fit_back_to_back(folder, rng):
         rates = [FAST_RATES] * len(ctxs)
         if kind == "other_rate7":
             rates[1] = (7,)
-        bursts = [case.open(rng, ctx, 10.0, modulation, 7,
-                            draw_burst(rng, 10.0, modulation, 7, 1000, PILOT_PITCH, PILOT_LENGTH, None, False),
+        bursts = [case.open(ctx, 10.0, modulation, 7,
+                            draw_burst(rng, case.plan, 10.0, modulation, 7, 1000, PILOT_PITCH, PILOT_LENGTH, None,
+                                       False, fresh=True),
                             rate)
                   for ctx, rate in zip(ctxs, rates)]
         active = list(bursts)
