@@ -559,6 +559,8 @@ def fit_all_contexts(folder, rng):
     the others still write the store, at every rate, converged or not."""
     case = Case("fit_all_contexts")
     for _ in range(2):
+        # Reuse the contexts only after every report of the previous round
+        case.stimulus.append("Q")
         bursts = []
         for ctx in range(32):
             modulation = int(rng.integers(0, 3))

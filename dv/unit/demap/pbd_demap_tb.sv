@@ -118,6 +118,7 @@ module pbd_demap_tb;
   int last_walk_end = 0;
   int engine_walk_end[NUM_ENGINES];
   int walks = 0;
+  int reports_due = 0;
   int take_limit = 4;
   int take_max = 0;
   int held_min = 1_000_000;
@@ -350,6 +351,7 @@ module pbd_demap_tb;
       fail($sformatf("ctx %0d reported before its engine result was taken", ctx));
       return;
     end
+    reports_due--;
     walked = result_walked[ctx].pop_front();
     converged = result_converged[ctx].pop_front();
     walk_end = walk_ends[ctx].pop_front();
@@ -402,6 +404,7 @@ module pbd_demap_tb;
       engine_walk_end[engine] = walk_end;
       walks++;
     end
+    reports_due++;
     walk_ends[ctx].push_back(walk_end);
     result_walked[ctx].push_back(walked);
     result_converged[ctx].push_back(converged);
@@ -434,6 +437,7 @@ module pbd_demap_tb;
     result_converged.delete();
     offered_at.delete();
     last_walk_end = 0;
+    reports_due   = 0;
     foreach (engine_walk_end[e]) engine_walk_end[e] = 0;
     spread_symbols.delete();
     spread_kappa.delete();
@@ -529,6 +533,16 @@ module pbd_demap_tb;
         start_valid = 1'b1;
         @(negedge clk);
         start_valid = 1'b0;
+      end else if (command == "Q") begin
+        int wait_cycles = 0;
+        // Wait for the report of every result taken so far, so that its contexts can be reused
+        while (reports_due != 0) begin
+          @(negedge clk);
+          if (++wait_cycles > WAIT_LIMIT) begin
+            fail($sformatf("%0d reports never came", reports_due));
+            break;
+          end
+        end
       end else if (command == "D") begin
         int wait_cycles;
         int engine;
