@@ -24,6 +24,14 @@ Failing tests
        low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at 11, 13, 14 and
        15 dB (0.53 to 0.72 dB), 40 bursts a point, because the estimate is formed over the whole
        burst (Slow residual errors in :doc:`units/demap`).
+   * - ``top:esn0_accuracy_one_pilot_8psk``, ``_16apsk``
+     - On the RTL of commit 66cd7a7 the converged bursts read low and spread: mean error
+       -0.43 dB and 95th percentile 1.05 dB (8PSK, 8 dB), -0.42 dB and 1.06 dB (16APSK, 12 dB),
+       40 bursts each, against ±0.5 dB and 0.5 dB. Tracking errors between one-symbol pilot
+       blocks turn decisions, which the decoder-aided estimate counts as noise, and the fit over
+       decoded symbols (:doc:`units/demap`) is not built yet. The 16APSK test stops at its
+       report 26 (10.41 dB), which also lies outside the spread bound (10.52 to 13.48 dB), so its
+       figures were taken from the same case with ``statistics`` set.
    * - ``top:idle_latency_two_periods``
      - Verdict 5,125 cycles after the last symbol against 4,800 (Targets not met below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``

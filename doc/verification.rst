@@ -217,7 +217,7 @@ Latency, other cases    15,000 cycles (1,000,000 with heavy payload back-pressur
 ======================  ===========================================================================
 
 The bounds are per burst and deliberately loose. They catch a wrong sign, unit or scale, and
-the accuracy targets are measured by the long runs.
+the accuracy targets are measured by the long runs and by the cases with ``esn0_accuracy_db``.
 
 The reset assertions count cycles from the clock edges at which ``i_rst_n`` is sampled. A reset
 that is low at edges A to B-1 has its reset cycles from A up to the cycle that ends at edge B,
@@ -396,6 +396,11 @@ Test                                  What it covers
 ``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
                                       carriers at rate 2, reset ring ratio of rate index 0, the Es/N0
                                       sanity bound on every report
+``esn0_accuracy_one_pilot_*``         40 bursts of 1,000 data symbols with a one-symbol pilot
+                                      block after every 128, on eight carriers at rate 3, 8PSK at
+                                      8 dB and 16APSK at 12 dB (rate index 7), code rate 1/3 and
+                                      every burst CRC pass. The Es/N0 statistics of
+                                      :doc:`interface` over their reports
 ``neighbour_tail_empty_slot``         Empty slots next to a 10 dB stronger burst report no-detect
 ``neighbour_strong_both_sides``       A weak burst between two 10 dB stronger neighbours
 ``enable_toggle``                     Disable with a rate change pending, a new frame reference,
@@ -1115,6 +1120,10 @@ Key                     Effect
 ``payload_hold``        Hold ``tready`` after a number of beats of one packet, from enable until
                         the payload buffers are full (``until_full`` with its ``limit``), or from
                         enable for a number of cycles (``from_enable`` with ``cycles``).
+``esn0_accuracy_db``    At every channel Es/N0 of the case, the Es/N0 reports of the CRC-pass
+                        bursts must have a mean error within this many dB and a 95th percentile of
+                        the absolute error (nearest rank) of at most as many. The model refuses a
+                        burst of fewer than 1,000 data symbols or outside 0 to 15 dB.
 ======================  ===========================================================================
 
 ===================  ==============================================================================
@@ -1128,8 +1137,9 @@ File                 Lines
 ``regmap.txt``       register names and offsets for the testbench
 ``expect.txt``       ``R`` lines with a report's identity, allowed statuses, sequence number,
                      payload size, bounds and watched ticks (or a trailing 1 where bytes 12 to 27
-                     of an unmeasured report must be zero), and ``P`` lines with each expected
-                     payload
+                     of an unmeasured report must be zero), ``P`` lines with each expected
+                     payload, and ``E`` lines with each measured burst's channel Es/N0 in 1/256 dB
+                     where the case sets ``esn0_accuracy_db``
 ``config.txt``       time base, added and missing pulses, the tick of a clear of ``ENABLE``, ring
                      placement, link settings, counts and the watchdog
 ``probe.txt``        poll period, watched window samples and the probe checks

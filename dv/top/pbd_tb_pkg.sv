@@ -868,6 +868,9 @@ package pbd_tb_pkg;
     int false_detections;
     int bound_misses;
     int iterations_expected;
+    int accuracy_limit;
+    int esn0_truth[int];
+    int esn0_errors[int][$];
     PayloadSink sink;
 
     function void load(string path);
@@ -882,6 +885,8 @@ package pbd_tb_pkg;
         burst_order[carrier].delete();
       end
       rejection_order.delete();
+      esn0_truth.delete();
+      esn0_errors.delete();
       received_reports = 0;
       received_payloads = 0;
       mandatory_payloads = 0;
@@ -938,6 +943,12 @@ package pbd_tb_pkg;
           reports[report.index] = report;
           if (report.sequence_number >= 0) burst_order[report.carrier].push_back(report.index);
           else rejection_order.push_back(report.index);
+        end else if (kind == "E") begin
+          int index;
+          int truth;
+          if ($sscanf(line, "E %d %d", index, truth) != 2)
+            fail({"cannot parse expectation ", line});
+          esn0_truth[index] = truth;
         end else if (kind == "P") begin
           string hex;
           int count;
@@ -1060,6 +1071,8 @@ package pbd_tb_pkg;
                "report %0d iterations %0d, expected %0d", index, iterations, expected.iterations));
         if (expected.measured) begin
           check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
+          if (status == 0 && esn0_truth.exists(index))
+            esn0_errors[esn0_truth[index]].push_back(esn0 - esn0_truth[index]);
           check_field("frequency", frequency, expected.frequency_low, expected.frequency_high,
                       expected);
           check_field("timing", timing, expected.timing_low, expected.timing_high, expected);
@@ -1182,6 +1195,59 @@ package pbd_tb_pkg;
 
     function bit complete();
       return received_reports == reports.size() && mandatory_payloads == 0;
+    endfunction
+
+    // Judge the Es/N0 reports of converged bursts at each channel Es/N0, in 1/256 dB
+    function void check_accuracy();
+      int sent[int];
+      int missed;
+      if (accuracy_limit == 0) return;
+      if (esn0_truth.size() == 0)
+        fail("Es/N0 accuracy asked for, but no burst gives its true Es/N0");
+      foreach (esn0_truth[index]) begin
+        if (!sent.exists(esn0_truth[index])) sent[esn0_truth[index]] = 0;
+        sent[esn0_truth[index]]++;
+      end
+      missed = 0;
+      foreach (sent[truth]) begin
+        int errors[$];
+        int magnitudes[$];
+        longint sum;
+        int rank;
+        int p95;
+        bit miss;
+        string verdict;
+        if (esn0_errors.exists(truth)) errors = esn0_errors[truth];
+        if (errors.size() == 0) begin
+          $display("Es/N0 accuracy at %.2f dB: none of %0d bursts converged", real'(truth) / 256,
+                   sent[truth]);
+          missed++;
+          continue;
+        end
+
+        // Mean error and nearest-rank 95th percentile of the absolute error
+        sum = 0;
+        foreach (errors[position]) begin
+          sum += errors[position];
+          magnitudes.push_back(errors[position] < 0 ? -errors[position] : errors[position]);
+        end
+        magnitudes.sort();
+        rank = (95 * errors.size() + 99) / 100;
+        p95 = magnitudes[rank-1];
+        miss = (sum < 0 ? -sum : sum) > longint'(accuracy_limit) * errors.size() ||
+            p95 > accuracy_limit;
+        verdict = "";
+        if (miss) begin
+          verdict = ", MISS";
+          missed++;
+        end
+        $display(
+            "Es/N0 accuracy at %.2f dB: %0d of %0d bursts converged, mean error %.3f dB, 95th percentile of |error| %.3f dB (rank %0d), limit %.3f dB%s",
+            real'(truth) / 256, errors.size(), sent[truth], real'(sum) / errors.size() / 256,
+            real'(p95) / 256, rank, real'(accuracy_limit) / 256, verdict);
+      end
+      if (missed != 0)
+        fail($sformatf("Es/N0 accuracy missed at %0d of %0d points", missed, sent.size()));
     endfunction
 
     function void summary();

@@ -651,6 +651,7 @@ module pbd_top_tb;
     scoreboard.statistics = config_values.get("statistics") != 0;
     scoreboard.counter_start = sample_count - cycle;
     scoreboard.iterations_expected = int'(config_values.get("iterations_expected"));
+    scoreboard.accuracy_limit = int'(config_values.get("esn0_accuracy"));
     scoreboard.latency_field_max = latency_field_carry;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
@@ -774,6 +775,7 @@ module pbd_top_tb;
     check_probes();
     $display("[%0d] final register checks done", cycle);
     scoreboard.summary();
+    scoreboard.check_accuracy();
     if (scoreboard.statistics) begin
       $display("statistics: %0d missed, %0d false detections, %0d reports outside bounds",
                scoreboard.missed, scoreboard.false_detections, scoreboard.bound_misses);

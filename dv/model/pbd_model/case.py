@@ -39,6 +39,7 @@ DEFAULTS = {
     "reset_at": 0,
     "reset_length": 16,
     "statistics": 0,
+    "esn0_accuracy_db": 0.0,
     "read_error_index": -1,
     "write_error_index": -1,
     "reset_trigger": False,
@@ -90,6 +91,7 @@ BURST_DEFAULTS = {
 # Range in which the Es/N0 report must be accurate; outside it only one side is checked
 ESN0_RANGE = (0.0, 15.0)
 ESN0_FLOOR = -127.0
+ESN0_ACCURACY_MIN_SYMBOLS = 1000
 
 
 class CaseError(Exception):
@@ -369,11 +371,13 @@ class Case:
                 "modulation": modulation,
             }
         )
+        self.check_accuracy_burst(burst, descriptor)
         tolerance = self.settings
         report.update(
             {
                 "measured": True,
                 "esn0": self.esn0_bounds(burst, descriptor),
+                "esn0_true": burst["esn0_db"],
                 "frequency": (burst["frequency"] - tolerance["frequency_tolerance"], burst["frequency"] + tolerance["frequency_tolerance"]),
                 "timing": (burst["timing"] - tolerance["timing_tolerance"], burst["timing"] + tolerance["timing_tolerance"]),
                 "last_symbol_tick": descriptor.start_time + (math.ceil(burst["timing"]) + 2 * (times.total_symbols - 1)) * sample,
@@ -394,6 +398,15 @@ class Case:
                     "optional": len(report["statuses"]) > 1 or bool(self.settings["statistics"]),
                 }
             )
+
+    def check_accuracy_burst(self, burst, descriptor):
+        """Refuse a burst that an accuracy case sends outside the range of the accuracy target."""
+        if not self.settings["esn0_accuracy_db"]:
+            return
+        if descriptor.data_symbols < ESN0_ACCURACY_MIN_SYMBOLS:
+            raise CaseError(f"burst {descriptor.tag} has {descriptor.data_symbols} data symbols, too few for the accuracy target")
+        if not ESN0_RANGE[0] <= burst["esn0_db"] <= ESN0_RANGE[1]:
+            raise CaseError(f"burst {descriptor.tag} at {burst['esn0_db']} dB lies outside the range of the accuracy target")
 
     def esn0_bounds(self, burst, descriptor):
         """Report bounds in dB, widened by the estimate's spread and clamped to the range of the accuracy target."""
@@ -643,6 +656,10 @@ class Case:
                 elif report.get("zeroed"):
                     line.append(1)
                 handle.write(" ".join(str(item) for item in line) + "\n")
+
+                # Give the channel's Es/N0 of every burst that the accuracy statistic takes
+                if settings["esn0_accuracy_db"] and report["measured"]:
+                    handle.write(f"E {report['index']} {round(report['esn0_true'] * 256)}\n")
             for payload in self.expected_payloads:
                 data = payload["data"]
                 handle.write(f"P {payload['carrier']} {payload['tag']} {payload['sequence']} {int(payload['optional'])} {len(data)} {data.hex() or '-'}\n")
@@ -679,6 +696,7 @@ class Case:
                 "reset_on_read": settings["reset_on_read"],
                 "reset_on_read_data": int(bool(settings["reset_on_read_data"])),
                 "statistics": settings["statistics"],
+                "esn0_accuracy": round(settings["esn0_accuracy_db"] * 256),
                 "read_error_index": settings["read_error_index"] + 1,
                 "write_error_index": settings["write_error_index"] + 1,
                 **self.hold_config(registers),

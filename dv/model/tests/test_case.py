@@ -1,6 +1,10 @@
-import numpy as np
+import copy
+import os
 
-from pbd_model import case, receiver, spec
+import numpy as np
+import pytest
+
+from pbd_model import case, receiver, regmap, spec
 
 DEFINITION = {
     "name": "selfcheck",
@@ -60,3 +64,26 @@ def test_markers_and_rates():
         assert list(users[(users & 1) == 1] >> 1)[:3] == [0, 1, 2]
         assert np.all(np.diff(ticks) == 1 << rate)
     assert np.all(np.diff(stream["tick"]) >= 0)
+
+
+def test_accuracy_case_writes_channel_esn0(tmp_path):
+    definition = copy.deepcopy(DEFINITION)
+    definition["settings"]["esn0_accuracy_db"] = 0.5
+    definition["bursts"] = [
+        {"carrier": 0, "frame": 1, "offset_samples": 100, "tag": 1, "modulation": "8PSK", "payload_bits": 976,
+         "data_symbols": 1000, "pilot_pitch": 128, "pilot_length": 1, "esn0_db": 8.0},
+    ]
+    built = case.Case(definition)
+    built.build_plan()
+    header = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "pbd_regs.h")
+    built.write(str(tmp_path), regmap.RegisterMap(header))
+    truths = [line.split() for line in (tmp_path / "expect.txt").read_text().splitlines() if line.startswith("E ")]
+    assert truths == [["E", str(built.expected_reports[-1]["index"]), "2048"]]
+    assert "esn0_accuracy 80" in (tmp_path / "config.txt").read_text().splitlines()
+
+
+def test_accuracy_case_refuses_short_bursts():
+    definition = copy.deepcopy(DEFINITION)
+    definition["settings"]["esn0_accuracy_db"] = 0.5
+    with pytest.raises(case.CaseError):
+        case.Case(definition).build_plan()
