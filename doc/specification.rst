@@ -279,15 +279,17 @@ iterations.
 The Es/N0 step of a converged burst whose decoded symbols are walked (Fit over decoded symbols
 in :doc:`units/demap`) is longer. The walk takes ``min(Nd, 1,024) / 2`` plus about 30 cycles and
 the report one conversion after it, so the step takes about ``min(Nd, 1,024) / 2 + 50`` cycles,
-560 for a burst of 1,024 data symbols or more. The engine that decoded the burst takes its next
-job only after the walk, which can also wait for the walk of the other engine's burst. Bursts at
-rate 7 are not walked, so both worst cases of this section keep their figures, and a walk is
-only made where the idle target is still met. At rate 6 the last sample that the datapath needs
-comes 640 cycles sooner (10 samples of 64 cycles), which pays for the walk. The idle case then
-takes about 4,770 - 640 - 60 + 560 = 4,630 cycles, and under full load each engine's four
-decodes take about 560 cycles more each, so the last report comes after about 13,000 - 640 +
-4 x 560 = 14,600 cycles. These two figures are estimates from the steps above and have not been
-measured.
+562 for a burst of 1,024 data symbols or more in the unit testbench. The engine that decoded the
+burst takes its next job only after the walk, which can also wait for the walk of the other
+engine's burst. Bursts at rate 7 are not walked, so both worst cases of this section keep their
+figures, and a walk is only made where the idle target is still met. At rate 6 the last sample
+that the datapath needs comes 640 cycles sooner (10 samples of 64 cycles), which pays for the
+walk. The idle case then takes about 4,770 - 640 - 60 + 562 = 4,632 cycles. Under full load each
+engine's four decodes take about 562 cycles more each, so the last report comes after about
+13,000 - 640 + 4 x 562 = 14,600 cycles. These two figures are estimates from the steps above and
+have not been measured. In ``eight_ends_ci`` (``dv/top/tests``, eight QPSK bursts of 4,800 data
+symbols at rate 3 decoded at the iteration limit) the walks raised the largest latency from
+10,745 to 11,249 cycles.
 
 The idle case is given step by step under Worst case with idle decoders below.
 

@@ -265,17 +265,22 @@ Results of the other engine are not held up by it, so reports of the two engines
 another order than their results came. The report is presented on ``o_esn0`` at the following
 times after the engine result, with ``i_esn0_ready`` high:
 
-============================================  ==========
+============================================  ===========================
 Report                                        Cycles
-============================================  ==========
+============================================  ===========================
 Combined, estimate already stored             4
 Decoder-aided, whole burst                    about 45
 Decoder-aided, refitted                       about 60
-============================================  ==========
+Fitted over decoded symbols, walk not queued  about ``min(Nd, 1,024) / 2 + 50``
+============================================  ===========================
 
 The refit takes 22 of the decoder-aided cycles before the first conversion, and every converged
-burst waits for it. The output unit waits for the report before it retires a decoded burst. The LLR scale of every burst
-comes from the unique word as described above, and nothing here changes it.
+burst waits for it. A walked burst's report follows the walk and one conversion. A walk that
+waits behind the walk of the other engine's burst adds what is left of that walk. The unit
+testbench measured 81 cycles for 64 data symbols (``fit_short``) and 561 to 563 cycles for 1,024
+data symbols and more (``fit_store_limit``). The output unit waits for the report before it
+retires a decoded burst. The LLR scale of every burst comes from the unique word as described
+above, and nothing here changes it.
 
 The moments of the saturated LLRs themselves, ``m = mean((1 - 2x) L)`` and ``q = mean(L^2)``
 with ``m^2 / (q - m^2)``, were rejected in the model. The LLRs saturate at ±31 from about
