@@ -385,7 +385,7 @@ module pbd_demap_final
     end
   end
 
-  // Walk every converged burst of 64 data symbols or more below the slowest rate
+  // Walk every converged burst of 64 data symbols or more except at the slowest rate
   assign walk_start = step_r[0] && converged_r && walk_rate_r
       && (record.data_count >= DATA_COUNT_W'(FIT_MINIMUM));
 
