@@ -19,11 +19,6 @@ Failing tests
    * - ``unit_demap:esn0_combined_accuracy_8psk_5db``
      - 95th percentile of 0.61 dB over 96 bursts that do not converge (0.50 dB over 500 in
        ``esn0_study.py``) against 0.5 dB, where 1.96 times the Cramér-Rao bound is 0.48 dB.
-   * - ``unit_demap:residual_accuracy_16apsk``
-     - With 3 degrees rms of phase and 2% rms of gain residual, converged 16APSK bursts read
-       low from 7 dB (mean -0.10 to -0.44 dB), and the 95th percentile misses at 11, 13, 14 and
-       15 dB (0.53 to 0.72 dB), 40 bursts a point, because the estimate is formed over the whole
-       burst (Slow residual errors in :doc:`units/demap`).
    * - ``top:idle_latency_two_periods``
      - Verdict 5,125 cycles after the last symbol against 4,800 (Targets not met below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``

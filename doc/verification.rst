@@ -292,10 +292,11 @@ Bench                    Tests  What it covers
                                 latency and the exact last-segment wait, stop gates, LLR buffer
                                 request order
                                 (:doc:`units/symdp`)
-``dv/unit/demap``        39     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
+``dv/unit/demap``        48     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
                                 the combined estimate formed before the engine result and engine
-                                results held while it is formed, reports of tracked bursts
-                                against the spread bound (:doc:`units/demap`)
+                                results held while it is formed, the fit over decoded symbols and
+                                the timing of its walks, reports of tracked bursts against the
+                                spread bound (:doc:`units/demap`)
 ``dv/unit/raterec``      11     Rate recovery against py3gpp's rate matcher, row starts at setup,
                                 buffer ownership, aborts (:doc:`units/demap`)
 ``dv/unit/ldpc``         13     One engine against its fixed-point model, timing at Zc 192

@@ -748,10 +748,12 @@ converged, also in bursts in which tracking left such an error, so it does not s
 these bursts would decode.
 
 In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3
-and 12 dB through the datapath and tracking models. Every one decodes in the engine's model, and
-every report of the RTL lies within the spread bound, the closest 0.37 dB inside it. These
-reports are decoder-aided values with the fall-back, because the RTL does not walk yet (see
-Limitations).
+and 12 dB through the datapath and tracking models. Every one decodes in the engine's model and
+is walked, and every report of the RTL lies within the spread bound, the closest 1.05 dB inside
+it. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72 bursts
+each of the 226-, 273- and 410-symbol formats (at 8, 9.3 and 12 dB, at 4, 8 and 12 dB and at 3,
+6 and 9 dB), every codeword taken as converged. Every report lies within the bound, the closest
+1.17, 1.18 and 1.06 dB inside it.
 
 Where the fall-back acts on a walked burst, it replaces the fit by a noisier value. In the
 226- and 273-symbol formats it acts in up to 6 of 100 bursts at the lowest points and raises the
@@ -1188,10 +1190,12 @@ as sent, so ``D`` comes from the sent bits. The combined estimate is judged at e
 which 1.96 times the Cramér-Rao bound of the burst's symbols meets the target (see Choice of
 the combined estimate), in the default burst format.
 
-The first table gives the RTL's decoder-aided figures from ``make test`` (``esn0_accuracy_*``
-in ``dv/unit/demap``), 40 bursts a point, in dB, with the refit of QPSK and 8PSK from 6 dB.
-Figures marked (*) are not judged, because no codeword of rate 1/5 or higher converges there.
-Every judged point meets both statistics.
+The first table gives the RTL's figures for converged bursts from ``make test``
+(``esn0_accuracy_*`` in ``dv/unit/demap``), 40 bursts a point, in dB. Every burst has a rate of
+6 or less and is walked, so these are the figures of the fit over decoded symbols. They were
+measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap``. Figures marked (*) are not
+judged, because no codeword of rate 1/5 or higher converges there. Every judged point meets both
+statistics.
 
 .. list-table::
    :header-rows: 1
@@ -1205,123 +1209,122 @@ Every judged point meets both statistics.
      - 16APSK mean
      - 16APSK p95
    * - 0 dB
-     - +0.00
+     - -0.04
      - 0.47
-     - -0.00
+     - -0.01
+     - 0.41 (*)
+     - +0.05
      - 0.34 (*)
-     - +0.13
-     - 0.62 (*)
    * - 1 dB
-     - -0.01
-     - 0.34
-     - -0.01
-     - 0.50 (*)
      - -0.02
-     - 0.58 (*)
-   * - 2 dB
-     - +0.04
      - 0.34
-     - -0.03
+     - -0.06
+     - 0.41 (*)
+     - -0.01
+     - 0.47 (*)
+   * - 2 dB
+     - +0.03
+     - 0.34
+     - -0.02
      - 0.41
-     - +0.02
+     - +0.03
      - 0.53 (*)
    * - 3 dB
-     - -0.01
+     - -0.02
      - 0.47
-     - -0.01
-     - 0.26
-     - +0.06
-     - 0.60 (*)
+     - +0.01
+     - 0.28
+     - +0.00
+     - 0.41 (*)
    * - 4 dB
      - +0.06
      - 0.28
      - -0.03
-     - 0.36
-     - -0.03
-     - 0.31 (*)
+     - 0.34
+     - +0.00
+     - 0.28 (*)
    * - 5 dB
-     - +0.01
-     - 0.34
      - +0.00
-     - 0.27
+     - 0.34
+     - -0.00
+     - 0.28
      - +0.02
-     - 0.40
+     - 0.41
    * - 6 dB
-     - -0.01
+     - -0.02
      - 0.34
-     - +0.04
+     - +0.03
+     - 0.28
+     - +0.03
      - 0.34
-     - +0.00
-     - 0.45
    * - 7 dB
-     - +0.04
+     - +0.03
      - 0.28
      - +0.02
      - 0.28
-     - -0.05
-     - 0.34
+     - -0.03
+     - 0.28
    * - 8 dB
      - +0.03
-     - 0.34
+     - 0.28
      - +0.02
      - 0.34
-     - -0.05
+     - -0.02
      - 0.41
    * - 9 dB
-     - +0.01
+     - +0.00
      - 0.22
-     - -0.01
-     - 0.29
-     - -0.01
-     - 0.29
+     - -0.02
+     - 0.28
+     - +0.00
+     - 0.28
    * - 10 dB
+     - -0.04
+     - 0.22
      - -0.02
+     - 0.28
+     - -0.05
+     - 0.28
+   * - 11 dB
+     - -0.04
+     - 0.34
+     - -0.00
+     - 0.28
+     - -0.02
+     - 0.28
+   * - 12 dB
+     - +0.01
+     - 0.28
+     - +0.00
+     - 0.22
+     - -0.03
+     - 0.34
+   * - 13 dB
+     - -0.03
+     - 0.28
+     - +0.02
+     - 0.28
+     - -0.06
+     - 0.34
+   * - 14 dB
+     - -0.06
+     - 0.28
+     - -0.01
+     - 0.28
+     - -0.06
+     - 0.28
+   * - 15 dB
+     - -0.00
      - 0.22
      - -0.01
-     - 0.29
-     - -0.12
+     - 0.28
+     - -0.07
      - 0.34
-   * - 11 dB
-     - -0.02
-     - 0.34
-     - +0.01
-     - 0.29
-     - -0.06
-     - 0.41
-   * - 12 dB
-     - +0.03
-     - 0.28
-     - +0.01
-     - 0.21
-     - -0.05
-     - 0.36
-   * - 13 dB
-     - -0.00
-     - 0.28
-     - +0.04
-     - 0.27
-     - -0.05
-     - 0.39
-   * - 14 dB
-     - -0.02
-     - 0.28
-     - -0.00
-     - 0.22
-     - -0.04
-     - 0.27
-   * - 15 dB
-     - +0.03
-     - 0.22
-     - +0.01
-     - 0.29
-     - -0.02
-     - 0.40
 
 The second table gives the same figures for symbols with the slow residual errors described
-under Slow residual errors (``residual_accuracy_*``), 40 bursts a point. QPSK and 8PSK meet both
-statistics at every judged point. 16APSK, whose decoder-aided estimate is not refitted, misses
-the 95th percentile at the figures marked (x), so ``residual_accuracy_16apsk`` fails and is
-marked ``xfail``.
+under Slow residual errors (``residual_accuracy_*``), 40 bursts a point, all walked. Every
+modulation meets both statistics at every judged point, because the gain of each segment of 32
+symbols follows the residual error.
 
 .. list-table::
    :header-rows: 1
@@ -1335,117 +1338,117 @@ marked ``xfail``.
      - 16APSK mean
      - 16APSK p95
    * - 0 dB
-     - -0.07
+     - -0.05
      - 0.41
-     - -0.02
-     - 0.39 (*)
-     - -0.04
-     - 0.56 (*)
+     - +0.00
+     - 0.34 (*)
+     - +0.02
+     - 0.47 (*)
    * - 1 dB
-     - -0.04
+     - -0.03
+     - 0.47
+     - +0.05
+     - 0.47 (*)
+     - -0.01
+     - 0.41 (*)
+   * - 2 dB
+     - -0.01
      - 0.41
      - +0.03
-     - 0.56 (*)
-     - +0.16
-     - 1.24 (*)
-   * - 2 dB
-     - -0.03
-     - 0.47
-     - +0.01
-     - 0.32
-     - -0.01
-     - 0.46 (*)
+     - 0.34
+     - +0.04
+     - 0.47 (*)
    * - 3 dB
-     - -0.01
+     - +0.02
      - 0.34
-     - -0.00
-     - 0.32
+     - +0.04
+     - 0.34
      - -0.03
-     - 0.52 (*)
+     - 0.34 (*)
    * - 4 dB
-     - -0.06
-     - 0.34
      - -0.03
-     - 0.30
-     - -0.01
-     - 0.37 (*)
-   * - 5 dB
-     - -0.06
-     - 0.47
+     - 0.34
+     - +0.02
+     - 0.28
      - +0.01
-     - 0.38
+     - 0.34 (*)
+   * - 5 dB
      - -0.02
-     - 0.28
+     - 0.41
+     - +0.04
+     - 0.34
+     - +0.04
+     - 0.41
    * - 6 dB
-     - -0.06
+     - -0.01
+     - 0.28
+     - +0.03
+     - 0.28
+     - +0.02
+     - 0.34
+   * - 7 dB
+     - +0.01
+     - 0.28
+     - -0.03
      - 0.28
      - -0.01
-     - 0.27
-     - -0.04
-     - 0.32
-   * - 7 dB
-     - -0.02
-     - 0.28
-     - -0.11
-     - 0.28
-     - -0.15
-     - 0.42
+     - 0.34
    * - 8 dB
-     - -0.06
+     - -0.05
      - 0.22
-     - -0.06
-     - 0.29
-     - -0.14
-     - 0.41
+     - +0.01
+     - 0.34
+     - -0.01
+     - 0.34
    * - 9 dB
      - -0.02
      - 0.34
-     - -0.10
-     - 0.41
-     - -0.10
-     - 0.41
+     - -0.02
+     - 0.34
+     - +0.02
+     - 0.28
    * - 10 dB
-     - -0.00
-     - 0.28
-     - -0.11
-     - 0.35
-     - -0.23
-     - 0.40
-   * - 11 dB
-     - +0.04
-     - 0.28
-     - -0.12
-     - 0.35
-     - -0.24
-     - 0.53 (x)
-   * - 12 dB
+     - -0.01
+     - 0.22
+     - -0.01
+     - 0.22
      - -0.03
      - 0.34
-     - -0.12
-     - 0.34
-     - -0.24
-     - 0.49
-   * - 13 dB
+   * - 11 dB
      - +0.01
      - 0.28
-     - -0.08
-     - 0.27
-     - -0.30
-     - 0.57 (x)
-   * - 14 dB
      - -0.01
+     - 0.28
+     - -0.05
      - 0.34
-     - -0.09
-     - 0.35
-     - -0.38
-     - 0.71 (x)
+   * - 12 dB
+     - -0.06
+     - 0.34
+     - -0.04
+     - 0.28
+     - -0.03
+     - 0.28
+   * - 13 dB
+     - -0.03
+     - 0.28
+     - -0.03
+     - 0.28
+     - -0.04
+     - 0.28
+   * - 14 dB
+     - -0.06
+     - 0.34
+     - -0.03
+     - 0.28
+     - -0.07
+     - 0.28
    * - 15 dB
-     - +0.04
+     - +0.00
      - 0.22
-     - -0.11
-     - 0.35
-     - -0.44
-     - 0.64 (x)
+     - -0.10
+     - 0.34
+     - -0.10
+     - 0.34
 
 The third table gives the RTL's combined figures (``esn0_combined_accuracy_*``), 96 bursts a
 point of the default burst format. Figures marked (*) lie where 1.96 times the bound exceeds

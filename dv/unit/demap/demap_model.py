@@ -499,6 +499,7 @@ class RowWalk:
         self.has_filler = has_filler
         self.size = BUFFER_COLUMNS * zc
         self.start = list(starts)
+        self.walked = []
 
     def step(self, position):
         position += 1
@@ -510,12 +511,13 @@ class RowWalk:
 
     def positions(self, count):
         """Positions of every row for data symbols 0 to count - 1, a list per symbol."""
-        rows = list(self.start)
-        result = []
-        for _ in range(count):
-            result.append(rows)
+        rows = self.walked[-1] if self.walked else list(self.start)
+        if self.walked:
             rows = [self.step(p) for p in rows]
-        return result
+        while len(self.walked) < count:
+            self.walked.append(rows)
+            rows = [self.step(p) for p in rows]
+        return self.walked[:count]
 
 
 @functools.lru_cache(maxsize=None)
