@@ -165,6 +165,7 @@ def make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index=3, uw_in
         ends.append(len(kinds) - 1)
     kinds = np.array(kinds)
     if data_bits is None:
+        # Draw QPSK bits for every modulation first, so that the established cases keep their symbols
         sent = rng.integers(0, 2, (len(kinds), 2))
         if modulation == 1:
             sent = (rng.integers(0, 8, len(kinds))[:, None] >> np.array([2, 1, 0])) & 1
