@@ -22,10 +22,6 @@ RATIO = 11674
 DD_GAIN = 32
 MODULATIONS = {"qpsk": (0, "QPSK", 2), "8psk": (1, "8PSK", 3), "16apsk": (2, "16APSK", 4)}
 LENGTHS = (16, 32, 64, 128, 0)
-STORED_SYMBOLS = 2048
-FIT_SEGMENT = 32
-FIT_MINIMUM = 64
-FALLBACK_MARGIN = 1.0
 
 
 def known_fit(received, sent, length, rings):
@@ -76,28 +72,35 @@ def segment_ratio(received, points, segment, correction, groups):
     return 10 * math.log10(signal / (len(received) * noise))
 
 
-def decoded_fit(tracked, kinds, symbols, rings):
-    """Es/N0 of the fit over the stored data symbols against their sent points, as the walk forms
-    it, in floating point after the store's rounding (None below the shortest fitted burst)."""
-    data = tracked[kinds == 1][:STORED_SYMBOLS]
-    count = len(data)
-    if count < FIT_MINIMUM:
+def decoded_fit(tracked, kinds, bits, modulation, labels):
+    """Report of a walked burst from the unit model of the walk: the stored data symbols against
+    the points of their sent bits (None where the burst is too short to be walked)."""
+    data = tracked[kinds == 1]
+    if len(data) < demap_model.FIT_MINIMUM:
         return None
-    stored = np.clip((data + 32) >> 6, -255, 255)
-    received = stored[:, 0] + 1j * stored[:, 1]
-    sent = symbols[:count]
-    groups = (np.abs(sent) > 1).astype(int) if rings else np.zeros(count, int)
-    index = 2 * (np.arange(count) // FIT_SEGMENT) + groups
-    term = received * np.conj(sent / np.abs(sent))
-    total = int(index.max()) + 1
-    correlation = np.bincount(index, term.real, total) + 1j * np.bincount(index, term.imag, total)
-    number = np.bincount(index, minlength=total)
-    used = number > 0
-    fitted = float((np.abs(correlation[used]) ** 2 / number[used]).sum())
-    fits = int(used.sum())
-    power = float((np.abs(received) ** 2).sum())
-    signal = max(count * fitted - fits * power, 1e-12)
-    return 10 * math.log10(signal / (count * (power - fitted)))
+    count = min(len(data), demap_model.STORE_LIMIT)
+    stored = [(demap_model.stored_value(int(i)), demap_model.stored_value(int(q))) for i, q in data[:count]]
+    table = demap_model.point_table(modulation, tuple(labels) if modulation == 2 else None)
+    bits_per_symbol = modulation + 2
+    weights = 1 << np.arange(bits_per_symbol - 1, -1, -1)
+    values = bits[:count * bits_per_symbol].reshape(count, bits_per_symbol) @ weights
+    entries = [table[int(v)] for v in values]
+    return demap_model.fit_ratio(*demap_model.fit_sums(stored, entries)) / 256
+
+
+def check_point_tables():
+    """Stop unless the walk's point table gives the angle and ring of every point that the
+    transmitter model sends."""
+    labels = modem.default_apsk_labels()
+    for label, (modulation, name, _) in MODULATIONS.items():
+        points = modem.constellation(name, RATIO, labels)[0]
+        table = demap_model.point_table(modulation, tuple(labels) if modulation == 2 else None)
+        for point, (c, s, group) in zip(points, table):
+            turned = abs(np.angle(complex(c, s) * np.conj(point)))
+            ring = int(abs(point) > 1) if modulation == 2 else 0
+            if turned > 1e-3 or group != ring:
+                sys.exit(f"decoded_study: the point table of {label} does not match the transmitter")
+    print("decoded_study: the walk's point tables match the transmitter for every modulation", flush=True)
 
 
 def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, known_lengths):
@@ -134,13 +137,9 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
                   combined=demapper.esn0() / 256,
                   blind=demapper.blind_esn0() / 256)
 
-    # Fit the stored data symbols to their sent points and fall back as the design does
-    walked = decoded_fit(tracked, kinds, symbols, modulation == 2)
-    fallback = walked is not None and walked + FALLBACK_MARGIN < result["combined"]
-    if walked is None:
-        result.update(fit=result["aided"], fitunbounded=result["unbounded"])
-    else:
-        result.update(fit=result["combined"] if fallback else walked, fitunbounded=walked)
+    # Walk the stored data symbols, or keep the decoder-aided report of a burst too short for it
+    walked = decoded_fit(tracked, kinds, bits, modulation, labels)
+    result["fit"] = result["aided"] if walked is None else walked
 
     # Refit over every symbol, all of them known once the codeword converged
     sent = np.full(len(kinds), (1 + 1j) / math.sqrt(2))
@@ -178,26 +177,25 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
         known_q88 = int(round(known_db * 256))
         result[f"combined{length}"] = demap_model.combine(
             demapper.blind_esn0(), known_q88, demapper.data_count, demapper.known_count, modulation) / 256
-    return result, fallback
+    return result
 
 
 def run_point(arguments):
     label, esn0_db, bursts, seed, data_symbols, known_lengths, layout = arguments
     apsk_study.UW_LENGTH, apsk_study.PILOT_PITCH, apsk_study.PILOT_LENGTH = layout
     modulation, name, bits_per_symbol = MODULATIONS[label]
-    reports = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
-                        data_symbols, known_lengths) for k in range(bursts)]
-    rows = [row for row, _ in reports]
-    fallbacks = sum(fallback for _, fallback in reports)
+    rows = [one_burst(modulation, name, bits_per_symbol, esn0_db, [seed, modulation, int(esn0_db * 10), k],
+                      data_symbols, known_lengths) for k in range(bursts)]
     points = modem.constellation(name, RATIO, modem.default_apsk_labels())[0]
     bound_rng = np.random.default_rng([seed, modulation, int(esn0_db * 10)])
     known = apsk_study.UW_LENGTH + apsk_study.PILOT_LENGTH * -(-data_symbols // apsk_study.PILOT_PITCH)
     bounds = (1.96 * esn0_study.crb_db(points, esn0_db, 0, data_symbols + known, bound_rng),
               1.96 * esn0_study.crb_db(points, esn0_db, data_symbols, known, bound_rng),
-              1.96 * esn0_study.crb_db(points, esn0_db, 0, min(data_symbols, STORED_SYMBOLS), bound_rng))
+              1.96 * esn0_study.crb_db(points, esn0_db, 0, min(data_symbols, demap_model.STORE_LIMIT),
+                                      bound_rng))
     tolerance = esn0.sanity_tolerance_db(data_symbols, esn0_db, name, RATIO)
     results = {key: np.array([row[key] for row in rows]) for key in rows[0]}
-    return label, esn0_db, results, bounds, tolerance, fallbacks
+    return label, esn0_db, results, bounds, tolerance
 
 
 def statistics(values, truth):
@@ -225,10 +223,10 @@ def main():
     print(f"decoded_study: {args.bursts} bursts a point, {args.data} data symbols, UW "
           f"{apsk_study.UW_LENGTH}, {apsk_study.PILOT_LENGTH} pilots every {apsk_study.PILOT_PITCH}, "
           f"Gardner {apsk_study.GARDNER_GAIN}, 16APSK loop {DD_GAIN}", flush=True)
+    check_point_tables()
     print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; aided: "
           "the decoder-aided report, unbounded: the same without the fall-back to the combined estimate; "
-          "fit: the report of the fit over decoded symbols as built, fitunbounded: the same fit without "
-          "the fall-back; "
+          "fit: the report of a walked burst, from the model of the walk; "
           "refitN: gains fitted to the sent points over segments of N symbols in arrival order (0: whole "
           "burst); sentsegN: the same over segments of N data symbols, known symbols joining the open "
           "segment; llrN: those segments against the decided points, the real part corrected by the "
@@ -240,14 +238,14 @@ def main():
     work = [(label, esn0_db, args.bursts, args.seed, args.data, args.known_lengths, layout)
             for label in args.modulations for esn0_db in args.points]
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for label, esn0_db, result, bounds, tolerance, fallbacks in pool.map(run_point, work):
+        for label, esn0_db, result, bounds, tolerance in pool.map(run_point, work):
             row = "  ".join(f"{key} {statistics(values, esn0_db)}" for key, values in result.items())
             print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  {row}  bound decoded {bounds[0]:.2f} "
                   f"not decoded {bounds[1]:.2f} stored {bounds[2]:.2f}", flush=True)
             outside = "  ".join(f"{key} {int(np.sum(np.abs(values - esn0_db) > tolerance))}"
                                 for key, values in result.items())
             print(f"decoded_study: {label:6s} {esn0_db:4.1f} dB  bursts more than {tolerance:.2f} dB "
-                  f"off: {outside}  fit reports falling back {fallbacks}", flush=True)
+                  f"off: {outside}", flush=True)
 
 
 if __name__ == "__main__":
