@@ -72,9 +72,10 @@ def segment_ratio(received, points, segment, correction, groups):
     return 10 * math.log10(signal / (len(received) * noise))
 
 
-def decoded_fit(tracked, kinds, bits, modulation, labels):
-    """Report of a walked burst from the unit model of the walk: the stored data symbols against
-    the points of their sent bits (None where the burst is too short to be walked)."""
+def decoded_fit(tracked, kinds, bits, symbols, modulation, labels):
+    """Report of a walked burst from the unit model of the walk, the stored data symbols against
+    the points of their sent bits, and the same fit in floating point with exact unit points
+    (None where the burst is too short to be walked)."""
     data = tracked[kinds == 1]
     if len(data) < demap_model.FIT_MINIMUM:
         return None
@@ -85,7 +86,23 @@ def decoded_fit(tracked, kinds, bits, modulation, labels):
     weights = 1 << np.arange(bits_per_symbol - 1, -1, -1)
     values = bits[:count * bits_per_symbol].reshape(count, bits_per_symbol) @ weights
     entries = [table[int(v)] for v in values]
-    return demap_model.fit_ratio(*demap_model.fit_sums(stored, entries)) / 256
+    walked = demap_model.fit_ratio(*demap_model.fit_sums(stored, entries)) / 256
+
+    # Repeat the fit in floating point on the same stored symbols
+    received = np.array([complex(i, q) for i, q in stored])
+    sent = symbols[:count]
+    groups = (np.abs(sent) > 1).astype(int) if modulation == 2 else np.zeros(count, int)
+    index = 2 * (np.arange(count) // demap_model.FIT_SEGMENT) + groups
+    term = received * np.conj(sent / np.abs(sent))
+    total = int(index.max()) + 1
+    correlation = np.bincount(index, term.real, total) + 1j * np.bincount(index, term.imag, total)
+    number = np.bincount(index, minlength=total)
+    used = number > 0
+    fitted = float((np.abs(correlation[used]) ** 2 / number[used]).sum())
+    fits = int(used.sum())
+    power = float((np.abs(received) ** 2).sum())
+    signal = max(count * fitted - fits * power, 1e-12)
+    return walked, 10 * math.log10(signal / (count * (power - fitted)))
 
 
 def check_point_tables():
@@ -138,8 +155,8 @@ def one_burst(modulation, name, bits_per_symbol, esn0_db, seed, data_symbols, kn
                   blind=demapper.blind_esn0() / 256)
 
     # Walk the stored data symbols, or keep the decoder-aided report of a burst too short for it
-    walked = decoded_fit(tracked, kinds, bits, modulation, labels)
-    result["fit"] = result["aided"] if walked is None else walked
+    walked = decoded_fit(tracked, kinds, bits, symbols, modulation, labels)
+    result["fit"], result["fitfloat"] = (result["aided"], result["aided"]) if walked is None else walked
 
     # Refit over every symbol, all of them known once the codeword converged
     sent = np.full(len(kinds), (1 + 1j) / math.sqrt(2))
@@ -226,7 +243,8 @@ def main():
     check_point_tables()
     print("decoded_study: each column is the mean error and the 95th percentile of |error| in dB; aided: "
           "the decoder-aided report, unbounded: the same without the fall-back to the combined estimate; "
-          "fit: the report of a walked burst, from the model of the walk; "
+          "fit: the report of a walked burst, from the model of the walk, fitfloat: the same fit in "
+          "floating point; "
           "refitN: gains fitted to the sent points over segments of N symbols in arrival order (0: whole "
           "burst); sentsegN: the same over segments of N data symbols, known symbols joining the open "
           "segment; llrN: those segments against the decided points, the real part corrected by the "
