@@ -219,8 +219,9 @@ table serves both (see Slow residual errors).
 
 Fall-back. In the cycle in which the last aided conversion ends, its value ``a`` is compared
 with the burst's combined estimate ``m``, which was read from its memory when the correction
-of the result started. If ``a + 256 < m`` (both Q8.8), ``m`` is reported, otherwise ``a``. The comparison adds no
-cycle.
+of the result started. If ``a + 256 < m`` (both Q8.8), ``m`` is reported, otherwise ``a``. The
+comparison adds no cycle. A walked burst reports its fit instead, which is never compared (see
+Fit over decoded symbols).
 
 Combined estimate. The report of every other burst is formed in six steps:
 
@@ -625,133 +626,147 @@ at low Es/N0 also QPSK it then moves many symbols across a decision boundary, al
 codeword still converges. The disagreement sum counts each such bit as if noise had turned it,
 so the decoder-aided value of such a burst reads 2 to 5 dB low.
 
-The fit over decoded symbols removes this error. Every stored symbol is measured against its
-sent point, and the gain of each segment of 32 data symbols follows the phase error, so a
-turned decision costs no more than its noise. The fall-back to the combined estimate is kept.
-It stays as a guard on the fit, and it keeps the report of a converged burst that is not walked within the
-spread bound of :doc:`../specification` (Es/N0 estimate spread).
+A walked burst does not have this error. Its fit measures every stored symbol against its sent
+point, and the gain of each segment of 32 data symbols follows the phase error, so a turned
+decision costs no more than its noise. The fit is reported as it is. A converged burst that is
+not walked (rate 7, or fewer than 64 data symbols) reports its decoder-aided value, or the
+combined estimate where that value lies more than 1 dB below it (Fall-back under Es/N0
+estimate). The fall-back keeps such a report within the spread bound of
+:doc:`../specification` (Es/N0 estimate spread) in the 16APSK and 8PSK formats below, but not
+in every QPSK burst.
 
-``decoded_study.py`` (see Choice of the fit) measures this in formats with a UW of 64 symbols
-and one pilot symbol after every 128 data symbols, every codeword taken as converged. The table
-gives the mean error and the 95th percentile of the absolute error in dB, and the number of
-bursts outside the spread bound (1.99 to 2.14 dB here), for 16APSK bursts of 226 data symbols,
-100 bursts a point:
+``decoded_study.py`` (see Choice of the fit) measures both reports in formats with a UW of 64
+symbols and one pilot symbol after every 128 data symbols, every codeword taken as converged.
+The table gives the mean error and the 95th percentile of the absolute error in dB, and the
+number of bursts outside the spread bound (1.99 to 2.14 dB here), for 16APSK bursts of 226 data
+symbols, 100 bursts a point:
 
 ``decoded_study.py --data 226 --uw 64 --pitch 128 --block 1 --bursts 100 --modulations 16apsk
 --points 6 8 9.3 12 15``
 
-The columns are the report of a converged burst that is not walked (``aided`` in the output),
-the decoder-aided value without the fall-back (``unbounded``), the fit without the fall-back
-(``fitunbounded``) and the report of a walked burst (``fit``). The bound is 1.96 times the
-Cramér-Rao bound over the data symbols with every point known (``stored``).
+The columns are the report of a walked burst (``fit`` in the output), the report of a
+converged burst that is not walked (``aided``) and its decoder-aided value without the
+fall-back (``unbounded``). The bound is 1.96 times the Cramér-Rao bound over the data symbols
+with every point known (``stored``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 18 18 18 10
+   :widths: 16 21 21 21 10
 
    * - Es/N0
+     - Walked
      - Not walked
      - Without fall-back
-     - Fit alone
-     - Walked
      - Bound
    * - 6 dB
+     - -0.04, 0.78, 0
      - -0.09, 1.14, 0
      - -0.64, 2.09, 5
-     - -0.04, 0.77, 0
-     - +0.04, 0.82, 0
      - 0.69
    * - 8 dB
+     - -0.06, 0.72, 0
      - -0.14, 1.00, 0
      - -0.64, 2.38, 6
-     - -0.05, 0.74, 0
-     - -0.01, 0.74, 0
      - 0.65
    * - 9.3 dB
+     - -0.04, 0.77, 0
      - -0.13, 1.02, 0
      - -0.61, 2.79, 7
-     - -0.03, 0.76, 0
-     - -0.00, 0.84, 0
      - 0.63
    * - 12 dB
+     - -0.15, 0.66, 0
      - -0.34, 1.06, 0
      - -0.45, 1.35, 2
-     - -0.13, 0.62, 0
-     - -0.13, 0.62, 0
      - 0.60
    * - 15 dB
+     - -0.23, 0.66, 0
      - -0.33, 1.27, 0
      - -0.36, 1.27, 1
-     - -0.20, 0.62, 0
-     - -0.20, 0.62, 0
      - 0.58
 
-The same runs for 8PSK with 273 data symbols at 4 to 12 dB and for QPSK with 410 data symbols
-at 1 to 12 dB (``--data 273 --modulations 8psk --points 4 5 6 7 8 9 10 11 12`` and ``--data 410
---modulations qpsk --points 1 2 3 4 5 6 7 8 9 10 11 12``, with the other options as above) give
-the same picture. A walked burst lies within the spread bound at every point, with a mean error
-of -0.10 to +0.04 dB (8PSK) and -0.12 to +0.01 dB (QPSK) and a 95th percentile of 0.52 to
-0.86 dB and 0.43 to 0.69 dB. Without the fall-back the decoder-aided value leaves up to 11 of 100
-8PSK bursts and up to 29 QPSK bursts outside the bound. With it, every 8PSK burst lies within
-the bound, but a QPSK burst that is not walked still falls outside at 3 to 7 dB (1 to 3 of 100
-a point), because the combined estimate reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
+The same runs for 8PSK and QPSK (``--data 273 --modulations 8psk --points 4 5 6 7 8 9 10 11
+12`` and ``--data 410 --modulations qpsk --points 1 2 3 4 5 6 7 8 9 10 11 12``, with the other
+options as above) give the ranges below over their points. A QPSK burst that is not walked
+falls outside the bound at 3 to 7 dB, because the combined estimate that the fall-back reports
+reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 32
+
+   * - Format
+     - Es/N0
+     - Walked mean
+     - Walked p95
+     - Bursts outside the bound (walked, not walked, without fall-back)
+   * - 8PSK, 273 data symbols
+     - 4 to 12 dB
+     - -0.10 to +0.04
+     - 0.53 to 0.78
+     - 0, 0, up to 11 a point
+   * - QPSK, 410 data symbols
+     - 1 to 12 dB
+     - -0.14 to +0.01
+     - 0.41 to 0.72
+     - 0, up to 3 a point, up to 29 a point
 
 The accuracy target applies from 1,000 symbols. With 1,000 data symbols in the same pilot
-pattern, 200 bursts a point (``--data 1000 --uw 64 --pitch 128 --block 1 --bursts 200``), a
-walked burst meets both statistics at every point measured, and no report of it leaves the
-spread bound. The report of a converged burst that is not walked misses the 95th percentile at
-every point and the mean at QPSK 3 dB. The combined estimate, which a burst that does not
-converge reports, misses the 95th percentile at every point. At QPSK 3 dB, 8PSK 5 dB and 16APSK
-9 dB 1.96 times its own bound (UW and pilots known) reaches the target (0.50 to 0.52 dB), but
-not at the other points (0.28 to 0.39 dB). The bound in the table is that of the fit.
+pattern, 200 bursts a point (``--data 1000 --uw 64 --pitch 128 --block 1 --bursts 200``, with
+``--modulations`` and ``--points`` as in the table), a walked burst meets both statistics at
+every point measured, and no report of it leaves the spread bound. The report of a converged
+burst that is not walked misses the 95th percentile at every point and the mean at QPSK 3 dB.
+The combined estimate, which a burst that does not converge reports, misses the 95th percentile
+at every point. At QPSK 3 dB, 8PSK 5 dB and 16APSK 9 dB 1.96 times its own bound (UW and pilots
+known) reaches the target (0.50 to 0.52 dB), but not at the other points (0.28 to 0.39 dB). The
+bound in the table is that of the fit.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 21 21 21 10
 
    * - Point
-     - Not walked
      - Walked
+     - Not walked
      - Combined
      - Bound
    * - QPSK 3 dB
+     - -0.03, 0.41, 0
      - -0.52, 1.41, 7
-     - -0.02, 0.39, 0
      - -0.34, 1.30, 3
      - 0.38
    * - QPSK 6 dB
+     - -0.04, 0.34, 0
      - -0.22, 0.72, 3
-     - -0.03, 0.36, 0
      - -0.17, 0.72, 3
      - 0.33
    * - 8PSK 5 dB
+     - -0.01, 0.34, 0
      - -0.29, 0.82, 0
-     - -0.02, 0.36, 0
      - +0.01, 0.56, 0
      - 0.34
    * - 8PSK 8 dB
-     - -0.42, 0.99, 1
      - -0.05, 0.35, 0
+     - -0.42, 0.99, 1
      - -0.14, 0.53, 0
      - 0.31
    * - 8PSK 12 dB
+     - -0.10, 0.41, 0
      - -0.17, 0.52, 0
-     - -0.09, 0.40, 0
      - -0.14, 0.54, 0
      - 0.29
    * - 16APSK 9 dB
+     - -0.08, 0.34, 0
      - -0.34, 0.81, 0
-     - -0.07, 0.33, 0
      - -0.04, 0.58, 0
      - 0.30
    * - 16APSK 12 dB
+     - -0.13, 0.41, 0
      - -0.40, 0.92, 2
-     - -0.11, 0.38, 0
      - -0.20, 0.71, 0
      - 0.29
    * - 16APSK 15 dB
+     - -0.22, 0.47, 0
      - -0.29, 0.77, 2
-     - -0.18, 0.45, 0
      - -0.23, 0.63, 0
      - 0.28
 
@@ -768,14 +783,8 @@ is walked, and every report of the RTL lies within the spread bound, the closest
 it. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72 bursts
 each of the 226-, 273- and 410-symbol formats (at 8, 9.3 and 12 dB, at 4, 8 and 12 dB and at 3,
 6 and 9 dB), every codeword taken as converged. Every report lies within the bound, the closest
-1.17, 1.18 and 1.06 dB inside it.
-
-Where the fall-back acts on a walked burst, it replaces the fit by a noisier value. In the
-226- and 273-symbol formats it acts in up to 6 of 100 bursts at the lowest points and raises the
-95th percentile by up to 0.11 dB (8PSK 5 dB, 0.61 to 0.72 dB), and it acts in 2 QPSK bursts at
-1 dB. The sweep format is given under Choice of the fit. In no burst of these runs does the
-fall-back bring a walked report back within the spread bound, because the fit alone never
-leaves it.
+1.17, 1.18 and 1.06 dB inside it. These tests walk every burst, so the unit testbench does not
+exercise the fall-back of a burst that is not walked on such symbols.
 
 Fit over decoded symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -841,8 +850,7 @@ The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose d
 exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
 table, which is the identity, and the conversion limits the noise to at least one unit. The
 result is reported as it is. The fall-back to the combined estimate is not applied, because the
-fit does not take turned decisions as noise and the fall-back would only add the combined
-estimate's spread (see Tracking errors that turn decisions).
+fit does not take turned decisions as noise (see Tracking errors that turn decisions).
 
 Which bursts are walked. A converged burst is walked when it has 64 data symbols or more and its
 carrier's rate ``k`` is 6 or less. At rate 7 the steps before the result take up the idle
@@ -882,178 +890,187 @@ a UW of 128 symbols, 4 pilots after every 200 data symbols, random bits, frequen
 of the symbol rate, timing and phase drawn as in ``make loss``) through the datapath, tracking
 and 16APSK loop models with the reset gains (Gardner 16, 16APSK loop 32) and through the
 demapper model, and takes every codeword as converged with its sent bits. The ``fit`` column
-of its output is the report of a walked burst. It applies the formula of Ratio (see Fit over
-decoded symbols) in floating point to the data symbols as the symbol store rounds them, over the
-first 2,048 in segments of 32 with one gain a ring for 16APSK, and then the fall-back to the
-combined estimate at 1 dB. A burst of fewer than 64 data symbols keeps the decoder-aided report.
+of its output is the report of a walked burst, from the walk of the demapper model
+(``fit_sums`` and ``fit_ratio`` in ``demap_model.py``), which the RTL matches exactly in
+``esn0_sweep_*``. It fits the first 1,024 data symbols, as the symbol store rounds them, to the
+points of their sent bits with one gain for each segment of 32 and, for 16APSK, each ring, and
+it has no fall-back. A burst of fewer than 64 data symbols is not walked and keeps the
+decoder-aided report. ``fitfloat`` is the same fit in floating point with exact unit points.
 
 The table gives the mean error and the 95th percentile of the absolute error in dB over 200
-bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a converged burst
-that is not walked (``aided`` in the output) and for a walked burst (``fit``). The bound is 1.96
-times the Cramér-Rao bound over the 1,000 data symbols with every point known (``stored``).
+bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a walked burst
+(``fit`` in the output) and for a converged burst that is not walked (``aided``). The bound is
+1.96 times the Cramér-Rao bound over the 1,000 data symbols with every point known
+(``stored``).
 
 .. list-table::
    :header-rows: 1
    :widths: 10 13 13 13 13 13 13 12
 
    * - Es/N0
-     - QPSK not walked
      - QPSK walked
-     - 8PSK not walked
+     - QPSK not walked
      - 8PSK walked
-     - 16APSK not walked
+     - 8PSK not walked
      - 16APSK walked
+     - 16APSK not walked
      - Bound
    * - 0 dB
+     - -0.06, 0.53
      - -0.19, 0.86
-     - -0.04, 0.60
+     - -0.03, 0.47
      - -0.14, 0.91
-     - -0.01, 0.56
+     - -0.04, 0.53
      - -0.16, 0.79
-     - -0.02, 0.58
      - 0.47
    * - 1 dB
+     - -0.02, 0.47
      - -0.19, 0.85
-     - -0.02, 0.45
+     - -0.03, 0.41
      - -0.17, 0.71
-     - -0.02, 0.44
+     - -0.02, 0.47
      - -0.14, 0.77
-     - +0.01, 0.46
      - 0.43
    * - 2 dB
+     - -0.01, 0.41
      - -0.14, 0.53
-     - -0.01, 0.40
+     - -0.03, 0.41
      - -0.16, 0.72
-     - -0.02, 0.44
+     - -0.02, 0.41
      - -0.16, 0.80
-     - -0.02, 0.43
      - 0.40
    * - 3 dB
+     - -0.01, 0.41
      - -0.10, 0.47
-     - -0.01, 0.38
+     - -0.02, 0.41
      - -0.18, 0.59
-     - -0.02, 0.38
+     - -0.01, 0.41
      - -0.14, 0.57
-     - -0.00, 0.43
      - 0.38
    * - 4 dB
-     - -0.08, 0.47
      - -0.02, 0.34
-     - -0.21, 0.61
+     - -0.08, 0.47
      - -0.03, 0.34
+     - -0.21, 0.61
+     - -0.05, 0.41
      - -0.18, 0.70
-     - -0.04, 0.43
      - 0.36
    * - 5 dB
+     - -0.04, 0.34
      - -0.07, 0.41
-     - -0.04, 0.35
+     - -0.04, 0.34
      - -0.18, 0.57
-     - -0.04, 0.37
+     - -0.05, 0.41
      - -0.19, 0.70
-     - -0.05, 0.40
      - 0.34
    * - 6 dB
      - -0.04, 0.41
-     - -0.03, 0.38
+     - -0.04, 0.41
+     - -0.01, 0.34
      - -0.13, 0.49
-     - -0.01, 0.32
+     - -0.05, 0.34
      - -0.13, 0.61
-     - -0.04, 0.33
      - 0.33
    * - 7 dB
      - -0.04, 0.34
-     - -0.04, 0.35
-     - -0.17, 0.54
      - -0.04, 0.34
+     - -0.04, 0.34
+     - -0.17, 0.54
+     - -0.01, 0.34
      - -0.12, 0.48
-     - -0.01, 0.35
      - 0.32
    * - 8 dB
-     - -0.04, 0.34
      - -0.05, 0.34
+     - -0.04, 0.34
+     - -0.04, 0.28
      - -0.14, 0.48
-     - -0.03, 0.31
+     - -0.04, 0.34
      - -0.17, 0.58
-     - -0.04, 0.33
      - 0.31
    * - 9 dB
+     - -0.08, 0.34
      - -0.06, 0.34
-     - -0.07, 0.33
+     - -0.05, 0.34
      - -0.12, 0.47
-     - -0.04, 0.33
+     - -0.07, 0.34
      - -0.17, 0.52
-     - -0.06, 0.34
      - 0.30
    * - 10 dB
+     - -0.08, 0.28
      - -0.06, 0.34
-     - -0.07, 0.30
+     - -0.05, 0.28
      - -0.10, 0.35
-     - -0.05, 0.26
+     - -0.05, 0.34
      - -0.12, 0.47
-     - -0.04, 0.32
      - 0.29
    * - 11 dB
+     - -0.08, 0.35
      - -0.07, 0.35
-     - -0.07, 0.37
+     - -0.09, 0.34
      - -0.12, 0.40
-     - -0.08, 0.36
+     - -0.08, 0.34
      - -0.16, 0.47
-     - -0.07, 0.36
      - 0.29
    * - 12 dB
+     - -0.09, 0.34
      - -0.07, 0.34
-     - -0.08, 0.35
+     - -0.10, 0.35
      - -0.11, 0.40
-     - -0.09, 0.36
+     - -0.13, 0.41
      - -0.16, 0.49
-     - -0.11, 0.37
      - 0.29
    * - 13 dB
+     - -0.12, 0.41
      - -0.10, 0.41
-     - -0.10, 0.39
+     - -0.12, 0.41
      - -0.12, 0.42
-     - -0.11, 0.38
+     - -0.09, 0.34
      - -0.09, 0.39
-     - -0.06, 0.34
      - 0.28
    * - 14 dB
+     - -0.16, 0.41
      - -0.14, 0.41
-     - -0.14, 0.40
+     - -0.16, 0.47
      - -0.15, 0.48
+     - -0.16, 0.53
      - -0.15, 0.46
-     - -0.15, 0.46
-     - -0.14, 0.48
      - 0.28
    * - 15 dB
+     - -0.21, 0.53
      - -0.17, 0.47
-     - -0.18, 0.48
+     - -0.18, 0.47
      - -0.17, 0.48
-     - -0.16, 0.46
+     - -0.20, 0.47
      - -0.16, 0.47
-     - -0.16, 0.45
      - 0.28
 
-A walked burst meets both statistics at every point at which the decoder-aided estimate is
-judged (see Accuracy), except QPSK at 0 dB (0.60 dB). The fit uses only the data symbols, 87 %
-of the symbols of this format, so 1.96 times its bound there is 0.47 dB, and the fit alone
-reaches 0.54 dB (``fitunbounded``). The fall-back adds the rest. It acts in 3 bursts of 200
-there, and the combined estimate that it reports has a 95th percentile of 0.86 dB. At 8PSK and
-16APSK 0 dB, which are not judged, the walked burst reaches 0.56 and 0.58 dB. The fall-back acts
-only from 0 to 3 dB, in at most 4 bursts of 200 a point.
+A walked burst meets both statistics at every point at which the report of a converged burst is
+judged (see Accuracy), except at QPSK 0 dB, QPSK 15 dB and 16APSK 14 dB, where its 95th
+percentile is 0.53 dB. The conversion table's entries are 1/16 dB apart, so at an integer Es/N0
+the error of a report is an odd multiple of 1/32 dB, and a 95th percentile above 0.47 dB is at
+least 0.53 dB.
 
-From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.06 to 0.18 dB, within
-0.03 dB of a fit over the whole burst (``refit0``), and the 95th percentile of the walked burst
-rises to 0.40 to 0.48 dB at 14 and 15 dB. That part is no slow error that a gain per segment can
-remove, but the floor of the symbols that the datapath delivers (see 16APSK loss study), so it
-is left to the datapath. With
+At QPSK 0 dB the fit has no margin to spare. It uses only the data symbols, 87 % of the symbols
+of this format, so 1.96 times its bound is 0.47 dB, and the same fit in floating point reaches
+0.54 dB (``fitfloat``). A fit over segments that also take the UW and pilot symbols reaches
+0.50 dB (``sentseg32``). At 8PSK and 16APSK 0 dB, which are not judged, the walked burst
+reaches 0.47 and 0.53 dB.
+
+From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.09 to 0.21 dB, within
+0.03 dB of a fit over the whole burst to the sent points (``refit0``). That part is no slow error
+that a gain per segment can remove, but the floor of the symbols that the datapath delivers (see
+16APSK loss study), so it is left to the datapath. The walk itself adds up to 0.04 dB at 15 dB
+(``fit`` against ``fitfloat``). The point coefficients of the QPSK points and of both 16APSK
+rings carry about 2 x 10^-4 less than unit energy (``2 x 2896^2`` against ``4096^2``), and the
+fit counts the missing signal as noise, which grows with the Es/N0. With both, the 95th
+percentile at QPSK 15 dB and 16APSK 14 dB moves from 0.48 dB in floating point to 0.53 dB. With
 42 bursts a point, as in ``make long``, the 95th percentile of a point whose study figure lies
 within about 0.05 dB of the target can still miss.
 
 Segments of 16, 32 and 64 data symbols (``sentseg16`` to ``sentseg64``) give figures within
 0.04 dB of each other at every point, also at 0 dB, where the fits' own error is largest (QPSK
-0.53, 0.50 and 0.49 dB). The fit's error therefore stays well inside the margin at every length
-that follows the tracking error, and the early estimate is not needed to choose the length. The
-design uses 32.
+0.53, 0.50 and 0.49 dB). Any of these lengths follows the tracking error, and the design uses
+32.
 
 The fit needs the received value of every symbol whose decision was wrong. A refit that keeps
 the per-segment correlation against the decisions and corrects its real part by the segment's
@@ -1206,14 +1223,14 @@ to ±10 %:
 * the mean error must lie within ±0.5 dB, and
 * the 95th percentile of the absolute error must not exceed 0.5 dB.
 
-The target covers every modulation and code rate, CRC pass and fail. A burst reports the
-decoder-aided estimate only if its codeword converged, and the combined estimate otherwise, so
-each estimate is judged where it is reported. The decoder-aided estimate is judged from the
-lowest integer Es/N0 at which code rate 1/5, the lowest rate, decodes in the floating-point
-model with at most 1 failed packet in 100 (``python -m pbd_model.floatref``). That is 2 dB for
-8PSK (3 failures at 1 dB, 0 at 2 dB) and 5 dB for 16APSK (7 at 4 dB, 0 at 5 dB), with 1,000
-data symbols, and 0 dB for QPSK. Below those points almost no codeword converges, and the
-combined estimate is reported. In the unit testbench every bit of a converged burst is decoded
+The target covers every modulation and code rate, CRC pass and fail. A burst reports the fit
+over its decoded symbols or the decoder-aided estimate only if its codeword converged, and the
+combined estimate otherwise, so each estimate is judged where it is reported. The report of a
+converged burst is judged from the lowest integer Es/N0 at which code rate 1/5, the lowest rate,
+decodes in the floating-point model with at most 1 failed packet in 100
+(``python -m pbd_model.floatref``). That is 2 dB for 8PSK (3 failures at 1 dB, 0 at 2 dB) and
+5 dB for 16APSK (7 at 4 dB, 0 at 5 dB), with 1,000 data symbols, and 0 dB for QPSK. Below those
+points almost no codeword converges, and the combined estimate is reported. In the unit testbench every bit of a converged burst is decoded
 as sent, so ``D`` comes from the sent bits. The combined estimate is judged at every point at
 which 1.96 times the Cramér-Rao bound of the burst's symbols meets the target (see Choice of
 the combined estimate), in the default burst format.
@@ -1615,10 +1632,13 @@ meets the target in this test, while the study's 500 bursts give 0.50 dB against
 mean error lies within ±0.05 dB and the 95th percentile between 0.31 and 0.42 dB, and at 9 dB
 (not judged) they are -0.07 and 0.54 dB.
 
-At the top level (``make long``) the decoder-aided estimate misses both statistics, because the
-symbols reach the demapper with a lower Es/N0 than the channel's. The figures and what is
-known of the cause are in :doc:`../known_issues`. The top-level sweeps were run before the
-combined estimate was built, and their statistics were taken over the CRC-passing bursts.
+At the top level (``make long``) the decoder-aided estimate meets the mean and misses the 95th
+percentile, because the symbols reach the demapper with a lower Es/N0 than the channel's. The
+figures and what is known of the cause are in :doc:`../known_issues`. The top-level sweeps were
+run before the combined estimate and the fit over decoded symbols were built, and their
+statistics were taken over the CRC-passing bursts. On tracked symbols of the sweep format the
+report of a walked burst misses the 95th percentile at QPSK 0 dB, QPSK 15 dB and 16APSK 14 dB
+in the study (0.53 dB each, see Choice of the fit).
 
 The correction adds the pass over all codeword columns to every decode: about 42 cycles for the
 extra columns and 12 for the lane tree at ``Zc = 192``, before the engine presents its result.
@@ -2055,6 +2075,10 @@ Limitations
 * Converged bursts at rate 7 and bursts of fewer than 64 data symbols are not walked, so they
   keep the decoder-aided estimate and its errors on tracked symbols. Only the first 1,024 data
   symbols of a burst are fitted.
+* On tracked symbols of the sweep format a walked report misses the 95th percentile at QPSK
+  0 dB, where the fit over the data symbols alone has no margin, and at QPSK 15 dB and 16APSK
+  14 dB, where the walk's point coefficients, about 2 x 10^-4 short of unit energy, add up to
+  0.04 dB to the floor of the datapath (see Choice of the fit).
 * The Es/N0 of 16APSK is specified for ring ratios from 2.0 to 4.0. The register accepts other
   values, and the demapper then uses the nearest blind table.
 * Repeated positions (``E > N - F``) hold the sum of two LLRs, so a disagreement there is
