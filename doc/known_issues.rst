@@ -59,11 +59,14 @@ Targets not met
        the 1,128 known symbols is 0.43 dB at 0 dB, 0.35 dB at 3 dB and at most 0.30 dB from
        6 dB, so their misses come from the receiver's own error on the tracked symbols (wrong
        decisions, whole-burst sums, and about 0.3 dB of error vector magnitude loss from the
-       pilot estimate at QPSK 0 dB in ``phase_study.py``). A fit of each segment's gain on the
-       decoded symbols is now built for bursts at rate 6 and faster (Fit over decoded symbols in
-       :doc:`units/demap`) and has not been measured at the top level. The figures of the study
-       are on that page. A known-symbol refit of bursts that do not converge
-       gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay missed.
+       pilot estimate at QPSK 0 dB in ``phase_study.py``). Converged bursts at rate 6 and faster
+       report a fit of each segment's gain on the decoded symbols (Fit over decoded symbols in
+       :doc:`units/demap`), which has not been measured at the top level. On tracked symbols of
+       the sweep format that fit misses the 95th percentile at QPSK 0 dB, QPSK 15 dB and 16APSK
+       14 dB (0.53 dB each) and meets both statistics at every other judged point
+       (``decoded_study.py``, Choice of the fit in :doc:`units/demap`). A known-symbol refit of
+       bursts that do not converge gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay
+       missed.
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:
        ``idle_latency_two_periods`` (``dv/top/tests``, commit 07ccc77) takes 5,125 cycles, and
@@ -428,13 +431,21 @@ Weaknesses
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
    * - Demapper
-     - When tracking errors turn decisions of a converged burst, its Es/N0 report is kept within
-       the spread bound only by the fall-back to the combined estimate at a margin of 1 dB. It
-       still reads 0.1 to 0.35 dB low on average, with a 95th percentile of about 1 dB, and a few
-       QPSK bursts at 3 and 6 dB stay outside the bound (Tracking errors that turn decisions in
-       :doc:`units/demap`). A fit against the sent points would remove the error but adds about
-       ``N / 4 + 30`` cycles after the engine result. Only 16APSK at 8 to 12 dB is tested in the
-       RTL (``unit_demap:one_pilot_16apsk``).
+     - A converged burst that is not walked (rate 7, or fewer than 64 data symbols) keeps the
+       decoder-aided estimate. When tracking errors turn its decisions, that estimate reads 2 to
+       5 dB low, and only the fall-back to the combined estimate at a margin of 1 dB limits the
+       error. In the one-pilot formats of the study it still reads up to 0.52 dB low on average,
+       with a 95th percentile of up to 1.60 dB. Up to 3 QPSK bursts of 100 a point (410 data
+       symbols, 3 to 7 dB) and up to 7 bursts of 200 a point (1,000 data symbols) stay outside
+       the bound (Tracking errors that turn decisions in :doc:`units/demap`). The one-pilot tests
+       of the unit testbench walk every burst, so they do not cover this case.
+   * - Demapper
+     - The walk's point coefficients (``round(4096 cos a)``, ``round(4096 sin a)``) carry about
+       2 x 10^-4 less than unit energy for the QPSK points and both 16APSK rings, and the fit
+       counts the missing signal as noise. A walked report therefore reads about 0.03 dB low at
+       15 dB (0.02 dB for 8PSK, whose points on the axes are exact, and 0.04 dB for 16APSK), from
+       ``fit`` against ``fitfloat`` in ``decoded_study.py``.
+       Normalizing the fitted energy to the coefficients' energy would remove it.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
        Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.

@@ -632,8 +632,9 @@ decision costs no more than its noise. The fit is reported as it is. A converged
 not walked (rate 7, or fewer than 64 data symbols) reports its decoder-aided value, or the
 combined estimate where that value lies more than 1 dB below it (Fall-back under Es/N0
 estimate). The fall-back keeps such a report within the spread bound of
-:doc:`../specification` (Es/N0 estimate spread) in the 16APSK and 8PSK formats below, but not
-in every QPSK burst.
+:doc:`../specification` (Es/N0 estimate spread) in the 16APSK and 8PSK formats of 226 and 273
+data symbols below, but not in every QPSK burst of 410 data symbols, nor in every burst of 1,000
+data symbols.
 
 ``decoded_study.py`` (see Choice of the fit) measures both reports in formats with a UW of 64
 symbols and one pilot symbol after every 128 data symbols, every codeword taken as converged.
