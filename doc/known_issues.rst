@@ -439,13 +439,6 @@ Weaknesses
        symbols, 3 to 7 dB) and up to 7 bursts of 200 a point (1,000 data symbols) stay outside
        the bound (Tracking errors that turn decisions in :doc:`units/demap`). The one-pilot tests
        of the unit testbench walk every burst, so they do not cover this case.
-   * - Demapper
-     - The walk's point coefficients (``round(4096 cos a)``, ``round(4096 sin a)``) carry about
-       2 x 10^-4 less than unit energy for the QPSK points and both 16APSK rings, and the fit
-       counts the missing signal as noise. A walked report therefore reads about 0.03 dB low at
-       15 dB (0.02 dB for 8PSK, whose points on the axes are exact, and 0.04 dB for 16APSK), from
-       ``fit`` against ``fitfloat`` in ``decoded_study.py``.
-       Normalizing the fitted energy to the coefficients' energy would remove it.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
        Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.

@@ -827,8 +827,8 @@ symbol ``j`` is the decoded bit at row ``i``'s ``j``-th position.
 
 Sent points. The bits ``b0 .. b(Qm-1)`` of a symbol select its point as at the transmitter
 (Symbol maps in :doc:`../interface`), with the labels of the burst's rate index for 16APSK. The
-walk uses unit points with 14-bit signed coefficients ``c = round(4096 cos a)`` and
-``s = round(4096 sin a)`` for the point's angle ``a``. A gain is fitted to each group of points of
+walk uses unit points with 16-bit signed coefficients ``c = round(16384 cos a)`` and
+``s = round(16384 sin a)`` for the point's angle ``a``. A gain is fitted to each group of points of
 one magnitude, so the ring ratio is not needed: QPSK and 8PSK have one group, and 16APSK has the
 inner ring (points 0 to 3) and the outer ring (points 4 to 15). Any label table works, also one
 that is not a permutation, because the walk maps the bits exactly as the transmitter does.
@@ -837,7 +837,7 @@ Fit. Each stored data symbol ``(vi, vq)`` adds ``vi^2 + vq^2`` to ``P`` and is c
 Its terms ``tr = vi c + vq s`` and ``ti = vq c - vi s`` are added to ``Zr`` and ``Zi`` of its
 segment (``j >> 5``) and group, and the group's count ``n`` is raised by one. When a segment
 closes (after its 32nd symbol, or at the end of the walk), every group with ``n > 0`` gives
-``a = (Zr + 32) >>> 6`` and ``b = (Zi + 32) >>> 6`` and adds
+``a = (Zr + 128) >>> 8`` and ``b = (Zi + 128) >>> 8`` and adds
 ``((a^2 + b^2) V(n) + 2^26) >> 27`` to ``F``, where ``V(n) = round(2^15 / n)``, and each such
 group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in the units of ``P``.
 

@@ -26,15 +26,15 @@ module pbd_demap_fit
   localparam int HALVES = 2;
   localparam int GROUPS = 2;
   localparam int PRODUCT_W = STORE_SYMBOL_W + POINT_W;
-  // A stored symbol's correlation with a point stays below 255 (2896 + 2896) < 2^21
-  localparam int TERM_W = 22;
+  // A stored symbol's correlation with a point stays below 255 (11585 + 11585) < 2^23
+  localparam int TERM_W = 24;
   localparam int PAIR_TERM_W = TERM_W + 1;
   localparam int SQUARE_W = 2 * STORE_SYMBOL_W;
   localparam int SYMBOL_POWER_W = SQUARE_W + 1;
   localparam int PAIR_POWER_W = SYMBOL_POWER_W + 1;
   localparam int SUM_W = TERM_W + FIT_SEGMENT_W;
   localparam int COUNT_W = FIT_SEGMENT_W + 1;
-  localparam int ROUND_SHIFT = 6;
+  localparam int ROUND_SHIFT = 8;
   localparam int ROUNDED_W = SUM_W - ROUND_SHIFT;
   localparam int ROUNDED_SQUARE_W = 2 * ROUNDED_W;
   localparam int ENERGY_W = ROUNDED_SQUARE_W - 1;
@@ -57,12 +57,12 @@ module pbd_demap_fit
 
   typedef logic signed [POINT_W-1:0] coefficient_t;
 
-  // Rounded cosines of the point angles in units of 4096
-  localparam coefficient_t ONE = 14'sd4096;
-  localparam coefficient_t COS_45 = 14'sd2896;
-  localparam coefficient_t COS_15 = 14'sd3956;
-  localparam coefficient_t SIN_15 = 14'sd1060;
-  localparam coefficient_t ZERO = 14'sd0;
+  // Rounded cosines of the point angles in units of 16384
+  localparam coefficient_t ONE = 16'sd16384;
+  localparam coefficient_t COS_45 = 16'sd11585;
+  localparam coefficient_t COS_15 = 16'sd15826;
+  localparam coefficient_t SIN_15 = 16'sd4240;
+  localparam coefficient_t ZERO = 16'sd0;
 
   typedef struct packed {
     coefficient_t c;

@@ -197,7 +197,7 @@ package pbd_demap_pkg;
   localparam int FIT_SEGMENT_W = 5;
   localparam int FIT_MINIMUM = 64;
   localparam int FIT_SLOWEST_RATE = 6;
-  localparam int POINT_W = 14;
+  localparam int POINT_W = 16;
 
   typedef struct packed {
     logic signed [STORE_SYMBOL_W-1:0] i;

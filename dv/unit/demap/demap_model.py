@@ -522,7 +522,7 @@ class RowWalk:
 
 @functools.lru_cache(maxsize=None)
 def point_table(modulation, labels=None):
-    """Unit point coefficients (round(4096 cos a), round(4096 sin a)) and group of every bit
+    """Unit point coefficients (round(16384 cos a), round(16384 sin a)) and group of every bit
     value, the first bit of the symbol being the most significant."""
     table = []
     for value in range((4, 8, 16)[modulation]):
@@ -540,8 +540,8 @@ def point_table(modulation, labels=None):
             else:
                 angle = math.pi / 12 + (point - 4) * math.pi / 6
                 group = 1
-        table.append((int(math.floor(4096 * math.cos(angle) + 0.5)),
-                      int(math.floor(4096 * math.sin(angle) + 0.5)), group))
+        table.append((int(math.floor(16384 * math.cos(angle) + 0.5)),
+                      int(math.floor(16384 * math.sin(angle) + 0.5)), group))
     return table
 
 
@@ -558,8 +558,8 @@ def fit_sums(stored, values):
             real, imag, n = groups.get(group, (0, 0, 0))
             groups[group] = (real + vi * c + vq * s, imag + vq * c - vi * s, n + 1)
         for real, imag, n in groups.values():
-            a = (real + 32) >> 6
-            b = (imag + 32) >> 6
+            a = (real + 128) >> 8
+            b = (imag + 128) >> 8
             fitted += ((a * a + b * b) * FIT_INVERSE[n] + (1 << 26)) >> 27
             fits += 1
     return power, fitted, count, fits
