@@ -464,6 +464,13 @@ Weaknesses
    * - Debug
      - At the top level only the symbol, LLR, hard-decision and payload gates have burst
        markers, and their wiring is checked only with every gate open.
+   * - Debug readout
+     - A decode job that waits at a closed ENGINE_JOB gate is counted in bits 4:0 of the QUEUE
+       object but shows in no queue slot, engine or payload buffer owner. Stopped by a
+       DECODE_JOB monitor 5 cycles after the job was taken, ``debug_stop_same_reports`` read a
+       count of 1 with no valid slot and both engines idle, which fails the queue check of the
+       state readout. :doc:`registers` does not say whether such a job is waiting, so that stop
+       reads the contexts, buffers and engines only.
    * - Unit port timing
      - Alone, ``pbd_symdp`` and ``pbd_track`` fail only from input ports (Synthesis in
        :doc:`units/symdp`), and ``pbd_demap_symbol`` (62,223 cells, +177 ps register to

@@ -510,6 +510,17 @@ into ``debug.txt`` and writes the expected contexts (``contexts.txt``), the debu
 offsets and event latency (``debug_regs.txt``) and the debug reset values (``debug_reset.txt``),
 with offsets from the register header, or else from the table of :doc:`registers`.
 
+A case with ``same_as_unstopped`` is played twice in one simulation, which compares the two runs
+with each other rather than with the model's bounds alone. The model writes the plan without its
+program into the case folder and the plan with it into ``stopped``, a whole number of frame
+periods later, and refuses the pair unless samples, descriptors and expectations differ by that
+shift alone. ``same_as_unstopped`` can only raise ``latency_limit`` and ``watchdog`` for the
+stopped run. The testbench plays the first run, resets the instance and plays the second. Every
+report of the second run must equal the first run's report of the same carrier and tag in every
+byte except the latency field, every payload must equal the first run's, and the registers of
+``statistics.txt`` (every statistic except ``MAX_LATENCY``) must end at the same values. Tags
+must therefore be unique on each carrier.
+
 =================  ================================================================================
 Step               Action
 =================  ================================================================================
@@ -520,7 +531,10 @@ Step               Action
                    seven cycles later.
 ``wait_stopped``   Poll ``DBG_STATUS`` until ``STOPPED`` within the step's limit, then check the
                    causes, ``DBG_GATE_STOPPED``, that no packet is open when ``PAYLOAD_OUT``
-                   stops at packet granularity, and ``IRQ_STATUS.DEBUG_STOPPED``. With
+                   stops at packet granularity, and ``IRQ_STATUS.DEBUG_STOPPED``. The four port
+                   gates must read closed. An inner gate can stay open while it offers a beat
+                   that a stopped consumer does not take, so an open inner gate must read the
+                   same 512 cycles later with ``STOPPED`` still set. With
                    ``pending_fallback``, a stop still pending at the limit sets every gate to
                    element and must then stop within the same limit.
 ``hold``           Wait a number of cycles while the port checks below run.
@@ -602,6 +616,10 @@ Test                               What it covers
                                    design whose step gate stays closed at that stop fails
 ``debug_reset_stopped``            Reset while stopped, every debug register at its reset value,
                                    the case run again
+``debug_stop_same_reports``        Ten walked and four unwalked bursts at rates 3, 6 and 7, with
+                                   stops at every granularity in mid-burst, in a decode and in a
+                                   walk, held up to 20,000 cycles. Both runs start after tick 2^32,
+                                   so neither crosses the wrap of the low 32 bits of time
 =================================  ================================================================
 
 Coverage
@@ -1107,6 +1125,8 @@ Key                     Effect
 ``codeword``            False sends random bits in place of the codeword.
 ``iterations``          The exact count that the report must show.
 ``probes``              The register probes above.
+``same_as_unstopped``   Play the case unstopped, then with its debug program, and compare the runs
+                        (Debug tests).
 ``reset_at``            Reset at that cycle and run again from a later counter start, with the plan
                         and settings of ``after_reset`` where they differ.
 ``reset_on_read``       Reset right after the first edge from ``reset_at`` on that ends a cycle
@@ -1144,6 +1164,7 @@ File                 Lines
 ``config.txt``       time base, added and missing pulses, the tick of a clear of ``ENABLE``, ring
                      placement, link settings, counts and the watchdog
 ``probe.txt``        poll period, watched window samples and the probe checks
+``statistics.txt``   address and name of each statistic that a replayed case compares
 ===================  ==============================================================================
 
 The self-checks compare the CRC with a bitwise reference, check every parity row of each

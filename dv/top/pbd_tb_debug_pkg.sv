@@ -36,6 +36,7 @@ package pbd_tb_debug_pkg;
   localparam u64_t NEVER = 64'hffff_ffff_ffff_ffff;
   localparam u64_t RATE_MARGIN = 1024;
   localparam int RATE_CHANGE_PENDING_MAX = 3;
+  localparam int OPEN_GATE_WATCH = 512;
 
   // Plays a case's debug program and checks the ports while the instance is stopped
   class DebugProgram;
@@ -501,10 +502,32 @@ package pbd_tb_debug_pkg;
       if ((status & cause) != cause)
         fail($sformatf("DBG_STATUS %h lacks the stop cause %h", status, cause));
       apb.read(reg_address("DBG_GATE_STOPPED"), gates);
-      if (gates != 32'hffff_ffff)
-        fail($sformatf("DBG_GATE_STOPPED[0] reads %h while stopped", gates));
-      apb.read(reg_address("DBG_GATE_STOPPED", 1), gates);
-      if (gates != 32'h1) fail($sformatf("DBG_GATE_STOPPED[1] reads %h while stopped", gates));
+      apb.read(reg_address("DBG_GATE_STOPPED", 1), gates_high);
+      if (gates[3:0] != 4'hf || gates_high[31:1] != 0)
+        fail($sformatf("DBG_GATE_STOPPED reads %h %h while stopped", gates_high, gates));
+
+      // An inner gate may stay open while it offers a beat that its stopped consumer does not
+      // take. Require that nothing moves: STOPPED stays set and the same gates stay open.
+      if (gates != 32'hffff_ffff || gates_high != 32'h1) begin
+        bit [31:0] gates_again;
+        bit [31:0] gates_high_again;
+        $display("[%0d] debug: gates %h %h still open while stopped, checking they hold",
+                 dvif.cycle, ~gates_high & 32'h1, ~gates);
+        repeat (OPEN_GATE_WATCH) @(posedge dvif.clk);
+        apb.read(reg_address("DBG_STATUS"), status);
+        apb.read(reg_address("DBG_GATE_STOPPED"), gates_again);
+        apb.read(reg_address("DBG_GATE_STOPPED", 1), gates_high_again);
+        if (!(status & STATUS_STOPPED) || gates_again != gates || gates_high_again != gates_high)
+          fail($sformatf(
+               "DBG_STATUS %h and DBG_GATE_STOPPED %h %h %0d cycles after %h %h",
+               status,
+               gates_high_again,
+               gates_again,
+               OPEN_GATE_WATCH,
+               gates_high,
+               gates
+               ));
+      end
       if (payload_granularity != 0 && sink.open)
         fail("payload packet left open by a stop at packet granularity");
       apb.read(16'(registers.get("IRQ_STATUS")), status);

@@ -873,6 +873,14 @@ package pbd_tb_pkg;
     int esn0_errors[int][$];
     PayloadSink sink;
 
+    // Reports and payloads by carrier and tag, and the unstopped run to compare them with
+    bit keeping;
+    bit [255:0] kept_reports[int unsigned];
+    packet_t kept_payloads[int unsigned];
+    Scoreboard unstopped;
+    int compared_reports;
+    int compared_payloads;
+
     function void load(string path);
       int handle;
       string line;
@@ -1097,6 +1105,123 @@ package pbd_tb_pkg;
         fail($sformatf("report %0d status %0d with payload bytes %0d", index, status, payload_bytes
              ));
       if (errors != 0) fail($sformatf("report %0d outside the model's bounds", index));
+      keep_report(raw);
+    endfunction
+
+    // Keep a report by carrier and tag, and compare it with the unstopped run's
+    function void keep_report(bit [255:0] raw);
+      int unsigned key;
+      bit [255:0] compared;
+      bit [255:0] previous;
+      string differences;
+      if (!keeping) return;
+      key = {8'(raw[23:16]), 16'(raw[47:32])};
+      if (kept_reports.exists(key))
+        fail($sformatf("two reports for carrier %0d tag %h", raw[23:16], raw[47:32]));
+      kept_reports[key] = raw;
+      if (unstopped == null) return;
+      if (!unstopped.kept_reports.exists(key))
+        fail($sformatf(
+             "report for carrier %0d tag %h, none in the unstopped run", raw[23:16], raw[47:32]));
+
+      // Compare every byte but the latency field
+      previous = unstopped.kept_reports[key];
+      compared = '1;
+      compared[223:192] = '0;
+      if ((raw & compared) != (previous & compared)) begin
+        string names[13] = '{
+            "type",
+            "status",
+            "carrier",
+            "iterations",
+            "tag",
+            "sequence",
+            "index",
+            "esn0",
+            "uw_metric",
+            "frequency",
+            "timing",
+            "payload_bytes",
+            "reserved"
+        };
+        int lows[13] = '{0, 8, 16, 24, 32, 48, 64, 96, 112, 128, 160, 224, 240};
+        int widths[13] = '{8, 8, 8, 8, 16, 16, 32, 16, 16, 32, 32, 16, 16};
+        differences = "";
+        foreach (names[field]) begin
+          bit [31:0] now_value;
+          bit [31:0] then_value;
+          now_value  = 32'((raw >> lows[field]) & ((256'h1 << widths[field]) - 1));
+          then_value = 32'((previous >> lows[field]) & ((256'h1 << widths[field]) - 1));
+          if (now_value != then_value)
+            differences = {
+              differences, $sformatf(" %s %h (unstopped %h)", names[field], now_value, then_value)
+            };
+        end
+        fail($sformatf(
+             "report for carrier %0d tag %h differs from the unstopped run:%s",
+             raw[23:16],
+             raw[47:32],
+             differences
+             ));
+      end
+      compared_reports++;
+    endfunction
+
+    // Keep a payload by carrier and tag, and compare it with the unstopped run's
+    function void keep_payload(packet_t packet);
+      int unsigned key;
+      packet_t previous;
+      int first_difference;
+      if (!keeping) return;
+      key = {8'(packet.carrier), 16'(packet.tag)};
+      if (kept_payloads.exists(key))
+        fail($sformatf("two payloads for carrier %0d tag %h", packet.carrier, packet.tag));
+      kept_payloads[key] = packet;
+      if (unstopped == null) return;
+      if (!unstopped.kept_payloads.exists(key))
+        fail($sformatf(
+             "payload for carrier %0d tag %h, none in the unstopped run", packet.carrier, packet.tag
+             ));
+      previous = unstopped.kept_payloads[key];
+      first_difference = -1;
+      foreach (packet.data[position])
+      if (first_difference < 0 && position < previous.data.size() &&
+          packet.data[position] != previous.data[position])
+        first_difference = position;
+      if (packet.sequence_number != previous.sequence_number ||
+          packet.data.size() != previous.data.size() || first_difference >= 0)
+        fail($sformatf(
+             "payload for carrier %0d tag %h differs from the unstopped run: seq %0d, %0d bytes, first different byte %0d, unstopped seq %0d, %0d bytes",
+             packet.carrier,
+             packet.tag,
+             packet.sequence_number,
+             packet.data.size(),
+             first_difference,
+             previous.sequence_number,
+             previous.data.size()
+             ));
+      compared_payloads++;
+    endfunction
+
+    // Check that every report and payload of the unstopped run came again
+    function void check_replayed();
+      $display("replay: %0d of %0d reports and %0d of %0d payloads equal to the unstopped run",
+               compared_reports, unstopped.kept_reports.size(), compared_payloads,
+               unstopped.kept_payloads.size());
+      if (compared_reports != unstopped.kept_reports.size() ||
+          kept_reports.size() != unstopped.kept_reports.size())
+        fail($sformatf(
+             "%0d reports compared, the unstopped run wrote %0d",
+             compared_reports,
+             unstopped.kept_reports.size()
+             ));
+      if (compared_payloads != unstopped.kept_payloads.size() ||
+          kept_payloads.size() != unstopped.kept_payloads.size())
+        fail($sformatf(
+             "%0d payloads compared, the unstopped run sent %0d",
+             compared_payloads,
+             unstopped.kept_payloads.size()
+             ));
     endfunction
 
     function void check_latency(expected_report_t expected, u64_t verdict_cycle,
@@ -1191,6 +1316,7 @@ package pbd_tb_pkg;
              expected.data[index]
              ));
       if (!expected.optional) mandatory_payloads--;
+      keep_payload(packet);
     endfunction
 
     function bit complete();

@@ -137,6 +137,8 @@ module pbd_top_tb;
   u64_t pulse_missing;
   u64_t report_consumer;
   int unsigned latency_field_carry;
+  Scoreboard unstopped;
+  bit [31:0] unstopped_statistics[string];
 
   // Register probes of the case
   typedef struct {
@@ -653,6 +655,8 @@ module pbd_top_tb;
     scoreboard.iterations_expected = int'(config_values.get("iterations_expected"));
     scoreboard.accuracy_limit = int'(config_values.get("esn0_accuracy"));
     scoreboard.latency_field_max = latency_field_carry;
+    scoreboard.unstopped = unstopped;
+    scoreboard.keeping = unstopped != null || config_values.get("replay") != 0;
     frame_reference = config_values.get("frame_reference");
     frame_period = config_values.get("frame_period");
     pulse_extra = config_values.get("pulse_extra");
@@ -966,6 +970,59 @@ module pbd_top_tb;
              cycle, read_address_seen, read_data_seen, memory.read_beat);
   endtask
 
+  // Read the statistics that a stopped run must end with unchanged
+  task automatic read_statistics(string path, output bit [31:0] values[string]);
+    int handle;
+    string line;
+    string name;
+    bit [31:0] address;
+    bit [31:0] value;
+    values.delete();
+    handle = $fopen(path, "r");
+    if (handle == 0) fail({"cannot open ", path});
+    while ($fgets(
+        line, handle
+    ) > 0) begin
+      if (line.len() < 2) continue;
+      if ($sscanf(line, "%h %s", address, name) != 2) fail({"cannot parse ", path, ": ", line});
+      apb.read(address[15:0], value);
+      values[name] = value;
+    end
+    $fclose(handle);
+    if (values.size() == 0) fail({"no statistics named in ", path});
+  endtask
+
+  // Run the case again after a reset, now with its debug program, and compare the two runs
+  task automatic replay_stopped(string root, string name);
+    bit [31:0] stopped_statistics[string];
+    read_statistics(case_file("statistics.txt"), unstopped_statistics);
+    unstopped = scoreboard;
+    $display("[%0d] unstopped run done with %0d reports and %0d payloads, resetting", cycle,
+             unstopped.kept_reports.size(), unstopped.kept_payloads.size());
+    reset_in_traffic(int'(config_values.get("reset_length")));
+    case_dir = {root, "/", name, "/stopped"};
+    config_values.load(case_file("config.txt"));
+    if (sample_count >= config_values.get("counter_start"))
+      fail("the unstopped run and the reset took longer than the case allows");
+    while (sample_count < config_values.get("counter_start")) @(posedge clk);
+    $display("[%0d] stopped run starts", cycle);
+    run_case();
+    scoreboard.check_replayed();
+
+    // Check the statistics, which the model checks in each run too
+    read_statistics({root, "/", name, "/statistics.txt"}, stopped_statistics);
+    foreach (unstopped_statistics[register]) begin
+      if (stopped_statistics[register] != unstopped_statistics[register])
+        fail($sformatf(
+             "%s ends at %0d, %0d in the unstopped run",
+             register,
+             stopped_statistics[register],
+             unstopped_statistics[register]
+             ));
+    end
+    $display("replay: %0d statistics equal to the unstopped run", unstopped_statistics.size());
+  endtask
+
   // Reset the instance and every link model, then access APB in the first cycle after it
   task automatic reset_in_traffic(int length, bit aligned = 0);
     bit [31:0] value;
@@ -1059,6 +1116,7 @@ module pbd_top_tb;
       while (sample_count < config_values.get("counter_start")) @(posedge clk);
     end
     run_case();
+    if (config_values.get("replay") != 0) replay_stopped(root, name);
 
     // Second part after ENABLE is cleared and set again, without a reset
     if (config_values.get("reenable") != 0) begin

@@ -7,7 +7,7 @@ import os
 import sys
 import time
 
-from . import case, debug, randomplan, reenable, regmap
+from . import case, debug, randomplan, reenable, regmap, replay
 
 
 def load(path):
@@ -28,6 +28,8 @@ def build_one(definition, outdir, registers):
         second, frames = reenable.second_definition(definition, first)
         case.build(second, os.path.join(outdir, "after_enable"), registers)
         print(f"  {definition['name']}: re-enabled {frames} frames after the first reference", flush=True)
+    elif "same_as_unstopped" in definition:
+        summary = replay.build(definition, outdir, registers)
     elif "debug" in definition:
         summary = debug.build(definition, outdir, registers)
     else:

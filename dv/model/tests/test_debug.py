@@ -4,7 +4,7 @@ import os
 import numpy as np
 import pytest
 
-from pbd_model import case, debug, receiver, regmap, spec
+from pbd_model import case, debug, receiver, regmap, replay, spec
 
 ROOT = os.path.join(os.path.dirname(__file__), "..", "..", "..")
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -191,3 +191,31 @@ def test_live_readout_names_the_bursts_in_flight():
     live = built.live_bursts(tick)
     assert live and all(built.accepted[index]["times"].end > tick for index in live)
     assert any(built.accepted[index]["descriptor"].tag == 27 for index in live)
+
+
+def test_replayed_case_plays_the_same_stimulus(tmp_path):
+    registers = regmap.RegisterMap(HEADER)
+    definition = load("debug_stop_same_reports")
+    definition["name"] = "debug_stop_same_reports"
+    replay.build(definition, str(tmp_path), registers)
+    first = dict(line.split() for line in open(tmp_path / "config.txt"))
+    second = dict(line.split() for line in open(tmp_path / "stopped" / "config.txt"))
+    shift = int(second["counter_start"], 16) - int(first["counter_start"], 16)
+    assert shift > 0 and shift % int(first["frame_period"], 16) == 0
+    assert first["replay"] == "1" and second["replay"] == "0"
+    assert (tmp_path / "stopped" / "debug.txt").exists() and not (tmp_path / "debug.txt").exists()
+    statistics = [line.split()[1] for line in open(tmp_path / "statistics.txt")]
+    assert "MAX_LATENCY" not in statistics and "REPORT_COUNT_0" in statistics
+
+
+def test_replay_refuses_a_changed_stimulus():
+    definition = load("debug_stop_same_reports")
+    with pytest.raises(case.CaseError):
+        replay.split({**definition, "same_as_unstopped": {"seed": 2}})
+    with pytest.raises(case.CaseError):
+        replay.split({**definition, "settings": {**definition["settings"], "reset_at": 1000}})
+    with pytest.raises(case.CaseError):
+        replay.split({key: value for key, value in definition.items() if key != "debug"})
+    unstopped, stopped = replay.split(definition)
+    assert "debug" not in unstopped and stopped["debug"] == definition["debug"]
+    assert stopped["settings"]["latency_limit"] == definition["same_as_unstopped"]["latency_limit"]
