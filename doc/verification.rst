@@ -510,16 +510,16 @@ into ``debug.txt`` and writes the expected contexts (``contexts.txt``), the debu
 offsets and event latency (``debug_regs.txt``) and the debug reset values (``debug_reset.txt``),
 with offsets from the register header, or else from the table of :doc:`registers`.
 
-A case with ``same_as_unstopped`` is played twice in one simulation, which compares the two runs
-with each other rather than with the model's bounds alone. The model writes the plan without its
-program into the case folder and the plan with it into ``stopped``, a whole number of frame
-periods later, and refuses the pair unless samples, descriptors and expectations differ by that
-shift alone. ``same_as_unstopped`` can only raise ``latency_limit`` and ``watchdog`` for the
-stopped run. The testbench plays the first run, resets the instance and plays the second. Every
-report of the second run must equal the first run's report of the same carrier and tag in every
-byte except the latency field, every payload must equal the first run's, and the registers of
-``statistics.txt`` (every statistic except ``MAX_LATENCY``) must end at the same values. Tags
-must therefore be unique on each carrier.
+A case with ``same_as_unstopped`` is played twice in one simulation, first without its program
+and then with it, and the two runs are compared with each other as well as with the model. The
+model writes the first run into the case folder and the second into ``stopped``, a whole number
+of frame periods later, and refuses the pair unless samples, descriptors and expectations differ
+by that shift alone. ``same_as_unstopped`` can set only ``latency_limit`` and ``watchdog`` for the
+second run, which the stops lengthen. The testbench plays the first run, resets the instance and
+plays the second. Every report of the second run must equal the first run's report of the same
+carrier and tag in every byte except the latency field, every payload must equal the first
+run's, and the registers of ``statistics.txt`` (every statistic except ``MAX_LATENCY``) must end
+at the same values. Tags must therefore be unique on each carrier.
 
 =================  ================================================================================
 Step               Action
@@ -616,10 +616,11 @@ Test                               What it covers
                                    design whose step gate stays closed at that stop fails
 ``debug_reset_stopped``            Reset while stopped, every debug register at its reset value,
                                    the case run again
-``debug_stop_same_reports``        Ten walked and four unwalked bursts at rates 3, 6 and 7, with
-                                   stops at every granularity in mid-burst, in a decode and in a
-                                   walk, held up to 20,000 cycles. Both runs start after tick 2^32,
-                                   so neither crosses the wrap of the low 32 bits of time
+``debug_stop_same_reports``        Ten walked and four unwalked bursts (:doc:`units/demap`) at
+                                   rates 3, 6 and 7, with stops at every granularity in mid-burst,
+                                   in a decode and in a walk, held up to 20,000 cycles. Both runs
+                                   start after tick 2^32, so neither crosses the wrap of the low
+                                   32 bits of time
 =================================  ================================================================
 
 Coverage
