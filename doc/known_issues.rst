@@ -33,9 +33,10 @@ Failing tests
 ``idle_latency_worst`` at commit 07ccc77 (4,616 cycles, as at commit 18d3a7c),
 ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at commit 18d3a7c,
 ``full_load_latency`` and ``full_load_latency_long_period`` at commit
-97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a. The RTL has changed in every unit
-from the pool to the demapper since commit 16d8b5a, so the other long runs, the Es/N0 sweeps
-and ``make loss`` have not been repeated on it.
+97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a, and ``idle_latency_rate6``,
+``idle_latency_rate6_worst`` and ``full_load_latency_rate6`` at commit 8225b9c. The RTL has
+changed in every unit from the pool to the demapper since commit 16d8b5a, so the other long
+runs, the Es/N0 sweeps and ``make loss`` have not been repeated on it.
 
 Targets not met
 ---------------
@@ -81,7 +82,10 @@ Targets not met
        of three periods or more meet it in every measured run, but their budget has a margin of
        30 cycles only (4,770 cycles). Its worst case, a last symbol centre on a sample with a
        timing estimate just above it, has not been run. An overlapped restart after the
-       look-ahead block (about 48 cycles) is not built.
+       look-ahead block (about 48 cycles) is not built. At rate 6, where converged bursts are
+       walked, the burst of two periods meets the target with 87 cycles to spare
+       (``idle_latency_rate6_two_periods``) and a burst of 19 periods with the longest walk with
+       237 (``idle_latency_rate6_worst``). Neither was run with that worst timing.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
@@ -365,7 +369,8 @@ Weaknesses
        beat. The only flush in use comes with no read outstanding.
    * - Datapath
      - The release spacing that the time plan's latency bound needs is measured only for eight
-       bursts ending together at 2.34 Mbaud. The bound does not cover a run's first chunk
+       bursts ending together at 2.34 Mbaud, and at 4.69 Mbaud (646 to 647 cycles,
+       ``full_load_latency_rate6``). The bound does not cover a run's first chunk
        waiting beyond its margin, a run of more than eight jobs or a last chunk of more than two
        periods (Decode capacity in :doc:`units/timeplan`).
    * - Datapath
@@ -419,6 +424,14 @@ Weaknesses
        ``a_word_stable`` checks only the marker. A fix would change the order of LLR additions.
    * - Demapper
      - The LLR scale comes from a blind estimate over the UW that runs high at low Es/N0.
+   * - Time plan and demapper
+     - The latency bound of the capacity rule (Why every accepted plan meets 15,000 cycles in
+       :doc:`units/timeplan`) takes at most 2,370 cycles from a job's acceptance by an engine to
+       its report. A walked burst took 2,926 (``idle_latency_rate6_worst``), and its report comes
+       up to 562 cycles later still when its walk waits for the walk of the other engine's
+       burst. At rate 6 and faster the last needed sample comes about 900 cycles sooner than
+       figure a allows, which is expected to pay for this, but the bound has not been redone
+       with walks. No top-level run has one walk waiting for another.
    * - Demapper
      - An engine result is taken only when the output unit and the demapper are both ready, and
        Es/N0 reports from the two engines can leave in another order than their results. The

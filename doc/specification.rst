@@ -279,17 +279,26 @@ iterations.
 The Es/N0 step of a converged burst whose decoded symbols are walked (Fit over decoded symbols
 in :doc:`units/demap`) is longer. The walk takes ``min(Nd, 1,024) / 2`` plus about 30 cycles and
 the report one conversion after it, so the step takes about ``min(Nd, 1,024) / 2 + 50`` cycles,
-562 for a burst of 1,024 data symbols or more in the unit testbench. The engine that decoded the
-burst takes its next job only after the walk, which can also wait for the walk of the other
-engine's burst. Bursts at rate 7 are not walked, so both worst cases of this section keep their
-figures, and a walk is only made where the idle target is still met. At rate 6 the last sample
-that the datapath needs comes 640 cycles sooner (10 samples of 64 cycles), which pays for the
-walk. The idle case then takes about 4,770 - 640 - 60 + 562 = 4,632 cycles. Under full load each
-engine's four decodes take about 562 cycles more each, so the last report comes after about
-13,000 - 640 + 4 x 562 = 14,600 cycles. These two figures are estimates from the steps above and
-have not been measured. In ``eight_ends_ci`` (``dv/top/tests``, eight QPSK bursts of 4,800 data
-symbols at rate 3 decoded at the iteration limit) the walks raised the largest latency from
-10,745 to 11,249 cycles.
+562 for a burst of 1,024 data symbols or more in the unit testbench and 561 at the top level.
+The engine result is taken at once and its record parked, so the engine starts its next decode
+while the walk runs. Only the engine's next result waits for the walk, and a walk can also wait
+for the walk of the other engine's burst. Bursts at rate 7 are not walked, so both worst cases of
+this section keep their figures, and a walk is only made where the idle target is still met. At
+rate 6 the last sample that the datapath needs comes 640 cycles sooner (10 samples of 64 cycles),
+which pays for the walk. The idle case then takes about 4,770 - 640 - 60 + 562 = 4,632 cycles.
+Under full load every walk but the last of each engine runs beside a longer decode, so the last
+report comes after about 13,000 - 640 - 60 + 562 = 12,860 cycles, and up to 562 cycles later
+where the last two results come less than a walk apart.
+
+Both cases were run at rate 6 on the design of commit 8225b9c with ``TESTS_FILE=long_tests
+scripts/run_tests.sh --only dv/top:NAME``. The idle case took 4,563 cycles in
+``idle_latency_rate6_worst``, split under Measured idle latency below. In
+``full_load_latency_rate6`` (eight converged bursts of 4,864 data symbols at rate 6, ending
+together, 10 iterations of 42 rows) the last verdict came after 11,773 cycles and the first after
+4,492. Each engine took its next job 3 cycles after a result, and the results of the two engines
+came at least 647 cycles apart, so no walk waited for another. In ``eight_ends_ci``
+(``dv/top/tests``, eight QPSK bursts of 4,800 data symbols at rate 3 decoded at the iteration
+limit) the walks raised the largest latency from 10,745 to 11,249 cycles.
 
 The idle case is given step by step under Worst case with idle decoders below.
 
@@ -473,7 +482,8 @@ Both were run with ``+timeline`` on the design of commit 07ccc77.
 
 A burst of one period meets the idle target with a margin of 5 cycles. A burst of two periods
 misses it, by 325 cycles here and by about 200 with a timing fraction of at most 128. The
-excess lies in the read order of the first chunk, which no change to the wait can remove.
+excess lies in the read order of the first chunk, which no change to the wait can remove. At
+rate 6 the same burst is walked and still meets the target (Measured idle latency below).
 
 No order within one chunk leaves a margin either. The readout of both periods (542 symbols at
 one a cycle) must follow the refinement of the first period, and that period can be written no
@@ -536,6 +546,65 @@ commit 18d3a7c.
      - 4,616
      - 4,414
      - 4,531
+
+The walked bursts at rate 6 are split in the same way in the table below. All three are QPSK
+with a UW of 128 symbols, pitch 256 and 15-symbol pilot blocks. ``idle_latency_rate6_worst`` and
+``idle_latency_rate6`` carry the burst of ``idle_latency_worst`` (A = 1,896, 4,864 data symbols)
+and are walked over 1,024 stored data symbols. The decode of ``idle_latency_rate6_worst`` finds
+its codeword in the tenth iteration, so the final parity check covers every row, and its Es/N0
+(-2.72 dB) was chosen for that. ``idle_latency_rate6`` runs at 20 dB with
+``CTRL.EARLY_STOP_DISABLE`` set and settles on its codeword, so its decode takes 68 cycles less.
+``idle_latency_rate6_two_periods`` is ``idle_latency_two_periods`` at rate 6 (A = 24, 512 data
+symbols) and is read in one chunk, so its third step holds the UW and both periods. The first
+two were run with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` and the
+third with ``scripts/run_tests.sh --only dv/top:idle_latency_rate6_two_periods``, on the design
+of commit 8225b9c.
+
+.. list-table:: Measured idle latency of walked bursts at rate 6 (cycles)
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - ``idle_latency_rate6_worst``
+     - ``idle_latency_rate6``
+     - ``idle_latency_rate6_two_periods``
+   * - Samples until the pool notices the last sample that the datapath needs
+     - 598
+     - 598
+     - 662
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 70
+     - 70
+     - 71
+   * - Last chunk through the datapath and tracking
+     - 935
+     - 935
+     - 1,358
+   * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
+     - 34
+     - 34
+     - 34
+   * - Decode, acceptance to result
+     - 2,344
+     - 2,276
+     - 2,276
+   * - Result to the Es/N0 estimate taken by the output unit, the walk included
+     - 561
+     - 561
+     - 305
+   * - Report written
+     - 21
+     - 17
+     - 7
+   * - Total, against 4,800
+     - 4,563
+     - 4,491
+     - 4,713
+
+The walk costs about 500 cycles more than the decoder-aided estimate, and the last needed sample
+comes 576 or 640 cycles sooner than at rate 7, so each of these runs keeps a margin. The
+burst of two periods, which misses the target at rate 7, meets it at rate 6 with 87 cycles to
+spare.
 
 
 Es/N0 estimate spread

@@ -392,6 +392,8 @@ Test                                  What it covers
                                       of 15 at rate 7, 10 iterations, within 4,800 cycles
 ``idle_latency_one_period``           The same in one period, with the last symbol centre on a
                                       sample
+``idle_latency_rate6_two_periods``    ``idle_latency_two_periods`` at rate 6, so that the converged
+                                      burst is walked (512 data symbols), within 4,800 cycles
 ``apsk_operating_points``             8PSK and 16APSK near their thresholds (table below),
                                       programmed ring ratios and label tables
 ``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
@@ -831,6 +833,10 @@ Run                                 Plan and limit
                                     data symbols in 19 periods of 256 and a block of 15, ending
                                     together, not codewords, at 10 dB, 10 iterations of 42 rows.
                                     15,000 cycles.
+``full_load_latency_rate6``         The bursts of ``full_load_latency_long_period`` at rate 6 as
+                                    codewords at 10 dB with ``CTRL.EARLY_STOP_DISABLE`` set, so that
+                                    all eight converge after 10 iterations of 42 rows and are
+                                    walked over 1,024 data symbols. 15,000 cycles.
 ``idle_latency_slowest``            One burst of ``full_load_latency`` alone. 4,800 cycles.
 ``idle_latency_limit``              The same burst at 10 dB, not a codeword, decoded to the
                                     iteration limit. 4,800 cycles.
@@ -851,6 +857,14 @@ Run                                 Plan and limit
                                     4,800 cycles. The Es/N0 (-2.65 dB) and seed were chosen so that
                                     the decode needs exactly ten iterations, and a design change can
                                     move that, which the iteration check reports.
+``idle_latency_rate6_worst``        The idle worst case of a walked burst: the burst of
+                                    ``idle_latency_worst`` at rate 6 and -2.72 dB, with the codeword
+                                    found in the tenth iteration and walked over 1,024 stored data
+                                    symbols, the longest walk. CRC pass, 10 iterations and 4,800
+                                    cycles. The Es/N0 was chosen as for ``idle_latency_worst``.
+``idle_latency_rate6``              The same burst at 20 dB with ``CTRL.EARLY_STOP_DISABLE`` set,
+                                    so that it settles on its codeword and runs 10 iterations of
+                                    42 rows whatever the decode. 4,800 cycles.
 ``acquisition_run``                 2,000 bursts and 2,000 empty slots on eight carriers at -3 dB
                                     with a 128-symbol UW, timing uniform over the ±32-symbol window
                                     and frequency over ±2.5%, every carrier's first slot a burst.

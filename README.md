@@ -57,8 +57,12 @@ are on the Known issues page in `doc/`.
 | The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 18d3a7c |
 | The same, QPSK Zc 8, one period read in one chunk | 4,800 cycles | 4,795 | `make test` (`idle_latency_one_period`) | current |
 | The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | current |
+| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,563 | `make long` (`idle_latency_rate6_worst`) | 8225b9c |
+| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,491 | `make long` (`idle_latency_rate6`) | 8225b9c |
+| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,713 | `make test` (`idle_latency_rate6_two_periods`) | current |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
+| Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,773 last, 4,492 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 8225b9c |
 | Verdict latency, every CI top-level test | 15,000 cycles | at most 10,794 | `make test` (`dv/top`) | current |
 | Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,745 | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles, 17 hazard | `make test` (`unit_ldpc:zc192_full_rows`) | current |
