@@ -665,22 +665,22 @@ with every point known (``stored``).
      - -0.64, 2.09, 5
      - 0.69
    * - 8 dB
-     - -0.06, 0.72, 0
+     - -0.05, 0.72, 0
      - -0.14, 1.00, 0
      - -0.64, 2.38, 6
      - 0.65
    * - 9.3 dB
-     - -0.04, 0.77, 0
+     - -0.03, 0.77, 0
      - -0.13, 1.02, 0
      - -0.61, 2.79, 7
      - 0.63
    * - 12 dB
-     - -0.15, 0.66, 0
+     - -0.14, 0.60, 0
      - -0.34, 1.06, 0
      - -0.45, 1.35, 2
      - 0.60
    * - 15 dB
-     - -0.23, 0.66, 0
+     - -0.20, 0.59, 0
      - -0.33, 1.27, 0
      - -0.36, 1.27, 1
      - 0.58
@@ -707,7 +707,7 @@ reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
      - 0, 0, up to 11 a point
    * - QPSK, 410 data symbols
      - 1 to 12 dB
-     - -0.14 to +0.01
+     - -0.12 to +0.01
      - 0.41 to 0.72
      - 0, up to 3 a point, up to 29 a point
 
@@ -929,7 +929,7 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
      - -0.19, 0.85
      - -0.03, 0.41
      - -0.17, 0.71
-     - -0.02, 0.47
+     - -0.01, 0.47
      - -0.14, 0.77
      - 0.43
    * - 2 dB
@@ -941,9 +941,9 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
      - -0.16, 0.80
      - 0.40
    * - 3 dB
-     - -0.01, 0.41
+     - -0.01, 0.35
      - -0.10, 0.47
-     - -0.02, 0.41
+     - -0.01, 0.41
      - -0.18, 0.59
      - -0.01, 0.41
      - -0.14, 0.57
@@ -953,7 +953,7 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
      - -0.08, 0.47
      - -0.03, 0.34
      - -0.21, 0.61
-     - -0.05, 0.41
+     - -0.04, 0.41
      - -0.18, 0.70
      - 0.36
    * - 5 dB
@@ -961,15 +961,15 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
      - -0.07, 0.41
      - -0.04, 0.34
      - -0.18, 0.57
-     - -0.05, 0.41
+     - -0.04, 0.41
      - -0.19, 0.70
      - 0.34
    * - 6 dB
-     - -0.04, 0.41
+     - -0.03, 0.35
      - -0.04, 0.41
      - -0.01, 0.34
      - -0.13, 0.49
-     - -0.05, 0.34
+     - -0.04, 0.34
      - -0.13, 0.61
      - 0.33
    * - 7 dB
@@ -981,73 +981,72 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
      - -0.12, 0.48
      - 0.32
    * - 8 dB
-     - -0.05, 0.34
      - -0.04, 0.34
-     - -0.04, 0.28
+     - -0.04, 0.34
+     - -0.03, 0.28
      - -0.14, 0.48
      - -0.04, 0.34
      - -0.17, 0.58
      - 0.31
    * - 9 dB
-     - -0.08, 0.34
+     - -0.07, 0.34
      - -0.06, 0.34
      - -0.05, 0.34
      - -0.12, 0.47
-     - -0.07, 0.34
+     - -0.06, 0.34
      - -0.17, 0.52
      - 0.30
    * - 10 dB
-     - -0.08, 0.28
+     - -0.07, 0.28
      - -0.06, 0.34
      - -0.05, 0.28
      - -0.10, 0.35
-     - -0.05, 0.34
+     - -0.04, 0.28
      - -0.12, 0.47
      - 0.29
    * - 11 dB
-     - -0.08, 0.35
+     - -0.07, 0.34
      - -0.07, 0.35
-     - -0.09, 0.34
-     - -0.12, 0.40
      - -0.08, 0.34
+     - -0.12, 0.40
+     - -0.07, 0.34
      - -0.16, 0.47
      - 0.29
    * - 12 dB
-     - -0.09, 0.34
+     - -0.08, 0.34
      - -0.07, 0.34
-     - -0.10, 0.35
+     - -0.09, 0.35
      - -0.11, 0.40
-     - -0.13, 0.41
+     - -0.12, 0.34
      - -0.16, 0.49
      - 0.29
    * - 13 dB
-     - -0.12, 0.41
+     - -0.11, 0.41
      - -0.10, 0.41
      - -0.12, 0.41
      - -0.12, 0.42
-     - -0.09, 0.34
+     - -0.07, 0.34
      - -0.09, 0.39
      - 0.28
    * - 14 dB
-     - -0.16, 0.41
      - -0.14, 0.41
-     - -0.16, 0.47
+     - -0.14, 0.41
+     - -0.14, 0.47
      - -0.15, 0.48
-     - -0.16, 0.53
+     - -0.14, 0.47
      - -0.15, 0.46
      - 0.28
    * - 15 dB
-     - -0.21, 0.53
+     - -0.19, 0.47
      - -0.17, 0.47
-     - -0.18, 0.47
+     - -0.17, 0.47
      - -0.17, 0.48
-     - -0.20, 0.47
+     - -0.17, 0.47
      - -0.16, 0.47
      - 0.28
 
 A walked burst meets both statistics at every point at which the report of a converged burst is
-judged (see Accuracy), except at QPSK 0 dB, QPSK 15 dB and 16APSK 14 dB, where its 95th
-percentile is 0.53 dB. The conversion table's entries are 1/16 dB apart, so at an integer Es/N0
+judged (see Accuracy), except at QPSK 0 dB, where its 95th percentile is 0.53 dB. The conversion table's entries are 1/16 dB apart, so at an integer Es/N0
 the error of a report is an odd multiple of 1/32 dB, and a 95th percentile above 0.47 dB is at
 least 0.53 dB.
 
@@ -1057,14 +1056,12 @@ of this format, so 1.96 times its bound is 0.47 dB, and the same fit in floating
 0.50 dB (``sentseg32``). At 8PSK and 16APSK 0 dB, which are not judged, the walked burst
 reaches 0.47 and 0.53 dB.
 
-From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.09 to 0.21 dB, within
+From 13 dB every estimate reads 0.06 to 0.22 dB low, the walked burst 0.07 to 0.19 dB, within
 0.03 dB of a fit over the whole burst to the sent points (``refit0``). That part is no slow error
 that a gain per segment can remove, but the floor of the symbols that the datapath delivers (see
-16APSK loss study), so it is left to the datapath. The walk itself adds up to 0.04 dB at 15 dB
-(``fit`` against ``fitfloat``). The point coefficients of the QPSK points and of both 16APSK
-rings carry about 2 x 10^-4 less than unit energy (``2 x 2896^2`` against ``4096^2``), and the
-fit counts the missing signal as noise, which grows with the Es/N0. With both, the 95th
-percentile at QPSK 15 dB and 16APSK 14 dB moves from 0.48 dB in floating point to 0.53 dB. With
+16APSK loss study), so it is left to the datapath. The walk itself adds at most 0.01 dB there
+(``fit`` against ``fitfloat``), because its 16-bit point coefficients lie within 4 x 10^-5 of
+unit energy. With
 42 bursts a point, as in ``make long``, the 95th percentile of a point whose study figure lies
 within about 0.05 dB of the target can still miss.
 
@@ -1264,7 +1261,7 @@ statistics.
    * - 1 dB
      - -0.02
      - 0.34
-     - -0.06
+     - -0.05
      - 0.41 (*)
      - -0.01
      - 0.47 (*)
@@ -1280,21 +1277,21 @@ statistics.
      - 0.47
      - +0.01
      - 0.28
-     - +0.00
-     - 0.41 (*)
+     - +0.01
+     - 0.47 (*)
    * - 4 dB
      - +0.06
      - 0.28
      - -0.03
      - 0.34
-     - +0.00
+     - +0.01
      - 0.28 (*)
    * - 5 dB
-     - +0.00
+     - +0.01
      - 0.34
-     - -0.00
+     - +0.00
      - 0.28
-     - +0.02
+     - +0.03
      - 0.41
    * - 6 dB
      - -0.02
@@ -1304,11 +1301,11 @@ statistics.
      - +0.03
      - 0.34
    * - 7 dB
+     - +0.04
+     - 0.28
      - +0.03
      - 0.28
-     - +0.02
-     - 0.28
-     - -0.03
+     - -0.02
      - 0.28
    * - 8 dB
      - +0.03
@@ -1316,55 +1313,55 @@ statistics.
      - +0.02
      - 0.34
      - -0.02
-     - 0.41
+     - 0.34
    * - 9 dB
-     - +0.00
+     - +0.01
      - 0.22
-     - -0.02
+     - -0.01
      - 0.28
-     - +0.00
+     - +0.01
      - 0.28
    * - 10 dB
-     - -0.04
-     - 0.22
      - -0.02
      - 0.28
+     - -0.01
+     - 0.34
      - -0.05
      - 0.28
    * - 11 dB
      - -0.04
      - 0.34
-     - -0.00
+     - +0.00
      - 0.28
-     - -0.02
+     - +0.01
      - 0.28
    * - 12 dB
+     - +0.02
+     - 0.28
      - +0.01
+     - 0.28
+     - -0.02
+     - 0.34
+   * - 13 dB
+     - -0.01
+     - 0.28
+     - +0.03
+     - 0.28
+     - -0.05
+     - 0.34
+   * - 14 dB
+     - -0.03
      - 0.28
      - +0.00
      - 0.22
      - -0.03
-     - 0.34
-   * - 13 dB
-     - -0.03
-     - 0.28
-     - +0.02
-     - 0.28
-     - -0.06
-     - 0.34
-   * - 14 dB
-     - -0.06
-     - 0.28
-     - -0.01
-     - 0.28
-     - -0.06
      - 0.28
    * - 15 dB
-     - -0.00
-     - 0.22
-     - -0.01
+     - +0.02
      - 0.28
-     - -0.07
+     - +0.00
+     - 0.28
+     - -0.03
      - 0.34
 
 The second table gives the same figures for symbols with the slow residual errors described
@@ -1395,7 +1392,7 @@ symbols follows the residual error.
      - 0.47
      - +0.05
      - 0.47 (*)
-     - -0.01
+     - +0.00
      - 0.41 (*)
    * - 2 dB
      - -0.01
@@ -1405,7 +1402,7 @@ symbols follows the residual error.
      - +0.04
      - 0.47 (*)
    * - 3 dB
-     - +0.02
+     - +0.03
      - 0.34
      - +0.04
      - 0.34
@@ -1416,7 +1413,7 @@ symbols follows the residual error.
      - 0.34
      - +0.02
      - 0.28
-     - +0.01
+     - +0.02
      - 0.34 (*)
    * - 5 dB
      - -0.02
@@ -1437,7 +1434,7 @@ symbols follows the residual error.
      - 0.28
      - -0.03
      - 0.28
-     - -0.01
+     - +0.00
      - 0.34
    * - 8 dB
      - -0.05
@@ -1447,54 +1444,54 @@ symbols follows the residual error.
      - -0.01
      - 0.34
    * - 9 dB
-     - -0.02
+     - -0.01
      - 0.34
      - -0.02
      - 0.34
-     - +0.02
+     - +0.03
      - 0.28
    * - 10 dB
      - -0.01
      - 0.22
      - -0.01
      - 0.22
-     - -0.03
+     - -0.02
      - 0.34
    * - 11 dB
-     - +0.01
+     - +0.03
+     - 0.28
+     - +0.00
+     - 0.22
+     - -0.04
+     - 0.34
+   * - 12 dB
+     - -0.04
+     - 0.34
+     - -0.03
+     - 0.28
+     - -0.01
+     - 0.22
+   * - 13 dB
+     - -0.01
+     - 0.28
+     - -0.02
      - 0.28
      - -0.01
      - 0.28
-     - -0.05
-     - 0.34
-   * - 12 dB
-     - -0.06
-     - 0.34
-     - -0.04
-     - 0.28
-     - -0.03
-     - 0.28
-   * - 13 dB
-     - -0.03
-     - 0.28
-     - -0.03
-     - 0.28
-     - -0.04
-     - 0.28
    * - 14 dB
-     - -0.06
+     - -0.03
      - 0.34
      - -0.03
      - 0.28
+     - -0.04
+     - 0.34
+   * - 15 dB
+     - +0.02
+     - 0.22
+     - -0.08
+     - 0.34
      - -0.07
      - 0.28
-   * - 15 dB
-     - +0.00
-     - 0.22
-     - -0.10
-     - 0.34
-     - -0.10
-     - 0.34
 
 The third table gives the RTL's combined figures (``esn0_combined_accuracy_*``), 96 bursts a
 point of the default burst format. Figures marked (*) lie where 1.96 times the bound exceeds

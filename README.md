@@ -80,7 +80,7 @@ are on the Known issues page in `doc/`.
 | The same, pitch 1 | 15,000 cycles | at most 1,794 cycles | `make test` (`pitch_throughput_short_255`) | current |
 | Pool, three read ports at once | 0.5 words a cycle | 0.81 each | `make test` (`unit_pool:bandwidth`) | current |
 | Es/N0, converged, demapper alone | mean, p95 within 0.5 dB | mean within ±0.07 dB, p95 at most 0.47 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
-| Es/N0 with phase and gain residuals | mean, p95 within 0.5 dB | mean within ±0.11 dB, p95 at most 0.47 dB | `make test` (`unit_demap:residual_accuracy_*`) | current |
+| Es/N0 with phase and gain residuals | mean, p95 within 0.5 dB | mean within ±0.09 dB, p95 at most 0.47 dB | `make test` (`unit_demap:residual_accuracy_*`) | current |
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
