@@ -63,8 +63,8 @@ Targets not met
        pilot estimate at QPSK 0 dB in ``phase_study.py``). Converged bursts at rate 6 and faster
        report a fit of each segment's gain on the decoded symbols (Fit over decoded symbols in
        :doc:`units/demap`), which has not been measured at the top level. On tracked symbols of
-       the sweep format that fit misses the 95th percentile at QPSK 0 dB, QPSK 15 dB and 16APSK
-       14 dB (0.53 dB each) and meets both statistics at every other judged point
+       the sweep format that fit misses the 95th percentile only at QPSK 0 dB (0.53 dB) and meets
+       both statistics at every other judged point
        (``decoded_study.py``, Choice of the fit in :doc:`units/demap`). A known-symbol refit of
        bursts that do not converge gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay
        missed.
@@ -452,6 +452,17 @@ Weaknesses
        symbols, 3 to 7 dB) and up to 7 bursts of 200 a point (1,000 data symbols) stay outside
        the bound (Tracking errors that turn decisions in :doc:`units/demap`). The one-pilot tests
        of the unit testbench walk every burst, so they do not cover this case.
+   * - Demapper
+     - The symbol store takes 256 register-file macros in the ASAP7 build (two memories of
+       16,384 x 18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used), 71,382 um^2 when
+       synthesized alone (``scripts/synth.sh pbd_demap_store``), more than the rest of the
+       demapper. A pair of symbols in one word of a deeper macro would need an eighth of them,
+       but takes a write mask or a held even symbol, and is not built.
+   * - Demapper
+     - A walk whose ``ctx`` has had no row positions from rate recovery since the walker's reset
+       gives no fit, and the burst keeps the decoder-aided estimate. Rate recovery sends them at
+       every burst's set-up, and both units take the instance's one reset through pipes of the
+       same length, so no burst of a running instance can reach this. No test reaches it.
    * - LDPC engine and demapper
      - The disagreement sum counts a repeated position (``E > N - F``) once, which biases the
        Es/N0 slightly high at low Es/N0. Only the top-level Es/N0 reports cover the sum.
