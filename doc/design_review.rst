@@ -340,3 +340,93 @@ only.
      - Stated in samples.
      - documents only
      - no test
+
+Review of the fit over decoded symbols
+--------------------------------------
+
+The Es/N0 fit over decoded symbols (Fit over decoded symbols in :doc:`units/demap`) was
+reviewed from its first specification before its RTL was merged. The review worked from the
+requirements and the pages of the demapper, the engine, the specification and the interface
+only. That first specification skipped the walk when a deadline test on ``i_sample_count``
+failed or the walker was busy, and stored the symbols in pages of a shared ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 7 23 24 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+     - State
+   * - F1
+     - A QPSK burst of 1,000 data symbols at rate 2 is walked when it runs freely, but an element
+       stop held for 4,000 cycles after its last LLR makes the deadline test fail, so the stopped
+       run reports another Es/N0. The busy walker, the freshness of pages and a later pass into
+       the bank made the choice depend on timing in the same way.
+     - high
+     - The choice depends only on the descriptor and the decode: converged, 64 data symbols or
+       more, rate 6 or faster. Every such burst is walked, in the order of the results. Each
+       context has a store region of its own, and an engine's next result is taken only after
+       the walk of its previous one, so no bank is written while a walk needs it.
+     - ``top:debug_stop_same_reports``, ``unit_demap:fit_back_to_back``,
+       ``unit_demap:fit_all_contexts``, ``unit_demap:fit_rate7``
+     - pass
+   * - F2
+     - A 1,000-symbol burst at rate 7 among seven busy faster carriers finds 14 of its 16 pages
+       overwritten at its walk, and a fit over about 100 symbols is reported with a 95th
+       percentile near 0.9 dB.
+     - medium
+     - No shared ring. The first 1,024 data symbols of each context are kept in its own region,
+       which only its own burst writes.
+     - ``unit_demap:fit_all_contexts``, ``unit_demap:fit_store_limit``
+     - pass
+   * - F3
+     - The 8PSK point at angle 0 has ``c = 4096``, which wraps to -4096 in a 13-bit coefficient,
+       so a quarter of the symbols are fitted with the wrong sign and the fit reads about 5 dB low.
+     - medium
+     - 16-bit coefficients, which also bring the unit energy of the points within 4 x 10^-5.
+     - ``unit_demap:esn0_sweep_8psk``, ``unit_demap:fit_one_pilot_8psk``
+     - pass
+   * - F4
+     - At rate 7 a burst with 2,048 stored symbols needed its result within about 2,400 cycles of
+       its end, so only decodes of one or two iterations were walked, and a second result during
+       a walk of 2,078 cycles was never walked.
+     - medium
+     - The walk takes two symbols a cycle over at most 1,024 symbols, and results are queued.
+       Bursts at rate 7 are not walked, which is listed in :doc:`known_issues`.
+     - ``unit_demap:fit_rate7``, ``unit_demap:fit_back_to_back``,
+       ``top:idle_latency_rate6_two_periods``, ``long:idle_latency_rate6_worst``,
+       ``long:full_load_latency_rate6``
+     - pass
+   * - F5
+     - Eight one-iteration decodes of one engine during one walk wrap the 3-bit pass number, so
+       a check of the pass at the end of the walk can pass on another burst's bits.
+     - low
+     - The engine is held from the walk's start to its end, so no column of the walked bank
+       arrives. Assertions check it.
+     - ``a_bank_untouched`` and ``a_bank_kept`` in every demapper and top-level test
+     - no firing
+   * - F6
+     - An 8PSK burst of an all-zero payload has every symbol on point 0, and without noise
+       ``P - F`` is zero.
+     - low
+     - The conversion limits the noise to one unit.
+     - none
+     - no test
+   * - F7
+     - A walk runs up to about 560 cycles with no gated handshake, so the debug unit could count
+       the demapper as quiet and set STOPPED in the middle of it.
+     - low
+     - The demapper's state byte counts the walk's store reads, and the two new beats are
+       listed among the ungated signals.
+     - ``top:debug_stop_continue``, ``top:debug_single_step``
+     - pass
+   * - F8
+     - The interface said that a 16APSK burst with labels other than the reset labels reports the
+       combined estimate, but the walk fits such a burst against its own labels.
+     - low
+     - The interface says that a walked burst reports the fit for every label table.
+     - ``unit_demap:fit_labels``
+     - pass
