@@ -731,12 +731,12 @@ bound in the table is that of the fit.
      - Combined
      - Bound
    * - QPSK 3 dB
-     - -0.03, 0.41, 0
+     - -0.02, 0.41, 0
      - -0.52, 1.41, 7
      - -0.34, 1.30, 3
      - 0.38
    * - QPSK 6 dB
-     - -0.04, 0.34, 0
+     - -0.03, 0.34, 0
      - -0.22, 0.72, 3
      - -0.17, 0.72, 3
      - 0.33
@@ -746,27 +746,27 @@ bound in the table is that of the fit.
      - +0.01, 0.56, 0
      - 0.34
    * - 8PSK 8 dB
-     - -0.05, 0.35, 0
+     - -0.05, 0.34, 0
      - -0.42, 0.99, 1
      - -0.14, 0.53, 0
      - 0.31
    * - 8PSK 12 dB
-     - -0.10, 0.41, 0
+     - -0.09, 0.41, 0
      - -0.17, 0.52, 0
      - -0.14, 0.54, 0
      - 0.29
    * - 16APSK 9 dB
-     - -0.08, 0.34, 0
+     - -0.07, 0.34, 0
      - -0.34, 0.81, 0
      - -0.04, 0.58, 0
      - 0.30
    * - 16APSK 12 dB
-     - -0.13, 0.41, 0
+     - -0.11, 0.41, 0
      - -0.40, 0.92, 2
      - -0.20, 0.71, 0
      - 0.29
    * - 16APSK 15 dB
-     - -0.22, 0.47, 0
+     - -0.18, 0.47, 0
      - -0.29, 0.77, 2
      - -0.23, 0.63, 0
      - 0.28
