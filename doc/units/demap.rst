@@ -278,8 +278,8 @@ Fitted over decoded symbols, walk not queued  about ``min(Nd, 1,024) / 2 + 50``
 The refit takes 22 of the decoder-aided cycles before the first conversion, and every converged
 burst waits for it. A walked burst's report follows the walk and one conversion. A walk that
 waits behind the walk of the other engine's burst adds what is left of that walk. The unit
-testbench measured 81 cycles for 64 data symbols (``fit_short``) and 561 to 563 cycles for 1,024
-data symbols and more (``fit_store_limit``). The output unit waits for the report before it
+testbench measured at least 81 cycles for 64 data symbols (``fit_short``) and 561 to 568 cycles
+for 1,024 data symbols and more (``fit_store_limit``). The output unit waits for the report before it
 retires a decoded burst. The LLR scale of every burst comes from the unique word as described
 above, and nothing here changes it.
 

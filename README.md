@@ -35,6 +35,8 @@ AXI4-Stream and per-burst reports in a memory ring.
 - Unique-word detection over all 129 half-symbol lags and data-aided coarse estimation.
 - One shared symbol datapath with Gardner timing, pilot phase smoothing and a 16APSK loop.
 - Es/N0 estimation, max-log demapping and NR rate recovery into 16 LLR buffers.
+- An Es/N0 fit of converged bursts against their decoded symbols, so that tracking errors do
+  not count as noise.
 - Two layered normalized min-sum LDPC engines, every lifting size up to 192.
 - Earliest-deadline-first scheduling, CRC24A, per-carrier order, report ring and payload stream.
 - APB4 registers with a level interrupt and a C header (`sw/pbd_regs.h`).
@@ -63,8 +65,8 @@ are on the Known issues page in `doc/`.
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,773 last, 4,492 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 8225b9c |
-| Verdict latency, every CI top-level test | 15,000 cycles | at most 10,794 | `make test` (`dv/top`) | current |
-| Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,745 | `make test` (`eight_ends_ci`) | current |
+| Verdict latency, every CI top-level test | 15,000 cycles | at most 11,310 | `make test` (`dv/top`) | current |
+| Eight ends at rate 3, 10 iterations | 15,000 cycles | 11,249 | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles, 17 hazard | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Worst LDPC decode, load to result | 2,400 cycles | 2,344 | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Acquisition, -3 dB, UW 128, detector | ≤ 2 misses, ≤ 2 false in 2,000 | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
@@ -81,15 +83,17 @@ are on the Known issues page in `doc/`.
 | Pool, three read ports at once | 0.5 words a cycle | 0.81 each | `make test` (`unit_pool:bandwidth`) | current |
 | Es/N0, converged, demapper alone | mean, p95 within 0.5 dB | mean within ±0.07 dB, p95 at most 0.47 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
 | Es/N0 with phase and gain residuals | mean, p95 within 0.5 dB | mean within ±0.09 dB, p95 at most 0.47 dB | `make test` (`unit_demap:residual_accuracy_*`) | current |
+| Es/N0, one-symbol pilot blocks, 1,000 data symbols, top level | mean, p95 within 0.5 dB | 8PSK 8 dB +0.02 and 0.22 dB, 16APSK 12 dB -0.05 and 0.28 dB | `make test` (`esn0_accuracy_one_pilot_*`) | current |
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
+| Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 561 to 568 cycles | `make test` (`unit_demap:fit_store_limit`) | current |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
-| Line coverage of `rtl/` | 90% | 99.0% | `make coverage` | 29d276c |
-| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` | 29d276c |
-| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 29d276c |
-| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 29d276c |
-| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 29d276c |
+| Line coverage of `rtl/` | 90% | 98.4% | `make coverage` | 89e04e0 |
+| Branch coverage of `rtl/` | 90% | 96.7% | `make coverage` | 89e04e0 |
+| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 89e04e0 |
+| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 89e04e0 |
+| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 89e04e0 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design before placement, slow corner | no negative slack | WNS -204.6 ps, missed (LDPC write enables, since registered) | `make synth` | f675752 |
@@ -98,7 +102,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps WC and +663.0 ps BC, hold +63.5 ps WC and +14.3 ps BC | `make pnr UNIT=pbd_decsched` | 2e99561 |
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -48.2 ps WC from `i_rst_n` (missed) and +348.4 ps BC, hold +70.8 ps WC and +20.3 ps BC | `make pnr UNIT=pbd_csr` | 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
-| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 9 min 56 s, 374 passed, 6 known failures, 4,374 CPU-seconds | `.ci/run` | 29d276c |
+| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 13 min 23 s beside a synthesis run, 389 passed, 5 known failures, 5,307 CPU-seconds | `.ci/run` | 89e04e0 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
 
 ## Running the checks
