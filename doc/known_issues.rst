@@ -34,9 +34,10 @@ Failing tests
 ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at commit 18d3a7c,
 ``full_load_latency`` and ``full_load_latency_long_period`` at commit
 97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a, and ``idle_latency_rate6``,
-``idle_latency_rate6_worst`` and ``full_load_latency_rate6`` at commit 8225b9c. The RTL has
-changed in every unit from the pool to the demapper since commit 16d8b5a, so the other long
-runs, the Es/N0 sweeps and ``make loss`` have not been repeated on it.
+``idle_latency_rate6_worst`` and ``full_load_latency_rate6`` at commit 8225b9c, and the six
+Es/N0 sweeps with ``scripts/esn0_stats.py`` at commit 89e04e0. The RTL has changed in every
+unit from the pool to the demapper since commit 16d8b5a, so the other long runs and ``make
+loss`` have not been repeated on it.
 
 Targets not met
 ---------------
@@ -53,21 +54,16 @@ Targets not met
        exceeds 0.5 dB except at 8PSK 5 dB (Accuracy in :doc:`units/demap`). More UW or pilot
        symbols would lower the bound. Only the default burst format is measured.
    * - Es/N0 within ±0.5 dB from 0 to 15 dB, top level (``make long``, ``esn0_sweep_*``,
-       commit 16d8b5a)
-     - Every mean lies within ±0.5 dB, and every sweep misses the 95th percentile at some
-       points (table below). Bursts that fail CRC miss where 1.96 times the bound exceeds
-       0.5 dB, and also at QPSK 3 dB and 8PSK 6 dB. For converged bursts 1.96 times the bound of
-       the 1,128 known symbols is 0.43 dB at 0 dB, 0.35 dB at 3 dB and at most 0.30 dB from
-       6 dB, so their misses come from the receiver's own error on the tracked symbols (wrong
-       decisions, whole-burst sums, and about 0.3 dB of error vector magnitude loss from the
-       pilot estimate at QPSK 0 dB in ``phase_study.py``). Converged bursts at rate 6 and faster
-       report a fit of each segment's gain on the decoded symbols (Fit over decoded symbols in
-       :doc:`units/demap`), which has not been measured at the top level. On tracked symbols of
-       the sweep format that fit misses the 95th percentile only at QPSK 0 dB (0.53 dB) and meets
-       both statistics at every other judged point
-       (``decoded_study.py``, Choice of the fit in :doc:`units/demap`). A known-symbol refit of
-       bursts that do not converge gains nothing at QPSK 3 dB and 8PSK 6 dB, so those stay
-       missed.
+       commit 89e04e0)
+     - Every mean lies within ±0.5 dB. Where the codewords converge, every point meets the 95th
+       percentile except 16APSK rate 1/5 at 14 dB (0.53 dB over 42 bursts), and at 8PSK rate
+       1/5 0 dB, where 7 of 42 bursts fail CRC, the mixed point reads 0.71 dB. These bursts run
+       at rate 3 and are all walked (Fit over decoded symbols in :doc:`units/demap`), and the
+       study of the walk gives 0.47 dB for 16APSK at 14 dB over 200 bursts, so that miss lies
+       within the spread of a 42-burst statistic. Bursts that fail CRC miss where 1.96 times the
+       bound of their UW and pilot symbols exceeds 0.5 dB, and also at QPSK 3 dB (rate 3/4,
+       0.54 dB) and 8PSK 6 dB (rate 0.64, 0.56 dB). A known-symbol refit of bursts that do not
+       converge gains nothing at those two points, so they stay missed (table below).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:
        ``idle_latency_two_periods`` (``dv/top/tests``, commit 07ccc77) takes 5,125 cycles, and
@@ -121,32 +117,24 @@ Targets not met
        a core on two cores, before the top-level build's serial part. The 75-minute limit of a
        two-core machine is therefore expected to hold but is not shown.
 
-.. table:: Es/N0 sweeps at commit 16d8b5a, 42 bursts a point, errors in dB
+.. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 
    ===========  ========================================  ==============  =========================
    Sweep        CRC pass                                  Mean            p95 misses (value at dB)
    ===========  ========================================  ==============  =========================
-   QPSK 1/5     42 at every point                         -0.32 to +0.01  1.09 at 0, 0.78 at 1,
-                                                                          0.53 at 2, 0.66 at 3
-   QPSK 3/4     none to 3 dB, 1 at 4, 42 from 5           -0.10 to -0.01  0.88 at 0, 0.58 at 1,
+   QPSK 1/5     42 at every point                         -0.07 to +0.01  none
+   QPSK 3/4     none to 3 dB, 1 at 4, 42 from 5           -0.09 to -0.00  0.88 at 0, 0.58 at 1,
                                                                           0.62 at 2, 0.54 at 3
-   8PSK 1/5     35 at 0 dB, 42 from 1                     -0.25 to -0.01  0.71 at 0, 0.66 at 1,
-                                                                          0.72 at 2, 0.91 at 3,
-                                                                          0.68 at 4, 0.88 at 5,
-                                                                          0.54 at 7, 0.53 at 8
-   8PSK 0.64    none to 6 dB, 31 at 7, 42 from 8          -0.19 to +0.04  0.79 at 0, 0.65 at 1,
+   8PSK 1/5     35 at 0 dB, 42 from 1                     -0.06 to +0.03  0.71 at 0
+   8PSK 0.64    none to 6 dB, 31 at 7, 42 from 8          -0.08 to +0.04  0.79 at 0, 0.65 at 1,
                                                                           0.57 at 2, 0.51 at 3,
                                                                           0.56 at 6
-   16APSK 1/5   none to 1 dB, 4 at 2, 38 at 3, 42 from 4  -0.24 to -0.07  0.84 at 0, 1.13 at 1,
-                                                                          1.04 at 2, 0.57 at 3,
-                                                                          0.57 at 4, 0.71 at 6,
-                                                                          0.74 at 7, 0.60 at 9,
-                                                                          0.53 at 11, 0.52 at 14
-   16APSK 0.48  none to 6 dB, 10 at 7, 42 from 8          -0.22 to +0.01  1.09 at 0, 1.15 at 1,
+   16APSK 1/5   none to 1 dB, 4 at 2, 38 at 3, 42 from 4  -0.19 to +0.01  0.84 at 0, 1.13 at 1,
+                                                                          1.04 at 2, 0.53 at 14
+   16APSK 0.48  none to 6 dB, 10 at 7, 42 from 8          -0.22 to +0.03  1.09 at 0, 1.15 at 1,
                                                                           1.36 at 2, 0.77 at 3,
                                                                           0.75 at 4, 0.86 at 5,
-                                                                          0.58 at 6, 0.67 at 7,
-                                                                          0.52 at 9, 0.59 at 12
+                                                                          0.58 at 6, 0.67 at 7
    ===========  ========================================  ==============  =========================
 
 Every burst of every sweep was detected and reported an Es/N0, and every frequency and timing

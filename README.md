@@ -87,7 +87,7 @@ are on the Known issues page in `doc/`.
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 561 to 568 cycles | `make test` (`unit_demap:fit_store_limit`) | current |
-| Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 missed | `make long` (`esn0_sweep_*`) | 16d8b5a |
+| Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 met where codewords converge except 16APSK 1/5 at 14 dB (0.53 dB), missed without a codeword where the bound exceeds 0.5 dB | `make long` (`esn0_sweep_*`) | 89e04e0 |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
 | Line coverage of `rtl/` | 90% | 98.4% | `make coverage` | 89e04e0 |
 | Branch coverage of `rtl/` | 90% | 96.7% | `make coverage` | 89e04e0 |
