@@ -1630,13 +1630,13 @@ meets the target in this test, while the study's 500 bursts give 0.50 dB against
 mean error lies within ±0.05 dB and the 95th percentile between 0.31 and 0.42 dB, and at 9 dB
 (not judged) they are -0.07 and 0.54 dB.
 
-At the top level (``make long``) the decoder-aided estimate meets the mean and misses the 95th
-percentile, because the symbols reach the demapper with a lower Es/N0 than the channel's. The
-figures and what is known of the cause are in :doc:`../known_issues`. The top-level sweeps were
-run before the combined estimate and the fit over decoded symbols were built, and their
-statistics were taken over the CRC-passing bursts. On tracked symbols of the sweep format the
-report of a walked burst misses the 95th percentile at QPSK 0 dB, QPSK 15 dB and 16APSK 14 dB
-in the study (0.53 dB each, see Choice of the fit).
+At the top level (``make long``, ``esn0_sweep_*`` at commit 89e04e0, 42 bursts a point at rate
+3, so every converged burst is walked) every mean lies within ±0.5 dB, and every point whose
+codewords converge meets the 95th percentile except 16APSK rate 1/5 at 14 dB (0.53 dB). The
+points without a codeword miss where the Cramér-Rao bound of their UW and pilot symbols allows
+no better. The figures are in :doc:`../known_issues`. In the study the walked report misses the
+95th percentile only at QPSK 0 dB (0.53 dB, see Choice of the fit), which the top-level sweep
+meets (0.41 dB over its 42 bursts).
 
 The correction adds the pass over all codeword columns to every decode: about 42 cycles for the
 extra columns and 12 for the lane tree at ``Zc = 192``, before the engine presents its result.
