@@ -193,7 +193,7 @@ package pbd_demap_pkg;
   localparam int STORE_ROUND_SHIFT = 6;
   localparam int STORE_LIMIT = 1024;
   localparam int STORE_INDEX_W = $clog2(STORE_LIMIT);
-  localparam int STORE_READ_LATENCY = 1;
+  localparam int STORE_READ_LATENCY = 2;
   localparam int FIT_SEGMENT_W = 5;
   localparam int FIT_MINIMUM = 64;
   localparam int FIT_SLOWEST_RATE = 6;
