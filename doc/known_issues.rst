@@ -111,11 +111,6 @@ Targets not met
    * - Layout of every unit
      - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
        port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
-   * - ``make check`` on two cores
-     - Not measured since commit 3104f69 (54 minutes). ``.ci/run`` on eight cores at commit
-       29d276c used 4,374 CPU-seconds in 9 minutes 56 seconds, so about 37 minutes of CPU time
-       a core on two cores, before the top-level build's serial part. The 75-minute limit of a
-       two-core machine is therefore expected to hold but is not shown.
 
 .. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 

@@ -604,7 +604,9 @@ of commit 8225b9c.
 The walk costs about 500 cycles more than the decoder-aided estimate, and the last needed sample
 comes 576 or 640 cycles sooner than at rate 7, so each of these runs keeps a margin. The
 burst of two periods, which misses the target at rate 7, meets it at rate 6 with 87 cycles to
-spare.
+spare. Since commit 51022f7 a read of the symbol store takes one cycle more, and
+``idle_latency_rate6_two_periods`` takes 4,717 cycles, 306 of them from the result to the
+estimate.
 
 
 Es/N0 estimate spread

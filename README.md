@@ -61,12 +61,12 @@ are on the Known issues page in `doc/`.
 | The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | current |
 | Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,563 | `make long` (`idle_latency_rate6_worst`) | 8225b9c |
 | The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,491 | `make long` (`idle_latency_rate6`) | 8225b9c |
-| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,713 | `make test` (`idle_latency_rate6_two_periods`) | current |
+| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,717 | `make test` (`idle_latency_rate6_two_periods`) | current |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,773 last, 4,492 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 8225b9c |
 | Verdict latency, every CI top-level test | 15,000 cycles | at most 11,310 | `make test` (`dv/top`) | current |
-| Eight ends at rate 3, 10 iterations | 15,000 cycles | 11,249 | `make test` (`eight_ends_ci`) | current |
+| Eight ends at rate 3, 10 iterations | 15,000 cycles | 11,250 | `make test` (`eight_ends_ci`) | current |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles, 17 hazard | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Worst LDPC decode, load to result | 2,400 cycles | 2,344 | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Acquisition, -3 dB, UW 128, detector | ≤ 2 misses, ≤ 2 false in 2,000 | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
@@ -103,7 +103,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -48.2 ps WC from `i_rst_n` (missed) and +348.4 ps BC, hold +70.8 ps WC and +20.3 ps BC | `make pnr UNIT=pbd_csr` | 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 13 min 23 s beside a synthesis run, 389 passed, 5 known failures, 5,307 CPU-seconds | `.ci/run` | 89e04e0 |
-| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 54 min 2 s (`make check` 3,202 s) | `.ci/run` | 3104f69 |
+| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 49 min 4 s (`make check` 2,923 s), on two cores of this machine (`taskset -c 0,1`) beside a synthesis run on the others | `.ci/run` | 89e04e0 |
 
 ## Running the checks
 
