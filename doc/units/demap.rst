@@ -806,8 +806,11 @@ Symbol store. Each data symbol that leaves the symbol pipeline is rounded to
 ``v = min(max((x + 32) >>> 6, -255), 255)`` for ``x`` = I and Q, that is, 9 bits each in steps of
 1/64 of ``SYMBOL_ONE``. Data symbol ``j`` of the burst in ``ctx`` is written to entry
 ``(ctx, j)`` for ``j`` below 1,024, and later data symbols are not stored. The store holds 1,024
-symbols for each of the 32 contexts in two memories of 16,384 x 18 bits (``pbd_ram_1r1w``), one
-for even and one for odd ``j``, so that the walk reads two symbols a cycle. A context's entries
+symbols for each of the 32 contexts in two memories of 16,384 x 18 bits, one for even and one
+for odd ``j``, so that the walk reads two symbols a cycle. Each memory is built from 16 groups
+of 1,024 entries (``pbd_ram_1r1w``), and each group registers its own copy of every write and
+read, because one register cannot drive the address pins of all the macros within the clock. A
+read therefore answers two cycles after its address. A context's entries
 are written only by its own burst, and the context is reused only after the burst's report, so
 no stored symbol of a burst is overwritten before its walk.
 
