@@ -90,24 +90,21 @@ Targets not met
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
        does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
        the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
-   * - Timing at 600 MHz (``make synth``, commit f675752)
-     - Not shown: 2,811,175 cells, 438 macros, 630,178 um^2, WNS -204.6 ps, TNS -12,938.0 ps.
-       All 72 failing endpoints were write enables of the 36 ``fakeregfile_64x64`` tiles of an
-       LDPC engine's APP memory, where one ``AO21x1`` drove all 36 macro pins. The write enables
-       and columns of the APP and hard-decision tiles now have a register for every group of
-       three tiles, and the Q buffer's enables and addresses come from registers
-       (``dv/unit/ldpc_macros/write_pins.py`` checks the drivers). ``pbd_ldpc_decoder`` alone
-       then has +58.2 ps from registers and +1,459 ps at the write pins, against -122.8 ps from
-       the verdict register before (WNS -239.4 ps over 32 endpoints, all from its input ports,
-       ``scripts/synth.sh pbd_ldpc_decoder``, commit 6189f49). The design has not been
-       synthesized as a whole since commit f675752, and the tracking, datapath, pool and
-       demapper changes made since are timed only as listed under Synthesis of units and
-       Weaknesses. Cells by unit: LDPC engines 452,781 and 450,159, detector
-       531,372, symbol datapath 257,915, rate recovery 223,568, coarse estimator 160,077,
-       demapper 155,144, pool 138,592, tracking 129,325, output 76,278, time plan 73,836, ingest
-       29,228, top level with flattened units 132,900 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826).
-       Synthesis took 3 hours 15 minutes at a peak of 8.2 GB (``NUM_CORES=2``), the run 3 hours
-       23 minutes.
+   * - Timing at 600 MHz (``make synth``, commit 8225b9c)
+     - Not shown: 3,096,157 cells, 705 macros, 740,558 um^2, WNS -1,932.2 ps, TNS
+       -1,054,973.4 ps over 1,808 endpoints. Every failing path starts at the walk's store read
+       address register (``u_demap/u_walk``), which drove the address pins of all 256 macros of
+       the symbol store. No other endpoint fails, so the write enables of the LDPC engines, which
+       failed at commit f675752, now meet the clock. Since commit 51022f7 each group of eight
+       store macros registers its own copy of the read and write, and the demapper alone then
+       meets the clock with +213.0 ps and no failing endpoint (270,526 cells, 280 macros,
+       110,305 um^2, ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f``).
+       The whole design has not been synthesized on that commit. Cells by unit at commit 8225b9c:
+       LDPC engines 456,428 and 456,936, detector 534,142, symbol datapath 335,674, demapper
+       252,507, rate recovery 221,797, tracking 209,507, coarse estimator 161,213, pool
+       145,387, output 76,882, time plan 73,977, ingest 29,876, top level with flattened units
+       141,831 (``pbd_csr`` 4,317, ``pbd_debug`` 2,826). Yosys took 2 hours 12 minutes at a peak
+       of 8.6 GB (``NUM_CORES=3``).
    * - Layout of every unit
      - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
        port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).

@@ -1807,15 +1807,43 @@ cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
 The read multiplexer therefore needs no extra register stage.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
-``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` have 161,887 cells and
-23,138 um^2 and meet the clock with +119 ps of slack at the slow corner before placement, on
-data pins, from the reciprocal table of the refit into the first stage of its share multiplier.
-The final estimate (``u_final``, with the refit, the combined estimate and their tables) takes
-59,090 cells and 8,336 um^2, and the two segment squarers 3,709 cells each. The run was made
-before the 6 dB threshold of the refit was added to ``pbd_demap_report``, which adds one state
-and a 16-bit comparison, and before the combined estimate got its own conversion unit
-(``pbd_demap_combined``) and its 32 x 16 memory. That second conversion unit has not been
-synthesized, and neither have the symbol store, the walk and the parked records.
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit 51022f7)
+has 270,526 cells, 280 macros and 110,305 um^2, and meets the clock with +213.0 ps of slack at
+the slow corner before placement, on data pins, from the symbol input and the APSK shape into the
+first adders of the symbol pipeline. The table gives the kept modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Module
+     - Cells
+     - Macros
+     - Area (um^2)
+   * - Final estimate (``u_final``: correction, refit, combined estimate, report)
+     - 87,020
+     - 5
+     - 11,805
+   * - Symbol pipeline (``u_symbol``)
+     - 63,591
+     - 0
+     - 8,221
+   * - Symbol store (``u_store``)
+     - 8,608
+     - 256
+     - 71,331
+   * - Walk (``u_walk``: decoded banks, row steps and fit)
+     - 50,697
+     - 12
+     - 9,391
+   * - Rest of the unit
+     - 60,610
+     - 7
+     - 9,556
+
+In the whole design at commit 8225b9c, before the store registered its reads in groups, the
+walk's read address drove the address pins of all 256 store macros and missed the clock by
+1,932 ps (:doc:`../known_issues`).
 
 Verification
 ------------
