@@ -178,8 +178,8 @@ unit). WNS and TNS include ports at the SDC's default unit port delays (40% of t
 AXI and APB inputs). ``pbd_symdp`` meets +161 ps and ``pbd_track`` +199 ps from register to
 register. Runs were made on two cores for ``pbd_ingest``, ``pbd_decsched`` (modules under 40,000
 flattened), ``pbd_csr`` (commit 7a2f515) and ``pbd_debug`` (commit 7a2f515, and one core at
-commit f675752), and on one core for ``pbd_demap`` (commit f675752) and ``pbd_track`` (commit
-c8ae8b2). Other commits were not recorded.
+commit f675752), on one core for ``pbd_track`` (commit c8ae8b2), and on three cores for
+``pbd_demap`` (commit 51022f7). Other commits were not recorded.
 
 .. table:: Units synthesized alone at 600 MHz
 
@@ -189,7 +189,7 @@ c8ae8b2). Other commits were not recorded.
    ``pbd_detect``      551,205  73,222       +216      0          segment bank into the product multipliers
    ``pbd_coarse``      167,090  21,876       +30       0          CORDIC first stage
    ``pbd_symdp``       267,308  36,046       -397      -95,999    ``i_mf_taps`` port into the matched filter
-   ``pbd_demap``       161,242  23,007       +119      0          refit reciprocal into the share multiply
+   ``pbd_demap``       270,526  110,305      +213      0          symbol input into the symbol pipeline's adders
    ``pbd_timeplan``    76,255   11,047       +43       0          ``m_axi_rvalid`` into the consumer index
    ``pbd_pool``        128,196  57,027       +137      0          debug context port into the page readout
    ``pbd_ingest``      30,453   4,413        +378      0          period register into the frame start product
@@ -206,8 +206,8 @@ c8ae8b2). Other commits were not recorded.
 meets 600 MHz, and the worst path from a register has +201.9 ps. ``pbd_track_gains`` alone
 fails on 8 paths from its ``i_pilot_pitch`` port (-62.8 ps at the 40% input delay), which
 ``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone (431,903 cells, one core) is
-under Timing at 600 MHz above. The new datapath, pool and demapper logic of the
-last changes has not been synthesized (Weaknesses).
+under Timing at 600 MHz above. The whole design at commit 8225b9c times every unit's newer logic
+together (Timing at 600 MHz above).
 
 Layout
 ------
