@@ -418,8 +418,7 @@ Weaknesses
    * - Demapper
      - An engine result is taken only when the output unit and the demapper are both ready, and
        Es/N0 reports from the two engines can leave in another order than their results. The
-       output page does not say so, this change of flow control had no design review, and the
-       combined estimate's queue and conversion unit have not been synthesized.
+       output page does not say so, and this change of flow control had no design review.
    * - Pool
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
