@@ -339,8 +339,8 @@ Weaknesses
        (``unit_symdp:latency``) against the plan's estimate of about 530, because its last two
        periods are read after its last samples (Performance in :doc:`units/symdp`).
    * - Datapath
-     - Three new paths hold more than one add in a stage and have not been synthesized: the
-       reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
+     - Three paths hold more than one add in a stage, and they meet the clock only in the
+       synthesis of the whole design at commit 8225b9c, before placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
        the symbol generator's choice of one of 16 stored timing steps into an add and the offset
        clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
        five-stage pipeline that is covered by simulation only, and every testbench burst gains
