@@ -223,6 +223,14 @@ module pbd_demap_walk
 
 `ifndef SYNTHESIS
   logic outstanding_r;
+  logic [STORE_READ_LATENCY-1:0] reads_r;
+
+  // Follow the reads through the store's latency, cleared by the reset as the store's own stages
+  // are, so that a reset during a walk leaves no read owed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reads_r <= '0;
+    else reads_r <= STORE_READ_LATENCY'({reads_r, o_store_read_valid});
+  end
   logic [PASS_W-1:0] bank_pass_r[NUM_ENGINES][2];
   logic bank_filled_r[NUM_ENGINES][2];
 
@@ -284,9 +292,8 @@ module pbd_demap_walk
   ));
 
   a_store_answers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_valid == $past(
-      o_store_read_valid, STORE_READ_LATENCY
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_store_valid == reads_r[STORE_READ_LATENCY-1]);
 
   // The demapper takes an engine's next result only after the walk, so the walked bank holds the
   // result's pass and stays untouched until the last read
