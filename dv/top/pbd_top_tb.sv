@@ -204,11 +204,7 @@ module pbd_top_tb;
   end
 
   // Hold the assertions off until the reset has reached the design
-  pbd_tb_assert_hold #(
-      .EDGES(2)
-  ) u_assert_hold (
-      .i_clk(clk)
-  );
+  pbd_tb_assert_hold #(.EDGES(2)) u_assert_hold (.i_clk(clk));
 
   // Generate clock
   initial begin
@@ -992,6 +988,15 @@ module pbd_top_tb;
     if (values.size() == 0) fail({"no statistics named in ", path});
   endtask
 
+  // Load the next part of a case and wait for its first sample count
+  task automatic start_part(string dir, string earlier);
+    case_dir = dir;
+    config_values.load(case_file("config.txt"));
+    if (sample_count >= config_values.get("counter_start"))
+      fail({earlier, " took longer than the case allows"});
+    while (sample_count < config_values.get("counter_start")) @(posedge clk);
+  endtask
+
   // Run the case again after a reset, now with its debug program, and compare the two runs
   task automatic replay_stopped(string root, string name);
     bit [31:0] stopped_statistics[string];
@@ -1000,11 +1005,7 @@ module pbd_top_tb;
     $display("[%0d] unstopped run done with %0d reports and %0d payloads, resetting", cycle,
              unstopped.kept_reports.size(), unstopped.kept_payloads.size());
     reset_in_traffic(int'(config_values.get("reset_length")));
-    case_dir = {root, "/", name, "/stopped"};
-    config_values.load(case_file("config.txt"));
-    if (sample_count >= config_values.get("counter_start"))
-      fail("the unstopped run and the reset took longer than the case allows");
-    while (sample_count < config_values.get("counter_start")) @(posedge clk);
+    start_part({root, "/", name, "/stopped"}, "the unstopped run and the reset");
     $display("[%0d] stopped run starts", cycle);
     run_case();
     scoreboard.check_replayed();
@@ -1101,8 +1102,8 @@ module pbd_top_tb;
         wait_in_flight(reset_at);
         reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
       end else if (config_values.get("reset_on_read") != 0) begin
-        wait_for_read(reset_at, config_values.get("reset_on_read"),
-                      config_values.get("reset_on_read_data") != 0);
+        wait_for_read(reset_at, config_values.get("reset_on_read"), config_values.get(
+                      "reset_on_read_data") != 0);
         reset_in_traffic(int'(config_values.get("reset_length")), 1'b1);
       end else begin
         while (cycle < reset_at) @(posedge clk);
@@ -1121,11 +1122,7 @@ module pbd_top_tb;
     // Second part after ENABLE is cleared and set again, without a reset
     if (config_values.get("reenable") != 0) begin
       disable_until_idle();
-      case_dir = {root, "/", name, "/after_enable"};
-      config_values.load(case_file("config.txt"));
-      if (sample_count >= config_values.get("counter_start"))
-        fail("disable and idle took longer than the case allows");
-      while (sample_count < config_values.get("counter_start")) @(posedge clk);
+      start_part({root, "/", name, "/after_enable"}, "disable and idle");
       $display("[%0d] enabling again", cycle);
       run_case();
     end
