@@ -154,9 +154,11 @@ in the same way. The rule above meets both. APB sets no requirement on PREADY du
 The AXI, AXI4-Stream and APB links take the same reset as the instance, as AMBA requires of
 an interface reset. To reset one instance while the interconnect keeps running, you first
 clear ``CTRL.ENABLE`` and wait for ``STATUS.IDLE``. Idle means that no descriptor, burst, AXI
-transaction or payload packet is in flight. After a report write error, clearing the enable
-bit lets the bursts in flight finish, discards and counts their reports, and releases their
-contexts, so idle is still reached.
+transaction or payload packet is in flight. While a carrier is enabled or has a rate change
+pending, a sample in the ingest also keeps IDLE low, so IDLE can stay low for as long as the
+channelizer streams. After a report write error, clearing the enable bit lets the bursts in
+flight finish, discards and counts their reports, and releases their contexts, so idle is
+still reached.
 
 Port registers
 --------------

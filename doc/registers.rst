@@ -123,7 +123,9 @@ Control and status
    * - 0
      - IDLE
      - RO
-     - Every unit is idle: no descriptor, burst, AXI transaction or payload packet is in flight.
+     - Every unit is idle: no descriptor, burst, AXI transaction or payload packet is in flight,
+       and no sample is in the ingest while a carrier is enabled or has a rate change pending
+       (Reset in the interface specification).
    * - 1
      - DESC_READ_ERROR
      - W1C

@@ -723,12 +723,17 @@ Every report carries the coarse estimator's frequency offset (cycles per symbol 
 and timing offset (1/256 sample, detected minus nominal start), both measured on the UW
 alone. The datapath starts each burst at that timing and corrects it with the Gardner loop
 from the second data period on. The table gives the errors of the estimator model
-(``coarse_model.py``, with the bias table that the RTL uses) for a 128-symbol UW, frequency
+(``coarse_model.py``, with the bias table that the RTL uses) for one 128-symbol UW, frequency
 uniform within ±2.5% of the symbol rate and timing uniform over ±64 samples, with the lag
 found by the detector model (``acquisition_study.py``, 2,000 bursts at -3 dB and 1,000 at the
 other levels). The unit tests of :doc:`units/detect` hold the RTL to that model. The residual timing error is that of the first data
 period in the datapath model, for the acquisition run and the two ``make loss`` formats with
 the Gardner gain at its reset value of 16 (``timing_study.py``, 400 bursts, or 160 at 2.6 dB).
+The two report columns hold for the UW that ``acquisition_study.py`` draws with its default
+seed, the 256-bit ``UW_SYMBOLS`` entry
+0x00cfcb18_e0b4bd10_9b0dfa54_16209811_5874b321_8bb4ac3f_24ae2c34_fb2b88c7 with ``UW_LENGTH``
+128, and the residual column draws a new UW for every burst. Other UWs of the same length can
+spread more.
 
 .. list-table:: Report and residual timing errors, root mean square and 99th percentile of the absolute error
    :header-rows: 1
