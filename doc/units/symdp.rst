@@ -458,6 +458,9 @@ later. A chunk that starts earlier and runs into the last period reads period ``
 the look-ahead block of period *L*, and restarts at the first symbol of period *L* within the
 same chunk, unless the burst was aborted before that. Tracking releases the held period
 ``L - 1`` and period *L* at that block, so the refinement reads period *L* behind its writes.
+The periods that a look-ahead block releases are marked as released when the block's job is
+built, which keeps period ``L - 1`` held even when a one-symbol block is taken in the cycle
+after its last symbol.
 
 Tracking measures a look-ahead block, takes it into the fit and drops the block's symbols.
 They go neither into the symbol buffer nor into the Gardner sums. A block that the fit has
@@ -1529,6 +1532,13 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        cycles, nothing may pass while they are closed (300 cycles), and the symbols after the
        continue must equal those of the same burst without stops, bit for bit. At least three
        stops are required, one of them closing behind a look-ahead block that ends a chunk.
+   * - ``resume_stop``, ``resume_stop_back2``, ``resume_stop_pitch1_long``
+     - A burst with a one-symbol pilot block after every data symbol (``throughput_pitch1``,
+       and ``noise_balance`` for the last test) is read in one chunk, then read again with both
+       stop gates stopped at element granularity 0, 2 or 1 symbols before the closing block of
+       the period before the last and continued 200 cycles later. Tracking must take the
+       look-ahead block of the last period in the cycle after that closing block at least
+       once, and the second run must match the first bit for bit.
    * - ``throughput``, ``throughput_pitch32``, ``throughput_pitch1``,
        ``latency``, ``eight_ends``, ``eight_worst``
      - The figures in the performance table.

@@ -355,7 +355,6 @@ module pbd_track
       pilot_count_r        <= '0;
       index_r              <= '0;
       first_job_r          <= 1'b1;
-      prereleased_r        <= 1'b0;
     end else if (take) begin
       if (keep) begin
         symbol_r <= symbol_r + 1'b1;
@@ -379,9 +378,6 @@ module pbd_track
       end
       if (segment_last) begin
         segment_r <= segment_r + 1'b1;
-      end
-      if (ahead_first || ahead_resume) begin
-        prereleased_r <= 1'b1;
       end
     end
     if (take && is_last) begin
@@ -621,16 +617,24 @@ module pbd_track
     end
   end
 
+  // Mark the later periods released when the look-ahead job is built. Marking them when the
+  // block is taken would also catch the job of the period before, which is still in the two
+  // job stages when a one-symbol block follows it directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
+      held_r        <= '0;
+      prereleased_r <= 1'b0;
     end else if (state_r == INPUT_LOAD) begin
-      held_r <= '0;
+      held_r        <= '0;
+      prereleased_r <= 1'b0;
     end else if (last_d_r[1]) begin
       if (lookahead_d_r[1] || is_uw_d_r[1] || own_last_d_r[1] || prereleased_r) begin
         held_r <= '0;
       end else begin
         held_r <= own_segment;
+      end
+      if (ahead_first_d_r[1] || ahead_resume_d_r[1]) begin
+        prereleased_r <= 1'b1;
       end
     end
   end

@@ -380,25 +380,25 @@ module pbd_symdp_tb;
     job_ahead_due[j]     = 0;
     job_ahead_first[j]   = 0;
     job_chunk_ends[j].delete();
-    job_tr_count[j]         = 0;
-    job_chunks[j]           = 0;
-    job_aborted[j]          = 0;
-    job_outcomes[j]         = 0;
-    job_release_all[j]      = 0;
-    job_llr_aborts[j]       = 0;
-    job_word_limit[j]       = 0;
-    job_chunks_open[j]      = 0;
-    job_in_chunk[j]         = 0;
-    job_last_sample_time[j] = -1;
+    job_tr_count[j]          = 0;
+    job_chunks[j]            = 0;
+    job_aborted[j]           = 0;
+    job_outcomes[j]          = 0;
+    job_release_all[j]       = 0;
+    job_llr_aborts[j]        = 0;
+    job_word_limit[j]        = 0;
+    job_chunks_open[j]       = 0;
+    job_in_chunk[j]          = 0;
+    job_last_sample_time[j]  = -1;
     job_exact_sample_time[j] = -1;
-    job_dispatch_fill[j] = -1;
-    job_done_time[j]        = -1;
-    job_max_error[j]        = 0;
-    job_radial_sum[j]       = 0.0;
-    job_radial_power[j]     = 0.0;
-    job_quadrature_sum[j]   = 0.0;
-    job_quadrature_power[j] = 0.0;
-    job_data_count[j]       = 0;
+    job_dispatch_fill[j]     = -1;
+    job_done_time[j]         = -1;
+    job_max_error[j]         = 0;
+    job_radial_sum[j]        = 0.0;
+    job_radial_power[j]      = 0.0;
+    job_quadrature_sum[j]    = 0.0;
+    job_quadrature_power[j]  = 0.0;
+    job_data_count[j]        = 0;
   endtask
 
   // Load the stimulus
@@ -407,7 +407,7 @@ module pbd_symdp_tb;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/symdp/cases";
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
     sample_fill = $test$plusargs("sample_fill");
-    exact_need = $test$plusargs("exact_need");
+    exact_need  = $test$plusargs("exact_need");
     if (!$value$plusargs("fill_scale=%d", fill_scale)) fill_scale = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
@@ -540,6 +540,12 @@ module pbd_symdp_tb;
         // One pool word of four samples every four cycles is the whole input rate
         if (!$value$plusargs("burst=%d", single_burst)) single_burst = 14;
         add_job(single_burst, 1, 20, 4, 0, -1);
+      end
+      "resume_stop": begin
+        // The stopped run must match the first run, which no stop touches
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 4;
+        add_job(single_burst, 1, 20, 0, 0, -1);
+        add_job(single_burst, 6, 10, 0, 1, 0);
       end
       "gate_stop": begin
         add_job(6, 1, 20, 0, 0, -1);
@@ -719,8 +725,9 @@ module pbd_symdp_tb;
             job_last_sample_time[j] = cycle;
           end
           // The model gives the last sample that the last symbol uses at its own timing offset
-          if (job_exact_sample_time[j] < 0
-              && job_fill_samples[j] > int'(field(job_burst[j], F_EXACT_NEED))) begin
+          if (job_exact_sample_time[j] < 0 && job_fill_samples[j] > int'(field(
+                  job_burst[j], F_EXACT_NEED
+              ))) begin
             job_exact_sample_time[j] = cycle;
           end
           job_fill_next[j] = cycle + (sample_fill ?
@@ -1269,6 +1276,19 @@ module pbd_symdp_tb;
     end
   end
 
+  // In the second run, stop both symbol gates at element granularity a few symbols before the
+  // closing block of the period before the last and continue after a hold. The datapath fills up
+  // behind the gate, so that the look-ahead block of the last period reaches tracking right
+  // behind that closing block.
+  localparam int RESUME_HOLD_CYCLES = 200;
+  int resume_back;
+  int resume_state;
+  int resume_wait;
+  int resume_symbols;
+  int resume_stops;
+  int resume_close_blocks;
+  longint last_block_take;
+
   // Stop both symbol gates at transaction granularity whenever the datapath offers the first
   // symbol of a look-ahead block of the second burst, and continue once both gates are closed
   localparam int GATE_STOP_LIMIT = 4000;
@@ -1284,7 +1304,44 @@ module pbd_symdp_tb;
     gate_stop     <= 1'b0;
     gate_continue <= 1'b0;
     if (!rst_n) begin
-      gate_state <= 0;
+      gate_state     <= 0;
+      resume_state   <= 0;
+      resume_symbols <= 0;
+    end else if (test_name == "resume_stop") begin
+      case (resume_state)
+        0: begin
+          if (dp_valid && dp_ready && dp_beat.kind != SYM_AHEAD
+              && job_phase[ctx_job[dp_beat.ctx]] == 1) begin
+            int b, stop_at;
+            b = job_burst[ctx_job[dp_beat.ctx]];
+            stop_at = block_first(b, int'(field(b, F_BLOCKS)) - 1) + int'(field(b, F_PILOTS)) - 1 -
+                resume_back;
+            resume_symbols <= resume_symbols + 1;
+            if (resume_symbols == stop_at - 1) begin
+              gate_stop    <= 1'b1;
+              resume_wait  <= 0;
+              resume_state <= 1;
+              resume_stops++;
+              $display("cycle %0d: gates stopped ahead of symbol %0d of ctx %0d", cycle, stop_at,
+                       dp_beat.ctx);
+            end
+          end
+        end
+        1: begin
+          resume_wait <= resume_wait + 1;
+          if (resume_wait >= RESUME_HOLD_CYCLES) begin
+            if (!gate_dp_closed) begin
+              $display("ERROR: the datapath gate is still open %0d cycles after the stop",
+                       resume_wait);
+              errors++;
+            end
+            $display("cycle %0d: gates continued", cycle);
+            gate_continue <= 1'b1;
+            resume_state  <= 2;
+          end
+        end
+        default: ;
+      endcase
     end else if (test_name == "gate_stop") begin
       if (dp_valid && dp_ready) begin
         last_passed_ahead_end = dp_beat.kind == SYM_AHEAD && dp_beat.chunk_last;
@@ -1339,6 +1396,17 @@ module pbd_symdp_tb;
     end
   end
 
+  // Count the look-ahead blocks inside a chunk that tracking takes in the cycle after the last
+  // symbol of the period before
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_block_take = -2;
+    end else if (u_track.take) begin
+      if (u_track.ahead_resume && last_block_take == cycle - 1) resume_close_blocks++;
+      if (u_track.is_last) last_block_take = cycle;
+    end
+  end
+
   // Check that nothing leaves or is accepted from the cycle after a reset edge
   bit reset_edge = 1'b0;
 
@@ -1383,6 +1451,9 @@ module pbd_symdp_tb;
     gate_stops_at_ahead_end = 0;
     gate_worst_wait = 0;
     last_passed_ahead_end = 0;
+    resume_stops = 0;
+    resume_close_blocks = 0;
+    if (!$value$plusargs("resume_back=%d", resume_back)) resume_back = 0;
     gate_granularity = (test_name == "gate_stop") ? GRAN_TRANSACTION : GRAN_ELEMENT;
     dispatches = 0;
     through_blocks = 0;
@@ -1590,6 +1661,16 @@ module pbd_symdp_tb;
       end
     end
 
+    if (test_name == "resume_stop") begin
+      $display(
+          "measure: %0d gate stops, %0d look-ahead blocks inside a chunk taken right behind the period before",
+          resume_stops, resume_close_blocks);
+      if (resume_stops != 1 || resume_close_blocks < 1) begin
+        $display("ERROR: expected one stop and a look-ahead block right behind the period before");
+        errors++;
+      end
+    end
+
     // At the full input rate the datapath must take at least the input's 0.5 symbols a cycle,
     // so it may be busy for at most two cycles a symbol
     if (test_name == "full_rate") begin
@@ -1683,15 +1764,20 @@ module pbd_symdp_tb;
       bound = int'(field(b, F_START)) + 2 * (int'(field(b, F_TOTAL)) - 1) + 12;
       expected = exact;
       periods = (int'(field(b, F_DATA)) + int'(field(b, F_PITCH)) - 1) / int'(field(b, F_PITCH));
-      if (test_name == "first_chunk" && periods == 2
-          && int'(field(b, F_PITCH)) + int'(field(b, F_PILOTS)) >= 30) begin
+      if (test_name == "first_chunk" && periods == 2 && int'(field(
+              b, F_PITCH
+          )) + int'(field(
+              b, F_PILOTS
+          )) >= 30) begin
         step_bound = bound - 1 + ((int'(field(b, F_FRACTION)) * 256 + 32767) >> 16);
         if (step_bound > expected) expected = step_bound;
       end
-      $display("last chunk dispatched at a fill of %0d samples, exact need %0d, expected %0d, fixed bound %0d",
-               job_dispatch_fill[0], exact, expected, bound);
+      $display(
+          "last chunk dispatched at a fill of %0d samples, exact need %0d, expected %0d, fixed bound %0d",
+          job_dispatch_fill[0], exact, expected, bound);
       if (expected >= bound) begin
-        $display("ERROR: the burst's last symbol needs the fixed bound, so the case misses the exact need");
+        $display(
+            "ERROR: the burst's last symbol needs the fixed bound, so the case misses the exact need");
         errors++;
       end
       if (job_dispatch_fill[0] != expected) begin
