@@ -338,6 +338,7 @@ package pbd_pkg;
   // Hard decisions of one buffer column from an engine's final pass, toward the demapper
   typedef struct packed {
     logic [PASS_W-1:0] pass;
+    logic [ZC_W-1:0] zc;
     logic [COLUMN_W-1:0] column;
     logic [LANES-1:0] bits;
   } decoded_column_t;

@@ -59,8 +59,12 @@ module pbd_demap_walk
   raterec_context_t rows;
   /* verilator lint_on UNUSEDSIGNAL */
   logic load;
-  logic fetch;
   logic ready;
+  logic [5:0] segments;
+  logic segment_valid;
+  logic segment_ready;
+  logic [QM_MAX-1:0][31:0] segment_bits;
+  logic decoded_idle;
   logic step;
   logic flush;
   logic [QM_MAX-1:0] even_bits;
@@ -97,28 +101,39 @@ module pbd_demap_walk
   end
 
   pbd_demap_decoded u_decoded (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_column_valid(i_column_valid),
-      .i_column      (i_column),
-      .i_engine      (request_r.engine),
-      .i_bank        (request_r.pass[0]),
-      .i_load        (load),
-      .i_qm          (rows.qm),
-      .i_shape       (rows.shape),
-      .i_positions   (rows.row),
-      .i_fetch       (fetch),
-      .o_ready       (ready),
-      .i_step        (step),
-      .o_even_bits   (even_bits),
-      .o_odd_bits    (odd_bits)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_column_valid (i_column_valid),
+      .i_column       (i_column),
+      .i_load         (load),
+      .i_engine       (request_r.engine),
+      .i_bank         (request_r.pass[0]),
+      .i_qm           (rows.qm),
+      .i_shape        (rows.shape),
+      .i_positions    (rows.row),
+      .i_segments     (segments),
+      .o_segment_valid(segment_valid),
+      .i_segment_ready(segment_ready),
+      .o_segment_bits (segment_bits),
+      .o_idle         (decoded_idle)
   );
+
+  // Take the pairs of each segment in turn
+  assign segments = 6'((length + LENGTH_W'(31)) >> 5);
+  assign ready = segment_valid;
+  assign segment_ready = step && (pair_r[3:0] == 4'hf || last_pair);
+
+  always_comb begin
+    for (int row = 0; row < QM_MAX; row++) begin
+      even_bits[row] = segment_bits[row][{pair_r[3:0], 1'b0}];
+      odd_bits[row]  = segment_bits[row][{pair_r[3:0], 1'b1}];
+    end
+  end
 
   // Walk every burst whose row positions are known and that has symbols
   // A ctx whose positions were sent while the unit was in reset gives no fit.
   assign skip = !known_r[CONTEXT_W'(i_request.ctx)] || (i_request.data_count == '0);
   assign load = (state_r == WALK_LOAD);
-  assign fetch = (state_r == WALK_RUN);
   assign step = (state_r == WALK_RUN) && ready;
   assign flush = (state_r == WALK_FLUSH);
   assign odd_index = LENGTH_W'({pair_r, 1'b1});
@@ -281,6 +296,9 @@ module pbd_demap_walk
   a_ready_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_request_ready |-> state_r == WALK_IDLE);
+
+  a_decoded_idle_at_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> decoded_idle);
 
   a_rows_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -374,6 +374,7 @@ module pbd_ldpc
 
   always_ff @(posedge i_clk) begin
     column_r.pass <= pass_r;
+    column_r.zc   <= job_r.zc;
     if (decoded_beat) begin
       column_r.column <= decoder_hard_column - COLUMN_W'(2);
       column_r.bits   <= decoder_hard_bits;

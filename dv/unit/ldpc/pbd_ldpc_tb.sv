@@ -355,6 +355,11 @@ module pbd_ldpc_tb #(
                      active_job, column.column, column.pass, expected_decoded, expected_pass);
             errors <= errors + 1;
           end
+          if (int'(column.zc) != jobs[active_job].zc) begin
+            $display("ERROR: job %0d decoded column %0d carries Zc %0d, expected %0d", active_job,
+                     column.column, column.zc, jobs[active_job].zc);
+            errors <= errors + 1;
+          end
           if (expected_decoded < LLR_COLUMNS
               && column.bits != decoded_memory[active_job*LLR_COLUMNS+expected_decoded]) begin
             $display("ERROR: job %0d decoded column %0d differs from the model in %0d bits",
