@@ -29,7 +29,7 @@ module pbd_demap_decoded
   localparam int WORD_W = LANES;
   localparam int WORDS = LLR_COLUMNS;
   localparam int ADDRESS_W = $clog2(WORDS);
-  localparam int FLAT_W = 14;
+  localparam int FLAT_W = $clog2(WORDS * WORD_W);
   localparam int BIT_W = $clog2(WORD_W);
   localparam int LENGTH_W = $clog2(WORD_W + 1);
   localparam int ROW_BITS = 512;
@@ -96,7 +96,7 @@ module pbd_demap_decoded
   logic [ADDRESS_W-1:0] point_word_r[POINTS];
   flat_t point_base_r[POINTS];
   flat_t buffer_end_r;
-  place_t parity_place_r;
+  place_t parity_place;
   place_t first_place[QM_MAX];
 
   // Row fetch
@@ -323,7 +323,7 @@ module pbd_demap_decoded
   end
 
   // Flat positions are ready from load stage 3, words and bases from stage 4
-  assign parity_place_r = '{
+  assign parity_place = '{
           flat: point_flat_r[PARITY_POINT],
           word: point_word_r[PARITY_POINT],
           base: point_base_r[PARITY_POINT]
@@ -350,7 +350,7 @@ module pbd_demap_decoded
         shape_r.has_filler,
         point_flat_r[FILLER_POINT],
         buffer_end_r,
-        parity_place_r
+        parity_place
       );
     end
   end

@@ -110,14 +110,18 @@ class Passes:
 
 
 def schedule(rng, count):
-    """Engine and bank of each walk, changing either between neighbours."""
+    """Engine and bank of each walk. A walk on the bank of the walk before it must wait for its
+    pass until that walk has ended, so its last column comes right before its load."""
     places = [(int(rng.integers(0, 2)), int(rng.integers(0, 2)))]
     while len(places) < count:
         engine, bank = places[-1]
-        if rng.random() < 0.5:
+        choice = rng.random()
+        if choice < 0.4:
             places.append((1 - engine, int(rng.integers(0, 2))))
-        else:
+        elif choice < 0.75:
             places.append((engine, 1 - bank))
+        else:
+            places.append((engine, bank))
     return places
 
 

@@ -83,6 +83,8 @@ module pbd_demap_decoded_tb;
   int worst_walk = -1;
   int worst_over = -1;
   int segments_checked = 0;
+  int late_loads = 0;
+  int busy_walks = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -244,6 +246,10 @@ module pbd_demap_decoded_tb;
   task automatic reset_pulse();
     repeat (reset_after) @(negedge clk);
     $display("resetting at cycle %0d", cycle);
+    if (idle) begin
+      errors++;
+      $display("ERROR: the walk had ended before the reset");
+    end
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -289,12 +295,16 @@ module pbd_demap_decoded_tb;
       int load_cycle;
       int cycles;
       bit next_now;
-      if (!written[index]) send_pass(index);
+      if (!written[index]) begin
+        send_pass(index);
+        late_loads++;
+      end
       load_cycle = cycle;
       start_walk(index);
       next_now = (index + 1 < walk_count) && !written[index+1]
           && (walks[index+1].engine != walks[index].engine
           || walks[index+1].pass_number[0] != walks[index].pass_number[0]);
+      if (next_now) busy_walks++;
       cycles = -1;
       fork
         take_walk(index, load_cycle, cycles);
@@ -364,9 +374,11 @@ module pbd_demap_decoded_tb;
       $display("most cycles over the segments %0d (walk %0d), bound %0d", worst_over, worst_walk,
                WALK_OVERHEAD);
     end
-    if (segments_checked == 0) begin
+    $display("%0d walks loaded in the cycle after their last column, %0d with both engines writing",
+             late_loads, busy_walks);
+    if (segments_checked == 0 || late_loads == 0 || busy_walks == 0) begin
       errors++;
-      $display("ERROR: no segment was checked");
+      $display("ERROR: a walk kind of the case was never run");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

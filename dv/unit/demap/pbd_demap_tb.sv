@@ -101,6 +101,7 @@ module pbd_demap_tb;
   int data_symbols[NUM_CONTEXTS];
   modulation_e burst_modulation[NUM_CONTEXTS];
   int burst_rate[NUM_CONTEXTS];
+  int burst_zc[NUM_CONTEXTS];
   int spread_symbols[int][$];
   real spread_kappa[int][$];
   int waited_cycles = 0;
@@ -412,7 +413,7 @@ module pbd_demap_tb;
 
   // Send the decoded columns of one engine pass, one a cycle
   task automatic send_columns(input int fd, input int engine, input int pass_number,
-                              input int count);
+                              input int count, input int zc);
     string command;
     int column_index;
     logic [LANES-1:0] bits;
@@ -423,6 +424,7 @@ module pbd_demap_tb;
       end
       column_valid[engine]  = 1'b1;
       column[engine].pass   = PASS_W'(pass_number);
+      column[engine].zc     = ZC_W'(zc);
       column[engine].column = COLUMN_W'(column_index);
       column[engine].bits   = bits;
       @(negedge clk);
@@ -523,6 +525,7 @@ module pbd_demap_tb;
         start.rows.buffer = llrbuf_t'(start_fields[1]);
         start.rows.qm = 3'(start_fields[2]);
         start.rows.shape.zc = ZC_W'(start_fields[3]);
+        burst_zc[start_fields[0]] = start_fields[3];
         start.rows.shape.has_filler = start_fields[4][0];
         start.rows.shape.filler_column = COLUMN_W'(start_fields[5]);
         start.rows.shape.filler_lane = ZC_W'(start_fields[6]);
@@ -561,7 +564,7 @@ module pbd_demap_tb;
           wait_cycles++;
         end
         repeat (decode_delay) @(negedge clk);
-        send_columns(fd, engine, fields[4], columns);
+        send_columns(fd, engine, fields[4], columns, burst_zc[fields[0]]);
         burst_drained[fields[0]] = 1'b0;
         spread_symbols[fields[0]].push_back(data_symbols[fields[0]]);
         spread_kappa[fields[0]].push_back(
