@@ -35,6 +35,7 @@ module pbd_demap_decoded
   localparam int ROW_BITS = 512;
   localparam int FILL_W = $clog2(ROW_BITS + 1);
   localparam int READ_LATENCY = 2;
+  localparam int TAG_STAGES = READ_LATENCY + 1;
   localparam int LOAD_STAGES = 5;
   localparam int POINTS = QM_MAX + 2;
   localparam int FILLER_POINT = QM_MAX;
@@ -113,8 +114,10 @@ module pbd_demap_decoded
   logic [QM_MAX-1:0] subscribe;
   logic read;
   logic [ADDRESS_W-1:0] read_word;
-  logic [READ_LATENCY-1:0] tag_valid_r[QM_MAX];
-  tag_t tag_r[QM_MAX][READ_LATENCY];
+  logic read_r;
+  logic [ADDRESS_W-1:0] read_word_r;
+  logic [TAG_STAGES-1:0] tag_valid_r[QM_MAX];
+  tag_t tag_r[QM_MAX][TAG_STAGES];
   word_t read_data;
 
   // Row bits
@@ -241,7 +244,7 @@ module pbd_demap_decoded
       assign pack_write = write_now[engine] && (column_r[engine].pass[0] == 1'(bank));
       assign flush_write = flush_valid_r[engine] && (flush_bank_r[engine] == 1'(bank));
       assign bank_write[engine][bank] = i_rst_n && (pack_write || flush_write);
-      assign bank_read = read && (engine_r == ENGINE_W'(engine)) && (bank_r == 1'(bank));
+      assign bank_read = read_r && (engine_r == ENGINE_W'(engine)) && (bank_r == 1'(bank));
 
       pbd_ram_1r1w #(
           .DEPTH       (WORDS),
@@ -253,7 +256,7 @@ module pbd_demap_decoded
           .i_write_address(flush_write ? flush_word_r[engine] : write_word[engine]),
           .i_write_data   (flush_write ? flush_bits_r[engine] : write_bits[engine]),
           .i_read         (bank_read),
-          .i_read_address (read_word),
+          .i_read_address (read_word_r),
           .o_read_data    (bank_data[engine][bank])
       );
     end
@@ -410,13 +413,26 @@ module pbd_demap_decoded
     end
   end
 
+  // Register the read ahead of the bank address pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_load) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_word_r <= read_word;
+  end
+
   // Follow every read with the offset and length of each row's chunk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_load) begin
       for (int row = 0; row < QM_MAX; row++) tag_valid_r[row] <= '0;
     end else begin
       for (int row = 0; row < QM_MAX; row++) begin
-        tag_valid_r[row] <= {tag_valid_r[row][READ_LATENCY-2:0], subscribe[row]};
+        tag_valid_r[row] <= {tag_valid_r[row][TAG_STAGES-2:0], subscribe[row]};
       end
     end
   end
@@ -427,7 +443,7 @@ module pbd_demap_decoded
           offset: BIT_W'(place_r[row].flat - place_r[row].base),
           length: length_r[row]
       };
-      for (int stage = 1; stage < READ_LATENCY; stage++) tag_r[row][stage] <= tag_r[row][stage-1];
+      for (int stage = 1; stage < TAG_STAGES; stage++) tag_r[row][stage] <= tag_r[row][stage-1];
     end
   end
 
@@ -439,7 +455,7 @@ module pbd_demap_decoded
       for (int row = 0; row < QM_MAX; row++) piece_valid_r[row] <= 1'b0;
     end else begin
       for (int row = 0; row < QM_MAX; row++) begin
-        piece_valid_r[row] <= tag_valid_r[row][READ_LATENCY-1];
+        piece_valid_r[row] <= tag_valid_r[row][TAG_STAGES-1];
       end
     end
   end
@@ -447,7 +463,7 @@ module pbd_demap_decoded
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < QM_MAX; row++) begin
       tag_t tag;
-      tag = tag_r[row][READ_LATENCY-1];
+      tag = tag_r[row][TAG_STAGES-1];
       piece_length_r[row] <= tag.length;
       piece_r[row] <= (read_data >> tag.offset) & ~({WORD_W{1'b1}} << tag.length);
     end
