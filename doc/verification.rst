@@ -299,6 +299,10 @@ Bench                    Tests  What it covers
                                 spread bound (:doc:`units/demap`)
 ``dv/unit/raterec``      11     Rate recovery against py3gpp's rate matcher, row starts at setup,
                                 buffer ownership, aborts (:doc:`units/demap`)
+``dv/unit/decoded``      9      The decoded-bit banks of the walk, segment by segment against the
+                                row walk of the demapper model, at every lifting size with and
+                                without fillers, with backpressure, passes written during a walk,
+                                resets in mid-walk and the walk's cycles (:doc:`units/demap`)
 ``dv/unit/ldpc``         13     One engine against its fixed-point model, timing at Zc 192
                                 (:doc:`units/ldpc`)
 ``dv/unit/ldpc_slots``   4      The engine with two state slots
