@@ -236,6 +236,8 @@ module pbd_demap_decoded
   end
 
   // Keep one bank for each engine and pass parity
+  // Both ports are gated with the reset, because the registers that drive them hold random
+  // values until its first edge, and the wrapper checks every enabled address.
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic pack_write;
@@ -244,7 +246,8 @@ module pbd_demap_decoded
       assign pack_write = write_now[engine] && (column_r[engine].pass[0] == 1'(bank));
       assign flush_write = flush_valid_r[engine] && (flush_bank_r[engine] == 1'(bank));
       assign bank_write[engine][bank] = i_rst_n && (pack_write || flush_write);
-      assign bank_read = read_r && (engine_r == ENGINE_W'(engine)) && (bank_r == 1'(bank));
+      assign bank_read = i_rst_n && read_r && (engine_r == ENGINE_W'(engine))
+          && (bank_r == 1'(bank));
 
       pbd_ram_1r1w #(
           .DEPTH       (WORDS),

@@ -1,8 +1,4 @@
-"""Walks over decoded banks with the expected segment bits of every row.
-
-The rows are stepped by the row walk of the demapper model, and every walk is checked against
-the bit selection and interleaver of the reference model before it is written out.
-"""
+"""Decoded-bank walks and their expected segment bits."""
 
 import sys
 from pathlib import Path
@@ -66,6 +62,7 @@ def make_walk(rng, zc, qm, segments, mode, engine, pass_number):
     positions = np.array(walk.positions(symbols))
     bits = buffer[positions]
 
+    # Check the row walk against the bit selection and interleaver of the reference model
     codeword = buffer.copy()
     codeword[filler_start:filler_start + filler] = -1
     checked = min(data_symbols, symbols)

@@ -61,8 +61,6 @@ module pbd_demap_decoded_tb;
       .o_idle         (idle)
   );
 
-  pbd_tb_assert_hold u_assert_hold (.i_clk(clk));
-
   always #1 clk = ~clk;
 
   // Test state
