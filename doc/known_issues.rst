@@ -285,7 +285,8 @@ Weaknesses
      - The bound of ``S + 17`` cycles from the load to the last segment of a walk over the decoded
        banks (``pbd_demap_decoded``, ``S`` segments, ready held high) is measured, not proven.
        ``unit_decoded:walk_cycles`` asserts it for every lifting size at Qm 4 with four filler
-       kinds and one set of row starts each, and reached 17 at commit 67be5f6. Ten cycles are
+       kinds and one set of row starts each, and reached 17 at commit 0608807
+       (``scripts/run_tests.sh --only dv/unit/decoded``). Ten cycles are
        set-up and read latency. The rest comes mostly from the start, where a row whose first
        positions end at a word end, the filler start or the buffer end needs two or three reads.
        At the smallest lifting sizes the chunks of one read can average less than the 128 bits
