@@ -36,7 +36,8 @@ module pbd_demap_decoded
   localparam int FILL_W = $clog2(ROW_BITS + 1);
   localparam int READ_LATENCY = 2;
   localparam int TAG_STAGES = READ_LATENCY + 1;
-  localparam int LOAD_STAGES = 5;
+  localparam int LOAD_STAGES = 4;
+  localparam int HALF_W = ZC_W / 2;
   localparam int POINTS = QM_MAX + 2;
   localparam int FILLER_POINT = QM_MAX;
   localparam int PARITY_POINT = QM_MAX + 1;
@@ -89,10 +90,11 @@ module pbd_demap_decoded
   buffer_shape_t shape_r;
   row_position_t position_r[QM_MAX];
   logic [COUNT_W-1:0] segments_r;
-  logic signed [15:0] product[POINTS];
   logic [COLUMN_W-1:0] point_column[POINTS];
   logic [ZC_W-1:0] point_lane[POINTS];
-  logic [ZC_W-1:0] lane_r[POINTS][2];
+  logic [COLUMN_W+HALF_W-1:0] low_r[POINTS];
+  logic [COLUMN_W+ZC_W-HALF_W-1:0] high_r[POINTS];
+  logic [ZC_W-1:0] lane_r[POINTS];
   flat_t point_flat_r[POINTS];
   logic [ADDRESS_W-1:0] point_word_r[POINTS];
   flat_t point_base_r[POINTS];
@@ -297,16 +299,20 @@ module pbd_demap_decoded
     point_lane[PARITY_POINT]   = '0;
   end
 
-  for (genvar point = 0; point < POINTS; point++) begin : g_point
-    pbd_demap_multiply #(
-        .A_W(COLUMN_W + 1),
-        .B_W(ZC_W + 1)
-    ) u_multiply (
-        .i_clk    (i_clk),
-        .i_a      (signed'({1'b0, point_column[point]})),
-        .i_b      (signed'({1'b0, shape_r.zc})),
-        .o_product(product[point])
-    );
+  // Multiply each column by the two halves of Zc, then add the halves and the lane
+  always_ff @(posedge i_clk) begin
+    for (int point = 0; point < POINTS; point++) begin
+      low_r[point]  <= point_column[point] * shape_r.zc[HALF_W-1:0];
+      high_r[point] <= point_column[point] * shape_r.zc[ZC_W-1:HALF_W];
+      lane_r[point] <= point_lane[point];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int point = 0; point < POINTS; point++) begin
+      point_flat_r[point] <= (flat_t'(high_r[point]) << HALF_W) + flat_t'(low_r[point])
+          + flat_t'(lane_r[point]);
+    end
   end
 
   // Divide by the word width as (p >> 6) * 171 >> 9, exact below 32,768
@@ -314,9 +320,6 @@ module pbd_demap_decoded
     for (int point = 0; point < POINTS; point++) begin
       logic [FLAT_W-7:0] high;
       logic [FLAT_W+2:0] scaled;
-      lane_r[point][0] <= point_lane[point];
-      lane_r[point][1] <= lane_r[point][0];
-      point_flat_r[point] <= flat_t'(product[point]) + flat_t'(lane_r[point][1]);
       high = point_flat_r[point][FLAT_W-1:6];
       scaled = ((FLAT_W + 3)'(high) << 7) + ((FLAT_W + 3)'(high) << 5)
           + ((FLAT_W + 3)'(high) << 3) + ((FLAT_W + 3)'(high) << 1) + (FLAT_W + 3)'(high);
@@ -328,7 +331,7 @@ module pbd_demap_decoded
         + (flat_t'(shape_r.zc) << 1);
   end
 
-  // Flat positions are ready from load stage 3, words and bases from stage 4
+  // Flat positions are ready from load stage 2, words and bases from stage 3
   assign parity_place = '{
           flat: point_flat_r[PARITY_POINT],
           word: point_word_r[PARITY_POINT],

@@ -9,7 +9,7 @@ module pbd_demap_decoded_tb;
   localparam int COUNT_W = $clog2(SEGMENT_N) + 1;
   localparam int MAX_WALKS = 256;
   localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int WALK_OVERHEAD = 17;
+  localparam int WALK_OVERHEAD = 16;
 
   typedef logic [QM_MAX-1:0][SEGMENT_N-1:0] segment_t;
 
