@@ -282,17 +282,17 @@ Weaknesses
    * - Area
      - Weakness
    * - Demapper
-     - The bound of ``S + 17`` cycles from the load to the last segment of a walk over the decoded
+     - The bound of ``S + 16`` cycles from the load to the last segment of a walk over the decoded
        banks (``pbd_demap_decoded``, ``S`` segments, ready held high) is measured, not proven.
        ``unit_decoded:walk_cycles`` asserts it for every lifting size at Qm 4 with four filler
-       kinds and one set of row starts each, and reached 17 at commit 0608807
-       (``scripts/run_tests.sh --only dv/unit/decoded``). Ten cycles are
-       set-up and read latency. The rest comes mostly from the start, where a row whose first
-       positions end at a word end, the filler start or the buffer end needs two or three reads.
-       At the smallest lifting sizes the chunks of one read can average less than the 128 bits
-       that four rows take a cycle (92 bits for ``A = 24`` at Zc 8), so a walk of more than 32
-       segments could fall behind one segment a cycle. Up to 32 segments the row buffers and the
-       reads shared by rows hide it.
+       kinds and one set of row starts each, and reached 16 at commit 4895a3e
+       (``scripts/run_tests.sh --only dv/unit/decoded``). Nine cycles are set-up and read
+       latency. The rest comes mostly from the start, where a row whose first positions end at a
+       word end, the filler start or the buffer end needs two or three reads. At the smallest
+       lifting sizes the chunks of one read can average less than the 128 bits that four rows
+       take a cycle (92 bits for ``A = 24`` at Zc 8), so a walk of more than 32 segments could
+       fall behind one segment a cycle. Up to 32 segments the row buffers and the reads shared by
+       rows hide it.
    * - Pool
      - The wait for a free page inside a burst is never reached by the tests or the free-list
        proof (Filling a burst in :doc:`units/ingest`).
