@@ -130,14 +130,12 @@ module pbd_demap
   logic final_idle;
   esn0_sums_t esn0_sums;
 
-  logic [2:0] burst_rate_k_r[CONTEXTS];
   ctx_t lookup_ctx;
   logic store_read_valid;
   ctx_t store_read_ctx;
-  logic [STORE_INDEX_W-2:0] store_read_pair;
+  logic [SEGMENT_INDEX_W-1:0] store_read_segment;
   logic store_valid;
-  stored_symbol_t store_even;
-  stored_symbol_t store_odd;
+  stored_segment_t store_symbols;
   logic walk_valid;
   logic walk_ready;
   walk_request_t walk_request;
@@ -154,7 +152,6 @@ module pbd_demap
       burst_uw_length_r[i_burst.ctx]  <= i_burst.uw_length;
       burst_uw_index_r[i_burst.ctx]   <= i_burst.uw_index;
       burst_rate_index_r[i_burst.ctx] <= i_burst.rate_index;
-      burst_rate_k_r[i_burst.ctx]     <= i_burst.rate_k;
     end
   end
 
@@ -604,34 +601,32 @@ module pbd_demap
       .i_write_symbol(pipe_symbol.symbol),
       .i_read_valid  (store_read_valid),
       .i_read_ctx    (store_read_ctx),
-      .i_read_pair   (store_read_pair),
+      .i_read_segment(store_read_segment),
       .o_read_valid  (store_valid),
-      .o_read_even   (store_even),
-      .o_read_odd    (store_odd)
+      .o_read_symbols(store_symbols)
   );
 
   pbd_demap_walk #(
       .CONTEXTS(CONTEXTS)
   ) u_walk (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_start_valid     (i_start_valid),
-      .i_start           (i_start),
-      .i_column_valid    (i_column_valid),
-      .i_column          (i_column),
-      .i_request_valid   (walk_valid),
-      .o_request_ready   (walk_ready),
-      .i_request         (walk_request),
-      .o_store_read_valid(store_read_valid),
-      .o_store_read_ctx  (store_read_ctx),
-      .o_store_read_pair (store_read_pair),
-      .i_store_valid     (store_valid),
-      .i_store_even      (store_even),
-      .i_store_odd       (store_odd),
-      .o_result_valid    (fit_valid),
-      .i_result_ready    (fit_ready),
-      .o_result          (fit),
-      .o_idle            (walk_idle)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start_valid       (i_start_valid),
+      .i_start             (i_start),
+      .i_column_valid      (i_column_valid),
+      .i_column            (i_column),
+      .i_request_valid     (walk_valid),
+      .o_request_ready     (walk_ready),
+      .i_request           (walk_request),
+      .o_store_read_valid  (store_read_valid),
+      .o_store_read_ctx    (store_read_ctx),
+      .o_store_read_segment(store_read_segment),
+      .i_store_valid       (store_valid),
+      .i_store_symbols     (store_symbols),
+      .o_result_valid      (fit_valid),
+      .i_result_ready      (fit_ready),
+      .o_result            (fit),
+      .o_idle              (walk_idle)
   );
 
   pbd_demap_final #(
@@ -646,7 +641,6 @@ module pbd_demap
       .o_decoded_ready(o_decoded_ready),
       .i_decoded      (i_decoded),
       .o_lookup_ctx   (lookup_ctx),
-      .i_lookup_rate_k(burst_rate_k_r[lookup_ctx]),
       .i_lookup_labels(i_apsk_labels[burst_rate_index_r[lookup_ctx]]),
       .o_walk_valid   (walk_valid),
       .i_walk_ready   (walk_ready),

@@ -16,7 +16,6 @@ module pbd_demap_final
     output logic                   o_decoded_ready[NUM_ENGINES],
     input  engine_result_t         i_decoded      [NUM_ENGINES],
     output ctx_t                   o_lookup_ctx,
-    input  logic            [ 2:0] i_lookup_rate_k,
     input  logic            [63:0] i_lookup_labels,
     output logic                   o_walk_valid,
     input  logic                   i_walk_ready,
@@ -105,10 +104,12 @@ module pbd_demap_final
   logic [ENGINE_W-1:0] walk_engine_r;
   logic [PASS_W-1:0] walk_pass_r;
   logic [63:0] walk_labels_r;
-  logic walk_rate_r;
   logic walk_start;
   walk_request_t walk_request;
   logic walk_queue_room;
+  logic walk_queued;
+  walk_request_t walk_queue_head;
+  logic walk_direct;
   /* verilator lint_off UNUSEDSIGNAL */
   // At most one walk per engine is queued, so the count is not needed
   logic [1:0] walk_queue_count;
@@ -373,7 +374,7 @@ module pbd_demap_final
     end
   end
 
-  // Note the engine, pass, labels and rate of the launched result for its walk
+  // Note the engine, pass and labels of the launched result for its walk
   assign o_lookup_ctx = launch_ctx;
 
   always_ff @(posedge i_clk) begin
@@ -381,13 +382,11 @@ module pbd_demap_final
       walk_engine_r <= launch_engine;
       walk_pass_r   <= held_r[launch_engine].pass;
       walk_labels_r <= i_lookup_labels;
-      walk_rate_r   <= (i_lookup_rate_k <= 3'(FIT_SLOWEST_RATE));
     end
   end
 
-  // Walk every converged burst of 64 data symbols or more except at the slowest rate
-  assign walk_start = step_r[0] && converged_r && walk_rate_r
-      && (record.data_count >= DATA_COUNT_W'(FIT_MINIMUM));
+  // Walk every converged burst
+  assign walk_start = step_r[0] && converged_r;
 
   // Hold an engine's next result from the launch of a converged result to the end of its walk
   always_ff @(posedge i_clk) begin
@@ -397,8 +396,6 @@ module pbd_demap_final
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if (launch && (32'(launch_engine) == engine) && held_r[engine].converged) begin
           walk_hold_r[engine] <= 1'b1;
-        end else if (step_r[0] && !walk_start && (32'(walk_engine_r) == engine)) begin
-          walk_hold_r[engine] <= 1'b0;
         end else if (i_fit_valid && o_fit_ready && (32'(running_engine_r) == engine)) begin
           walk_hold_r[engine] <= 1'b0;
         end
@@ -407,6 +404,7 @@ module pbd_demap_final
   end
 
   // Queue the walks in the order of their results, at most one per engine
+  // A request that finds the queue empty and the walk idle goes to the walk in the same cycle.
   always_comb begin
     walk_request.ctx = record.ctx;
     walk_request.engine = walk_engine_r;
@@ -423,14 +421,18 @@ module pbd_demap_final
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
-      .i_valid(walk_start),
+      .i_valid(walk_start && !walk_direct),
       .o_ready(walk_queue_room),
       .i_data (walk_request),
-      .o_valid(o_walk_valid),
+      .o_valid(walk_queued),
       .i_ready(i_walk_ready),
-      .o_data (o_walk),
+      .o_data (walk_queue_head),
       .o_count(walk_queue_count)
   );
+
+  assign walk_direct = walk_start && !walk_queued && i_walk_ready;
+  assign o_walk_valid = walk_queued || walk_start;
+  assign o_walk = walk_queued ? walk_queue_head : walk_request;
 
   always_ff @(posedge i_clk) begin
     if (o_walk_valid && i_walk_ready) running_engine_r <= o_walk.engine;

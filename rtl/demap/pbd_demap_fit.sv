@@ -4,34 +4,34 @@ module pbd_demap_fit
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_clear,
-    input  modulation_e                        i_modulation,
-    input  logic           [             63:0] i_labels,
-    input  logic                               i_pair_valid,
-    input  logic                               i_odd_valid,
-    input  logic                               i_flush,
-    input  logic           [       QM_MAX-1:0] i_even_bits,
-    input  logic           [       QM_MAX-1:0] i_odd_bits,
-    input  logic           [FIT_SEGMENT_W-2:0] i_pair_offset,
-    input  logic                               i_store_valid,
-    input  stored_symbol_t                     i_store_even,
-    input  stored_symbol_t                     i_store_odd,
-    output logic                               o_done,
-    output logic                               o_enough,
-    output refit_t                             o_ratio
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_clear,
+    input  modulation_e                       i_modulation,
+    input  logic            [           63:0] i_labels,
+    input  logic                              i_segment_valid,
+    input  segment_bits_t                     i_segment_bits,
+    input  stored_segment_t                   i_segment_symbols,
+    input  logic            [FIT_SEGMENT_W:0] i_segment_count,
+    input  logic                              i_segment_last,
+    output logic                              o_done,
+    output logic                              o_enough,
+    output refit_t                            o_ratio
 );
 
-  localparam int HALVES = 2;
   localparam int GROUPS = 2;
+  localparam int QUADS = FIT_SEGMENT / 4;
+  localparam int PAIRS = QUADS / 4;
   localparam int PRODUCT_W = STORE_SYMBOL_W + POINT_W;
   // A stored symbol's correlation with a point stays below 255 (11585 + 11585) < 2^23
   localparam int TERM_W = 24;
-  localparam int PAIR_TERM_W = TERM_W + 1;
+  localparam int QUAD_W = TERM_W + 2;
+  localparam int PAIR_W = QUAD_W + 2;
   localparam int SQUARE_W = 2 * STORE_SYMBOL_W;
   localparam int SYMBOL_POWER_W = SQUARE_W + 1;
-  localparam int PAIR_POWER_W = SYMBOL_POWER_W + 1;
+  localparam int QUAD_POWER_W = SYMBOL_POWER_W + 2;
+  localparam int PAIR_POWER_W = QUAD_POWER_W + 2;
+  localparam int SEGMENT_POWER_W = PAIR_POWER_W + 1;
   localparam int SUM_W = TERM_W + FIT_SEGMENT_W;
   localparam int COUNT_W = FIT_SEGMENT_W + 1;
   localparam int ROUND_SHIFT = 8;
@@ -49,11 +49,15 @@ module pbd_demap_fit
   localparam int FIT_PRODUCT_W = FITS_W + 1 + POWER_SUM_W + 1;
   localparam int TOTAL_PRODUCT_W = SYMBOLS_W + 1 + POWER_SUM_W + 1;
   localparam int DIFFERENCE_W = SIGNAL_PRODUCT_W + 1;
-  localparam int RATIO_STEPS = 8;
-  localparam int ANSWER = STORE_READ_LATENCY;
-  localparam int TAKEN = ANSWER + 1;
+  localparam int RATIO_STEPS = 6;
+
+  // Segment stages, counted in cycles after the segment was taken
+  localparam int TAKEN = 1;
   localparam int TERMS = TAKEN + 3;
-  localparam int SUM = TERMS + 1;
+  localparam int SUM = TERMS + 3;
+  localparam int ENERGY = SUM + 3;
+  localparam int TERM = ENERGY + 3;
+  localparam int STAGES = TERM;
 
   typedef logic signed [POINT_W-1:0] coefficient_t;
 
@@ -69,61 +73,55 @@ module pbd_demap_fit
     coefficient_t s;
   } point_t;
 
-  // Pair stages
-  logic [SUM-1:0] valid_r;
-  logic [SUM-1:0] close_r;
-  logic [SUM-1:0] final_r;
-  logic [ANSWER-1:0] odd_r;
-  logic [QM_MAX-1:0] bits_r[HALVES];
-  point_t point[HALVES];
-  logic group[HALVES];
-  point_t point_r[HALVES][2:TAKEN];
-  logic group_r[HALVES][2:TERMS];
-  logic counted_r[HALVES][TAKEN:TERMS];
-  stored_symbol_t symbol_r[HALVES];
+  // Segment flags
+  logic [STAGES:1] valid_r;
+  logic [STAGES:1] last_r;
+
+  // Symbol lanes
+  point_t point[FIT_SEGMENT];
+  logic group[FIT_SEGMENT];
+  point_t point_r[FIT_SEGMENT];
+  stored_symbol_t symbol_r[FIT_SEGMENT];
+  logic [GROUPS-1:0] member_r[FIT_SEGMENT][TAKEN:TERMS];
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit only repeats the sign, because no product of a point reaches 2^20
-  logic signed [PRODUCT_W-1:0] product_ic[HALVES];
-  logic signed [PRODUCT_W-1:0] product_qs[HALVES];
-  logic signed [PRODUCT_W-1:0] product_qc[HALVES];
-  logic signed [PRODUCT_W-1:0] product_is[HALVES];
+  logic signed [PRODUCT_W-1:0] product_ic[FIT_SEGMENT];
+  logic signed [PRODUCT_W-1:0] product_qs[FIT_SEGMENT];
+  logic signed [PRODUCT_W-1:0] product_qc[FIT_SEGMENT];
+  logic signed [PRODUCT_W-1:0] product_is[FIT_SEGMENT];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [SQUARE_W-1:0] square_i[HALVES];
-  logic signed [SQUARE_W-1:0] square_q[HALVES];
-  logic signed [TERM_W-1:0] real_term_r[HALVES];
-  logic signed [TERM_W-1:0] imag_term_r[HALVES];
-  logic [SYMBOL_POWER_W-1:0] power_term_r[HALVES];
-  logic signed [PAIR_TERM_W-1:0] real_pair_r[GROUPS];
-  logic signed [PAIR_TERM_W-1:0] imag_pair_r[GROUPS];
-  logic [1:0] count_pair_r[GROUPS];
-  logic [PAIR_POWER_W-1:0] power_pair_r;
-  logic [1:0] symbols_pair_r;
+  logic signed [SQUARE_W-1:0] square_i[FIT_SEGMENT];
+  logic signed [SQUARE_W-1:0] square_q[FIT_SEGMENT];
+  logic signed [TERM_W-1:0] real_term_r[FIT_SEGMENT];
+  logic signed [TERM_W-1:0] imag_term_r[FIT_SEGMENT];
+  logic [SYMBOL_POWER_W-1:0] power_term_r[FIT_SEGMENT];
 
-  // Segment sums
-  logic signed [SUM_W-1:0] real_sum_r[GROUPS];
-  logic signed [SUM_W-1:0] imag_sum_r[GROUPS];
-  logic [COUNT_W-1:0] count_r[GROUPS];
-  logic signed [SUM_W-1:0] closed_real_r[GROUPS];
-  logic signed [SUM_W-1:0] closed_imag_r[GROUPS];
-  logic [COUNT_W-1:0] closed_count_r[GROUPS];
-  logic [1:0] closing_r;
-  logic [1:0] closing_final_r;
+  // Adder trees
+  logic signed [QUAD_W-1:0] real_quad_r[GROUPS][QUADS];
+  logic signed [QUAD_W-1:0] imag_quad_r[GROUPS][QUADS];
+  logic [2:0] count_quad_r[GROUPS][QUADS];
+  logic [QUAD_POWER_W-1:0] power_quad_r[QUADS];
+  logic signed [PAIR_W-1:0] real_pair_r[GROUPS][PAIRS];
+  logic signed [PAIR_W-1:0] imag_pair_r[GROUPS][PAIRS];
+  logic [4:0] count_pair_r[GROUPS][PAIRS];
+  logic [PAIR_POWER_W-1:0] power_pair_r[PAIRS];
+  logic [COUNT_W-1:0] count_sum_r[GROUPS];
+  logic [SEGMENT_POWER_W-1:0] power_sum_r;
 
-  // Fitted energy of a group
-  logic [6:0] fit_valid_r;
-  logic [6:0] fit_final_r;
-  logic signed [ROUNDED_W-1:0] rounded_real_r;
-  logic signed [ROUNDED_W-1:0] rounded_imag_r;
-  logic [COUNT_W-1:0] fit_count_r[3];
+  // Fitted energy of each group
+  logic signed [ROUNDED_W-1:0] rounded_real_r[GROUPS];
+  logic signed [ROUNDED_W-1:0] rounded_imag_r[GROUPS];
+  logic [COUNT_W-1:0] fit_count_r[GROUPS][SUM+1:ENERGY-1];
   /* verilator lint_off UNUSEDSIGNAL */
   // A square has no sign
-  logic signed [ROUNDED_SQUARE_W-1:0] square_real;
-  logic signed [ROUNDED_SQUARE_W-1:0] square_imag;
+  logic signed [ROUNDED_SQUARE_W-1:0] square_real[GROUPS];
+  logic signed [ROUNDED_SQUARE_W-1:0] square_imag[GROUPS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ENERGY_W-1:0] energy_r;
-  logic [INVERSE_W-1:0] inverse_r;
-  logic signed [SCALED_W-1:0] scaled;
-  logic [FITTED_W-1:0] term_r;
+  logic [ENERGY_W-1:0] energy_r[GROUPS];
+  logic [INVERSE_W-1:0] inverse_r[GROUPS];
+  logic fitted_group_r[GROUPS][ENERGY:TERM];
+  logic signed [SCALED_W-1:0] scaled[GROUPS];
+  logic [FITTED_W-1:0] term_r[GROUPS];
 
   // Burst sums
   logic [POWER_SUM_W-1:0] power_r;
@@ -133,16 +131,11 @@ module pbd_demap_fit
 
   // Ratio
   logic [RATIO_STEPS-1:0] ratio_step_r;
-  logic [SYMBOLS_W-1:0] symbols_operand_r;
-  logic [FITS_W-1:0] fits_operand_r;
-  logic [SYMBOLS_W-1:0] remaining_operand_r;
-  logic [FITTED_W-1:0] fitted_operand_r;
-  logic [POWER_SUM_W-1:0] power_operand_r;
+  logic [SYMBOLS_W-1:0] remaining;
   logic signed [SIGNAL_PRODUCT_W-1:0] signal_product;
   logic signed [FIT_PRODUCT_W-1:0] fit_product;
   logic signed [TOTAL_PRODUCT_W-1:0] total_product;
-  logic signed [DIFFERENCE_W-1:0] difference_r;
-  logic [TOTAL_PRODUCT_W-1:0] total_r;
+  logic signed [DIFFERENCE_W-1:0] difference;
   logic [DIFFERENCE_W-1:0] signal_kept_r;
   logic [TOTAL_PRODUCT_W-1:0] total_kept_r;
   logic [5:0] msb_signal_r;
@@ -231,78 +224,71 @@ module pbd_demap_fit
     return MANTISSA_W'(value << (6'(MANTISSA_W - 1) - msb));
   endfunction
 
-  // Pass the pair flags down the pipeline
-  // Bit k - 1 of each flag register holds the pair k cycles after its step. The store answers at
-  // ANSWER, the symbols meet their points in the multipliers at TAKEN, their terms are summed by
-  // group at TERMS and the segment sums take the pair at SUM. A flush entry carries no symbol and
-  // closes the open segment.
+  // Pass the segment flags down the pipeline
+  // Bit k of each flag register holds the segment taken k cycles before. The symbols meet their
+  // points at TAKEN, the lane terms are ready at TERMS, the rounded gains at SUM and the fit
+  // terms at TERM, which the burst sums take.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      final_r <= '0;
+      last_r  <= '0;
     end else begin
-      valid_r <= {valid_r[SUM-2:0], i_pair_valid || i_flush};
-      final_r <= {final_r[SUM-2:0], i_flush};
+      valid_r <= {valid_r[STAGES-1:1], i_segment_valid};
+      last_r  <= {last_r[STAGES-1:1], i_segment_valid && i_segment_last};
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    close_r <= {close_r[SUM-2:0], i_flush || (i_pair_offset == '1)};
-    odd_r <= ANSWER'({odd_r, i_odd_valid && !i_flush});
-    bits_r[0] <= i_even_bits;
-    bits_r[1] <= i_odd_bits;
-  end
-
-  // Map the decoded bits of both symbols to their sent points and groups
+  // Map the decoded bits of every lane to its sent point and group
   always_comb begin
-    for (int half = 0; half < HALVES; half++) begin
+    for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
       logic [APSK_BITS-1:0] label;
       logic [APSK_BITS-1:0] value;
-      value = {bits_r[half][0], bits_r[half][1], bits_r[half][2], bits_r[half][3]};
+      value = {
+        i_segment_bits[0][lane],
+        i_segment_bits[1][lane],
+        i_segment_bits[2][lane],
+        i_segment_bits[3][lane]
+      };
       label = i_labels[4*value+:4];
-      group[half] = 1'b0;
+      group[lane] = 1'b0;
       case (i_modulation)
-        MOD_8PSK: point[half] = psk8_point(value[3:1]);
+        MOD_8PSK: point[lane] = psk8_point(value[3:1]);
         MOD_16APSK: begin
-          point[half] = apsk_point(label);
-          group[half] = (label >= 4'd4);
+          point[lane] = apsk_point(label);
+          group[lane] = (label >= 4'd4);
         end
         default: begin
-          point[half].c = bits_r[half][0] ? -COS_45 : COS_45;
-          point[half].s = bits_r[half][1] ? -COS_45 : COS_45;
+          point[lane].c = i_segment_bits[0][lane] ? -COS_45 : COS_45;
+          point[lane].s = i_segment_bits[1][lane] ? -COS_45 : COS_45;
         end
       endcase
     end
   end
 
-  // Take the stored pair, without the odd symbol past the end of the walk
+  // Take the stored segment, without the lanes past the end of the walk
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < HALVES; half++) begin
+    for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
       logic counted;
-      counted = valid_r[ANSWER-1] && !final_r[ANSWER-1] && (half == 0 || odd_r[ANSWER-1]);
-      point_r[half][2] <= point[half];
-      for (int stage = 3; stage <= TAKEN; stage++) point_r[half][stage] <= point_r[half][stage-1];
-      group_r[half][2] <= group[half];
-      for (int stage = 3; stage <= TERMS; stage++) group_r[half][stage] <= group_r[half][stage-1];
-      counted_r[half][TAKEN] <= counted;
+      counted = i_segment_valid && (COUNT_W'(lane) < i_segment_count);
+      point_r[lane] <= point[lane];
+      symbol_r[lane] <= counted ? i_segment_symbols[lane] : '0;
+      member_r[lane][TAKEN] <= {counted && group[lane], counted && !group[lane]};
       for (int stage = TAKEN + 1; stage <= TERMS; stage++) begin
-        counted_r[half][stage] <= counted_r[half][stage-1];
+        member_r[lane][stage] <= member_r[lane][stage-1];
       end
     end
-    symbol_r[0] <= (valid_r[ANSWER-1] && !final_r[ANSWER-1]) ? i_store_even : '0;
-    symbol_r[1] <= (valid_r[ANSWER-1] && !final_r[ANSWER-1] && odd_r[ANSWER-1]) ? i_store_odd : '0;
   end
 
   // Multiply by the conjugate of the point and square the components
-  for (genvar half = 0; half < HALVES; half++) begin : g_half
+  for (genvar lane = 0; lane < FIT_SEGMENT; lane++) begin : g_lane
     pbd_demap_multiply #(
         .A_W(STORE_SYMBOL_W),
         .B_W(POINT_W)
     ) u_product_ic (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].i),
-        .i_b      (point_r[half][TAKEN].c),
-        .o_product(product_ic[half])
+        .i_a      (symbol_r[lane].i),
+        .i_b      (point_r[lane].c),
+        .o_product(product_ic[lane])
     );
 
     pbd_demap_multiply #(
@@ -310,9 +296,9 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qs (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].q),
-        .i_b      (point_r[half][TAKEN].s),
-        .o_product(product_qs[half])
+        .i_a      (symbol_r[lane].q),
+        .i_b      (point_r[lane].s),
+        .o_product(product_qs[lane])
     );
 
     pbd_demap_multiply #(
@@ -320,9 +306,9 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qc (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].q),
-        .i_b      (point_r[half][TAKEN].c),
-        .o_product(product_qc[half])
+        .i_a      (symbol_r[lane].q),
+        .i_b      (point_r[lane].c),
+        .o_product(product_qc[lane])
     );
 
     pbd_demap_multiply #(
@@ -330,9 +316,9 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_is (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].i),
-        .i_b      (point_r[half][TAKEN].s),
-        .o_product(product_is[half])
+        .i_a      (symbol_r[lane].i),
+        .i_b      (point_r[lane].s),
+        .o_product(product_is[lane])
     );
 
     pbd_demap_multiply #(
@@ -340,9 +326,9 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_i (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].i),
-        .i_b      (symbol_r[half].i),
-        .o_product(square_i[half])
+        .i_a      (symbol_r[lane].i),
+        .i_b      (symbol_r[lane].i),
+        .o_product(square_i[lane])
     );
 
     pbd_demap_multiply #(
@@ -350,177 +336,176 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_q (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[half].q),
-        .i_b      (symbol_r[half].q),
-        .o_product(square_q[half])
+        .i_a      (symbol_r[lane].q),
+        .i_b      (symbol_r[lane].q),
+        .o_product(square_q[lane])
     );
   end
 
-  // Add the products of each symbol
+  // Add the products of each lane
   always_ff @(posedge i_clk) begin
-    for (int half = 0; half < HALVES; half++) begin
-      real_term_r[half] <= TERM_W'(product_ic[half]) + TERM_W'(product_qs[half]);
-      imag_term_r[half] <= TERM_W'(product_qc[half]) - TERM_W'(product_is[half]);
-      power_term_r[half] <= SYMBOL_POWER_W'(unsigned'(square_i[half]))
-          + SYMBOL_POWER_W'(unsigned'(square_q[half]));
+    for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
+      real_term_r[lane] <= TERM_W'(product_ic[lane]) + TERM_W'(product_qs[lane]);
+      imag_term_r[lane] <= TERM_W'(product_qc[lane]) - TERM_W'(product_is[lane]);
+      power_term_r[lane] <= SYMBOL_POWER_W'(unsigned'(square_i[lane]))
+          + SYMBOL_POWER_W'(unsigned'(square_q[lane]));
     end
   end
 
-  // Sum the pair's terms by group
+  // Sum the lanes by group, four to one in each stage
+  // A lane outside the walk holds a zero symbol, so only the counts and the group split need
+  // its flags.
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
-      logic [1:0] member;
-      for (int half = 0; half < HALVES; half++) begin
-        member[half] = counted_r[half][TERMS] && (group_r[half][TERMS] == 1'(index));
+      for (int quad = 0; quad < QUADS; quad++) begin
+        logic signed [QUAD_W-1:0] real_sum;
+        logic signed [QUAD_W-1:0] imag_sum;
+        logic [2:0] count;
+        real_sum = '0;
+        imag_sum = '0;
+        count = '0;
+        for (int lane = 4 * quad; lane < 4 * quad + 4; lane++) begin
+          if (member_r[lane][TERMS][index]) begin
+            real_sum = real_sum + QUAD_W'(real_term_r[lane]);
+            imag_sum = imag_sum + QUAD_W'(imag_term_r[lane]);
+            count = count + 3'd1;
+          end
+        end
+        real_quad_r[index][quad]  <= real_sum;
+        imag_quad_r[index][quad]  <= imag_sum;
+        count_quad_r[index][quad] <= count;
       end
-      real_pair_r[index] <= (member[0] ? PAIR_TERM_W'(real_term_r[0]) : '0)
-          + (member[1] ? PAIR_TERM_W'(real_term_r[1]) : '0);
-      imag_pair_r[index] <= (member[0] ? PAIR_TERM_W'(imag_term_r[0]) : '0)
-          + (member[1] ? PAIR_TERM_W'(imag_term_r[1]) : '0);
-      count_pair_r[index] <= 2'(member[0]) + 2'(member[1]);
     end
-    power_pair_r   <= PAIR_POWER_W'(power_term_r[0]) + PAIR_POWER_W'(power_term_r[1]);
-    symbols_pair_r <= 2'(counted_r[0][TERMS]) + 2'(counted_r[1][TERMS]);
+    for (int quad = 0; quad < QUADS; quad++) begin
+      power_quad_r[quad] <= QUAD_POWER_W'(power_term_r[4*quad])
+          + QUAD_POWER_W'(power_term_r[4*quad+1]) + QUAD_POWER_W'(power_term_r[4*quad+2])
+          + QUAD_POWER_W'(power_term_r[4*quad+3]);
+    end
   end
 
-  // Accumulate the segment of each group and close it after its last pair
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
-      logic signed [SUM_W-1:0] real_sum;
-      logic signed [SUM_W-1:0] imag_sum;
-      logic [COUNT_W-1:0] count;
-      real_sum = real_sum_r[index] + SUM_W'(real_pair_r[index]);
-      imag_sum = imag_sum_r[index] + SUM_W'(imag_pair_r[index]);
-      count = count_r[index] + COUNT_W'(count_pair_r[index]);
-      if (i_clear || (valid_r[SUM-1] && close_r[SUM-1])) begin
-        real_sum_r[index] <= '0;
-        imag_sum_r[index] <= '0;
-        count_r[index] <= '0;
-      end else if (valid_r[SUM-1]) begin
-        real_sum_r[index] <= real_sum;
-        imag_sum_r[index] <= imag_sum;
-        count_r[index] <= count;
-      end
-      if (valid_r[SUM-1] && close_r[SUM-1]) begin
-        closed_real_r[index]  <= real_sum;
-        closed_imag_r[index]  <= imag_sum;
-        closed_count_r[index] <= count;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        real_pair_r[index][pair] <= PAIR_W'(real_quad_r[index][4*pair])
+            + PAIR_W'(real_quad_r[index][4*pair+1]) + PAIR_W'(real_quad_r[index][4*pair+2])
+            + PAIR_W'(real_quad_r[index][4*pair+3]);
+        imag_pair_r[index][pair] <= PAIR_W'(imag_quad_r[index][4*pair])
+            + PAIR_W'(imag_quad_r[index][4*pair+1]) + PAIR_W'(imag_quad_r[index][4*pair+2])
+            + PAIR_W'(imag_quad_r[index][4*pair+3]);
+        count_pair_r[index][pair] <= 5'(count_quad_r[index][4*pair])
+            + 5'(count_quad_r[index][4*pair+1]) + 5'(count_quad_r[index][4*pair+2])
+            + 5'(count_quad_r[index][4*pair+3]);
       end
     end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      power_pair_r[pair] <= PAIR_POWER_W'(power_quad_r[4*pair])
+          + PAIR_POWER_W'(power_quad_r[4*pair+1]) + PAIR_POWER_W'(power_quad_r[4*pair+2])
+          + PAIR_POWER_W'(power_quad_r[4*pair+3]);
+    end
+  end
+
+  // Close the segment and round the gain of each group
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < GROUPS; index++) begin
+      rounded_real_r[index] <= ROUNDED_W'((SUM_W'(real_pair_r[index][0])
+          + SUM_W'(real_pair_r[index][1]) + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      rounded_imag_r[index] <= ROUNDED_W'((SUM_W'(imag_pair_r[index][0])
+          + SUM_W'(imag_pair_r[index][1]) + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      count_sum_r[index] <= COUNT_W'(count_pair_r[index][0]) + COUNT_W'(count_pair_r[index][1]);
+      fit_count_r[index][SUM+1] <= count_sum_r[index];
+      for (int stage = SUM + 2; stage < ENERGY; stage++) begin
+        fit_count_r[index][stage] <= fit_count_r[index][stage-1];
+      end
+    end
+    power_sum_r <= SEGMENT_POWER_W'(power_pair_r[0]) + SEGMENT_POWER_W'(power_pair_r[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_clear) begin
       power_r   <= '0;
       symbols_r <= '0;
-    end else if (valid_r[SUM-1]) begin
-      power_r   <= power_r + POWER_SUM_W'(power_pair_r);
-      symbols_r <= symbols_r + SYMBOLS_W'(symbols_pair_r);
+    end else if (valid_r[SUM]) begin
+      power_r   <= power_r + POWER_SUM_W'(power_sum_r);
+      symbols_r <= symbols_r + SYMBOLS_W'(count_sum_r[0]) + SYMBOLS_W'(count_sum_r[1]);
     end
   end
 
-  // Fit the two groups of a closed segment in consecutive cycles
-  // Segments close at most every other cycle, because the flush entry follows the last symbol
-  // after a gap, so the closed sums stay put until both groups are taken.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      closing_r <= '0;
-      closing_final_r <= '0;
-    end else begin
-      closing_r <= {closing_r[0], valid_r[SUM-1] && close_r[SUM-1]};
-      closing_final_r <= {closing_final_r[0], valid_r[SUM-1] && final_r[SUM-1]};
+  // Fit one gain to each group of the segment
+  for (genvar index = 0; index < GROUPS; index++) begin : g_group
+    pbd_demap_multiply #(
+        .A_W(ROUNDED_W),
+        .B_W(ROUNDED_W)
+    ) u_square_real (
+        .i_clk    (i_clk),
+        .i_a      (rounded_real_r[index]),
+        .i_b      (rounded_real_r[index]),
+        .o_product(square_real[index])
+    );
+
+    pbd_demap_multiply #(
+        .A_W(ROUNDED_W),
+        .B_W(ROUNDED_W)
+    ) u_square_imag (
+        .i_clk    (i_clk),
+        .i_a      (rounded_imag_r[index]),
+        .i_b      (rounded_imag_r[index]),
+        .o_product(square_imag[index])
+    );
+
+    always_ff @(posedge i_clk) begin
+      energy_r[index] <= ENERGY_W'(unsigned'(square_real[index]))
+          + ENERGY_W'(unsigned'(square_imag[index]));
+      inverse_r[index] <= fit_inverse(fit_count_r[index][ENERGY-1]);
+      fitted_group_r[index][ENERGY] <= (fit_count_r[index][ENERGY-1] != '0);
+      for (int stage = ENERGY + 1; stage <= TERM; stage++) begin
+        fitted_group_r[index][stage] <= fitted_group_r[index][stage-1];
+      end
+      term_r[index] <= FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
+          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
     end
+
+    pbd_demap_multiply #(
+        .A_W(ENERGY_W + 1),
+        .B_W(INVERSE_W + 1)
+    ) u_scaled (
+        .i_clk    (i_clk),
+        .i_a      ({1'b0, energy_r[index]}),
+        .i_b      ({1'b0, inverse_r[index]}),
+        .o_product(scaled[index])
+    );
   end
 
-  always_ff @(posedge i_clk) begin
-    logic second;
-    logic signed [SUM_W-1:0] real_sum;
-    logic signed [SUM_W-1:0] imag_sum;
-    second   = !closing_r[0];
-    real_sum = closed_real_r[second];
-    imag_sum = closed_imag_r[second];
-    rounded_real_r <= ROUNDED_W'((real_sum + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
-    rounded_imag_r <= ROUNDED_W'((imag_sum + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
-    fit_count_r[0] <= closed_count_r[second];
-    fit_count_r[1] <= fit_count_r[0];
-    fit_count_r[2] <= fit_count_r[1];
-    energy_r <= ENERGY_W'(unsigned'(square_real)) + ENERGY_W'(unsigned'(square_imag));
-    inverse_r <= fit_inverse(fit_count_r[2]);
-    term_r <= FITTED_W'(unsigned'(scaled) >> SCALE_SHIFT) + FITTED_W'(scaled[SCALE_SHIFT-1]);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fit_valid_r <= '0;
-      fit_final_r <= '0;
-    end else begin
-      fit_valid_r <= {fit_valid_r[5:0], closing_r != '0 && closed_count_r[!closing_r[0]] != '0};
-      fit_final_r <= {fit_final_r[5:0], closing_r[1] && closing_final_r[1]};
-    end
-  end
-
-  pbd_demap_multiply #(
-      .A_W(ROUNDED_W),
-      .B_W(ROUNDED_W)
-  ) u_square_real (
-      .i_clk    (i_clk),
-      .i_a      (rounded_real_r),
-      .i_b      (rounded_real_r),
-      .o_product(square_real)
-  );
-
-  pbd_demap_multiply #(
-      .A_W(ROUNDED_W),
-      .B_W(ROUNDED_W)
-  ) u_square_imag (
-      .i_clk    (i_clk),
-      .i_a      (rounded_imag_r),
-      .i_b      (rounded_imag_r),
-      .o_product(square_imag)
-  );
-
-  pbd_demap_multiply #(
-      .A_W(ENERGY_W + 1),
-      .B_W(INVERSE_W + 1)
-  ) u_scaled (
-      .i_clk    (i_clk),
-      .i_a      ({1'b0, energy_r}),
-      .i_b      ({1'b0, inverse_r}),
-      .o_product(scaled)
-  );
-
-  // Add every fit to the fitted energy and count it
+  // Add the fits of the segment to the fitted energy and count them
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       fitted_r <= '0;
       fits_r   <= '0;
-    end else if (fit_valid_r[6]) begin
-      fitted_r <= fitted_r + term_r;
-      fits_r   <= fits_r + 1'b1;
+    end else if (valid_r[TERM]) begin
+      fitted_r <= fitted_r + term_r[0] + term_r[1];
+      fits_r   <= fits_r + FITS_W'(fitted_group_r[0][TERM]) + FITS_W'(fitted_group_r[1][TERM]);
     end
   end
 
   // Form the signal and the total once the last fit is in
+  // The products take the burst sums straight from their registers, which hold still from the
+  // last fit to the next walk.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ratio_step_r <= '0;
     end else begin
-      ratio_step_r <= {ratio_step_r[RATIO_STEPS-2:0], fit_final_r[6]};
+      ratio_step_r <= {ratio_step_r[RATIO_STEPS-2:0], last_r[TERM]};
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    symbols_operand_r <= symbols_r;
-    fits_operand_r <= fits_r;
-    remaining_operand_r <= symbols_r - SYMBOLS_W'(fits_r);
-    fitted_operand_r <= fitted_r;
-    power_operand_r <= power_r;
-  end
+  assign remaining = symbols_r - SYMBOLS_W'(fits_r);
 
   pbd_demap_multiply #(
       .A_W(FITTED_W + 1),
       .B_W(SYMBOLS_W + 1)
   ) u_signal (
       .i_clk    (i_clk),
-      .i_a      ({1'b0, fitted_operand_r}),
-      .i_b      ({1'b0, symbols_operand_r}),
+      .i_a      ({1'b0, fitted_r}),
+      .i_b      ({1'b0, symbols_r}),
       .o_product(signal_product)
   );
 
@@ -529,8 +514,8 @@ module pbd_demap_fit
       .B_W(FITS_W + 1)
   ) u_fit (
       .i_clk    (i_clk),
-      .i_a      ({1'b0, power_operand_r}),
-      .i_b      ({1'b0, fits_operand_r}),
+      .i_a      ({1'b0, power_r}),
+      .i_b      ({1'b0, fits_r}),
       .o_product(fit_product)
   );
 
@@ -539,18 +524,19 @@ module pbd_demap_fit
       .B_W(SYMBOLS_W + 1)
   ) u_total (
       .i_clk    (i_clk),
-      .i_a      ({1'b0, power_operand_r}),
-      .i_b      ({1'b0, remaining_operand_r}),
+      .i_a      ({1'b0, power_r}),
+      .i_b      ({1'b0, remaining}),
       .o_product(total_product)
   );
 
-  // Subtract in a stage of its own, then clamp, find the leading ones and normalise
+  // Subtract and clamp, then find the leading ones and normalise
   // The total is 0 only when every stored symbol rounded to 0, and it is then taken as 1.
+  assign difference = DIFFERENCE_W'(signal_product) - DIFFERENCE_W'(fit_product);
+
   always_ff @(posedge i_clk) begin
-    difference_r <= DIFFERENCE_W'(signal_product) - DIFFERENCE_W'(fit_product);
-    total_r <= TOTAL_PRODUCT_W'(unsigned'(total_product));
-    signal_kept_r <= (difference_r > 0) ? unsigned'(difference_r) : DIFFERENCE_W'(1);
-    total_kept_r <= (total_r != '0) ? total_r : TOTAL_PRODUCT_W'(1);
+    signal_kept_r <= (difference > 0) ? unsigned'(difference) : DIFFERENCE_W'(1);
+    total_kept_r <= (total_product != '0) ? TOTAL_PRODUCT_W'(unsigned'(total_product))
+        : TOTAL_PRODUCT_W'(1);
     msb_signal_r <= leading_one(64'(signal_kept_r));
     msb_total_r <= leading_one(64'(total_kept_r));
     if (ratio_step_r[RATIO_STEPS-2]) begin
@@ -562,25 +548,21 @@ module pbd_demap_fit
   end
 
   assign o_done   = ratio_step_r[RATIO_STEPS-1];
-  assign o_enough = (symbols_r >= SYMBOLS_W'(FIT_MINIMUM));
+  assign o_enough = (symbols_r > SYMBOLS_W'(fits_r));
   assign o_ratio  = ratio_r;
 
 `ifndef SYNTHESIS
-  a_store_aligned :
+  a_segment_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[ANSWER-1] && !final_r[ANSWER-1] |-> i_store_valid);
-
-  a_closes_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    closing_r[0] |-> !(valid_r[SUM-1] && close_r[SUM-1]));
+    i_segment_valid |-> i_segment_count != '0 && i_segment_count <= COUNT_W'(FIT_SEGMENT));
 
   a_group_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    closing_r != '0 |-> closed_count_r[!closing_r[0]] <= COUNT_W'(1 << FIT_SEGMENT_W));
+    valid_r[SUM] |-> 32'(count_sum_r[0]) + 32'(count_sum_r[1]) <= FIT_SEGMENT);
 
   a_clear_when_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear |-> valid_r == '0 && fit_valid_r == '0 && ratio_step_r == '0);
+    i_clear |-> valid_r == '0 && ratio_step_r == '0);
 `endif
 
 endmodule

@@ -194,15 +194,20 @@ package pbd_demap_pkg;
   localparam int STORE_LIMIT = 1024;
   localparam int STORE_INDEX_W = $clog2(STORE_LIMIT);
   localparam int STORE_READ_LATENCY = 2;
-  localparam int FIT_SEGMENT_W = 5;
-  localparam int FIT_MINIMUM = 64;
-  localparam int FIT_SLOWEST_RATE = 6;
+  localparam int FIT_SEGMENT = 32;
+  localparam int FIT_SEGMENT_W = $clog2(FIT_SEGMENT);
+  localparam int FIT_SEGMENTS = STORE_LIMIT / FIT_SEGMENT;
+  localparam int SEGMENT_INDEX_W = $clog2(FIT_SEGMENTS);
+  localparam int SEGMENT_COUNT_W = SEGMENT_INDEX_W + 1;
   localparam int POINT_W = 16;
 
   typedef struct packed {
     logic signed [STORE_SYMBOL_W-1:0] i;
     logic signed [STORE_SYMBOL_W-1:0] q;
   } stored_symbol_t;
+
+  typedef stored_symbol_t [FIT_SEGMENT-1:0] stored_segment_t;
+  typedef logic [QM_MAX-1:0][FIT_SEGMENT-1:0] segment_bits_t;
 
   typedef struct packed {
     ctx_t ctx;

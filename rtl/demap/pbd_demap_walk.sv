@@ -6,76 +6,77 @@ module pbd_demap_walk
 #(
     parameter int CONTEXTS = NUM_CONTEXTS
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_start_valid,
-    input  raterec_start_t                      i_start,
-    input  logic                                i_column_valid    [NUM_ENGINES],
-    input  decoded_column_t                     i_column          [NUM_ENGINES],
-    input  logic                                i_request_valid,
-    output logic                                o_request_ready,
-    input  walk_request_t                       i_request,
-    output logic                                o_store_read_valid,
-    output ctx_t                                o_store_read_ctx,
-    output logic            [STORE_INDEX_W-2:0] o_store_read_pair,
-    input  logic                                i_store_valid,
-    input  stored_symbol_t                      i_store_even,
-    input  stored_symbol_t                      i_store_odd,
-    output logic                                o_result_valid,
-    input  logic                                i_result_ready,
-    output walk_result_t                        o_result,
-    output logic                                o_idle
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_start_valid,
+    input  raterec_start_t                        i_start,
+    input  logic                                  i_column_valid      [NUM_ENGINES],
+    input  decoded_column_t                       i_column            [NUM_ENGINES],
+    input  logic                                  i_request_valid,
+    output logic                                  o_request_ready,
+    input  walk_request_t                         i_request,
+    output logic                                  o_store_read_valid,
+    output ctx_t                                  o_store_read_ctx,
+    output logic            [SEGMENT_INDEX_W-1:0] o_store_read_segment,
+    input  logic                                  i_store_valid,
+    input  stored_segment_t                       i_store_symbols,
+    output logic                                  o_result_valid,
+    input  logic                                  i_result_ready,
+    output walk_result_t                          o_result,
+    output logic                                  o_idle
 );
 
   localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam int LENGTH_W = STORE_INDEX_W + 1;
-  localparam int PAIR_W = STORE_INDEX_W - 1;
+  localparam int AHEAD = STORE_READ_LATENCY + 2;
+  localparam int AHEAD_W = $clog2(AHEAD + 1);
 
   typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_LOAD,
     WALK_RUN,
-    WALK_GAP,
-    WALK_FLUSH,
     WALK_DRAIN,
     WALK_RESULT
   } walk_state_e;
 
   walk_state_e state_r, state_nxt;
   logic ready_r;
-  logic reading_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The symbol count is turned into segments as the request is taken
   walk_request_t request_r;
-  logic [PAIR_W-1:0] pair_r, pair_nxt;
-  walk_result_t result_r, result_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SEGMENT_COUNT_W-1:0] segments_r;
+  logic [FIT_SEGMENT_W:0] last_count_r;
+  logic [SEGMENT_INDEX_W-1:0] segment_r, segment_nxt;
+  logic [SEGMENT_COUNT_W-1:0] read_segment_r;
+  logic [STORE_READ_LATENCY-1:0] reading_r;
   logic known_r[CONTEXTS];
 
   logic accept;
   logic [LENGTH_W-1:0] length;
-  logic [LENGTH_W-1:0] odd_index;
-  logic last_pair;
   logic skip;
   /* verilator lint_off UNUSEDSIGNAL */
   // The walk reads the decoded bits, not the LLR buffer
   raterec_context_t rows;
   /* verilator lint_on UNUSEDSIGNAL */
   logic load;
-  logic ready;
-  logic [5:0] segments;
   logic segment_valid;
   logic segment_ready;
-  logic [QM_MAX-1:0][31:0] segment_bits;
+  logic segment_take;
+  logic last_segment;
+  segment_bits_t segment_bits;
   logic decoded_idle;
-  logic step;
-  logic flush;
-  logic [QM_MAX-1:0] even_bits;
-  logic [QM_MAX-1:0] odd_bits;
+  logic read;
+  logic [AHEAD_W-1:0] ahead;
+  logic ahead_ready;
+  logic ahead_valid;
+  stored_segment_t ahead_symbols;
+  logic [AHEAD_W-1:0] ahead_count;
   logic fit_done;
   logic fit_enough;
   refit_t fit_ratio;
 
   assign accept = i_request_valid && ready_r;
-  assign length = (request_r.data_count > DATA_COUNT_W'(STORE_LIMIT)) ? LENGTH_W'(STORE_LIMIT)
-      : LENGTH_W'(request_r.data_count);
 
   // Keep the first row positions of every burst
   pbd_ram_1r1w #(
@@ -100,6 +101,18 @@ module pbd_demap_walk
     end
   end
 
+  // Count the segments of the stored symbols and the symbols of the last one
+  assign length = (i_request.data_count > DATA_COUNT_W'(STORE_LIMIT)) ? LENGTH_W'(STORE_LIMIT)
+      : LENGTH_W'(i_request.data_count);
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      request_r <= i_request;
+      segments_r <= SEGMENT_COUNT_W'((length + LENGTH_W'(FIT_SEGMENT - 1)) >> FIT_SEGMENT_W);
+      last_count_r <= {1'b0, FIT_SEGMENT_W'(length - 1'b1)} + 1'b1;
+    end
+  end
+
   pbd_demap_decoded u_decoded (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -111,71 +124,43 @@ module pbd_demap_walk
       .i_qm           (rows.qm),
       .i_shape        (rows.shape),
       .i_positions    (rows.row),
-      .i_segments     (segments),
+      .i_segments     (segments_r),
       .o_segment_valid(segment_valid),
       .i_segment_ready(segment_ready),
       .o_segment_bits (segment_bits),
       .o_idle         (decoded_idle)
   );
 
-  // Take the pairs of each segment in turn
-  assign segments = 6'((length + LENGTH_W'(31)) >> 5);
-  assign ready = segment_valid;
-  assign segment_ready = step && (pair_r[3:0] == 4'hf || last_pair);
-
-  always_comb begin
-    for (int row = 0; row < QM_MAX; row++) begin
-      even_bits[row] = segment_bits[row][{pair_r[3:0], 1'b0}];
-      odd_bits[row]  = segment_bits[row][{pair_r[3:0], 1'b1}];
-    end
-  end
-
   // Walk every burst whose row positions are known and that has symbols
   // A ctx whose positions were sent while the unit was in reset gives no fit.
   assign skip = !known_r[CONTEXT_W'(i_request.ctx)] || (i_request.data_count == '0);
   assign load = (state_r == WALK_LOAD);
-  assign step = (state_r == WALK_RUN) && ready;
-  assign flush = (state_r == WALK_FLUSH);
-  assign odd_index = LENGTH_W'({pair_r, 1'b1});
-  assign last_pair = (LENGTH_W'({pair_r, 1'b0}) + LENGTH_W'(2) >= length);
+  assign segment_ready = (state_r == WALK_RUN) && ahead_valid;
+  assign segment_take = segment_valid && segment_ready;
+  assign last_segment = (SEGMENT_COUNT_W'(segment_r) + 1'b1 == segments_r);
 
   // Sequence one walk
   always_comb begin
-    state_nxt  = state_r;
-    pair_nxt   = pair_r;
-    result_nxt = result_r;
+    state_nxt   = state_r;
+    segment_nxt = segment_r;
 
     case (state_r)
       WALK_IDLE: begin
-        pair_nxt = '0;
-        if (accept) begin
-          result_nxt = '0;
-          result_nxt.ctx = i_request.ctx;
-          state_nxt = skip ? WALK_RESULT : WALK_LOAD;
-        end
+        segment_nxt = '0;
+        if (accept) state_nxt = skip ? WALK_RESULT : WALK_LOAD;
       end
 
       WALK_LOAD: state_nxt = WALK_RUN;
 
       WALK_RUN: begin
-        if (step) begin
-          pair_nxt = pair_r + 1'b1;
-          if (last_pair) state_nxt = WALK_GAP;
+        if (segment_take) begin
+          segment_nxt = segment_r + 1'b1;
+          if (last_segment) state_nxt = WALK_DRAIN;
         end
       end
 
-      // Leave a cycle before the flush, because the fit takes the two groups of a closed segment
-      // in consecutive cycles
-      WALK_GAP: state_nxt = WALK_FLUSH;
-
-      WALK_FLUSH: state_nxt = WALK_DRAIN;
-
       WALK_DRAIN: begin
-        if (fit_done) begin
-          result_nxt.fitted = fit_enough;
-          result_nxt.ratio = fit_enough ? fit_ratio : '0;
-          state_nxt = WALK_RESULT;
-        end
+        if (fit_done) state_nxt = i_result_ready ? WALK_IDLE : WALK_RESULT;
       end
 
       WALK_RESULT: begin
@@ -188,53 +173,78 @@ module pbd_demap_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= WALK_IDLE;
-      ready_r   <= 1'b0;
-      reading_r <= 1'b0;
+      state_r <= WALK_IDLE;
+      ready_r <= 1'b0;
     end else begin
-      state_r   <= state_nxt;
-      ready_r   <= (state_nxt == WALK_IDLE);
-      reading_r <= (state_nxt == WALK_RUN);
+      state_r <= state_nxt;
+      ready_r <= (state_nxt == WALK_IDLE);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pair_r   <= pair_nxt;
-    result_r <= result_nxt;
-    if (accept) request_r <= i_request;
+    segment_r <= segment_nxt;
   end
 
-  // Read the pair at the walk's position in every cycle of the walk
-  // The read does not wait for the step, because it enables 256 macros in the ASAP7 build. A
-  // stalled cycle reads the same pair again.
-  assign o_store_read_valid = reading_r;
-  assign o_store_read_ctx   = request_r.ctx;
-  assign o_store_read_pair  = pair_r;
+  // Read the stored segments ahead of their bits
+  // A read is made while the segments read and not yet taken, those on their way included, leave
+  // a place in the queue. The queue then holds one read more than the store's latency, so a
+  // segment can be taken every cycle, and the decoded bits find their symbols waiting.
+  assign ahead = ahead_count + AHEAD_W'(reading_r[0]) + AHEAD_W'(reading_r[1]);
+  assign read = (state_r == WALK_LOAD || state_r == WALK_RUN)
+      && (read_segment_r < segments_r) && (ahead < AHEAD_W'(AHEAD));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reading_r <= '0;
+    else reading_r <= {reading_r[0], read};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) read_segment_r <= '0;
+    else if (read) read_segment_r <= read_segment_r + 1'b1;
+  end
+
+  assign o_store_read_valid = read;
+  assign o_store_read_ctx = request_r.ctx;
+  assign o_store_read_segment = SEGMENT_INDEX_W'(read_segment_r);
+
+  pbd_fifo #(
+      .WIDTH($bits(stored_segment_t)),
+      .DEPTH(AHEAD)
+  ) u_ahead (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .i_valid(i_store_valid),
+      .o_ready(ahead_ready),
+      .i_data (i_store_symbols),
+      .o_valid(ahead_valid),
+      .i_ready(segment_take),
+      .o_data (ahead_symbols),
+      .o_count(ahead_count)
+  );
 
   pbd_demap_fit u_fit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (accept),
-      .i_modulation (request_r.modulation),
-      .i_labels     (request_r.labels),
-      .i_pair_valid (step),
-      .i_odd_valid  (odd_index < length),
-      .i_flush      (flush),
-      .i_even_bits  (even_bits),
-      .i_odd_bits   (odd_bits),
-      .i_pair_offset(pair_r[FIT_SEGMENT_W-2:0]),
-      .i_store_valid(i_store_valid),
-      .i_store_even (i_store_even),
-      .i_store_odd  (i_store_odd),
-      .o_done       (fit_done),
-      .o_enough     (fit_enough),
-      .o_ratio      (fit_ratio)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (accept),
+      .i_modulation     (request_r.modulation),
+      .i_labels         (request_r.labels),
+      .i_segment_valid  (segment_take),
+      .i_segment_bits   (segment_bits),
+      .i_segment_symbols(ahead_symbols),
+      .i_segment_count  (last_segment ? last_count_r : (FIT_SEGMENT_W + 1)'(FIT_SEGMENT)),
+      .i_segment_last   (last_segment),
+      .o_done           (fit_done),
+      .o_enough         (fit_enough),
+      .o_ratio          (fit_ratio)
   );
 
   assign o_request_ready = ready_r;
-  assign o_result_valid = (state_r == WALK_RESULT);
-  assign o_result = result_r;
-  assign o_idle = (state_r == WALK_IDLE);
+  assign o_result_valid = (state_r == WALK_RESULT) || (state_r == WALK_DRAIN && fit_done);
+  assign o_result.ctx = request_r.ctx;
+  assign o_result.fitted = fit_enough;
+  assign o_result.ratio = fit_enough ? fit_ratio : '0;
+  assign o_idle = (state_r == WALK_IDLE) && decoded_idle;
 
 `ifndef SYNTHESIS
   logic outstanding_r;
@@ -297,9 +307,6 @@ module pbd_demap_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_request_ready |-> state_r == WALK_IDLE);
 
-  a_decoded_idle_at_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> decoded_idle);
-
   a_rows_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> known_r[CONTEXT_W'(request_r.ctx)]);
@@ -308,6 +315,20 @@ module pbd_demap_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> rows.qm == bits_per_symbol(
       request_r.modulation
   ));
+
+  a_decoded_idle_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> decoded_idle);
+
+  a_ahead_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_valid |-> ahead_ready);
+
+  a_ahead_empty_at_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !ahead_valid && reading_r == '0);
+
+  a_segments_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> segments_r != '0 && segments_r <= SEGMENT_COUNT_W'(FIT_SEGMENTS));
 
   a_store_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -327,7 +348,7 @@ module pbd_demap_walk
 
   a_bank_untouched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {WALK_LOAD, WALK_RUN, WALK_GAP} |-> !(i_column_valid[request_r.engine]
+    state_r inside {WALK_LOAD, WALK_RUN} |-> !(i_column_valid[request_r.engine]
       && i_column[request_r.engine].pass[0] == request_r.pass[0]));
 
   a_request_ctx_in_range :

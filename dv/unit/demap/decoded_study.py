@@ -75,9 +75,10 @@ def segment_ratio(received, points, segment, correction, groups):
 def decoded_fit(tracked, kinds, bits, symbols, modulation, labels):
     """Report of a walked burst from the unit model of the walk, the stored data symbols against
     the points of their sent bits, and the same fit in floating point with exact unit points
-    (None where the burst is too short to be walked)."""
+    (None where the burst has no more data symbols than fits, which then reports its
+    decoder-aided value)."""
     data = tracked[kinds == 1]
-    if len(data) < demap_model.FIT_MINIMUM:
+    if len(data) == 0:
         return None
     count = min(len(data), demap_model.STORE_LIMIT)
     stored = [(demap_model.stored_value(int(i)), demap_model.stored_value(int(q))) for i, q in data[:count]]
@@ -86,7 +87,10 @@ def decoded_fit(tracked, kinds, bits, symbols, modulation, labels):
     weights = 1 << np.arange(bits_per_symbol - 1, -1, -1)
     values = bits[:count * bits_per_symbol].reshape(count, bits_per_symbol) @ weights
     entries = [table[int(v)] for v in values]
-    walked = demap_model.fit_ratio(*demap_model.fit_sums(stored, entries)) / 256
+    power, fitted, symbol_count, fits = demap_model.fit_sums(stored, entries)
+    if symbol_count <= fits:
+        return None
+    walked = demap_model.fit_ratio(power, fitted, symbol_count, fits) / 256
 
     # Repeat the fit in floating point on the same stored symbols
     received = np.array([complex(i, q) for i, q in stored])

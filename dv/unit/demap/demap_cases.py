@@ -26,7 +26,7 @@ RESIDUAL_GAIN = 0.02
 PROMPT, HELD = 1, 2
 KPRIME_MIN = 48
 KPRIME_MAX = 1920
-FAST_RATES = range(2, demap_model.FIT_SLOWEST_RATE + 1)
+DEFAULT_RATES = range(2, 7)
 ALL_RATES = range(2, 8)
 
 
@@ -302,11 +302,14 @@ class Report:
     def __init__(self, case, burst, converged):
         model = burst["model"]
         self.burst = burst
-        self.walk = demap_model.walked(converged, model.data_count, burst["rate_k"])
+        self.walk = demap_model.walked(converged, model.data_count)
+        self.fitted = False
         if self.walk:
             fit = demap_model.fit_over_decoded(case.store, burst["ctx"], model.data_count, model.modulation,
                                                APSK_LABELS[burst["rate_index"]], burst["coded"].buffer,
                                                burst["coded"].walk)
+            self.fitted = fit["enough"]
+        if self.fitted:
             self.value = fit["value"]
             self.tolerance = 0
         else:
@@ -339,7 +342,7 @@ class Case:
         self.results = 0
         self.symbols = 0
 
-    def open(self, ctx, esn0_db, modulation, rate_index, drawn, rates=FAST_RATES):
+    def open(self, ctx, esn0_db, modulation, rate_index, drawn, rates=DEFAULT_RATES):
         """Announce a burst: broadcast and row positions."""
         rate_k = int(self.plan.choice(list(rates)))
         uw_index = drawn["uw_index"]
@@ -391,7 +394,7 @@ class Case:
         pass_number = self.passes[engine]
         self.passes[engine] = (pass_number + 1) % 8
         if columns is None:
-            columns = converged and burst["model"].data_count >= demap_model.FIT_MINIMUM
+            columns = demap_model.walked(converged, burst["model"].data_count)
         words = burst["coded"].column_words() if columns else []
         report = Report(self, burst, converged)
         self.stimulus.append(f"D {burst['ctx']} {burst['disagreement']} {int(converged)} {engine} {pass_number} "
@@ -417,7 +420,7 @@ class Case:
                        for report in self.reports)
         print(f"{self.name}: {self.symbols} symbols, {len(self.llr_lines)} LLR beats, {len(esn0_lines)} bursts "
               f"({repeated} with repeated bits), {len(walks)} walked, {differ} of them reported other than without "
-              f"the walk")
+              f"the walk, {sum(not report.fitted for report in walks)} without enough symbols for a fit")
         return errors
 
 
@@ -444,7 +447,7 @@ def draw_burst(rng, plan, esn0_db, modulation, rate_index, data_symbols, pitch, 
 
 def write_case(folder, name, plan, rng, data_symbols=1000, converged=True, pitch=PILOT_PITCH,
                block=PILOT_LENGTH, residual=None, single_chunks=False, results_after_group=False,
-               maker=None, rates=FAST_RATES):
+               maker=None, rates=DEFAULT_RATES):
     """plan: list of groups; each group is a list of (ctx, esn0_db, modulation) bursts whose chunks alternate.
 
     converged is a flag for every burst or the set of ctx whose codeword converged. With
@@ -486,7 +489,7 @@ def burst_converged(burst, converged):
 
 
 def single(case, rng, ctx, esn0_db, modulation, rate_index=7, data_symbols=1000, pitch=PILOT_PITCH,
-           block=PILOT_LENGTH, rates=FAST_RATES, noisier_from=None, residual=None):
+           block=PILOT_LENGTH, rates=DEFAULT_RATES, noisier_from=None, residual=None):
     """Open one burst and send all of its chunks."""
     drawn = draw_burst(rng, case.plan, esn0_db, modulation, rate_index, data_symbols, pitch, block, residual, False,
                        noisier_from, fresh=True)
@@ -518,8 +521,8 @@ def fit_labels(folder, rng):
 
 
 def fit_rate7(folder, rng):
-    """Converged bursts at rate 7, which keep the decoder-aided report, next to bursts at rate 6,
-    which are walked, with slow residual errors so that the two reports differ."""
+    """Converged bursts at rate 7 next to bursts at rate 6, all walked, with slow residual errors so
+    that the fit and the decoder-aided value differ."""
     case = Case("fit_rate7")
     for esn0_db in range(16):
         for modulation in (0, 1, 2):
@@ -532,7 +535,7 @@ def fit_rate7(folder, rng):
 
 
 def fit_short(folder, rng):
-    """Converged bursts around the 64 data symbols that a walk needs."""
+    """Converged bursts of 40 to 128 data symbols, two to four segments."""
     case = Case("fit_short")
     ctx = 0
     for modulation in (0, 1, 2):
@@ -588,7 +591,7 @@ def fit_back_to_back(folder, rng):
         kind = kinds[index % len(kinds)]
         modulation = index % 3
         ctxs = [(3 * index + k) % 32 for k in range(3 if kind == "both" else 2)]
-        rates = [FAST_RATES] * len(ctxs)
+        rates = [DEFAULT_RATES] * len(ctxs)
         if kind == "other_rate7":
             rates[1] = (7,)
         bursts = [case.open(ctx, 10.0, modulation, 7,
@@ -610,6 +613,114 @@ def fit_back_to_back(folder, rng):
             case.result(bursts[2], True, flags=HELD, engine=engine)
         else:
             case.result(bursts[1], kind != "other_failed", flags=PROMPT, engine=1 - engine, columns=True)
+    return case.write(folder)
+
+
+def coded_burst(case, rng, ctx, esn0_db, modulation, params, data_symbols, rate_index=7, pitch=32, block=2,
+                rates=ALL_RATES):
+    """Open one burst whose decoded buffer follows the given code, its data symbols the first of the
+    code's rows, and send all of its chunks."""
+    coded = CodedBits.random(rng, params)
+    uw_index = int(rng.integers(0, UW_ENTRIES))
+    gain = float(rng.uniform(0.9, 1.1))
+    kinds, i, q, ends, sent = make_burst(rng, esn0_db, data_symbols, gain, modulation, rate_index, uw_index, pitch,
+                                         block, data_bits=coded.bits[:data_symbols])
+    drawn = dict(kinds=kinds, i=i, q=q, ends=ends, sent=sent, decodes=None, coded=coded, uw_index=uw_index)
+    burst = case.open(ctx, esn0_db, modulation, rate_index, drawn, rates)
+    while not case.chunk(burst):
+        pass
+    return burst
+
+
+def small_code(zc, filler, data_symbols, qm):
+    """Code parameters with a lifting size below those that a descriptor can select (Zc 2 to 7),
+    so that a row of 1,024 symbols wraps the 50 Zc positions of the buffer many times."""
+    k_prime = 10 * zc - filler
+    return code.CodeParams(k_prime - 24, data_symbols, qm, k_prime, 10, zc, 10 * zc, filler, 50 * zc,
+                           data_symbols * qm, 4, True)
+
+
+def fit_tiny(folder, rng):
+    """Converged bursts of 1 to 33 data symbols, one or two segments. Bursts of one symbol, and
+    16APSK bursts of two symbols on both rings, have no more symbols than fits and keep the
+    decoder-aided report."""
+    case = Case("fit_tiny")
+    ctx = 0
+    for modulation in (0, 1, 2):
+        for data_symbols in (1, 2, 5, 14, 20, 31, 32, 33):
+            params = choose_code(rng, max(data_symbols, 32), modulation + 2)
+            burst = coded_burst(case, rng, ctx, 12.0, modulation, params, data_symbols)
+            case.result(burst, True)
+            ctx = (ctx + 1) % 32
+    for _ in range(8):
+        params = choose_code(rng, 32, 4)
+        burst = coded_burst(case, rng, ctx, 12.0, 2, params, 2)
+        case.result(burst, True)
+        ctx = (ctx + 1) % 32
+    unfitted = [report for report in case.reports if report.walk and not report.fitted]
+    rings = [report for report in unfitted if report.burst["model"].data_count == 2]
+    print(f"fit_tiny: {len(unfitted)} walked bursts without enough symbols, {len(rings)} of them 16APSK on "
+          f"both rings")
+    if not rings or len(unfitted) == len(case.reports):
+        sys.exit("fit_tiny lacks a 16APSK burst on both rings or a fitted burst")
+    return case.write(folder)
+
+
+def fit_small_lifting(folder, rng):
+    """Bursts of 1,024 data symbols and more with lifting sizes 2 to 8, with and without fillers,
+    whose rows wrap the buffer many times within the stored symbols."""
+    case = Case("fit_small_lifting")
+    ctx = 0
+    for zc in range(2, 9):
+        for filler in (0, zc, zc + 1):
+            modulation = (zc + filler) % 3
+            data_symbols = (1024, 1100, 1040)[filler % 3]
+            params = small_code(zc, filler, data_symbols, modulation + 2)
+            burst = coded_burst(case, rng, ctx, 10.0, modulation, params, data_symbols, pitch=128, block=4)
+            case.result(burst, True)
+            ctx = (ctx + 1) % 32
+    return case.write(folder)
+
+
+def filler_codes(qm, data_symbols, lane_zero):
+    """Payload sizes whose code has fillers that the first row reaches within the stored symbols,
+    off a segment boundary, with the filler start at lane 0 of its column or not."""
+    found = []
+    for payload in range(24, 1897):
+        params = code.code_params(payload, data_symbols, qm)
+        start = params.k_prime - 2 * params.zc
+        if not params.valid or params.filler == 0 or start >= min(data_symbols, 1024) or start % 32 == 0:
+            continue
+        if (start % params.zc == 0) == lane_zero and params.zc not in [p.zc for p in found]:
+            found.append(params)
+    return found
+
+
+def fit_filler_jump(folder, rng):
+    """Bursts whose rows cross the filler jump inside a segment, filler start at lane 0 and not."""
+    case = Case("fit_filler_jump")
+    ctx = 0
+    for modulation in (0, 1, 2):
+        for lane_zero in (True, False):
+            codes = filler_codes(modulation + 2, 700, lane_zero)
+            if not codes:
+                sys.exit(f"no code with fillers at lane zero {lane_zero} for modulation {modulation}")
+            for params in codes[::max(1, len(codes) // 3)][:3]:
+                burst = coded_burst(case, rng, ctx, 10.0, modulation, params, 700, pitch=128, block=4)
+                case.result(burst, True)
+                ctx = (ctx + 1) % 32
+    return case.write(folder)
+
+
+def fit_step(folder, rng, data_symbols):
+    """Converged QPSK, 8PSK and 16APSK bursts of one length, for the time from result to report."""
+    name = f"fit_step_{data_symbols}"
+    case = Case(name)
+    for ctx in range(6):
+        modulation = ctx % 3
+        params = choose_code(rng, data_symbols, modulation + 2)
+        burst = coded_burst(case, rng, ctx, 10.0, modulation, params, data_symbols, pitch=128, block=4)
+        case.result(burst, True)
     return case.write(folder)
 
 
@@ -773,6 +884,11 @@ def main():
     print_errors("fit_store_limit", fit_store_limit(folder, rng))
     fit_all_contexts(folder, rng)
     fit_back_to_back(folder, rng)
+    fit_tiny(folder, rng)
+    fit_small_lifting(folder, rng)
+    fit_filler_jump(folder, rng)
+    for data_symbols in (32, 256, 512, 1024, 2000):
+        fit_step(folder, rng, data_symbols)
 
 
 def print_errors(name, errors):

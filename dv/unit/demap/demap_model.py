@@ -445,8 +445,6 @@ STORE_SHIFT = 6
 STORE_MAX = 255
 STORE_LIMIT = 1024
 FIT_SEGMENT = 32
-FIT_MINIMUM = 64
-FIT_SLOWEST_RATE = 6
 BUFFER_COLUMNS = 50
 INFO_COLUMNS = 8
 FIT_INVERSE = [0] + [((1 << 16) + n) // (2 * n) for n in range(1, FIT_SEGMENT + 1)]
@@ -471,10 +469,9 @@ class SymbolStore:
         return [self.entries[(ctx, j)] for j in range(min(count, STORE_LIMIT))]
 
 
-def walked(converged, data_count, rate_k):
-    """Whether the burst of a result is walked: a converged codeword, 64 data symbols or more and
-    a carrier rate of 6 or less."""
-    return converged and data_count >= FIT_MINIMUM and rate_k <= FIT_SLOWEST_RATE
+def walked(converged, data_count):
+    """Whether the burst of a result is walked: a converged codeword with data symbols."""
+    return converged and data_count > 0
 
 
 def row_starts(kprime, zc, filler, data_symbols, qm):
@@ -576,8 +573,8 @@ def fit_ratio(power, fitted, symbols, fits):
 
 
 def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk):
-    """The walk over the stored symbols of a converged burst against its decoded bits: the sums
-    and the Es/N0 that is reported."""
+    """The walk over the stored symbols of a converged burst against its decoded bits: the sums,
+    whether they fit (more symbols than fits) and the Es/N0 that is then reported."""
     count = min(data_count, STORE_LIMIT)
     table = point_table(modulation, None if labels is None else tuple(labels))
     values = []
@@ -587,5 +584,5 @@ def fit_over_decoded(store, ctx, data_count, modulation, labels, buffer, walk):
             value = 2 * value + int(buffer[position])
         values.append(table[value])
     power, fitted, symbols, fits = fit_sums(store.read(ctx, count), values)
-    return dict(power=power, fitted=fitted, symbols=symbols, fits=fits,
+    return dict(power=power, fitted=fitted, symbols=symbols, fits=fits, enough=symbols > fits,
                 value=fit_ratio(power, fitted, symbols, fits))

@@ -11,8 +11,8 @@ module pbd_demap_tb;
   localparam int PROMPT = 1;
   localparam int HELD = 2;
 
-  // A walk takes two stored symbols a cycle
-  localparam int WALK_SYMBOLS_PER_CYCLE = 2;
+  // A walk takes one segment of stored symbols a cycle
+  localparam int WALK_SYMBOLS_PER_CYCLE = pbd_demap_pkg::FIT_SEGMENT;
   localparam int WAIT_LIMIT = 100_000;
 
   logic clk = 1'b0;
@@ -75,6 +75,8 @@ module pbd_demap_tb;
   int stall_percent = 0;
   int out_stall_percent = 0;
   int reset_at = -1;
+  int reset_at_result = -1;
+  int reset_delay = 0;
   bit accuracy = 1'b0;
   int accuracy_from = 0;
   int accuracy_to = POINTS - 1;
@@ -124,7 +126,7 @@ module pbd_demap_tb;
   int take_max = 0;
   int held_min = 1_000_000;
   int min_walked = 0;
-  int aided_latency_limit = -1;
+  int walked_latency_limit = -1;
   int plain_latency_max = 0;
   int plain_latency_count = 0;
   int walked_latency_min = 1_000_000;
@@ -400,7 +402,8 @@ module pbd_demap_tb;
     walk_end = 0;
     if (walked) begin
       length = data_symbols[ctx] < pbd_demap_pkg::STORE_LIMIT ? data_symbols[ctx] : pbd_demap_pkg::STORE_LIMIT;
-      walk_end = (cycle > last_walk_end ? cycle : last_walk_end) + length / WALK_SYMBOLS_PER_CYCLE;
+      walk_end = (cycle > last_walk_end ? cycle : last_walk_end)
+          + (length + WALK_SYMBOLS_PER_CYCLE - 1) / WALK_SYMBOLS_PER_CYCLE;
       last_walk_end = walk_end;
       engine_walk_end[engine] = walk_end;
       walks++;
@@ -586,6 +589,16 @@ module pbd_demap_tb;
         decoded_valid[engine] = 1'b0;
         decoded_count++;
         take_result(fields[0], engine, fields[2][0], walked[0], flags, offered);
+        if (decoded_count == reset_at_result) begin
+          repeat (reset_delay) @(negedge clk);
+          if (dut.u_walk.o_idle) fail("the reset after a result met no walk");
+          $display("reset during a walk, %0d cycles after result %0d", reset_delay, decoded_count);
+          checking = 1'b0;
+          apply_reset();
+          interrupted = 1'b1;
+          reset_at_result = -1;
+          break;
+        end
       end else if (command == "S") begin
         for (int f = 0; f < 6; f++) void'($fscanf(fd, " %d", fields[f]));
         beat = '0;
@@ -685,13 +698,15 @@ module pbd_demap_tb;
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("out_stall=%d", out_stall_percent));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_at_result=%d", reset_at_result));
+    void'($value$plusargs("reset_delay=%d", reset_delay));
     accuracy = $test$plusargs("accuracy");
     sanity   = $test$plusargs("sanity");
     void'($value$plusargs("accuracy_from=%d", accuracy_from));
     void'($value$plusargs("accuracy_to=%d", accuracy_to));
     void'($value$plusargs("decode_delay=%d", decode_delay));
     void'($value$plusargs("latency_limit=%d", latency_limit));
-    void'($value$plusargs("aided_latency_limit=%d", aided_latency_limit));
+    void'($value$plusargs("walked_latency_limit=%d", walked_latency_limit));
     void'($value$plusargs("min_walked=%d", min_walked));
     void'($value$plusargs("take_limit=%d", take_limit));
     expect_wait = $test$plusargs("expect_wait");
@@ -734,13 +749,13 @@ module pbd_demap_tb;
              take_max, held_min);
     if (walks < min_walked)
       fail($sformatf("%0d bursts walked, at least %0d expected", walks, min_walked));
-    if (aided_latency_limit >= 0) begin
-      if (plain_latency_count == 0) fail("no converged report without a walk was timed");
-      if (plain_latency_max > aided_latency_limit)
+    if (walked_latency_limit >= 0) begin
+      if (walks == 0) fail("no walked report was timed");
+      if (walked_latency_max > walked_latency_limit)
         fail($sformatf(
-             "converged report without a walk %0d cycles after its first offer, limit %0d",
-             plain_latency_max,
-             aided_latency_limit
+             "walked report %0d cycles after its first offer, limit %0d",
+             walked_latency_max,
+             walked_latency_limit
              ));
     end
     if (latency_limit >= 0) begin
