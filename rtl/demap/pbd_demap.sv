@@ -659,8 +659,6 @@ module pbd_demap
   assign o_idle = (state_r == DEMAP_IDLE) && !fifo_valid && !out_valid_r && final_idle && walk_idle;
 
   // Count the walk's store reads into the debug state
-  // The debug unit takes the instance as stopped only once no unit state has moved for 256
-  // cycles, and a walk can read for longer than that without any other sign of activity.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) walk_reads_r <= '0;
     else if (store_read_valid) walk_reads_r <= walk_reads_r + 1'b1;

@@ -52,11 +52,10 @@ module pbd_demap_fit
   localparam int RATIO_STEPS = 6;
 
   // Segment stages, counted in cycles after the segment was taken
-  localparam int TAKEN = 1;
-  localparam int TERMS = TAKEN + 3;
+  localparam int TERMS = 3;
   localparam int SUM = TERMS + 3;
   localparam int ENERGY = SUM + 3;
-  localparam int TERM = ENERGY + 3;
+  localparam int TERM = ENERGY + 2;
   localparam int STAGES = TERM;
 
   typedef logic signed [POINT_W-1:0] coefficient_t;
@@ -80,9 +79,9 @@ module pbd_demap_fit
   // Symbol lanes
   point_t point[FIT_SEGMENT];
   logic group[FIT_SEGMENT];
-  point_t point_r[FIT_SEGMENT];
-  stored_symbol_t symbol_r[FIT_SEGMENT];
-  logic [GROUPS-1:0] member_r[FIT_SEGMENT][TAKEN:TERMS];
+  logic counted[FIT_SEGMENT];
+  stored_symbol_t symbol[FIT_SEGMENT];
+  logic [GROUPS-1:0] member_r[FIT_SEGMENT][1:TERMS];
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit only repeats the sign, because no product of a point reaches 2^20
   logic signed [PRODUCT_W-1:0] product_ic[FIT_SEGMENT];
@@ -92,8 +91,8 @@ module pbd_demap_fit
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [SQUARE_W-1:0] square_i[FIT_SEGMENT];
   logic signed [SQUARE_W-1:0] square_q[FIT_SEGMENT];
-  logic signed [TERM_W-1:0] real_term_r[FIT_SEGMENT];
-  logic signed [TERM_W-1:0] imag_term_r[FIT_SEGMENT];
+  logic signed [TERM_W-1:0] real_term_r[GROUPS][FIT_SEGMENT];
+  logic signed [TERM_W-1:0] imag_term_r[GROUPS][FIT_SEGMENT];
   logic [SYMBOL_POWER_W-1:0] power_term_r[FIT_SEGMENT];
 
   // Adder trees
@@ -121,7 +120,7 @@ module pbd_demap_fit
   logic [INVERSE_W-1:0] inverse_r[GROUPS];
   logic fitted_group_r[GROUPS][ENERGY:TERM];
   logic signed [SCALED_W-1:0] scaled[GROUPS];
-  logic [FITTED_W-1:0] term_r[GROUPS];
+  logic [FITTED_W-1:0] term[GROUPS];
 
   // Burst sums
   logic [POWER_SUM_W-1:0] power_r;
@@ -225,9 +224,8 @@ module pbd_demap_fit
   endfunction
 
   // Pass the segment flags down the pipeline
-  // Bit k of each flag register holds the segment taken k cycles before. The symbols meet their
-  // points at TAKEN, the lane terms are ready at TERMS, the rounded gains at SUM and the fit
-  // terms at TERM, which the burst sums take.
+  // Bit k of each flag register holds the segment taken k cycles before. The lane terms are ready
+  // at TERMS, the rounded gains at SUM and the scaled fits at TERM, which the burst sums take.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -266,14 +264,19 @@ module pbd_demap_fit
   end
 
   // Take the stored segment, without the lanes past the end of the walk
+  // The segment goes straight into the first multiplier stage, because its bits and symbols both
+  // leave registers.
+  always_comb begin
+    for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
+      counted[lane] = i_segment_valid && (COUNT_W'(lane) < i_segment_count);
+      symbol[lane]  = counted[lane] ? i_segment_symbols[lane] : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
-      logic counted;
-      counted = i_segment_valid && (COUNT_W'(lane) < i_segment_count);
-      point_r[lane] <= point[lane];
-      symbol_r[lane] <= counted ? i_segment_symbols[lane] : '0;
-      member_r[lane][TAKEN] <= {counted && group[lane], counted && !group[lane]};
-      for (int stage = TAKEN + 1; stage <= TERMS; stage++) begin
+      member_r[lane][1] <= {counted[lane] && group[lane], counted[lane] && !group[lane]};
+      for (int stage = 2; stage <= TERMS; stage++) begin
         member_r[lane][stage] <= member_r[lane][stage-1];
       end
     end
@@ -286,8 +289,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_ic (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].i),
-        .i_b      (point_r[lane].c),
+        .i_a      (symbol[lane].i),
+        .i_b      (point[lane].c),
         .o_product(product_ic[lane])
     );
 
@@ -296,8 +299,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qs (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].q),
-        .i_b      (point_r[lane].s),
+        .i_a      (symbol[lane].q),
+        .i_b      (point[lane].s),
         .o_product(product_qs[lane])
     );
 
@@ -306,8 +309,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qc (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].q),
-        .i_b      (point_r[lane].c),
+        .i_a      (symbol[lane].q),
+        .i_b      (point[lane].c),
         .o_product(product_qc[lane])
     );
 
@@ -316,8 +319,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_is (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].i),
-        .i_b      (point_r[lane].s),
+        .i_a      (symbol[lane].i),
+        .i_b      (point[lane].s),
         .o_product(product_is[lane])
     );
 
@@ -326,8 +329,8 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_i (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].i),
-        .i_b      (symbol_r[lane].i),
+        .i_a      (symbol[lane].i),
+        .i_b      (symbol[lane].i),
         .o_product(square_i[lane])
     );
 
@@ -336,44 +339,43 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_q (
         .i_clk    (i_clk),
-        .i_a      (symbol_r[lane].q),
-        .i_b      (symbol_r[lane].q),
+        .i_a      (symbol[lane].q),
+        .i_b      (symbol[lane].q),
         .o_product(square_q[lane])
     );
   end
 
-  // Add the products of each lane
+  // Add the products of each lane and place them in the lane's group
+  // The group split is made here, so that the first tree stage is a bare four-operand add.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
-      real_term_r[lane] <= TERM_W'(product_ic[lane]) + TERM_W'(product_qs[lane]);
-      imag_term_r[lane] <= TERM_W'(product_qc[lane]) - TERM_W'(product_is[lane]);
+      logic signed [TERM_W-1:0] real_term;
+      logic signed [TERM_W-1:0] imag_term;
+      real_term = TERM_W'(product_ic[lane]) + TERM_W'(product_qs[lane]);
+      imag_term = TERM_W'(product_qc[lane]) - TERM_W'(product_is[lane]);
+      for (int index = 0; index < GROUPS; index++) begin
+        real_term_r[index][lane] <= member_r[lane][TERMS-1][index] ? real_term : '0;
+        imag_term_r[index][lane] <= member_r[lane][TERMS-1][index] ? imag_term : '0;
+      end
       power_term_r[lane] <= SYMBOL_POWER_W'(unsigned'(square_i[lane]))
           + SYMBOL_POWER_W'(unsigned'(square_q[lane]));
     end
   end
 
   // Sum the lanes by group, four to one in each stage
-  // A lane outside the walk holds a zero symbol, so only the counts and the group split need
-  // its flags.
+  // A lane outside the walk holds a zero symbol, so only the counts need its flags.
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
       for (int quad = 0; quad < QUADS; quad++) begin
-        logic signed [QUAD_W-1:0] real_sum;
-        logic signed [QUAD_W-1:0] imag_sum;
-        logic [2:0] count;
-        real_sum = '0;
-        imag_sum = '0;
-        count = '0;
-        for (int lane = 4 * quad; lane < 4 * quad + 4; lane++) begin
-          if (member_r[lane][TERMS][index]) begin
-            real_sum = real_sum + QUAD_W'(real_term_r[lane]);
-            imag_sum = imag_sum + QUAD_W'(imag_term_r[lane]);
-            count = count + 3'd1;
-          end
-        end
-        real_quad_r[index][quad]  <= real_sum;
-        imag_quad_r[index][quad]  <= imag_sum;
-        count_quad_r[index][quad] <= count;
+        real_quad_r[index][quad] <= QUAD_W'(real_term_r[index][4*quad])
+            + QUAD_W'(real_term_r[index][4*quad+1]) + QUAD_W'(real_term_r[index][4*quad+2])
+            + QUAD_W'(real_term_r[index][4*quad+3]);
+        imag_quad_r[index][quad] <= QUAD_W'(imag_term_r[index][4*quad])
+            + QUAD_W'(imag_term_r[index][4*quad+1]) + QUAD_W'(imag_term_r[index][4*quad+2])
+            + QUAD_W'(imag_term_r[index][4*quad+3]);
+        count_quad_r[index][quad] <= 3'(member_r[4*quad][TERMS][index])
+            + 3'(member_r[4*quad+1][TERMS][index]) + 3'(member_r[4*quad+2][TERMS][index])
+            + 3'(member_r[4*quad+3][TERMS][index]);
       end
     end
     for (int quad = 0; quad < QUADS; quad++) begin
@@ -460,8 +462,6 @@ module pbd_demap_fit
       for (int stage = ENERGY + 1; stage <= TERM; stage++) begin
         fitted_group_r[index][stage] <= fitted_group_r[index][stage-1];
       end
-      term_r[index] <= FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
-          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
     end
 
     pbd_demap_multiply #(
@@ -475,13 +475,20 @@ module pbd_demap_fit
     );
   end
 
-  // Add the fits of the segment to the fitted energy and count them
+  // Round the fits of the segment, add them to the fitted energy and count them
+  always_comb begin
+    for (int index = 0; index < GROUPS; index++) begin
+      term[index] = FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
+          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       fitted_r <= '0;
       fits_r   <= '0;
     end else if (valid_r[TERM]) begin
-      fitted_r <= fitted_r + term_r[0] + term_r[1];
+      fitted_r <= fitted_r + term[0] + term[1];
       fits_r   <= fits_r + FITS_W'(fitted_group_r[0][TERM]) + FITS_W'(fitted_group_r[1][TERM]);
     end
   end
