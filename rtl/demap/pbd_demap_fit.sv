@@ -20,18 +20,13 @@ module pbd_demap_fit
 );
 
   localparam int GROUPS = 2;
-  localparam int QUADS = FIT_SEGMENT / 4;
-  localparam int PAIRS = QUADS / 4;
+  localparam int LEVELS = FIT_SEGMENT_W - 1;
   localparam int PRODUCT_W = STORE_SYMBOL_W + POINT_W;
   // A stored symbol's correlation with a point stays below 255 (11585 + 11585) < 2^23
   localparam int TERM_W = 24;
-  localparam int QUAD_W = TERM_W + 2;
-  localparam int PAIR_W = QUAD_W + 2;
   localparam int SQUARE_W = 2 * STORE_SYMBOL_W;
   localparam int SYMBOL_POWER_W = SQUARE_W + 1;
-  localparam int QUAD_POWER_W = SYMBOL_POWER_W + 2;
-  localparam int PAIR_POWER_W = QUAD_POWER_W + 2;
-  localparam int SEGMENT_POWER_W = PAIR_POWER_W + 1;
+  localparam int SEGMENT_POWER_W = SYMBOL_POWER_W + FIT_SEGMENT_W;
   localparam int SUM_W = TERM_W + FIT_SEGMENT_W;
   localparam int COUNT_W = FIT_SEGMENT_W + 1;
   localparam int ROUND_SHIFT = 8;
@@ -52,10 +47,11 @@ module pbd_demap_fit
   localparam int RATIO_STEPS = 6;
 
   // Segment stages, counted in cycles after the segment was taken
-  localparam int TERMS = 3;
-  localparam int SUM = TERMS + 3;
+  localparam int TAKEN = 1;
+  localparam int TERMS = TAKEN + 3;
+  localparam int SUM = TERMS + LEVELS + 1;
   localparam int ENERGY = SUM + 3;
-  localparam int TERM = ENERGY + 2;
+  localparam int TERM = ENERGY + 3;
   localparam int STAGES = TERM;
 
   typedef logic signed [POINT_W-1:0] coefficient_t;
@@ -79,9 +75,9 @@ module pbd_demap_fit
   // Symbol lanes
   point_t point[FIT_SEGMENT];
   logic group[FIT_SEGMENT];
-  logic counted[FIT_SEGMENT];
-  stored_symbol_t symbol[FIT_SEGMENT];
-  logic [GROUPS-1:0] member_r[FIT_SEGMENT][1:TERMS];
+  point_t point_r[FIT_SEGMENT];
+  stored_symbol_t symbol_r[FIT_SEGMENT];
+  logic [GROUPS-1:0] member_r[FIT_SEGMENT][TAKEN:TERMS];
   /* verilator lint_off UNUSEDSIGNAL */
   // The top bit only repeats the sign, because no product of a point reaches 2^20
   logic signed [PRODUCT_W-1:0] product_ic[FIT_SEGMENT];
@@ -96,14 +92,10 @@ module pbd_demap_fit
   logic [SYMBOL_POWER_W-1:0] power_term_r[FIT_SEGMENT];
 
   // Adder trees
-  logic signed [QUAD_W-1:0] real_quad_r[GROUPS][QUADS];
-  logic signed [QUAD_W-1:0] imag_quad_r[GROUPS][QUADS];
-  logic [2:0] count_quad_r[GROUPS][QUADS];
-  logic [QUAD_POWER_W-1:0] power_quad_r[QUADS];
-  logic signed [PAIR_W-1:0] real_pair_r[GROUPS][PAIRS];
-  logic signed [PAIR_W-1:0] imag_pair_r[GROUPS][PAIRS];
-  logic [4:0] count_pair_r[GROUPS][PAIRS];
-  logic [PAIR_POWER_W-1:0] power_pair_r[PAIRS];
+  logic signed [SUM_W-1:0] real_level_r[GROUPS][1:LEVELS][FIT_SEGMENT/2];
+  logic signed [SUM_W-1:0] imag_level_r[GROUPS][1:LEVELS][FIT_SEGMENT/2];
+  logic [COUNT_W-1:0] count_level_r[GROUPS][1:LEVELS][FIT_SEGMENT/2];
+  logic [SEGMENT_POWER_W-1:0] power_level_r[1:LEVELS][FIT_SEGMENT/2];
   logic [COUNT_W-1:0] count_sum_r[GROUPS];
   logic [SEGMENT_POWER_W-1:0] power_sum_r;
 
@@ -120,7 +112,7 @@ module pbd_demap_fit
   logic [INVERSE_W-1:0] inverse_r[GROUPS];
   logic fitted_group_r[GROUPS][ENERGY:TERM];
   logic signed [SCALED_W-1:0] scaled[GROUPS];
-  logic [FITTED_W-1:0] term[GROUPS];
+  logic [FITTED_W-1:0] term_r[GROUPS];
 
   // Burst sums
   logic [POWER_SUM_W-1:0] power_r;
@@ -224,8 +216,9 @@ module pbd_demap_fit
   endfunction
 
   // Pass the segment flags down the pipeline
-  // Bit k of each flag register holds the segment taken k cycles before. The lane terms are ready
-  // at TERMS, the rounded gains at SUM and the scaled fits at TERM, which the burst sums take.
+  // Bit k of each flag register holds the segment taken k cycles before. The symbols meet their
+  // points at TAKEN, the lane terms are ready at TERMS, the rounded gains at SUM and the fit terms
+  // at TERM, which the burst sums take.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -264,19 +257,14 @@ module pbd_demap_fit
   end
 
   // Take the stored segment, without the lanes past the end of the walk
-  // The segment goes straight into the first multiplier stage, because its bits and symbols both
-  // leave registers.
-  always_comb begin
-    for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
-      counted[lane] = i_segment_valid && (COUNT_W'(lane) < i_segment_count);
-      symbol[lane]  = counted[lane] ? i_segment_symbols[lane] : '0;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < FIT_SEGMENT; lane++) begin
-      member_r[lane][1] <= {counted[lane] && group[lane], counted[lane] && !group[lane]};
-      for (int stage = 2; stage <= TERMS; stage++) begin
+      logic counted;
+      counted = i_segment_valid && (COUNT_W'(lane) < i_segment_count);
+      point_r[lane] <= point[lane];
+      symbol_r[lane] <= counted ? i_segment_symbols[lane] : '0;
+      member_r[lane][TAKEN] <= {counted && group[lane], counted && !group[lane]};
+      for (int stage = TAKEN + 1; stage <= TERMS; stage++) begin
         member_r[lane][stage] <= member_r[lane][stage-1];
       end
     end
@@ -289,8 +277,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_ic (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].i),
-        .i_b      (point[lane].c),
+        .i_a      (symbol_r[lane].i),
+        .i_b      (point_r[lane].c),
         .o_product(product_ic[lane])
     );
 
@@ -299,8 +287,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qs (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].q),
-        .i_b      (point[lane].s),
+        .i_a      (symbol_r[lane].q),
+        .i_b      (point_r[lane].s),
         .o_product(product_qs[lane])
     );
 
@@ -309,8 +297,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_qc (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].q),
-        .i_b      (point[lane].c),
+        .i_a      (symbol_r[lane].q),
+        .i_b      (point_r[lane].c),
         .o_product(product_qc[lane])
     );
 
@@ -319,8 +307,8 @@ module pbd_demap_fit
         .B_W(POINT_W)
     ) u_product_is (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].i),
-        .i_b      (point[lane].s),
+        .i_a      (symbol_r[lane].i),
+        .i_b      (point_r[lane].s),
         .o_product(product_is[lane])
     );
 
@@ -329,8 +317,8 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_i (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].i),
-        .i_b      (symbol[lane].i),
+        .i_a      (symbol_r[lane].i),
+        .i_b      (symbol_r[lane].i),
         .o_product(square_i[lane])
     );
 
@@ -339,8 +327,8 @@ module pbd_demap_fit
         .B_W(STORE_SYMBOL_W)
     ) u_square_q (
         .i_clk    (i_clk),
-        .i_a      (symbol[lane].q),
-        .i_b      (symbol[lane].q),
+        .i_a      (symbol_r[lane].q),
+        .i_b      (symbol_r[lane].q),
         .o_product(square_q[lane])
     );
   end
@@ -362,64 +350,56 @@ module pbd_demap_fit
     end
   end
 
-  // Sum the lanes by group, four to one in each stage
-  // A lane outside the walk holds a zero symbol, so only the counts need its flags.
+  // Sum the lanes by group, two to one in each stage
+  // A lane outside the walk holds a zero symbol, so only the counts need its flags. Every level
+  // is kept at the width of the whole sum, and each stage holds one two-operand add.
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
-      for (int quad = 0; quad < QUADS; quad++) begin
-        real_quad_r[index][quad] <= QUAD_W'(real_term_r[index][4*quad])
-            + QUAD_W'(real_term_r[index][4*quad+1]) + QUAD_W'(real_term_r[index][4*quad+2])
-            + QUAD_W'(real_term_r[index][4*quad+3]);
-        imag_quad_r[index][quad] <= QUAD_W'(imag_term_r[index][4*quad])
-            + QUAD_W'(imag_term_r[index][4*quad+1]) + QUAD_W'(imag_term_r[index][4*quad+2])
-            + QUAD_W'(imag_term_r[index][4*quad+3]);
-        count_quad_r[index][quad] <= 3'(member_r[4*quad][TERMS][index])
-            + 3'(member_r[4*quad+1][TERMS][index]) + 3'(member_r[4*quad+2][TERMS][index])
-            + 3'(member_r[4*quad+3][TERMS][index]);
+      for (int node = 0; node < FIT_SEGMENT / 2; node++) begin
+        real_level_r[index][1][node] <= SUM_W'(real_term_r[index][2*node])
+            + SUM_W'(real_term_r[index][2*node+1]);
+        imag_level_r[index][1][node] <= SUM_W'(imag_term_r[index][2*node])
+            + SUM_W'(imag_term_r[index][2*node+1]);
+        count_level_r[index][1][node] <= COUNT_W'(member_r[2*node][TERMS][index])
+            + COUNT_W'(member_r[2*node+1][TERMS][index]);
+      end
+      for (int level = 2; level <= LEVELS; level++) begin
+        for (int node = 0; node < (FIT_SEGMENT >> level); node++) begin
+          real_level_r[index][level][node] <= real_level_r[index][level-1][2*node]
+              + real_level_r[index][level-1][2*node+1];
+          imag_level_r[index][level][node] <= imag_level_r[index][level-1][2*node]
+              + imag_level_r[index][level-1][2*node+1];
+          count_level_r[index][level][node] <= count_level_r[index][level-1][2*node]
+              + count_level_r[index][level-1][2*node+1];
+        end
       end
     end
-    for (int quad = 0; quad < QUADS; quad++) begin
-      power_quad_r[quad] <= QUAD_POWER_W'(power_term_r[4*quad])
-          + QUAD_POWER_W'(power_term_r[4*quad+1]) + QUAD_POWER_W'(power_term_r[4*quad+2])
-          + QUAD_POWER_W'(power_term_r[4*quad+3]);
+    for (int node = 0; node < FIT_SEGMENT / 2; node++) begin
+      power_level_r[1][node] <= SEGMENT_POWER_W'(power_term_r[2*node])
+          + SEGMENT_POWER_W'(power_term_r[2*node+1]);
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int index = 0; index < GROUPS; index++) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        real_pair_r[index][pair] <= PAIR_W'(real_quad_r[index][4*pair])
-            + PAIR_W'(real_quad_r[index][4*pair+1]) + PAIR_W'(real_quad_r[index][4*pair+2])
-            + PAIR_W'(real_quad_r[index][4*pair+3]);
-        imag_pair_r[index][pair] <= PAIR_W'(imag_quad_r[index][4*pair])
-            + PAIR_W'(imag_quad_r[index][4*pair+1]) + PAIR_W'(imag_quad_r[index][4*pair+2])
-            + PAIR_W'(imag_quad_r[index][4*pair+3]);
-        count_pair_r[index][pair] <= 5'(count_quad_r[index][4*pair])
-            + 5'(count_quad_r[index][4*pair+1]) + 5'(count_quad_r[index][4*pair+2])
-            + 5'(count_quad_r[index][4*pair+3]);
+    for (int level = 2; level <= LEVELS; level++) begin
+      for (int node = 0; node < (FIT_SEGMENT >> level); node++) begin
+        power_level_r[level][node] <= power_level_r[level-1][2*node]
+            + power_level_r[level-1][2*node+1];
       end
-    end
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      power_pair_r[pair] <= PAIR_POWER_W'(power_quad_r[4*pair])
-          + PAIR_POWER_W'(power_quad_r[4*pair+1]) + PAIR_POWER_W'(power_quad_r[4*pair+2])
-          + PAIR_POWER_W'(power_quad_r[4*pair+3]);
     end
   end
 
   // Close the segment and round the gain of each group
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < GROUPS; index++) begin
-      rounded_real_r[index] <= ROUNDED_W'((SUM_W'(real_pair_r[index][0])
-          + SUM_W'(real_pair_r[index][1]) + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
-      rounded_imag_r[index] <= ROUNDED_W'((SUM_W'(imag_pair_r[index][0])
-          + SUM_W'(imag_pair_r[index][1]) + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
-      count_sum_r[index] <= COUNT_W'(count_pair_r[index][0]) + COUNT_W'(count_pair_r[index][1]);
+      rounded_real_r[index] <= ROUNDED_W'((real_level_r[index][LEVELS][0]
+          + real_level_r[index][LEVELS][1] + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      rounded_imag_r[index] <= ROUNDED_W'((imag_level_r[index][LEVELS][0]
+          + imag_level_r[index][LEVELS][1] + SUM_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT);
+      count_sum_r[index] <= count_level_r[index][LEVELS][0] + count_level_r[index][LEVELS][1];
       fit_count_r[index][SUM+1] <= count_sum_r[index];
       for (int stage = SUM + 2; stage < ENERGY; stage++) begin
         fit_count_r[index][stage] <= fit_count_r[index][stage-1];
       end
     end
-    power_sum_r <= SEGMENT_POWER_W'(power_pair_r[0]) + SEGMENT_POWER_W'(power_pair_r[1]);
+    power_sum_r <= power_level_r[LEVELS][0] + power_level_r[LEVELS][1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -462,6 +442,8 @@ module pbd_demap_fit
       for (int stage = ENERGY + 1; stage <= TERM; stage++) begin
         fitted_group_r[index][stage] <= fitted_group_r[index][stage-1];
       end
+      term_r[index] <= FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
+          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
     end
 
     pbd_demap_multiply #(
@@ -475,20 +457,13 @@ module pbd_demap_fit
     );
   end
 
-  // Round the fits of the segment, add them to the fitted energy and count them
-  always_comb begin
-    for (int index = 0; index < GROUPS; index++) begin
-      term[index] = FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
-          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
-    end
-  end
-
+  // Add the fits of the segment to the fitted energy and count them
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       fitted_r <= '0;
       fits_r   <= '0;
     end else if (valid_r[TERM]) begin
-      fitted_r <= fitted_r + term[0] + term[1];
+      fitted_r <= fitted_r + term_r[0] + term_r[1];
       fits_r   <= fits_r + FITS_W'(fitted_group_r[0][TERM]) + FITS_W'(fitted_group_r[1][TERM]);
     end
   end
