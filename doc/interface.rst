@@ -571,16 +571,16 @@ Bytes 12 to 27 are meaningful only for bursts that were detected (status 0 or 1,
 a page shortage ended the burst after detection). Other reports hold zero there. An overrun burst
 reports Es/N0 as zero, because its estimate needs a decoder result.
 
-The Es/N0 of a decoded burst whose codeword converged is fitted against the decoded symbols
-when the burst has 64 data symbols or more and its carrier runs at rate ``k`` of 6 or less.
+The Es/N0 of a decoded burst whose codeword converged is fitted against the decoded symbols.
 The decoded codeword gives every sent point, and the first 1,024 data symbols are fitted with one
 complex gain in every segment of 32 data symbols, one for each ring of a segment for 16APSK, so
 that neither a slow phase or gain error left by tracking nor a decision that such an error
-turned counts as noise. This choice depends only on the descriptor and the decode, so a held
-stream or a debug stop never changes it. The fit is reported as it is, for every modulation and
+turned counts as noise. This choice depends only on the decode, so a held stream or a debug
+stop never changes it. The fit is reported as it is, for every modulation and
 label table.
 
-Any other converged burst is decoder-aided: the correlation of
+A converged burst with no more data symbols than fitted gains, which no accepted descriptor
+gives, is decoder-aided instead: the correlation of
 the data symbols is corrected with every channel LLR whose sign disagrees with the decoded
 codeword, so that it is close to a data-aided estimate over all data symbols. For QPSK and 8PSK
 bursts whose estimate reaches 6 dB, the signal is then fitted with its own complex gain in every

@@ -66,7 +66,7 @@ Targets not met
        converge gains nothing at those two points, so they stay missed (table below).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:
-       ``idle_latency_two_periods`` (``dv/top/tests``, commit 07ccc77) takes 5,125 cycles, and
+       ``idle_latency_two_periods`` (``dv/top/tests``, commit 2af7d0a) takes 5,125 cycles, and
        such a burst with a timing fraction of at most 128 about 5,000 (Bursts read in one chunk
        in :doc:`specification`). The chunk reads the first period before the look-ahead block
        of the second, so tracking refines the first period after that block and reads out both
@@ -74,17 +74,21 @@ Targets not met
        within one chunk leaves the target a margin, and a chunk of its own for the UW is not
        built. The second period applies the step measured on the UW in the same chunk, so the
        wait takes the bound of that step. A burst of one period meets
-       the target with a margin of 5 cycles (``idle_latency_one_period``, 4,795 cycles). The
-       report write after the Es/N0 estimate took 7 to 28 cycles in the idle runs, so a burst of
-       one period whose report write takes longer, or whose decode runs at a larger lifting
-       size, can miss by a few cycles. No such run was made. Bursts
-       of three periods or more meet it in every measured run, but their budget has a margin of
-       30 cycles only (4,770 cycles). Its worst case, a last symbol centre on a sample with a
-       timing estimate just above it, has not been run. An overlapped restart after the
-       look-ahead block (about 48 cycles) is not built. At rate 6, where converged bursts are
-       walked, the burst of two periods meets the target with 87 cycles to spare
-       (``idle_latency_rate6_two_periods``) and a burst of 19 periods with the longest walk with
-       237 (``idle_latency_rate6_worst``). Neither was run with that worst timing.
+       the target with a margin of 10 cycles (``idle_latency_one_period``, 4,790 cycles at commit
+       2af7d0a, walked). The report write after the Es/N0 estimate took 7 to 28 cycles in the
+       idle runs, so a burst of one period whose report write takes longer, whose decode runs at
+       a larger lifting size or whose walk takes the decoded bits' full bound, can miss by a few
+       cycles. No such run was made. Bursts of three periods or more meet it in every measured
+       run (``idle_latency_worst``, walked over 1,024 symbols, 4,659 cycles at commit 2af7d0a),
+       but their budget has a margin of 2 cycles only (4,798 cycles), because every converged
+       burst is walked and the walk's step of at most 88 cycles replaces the decoder-aided 60.
+       That bound rests on the decoded bits' bound of ``S + 16`` cycles, which is measured, not
+       proven (below). Its worst case, a last symbol centre on a sample with a timing estimate
+       just above it, has not been run. An overlapped restart after the look-ahead block (about
+       48 cycles) is not built. At rate 6 the burst of two periods meets the target with 319
+       cycles to spare (``idle_latency_rate6_two_periods``) and a burst of 19 periods with the
+       longest walk with 725 (``idle_latency_rate6_worst``). Neither was run with that worst
+       timing.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
@@ -97,7 +101,10 @@ Targets not met
        computed in one cycle. The next worst endpoints of that multiplier bank have +5.6 to
        +49 ps, and the detector synthesized alone had +216 ps, so the miss comes from how the
        whole-design run mapped that product. No RTL change was made for it. The symbol store's
-       read address, which failed by 1,932.2 ps at commit 8225b9c, now meets the clock. Cells by
+       read address, which failed by 1,932.2 ps at commit 8225b9c, now meets the clock. The demapper
+       alone, with the walk of one segment a cycle, meets the clock at commit 2af7d0a with
+       +43.3 ps and no failing endpoint (514,629 cells, 280 macros, 143,166 um^2,
+       ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f``). Cells by
        unit: LDPC engines 457,431 and 456,941, detector 533,753, symbol datapath 335,831,
        demapper 255,781, rate recovery 221,797, tracking 209,507, coarse estimator 161,620, pool
        145,387, output 76,882, time plan 73,977, ingest 29,876, top level with flattened units
@@ -422,10 +429,12 @@ Weaknesses
    * - Time plan and demapper
      - The latency bound of the capacity rule (Why every accepted plan meets 15,000 cycles in
        :doc:`units/timeplan`) takes at most 2,370 cycles from a job's acceptance by an engine to
-       its report. A walked burst took 2,926 (``idle_latency_rate6_worst``), and its report comes
-       up to 562 cycles later still when its walk waits for the walk of the other engine's
-       burst. At rate 6 and faster the last needed sample comes about 900 cycles sooner than
-       figure a allows, which is expected to pay for this, but the bound has not been redone
+       its report. Every converged burst is walked, and the walk's step of up to
+       ``ceil(min(Nd, 1,024) / 32) + 56`` cycles (88 for 1,024 data symbols) replaces the
+       decoder-aided 60, so a converged burst at the decode limit takes about 2,450 cycles,
+       and up to 88 more when its walk waits for the walk of the other engine's burst. At rate 6
+       and faster the last needed sample comes about 900 cycles sooner than figure a allows,
+       which is expected to pay for this, but not at rate 7, and the bound has not been redone
        with walks. No top-level run has one walk waiting for another.
    * - Demapper
      - An engine result is taken only when the output unit and the demapper are both ready, and
@@ -435,23 +444,16 @@ Weaknesses
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
    * - Demapper
-     - A converged burst that is not walked (rate 7, or fewer than 64 data symbols) keeps the
-       decoder-aided estimate. When tracking errors turn its decisions, that estimate reads 2 to
-       5 dB low, and only the fall-back to the combined estimate at a margin of 1 dB limits the
-       error. In the one-pilot formats of the study it still reads up to 0.52 dB low on average,
-       with a 95th percentile of up to 1.60 dB. Up to 3 QPSK bursts of 100 a point (410 data
-       symbols, 3 to 7 dB) and up to 7 bursts of 200 a point (1,000 data symbols) stay outside
-       the bound (Tracking errors that turn decisions in :doc:`units/demap`). The one-pilot tests
-       of the unit testbench walk every burst, so they do not cover this case.
-   * - Demapper
-     - The symbol store takes 256 register-file macros in the ASAP7 build (two memories of
-       16,384 x 18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used), 71,382 um^2 when
-       synthesized alone (``scripts/synth.sh pbd_demap_store``), more than the rest of the
-       demapper. A pair of symbols in one word of a deeper macro would need an eighth of them,
-       but takes a write mask or a held even symbol, and is not built.
+     - The symbol store takes 256 register-file macros in the ASAP7 build (32 groups of 1,024 x
+       18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used). The store of two memories
+       of 16,384 x 18 bits that it replaced took 71,382 um^2 when synthesized alone
+       (``scripts/synth.sh pbd_demap_store``, commit 51022f7), more than the rest of the
+       demapper, and the new organisation has the same macros. Several symbols in one word of a
+       deeper macro would need fewer of them, but take a write mask or held symbols, and are not
+       built.
    * - Demapper
      - A walk whose ``ctx`` has had no row positions from rate recovery since the walker's reset
-       gives no fit, and the burst keeps the decoder-aided estimate. Rate recovery sends them at
+       gives no fit, and the burst reports the decoder-aided estimate. Rate recovery sends them at
        every burst's set-up, and both units take the instance's one reset through pipes of the
        same length, so no burst of a running instance can reach this. No test reaches it.
    * - LDPC engine and demapper

@@ -241,8 +241,8 @@ per-burst state when the chunk's end marker passes it, and a burst is not dispat
 until its previous chunk has left rate recovery. A Gardner timing correction measured on pilot
 period ``p`` is applied at a fixed later period of the same burst, and corrections still pending
 at a chunk end are saved with the burst, so the result does not depend on where chunks are cut.
-The demapper fits a converged burst over its decoded symbols by its rate and data symbol count
-alone, and a busy walk delays the report instead of changing it.
+The demapper fits every converged burst over its decoded symbols, and a busy walk delays the
+report instead of changing it.
 
 Budgets
 -------
@@ -276,29 +276,28 @@ iterations.
        the last verdict comes at 3,300 + 4 x 2,400 and its report about 80 cycles later
      - about 13,000 against 15,000
 
-The Es/N0 step of a converged burst whose decoded symbols are walked (Fit over decoded symbols
-in :doc:`units/demap`) is longer. The walk takes ``min(Nd, 1,024) / 2`` plus about 30 cycles and
-the report one conversion after it, so the step takes about ``min(Nd, 1,024) / 2 + 50`` cycles,
-562 for a burst of 1,024 data symbols or more in the unit testbench and 561 at the top level.
-The engine result is taken at once and its record parked, so the engine starts its next decode
-while the walk runs. Only the engine's next result waits for the walk, and a walk can also wait
-for the walk of the other engine's burst. Bursts at rate 7 are not walked, so both worst cases of
-this section keep their figures, and a walk is only made where the idle target is still met. At
-rate 6 the last sample that the datapath needs comes 640 cycles sooner (10 samples of 64 cycles),
-which pays for the walk. The idle case then takes about 4,770 - 640 - 60 + 562 = 4,632 cycles.
-Under full load every walk but the last of each engine runs beside a longer decode, so the last
-report comes after about 13,000 - 640 - 60 + 562 = 12,860 cycles, and up to 562 cycles later
-where the last two results come less than a walk apart.
+The Es/N0 step of a converged burst is longer, because every converged burst is walked (Fit over
+decoded symbols in :doc:`units/demap`). The walk takes one segment of 32 stored data symbols a
+cycle and the report one conversion after it, so the step takes at most
+``ceil(min(Nd, 1,024) / 32) + 56`` cycles, 88 for a burst of 1,024 data symbols or more, where
+the decoder-aided estimate takes about 60. The engine result is taken at once and its record
+parked, so the engine starts its next decode while the walk runs. Only the engine's next result
+waits for the walk, and a walk can also wait for the walk of the other engine's burst. The idle
+worst case at rate 7 converges and is walked over 1,024 stored symbols, so it takes at most
+4,770 - 60 + 88 = 4,798 cycles (the table below). Under full load every walk but the last of
+each engine runs beside a longer decode, so the last report comes after about
+13,000 - 60 + 88 = 13,028 cycles, and up to 88 cycles later where the last two results come less
+than a walk apart.
 
-Both cases were run at rate 6 on the design of commit 8225b9c with ``TESTS_FILE=long_tests
-scripts/run_tests.sh --only dv/top:NAME``. The idle case took 4,563 cycles in
-``idle_latency_rate6_worst``, split under Measured idle latency below. In
-``full_load_latency_rate6`` (eight converged bursts of 4,864 data symbols at rate 6, ending
-together, 10 iterations of 42 rows) the last verdict came after 11,773 cycles and the first after
-4,492. Each engine took its next job 3 cycles after a result, and the results of the two engines
-came at least 647 cycles apart, so no walk waited for another. In ``eight_ends_ci``
+These cases were run on the design of commit 2af7d0a, whose walk took one cycle more than the
+design as it is, with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``. At rate
+7 the idle worst case took 4,659 cycles in ``idle_latency_worst``, 83 of them from the result to
+the estimate, split under Measured idle latency below. ``full_load_latency_rate6`` (eight
+converged bursts of 4,864 data symbols at rate 6, ending together, 10 iterations of 42 rows),
+run at commit d3d6b77, gave its last verdict after 11,289 cycles and its first after 4,001. The
+full load at rate 7 (``full_load_latency``) was not run again. In ``eight_ends_ci``
 (``dv/top/tests``, eight QPSK bursts of 4,800 data symbols at rate 3 decoded at the iteration
-limit) the walks raised the largest latency from 10,745 to 11,249 cycles.
+limit) the largest latency was 10,778 cycles at commit 2af7d0a.
 
 The idle case is given step by step under Worst case with idle decoders below.
 
@@ -308,9 +307,9 @@ Worst case with idle decoders
 The idle target is tightest at rate 7 (2.34 Mbaud). A burst of three periods or more is
 slowest when its last period is the longest that a descriptor allows (256 data symbols and a
 pilot block of 15) and its final parity check runs over all 42 rows. That happens when the
-codeword is found in the tenth iteration, and the report then takes the decoder-aided Es/N0
-estimate with its refit (60 cycles). It also happens when a decode ends without a codeword and
-only the last row checked fails, and the report then takes the combined estimate (4 cycles).
+codeword is found in the tenth iteration, and the report then takes the fit over the first
+1,024 decoded data symbols (at most 88 cycles). It also happens when a decode ends without a
+codeword and only the last row checked fails, and the report then takes the combined estimate (4 cycles).
 The burst is QPSK rate 1/5 with ``A = 1,896`` and ``Zc = 192``. The table below gives every step from the input cycle of the
 last symbol to the report write. The second column is the step in the design as it is, with
 the open-word writes of the pool (Open words in :doc:`units/ingest`) already counted. The
@@ -347,19 +346,19 @@ third column is the saving expected from work on the step that is not yet in the
      - 2,344
      - 0
      - 2,344
-   * - Result to the Es/N0 estimate, decoder-aided with its refit (60), or a combined
-       estimate formed before the result (4)
-     - 60
+   * - Result to the Es/N0 estimate, walked over 1,024 stored data symbols (at most 88), or a
+       combined estimate formed before the result (4)
+     - 88
      - 0
-     - 60
+     - 88
    * - Report written
      - 10
      - 0
      - 10
    * - Total, against 4,800
-     - 4,770
+     - 4,798
      - 50
-     - 4,720
+     - 4,748
 
 The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
 position (timing fraction and timing offset of the last period included), and the datapath
@@ -376,12 +375,12 @@ The restart after the look-ahead block costs a pass set-up of about 50 cycles (P
 the block is expected to save about 48 of them and is not built. The combined
 Es/N0 estimate of a burst without a codeword is formed as soon as the burst's sums are stored,
 so its report follows the engine result within 4 cycles (``esn0_combined_latency`` in
-``dv/unit/demap``). The step therefore takes the decoder-aided 60 cycles, because that estimate
-needs the engine's disagreement sum.
+``dv/unit/demap``). The step therefore takes the walk of a converged burst, at most
+``ceil(1,024 / 32) + 56 = 88`` cycles (``fit_step_1024`` in ``dv/unit/demap``).
 
-The design as it is takes 4,770 cycles in this case, a margin of 30 cycles, and with the restart
-overlapped the budget is 4,720, a margin of 80 cycles. The measured idle runs are listed under
-Measured idle latency below.
+The design as it is takes at most 4,798 cycles in this case, a margin of 2 cycles, and with the
+restart overlapped the budget is 4,748, a margin of 52 cycles. The measured idle runs are
+listed under Measured idle latency below.
 
 The latency field of a report is defined differently in :doc:`interface`. It counts by
 ``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It
@@ -446,7 +445,8 @@ blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so t
 runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
 fraction above 128, so it waits for the fixed bound. The second has one period (256 data
 symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
-Both were run with ``+timeline`` on the design of commit 07ccc77.
+Both converge and are walked. They were run with ``+timeline`` and
+``scripts/run_tests.sh --only dv/top:NAME`` on the design of commit 2af7d0a.
 
 .. list-table:: Idle latency of bursts read in one chunk (cycles)
    :header-rows: 1
@@ -470,20 +470,20 @@ Both were run with ``+timeline`` on the design of commit 07ccc77.
    * - Decode, acceptance to result
      - 2,276
      - 2,276
-   * - Result to the Es/N0 estimate taken by the output unit
-     - 61
-     - 61
+   * - Result to the Es/N0 estimate taken by the output unit, the walk included
+     - 67
+     - 59
    * - Report written
-     - 23
-     - 19
+     - 17
+     - 16
    * - Total, against 4,800
      - 5,125
-     - 4,795
+     - 4,790
 
-A burst of one period meets the idle target with a margin of 5 cycles. A burst of two periods
+A burst of one period meets the idle target with a margin of 10 cycles. A burst of two periods
 misses it, by 325 cycles here and by about 200 with a timing fraction of at most 128. The
 excess lies in the read order of the first chunk, which no change to the wait can remove. At
-rate 6 the same burst is walked and still meets the target (Measured idle latency below).
+rate 6 the same burst meets the target (Measured idle latency below).
 
 No order within one chunk leaves a margin either. The readout of both periods (542 symbols at
 one a cycle) must follow the refinement of the first period, and that period can be written no
@@ -500,11 +500,11 @@ The idle-decoder runs of ``make long`` print the timeline of their burst, becaus
 ``dv/top/long_tests`` gives them ``+timeline``. The table below splits the latency of three of
 them. Each step is counted from the end of the step above it, and the first from the input cycle
 of the last symbol as defined under Budgets. All three bursts are QPSK at rate 7 with A = 1,896.
-The decode of ``idle_latency_worst`` converges in its tenth iteration, and the two others run 10
-iterations of 42 rows and end with CRC fail, so their reports take the combined Es/N0 estimate
-4 cycles after the result. The runs were made with
-``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` on the design of
-commit 18d3a7c.
+The decode of ``idle_latency_worst`` converges in its tenth iteration and is walked over 1,024
+stored data symbols, and the two others run 10 iterations of 42 rows and end with CRC fail, so
+their reports take the combined Es/N0 estimate 4 cycles after the result. The runs were made
+with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``, ``idle_latency_worst``
+on the design of commit 2af7d0a and the two others on that of commit 18d3a7c.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -534,16 +534,16 @@ commit 18d3a7c.
      - 2,344
      - 2,286
      - 2,286
-   * - Result to the Es/N0 estimate taken by the output unit
-     - 46
+   * - Result to the Es/N0 estimate taken by the output unit, the walk included
+     - 83
      - 4
      - 4
    * - Report written
-     - 13
+     - 19
      - 7
      - 28
    * - Total, against 4,800
-     - 4,616
+     - 4,659
      - 4,414
      - 4,531
 
@@ -558,7 +558,7 @@ its codeword in the tenth iteration, so the final parity check covers every row,
 symbols) and is read in one chunk, so its third step holds the UW and both periods. The first
 two were run with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` and the
 third with ``scripts/run_tests.sh --only dv/top:idle_latency_rate6_two_periods``, on the design
-of commit 8225b9c.
+of commit 2af7d0a.
 
 .. list-table:: Measured idle latency of walked bursts at rate 6 (cycles)
    :header-rows: 1
@@ -589,24 +589,20 @@ of commit 8225b9c.
      - 2,276
      - 2,276
    * - Result to the Es/N0 estimate taken by the output unit, the walk included
-     - 561
-     - 561
-     - 305
+     - 83
+     - 83
+     - 67
    * - Report written
-     - 21
-     - 17
-     - 7
+     - 11
+     - 18
+     - 13
    * - Total, against 4,800
-     - 4,563
-     - 4,491
-     - 4,713
+     - 4,075
+     - 4,014
+     - 4,481
 
-The walk costs about 500 cycles more than the decoder-aided estimate, and the last needed sample
-comes 576 or 640 cycles sooner than at rate 7, so each of these runs keeps a margin. The
-burst of two periods, which misses the target at rate 7, meets it at rate 6 with 87 cycles to
-spare. Since commit 51022f7 a read of the symbol store takes one cycle more, and
-``idle_latency_rate6_two_periods`` takes 4,717 cycles, 306 of them from the result to the
-estimate.
+The burst of two periods, which misses the target at rate 7, meets it at rate 6 with 319 cycles
+to spare.
 
 
 Es/N0 estimate spread

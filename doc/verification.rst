@@ -622,8 +622,8 @@ Test                               What it covers
                                    design whose step gate stays closed at that stop fails
 ``debug_reset_stopped``            Reset while stopped, every debug register at its reset value,
                                    the case run again
-``debug_stop_same_reports``        Ten walked and four unwalked bursts (:doc:`units/demap`) at
-                                   rates 3, 6 and 7, with stops at every granularity in mid-burst,
+``debug_stop_same_reports``        Bursts at rates 3, 6 and 7, every converged one walked
+                                   (:doc:`units/demap`), with stops at every granularity in mid-burst,
                                    in a decode and in a walk, held up to 20,000 cycles. Both runs
                                    start after tick 2^32, so neither crosses the wrap of the low
                                    32 bits of time

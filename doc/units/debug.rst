@@ -286,8 +286,7 @@ register, so their byte packs the registers that show where they wait:
      - Input: idle, wait, load, run
    * - Demapper (7)
      - Bits 3:0 chunk state: idle, load, run, APSK, scale wait, scale run, drain, save. Bits 7:4
-       the count of the walk's symbol store reads modulo 16, so that a walk, which can read for
-       more than ``QUIET_CYCLES``, keeps the byte moving
+       the count of the walk's symbol store reads modulo 16
    * - Rate recovery (8)
      - Bits 3:0 buffer setup: idle, read, filler, filler wait, row modulation, row modulation
        wait, row column, row column wait, write, grant. Bits 7:4 LLR stream: idle, load, run,

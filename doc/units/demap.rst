@@ -116,13 +116,14 @@ max-log demapper using the same noise estimate to within 0.64 LLR units for all 
 Es/N0 estimate
 ~~~~~~~~~~~~~~
 
-Every decoded burst reports one of three estimates. A converged burst that is walked reports
-the fit over its decoded symbols (see Fit over decoded symbols). When the engine that decoded
-any other burst reports a converged codeword, the report is decoder-aided: the engine tells the demapper how
-far the channel LLRs disagree with the decoded codeword, and the demapper corrects its blind
-sums to the correlation with the transmitted symbols. If that value lies more than 1 dB below
-the burst's combined estimate, the combined estimate is reported instead (see Tracking errors
-that turn decisions). Every other burst, CRC pass or fail,
+Every decoded burst reports one of three estimates. A burst whose codeword converged is walked
+and reports the fit over its decoded symbols (see Fit over decoded symbols). The decoder-aided
+value is formed for every converged burst as well, and it is reported only when the walk finds no
+more data symbols than fits, which no accepted descriptor gives. For that value the engine tells
+the demapper how far the channel LLRs disagree with the decoded codeword, and the demapper
+corrects its blind sums to the correlation with the transmitted symbols. If that value lies more
+than 1 dB below the burst's combined estimate, the combined estimate is reported instead (see
+Tracking errors that turn decisions). Every burst without a converged codeword, CRC pass or fail,
 reports the combined estimate: a blind estimate over the data symbols and a data-aided
 estimate over the UW and pilot symbols, averaged with weights that follow their expected
 spreads. A 16APSK burst whose labels do not match the reset labels also takes the combined
@@ -272,14 +273,13 @@ Report                                        Cycles
 Combined, estimate already stored             4
 Decoder-aided, whole burst                    about 45
 Decoder-aided, refitted                       about 60
-Fitted over decoded symbols, walk not queued  about ``min(Nd, 1,024) / 2 + 50``
+Fitted over decoded symbols, walk not queued  at most ``ceil(min(Nd, 1,024) / 32) + 56``
 ============================================  ===========================
 
-The refit takes 22 of the decoder-aided cycles before the first conversion, and every converged
-burst waits for it. A walked burst's report follows the walk and one conversion. A walk that
-waits behind the walk of the other engine's burst adds what is left of that walk. The unit
-testbench measured at least 81 cycles for 64 data symbols (``fit_short``) and 561 to 568 cycles
-for 1,024 data symbols and more (``fit_store_limit``). The output unit waits for the report before it
+The refit takes 22 of the decoder-aided cycles before the first conversion. A walked burst's
+report follows the walk and one conversion, and the correction runs beside the walk. A walk that
+waits behind the walk of the other engine's burst adds what is left of that walk. The walk's
+cycles and the measured times are given under Fit over decoded symbols. The output unit waits for the report before it
 retires a decoded burst. The LLR scale of every burst comes from the unique word as described
 above, and nothing here changes it.
 
@@ -628,13 +628,12 @@ so the decoder-aided value of such a burst reads 2 to 5 dB low.
 
 A walked burst does not have this error. Its fit measures every stored symbol against its sent
 point, and the gain of each segment of 32 data symbols follows the phase error, so a turned
-decision costs no more than its noise. The fit is reported as it is. A converged burst that is
-not walked (rate 7, or fewer than 64 data symbols) reports its decoder-aided value, or the
-combined estimate where that value lies more than 1 dB below it (Fall-back under Es/N0
-estimate). The fall-back keeps such a report within the spread bound of
-:doc:`../specification` (Es/N0 estimate spread) in the 16APSK and 8PSK formats of 226 and 273
-data symbols below, but not in every QPSK burst of 410 data symbols, nor in every burst of 1,000
-data symbols.
+decision costs no more than its noise. The fit is reported as it is, and every converged burst
+is walked. The decoder-aided value, or the combined estimate where that value lies more than
+1 dB below it (Fall-back under Es/N0 estimate), would not be enough. The fall-back keeps that
+report within the spread bound of :doc:`../specification` (Es/N0 estimate spread) in the 16APSK
+and 8PSK formats of 226 and 273 data symbols below, but not in every QPSK burst of 410 data
+symbols, nor in every burst of 1,000 data symbols.
 
 ``decoded_study.py`` (see Choice of the fit) measures both reports in formats with a UW of 64
 symbols and one pilot symbol after every 128 data symbols, every codeword taken as converged.
@@ -645,9 +644,9 @@ symbols, 100 bursts a point:
 ``decoded_study.py --data 226 --uw 64 --pitch 128 --block 1 --bursts 100 --modulations 16apsk
 --points 6 8 9.3 12 15``
 
-The columns are the report of a walked burst (``fit`` in the output), the report of a
-converged burst that is not walked (``aided``) and its decoder-aided value without the
-fall-back (``unbounded``). The bound is 1.96 times the Cramér-Rao bound over the data symbols
+The columns are the report of a walked burst (``fit`` in the output), the decoder-aided report
+with its fall-back (``aided``) and the decoder-aided value without the fall-back
+(``unbounded``). The bound is 1.96 times the Cramér-Rao bound over the data symbols
 with every point known (``stored``).
 
 .. list-table::
@@ -656,7 +655,7 @@ with every point known (``stored``).
 
    * - Es/N0
      - Walked
-     - Not walked
+     - Decoder-aided
      - Without fall-back
      - Bound
    * - 6 dB
@@ -687,7 +686,7 @@ with every point known (``stored``).
 
 The same runs for 8PSK and QPSK (``--data 273 --modulations 8psk --points 4 5 6 7 8 9 10 11
 12`` and ``--data 410 --modulations qpsk --points 1 2 3 4 5 6 7 8 9 10 11 12``, with the other
-options as above) give the ranges below over their points. A QPSK burst that is not walked
+options as above) give the ranges below over their points. The decoder-aided report of QPSK
 falls outside the bound at 3 to 7 dB, because the combined estimate that the fall-back reports
 reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
 
@@ -699,7 +698,7 @@ reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
      - Es/N0
      - Walked mean
      - Walked p95
-     - Bursts outside the bound (walked, not walked, without fall-back)
+     - Bursts outside the bound (walked, decoder-aided, without fall-back)
    * - 8PSK, 273 data symbols
      - 4 to 12 dB
      - -0.10 to +0.04
@@ -714,8 +713,8 @@ reads low there too (-0.18 to -0.30 dB at 2 to 5 dB).
 The accuracy target applies from 1,000 symbols. With 1,000 data symbols in the same pilot
 pattern, 200 bursts a point (``--data 1000 --uw 64 --pitch 128 --block 1 --bursts 200``, with
 ``--modulations`` and ``--points`` as in the table), a walked burst meets both statistics at
-every point measured, and no report of it leaves the spread bound. The report of a converged
-burst that is not walked misses the 95th percentile at every point and the mean at QPSK 3 dB.
+every point measured, and no report of it leaves the spread bound. The decoder-aided report
+misses the 95th percentile at every point and the mean at QPSK 3 dB.
 The combined estimate, which a burst that does not converge reports, misses the 95th percentile
 at every point. At QPSK 3 dB, 8PSK 5 dB and 16APSK 9 dB 1.96 times its own bound (UW and pilots
 known) reaches the target (0.50 to 0.52 dB), but not at the other points (0.28 to 0.39 dB). The
@@ -727,7 +726,7 @@ bound in the table is that of the fit.
 
    * - Point
      - Walked
-     - Not walked
+     - Decoder-aided
      - Combined
      - Bound
    * - QPSK 3 dB
@@ -778,14 +777,13 @@ low at QPSK 3 dB and 0.28 dB low at 8PSK 8 dB. Note that the study takes every c
 converged, also in bursts in which tracking left such an error, so it does not say how many of
 these bursts would decode.
 
-In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3
-and 12 dB through the datapath and tracking models. Every one decodes in the engine's model and
-is walked, and every report of the RTL lies within the spread bound, the closest 1.05 dB inside
-it. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72 bursts
-each of the 226-, 273- and 410-symbol formats (at 8, 9.3 and 12 dB, at 4, 8 and 12 dB and at 3,
-6 and 9 dB), every codeword taken as converged. Every report lies within the bound, the closest
-1.17, 1.18 and 1.06 dB inside it. These tests walk every burst, so the unit testbench does not
-exercise the fall-back of a burst that is not walked on such symbols.
+In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3 and
+12 dB through the datapath and tracking models. Every one decodes in the engine's model and is
+walked, and every report of the RTL lies within the spread bound, the closest 1.01 dB inside it at
+commit 2af7d0a. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72
+bursts each of the 226-, 273- and 410-symbol formats (at 8, 9.3 and 12 dB, at 4, 8 and 12 dB and at
+3, 6 and 9 dB), every codeword taken as converged. Every report lies within the bound, the closest
+1.17, 1.18 and 1.06 dB inside it at commit 2af7d0a.
 
 Fit over decoded symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -797,30 +795,39 @@ decisions of its final pass, and after the engine result a walk over the stored 
 complex gain to every segment of 32 data symbols, for 16APSK one gain to each ring of the
 segment. A slow phase or gain error that tracking leaves on the symbols is absorbed by the
 gains, and a decision that such an error turned is measured against its sent point, so neither
-counts as noise. The walk takes two data symbols a cycle and runs beside the normal correction,
-which still forms the decoder-aided value described above. Whether a burst is walked depends
-only on its descriptor and its decode, never on timing, so a debug stop or a held stream
-changes no report (Determinism in :doc:`../specification`).
+counts as noise. The walk takes one segment a cycle and runs beside the normal correction, which
+still forms the decoder-aided value described above. Every converged burst is walked, so whether
+a burst is walked depends only on its decode, never on timing, and a debug stop or a held
+stream changes no report (Determinism in :doc:`../specification`).
 
 Symbol store. Each data symbol that leaves the symbol pipeline is rounded to
 ``v = min(max((x + 32) >>> 6, -255), 255)`` for ``x`` = I and Q, that is, 9 bits each in steps of
-1/64 of ``SYMBOL_ONE``. Data symbol ``j`` of the burst in ``ctx`` is written to entry
-``(ctx, j)`` for ``j`` below 1,024, and later data symbols are not stored. The store holds 1,024
-symbols for each of the 32 contexts in two memories of 16,384 x 18 bits, one for even and one
-for odd ``j``, so that the walk reads two symbols a cycle. Each memory is built from 16 groups
-of 1,024 entries (``pbd_ram_1r1w``), and each group registers its own copy of every write and
-read, because one register cannot drive the address pins of all the macros within the clock. A
-read therefore answers two cycles after its address. A context's entries
-are written only by its own burst, and the context is reused only after the burst's report, so
-no stored symbol of a burst is overwritten before its walk.
+1/64 of ``SYMBOL_ONE``. Data symbol ``j`` of the burst in ``ctx`` is written to group
+``j mod 32`` at entry ``(ctx, j >> 5)`` for ``j`` below 1,024, and later data symbols are not
+stored. The store holds 1,024 symbols for each of the 32 contexts in 32 groups of 1,024 x 18
+bits (``pbd_ram_1r1w``), one for each place in a segment, so one read of all groups returns the
+32 symbols of a segment. Each group registers its own copy of every write and read, because one
+register cannot drive the address pins of all the macros within the clock. A read therefore
+answers two cycles after its address. A context's entries are written only by its own burst,
+and the context is reused only after the burst's report, so no stored symbol of a burst is
+overwritten before its walk.
 
 Decoded bits. During the disagreement pass each engine sends the hard decisions of every buffer
-column (``decoded_column_t``: the pass number, the buffer column 0 to 49 and 192 bits, lane
-``l`` at bit ``l``). The pass number counts the engine's passes modulo 8, and the engine result
-carries the number of its pass. The demapper writes each column into one of two banks per
-engine, bank ``pass mod 2``. A bank is not written again before the walk that reads it has
-ended, because the demapper takes an engine's next result only once that engine's previous walk
-has ended, and an engine makes its next pass only after its result was taken.
+column (``decoded_column_t``: the pass number, the buffer column 0 to 49, the job's lifting size
+``Zc`` and 192 bits, lane ``l`` at bit ``l``). The pass number counts the engine's passes modulo
+8, and the engine result carries the number of its pass. ``pbd_demap_decoded`` packs each column
+into one of two banks per engine, bank ``pass mod 2``, in the order of the circular buffer:
+position ``p = column Zc + lane`` goes to bit ``p mod 192`` of word ``p / 192``, so a bank holds
+50 words of 192 bits. A bank is not written again before the walk that reads it has ended,
+because the demapper takes an engine's next result only once that engine's previous walk has
+ended, and an engine makes its next pass only after its result was taken.
+
+For a walk, ``pbd_demap_decoded`` turns the first position of every row, the filler start and
+the first parity position into such flat positions. Each row then collects runs of consecutive
+positions into a window of up to 512 bits. A run ends at the end of a bank word, at the filler
+start, from where the row goes on at the first parity position, or at the end of the buffer,
+from where it goes on at position 0. One bank word is read a cycle and serves every row that
+needs it, and a segment leaves when every row of the burst holds 32 bits.
 
 Row positions. At the set-up of a burst, rate recovery sends the first codeword position of
 every interleaver row with the buffer shape (``raterec_start_t``, see Offsets). The walk steps
@@ -844,45 +851,78 @@ closes (after its 32nd symbol, or at the end of the walk), every group with ``n 
 ``((a^2 + b^2) V(n) + 2^26) >> 27`` to ``F``, where ``V(n) = round(2^15 / n)``, and each such
 group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in the units of ``P``.
 
+The walk closes one segment a cycle. The 32 stored symbols of the segment meet their points in
+32 lanes, each with four point products and two squares (``pbd_demap_multiply``, two register
+stages), and five stages of adder trees sum the lanes by group, two terms to one in each
+stage. Two copies of the fit, one for each group, add the segment's fits to ``F`` in the same
+cycle. All sums are integers, so the order in which a segment's symbols are added does not
+change them.
+
 Ratio. With ``N = min(Nd, 1,024)`` data symbols and ``J`` fits, the noise of one symbol is
 ``(P - F) / (N - J)`` and the signal is ``F`` less the noise that the fits took, so
 
-``Es/N0 = (N F - J P) / (N (P - F))``.
+When ``N`` is not larger than ``J``, the ratio has no noise term, and the walk returns no fit.
+The burst then reports the record of its correction: the decoder-aided value with its fall-back,
+or the combined estimate for 16APSK labels other than the reset labels. No accepted descriptor
+gives such a burst. ``A >= 24`` and ``10 K' <= 9 E`` (Forward error correction in
+:doc:`../interface`) leave at least 14 data symbols, and a walk of up to 32 symbols has at most
+two fits.
 
-The walk forms ``signal = max(N F - J P, 1)`` and ``total = (N - J) P``, whose difference is
-``N (P - F)``, and reduces each to a 32-bit mantissa with its leading one at bit 31 and an
-exponent. They take the places of the refitted ratio in one aided conversion through the QPSK
-table, which is the identity, and the conversion limits the noise to at least one unit. The
-result is reported as it is. The fall-back to the combined estimate is not applied, because the
-fit does not take turned decisions as noise (see Tracking errors that turn decisions).
+Which bursts are walked. Every converged burst is walked, whatever its rate, modulation, labels
+and number of data symbols. The walk covers ``N = min(Nd, 1,024)`` data symbols in
+``S = ceil(N / 32)`` segments, the last of which holds the remaining ``N - 32 (S - 1)`` symbols.
+A walk whose ``ctx`` had no row positions since the reset reads nothing and returns no fit.
+Walks are made one at a time in the order of their results. A walked burst's correction parks
+its report until its walk ends, and the next result of the other engine is not held up by it.
+The next result of the same engine waits until the walk has ended.
 
-Which bursts are walked. A converged burst is walked when it has 64 data symbols or more and its
-carrier's rate ``k`` is 6 or less. At rate 7 the steps before the result take up the idle
-latency target (Worst case with idle decoders in :doc:`../specification`), so those bursts keep
-the decoder-aided value described under Es/N0 estimate. Every other burst is reported as
-described there. Walks are made one at a time in the order of their results. A walked burst's
-correction parks its report until its walk ends, and the next result of the other engine is not
-held up by it. The next result of the same engine waits until the walk has ended.
+Parked report. The walk of every converged result is requested in the first step of its
+correction, when the burst's sums have been read, whatever the modulation and labels. The
+request joins a queue of two, one place per engine, which the walk takes one at a time. The
+correction of a walked burst runs to its end as for any other burst, and its finished record
+then waits in its engine's slot instead of going to the report, so the correction takes the next
+result at once. When the walk's result comes, the fitted ratio replaces the record's refitted
+ratio and takes one aided conversion through the QPSK table, without the 6 dB threshold of the
+refit and without the fall-back. A parked record and a record of the correction that are ready
+in the same cycle go to the report in that order. A parked record comes at most once a walk, so
+the correction waits for one report at most. The engine of every converged result is held from
+the start of its correction to the end of its walk.
 
-Parked report. The walk is decided in the first step of the correction, when the burst's sums
-have been read, whatever the modulation and labels. The request joins a queue of two, one place
-per engine, which the walk takes one at a time. The correction of a walked burst runs to its end
-as for any other burst, and its finished record then waits in its engine's slot instead of going
-to the report, so the correction takes the next result at once. When the walk's result comes,
-the fitted ratio replaces the record's refitted ratio and takes one aided conversion through the
-QPSK table, without the 6 dB threshold of the refit and without the fall-back. A parked record
-and a record of the correction that are ready in the same cycle go to the report in that order.
-A parked record comes at most once a walk, so the correction waits for one report at most.
-Because the decision needs the burst's sums, the engine of every converged result is held from
-the start of its correction, one cycle longer than before when the burst is not walked.
+Walk timing. Counted from the cycle in which the correction launches a converged result, the
+request reaches an idle walk in the next cycle, and the decoded bits are loaded in the cycle
+after that. From the load the walk reads the store up to four segments ahead of the bits into a
+queue, so the store's two-cycle latency is hidden and a segment is taken as soon as its bits
+leave ``pbd_demap_decoded``. That unit delivers the last of ``S`` segments at most ``S + 16``
+cycles after the load, a bound that its testbench measures (``walk_cycles`` in
+``dv/unit/decoded``, see :doc:`../known_issues`). A taken segment is registered with its points, its
+lane terms are ready 4 cycles after it was taken, its rounded gains after 9 and its fits are in
+``F`` after 15, and the walk's result leaves 21 cycles after its last segment was taken. The
+report follows one conversion, 16 cycles, later. A walk that is not queued therefore reports at
+most ``S + 56`` cycles after its engine result, as ``fit_step_*`` check. The table gives the
+fewest and most cycles from the engine result to the report over the 6 bursts of each test (QPSK, 8PSK and 16APSK, codes drawn at
+random), measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap`` at commit dad1f8d.
+
+==============  ========  =========  =====
+Data symbols    Segments  Cycles     Limit
+==============  ========  =========  =====
+32              1         51 to 52   57
+256             8         58 to 61   64
+512             16        66 to 69   72
+1,024           32        82 to 84   88
+2,000           32        82 to 85   88
+==============  ========  =========  =====
 
 ================================  ===================================================
 Cost                              Amount
 ================================  ===================================================
-Symbol store                      2 x 16,384 x 18 bits, ``pbd_ram_1r1w``
-Decoded bits                      2 engines x 2 banks x 50 x 192 bits
+Symbol store                      32 x 1,024 x 18 bits, ``pbd_ram_1r1w``
+Decoded bits                      2 engines x 2 banks x 50 x 192 bits, 4 rows of up to
+                                  512 bits
 Row positions                     32 x 86 bits
-Walk                              ``min(Nd, 1,024) / 2`` cycles plus about 30
+Fit                               32 lanes of 4 point products and 2 squares, adder
+                                  trees of 5 stages, 2 group fits
+Walk                              at most ``S + 39`` cycles from the start of the
+                                  correction to its result
 Parked records                    2 x ``esn0_final_t``, walk queue of 2 requests
 ================================  ===================================================
 
@@ -898,12 +938,12 @@ of its output is the report of a walked burst, from the walk of the demapper mod
 (``fit_sums`` and ``fit_ratio`` in ``demap_model.py``), which the RTL matches exactly in
 ``esn0_sweep_*``. It fits the first 1,024 data symbols, as the symbol store rounds them, to the
 points of their sent bits with one gain for each segment of 32 and, for 16APSK, each ring, and
-it has no fall-back. A burst of fewer than 64 data symbols is not walked and keeps the
-decoder-aided report. ``fitfloat`` is the same fit in floating point with exact unit points.
+it has no fall-back. A burst with no more data symbols than fits keeps the decoder-aided
+report. ``fitfloat`` is the same fit in floating point with exact unit points.
 
 The table gives the mean error and the 95th percentile of the absolute error in dB over 200
 bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a walked burst
-(``fit`` in the output) and for a converged burst that is not walked (``aided``). The bound is
+(``fit`` in the output) and for the decoder-aided report with its fall-back (``aided``). The bound is
 1.96 times the Cramér-Rao bound over the 1,000 data symbols with every point known
 (``stored``).
 
@@ -913,11 +953,11 @@ bursts a point (``decoded_study.py --bursts 200 --known-lengths 0 24``), for a w
 
    * - Es/N0
      - QPSK walked
-     - QPSK not walked
+     - QPSK aided
      - 8PSK walked
-     - 8PSK not walked
+     - 8PSK aided
      - 16APSK walked
-     - 16APSK not walked
+     - 16APSK aided
      - Bound
    * - 0 dB
      - -0.06, 0.53
@@ -1237,8 +1277,8 @@ which 1.96 times the Cramér-Rao bound of the burst's symbols meets the target (
 the combined estimate), in the default burst format.
 
 The first table gives the RTL's figures for converged bursts from ``make test``
-(``esn0_accuracy_*`` in ``dv/unit/demap``), 40 bursts a point, in dB. Every burst has a rate of
-6 or less and is walked, so these are the figures of the fit over decoded symbols. They were
+(``esn0_accuracy_*`` in ``dv/unit/demap``), 40 bursts a point, in dB. Every burst is walked,
+so these are the figures of the fit over decoded symbols. They were
 measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap``. Figures marked (*) are not
 judged, because no codeword of rate 1/5 or higher converges there. Every judged point meets both
 statistics.
@@ -1807,10 +1847,12 @@ cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
 The read multiplexer therefore needs no extra register stage.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
-``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit 51022f7)
-has 270,526 cells, 280 macros and 110,305 um^2, and meets the clock with +213.0 ps of slack at
-the slow corner before placement, on data pins, from the symbol input and the APSK shape into the
-first adders of the symbol pipeline. The table gives the kept modules.
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit 2af7d0a)
+has 514,629 cells, 280 macros and 143,166 um^2, and meets the clock with +43.3 ps of slack at
+the slow corner before placement, on data pins, on a path of the decoded-bit row fill
+(``reserved_r`` of ``pbd_demap_decoded``). The decoded-bit set-up of commit 4895a3e, which saves
+one cycle of every walk, was not synthesized. The walk holds the 32 lanes of the fit, 128
+point products and 64 squares, which take most of its cells. The table gives the kept modules.
 
 .. list-table::
    :header-rows: 1
@@ -1821,25 +1863,25 @@ first adders of the symbol pipeline. The table gives the kept modules.
      - Macros
      - Area (um^2)
    * - Final estimate (``u_final``: correction, refit, combined estimate, report)
-     - 87,020
+     - 87,107
      - 5
-     - 11,805
+     - 11,796
    * - Symbol pipeline (``u_symbol``)
-     - 63,591
+     - 63,669
      - 0
-     - 8,221
+     - 8,236
    * - Symbol store (``u_store``)
      - 8,608
      - 256
      - 71,331
-   * - Walk (``u_walk``: decoded banks, row steps and fit)
-     - 50,697
+   * - Walk (``u_walk``: decoded banks, row windows, store queue and fit)
+     - 284,735
      - 12
-     - 9,391
+     - 40,834
    * - Rest of the unit
-     - 60,610
+     - 70,510
      - 7
-     - 9,556
+     - 10,969
 
 In the whole design at commit 8225b9c, before the store registered its reads in groups, the
 walk's read address drove the address pins of all 256 store macros and missed the clock by
@@ -1862,14 +1904,14 @@ taken by stepping the rows from the starts of Offsets, which is checked against 
 selection and interleaver of the reference model (``pbd_model.code``) for every burst. The
 testbench sends the row starts after the burst broadcast and, before each engine result, the
 decoded columns of that engine's pass, one a cycle. Whether a burst is walked follows from its
-rate, its decode and its data count, so the expected report of every burst is fixed when the
-case is written. ``prepare`` also checks the fit itself: without noise it reads the top of the
+decode, so the expected report of every burst is fixed when the case is written. ``prepare`` also checks the fit itself: without noise it reads the top of the
 QPSK table, and with noise alone it lies within 0.1 dB of the same fit in floating point on the
 stored symbols, burst by burst, and its mean over 100 bursts at 0, 5, 10 and 15 dB lies within
 three standard errors (and 0.04 dB for the table steps) of the channel's Es/N0.
 
 The testbench also times the walks. A walked report must not leave before its walk can have
-ended, counting two stored symbols a cycle and one walk at a time in the order of the results,
+ended, counting one segment of 32 stored symbols a cycle and one walk at a time in the order of
+the results,
 and a result that a test marks as held must not be taken before the walk of its engine's
 previous result can have ended.
 
@@ -1927,23 +1969,36 @@ Test                                Checks
 ``fit_labels``                      40 walked 16APSK bursts with residual errors, half of them with
                                     other labels than the reset labels, one table not a
                                     permutation: every report equals the model exactly
-``fit_rate7``                       96 converged bursts with residual errors, half at rate 7, which
-                                    keep the decoder-aided report (within 51/256 dB for 16APSK with
-                                    the reset labels, otherwise exactly), half at rate 6, walked
-``fit_short``                       converged bursts of 40 to 128 data symbols: walked from 64 on
+``fit_rate7``                       96 converged bursts with residual errors, half at rate 7, half
+                                    at rate 6, all walked: every report equals the model exactly
+``fit_short``                       21 converged bursts of 40 to 128 data symbols, all walked
+``fit_tiny``                        32 converged bursts of 1 to 33 data symbols, all walked: the
+                                    bursts of one symbol and the 16APSK bursts of two symbols on
+                                    both rings have no more symbols than fits and report the
+                                    decoder-aided value, the others their fit
+``fit_small_lifting``               21 walked bursts of 1,024 to 1,100 data symbols with ``Zc`` 2
+                                    to 8, without fillers and with fillers from lane 0 and from
+                                    another lane, whose rows wrap the buffer many times
+``fit_filler_jump``                 18 walked bursts of 700 data symbols whose first row crosses
+                                    the filler jump inside a segment, the filler start at lane 0
+                                    and at another lane, for each order
+``fit_step_*``                      6 walked bursts of 32, 256, 512, 1,024 or 2,000 data symbols:
+                                    each report leaves within ``ceil(min(Nd, 1,024) / 32) + 56``
+                                    cycles of its engine result
+``fit_reset_mid_walk``              the bursts of ``fit_store_limit`` with a reset 20 cycles after
+                                    the third result, during its walk, then the whole case again
 ``fit_store_limit``                 walked bursts of 1,023 to 4,000 data symbols, 6 dB noisier from
                                     data symbol 1,024 on: only the stored symbols are fitted
 ``fit_all_contexts``                bursts in all 32 contexts with interleaved chunks at every rate,
                                     converged or not, each result right after its burst while the
                                     others still write the store
 ``fit_back_to_back``                results that arrive during a walk: a result of the other engine
-                                    is taken within 4 cycles of its offer, and its report leaves
-                                    within 70 cycles when it is not walked, while a result of the
+                                    is taken within 4 cycles of its offer, while a result of the
                                     same engine is held until the walk can have ended
 ==================================  ===============================================================
 
 The cases of ``qpsk_llr`` to ``reset_mid_burst`` in the table draw each burst's rate from 2 to
-7, so their stalls and the reset meet walked bursts and converged bursts that are not walked.
+7, so their stalls and the reset meet walks at every rate.
 
 Rate recovery (``dv/unit/raterec``). Codewords come from py3gpp's LDPC encoder (base graph 2) and
 the transmitted bits from py3gpp's rate matcher for Qm 2 and 4. For Qm 3 the script applies the
@@ -2101,9 +2156,7 @@ Limitations
   over the whole burst, so a slow residual phase or gain error of the symbols lowers them (see
   Slow residual errors). The refit of QPSK and 8PSK removes the part of that error that does
   not change decisions.
-* Converged bursts at rate 7 and bursts of fewer than 64 data symbols are not walked, so they
-  keep the decoder-aided estimate and its errors on tracked symbols. Only the first 1,024 data
-  symbols of a burst are fitted.
+* Only the first 1,024 data symbols of a burst are fitted.
 * On tracked symbols of the sweep format a walked report misses the 95th percentile at QPSK
   0 dB, where the fit over the data symbols alone has no margin, and at QPSK 15 dB and 16APSK
   14 dB, where the walk's point coefficients, about 2 x 10^-4 short of unit energy, add up to
