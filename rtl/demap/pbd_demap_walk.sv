@@ -173,16 +173,14 @@ module pbd_demap_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= WALK_IDLE;
-      ready_r <= 1'b0;
+      state_r   <= WALK_IDLE;
+      ready_r   <= 1'b0;
+      segment_r <= '0;
     end else begin
-      state_r <= state_nxt;
-      ready_r <= (state_nxt == WALK_IDLE);
+      state_r   <= state_nxt;
+      ready_r   <= (state_nxt == WALK_IDLE);
+      segment_r <= segment_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    segment_r <= segment_nxt;
   end
 
   // Read the stored segments ahead of their bits
@@ -199,7 +197,7 @@ module pbd_demap_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) read_segment_r <= '0;
+    if (!i_rst_n || accept) read_segment_r <= '0;
     else if (read) read_segment_r <= read_segment_r + 1'b1;
   end
 
