@@ -21,6 +21,13 @@ Failing tests
        ``esn0_study.py``) against 0.5 dB, where 1.96 times the Cramér-Rao bound is 0.48 dB.
    * - ``top:idle_latency_two_periods``
      - Verdict 5,125 cycles after the last symbol against 4,800 (Targets not met below).
+   * - ``top:idle_latency_two_periods_zc22``
+     - Verdict 5,112 cycles after the last symbol against 4,800, for the cause of
+       ``idle_latency_two_periods``.
+   * - ``top:esn0_bound_qpsk_rate7``
+     - The burst of carrier 7 decodes (CRC pass, 5 iterations) and reports 1.16 dB, below the
+       sanity bound of 1.42 to 4.58 dB. A converged burst at rate 7 is not walked, so it reports
+       the decoder-aided estimate, which reads low in this format (Weaknesses below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
      - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
        to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
@@ -78,7 +85,9 @@ Targets not met
        2af7d0a, walked). The report write after the Es/N0 estimate took 7 to 28 cycles in the
        idle runs, so a burst of one period whose report write takes longer, whose decode runs at
        a larger lifting size or whose walk takes the decoded bits' full bound, can miss by a few
-       cycles. No such run was made. Bursts of three periods or more meet it in every measured
+       cycles. With every AXI ready high in one cycle of five at random and write responses 40
+       cycles late, a burst of one period took 4,787 cycles at Zc = 8 and 4,795 at Zc = 11 at
+       commit 7ad2d5f (``idle_latency_one_period_zc8`` and ``_zc11``). Bursts of three periods or more meet it in every measured
        run (``idle_latency_worst``, walked over 1,024 symbols, 4,659 cycles at commit 2af7d0a),
        but their budget has a margin of 2 cycles only (4,798 cycles), because every converged
        burst is walked and the walk's step of at most 88 cycles replaces the decoder-aided 60.
@@ -444,6 +453,19 @@ Weaknesses
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
    * - Demapper
+   * - Latency
+     - A burst of one period at rate 7 whose codeword is found in the tenth iteration, so that
+       the final parity check runs over every row, has not been run. Such a decode takes 68 cycles
+       more than one that settles on its codeword, as in the one-period tests (Timing in
+       :doc:`units/ldpc`), which would put it past 4,800 cycles. No stimulus was found, because
+       py3gpp's decoder takes only Zc of 13 or more and the iteration in which the engine finds
+       a codeword depends on the LLRs of the design, which the model does not predict.
+   * - Report ring
+     - The idle target holds only if memory accepts the report write within a few cycles, and
+       :doc:`interface` gives no bound for ``m_axi_awready`` and ``m_axi_wready``. The
+       testbench's memory raises each ready at random, so no run has a longest write. The
+       slowest settings of any case (ready in one cycle of five) are used by the one-period and
+       two-period tests above.
      - The symbol store takes 256 register-file macros in the ASAP7 build (32 groups of 1,024 x
        18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used). The store of two memories
        of 16,384 x 18 bits that it replaced took 71,382 um^2 when synthesized alone

@@ -398,6 +398,19 @@ Test                                  What it covers
                                       sample
 ``idle_latency_rate6_two_periods``    ``idle_latency_two_periods`` at rate 6, so that the converged
                                       burst is walked (512 data symbols), within 4,800 cycles
+``idle_latency_one_period_zc8``       ``idle_latency_one_period`` with the slowest AXI settings of
+                                      any case (every ready high in one cycle of five at random,
+                                      write responses 40 cycles late), on a seed whose verdict
+                                      does not come one sample early, as at two of the five seeds
+                                      tried
+``idle_latency_one_period_zc11``      The same at A = 42 (Zc = 11), the largest lifting size at which
+                                      256 QPSK data symbols use all 42 rows
+``idle_latency_two_periods_zc22``     ``idle_latency_two_periods`` at A = 108 (Zc = 22), the largest
+                                      such size for 512 data symbols, with the AXI settings of
+                                      ``idle_latency_one_period_zc8``
+``idle_latency_converged_rate7``      A QPSK burst of 1,024 data symbols in four periods of 256 with
+                                      blocks of 15 at rate 7, A = 300 (Zc = 44, 42 rows), 20 dB and
+                                      10 iterations, CRC pass within 4,800 cycles
 ``apsk_operating_points``             8PSK and 16APSK near their thresholds (table below),
                                       programmed ring ratios and label tables
 ``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
@@ -408,6 +421,15 @@ Test                                  What it covers
                                       8 dB and 16APSK at 12 dB (rate index 7), code rate 1/3 and
                                       every burst CRC pass. The Es/N0 statistics of
                                       :doc:`interface` over their reports
+``esn0_bound_qpsk_rate7``             Eight QPSK bursts of A = 600 and 1,000 data symbols with a
+                                      64-symbol UW and a one-symbol pilot block after every 128, one
+                                      on each carrier at rate 7, at 3 dB with frequency within ±2%
+                                      and timing within ±60 samples. Every burst CRC pass with its
+                                      Es/N0 within the sanity bound (1.42 to 4.58 dB)
+``esn0_bound_short_one_pilot``        18 QPSK bursts of 60 data symbols (A = 24, UW 128, a one-symbol
+                                      pilot block after every 16) at 4, 8 and 12 dB, on two carriers
+                                      at rate 2 and four at rate 7. Every burst CRC pass with its
+                                      Es/N0 within the sanity bound
 ``neighbour_tail_empty_slot``         Empty slots next to a 10 dB stronger burst report no-detect
 ``neighbour_strong_both_sides``       A weak burst between two 10 dB stronger neighbours
 ``enable_toggle``                     Disable with a rate change pending, a new frame reference,

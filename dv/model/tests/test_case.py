@@ -1,10 +1,11 @@
 import copy
+import json
 import os
 
 import numpy as np
 import pytest
 
-from pbd_model import case, receiver, regmap, spec
+from pbd_model import case, code, receiver, regmap, spec
 
 DEFINITION = {
     "name": "selfcheck",
@@ -87,3 +88,29 @@ def test_accuracy_case_refuses_short_bursts():
     definition["settings"]["esn0_accuracy_db"] = 0.5
     with pytest.raises(case.CaseError):
         case.Case(definition).build_plan()
+
+
+@pytest.mark.parametrize(
+    "name, data_symbols, smallest, largest",
+    [
+        ("idle_latency_one_period_zc8", 256, 8, 11),
+        ("idle_latency_one_period_zc11", 256, 8, 11),
+        ("idle_latency_two_periods", 512, 8, 22),
+        ("idle_latency_two_periods_zc22", 512, 8, 22),
+    ],
+)
+def test_idle_cases_span_the_lifting_sizes_of_all_rows(name, data_symbols, smallest, largest):
+    # Find every lifting size that a QPSK burst of this length decodes over all 42 rows
+    sizes = set()
+    for payload_bits in range(spec.PAYLOAD_BITS_MIN, spec.PAYLOAD_BITS_MAX + 1):
+        params = code.code_params(payload_bits, data_symbols, 2)
+        if params.valid and params.rows == 42:
+            sizes.add(params.zc)
+    assert (min(sizes), max(sizes)) == (smallest, largest)
+
+    # Check that the case sits at one end of that range
+    with open(os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", name + ".json")) as handle:
+        burst = json.load(handle)["bursts"][0]
+    params = code.code_params(burst["payload_bits"], burst["data_symbols"], 2)
+    assert burst["data_symbols"] == data_symbols
+    assert params.rows == 42 and params.zc in (smallest, largest)
