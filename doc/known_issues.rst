@@ -24,10 +24,6 @@ Failing tests
    * - ``top:idle_latency_two_periods_zc22``
      - Verdict 5,112 cycles after the last symbol against 4,800, for the cause of
        ``idle_latency_two_periods``.
-   * - ``top:esn0_bound_qpsk_rate7``
-     - The burst of carrier 7 decodes (CRC pass, 5 iterations) and reports 1.16 dB, below the
-       sanity bound of 1.42 to 4.58 dB. A converged burst at rate 7 is not walked, so it reports
-       the decoder-aided estimate, which reads low in this format (Weaknesses below).
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
      - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
        to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
