@@ -69,7 +69,7 @@ Targets not met
        converge gains nothing at those two points, so they stay missed (table below).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
      - Missed by a burst of two periods read in its first chunk at rate 7:
-       ``idle_latency_two_periods`` (``dv/top/tests``, commit 2af7d0a) takes 5,125 cycles, and
+       ``idle_latency_two_periods`` (``dv/top/tests``, commit d73a8da) takes 5,125 cycles, and
        such a burst with a timing fraction of at most 128 about 5,000 (Bursts read in one chunk
        in :doc:`specification`). The chunk reads the first period before the look-ahead block
        of the second, so tracking refines the first period after that block and reads out both
@@ -78,13 +78,13 @@ Targets not met
        built. The second period applies the step measured on the UW in the same chunk, so the
        wait takes the bound of that step. A burst of one period meets
        the target with a margin of 10 cycles (``idle_latency_one_period``, 4,790 cycles at commit
-       2af7d0a, walked). The report write after the Es/N0 estimate took 7 to 28 cycles in the
+       d73a8da, walked). The report write after the Es/N0 estimate took 7 to 28 cycles in the
        idle runs, so a burst of one period whose report write takes longer, whose decode runs at
        a larger lifting size or whose walk takes the decoded bits' full bound, can miss by a few
        cycles. With every AXI ready high in one cycle of five at random and write responses 40
        cycles late, a burst of one period took 4,787 cycles at Zc = 8 and 4,795 at Zc = 11 at
        commit 7ad2d5f (``idle_latency_one_period_zc8`` and ``_zc11``). Bursts of three periods or more meet it in every measured
-       run (``idle_latency_worst``, walked over 1,024 symbols, 4,659 cycles at commit 2af7d0a),
+       run (``idle_latency_worst``, walked over 1,024 symbols, 4,659 cycles at commit d73a8da),
        but their budget has a margin of 2 cycles only (4,798 cycles), because every converged
        burst is walked and the walk's step of at most 88 cycles replaces the decoder-aided 60.
        That bound rests on the decoded bits' bound of ``S + 16`` cycles, which is measured, not
@@ -107,7 +107,7 @@ Targets not met
        +49 ps, and the detector synthesized alone had +216 ps, so the miss comes from how the
        whole-design run mapped that product. No RTL change was made for it. The symbol store's
        read address, which failed by 1,932.2 ps at commit 8225b9c, now meets the clock. The demapper
-       alone, with the walk of one segment a cycle, meets the clock at commit 2af7d0a with
+       alone, with the walk of one segment a cycle, meets the clock at commit d73a8da with
        +43.3 ps and no failing endpoint (514,629 cells, 280 macros, 143,166 um^2,
        ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f``). Cells by
        unit: LDPC engines 457,431 and 456,941, detector 533,753, symbol datapath 335,831,
@@ -297,7 +297,7 @@ Weaknesses
      - The bound of ``S + 16`` cycles from the load to the last segment of a walk over the decoded
        banks (``pbd_demap_decoded``, ``S`` segments, ready held high) is measured, not proven.
        ``unit_decoded:walk_cycles`` asserts it for every lifting size at Qm 4 with four filler
-       kinds and one set of row starts each, and reached 16 at commit 4895a3e
+       kinds and one set of row starts each, and reached 16 at commit 1491624
        (``scripts/run_tests.sh --only dv/unit/decoded``). Nine cycles are set-up and read
        latency. The rest comes mostly from the start, where a row whose first positions end at a
        word end, the filler start or the buffer end needs two or three reads. At the smallest

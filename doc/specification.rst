@@ -289,15 +289,15 @@ each engine runs beside a longer decode, so the last report comes after about
 13,000 - 60 + 88 = 13,028 cycles, and up to 88 cycles later where the last two results come less
 than a walk apart.
 
-These cases were run on the design of commit 2af7d0a, whose walk took one cycle more than the
+These cases were run on the design of commit d73a8da, whose walk took one cycle more than the
 design as it is, with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``. At rate
 7 the idle worst case took 4,659 cycles in ``idle_latency_worst``, 83 of them from the result to
 the estimate, split under Measured idle latency below. ``full_load_latency_rate6`` (eight
 converged bursts of 4,864 data symbols at rate 6, ending together, 10 iterations of 42 rows),
-run at commit d3d6b77, gave its last verdict after 11,289 cycles and its first after 4,001. The
+run at commit 38960fd, gave its last verdict after 11,289 cycles and its first after 4,001. The
 full load at rate 7 (``full_load_latency``) was not run again. In ``eight_ends_ci``
 (``dv/top/tests``, eight QPSK bursts of 4,800 data symbols at rate 3 decoded at the iteration
-limit) the largest latency was 10,778 cycles at commit 2af7d0a.
+limit) the largest latency was 10,778 cycles at commit d73a8da.
 
 The idle case is given step by step under Worst case with idle decoders below.
 
@@ -446,7 +446,7 @@ runs 10 iterations over all 42 rows. The first has two periods (512 data symbols
 fraction above 128, so it waits for the fixed bound. The second has one period (256 data
 symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
 Both converge and are walked. They were run with ``+timeline`` and
-``scripts/run_tests.sh --only dv/top:NAME`` on the design of commit 2af7d0a.
+``scripts/run_tests.sh --only dv/top:NAME`` on the design of commit d73a8da.
 
 .. list-table:: Idle latency of bursts read in one chunk (cycles)
    :header-rows: 1
@@ -504,7 +504,7 @@ The decode of ``idle_latency_worst`` converges in its tenth iteration and is wal
 stored data symbols, and the two others run 10 iterations of 42 rows and end with CRC fail, so
 their reports take the combined Es/N0 estimate 4 cycles after the result. The runs were made
 with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``, ``idle_latency_worst``
-on the design of commit 2af7d0a and the two others on that of commit 18d3a7c.
+on the design of commit d73a8da and the two others on that of commit 18d3a7c.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -558,7 +558,7 @@ its codeword in the tenth iteration, so the final parity check covers every row,
 symbols) and is read in one chunk, so its third step holds the UW and both periods. The first
 two were run with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` and the
 third with ``scripts/run_tests.sh --only dv/top:idle_latency_rate6_two_periods``, on the design
-of commit 2af7d0a.
+of commit d73a8da.
 
 .. list-table:: Measured idle latency of walked bursts at rate 6 (cycles)
    :header-rows: 1

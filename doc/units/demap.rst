@@ -780,10 +780,10 @@ these bursts would decode.
 In the unit testbench ``one_pilot_16apsk`` sends 144 bursts of the 226-symbol format at 8, 9.3 and
 12 dB through the datapath and tracking models. Every one decodes in the engine's model and is
 walked, and every report of the RTL lies within the spread bound, the closest 1.01 dB inside it at
-commit 2af7d0a. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72
+commit d73a8da. ``fit_one_pilot_16apsk``, ``fit_one_pilot_8psk`` and ``fit_one_pilot_qpsk`` send 72
 bursts each of the 226-, 273- and 410-symbol formats (at 8, 9.3 and 12 dB, at 4, 8 and 12 dB and at
 3, 6 and 9 dB), every codeword taken as converged. Every report lies within the bound, the closest
-1.17, 1.18 and 1.06 dB inside it at commit 2af7d0a.
+1.17, 1.18 and 1.06 dB inside it at commit d73a8da.
 
 Fit over decoded symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -900,7 +900,7 @@ lane terms are ready 4 cycles after it was taken, its rounded gains after 9 and 
 report follows one conversion, 16 cycles, later. A walk that is not queued therefore reports at
 most ``S + 56`` cycles after its engine result, as ``fit_step_*`` check. The table gives the
 fewest and most cycles from the engine result to the report over the 6 bursts of each test (QPSK, 8PSK and 16APSK, codes drawn at
-random), measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap`` at commit dad1f8d.
+random), measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap`` at commit e371349.
 
 ==============  ========  =========  =====
 Data symbols    Segments  Cycles     Limit
@@ -1847,10 +1847,10 @@ cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
 The read multiplexer therefore needs no extra register stage.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
-``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit 2af7d0a)
+``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit d73a8da)
 has 514,629 cells, 280 macros and 143,166 um^2, and meets the clock with +43.3 ps of slack at
 the slow corner before placement, on data pins, on a path of the decoded-bit row fill
-(``reserved_r`` of ``pbd_demap_decoded``). The decoded-bit set-up of commit 4895a3e, which saves
+(``reserved_r`` of ``pbd_demap_decoded``). The decoded-bit set-up of commit 1491624, which saves
 one cycle of every walk, was not synthesized. The walk holds the 32 lanes of the fit, 128
 point products and 64 squares, which take most of its cells. The table gives the kept modules.
 

@@ -56,17 +56,17 @@ are on the Known issues page in `doc/`.
 | The same, 16APSK, pilot every 10 symbols | 4,800 cycles | 4,320 | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The same, last sample opening its pool word | 4,800 cycles | 4,414 | `make long` (`idle_latency_limit_word_edge`) | 18d3a7c |
-| The same, longest period, codeword in the tenth iteration, walked over 1,024 symbols | 4,800 cycles | 4,659 | `make long` (`idle_latency_worst`) | 2af7d0a |
-| The same, QPSK Zc 8, one period read in one chunk | 4,800 cycles | 4,790 | `make test` (`idle_latency_one_period`) | 2af7d0a |
-| The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | 2af7d0a |
-| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,075 | `make long` (`idle_latency_rate6_worst`) | 2af7d0a |
-| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,014 | `make long` (`idle_latency_rate6`) | 2af7d0a |
-| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,481 | `make test` (`idle_latency_rate6_two_periods`) | 2af7d0a |
+| The same, longest period, codeword in the tenth iteration, walked over 1,024 symbols | 4,800 cycles | 4,659 | `make long` (`idle_latency_worst`) | d73a8da |
+| The same, QPSK Zc 8, one period read in one chunk | 4,800 cycles | 4,790 | `make test` (`idle_latency_one_period`) | d73a8da |
+| The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | d73a8da |
+| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,075 | `make long` (`idle_latency_rate6_worst`) | d73a8da |
+| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,014 | `make long` (`idle_latency_rate6`) | d73a8da |
+| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,481 | `make test` (`idle_latency_rate6_two_periods`) | d73a8da |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
-| Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,289 last, 4,001 first, 10 iterations | `make long` (`full_load_latency_rate6`) | d3d6b77 |
+| Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,289 last, 4,001 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 38960fd |
 | Verdict latency, every CI top-level test | 15,000 cycles | at most 11,308 | `make test` (`dv/top`) | current |
-| Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,778 | `make test` (`eight_ends_ci`) | 2af7d0a |
+| Eight ends at rate 3, 10 iterations | 15,000 cycles | 10,778 | `make test` (`eight_ends_ci`) | d73a8da |
 | LDPC iteration, Zc 192, 42 rows | about 20 hazard cycles | 214 cycles, 17 hazard | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Worst LDPC decode, load to result | 2,400 cycles | 2,344 | `make test` (`unit_ldpc:zc192_full_rows`) | current |
 | Acquisition, -3 dB, UW 128, detector | ≤ 2 misses, ≤ 2 false in 2,000 | 2 misses, 0 false | `make test` (`unit_detect:acquisition`) | current |
@@ -86,7 +86,7 @@ are on the Known issues page in `doc/`.
 | Es/N0, one-symbol pilot blocks, 1,000 data symbols, top level | mean, p95 within 0.5 dB | 8PSK 8 dB +0.02 and 0.22 dB, 16APSK 12 dB -0.05 and 0.28 dB | `make test` (`esn0_accuracy_one_pilot_*`) | current |
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
-| Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 82 to 85 cycles | `make test` (`unit_demap:fit_step_1024`, `fit_step_2000`) | dad1f8d |
+| Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 82 to 85 cycles | `make test` (`unit_demap:fit_step_1024`, `fit_step_2000`) | e371349 |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 met where codewords converge except 16APSK 1/5 at 14 dB (0.53 dB), missed without a codeword where the bound exceeds 0.5 dB | `make long` (`esn0_sweep_*`) | 89e04e0 |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
 | Line coverage of `rtl/` | 90% | 98.4% | `make coverage` | 2755058 |
