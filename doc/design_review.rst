@@ -129,12 +129,13 @@ First review
      - ``unit_symdp:latency``; ``make long``: ``long:idle_latency_slowest``,
        ``long:idle_latency_limit``, ``long:idle_latency_limit_pitch10``,
        ``long:idle_latency_limit_short_pitch``, ``long:idle_latency_limit_long_period``,
-       ``long:idle_latency_limit_word_edge``, ``long:idle_latency_worst``. Bursts read in one
-       chunk: ``top:idle_latency_one_period``, ``top:idle_latency_two_periods``,
-       ``unit_symdp:first_chunk_one_period``, ``unit_symdp:first_chunk_two_periods``
+       ``long:idle_latency_limit_word_edge``, ``long:idle_latency_worst``. Bursts of one and two
+       periods: ``top:idle_latency_one_period``, ``top:idle_latency_two_periods``,
+       ``unit_symdp:first_chunk_one_period``, ``unit_symdp:first_chunk_two_periods``,
+       ``unit_symdp:order_*``
      - ``latency`` passes, and every listed long run passed when it was last made (4,531,
-       4,414 and 4,616 cycles for the last three). ``idle_latency_one_period`` passes at 4,795
-       cycles, and ``idle_latency_two_periods`` fails at 5,125 (xfail, :doc:`known_issues`)
+       4,414 and 4,616 cycles for the last three). On commit 4efb1d3 ``idle_latency_one_period``
+       passes at 4,648 cycles and ``idle_latency_two_periods`` at 4,564
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.

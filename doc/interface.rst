@@ -1021,8 +1021,12 @@ A gate applies a new granularity from the cycle after the register changes.
 A stop with a symbol gate at transaction granularity completes once the chunk in progress on
 each symbol gate has passed DEMAP_LLR. A chunk starts only when the pool holds its samples, so
 this takes no new samples and lasts at most one chunk through the datapath, tracking and the
-demapper. At burst granularity the stop completes once the first burst to end on the symbol
-streams has passed DEMAP_LLR. Its samples must arrive first, so the stop can last for the rest
+demapper. The first chunk of a burst of two periods holds only the UW. It ends on
+DATAPATH_SYMBOL with its look-ahead block and on TRACK_SYMBOL with its last UW symbol, and it
+sends no beat to DEMAP_LLR. A stop or step at transaction granularity therefore ends at those
+beats, and a gate that the chunk has not reached yet closes as it does between other chunks.
+At burst granularity the stop completes once the first burst to end on the symbol streams has
+passed DEMAP_LLR. Its samples must arrive first, so the stop can last for the rest
 of that burst's air time plus the idle latency (8 µs, 4,800 cycles). The stopped state then
 follows as for an element stop, after any decode that an engine has started and the quiet
 cycles. ``DBG_STATUS.STOP_PENDING`` is set while the stop waits.

@@ -19,11 +19,6 @@ Failing tests
    * - ``unit_demap:esn0_combined_accuracy_8psk_5db``
      - 95th percentile of 0.61 dB over 96 bursts that do not converge (0.50 dB over 500 in
        ``esn0_study.py``) against 0.5 dB, where 1.96 times the Cramér-Rao bound is 0.48 dB.
-   * - ``top:idle_latency_two_periods``
-     - Verdict 5,125 cycles after the last symbol against 4,800 (Targets not met below).
-   * - ``top:idle_latency_two_periods_zc22``
-     - Verdict 5,112 cycles after the last symbol against 4,800, for the cause of
-       ``idle_latency_two_periods``.
    * - ``unit_demap:residual_combined_accuracy_qpsk``, ``_8psk``, ``_16apsk``
      - With the same residuals, bursts that do not converge read low at high Es/N0 (means down
        to -0.41 dB for QPSK and 8PSK and -0.35 dB for 16APSK at 15 dB, 48 bursts a point),
@@ -33,7 +28,7 @@ Failing tests
 
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
 ``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
-``idle_latency_worst`` at commit 07ccc77 (4,616 cycles, as at commit 18d3a7c),
+``idle_latency_worst`` at commit 4efb1d3 (4,616 cycles, as at commit 18d3a7c),
 ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at commit 18d3a7c,
 ``full_load_latency`` and ``full_load_latency_long_period`` at commit
 97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a, and ``idle_latency_rate6``,
@@ -68,32 +63,23 @@ Targets not met
        0.54 dB) and 8PSK 6 dB (rate 0.64, 0.56 dB). A known-symbol refit of bursts that do not
        converge gains nothing at those two points, so they stay missed (table below).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Missed by a burst of two periods read in its first chunk at rate 7:
-       ``idle_latency_two_periods`` (``dv/top/tests``, commit d73a8da) takes 5,125 cycles, and
-       such a burst with a timing fraction of at most 128 about 5,000 (Bursts read in one chunk
-       in :doc:`specification`). The chunk reads the first period before the look-ahead block
-       of the second, so tracking refines the first period after that block and reads out both
-       periods after that refinement, about 420 cycles more than a last chunk. No read order
-       within one chunk leaves the target a margin, and a chunk of its own for the UW is not
-       built. The second period applies the step measured on the UW in the same chunk, so the
-       wait takes the bound of that step. A burst of one period meets
-       the target with a margin of 10 cycles (``idle_latency_one_period``, 4,790 cycles at commit
-       d73a8da, walked). The report write after the Es/N0 estimate took 7 to 28 cycles in the
-       idle runs, so a burst of one period whose report write takes longer, whose decode runs at
-       a larger lifting size or whose walk takes the decoded bits' full bound, can miss by a few
-       cycles. With every AXI ready high in one cycle of five at random and write responses 40
-       cycles late, a burst of one period took 4,787 cycles at Zc = 8 and 4,795 at Zc = 11 at
-       commit 7ad2d5f (``idle_latency_one_period_zc8`` and ``_zc11``). Bursts of three periods or more meet it in every measured
-       run (``idle_latency_worst``, walked over 1,024 symbols, 4,659 cycles at commit d73a8da),
-       but their budget has a margin of 2 cycles only (4,798 cycles), because every converged
-       burst is walked and the walk's step of at most 88 cycles replaces the decoder-aided 60.
-       That bound rests on the decoded bits' bound of ``S + 16`` cycles, which is measured, not
-       proven (below). Its worst case, a last symbol centre on a sample with a timing estimate
-       just above it, has not been run. An overlapped restart after the look-ahead block (about
-       48 cycles) is not built. At rate 6 the burst of two periods meets the target with 319
-       cycles to spare (``idle_latency_rate6_two_periods``) and a burst of 19 periods with the
-       longest walk with 725 (``idle_latency_rate6_worst``). Neither was run with that worst
-       timing.
+     - Met in every measured run, but not by every worst-case sum. On commit 4efb1d3
+       ``idle_latency_two_periods`` took 4,564 cycles, ``idle_latency_one_period`` 4,648,
+       ``idle_latency_one_period_8psk_zc16`` 4,612, ``idle_latency_one_period_16apsk_zc22``
+       4,524 and ``idle_latency_rate6_two_periods`` 4,243
+       (``scripts/run_tests.sh --only dv/top:NAME``). Combining the longest figure of each step
+       (a wait of 1,302 cycles, the decode of 2,344 with the final check over every row, a report
+       write of 28 cycles and a walked Es/N0 step of ``min(Nd, 1024) / 32 + X + 50`` cycles with
+       ``X`` up to 16) gives 4,804 cycles for a burst of two periods and 4,739 for one (Bursts of
+       one and two periods in :doc:`specification`). The same sum for a burst of three periods or
+       more, whose walk takes up to about 98 cycles, comes to about 4,810 to 4,830 cycles, against
+       the 4,770 of its budget with the decoder-aided estimate and a report write of 10. The
+       worst cases of two periods and of three or more therefore miss the target by up to about
+       30 cycles. None of these worst cases was run as one case. The overlapped restart after the
+       look-ahead block (about 48 cycles, Worst case with idle decoders in
+       :doc:`specification`), which would cover them, is not built. At rate 6 a burst of 19 periods with
+       the longest walk met the target with 237 cycles to spare (``idle_latency_rate6_worst``),
+       not run with the worst timing.
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
@@ -314,6 +300,17 @@ Weaknesses
      - No latency bound is given for a payload once a burst has waited for an LLR buffer. A
        ``tready`` held low long enough fills every LLR buffer, and new bursts then wait in the
        pool and can end overrun (Payload stream in :doc:`interface`).
+   * - Tracking
+     - The UW chunk of a burst of two periods writes its chunk end with the last UW symbol,
+       because the UW does not wait for the look-ahead block that would move the end onto it. No
+       test shows the need: with that write removed, ``unit_symdp:order_two_periods``,
+       ``_apsk``, ``_pilot1``, ``_pitch1`` and ``_pitch32`` still pass, although they stop the
+       datapath gate for 300 cycles before the block and hold the pool reads after the UW.
+   * - Datapath and demapper
+     - The UW chunk of a burst of two periods is the only chunk without a data symbol. The
+       demapper ends it with no LLR, and the datapath counts it done on the tracking notice
+       alone. The demapper's handling of such a chunk is covered only by the top-level runs
+       listed under Verdict within 4,800 cycles above and the debug stop tests.
    * - Datapath
      - LLR buffer requests go out in end-time order, but a request is held until rate recovery
        takes it, so a burst of another carrier that starts waiting later with an earlier end time

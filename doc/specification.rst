@@ -238,7 +238,9 @@ Report fields and payloads depend only on the samples and the descriptors. Holdi
 stream, which a debug stop does, changes when things happen but never what is computed. Two
 rules make this hold across chunks. Every unit from the datapath to rate recovery saves its
 per-burst state when the chunk's end marker passes it, and a burst is not dispatched again
-until its previous chunk has left rate recovery. A Gardner timing correction measured on pilot
+until its previous chunk has left rate recovery. The first chunk of a burst of two periods holds
+only the UW and never reaches rate recovery, so its burst waits until tracking and the demapper
+have both saved it. A Gardner timing correction measured on pilot
 period ``p`` is applied at a fixed later period of the same burst, and corrections still pending
 at a chunk end are saved with the burst, so the result does not depend on where chunks are cut.
 The demapper fits every converged burst over its decoded symbols, and a busy walk delays the
@@ -420,35 +422,39 @@ overhead. The minimum burst of 128 symbols bounds the aggregate burst rate to on
 cycles, and every per-burst cost (detection, estimation, context switch) is checked against
 that figure in the unit pages.
 
-Bursts read in one chunk
-~~~~~~~~~~~~~~~~~~~~~~~~
+Bursts of one and two periods
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A burst of one or two periods is read in its first chunk, which starts from timing offset 0. It
-waits for its last needed sample by the same rule. A burst of two periods of 30 symbols or
-more applies the step measured on its UW to its second period, and that step is measured in
-the same chunk, so it counts as the largest step. Such a burst waits one sample less than the
-fixed bound ``start_sample + 2 n + 11`` when its timing fraction is at most 128, and for the
-fixed bound otherwise. The fixed bound lies 10 samples after the input cycle of the last symbol
-when the symbol centre lies between two samples, one more than the exact wait.
+A burst of two periods reads its UW in a first chunk of its own. That chunk ends with the
+closing block of the first period as its look-ahead block and is dispatched as soon as that block
+is stored, more than a period before the burst ends. It holds no data symbol, so rate recovery
+never sees it, and the datapath takes the burst up again once tracking and the demapper have
+both saved the chunk. The demapper forms the UW scale before it saves that chunk. The
+last chunk then starts in the first period and reads the second block first, as the last chunk of
+a longer burst does, so its steps are those of the table above. The UW's timing step is measured
+in the first chunk and stored long before the end, so the last chunk waits for the exact need.
 
-The chunk reads the UW and the first period, then the look-ahead block of the second period,
-and restarts at the second period. That block releases both periods, so the refinement of the
-second period follows its writes. The first period is refined only once the block is measured,
-and the readout of both periods follows that refinement, so the step through the datapath and
-tracking is about 420 cycles longer than for a last chunk. The decode is no longer than in
-the table above, because a burst of 512 data symbols or fewer uses all 42 rows only up to
-``Zc = 44``.
+A burst of one period is read in one chunk, dispatched on the exact need of its last symbol. The
+chunk reads the UW, then the closing block of the period as a look-ahead block, and restarts at
+the first symbol of the period. Tracking takes the block into the fit before the period arrives,
+so the segment refinement follows the writes of the period and the readout follows the
+refinement, as for the last period of a longer burst.
+
+A burst of 512 data symbols or fewer uses all 42 rows only up to ``Zc = 44``, and its decode is
+no longer than in the table above. The worst cases below count the Es/N0 step as a walk of the
+decoded symbols at one 32-symbol segment a cycle, about ``Nd / 32 + 50`` cycles (66 for two
+periods of 256 data symbols and 58 for one), because that step is longer than the decoder-aided
+estimate of the runs in the table.
 
 The table gives the steps of ``idle_latency_two_periods`` and ``idle_latency_one_period`` of
 ``dv/top/tests``, QPSK at rate 7 with a UW of 128 symbols, pitch 256 with 15-symbol pilot
 blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so that the decode
 runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
-fraction above 128, so it waits for the fixed bound. The second has one period (256 data
-symbols) with the centre of its last symbol on a sample, where the exact wait is 10 samples.
-Both converge and are walked. They were run with ``+timeline`` and
-``scripts/run_tests.sh --only dv/top:NAME`` on the design of commit d73a8da.
+fraction above 128. The second has one period (256 data symbols) with the centre of its last
+symbol on a sample, where the exact wait is 10 samples. Both were run with
+``scripts/run_tests.sh --only dv/top:NAME`` (``+timeline``) on the design of commit 4efb1d3.
 
-.. list-table:: Idle latency of bursts read in one chunk (cycles)
+.. list-table:: Idle latency of bursts of one and two periods (cycles)
    :header-rows: 1
    :widths: 52 24 24
 
@@ -456,14 +462,14 @@ Both converge and are walked. They were run with ``+timeline`` and
      - ``idle_latency_two_periods``
      - ``idle_latency_one_period``
    * - Samples until the pool notices the last sample that the datapath needs
+     - 1,174
      - 1,302
-     - 1,302
-   * - Chunk dispatch and pass set-up, to the first symbol
+   * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
+     - 70
      - 71
-     - 71
-   * - UW and both periods through the datapath and tracking
-     - 1,358
-     - 1,032
+   * - Last chunk through the datapath and tracking
+     - 935
+     - 886
    * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
      - 34
      - 34
@@ -474,24 +480,27 @@ Both converge and are walked. They were run with ``+timeline`` and
      - 67
      - 59
    * - Report written
-     - 17
-     - 16
+     - 14
+     - 18
    * - Total, against 4,800
-     - 5,125
-     - 4,790
+     - 4,564
+     - 4,648
 
-A burst of one period meets the idle target with a margin of 10 cycles. A burst of two periods
-misses it, by 325 cycles here and by about 200 with a timing fraction of at most 128. The
-excess lies in the read order of the first chunk, which no change to the wait can remove. At
-rate 6 the same burst meets the target (Measured idle latency below).
+The worst case of a burst of two periods adds to the steps of the first column the longest
+decode (2,344 cycles, codeword found in the tenth iteration) and the longest report write seen in
+the idle runs (28 cycles). The worst case of one period adds the same to the second column.
+With the wait of 1,302 cycles, the dispatch of 79 cycles of the idle worst case and the walked
+Es/N0 step, a burst of two periods comes to 1,302 + 79 + 935 + 34 + 2,344 + 66 + 28 = 4,788
+cycles, a margin of 12 cycles, and a burst of one period to 1,302 + 71 + 886 + 34 + 2,344 + 58 +
+28 = 4,723 cycles, a margin of 77. A walk step of up to 16 cycles more (82 and 74 cycles) brings
+the two sums to 4,804 and 4,739 cycles, so the worst case of two periods then misses the target
+by 4 cycles (Known issues). These sums combine the longest figure of each step and were not run
+as one case.
 
-No order within one chunk leaves a margin either. The readout of both periods (542 symbols at
-one a cycle) must follow the refinement of the first period, and that period can be written no
-earlier than 399 symbols after the chunk starts. With the other steps of the table this comes
-to about 4,790 cycles even if both blocks cost nothing. Reading the UW in a chunk of its own,
-which ends with the first period's closing block, would let the last chunk read the second
-block first as a longer burst does. From the steps of the table above and of the idle worst
-case, that is expected to take about 4,710 cycles. It is not built.
+The largest lifting size with which a one-period burst uses all 42 rows is 16 for 8PSK and 22 for
+16APSK. Both are run at rate 7 with the centre of the last symbol on a sample, and on commit
+4efb1d3 ``idle_latency_one_period_8psk_zc16`` (``A = 72``) took 4,612 cycles and
+``idle_latency_one_period_16apsk_zc22`` (``A = 104``) took 4,524.
 
 Measured idle latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -500,11 +509,11 @@ The idle-decoder runs of ``make long`` print the timeline of their burst, becaus
 ``dv/top/long_tests`` gives them ``+timeline``. The table below splits the latency of three of
 them. Each step is counted from the end of the step above it, and the first from the input cycle
 of the last symbol as defined under Budgets. All three bursts are QPSK at rate 7 with A = 1,896.
-The decode of ``idle_latency_worst`` converges in its tenth iteration and is walked over 1,024
-stored data symbols, and the two others run 10 iterations of 42 rows and end with CRC fail, so
-their reports take the combined Es/N0 estimate 4 cycles after the result. The runs were made
-with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``, ``idle_latency_worst``
-on the design of commit d73a8da and the two others on that of commit 18d3a7c.
+The decode of ``idle_latency_worst`` converges in its tenth iteration, and the two others run 10
+iterations of 42 rows and end with CRC fail, so their reports take the combined Es/N0 estimate
+4 cycles after the result. The runs were made with
+``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` on the design of
+commit 18d3a7c. ``idle_latency_worst`` gave the same split on the design of commit 4efb1d3.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1

@@ -395,7 +395,10 @@ Test                                  What it covers
 ``idle_latency_two_periods``          A QPSK burst of A = 24 in two pilot periods of 256 with blocks
                                       of 15 at rate 7, 10 iterations, within 4,800 cycles
 ``idle_latency_one_period``           The same in one period, with the last symbol centre on a
-                                      sample
+                                      sample. ``idle_latency_one_period_8psk_zc16`` and
+                                      ``idle_latency_one_period_16apsk_zc22`` are the same in
+                                      8PSK at A = 72 and 16APSK at A = 104, the largest lifting
+                                      sizes (16 and 22) that use all 42 rows in one period
 ``idle_latency_rate6_two_periods``    ``idle_latency_two_periods`` at rate 6, so that the converged
                                       burst is walked (512 data symbols), within 4,800 cycles
 ``idle_latency_one_period_zc8``       ``idle_latency_one_period`` with the slowest AXI settings of
@@ -637,6 +640,9 @@ Test                               What it covers
 ``debug_stop_granularity``         Stops at element, burst and transaction granularity in bursts of
                                    pilot pitch 1, 4, 16, 24 and 256, none falling back to element
 ``debug_stop_granularity_pitch2``  The same with pitch-2 bursts in place of pitch 1
+``debug_stop_uw_chunk``            Two transaction stops and an element stop with a transaction
+                                   step of DATAPATH_SYMBOL, each issued while the UW chunk of a
+                                   burst of two periods is in progress (``+uw_chunk_stops``)
 ``debug_stop_burst_midburst``      Four mid-burst stops at burst and transaction granularity within
                                    12,000 cycles, which the design without the holds of Granularity
                                    in :doc:`interface` fails

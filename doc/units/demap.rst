@@ -21,8 +21,10 @@ next chunk. The first chunk of a burst starts from a cleared context, because th
 broadcast (``i_burst_valid``) marks the context as fresh.
 
 After the last unique-word (UW) symbol (the count is ``uw_length`` of the burst record), the unit
-stops accepting symbols for about 20 cycles and derives the LLR scale from the UW. This scale is
-used for every data symbol of the burst. A 16APSK burst also derives its ring constants once, at
+stops accepting symbols for about 20 cycles and derives the LLR scale from the UW. A chunk that
+ends with its last UW symbol (the first chunk of a burst of two periods) derives the scale before
+it is saved, so that the next chunk starts without that step. This scale is used for every data
+symbol of the burst. A 16APSK burst also derives its ring constants once, at
 its first chunk (about 220 cycles), and keeps them in the context.
 
 Only data symbols produce LLR beats. Because a chunk always ends on a pilot symbol, the unit holds
@@ -56,6 +58,7 @@ Port               Direction  Description
 ``i_column_*``     in         per engine, ``decoded_column_t`` of the final pass, one cycle,
                               always taken
 ``o_esn0_*``       out        ``esn0_metrics_t`` per burst, Es/N0 in dB, signed Q8.8
+``o_saved_*``      out        context of each chunk saved, a one-cycle notice to the datapath
 ``o_idle``         out        no chunk, LLR beat, estimate, walk or parked report in flight
 ``o_debug_state``  out        chunk state (bits 3:0) and the count of the walk's store reads
                               modulo 16 (bits 7:4)

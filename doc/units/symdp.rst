@@ -21,8 +21,9 @@ Chunks
 A burst is divided into segments. Segment 0 is the UW. Segment *g* (1 and up)
 is one pilot period: up to ``pilot_pitch`` data symbols followed by the
 ``pilot_length`` pilot symbols that close them. A chunk is one or more whole
-segments, and the first chunk of a burst always holds the UW and the first
-period. Every chunk therefore contains data symbols and ends on a pilot symbol.
+segments. The first chunk of a burst holds the UW and the first period, except in a burst of
+two periods, whose first chunk holds the UW alone. Every other chunk contains data symbols, and
+every chunk ends on a pilot symbol.
 
 The chunk scheduler dispatches the burst with the earliest ``end_time``
 (wrap-safe, lower context first on a tie) among the bursts that are ready. A
@@ -31,7 +32,9 @@ burst is ready when all of these hold:
 * its initial state (``burst_init_t``) has been accepted,
 * it holds an LLR buffer (``o_llr_request`` was sent after the initial state
   and ``i_llr_grant`` answered it),
-* its previous chunk has left rate recovery (``i_chunk_done`` for that context),
+* its previous chunk has left rate recovery (``i_chunk_done`` for that context), or both
+  tracking (``i_track_saved``) and the demapper (``i_demap_saved``) have saved it when it was
+  the UW chunk of a burst of two periods,
 * it has not been aborted,
 * the fill holds the samples of its next segment and of the segment after it,
   when there is one, because a period is rotated with the closing block of the
@@ -66,13 +69,12 @@ period ``L - 1`` or *L*, and visits one such context a cycle. A step that is not
 counted as the largest step (32,767), so about six cycles after the save the scheduler's count
 is lowered by what that bound allows, and to ``m + 11`` once the steps are stored.
 
-A burst of one or two periods is read in its first chunk, which starts from offset 0 and the
-coarse timing fraction. Its context enters the same pipeline when its initial state is
-accepted. A burst of one period, or of two periods shorter than 30 symbols, takes no step, so
-its count is lowered to ``m + 11``, one sample below the fixed bound. A burst of two periods of
-30 symbols or more applies the step measured on its UW to its second period, and that step is
-measured in the same chunk. Its count is therefore lowered by one sample when the timing
-fraction is at most 128, and stays at the fixed bound otherwise.
+A burst of one period is read in its first chunk, which starts from offset 0 and the coarse
+timing fraction. Its context enters the same pipeline when its initial state is accepted, and it
+takes no step, so its count is lowered to ``m + 11``, one sample below the fixed bound. A burst
+of two periods reads its UW in a first chunk of its own, which waits for the closing block of the
+first period by the fixed bound and measures the step of the second period. Its last chunk then
+starts in the first period and waits like the last chunk of a longer burst.
 
 A chunk dispatched on a lowered count reads the words of *L* only up to the word that holds its
 last needed sample.
@@ -82,7 +84,12 @@ segment, as long as the samples of the segment after the next are in the pool
 (or the next is the last) when it finishes reading the current one. The reader compares the
 fill with the fixed bound of a segment, and with the lowered count for the last segment only in
 a chunk that was dispatched on it. A chunk that starts before period ``L - 1`` can measure
-the step of *L* itself, so it keeps the fixed bound when it runs on into *L*. A chunk that stops before
+the step of *L* itself, so it keeps the fixed bound when it runs on into *L*. The UW carries on
+into the first period except in a burst of one or two periods, where the layout alone decides the
+chunk. In a burst of two periods the UW ends the chunk, with the closing block of the first
+period as its look-ahead block. In a burst of one period the UW is followed by the closing block
+of the period as a look-ahead block, and the chunk then restarts at the period, as a chunk that
+runs into the last period does. A chunk that stops before
 a period of pitch 32 or less reads on to that period's closing block (see Look-ahead read).
 The selection is a five-level pipelined tree, so a burst that becomes ready is seen about six
 cycles later.
@@ -128,7 +135,11 @@ then on the burst completes whatever ``i_aborted`` does. Once no chunk of the bu
 the datapath starts, in the same cycle, ``release_all`` for the burst, an
 ``o_outcome`` with ``STATUS_OVERRUN`` (with the carrier, tag and descriptor
 index of the burst) and, if the burst held a buffer, an ``o_llr_abort`` pulse.
-``i_aborted`` is sampled as a level. An abort of a burst whose initial state
+``i_aborted`` is sampled as a level. The UW chunk of a burst of two periods counts as in flight
+until both tracking and the demapper have saved it. Tracking saves that chunk with its
+look-ahead block, when UW symbols can still wait in tracking or at a stopped gate, and the
+demapper can save the UW before tracking has taken the block, so either notice alone could free
+the context while a symbol of the burst is still on its way (``abort_uw_hold``). An abort of a burst whose initial state
 has not been accepted is left to the unit that owns the burst at that time,
 and an abort that arrives after the last period was taken up is ignored, since the
 burst then completes normally. An abort offer that is already registered when
@@ -446,8 +457,8 @@ chunk that ends before a short period spends about one cycle for each of its dat
 rather than a pass set-up.
 
 The last two periods of a burst are read in the order that keeps the tail short. A chunk that
-starts in period ``L - 1`` of a burst of *L* periods (``L`` at least 3, so that it is not the
-first chunk) reads the closing block of period *L* first, with the timing offset of period *L*,
+starts in period ``L - 1`` of a burst of *L* periods (``L`` at least 2, so that the UW has been
+read in an earlier chunk) reads the closing block of period *L* first, with the timing offset of period *L*,
 which applies the stored steps of periods ``L - 1`` and *L* without taking them. It then
 restarts at the first symbol of period ``L - 1`` and reads both periods in one pass. The
 restart is set up from the saved state while the block is read, so the reader starts again
@@ -460,7 +471,8 @@ same chunk, unless the burst was aborted before that. Tracking releases the held
 ``L - 1`` and period *L* at that block, so the refinement reads period *L* behind its writes.
 The periods that a look-ahead block releases are marked as released when the block's job is
 built, which keeps period ``L - 1`` held even when a one-symbol block is taken in the cycle
-after its last symbol.
+after its last symbol. A burst of one period is read the same way after its UW. The UW releases
+itself, so that block releases the period alone, with the length ``data_symbols + pilot_length``.
 
 Tracking measures a look-ahead block, takes it into the fit and drops the block's symbols.
 They go neither into the symbol buffer nor into the Gardner sums. A block that the fit has
@@ -494,7 +506,9 @@ and one for the readout, so that both passes read a symbol a cycle. Look-ahead
 blocks are not written to it. A period released before its symbols arrive is marked, and the
 refinement pass then reads only entries already written. The chunk end of a look-ahead block
 is moved onto the last buffered symbol of the period before it with a second write of that
-entry, which no pass has read yet because the period waits for the block.
+entry, which no pass has read yet because the period waits for the block. The UW does not wait,
+so the last UW symbol of the UW chunk of a burst of two periods is written with the chunk end at
+once.
 
 Stream conventions
 ------------------
@@ -507,14 +521,18 @@ the last period, the period before the last. A chunk that starts in the period b
 last begins with one. Tracking drops these symbols, so they never reach the demapper.
 
 After tracking, ``chunk_last`` is on the last symbol of the period that a chunk's look-ahead
-block released, or on the last symbol of the burst, so it is always on a pilot symbol, and
-every chunk has at least one data symbol. The demapper must therefore attach the chunk end to
-the last data symbol it sees before the marker. The datapath's ``half`` is the half-symbol
+block released, on the last symbol of the burst, or on the last UW symbol of the UW chunk of a
+burst of two periods. Every chunk but that UW chunk has at least one data symbol. The demapper
+attaches the chunk end to the last data symbol it sees before the marker, and it ends the UW
+chunk with no LLR, so rate recovery never reports that chunk. The demapper forms the UW scale of
+that chunk before it saves it, so that the last chunk of the burst does not wait for the scale. The datapath's ``half`` is the half-symbol
 sample before tracking. Tracking outputs ``half`` as zero.
 
 Because a chunk's end marker on either stream follows every symbol that the chunk needs, a
 stop gate at transaction granularity on the datapath or tracking symbols closes after a whole
-chunk and never holds back a symbol that the other side waits for (``gate_stop_ahead``).
+chunk and never holds back a symbol that the other side waits for (``gate_stop_ahead``). The UW
+chunk of a burst of two periods ends on the datapath stream after its look-ahead block and on
+the tracking stream after its last UW symbol, and it sends no LLR beat.
 
 Ports
 -----
@@ -543,6 +561,10 @@ each unit does with its ports.
    * - ``o_llr_request_*``, ``i_llr_grant_*``, ``o_llr_abort_*``,
        ``i_chunk_done_*``
      - LLR buffer ownership as described above
+   * - ``i_track_saved_*``, ``i_demap_saved_*``
+     - context of a chunk whose line tracking has saved, and of a chunk that the demapper has
+       saved, one-cycle notices. Together they end the UW chunk of a burst of two periods, and
+       they are ignored otherwise.
    * - ``i_timing_*``
      - always ready one cycle after reset
    * - ``o_symbol_*``
@@ -567,6 +589,9 @@ each unit does with its ports.
      - not used (the angle decision needs no ring tables)
    * - ``i_symbol_*``, ``o_timing_*``, ``o_symbol_*``
      - as above
+   * - ``o_saved_*``
+     - context of a chunk, a one-cycle notice from a register once the line of the chunk's last
+       job is saved, which is after the chunk's input state
 
 Every valid output, and every ready output of ``pbd_symdp``, comes from a
 register that the reset clears, so it is low from the second cycle of a reset.
@@ -612,11 +637,11 @@ a burst after its acquisition.
        (``latency_sample_fill``)
      - 875 (1,003 with the fixed bound)
    * - Last sample that the model's last symbol uses to the last symbol out of tracking, for a
-       burst read in its first chunk: a UW of 64 and two periods of 256 data and 15 pilot
-       symbols (``first_chunk_two_periods``)
-     - 1,361
-   * - The same for one period (``first_chunk_one_period``)
-     - 1,037 (1,165 with the fixed bound)
+       burst of a UW of 64 and two periods of 256 data and 15 pilot symbols, whose UW is read in a
+       chunk of its own (``first_chunk_two_periods``)
+     - 1,001
+   * - The same for one period, read in one chunk (``first_chunk_one_period``)
+     - 828
    * - Eight bursts whose samples ``start_sample + 2*n_last + 11`` arrive in the same cycle at
        2.34 Mbaud (last periods of 2 to 271 symbols), worst of the eight from that sample to the
        last tracked symbol (``eight_ends``)
@@ -728,13 +753,12 @@ these figures (see Limitations). ``full_load_latency`` of
 plan at the top level within 4,589 to 11,734 cycles of their last symbols, against
 4,441 to 11,424 before the smoother.
 
-A burst of two periods read in its first chunk does not read its last block first. It reads the UW and
-the first period, then the look-ahead block of the second period and the second period, so
-tracking starts to refine the first period only after that block and reads out both periods
-after the refinement of the first. The block releases the second period too, which gains 36
-cycles over a release at the period's last symbol. Its tail is 1,361 cycles in
-``first_chunk_two_periods``, 359 more than the last chunk of a longer burst, and it does not fit
-the idle target at 2.34 Mbaud (Bursts read in one chunk, under Budgets in the specification).
+A burst of two periods reads its UW early in a chunk of its own, so its last chunk is that of a
+longer burst, and ``first_chunk_two_periods`` measures a tail of 1,002 cycles. A burst of one
+period reads its UW, the closing block and then the period in one chunk. The period is released
+before it arrives, so the readout follows its writes by the refinement pass alone, and
+``first_chunk_one_period`` measures 828 cycles. The specification gives both at the top level
+(Bursts of one and two periods, under Budgets).
 
 Synthesis
 ---------
@@ -1449,6 +1473,13 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
      - An abort while a chunk of the burst is in flight, then a new burst in the same context
        once the overrun outcome and the ``release_all`` have left. The new burst must be read in
        full with no outcome.
+   * - ``abort_uw_hold``, ``abort_uw_hold_nostall``
+     - A burst of two periods is aborted once its UW has passed the datapath, while tracking's
+       output has been stopped since the burst was accepted, and continued 1,500 cycles after the
+       abort. The bench's demapper saves each chunk a few cycles after its last symbol. No
+       ``release_all`` or overrun outcome may come before both tracking and that demapper have
+       saved the UW chunk, tracking must have saved it while its output was stopped, and a new
+       burst in the same context must be tracked as the model gives it.
    * - ``abort_order``, ``abort_order_stall``
      - Two bursts that hold a buffer and wait for samples are aborted two cycles apart, the
        higher context first, so that the lower one is aborted while the higher one is closed.
@@ -1491,7 +1522,15 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        in several chunks with stalls.
    * - ``one_period``
      - A 16APSK burst of one pilot period, alone and with slow sample arrival
-       and stalls, compared bit for bit. It must get no look-ahead block.
+       and stalls, compared bit for bit. Each run must be one chunk with one look-ahead block.
+   * - ``order_*``
+     - A burst read with every sample stored, then with slow sample arrival, random stalls and a
+       stop of the datapath gate alone at element granularity for 300 cycles before every
+       look-ahead block, compared bit for bit. Bursts of two periods (pitch 256, 200, 16 with
+       one-symbol blocks, 32 and 1) must be read as a UW chunk and a last chunk that starts with
+       the second block. Bursts of one period (pitch 256 and 8) must be one chunk with one
+       look-ahead block. Bursts of three periods (pitch 24 and 64) must end with a chunk that
+       starts with the last block when the samples arrive slowly.
    * - ``last_period``
      - A burst whose last period is shorter than the pitch, read in one chunk.
        It must get exactly one look-ahead block, after the period before the
@@ -1554,10 +1593,8 @@ change, so the 16APSK counts of the exact chain above stand and were not run aga
        ``exact_need`` field from ``make_bursts.py``), which lies below the fixed bound.
    * - ``first_chunk_two_periods``, ``first_chunk_one_period``
      - A burst of two periods and one of one period (timing 0.25 and 0, the last symbol centre
-       on a sample) are filled sample by sample and must be read in one chunk, dispatched at
-       exactly the model's exact need. The two-period burst may instead wait for the bound of
-       the UW's step, ``start_sample + 2*n_last + 11 + ((256*timing_fraction + 32767) >> 16)``,
-       when that is higher. Both fail when the first chunk waits for the fixed bound.
+       on a sample) are filled sample by sample. The last chunk must be dispatched at exactly the
+       model's exact need, and the bursts must take two chunks and one.
 
 Every test also checks reads against the fill and against released words,
 ``burst_last`` and ``chunk_last`` placement on both streams, monotonic releases and the

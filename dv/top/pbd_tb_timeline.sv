@@ -41,13 +41,19 @@ module pbd_tb_timeline
     input logic i_awvalid,
     input logic i_awready,
     input logic i_ctx_release_valid,
-    input ctx_t i_ctx_release
+    input ctx_t i_ctx_release,
+    input logic i_stop_pending,
+    input logic i_step
 );
 
   localparam int CONTEXTS = 2 ** CTX_W;
 
   bit enabled;
   longint unsigned cycle;
+  int uw_chunk_stops = 0;
+  logic [CONTEXTS-1:0] uw_alone;
+  bit stop_pending_last;
+  bit step_last;
   stime_t end_time[CONTEXTS];
   logic [15:0] tag[CONTEXTS];
   bit tail[CONTEXTS];
@@ -72,6 +78,37 @@ module pbd_tb_timeline
     $display("[%0d] timeline ctx %0d tag %h end%0s%0d: %s", cycle, ctx, tag[ctx],
              since_end < 0 ? "" : "+", since_end, text);
   endfunction
+
+  // Count the stops and steps issued while a chunk that holds a UW alone is in progress, from
+  // its first UW symbol on DATAPATH_SYMBOL to its end on TRACK_SYMBOL
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uw_alone = '0;
+      stop_pending_last = 0;
+      step_last = 0;
+    end else begin
+      if (i_dp_symbol_valid && i_dp_symbol_ready) begin
+        if (i_dp_symbol.kind == SYM_UW) uw_alone[i_dp_symbol.ctx] = 1'b1;
+        if (i_dp_symbol.kind == SYM_DATA) uw_alone[i_dp_symbol.ctx] = 1'b0;
+      end
+      if ((i_stop_pending && !stop_pending_last) || (i_step && !step_last)) begin
+        if (uw_alone != '0) begin
+          uw_chunk_stops++;
+          $display("[%0d] timeline: %0s while a UW chunk is in progress", cycle,
+                   i_step ? "step" : "stop");
+        end
+      end
+      stop_pending_last = i_stop_pending;
+      step_last = i_step;
+      if (i_track_symbol_valid && i_track_symbol_ready && i_track_symbol.chunk_last) begin
+        if (enabled && uw_alone[i_track_symbol.ctx] && i_track_symbol.kind == SYM_UW)
+          $display(
+              "[%0d] timeline ctx %0d: UW chunk ended on TRACK_SYMBOL", cycle, i_track_symbol.ctx
+          );
+        uw_alone[i_track_symbol.ctx] = 1'b0;
+      end
+    end
+  end
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
@@ -198,5 +235,7 @@ bind pbd_top pbd_tb_timeline u_timeline (
     .i_awvalid             (out_awvalid),
     .i_awready             (out_awready),
     .i_ctx_release_valid   (out_ctx_release_valid),
-    .i_ctx_release         (out_ctx_release)
+    .i_ctx_release         (out_ctx_release),
+    .i_stop_pending        (u_debug.stop_in_force_r && !u_debug.stopped_r),
+    .i_step                (|gate_step)
 );

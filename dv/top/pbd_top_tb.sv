@@ -1050,6 +1050,7 @@ module pbd_top_tb;
     string name;
     u64_t reset_at;
     bit [31:0] value;
+    int uw_chunk_stops_wanted;
     if (!$value$plusargs("cases=%s", root)) fail("no +cases folder given");
     if (!$value$plusargs("case=%s", name)) fail("no +case given");
     case_dir = {root, "/", name};
@@ -1125,6 +1126,18 @@ module pbd_top_tb;
       start_part({root, "/", name, "/after_enable"}, "disable and idle");
       $display("[%0d] enabling again", cycle);
       run_case();
+    end
+
+    // Require the stops and steps that a case places in chunks that hold a UW alone
+    if ($value$plusargs("uw_chunk_stops=%d", uw_chunk_stops_wanted)) begin
+      $display("measure: %0d stops or steps while a UW chunk was in progress",
+               dut.u_timeline.uw_chunk_stops);
+      if (dut.u_timeline.uw_chunk_stops < uw_chunk_stops_wanted)
+        fail($sformatf(
+             "%0d stops or steps while a UW chunk was in progress, the case needs %0d",
+             dut.u_timeline.uw_chunk_stops,
+             uw_chunk_stops_wanted
+             ));
     end
     $display("TEST PASSED");
     $finish;

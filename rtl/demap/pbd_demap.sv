@@ -32,6 +32,8 @@ module pbd_demap
     output logic                                    o_esn0_valid,
     input  logic                                    i_esn0_ready,
     output esn0_metrics_t                           o_esn0,
+    output logic                                    o_saved_valid,
+    output ctx_t                                    o_saved,
     output logic                                    o_idle,
     output logic            [            7:0]       o_debug_state
 );
@@ -56,6 +58,7 @@ module pbd_demap
   modulation_e modulation_r, modulation_nxt;
   demap_context_t context_r, context_nxt;
   logic burst_end_r, burst_end_nxt;
+  logic chunk_ended_r, chunk_ended_nxt;
   logic pending_valid_r, pending_valid_nxt;
   llr_beat_t pending_r, pending_nxt;
 
@@ -328,6 +331,7 @@ module pbd_demap
     uw_accepted_nxt = uw_accepted_r;
     context_nxt = context_r;
     burst_end_nxt = burst_end_r;
+    chunk_ended_nxt = chunk_ended_r;
     pending_valid_nxt = pending_valid_r;
     pending_nxt = pending_r;
     scale_start = 1'b0;
@@ -399,6 +403,7 @@ module pbd_demap
         uw_length_nxt = burst_uw_length_r[ctx_r];
         uw_accepted_nxt = fresh_r[ctx_r] ? '0 : context_read.uw_count;
         burst_end_nxt = 1'b0;
+        chunk_ended_nxt = 1'b0;
         if (burst_modulation_r[ctx_r] == MOD_16APSK && (fresh_r[ctx_r] || !context_read.apsk_valid)) begin
           apsk_start = 1'b1;
           state_nxt  = DEMAP_APSK;
@@ -421,6 +426,7 @@ module pbd_demap
         end
         if (symbol_accept && i_symbol.chunk_last) begin
           burst_end_nxt = i_symbol.burst_last;
+          chunk_ended_nxt = 1'b1;
           state_nxt = DEMAP_DRAIN;
         end else if (waiting_for_scale) begin
           state_nxt = DEMAP_SCALE_WAIT;
@@ -439,12 +445,16 @@ module pbd_demap
           context_nxt.scale = scale_value;
           context_nxt.shift = shift_value;
           context_nxt.scale_valid = 1'b1;
-          state_nxt = DEMAP_RUN;
+          state_nxt = chunk_ended_r ? DEMAP_DRAIN : DEMAP_RUN;
         end
       end
 
+      // A chunk that ends with its UW forms the scale before the save, so that the next chunk of
+      // the burst starts without it
       DEMAP_DRAIN: begin
-        if (!pipe_busy && !fit_busy) begin
+        if (!pipe_busy && !fit_busy && waiting_for_scale) begin
+          state_nxt = DEMAP_SCALE_WAIT;
+        end else if (!pipe_busy && !fit_busy) begin
           fifo_push = pending_valid_r;
           pending_valid_nxt = 1'b0;
           state_nxt = DEMAP_SAVE;
@@ -464,9 +474,11 @@ module pbd_demap
     if (!i_rst_n) begin
       state_r <= DEMAP_IDLE;
       pending_valid_r <= 1'b0;
+      chunk_ended_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       pending_valid_r <= pending_valid_nxt;
+      chunk_ended_r <= chunk_ended_nxt;
     end
   end
 
@@ -559,6 +571,16 @@ module pbd_demap
   end
 
   assign o_llr_valid = out_valid_r;
+
+  // Tell the datapath that a chunk is saved
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_saved_valid <= 1'b0;
+    end else begin
+      o_saved_valid <= (state_r == DEMAP_SAVE) && (state_nxt == DEMAP_IDLE);
+    end
+    o_saved <= ctx_r;
+  end
   assign o_llr = out_r;
 
   // Store the Es/N0 sums once the burst's last chunk has drained
@@ -694,6 +716,11 @@ module pbd_demap
 
   a_fit_not_at_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) square_valid_r[2] |-> state_r != DEMAP_LOAD);
+
+  // Only a chunk that ends with its UW forms the scale at its end
+  a_scale_at_end_after_uw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == DEMAP_DRAIN && state_nxt == DEMAP_SCALE_WAIT |-> uw_accepted_r == uw_length_r);
 
   a_one_burst_per_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) symbol_accept |-> i_symbol.ctx == ctx_r);

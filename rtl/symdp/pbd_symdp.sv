@@ -44,6 +44,10 @@ module pbd_symdp
     output ctx_t       o_llr_abort,
     input  logic       i_chunk_done_valid,
     input  ctx_t       i_chunk_done,
+    input  logic       i_track_saved_valid,
+    input  ctx_t       i_track_saved,
+    input  logic       i_demap_saved_valid,
+    input  ctx_t       i_demap_saved,
 
     // Timing corrections from tracking
     input  logic           i_timing_valid,
@@ -142,6 +146,7 @@ module pbd_symdp
   logic lookahead_r;
   logic ahead_first_r;
   logic ahead_first;
+  logic uw_alone_r;
   logic resume_r;
   logic reader_resume;
   logic through_r;
@@ -167,7 +172,6 @@ module pbd_symdp
   logic first_tail_valid;
   ctx_t first_tail_ctx;
   logic [15:0] first_tail_need;
-  logic first_tail_step;
   logic [15:0] active_fill_count;
   logic active_fill_complete;
   logic active_abort;
@@ -364,7 +368,6 @@ module pbd_symdp
       .o_first_tail_valid    (first_tail_valid),
       .o_first_tail_ctx      (first_tail_ctx),
       .o_first_tail_need     (first_tail_need),
-      .o_first_tail_step     (first_tail_step),
       .i_fill                (i_fill_valid && o_fill_ready),
       .i_fill_data           (i_fill),
       .i_aborted             (i_aborted),
@@ -375,6 +378,10 @@ module pbd_symdp
       .i_llr_grant           (i_llr_grant),
       .i_chunk_done_valid    (i_chunk_done_valid),
       .i_chunk_done          (i_chunk_done),
+      .i_track_saved_valid   (i_track_saved_valid),
+      .i_track_saved         (i_track_saved),
+      .i_demap_saved_valid   (i_demap_saved_valid),
+      .i_demap_saved         (i_demap_saved),
       .o_pick_valid          (sched_pick_valid),
       .o_pick                (sched_pick),
       .o_pick_started        (sched_pick_started),
@@ -573,6 +580,14 @@ module pbd_symdp
           + 16'(static_r.pilot_length);
     end
 
+    // The first chunk of a burst of two periods reads the UW alone and ends with the closing
+    // block of the first period, so that the last chunk reads the second block first
+    if (state_r == CHUNK_FIRST_AHEAD) begin
+      uw_alone_r <= (progress_r.next_segment == '0)
+          && (progress_r.data_left > 14'(static_r.pilot_pitch))
+          && (progress_r.data_left <= 14'({static_r.pilot_pitch, 1'b0}));
+    end
+
     // Set up the look-ahead pass at the block, and the last period after it, from the saved state
     if (state_r == CHUNK_AHEAD_SYMBOL) begin
       progress_r             <= saved_r;
@@ -674,7 +689,7 @@ module pbd_symdp
   end
 
   // Keep what the exact need of a burst's last segment takes until its steps are stored. A first
-  // chunk that ends its burst starts from offset 0, and its second period takes the UW's step.
+  // chunk that ends its burst starts from offset 0 and takes no step.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_pending_r <= '0;
@@ -715,7 +730,7 @@ module pbd_symdp
     end
     if (first_tail_valid) begin
       tail_first_step_r[first_tail_ctx]  <= 1'b0;
-      tail_second_step_r[first_tail_ctx] <= first_tail_step;
+      tail_second_step_r[first_tail_ctx] <= 1'b0;
       tail_slot_r[first_tail_ctx]        <= TIMING_SLOT_W'(1);
       tail_offset_r[first_tail_ctx]      <= '0;
       tail_need_r[first_tail_ctx]        <= first_tail_need;
@@ -834,6 +849,7 @@ module pbd_symdp
       .i_start        (chunk_start),
       .i_lookahead    (lookahead_r),
       .i_straight     (ahead_first_r && !lookahead_r),
+      .i_uw_alone     (uw_alone_r && !lookahead_r),
       .i_ctx          (active_ctx_r),
       .i_start_sample (start_r.start_sample),
       .i_first_word   (first_word_r),

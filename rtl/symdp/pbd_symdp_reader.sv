@@ -14,6 +14,7 @@ module pbd_symdp_reader
     input logic                             i_start,
     input logic                             i_lookahead,
     input logic                             i_straight,
+    input logic                             i_uw_alone,
     input ctx_t                             i_ctx,
     input logic        [              15:0] i_start_sample,
     input logic        [              15:0] i_first_word,
@@ -85,6 +86,7 @@ module pbd_symdp_reader
   ctx_t ctx_r;
   logic lookahead_r;
   logic straight_r;
+  logic uw_alone_r;
   logic [15:0] tail_base_r;
   logic [15:0] tail_last_r;
   logic [7:0] uw_length_r;
@@ -149,6 +151,7 @@ module pbd_symdp_reader
       ctx_r          <= i_ctx;
       lookahead_r    <= i_lookahead;
       straight_r     <= i_straight;
+      uw_alone_r     <= i_uw_alone;
       tail_base_r    <= i_start_sample + 16'(TAIL_MARGIN);
       tail_last_r    <= i_start_sample + 16'(TAIL_MARGIN) - 16'(i_tail_relief);
       early_last_r   <= i_first_word + 16'(EARLY_WORDS);
@@ -308,24 +311,27 @@ module pbd_symdp_reader
             end_segment_nxt = queue_segment_r[0];
             read_state_nxt  = READ_DONE;
           end else if (queue_count_r == 2'd2) begin
-            // The first segment of a chunk always carries on into its first period. The period
-            // before the last ends the pass, so that the look-ahead block is read before the
-            // last period, which follows in the same chunk unless the burst was aborted. A pass
-            // whose look-ahead block was read first carries on into the last period whatever
-            // the abort, because tracking has released both periods.
-            if (queue_segment_r[0] == '0 || straight_r
-                || (next_filled && !i_abort && !queue_last_r[1])) begin
+            // The UW carries on into the first period, unless that period is the last or the
+            // burst has two periods. The period before the last ends the pass, so that the
+            // look-ahead block is read before the last period, which follows in the same chunk
+            // unless the burst was aborted. A pass whose look-ahead block was read first carries
+            // on into the last period whatever the abort, because tracking has released both
+            // periods. So does a UW followed by the last period, whose chunk was dispatched on
+            // the burst's last sample.
+            if (straight_r || ((queue_segment_r[0] == '0) && !uw_alone_r && !queue_last_r[1])
+                || ((queue_segment_r[0] != '0) && next_filled && !i_abort && !queue_last_r[1])) begin
               queue_pop        = 1'b1;
               head_segment_nxt = queue_segment_r[1];
             end else begin
               // A short next period is read on to its closing block, which then ends the chunk
               // as its look-ahead block
-              resume_nxt      = queue_last_r[1] && next_filled && !i_abort;
-              through_nxt     = !resume_nxt && (pilot_pitch_r <= 9'(THROUGH_PITCH));
-              queue_pop       = 1'b1;
-              end_valid_nxt   = 1'b1;
+              resume_nxt      = queue_last_r[1]
+                  && ((queue_segment_r[0] == '0) || (next_filled && !i_abort));
+              through_nxt = !resume_nxt && (pilot_pitch_r <= 9'(THROUGH_PITCH));
+              queue_pop = 1'b1;
+              end_valid_nxt = 1'b1;
               end_segment_nxt = queue_segment_r[0];
-              read_state_nxt  = through_nxt ? READ_RUN : READ_DONE;
+              read_state_nxt = through_nxt ? READ_RUN : READ_DONE;
             end
           end
         end
@@ -483,6 +489,11 @@ module pbd_symdp_reader
   // A pass goes on into the last period only from the end of the period before it
   a_resume_with_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_r |-> end_valid_r);
+
+  // The first chunk of a burst of two periods ends with its UW
+  a_uw_alone_ends_at_uw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    end_valid_r && uw_alone_r && !lookahead_r |-> end_segment_r == '0 && !resume_r);
 
   a_through_not_resumed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) through_r |-> end_valid_r && !resume_r);

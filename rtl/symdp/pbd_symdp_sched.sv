@@ -22,7 +22,6 @@ module pbd_symdp_sched
     output logic        o_first_tail_valid,
     output ctx_t        o_first_tail_ctx,
     output logic [15:0] o_first_tail_need,
-    output logic        o_first_tail_step,
 
     // Pool fill and abort notices
     input logic                          i_fill,
@@ -40,6 +39,12 @@ module pbd_symdp_sched
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       i_chunk_done_valid,
     input  ctx_t       i_chunk_done,
+
+    // Chunks saved by tracking and by the demapper
+    input logic i_track_saved_valid,
+    input ctx_t i_track_saved,
+    input logic i_demap_saved_valid,
+    input ctx_t i_demap_saved,
 
     // Dispatch of the earliest ready burst
     output logic o_pick_valid,
@@ -93,6 +98,12 @@ module pbd_symdp_sched
   gen_t fill_gen;
   logic fill_current;
   logic [NUM_CONTEXTS-1:0] in_flight_r;
+  logic [NUM_CONTEXTS-1:0] two_periods_r;
+  logic [NUM_CONTEXTS-1:0] uw_chunk_r;
+  logic [NUM_CONTEXTS-1:0] uw_track_saved_r;
+  logic [NUM_CONTEXTS-1:0] uw_demap_saved_r;
+  logic [NUM_CONTEXTS-1:0] uw_track_saved;
+  logic [NUM_CONTEXTS-1:0] uw_demap_saved;
   logic [NUM_CONTEXTS-1:0] abort_seen_r;
   llr_state_e llr_state_r[NUM_CONTEXTS];
   logic [NUM_CONTEXTS-1:0] ready;
@@ -117,10 +128,8 @@ module pbd_symdp_sched
   logic [15:0] accept_first_r;
   logic [15:0] accept_second_r;
   logic accept_last_r;
-  logic accept_step_r;
-  logic [TIMING_DELAY_W-1:0] accept_delay;
+  logic accept_two_r;
   logic [NUM_CONTEXTS-1:0] first_last_r;
-  logic [NUM_CONTEXTS-1:0] first_step_r;
 
   // Init pipeline
   logic init_stage_r;
@@ -203,7 +212,7 @@ module pbd_symdp_sched
   end
 
   assign request_pick = request_root_ctx;
-  assign request_any = request_root_valid && !request_changed && request_settle_r == '0;
+  assign request_any  = request_root_valid && !request_changed && request_settle_r == '0;
   assign request_send = !request_valid_r && request_any;
 
   // Take the earliest end time among ready chunks, lower context on a tie
@@ -219,10 +228,9 @@ module pbd_symdp_sched
   assign o_pick_valid = pick_valid && ready_r[pick_ctx] && !abort_seen_r[pick_ctx];
   assign o_pick_started = started_r[pick_ctx];
 
-  assign accept_delay = timing_delay(accept_pitch_r, accept_pilots_r);
-
-  // Work out at acceptance where the second period ends, or the first when it is the only one,
-  // because a period waits for the closing block of the next
+  // Work out at acceptance where the first chunk ends. It waits for the closing block of the
+  // second period, or for the end of the first when that is the only one. A burst of two periods
+  // reads its UW alone in the first chunk, which waits only for the first period.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accept_r <= '0;
@@ -238,26 +246,24 @@ module pbd_symdp_sched
     accept_pilots_r <= i_burst.pilot_length;
     accept_fixed_r <= 16'(i_burst.uw_length) + 16'(i_burst.pilot_length) - 16'd1;
     accept_first_r <= 16'(accept_data_r) + accept_fixed_r;
-    if (accept_rest_r == '0) begin
-      accept_second_r <= '0;
-    end else if (accept_rest_r > 14'(accept_pitch_r)) begin
+    if (accept_rest_r > 14'(accept_pitch_r)) begin
       accept_second_r <= 16'(accept_pitch_r) + 16'(accept_pilots_r);
     end else begin
-      accept_second_r <= 16'(accept_rest_r) + 16'(accept_pilots_r);
+      accept_second_r <= '0;
     end
 
-    // Mark a first chunk that ends the burst, and whether its second period takes the UW's step
-    accept_last_r <= accept_rest_r <= 14'(accept_pitch_r);
-    accept_step_r <= (accept_rest_r != '0) && (accept_delay <= TIMING_DELAY_W'(2));
+    // Mark a first chunk that ends the burst, and a burst of two periods
+    accept_last_r <= accept_rest_r == '0;
+    accept_two_r  <= (accept_rest_r != '0) && (accept_rest_r <= 14'(accept_pitch_r));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_last_r <= '0;
-      first_step_r <= '0;
+      first_last_r  <= '0;
+      two_periods_r <= '0;
     end else if (accept_r[1]) begin
-      first_last_r[accept_ctx_r[1]] <= accept_last_r;
-      first_step_r[accept_ctx_r[1]] <= accept_step_r;
+      first_last_r[accept_ctx_r[1]]  <= accept_last_r;
+      two_periods_r[accept_ctx_r[1]] <= accept_two_r;
     end
   end
 
@@ -277,7 +283,16 @@ module pbd_symdp_sched
   assign o_first_tail_valid = init_stage_r && first_last_r[init_ctx_r];
   assign o_first_tail_ctx = init_ctx_r;
   assign o_first_tail_need = 16'(init_sum_r + 17'(NEED_MARGIN));
-  assign o_first_tail_step = first_step_r[init_ctx_r];
+
+  // Collect both ends of a UW chunk
+  always_comb begin
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      uw_track_saved[c] = uw_track_saved_r[c]
+          || (i_track_saved_valid && i_track_saved == CTX_W'(c) && uw_chunk_r[c]);
+      uw_demap_saved[c] = uw_demap_saved_r[c]
+          || (i_demap_saved_valid && i_demap_saved == CTX_W'(c) && uw_chunk_r[c]);
+    end
+  end
 
   // Keep the per-burst registers
   always_ff @(posedge i_clk) begin
@@ -290,14 +305,17 @@ module pbd_symdp_sched
         gen_r[c]         <= '0;
         llr_state_r[c]   <= LLR_NONE;
       end
-      fill_complete_r <= '0;
-      owned_r         <= '0;
-      started_r       <= '0;
-      in_flight_r     <= '0;
-      abort_seen_r    <= '0;
-      ready_r         <= '0;
-      request_valid_r <= 1'b0;
-      abort_valid_r   <= 1'b0;
+      fill_complete_r  <= '0;
+      owned_r          <= '0;
+      started_r        <= '0;
+      in_flight_r      <= '0;
+      uw_chunk_r       <= '0;
+      uw_track_saved_r <= '0;
+      uw_demap_saved_r <= '0;
+      abort_seen_r     <= '0;
+      ready_r          <= '0;
+      request_valid_r  <= 1'b0;
+      abort_valid_r    <= 1'b0;
     end else begin
       ready_r <= ready;
       if (i_burst_valid) begin
@@ -336,13 +354,30 @@ module pbd_symdp_sched
         llr_state_r[i_llr_grant.ctx] <= LLR_GRANTED;
       end
 
-      // Mark chunks in flight until rate recovery has them
+      // Mark chunks in flight until rate recovery has them. The UW chunk of a burst of two
+      // periods has no data symbol and never reaches rate recovery. Its UW symbols can still
+      // be in tracking or on their way to the demapper when tracking has saved its look-ahead
+      // block, and the demapper can save the UW before tracking has taken that block, so the
+      // chunk ends once both have saved it.
       if (i_chunk_done_valid) begin
         in_flight_r[i_chunk_done] <= 1'b0;
       end
+      uw_track_saved_r <= uw_track_saved;
+      uw_demap_saved_r <= uw_demap_saved;
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (uw_track_saved[c] && uw_demap_saved[c]) begin
+          in_flight_r[c]      <= 1'b0;
+          uw_chunk_r[c]       <= 1'b0;
+          uw_track_saved_r[c] <= 1'b0;
+          uw_demap_saved_r[c] <= 1'b0;
+        end
+      end
       if (i_dispatch) begin
-        in_flight_r[o_pick] <= 1'b1;
-        started_r[o_pick]   <= 1'b1;
+        in_flight_r[o_pick]      <= 1'b1;
+        started_r[o_pick]        <= 1'b1;
+        uw_chunk_r[o_pick]       <= two_periods_r[o_pick] && !started_r[o_pick];
+        uw_track_saved_r[o_pick] <= 1'b0;
+        uw_demap_saved_r[o_pick] <= 1'b0;
       end
       if (i_relief_valid) begin
         need_count_r[i_relief_ctx] <= i_relief_need;
@@ -501,7 +536,16 @@ module pbd_symdp_sched
 
   a_chunk_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chunk_done_valid |-> in_flight_r[i_chunk_done]);
+    i_chunk_done_valid |-> in_flight_r[i_chunk_done] && !uw_chunk_r[i_chunk_done]);
+
+  // Each end of a UW chunk comes once
+  a_uw_track_saved_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_track_saved_valid && uw_chunk_r[i_track_saved] |-> !uw_track_saved_r[i_track_saved]);
+
+  a_uw_demap_saved_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_demap_saved_valid && uw_chunk_r[i_demap_saved] |-> !uw_demap_saved_r[i_demap_saved]);
 `endif
 
 endmodule

@@ -30,11 +30,16 @@ module pbd_track
     output timing_update_t o_timing,
 
     // Phase-corrected symbols toward the demapper
-    output logic               o_symbol_valid,
-    input  logic               i_symbol_ready,
-    output symbol_beat_t       o_symbol,
-    output logic               o_idle,
-    output logic         [7:0] o_debug_state
+    output logic         o_symbol_valid,
+    input  logic         i_symbol_ready,
+    output symbol_beat_t o_symbol,
+
+    // Chunk saved, for the datapath
+    output logic o_saved_valid,
+    output ctx_t o_saved,
+
+    output logic       o_idle,
+    output logic [7:0] o_debug_state
 );
 
   localparam int STATIC_W = $bits(track_static_t);
@@ -103,7 +108,11 @@ module pbd_track
   logic ahead;
   logic ahead_first;
   logic ahead_resume;
+  logic uw_resume;
   logic prereleased_r;
+  logic uw_alone_r;
+  logic one_period_r;
+  logic [HALF_INDEX_W:0] first_count_r;
   logic [HALF_INDEX_W:0] release_count_r;
   logic mark_r;
   buffered_t last_entry_r;
@@ -122,6 +131,7 @@ module pbd_track
   logic segment_last;
   logic lookahead_last;
   logic chunk_end;
+  logic uw_closes;
   logic first_pilot;
   logic can_take;
 
@@ -136,6 +146,7 @@ module pbd_track
   logic lookahead_d_r[2];
   logic ahead_first_d_r[2];
   logic ahead_resume_d_r[2];
+  logic uw_resume_d_r[2];
   logic own_last_d_r[2];
   logic job_chunk_last_d_r[2];
   logic is_uw_d_r[2];
@@ -324,8 +335,13 @@ module pbd_track
       : ((beat.kind == SYM_PILOT) && (pilot_count_r == static_r.pilot_length - 1'b1)));
   assign lookahead_last = ahead && (pilot_count_r == static_r.pilot_length - 1'b1);
   assign ahead_resume = lookahead_last && !first_job_r && !beat.chunk_last;
+  assign uw_resume = ahead_resume && one_period_r;
   assign is_last = segment_last || lookahead_last;
   assign chunk_end = is_last && beat.chunk_last;
+
+  // The UW releases itself, so a chunk that holds it alone is ended on its last symbol as it is
+  // written. A moved chunk end could come after the readout had passed that entry.
+  assign uw_closes = (beat.kind == SYM_UW) && segment_last && uw_alone_r;
   assign first_pilot = (beat.kind == SYM_PILOT || ahead) && (pilot_count_r == '0);
   assign ring_space = (write_pointer_r - read_pointer) < (RING_W + 1)'(1 << RING_W);
   assign job_room = (32'(job_count) + 32'(last_d_r[0]) + 32'(last_d_r[1])) < JOBS;
@@ -352,9 +368,16 @@ module pbd_track
         symbol_r  <= '0;
       end
       segment_first_flag_r <= 1'b1;
-      pilot_count_r        <= '0;
-      index_r              <= '0;
-      first_job_r          <= 1'b1;
+      pilot_count_r <= '0;
+      index_r <= '0;
+      first_job_r <= 1'b1;
+
+      // Find a first chunk that holds the UW alone, and the length of a burst's only period
+      one_period_r <= static_read.data_symbols <= 14'(static_read.pilot_pitch);
+      uw_alone_r <= !started_now_r && (static_read.data_symbols > 14'(static_read.pilot_pitch))
+          && (static_read.data_symbols <= 14'({static_read.pilot_pitch, 1'b0}));
+      first_count_r <= (HALF_INDEX_W + 1)'(static_read.data_symbols)
+          + (HALF_INDEX_W + 1)'(static_read.pilot_length);
     end else if (take) begin
       if (keep) begin
         symbol_r <= symbol_r + 1'b1;
@@ -421,7 +444,7 @@ module pbd_track
     end else begin
       write_address_r       <= write_pointer_r[RING_W-1:0];
       write_data.kind       <= beat.kind;
-      write_data.chunk_last <= beat.chunk_last;
+      write_data.chunk_last <= beat.chunk_last || uw_closes;
       write_data.burst_last <= beat.burst_last;
       write_data.symbol     <= beat.symbol;
     end
@@ -541,6 +564,8 @@ module pbd_track
     ahead_first_d_r[1]    <= ahead_first_d_r[0];
     ahead_resume_d_r[0]   <= ahead_resume;
     ahead_resume_d_r[1]   <= ahead_resume_d_r[0];
+    uw_resume_d_r[0]      <= uw_resume;
+    uw_resume_d_r[1]      <= uw_resume_d_r[0];
     own_last_d_r[0]       <= beat.burst_last;
     own_last_d_r[1]       <= own_last_d_r[0];
     job_chunk_last_d_r[0] <= chunk_end;
@@ -603,13 +628,16 @@ module pbd_track
     job_built.job.load_state = load_state_d_r[1];
     job_built.job.line       = loaded_line_r;
     job_built.gains          = absorb && !is_uw_d_r[1];
-    job_built.distance_count = ahead_first_d_r[1] || ahead_resume_d_r[1];
+    job_built.distance_count = ahead_first_d_r[1] || (ahead_resume_d_r[1] && !uw_resume_d_r[1]);
     if (ahead_first_d_r[1]) begin
       job_built.job.previous = next_first;
       job_built.job.own      = next_second;
     end else if (ahead_resume_d_r[1]) begin
+      // The block's distance from the UW is no period length, so a burst's only period takes
+      // its length from the layout
       job_built.job.previous = held_r;
       job_built.job.own      = next_first;
+      if (uw_resume_d_r[1]) job_built.job.own.count = first_count_r;
     end else begin
       job_built.job.previous = (absorb && !is_uw_d_r[1]) ? held_r : '0;
       job_built.job.own = (is_uw_d_r[1] || (own_last_d_r[1] && !lookahead_d_r[1] && !prereleased_r)) ? own
@@ -745,6 +773,16 @@ module pbd_track
       .o_timing      (o_timing)
   );
 
+  // Tell the datapath that a chunk's line is saved
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_saved_valid <= 1'b0;
+    end else begin
+      o_saved_valid <= line_save_valid;
+    end
+    o_saved <= line_save_ctx;
+  end
+
   assign o_idle = (state_r == INPUT_IDLE) && (input_count == '0) && (job_count == '0) && (last_d_r == '0) && closer_idle
       && !held_r.valid && !refine_busy && !readout_busy && (write_pointer_r == read_pointer)
       && !o_timing_valid;
@@ -772,10 +810,21 @@ module pbd_track
     take && segment_first_flag_r && (beat.kind != SYM_UW) && (block_index > absorbed_r)
         |-> block_index == absorbed_r + 1'b1);
 
-  // A look-ahead block inside a chunk releases a held period
+  // A look-ahead block inside a chunk releases a held period. A burst of one period has none,
+  // because its block follows the UW, which releases itself.
   a_resume_releases_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_d_r[1] && ahead_resume_d_r[1] |-> held_r.valid);
+    last_d_r[1] && ahead_resume_d_r[1] |-> held_r.valid || uw_resume_d_r[1]);
+
+  // The input side of a chunk is saved before its line, which the datapath waits for
+  a_saved_after_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_save_valid |-> !(state_r == INPUT_SAVE && ctx_r == line_save_ctx));
+
+  // The block of a burst of one period follows its UW
+  a_uw_resume_after_uw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && uw_resume |-> segment_r == SEGMENT_W'(1));
 
   a_lookahead_block_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -175,6 +175,10 @@ module pbd_top
   logic track_symbol_ready;
   symbol_beat_t dp_symbol;
   logic track_timing_valid;
+  logic track_saved_valid;
+  ctx_t track_saved;
+  logic demap_saved_valid;
+  ctx_t demap_saved;
   logic dp_timing_ready;
   timing_update_t track_timing;
   logic track_symbol_valid;
@@ -700,6 +704,10 @@ module pbd_top
       .o_llr_abort        (dp_llr_abort),
       .i_chunk_done_valid (rr_chunk_done_valid),
       .i_chunk_done       (rr_chunk_done),
+      .i_track_saved_valid(track_saved_valid),
+      .i_track_saved      (track_saved),
+      .i_demap_saved_valid(demap_saved_valid),
+      .i_demap_saved      (demap_saved),
       .i_timing_valid     (track_timing_valid_gated),
       .o_timing_ready     (dp_timing_ready),
       .i_timing           (track_timing),
@@ -733,6 +741,8 @@ module pbd_top
       .o_symbol_valid(track_symbol_valid),
       .i_symbol_ready(demap_symbol_ready_gated),
       .o_symbol      (track_symbol),
+      .o_saved_valid (track_saved_valid),
+      .o_saved       (track_saved),
       .o_idle        (unit_idle[6]),
       .o_debug_state (unit_state[6])
   );
@@ -768,6 +778,8 @@ module pbd_top
       .o_esn0_valid   (demap_esn0_valid),
       .i_esn0_ready   (out_esn0_ready_gated),
       .o_esn0         (demap_esn0),
+      .o_saved_valid  (demap_saved_valid),
+      .o_saved        (demap_saved),
       .o_idle         (unit_idle[7]),
       .o_debug_state  (unit_state[7])
   );

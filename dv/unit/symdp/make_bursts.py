@@ -36,6 +36,14 @@ CASES = [
     # on a sample
     dict(uw=64, pitch=256, pilots=15, data=512, esn0=20.0, freq=0.01, seed=30, tau=0.25),
     dict(uw=64, pitch=256, pilots=15, data=256, esn0=20.0, freq=-0.01, seed=31, tau=0.0),
+    # Chunk order by layout: two periods read on to the first block (one-symbol blocks, a short
+    # second period, and a period of 34 symbols that takes the UW's step), two periods of one data
+    # symbol, one short period, and three short periods
+    dict(uw=32, pitch=16, pilots=1, data=30, esn0=18.0, freq=0.012, seed=32),
+    dict(uw=64, pitch=32, pilots=2, data=50, esn0=20.0, freq=-0.008, seed=33, apsk=True),
+    dict(uw=32, pitch=1, pilots=1, data=2, esn0=18.0, freq=0.006, seed=34),
+    dict(uw=32, pitch=8, pilots=1, data=8, esn0=18.0, freq=-0.01, seed=35, tau=0.5),
+    dict(uw=32, pitch=24, pilots=4, data=60, esn0=18.0, freq=0.01, seed=36),
 ]
 
 GAMMA = 2.75

@@ -5,13 +5,13 @@ module pbd_symdp_tb;
   import pbd_pkg::*;
   import pbd_debug_pkg::*;
 
-  localparam int MAX_BURSTS = 21;
+  localparam int MAX_BURSTS = 26;
   localparam int MAX_WORDS = 4096;
   localparam int MAX_SYMBOLS = 2048;
   localparam int MAX_JOBS = 16;
   localparam int FIELDS = 18;
   localparam int TOLERANCE = 0;
-  localparam int CASES = 21;
+  localparam int CASES = 26;
   localparam int NOISE_BURST = 18;
   localparam real NOISE_RATIO_LOW = 0.6;
   localparam real NOISE_RATIO_HIGH = 1.6;
@@ -76,6 +76,10 @@ module pbd_symdp_tb;
   ctx_t llr_abort;
   logic chunk_done_valid;
   ctx_t chunk_done;
+  logic track_saved_valid;
+  ctx_t track_saved;
+  logic demap_saved_valid;
+  ctx_t demap_saved;
   logic timing_valid, timing_ready;
   timing_update_t timing;
   logic dp_valid, dp_ready;
@@ -85,6 +89,8 @@ module pbd_symdp_tb;
   logic track_in_valid, track_in_ready;
   logic track_out_valid, track_out_ready;
   logic gate_stop, gate_continue;
+  logic gate_stop_datapath, gate_continue_datapath;
+  logic gate_stop_tracking, gate_continue_tracking;
   granularity_e gate_granularity;
   logic dp_gate_wait;
   logic gate_dp_closed, gate_tr_closed;
@@ -122,6 +128,10 @@ module pbd_symdp_tb;
       .o_llr_abort        (llr_abort),
       .i_chunk_done_valid (chunk_done_valid),
       .i_chunk_done       (chunk_done),
+      .i_track_saved_valid(track_saved_valid),
+      .i_track_saved      (track_saved),
+      .i_demap_saved_valid(demap_saved_valid),
+      .i_demap_saved      (demap_saved),
       .i_timing_valid     (timing_valid),
       .o_timing_ready     (timing_ready),
       .i_timing           (timing),
@@ -153,6 +163,8 @@ module pbd_symdp_tb;
       .o_symbol_valid(track_out_valid),
       .i_symbol_ready(track_out_ready),
       .o_symbol      (tr_beat),
+      .o_saved_valid (track_saved_valid),
+      .o_saved       (track_saved),
       .o_idle        (track_idle)
   );
 
@@ -164,8 +176,8 @@ module pbd_symdp_tb;
   ) u_gate_datapath (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_stop       (gate_stop),
-      .i_continue   (gate_continue),
+      .i_stop       (gate_stop || gate_stop_datapath),
+      .i_continue   (gate_continue || gate_continue_datapath),
       .i_step       (1'b0),
       .i_granularity(gate_granularity),
       .i_hold       (1'b0),
@@ -192,8 +204,8 @@ module pbd_symdp_tb;
   ) u_gate_tracking (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_stop       (gate_stop),
-      .i_continue   (gate_continue),
+      .i_stop       (gate_stop || gate_stop_tracking),
+      .i_continue   (gate_continue || gate_continue_tracking),
       .i_step       (1'b0),
       .i_granularity(gate_granularity),
       .i_hold       (dp_gate_wait),
@@ -261,6 +273,11 @@ module pbd_symdp_tb;
   int job_word_limit[MAX_JOBS];
   int job_chunks_open[MAX_JOBS];
   bit job_in_chunk[MAX_JOBS];
+  bit job_uw_chunk[MAX_JOBS];
+  bit job_uw_track_saved[MAX_JOBS];
+  bit job_uw_demap_saved[MAX_JOBS];
+  bit job_tr_data[MAX_JOBS];
+  int uw_chunks;
   longint job_last_sample_time[MAX_JOBS];
   longint job_exact_sample_time[MAX_JOBS];
   int job_dispatch_fill[MAX_JOBS];
@@ -307,6 +324,8 @@ module pbd_symdp_tb;
   longint order_next_release = -1;
   int done_queue[$];
   longint done_due[$];
+  int save_queue[$];
+  longint save_due[$];
 
   int start_order[$];
 
@@ -389,6 +408,10 @@ module pbd_symdp_tb;
     job_word_limit[j]        = 0;
     job_chunks_open[j]       = 0;
     job_in_chunk[j]          = 0;
+    job_uw_chunk[j]          = 0;
+    job_uw_track_saved[j]    = 0;
+    job_uw_demap_saved[j]    = 0;
+    job_tr_data[j]           = 0;
     job_last_sample_time[j]  = -1;
     job_exact_sample_time[j] = -1;
     job_dispatch_fill[j]     = -1;
@@ -481,6 +504,14 @@ module pbd_symdp_tb;
         add_job(6, 7, 10, 0, 1, -1);
         add_job(3, 8, 10, 0, 1, -1);
       end
+      "abort_uw_hold": begin
+        // The second burst takes the context of the first, which is aborted after its UW chunk
+        // while tracking's output is stopped
+        add_job(19, 7, 20, 12, 0, -1);
+        job_abort_at[0] = int'(field(19, F_UW));
+        add_job(19, 7, 10, 0, 1, -1);
+        add_job(20, 8, 10, 0, 1, -1);
+      end
       "abort_order": begin
         // Two bursts that wait for samples are aborted two cycles apart, the higher context first
         add_job(0, 9, 20, 100000, 0, -1);
@@ -509,6 +540,14 @@ module pbd_symdp_tb;
       "no_buffer": begin
         add_job(0, 3, 300, 0, 0, -1);
         for (int b = 1; b < 7; b++) add_job(b, b + 20, 20 + 20 * b, 4, 0, -1);
+      end
+      "order": begin
+        // One burst read with every sample stored, then with slow arrival, stalls and stops
+        int fill_period;
+        if (!$value$plusargs("burst=%d", single_burst)) single_burst = 19;
+        if (!$value$plusargs("fill=%d", fill_period)) fill_period = 8;
+        add_job(single_burst, 3, 20, 0, 0, -1);
+        add_job(single_burst, 9, 10, fill_period, 1, 0);
       end
       "one_period": begin
         add_job(12, 3, 20, 0, 0, -1);
@@ -807,7 +846,7 @@ module pbd_symdp_tb;
         data <= word_mem[job_burst[head.job]*MAX_WORDS+head.word] &
             ~({POOL_DATA_W{1'b1}} << (2 * SAMPLE_W * head.known));
       end
-      read_ready <= !stall();
+      read_ready <= !stall() && order_read_hold == 0;
     end
   end
 
@@ -827,9 +866,12 @@ module pbd_symdp_tb;
 
   // Grant LLR buffers and report chunks that left rate recovery
   always @(posedge clk) begin
-    llr_grant_valid  <= 1'b0;
-    chunk_done_valid <= 1'b0;
+    llr_grant_valid   <= 1'b0;
+    chunk_done_valid  <= 1'b0;
+    demap_saved_valid <= 1'b0;
     if (!rst_n) begin
+      save_queue.delete();
+      save_due.delete();
       grant_queue.delete();
       grant_due.delete();
       done_queue.delete();
@@ -867,9 +909,42 @@ module pbd_symdp_tb;
         void'(grant_queue.pop_front());
         void'(grant_due.pop_front());
       end
+      // A chunk without data symbols gives no LLR, so rate recovery never reports it
+      if (tr_valid && tr_ready && tr_beat.kind == SYM_DATA) begin
+        job_tr_data[ctx_job[tr_beat.ctx]] = 1;
+      end
       if (tr_valid && tr_ready && tr_beat.chunk_last) begin
-        done_queue.push_back(int'(tr_beat.ctx));
-        done_due.push_back(cycle + 4 + $urandom_range(stall_percent > 0 ? 30 : 2));
+        if (job_tr_data[ctx_job[tr_beat.ctx]]) begin
+          done_queue.push_back(int'(tr_beat.ctx));
+          done_due.push_back(cycle + 4 + $urandom_range(stall_percent > 0 ? 30 : 2));
+        end
+        job_tr_data[ctx_job[tr_beat.ctx]] = 0;
+      end
+      // Save every chunk in the demapper a few cycles after its last symbol
+      if (tr_valid && tr_ready && tr_beat.chunk_last) begin
+        save_queue.push_back(int'(tr_beat.ctx));
+        save_due.push_back(cycle + 3 + $urandom_range(stall_percent > 0 ? 8 : 1));
+      end
+      if (save_queue.size() > 0 && save_due[0] <= cycle) begin
+        demap_saved_valid <= 1'b1;
+        demap_saved       <= CTX_W'(save_queue[0]);
+        if (job_uw_chunk[ctx_job[save_queue[0]]]) job_uw_demap_saved[ctx_job[save_queue[0]]] = 1;
+        void'(save_queue.pop_front());
+        void'(save_due.pop_front());
+      end
+
+      // The UW chunk of a burst of two periods ends when both tracking and the demapper have
+      // saved it
+      if (track_saved_valid && job_uw_chunk[ctx_job[track_saved]]) begin
+        job_uw_track_saved[ctx_job[track_saved]] = 1;
+      end
+      for (int j = 0; j < job_count; j++) begin
+        if (job_uw_chunk[j] && job_uw_track_saved[j] && job_uw_demap_saved[j]) begin
+          job_uw_chunk[j] = 0;
+          job_uw_track_saved[j] = 0;
+          job_uw_demap_saved[j] = 0;
+          job_chunks_open[j]--;
+        end
       end
       if (done_queue.size() > 0 && done_due[0] <= cycle) begin
         chunk_done_valid <= 1'b1;
@@ -945,9 +1020,9 @@ module pbd_symdp_tb;
         end else begin
           if (job_dp_count[j] == 0 || !closes_segment(
                   b, job_dp_count[j] - 1
-              ) || segment_of(
+              ) || (segment_of(
                   b, job_dp_count[j] - 1
-              ) < 1 || g > blocks) begin
+              ) < 1 && blocks > 2) || g > blocks) begin
             $display("ERROR: ctx %0d look-ahead block after symbol %0d", dp_beat.ctx,
                      job_dp_count[j] - 1);
             errors++;
@@ -987,6 +1062,8 @@ module pbd_symdp_tb;
       end
       if (job_dp_count[j] == 0 && !job_in_chunk[j]) begin
         start_order.push_back(j);
+        job_uw_chunk[j] = blocks == 2;
+        if (blocks == 2) uw_chunks++;
       end
       if (!job_in_chunk[j]) begin
         job_in_chunk[j] = 1;
@@ -1015,19 +1092,31 @@ module pbd_symdp_tb;
           errors++;
         end
         g = segment_of(b, n);
-        if (g == blocks - 1 && g >= 1 && closes_segment(b, n) && !job_ahead_first[j]) begin
+        if (g == blocks - 1 && closes_segment(b, n) && !job_ahead_first[j]) begin
           job_ahead_due[j] = 1;
         end
         dp_symbols++;
         job_dp_count[j]++;
+
+        // Expect the UW chunk to end on the UW already, because tracking can send the UW before
+        // the look-ahead block has passed the datapath
+        if (blocks == 2 && job_chunks[j] == 0 && job_dp_count[j] == int'(field(b, F_UW))) begin
+          job_chunk_ends[j].push_back(job_dp_count[j] - 1);
+        end
       end
 
-      // Close the chunk, and expect tracking to end it on the last symbol of the period it sends
+      // Close the chunk, and expect tracking to end it on the last symbol of the period it sends.
+      // The first chunk of a burst of two periods holds the UW alone.
       if (dp_beat.chunk_last) begin
+        if (blocks == 2 && job_chunks[j] == 0 && job_dp_count[j] != int'(field(b, F_UW))) begin
+          $display("ERROR: ctx %0d first chunk of two periods ends after symbol %0d, not the UW",
+                   dp_beat.ctx, job_dp_count[j] - 1);
+          errors++;
+        end
         job_in_chunk[j]    = 0;
         job_ahead_first[j] = 0;
+        if (!(blocks == 2 && job_chunks[j] == 0)) job_chunk_ends[j].push_back(job_dp_count[j] - 1);
         job_chunks[j]++;
-        job_chunk_ends[j].push_back(job_dp_count[j] - 1);
         if (last_chunk_ctx >= 0 && last_chunk_ctx != int'(dp_beat.ctx)) chunk_switches++;
         last_chunk_ctx = int'(dp_beat.ctx);
       end
@@ -1396,6 +1485,106 @@ module pbd_symdp_tb;
     end
   end
 
+  // Stop the datapath gate alone at element granularity for a while whenever the datapath offers
+  // a look-ahead block of the second run, so that tracking reads out what it holds before the
+  // block arrives
+  int order_state;
+  int order_wait;
+  int order_stops;
+  int order_read_hold = 0;
+  int order_read_holds;
+
+  // Hold the pool reads of the second run for a while after its last UW symbol, as a busy pool
+  // can, so that tracking reads out the UW before the look-ahead block arrives
+  always @(posedge clk) begin
+    if (order_read_hold > 0) order_read_hold <= order_read_hold - 1;
+    if (rst_n && test_name == "order" && dp_valid && dp_ready && dp_beat.kind == SYM_UW
+        && job_phase[ctx_job[dp_beat.ctx]] == 1
+        && job_dp_count[ctx_job[dp_beat.ctx]] == int'(field(
+            job_burst[ctx_job[dp_beat.ctx]], F_UW
+        )) - 1) begin
+      order_read_hold <= GATE_HOLD_CYCLES;
+      order_read_holds++;
+    end
+  end
+
+  always @(posedge clk) begin
+    gate_stop_datapath     <= 1'b0;
+    gate_continue_datapath <= 1'b0;
+    if (!rst_n) begin
+      order_state <= 0;
+    end else if (test_name == "order") begin
+      case (order_state)
+        0: begin
+          if (dp_valid && dp_beat.kind == SYM_AHEAD && job_phase[ctx_job[dp_beat.ctx]] == 1
+              && job_ahead_left[ctx_job[dp_beat.ctx]] == 0) begin
+            gate_stop_datapath <= 1'b1;
+            order_wait <= 0;
+            order_state <= 1;
+            order_stops++;
+          end
+        end
+        1: begin
+          order_wait <= order_wait + 1;
+          if (gate_dp_closed && dp_valid && dp_ready) begin
+            $display("ERROR: a symbol passed the closed datapath gate at cycle %0d", cycle);
+            errors++;
+          end
+          if (order_wait >= GATE_HOLD_CYCLES) begin
+            gate_continue_datapath <= 1'b1;
+            order_state            <= 2;
+          end
+        end
+        default: begin
+          if (!(dp_valid && dp_beat.kind == SYM_AHEAD)) order_state <= 0;
+        end
+      endcase
+    end
+  end
+
+  // Stop tracking's output at element granularity before the first burst's UW leaves tracking,
+  // and continue a while after the burst was aborted
+  localparam int UW_HOLD_CYCLES = 1500;
+  int uw_hold_state;
+  longint uw_hold_abort;
+  longint uw_track_saved_time;
+  longint uw_continue_time;
+
+  always @(posedge clk) begin
+    gate_stop_tracking     <= 1'b0;
+    gate_continue_tracking <= 1'b0;
+    if (!rst_n) begin
+      uw_hold_state <= 0;
+    end else if (test_name == "abort_uw_hold") begin
+      if (track_saved_valid && ctx_job[track_saved] == 0 && uw_track_saved_time < 0) begin
+        uw_track_saved_time = cycle;
+      end
+      case (uw_hold_state)
+        0: begin
+          if (job_accepted[0]) begin
+            gate_stop_tracking <= 1'b1;
+            uw_hold_state      <= 1;
+          end
+        end
+        1: begin
+          if (job_aborted[0]) begin
+            uw_hold_abort = cycle;
+            uw_hold_state <= 2;
+          end
+        end
+        2: begin
+          if (cycle >= uw_hold_abort + UW_HOLD_CYCLES) begin
+            gate_continue_tracking <= 1'b1;
+            uw_continue_time = cycle;
+            $display("cycle %0d: tracking output continued", cycle);
+            uw_hold_state <= 3;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // Count the look-ahead blocks inside a chunk that tracking takes in the cycle after the last
   // symbol of the period before
   always @(posedge clk) begin
@@ -1446,6 +1635,9 @@ module pbd_symdp_tb;
     waiting_idle = 0;
     dp_symbols = 0;
     ahead_symbols = 0;
+    uw_chunks = 0;
+    order_stops = 0;
+    order_read_holds = 0;
     ahead_first_blocks = 0;
     gate_stops = 0;
     gate_stops_at_ahead_end = 0;
@@ -1453,6 +1645,8 @@ module pbd_symdp_tb;
     last_passed_ahead_end = 0;
     resume_stops = 0;
     resume_close_blocks = 0;
+    uw_track_saved_time = -1;
+    uw_continue_time = -1;
     if (!$value$plusargs("resume_back=%d", resume_back)) resume_back = 0;
     gate_granularity = (test_name == "gate_stop") ? GRAN_TRANSACTION : GRAN_ELEMENT;
     dispatches = 0;
@@ -1637,11 +1831,50 @@ module pbd_symdp_tb;
         end
       end
     end
-    // A burst of one period has no look-ahead block, and a burst read in one chunk has one, after
-    // the period before the last
-    if (test_name == "one_period" && ahead_symbols != 0) begin
-      $display("ERROR: %0d look-ahead symbols in a burst of one period", ahead_symbols);
+    // A burst of one period reads its block once more after the UW, and a burst read in one
+    // chunk has one, after the period before the last
+    if (test_name == "one_period" && (ahead_symbols != 2 * int'(field(
+            12, F_PILOTS
+        )) || job_chunks[0] != 1 || job_chunks[1] != 1)) begin
+      $display(
+          "ERROR: %0d look-ahead symbols and %0d, %0d chunks in two runs of a burst of one period",
+          ahead_symbols, job_chunks[0], job_chunks[1]);
       errors++;
+    end
+    // The chunks of a burst follow from its layout alone: one chunk for one period, the UW and
+    // then the rest for two, and for more a last chunk that starts with the last block once the
+    // samples arrive slowly
+    if (test_name == "order") begin
+      int b, periods, pilots;
+      b = job_burst[0];
+      periods = int'(field(b, F_BLOCKS));
+      pilots = int'(field(b, F_PILOTS));
+      $display(
+          "measure: %0d periods, chunks %0d and %0d, %0d look-ahead symbols, %0d blocks read first, %0d UW chunks, %0d stops",
+          periods, job_chunks[0], job_chunks[1], ahead_symbols, ahead_first_blocks, uw_chunks,
+          order_stops);
+      if (order_stops < 1 || order_read_holds != 1) begin
+        $display("ERROR: no stop before a look-ahead block, or no hold of the reads after the UW");
+        errors++;
+      end
+      if (periods == 1 && (job_chunks[0] != 1 || job_chunks[1] != 1 || ahead_symbols != 2 * pilots
+          || ahead_first_blocks != 0)) begin
+        $display(
+            "ERROR: a burst of one period must be read in one chunk with one look-ahead block");
+        errors++;
+      end
+      if (periods == 2 && (job_chunks[0] != 2 || job_chunks[1] != 2 || uw_chunks != 2
+          || ahead_first_blocks != 2 || ahead_symbols != 4 * pilots)) begin
+        $display(
+            "ERROR: a burst of two periods must be read as its UW and then the rest, last block first");
+        errors++;
+      end
+      if (periods >= 3 && (uw_chunks != 0 || ahead_first_blocks < 1 || job_chunks[1] < 2)) begin
+        $display(
+            "ERROR: a burst of %0d periods read slowly must end with a chunk that reads its last block first",
+            periods);
+        errors++;
+      end
     end
     if (test_name == "last_period" && (job_chunks[0] != 1 || ahead_symbols != int'(field(
             13, F_PILOTS
@@ -1657,6 +1890,18 @@ module pbd_symdp_tb;
       if (gate_stops < 3 || gate_stops_at_ahead_end < 1) begin
         $display(
             "ERROR: expected at least three stops and one at a look-ahead block ending a chunk");
+        errors++;
+      end
+    end
+
+    if (test_name == "abort_uw_hold") begin
+      $display(
+          "measure: UW chunk saved by tracking at cycle %0d, tracking output continued at %0d, %0d overrun reports",
+          uw_track_saved_time, uw_continue_time, job_outcomes[0]);
+      if (uw_track_saved_time < 0 || uw_continue_time < 0 || uw_track_saved_time >= uw_continue_time
+          || !job_aborted[0] || job_outcomes[0] != 1 || job_done_time[1] < 0) begin
+        $display(
+            "ERROR: expected the UW chunk saved by tracking while its output was stopped, one overrun report and the next burst done");
         errors++;
       end
     end
@@ -1754,24 +1999,15 @@ module pbd_symdp_tb;
     end
 
     // Expect the last chunk on the last sample that the model's last symbol uses, below the
-    // fixed bound of 11 samples past its nominal position. A burst of two periods of 30 symbols or
-    // more read in one chunk applies the UW's timing step to its second period, and that step is
-    // measured in the same chunk, so the chunk waits for the largest step that it can take.
+    // fixed bound of 11 samples past its nominal position. A burst of two periods reads its UW in
+    // a chunk of its own, which measures the step of the second period long before the end.
     if (exact_need) begin
-      int b, exact, bound, expected, periods, step_bound;
+      int b, exact, bound, expected, periods;
       b = job_burst[0];
       exact = int'(field(b, F_EXACT_NEED)) + 1;
       bound = int'(field(b, F_START)) + 2 * (int'(field(b, F_TOTAL)) - 1) + 12;
       expected = exact;
       periods = (int'(field(b, F_DATA)) + int'(field(b, F_PITCH)) - 1) / int'(field(b, F_PITCH));
-      if (test_name == "first_chunk" && periods == 2 && int'(field(
-              b, F_PITCH
-          )) + int'(field(
-              b, F_PILOTS
-          )) >= 30) begin
-        step_bound = bound - 1 + ((int'(field(b, F_FRACTION)) * 256 + 32767) >> 16);
-        if (step_bound > expected) expected = step_bound;
-      end
       $display(
           "last chunk dispatched at a fill of %0d samples, exact need %0d, expected %0d, fixed bound %0d",
           job_dispatch_fill[0], exact, expected, bound);
@@ -1785,8 +2021,8 @@ module pbd_symdp_tb;
                  expected);
         errors++;
       end
-      if (test_name == "first_chunk" && job_chunks[0] != 1) begin
-        $display("ERROR: the burst took %0d chunks, expected one", job_chunks[0]);
+      if (test_name == "first_chunk" && job_chunks[0] != periods) begin
+        $display("ERROR: the burst took %0d chunks, expected %0d", job_chunks[0], periods);
         errors++;
       end
     end

@@ -56,12 +56,12 @@ are on the Known issues page in `doc/`.
 | The same, 16APSK, pilot every 10 symbols | 4,800 cycles | 4,320 | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The same, last sample opening its pool word | 4,800 cycles | 4,414 | `make long` (`idle_latency_limit_word_edge`) | 18d3a7c |
-| The same, longest period, codeword in the tenth iteration, walked over 1,024 symbols | 4,800 cycles | 4,659 | `make long` (`idle_latency_worst`) | d73a8da |
-| The same, QPSK Zc 8, one period read in one chunk | 4,800 cycles | 4,790 | `make test` (`idle_latency_one_period`) | d73a8da |
-| The same, two periods read in one chunk | 4,800 cycles | 5,125, missed | `make test` (`idle_latency_two_periods`, xfail) | d73a8da |
-| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,075 | `make long` (`idle_latency_rate6_worst`) | d73a8da |
-| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,014 | `make long` (`idle_latency_rate6`) | d73a8da |
-| The same, QPSK Zc 8, two periods read in one chunk | 4,800 cycles | 4,481 | `make test` (`idle_latency_rate6_two_periods`) | d73a8da |
+| The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 18d3a7c |
+| The same, QPSK Zc 8, one period | 4,800 cycles | 4,648 | `make test` (`idle_latency_one_period`) | 4efb1d3 |
+| The same, two periods | 4,800 cycles | 4,564 | `make test` (`idle_latency_two_periods`) | 4efb1d3 |
+| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,563 | `make long` (`idle_latency_rate6_worst`) | 8225b9c |
+| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,491 | `make long` (`idle_latency_rate6`) | 8225b9c |
+| The same, QPSK Zc 8, two periods | 4,800 cycles | 4,243 | `make test` (`idle_latency_rate6_two_periods`) | 4efb1d3 |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,289 last, 4,001 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 38960fd |
