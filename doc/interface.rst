@@ -194,10 +194,11 @@ taken. The slices, the time input register, the APB response registers and the r
 
 The time inputs are delayed by the same cycle as the samples, so a frame pulse and the markers
 keep their order as seen at the ports. The sample and payload streams keep their stop gates at
-the port, so that a stop holds ``s_axis_sample_tready`` low at once and a payload monitor sees
-the handshake at the port. ``s_axis_sample_tready`` and ``m_axis_payload_tvalid`` are
-therefore the slice's registers gated by the gate's state. The sample slice takes one sample a cycle
-as long as the ingest does, so it does not lower ``s_axis_sample_tready`` outside a debug stop.
+the port, so that a stop holds ``s_axis_sample_tready`` low at once (from the first marker
+after the reference on, see Granularity) and a payload monitor sees the handshake at the port.
+``s_axis_sample_tready`` and ``m_axis_payload_tvalid`` are therefore the slice's registers
+gated by the gate's state. The sample slice takes one sample a cycle as long as the ingest does,
+so it does not lower ``s_axis_sample_tready`` outside a debug stop.
 
 The AXI write address and data channels have separate slices, so write data can reach the
 ports before its address when ``m_axi_awready`` is low, as AXI4 allows. A monitor on the report
@@ -222,16 +223,18 @@ The first frame pulse at the ports from the setup cycle of the write that sets `
 on gives the reference time ``T_ref`` (``FRAME_REF``). The computed frame starts are
 ``T_ref + m * FRAME_PERIOD`` for every whole ``m``.
 
-The channelizer's latency from a frame start to its markers must be below one frame period.
-The first marker taken at the sample port after the reference pulse therefore belongs to the
-latest computed frame start at or before its own cycle, ``S_1``, and the number ``N_1`` that it
-carries is the number of that frame. Frame ``n`` then starts at
+The first marker after the reference pulse is the first one that the sample port takes in a
+later cycle than the pulse. The channelizer's latency from a frame start to the cycle in which
+the port takes that marker must be below one frame period. This latency includes any queue that
+the channelizer still holds from an earlier hold of the stream or from a reset, also one left
+from before ``CTRL.ENABLE`` was cleared. Until that marker has been taken, the sample port takes
+every beat in the cycle in which it is offered, also during a debug stop, and every one of those
+samples is dropped, so the instance adds no delay of its own. That marker therefore belongs to
+the latest computed frame start at or before its own cycle, ``S_1``, and the number ``N_1`` that
+it carries is the number of that frame. Frame ``n`` then starts at
 ``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from the 16-bit marker field. A
 carrier's sample ``i`` after its marker of frame ``n`` is stamped with that frame start plus
-``i * 2^k``. The channelizer may start any number of frames after the reference. Note that
-the latency is counted to the cycle in which the port takes the marker, so a debug stop that
-holds the first marker after the reference for a frame period or more shifts every stamp by
-whole frames.
+``i * 2^k``. The channelizer may start any number of frames after the reference.
 
 Later frame pulses are only compared with the computed frame starts. A pulse that does not
 fall on one sets the sticky frame-mismatch error and its interrupt, and a missing pulse sets
@@ -996,9 +999,15 @@ presented address or after it, so no data beat leaves for an address that the ga
 
 DESC_READ and REPORT_WRITE sit on the instance side of the AXI port registers, so a read
 address, write address or write data beat that passed its gate before it closed still leaves
-the port register. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is low. Frame pulses
-and ``i_sample_count`` keep running and are only checked, as the time base requires, so a stop
-of any length changes no decision.
+the port register. While SAMPLE_IN is closed, ``s_axis_sample_tready`` is low, with one
+exception. From reset or the clearing of ``CTRL.ENABLE`` until the first marker after the
+reference pulse has been taken, the port keeps taking every offered sample past the closed gate,
+and the ingest drops and counts each one as it does without a stop. The port can still take
+samples in the two cycles after the one in which that marker is taken, and it is held from the
+third. A held channelizer queues its samples, and a marker that waited behind them could not
+be placed in its frame (see Time base). The gate still reads as closed, and these samples are
+not counted by ``DBG_PASS_COUNT``. Frame pulses and ``i_sample_count`` keep running and are only
+checked, as the time base requires, so a stop of any length changes no decision.
 
 The symbol gates (DATAPATH_SYMBOL, TRACK_SYMBOL and DEMAP_LLR) can finish a burst or chunk
 only while the datapath, tracking and the demapper still read the pool, take timing updates
@@ -1079,20 +1088,24 @@ Stopped state
 idle or waits on a closed gate. An engine in the middle of a decode finishes it first and waits
 on its HARD or RESULT gate. The instance decides this from what it sees between the units:
 STOPPED is set after ``QUIET_CYCLES`` = 256 consecutive cycles in which a stop is in force,
-every gate is closed or still offers a beat that its consumer does not take (that consumer
-waits on another closed gate), no beat passes any gate, no AXI transaction is in flight, each engine is idle or holds a beat at
-its HARD or RESULT gate, none of the ungated signals listed above (with the AXI read data and
-write response channels) moves, and no unit's main state register changes. No unit other than
-an engine works longer than that between two of these signals. STOPPED is read from a
-register, so it rises one cycle after this rule is met and falls in the cycle after any of this
-changes, at the latest in the cycle after a continue or step reaches the gates.
+every gate is closed or still offers a beat that its consumer does not take (that consumer waits
+on another closed gate), no beat passes any gate, no AXI transaction is in flight, each engine
+is idle or holds a beat at its HARD or RESULT gate, none of the ungated signals listed above
+(with the AXI read data and write response channels) moves, and no unit's main state register
+changes. The ingest's time base (frame reference, first marker and stream time valid) follows
+the time inputs and does not count. No unit other than an engine works longer than that between
+two of these signals. STOPPED is read from a register, so it rises one cycle after this rule is
+met and falls in the cycle after any of this changes, at the latest in the cycle after a
+continue or step reaches the gates.
 ``DBG_STATUS.CAUSE`` keeps, sticky, which sources stopped the instance, and
 ``IRQ_STATUS.DEBUG_STOPPED`` is set in the cycle after STOPPED rises. While stopped, you can read
 the burst context table, every carrier's rate state and stream time, the pool page counts, the
 owners of the LLR and payload buffers, the decoder scheduler's queue and each unit's state
 through ``DBG_READ_SELECT`` and ``DBG_READ_DATA``. Reads have no side effect, and reading
 while running returns a snapshot that may be inconsistent. A context that is not in use reads as
-zero.
+zero. A reference pulse or a first marker that arrives during a stop leaves STOPPED set, so
+``IRQ_STATUS.DEBUG_STOPPED`` is set once for the stop. ``DROPPED_SAMPLES`` can grow while the
+instance is stopped before the first marker.
 
 A continue opens every gate. A single step is a continue with a one-time trigger armed on the
 gate in ``DBG_CTRL.STEP_GATE``: when one more unit of that gate's granularity (a beat, a burst
@@ -1116,7 +1129,9 @@ can differ. Statistics other than ``MAX_LATENCY`` end with the same values.
 A reset while stopped clears the debug state with everything else: every gate is open after
 reset, no monitor is enabled, and an APB access in the first cycle after reset completes
 normally. Clearing ``CTRL.ENABLE`` while stopped takes effect in the units, but the gates stay
-closed, so ``STATUS.IDLE`` is reached only after a continue.
+closed, so ``STATUS.IDLE`` is reached only after a continue. While the bit is clear, the sample
+port takes and drops every offered sample past SAMPLE_IN, as Granularity describes. Set the bit
+again only after the continue, once ``STATUS.IDLE`` is set.
 
 Performance
 -----------

@@ -328,9 +328,22 @@ Weaknesses
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Ingest
-     - The first marker after the reference takes the frame start of the cycle in which the port
-       takes it. A debug stop that holds that marker for a frame period or more shifts every
-       stamp by whole frames (Time base in :doc:`interface`). No test holds it.
+     - The first marker after the reference is placed by the cycle in which the port takes it.
+       A channelizer queue left by a hold of the stream while anchored (a debug stop, or the pool
+       side full) or by a long reset is not cleared by a clear of ``CTRL.ENABLE``. If it delays
+       that marker by a frame period or more, every stamp lies whole frames ahead of true time
+       and nothing reports it. The interface makes this the channelizer's limit (Time base in
+       :doc:`interface`), and no test holds such a queue across an enable clear.
+   * - Debug
+     - The top-level testbench knows only the case's reference, so its per-cycle port checks do
+       not run in a stop across a clear of ``CTRL.ENABLE``. ``enable_clear_stopped`` clears the
+       enable while stopped in the supported order (clear, continue, wait for ``STATUS.IDLE``,
+       set) only after the first part's stream and reports have ended, so no sample is offered
+       and no burst is in flight during that stop.
+   * - Ingest
+     - A sample taken while no carrier can be kept is dropped whatever the schedule does later.
+       This is right only under the 12-cycle rule for rate changes, which
+       ``a_uncounted_dropped`` checks in simulation and no proof covers.
    * - Enable clear
      - No bound in cycles is given for ``STATUS.IDLE`` after ``CTRL.ENABLE`` is cleared, because
        it includes the write responses of the report ring. The tests ``disable_before_window``
@@ -485,6 +498,12 @@ Weaknesses
        macro threshold.
    * - Reports
      - The latency field depends on timing, so a stopped and continued run differs there only.
+   * - Debug
+     - A POOL_SAMPLE step while held samples drain leaves SAMPLE_IN open in the stopped state,
+       offering a sample that the ingest does not take (``debug_step_held_period``). The
+       Granularity rules of :doc:`interface` allow this, so the testbench accepts an open
+       SAMPLE_IN while ``tready`` is low, but software that waits for every port gate to close
+       would wait for ever.
    * - Debug
      - STOPPED means 256 quiet cycles with every gate closed and each engine idle or held, so a
        unit that worked longer without an ungated transfer would be reported stopped early. The

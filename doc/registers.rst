@@ -335,10 +335,11 @@ Run control
 CAUSE moved down to bit 0: bits 3:0 monitors 0 to 3, bit 4 the APB stop command, bit 5
 ``i_debug_event`` (to pass an event on), and bit 6 the end of a single step.
 
-``DBG_GATE_STOPPED[n]`` bit b is set while gate 32n+b is closed. ``DBG_GRANULARITY[n]`` holds
-two bits for each gate, gate g in register g/16 at bits 2(g mod 16)+1:2(g mod 16), with 0 for
-element, 1 for burst and 2 for transaction. A write of 3 stores 0. The fields of gates 33 to 47
-do not exist and read as zero.
+``DBG_GATE_STOPPED[n]`` bit b is set while gate 32n+b is closed. SAMPLE_IN reads as closed also
+while the sample port still takes samples ahead of the first marker after the reference
+(Granularity in :doc:`interface`). ``DBG_GRANULARITY[n]`` holds two bits for each gate, gate g
+in register g/16 at bits 2(g mod 16)+1:2(g mod 16), with 0 for element, 1 for burst and 2 for
+transaction. A write of 3 stores 0. The fields of gates 33 to 47 do not exist and read as zero.
 
 Monitors
 ~~~~~~~~

@@ -275,7 +275,7 @@ bench's ``tests`` file and described on the unit's page.
 =======================  =====  ===================================================================
 Bench                    Tests  What it covers
 =======================  =====  ===================================================================
-``dv/unit/ingest``       15     Sample ingest, frame numbering, rate changes, holds, pulse checks,
+``dv/unit/ingest``       17     Sample ingest, frame numbering, rate changes, holds, pulse checks,
                                 idle (:doc:`units/ingest`)
 ``dv/unit/pool``         28     Page pool, windows, wrap, capacity, release races, bandwidth,
                                 open words at the end of slow windows, bursts ended when the
@@ -437,6 +437,8 @@ Test                                  What it covers
 ``neighbour_strong_both_sides``       A weak burst between two 10 dB stronger neighbours
 ``enable_toggle``                     Disable with a rate change pending, a new frame reference,
                                       counts running on
+``enable_clear_stopped``              ``enable_toggle`` with ``ENABLE`` cleared while stopped,
+                                      then a continue, the wait for ``STATUS.IDLE`` and the set
 ``context_reuse``                     Every context taken, one reused right after a no-detect
 ``limit_burst_short_followers``       A decode at the iteration limit while later bursts of its
                                       carrier finish on the other engine
@@ -562,10 +564,11 @@ Step               Action
                    seven cycles later.
 ``wait_stopped``   Poll ``DBG_STATUS`` until ``STOPPED`` within the step's limit, then check the
                    causes, ``DBG_GATE_STOPPED``, that no packet is open when ``PAYLOAD_OUT``
-                   stops at packet granularity, and ``IRQ_STATUS.DEBUG_STOPPED``. The four port
-                   gates must read closed. An inner gate can stay open while it offers a beat
-                   that a stopped consumer does not take, so an open inner gate must read the
-                   same 512 cycles later with ``STOPPED`` still set. With
+                   stops at packet granularity, and ``IRQ_STATUS.DEBUG_STOPPED``. The port
+                   gates must read closed, except SAMPLE_IN while the channelizer offers a
+                   sample with ``tready`` low. An inner gate can stay open while it offers a beat
+                   that a stopped consumer does not take, so an open gate must read the same
+                   512 cycles later with ``STOPPED`` still set. With
                    ``pending_fallback``, a stop still pending at the limit sets every gate to
                    element and must then stop within the same limit.
 ``hold``           Wait a number of cycles while the port checks below run.
@@ -583,6 +586,8 @@ Step               Action
 ``expect_hit``     After a monitor stop, check ``MON_HITS`` and that the trigger burst holds a live
                    context.
 ``hits_total``     After the last report, check ``MON_HITS`` against the model's count.
+``reference``      Check that ``FRAME_REF`` reads the case's reference pulse.
+``repeat``         Play its list of ``steps`` ``count`` times.
 ``events``         After the last report, check the ``o_debug_event`` pulses against the selected
                    sources.
 =================  ================================================================================
@@ -596,8 +601,11 @@ While the instance is stopped the testbench checks every cycle that ``s_axis_sam
 low, that no AXI address is presented or accepted and that no payload beat passes. The sample
 check starts exactly 5 cycles after the completing cycle of an APB stop or the cycle with
 ``i_debug_event`` high, or only when ``STOPPED`` is read if a symbol gate is at burst or
-transaction granularity, and ends 5 cycles after the continue. ``o_debug_event`` must be a
-one-cycle pulse, never high while no source is selected, and high exactly two cycles after an
+transaction granularity, and ends 5 cycles after the continue. Until the port has taken the
+first marker after the reference pulse (in a cycle after the pulse), it must instead take every
+offered sample, and ``s_axis_sample_tready`` may stay high for two more cycles after that
+marker. The testbench knows only the case's reference, so it cannot check a stop across a clear
+of ``CTRL.ENABLE``. ``o_debug_event`` must be a one-cycle pulse, never high while no source is selected, and high exactly two cycles after an
 APB stop, an ``i_debug_event`` or the first beat of a packet that a selected PAYLOAD monitor
 watches.
 
@@ -655,6 +663,24 @@ Test                               What it covers
                                    in a decode and in a walk, held up to 20,000 cycles. Both runs
                                    start after tick 2^32, so neither crosses the wrap of the low
                                    32 bits of time
+``debug_step_held_period``         Random QPSK, 8PSK and 16APSK bursts of up to 400 symbols at 18
+                                   to 24 dB on three carriers at rate 2, among them a 16APSK burst
+                                   of pilot pitch 1 and a QPSK burst of pitch 24 whose last period
+                                   holds two data symbols, both with one-symbol pilot blocks. A
+                                   stop in the QPSK burst with element steps on POOL_SAMPLE,
+                                   COARSE_METRICS and DATAPATH_READ, then a stop right after the
+                                   continue with 40 pairs of steps on POOL_SAMPLE and DATAPATH_READ
+``time_base_stop_two_frames``      A stop written right after ``CTRL.ENABLE``, more than 1,000
+                                   cycles before the reference pulse, and held until 500 cycles
+                                   after the second frame start after it, with carrier 0 sent at
+                                   k = 2 (disabled) and ``FRAME_PERIOD`` 4,096. ``STOPPED`` must
+                                   read set 200 and 1,024 cycles after the reference, with
+                                   ``IRQ_STATUS.DEBUG_STOPPED`` not set again. ``FRAME_REF`` is read
+                                   while stopped, and a rate change posted after the held samples
+                                   have drained, 7,704 ticks after the stream time, must be
+                                   acknowledged and a burst after it decoded
+``time_base_stop_within_frame``    The same with the stop ended 3,000 cycles after the reference,
+                                   within one frame period
 =================================  ================================================================
 
 Coverage
@@ -1153,6 +1179,8 @@ Key                     Effect
 ``enable``              False leaves ``ENABLE`` clear for the whole run.
 ``stream_start_frame``  The channelizer sends nothing before the start of this frame, whose marker
                         carries its own frame number.
+``stream_before_plan``  Every carrier is sent from the start of the stream at the rate of its first
+                        plan entry, also in the frames before that entry, whose samples are dropped.
 ``extra_pulse``         One more frame pulse, ``[frame, ticks]`` after the start of that frame.
 ``missing_pulse``       The frame whose pulse is left out. The reference pulse cannot be.
 ``disable``             Clear ``ENABLE`` at ``after_post`` ticks after the post of the descriptor
@@ -1169,6 +1197,8 @@ Key                     Effect
 ``after_enable``        A second part that runs after ``ENABLE`` is cleared and set again. A
                         first-part rate change marked ``pending_at_end`` names its frame as
                         ``frame_after_enable``.
+``stop_over_disable``   With ``after_enable``, stop after the first part, clear ``ENABLE`` while
+                        stopped, continue 2,000 cycles later, and only then wait for idle.
 ``codeword``            False sends random bits in place of the codeword.
 ``iterations``          The exact count that the report must show.
 ``probes``              The register probes above.

@@ -258,7 +258,8 @@ units.
 
 Every unit brings a state byte out on ``o_debug_state``. The UNITS object shows it in the
 unit's byte, and ENGINE shows the engine's state in bits 15:13. ``pbd_debug`` also watches these
-bytes to decide the stopped state. Units with one main state register show its state number.
+bytes to decide the stopped state, except the ingest's bits 2:0. Those follow the frame pulse
+and the first marker after it, which can arrive during a stop like the time inputs. Units with one main state register show its state number.
 The ingest, time plan engine, rate recovery and decoder scheduler have no single main state
 register, so their byte packs the registers that show where they wait:
 
@@ -270,7 +271,8 @@ register, so their byte packs the registers that show where they wait:
      - Byte
    * - Ingest (0)
      - Bit 0 stream time valid, bit 1 frame reference valid, bit 2 frame anchor valid, bit 3 a
-       rate change is held waiting for room, bit 4 the output buffer holds samples
+       rate change is held waiting for room, bit 4 the pipeline or the output buffer holds a sample
+       that can be kept
    * - Pool (1)
      - Outcome sender: idle, wait, load, show
    * - Time plan engine (2)
@@ -347,7 +349,8 @@ cycle.
        reached.
    * - ``stopped``
      - STOPPED waits for a busy engine, for ungated transfers and for a unit state that
-       changes, is reached with a beat offered to a stuck consumer, and raises the interrupt.
+       changes, stays set while the ingest's bits 2:0 move and falls when its bit 4 moves, is
+       reached with a beat offered to a stuck consumer, and raises the interrupt.
    * - ``monitors``
      - Twelve rounds of random monitor settings on random beats of every source, hit counts
        against the bench's model of the matching rule, a stop from a monitor.

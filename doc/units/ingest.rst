@@ -23,8 +23,10 @@ count reaches the next one.
 The first frame marker (``tuser[0]``) ingested in a later cycle, on any carrier, takes the
 running frame start of the cycle in which it is ingested, ``S_1``, and its frame number ``N_1``
 (``tuser[16:1]``). This is right because the channelizer's latency from a frame start to its
-markers is below one period. A marker ingested in the same cycle as the pulse belongs to the
-time before the reference and is ignored.
+markers is below one period and nothing holds the stream before that marker. The ingest never
+holds a sample that it will drop (Flow control), and the top level keeps the sample port open
+past a closed SAMPLE_IN gate while ``o_anchored`` is low. A marker ingested in the same cycle as
+the pulse belongs to the time before the reference and is ignored.
 
 Each later marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its
 own carrier, or, for the first marker of a carrier, against the newest marker of any carrier.
@@ -84,8 +86,14 @@ Flow control
 
 A sample reaches the output queue 13 cycles after its input beat. The queue has 16 entries, and
 an input beat is accepted only while the pipeline and the queue together hold fewer than 16
-samples, so ``tready`` stays high while the pool takes one sample a cycle. ``tready`` and
-``o_rate_ready`` are low in reset.
+samples that can be kept, so ``tready`` stays high while the pool takes one sample a cycle.
+A beat taken while ``i_enable`` is low, or while no carrier is enabled and no rate change is
+pending or held, enters no count and is dropped, so ``tready`` stays high in that state whatever
+the queue holds. Kept samples can wait in the queue behind a held pool port across an enable
+clear, and they must not hold the stream while the time base waits for its first marker. A beat
+reaches stage 8 nine cycles after it is taken, so under the 12-cycle rule for rate changes above
+no such beat would have been kept (``a_uncounted_dropped``). ``tready`` and ``o_rate_ready`` are
+low in reset.
 
 ``o_idle`` is set when no rate change is held and no sample on its way to the pool is in the
 pipeline or the queue. Samples that will be dropped do not count. While no carrier is enabled
@@ -370,6 +378,10 @@ Ports
    * - ``o_idle``
      - 1
      - No sample for the pool and no rate change in flight.
+   * - ``o_anchored``
+     - 1
+     - The first marker after the reference has been ingested. Low in reset and while
+       ``i_enable`` is low.
 
 .. list-table:: pbd_pool
    :header-rows: 1
@@ -498,9 +510,18 @@ reference written in the testbench from the rules above, with random stalls on f
      - Enable is cleared in frame 6 while carriers 0 to 3 fill every cycle at k = 2. Samples
        accepted before the clear leave in order, at most 10 of them are dropped on the way, and
        ``o_idle`` is high in every cycle from 64 cycles after the clear.
+   * - ``held_reenable``
+     - The pool port is held in frame 4 until 16 kept samples wait in the ingest, enable is
+       cleared, set again in frame 5, and the pool port is released half way through frame 7,
+       1.5 frames after the new reference. The samples held at the clear leave in order, and the
+       stamps and stream times must place the first marker after the reference in frame 6.
+   * - ``held_reenable_delay``
+     - The ``held_reenable`` case with every sample delivered 1,984 ticks after its time.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
-mismatch count, and, at quiet points, every stream time and ``o_frame_reference``. It also
+mismatch count, and, at quiet points, every stream time, ``o_frame_reference`` and
+``o_anchored``. The reference places the first marker after the reference by the tick in which
+the testbench's channelizer offers it, not by the cycle in which the ingest takes it. It also
 checks in every cycle that ``o_idle`` is low while a sample waits at the output.
 
 .. list-table:: Pool tests

@@ -75,6 +75,8 @@ package pbd_tb_debug_pkg;
     u64_t strict_from;
     u64_t stopped_from;
     u64_t strict_until;
+    u64_t frame_reference;
+    u64_t anchor_cycle;
     bit stop_possible;
     int payload_granularity;
     bit symbol_coarse;
@@ -111,6 +113,7 @@ package pbd_tb_debug_pkg;
       strict_from = NEVER;
       stopped_from = NEVER;
       strict_until = NEVER;
+      anchor_cycle = NEVER;
       stop_possible = 0;
       payload_granularity = 0;
       symbol_coarse = 0;
@@ -194,6 +197,8 @@ package pbd_tb_debug_pkg;
           if (dvif.rst_n && svif.tvalid && svif.tready) begin
             last_tick[samples.next_carrier] = samples.next_tick;
             tick_seen[samples.next_carrier] = 1;
+            if (svif.tuser[0] && dvif.sample_count > frame_reference && anchor_cycle == NEVER)
+              anchor_cycle = dvif.cycle;
           end
         end
       join_none
@@ -208,6 +213,7 @@ package pbd_tb_debug_pkg;
           dvif.hold_allowed = 1'b0;
           strict_from = NEVER;
           stopped_from = NEVER;
+          anchor_cycle = NEVER;
           event_out_last = 0;
           expected_pulses.delete();
           continue;
@@ -234,9 +240,16 @@ package pbd_tb_debug_pkg;
 
         // Check that nothing passes while stopped
         if (now >= strict_from && now <= strict_until) begin
-          // Sample input may stay open until STOPPED while a symbol gate finishes its unit
-          if (svif.tready && (!symbol_coarse || now >= stopped_from))
+          // Sample input takes every beat up to the first marker after the reference and may
+          // take more in the two cycles after it. From then on it may stay open only until
+          // STOPPED while a symbol gate finishes its unit.
+          if (anchor_cycle == NEVER) begin
+            if (svif.tvalid && !svif.tready)
+              fail($sformatf("sample held at %0d in a debug stop before the first marker", now));
+          end else if (now > anchor_cycle + 2 && svif.tready &&
+                       (!symbol_coarse || now >= stopped_from)) begin
             fail($sformatf("s_axis_sample_tready high at %0d in a debug stop", now));
+          end
           if (avif.arvalid && !arvalid_last)
             fail($sformatf("read address presented at %0d in a debug stop", now));
           if (avif.awvalid && !awvalid_last)
@@ -464,6 +477,7 @@ package pbd_tb_debug_pkg;
       bit [31:0] status;
       bit [31:0] gates;
       bit [31:0] gates_high;
+      bit [3:0] port_gates;
       u64_t start;
       start = dvif.cycle;
       forever begin
@@ -503,7 +517,11 @@ package pbd_tb_debug_pkg;
         fail($sformatf("DBG_STATUS %h lacks the stop cause %h", status, cause));
       apb.read(reg_address("DBG_GATE_STOPPED"), gates);
       apb.read(reg_address("DBG_GATE_STOPPED", 1), gates_high);
-      if (gates[3:0] != 4'hf || gates_high[31:1] != 0)
+      port_gates = gates[3:0];
+
+      // SAMPLE_IN may stay open while it offers a sample that the stopped ingest does not take
+      if (svif.tvalid && !svif.tready) port_gates[0] = 1'b1;
+      if (port_gates != 4'hf || gates_high[31:1] != 0)
         fail($sformatf("DBG_GATE_STOPPED reads %h %h while stopped", gates_high, gates));
 
       // An inner gate may stay open while it offers a beat that its stopped consumer does not

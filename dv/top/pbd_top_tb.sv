@@ -686,6 +686,7 @@ module pbd_top_tb;
     end
     debug.load(case_dir, apb, registers, scoreboard, memory, samples, sink, config_values.get(
                "report_base"), int'(config_values.get("report_log2")));
+    debug.frame_reference = frame_reference;
     $display("[%0d] case %s: %0d descriptors, %0d reports, %0d payloads, %0d samples", cycle,
              case_dir, config_values.get("descriptors"), config_values.get("reports"),
              config_values.get("payloads"), config_values.get("samples"));
@@ -839,6 +840,32 @@ module pbd_top_tb;
       fail($sformatf(
            "%0d reports discarded of %0d fetched and %0d published", discarded, consumer, producer
            ));
+  endtask
+
+  // Stop, clear ENABLE while stopped and continue, before the wait for idle
+  task automatic stop_over_disable();
+    bit [31:0] value;
+    int polls;
+    debug_if.hold_allowed = 1'b1;
+    apb.write(16'(registers.get("DBG_CTRL")), 32'h1);
+    polls = 0;
+    do begin
+      apb.read(16'(registers.get("DBG_STATUS")), value);
+      polls++;
+      if (polls > 100) fail($sformatf("STOPPED not reached before the enable clear, %h", value));
+      repeat (20) @(posedge clk);
+    end while (!value[0]);
+    apb.read(16'(registers.get("IRQ_STATUS")), value);
+    if ((value & IRQ_DEBUG_STOPPED) == 0)
+      fail($sformatf("IRQ_STATUS %h without DEBUG_STOPPED", value));
+    apb.write(16'(registers.get("IRQ_STATUS")), IRQ_DEBUG_STOPPED);
+    $display("[%0d] stopped, clearing ENABLE", cycle);
+    apb.write(16'(registers.get("CONTROL")), 32'h0);
+    repeat (2000) @(posedge clk);
+    apb.write(16'(registers.get("DBG_CTRL")), 32'h2);
+    repeat (10) @(posedge clk);
+    debug_if.hold_allowed = 1'b0;
+    $display("[%0d] continued with ENABLE clear", cycle);
   endtask
 
   // Clear ENABLE after a finished part, wait for idle and check what stays and what clears
@@ -1122,6 +1149,7 @@ module pbd_top_tb;
 
     // Second part after ENABLE is cleared and set again, without a reset
     if (config_values.get("reenable") != 0) begin
+      if (config_values.get("stop_over_disable") != 0) stop_over_disable();
       disable_until_idle();
       start_part({root, "/", name, "/after_enable"}, "disable and idle");
       $display("[%0d] enabling again", cycle);

@@ -273,6 +273,10 @@ module pbd_debug
   end
 
   // Watch the main state register of every unit that has one
+  function automatic logic [7:0] watched_bits(input int unit);
+    return unit == UNIT_INGEST ? ~INGEST_TIME_BITS : 8'hff;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unit = 0; unit < NUM_UNITS; unit++) unit_state_r[unit] <= '0;
@@ -284,7 +288,9 @@ module pbd_debug
   always_comb begin
     state_moved = 1'b0;
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      if (unit_state_r[unit] != i_unit_state[unit]) state_moved = 1'b1;
+      if (((unit_state_r[unit] ^ i_unit_state[unit]) & watched_bits(unit)) != 8'd0) begin
+        state_moved = 1'b1;
+      end
     end
   end
 

@@ -13,6 +13,11 @@ package pbd_debug_pkg;
   localparam int QUIET_W = 9;
   localparam int OUTSTANDING_W = 6;
   localparam int NUM_UNITS = 11 + NUM_ENGINES;
+
+  // The ingest's time base bits (stream time, reference and anchor valid) follow the time
+  // inputs, which keep running during a stop, so the quiet rule does not watch them.
+  localparam int UNIT_INGEST = 0;
+  localparam logic [7:0] INGEST_TIME_BITS = 8'h07;
   localparam int READ_OBJECT_W = 256;
 
   typedef enum logic [1:0] {

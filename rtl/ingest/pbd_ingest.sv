@@ -34,6 +34,7 @@ module pbd_ingest
     output logic  o_frame_mismatch,
     output logic  o_sample_dropped,
     output logic  o_idle,
+    output logic  o_anchored,
 
     output logic [3:0] o_debug_carrier[NUM_CARRIERS],
     output logic [7:0] o_debug_state
@@ -59,6 +60,7 @@ module pbd_ingest
   typedef struct packed {
     carrier_t carrier;
     sample_t data;
+    logic counted;
     logic marker;
     logic newest;
     logic has_marker;
@@ -70,6 +72,8 @@ module pbd_ingest
   logic accept;
   logic tready_r;
   logic in_valid_r;
+  logic in_counted_r;
+  logic drop_only_r;
   carrier_t in_carrier_r;
   sample_t in_data_r;
   logic in_marker_r;
@@ -142,6 +146,7 @@ module pbd_ingest
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
+      in_counted_r <= !drop_only_r;
       in_carrier_r <= s_axis_sample_tid;
       in_data_r    <= s_axis_sample_tdata;
       in_marker_r  <= s_axis_sample_tuser[0];
@@ -308,6 +313,7 @@ module pbd_ingest
     p1_r <= '{
         carrier: in_carrier_r,
         data: in_data_r,
+        counted: in_counted_r,
         marker: marker_ok,
         newest: marker_ok && marker_is_newest,
         has_marker: sample_has_marker,
@@ -430,7 +436,7 @@ module pbd_ingest
     apply_enable = apply ? applied_enable : enabled_r[p8_r.carrier];
     apply_rate_k = apply ? applied_rate_k : rate_k_r[p8_r.carrier];
     apply_start = p8_r.marker ? p8_start_r : frame_start_r[p8_r.carrier];
-    keep = p8_valid_r && p8_r.has_marker && apply_enable;
+    keep = p8_valid_r && p8_r.counted && p8_r.has_marker && apply_enable;
     disable_now = p8_valid_r && apply && !applied_enable;
   end
 
@@ -658,13 +664,13 @@ module pbd_ingest
 
   always_comb begin
     occupancy_nxt = occupancy_r;
-    if (accept) begin
+    if (accept && !drop_only_r) begin
       occupancy_nxt = occupancy_nxt + 1'b1;
     end
     if (fifo_pop) begin
       occupancy_nxt = occupancy_nxt - 1'b1;
     end
-    if (p8_valid_r && !keep) begin
+    if (p8_valid_r && p8_r.counted && !keep) begin
       occupancy_nxt = occupancy_nxt - 1'b1;
     end
   end
@@ -672,10 +678,8 @@ module pbd_ingest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occupancy_r <= '0;
-      tready_r    <= 1'b0;
     end else begin
       occupancy_r <= occupancy_nxt;
-      tready_r    <= occupancy_nxt < COUNT_W'(OUTPUT_DEPTH);
     end
   end
 
@@ -723,6 +727,23 @@ module pbd_ingest
     end
   end
 
+  // Take samples that will be dropped without counting them. The output queue can hold kept
+  // samples behind a held pool port, and a full count must not hold the stream while the
+  // time base waits for its first marker.
+  logic drop_only_nxt;
+
+  assign drop_only_nxt = (schedule_clear || !i_enable) && !(i_rate_valid && rate_ready_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_only_r <= 1'b0;
+      tready_r    <= 1'b0;
+    end else begin
+      drop_only_r <= drop_only_nxt;
+      tready_r    <= occupancy_nxt < COUNT_W'(OUTPUT_DEPTH) || drop_only_nxt;
+    end
+  end
+
   // Leave out samples that will be dropped. With every carrier disabled the channelizer may
   // keep sending, and the ingest must still read idle.
   logic idle_r;
@@ -736,6 +757,7 @@ module pbd_ingest
   end
 
   assign o_idle = idle_r;
+  assign o_anchored = anchor_valid_r;
 
   // Show the applied carrier rates
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_debug_carrier
@@ -777,6 +799,12 @@ module pbd_ingest
   a_running_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
     reference_valid_r |-> count_r - frame_now_r <= TIME_W'(period_r) + 1);
+
+  // A change reaches the ingest at least 12 cycles ahead of its marker, and a sample reaches
+  // stage 8 nine cycles after it is taken.
+  a_uncounted_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p8_valid_r && !p8_r.counted |-> !(p8_r.has_marker && apply_enable));
 
   a_fifo_never_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);

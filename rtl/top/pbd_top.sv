@@ -305,6 +305,11 @@ module pbd_top
   // Consumer sides of the stop gates
   logic sample_in_valid;
   logic sample_in_ready;
+  logic sample_gate_valid;
+  logic sample_gate_ready;
+  logic sample_bypass;
+  logic sample_bypass_hold_r;
+  logic ingest_anchored;
   logic tp_arvalid;
   logic tp_arready;
   logic out_awvalid;
@@ -509,6 +514,7 @@ module pbd_top
       .o_frame_mismatch    (ingest_frame_mismatch),
       .o_sample_dropped    (ingest_sample_dropped),
       .o_idle              (unit_idle[0]),
+      .o_anchored          (ingest_anchored),
       .o_debug_carrier     (ingest_debug_carrier),
       .o_debug_state       (unit_state[0])
   );
@@ -981,11 +987,11 @@ module pbd_top
       .i_granularity(granularity[GATE_SAMPLE_IN]),
       .i_hold       (gate_hold[GATE_SAMPLE_IN]),
       .i_valid      (s_axis_sample_tvalid),
-      .o_ready      (s_axis_sample_tready),
+      .o_ready      (sample_gate_ready),
       .i_data       ({s_axis_sample_tuser, s_axis_sample_tid, s_axis_sample_tdata}),
       .i_burst_last (1'b0),
       .i_chunk_last (1'b0),
-      .o_valid      (sample_in_valid),
+      .o_valid      (sample_gate_valid),
       .i_ready      (sample_in_ready),
       .o_closed     (gate_closed[GATE_SAMPLE_IN]),
       .o_held       (gate_held[GATE_SAMPLE_IN]),
@@ -995,6 +1001,23 @@ module pbd_top
       .o_step_event (gate_step_event[GATE_SAMPLE_IN]),
       .o_wait       (gate_wait[GATE_SAMPLE_IN])
   );
+
+  // Take samples past a closed SAMPLE_IN until the ingest has its first marker after the
+  // reference. A held channelizer queues that marker, and no held count can tell which frame it
+  // came from. The ingest drops every sample before the marker. The gate sees the beats as
+  // held, so it stays closed and counts nothing.
+  assign sample_bypass = !ingest_anchored || sample_bypass_hold_r;
+  assign s_axis_sample_tready = sample_gate_ready || (sample_bypass && sample_in_ready);
+  assign sample_in_valid = sample_gate_valid || (sample_bypass && s_axis_sample_tvalid);
+
+  // Keep a bypassed beat offered until the slice takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_bypass_hold_r <= 1'b0;
+    end else begin
+      sample_bypass_hold_r <= sample_bypass && sample_in_valid && !sample_in_ready;
+    end
+  end
 
   // Payload packets
   pbd_debug_gate #(
@@ -1774,7 +1797,7 @@ module pbd_top
 
   // Register the channelizer samples behind their gate, so that a stop leaves no accepted
   // sample outside the ingest. The port's ready is the slice's register gated by the
-  // SAMPLE_IN state.
+  // SAMPLE_IN state and the bypass.
   pbd_skid #(
       .DATA_W(2 * SAMPLE_W + CARRIER_W + SAMPLE_TUSER_W)
   ) u_sample_slice (
@@ -2040,5 +2063,11 @@ module pbd_top
       .i_queue_valid(ds_debug_queue_valid),
       .i_queue_ctx(ds_debug_queue_ctx)
   );
+
+`ifndef SYNTHESIS
+  a_sample_bypass_offer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sample_in_valid && !sample_in_ready |=> sample_in_valid || !s_axis_sample_tvalid);
+`endif
 
 endmodule

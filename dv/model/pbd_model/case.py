@@ -60,9 +60,11 @@ DEFAULTS = {
     "report_count_base": [0] * 9,
     "dropped_base": 0,
     "reenable": 0,
+    "stop_over_disable": False,
     "replay": 0,
     "enable": True,
     "stream_start_frame": 0,
+    "stream_before_plan": False,
     "extra_pulse": [],
     "missing_pulse": -1,
     "disable": {},
@@ -142,6 +144,13 @@ class Case:
             if first_frame <= frame:
                 rate = new_rate
         return rate
+
+    def rate_before_plan(self, carrier, frame):
+        """The first planned rate of a carrier in the frames before its plan starts, else zero."""
+        entries = self.rate_plan.get(carrier, [])
+        if entries and frame < entries[0][0]:
+            return entries[0][1]
+        return 0
 
     def post_tick(self, entry):
         return self.frame_reference + entry.get("post", self.settings["post_delay"])
@@ -448,6 +457,8 @@ class Case:
                 rate = self.channel_rate(carrier, frame)
                 if frame == first_frame and rate == 0:
                     rate = self.channel_rate(carrier, frame + 1)
+                if rate == 0 and self.settings["stream_before_plan"]:
+                    rate = self.rate_before_plan(carrier, frame)
                 if rate == 0:
                     continue
                 count = self.frame_period >> rate
@@ -709,6 +720,7 @@ class Case:
                 "seed": settings["seed"],
                 "iterations_expected": settings["iteration_limit"] if settings["early_stop_disable"] else 0,
                 "reenable": settings["reenable"],
+                "stop_over_disable": int(bool(settings["stop_over_disable"])),
                 "replay": settings["replay"],
                 "report_start": settings["index_base"],
                 "probes": int(self.has_probes()),

@@ -121,7 +121,10 @@ UW_METRIC_SCALE = 256
 
 
 def address(registers, name, index=0):
-    """Offset of a debug register, from the header where it defines one."""
+    """Offset of a debug register, from the header where it defines one, or of any other
+    register of the header."""
+    if name not in REGISTERS and registers is not None and index == 0:
+        return registers.address(name)
     offset, count, stride = REGISTERS[name]
     if not 0 <= index < count:
         raise IndexError(f"{name}[{index}] outside the register map")
@@ -213,12 +216,24 @@ def with_base(definition, cases_dir):
     return merged
 
 
+def expand_repeats(program):
+    """The program with every repeat step replaced by count copies of its steps."""
+    steps = []
+    for step in program:
+        if step["op"] == "repeat":
+            for _ in range(step["count"]):
+                steps += expand_repeats(copy.deepcopy(step["steps"]))
+        else:
+            steps.append(step)
+    return steps
+
+
 class DebugCase(case.Case):
     """A case with a debug program, its expected context table and monitor hits."""
 
     def __init__(self, definition):
         super().__init__(definition)
-        self.program = definition.get("debug", [])
+        self.program = expand_repeats(definition.get("debug", []))
         self.accepted = {}
         self.rate_changes = []
         self.outcomes = []
@@ -479,6 +494,9 @@ class DebugCase(case.Case):
                 lines.append(f"Q {sum(1 << READOUT_CHECKS.index(name) for name in objects):x}")
             elif op == "check_carrier":
                 lines.append(f"QC {step['carrier']:x} {step['pending']:x} {step['rate']:x}")
+            elif op == "reference":
+                for half, value in (("LO", self.frame_reference & 0xFFFFFFFF), ("HI", self.frame_reference >> 32)):
+                    lines.append(f"R {registers.address('FRAME_REFERENCE_' + half):x} {value:x} ffffffff")
             elif op == "read":
                 lines.append(f"R {address(registers, step['register'], step.get('index', 0)):x} "
                              f"{step['value']:x} {step.get('mask', 0xFFFFFFFF):x}")

@@ -24,8 +24,8 @@ def second_definition(definition, first):
     settings = dict(definition.get("settings", {}))
     settings.pop("reenable", None)
 
-    # The clear of ENABLE and the pulses of the first part do not repeat
-    for name in ("disable", "extra_pulse", "missing_pulse"):
+    # The clear of ENABLE, the stop around it and the pulses of the first part do not repeat
+    for name in ("disable", "extra_pulse", "missing_pulse", "stop_over_disable"):
         settings.pop(name, None)
     # Draw new payloads, so that a payload left over from the first part cannot pass
     settings["seed"] = settings.get("seed", case.DEFAULTS["seed"]) + 1000

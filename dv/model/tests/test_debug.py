@@ -219,3 +219,33 @@ def test_replay_refuses_a_changed_stimulus():
     unstopped, stopped = replay.split(definition)
     assert "debug" not in unstopped and stopped["debug"] == definition["debug"]
     assert stopped["settings"]["latency_limit"] == definition["same_as_unstopped"]["latency_limit"]
+
+
+def test_repeat_steps_are_expanded_in_place():
+    program = [{"op": "stop"}, {"op": "repeat", "count": 2, "steps": [{"op": "hold", "cycles": 1}, {"op": "continue"}]},
+               {"op": "end_of_run"}]
+    expanded = debug.expand_repeats(program)
+    assert [step["op"] for step in expanded] == ["stop", "hold", "continue", "hold", "continue", "end_of_run"]
+    assert expanded[1] is not expanded[3]
+
+
+def test_held_period_case_steps_through_short_last_periods():
+    from pbd_model import modem, randomplan
+    definition = randomplan.expand(load("debug_step_held_period"))
+    built = debug.DebugCase(definition)
+    built.build_plan()
+    assert {carrier: entries for carrier, entries in built.rate_plan.items()} == {0: [[1, 2]], 1: [[1, 2]], 2: [[1, 2]]}
+    for _, burst in built.accepted.items():
+        settings, times = burst["burst"], burst["times"]
+        assert times.total_symbols <= 400 and 18.0 <= settings["esn0_db"] <= 24.0
+    _, apsk = built.burst_by_tag(1282)
+    _, qpsk = built.burst_by_tag(1280)
+    assert apsk["descriptor"].pilot_pitch == 1 and apsk["descriptor"].pilot_length == 1
+    assert apsk["descriptor"].payload_bits == 54 and apsk["descriptor"].data_symbols == 30
+    assert built.uw_lengths[apsk["descriptor"].uw_index] == 128
+    assert qpsk["descriptor"].payload_bits == 151 and qpsk["descriptor"].data_symbols == 98
+    assert built.uw_lengths[qpsk["descriptor"].uw_index] == 32 and qpsk["descriptor"].pilot_pitch == 24
+    assert qpsk["descriptor"].data_symbols % qpsk["descriptor"].pilot_pitch == 2
+    steps = [(step["op"], step.get("gate")) for step in built.program if step["op"] == "single_step"]
+    assert steps[:3] == [("single_step", "POOL_SAMPLE"), ("single_step", "COARSE_METRICS"), ("single_step", "DATAPATH_READ")]
+    assert len(steps) == 83 and modem.pilot_blocks(98, 24) == 5

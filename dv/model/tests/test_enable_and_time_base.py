@@ -121,3 +121,45 @@ def test_never_enabled_drops_every_sample():
     control = regmap.RegisterMap(HEADER).address("CONTROL")
     assert all(line.split()[2] == "0" for line in program.splitlines() if line.startswith(f"W {control:x} "))
     assert result.dropped_samples(stream) == len(stream["tick"]) == 4 * 2 * (result.frame_period >> 2)
+
+
+def test_stream_before_plan_sends_the_disabled_frames_at_the_first_rate():
+    result = built(definition("time_base_stop_two_frames"))
+    stream = result.build_stream()
+    first_frame, rate = result.rate_plan[0][0]
+    assert stream["tick"][0] == result.frame_reference and int(stream["tuser"][0]) == 1
+    assert np.all(np.diff(stream["tick"]) == spec.sample_ticks(rate))
+    assert result.dropped_samples(stream) == first_frame * (result.frame_period >> rate)
+    plain = copy.deepcopy(definition("time_base_stop_two_frames"))
+    plain["settings"]["stream_before_plan"] = False
+    assert built(plain).build_stream()["tick"][0] == result.frame_start(first_frame)
+
+
+def test_rate_change_after_a_long_stop_leaves_the_margin_of_its_case():
+    result = built(definition("time_base_stop_two_frames"))
+    change = next(entry for entry in result.descriptors if entry["kind"] == "rate_change")
+    burst = next(entry for entry in result.descriptors if entry["kind"] == "burst")
+    assert result.expected_reports[0]["statuses"] == [spec.STATUS["rate_change"]]
+    assert result.expected_reports[1]["statuses"] == [spec.STATUS["crc_pass"]]
+    margin = result.settings["setup_margin"]
+
+    # Stream time at the check lies between the post, less the channel delay, and the allowance
+    latest = change["post_tick"] + result.settings["check_allowance"]
+    effective = result.frame_start(change["frame"])
+    assert effective - (change["post_tick"] - result.settings["channel_delay"]) > margin + 3000
+    assert effective > latest + margin
+    assert burst["post_tick"] > change["post_tick"]
+
+    # A stream time two frames ahead would make the same change late
+    assert effective <= change["post_tick"] + 2 * result.frame_period + margin
+
+
+def test_reference_check_reads_the_reference_pulse():
+    from pbd_model import debug
+    registers = regmap.RegisterMap(HEADER)
+    result = debug.DebugCase(definition("time_base_stop_two_frames"))
+    result.build_plan()
+    lines = [line for line in result.program_lines(registers) if line.startswith("R ")]
+    reference = result.frame_reference
+    assert f"R {registers.address('FRAME_REFERENCE_LO'):x} {reference & 0xFFFFFFFF:x} ffffffff" in lines
+    assert f"R {registers.address('FRAME_REFERENCE_HI'):x} {reference >> 32:x} ffffffff" in lines

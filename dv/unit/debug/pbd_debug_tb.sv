@@ -1013,6 +1013,21 @@ module pbd_debug_tb;
     if (value[0]) fail("STOPPED while a unit state moves");
     wait_stopped(QUIET + 100, waited);
 
+    // Move the ingest's time base bits, which keep running during a stop
+    for (int index = 1; index < 16; index++) begin
+      @(negedge clk);
+      unit_state[0] = 8'(index % 8);
+      wait_cycles(3);
+    end
+    read_register(16'h0804, value);
+    if (!value[0]) fail("STOPPED lost when the ingest's time base bits move");
+    unit_state[0] = 8'h10;
+    wait_cycles(3);
+    read_register(16'h0804, value);
+    if (value[0]) fail("STOPPED kept when the ingest's output bit moves");
+    unit_state[0] = '0;
+    wait_stopped(QUIET + 100, waited);
+
     // A beat offered to a consumer that never takes it does not hold STOPPED off
     write_register(16'h0800, 32'h2);
     consumer_hold[7] = 1'b1;

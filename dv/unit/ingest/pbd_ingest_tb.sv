@@ -65,6 +65,7 @@ module pbd_ingest_tb;
   logic frame_mismatch;
   logic sample_dropped;
   logic idle;
+  logic anchored;
 
   always #5 clk = ~clk;
 
@@ -91,7 +92,8 @@ module pbd_ingest_tb;
       .o_frame_reference   (frame_reference),
       .o_frame_mismatch    (frame_mismatch),
       .o_sample_dropped    (sample_dropped),
-      .o_idle              (idle)
+      .o_idle              (idle),
+      .o_anchored          (anchored)
   );
 
   // Test settings
@@ -103,6 +105,7 @@ module pbd_ingest_tb;
   int busy_percent;
   int reset_frame;
   int hold_frame;
+  int held_frame;
   int disable_frame;
   int clear_frame;
   bit enable_never;
@@ -119,6 +122,7 @@ module pbd_ingest_tb;
   change_t rate_queue[$];
   bit quiet = 1'b0;
   bit force_beat = 1'b0;
+  bit pool_hold = 1'b0;
   bit beat_taken = 1'b0;
   int errors = 0;
   int outputs = 0;
@@ -182,9 +186,13 @@ module pbd_ingest_tb;
       longint u;
       longint unsigned start;
       if (!model_first_done) begin
-        // The first marker belongs to the latest frame start at or before its arrival
+        // The first marker belongs to the latest frame start at or before the tick in which
+        // the channelizer offers it, however long the stream was held
+        longint since_ref = longint'(beat.due) - longint'(model_tref);
+        longint frames = since_ref >= 0 ? since_ref / frame_period :
+            -((frame_period - 1 - since_ref) / frame_period);
         u = beat.number;
-        model_uref = u - longint'((BASE_TICK + accept_cycle - model_tref) / frame_period);
+        model_uref = u - frames;
         model_first_done = 1;
       end else begin
         longint  base_u = model_seen[c] ? model_u[c] : model_newest_u;
@@ -247,6 +255,7 @@ module pbd_ingest_tb;
     busy_percent = 5;
     reset_frame = -1;
     hold_frame = -1;
+    held_frame = -1;
     disable_frame = -1;
     clear_frame = -1;
     enable_never = 0;
@@ -273,6 +282,19 @@ module pbd_ingest_tb;
         for (int c = 0; c < 4; c++) add_change(0, c, 1, 2, 1);
         clear_frame = 6;
       end
+    end else if (test_name == "held_reenable") begin
+      // The pool port is held across an enable clear and the next reference, with kept samples
+      // in the output queue, and released 1.5 frames after the reference
+      plan_fill(0, 0, FRAMES - 1, 2);
+      plan_fill(1, 0, FRAMES - 1, 4);
+      plan_fill(5, 0, FRAMES - 1, 3);
+      add_change(0, 0, 1, 2, 1);
+      add_change(0, 1, 1, 4, 1);
+      add_change(1, 5, 1, 3, 2);
+      add_change(8, 0, 1, 2, 9);
+      add_change(8, 1, 1, 4, 10);
+      add_change(9, 5, 1, 3, 10);
+      held_frame = 4;
     end else if (test_name == "late_start") begin
       // The channelizer is silent for two frames after the reference, then starts
       plan_fill(0, 2, FRAMES - 1, 2);
@@ -367,6 +389,7 @@ module pbd_ingest_tb;
         beat.data = tdata;
         beat.marker = tuser[0];
         beat.number = tuser[16:1];
+        beat.due = force_beat ? BASE_TICK + cycle : channel[0].due;
         model_beat(beat, cycle);
         if (!force_beat) void'(channel.pop_front());
       end
@@ -451,7 +474,7 @@ module pbd_ingest_tb;
         tvalid <= 1'b0;
       end
     end
-    out_ready <= ($urandom % 100) >= busy_percent;
+    out_ready <= !pool_hold && ($urandom % 100) >= busy_percent;
     if (rate_queue.size() > 0) begin
       rate_valid <= 1'b1;
       rate.carrier <= rate_queue[0].carrier;
@@ -490,6 +513,10 @@ module pbd_ingest_tb;
     end
     if (time_valid !== model_newest_valid) begin
       $display("ERROR: %s: time_valid %0b, expected %0b", label, time_valid, model_newest_valid);
+      errors++;
+    end
+    if (anchored !== model_first_done) begin
+      $display("ERROR: %s: anchored %0b, expected %0b", label, anchored, model_first_done);
       errors++;
     end
     for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -641,6 +668,38 @@ module pbd_ingest_tb;
         @(negedge clk);
         enable = 1'b1;
         $display("enable set again at cycle %0d", cycle);
+      end
+      if (f == held_frame) begin
+        // Fill the output queue, let the pipeline settle into it, then clear enable
+        expect_t before_clear[$];
+        pool_hold = 1'b1;
+        repeat (200) @(posedge clk);
+        quiet = 1'b1;
+        repeat (QUIET_CYCLES) @(posedge clk);
+        @(negedge clk);
+        enable = 1'b0;
+        before_clear = expected;
+        model_reset();
+        expected = before_clear;
+        rate_queue.delete();
+        repeat (4) @(posedge clk);
+        @(negedge clk);
+        quiet = 1'b0;
+        $display("enable cleared at cycle %0d with %0d kept samples held, tready %0b", cycle,
+                 expected.size(), tready);
+      end
+      if (held_frame >= 0 && f == held_frame + 1) begin
+        while (BASE_TICK + cycle < frame_tick(f) + frame_period / 2) @(posedge clk);
+        @(negedge clk);
+        enable = 1'b1;
+        $display("enable set again at cycle %0d, pool port still held", cycle);
+      end
+      if (held_frame >= 0 && f == held_frame + 3) begin
+        while (BASE_TICK + cycle < frame_tick(f) + frame_period / 2) @(posedge clk);
+        @(negedge clk);
+        pool_hold = 1'b0;
+        $display("pool port released at cycle %0d, %0d samples waiting at the source", cycle,
+                 channel.size());
       end
       send_changes(f);
       if (f == hold_frame) begin
