@@ -5,6 +5,9 @@ package pbd_tb_pkg;
   typedef longint unsigned u64_t;
   typedef bit [127:0] word_t;
 
+  // Stops and steps that the timeline saw while a chunk holding a UW alone was in progress
+  int uw_chunk_stops = 0;
+
   function automatic void fail(string message);
     $display("ERROR: %s", message);
     $fatal(1);

@@ -50,7 +50,6 @@ module pbd_tb_timeline
 
   bit enabled;
   longint unsigned cycle;
-  int uw_chunk_stops = 0;
   logic [CONTEXTS-1:0] uw_alone;
   bit stop_pending_last;
   bit step_last;
@@ -93,7 +92,7 @@ module pbd_tb_timeline
       end
       if ((i_stop_pending && !stop_pending_last) || (i_step && !step_last)) begin
         if (uw_alone != '0) begin
-          uw_chunk_stops++;
+          pbd_tb_pkg::uw_chunk_stops++;
           $display("[%0d] timeline: %0s while a UW chunk is in progress", cycle,
                    i_step ? "step" : "stop");
         end

@@ -1159,11 +1159,11 @@ module pbd_top_tb;
     // Require the stops and steps that a case places in chunks that hold a UW alone
     if ($value$plusargs("uw_chunk_stops=%d", uw_chunk_stops_wanted)) begin
       $display("measure: %0d stops or steps while a UW chunk was in progress",
-               dut.u_timeline.uw_chunk_stops);
-      if (dut.u_timeline.uw_chunk_stops < uw_chunk_stops_wanted)
+               pbd_tb_pkg::uw_chunk_stops);
+      if (pbd_tb_pkg::uw_chunk_stops < uw_chunk_stops_wanted)
         fail($sformatf(
              "%0d stops or steps while a UW chunk was in progress, the case needs %0d",
-             dut.u_timeline.uw_chunk_stops,
+             pbd_tb_pkg::uw_chunk_stops,
              uw_chunk_stops_wanted
              ));
     end
