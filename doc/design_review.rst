@@ -134,8 +134,8 @@ First review
        ``unit_symdp:first_chunk_one_period``, ``unit_symdp:first_chunk_two_periods``,
        ``unit_symdp:order_*``
      - ``latency`` passes, and every listed long run passed when it was last made (4,531,
-       4,414 and 4,616 cycles for the last three). On commit 4efb1d3 ``idle_latency_one_period``
-       passes at 4,648 cycles and ``idle_latency_two_periods`` at 4,564
+       4,414 and 4,659 cycles for the last three). On commit 3045adb ``idle_latency_one_period``
+       passes at 4,648 cycles and ``idle_latency_two_periods`` at 4,566
    * - R11
      - A read-to-write latency of about 11 cycles in the engine gives 287 to 330 cycles an
        iteration, and eight worst-case decodes end at about 15,100 cycles.
@@ -367,8 +367,8 @@ failed or the walker was busy, and stored the symbols in pages of a shared ring.
        run reports another Es/N0. The busy walker, the freshness of pages and a later pass into
        the bank made the choice depend on timing in the same way.
      - high
-     - The choice depends only on the descriptor and the decode: converged, 64 data symbols or
-       more, rate 6 or faster. Every such burst is walked, in the order of the results. Each
+     - The choice depends only on the decode: every converged burst is walked, in the order of
+       the results. Each
        context has a store region of its own, and an engine's next result is taken only after
        the walk of its previous one, so no bank is written while a walk needs it.
      - ``top:debug_stop_same_reports``, ``unit_demap:fit_back_to_back``,
@@ -395,8 +395,9 @@ failed or the walker was busy, and stored the symbols in pages of a shared ring.
        its end, so only decodes of one or two iterations were walked, and a second result during
        a walk of 2,078 cycles was never walked.
      - medium
-     - The walk takes two symbols a cycle over at most 1,024 symbols, and results are queued.
-       Bursts at rate 7 are not walked, which is listed in :doc:`known_issues`.
+     - The walk takes one segment of 32 symbols a cycle over at most 1,024 symbols, and results
+       are queued. Every converged burst is walked, also at rate 7 (Review of the chunk order,
+       the segment walk and the time base below).
      - ``unit_demap:fit_rate7``, ``unit_demap:fit_back_to_back``,
        ``top:idle_latency_rate6_two_periods``, ``long:idle_latency_rate6_worst``,
        ``long:full_load_latency_rate6``
@@ -430,4 +431,112 @@ failed or the walker was busy, and stored the symbols in pages of a shared ring.
      - low
      - The interface says that a walked burst reports the fit for every label table.
      - ``unit_demap:fit_labels``
+     - pass
+
+Review of the chunk order, the segment walk and the time base
+-------------------------------------------------------------
+
+Three later changes were reviewed from their plans before their RTL was merged: the chunk order
+of bursts of one and two periods (Bursts of one and two periods in :doc:`specification`), the
+walk of every converged burst at one 32-symbol segment a cycle (Fit over decoded symbols in
+:doc:`units/demap`) and the sample port that stays open until the first marker after the
+reference (Time base in :doc:`interface`). The review worked from the requirements and the
+project's documents only, and the fix of the held-period release in tracking was checked
+against the chunk plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 7 23 24 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+     - State
+   * - W1
+     - The idle worst case at rate 7, now walked, with a report write of 28 cycles comes to about
+       4,810 cycles, and about 4,822 for 16APSK at ``Zc = 8`` with 1,024 data symbols, where rows
+       cross the filler and wrap jumps within segments.
+     - high
+     - The walk's step is bounded at ``ceil(min(Nd, 1,024) / 32) + 56`` cycles and measured, with
+       the decoded bits' jumps inside that bound. The overlapped restart is not built, so the sum
+       with a 28-cycle write stays 16 cycles over the target, listed in :doc:`known_issues`.
+     - ``unit_demap:fit_step_*``, ``unit_demap:fit_small_lifting``,
+       ``unit_decoded:walk_cycles``, ``long:idle_latency_worst``,
+       ``top:idle_latency_converged_rate7``
+     - pass, sum missed
+   * - W2
+     - The demapper formed the UW scale at the start of the next chunk, which put a stall of
+       about 20 cycles on the last chunk of a two-period burst.
+     - high
+     - The scale is formed before the demapper saves a chunk that ends on its UW.
+     - ``top:idle_latency_two_periods``, ``unit_symdp:order_two_periods``
+     - pass
+   * - W3
+     - A UW chunk ended on tracking's save while its UW symbols were still in tracking. An abort
+       then freed the context, and a new burst in it took the stale UW symbols as its own.
+     - high
+     - The scheduler ends a UW chunk once both tracking and the demapper have saved it.
+     - ``unit_symdp:abort_uw_hold``, ``unit_symdp:abort_uw_hold_nostall``
+     - pass
+   * - W4
+     - A channelizer queue left by a hold while anchored, or by a long reset, survives an enable
+       clear, so the first marker after the next reference can still come a frame late.
+     - high
+     - No mechanism. The interface counts the first marker's latency limit to the cycle in which
+       the port takes it, including such a queue, and the case is listed in :doc:`known_issues`.
+     - none
+     - no test
+   * - W5
+     - A reference pulse or first marker during a stop made STOPPED fall and rise again, so
+       ``IRQ_STATUS.DEBUG_STOPPED`` was set twice for one stop.
+     - medium
+     - The quiet rule no longer watches the ingest's time base bits.
+     - ``unit_debug:stopped``, ``top:time_base_stop_two_frames``,
+       ``top:time_base_stop_within_frame``
+     - pass
+   * - W6
+     - The walk's plan reduced its adder trees 4:1 a stage and accumulated two fitted terms into
+       ``F`` in one stage, against the rule of one 32-bit add a stage.
+     - medium
+     - The trees reduce 2:1 a stage. The accumulation of ``F`` still adds two terms in one stage,
+       listed in :doc:`known_issues`.
+     - ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (+43.3 ps at
+       commit d73a8da)
+     - met, rule not
+   * - W7
+     - The plan's step figures assumed no extra cycles at jumps and a store read one cycle short.
+     - low
+     - The step is stated from its bound and measured.
+     - ``unit_demap:fit_step_*``
+     - pass
+   * - W8
+     - The one-period budget counted the restart as 5 cycles instead of about 50, and named the
+       wrong largest lifting size that uses all 42 rows.
+     - low
+     - The budget uses the measured last chunk. One-period cases run at ``Zc`` 8, 11, 16 and 22.
+     - ``top:idle_latency_one_period_zc8``, ``_zc11``, ``top:idle_latency_one_period_8psk_zc16``,
+       ``top:idle_latency_one_period_16apsk_zc22``
+     - pass
+   * - W9
+     - A UW chunk never reaches DEMAP_LLR, so the transaction granularity rule did not say when
+       it ends.
+     - low
+     - The interface states that such a chunk ends on TRACK_SYMBOL with its last UW symbol.
+     - ``top:debug_stop_uw_chunk``. A transaction step on TRACK_SYMBOL is not run.
+     - pass
+   * - W10
+     - Relaxing ``a_resume_releases_held`` for an empty held period would hide the held-period
+       release bug of one-symbol pilot blocks.
+     - low
+     - The relaxation is keyed on a burst of one period.
+     - ``unit_symdp:resume_stop``, ``_back2``, ``_pitch1_long``, ``top:debug_step_held_period``
+     - pass
+   * - W11
+     - The time base plan described setting ``CTRL.ENABLE`` again while stopped, which the
+       interface forbids, and did not test the supported order.
+     - low
+     - The text is removed, and the supported order is tested.
+     - ``top:enable_clear_stopped``
      - pass

@@ -28,14 +28,13 @@ Failing tests
 
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
 ``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
-``idle_latency_worst`` at commit 4efb1d3 (4,616 cycles, as at commit 18d3a7c),
-``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at commit 18d3a7c,
-``full_load_latency`` and ``full_load_latency_long_period`` at commit
-97ecf63, ``idle_latency_limit_short_pitch`` at commit 8af997a, and ``idle_latency_rate6``,
-``idle_latency_rate6_worst`` and ``full_load_latency_rate6`` at commit 8225b9c, and the six
-Es/N0 sweeps with ``scripts/esn0_stats.py`` at commit 89e04e0. The RTL has changed in every
-unit from the pool to the demapper since commit 16d8b5a, so the other long runs and ``make
-loss`` have not been repeated on it.
+``idle_latency_worst``, ``idle_latency_rate6`` and ``idle_latency_rate6_worst`` at commit
+d73a8da, ``full_load_latency_rate6`` at commit 38960fd, ``idle_latency_limit_short_pitch`` at
+commit 81c984d, ``idle_latency_limit_word_edge`` and ``idle_latency_limit_long_period`` at
+commit 18d3a7c, ``full_load_latency`` and ``full_load_latency_long_period`` at commit 97ecf63,
+and the six Es/N0 sweeps with ``scripts/esn0_stats.py`` at commit 89e04e0. The RTL has changed
+in every unit from the pool to the demapper since commit 16d8b5a, so the other long runs and
+``make loss`` have not been repeated on it.
 
 Targets not met
 ---------------
@@ -63,23 +62,20 @@ Targets not met
        0.54 dB) and 8PSK 6 dB (rate 0.64, 0.56 dB). A known-symbol refit of bursts that do not
        converge gains nothing at those two points, so they stay missed (table below).
    * - Verdict within 4,800 cycles of the last symbol with idle decoders
-     - Met in every measured run, but not by every worst-case sum. On commit 4efb1d3
-       ``idle_latency_two_periods`` took 4,564 cycles, ``idle_latency_one_period`` 4,648,
-       ``idle_latency_one_period_8psk_zc16`` 4,612, ``idle_latency_one_period_16apsk_zc22``
-       4,524 and ``idle_latency_rate6_two_periods`` 4,243
-       (``scripts/run_tests.sh --only dv/top:NAME``). Combining the longest figure of each step
-       (a wait of 1,302 cycles, the decode of 2,344 with the final check over every row, a report
-       write of 28 cycles and a walked Es/N0 step of ``min(Nd, 1024) / 32 + X + 50`` cycles with
-       ``X`` up to 16) gives 4,804 cycles for a burst of two periods and 4,739 for one (Bursts of
-       one and two periods in :doc:`specification`). The same sum for a burst of three periods or
-       more, whose walk takes up to about 98 cycles, comes to about 4,810 to 4,830 cycles, against
-       the 4,770 of its budget with the decoder-aided estimate and a report write of 10. The
-       worst cases of two periods and of three or more therefore miss the target by up to about
-       30 cycles. None of these worst cases was run as one case. The overlapped restart after the
-       look-ahead block (about 48 cycles, Worst case with idle decoders in
-       :doc:`specification`), which would cover them, is not built. At rate 6 a burst of 19 periods with
-       the longest walk met the target with 237 cycles to spare (``idle_latency_rate6_worst``),
-       not run with the worst timing.
+     - Met in every measured run, but not by the worst-case sum of a burst of three periods or
+       more. The measured runs at rate 7 took 4,566 cycles for two periods
+       (``idle_latency_two_periods``), 4,524 to 4,648 for one period at ``Zc`` 8 to 22 and 4,582
+       for two periods at ``Zc = 22`` on commit 3045adb (``scripts/run_tests.sh --only
+       dv/top:NAME``), and 4,659 for the walked burst of ``idle_latency_worst`` on commit d73a8da
+       (Bursts of one and two periods and Measured idle latency in :doc:`specification`).
+       Combining the longest figure of each step, with the bound of the walk
+       (``ceil(min(Nd, 1,024) / 32) + 56`` cycles) and the longest report write measured (28
+       cycles), gives 4,794 cycles for two periods, 4,729 for one and 4,816 for three periods or
+       more, 16 over the target (Worst case with idle decoders in :doc:`specification`). No run
+       combines these figures. With a report write of 10 cycles the last sum is 4,798. The
+       overlapped restart after the look-ahead block (about 48 cycles), which would cover it, is
+       not built. The walk's bound rests on the decoded bits' bound of ``S + 16`` cycles, which is
+       measured, not proven (below).
    * - Implementation loss within 0.4 dB (``make loss``, commit c6c08a5)
      - Met by the point estimates, -0.22 dB for QPSK 1/2 (95% interval -0.35 to -0.01 dB) and
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
@@ -372,6 +368,11 @@ Weaknesses
      - The last chunk of a slow burst takes 1,002 cycles to leave tracking
        (``unit_symdp:latency``) against the plan's estimate of about 530, because its last two
        periods are read after its last samples (Performance in :doc:`units/symdp`).
+   * - Demapper
+     - The walk's fit adds the fitted terms of both groups to ``F`` in one stage (``fitted_r`` in
+       ``pbd_demap_fit``), a three-operand 32-bit add against the rule of one add a stage
+       (Implementation rules in :doc:`specification`). The demapper alone met the clock with it
+       (+43.3 ps at commit d73a8da). An extra stage would add one cycle to the walk's step.
    * - Datapath
      - Three paths hold more than one add in a stage, and they meet the clock only in the
        synthesis of the whole design at commits 8225b9c and 7ad2d5f, before placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),

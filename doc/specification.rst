@@ -285,8 +285,8 @@ cycle and the report one conversion after it, so the step takes at most
 the decoder-aided estimate takes about 60. The engine result is taken at once and its record
 parked, so the engine starts its next decode while the walk runs. Only the engine's next result
 waits for the walk, and a walk can also wait for the walk of the other engine's burst. The idle
-worst case at rate 7 converges and is walked over 1,024 stored symbols, so it takes at most
-4,770 - 60 + 88 = 4,798 cycles (the table below). Under full load every walk but the last of
+worst case at rate 7 converges and is walked over 1,024 stored symbols, so its Es/N0 step grows
+from 60 to 88 cycles (the table below). Under full load every walk but the last of
 each engine runs beside a longer decode, so the last report comes after about
 13,000 - 60 + 88 = 13,028 cycles, and up to 88 cycles later where the last two results come less
 than a walk apart.
@@ -353,14 +353,14 @@ third column is the saving expected from work on the step that is not yet in the
      - 88
      - 0
      - 88
-   * - Report written
-     - 10
+   * - Report written, the longest measured (``idle_latency_limit_long_period``)
+     - 28
      - 0
-     - 10
+     - 28
    * - Total, against 4,800
-     - 4,798
+     - 4,816
      - 50
-     - 4,748
+     - 4,766
 
 The last symbol ``n`` uses samples up to ``m + 10``, where ``m`` is the integer part of its
 position (timing fraction and timing offset of the last period included), and the datapath
@@ -380,9 +380,12 @@ so its report follows the engine result within 4 cycles (``esn0_combined_latency
 ``dv/unit/demap``). The step therefore takes the walk of a converged burst, at most
 ``ceil(1,024 / 32) + 56 = 88`` cycles (``fit_step_1024`` in ``dv/unit/demap``).
 
-The design as it is takes at most 4,798 cycles in this case, a margin of 2 cycles, and with the
-restart overlapped the budget is 4,748, a margin of 52 cycles. The measured idle runs are
-listed under Measured idle latency below.
+With every step at its longest figure the design as it is takes 4,816 cycles in this case, 16
+more than the target, and with the restart overlapped the budget is 4,766, a margin of 34
+cycles. The sum combines the longest figure of each step and was not run as one case. The
+report write depends on how soon memory takes the write (``m_axi_awready`` and ``m_axi_wready``),
+and with a write of 10 cycles the sum is 4,798. The measured idle runs are listed under
+Measured idle latency below, where this burst took 4,659 cycles.
 
 The latency field of a report is defined differently in :doc:`interface`. It counts by
 ``i_sample_count`` from the burst's end time, the nominal centre of the last symbol. It
@@ -441,18 +444,17 @@ so the segment refinement follows the writes of the period and the readout follo
 refinement, as for the last period of a longer burst.
 
 A burst of 512 data symbols or fewer uses all 42 rows only up to ``Zc = 44``, and its decode is
-no longer than in the table above. The worst cases below count the Es/N0 step as a walk of the
-decoded symbols at one 32-symbol segment a cycle, about ``Nd / 32 + 50`` cycles (66 for two
-periods of 256 data symbols and 58 for one), because that step is longer than the decoder-aided
-estimate of the runs in the table.
+no longer than in the table above. A converged burst is walked, and the bound of its Es/N0 step
+is ``ceil(Nd / 32) + 56`` cycles, 72 for two periods of 256 data symbols and 64 for one.
 
 The table gives the steps of ``idle_latency_two_periods`` and ``idle_latency_one_period`` of
 ``dv/top/tests``, QPSK at rate 7 with a UW of 128 symbols, pitch 256 with 15-symbol pilot
 blocks, ``A = 24`` (``Zc = 8``), 20 dB and ``CTRL.EARLY_STOP_DISABLE`` set, so that the decode
 runs 10 iterations over all 42 rows. The first has two periods (512 data symbols) and a timing
 fraction above 128. The second has one period (256 data symbols) with the centre of its last
-symbol on a sample, where the exact wait is 10 samples. Both were run with
-``scripts/run_tests.sh --only dv/top:NAME`` (``+timeline``) on the design of commit 4efb1d3.
+symbol on a sample, where the exact wait is 10 samples. Both converge and are walked. They were
+run with ``scripts/run_tests.sh --only dv/top:NAME`` (``+timeline``) on the design of commit
+3045adb.
 
 .. list-table:: Idle latency of bursts of one and two periods (cycles)
    :header-rows: 1
@@ -477,30 +479,31 @@ symbol on a sample, where the exact wait is 10 samples. Both were run with
      - 2,276
      - 2,276
    * - Result to the Es/N0 estimate taken by the output unit, the walk included
-     - 67
-     - 59
+     - 66
+     - 58
    * - Report written
-     - 14
-     - 18
+     - 11
+     - 21
    * - Total, against 4,800
-     - 4,564
+     - 4,566
      - 4,648
 
 The worst case of a burst of two periods adds to the steps of the first column the longest
 decode (2,344 cycles, codeword found in the tenth iteration) and the longest report write seen in
 the idle runs (28 cycles). The worst case of one period adds the same to the second column.
-With the wait of 1,302 cycles, the dispatch of 79 cycles of the idle worst case and the walked
-Es/N0 step, a burst of two periods comes to 1,302 + 79 + 935 + 34 + 2,344 + 66 + 28 = 4,788
-cycles, a margin of 12 cycles, and a burst of one period to 1,302 + 71 + 886 + 34 + 2,344 + 58 +
-28 = 4,723 cycles, a margin of 77. A walk step of up to 16 cycles more (82 and 74 cycles) brings
-the two sums to 4,804 and 4,739 cycles, so the worst case of two periods then misses the target
-by 4 cycles (Known issues). These sums combine the longest figure of each step and were not run
-as one case.
+With the wait of 1,302 cycles, the dispatch of 79 cycles of the idle worst case and the bound
+of the walked Es/N0 step, a burst of two periods comes to 1,302 + 79 + 935 + 34 + 2,344 + 72 + 28
+= 4,794 cycles, a margin of 6 cycles, and a burst of one period to 1,302 + 71 + 886 + 34 + 2,344
++ 64 + 28 = 4,729 cycles, a margin of 71. These sums combine the longest figure of each step and
+were not run as one case.
 
 The largest lifting size with which a one-period burst uses all 42 rows is 16 for 8PSK and 22 for
-16APSK. Both are run at rate 7 with the centre of the last symbol on a sample, and on commit
-4efb1d3 ``idle_latency_one_period_8psk_zc16`` (``A = 72``) took 4,612 cycles and
-``idle_latency_one_period_16apsk_zc22`` (``A = 104``) took 4,524.
+16APSK, and for QPSK it is 11. Each is run at rate 7 with the centre of the last symbol on a
+sample, and on commit 3045adb ``idle_latency_one_period_8psk_zc16`` (``A = 72``) took 4,524
+cycles, ``idle_latency_one_period_16apsk_zc22`` (``A = 104``) 4,624, ``idle_latency_one_period_zc11``
+4,636 and ``idle_latency_one_period_zc8`` 4,640. The burst of two periods at ``Zc = 22``
+(``idle_latency_two_periods_zc22``) took 4,582 cycles. The last three cases run with every AXI
+ready high in one cycle of five at random.
 
 Measured idle latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -512,8 +515,8 @@ of the last symbol as defined under Budgets. All three bursts are QPSK at rate 7
 The decode of ``idle_latency_worst`` converges in its tenth iteration, and the two others run 10
 iterations of 42 rows and end with CRC fail, so their reports take the combined Es/N0 estimate
 4 cycles after the result. The runs were made with
-``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` on the design of
-commit 18d3a7c. ``idle_latency_worst`` gave the same split on the design of commit 4efb1d3.
+``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME``, ``idle_latency_worst`` on the
+design of commit d73a8da, where it is walked, and the two others on that of commit 18d3a7c.
 
 .. list-table:: Measured idle latency (cycles)
    :header-rows: 1
@@ -564,10 +567,10 @@ its codeword in the tenth iteration, so the final parity check covers every row,
 (-2.72 dB) was chosen for that. ``idle_latency_rate6`` runs at 20 dB with
 ``CTRL.EARLY_STOP_DISABLE`` set and settles on its codeword, so its decode takes 68 cycles less.
 ``idle_latency_rate6_two_periods`` is ``idle_latency_two_periods`` at rate 6 (A = 24, 512 data
-symbols) and is read in one chunk, so its third step holds the UW and both periods. The first
-two were run with ``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` and the
-third with ``scripts/run_tests.sh --only dv/top:idle_latency_rate6_two_periods``, on the design
-of commit d73a8da.
+symbols), whose UW is read in a chunk of its own. The first two were run with
+``TESTS_FILE=long_tests scripts/run_tests.sh --only dv/top:NAME`` on the design of commit
+d73a8da, and the third with ``scripts/run_tests.sh --only dv/top:idle_latency_rate6_two_periods``
+on that of commit 3045adb.
 
 .. list-table:: Measured idle latency of walked bursts at rate 6 (cycles)
    :header-rows: 1
@@ -580,15 +583,15 @@ of commit d73a8da.
    * - Samples until the pool notices the last sample that the datapath needs
      - 598
      - 598
-     - 662
+     - 598
    * - Chunk dispatch and pass set-up, to the first symbol of the last chunk
      - 70
      - 70
-     - 71
+     - 70
    * - Last chunk through the datapath and tracking
      - 935
      - 935
-     - 1,358
+     - 935
    * - Demapper, rate recovery and decoder scheduler, to the engine's acceptance
      - 34
      - 34
@@ -600,18 +603,15 @@ of commit d73a8da.
    * - Result to the Es/N0 estimate taken by the output unit, the walk included
      - 83
      - 83
-     - 67
+     - 66
    * - Report written
      - 11
      - 18
-     - 13
+     - 15
    * - Total, against 4,800
      - 4,075
      - 4,014
-     - 4,481
-
-The burst of two periods, which misses the target at rate 7, meets it at rate 6 with 319 cycles
-to spare.
+     - 3,994
 
 
 Es/N0 estimate spread

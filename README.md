@@ -56,12 +56,14 @@ are on the Known issues page in `doc/`.
 | The same, 16APSK, pilot every 10 symbols | 4,800 cycles | 4,320 | `make long` (`idle_latency_limit_pitch10`) | 16d8b5a |
 | The same, 16APSK, pilot pitch 1, Zc 22 | 4,800 cycles | 4,176 | `make long` (`idle_latency_limit_short_pitch`) | 8af997a |
 | The same, last sample opening its pool word | 4,800 cycles | 4,414 | `make long` (`idle_latency_limit_word_edge`) | 18d3a7c |
-| The same, longest period, codeword in the tenth iteration | 4,800 cycles | 4,616 | `make long` (`idle_latency_worst`) | 18d3a7c |
-| The same, QPSK Zc 8, one period | 4,800 cycles | 4,648 | `make test` (`idle_latency_one_period`) | 4efb1d3 |
-| The same, two periods | 4,800 cycles | 4,564 | `make test` (`idle_latency_two_periods`) | 4efb1d3 |
-| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,563 | `make long` (`idle_latency_rate6_worst`) | 8225b9c |
-| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,491 | `make long` (`idle_latency_rate6`) | 8225b9c |
-| The same, QPSK Zc 8, two periods | 4,800 cycles | 4,243 | `make test` (`idle_latency_rate6_two_periods`) | 4efb1d3 |
+| The same, longest period, codeword in the tenth iteration, walked over 1,024 symbols | 4,800 cycles | 4,659 | `make long` (`idle_latency_worst`) | d73a8da |
+| The same, QPSK Zc 8, one period, walked | 4,800 cycles | 4,648 | `make test` (`idle_latency_one_period`) | 3045adb |
+| The same, one period, Zc 8 to 22, slow AXI ready | 4,800 cycles | 4,524 to 4,640 | `make test` (`idle_latency_one_period_*`) | 3045adb |
+| The same, two periods, walked | 4,800 cycles | 4,566 | `make test` (`idle_latency_two_periods`) | 3045adb |
+| The same, 1,024 data symbols, Zc 44, walked | 4,800 cycles | 4,585 | `make test` (`idle_latency_converged_rate7`) | 3045adb |
+| Idle, 4.69 Mbaud, walked over 1,024 symbols, codeword in the tenth iteration | 4,800 cycles | 4,075 | `make long` (`idle_latency_rate6_worst`) | d73a8da |
+| The same at 20 dB, settled, early stop disabled | 4,800 cycles | 4,014 | `make long` (`idle_latency_rate6`) | d73a8da |
+| The same, QPSK Zc 8, two periods | 4,800 cycles | 3,994 | `make test` (`idle_latency_rate6_two_periods`) | 3045adb |
 | Full load, eight ends, Zc 192, QPSK 0.2, -2.5 dB | 15,000 cycles | 11,737 last, 4,618 first, 10 iterations, four CRC fail | `make long` (`full_load_latency`) | 97ecf63 |
 | Full load, longest last periods | 15,000 cycles | 11,864 last, 4,720 first, 10 iterations | `make long` (`full_load_latency_long_period`) | 97ecf63 |
 | Full load at 4.69 Mbaud, longest last periods, eight walked bursts | 15,000 cycles | 11,289 last, 4,001 first, 10 iterations | `make long` (`full_load_latency_rate6`) | 38960fd |
@@ -84,6 +86,7 @@ are on the Known issues page in `doc/`.
 | Es/N0, converged, demapper alone | mean, p95 within 0.5 dB | mean within ±0.07 dB, p95 at most 0.47 dB | `make test` (`unit_demap:esn0_accuracy_*`) | current |
 | Es/N0 with phase and gain residuals | mean, p95 within 0.5 dB | mean within ±0.09 dB, p95 at most 0.47 dB | `make test` (`unit_demap:residual_accuracy_*`) | current |
 | Es/N0, one-symbol pilot blocks, 1,000 data symbols, top level | mean, p95 within 0.5 dB | 8PSK 8 dB +0.02 and 0.22 dB, 16APSK 12 dB -0.05 and 0.28 dB | `make test` (`esn0_accuracy_one_pilot_*`) | current |
+| Es/N0 of converged bursts at 2.34 Mbaud, one-symbol pilot blocks, QPSK 3 dB, eight carriers | every report within the spread bound | met | `make test` (`esn0_bound_qpsk_rate7`) | current |
 | Es/N0, not converged, demapper alone | mean, p95 within 0.5 dB | p95 missed at low Es/N0 | `make test` (`unit_demap:esn0_combined_accuracy_*`) | current |
 | Es/N0 report of a burst without a codeword, after the engine result | none set | at most 4 cycles | `make test` (`unit_demap:esn0_combined_latency`) | current |
 | Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 82 to 85 cycles | `make test` (`unit_demap:fit_step_1024`, `fit_step_2000`) | e371349 |
