@@ -286,13 +286,13 @@ Bench                    Tests  What it covers
                                 (:doc:`units/detect`)
 ``dv/unit/coarse``       9      Coarse estimation against a floating-point model
                                 (:doc:`units/detect`)
-``dv/unit/symdp``        101    Symbol datapath and tracking chained, bit for bit whatever the
+``dv/unit/symdp``        118    Symbol datapath and tracking chained, bit for bit whatever the
                                 chunk cuts, aborts at every offset, reads served with only the
                                 samples stored so far, throughput at the full input rate, catch-up,
                                 latency and the exact last-segment wait, stop gates, LLR buffer
                                 request order
                                 (:doc:`units/symdp`)
-``dv/unit/demap``        48     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
+``dv/unit/demap``        57     LLRs and Es/N0 against a fixed-point model, Es/N0 statistics,
                                 the combined estimate formed before the engine result and engine
                                 results held while it is formed, the fit over decoded symbols and
                                 the timing of its walks, reports of tracked bursts against the
