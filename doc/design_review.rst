@@ -10,11 +10,12 @@ Tests are named as ``bench:test`` (``top`` for ``dv/top/tests``, ``long`` for
 ``dv/top/long_tests``, ``unit_<name>`` for ``dv/unit/<name>/tests``) and proofs by their file
 under ``dv/formal``. Every name was checked against its ``tests`` file. The state of a test
 without the ``xfail`` mark is a pass in the last recorded ``make check`` (``.ci/run`` on a
-clean clone of commit 2755058, 389 passed and the 5 ``xfail`` tests failing as expected), and
+clean clone of commit 2185038, 438 passed and the 4 ``xfail`` tests failing as expected), and
 the state of a proof is its pass in the same run. A test marked ``xfail`` fails, as listed in
 :doc:`known_issues`. A long run's state comes from the known issues, where the commit of each
-run is given. Of the long runs only ``idle_latency_worst`` was repeated since, at commit
-07ccc77, and the three long runs at rate 6 were made at commit 8225b9c.
+run is given. Of the long runs ``idle_latency_worst``, ``idle_latency_rate6`` and
+``idle_latency_rate6_worst`` were repeated at commit d73a8da, ``full_load_latency_rate6`` at
+commit 38960fd and ``idle_latency_limit_short_pitch`` at commit 81c984d.
 
 First review
 ------------
