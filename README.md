@@ -107,7 +107,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -48.2 ps WC from `i_rst_n` (missed) and +348.4 ps BC, hold +70.8 ps WC and +20.3 ps BC | `make pnr UNIT=pbd_csr` | 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 15 min 36 s beside a synthesis run on three cores, 438 passed, 4 known failures, 6,046 CPU-seconds | `.ci/run` | 2185038 |
-| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 49 min 4 s (`make check` 2,923 s), on two cores of this machine (`taskset -c 0,1`) beside a synthesis run on the others | `.ci/run` | 89e04e0 |
+| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 47 min 21 s (`make check` 2,824 s), on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | 2185038 |
 
 ## Running the checks
 
