@@ -81,24 +81,21 @@ Targets not met
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
        does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
        the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
-   * - Timing at 600 MHz (``make synth``, commit 7ad2d5f)
-     - Missed by one endpoint: 3,100,614 cells, 705 macros, 741,479 um^2, WNS and TNS -21.9 ps.
-       The path runs from ``prev_q_r`` of the detector's correlator into the first stage of one
-       of its two-stage multipliers (``g_product[12].u_qq.high_r``), a partial product
-       computed in one cycle. The next worst endpoints of that multiplier bank have +5.6 to
-       +49 ps, and the detector synthesized alone had +216 ps, so the miss comes from how the
-       whole-design run mapped that product. No RTL change was made for it. The symbol store's
-       read address, which failed by 1,932.2 ps at commit 8225b9c, now meets the clock. The demapper
-       alone, with the walk of one segment a cycle, meets the clock at commit d73a8da with
-       +43.3 ps and no failing endpoint (514,629 cells, 280 macros, 143,166 um^2,
-       ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f``). Cells by
-       unit: LDPC engines 457,431 and 456,941, detector 533,753, symbol datapath 335,831,
-       demapper 255,781, rate recovery 221,797, tracking 209,507, coarse estimator 161,620, pool
-       145,387, output 76,882, time plan 73,977, ingest 29,876, top level with flattened units
-       141,831 (``pbd_csr`` 4,317). Yosys took 1 hour 40 minutes at a peak of 8.6 GB
-       (``NUM_CORES=3``). The RTL changed after that commit in the demapper's walk, the
-       datapath's chunk order, tracking and the ingest, and the whole design has not been
-       synthesized again.
+   * - Timing at 600 MHz (``make synth``, commit 8598352)
+     - Missed by 10 endpoints: 3,335,805 cells, 705 macros, 772,714 um^2, WNS -31.9 ps, TNS
+       -196.7 ps. Every failing path lies in the back end of the coarse estimator
+       (``u_coarse/u_back``), from its product operands into the first stage of its two-stage
+       multipliers and from one CORDIC stage to the next. That unit did not change since the
+       previous whole-design run, in which it met the clock, and alone it had +30 ps. The run
+       of commit 7ad2d5f missed by one endpoint of the detector's correlator (-21.9 ps), which
+       now meets the clock. No RTL change was made for either. The demapper, now 497,121 cells
+       with the walk of one segment a cycle, has no failing endpoint, and neither has the store
+       read address, which failed by 1,932.2 ps at commit 8225b9c. Cells by unit: LDPC engines
+       452,168 and 452,217, detector 533,802, demapper 497,121, symbol datapath 339,982, rate
+       recovery 221,009, tracking 210,542, coarse estimator 160,129, pool 145,818, output 77,516,
+       time plan 73,759, ingest 29,541, top level with flattened units 142,201 (``pbd_csr``
+       4,317, ``pbd_debug`` 2,823). Yosys took 2 hours 23 minutes at a peak of 9.5 GB
+       (``NUM_CORES=3``). Later commits change only documents and mutant records.
    * - Layout of every unit
      - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
        port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
@@ -200,7 +197,7 @@ commit f675752), on one core for ``pbd_track`` (commit c8ae8b2), and on three co
 meets 600 MHz, and the worst path from a register has +201.9 ps. ``pbd_track_gains`` alone
 fails on 8 paths from its ``i_pilot_pitch`` port (-62.8 ps at the 40% input delay), which
 ``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone (431,903 cells, one core) is
-under Timing at 600 MHz above. The whole design at commit 7ad2d5f times every unit's newer logic
+under Timing at 600 MHz above. The whole design at commit 8598352 times every unit's newer logic
 together (Timing at 600 MHz above).
 
 Layout
@@ -375,7 +372,7 @@ Weaknesses
        (+43.3 ps at commit d73a8da). An extra stage would add one cycle to the walk's step.
    * - Datapath
      - Three paths hold more than one add in a stage, and they meet the clock only in the
-       synthesis of the whole design at commits 8225b9c and 7ad2d5f, before placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
+       synthesis of the whole design at commits 8225b9c, 7ad2d5f and 8598352, before placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
        the symbol generator's choice of one of 16 stored timing steps into an add and the offset
        clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
        five-stage pipeline that is covered by simulation only, and every testbench burst gains
