@@ -224,17 +224,23 @@ on gives the reference time ``T_ref`` (``FRAME_REF``). The computed frame starts
 ``T_ref + m * FRAME_PERIOD`` for every whole ``m``.
 
 The first marker after the reference pulse is the first one that the sample port takes in a
-later cycle than the pulse. The channelizer's latency from a frame start to the cycle in which
-the port takes that marker must be below one frame period. This latency includes any queue that
-the channelizer still holds from an earlier hold of the stream or from a reset, also one left
-from before ``CTRL.ENABLE`` was cleared. Until that marker has been taken, the sample port takes
-every beat in the cycle in which it is offered, also during a debug stop, and every one of those
-samples is dropped, so the instance adds no delay of its own. That marker therefore belongs to
-the latest computed frame start at or before its own cycle, ``S_1``, and the number ``N_1`` that
-it carries is the number of that frame. Frame ``n`` then starts at
-``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from the 16-bit marker field. A
-carrier's sample ``i`` after its marker of frame ``n`` is stamped with that frame start plus
-``i * 2^k``. The channelizer may start any number of frames after the reference.
+later cycle than the pulse. Until that marker has been taken, the sample port takes every beat
+in the cycle in which it is offered, also during a debug stop, and every one of those samples is
+dropped, so the instance adds no delay of its own. The marker is placed in one of two ways:
+
+* If the instance has kept the frame numbering from before ``CTRL.ENABLE`` was cleared (see
+  Keeping the frame numbering), the marker's frame starts where its number puts it, as for every
+  later marker.
+* Otherwise it belongs to the latest computed frame start at or before its own cycle, ``S_1``,
+  and the number ``N_1`` that it carries is the number of that frame. The channelizer's latency
+  from a frame start to the cycle in which the port takes that marker must then be below one
+  frame period. This latency includes any queue that the channelizer still holds from before a
+  reset of the instance.
+
+Frame ``n`` then starts at ``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from
+the 16-bit marker field. A carrier's sample ``i`` after its marker of frame ``n`` is stamped
+with that frame start plus ``i * 2^k``. The channelizer may start any number of frames after the
+reference.
 
 Later frame pulses are only compared with the computed frame starts. A pulse that does not
 fall on one sets the sticky frame-mismatch error and its interrupt, and a missing pulse sets
@@ -255,11 +261,36 @@ All carriers are disabled after enable. A rate-change descriptor enables, change
 disables a carrier from a given frame start on. Samples of a disabled carrier, and samples
 of a carrier before its first marker, are dropped and counted in ``DROPPED_SAMPLES``.
 
+Keeping the frame numbering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hold of the sample port by the instance (a debug stop, or the pool side full) leaves a queue
+in the channelizer. At the full input rate the channelizer can never send ahead of what it
+produces, so the queue stays for as long as it streams, and a first marker placed by its own
+cycle would land whole frames late. The instance therefore keeps the frame numbering, once it
+has one, when ``CTRL.ENABLE`` is cleared. While the bit is clear, the ingest goes on following
+the computed frame starts and the markers of every carrier, and after the bit is set again the
+first marker after the reference takes its frame start from its number.
+
+The numbering is dropped, and the next first marker is placed by its own cycle, when any of
+these happens after ``CTRL.ENABLE`` is cleared and before that marker has been taken:
+
+* a cycle passes in which the sample port is offered no beat;
+* ``FRAME_PERIOD`` is written with another value;
+* the reference pulse does not fall on a computed frame start of the kept numbering;
+* the instance is reset.
+
+A channelizer with samples waiting must offer one in every cycle, so a cycle without a beat
+shows that it holds no queue. It must keep its frame numbers running while it streams without
+such a cycle, and it may start a new numbering only after one. A reset drops the numbering at any
+time, so a queue left from before a reset counts in the first marker's latency.
+
 Clearing enable
 ~~~~~~~~~~~~~~~
 
 Clearing ``CTRL.ENABLE`` returns the time base and the carrier schedule to their state after
-reset, in the ingest and in the time plan engine alike. While the bit is clear:
+reset, in the ingest and in the time plan engine alike, except that the ingest can keep the
+frame numbering (see Keeping the frame numbering). While the bit is clear:
 
 * every carrier is disabled, and every pending rate change is discarded, including one that was
   acknowledged and whose effective frame start has not come yet;
