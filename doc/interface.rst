@@ -234,8 +234,9 @@ dropped, so the instance adds no delay of its own. The marker is placed in one o
 * Otherwise it belongs to the latest computed frame start at or before its own cycle, ``S_1``,
   and the number ``N_1`` that it carries is the number of that frame. The channelizer's latency
   from a frame start to the cycle in which the port takes that marker must then be below one
-  frame period. This latency includes any queue that the channelizer still holds from before a
-  reset of the instance.
+  frame period. This latency includes any queue that the channelizer still holds, whatever left
+  it, so after a reset of the instance, a change of ``FRAME_PERIOD`` or a new frame timing the
+  channelizer must start with an empty queue.
 
 Frame ``n`` then starts at ``S_1 + (n - N_1) * FRAME_PERIOD``, where ``n`` is unwrapped from
 the 16-bit marker field. A carrier's sample ``i`` after its marker of frame ``n`` is stamped
@@ -264,26 +265,37 @@ of a carrier before its first marker, are dropped and counted in ``DROPPED_SAMPL
 Keeping the frame numbering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A hold of the sample port by the instance (a debug stop, or the pool side full) leaves a queue
-in the channelizer. At the full input rate the channelizer can never send ahead of what it
-produces, so the queue stays for as long as it streams, and a first marker placed by its own
-cycle would land whole frames late. The instance therefore keeps the frame numbering, once it
-has one, when ``CTRL.ENABLE`` is cleared. While the bit is clear, the ingest goes on following
-the computed frame starts and the markers of every carrier, and after the bit is set again the
-first marker after the reference takes its frame start from its number.
+A debug stop holds the sample port and leaves a queue in the channelizer. At the full input
+rate the channelizer can never send ahead of what it produces, so the queue stays for as long
+as it streams, and a first marker placed by its own cycle would land whole frames late. The
+instance therefore keeps the frame numbering, once it has one, when ``CTRL.ENABLE`` is cleared:
+the frame starts ``S_1 + (n - N_1) * FRAME_PERIOD`` and the newest marker. While the bit is
+clear, the ingest goes on following those frame starts and the markers of every carrier, and
+after the bit is set again the first marker after the reference takes its frame start from its
+number. Each carrier's first marker after the clear is unwrapped against the newest marker of
+any carrier, as after a reset.
 
 The numbering is dropped, and the next first marker is placed by its own cycle, when any of
-these happens after ``CTRL.ENABLE`` is cleared and before that marker has been taken:
+these happens from the completing cycle of the APB write that clears ``CTRL.ENABLE`` until the
+port takes the first marker after the next reference:
 
 * a cycle passes in which the sample port is offered no beat;
-* ``FRAME_PERIOD`` is written with another value;
-* the reference pulse does not fall on a computed frame start of the kept numbering;
+* the stored value of ``FRAME_PERIOD`` changes;
+* the reference pulse does not fall on a frame start of the kept numbering;
 * the instance is reset.
 
-A channelizer with samples waiting must offer one in every cycle, so a cycle without a beat
-shows that it holds no queue. It must keep its frame numbers running while it streams without
-such a cycle, and it may start a new numbering only after one. A reset drops the numbering at any
-time, so a queue left from before a reset counts in the first marker's latency.
+The reference pulse is never checked against the old frame starts as a later pulse is, so an
+off-grid reference pulse sets no frame-mismatch error, and pulses while the bit is clear are not
+checked. With a kept numbering, the stream times after the new reference are the stamps of the
+samples that the channelizer still had queued, which can lie before ``FRAME_REF``.
+
+Between the clear and that first marker, a channelizer with samples waiting must offer one in
+every cycle, so a cycle without a beat shows that it holds no queue. It must keep its frame
+numbers running while it does so. It may start a new numbering only across a reset of the
+instance, or while ``CTRL.ENABLE`` is clear and after a cycle without a beat, so reconfigure the
+channelizer after clearing the bit, not before. A reset, a change of ``FRAME_PERIOD`` or an off-grid reference pulse drops the
+numbering, and the first marker after the reference then carries the channelizer's whole queue
+in its latency (see above).
 
 Clearing enable
 ~~~~~~~~~~~~~~~
@@ -327,9 +339,8 @@ above, and every carrier must be enabled again by a rate-change descriptor. Set 
 only once ``STATUS.IDLE`` is set, because a descriptor still under check would otherwise be
 decided against the old schedule.
 
-The schedule is cleared rather than kept because its effective times and burst ends belong to
-the old reference, and because both units then agree on every carrier's rate without exchanging
-state.
+The schedule is cleared rather than kept because both units then agree on every carrier's
+rate without exchanging state, and because a new reference can start a new frame timing.
 
 Burst format
 ------------
@@ -1154,8 +1165,12 @@ What a stop changes
 
 A stopped and continued run writes the same payloads, bit for bit, and the same reports as a
 run that is never stopped, with two exceptions. The latency field (bytes 24 to 27) grows by the
-time the burst was held, and so can ``MAX_LATENCY``. The order between carriers, which is free,
-can differ. Statistics other than ``MAX_LATENCY`` end with the same values.
+time the burst was held, and so can ``MAX_LATENCY``. At the full input rate the channelizer
+never makes up the hold, so this holds for every later burst. The order between carriers,
+which is free, can differ. Statistics other than ``MAX_LATENCY`` end with the same values. A
+clear of ``CTRL.ENABLE`` settles bursts by what the pool holds at the clear (see Clearing
+enable), so this holds only for runs in which ``CTRL.ENABLE`` stays set while a burst's window
+is still queued in the channelizer.
 
 A reset while stopped clears the debug state with everything else: every gate is open after
 reset, no monitor is enabled, and an APB access in the first cycle after reset completes
