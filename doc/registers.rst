@@ -192,7 +192,9 @@ Processing settings
      - Sample counter value at the frame pulse that gives the reference time (interface
        specification, section Time base).
    * - SETUP_MARGIN
-     - Ticks by which a window start must lie ahead of the carrier's stream time.
+     - Ticks by which a window start must lie ahead of the carrier's stream time. At least ten
+       samples of every enabled carrier, 10 x 2^k ticks (1,280 at k = 7); smaller values are not
+       supported.
    * - DETECT
      - Bits 15:0 DETECT_THRESHOLD, bits 19:16 NOISE_SHIFT, as the detector defines them.
    * - ITERATION_LIMIT

@@ -670,14 +670,22 @@ The table holds for QPSK and 8PSK. ``python -m pbd_model.esn0`` in ``dv/model`` 
 beside the simulated spread.
 
 Every top-level test checks each Es/N0 report of a detected burst against a sanity bound of
-the true Es/N0 ± (1.0 dB + 3 sigma(N, rho)). The fixed 1.0 dB covers the bias that the chain
-may leave without failing a functional test, and the deviation term keeps short bursts from
-failing by chance. Above 15 dB the lower limit is taken from 15 dB, and below 0 dB only the
-upper limit is checked, taken from 0 dB. At 1,000 data symbols the bound is ±1.71 dB at 0 dB
-and ±1.42 dB at 15 dB for QPSK and 8PSK (±1.74 dB and ±1.47 dB for 16APSK), so an error of
-2 dB fails anywhere in the target range. At 28 data symbols and 17 dB it is ±3.51 dB. The
-bound catches a wrong scale, sign or table. The accuracy target itself is judged only by the
-statistics of :doc:`interface`, in the runs that :doc:`verification` lists.
+the true Es/N0 ± (1.0 dB + 3 sigma(N, rho)), with ``N`` the number of data symbols. For a
+burst whose codeword does not converge, which reports the combined estimate (see
+:doc:`units/demap`), ``N`` is the number of its UW and pilot symbols and ``kappa`` is 0. The
+testbench applies this bound to every report with status CRC fail. The fixed 1.0 dB covers the
+bias that the chain may leave without failing a functional test, and the deviation term keeps
+short bursts from failing by chance. Above 15 dB the lower limit is taken from 15 dB, and below
+0 dB only the upper limit is checked, taken from 0 dB.
+
+At 1,000 data symbols the bound of a converged burst is ±1.71 dB at 0 dB and ±1.42 dB at 15 dB
+for QPSK and 8PSK (±1.74 dB and ±1.47 dB for 16APSK), so an error of 2 dB in a converged burst
+fails anywhere in the target range. The same burst with a 128-symbol UW and 4-symbol pilot
+blocks at a pitch of 256 has 144 known symbols, so if it does not converge its bound is
+±2.88 dB at 0 dB and ±2.12 dB at 15 dB, and only an error of 3 dB fails everywhere. At 28 data
+symbols and 17 dB the bound of a converged burst is ±3.51 dB. The bound catches a wrong scale,
+sign or table. The accuracy target itself is judged only by the statistics of
+:doc:`interface`, in the runs that :doc:`verification` lists.
 
 Implementation loss conditions
 ------------------------------

@@ -816,6 +816,8 @@ package pbd_tb_pkg;
     bit measured;
     int esn0_low;
     int esn0_high;
+    int esn0_unconverged_low;
+    int esn0_unconverged_high;
     longint frequency_low;
     longint frequency_high;
     int timing_low;
@@ -929,7 +931,7 @@ package pbd_tb_pkg;
           if (fields == 8 && report.measured) begin
             fields = $sscanf(
                 line,
-                "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+                "R %d %d %h %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d",
                 report.index,
                 report.kind,
                 report.status_mask,
@@ -947,10 +949,12 @@ package pbd_tb_pkg;
                 report.last_symbol_tick,
                 report.end_tick,
                 report.latency_limit,
-                report.iterations
+                report.iterations,
+                report.esn0_unconverged_low,
+                report.esn0_unconverged_high
             );
           end
-          if (fields != (report.measured ? 18 : 8)) fail({"cannot parse expectation ", line});
+          if (fields != (report.measured ? 20 : 8)) fail({"cannot parse expectation ", line});
           reports[report.index] = report;
           if (report.sequence_number >= 0) burst_order[report.carrier].push_back(report.index);
           else rejection_order.push_back(report.index);
@@ -1081,7 +1085,12 @@ package pbd_tb_pkg;
           fail($sformatf(
                "report %0d iterations %0d, expected %0d", index, iterations, expected.iterations));
         if (expected.measured) begin
-          check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
+          // A codeword that does not converge leaves the estimate to the UW and pilot symbols
+          if (status == 0)
+            check_field("Es/N0", esn0, expected.esn0_low, expected.esn0_high, expected);
+          else
+            check_field("Es/N0", esn0, expected.esn0_unconverged_low,
+                        expected.esn0_unconverged_high, expected);
           if (status == 0 && esn0_truth.exists(index))
             esn0_errors[esn0_truth[index]].push_back(esn0 - esn0_truth[index]);
           check_field("frequency", frequency, expected.frequency_low, expected.frequency_high,

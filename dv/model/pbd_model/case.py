@@ -387,6 +387,7 @@ class Case:
             {
                 "measured": True,
                 "esn0": self.esn0_bounds(burst, descriptor),
+                "esn0_unconverged": self.esn0_bounds(burst, descriptor, times.total_symbols - descriptor.data_symbols, "QPSK"),
                 "esn0_true": burst["esn0_db"],
                 "frequency": (burst["frequency"] - tolerance["frequency_tolerance"], burst["frequency"] + tolerance["frequency_tolerance"]),
                 "timing": (burst["timing"] - tolerance["timing_tolerance"], burst["timing"] + tolerance["timing_tolerance"]),
@@ -418,13 +419,17 @@ class Case:
         if not ESN0_RANGE[0] <= burst["esn0_db"] <= ESN0_RANGE[1]:
             raise CaseError(f"burst {descriptor.tag} at {burst['esn0_db']} dB lies outside the range of the accuracy target")
 
-    def esn0_bounds(self, burst, descriptor):
-        """Report bounds in dB, widened by the estimate's spread and clamped to the range of the accuracy target."""
+    def esn0_bounds(self, burst, descriptor, symbols=None, modulation=None):
+        """Report bounds in dB, widened by the estimate's spread and clamped to the range of the accuracy target.
+
+        The spread is that of an estimate over the data symbols, or over the given symbols of the
+        given modulation.
+        """
         esn0_db = burst["esn0_db"]
         tolerance = esn0.sanity_tolerance_db(
-            descriptor.data_symbols,
+            symbols or descriptor.data_symbols,
             esn0_db,
-            burst["modulation"],
+            modulation or burst["modulation"],
             self.apsk_ratio[descriptor.rate_index],
             self.settings["esn0_tolerance_db"],
             self.settings["esn0_deviations"],
@@ -665,6 +670,7 @@ class Case:
                     line += esn0 + frequency + timing
                     line += [f"{report['last_symbol_tick']:x}", f"{report['end_tick']:x}", report["latency_limit"]]
                     line += [report["iterations"]]
+                    line += [round(value * 256) for value in report["esn0_unconverged"]]
                 elif report.get("zeroed"):
                     line.append(1)
                 handle.write(" ".join(str(item) for item in line) + "\n")
