@@ -206,8 +206,8 @@ Report field            Bound
 ======================  ===========================================================================
 Es/N0                   The sanity bound of :doc:`specification` (Es/N0 estimate spread): the true
                         value ± (1.0 dB + 3 sigma), with sigma the spread of an estimate over the
-                        burst's data symbols. The Es/N0 sweeps count reports outside ±0.5 dB
-                        instead.
+                        burst's data symbols, or over its UW and pilot symbols for a report with
+                        status CRC fail. The Es/N0 sweeps count reports outside ±0.5 dB instead.
 Frequency offset        true value ±0.004 cycles a symbol
 Timing offset           true value ±0.5 sample
 Latency, idle decoders  4,800 cycles
