@@ -520,7 +520,9 @@ report status. A descriptor that passes every check is accepted.
        0, a pilot pitch over twice the UW length, more than 255 pilot blocks, fewer than 128
        symbols, a code rate over 0.9, a start off the carrier's sample grid, a start more than
        2^30 ticks after the carrier's stream time, or a carrier that is disabled at the window
-       start.
+       start. A rate change is also invalid if its effective time is not ``FRAME_REF`` plus
+       zero or more whole frame periods, which with a kept frame numbering can exclude frames
+       that start after the carrier's stream time.
    * - late (6)
      - The window start (start time less 32 symbols and 12 samples) is not later than the
        carrier's stream time plus ``SETUP_MARGIN``. A rate change is late unless its

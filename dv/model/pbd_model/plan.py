@@ -154,7 +154,7 @@ class TimePlan:
     def _check_rate_change(self, descriptor, stream_time, commit):
         if descriptor.carrier >= spec.NUM_CARRIERS or descriptor.rate not in (0, 2, 3, 4, 5, 6, 7):
             return "invalid", None
-        if (descriptor.effective_time - self.frame_reference) % self.frame_period:
+        if descriptor.effective_time < self.frame_reference or (descriptor.effective_time - self.frame_reference) % self.frame_period:
             return "invalid", None
         if descriptor.effective_time <= stream_time + self.setup_margin:
             return "late", None
