@@ -13,6 +13,7 @@ module pbd_ingest
     input  logic [    2*SAMPLE_W-1:0] s_axis_sample_tdata,
     input  logic [     CARRIER_W-1:0] s_axis_sample_tid,
     input  logic [SAMPLE_TUSER_W-1:0] s_axis_sample_tuser,
+    input  logic                      i_port_idle,
 
     input logic [TIME_W-1:0] i_sample_count,
     input logic              i_frame_pulse,
@@ -31,6 +32,7 @@ module pbd_ingest
     output logic  o_frame_mismatch,
     output logic  o_sample_dropped,
     output logic  o_idle,
+    output logic  o_anchored,
 
     output logic [3:0] o_debug_carrier[NUM_CARRIERS],
     output logic [7:0] o_debug_state
@@ -56,6 +58,7 @@ module pbd_ingest
       .s_axis_sample_tdata (s_axis_sample_tdata),
       .s_axis_sample_tid   (s_axis_sample_tid),
       .s_axis_sample_tuser (s_axis_sample_tuser),
+      .i_port_idle         (i_port_idle),
       .i_sample_count      (i_sample_count),
       .i_frame_pulse       (i_frame_pulse),
       .i_rate_valid        (i_rate_valid),
@@ -70,6 +73,7 @@ module pbd_ingest
       .o_frame_mismatch    (o_frame_mismatch),
       .o_sample_dropped    (o_sample_dropped),
       .o_idle              (o_idle),
+      .o_anchored          (o_anchored),
       .o_debug_carrier     (debug_carrier),
       .o_debug_state       (o_debug_state)
   );

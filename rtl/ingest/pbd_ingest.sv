@@ -16,6 +16,7 @@ module pbd_ingest
     input  logic [    2*SAMPLE_W-1:0] s_axis_sample_tdata,
     input  logic [     CARRIER_W-1:0] s_axis_sample_tid,
     input  logic [SAMPLE_TUSER_W-1:0] s_axis_sample_tuser,
+    input  logic                      i_port_idle,
 
     input logic [TIME_W-1:0] i_sample_count,
     input logic              i_frame_pulse,
@@ -63,6 +64,7 @@ module pbd_ingest
     logic counted;
     logic marker;
     logic newest;
+    logic referenced;
     logic has_marker;
     logic [INDEX_W-1:0] index;
     frame_index_t frame;
@@ -84,6 +86,7 @@ module pbd_ingest
   time_t count_r;
   logic reference_valid_r;
   time_t reference_r;
+  logic grid_valid_r;
   time_t frame_now_r;
   time_t frame_next_r;
   logic next_carry_r;
@@ -103,8 +106,13 @@ module pbd_ingest
   logic newest_valid_r;
   frame_index_t newest_r;
 
+  // Numbering kept across an enable clear, and the first marker after the reference
+  logic numbering_valid_r;
+  logic numbering_valid_nxt;
+  logic numbering_clear;
+  logic placed_r;
+
   // Anchor: newest resolved frame and its start
-  logic anchor_valid_r;
   logic anchor_fresh_r;
   frame_index_t anchor_frame_r;
   time_t anchor_start_r;
@@ -175,12 +183,20 @@ module pbd_ingest
   end
 
   // Capture the reference and keep the running frame start
+  logic take_reference;
+  logic grid_clear;
   logic [32:0] next_low_sum;
+  logic [32:0] restart_low_sum;
   logic reached;
   time_t arrival_start;
 
-  assign next_low_sum = {1'b0, reference_valid_r ? frame_next_r[31:0] : count_r[31:0]} +
-      {1'b0, period_r};
+  assign take_reference = i_enable && pulse_r && !reference_valid_r;
+  assign grid_clear = !i_enable && !numbering_valid_nxt;
+
+  // Add the period to both candidates, so that the enable only selects a sum
+  assign next_low_sum = {1'b0, frame_next_r[31:0]} + {1'b0, period_r};
+  assign restart_low_sum = {1'b0, count_r[31:0]} + {1'b0, period_r};
+
   assign reached = compare_valid_r && !advanced_r && (reach_high_r || (hit_high_r && reach_low_r));
   assign arrival_start = reached ? frame_next_r : frame_now_r;
 
@@ -188,12 +204,24 @@ module pbd_ingest
     if (!i_rst_n || !i_enable) begin
       reference_valid_r <= 1'b0;
       reference_r       <= '0;
-      frame_now_r       <= '0;
-      frame_next_r      <= '0;
-      next_carry_r      <= 1'b0;
-      advanced_r        <= 1'b0;
+    end else if (take_reference) begin
+      reference_valid_r <= 1'b1;
+      reference_r       <= count_r;
+    end
+  end
+
+  // The running frame starts outlive an enable clear while the numbering is kept. A reference
+  // restarts them from its own count, which on a kept grid gives the same starts a cycle early,
+  // so the stale compare of that cycle must not step them again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || grid_clear) begin
+      grid_valid_r <= 1'b0;
+      frame_now_r  <= '0;
+      frame_next_r <= '0;
+      next_carry_r <= 1'b0;
+      advanced_r   <= 1'b0;
     end else begin
-      advanced_r <= reached;
+      advanced_r <= reached || take_reference;
 
       // Carry into the high half of the next frame start
       if (next_carry_r) begin
@@ -201,21 +229,19 @@ module pbd_ingest
         next_carry_r        <= 1'b0;
       end
 
-      // Take the reference and the first frame start from the pulse
-      if (pulse_r && !reference_valid_r) begin
-        reference_valid_r   <= 1'b1;
-        reference_r         <= count_r;
-        frame_now_r         <= count_r;
-        frame_next_r[63:32] <= count_r[63:32];
-      end
-
       // Step to the next frame start
       if (reached) begin
-        frame_now_r <= frame_next_r;
-      end
-      if (reached || (pulse_r && !reference_valid_r)) begin
+        frame_now_r        <= frame_next_r;
         frame_next_r[31:0] <= next_low_sum[31:0];
         next_carry_r       <= next_low_sum[32];
+      end
+
+      // Restart from the reference
+      if (take_reference) begin
+        grid_valid_r <= 1'b1;
+        frame_now_r  <= count_r;
+        frame_next_r <= {count_r[63:32], restart_low_sum[31:0]};
+        next_carry_r <= restart_low_sum[32];
       end
     end
   end
@@ -228,16 +254,55 @@ module pbd_ingest
     hit_high_r   <= count_r[63:32] == frame_next_r[63:32];
   end
 
+  // Qualify the compare once the next start is whole
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || grid_clear) begin
+      compare_valid_r <= 1'b0;
+    end else begin
+      compare_valid_r <= grid_valid_r && !next_carry_r;
+    end
+  end
+
   // Check a later pulse against the next frame start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      compare_valid_r <= 1'b0;
-      pulse_check_r   <= 1'b0;
-      mismatch_r      <= 1'b0;
+      pulse_check_r <= 1'b0;
+      mismatch_r    <= 1'b0;
     end else begin
-      compare_valid_r <= reference_valid_r && !next_carry_r;
-      pulse_check_r   <= pulse_r && reference_valid_r;
-      mismatch_r      <= pulse_check_r && !(compare_valid_r && hit_high_r && hit_low_r);
+      pulse_check_r <= pulse_r && reference_valid_r;
+      mismatch_r    <= pulse_check_r && !(compare_valid_r && hit_high_r && hit_low_r);
+    end
+  end
+
+  // Keep the frame numbering across an enable clear. A marker in the input register was taken
+  // by the port before the idle cycle that i_port_idle reports in the same cycle, so it still
+  // counts as the first marker after the reference.
+  logic placing;
+  logic on_grid;
+  logic period_changed;
+  logic numbering_lost;
+
+  assign placing = in_valid_r && in_marker_r && reference_valid_r;
+  assign on_grid = grid_valid_r && !next_carry_r && (count_r == frame_next_r);
+  assign period_changed = i_frame_period != period_r;
+  assign numbering_lost = i_port_idle || period_changed || (take_reference && !on_grid);
+  assign numbering_valid_nxt = (i_enable && (placed_r || placing)) ||
+      (numbering_valid_r && !numbering_lost);
+  assign numbering_clear = (numbering_valid_r || !i_enable) && !numbering_valid_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      numbering_valid_r <= 1'b0;
+    end else begin
+      numbering_valid_r <= numbering_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      placed_r <= 1'b0;
+    end else if (placing) begin
+      placed_r <= 1'b1;
     end
   end
 
@@ -253,7 +318,7 @@ module pbd_ingest
   logic sample_has_marker;
   logic [INDEX_W-1:0] sample_index;
 
-  assign marker_ok   = in_valid_r && in_marker_r && reference_valid_r;
+  assign marker_ok   = in_valid_r && in_marker_r && (reference_valid_r || numbering_valid_r);
   assign base_seen   = seen_r[in_carrier_r] || newest_valid_r;
   assign base_frame  = seen_r[in_carrier_r] ? frame_r[in_carrier_r] : newest_r;
   assign number_step = in_number_r - base_frame[FRAME_NUMBER_W-1:0];
@@ -272,11 +337,11 @@ module pbd_ingest
       {base_frame[FRAME_W-1:FRAME_NUMBER_W] + upper_step, in_number_r} :
       {{FRAME_NUMBER_W{1'b0}}, in_number_r};
   assign marker_is_newest = !newest_valid_r || (newest_step > 0);
-  assign sample_has_marker = marker_ok || (reference_valid_r && seen_r[in_carrier_r]);
+  assign sample_has_marker = reference_valid_r && (marker_ok || seen_r[in_carrier_r]);
   assign sample_index = marker_ok ? '0 : index_r[in_carrier_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable) begin
+    if (!i_rst_n || numbering_clear) begin
       newest_valid_r <= 1'b0;
       newest_r       <= '0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
@@ -315,7 +380,8 @@ module pbd_ingest
         data: in_data_r,
         counted: in_counted_r,
         marker: marker_ok,
-        newest: marker_ok && marker_is_newest,
+        newest: marker_ok && marker_is_newest && !numbering_clear,
+        referenced: reference_valid_r,
         has_marker: sample_has_marker,
         index: sample_index,
         frame: marker_frame
@@ -336,10 +402,13 @@ module pbd_ingest
     end
   end
 
+  // Clear the newest flag of markers in flight when the numbering is dropped, so that they
+  // cannot move the next anchor
   always_ff @(posedge i_clk) begin
-    p2_r       <= p1_r;
-    p2_delta_r <= p1_r.frame - anchor_frame_r;
-    p2_base_r  <= anchor_fresh_r ? arrival_start : anchor_start_r;
+    p2_r        <= p1_r;
+    p2_r.newest <= p1_r.newest && !numbering_clear;
+    p2_delta_r  <= p1_r.frame - anchor_frame_r;
+    p2_base_r   <= anchor_fresh_r ? arrival_start : anchor_start_r;
   end
 
   // Compute the frame start over five stages
@@ -378,9 +447,11 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    carry_r[0] <= p2_r;
+    carry_r[0]        <= p2_r;
+    carry_r[0].newest <= p2_r.newest && !numbering_clear;
     for (int s = 1; s < CARRY_STAGES; s++) begin
-      carry_r[s] <= carry_r[s-1];
+      carry_r[s]        <= carry_r[s-1];
+      carry_r[s].newest <= carry_r[s-1].newest && !numbering_clear;
     end
   end
 
@@ -401,9 +472,10 @@ module pbd_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    p8_r       <= carry_out;
-    p8_start_r <= p7_start;
-    p8_count_r <= pending_count_r[carry_out.carrier];
+    p8_r        <= carry_out;
+    p8_r.newest <= carry_out.newest && !numbering_clear;
+    p8_start_r  <= p7_start;
+    p8_count_r  <= pending_count_r[carry_out.carrier];
     for (int e = 0; e < PENDING; e++) begin
       p8_pending_r[e] <= pending_r[carry_out.carrier][e];
       p8_low_ge_r[e]  <= p7_start[31:0] >= pending_r[carry_out.carrier][e].effective_time[31:0];
@@ -516,27 +588,33 @@ module pbd_ingest
 
   // Track the anchor from resolved newest markers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable) begin
-      anchor_valid_r <= 1'b0;
+    if (!i_rst_n || numbering_clear) begin
       anchor_fresh_r <= 1'b0;
       anchor_frame_r <= '0;
       anchor_start_r <= '0;
-      time_valid_r   <= 1'b0;
     end else begin
-      anchor_fresh_r <= marker_ok && !anchor_valid_r;
-      if (marker_ok && !anchor_valid_r) begin
-        anchor_valid_r <= 1'b1;
+      anchor_fresh_r <= marker_ok && !numbering_valid_r;
+      if (marker_ok && !numbering_valid_r) begin
         anchor_frame_r <= marker_frame;
       end else if (p8_valid_r && p8_r.newest) begin
         anchor_frame_r <= p8_r.frame;
         anchor_start_r <= p8_start_r;
-        time_valid_r   <= 1'b1;
       end
 
       // Start the first marker's frame where it arrived, a cycle later
       if (anchor_fresh_r) begin
         anchor_start_r <= arrival_start;
       end
+    end
+  end
+
+  // Validate stream times at the first marker after the reference, which with a kept
+  // numbering need not be the newest
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      time_valid_r <= 1'b0;
+    end else if (p8_valid_r && p8_r.marker && p8_r.referenced) begin
+      time_valid_r <= 1'b1;
     end
   end
 
@@ -757,7 +835,7 @@ module pbd_ingest
   end
 
   assign o_idle = idle_r;
-  assign o_anchored = anchor_valid_r;
+  assign o_anchored = placed_r;
 
   // Show the applied carrier rates
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_debug_carrier
@@ -766,7 +844,7 @@ module pbd_ingest
 
   // Pack the time and rate flags as the state byte
   assign o_debug_state = {
-    3'd0, occupancy_r != '0, rate_held_r, anchor_valid_r, reference_valid_r, time_valid_r
+    3'd0, occupancy_r != '0, rate_held_r, placed_r, reference_valid_r, time_valid_r
   };
 
 `ifndef SYNTHESIS
@@ -797,8 +875,28 @@ module pbd_ingest
     kept_r <= occupancy_r && fifo_count <= kept_r);
 
   a_running_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
-    reference_valid_r |-> count_r - frame_now_r <= TIME_W'(period_r) + 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grid_valid_r |-> count_r - frame_now_r <= TIME_W'(period_r) + 1);
+
+  a_reference_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reference_valid_r |-> grid_valid_r);
+
+  a_placed_numbered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) placed_r |-> numbering_valid_r);
+
+  a_numbering_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) numbering_valid_r |-> grid_valid_r);
+
+  a_fresh_anchor_referenced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) anchor_fresh_r |-> reference_valid_r);
+
+  a_kept_reference_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_reference && numbering_valid_r && numbering_valid_nxt |-> count_r == frame_next_r);
+
+  a_idle_port_drops_numbering :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_enable && i_port_idle |=> !numbering_valid_r);
 
   // A change reaches the ingest at least 12 cycles ahead of its marker, and a sample reaches
   // stage 8 nine cycles after it is taken.

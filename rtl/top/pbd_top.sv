@@ -309,6 +309,7 @@ module pbd_top
   logic sample_gate_ready;
   logic sample_bypass;
   logic sample_bypass_hold_r;
+  logic sample_port_idle_r;
   logic ingest_anchored;
   logic tp_arvalid;
   logic tp_arready;
@@ -500,6 +501,7 @@ module pbd_top
       .s_axis_sample_tdata (sample_data),
       .s_axis_sample_tid   (sample_carrier),
       .s_axis_sample_tuser (sample_user),
+      .i_port_idle         (sample_port_idle_r),
       .i_sample_count      (sample_count_r),
       .i_frame_pulse       (frame_pulse_r),
       .i_rate_valid        (tp_rate_valid_gated),
@@ -1793,6 +1795,16 @@ module pbd_top
 
   always_ff @(posedge i_clk) begin
     sample_count_r <= i_sample_count;
+  end
+
+  // Flag a port cycle without a beat for the ingest's kept frame numbering. It must come from
+  // the port itself, because a closed SAMPLE_IN also empties the slice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_port_idle_r <= 1'b1;
+    end else begin
+      sample_port_idle_r <= !s_axis_sample_tvalid;
+    end
   end
 
   // Register the channelizer samples behind their gate, so that a stop leaves no accepted
