@@ -275,8 +275,9 @@ bench's ``tests`` file and described on the unit's page.
 =======================  =====  ===================================================================
 Bench                    Tests  What it covers
 =======================  =====  ===================================================================
-``dv/unit/ingest``       17     Sample ingest, frame numbering, rate changes, holds, pulse checks,
-                                idle (:doc:`units/ingest`)
+``dv/unit/ingest``       24     Sample ingest, frame numbering and its keeping across an enable
+                                clear, rate changes, holds, pulse checks, idle
+                                (:doc:`units/ingest`)
 ``dv/unit/pool``         28     Page pool, windows, wrap, capacity, release races, bandwidth,
                                 open words at the end of slow windows, bursts ended when the
                                 enable is cleared (:doc:`units/ingest`)

@@ -16,17 +16,20 @@ Time stamps
 
 After ``i_enable`` rises, every carrier is disabled and the ingest waits for the first
 ``i_frame_pulse``. The value of ``i_sample_count`` in that cycle is the reference ``T_ref``
-(``o_frame_reference``). From then on the ingest keeps a running frame start, the latest
+(``o_frame_reference``). The ingest keeps a running frame start, the latest
 ``T_ref + m * period`` at or before ``i_sample_count``, and steps it by one period when the
-count reaches the next one.
+count reaches the next one. The reference restarts the running frame start from its own count.
 
-The first frame marker (``tuser[0]``) ingested in a later cycle, on any carrier, takes the
-running frame start of the cycle in which it is ingested, ``S_1``, and its frame number ``N_1``
-(``tuser[16:1]``). This is right because the channelizer's latency from a frame start to its
-markers is below one period and nothing holds the stream before that marker. The ingest never
-holds a sample that it will drop (Flow control), and the top level keeps the sample port open
-past a closed SAMPLE_IN gate while ``o_anchored`` is low. A marker ingested in the same cycle as
-the pulse belongs to the time before the reference and is ignored.
+The first frame marker (``tuser[0]``) ingested in a later cycle, on any carrier, is the first
+marker after the reference, and it sets ``o_anchored``. If the ingest holds no frame numbering,
+that marker takes the running frame start of the cycle in which it is ingested, ``S_1``, and its
+frame number ``N_1`` (``tuser[16:1]``). This is right because the channelizer's latency from a
+frame start to its markers is below one period and nothing holds the stream before that marker.
+The ingest never holds a sample that it will drop (Flow control), and the top level keeps the
+sample port open past a closed SAMPLE_IN gate while ``o_anchored`` is low. With a numbering kept
+from before an enable clear (see Keeping the numbering), the first marker after the reference is
+placed by its number, as every later marker is. A marker ingested in the same cycle as the pulse
+belongs to the time before the reference, and its samples are dropped.
 
 Each later marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its
 own carrier, or, for the first marker of a carrier, against the newest marker of any carrier.
@@ -40,8 +43,8 @@ anchor, the newest marker whose start is already known, and ``pbd_ingest_frame_s
 ``anchor_start + d * period`` from two 17 by 17 bit partial products, each with two register
 stages, in five cycles. ``d`` is normally 0 or 1 and must lie within ``±65535`` frames of the
 anchor, which holds whenever any carrier sends markers. A carrier whose own previous marker is
-more than 32,767 frames old is unwrapped wrongly, so such a carrier needs a new enable of the
-instance.
+more than 32,767 frames old is unwrapped wrongly, so such a carrier needs a reset of the
+instance, or an enable clear in which the numbering is dropped.
 
 The running frame start needs only compares and adds. The count is compared with the next
 frame start in two registered 32-bit halves, and the next start is stepped by the period with
@@ -55,6 +58,49 @@ Later frame pulses are only checked. A later pulse must fall on a computed frame
 nothing, and an extra pulse one event. After the first marker, stamps depend on the frame
 numbers only, so holding the stream for any length changes no stamp.
 
+Keeping the numbering
+~~~~~~~~~~~~~~~~~~~~~
+
+A hold of the input while the time base is anchored leaves a queue in the channelizer, and at
+the full input rate that queue never drains. A first marker placed by its own cycle after an
+enable clear would then be whole frames late. The ingest therefore keeps its frame numbering
+(the running frame start, the last marker of every carrier, the newest marker and the anchor)
+once the first marker after the reference has been ingested. When you clear ``i_enable``, the
+reference, ``o_time_valid``, ``o_anchored``, the carriers, the pending changes and the stream
+times are cleared as after reset, and the numbering stays. While the bit is low, the running
+frame start keeps stepping and every marker is unwrapped and moves the anchor as usual, so a
+disable of any length keeps the markers within the step range. After the bit is set again, the
+first marker after the reference takes its frame start from its number.
+
+The numbering is dropped, and the ingest is then in its state after reset, when one of these
+events comes while ``i_enable`` is low, or after the bit is set again but before the first
+marker after the reference has been ingested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Input
+   * - The sample port is offered no beat in a cycle
+     - ``i_port_idle`` high
+   * - ``FRAME_PERIOD`` is written with another value
+     - ``i_frame_period`` differs from its value in the cycle before
+   * - The reference pulse is off the kept frame starts
+     - The count in the cycle of the registered pulse differs from the next running frame start
+       (64-bit compare)
+   * - Reset
+     - ``i_rst_n`` low
+
+Once the first marker after the reference has been ingested with ``i_enable`` high, the
+numbering is kept whatever these inputs do. ``i_port_idle`` must come from the top-level port,
+because a closed SAMPLE_IN gate also empties the ingest's own input. The top level registers
+``!s_axis_sample_tvalid`` for it, one cycle behind the port as the sample slice is, so a marker
+in the input register was taken by the port before the idle cycle that ``i_port_idle`` reports
+in the same cycle, and it still counts as the first marker. A reference on the kept frame starts
+restarts the running frame start with the same values. A marker that is in the pipeline when the
+numbering is dropped no longer moves the anchor.
+
 Carriers and rate changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -67,8 +113,8 @@ stream time, and an assertion checks this on arrival. A change must reach the in
 12 cycles before the marker of its frame, which the setup margin of the time plan engine covers.
 Changes that arrive while ``i_enable`` is low are discarded. Clearing ``i_enable`` also disables
 every carrier, empties both pending slots and drops the reference and the stream times, so the
-ingest starts from the state after reset when the bit is set again. The time plan engine clears
-its own schedule in the same way.
+ingest starts from the state after reset when the bit is set again, apart from a kept numbering.
+The time plan engine clears its own schedule in the same way.
 
 A sample is dropped, with a one-cycle ``o_sample_dropped``, when its carrier is disabled or has
 had no marker since the reference.
@@ -357,6 +403,10 @@ Ports
    * - ``s_axis_sample_*``
      - 24, 3, 17
      - ``tdata`` ``{Q, I}``, ``tid`` carrier, ``tuser`` ``{frame number, marker}``.
+   * - ``i_port_idle``
+     - 1
+     - The top-level sample port was offered no beat in the cycle before. Drops a kept frame
+       numbering.
    * - ``i_sample_count``, ``i_frame_pulse``
      - 64, 1
      - System time and frame pulse. Pulses must be at least 8 cycles apart.
@@ -380,8 +430,8 @@ Ports
      - No sample for the pool and no rate change in flight.
    * - ``o_anchored``
      - 1
-     - The first marker after the reference has been ingested. Low in reset and while
-       ``i_enable`` is low.
+     - The first marker after the reference has been ingested, placed by its cycle or by a kept
+       numbering. Low in reset and while ``i_enable`` is low.
 
 .. list-table:: pbd_pool
    :header-rows: 1
@@ -449,9 +499,9 @@ rtl/top/top.f`` and timed before placement (slow corner, data pins only).
      - 57,027 (40,248 in the four bank macros)
      - +137 ps, debug context port into the page readout
    * - ``pbd_ingest``
-     - 30,453
-     - 4,413
-     - +378 ps, registered period into the first product stage of ``pbd_ingest_frame_start``
+     - 29,543
+     - 4,383
+     - +380 ps, frame step into the first product stage of ``pbd_ingest_frame_start``
 
 The pool has not been laid out, because it is too large to route on these machines, as
 :doc:`../known_issues` describes.
@@ -513,16 +563,54 @@ reference written in the testbench from the rules above, with random stalls on f
    * - ``held_reenable``
      - The pool port is held in frame 4 until 16 kept samples wait in the ingest, enable is
        cleared, set again in frame 5, and the pool port is released half way through frame 7,
-       1.5 frames after the new reference. The samples held at the clear leave in order, and the
-       stamps and stream times must place the first marker after the reference in frame 6.
+       1.5 frames after the new reference. The samples held at the clear leave in order. The
+       channelizer's queue drains after the clear, and its first idle cycle drops the numbering,
+       so the stamps and stream times must place the first marker after the reference in frame 6
+       by its cycle.
    * - ``held_reenable_delay``
      - The ``held_reenable`` case with every sample delivered 1,984 ticks after its time.
+   * - ``keep_queue``
+     - Carriers 0 to 3 fill every cycle at k = 2. The input is held for two frames and 500 cycles
+       while anchored, and the channelizer keeps that queue. Enable is cleared in frame 5 and set
+       again half a frame later. The first marker after the reference (frame 6) comes from
+       frame 4 and must be placed by its number, and the carriers enabled again from frame 8 must
+       be stamped in their true frames.
+   * - ``keep_gap``
+     - ``keep_queue``, then a second clear in frame 12 in which the channelizer drops its queue,
+       stays silent for 64 cycles and adds 1,000 to its frame numbers from frame 13. The
+       numbering is dropped and the next first marker is placed by its cycle.
+   * - ``keep_reset``
+     - ``keep_queue``, then a reset while the enable is clear in frame 12, with the queue left in
+       the channelizer. The next first marker is placed by its cycle, two frames after its true
+       frame start.
+   * - ``keep_period``
+     - Enable is cleared in frame 2, the frame period is halved to 1,024 ticks from frame 4 on,
+       and the next reference falls on a frame start of the old numbering. The numbering is
+       dropped. Then ``keep_queue`` at the new period.
+   * - ``keep_off_grid``
+     - From frame 4 on the pulses come 320 ticks ahead of the channelizer's frame starts, so the
+       reference after a clear in frame 2 is off the kept frame starts and the numbering is
+       dropped. Then ``keep_queue`` on the new frame starts.
+   * - ``keep_unplaced``
+     - Markers come 1,000 ticks after their frame starts. A clear 500 ticks after the reference
+       leaves nothing to keep, and the next first marker is placed by its cycle. After
+       ``keep_queue``'s hold and clear, a second clear falls between the reference and the first
+       marker after it, and the numbering is still kept.
+   * - ``keep_long``
+     - ``keep_queue`` at a frame period of 128 ticks, with the enable clear for 65,600 frames. The
+       16-bit frame numbers wrap during the clear, so only markers followed all along give the
+       right frames.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
 mismatch count, and, at quiet points, every stream time, ``o_frame_reference`` and
-``o_anchored``. The reference places the first marker after the reference by the tick in which
-the testbench's channelizer offers it, not by the cycle in which the ingest takes it. It also
-checks in every cycle that ``o_idle`` is low while a sample waits at the output.
+``o_anchored``. The reference keeps or drops the numbering by the rules above, and without a
+kept numbering it places the first marker after the reference by the tick in which the
+testbench's channelizer first offers it, not by the cycle in which the ingest takes it. It also
+checks in every cycle that ``o_idle`` is low while a sample waits at the output. The testbench
+drives ``i_port_idle`` high in a cycle in which its channelizer has no beat due or stalls at
+random. A hold of the input by the testbench (a stop, a quiet point or a held pool port) still
+offers the beat. Each ``keep_*`` test reports the samples stamped after every new enable and
+fails if none were stamped although a first marker after the reference was taken.
 
 .. list-table:: Pool tests
    :header-rows: 1
