@@ -175,6 +175,16 @@ Re-enable           In a case with a second part, ``ENABLE`` is cleared after th
                     ``DESC_CONSUMER`` and ``REPORT_PRODUCER`` keep their counts. The second part is
                     checked like a case of its own, with ring indices, sequence numbers and
                     statistics counted on.
+Kept stream         In a case with ``keep_stream`` the channelizer plays one file through both
+                    parts and keeps its queue. The first part ends once the stream has passed
+                    its end and its debug program is done, without waiting for ``STATUS.IDLE``.
+                    ``ENABLE`` must be set again more than 100 cycles from either frame pulse,
+                    the channelizer's lag must lie within the bounds that the model assumed,
+                    and no cycle may pass without a sample. At the end ``SAMPLES_DROPPED`` must
+                    equal the first part's count plus the samples taken after the clear, less
+                    those that the second part enables, within 16 samples, because the
+                    specification does not say which samples around the clear the ingest still
+                    takes.
 Disable             In a case with ``disable``, ``ENABLE`` is cleared at the model's tick, after
                     the channelizer has stopped sending. Every accepted burst whose stored samples
                     were not all sent must report status overrun with bytes 12 to 27 zero. From
@@ -507,6 +517,17 @@ Test                                  What it covers
                                       bursts decode
 ``frame_pulse_missing``               One correct pulse left out gives no frame mismatch, and the
                                       bursts decode
+``time_base_keep_enable_clear``       ``FRAME_PERIOD`` 8,192 and four carriers at k = 2, so the
+                                      channelizer sends a sample in every cycle. A stop held
+                                      for two frame periods and 500 cycles after ``STOPPED``
+                                      leaves at least 17,164 samples queued, which stay while it
+                                      streams. ``ENABLE`` is cleared and set again 3,700
+                                      cycles before a frame pulse, ``FRAME_REF`` must read that
+                                      pulse, and a rate change posted after the first marker
+                                      after it, from that reference and so two frames after the
+                                      newest marker, must be acknowledged and a QPSK burst
+                                      after it decoded. ``time_base_keep_enable_clear_unstopped``
+                                      plays the same sequence without the stop
 ====================================  =============================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
@@ -588,6 +609,9 @@ Step               Action
                    context.
 ``hits_total``     After the last report, check ``MON_HITS`` against the model's count.
 ``reference``      Check that ``FRAME_REF`` reads the case's reference pulse.
+``marker_lead``    Check that a marker has been taken after the reference pulse and that the named
+                   rate change takes effect more than ``SETUP_MARGIN`` plus a number of ticks
+                   after the frame start of the newest marker taken.
 ``repeat``         Play its list of ``steps`` ``count`` times.
 ``events``         After the last report, check the ``o_debug_event`` pulses against the selected
                    sources.
@@ -1150,10 +1174,10 @@ demapper, UW tables, burst assembly), ``channel``, ``plan`` (``TimePlan``, the d
 in the order of :doc:`interface`), ``case`` and ``randomplan`` (case builder and random plans),
 ``receiver`` (an ideal receiver with known timing and frequency for the self-checks), ``regmap``
 (offsets and fields from ``sw/pbd_regs.h``), ``reenable`` (the second part of a case that clears
-``ENABLE``), ``capacity`` (the capacity rule as an upper bound), ``pool`` and ``floatref`` (the
-floating-point chain of the loss comparison). The channel uses a root-raised cosine pulse
-(roll-off 0.25, 2 samples a symbol, 24 symbols each side) at any fractional position, frequency
-offset and phase, AWGN and 12-bit quantization.
+``ENABLE``, and the one stream of a kept case), ``capacity`` (the capacity rule as an upper
+bound), ``pool`` and ``floatref`` (the floating-point chain of the loss comparison). The channel
+uses a root-raised cosine pulse (roll-off 0.25, 2 samples a symbol, 24 symbols each side) at any
+fractional position, frequency offset and phase, AWGN and 12-bit quantization.
 
 The capacity rule of :doc:`units/timeplan` is decided only when it does not depend on which
 bursts still hold a context: a burst counts as live for certain while the stream has not
@@ -1200,6 +1224,11 @@ Key                     Effect
                         ``frame_after_enable``.
 ``stop_over_disable``   With ``after_enable``, stop after the first part, clear ``ENABLE`` while
                         stopped, continue 2,000 cycles later, and only then wait for idle.
+``keep_stream``         With ``after_enable``, the channelizer streams on through the clear and
+                        the new enable with one sample file, its frame numbers and its queue. It
+                        must send one sample a tick. The second part checks its descriptors
+                        against a stream that lags by the queue that the first part's stops
+                        leave, from the quiet cycles and holds up to the wait limits.
 ``codeword``            False sends random bits in place of the codeword.
 ``iterations``          The exact count that the report must show.
 ``probes``              The register probes above.
@@ -1228,7 +1257,8 @@ Key                     Effect
 ===================  ==============================================================================
 File                 Lines
 ===================  ==============================================================================
-``samples.txt``      tick, carrier, ``tuser`` and ``tdata``, in hex, in tick order
+``samples.txt``      tick, carrier, ``tuser`` and ``tdata``, in hex, in tick order (none in the
+                     second part of a kept stream, which plays on from the first part's)
 ``descriptors.txt``  ring index, post tick and the two 128-bit words of the descriptor
 ``apb.txt``          register program: ``W address data``, ``R address value mask`` or ``E
                      address`` (expects ``pslverr``)

@@ -383,6 +383,10 @@ package pbd_tb_debug_pkg;
           back_to_back(int'(first));
         end
         "QL": live_readout(line);
+        "L": begin
+          if ($sscanf(line, "L %h %h", first, second) != 2) fail({"cannot parse ", line});
+          marker_lead(first, second);
+        end
         "Z": while (!aborted) @(posedge dvif.clk);
         default: fail({"unknown debug step ", line});
       endcase
@@ -998,6 +1002,24 @@ package pbd_tb_debug_pkg;
       if (enabled && (int'(value[3:1]) != rate || int'(value[9:7]) != rate)) return 0;
       return int'(value[5:4]) == (pending > RATE_CHANGE_PENDING_MAX ? RATE_CHANGE_PENDING_MAX :
                                   pending);
+    endfunction
+
+    // Check that a marker came after the reference and that a rate change takes effect far
+    // enough beyond the frame start of the newest marker taken
+    function void marker_lead(u64_t effective, u64_t lead);
+      if (anchor_cycle == NEVER)
+        fail($sformatf("no marker taken after the reference pulse by tick %h", dvif.sample_count));
+      $display(
+          "[%0d] debug: newest marker at %h, rate change from %h, %0d ticks later (over %0d needed)",
+          dvif.cycle, samples.newest_marker, effective,
+          longint'(effective - samples.newest_marker), lead);
+      if (effective <= samples.newest_marker + lead)
+        fail($sformatf(
+             "rate change from %h lies within %0d ticks of the newest marker at %h",
+             effective,
+             lead,
+             samples.newest_marker
+             ));
     endfunction
 
     // Check that the burst a monitor names holds a live context

@@ -581,6 +581,8 @@ package pbd_tb_pkg;
     u64_t watched[u64_t];
     u64_t accept_cycle[u64_t];
     bit finished;
+    u64_t newest_marker;
+    u64_t gap_cycles;
 
     function new(virtual pbd_tb_sample_if vif);
       this.vif = vif;
@@ -598,6 +600,8 @@ package pbd_tb_pkg;
       have_next = 0;
       presenting = 0;
       accepted = 0;
+      newest_marker = 0;
+      gap_cycles = 0;
       watched.delete();
       accept_cycle.delete();
       read_next();
@@ -651,6 +655,7 @@ package pbd_tb_pkg;
         sample_key = key(next_carrier, next_tick);
         if (watched.exists(sample_key)) accept_cycle[sample_key] = cycle;
         if (sample_count - next_tick > max_lag) max_lag = sample_count - next_tick;
+        if (next_user[0]) newest_marker = next_tick;
         accepted++;
         presenting = 0;
         read_next();
@@ -664,10 +669,23 @@ package pbd_tb_pkg;
       end else if (!presenting) begin
         vif.tvalid <= 1'b0;
       end
+
+      // Count the cycles without a sample once the stream has started
+      if (!presenting && have_next && accepted != 0) gap_cycles++;
     endfunction
 
     function bit done();
       return finished && !presenting;
+    endfunction
+
+    // Whether every sample before a tick has been taken
+    function bit passed(u64_t tick);
+      return done() || (have_next && next_tick >= tick);
+    endfunction
+
+    // Ticks by which the offered sample lags the counter, zero when none is offered
+    function u64_t lag(u64_t sample_count);
+      return presenting ? sample_count - next_tick : 0;
     endfunction
   endclass
 

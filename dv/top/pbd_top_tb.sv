@@ -188,6 +188,7 @@ module pbd_top_tb;
   u64_t mismatch_first;
   int unsigned mismatch_events;
   u64_t disable_cycle;
+  u64_t clear_accepted;
 
   // Note a read address or read data beat on the AXI port, sampled in the middle of the cycle
   logic read_address_seen;
@@ -634,12 +635,68 @@ module pbd_top_tb;
     end
   endtask
 
+  // Check that ENABLE was set again clear of both frame pulses around it, with the queue that the
+  // model assumes still in the channelizer
+  task automatic check_new_enable(u64_t program_start);
+    u64_t margin;
+    u64_t lag;
+    u64_t low;
+    u64_t high;
+    margin = config_values.get("enable_margin");
+    low = config_values.get("stream_lag_low");
+    high = config_values.get("stream_lag_high");
+    if (program_start + frame_period <= frame_reference + margin ||
+        sample_count + margin >= frame_reference)
+      fail($sformatf(
+           "ENABLE set again from reference - %0d to reference - %0d, within %0d of a frame pulse",
+           frame_reference - program_start,
+           frame_reference - sample_count,
+           margin
+           ));
+    lag = samples.lag(sample_count);
+    $display("[%0d] ENABLE set again %0d ticks before the reference, channelizer %0d ticks behind",
+             cycle, frame_reference - sample_count, lag);
+    if (lag < low || lag > high)
+      fail($sformatf("channelizer %0d ticks behind, the model assumes %0d to %0d", lag, low, high));
+  endtask
+
+  // Check the dropped samples of a stream carried over a clear of ENABLE. Every sample taken
+  // after the clear is dropped except those that the new schedule enables, give or take the
+  // samples around the clear that the ingest may still take or already drop.
+  task automatic check_carried_stream();
+    bit [31:0] dropped;
+    longint expected;
+    longint difference;
+    longint tolerance;
+    expected = longint'(samples.accepted - clear_accepted);
+    expected += longint'(config_values.get("dropped_base"));
+    expected -= longint'(config_values.get("enabled_samples"));
+    tolerance = longint'(config_values.get("clear_boundary"));
+    apb.read(16'(registers.get("SAMPLES_DROPPED")), dropped);
+    difference = longint'(dropped) - expected;
+    $display(
+        "carried stream: %0d samples dropped, %0d expected within %0d, %0d cycles without a sample",
+        dropped, expected, tolerance, samples.gap_cycles);
+    if (difference > tolerance || difference < -tolerance)
+      fail($sformatf("SAMPLES_DROPPED %0d, expected %0d within %0d", dropped, expected, tolerance));
+    if (samples.gap_cycles != 0)
+      fail($sformatf(
+           "channelizer left %0d cycles without a sample, which ends the kept numbering",
+           samples.gap_cycles
+           ));
+  endtask
+
   // Run one case folder from configuration to the last report
   task automatic run_case();
     u64_t start;
+    u64_t program_start;
     bit [31:0] status;
     int idle_wait;
     int own_phase;
+    bit runs_on;
+    bit carried;
+    bit stream_ended;
+    u64_t stream_until;
     config_values = new();
     config_values.load(case_file("config.txt"));
     registers = new();
@@ -660,8 +717,11 @@ module pbd_top_tb;
     disable_cycle = 0;
     report_consumer = config_values.get("report_start");
     apb.set_timing(config_values);
-    stream_started = 0;
-    sink.packets   = new();
+    runs_on = config_values.get("stream_runs_on") != 0;
+    carried = config_values.get("stream_carried") != 0;
+    stream_until = config_values.get("stream_until");
+    if (!carried) stream_started = 0;
+    sink.packets = new();
     sink.restart(config_values);
     scoreboard.sink = sink;
     memory.read_hold_cycles = int'(config_values.get("read_hold_cycles"));
@@ -692,10 +752,14 @@ module pbd_top_tb;
              config_values.get("payloads"), config_values.get("samples"));
 
     // Configure and enable
+    program_start = sample_count;
     apb.play(case_file("apb.txt"));
     $display("[%0d] registers programmed with %0d accesses", cycle, apb.accesses);
     if (sample_count >= frame_reference) fail("configuration ran past the first frame pulse");
-    samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
+
+    // Play the stream from its file, or keep playing the one carried over from the last part
+    if (carried) check_new_enable(program_start);
+    else samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
     watch_samples();
     load_probes();
     if (config_values.get("payload_hold_full") != 0) sink.hold(cycle, 0);
@@ -720,7 +784,11 @@ module pbd_top_tb;
     join_none
     forever begin
       if (aborted(own_phase)) break;
-      if (scoreboard.complete() && samples.done() && sample_count > probe_until) break;
+
+      // A stream that runs on into the next part need only pass this part's end
+      if (runs_on) stream_ended = samples.passed(stream_until) && (!debug.loaded || debug.finished);
+      else stream_ended = samples.done();
+      if (scoreboard.complete() && stream_ended && sample_count > probe_until) break;
       repeat (1000) @(posedge clk);
       if (cycle - start > config_values.get("watchdog"))
         fail($sformatf(
@@ -744,16 +812,20 @@ module pbd_top_tb;
     // Drain and check that nothing more arrives and the instance goes idle
     repeat (DRAIN_CYCLES) @(posedge clk);
     if (config_values.get("write_error_index") != 0) check_write_error();
+
+    // Samples of enabled carriers keep IDLE low while the stream runs on
     idle_wait = 0;
-    do begin
-      apb.read(16'(registers.get("STATUS")), status);
-      idle_wait++;
-      if (idle_wait > 100)
-        fail($sformatf("STATUS.IDLE never set after the last report, STATUS %h", status));
-      repeat (100) @(posedge clk);
-    end while ((status & 32'(registers.get(
-        "STATUS_IDLE"
-    ))) == 0);
+    if (runs_on) $display("[%0d] STATUS.IDLE not awaited, the stream runs on", cycle);
+    else
+      do begin
+        apb.read(16'(registers.get("STATUS")), status);
+        idle_wait++;
+        if (idle_wait > 100)
+          fail($sformatf("STATUS.IDLE never set after the last report, STATUS %h", status));
+        repeat (100) @(posedge clk);
+      end while ((status & 32'(registers.get(
+          "STATUS_IDLE"
+      ))) == 0);
     phase++;
     repeat (200) @(posedge clk);
     if (sink.packets.num() != 0 || sink.open) fail("payload after the last expected one");
@@ -774,6 +846,7 @@ module pbd_top_tb;
     if (irq) fail("o_irq still high after IRQ_STATUS was cleared");
     debug.final_check();
     check_probes();
+    if (carried) check_carried_stream();
     $display("[%0d] final register checks done", cycle);
     scoreboard.summary();
     scoreboard.check_accuracy();
@@ -874,7 +947,8 @@ module pbd_top_tb;
     bit [31:0] reference;
     int polls;
     apb.write(16'(registers.get("CONTROL")), 32'h0);
-    $display("[%0d] ENABLE cleared", cycle);
+    clear_accepted = samples.accepted;
+    $display("[%0d] ENABLE cleared, %0d samples taken", cycle, clear_accepted);
     polls = 0;
     do begin
       apb.read(16'(registers.get("STATUS")), value);

@@ -22,11 +22,7 @@ def build_one(definition, outdir, registers):
     if "slots" in definition:
         definition = randomplan.expand_slots(definition)
     if "after_enable" in definition:
-        definition = reenable.place_pending_changes(definition)
-        definition.setdefault("settings", {})["reenable"] = 1
-        first, summary = case.build_case(definition, outdir, registers)
-        second, frames = reenable.second_definition(definition, first)
-        case.build(second, os.path.join(outdir, "after_enable"), registers)
+        summary, frames = reenable.build(definition, outdir, registers)
         print(f"  {definition['name']}: re-enabled {frames} frames after the first reference", flush=True)
     elif "same_as_unstopped" in definition:
         summary = replay.build(definition, outdir, registers)

@@ -68,11 +68,20 @@ DEFAULTS = {
     "extra_pulse": [],
     "missing_pulse": -1,
     "disable": {},
+    "keep_stream": False,
+    "stream_lag": [],
 }
 
 # Ticks between the end of a held stream and the clear of ENABLE, so that every sample sent is
 # taken while the instance is still enabled
 HOLD_LEAD_TICKS = 64
+
+# Samples either side of a clear of ENABLE whose fate the specification leaves to the ingest
+# pipeline, because the port and the register file reach the ingest with their own delays
+CLEAR_BOUNDARY_SAMPLES = 16
+
+# Cycles that a new enable of a carried stream keeps from every frame pulse
+ENABLE_PULSE_MARGIN = 100
 
 
 BURST_DEFAULTS = {
@@ -231,8 +240,7 @@ class Case:
             # Fetching halts at a descriptor read error, so later descriptors get no report
             if 0 <= self.settings["read_error_index"] <= entry["index"]:
                 continue
-            earliest = max(self.frame_reference, post - self.frame_period - self.settings["channel_delay"])
-            latest = post + self.settings["check_allowance"]
+            earliest, latest = self.stream_time_window(post)
             outcome, detail = self.timeplan.check(descriptor, earliest, latest)
             intended = entry.get("rejected", "rate_change" if entry["kind"] == "rate_change" else "accepted")
             if outcome != intended:
@@ -240,6 +248,21 @@ class Case:
             self.expect_outcome(entry, burst, descriptor, outcome, detail)
         self.apply_write_error()
         self.apply_disable()
+
+    def stream_time_window(self, post):
+        """Earliest and latest stream time at which a descriptor posted at a tick is checked.
+
+        A carrier without samples since enable takes the newest frame start, up to a frame behind
+        the stream. A stream carried over from before a clear of ENABLE lags by the channelizer's
+        queue, and its kept numbering can place that frame start before the reference.
+        """
+        if self.settings["stream_lag"]:
+            low, high = self.settings["stream_lag"]
+            earliest = post - self.frame_period - high
+        else:
+            low = 0
+            earliest = max(self.frame_reference, post - self.frame_period - self.settings["channel_delay"])
+        return earliest, post + self.settings["check_allowance"] - low
 
     def apply_write_error(self):
         """Reports from the failing slot on are never published, and their payloads may or may not leave."""
@@ -437,6 +460,14 @@ class Case:
         low = min(esn0_db, ESN0_RANGE[1]) - tolerance if esn0_db >= ESN0_RANGE[0] else ESN0_FLOOR
         return low, max(esn0_db, ESN0_RANGE[0]) + tolerance
 
+    def part_end(self):
+        """Latest tick by which this part has done everything it plays."""
+        return self.stream_end()
+
+    def held_cycles(self):
+        """Least and most cycles for which the part holds the sample port, none without stops."""
+        return 0, 0
+
     def stream_end(self):
         ends = [self.frame_start(1)]
         for entry in self.descriptors:
@@ -448,9 +479,17 @@ class Case:
             ends.append(int(math.ceil(last)) + (spec.window_tail_samples() + 2 * channel.PULSE_HALF_SPAN) * sample)
         return max(ends) + self.settings["tail_ticks"]
 
-    def build_stream(self):
-        """Every carrier's samples with markers, merged in tick order."""
+    def build_stream(self, later=None):
+        """Every carrier's samples with markers, merged in tick order.
+
+        With a later part, the stream runs on at this part's rates to the end of that part and
+        carries its bursts too.
+        """
         end = self.stream_end()
+        transmissions = list(self.transmissions)
+        if later is not None:
+            end = max(end, later.stream_end())
+            transmissions += later.transmissions
         frames = -(-(end - self.frame_reference) // self.frame_period)
         columns = {"tick": [], "carrier": [], "tuser": [], "i": [], "q": []}
         first_frame = self.settings["stream_start_frame"]
@@ -478,7 +517,7 @@ class Case:
             keep = ticks < end
             ticks, users = ticks[keep], users[keep]
             signal = channel.awgn(self.rng, len(ticks), self.settings["noise_rms"])
-            for burst in self.transmissions:
+            for burst in transmissions:
                 if burst["carrier"] == carrier:
                     self.add_burst(signal, ticks, burst)
             real, imag = channel.quantize(signal)
@@ -556,7 +595,8 @@ class Case:
             status |= registers.field("STATUS", "DESC_READ_ERROR")
         if self.settings["write_error_index"] >= 0:
             status |= registers.field("STATUS", "REPORT_WRITE_ERROR")
-        program.check("STATUS", status, idle | errors)
+        # The enabled carriers of a stream that runs on keep samples in the ingest, so IDLE stays low
+        program.check("STATUS", status, errors if self.settings["keep_stream"] else idle | errors)
         program.check("PAGES_IN_USE", 0)
         exact = all(len(report["statuses"]) == 1 for report in self.expected_reports)
         count_base = self.settings["report_count_base"]
@@ -567,7 +607,11 @@ class Case:
                 count = sum(report["statuses"] == [status] for report in self.expected_reports)
                 program.check("REPORT_COUNT", count_base[status] + count, 0xFFFFFFFF, status)
         self.dropped = self.dropped_samples(stream)
-        program.check("SAMPLES_DROPPED", self.settings["dropped_base"] + self.dropped)
+
+        # Samples of a carried stream are dropped while ENABLE is clear, from a cycle that only the
+        # testbench knows, so the testbench completes that count
+        if not self.settings["stream_lag"]:
+            program.check("SAMPLES_DROPPED", self.settings["dropped_base"] + self.dropped)
         return program
 
     def dropped_samples(self, stream):
@@ -635,16 +679,21 @@ class Case:
             "readout_payload_mask": 0x01010101,
         }
 
-    def write(self, outdir, registers):
+    def write(self, outdir, registers, stream=None):
+        """Write the case's files, with the stream of the whole run where one part carries it on."""
         os.makedirs(outdir, exist_ok=True)
         settings = self.settings
-        stream = self.build_stream()
-        with open(os.path.join(outdir, "samples.txt"), "w") as handle:
-            for tick, carrier, user, real, imag in zip(
-                stream["tick"], stream["carrier"], stream["tuser"], stream["i"], stream["q"]
-            ):
-                value = ((int(imag) & 0xFFF) << 12) | (int(real) & 0xFFF)
-                handle.write(f"{int(tick):x} {int(carrier)} {int(user):x} {value:06x}\n")
+        if stream is None:
+            stream = self.build_stream()
+
+        # A part that takes the stream over plays on from the earlier part's file
+        if not settings["stream_lag"]:
+            with open(os.path.join(outdir, "samples.txt"), "w") as handle:
+                for tick, carrier, user, real, imag in zip(
+                    stream["tick"], stream["carrier"], stream["tuser"], stream["i"], stream["q"]
+                ):
+                    value = ((int(imag) & 0xFFF) << 12) | (int(real) & 0xFFF)
+                    handle.write(f"{int(tick):x} {int(carrier)} {int(user):x} {value:06x}\n")
         with open(os.path.join(outdir, "descriptors.txt"), "w") as handle:
             for entry in self.descriptors:
                 blob = entry["descriptor"].pack()
@@ -731,6 +780,15 @@ class Case:
                 "report_start": settings["index_base"],
                 "probes": int(self.has_probes()),
                 "disable_tick": self.disable_tick,
+                "stream_runs_on": int(bool(settings["keep_stream"])),
+                "stream_until": self.stream_end() if settings["keep_stream"] else 0,
+                "stream_carried": int(bool(settings["stream_lag"])),
+                "stream_lag_low": settings["stream_lag"][0] if settings["stream_lag"] else 0,
+                "stream_lag_high": settings["stream_lag"][1] if settings["stream_lag"] else 0,
+                "enabled_samples": len(stream["tick"]) - self.dropped if settings["stream_lag"] else 0,
+                "dropped_base": settings["dropped_base"],
+                "clear_boundary": CLEAR_BOUNDARY_SAMPLES,
+                "enable_margin": ENABLE_PULSE_MARGIN,
                 "pulse_extra": self.frame_start(settings["extra_pulse"][0]) + settings["extra_pulse"][1] if settings["extra_pulse"] else 0,
                 "pulse_missing": self.frame_start(settings["missing_pulse"]) if settings["missing_pulse"] > 0 else 0,
                 "apb_wait_states": spec.APB_WAIT_STATES,

@@ -48,6 +48,17 @@ EVENT_OUT = {"monitor0": 1 << 0, "monitor1": 1 << 1, "monitor2": 1 << 2, "monito
 EVENT_LATENCY = 5
 EVENT_OUT_DELAY = 2
 READ_SELECT_DELAY = 0
+QUIET_CYCLES = 256
+
+# Cycles between polls of DBG_STATUS, and an upper bound on what the testbench's checks of a stop
+# and the other accesses of a program step add
+WAIT_POLL_CYCLES = 16
+STEP_ACCESS_CYCLES = 1024
+
+# Steps that can sit between a stop and its continue when the model follows the sample queue,
+# and steps that stop the instance in a way it cannot follow
+HELD_STEPS = ("wait_stopped", "hold", "read")
+UNFOLLOWED_STOPS = ("event_in", "external_stop", "single_step", "step_to_end")
 
 # Write masks of the debug registers, and the registers a write clears instead
 WRITE_MASKS = {
@@ -494,6 +505,10 @@ class DebugCase(case.Case):
                 lines.append(f"Q {sum(1 << READOUT_CHECKS.index(name) for name in objects):x}")
             elif op == "check_carrier":
                 lines.append(f"QC {step['carrier']:x} {step['pending']:x} {step['rate']:x}")
+            elif op == "marker_lead":
+                effective = self.entry_of(step["tag"])["descriptor"].effective_time
+                lead = self.settings["setup_margin"] + step["beyond_margin"]
+                lines.append(f"L {effective:x} {lead:x}")
             elif op == "reference":
                 for half, value in (("LO", self.frame_reference & 0xFFFFFFFF), ("HI", self.frame_reference >> 32)):
                     lines.append(f"R {registers.address('FRAME_REFERENCE_' + half):x} {value:x} ffffffff")
@@ -516,6 +531,60 @@ class DebugCase(case.Case):
             else:
                 raise case.CaseError(f"unknown debug step {op}")
         return lines
+
+    def held_cycles(self):
+        """Least and most cycles for which the program's stops hold the sample port.
+
+        The port is held from the stop to the continue, because every stop here comes after the
+        first marker. STOPPED cannot be read before the quiet cycles have passed, and a wait ends
+        within its limit and one poll.
+        """
+        low = high = 0
+        stop_tick = None
+        held = False
+        for step in self.program:
+            op = step["op"]
+            if op in UNFOLLOWED_STOPS or (op == "monitor" and step.get("stop")):
+                raise case.CaseError(f"a {op} step stops the stream where the model cannot follow its queue")
+            if held and op not in HELD_STEPS + ("continue",):
+                raise case.CaseError(f"the queue of a stop with a {op} step has no bound")
+            if op == "at_tick":
+                stop_tick = self.frame_start(step["frame"]) + step["offset"]
+            elif op == "stop":
+                first_marker = self.frame_start(self.settings["stream_start_frame"]) + self.settings["channel_delay"]
+                if stop_tick is None or stop_tick <= first_marker + 2:
+                    raise case.CaseError("a stop whose queue is followed must come after the first marker")
+                held = True
+            elif op == "continue" and held:
+                held = False
+                high += STEP_ACCESS_CYCLES
+            elif op == "wait_stopped" and held:
+                low += QUIET_CYCLES
+                high += step.get("limit", 20000) + WAIT_POLL_CYCLES
+            elif op == "hold" and held:
+                low += step["cycles"]
+                high += step["cycles"]
+        if held:
+            raise case.CaseError("a stop without a continue leaves the stream held")
+        return low, high
+
+    def part_end(self):
+        """Latest tick by which the stream and the program have ended."""
+        tick = self.frame_reference
+        for step in self.program:
+            op = step["op"]
+            if op == "at_tick":
+                tick = max(tick, self.frame_start(step["frame"]) + step["offset"])
+            elif op == "in_burst":
+                tick = max(tick, self.tick_in_burst(step["tag"], step.get("fraction", 0.5)))
+            elif op in ("end_of_run", "after_reports", "after_payloads"):
+                tick = max(tick, self.stream_end())
+            elif op == "hold":
+                tick += step["cycles"]
+            elif op in ("wait_stopped", "single_step", "step_to_end"):
+                tick += step.get("limit", 20000) + WAIT_POLL_CYCLES
+            tick += STEP_ACCESS_CYCLES
+        return max(tick, self.stream_end())
 
     def live_bursts(self, tick, margin=4096):
         """Accepted bursts that surely hold their context at a tick: posted well before it and ending after it."""
@@ -665,12 +734,24 @@ class DebugCase(case.Case):
                 handle.write(f"{name} {value:x}\n")
 
 
+def new_case(definition):
+    """A case of the definition, with its debug program where it has one."""
+    return DebugCase(definition) if "debug" in definition else case.Case(definition)
+
+
+def write_case(built, outdir, registers, stream=None):
+    """Write a built case, with its program and expectations where it has a debug program."""
+    summary = built.write(outdir, registers, stream)
+    if isinstance(built, DebugCase):
+        built.write_debug(outdir, registers)
+    return summary
+
+
 def build(definition, outdir, registers):
     """Write a debug case: the plain case files plus its program and expectations."""
     built = DebugCase(definition)
     built.build_plan()
-    summary = built.write(outdir, registers)
-    built.write_debug(outdir, registers)
+    summary = write_case(built, outdir, registers)
     reset_at = built.settings["reset_at"]
     if reset_at:
         for step in built.program:

@@ -1,8 +1,11 @@
 """Second part of a case that clears ENABLE after its first part and sets it again."""
 
 import copy
+import os
 
-from . import case, spec
+import numpy as np
+
+from . import case, debug, spec
 
 # Ticks left after the first part's stream for its last reports, the final register checks,
 # clearing ENABLE and waiting for idle
@@ -18,6 +21,10 @@ def second_definition(definition, first):
     part would fall on one of its frames), with the channelizer numbering frames from
     first_frame_number again. Ring indices, sequence numbers and statistics run on from the first
     part, because only a reset clears them.
+
+    With keep_stream the channelizer streams on instead, with its frame numbers and its queue.
+    The second part then checks its descriptors against a stream that lags by that queue, and
+    the count of dropped samples is completed by the testbench.
     """
     second = copy.deepcopy(definition["after_enable"])
     second.setdefault("name", definition.get("name", "case") + "/after_enable")
@@ -25,7 +32,7 @@ def second_definition(definition, first):
     settings.pop("reenable", None)
 
     # The clear of ENABLE, the stop around it and the pulses of the first part do not repeat
-    for name in ("disable", "extra_pulse", "missing_pulse", "stop_over_disable"):
+    for name in ("disable", "extra_pulse", "missing_pulse", "stop_over_disable", "keep_stream"):
         settings.pop(name, None)
     # Draw new payloads, so that a payload left over from the first part cannot pass
     settings["seed"] = settings.get("seed", case.DEFAULTS["seed"]) + 1000
@@ -41,7 +48,12 @@ def second_definition(definition, first):
         assert len(report["statuses"]) == 1, "the first part must have exact outcomes"
         counts[report["statuses"][0]] += 1
     settings["report_count_base"] = counts
-    settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
+    if first.settings["keep_stream"]:
+        low, high = first.held_cycles()
+        delay = first.settings["channel_delay"]
+        settings["stream_lag"] = [delay + low, delay + spec.NUM_CARRIERS + high]
+    else:
+        settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
     second["settings"] = settings
     return second, frames
 
@@ -49,7 +61,7 @@ def second_definition(definition, first):
 def reference_frames(first):
     """Frames from the first reference to the reference after re-enable."""
     reference_delay = first.settings["reference_delay"]
-    return -(-(first.stream_end() + GAP_TICKS + reference_delay - first.frame_reference) // first.frame_period)
+    return -(-(first.part_end() + GAP_TICKS + reference_delay - first.frame_reference) // first.frame_period)
 
 
 def place_pending_changes(definition):
@@ -69,3 +81,71 @@ def place_pending_changes(definition):
     for change in pending:
         change["frame"] = frames + change["frame_after_enable"]
     return definition
+
+
+def check_kept_stream(first, second, stream):
+    """Refuse a carried stream whose queue or dropped count the model cannot follow.
+
+    The queue stays only while the channelizer sends a sample in every cycle, so every full frame
+    must hold one sample a tick. Every sample that the first part leaves disabled must come
+    before its end, because the first part counts them while the stream runs on. Every sample
+    that the second part enables must come after the first marker after its reference, and so
+    after every sample taken before the clear.
+    """
+    frame = (stream["tick"] - first.frame_reference) // first.frame_period
+    counts = np.bincount(frame - frame[0])[:-1]
+    if len(counts) == 0 or np.any(counts != first.frame_period):
+        raise case.CaseError("a kept stream must send one sample a tick in every frame")
+    for burst in second.transmissions:
+        frame = int(burst["first_symbol_tick"] - first.frame_reference) // first.frame_period
+        if first.channel_rate(burst["carrier"], frame) != burst["rate"]:
+            raise case.CaseError(f"burst {burst['descriptor'].tag} is not sent at the rate of the kept stream")
+    first_end = first.stream_end()
+    enabled_from = second.frame_reference + first.frame_period - second.settings["stream_lag"][0]
+    for carrier in range(spec.NUM_CARRIERS):
+        ticks = stream["tick"][stream["carrier"] == carrier]
+        late = ticks[ticks >= first_end]
+        enabled = np.zeros(len(late), dtype=bool)
+        for effective, rate in first.timeplan.carriers[carrier].changes:
+            enabled[late >= effective] = rate != 0
+        if not np.all(enabled):
+            raise case.CaseError(f"carrier {carrier} streams past the end of the first part while it is disabled")
+        for effective, rate in second.timeplan.carriers[carrier].changes:
+            if rate != 0 and effective < enabled_from:
+                raise case.CaseError(f"carrier {carrier} is enabled before the first marker after the new reference")
+
+
+def build(definition, outdir, registers):
+    """Write both parts of a case that clears ENABLE and sets it again.
+
+    Returns the first part's summary and the frames between the two references.
+    """
+    definition = place_pending_changes(definition)
+    definition.setdefault("settings", {})["reenable"] = 1
+    first = debug.new_case(definition)
+    first.build_plan()
+    second_folder = os.path.join(outdir, "after_enable")
+    if not first.settings["keep_stream"]:
+        summary = debug.write_case(first, outdir, registers)
+        second_source, frames = second_definition(definition, first)
+        second = debug.new_case(second_source)
+        second.build_plan()
+        debug.write_case(second, second_folder, registers)
+        return summary, frames
+
+    # The second part's count of dropped samples starts from the first part's
+    second, stream, frames = kept_parts(definition, first)
+    summary = debug.write_case(first, outdir, registers, stream)
+    second.settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
+    debug.write_case(second, second_folder, registers, stream)
+    return summary, frames
+
+
+def kept_parts(definition, first):
+    """The second part of a kept stream and the one stream that carries both parts' bursts."""
+    second_source, frames = second_definition(definition, first)
+    second = debug.new_case(second_source)
+    second.build_plan()
+    stream = first.build_stream(second)
+    check_kept_stream(first, second, stream)
+    return second, stream, frames

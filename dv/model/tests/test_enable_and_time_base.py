@@ -5,7 +5,7 @@ import os
 import numpy as np
 import pytest
 
-from pbd_model import case, probe, receiver, regmap, spec
+from pbd_model import case, debug, plan, probe, receiver, reenable, regmap, spec
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "sw", "pbd_regs.h")
@@ -163,3 +163,127 @@ def test_reference_check_reads_the_reference_pulse():
     reference = result.frame_reference
     assert f"R {registers.address('FRAME_REFERENCE_LO'):x} {reference & 0xFFFFFFFF:x} ffffffff" in lines
     assert f"R {registers.address('FRAME_REFERENCE_HI'):x} {reference >> 32:x} ffffffff" in lines
+
+
+def kept_from(source):
+    """Both parts of a kept-stream case with the stream they share."""
+    source = reenable.place_pending_changes(source)
+    source["settings"]["reenable"] = 1
+    first = debug.new_case(source)
+    first.build_plan()
+    second, stream, _ = reenable.kept_parts(source, first)
+    return first, second, stream
+
+
+def kept(name):
+    return kept_from(debug.with_base(definition(name), CASES))
+
+
+def test_kept_stream_numbers_frames_on_through_the_new_reference():
+    first, second, stream = kept("time_base_keep_enable_clear")
+    period = first.frame_period
+    assert (second.frame_reference - first.frame_reference) % period == 0
+    assert second.frame_reference > first.part_end() + period
+
+    # One sample a tick, and every marker numbered by its frame from the first reference
+    ticks = np.unique(stream["tick"])
+    assert np.array_equal(ticks, np.arange(stream["tick"][0], stream["tick"][-1] + 1, 4))
+    assert len(stream["tick"]) == 4 * len(ticks)
+    markers = (stream["tuser"] & 1) == 1
+    frames = (stream["tick"][markers] - first.frame_reference) // period
+    assert np.array_equal(stream["tuser"][markers] >> 1, frames & 0xFFFF)
+    assert stream["tick"][-1] >= second.stream_end() - 4
+
+    # The second part's burst rides on the same stream and decodes from it
+    burst = second.transmissions[0]
+    payload, ok = receiver.decode_transmission(second, stream, burst)
+    assert ok and np.array_equal(payload, burst["payload"])
+
+
+def test_kept_stream_lags_by_the_stop_and_keeps_the_rate_change_in_time():
+    first, second, _ = kept("time_base_keep_enable_clear")
+    period = first.frame_period
+    hold = 2 * period + 500
+    least, most = first.held_cycles()
+    assert least == debug.QUIET_CYCLES + hold
+    assert most == 2000 + debug.WAIT_POLL_CYCLES + hold + debug.STEP_ACCESS_CYCLES
+    delay = first.settings["channel_delay"]
+    low, high = second.settings["stream_lag"]
+    assert (low, high) == (delay + least, delay + spec.NUM_CARRIERS + most)
+    statuses = [report["statuses"] for report in second.expected_reports]
+    assert statuses == [[spec.STATUS["rate_change"]], [spec.STATUS["crc_pass"]]]
+
+    # At the least lag the port takes the marker of two frames before the reference by the post,
+    # and the next one only after the check, so the change comes two frames after the newest
+    change = second.entry_of(33537)
+    allowance = second.settings["check_allowance"]
+    newest = second.frame_reference - 2 * period
+    assert second.frame_reference < newest + low <= change["post_tick"]
+    assert newest + period + low > change["post_tick"] + allowance
+    assert second.frame_start(change["frame"]) - newest > second.settings["setup_margin"] + 3000
+
+    # A first marker placed by its own cycle would start the stream time at the reference, where
+    # the same change is late
+    margin = second.settings["setup_margin"]
+    again = plan.TimePlan(second.frame_reference, period, margin, second.uw_lengths)
+    reference = second.frame_reference
+    assert again.check(change["descriptor"], reference, reference + allowance)[0] == "late"
+
+
+def test_unstopped_twin_plays_the_same_sequence_without_a_queue():
+    first, second, _ = kept("time_base_keep_enable_clear_unstopped")
+    _, stopped, _ = kept("time_base_keep_enable_clear")
+    assert first.held_cycles() == (0, 0)
+    delay = first.settings["channel_delay"]
+    assert second.settings["stream_lag"] == [delay, delay + spec.NUM_CARRIERS]
+
+    # Both changes come two frames after the newest marker at the post
+    change = second.entry_of(33537)
+    assert second.frame_start(change["frame"]) == second.frame_reference + 2 * second.frame_period
+    assert stopped.frame_start(stopped.entry_of(33537)["frame"]) == stopped.frame_reference
+    statuses = [report["statuses"] for report in second.expected_reports]
+    assert statuses == [report["statuses"] for report in stopped.expected_reports]
+    assert second.expected_payloads[0]["data"] == stopped.expected_payloads[0]["data"]
+
+
+def test_kept_stream_writes_the_checks_that_run_on_and_take_over(tmp_path):
+    registers = regmap.RegisterMap(HEADER)
+    source = definition("time_base_keep_enable_clear_unstopped")
+    source["name"] = "kept"
+    reenable.build(source, str(tmp_path), registers)
+    first_config = dict(line.split() for line in open(tmp_path / "config.txt"))
+    second_config = dict(line.split() for line in open(tmp_path / "after_enable" / "config.txt"))
+    assert (tmp_path / "samples.txt").exists() and not (tmp_path / "after_enable" / "samples.txt").exists()
+    assert first_config["stream_runs_on"] == "1" and second_config["stream_carried"] == "1"
+
+    # The first part counts the frame before the carriers' change, and does not wait for idle
+    final = open(tmp_path / "final.txt").read().splitlines()
+    dropped = registers.address("SAMPLES_DROPPED")
+    assert f"R {dropped:x} {4 * (8192 >> 2):x} ffffffff" in final
+    status = [line.split() for line in final if line.startswith(f"R {registers.address('STATUS'):x} ")][0]
+    assert int(status[3], 16) & registers.field("STATUS", "IDLE") == 0
+
+    # The second part leaves the count to the testbench, with the samples its change enables
+    assert not any(line.startswith(f"R {dropped:x} ") for line in open(tmp_path / "after_enable" / "final.txt"))
+    assert int(second_config["dropped_base"], 16) == 8192
+    _, second, stream = kept("time_base_keep_enable_clear_unstopped")
+    enabled = (stream["carrier"] == 0) & (stream["tick"] >= second.frame_start(2))
+    assert int(second_config["enabled_samples"], 16) == np.count_nonzero(enabled)
+    lead = [line for line in open(tmp_path / "after_enable" / "debug.txt") if line.startswith("L ")]
+    assert lead == [f"L {second.frame_start(2):x} {second.settings['setup_margin'] + 3000:x}\n"]
+
+
+def test_kept_stream_refuses_what_it_cannot_follow():
+    source = debug.with_base(definition("time_base_keep_enable_clear"), CASES)
+    unbounded = copy.deepcopy(source)
+    unbounded["debug"].insert(3, {"op": "check_state"})
+    with pytest.raises(case.CaseError, match="no bound"):
+        kept_from(unbounded)
+    early = copy.deepcopy(source)
+    early["debug"][0].update({"frame": 0, "offset": 0})
+    with pytest.raises(case.CaseError, match="after the first marker"):
+        kept_from(early)
+    slow = copy.deepcopy(source)
+    slow["carriers"].pop("3")
+    with pytest.raises(case.CaseError, match="one sample a tick"):
+        kept_from(slow)
