@@ -25,12 +25,6 @@ Failing tests
        because the combined estimate keeps whole-burst sums. The 95th percentile misses at QPSK
        3, 13 and 15 dB, 8PSK 6 and 13 to 15 dB (0.52 to 0.63 dB) and 16APSK 9 and 13 to 15 dB
        (0.53 to 0.62 dB). The misses at 3, 6 and 9 dB come from spread at the Cramér-Rao edge.
-   * - ``top:time_base_keep_enable_clear``
-     - The rate change two frames after the newest marker is reported late (status 6). That
-       is the outcome of a stream time at the new reference, as when the first marker after it
-       is placed by its own cycle, two frames after its frame start, instead of by its number
-       (Keeping the frame numbering in :doc:`interface`). The same sequence without the stop
-       (``time_base_keep_enable_clear_unstopped``) passes.
 
 ``make long`` ends with an error, because the Es/N0 sweeps miss the target (below). The whole
 ``make long`` was last made at commit 16d8b5a. Since then only single long runs were made:
