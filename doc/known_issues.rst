@@ -321,12 +321,24 @@ Weaknesses
    * - Ingest
      - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
    * - Ingest
-     - The first marker after the reference is placed by the cycle in which the port takes it.
-       A channelizer queue left by a hold of the stream while anchored (a debug stop, or the pool
-       side full) or by a long reset is not cleared by a clear of ``CTRL.ENABLE``. If it delays
-       that marker by a frame period or more, every stamp lies whole frames ahead of true time
-       and nothing reports it. The interface makes this the channelizer's limit (Time base in
-       :doc:`interface`), and no test holds such a queue across an enable clear.
+     - A reset drops the kept frame numbering, so a channelizer queue left by a debug stop before
+       a reset delays the first marker after the next reference by its whole length. At the full
+       input rate such a queue never drains, and if it reaches a frame period every stamp lies
+       whole frames ahead of true time and nothing reports it. The same holds after a change of
+       ``FRAME_PERIOD`` or an off-grid reference pulse. The interface requires the channelizer
+       to start with an empty queue in these cases (Time base in :doc:`interface`).
+       ``unit_ingest:keep_reset``, ``keep_period`` and ``keep_off_grid`` check that the numbering
+       is dropped, and no top-level test holds a queue across a reset.
+   * - Ingest
+     - A channelizer that pauses for a cycle while it still holds a queue, or renumbers its
+       frames without a pause, between an enable clear and the first marker after the next
+       reference breaks the interface's rule and gets stamps whole frames off, which nothing
+       reports.
+   * - Latency
+     - At the full input rate the channelizer never makes up a debug stop, so every later burst's
+       latency field and ``MAX_LATENCY`` include the stop's length
+       (``top:time_base_keep_enable_clear`` reports 18,095 cycles), as What a stop changes in
+       :doc:`interface` states. Such a run misses the latency targets by design.
    * - Debug
      - The top-level testbench knows only the case's reference, so its per-cycle port checks do
        not run in a stop across a clear of ``CTRL.ENABLE``. ``enable_clear_stopped`` clears the
