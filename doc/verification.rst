@@ -347,188 +347,204 @@ Each test of ``dv/top/tests`` plays the case of the same name in ``dv/tests/case
 holds its plan, impairments, link settings and limits, and gets every check above. The table
 gives what each test adds and the cover points of the plan that it reaches.
 
-====================================  =============================================================
-Test                                  What it covers
-====================================  =============================================================
-``one_carrier_qpsk``                  QPSK at rates 0.2 to 0.9, Zc 8 to 192, repetition, UW lengths
-                                      32 and 128, a rate change with a burst in flight,
-                                      idle-decoder latency
-``eight_carriers``                    Eight carriers at the full input rate, every modulation, both
-                                      engines busy, 16 bursts in flight
-``back_to_back``                      Bursts one and ten symbols apart, samples shared by two
-                                      bursts
-``pool_wrap``                         345 pages of bursts (2.7 pools), page reuse, page table wrap
-                                      in a long burst, E larger than N
-``payload_backpressure``              ``tready`` high in 8% of cycles, payload buffers full, jobs
-                                      waiting
-``payload_hold``                      ``tready`` low until all payload buffers are owned and a job
-                                      waits, then order and latency
-``payload_hold_order``                47 short QPSK bursts back to back on two carriers at rate 2,
-                                      ``tready`` held for 60,000 cycles from enable, so that jobs
-                                      wait in every LLR buffer and later bursts in the pool. Two
-                                      descriptors of different carriers are swapped in the ring, so
-                                      that a waiting burst holds a higher context than later bursts
-                                      of its carrier. Order per carrier and latency after the hold
-``reset_mid_traffic``                 Reset with AXI and stream transfers in flight and the link
-                                      models reset, ``ID`` read in the first cycle, ring indices 0,
-                                      then the case again
-``reset_mid_bursts``                  The same on another seed
-``reset_in_flight``                   The shortest reset (two cycles, as at power-up) in a debug
-                                      window read, with the datapath and both engines busy and
-                                      every link mid-transfer
-``random_plan``                       Random bursts on five carriers at rates 3 to 5, gaps down to
-                                      two symbols
-``descriptor_rejections``             Statuses 5 to 8, sequence numbers skipping rejections
-``descriptor_invalid``                Every invalid rule but the 255-block limit
-``ring_wrap_rejections``              Both rings wrapping, fetch pausing on a full report ring
-``reset_rejections``                  Reset with AXI reads and writes in flight, twice
-``long_then_short``                   Payload buffers held in sequence order behind a slow decode
-``desc_read_error``                   SLVERR on the fourth descriptor: fetching halted,
-                                      ``STATUS.DESC_READ_ERROR`` and its interrupt
-``read_error_rejections``             The same on the seventh descriptor of a plan of rejections
-``desc_write_error``                  SLVERR on the third report: producer stopped, error and
-                                      interrupt set, later reports discarded and counted after
-                                      disable
-``write_error_rejections``            The same on the sixth report of a plan of rejections
-``uw_window_edges``                   UWs exactly 32 symbols early or late at ±2.5% frequency, all
-                                      sign pairs, UW lengths 32, 64 and 128
-``uw_window_near_edges``              The same half a sample inside the window
-``offset_edges_qpsk``                 QPSK near its operating point (table below) at both window
-                                      edges and frequency signs
-``offset_edges_8psk``                 The same for 8PSK
-``offset_edges_16apsk``               The same for 16APSK
-``rate_change_ring_before``           A rate change while the carrier's last burst decodes,
-                                      descriptors fetched a frame ahead
-``rate_change_ring_after``            The same in the other ring order, the later of a conflicting
-                                      pair rejected
-``eight_ends_ci``                     Eight QPSK rate-0.2 bursts with Zc = 192 ending together at
-                                      rate 3, 10 iterations, capacity load 18,960
-``idle_latency_two_periods``          A QPSK burst of A = 24 in two pilot periods of 256 with blocks
-                                      of 15 at rate 7, 10 iterations, within 4,800 cycles
-``idle_latency_one_period``           The same in one period, with the last symbol centre on a
-                                      sample. ``idle_latency_one_period_8psk_zc16`` and
-                                      ``idle_latency_one_period_16apsk_zc22`` are the same in
-                                      8PSK at A = 72 and 16APSK at A = 104, the largest lifting
-                                      sizes (16 and 22) that use all 42 rows in one period
-``idle_latency_rate6_two_periods``    ``idle_latency_two_periods`` at rate 6, so that the converged
-                                      burst is walked (512 data symbols), within 4,800 cycles
-``idle_latency_one_period_zc8``       ``idle_latency_one_period`` with the slowest AXI settings of
-                                      any case (every ready high in one cycle of five at random,
-                                      write responses 40 cycles late), on a seed whose verdict
-                                      does not come one sample early, as at two of the five seeds
-                                      tried
-``idle_latency_one_period_zc11``      The same at A = 42 (Zc = 11), the largest lifting size at which
-                                      256 QPSK data symbols use all 42 rows
-``idle_latency_two_periods_zc22``     ``idle_latency_two_periods`` at A = 108 (Zc = 22), the largest
-                                      such size for 512 data symbols, with the AXI settings of
-                                      ``idle_latency_one_period_zc8``
-``idle_latency_converged_rate7``      A QPSK burst of 1,024 data symbols in four periods of 256 with
-                                      blocks of 15 at rate 7, A = 300 (Zc = 44, 42 rows), 20 dB and
-                                      10 iterations, CRC pass within 4,800 cycles
-``apsk_operating_points``             8PSK and 16APSK near their thresholds (table below),
-                                      programmed ring ratios and label tables
-``esn0_bound_16apsk_short``           36 16APSK bursts of 226 data symbols at 9.3 dB on four
-                                      carriers at rate 2, reset ring ratio of rate index 0, the Es/N0
-                                      sanity bound on every report
-``esn0_accuracy_one_pilot_*``         40 bursts of 1,000 data symbols with a one-symbol pilot
-                                      block after every 128, on eight carriers at rate 3, 8PSK at
-                                      8 dB and 16APSK at 12 dB (rate index 7), code rate 1/3 and
-                                      every burst CRC pass. The Es/N0 statistics of
-                                      :doc:`interface` over their reports
-``esn0_bound_qpsk_rate7``             Eight QPSK bursts of A = 600 and 1,000 data symbols with a
-                                      64-symbol UW and a one-symbol pilot block after every 128, one
-                                      on each carrier at rate 7, at 3 dB with frequency within ±2%
-                                      and timing within ±60 samples. Every burst CRC pass with its
-                                      Es/N0 within the sanity bound (1.42 to 4.58 dB)
-``esn0_bound_short_one_pilot``        18 QPSK bursts of 60 data symbols (A = 24, UW 128, a one-symbol
-                                      pilot block after every 16) at 4, 8 and 12 dB, on two carriers
-                                      at rate 2 and four at rate 7. Every burst CRC pass with its
-                                      Es/N0 within the sanity bound
-``neighbour_tail_empty_slot``         Empty slots next to a 10 dB stronger burst report no-detect
-``neighbour_strong_both_sides``       A weak burst between two 10 dB stronger neighbours
-``enable_toggle``                     Disable with a rate change pending, a new frame reference,
-                                      counts running on
-``enable_clear_stopped``              ``enable_toggle`` with ``ENABLE`` cleared while stopped,
-                                      then a continue, the wait for ``STATUS.IDLE`` and the set
-``context_reuse``                     Every context taken, one reused right after a no-detect
-``limit_burst_short_followers``       A decode at the iteration limit while later bursts of its
-                                      carrier finish on the other engine
-``long_short_third_pages``            Overlapping windows on every carrier at the full input rate,
-                                      ``PAGES_IN_USE`` peak of at least 16
-``minimum_bursts_all_carriers``       The aggregate minimum-burst rate, detector backlog at most 2
-``eight_ends_two_more``               ``eight_ends_ci`` and two more bursts a carrier, LLR buffers
-                                      reserved during the decodes (peak at least 8)
-``long_short_third_pages_half_rate``  ``long_short_third_pages`` at half the input rate
-``eight_ends_two_more_half_rate``     ``eight_ends_two_more`` at half the input rate, second bursts
-                                      of 520 data symbols
-``full_rate_overlap_ready``           Overlapping windows at the full input rate,
-                                      ``s_axis_sample_tready`` always high
-``pitch_throughput``                  Four carriers at 75 Mbaud, pilot pitches 16, 24 and 256,
-                                      capacity load 14,400
-``pitch_throughput_short``            Pitches 1 to 256, pitch-1 bursts over the block limit
-                                      invalid, load 9,600
-``pitch_throughput_short_255``        Pitch-1 bursts of 255 blocks, so that pitches 1 and 4 run at
-                                      all times, load 14,240
-``pilot_block_limit``                 Both sides of the 255-block limit at pitches 4 and 1
-``reset_on_read``                     Reset right after a read address or data cycle
-                                      (``c_reset_with_read``), then a fresh plan
-``reset_on_read_data``                The same after a read data beat, cutting a descriptor read
-``capacity_ninth_end``                A capacity rejection (load 21,330 over 21,200), a load of
-                                      19,720 that decodes, the sequence number skipping the
-                                      rejection
-``pool_exhausted``                    Payload stream held: every LLR buffer held, the pool out of
-                                      pages, overrun and over-capacity outcomes, contexts reused
-                                      after the shortage
-``pool_exhausted_shortage``           ``pool_exhausted`` up to the end of the shortage
-``pool_exhausted_trailing``           No page for a burst's trailing words after its last period
-                                      was taken up, and it still decodes. Whether the trailing
-                                      request comes before the datapath has read the burst cannot
-                                      be seen at the ports.
-``pool_wrap_open_word``               A rate-7 burst whose first page is the 128th page request of
-                                      the run and whose second, a returned page, holds the open
-                                      last word
-``full_rate_open_word``               Eight carriers at rates 2, 2, 2, 3, 4, 5, 6 and 6, one sample a
-                                      cycle, two windows open on every carrier while a rate-6
-                                      burst's open last word fills
-``overrun_open_word``                 A rate-7 burst whose last needed sample is the first of a page
-                                      that finds the pool empty ends overrun, and the next burst of
-                                      the carrier decodes
-``rate_change_open_word``             A rate-5 burst whose last stored sample lies one sample before
-                                      a change of its carrier to rate 3, with its last word open
-``pitch_throughput_fine``             Four carriers at rate 2 with pitch-2 and pitch-8 bursts back to
-                                      back, no overrun, every verdict within 15,000 cycles
-``idle_while_streaming``              ``ENABLE`` never set while carriers 0 to 3 stream at rate 2,
-                                      one sample a cycle. ``STATUS.IDLE`` must be set in every poll
-                                      from 256 cycles after the first sample, a bound for the
-                                      ingest pipeline alone, because a dropped sample is not in
-                                      flight
-``disable_before_window``             ``ENABLE`` cleared 8,192 ticks after the post of a rate-2
-                                      burst (UW 32, 94 data symbols) whose start lies 20,000 ticks
-                                      beyond the earliest start that is not late. One overrun
-                                      report, then idle, and a later burst of the carrier decodes
-                                      after re-enable
-``disable_mid_window``                ``ENABLE`` cleared when half of a burst's stored samples
-                                      (UW 64, 600 data symbols) have arrived, with the same checks
-``stream_after_reference``            The channelizer starts two frames after the reference pulse
-                                      with that frame's number. The burst decodes and no frame
-                                      mismatch is raised
-``frame_pulse_extra``                 One extra pulse half a frame after a correct one gives
-                                      exactly one frame-mismatch event and interrupt, and the
-                                      bursts decode
-``frame_pulse_missing``               One correct pulse left out gives no frame mismatch, and the
-                                      bursts decode
-``time_base_keep_enable_clear``       ``FRAME_PERIOD`` 8,192 and four carriers at k = 2, so the
-                                      channelizer sends a sample in every cycle. A stop held
-                                      for two frame periods and 500 cycles after ``STOPPED``
-                                      leaves at least 17,164 samples queued, which stay while it
-                                      streams. ``ENABLE`` is cleared and set again 3,700
-                                      cycles before a frame pulse, ``FRAME_REF`` must read that
-                                      pulse, and a rate change posted after the first marker
-                                      after it, from that reference and so two frames after the
-                                      newest marker, must be acknowledged and a QPSK burst
-                                      after it decoded. ``time_base_keep_enable_clear_unstopped``
-                                      plays the same sequence without the stop
-====================================  =============================================================
+==========================================  ========================================================
+Test                                        What it covers
+==========================================  ========================================================
+``one_carrier_qpsk``                        QPSK at rates 0.2 to 0.9, Zc 8 to 192, repetition, UW
+                                            lengths 32 and 128, a rate change with a burst in
+                                            flight, idle-decoder latency
+``eight_carriers``                          Eight carriers at the full input rate, every modulation,
+                                            both engines busy, 16 bursts in flight
+``back_to_back``                            Bursts one and ten symbols apart, samples shared by two
+                                            bursts
+``pool_wrap``                               345 pages of bursts (2.7 pools), page reuse, page table
+                                            wrap in a long burst, E larger than N
+``payload_backpressure``                    ``tready`` high in 8% of cycles, payload buffers full,
+                                            jobs waiting
+``payload_hold``                            ``tready`` low until all payload buffers are owned and a
+                                            job waits, then order and latency
+``payload_hold_order``                      47 short QPSK bursts back to back on two carriers at
+                                            rate 2, ``tready`` held for 60,000 cycles from enable,
+                                            so that jobs wait in every LLR buffer and later bursts
+                                            in the pool. Two descriptors of different carriers are
+                                            swapped in the ring, so that a waiting burst holds a
+                                            higher context than later bursts of its carrier. Order
+                                            per carrier and latency after the hold
+``reset_mid_traffic``                       Reset with AXI and stream transfers in flight and the
+                                            link models reset, ``ID`` read in the first cycle, ring
+                                            indices 0, then the case again
+``reset_mid_bursts``                        The same on another seed
+``reset_in_flight``                         The shortest reset (two cycles, as at power-up) in a
+                                            debug window read, with the datapath and both engines
+                                            busy and every link mid-transfer
+``random_plan``                             Random bursts on five carriers at rates 3 to 5, gaps
+                                            down to two symbols
+``descriptor_rejections``                   Statuses 5 to 8, sequence numbers skipping rejections
+``descriptor_invalid``                      Every invalid rule but the 255-block limit
+``ring_wrap_rejections``                    Both rings wrapping, fetch pausing on a full report ring
+``reset_rejections``                        Reset with AXI reads and writes in flight, twice
+``long_then_short``                         Payload buffers held in sequence order behind a slow
+                                            decode
+``desc_read_error``                         SLVERR on the fourth descriptor: fetching halted,
+                                            ``STATUS.DESC_READ_ERROR`` and its interrupt
+``read_error_rejections``                   The same on the seventh descriptor of a plan of
+                                            rejections
+``desc_write_error``                        SLVERR on the third report: producer stopped, error and
+                                            interrupt set, later reports discarded and counted after
+                                            disable
+``write_error_rejections``                  The same on the sixth report of a plan of rejections
+``uw_window_edges``                         UWs exactly 32 symbols early or late at ±2.5% frequency,
+                                            all sign pairs, UW lengths 32, 64 and 128
+``uw_window_near_edges``                    The same half a sample inside the window
+``offset_edges_qpsk``                       QPSK near its operating point (table below) at both
+                                            window edges and frequency signs
+``offset_edges_8psk``                       The same for 8PSK
+``offset_edges_16apsk``                     The same for 16APSK
+``rate_change_ring_before``                 A rate change while the carrier's last burst decodes,
+                                            descriptors fetched a frame ahead
+``rate_change_ring_after``                  The same in the other ring order, the later of a
+                                            conflicting pair rejected
+``eight_ends_ci``                           Eight QPSK rate-0.2 bursts with Zc = 192 ending together
+                                            at rate 3, 10 iterations, capacity load 18,960
+``idle_latency_two_periods``                A QPSK burst of A = 24 in two pilot periods of 256 with
+                                            blocks of 15 at rate 7, 10 iterations, within 4,800
+                                            cycles
+``idle_latency_one_period``                 The same in one period, with the last symbol centre on a
+                                            sample. ``idle_latency_one_period_8psk_zc16`` and
+                                            ``idle_latency_one_period_16apsk_zc22`` are the same in
+                                            8PSK at A = 72 and 16APSK at A = 104, the largest
+                                            lifting sizes (16 and 22) that use all 42 rows in one
+                                            period
+``idle_latency_rate6_two_periods``          ``idle_latency_two_periods`` at rate 6, so that the
+                                            converged burst is walked (512 data symbols), within
+                                            4,800 cycles
+``idle_latency_one_period_zc8``             ``idle_latency_one_period`` with the slowest AXI
+                                            settings of any case (every ready high in one cycle of
+                                            five at random, write responses 40 cycles late), on a
+                                            seed whose verdict does not come one sample early, as at
+                                            two of the five seeds tried
+``idle_latency_one_period_zc11``            The same at A = 42 (Zc = 11), the largest lifting size
+                                            at which 256 QPSK data symbols use all 42 rows
+``idle_latency_two_periods_zc22``           ``idle_latency_two_periods`` at A = 108 (Zc = 22), the
+                                            largest such size for 512 data symbols, with the AXI
+                                            settings of ``idle_latency_one_period_zc8``
+``idle_latency_converged_rate7``            A QPSK burst of 1,024 data symbols in four periods of
+                                            256 with blocks of 15 at rate 7, A = 300 (Zc = 44, 42
+                                            rows), 20 dB and 10 iterations, CRC pass within 4,800
+                                            cycles
+``apsk_operating_points``                   8PSK and 16APSK near their thresholds (table below),
+                                            programmed ring ratios and label tables
+``esn0_bound_16apsk_short``                 36 16APSK bursts of 226 data symbols at 9.3 dB on four
+                                            carriers at rate 2, reset ring ratio of rate index 0,
+                                            the Es/N0 sanity bound on every report
+``esn0_accuracy_one_pilot_*``               40 bursts of 1,000 data symbols with a one-symbol pilot
+                                            block after every 128, on eight carriers at rate 3, 8PSK
+                                            at 8 dB and 16APSK at 12 dB (rate index 7), code rate
+                                            1/3 and every burst CRC pass. The Es/N0 statistics of
+                                            :doc:`interface` over their reports
+``esn0_bound_qpsk_rate7``                   Eight QPSK bursts of A = 600 and 1,000 data symbols with
+                                            a 64-symbol UW and a one-symbol pilot block after every
+                                            128, one on each carrier at rate 7, at 3 dB with
+                                            frequency within ±2% and timing within ±60 samples.
+                                            Every burst CRC pass with its Es/N0 within the sanity
+                                            bound (1.42 to 4.58 dB)
+``esn0_bound_short_one_pilot``              18 QPSK bursts of 60 data symbols (A = 24, UW 128, a
+                                            one-symbol pilot block after every 16) at 4, 8 and 12
+                                            dB, on two carriers at rate 2 and four at rate 7. Every
+                                            burst CRC pass with its Es/N0 within the sanity bound
+``neighbour_tail_empty_slot``               Empty slots next to a 10 dB stronger burst report
+                                            no-detect
+``neighbour_strong_both_sides``             A weak burst between two 10 dB stronger neighbours
+``enable_toggle``                           Disable with a rate change pending, a new frame
+                                            reference, counts running on
+``enable_clear_stopped``                    ``enable_toggle`` with ``ENABLE`` cleared while stopped,
+                                            then a continue, the wait for ``STATUS.IDLE`` and the
+                                            set
+``context_reuse``                           Every context taken, one reused right after a no-detect
+``limit_burst_short_followers``             A decode at the iteration limit while later bursts of
+                                            its carrier finish on the other engine
+``long_short_third_pages``                  Overlapping windows on every carrier at the full input
+                                            rate, ``PAGES_IN_USE`` peak of at least 16
+``minimum_bursts_all_carriers``             The aggregate minimum-burst rate, detector backlog at
+                                            most 2
+``eight_ends_two_more``                     ``eight_ends_ci`` and two more bursts a carrier, LLR
+                                            buffers reserved during the decodes (peak at least 8)
+``long_short_third_pages_half_rate``        ``long_short_third_pages`` at half the input rate
+``eight_ends_two_more_half_rate``           ``eight_ends_two_more`` at half the input rate, second
+                                            bursts of 520 data symbols
+``full_rate_overlap_ready``                 Overlapping windows at the full input rate,
+                                            ``s_axis_sample_tready`` always high
+``pitch_throughput``                        Four carriers at 75 Mbaud, pilot pitches 16, 24 and 256,
+                                            capacity load 14,400
+``pitch_throughput_short``                  Pitches 1 to 256, pitch-1 bursts over the block limit
+                                            invalid, load 9,600
+``pitch_throughput_short_255``              Pitch-1 bursts of 255 blocks, so that pitches 1 and 4
+                                            run at all times, load 14,240
+``pilot_block_limit``                       Both sides of the 255-block limit at pitches 4 and 1
+``reset_on_read``                           Reset right after a read address or data cycle
+                                            (``c_reset_with_read``), then a fresh plan
+``reset_on_read_data``                      The same after a read data beat, cutting a descriptor
+                                            read
+``capacity_ninth_end``                      A capacity rejection (load 21,330 over 21,200), a load
+                                            of 19,720 that decodes, the sequence number skipping the
+                                            rejection
+``pool_exhausted``                          Payload stream held: every LLR buffer held, the pool out
+                                            of pages, overrun and over-capacity outcomes, contexts
+                                            reused after the shortage
+``pool_exhausted_shortage``                 ``pool_exhausted`` up to the end of the shortage
+``pool_exhausted_trailing``                 No page for a burst's trailing words after its last
+                                            period was taken up, and it still decodes. Whether the
+                                            trailing request comes before the datapath has read the
+                                            burst cannot be seen at the ports.
+``pool_wrap_open_word``                     A rate-7 burst whose first page is the 128th page
+                                            request of the run and whose second, a returned page,
+                                            holds the open last word
+``full_rate_open_word``                     Eight carriers at rates 2, 2, 2, 3, 4, 5, 6 and 6, one
+                                            sample a cycle, two windows open on every carrier while
+                                            a rate-6 burst's open last word fills
+``overrun_open_word``                       A rate-7 burst whose last needed sample is the first of
+                                            a page that finds the pool empty ends overrun, and the
+                                            next burst of the carrier decodes
+``rate_change_open_word``                   A rate-5 burst whose last stored sample lies one sample
+                                            before a change of its carrier to rate 3, with its last
+                                            word open
+``pitch_throughput_fine``                   Four carriers at rate 2 with pitch-2 and pitch-8 bursts
+                                            back to back, no overrun, every verdict within 15,000
+                                            cycles
+``idle_while_streaming``                    ``ENABLE`` never set while carriers 0 to 3 stream at
+                                            rate 2, one sample a cycle. ``STATUS.IDLE`` must be set
+                                            in every poll from 256 cycles after the first sample, a
+                                            bound for the ingest pipeline alone, because a dropped
+                                            sample is not in flight
+``disable_before_window``                   ``ENABLE`` cleared 8,192 ticks after the post of a
+                                            rate-2 burst (UW 32, 94 data symbols) whose start lies
+                                            20,000 ticks beyond the earliest start that is not late.
+                                            One overrun report, then idle, and a later burst of the
+                                            carrier decodes after re-enable
+``disable_mid_window``                      ``ENABLE`` cleared when half of a burst's stored samples
+                                            (UW 64, 600 data symbols) have arrived, with the same
+                                            checks
+``stream_after_reference``                  The channelizer starts two frames after the reference
+                                            pulse with that frame's number. The burst decodes and no
+                                            frame mismatch is raised
+``frame_pulse_extra``                       One extra pulse half a frame after a correct one gives
+                                            exactly one frame-mismatch event and interrupt, and the
+                                            bursts decode
+``frame_pulse_missing``                     One correct pulse left out gives no frame mismatch, and
+                                            the bursts decode
+``time_base_keep_enable_clear``             ``FRAME_PERIOD`` 8,192 and four carriers at k = 2, so
+                                            the channelizer sends a sample in every cycle. A stop
+                                            held for two frame periods and 500 cycles after
+                                            ``STOPPED`` leaves at least 17,164 samples queued, which
+                                            stay while it streams. ``ENABLE`` is cleared and set
+                                            again 3,700 cycles before a frame pulse, ``FRAME_REF``
+                                            must read that pulse, and a rate change posted after the
+                                            first marker after it, from that reference and so two
+                                            frames after the newest marker, must be acknowledged and
+                                            a QPSK burst after it decoded.
+                                            ``time_base_keep_enable_clear_unstopped`` plays the same
+                                            sequence without the stop
+==========================================  ========================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
 floating-point chain (``python -m pbd_model.floatref``) still loses packets (60 packets, seed
