@@ -184,7 +184,9 @@ Kept stream         In a case with ``keep_stream`` the channelizer plays one fil
                     equal the first part's count plus the samples taken after the clear, less
                     those that the second part enables, within 16 samples, because the
                     specification does not say which samples around the clear the ingest still
-                    takes.
+                    takes. Where the second part restarts the channelizer, the count also takes
+                    every sample of its new file, at least one cycle must pass without a beat
+                    between the two files, and none may pass anywhere else.
 Disable             In a case with ``disable``, ``ENABLE`` is cleared at the model's tick, after
                     the channelizer has stopped sending. Every accepted burst whose stored samples
                     were not all sent must report status overrun with bytes 12 to 27 zero. From
@@ -543,7 +545,34 @@ Test                                        What it covers
                                             frames after the newest marker, must be acknowledged and
                                             a QPSK burst after it decoded.
                                             ``time_base_keep_enable_clear_unstopped`` plays the same
-                                            sequence without the stop
+                                            sequence without the stop. In both, ``SAMPLES_DROPPED``
+                                            is checked within 16 samples, because :doc:`interface`
+                                            does not say which samples around the clear are dropped
+                                            and counted
+``time_base_keep_stop_over_clear``          The carriers of
+                                            ``time_base_keep_enable_clear_unstopped``. After the
+                                            first part a stop is held for two frame periods and 500
+                                            cycles after ``STOPPED``, and ``ENABLE`` is cleared
+                                            while stopped. The port must then take every offered
+                                            sample although SAMPLE_IN stays closed. After a continue
+                                            and ``STATUS.IDLE`` the bit is set again, and the rate
+                                            change from the new reference and the QPSK burst after
+                                            it must be acknowledged and decoded with the kept
+                                            numbering
+``time_base_keep_channelizer_restart``      The first part of ``time_base_keep_enable_clear``. While
+                                            ``ENABLE`` is clear the channelizer drops its queue,
+                                            leaves one cycle without a beat and restarts one frame
+                                            before the new reference, with frame numbers 4,646 ahead
+                                            of the kept numbering. The numbering must be dropped, so
+                                            a rate change one frame after the reference and a QPSK
+                                            burst after it must be acknowledged and decoded with the
+                                            new numbers
+``time_base_keep_rate_before_reference``    The sequence of ``time_base_keep_enable_clear`` with one
+                                            more rate change, effective one frame before
+                                            ``FRAME_REF`` and so after the newest marker and beyond
+                                            ``SETUP_MARGIN``. It must be reported invalid (status
+                                            5), and the change from ``FRAME_REF`` and the burst
+                                            after it acknowledged and decoded
 ==========================================  ========================================================
 
 The Es/N0 of each ``apsk_operating_points`` burst lies 1 to 2 dB above a point where the
@@ -1190,10 +1219,11 @@ demapper, UW tables, burst assembly), ``channel``, ``plan`` (``TimePlan``, the d
 in the order of :doc:`interface`), ``case`` and ``randomplan`` (case builder and random plans),
 ``receiver`` (an ideal receiver with known timing and frequency for the self-checks), ``regmap``
 (offsets and fields from ``sw/pbd_regs.h``), ``reenable`` (the second part of a case that clears
-``ENABLE``, and the one stream of a kept case), ``capacity`` (the capacity rule as an upper
-bound), ``pool`` and ``floatref`` (the floating-point chain of the loss comparison). The channel
-uses a root-raised cosine pulse (roll-off 0.25, 2 samples a symbol, 24 symbols each side) at any
-fractional position, frequency offset and phase, AWGN and 12-bit quantization.
+``ENABLE``, the one stream of a kept case and the two streams of a restart), ``capacity`` (the
+capacity rule as an upper bound), ``pool`` and ``floatref`` (the floating-point chain of the loss
+comparison). The channel uses a root-raised cosine pulse (roll-off 0.25, 2 samples a symbol, 24
+symbols each side) at any fractional position, frequency offset and phase, AWGN and 12-bit
+quantization.
 
 The capacity rule of :doc:`units/timeplan` is decided only when it does not depend on which
 bursts still hold a context: a burst counts as live for certain while the stream has not
@@ -1238,13 +1268,23 @@ Key                     Effect
 ``after_enable``        A second part that runs after ``ENABLE`` is cleared and set again. A
                         first-part rate change marked ``pending_at_end`` names its frame as
                         ``frame_after_enable``.
-``stop_over_disable``   With ``after_enable``, stop after the first part, clear ``ENABLE`` while
-                        stopped, continue 2,000 cycles later, and only then wait for idle.
+``stop_over_disable``   With ``after_enable``, stop after the first part, wait up to ``limit``
+                        cycles (2,000) for ``STOPPED``, hold ``hold`` cycles (none), clear
+                        ``ENABLE`` while stopped, continue 2,000 cycles later, and only then wait
+                        for idle. From 16 cycles after the clear until the continue the sample
+                        port must take every offered sample, the same allowance as that of the
+                        dropped count. With ``keep_stream`` the queue grows from the stop to the
+                        clear.
 ``keep_stream``         With ``after_enable``, the channelizer streams on through the clear and
                         the new enable with one sample file, its frame numbers and its queue. It
                         must send one sample a tick. The second part checks its descriptors
                         against a stream that lags by the queue that the first part's stops
                         leave, from the quiet cycles and holds up to the wait limits.
+``stream_restart``      In the second part of a ``keep_stream`` case, the channelizer drops its
+                        queue while ``ENABLE`` is clear and plays the part's own file from
+                        ``restart_gap`` cycles (1) before its first sample. The file starts before
+                        ``ENABLE`` is set again, and the model refuses one that numbers the frame
+                        of the new reference as the kept numbering would.
 ``codeword``            False sends random bits in place of the codeword.
 ``iterations``          The exact count that the report must show.
 ``probes``              The register probes above.
@@ -1274,7 +1314,8 @@ Key                     Effect
 File                 Lines
 ===================  ==============================================================================
 ``samples.txt``      tick, carrier, ``tuser`` and ``tdata``, in hex, in tick order (none in the
-                     second part of a kept stream, which plays on from the first part's)
+                     second part of a kept stream, which plays on from the first part's, unless
+                     the channelizer restarts)
 ``descriptors.txt``  ring index, post tick and the two 128-bit words of the descriptor
 ``apb.txt``          register program: ``W address data``, ``R address value mask`` or ``E
                      address`` (expects ``pslverr``)

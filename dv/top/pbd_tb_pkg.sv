@@ -583,6 +583,12 @@ package pbd_tb_pkg;
     bit finished;
     u64_t newest_marker;
     u64_t gap_cycles;
+    string restart_path;
+    u64_t restart_tick;
+    bit restart_armed;
+    bit restarted;
+    bit awaiting_restart;
+    u64_t restart_gap;
 
     function new(virtual pbd_tb_sample_if vif);
       this.vif = vif;
@@ -602,9 +608,23 @@ package pbd_tb_pkg;
       accepted = 0;
       newest_marker = 0;
       gap_cycles = 0;
+      restart_armed = 0;
+      restarted = 0;
+      awaiting_restart = 0;
+      restart_gap = 0;
       watched.delete();
       accept_cycle.delete();
       read_next();
+    endfunction
+
+    // Drop what is left of the stream at a tick and play another file from there, as a
+    // channelizer that restarts with a new frame numbering. Counts run on.
+    function void restart_at(string path, u64_t tick);
+      restart_path = path;
+      restart_tick = tick;
+      restart_armed = 1;
+      restarted = 0;
+      restart_gap = 0;
     endfunction
 
     function void close();
@@ -612,6 +632,7 @@ package pbd_tb_pkg;
       handle = 0;
       finished = 1;
       have_next = 0;
+      restart_armed = 0;
     endfunction
 
     function void reset();
@@ -660,8 +681,21 @@ package pbd_tb_pkg;
         presenting = 0;
         read_next();
       end else if (presenting) stall_cycles++;
+
+      // Switch files once the last offered beat of the old stream has been taken
+      if (restart_armed && !presenting && sample_count >= restart_tick) begin
+        if (handle != 0) $fclose(handle);
+        handle = $fopen(restart_path, "r");
+        if (handle == 0) fail({"cannot open ", restart_path});
+        restart_armed = 0;
+        restarted = 1;
+        awaiting_restart = 1;
+        finished = 0;
+        read_next();
+      end
       if (!presenting && have_next && sample_count >= next_tick + channel_delay) begin
         presenting = 1;
+        awaiting_restart = 0;
         vif.tvalid <= 1'b1;
         vif.tdata <= next_data;
         vif.tid <= 3'(next_carrier);
@@ -670,8 +704,11 @@ package pbd_tb_pkg;
         vif.tvalid <= 1'b0;
       end
 
-      // Count the cycles without a sample once the stream has started
-      if (!presenting && have_next && accepted != 0) gap_cycles++;
+      // Count the cycles without a sample once the stream has started, apart from a restart's
+      if (!presenting && have_next && accepted != 0) begin
+        if (awaiting_restart) restart_gap++;
+        else gap_cycles++;
+      end
     endfunction
 
     function bit done();

@@ -663,7 +663,7 @@ module pbd_top_tb;
   // Check the dropped samples of a stream carried over a clear of ENABLE. Every sample taken
   // after the clear is dropped except those that the new schedule enables, give or take the
   // samples around the clear that the ingest may still take or already drop.
-  task automatic check_carried_stream();
+  task automatic check_carried_stream(bit restarted);
     bit [31:0] dropped;
     longint expected;
     longint difference;
@@ -684,6 +684,12 @@ module pbd_top_tb;
            "channelizer left %0d cycles without a sample, which ends the kept numbering",
            samples.gap_cycles
            ));
+
+    // Require a cycle without a beat at the restart, because that alone drops the numbering
+    if (restarted) begin
+      $display("channelizer restart: %0d cycles without a sample", samples.restart_gap);
+      if (samples.restart_gap == 0) fail("channelizer restarted without a cycle without a sample");
+    end
   endtask
 
   // Run one case folder from configuration to the last report
@@ -695,6 +701,7 @@ module pbd_top_tb;
     int own_phase;
     bit runs_on;
     bit carried;
+    bit restarted;
     bit stream_ended;
     u64_t stream_until;
     config_values = new();
@@ -719,8 +726,9 @@ module pbd_top_tb;
     apb.set_timing(config_values);
     runs_on = config_values.get("stream_runs_on") != 0;
     carried = config_values.get("stream_carried") != 0;
+    restarted = config_values.get("stream_restarted") != 0;
     stream_until = config_values.get("stream_until");
-    if (!carried) stream_started = 0;
+    if (!carried && !restarted) stream_started = 0;
     sink.packets = new();
     sink.restart(config_values);
     scoreboard.sink = sink;
@@ -757,8 +765,10 @@ module pbd_top_tb;
     $display("[%0d] registers programmed with %0d accesses", cycle, apb.accesses);
     if (sample_count >= frame_reference) fail("configuration ran past the first frame pulse");
 
-    // Play the stream from its file, or keep playing the one carried over from the last part
-    if (carried) check_new_enable(program_start);
+    // Play the stream from its file, or keep playing the one carried over from the last part or
+    // restarted since
+    if (restarted && !samples.restarted) fail("ENABLE set again before the channelizer restart");
+    if (carried || restarted) check_new_enable(program_start);
     else samples.open(case_file("samples.txt"), config_values.get("channel_delay"));
     watch_samples();
     load_probes();
@@ -846,7 +856,7 @@ module pbd_top_tb;
     if (irq) fail("o_irq still high after IRQ_STATUS was cleared");
     debug.final_check();
     check_probes();
-    if (carried) check_carried_stream();
+    if (carried || restarted) check_carried_stream(restarted);
     $display("[%0d] final register checks done", cycle);
     scoreboard.summary();
     scoreboard.check_accuracy();
@@ -915,40 +925,70 @@ module pbd_top_tb;
            ));
   endtask
 
-  // Stop, clear ENABLE while stopped and continue, before the wait for idle
+  // Stop, hold, clear ENABLE while stopped and continue, before the wait for idle
   task automatic stop_over_disable();
     bit [31:0] value;
-    int polls;
+    u64_t started;
+    u64_t cleared;
+    u64_t boundary;
+    int unsigned held;
     debug_if.hold_allowed = 1'b1;
     apb.write(16'(registers.get("DBG_CTRL")), 32'h1);
-    polls = 0;
-    do begin
+    started = cycle;
+    forever begin
       apb.read(16'(registers.get("DBG_STATUS")), value);
-      polls++;
-      if (polls > 100) fail($sformatf("STOPPED not reached before the enable clear, %h", value));
-      repeat (20) @(posedge clk);
-    end while (!value[0]);
+      if (value[0]) break;
+      if (cycle - started > config_values.get("stop_limit"))
+        fail($sformatf(
+             "STOPPED not reached %0d cycles after the stop, DBG_STATUS %h", cycle - started, value
+             ));
+      repeat (16) @(posedge clk);
+    end
     apb.read(16'(registers.get("IRQ_STATUS")), value);
     if ((value & IRQ_DEBUG_STOPPED) == 0)
       fail($sformatf("IRQ_STATUS %h without DEBUG_STOPPED", value));
     apb.write(16'(registers.get("IRQ_STATUS")), IRQ_DEBUG_STOPPED);
-    $display("[%0d] stopped, clearing ENABLE", cycle);
+    $display("[%0d] stopped after %0d cycles, holding %0d cycles", cycle, cycle - started,
+             config_values.get("stop_hold"));
+    repeat (config_values.get("stop_hold")) @(posedge clk);
     apb.write(16'(registers.get("CONTROL")), 32'h0);
-    repeat (2000) @(posedge clk);
+    cleared = cycle;
+    clear_accepted = samples.accepted;
+    $display("[%0d] ENABLE cleared while stopped, %0d samples taken", cycle, clear_accepted);
+
+    // Require every offered sample to be taken past the closed gate once the clear has reached
+    // the port. No cycle is given for that, so the boundary of the dropped count is allowed.
+    boundary = config_values.get("clear_boundary");
+    held = 0;
+    repeat (2000) begin
+      @(negedge clk);
+      if (cycle > cleared + boundary && sample_if.tvalid && !sample_if.tready) held++;
+    end
+    $display("[%0d] %0d samples taken while stopped with ENABLE clear, %0d offered cycles held",
+             cycle, samples.accepted - clear_accepted, held);
+    if (held != 0)
+      fail($sformatf(
+           "sample port held in %0d cycles while stopped with ENABLE clear, from %0d after the clear",
+           held,
+           boundary
+           ));
     apb.write(16'(registers.get("DBG_CTRL")), 32'h2);
     repeat (10) @(posedge clk);
     debug_if.hold_allowed = 1'b0;
     $display("[%0d] continued with ENABLE clear", cycle);
   endtask
 
-  // Clear ENABLE after a finished part, wait for idle and check what stays and what clears
-  task automatic disable_until_idle();
+  // Clear ENABLE after a finished part, unless a stop over the clear did, wait for idle and check
+  // what stays and what clears
+  task automatic disable_until_idle(bit cleared);
     bit [31:0] value;
     bit [31:0] reference;
     int polls;
-    apb.write(16'(registers.get("CONTROL")), 32'h0);
-    clear_accepted = samples.accepted;
-    $display("[%0d] ENABLE cleared, %0d samples taken", cycle, clear_accepted);
+    if (!cleared) begin
+      apb.write(16'(registers.get("CONTROL")), 32'h0);
+      clear_accepted = samples.accepted;
+      $display("[%0d] ENABLE cleared, %0d samples taken", cycle, clear_accepted);
+    end
     polls = 0;
     do begin
       apb.read(16'(registers.get("STATUS")), value);
@@ -1095,6 +1135,15 @@ module pbd_top_tb;
     config_values.load(case_file("config.txt"));
     if (sample_count >= config_values.get("counter_start"))
       fail({earlier, " took longer than the case allows"});
+
+    // Have the channelizer drop its queue and restart with the part's own stream
+    if (config_values.get("stream_restarted") != 0) begin
+      if (sample_count >= config_values.get("restart_tick"))
+        fail({earlier, " ran past the channelizer restart"});
+      samples.restart_at(case_file("samples.txt"), config_values.get("restart_tick"));
+      $display("[%0d] channelizer restarts at tick %h, now %0d ticks behind", cycle,
+               config_values.get("restart_tick"), samples.lag(sample_count));
+    end
     while (sample_count < config_values.get("counter_start")) @(posedge clk);
   endtask
 
@@ -1152,6 +1201,7 @@ module pbd_top_tb;
     u64_t reset_at;
     bit [31:0] value;
     int uw_chunk_stops_wanted;
+    bit cleared;
     if (!$value$plusargs("cases=%s", root)) fail("no +cases folder given");
     if (!$value$plusargs("case=%s", name)) fail("no +case given");
     case_dir = {root, "/", name};
@@ -1223,8 +1273,9 @@ module pbd_top_tb;
 
     // Second part after ENABLE is cleared and set again, without a reset
     if (config_values.get("reenable") != 0) begin
-      if (config_values.get("stop_over_disable") != 0) stop_over_disable();
-      disable_until_idle();
+      cleared = config_values.get("stop_over_disable") != 0;
+      if (cleared) stop_over_disable();
+      disable_until_idle(cleared);
       start_part({root, "/", name, "/after_enable"}, "disable and idle");
       $display("[%0d] enabling again", cycle);
       run_case();

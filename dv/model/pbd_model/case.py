@@ -70,6 +70,8 @@ DEFAULTS = {
     "disable": {},
     "keep_stream": False,
     "stream_lag": [],
+    "stream_restart": False,
+    "restart_gap": 1,
 }
 
 # Ticks between the end of a held stream and the clear of ENABLE, so that every sample sent is
@@ -82,6 +84,9 @@ CLEAR_BOUNDARY_SAMPLES = 16
 
 # Cycles that a new enable of a carried stream keeps from every frame pulse
 ENABLE_PULSE_MARGIN = 100
+
+# Hold after STOPPED and limit of the wait for it, for a stop over the clear of ENABLE
+STOP_OVER_DISABLE = {"hold": 0, "limit": 2000}
 
 
 BURST_DEFAULTS = {
@@ -468,6 +473,13 @@ class Case:
         """Least and most cycles for which the part holds the sample port, none without stops."""
         return 0, 0
 
+    def stop_over_disable(self):
+        """Hold and wait limit of the stop over the clear of ENABLE, or None without one."""
+        setting = self.settings["stop_over_disable"]
+        if not setting:
+            return None
+        return {**STOP_OVER_DISABLE, **(setting if isinstance(setting, dict) else {})}
+
     def stream_end(self):
         ends = [self.frame_start(1)]
         for entry in self.descriptors:
@@ -479,17 +491,19 @@ class Case:
             ends.append(int(math.ceil(last)) + (spec.window_tail_samples() + 2 * channel.PULSE_HALF_SPAN) * sample)
         return max(ends) + self.settings["tail_ticks"]
 
-    def build_stream(self, later=None):
+    def build_stream(self, later=None, until=None):
         """Every carrier's samples with markers, merged in tick order.
 
         With a later part, the stream runs on at this part's rates to the end of that part and
-        carries its bursts too.
+        carries its bursts too. With until, it runs on to that tick and carries only its own.
         """
         end = self.stream_end()
         transmissions = list(self.transmissions)
         if later is not None:
             end = max(end, later.stream_end())
             transmissions += later.transmissions
+        if until is not None:
+            end = max(end, until)
         frames = -(-(end - self.frame_reference) // self.frame_period)
         columns = {"tick": [], "carrier": [], "tuser": [], "i": [], "q": []}
         first_frame = self.settings["stream_start_frame"]
@@ -608,11 +622,16 @@ class Case:
                 program.check("REPORT_COUNT", count_base[status] + count, 0xFFFFFFFF, status)
         self.dropped = self.dropped_samples(stream)
 
-        # Samples of a carried stream are dropped while ENABLE is clear, from a cycle that only the
-        # testbench knows, so the testbench completes that count
-        if not self.settings["stream_lag"]:
+        # Samples of a carried or restarted stream are dropped while ENABLE is clear, from a cycle
+        # that only the testbench knows, so the testbench completes that count
+        if not (self.settings["stream_lag"] or self.settings["stream_restart"]):
             program.check("SAMPLES_DROPPED", self.settings["dropped_base"] + self.dropped)
         return program
+
+    def restart_tick(self, stream):
+        """Tick from which a restarted channelizer drops its old queue, so that exactly the gap's
+        cycles pass without a beat before the first sample of its new stream."""
+        return int(stream["tick"][0]) + self.settings["channel_delay"] - self.settings["restart_gap"]
 
     def dropped_samples(self, stream):
         """Samples of carriers that the accepted rate schedule leaves disabled at their tick."""
@@ -739,6 +758,11 @@ class Case:
         if self.has_probes():
             with open(os.path.join(outdir, "probe.txt"), "w") as handle:
                 handle.write(probe.lines(self, registers))
+        lag = settings["stream_lag"]
+        restart = settings["stream_restart"]
+        if restart:
+            lag = [settings["channel_delay"], settings["channel_delay"] + spec.NUM_CARRIERS]
+        stop = self.stop_over_disable() or STOP_OVER_DISABLE
         with open(os.path.join(outdir, "config.txt"), "w") as handle:
             values = {
                 "counter_start": settings["counter_start"],
@@ -776,6 +800,8 @@ class Case:
                 "iterations_expected": settings["iteration_limit"] if settings["early_stop_disable"] else 0,
                 "reenable": settings["reenable"],
                 "stop_over_disable": int(bool(settings["stop_over_disable"])),
+                "stop_hold": stop["hold"],
+                "stop_limit": stop["limit"],
                 "replay": settings["replay"],
                 "report_start": settings["index_base"],
                 "probes": int(self.has_probes()),
@@ -783,9 +809,11 @@ class Case:
                 "stream_runs_on": int(bool(settings["keep_stream"])),
                 "stream_until": self.stream_end() if settings["keep_stream"] else 0,
                 "stream_carried": int(bool(settings["stream_lag"])),
-                "stream_lag_low": settings["stream_lag"][0] if settings["stream_lag"] else 0,
-                "stream_lag_high": settings["stream_lag"][1] if settings["stream_lag"] else 0,
-                "enabled_samples": len(stream["tick"]) - self.dropped if settings["stream_lag"] else 0,
+                "stream_restarted": int(bool(restart)),
+                "restart_tick": self.restart_tick(stream) if restart else 0,
+                "stream_lag_low": lag[0] if lag else 0,
+                "stream_lag_high": lag[1] if lag else 0,
+                "enabled_samples": len(stream["tick"]) - self.dropped if lag else 0,
                 "dropped_base": settings["dropped_base"],
                 "clear_boundary": CLEAR_BOUNDARY_SAMPLES,
                 "enable_margin": ENABLE_PULSE_MARGIN,

@@ -24,7 +24,9 @@ def second_definition(definition, first):
 
     With keep_stream the channelizer streams on instead, with its frame numbers and its queue.
     The second part then checks its descriptors against a stream that lags by that queue, and
-    the count of dropped samples is completed by the testbench.
+    the count of dropped samples is completed by the testbench. A second part with
+    stream_restart has the channelizer drop that queue while ENABLE is clear and start its own
+    stream with its own numbering, which the instance must place as after a reset.
     """
     second = copy.deepcopy(definition["after_enable"])
     second.setdefault("name", definition.get("name", "case") + "/after_enable")
@@ -48,14 +50,28 @@ def second_definition(definition, first):
         assert len(report["statuses"]) == 1, "the first part must have exact outcomes"
         counts[report["statuses"][0]] += 1
     settings["report_count_base"] = counts
-    if first.settings["keep_stream"]:
-        low, high = first.held_cycles()
+    if first.settings["keep_stream"] and not settings.get("stream_restart"):
+        low, high = held_before_clear(first)
         delay = first.settings["channel_delay"]
         settings["stream_lag"] = [delay + low, delay + spec.NUM_CARRIERS + high]
-    else:
+    elif not first.settings["keep_stream"]:
         settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
     second["settings"] = settings
     return second, frames
+
+
+def held_before_clear(first):
+    """Least and most cycles for which the first part holds the sample port before the clear.
+
+    A stop over the clear holds the port from the stop until the clear, because the port takes
+    and drops every sample while ENABLE is clear, stopped or not.
+    """
+    low, high = first.held_cycles()
+    stop = first.stop_over_disable()
+    if stop is not None:
+        low += debug.QUIET_CYCLES + stop["hold"]
+        high += stop["limit"] + debug.WAIT_POLL_CYCLES + stop["hold"] + debug.STEP_ACCESS_CYCLES
+    return low, high
 
 
 def reference_frames(first):
@@ -92,16 +108,31 @@ def check_kept_stream(first, second, stream):
     that the second part enables must come after the first marker after its reference, and so
     after every sample taken before the clear.
     """
-    frame = (stream["tick"] - first.frame_reference) // first.frame_period
-    counts = np.bincount(frame - frame[0])[:-1]
-    if len(counts) == 0 or np.any(counts != first.frame_period):
-        raise case.CaseError("a kept stream must send one sample a tick in every frame")
+    check_full_rate(first, stream)
     for burst in second.transmissions:
         frame = int(burst["first_symbol_tick"] - first.frame_reference) // first.frame_period
         if first.channel_rate(burst["carrier"], frame) != burst["rate"]:
             raise case.CaseError(f"burst {burst['descriptor'].tag} is not sent at the rate of the kept stream")
-    first_end = first.stream_end()
+    check_enabled_past_end(first, stream)
     enabled_from = second.frame_reference + first.frame_period - second.settings["stream_lag"][0]
+    for carrier in range(spec.NUM_CARRIERS):
+        for effective, rate in second.timeplan.carriers[carrier].changes:
+            if rate != 0 and effective < enabled_from:
+                raise case.CaseError(f"carrier {carrier} is enabled before the first marker after the new reference")
+
+
+def check_full_rate(first, stream):
+    """Refuse a stream that leaves a tick of any full frame without a sample."""
+    frame = (stream["tick"] - first.frame_reference) // first.frame_period
+    counts = np.bincount(frame - frame[0])[:-1]
+    if len(counts) == 0 or np.any(counts != first.frame_period):
+        raise case.CaseError("a carried or restarted stream must send one sample a tick in every frame")
+
+
+def check_enabled_past_end(first, stream):
+    """Refuse samples past the first part's end on a carrier that it leaves disabled, because
+    the first part counts those while the stream runs on."""
+    first_end = first.stream_end()
     for carrier in range(spec.NUM_CARRIERS):
         ticks = stream["tick"][stream["carrier"] == carrier]
         late = ticks[ticks >= first_end]
@@ -110,9 +141,28 @@ def check_kept_stream(first, second, stream):
             enabled[late >= effective] = rate != 0
         if not np.all(enabled):
             raise case.CaseError(f"carrier {carrier} streams past the end of the first part while it is disabled")
-        for effective, rate in second.timeplan.carriers[carrier].changes:
-            if rate != 0 and effective < enabled_from:
-                raise case.CaseError(f"carrier {carrier} is enabled before the first marker after the new reference")
+
+
+def check_restarted_stream(first, second, old, new):
+    """Refuse a restart that the instance could pass while keeping the old numbering.
+
+    Both streams send one sample a tick, so the only cycles without a beat are the gap of the
+    restart. The new stream starts while ENABLE is still clear and numbers the frame of the new
+    reference otherwise than the old stream would.
+    """
+    check_full_rate(first, old)
+    check_full_rate(first, new)
+    check_enabled_past_end(first, old)
+    restart = second.restart_tick(new)
+    if restart <= first.part_end() or second.settings["restart_gap"] < 1:
+        raise case.CaseError("the channelizer must restart after the first part and with a gap")
+    if new["tick"][0] + second.settings["channel_delay"] >= second.settings["counter_start"]:
+        raise case.CaseError("the new stream must start before ENABLE is set again")
+    kept = (first.settings["first_frame_number"] + (second.frame_reference - first.frame_reference) // first.frame_period) & 0xFFFF
+    renumbered = second.settings["first_frame_number"] & 0xFFFF
+    if kept == renumbered:
+        raise case.CaseError("the new stream numbers its frames as the old one would")
+    return ((renumbered - kept + 0x8000) & 0xFFFF) - 0x8000
 
 
 def build(definition, outdir, registers):
@@ -125,6 +175,9 @@ def build(definition, outdir, registers):
     first = debug.new_case(definition)
     first.build_plan()
     second_folder = os.path.join(outdir, "after_enable")
+    restart = definition["after_enable"].get("settings", {}).get("stream_restart")
+    if restart and not first.settings["keep_stream"]:
+        raise case.CaseError("a channelizer restart drops the queue of a kept stream, so it needs keep_stream")
     if not first.settings["keep_stream"]:
         summary = debug.write_case(first, outdir, registers)
         second_source, frames = second_definition(definition, first)
@@ -134,6 +187,12 @@ def build(definition, outdir, registers):
         return summary, frames
 
     # The second part's count of dropped samples starts from the first part's
+    if restart:
+        second, old, new, frames = restarted_parts(definition, first)
+        summary = debug.write_case(first, outdir, registers, old)
+        second.settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
+        debug.write_case(second, second_folder, registers, new)
+        return summary, frames
     second, stream, frames = kept_parts(definition, first)
     summary = debug.write_case(first, outdir, registers, stream)
     second.settings["dropped_base"] = first.settings["dropped_base"] + first.dropped
@@ -149,3 +208,15 @@ def kept_parts(definition, first):
     stream = first.build_stream(second)
     check_kept_stream(first, second, stream)
     return second, stream, frames
+
+
+def restarted_parts(definition, first):
+    """The second part of a restarted stream, the old stream up to the restart and the new one."""
+    second_source, frames = second_definition(definition, first)
+    second = debug.new_case(second_source)
+    second.build_plan()
+    new = second.build_stream()
+    old = first.build_stream(until=second.restart_tick(new))
+    offset = check_restarted_stream(first, second, old, new)
+    print(f"  {definition.get('name', 'case')}: new numbering {offset:+d} frames from the kept one", flush=True)
+    return second, old, new, frames

@@ -287,3 +287,138 @@ def test_kept_stream_refuses_what_it_cannot_follow():
     slow["carriers"].pop("3")
     with pytest.raises(case.CaseError, match="one sample a tick"):
         kept_from(slow)
+
+
+def restarted(name):
+    """Both parts of a restarted case with the old stream up to the restart and the new one."""
+    source = reenable.place_pending_changes(debug.with_base(definition(name), CASES))
+    source["settings"]["reenable"] = 1
+    first = debug.new_case(source)
+    first.build_plan()
+    second, old, new, _ = reenable.restarted_parts(source, first)
+    return first, second, old, new
+
+
+def test_stop_over_clear_lags_by_the_stop_up_to_the_clear():
+    first, second, stream = kept("time_base_keep_stop_over_clear")
+    _, stopped, _ = kept("time_base_keep_enable_clear")
+    assert first.held_cycles() == (0, 0)
+    hold = 2 * first.frame_period + 500
+    delay = first.settings["channel_delay"]
+    least = debug.QUIET_CYCLES + hold
+    most = 2000 + debug.WAIT_POLL_CYCLES + hold + debug.STEP_ACCESS_CYCLES
+    assert second.settings["stream_lag"] == [delay + least, delay + spec.NUM_CARRIERS + most]
+    assert second.settings["stream_lag"] == stopped.settings["stream_lag"]
+
+    # The change at the reference is in time only for a stream that lags by the queue
+    change = second.entry_of(33537)
+    assert second.frame_start(change["frame"]) == second.frame_reference
+    statuses = [report["statuses"] for report in second.expected_reports]
+    assert statuses == [[spec.STATUS["rate_change"]], [spec.STATUS["crc_pass"]]]
+    reference = second.frame_reference
+    again = plan.TimePlan(reference, second.frame_period, second.settings["setup_margin"], second.uw_lengths)
+    allowance = second.settings["check_allowance"]
+    assert again.check(change["descriptor"], reference, reference + allowance)[0] == "late"
+    payload, ok = receiver.decode_transmission(second, stream, second.transmissions[0])
+    assert ok and np.array_equal(payload, second.transmissions[0]["payload"])
+
+
+def test_stop_over_clear_writes_the_hold_and_limit(tmp_path):
+    registers = regmap.RegisterMap(HEADER)
+    source = debug.with_base(definition("time_base_keep_stop_over_clear"), CASES)
+    source["name"] = "stop_over_clear"
+    reenable.build(source, str(tmp_path), registers)
+    config = dict(line.split() for line in open(tmp_path / "config.txt"))
+    assert config["stop_over_disable"] == "1"
+    assert int(config["stop_hold"], 16) == 2 * 8192 + 500 and int(config["stop_limit"], 16) == 2000
+    plain = case.Case(definition("enable_toggle") | {"settings": {"stop_over_disable": True}})
+    assert plain.stop_over_disable() == case.STOP_OVER_DISABLE
+
+
+def test_rate_change_before_the_reference_is_invalid_with_a_kept_numbering():
+    _, second, _ = kept("time_base_keep_rate_before_reference")
+    early = second.entry_of(33536)
+    effective = early["descriptor"].effective_time
+    assert effective == second.frame_reference - second.frame_period
+    statuses = [report["statuses"] for report in second.expected_reports]
+    assert statuses == [[spec.STATUS["invalid"]], [spec.STATUS["rate_change"]], [spec.STATUS["crc_pass"]]]
+
+    # At every stream time the model allows, the change lies beyond the newest marker and beyond
+    # the setup margin, so only the rule of whole frames from FRAME_REF rejects it
+    low, high = second.settings["stream_lag"]
+    post = early["post_tick"]
+    allowance = second.settings["check_allowance"]
+    margin = second.settings["setup_margin"]
+    latest = post + allowance - low
+    newest = second.frame_reference - 2 * second.frame_period
+    assert latest < effective - margin and latest < newest + second.frame_period
+    grid_only = plan.TimePlan(newest, second.frame_period, margin, second.uw_lengths)
+    assert grid_only.check(early["descriptor"], post - second.frame_period - high, latest)[0] == "rate_change"
+
+
+def test_restarted_stream_drops_the_queue_and_renumbers():
+    first, second, old, new = restarted("time_base_keep_channelizer_restart")
+    period = first.frame_period
+    delay = second.settings["channel_delay"]
+    restart = second.restart_tick(new)
+    assert restart == new["tick"][0] + delay - 1
+    assert new["tick"][0] == second.frame_reference - period
+    assert old["tick"][-1] < restart <= old["tick"][-1] + 4
+    assert new["tick"][0] + delay < second.settings["counter_start"]
+    assert not second.settings["stream_lag"]
+
+    # The new markers carry their own numbers, far from those of the kept numbering
+    markers = (new["tuser"] & 1) == 1
+    frames = (new["tick"][markers] - second.frame_reference) // period
+    assert np.array_equal(new["tuser"][markers] >> 1, (4660 + frames) & 0xFFFF)
+    kept_number = (second.frame_reference - first.frame_reference) // period
+    offset = 4660 - kept_number
+    assert offset > 0
+
+    # Placed by its cycle, the change one frame after the reference is in time; placed by the
+    # kept numbering, the stream time would be that many frames ahead and the change late
+    change = second.entry_of(33553)
+    statuses = [report["statuses"] for report in second.expected_reports]
+    assert statuses == [[spec.STATUS["rate_change"]], [spec.STATUS["crc_pass"]]]
+    reference = second.frame_reference
+    margin = second.settings["setup_margin"]
+    again = plan.TimePlan(reference, period, margin, second.uw_lengths)
+    ahead = change["post_tick"] - delay + offset * period
+    assert again.check(change["descriptor"], ahead, ahead)[0] == "late"
+    payload, ok = receiver.decode_transmission(second, new, second.transmissions[0])
+    assert ok and np.array_equal(payload, second.transmissions[0]["payload"])
+
+
+def test_restarted_stream_writes_its_own_file_and_tick(tmp_path):
+    registers = regmap.RegisterMap(HEADER)
+    source = debug.with_base(definition("time_base_keep_channelizer_restart"), CASES)
+    source["name"] = "restart"
+    reenable.build(source, str(tmp_path), registers)
+    second_config = dict(line.split() for line in open(tmp_path / "after_enable" / "config.txt"))
+    assert (tmp_path / "after_enable" / "samples.txt").exists()
+    assert second_config["stream_restarted"] == "1" and second_config["stream_carried"] == "0"
+    _, second, _, new = restarted("time_base_keep_channelizer_restart")
+    assert int(second_config["restart_tick"], 16) == second.restart_tick(new)
+    delay = second.settings["channel_delay"]
+    assert (int(second_config["stream_lag_low"], 16), int(second_config["stream_lag_high"], 16)) == (delay, delay + spec.NUM_CARRIERS)
+    enabled = (new["carrier"] == 0) & (new["tick"] >= second.frame_start(1))
+    assert int(second_config["enabled_samples"], 16) == np.count_nonzero(enabled)
+    dropped = registers.address("SAMPLES_DROPPED")
+    assert not any(line.startswith(f"R {dropped:x} ") for line in open(tmp_path / "after_enable" / "final.txt"))
+
+
+def test_restart_refuses_a_numbering_that_runs_on():
+    source = debug.with_base(definition("time_base_keep_channelizer_restart"), CASES)
+    source = reenable.place_pending_changes(source)
+    source["settings"]["reenable"] = 1
+    first = debug.new_case(source)
+    first.build_plan()
+    frames = reenable.reference_frames(first)
+    same = copy.deepcopy(source)
+    same["after_enable"]["settings"]["first_frame_number"] = frames
+    with pytest.raises(case.CaseError, match="numbers its frames"):
+        reenable.restarted_parts(same, first)
+    unkept = copy.deepcopy(source)
+    unkept["settings"]["keep_stream"] = False
+    with pytest.raises(case.CaseError, match="needs keep_stream"):
+        reenable.build(unkept, "/nonexistent", None)
