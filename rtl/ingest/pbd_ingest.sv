@@ -182,6 +182,20 @@ module pbd_ingest
     period_r <= i_frame_period;
   end
 
+  // Find the first cycle of an enable clear
+  logic enable_r;
+  logic enable_fell;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
+    end
+  end
+
+  assign enable_fell = enable_r && !i_enable;
+
   // Capture the reference and keep the running frame start
   logic take_reference;
   logic grid_clear;
@@ -276,7 +290,9 @@ module pbd_ingest
 
   // Keep the frame numbering across an enable clear. A marker in the input register was taken
   // by the port before the idle cycle that i_port_idle reports in the same cycle, so it still
-  // counts as the first marker after the reference.
+  // counts as the first marker after the reference. A marker that reaches the input register in
+  // the first cycle with i_enable low was taken before the clearing write completed, so it sets
+  // up the numbering too, and the idle port cycle reported with it already counts.
   logic placing;
   logic on_grid;
   logic period_changed;
@@ -287,7 +303,7 @@ module pbd_ingest
   assign period_changed = i_frame_period != period_r;
   assign numbering_lost = i_port_idle || period_changed || (take_reference && !on_grid);
   assign numbering_valid_nxt = (i_enable && (placed_r || placing)) ||
-      (numbering_valid_r && !numbering_lost);
+      ((numbering_valid_r || placing) && !numbering_lost);
   assign numbering_clear = (numbering_valid_r || !i_enable) && !numbering_valid_nxt;
 
   always_ff @(posedge i_clk) begin
@@ -345,20 +361,31 @@ module pbd_ingest
       newest_valid_r <= 1'b0;
       newest_r       <= '0;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        seen_r[c]  <= 1'b0;
         frame_r[c] <= '0;
         index_r[c] <= '0;
       end
     end else if (in_valid_r) begin
       index_r[in_carrier_r] <= sample_index + 1'b1;
       if (marker_ok) begin
-        seen_r[in_carrier_r]  <= 1'b1;
         frame_r[in_carrier_r] <= marker_frame;
         if (marker_is_newest) begin
           newest_valid_r <= 1'b1;
           newest_r       <= marker_frame;
         end
       end
+    end
+  end
+
+  // Forget every carrier's own marker at an enable clear, including one ingested in that cycle,
+  // so that the next marker of each carrier unwraps against the newest marker. A carrier silent
+  // for more than 32,767 frames would otherwise be placed 65,536 frames off.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || numbering_clear || enable_fell) begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        seen_r[c] <= 1'b0;
+      end
+    end else if (in_valid_r && marker_ok) begin
+      seen_r[in_carrier_r] <= 1'b1;
     end
   end
 
@@ -887,8 +914,24 @@ module pbd_ingest
   a_numbering_on_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) numbering_valid_r |-> grid_valid_r);
 
+  a_fresh_anchor_numbered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) anchor_fresh_r |-> numbering_valid_r);
+
   a_fresh_anchor_referenced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) anchor_fresh_r |-> reference_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    anchor_fresh_r |-> reference_valid_r || !enable_r);
+
+  logic any_seen;
+
+  always_comb begin
+    any_seen = 1'b0;
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      any_seen |= seen_r[c];
+    end
+  end
+
+  a_clear_forgets_carriers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_fell |=> !any_seen);
 
   a_kept_reference_on_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module pbd_ingest_tb;
   localparam int FIRST_NUMBER = 65530;
   localparam int DEFAULT_FRAMES = 14;
   localparam int LONG_DISABLE_FRAMES = 65600;
+  localparam int SILENT_FRAMES = 33000;
   localparam int RENUMBER_STEP = 1000;
   localparam int GAP_CYCLES = 64;
   localparam int QUIET_CYCLES = 48;
@@ -50,7 +51,8 @@ module pbd_ingest_tb;
     CLEAR_ONLY,
     CLEAR_GAP,
     CLEAR_PERIOD,
-    CLEAR_RESET
+    CLEAR_RESET,
+    CLEAR_HOLD
   } clear_action_e;
 
   typedef struct {
@@ -59,6 +61,7 @@ module pbd_ingest_tb;
     int set_frame;
     int set_offset;
     clear_action_e action;
+    bit at_first_marker;
   } clear_event_t;
 
   // Clock, reset and DUT
@@ -142,6 +145,7 @@ module pbd_ingest_tb;
   int new_period;
   int timeline_shift_frame;
   int timeline_shift_ticks;
+  bit idle_edges;
   change_t changes[$];
   clear_event_t clear_events[$];
   int frames;
@@ -174,6 +178,9 @@ module pbd_ingest_tb;
   longint unsigned idle_from = 0;
   longint unsigned set_cycle = 0;
   int outputs_at_set = 0;
+  longint unsigned idle_cycle = 0;
+  longint unsigned placed_cycle = 0;
+  int idle_edges_driven = 0;
   int not_idle_cycles = 0;
   int idle_cycles_checked = 0;
 
@@ -221,11 +228,13 @@ module pbd_ingest_tb;
   endfunction
 
   // Clear the enable: the reference, the carriers and the pending changes go, and the
-  // numbering stays
+  // numbering stays. Every carrier's own last marker is forgotten, so that its next marker
+  // is unwrapped against the newest marker of any carrier.
   function automatic void model_clear_enable();
     model_ref_valid = 0;
     model_placed = 0;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
+      model_seen[c] = 0;
       model_enabled[c] = 0;
       model_k[c] = 2;
       model_has_sample[c] = 0;
@@ -273,7 +282,10 @@ module pbd_ingest_tb;
         shortint step = shortint'(beat.number - base_u[15:0]);
         u = base_u + longint'(step);
       end
-      if (after_reference) model_placed = 1;
+      if (after_reference && !model_placed) begin
+        model_placed = 1;
+        placed_cycle = accept_cycle;
+      end
       model_seen[c] = 1;
       model_u[c] = u;
       start = model_grid_tref + longint'(u - model_uref) * frame_period;
@@ -340,8 +352,8 @@ module pbd_ingest_tb;
   endtask
 
   task automatic add_clear(int frame, int clear_offset, int set_frame, int set_offset,
-                           clear_action_e action);
-    clear_events.push_back('{frame, clear_offset, set_frame, set_offset, action});
+                           clear_action_e action, bit at_first_marker = 1'b0);
+    clear_events.push_back('{frame, clear_offset, set_frame, set_offset, action, at_first_marker});
   endtask
 
   // Hold the port for two frames and 500 cycles while anchored, then clear the enable in a
@@ -362,6 +374,9 @@ module pbd_ingest_tb;
     else if (test_name == "keep_off_grid") frames = 18;
     else if (test_name == "keep_unplaced") frames = 15;
     else if (test_name == "keep_long") frames = LONG_DISABLE_FRAMES + 26;
+    else if (test_name == "keep_silent") frames = SILENT_FRAMES + 14;
+    else if (test_name == "keep_first_marker") frames = 10;
+    else if (test_name == "keep_idle_edges") frames = 13;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       rate_plan[c] = new[frames];
       for (int f = 0; f < frames; f++) rate_plan[c][f] = 0;
@@ -385,6 +400,7 @@ module pbd_ingest_tb;
     new_period = frame_period;
     timeline_shift_frame = -1;
     timeline_shift_ticks = 0;
+    idle_edges = 0;
     if (test_name == "rate_change") begin
       // Four carriers fill every cycle at k=2, then all move to k=3 and carrier 4 joins
       for (int c = 0; c < 4; c++) begin
@@ -470,6 +486,36 @@ module pbd_ingest_tb;
       add_clear(12, 64, 12 + LONG_DISABLE_FRAMES, 64, CLEAR_ONLY);
       add_full_rate_changes(LONG_DISABLE_FRAMES + 14, LONG_DISABLE_FRAMES + 16);
       check_every = 0;
+    end else if (test_name == "keep_silent") begin
+      // Carrier 3 falls silent after frame 3 and carrier 4 takes its share of the input for
+      // 33,000 frames. The enable is cleared and set again with the numbering kept, and then
+      // carrier 3 sends again, so its own last marker is more than 32,767 frames old.
+      plan_full_rate();
+      plan_fill(3, 4, SILENT_FRAMES + 7, 0);
+      plan_fill(4, 4, SILENT_FRAMES + 7, 2);
+      add_clear(SILENT_FRAMES + 4, 64, SILENT_FRAMES + 5, 64, CLEAR_ONLY);
+      add_full_rate_changes(SILENT_FRAMES + 6, SILENT_FRAMES + 7);
+      check_every = 0;
+    end else if (test_name == "keep_first_marker") begin
+      // Markers come 1,000 ticks after their frame starts. The enable is cleared in the cycle
+      // after the first marker after the reference is taken, so that marker reaches the input
+      // register with the enable low and still sets up the numbering. The input is then held
+      // for two frames and 500 cycles with the bit clear, and the queue must not move the next
+      // first marker.
+      for (int c = 0; c < 4; c++) plan_fill(c, 0, frames - 1, 2);
+      stall_percent = 0;
+      busy_percent  = 0;
+      channel_delay = 1000;
+      hold_cycles   = 2 * frame_period + 500;
+      add_clear(0, 0, 3, frame_period / 2, CLEAR_HOLD, 1'b1);
+      add_full_rate_changes(5, 6);
+    end else if (test_name == "keep_idle_edges") begin
+      // keep_queue with the port left idle in the last cycle before the enable clear and in
+      // the cycle after the first marker after the next reference is taken. Both lie outside
+      // the window in which an idle cycle drops the numbering.
+      plan_full_rate();
+      plan_kept_clear(2, 5);
+      idle_edges = 1;
     end else if (test_name == "held_reenable") begin
       // The pool port is held across an enable clear and the next reference, with kept samples
       // in the output queue, and released 1.5 frames after the reference
@@ -671,17 +717,26 @@ module pbd_ingest_tb;
 
   // Drive inputs away from the clock edge. The channelizer offers a beat at the port whenever
   // one is due, also while the testbench holds the input as a stop or the pool would, and
-  // only a random stall or an empty queue leaves the port idle.
+  // only a random stall, an empty queue or an idle cycle placed by the test leaves the port
+  // idle.
   always @(negedge clk) begin
     longint unsigned tick;
     bit due_now;
+    bit idle_now;
     tick = BASE_TICK + cycle;
     sample_count <= tick;
     while (next_pulse < pulse_ticks.size() && pulse_ticks[next_pulse] < tick) next_pulse++;
     frame_pulse <= next_pulse < pulse_ticks.size() && pulse_ticks[next_pulse] == tick;
     due_now = channel.size() > 0 && channel[0].due <= tick;
+    idle_now = (idle_cycle != 0 && cycle == idle_cycle) ||
+        (idle_edges && placed_cycle != 0 && cycle == placed_cycle + 1 && set_cycle != 0);
     if (!tvalid || beat_taken) begin
-      if (force_beat) begin
+      if (idle_now && !force_beat) begin
+        tvalid <= 1'b0;
+        port_idle <= 1'b1;
+        idle_edges_driven++;
+        $display("port left idle in cycle %0d with %0d samples queued", cycle, channel.size());
+      end else if (force_beat) begin
         tvalid <= 1'b1;
         tid <= 3'd3;
         tdata <= 24'h5a5a5a;
@@ -777,12 +832,33 @@ module pbd_ingest_tb;
   task automatic clear_and_set(clear_event_t clear);
     int lost;
     int waited = 0;
-    while (BASE_TICK + cycle < frame_tick(clear.frame) + clear.clear_offset) @(posedge clk);
+    if (clear.at_first_marker) begin
+      wait (model_placed);
+    end else begin
+      while (BASE_TICK + cycle < frame_tick(clear.frame) + clear.clear_offset) @(posedge clk);
+    end
     check_part_stamped();
+    if (idle_edges) begin
+      // Leave the port idle in the last cycle with the enable set
+      @(negedge clk);
+      idle_cycle = cycle + 1;
+      @(negedge clk);
+    end
     @(negedge clk);
     enable = 1'b0;
     model_clear_enable();
     rate_queue.delete();
+    if (clear.at_first_marker) begin
+      if (cycle != placed_cycle + 1) begin
+        $display(
+            "ERROR: enable cleared in cycle %0d, not in the cycle after the first marker (%0d)",
+            cycle, placed_cycle);
+        errors++;
+      end else begin
+        $display("enable cleared in cycle %0d, after the first marker taken in cycle %0d", cycle,
+                 placed_cycle);
+      end
+    end
     repeat (IDLE_BOUND) @(posedge clk);
     lost = expected.size();
     if (lost > IN_FLIGHT_MAX) begin
@@ -813,6 +889,14 @@ module pbd_ingest_tb;
       frame_period = new_period;
       if (model_keeping()) model_drop_numbering("frame period written");
       $display("frame period set to %0d at cycle %0d", frame_period, cycle);
+    end else if (clear.action == CLEAR_HOLD) begin
+      // Hold the input with the bit clear, so that the channelizer builds a queue
+      quiet = 1'b1;
+      repeat (hold_cycles) @(posedge clk);
+      @(negedge clk);
+      quiet = 1'b0;
+      $display("stream held for %0d cycles with the enable clear, %0d samples waiting",
+               hold_cycles, channel.size());
     end else if (clear.action == CLEAR_RESET) begin
       // Reset with the channelizer's queue left in place
       @(negedge clk);
@@ -1034,6 +1118,11 @@ module pbd_ingest_tb;
     end
     if (mismatch_seen != mismatch_expected) begin
       $display("ERROR: %0d frame mismatches, expected %0d", mismatch_seen, mismatch_expected);
+      errors++;
+    end
+    if (idle_edges && idle_edges_driven != 2) begin
+      $display("ERROR: %0d idle port cycles driven at the window edges, expected 2",
+               idle_edges_driven);
       errors++;
     end
     if (outputs == 0 && !enable_never) begin
