@@ -2080,6 +2080,44 @@ module pbd_top
   a_sample_bypass_offer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sample_in_valid && !sample_in_ready |=> sample_in_valid || !s_axis_sample_tvalid);
+
+  // The ingest counts idle port cycles for its kept frame numbering from the completing cycle
+  // of the write that clears CTRL.ENABLE. That holds only while the enable and the idle flag
+  // each reach it one cycle after the port.
+  logic ctrl_write_done;
+  logic enable_before_r;
+  logic clear_source_r;
+  logic port_valid_r;
+
+  assign ctrl_write_done = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+      s_apb_paddr == pbd_csr_pkg::ADDR_CTRL;
+
+  always_ff @(posedge i_clk) begin
+    enable_before_r <= config_r.enable;
+    clear_source_r  <= ctrl_write_done || !csr_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_valid_r <= 1'b0;
+    end else begin
+      port_valid_r <= s_axis_sample_tvalid;
+    end
+  end
+
+  a_enable_clear_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enable_before_r && !config_r.enable |-> clear_source_r);
+
+  a_port_idle_after_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_port_idle_r == !port_valid_r);
+
+  // The count ends with the first marker after the reference, which must reach the ingest's
+  // input register two cycles after the port takes it, as the frame pulse does
+  a_unanchored_sample_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    config_r.enable && !ingest_anchored && s_axis_sample_tvalid && s_axis_sample_tready |=>
+      sample_valid && sample_ready);
 `endif
 
 endmodule
