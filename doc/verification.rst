@@ -287,7 +287,7 @@ bench's ``tests`` file and described on the unit's page.
 =======================  =====  ===================================================================
 Bench                    Tests  What it covers
 =======================  =====  ===================================================================
-``dv/unit/ingest``       24     Sample ingest, frame numbering and its keeping across an enable
+``dv/unit/ingest``       27     Sample ingest, frame numbering and its keeping across an enable
                                 clear, rate changes, holds, pulse checks, idle
                                 (:doc:`units/ingest`)
 ``dv/unit/pool``         28     Page pool, windows, wrap, capacity, release races, bandwidth,

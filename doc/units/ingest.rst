@@ -32,7 +32,8 @@ placed by its number, as every later marker is. A marker ingested in the same cy
 belongs to the time before the reference, and its samples are dropped.
 
 Each later marker's 16-bit frame number ``n`` is unwrapped against the previous marker of its
-own carrier, or, for the first marker of a carrier, against the newest marker of any carrier.
+own carrier, or, for the first marker of a carrier after reset or after an enable clear, against
+the newest marker of any carrier.
 Frame ``n`` starts at ``S_1 + (n - N_1) * i_frame_period``. Sample ``i`` after a carrier's
 marker is stamped ``frame_start + i * 2^k``, with ``k`` the carrier's rate in that frame.
 Markers are followed on every carrier, enabled or not, so a carrier that is enabled late starts
@@ -43,8 +44,8 @@ anchor, the newest marker whose start is already known, and ``pbd_ingest_frame_s
 ``anchor_start + d * period`` from two 17 by 17 bit partial products, each with two register
 stages, in five cycles. ``d`` is normally 0 or 1 and must lie within ``±65535`` frames of the
 anchor, which holds whenever any carrier sends markers. A carrier whose own previous marker is
-more than 32,767 frames old is unwrapped wrongly, so such a carrier needs a reset of the
-instance, or an enable clear in which the numbering is dropped.
+more than 32,767 frames old is unwrapped wrongly, so such a carrier needs an enable clear or a
+reset of the instance before it sends again.
 
 The running frame start needs only compares and adds. The count is compared with the next
 frame start in two registered 32-bit halves, and the next start is stepped by the period with
@@ -64,13 +65,15 @@ Keeping the numbering
 A hold of the input while the time base is anchored leaves a queue in the channelizer, and at
 the full input rate that queue never drains. A first marker placed by its own cycle after an
 enable clear would then be whole frames late. The ingest therefore keeps its frame numbering
-(the running frame start, the last marker of every carrier, the newest marker and the anchor)
-once the first marker after the reference has been ingested. When you clear ``i_enable``, the
-reference, ``o_time_valid``, ``o_anchored``, the carriers, the pending changes and the stream
-times are cleared as after reset, and the numbering stays. While the bit is low, the running
-frame start keeps stepping and every marker is unwrapped and moves the anchor as usual, so a
-disable of any length keeps the markers within the step range. After the bit is set again, the
-first marker after the reference takes its frame start from its number.
+(the running frame start, the newest marker and the anchor) once the first marker after the
+reference has been ingested. When you clear ``i_enable``, the reference, ``o_time_valid``,
+``o_anchored``, the carriers, the pending changes and the stream times are cleared as after
+reset, and the numbering stays. The last marker of every carrier is forgotten in the first cycle
+with ``i_enable`` low, together with a marker ingested in that cycle, so each carrier's first
+marker after the clear is unwrapped against the newest marker, as after reset. While the bit is
+low, the running frame start keeps stepping and every marker is unwrapped and moves the anchor
+as usual, so a disable of any length keeps the markers within the step range. After the bit is
+set again, the first marker after the reference takes its frame start from its number.
 
 The numbering is dropped, and the ingest is then in its state after reset, when one of these
 events comes while ``i_enable`` is low, or after the bit is set again but before the first
@@ -92,14 +95,25 @@ marker after the reference has been ingested.
    * - Reset
      - ``i_rst_n`` low
 
-Once the first marker after the reference has been ingested with ``i_enable`` high, the
-numbering is kept whatever these inputs do. ``i_port_idle`` must come from the top-level port,
-because a closed SAMPLE_IN gate also empties the ingest's own input. The top level registers
-``!s_axis_sample_tvalid`` for it, one cycle behind the port as the sample slice is, so a marker
-in the input register was taken by the port before the idle cycle that ``i_port_idle`` reports
-in the same cycle, and it still counts as the first marker. A reference on the kept frame starts
+Once the first marker after the reference has been ingested, the numbering is kept whatever
+these inputs do until the next clear. ``i_port_idle`` must come from the top-level port, because
+a closed SAMPLE_IN gate also empties the ingest's own input. A reference on the kept frame starts
 restarts the running frame start with the same values. A marker that is in the pipeline when the
 numbering is dropped no longer moves the anchor.
+
+The top level drives ``i_enable`` from ``CTRL.ENABLE`` and registers ``!s_axis_sample_tvalid``
+for ``i_port_idle``. If the write that clears the bit completes in port cycle ``C``, ``i_enable``
+is low from cycle ``C+1``, and ``i_port_idle`` in that cycle reports port cycle ``C``. While the
+bit is set and ``o_anchored`` is low, the sample slice and the ingest take every beat without a
+wait, so a marker that the port takes in cycle ``M`` is in the input register in cycle ``M+2``,
+in which ``i_port_idle`` reports port cycle ``M+1``. If ``M`` is the port cycle that takes the
+first marker after the next reference, an idle port cycle from ``C`` through ``M`` therefore
+drops the numbering, which is the window of the interface. A first marker after the reference
+that the port takes in cycle ``C-1`` reaches the input register in ``C+1``, the first cycle with
+``i_enable`` low. It was taken before the write completed, so it sets up the numbering as with
+the bit set, and an idle port cycle ``C``, which ``i_port_idle`` reports in the same cycle,
+already drops it. The assertions ``a_enable_clear_after_write``, ``a_port_idle_after_port`` and
+``a_unanchored_sample_latency`` in ``pbd_top`` check these alignments.
 
 Carriers and rate changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -499,9 +513,9 @@ rtl/top/top.f`` and timed before placement (slow corner, data pins only).
      - 57,027 (40,248 in the four bank macros)
      - +137 ps, debug context port into the page readout
    * - ``pbd_ingest``
-     - 29,543
-     - 4,383
-     - +380 ps, frame step into the first product stage of ``pbd_ingest_frame_start``
+     - 29,847
+     - 4,388
+     - +298 ps, frame step into the first product stage of ``pbd_ingest_frame_start``
 
 The pool has not been laid out, because it is too large to route on these machines, as
 :doc:`../known_issues` describes.
@@ -600,6 +614,22 @@ reference written in the testbench from the rules above, with random stalls on f
      - ``keep_queue`` at a frame period of 128 ticks, with the enable clear for 65,600 frames. The
        16-bit frame numbers wrap during the clear, so only markers followed all along give the
        right frames.
+   * - ``keep_silent``
+     - At a frame period of 128 ticks, carrier 3 falls silent after frame 3 and carrier 4 takes
+       its share of the full input rate for 33,000 frames. Enable is cleared and set again with
+       the numbering kept, and carrier 3 then sends again. Its first marker must be unwrapped
+       against the newest marker, not against its own marker of frame 3.
+   * - ``keep_first_marker``
+     - Markers come 1,000 ticks after their frame starts. Enable is cleared in the cycle after
+       the first marker after the reference is taken, so that marker reaches the input register
+       with ``i_enable`` low and must set up the numbering. The input is then held for two
+       frames and 500 cycles with the bit clear, and the first marker after the next reference
+       must be placed by its number. The top level never holds the port in that window, and the
+       hold only gives the numbering a queue that shows whether it was kept.
+   * - ``keep_idle_edges``
+     - ``keep_queue`` with the port idle in the last cycle before the clear and in the cycle after
+       the first marker after the next reference is taken. Both lie outside the window, so the
+       numbering must be kept. The test fails unless both idle cycles were driven.
 
 Every test compares each stamped sample (carrier, stamp and data), the drop count, the
 mismatch count, and, at quiet points, every stream time, ``o_frame_reference`` and
@@ -607,9 +637,9 @@ mismatch count, and, at quiet points, every stream time, ``o_frame_reference`` a
 kept numbering it places the first marker after the reference by the tick in which the
 testbench's channelizer first offers it, not by the cycle in which the ingest takes it. It also
 checks in every cycle that ``o_idle`` is low while a sample waits at the output. The testbench
-drives ``i_port_idle`` high in a cycle in which its channelizer has no beat due or stalls at
-random. A hold of the input by the testbench (a stop, a quiet point or a held pool port) still
-offers the beat. Each ``keep_*`` test reports the samples stamped after every new enable and
+drives ``i_port_idle`` high in a cycle in which its channelizer has no beat due, stalls at
+random, or leaves the port idle for ``keep_idle_edges``. A hold of the input by the testbench
+(a stop, a quiet point or a held pool port) still offers the beat. Each ``keep_*`` test reports the samples stamped after every new enable and
 fails if none were stamped although a first marker after the reference was taken.
 
 .. list-table:: Pool tests
