@@ -485,10 +485,12 @@ against the chunk plan.
      - A channelizer queue left by a hold while anchored, or by a long reset, survives an enable
        clear, so the first marker after the next reference can still come a frame late.
      - high
-     - No mechanism. The interface counts the first marker's latency limit to the cycle in which
-       the port takes it, including such a queue, and the case is listed in :doc:`known_issues`.
-     - none
-     - no test
+     - The ingest keeps the frame numbering across an enable clear (Keeping the frame numbering
+       in :doc:`interface`). A queue carried across a reset is still the channelizer's limit
+       (K1 below).
+     - ``top:time_base_keep_enable_clear``, ``top:time_base_keep_stop_over_clear``,
+       ``unit_ingest:keep_queue``
+     - pass
    * - W5
      - A reference pulse or first marker during a stop made STOPPED fall and rise again, so
        ``IRQ_STATUS.DEBUG_STOPPED`` was set twice for one stop.
@@ -540,4 +542,93 @@ against the chunk plan.
      - low
      - The text is removed, and the supported order is tested.
      - ``top:enable_clear_stopped``
+     - pass
+
+Review of keeping the frame numbering
+-------------------------------------
+
+The rule that keeps the frame numbering across a clear of ``CTRL.ENABLE`` was reviewed from the
+requirements and the project's documents only, before its RTL was merged. Row K8 comes from the
+writing of the top-level tests of the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 29 7 23 24 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+     - State
+   * - K1
+     - A reset after a debug stop at the full input rate drops the numbering while the
+       channelizer still holds the stop's queue, so every stamp after the next reference is
+       whole frames late.
+     - high
+     - No mechanism, because a reset clears all state. The interface requires the channelizer
+       to start with an empty queue after a reset, and :doc:`known_issues` lists the case.
+     - ``unit_ingest:keep_reset`` (the numbering is dropped)
+     - pass, limit listed
+   * - K2
+     - A change of ``FRAME_PERIOD`` or an off-grid reference pulse drops the numbering, and the
+       first marker then carries the whole queue, while the text counted only a queue from
+       before a reset.
+     - medium
+     - The first marker's latency counts any queue, and the channelizer must start with an
+       empty one after these events.
+     - ``unit_ingest:keep_period``, ``unit_ingest:keep_off_grid``
+     - pass
+   * - K3
+     - A channelizer that pauses for a cycle with samples waiting, as AXI4-Stream allows, drops
+       the numbering while its queue stays.
+     - medium
+     - The rule that a channelizer with samples waiting offers one in every cycle applies only
+       from the clear to the first marker after the next reference.
+     - ``top:time_base_keep_channelizer_restart``, ``unit_ingest:keep_gap``,
+       ``unit_ingest:keep_idle_edges``
+     - pass
+   * - K4
+     - A channelizer that renumbers its frames after a pause while the instance is enabled, and
+       is then resynchronized by a clear and a set without a pause, keeps the wrong numbering.
+     - medium
+     - A new numbering may start only across a reset, or while the bit is clear and after a
+       cycle without a beat.
+     - ``top:time_base_keep_channelizer_restart``
+     - pass
+   * - K5
+     - Each carrier's own unwrap history survived the clear, so a carrier silent for more than
+       32,767 frames before it was placed 65,536 frames off, and a new enable no longer cured
+       that.
+     - medium
+     - At the clear the ingest forgets every carrier's own previous marker and keeps the newest
+       one.
+     - ``unit_ingest:keep_silent``
+     - pass
+   * - K6
+     - A stopped run whose burst window is still queued in the channelizer at an enable clear
+       ends that burst overrun, while the unstopped run stores and decodes it.
+     - medium
+     - What a stop changes in :doc:`interface` limits the equality of the two runs to runs
+       without such a clear. This was so before the change.
+     - none
+     - no test
+   * - K7
+     - The text did not give the cycles in which a port cycle without a beat counts, whether an
+       off-grid reference pulse sets the frame-mismatch error, or that stream times can lie
+       before ``FRAME_REF``.
+     - low
+     - The window runs from the completing cycle of the clearing write to the cycle in which the
+       port takes the first marker, an off-grid reference pulse sets no error, and the stream
+       times are stated.
+     - ``unit_ingest:keep_idle_edges``, ``unit_ingest:keep_first_marker``,
+       ``unit_ingest:keep_off_grid``
+     - pass
+   * - K8
+     - A rate change on a frame of the kept numbering after the newest marker but before
+       ``FRAME_REF`` was acknowledged by the model, while the time plan engine takes only the
+       reference plus zero or more frame periods.
+     - low
+     - The invalid row of Descriptor checks states the rule, and the model follows it.
+     - ``top:time_base_keep_rate_before_reference``
      - pass

@@ -319,7 +319,8 @@ Weaknesses
        32-entry queue until it reaches the head. An assertion checks the room, and no unit ends
        a burst that early today.
    * - Ingest
-     - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly.
+     - A carrier whose previous marker is more than 32,767 frames old is unwrapped wrongly,
+       unless a reset or an enable clear comes between (``unit_ingest:keep_silent``).
    * - Ingest
      - A reset drops the kept frame numbering, so a channelizer queue left by a debug stop before
        a reset delays the first marker after the next reference by its whole length. At the full
@@ -344,7 +345,15 @@ Weaknesses
        not run in a stop across a clear of ``CTRL.ENABLE``. ``enable_clear_stopped`` clears the
        enable while stopped in the supported order (clear, continue, wait for ``STATUS.IDLE``,
        set) only after the first part's stream and reports have ended, so no sample is offered
-       and no burst is in flight during that stop.
+       and no burst is in flight during that stop. ``time_base_keep_stop_over_clear`` makes the
+       same stop with the stream running and checks the port only from 16 cycles after the
+       clear, because the interface gives no cycle from which the port takes samples past the
+       closed SAMPLE_IN after a clear.
+   * - Enable clear
+     - The interface does not say which of the samples taken next to an enable clear are counted
+       in ``DROPPED_SAMPLES``. The ``time_base_keep_*`` tests allow 16 samples either way, and
+       the count ends 8 above the testbench's count after the clear when the port streams at
+       the clear.
    * - Ingest
      - A sample taken while no carrier can be kept is dropped whatever the schedule does later.
        This is right only under the 12-cycle rule for rate changes, which
