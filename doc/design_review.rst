@@ -10,7 +10,7 @@ Tests are named as ``bench:test`` (``top`` for ``dv/top/tests``, ``long`` for
 ``dv/top/long_tests``, ``unit_<name>`` for ``dv/unit/<name>/tests``) and proofs by their file
 under ``dv/formal``. Every name was checked against its ``tests`` file. The state of a test
 without the ``xfail`` mark is a pass in the last recorded ``make check`` (``.ci/run`` on a
-clean clone of commit 2185038, 438 passed and the 4 ``xfail`` tests failing as expected), and
+clean clone of commit a57a7f2, 453 passed and the 4 ``xfail`` tests failing as expected), and
 the state of a proof is its pass in the same run. A test marked ``xfail`` fails, as listed in
 :doc:`known_issues`. A long run's state comes from the known issues, where the commit of each
 run is given. Of the long runs ``idle_latency_worst``, ``idle_latency_rate6`` and

@@ -638,7 +638,7 @@ reports discarded after disable. ``c_reset_with_read`` is hit once in ``make cov
 
 Verilator counts the case lines of the table functions in ``pbd_demap_fit.sv`` (the points of
 8PSK and 16APSK and ``V(n)``) as never run, so that file reads 69.5 % of lines and 74.0 % of
-branches in ``make coverage`` at commit 2185038, although every walk of the unit testbench gives
+branches in ``make coverage`` at commit a57a7f2, although every walk of the unit testbench gives
 exactly the model's result for all three modulations. ``pbd_symdp_pkg.sv`` (32.4 %),
 ``pbd_detect_recip.sv`` (70.6 %) and ``pbd_track_cordic.sv`` (82.4 %) also read low, and their
 reason was not examined.

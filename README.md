@@ -30,7 +30,8 @@ AXI4-Stream and per-burst reports in a memory ring.
 
 ## Features
 
-- Sample ingest at one sample a cycle into a paged 32K-sample pool with overlapping windows.
+- Sample ingest at one sample a cycle into a paged 32K-sample pool with overlapping windows,
+  with a frame numbering that is kept across an enable clear.
 - Descriptor fetch over AXI4 with every check of the specification and a report for each.
 - Unique-word detection over all 129 half-symbol lags and data-aided coarse estimation.
 - One shared symbol datapath with Gardner timing, pilot phase smoothing and a 16APSK loop.
@@ -92,11 +93,11 @@ are on the Known issues page in `doc/`.
 | Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 82 to 85 cycles | `make test` (`unit_demap:fit_step_1024`, `fit_step_2000`) | e371349 |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 met where codewords converge except 16APSK 1/5 at 14 dB (0.53 dB), missed without a codeword where the bound exceeds 0.5 dB | `make long` (`esn0_sweep_*`) | 89e04e0 |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
-| Line coverage of `rtl/` | 90% | 98.5% | `make coverage` | 2185038 |
-| Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` | 2185038 |
-| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 2185038 |
-| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 2185038 |
-| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 2185038 |
+| Line coverage of `rtl/` | 90% | 98.5% | `make coverage` | a57a7f2 |
+| Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` | a57a7f2 |
+| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | a57a7f2 |
+| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | a57a7f2 |
+| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | a57a7f2 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design before placement, slow corner | no negative slack | WNS -31.9 ps, missed by 10 endpoints in the coarse estimator's multipliers | `make synth` | 8598352 |
@@ -106,7 +107,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +283.0 ps WC and +663.0 ps BC, hold +63.5 ps WC and +14.3 ps BC | `make pnr UNIT=pbd_decsched` | 2e99561 |
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -48.2 ps WC from `i_rst_n` (missed) and +348.4 ps BC, hold +70.8 ps WC and +20.3 ps BC | `make pnr UNIT=pbd_csr` | 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
-| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 15 min 36 s beside a synthesis run on three cores, 438 passed, 4 known failures, 6,046 CPU-seconds | `.ci/run` | 2185038 |
+| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 47 min 21 s (`make check` 2,824 s), on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | 2185038 |
 
 ## Running the checks
