@@ -9,6 +9,25 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 # Margin for clock tree skew and jitter that an ideal clock before placement does not show
 set_clock_uncertainty 30 [get_clocks core_clock]
 
+# Time the ports from the clock pin of one of the design's own flops. Every port of a unit, and
+# of the whole instance in the payload chip, meets a register on the same clock tree, which sees
+# about the insertion delay that the flops inside see. After clock tree synthesis this moves
+# input launch and output capture later by that delay, so input setup and output hold get
+# tighter, output setup gets looser, and the inputs no longer need hold buffers worth the whole
+# insertion delay. Nothing changes while the clock is ideal. The first flop by name is taken, so
+# no unit needs a number of its own, and its skew to the other flops stands for the skew to the
+# register outside.
+set flop_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend flop_clock_pins [get_full_name $pin]
+  }
+}
+if {![llength $flop_clock_pins]} {
+  error "constraint.sdc: no flop to time the ports from"
+}
+set reference [get_pins [lindex [lsort -dictionary $flop_clock_pins] 0]]
+
 # Port groups
 set sample_inputs [get_ports {s_axis_sample_tvalid s_axis_sample_tdata* s_axis_sample_tid* \
   s_axis_sample_tuser*}]
@@ -44,46 +63,57 @@ foreach group [list $data_outputs $apb_outputs $event_outputs] {
 # The channelizer and the system timer drive from a register next to the instance. The 40%
 # maximum leaves 60% of the cycle to the input logic. The minimum is the fastest clock-to-output
 # of an ASAP7 flop with no wire, which keeps the hold check honest at the fast corner.
-set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $sample_inputs
-set_input_delay -clock core_clock -min 20 $sample_inputs
-set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $time_inputs
-set_input_delay -clock core_clock -min 20 $time_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $sample_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $sample_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $time_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $time_inputs
 
 # Unit inputs, as the sample path
-set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_inputs
-set_input_delay -clock core_clock -min 20 $unit_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $unit_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $unit_inputs
 
 # AXI ready and response signals come through the chip interconnect, which may decode them
 # combinationally from its own registers, so half the cycle is given to the outside. The minimum
 # is one flop's clock-to-output, as for every input.
-set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $axi_inputs
-set_input_delay -clock core_clock -min 20 $axi_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.50 * $clk_period}] \
+  $axi_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $axi_inputs
 
 # The APB bridge and the debug event network of the payload chip register their outputs, but
 # cross more of the die than the sample path, so they get the same 50% as the interconnect.
-set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $apb_inputs
-set_input_delay -clock core_clock -min 20 $apb_inputs
-set_input_delay -clock core_clock -max [expr {0.50 * $clk_period}] $event_inputs
-set_input_delay -clock core_clock -min 20 $event_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.50 * $clk_period}] \
+  $apb_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $apb_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.50 * $clk_period}] \
+  $event_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $event_inputs
 
 # The reset comes from a register of the chip-level reset synchronizer next to the instance, so
 # it takes the sample path's values. Inside, i_rst_n reaches only the port registers and one
 # reset pipeline register per unit, and each unit's own reset tree starts at its pipeline
 # register with a whole cycle. No valid, ready or enable is gated with the reset.
-set_input_delay -clock core_clock -max [expr {0.40 * $clk_period}] $reset_inputs
-set_input_delay -clock core_clock -min 20 $reset_inputs
+set_input_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $reset_inputs
+set_input_delay -clock core_clock -reference_pin $reference -min 20 $reset_inputs
 
 # Every output of the instance leaves a register, s_axis_sample_tready and
 # m_axis_payload_tvalid through the AND of their stop gate. The receiver needs 40% of the cycle
 # for its own routing and setup. The minimum output delay of 0 requires only that the
 # receiving flop's hold is met with no added wire, the usual case for abutted blocks.
-set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $data_outputs
-set_output_delay -clock core_clock -min 0 $data_outputs
-set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $apb_outputs
-set_output_delay -clock core_clock -min 0 $apb_outputs
-set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $event_outputs
-set_output_delay -clock core_clock -min 0 $event_outputs
+set_output_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $data_outputs
+set_output_delay -clock core_clock -reference_pin $reference -min 0 $data_outputs
+set_output_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $apb_outputs
+set_output_delay -clock core_clock -reference_pin $reference -min 0 $apb_outputs
+set_output_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $event_outputs
+set_output_delay -clock core_clock -reference_pin $reference -min 0 $event_outputs
 
 # Unit outputs, as every other output
-set_output_delay -clock core_clock -max [expr {0.40 * $clk_period}] $unit_outputs
-set_output_delay -clock core_clock -min 0 $unit_outputs
+set_output_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
+  $unit_outputs
+set_output_delay -clock core_clock -reference_pin $reference -min 0 $unit_outputs
