@@ -37,3 +37,7 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Repair hold to 20 ps above zero. The flow repairs timing last on global routing parasitics, and
+# detailed routing then took up to 5 ps from about 30 input paths of pbd_debug at BC.
+export HOLD_SLACK_MARGIN ?= 20
