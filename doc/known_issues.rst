@@ -212,30 +212,40 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
    * - Unit
      - State
    * - ``pbd_decsched``
-     - Meets the layout target at both corners in one run (``NUM_CORES=3 make pnr
-       UNIT=pbd_decsched``, commit 2e99561): 13,854 cells and 1,856 um^2 at 43%, setup +283.0 ps
-       at WC and +663.0 ps at BC, hold +63.5 ps at WC and +14.3 ps at BC. The run took 36
-       minutes, detailed routing 25 minutes at a peak of 4.8 GB.
+     - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_decsched``,
+       commit 751293d): 12,910 cells, 1,787 um^2 at 41%, every net routed, 0 DRC and 0 antenna
+       violations, setup +315.3 ps at WC and +629.8 ps at BC, hold +55.6 ps at WC and +19.7 ps
+       at BC. The gate-level check passes (reset from X, and the ``reset`` and ``random`` tests
+       on the netlist). The run took 19 minutes, detailed routing 12 minutes at a peak of
+       4.8 GB.
    * - ``pbd_csr``
-     - ``NUM_CORES=3 make pnr UNIT=pbd_csr`` at commit 2e99561 (the same figures as the first
-       run at commit 3e44635): 37,625 cells, 4,728 um^2 at 46%, every net routed, 0 DRC and
-       0 antenna violations, hold met at WC (+70.8 ps) and BC (+20.3 ps), setup met at BC
-       (+348.4 ps) and missed at WC by -48.2 ps (TNS -817.8 ps). Every failing path starts at
-       ``i_rst_n``: hold repair put a chain of about 13 buffers on the port, because its 20 ps
-       minimum input delay is measured against an ideal clock while the flops see about 213 ps
-       of clock tree, and the reset tree then misses setup. In ``pbd_top`` the unit's reset
-       comes from its own pipeline register on the same clock tree. The layout flow has no
+     - Not finished with the current SDC and hold margin. ``NUM_CORES=3 make pnr UNIT=pbd_csr``
+       at commit 751293d stopped in detailed routing, where the router was killed by the
+       kernel's out-of-memory killer at 11.7 GB after 30 minutes, in its first iteration
+       (11,443 violations), while other builds held about 9 GB of the machine's 23 GB. Before
+       that, clock tree synthesis added 114 hold buffers and none on ``i_rst_n``. Setup missed
+       by -10.9 ps after clock tree synthesis and met with +1.3 ps after repair on global
+       routing parasitics, on the APB read path from ``s_apb_paddr`` (50% input delay) to the
+       ``s_apb_prdata`` register. Hold met with +21.6 ps. From ``i_rst_n``, OpenSTA by hand on
+       the global routing result gives +202.7 ps setup at WC and +28.8 ps hold at BC. The
+       routed run at commit 2e99561, with port delays from the ideal clock edge, missed setup
+       at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a chain
+       of about 13 buffers on the port. Routing took 94 minutes there. The layout flow has no
        gate-level row for ``pbd_csr``, so ``make pnr`` also fails at its gate-level step.
-       Routing took 94 minutes on three cores. A fix in the SDC, launching the unit's inputs at
-       the clock arrival of one of its own registers (``set_input_delay -reference_pin``), has
-       not been tried, and it would need the other layouts run again with the same SDC.
    * - ``pbd_debug``
-     - First attempt (same command and commit): stopped in clock tree synthesis, where hold
-       repair found 2,354 endpoints with hold violations and stopped at the flow's buffer limit
-       after 5,210 buffers. The cause is the one of ``pbd_csr``, on the unit's many input ports.
-       The next attempt must model the unit's input and reset ports as launched from the same
-       clock tree (for example with a virtual clock whose source latency is the unit's clock
-       insertion delay), with the reason written in the SDC.
+     - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
+       751293d): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
+       0 antenna violations, setup +123.1 ps at WC and +571.8 ps at BC, hold +48.2 ps at WC and
+       +14.6 ps at BC. The run took 51 minutes, detailed routing 38 minutes at a peak of 9.4 GB.
+       ``make pnr`` still fails at its gate-level step, because ``scripts/gates.py`` has no
+       settings for ``pbd_debug``. A row needs more than settings, because the unit bench also
+       instantiates ``pbd_csr``, ``pbd_debug_gate`` and ``pbd_reset_pipe``, which the
+       gate-level build does not compile. The run before, at commit 6d569ba without the hold
+       margin, missed hold at BC by -5.0 ps (TNS -43.8 ps) on about 30 paths from input ports to
+       flops and ``fakeregfile_64x64`` pins. They met hold after the last repair on global
+       routing parasitics and lost up to 5 ps in detailed routing, which the flow does not
+       repair. The first attempt, at commit 2e99561 with port delays from the ideal clock edge,
+       stopped in clock tree synthesis at the flow's buffer limit after 5,210 hold buffers.
    * - ``pbd_ingest``
      - Not laid out. Its gate-level settings and port wrapper are in place, and its 4,288 um^2
        of cells and about 900 port bits fit the default floorplan (a core of about 104 um). The
