@@ -97,8 +97,10 @@ Targets not met
        4,317, ``pbd_debug`` 2,823). Yosys took 2 hours 23 minutes at a peak of 9.5 GB
        (``NUM_CORES=3``). Later commits change only documents and mutant records.
    * - Layout of every unit
-     - Only ``pbd_decsched`` meets the layout target. ``pbd_csr`` misses setup from its reset
-       port, and ``pbd_debug`` stopped in clock tree synthesis (Layout below).
+     - ``pbd_decsched`` and ``pbd_debug`` meet the layout target, but ``make pnr`` fails for
+       ``pbd_debug`` at its gate-level step, which has no settings for that unit. The run of
+       ``pbd_csr`` with the current SDC was killed for memory in detailed routing, and the other
+       units are not laid out (Layout below).
 
 .. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 
@@ -203,7 +205,12 @@ together (Timing at 600 MHz above).
 Layout
 ------
 
-Each unit is laid out alone with ``make pnr UNIT=<module>``.
+Each unit is laid out alone with ``make pnr UNIT=<module>``. The runs at commits a8a43bc and
+0f56371 were made on trees with the same unit RTL, SDC and flow settings as those commits,
+before the later RTL changes of the ingest and the top level, which these units do not contain.
+The SDC times every port from the clock pin of the unit's first flop by name, so that flop's
+clock arrival stands for the one of the register outside. In ``pbd_debug`` it sees 235.7 ps at
+WC, against 220 to 228 ps at the capture flops of the worst paths.
 
 .. list-table::
    :header-rows: 1
@@ -213,34 +220,35 @@ Each unit is laid out alone with ``make pnr UNIT=<module>``.
      - State
    * - ``pbd_decsched``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_decsched``,
-       commit 751293d): 12,910 cells, 1,787 um^2 at 41%, every net routed, 0 DRC and 0 antenna
+       commit 0f56371): 12,910 cells, 1,787 um^2 at 41%, every net routed, 0 DRC and 0 antenna
        violations, setup +315.3 ps at WC and +629.8 ps at BC, hold +55.6 ps at WC and +19.7 ps
        at BC. The gate-level check passes (reset from X, and the ``reset`` and ``random`` tests
        on the netlist). The run took 19 minutes, detailed routing 12 minutes at a peak of
        4.8 GB.
    * - ``pbd_csr``
      - Not finished with the current SDC and hold margin. ``NUM_CORES=3 make pnr UNIT=pbd_csr``
-       at commit 751293d stopped in detailed routing, where the router was killed by the
+       at commit 0f56371 stopped in detailed routing, where the router was killed by the
        kernel's out-of-memory killer at 11.7 GB after 30 minutes, in its first iteration
-       (11,443 violations), while other builds held about 9 GB of the machine's 23 GB. Before
-       that, clock tree synthesis added 114 hold buffers and none on ``i_rst_n``. Setup missed
-       by -10.9 ps after clock tree synthesis and met with +1.3 ps after repair on global
-       routing parasitics, on the APB read path from ``s_apb_paddr`` (50% input delay) to the
-       ``s_apb_prdata`` register. Hold met with +21.6 ps. From ``i_rst_n``, OpenSTA by hand on
-       the global routing result gives +202.7 ps setup at WC and +28.8 ps hold at BC. The
-       routed run at commit 2e99561, with port delays from the ideal clock edge, missed setup
-       at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a chain
-       of about 13 buffers on the port. Routing took 94 minutes there. The layout flow has no
-       gate-level row for ``pbd_csr``, so ``make pnr`` also fails at its gate-level step.
+       (11,443 violations), while the whole-design synthesis held about 9 GB of the machine's
+       23 GB. Before that, clock tree synthesis added 114 hold buffers and none on ``i_rst_n``.
+       Setup missed by -10.9 ps after clock tree synthesis and met with +1.3 ps after repair on
+       global routing parasitics, on the APB read path from ``s_apb_paddr`` (50% input delay)
+       to the ``s_apb_prdata`` register. Hold met with +21.6 ps. From ``i_rst_n``, OpenSTA by
+       hand on the global routing result gives +202.7 ps setup at WC and +28.8 ps hold at BC.
+       The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
+       setup at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a
+       chain of about 13 buffers on the port. Routing took 94 minutes there. The layout flow
+       has no gate-level row for ``pbd_csr``, so ``make pnr`` also fails at its gate-level
+       step.
    * - ``pbd_debug``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
-       751293d): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
+       0f56371): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
        0 antenna violations, setup +123.1 ps at WC and +571.8 ps at BC, hold +48.2 ps at WC and
        +14.6 ps at BC. The run took 51 minutes, detailed routing 38 minutes at a peak of 9.4 GB.
        ``make pnr`` still fails at its gate-level step, because ``scripts/gates.py`` has no
        settings for ``pbd_debug``. A row needs more than settings, because the unit bench also
        instantiates ``pbd_csr``, ``pbd_debug_gate`` and ``pbd_reset_pipe``, which the
-       gate-level build does not compile. The run before, at commit 6d569ba without the hold
+       gate-level build does not compile. The run before, at commit a8a43bc without the hold
        margin, missed hold at BC by -5.0 ps (TNS -43.8 ps) on about 30 paths from input ports to
        flops and ``fakeregfile_64x64`` pins. They met hold after the last repair on global
        routing parasitics and lost up to 5 ps in detailed routing, which the flow does not
@@ -488,6 +496,13 @@ Weaknesses
      - The rule that drops an open-word write adding no sample is never reached by a test, and
        by the queue backlog bound it cannot be in a legal plan.
    * - Demapper
+     - The symbol store takes 256 register-file macros in the ASAP7 build (32 groups of 1,024 x
+       18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used). The store of two memories
+       of 16,384 x 18 bits that it replaced took 71,382 um^2 when synthesized alone
+       (``scripts/synth.sh pbd_demap_store``, commit 51022f7), more than the rest of the
+       demapper, and the new organisation has the same macros. Several symbols in one word of a
+       deeper macro would need fewer of them, but take a write mask or held symbols, and are not
+       built.
    * - Latency
      - A burst of one period at rate 7 whose codeword is found in the tenth iteration, so that
        the final parity check runs over every row, has not been run. Such a decode takes 68 cycles
@@ -501,13 +516,6 @@ Weaknesses
        testbench's memory raises each ready at random, so no run has a longest write. The
        slowest settings of any case (ready in one cycle of five) are used by the one-period and
        two-period tests above.
-     - The symbol store takes 256 register-file macros in the ASAP7 build (32 groups of 1,024 x
-       18 bits tiled from ``fakeregfile_128x64``, 18 of 64 bits used). The store of two memories
-       of 16,384 x 18 bits that it replaced took 71,382 um^2 when synthesized alone
-       (``scripts/synth.sh pbd_demap_store``, commit 51022f7), more than the rest of the
-       demapper, and the new organisation has the same macros. Several symbols in one word of a
-       deeper macro would need fewer of them, but take a write mask or held symbols, and are not
-       built.
    * - Demapper
      - A walk whose ``ctx`` has had no row positions from rate recovery since the walker's reset
        gives no fit, and the burst reports the decoder-aided estimate. Rate recovery sends them at

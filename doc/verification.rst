@@ -1142,8 +1142,10 @@ unfinished one. Use it only with the same sources and settings, because the flow
 a finished stage when a setting changes.
 
 The unit is timed and repaired at both corners, setup at WC and hold at BC. The macros are
-placed by the flow's macro placer with a halo of 2 um. Expect most hold buffers on paths from
-input ports, because the SDC's 20 ps minimum input delay is taken from the ideal clock edge.
+placed by the flow's macro placer with a halo of 2 um. Port delays are timed from the clock pin
+of the unit's first flop by name, because every port meets a register on the same clock tree,
+and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because detailed routing
+can take a few picoseconds of hold slack that the flow does not repair again.
 ``CORE_UTILIZATION`` (default 40) sets cell and macro area as a percentage of the core, to be
 lowered for a unit with macros, ``PLACE_DENSITY`` (default 0.60) the target density of global
 placement, and ``NUM_CORES`` (default 1) the threads.
