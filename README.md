@@ -109,7 +109,7 @@ are on the Known issues page in `doc/`.
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | not finished: detailed routing killed for memory (setup +1.3 ps and hold +21.6 ps on global routing); the routed run with port delays from the ideal clock missed setup by -48.2 ps | `make pnr UNIT=pbd_csr` | 0f56371, 2e99561 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
-| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 47 min 21 s (`make check` 2,824 s), on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | 2185038 |
+| `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 51 min 8 s (`make check` 3,049 s), 453 passed, on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | a57a7f2 |
 
 ## Running the checks
 
