@@ -81,21 +81,24 @@ Targets not met
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
        does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
        the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
-   * - Timing at 600 MHz (``make synth``, commit 8598352)
-     - Missed by 10 endpoints: 3,335,805 cells, 705 macros, 772,714 um^2, WNS -31.9 ps, TNS
-       -196.7 ps. Every failing path lies in the back end of the coarse estimator
-       (``u_coarse/u_back``), from its product operands into the first stage of its two-stage
-       multipliers and from one CORDIC stage to the next. That unit did not change since the
-       previous whole-design run, in which it met the clock, and alone it had +30 ps. The run
-       of commit 7ad2d5f missed by one endpoint of the detector's correlator (-21.9 ps), which
-       now meets the clock. No RTL change was made for either. The demapper, now 497,121 cells
-       with the walk of one segment a cycle, has no failing endpoint, and neither has the store
-       read address, which failed by 1,932.2 ps at commit 8225b9c. Cells by unit: LDPC engines
-       452,168 and 452,217, detector 533,802, demapper 497,121, symbol datapath 339,982, rate
-       recovery 221,009, tracking 210,542, coarse estimator 160,129, pool 145,818, output 77,516,
-       time plan 73,759, ingest 29,541, top level with flattened units 142,201 (``pbd_csr``
-       4,317, ``pbd_debug`` 2,823). Yosys took 2 hours 23 minutes at a peak of 9.5 GB
-       (``NUM_CORES=3``). Later commits change only documents and mutant records.
+   * - Timing at 600 MHz (``make synth``, commit c7ee4ea)
+     - Missed by 11 endpoints: 3,334,688 cells, 705 macros, 772,878 um^2, WNS -65.6 ps, TNS
+       -267.3 ps. Ten failing paths lie in the demapper's walk fit (``u_demap/u_walk.u_fit``):
+       from the rounded products into the first stage of the two-stage squares (-65.6 ps), and
+       the three-operand add into ``fitted_r`` (-62.1 ps) that is listed below. One lies in the
+       decoded-bit banks (``u_walk.u_decoded``, -1.7 ps). None of these units changed since the
+       run of commit 8598352, which missed by 10 endpoints in the coarse estimator's back end
+       (-31.9 ps) with no failing path in the demapper, and the coarse estimator now meets the
+       clock. The failing set moves between runs of the same RTL by tens of picoseconds, so
+       both sets are near misses of the same kind. The run of commit 7ad2d5f missed by one
+       endpoint of the detector's correlator (-21.9 ps). No RTL change was made for any of
+       them. Cells by unit: LDPC engines 455,297 and 453,627, detector 529,419, demapper
+       497,815, symbol datapath 339,160, rate recovery 221,059, tracking 210,626, coarse
+       estimator 160,706, pool 145,630, output 76,890, time plan 73,742, ingest 29,147, top
+       level with flattened units 141,570 (``pbd_csr`` 4,317, ``pbd_debug`` 2,823). Yosys took
+       2 hours 24 minutes at a peak of 9.5 GB (``NUM_CORES=3``). Later commits change the
+       layout SDC and settings, documents, tests and mutant records, and the SDC gives the same
+       timing before clock tree synthesis.
    * - Layout of every unit
      - ``pbd_decsched`` and ``pbd_debug`` meet the layout target, but ``make pnr`` fails for
        ``pbd_debug`` at its gate-level step, which has no settings for that unit. The run of
@@ -199,7 +202,7 @@ commit f675752), on one core for ``pbd_track`` (commit c8ae8b2), and on three co
 meets 600 MHz, and the worst path from a register has +201.9 ps. ``pbd_track_gains`` alone
 fails on 8 paths from its ``i_pilot_pitch`` port (-62.8 ps at the 40% input delay), which
 ``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone (431,903 cells, one core) is
-under Timing at 600 MHz above. The whole design at commit 8598352 times every unit's newer logic
+under Timing at 600 MHz above. The whole design at commit c7ee4ea times every unit's newer logic
 together (Timing at 600 MHz above).
 
 Layout
@@ -408,10 +411,12 @@ Weaknesses
      - The walk's fit adds the fitted terms of both groups to ``F`` in one stage (``fitted_r`` in
        ``pbd_demap_fit``), a three-operand 32-bit add against the rule of one add a stage
        (Implementation rules in :doc:`specification`). The demapper alone met the clock with it
-       (+43.3 ps at commit d73a8da). An extra stage would add one cycle to the walk's step.
+       (+43.3 ps at commit d73a8da), and it misses by -62.1 ps in the whole design at commit
+       c7ee4ea. An extra stage would add one cycle to the walk's step.
    * - Datapath
      - Three paths hold more than one add in a stage, and they meet the clock only in the
-       synthesis of the whole design at commits 8225b9c, 7ad2d5f and 8598352, before placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
+       synthesis of the whole design at commits 8225b9c, 7ad2d5f, 8598352 and c7ee4ea, before
+       placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
        the symbol generator's choice of one of 16 stored timing steps into an add and the offset
        clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
        five-stage pipeline that is covered by simulation only, and every testbench burst gains

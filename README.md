@@ -100,7 +100,7 @@ are on the Known issues page in `doc/`.
 | Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | a57a7f2 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
-| Whole design before placement, slow corner | no negative slack | WNS -31.9 ps, missed by 10 endpoints in the coarse estimator's multipliers | `make synth` | 8598352 |
+| Whole design before placement, slow corner | no negative slack | WNS -65.6 ps, missed by 11 endpoints in the demapper's walk fit and decoded-bit banks | `make synth` | c7ee4ea |
 | Demapper alone with the registered store, before placement | no negative slack | +213.0 ps | `scripts/synth.sh pbd_demap` | 51022f7 |
 | LDPC decoder alone, before placement | no negative slack | +58.2 ps from registers, -239.4 ps from input ports | `scripts/synth.sh pbd_ldpc_decoder` | 6189f49 |
 | Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
