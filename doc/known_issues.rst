@@ -101,9 +101,9 @@ Targets not met
        timing before clock tree synthesis.
    * - Layout of every unit
      - ``pbd_decsched`` and ``pbd_debug`` meet the layout target, but ``make pnr`` fails for
-       ``pbd_debug`` at its gate-level step, which has no settings for that unit. The run of
-       ``pbd_csr`` with the current SDC was killed for memory in detailed routing, and the other
-       units are not laid out (Layout below).
+       ``pbd_debug`` at its gate-level step, which has no settings for that unit. ``pbd_csr``
+       misses setup by -5.5 ps on its APB read path, and the other units are not laid out
+       (Layout below).
 
 .. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 
@@ -229,20 +229,20 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        on the netlist). The run took 19 minutes, detailed routing 12 minutes at a peak of
        4.8 GB.
    * - ``pbd_csr``
-     - Not finished with the current SDC and hold margin. ``NUM_CORES=3 make pnr UNIT=pbd_csr``
-       at commit 0f56371 stopped in detailed routing, where the router was killed by the
-       kernel's out-of-memory killer at 11.7 GB after 30 minutes, in its first iteration
-       (11,443 violations), while the whole-design synthesis held about 9 GB of the machine's
-       23 GB. Before that, clock tree synthesis added 114 hold buffers and none on ``i_rst_n``.
-       Setup missed by -10.9 ps after clock tree synthesis and met with +1.3 ps after repair on
-       global routing parasitics, on the APB read path from ``s_apb_paddr`` (50% input delay)
-       to the ``s_apb_prdata`` register. Hold met with +21.6 ps. From ``i_rst_n``, OpenSTA by
-       hand on the global routing result gives +202.7 ps setup at WC and +28.8 ps hold at BC.
-       The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
+     - Misses setup at WC by -5.5 ps (TNS -11.4 ps) with the current SDC and hold margin
+       (``NUM_CORES=4 make pnr UNIT=pbd_csr``, commit 2613017): 35,133 cells, 4,553 um^2 at
+       44%, every net routed, 0 DRC and 0 antenna violations, setup +344.0 ps at BC, hold +59.0
+       ps at WC and +20.5 ps at BC. The failing paths run from ``s_apb_paddr`` (50% input
+       delay, the APB group of the whole instance) to the ``s_apb_prdata`` registers, and none
+       starts at ``i_rst_n`` any longer. The run took 53 minutes, detailed routing 38 minutes
+       at a peak of 12.0 GB. This is the second attempt with port delays from the unit's flop.
+       The one before, at commit 0f56371, was killed by the kernel's out-of-memory killer in
+       detailed routing while the whole-design synthesis held about 9 GB of the machine's 23
+       GB. The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
        setup at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a
-       chain of about 13 buffers on the port. Routing took 94 minutes there. The layout flow
-       has no gate-level row for ``pbd_csr``, so ``make pnr`` also fails at its gate-level
-       step.
+       chain of about 13 buffers on the port. ``pbd_top`` connects the APB ports straight to
+       ``pbd_csr``, so the instance has the same path. The layout flow has no gate-level row
+       for ``pbd_csr``, so ``make pnr`` also fails at its gate-level step.
    * - ``pbd_debug``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
        0f56371): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and

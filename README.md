@@ -106,7 +106,7 @@ are on the Known issues page in `doc/`.
 | Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
 | Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +315.3 ps WC and +629.8 ps BC, hold +55.6 ps WC and +19.7 ps BC | `make pnr UNIT=pbd_decsched` | 0f56371 |
 | Layout of `pbd_debug`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +123.1 ps WC and +571.8 ps BC, hold +48.2 ps WC and +14.6 ps BC; gate-level step not set up | `make pnr UNIT=pbd_debug` | 0f56371 |
-| Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | not finished: detailed routing killed for memory (setup +1.3 ps and hold +21.6 ps on global routing); the routed run with port delays from the ideal clock missed setup by -48.2 ps | `make pnr UNIT=pbd_csr` | 0f56371, 2e99561 |
+| Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -5.5 ps WC on the APB read path (missed) and +344.0 ps BC, hold +59.0 ps WC and +20.5 ps BC | `make pnr UNIT=pbd_csr` | 2613017 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 51 min 8 s (`make check` 3,049 s), 453 passed, on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | a57a7f2 |
