@@ -26,6 +26,19 @@ def probe_lines(result):
     return probe.lines(result, regmap.RegisterMap(HEADER)).splitlines()
 
 
+def written(source, name, folder):
+    """Build a case of two parts into folder and return the register map it used."""
+    registers = regmap.RegisterMap(HEADER)
+    source["name"] = name
+    reenable.build(source, str(folder), registers)
+    return registers
+
+
+def config_of(folder):
+    with open(folder / "config.txt") as handle:
+        return dict(line.split() for line in handle)
+
+
 def test_disable_before_window_reports_overrun_without_samples():
     result = built(definition("disable_before_window"))
     report = result.expected_reports[-1]
@@ -247,12 +260,9 @@ def test_unstopped_twin_plays_the_same_sequence_without_a_queue():
 
 
 def test_kept_stream_writes_the_checks_that_run_on_and_take_over(tmp_path):
-    registers = regmap.RegisterMap(HEADER)
-    source = definition("time_base_keep_enable_clear_unstopped")
-    source["name"] = "kept"
-    reenable.build(source, str(tmp_path), registers)
-    first_config = dict(line.split() for line in open(tmp_path / "config.txt"))
-    second_config = dict(line.split() for line in open(tmp_path / "after_enable" / "config.txt"))
+    registers = written(definition("time_base_keep_enable_clear_unstopped"), "kept", tmp_path)
+    first_config = config_of(tmp_path)
+    second_config = config_of(tmp_path / "after_enable")
     assert (tmp_path / "samples.txt").exists() and not (tmp_path / "after_enable" / "samples.txt").exists()
     assert first_config["stream_runs_on"] == "1" and second_config["stream_carried"] == "1"
 
@@ -324,11 +334,9 @@ def test_stop_over_clear_lags_by_the_stop_up_to_the_clear():
 
 
 def test_stop_over_clear_writes_the_hold_and_limit(tmp_path):
-    registers = regmap.RegisterMap(HEADER)
     source = debug.with_base(definition("time_base_keep_stop_over_clear"), CASES)
-    source["name"] = "stop_over_clear"
-    reenable.build(source, str(tmp_path), registers)
-    config = dict(line.split() for line in open(tmp_path / "config.txt"))
+    written(source, "stop_over_clear", tmp_path)
+    config = config_of(tmp_path)
     assert config["stop_over_disable"] == "1"
     assert int(config["stop_hold"], 16) == 2 * 8192 + 500 and int(config["stop_limit"], 16) == 2000
     plain = case.Case(definition("enable_toggle") | {"settings": {"stop_over_disable": True}})
@@ -390,11 +398,9 @@ def test_restarted_stream_drops_the_queue_and_renumbers():
 
 
 def test_restarted_stream_writes_its_own_file_and_tick(tmp_path):
-    registers = regmap.RegisterMap(HEADER)
     source = debug.with_base(definition("time_base_keep_channelizer_restart"), CASES)
-    source["name"] = "restart"
-    reenable.build(source, str(tmp_path), registers)
-    second_config = dict(line.split() for line in open(tmp_path / "after_enable" / "config.txt"))
+    registers = written(source, "restart", tmp_path)
+    second_config = config_of(tmp_path / "after_enable")
     assert (tmp_path / "after_enable" / "samples.txt").exists()
     assert second_config["stream_restarted"] == "1" and second_config["stream_carried"] == "0"
     _, second, _, new = restarted("time_base_keep_channelizer_restart")
