@@ -3,6 +3,7 @@
 #
 # Usage: pnr.sh MODULE [FILELIST]   default file list rtl/top/top.f
 #        RESUME=1 pnr.sh MODULE       continue a stopped run
+#        UNIT_PARAMS="NAME VALUE ..." sets parameters of MODULE (a reduced size)
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -47,7 +48,7 @@ echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build
 flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
     WORK_HOME="$build" PBD_ROOT="$root" PBD_REPORTS="$build" DESIGN_NAME="$design" \
-    VERILOG_FILES="$files" NUM_CORES="$cores" \
+    VERILOG_FILES="$files" NUM_CORES="$cores" VERILOG_TOP_PARAMS="${UNIT_PARAMS:-}" \
     POST_FINAL_REPORT_TCL="$root/syn/asap7/pnr_report.tcl" "$@"
 }
 

@@ -2,6 +2,7 @@
 # Synthesize one block with the OpenROAD flow on ASAP7 and report its timing
 #
 # Usage: synth.sh [MODULE [FILELIST]]   default pbd_top with rtl/top/top.f
+#        UNIT_PARAMS="NAME VALUE ..." sets parameters of MODULE (a reduced size)
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -32,14 +33,14 @@ expand() {
 mkdir -p "$build"
 cd "$build"
 files=$(expand "$filelist" | tr '\n' ' ')
-echo "synth: $design from $(echo "$files" | wc -w) files on $cores cores"
+echo "synth: $design from $(echo "$files" | wc -w) files on $cores cores${UNIT_PARAMS:+, parameters $UNIT_PARAMS}"
 # Remove the previous results so that a failed run never reports a stale netlist
 rm -rf results/asap7/"$design" reports/asap7/"$design" logs/asap7/"$design" objects/asap7/"$design"
 rm -f sta.log sta_*.txt sta_constraints.sdc
 status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
   PBD_ROOT="$root" DESIGN_NAME="$design" VERILOG_FILES="$files" \
-  NUM_CORES="$cores" synth > synth.log 2>&1 || status=$?
+  NUM_CORES="$cores" VERILOG_TOP_PARAMS="${UNIT_PARAMS:-}" synth > synth.log 2>&1 || status=$?
 grep -E "^(Error|ERROR)|Elapsed" synth.log || true
 if [ $status -ne 0 ]; then
   echo "synth: flow failed with status $status, see $build/synth.log" >&2
