@@ -1124,8 +1124,11 @@ equivalents below which modules are flattened (40,000 in ``syn/asap7/config.mk``
 
 The summary fails, and ``make synth`` with it, when a report or the netlist is missing or
 empty, when a line of the reports cannot be read, when the units do not add up to the design's
-totals, when a port other than ``i_clk`` lacks a minimum or a maximum delay in the constraints,
-and when the failing endpoints do not add up to the timer's WNS and TNS.
+totals, when a port other than ``i_clk`` lacks a minimum or a maximum delay of its own in the
+constraints that OpenSTA writes back (``sta_constraints.sdc``), and when the failing endpoints do
+not add up to the timer's WNS and TNS. A constraint line other than a port delay, the clock, its
+uncertainty and the design name cannot be read, so a timing exception also fails the summary.
+After printing the figures it fails when any endpoint has negative slack.
 
 Layout
 ------

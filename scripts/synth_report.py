@@ -19,8 +19,12 @@ MODULE = re.compile(r"module\s+\\?(\S+)\s*\(")
 PORT = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\S+?)\s*;")
 INSTANCE = re.compile(r"\s*\\?(\S+)\s+\\?(\S+)\s*\(")
 FLATTENED = re.compile(r"(?:[A-Za-z_]\w*(?:\[\d+\])?\.)+")
-DELAY = re.compile(r"set_(input|output)_delay\s+\S+\s+-clock \[get_clocks \{\S+\}\]\s+(-min|-max)\s+-add_delay"
-                   r" \[get_ports \{(.+)\}\]")
+# Port delays as OpenSTA's write_sdc gives them, with or without a reference pin. A delay
+# without -min or -max sets both limits to one value and is kept as such, so the port fails.
+DELAY = re.compile(r"set_(input|output)_delay\s+-?[0-9.]+\s+-clock \[get_clocks \{\S+\}\]"
+                   r"(?:\s+(-min|-max))?(?:\s+-add_delay)?(?:\s+-reference_pin \[get_pins \{[^{}]+\}\])?"
+                   r"\s+\[get_ports \{([^{}]+)\}\]")
+CONSTRAINT = re.compile(r"(current_design|create_clock|set_clock_uncertainty)\s.*")
 SLACK = re.compile(r"(worst slack|wns|tns) max (-?[0-9.]+)")
 PATH = re.compile(r"(\S+) \([^()]*\)\s+(\S+) \([^()]*\)\s+(-?[0-9.]+)")
 BIT_SUFFIX = re.compile(r"(\[\d+\])*(\$_\w+)?(/\w+)?$")
@@ -115,13 +119,18 @@ def read_netlist(path, design):
 # Require a minimum and a maximum delay of its own on every port but the clock
 def check_port_delays(lines, ports):
     seen = {port: set() for port in ports}
-    for match in filter(None, map(DELAY.fullmatch, lines)):
-        for name in match[3].replace("{", "").replace("}", "").split():
+    for number, line in enumerate(lines, 1):
+        match = DELAY.fullmatch(line)
+        if not match:
+            if line and not line.startswith("#") and not CONSTRAINT.fullmatch(line):
+                raise ReportError(f"sta_constraints.sdc line {number}: cannot parse '{line}'")
+            continue
+        for name in match[3].split():
             targets = [name] if name in ports else [port for port in ports if port.startswith(name + "[")]
             if not targets:
                 raise ReportError(f"sta_constraints.sdc: delay on unknown port {name}")
             for target in targets:
-                seen[target].add(match.group(1, 2))
+                seen[target].add((match[1], match[2] or "both"))
     missing = [port for port, direction in ports.items() if port != "i_clk" and seen[port] != {
         ("input" if direction == "input" else "output", limit) for limit in ("-min", "-max")}]
     if missing:
@@ -240,6 +249,13 @@ def main():
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
+
+    # Judge against the timing target, no negative slack
+    if summary["worst slack"] < 0 or failing:
+        print(f"\nreport: {args.design} misses timing before placement, WNS {summary['wns']:.1f} ps"
+              f" on {len(failing):,} failing endpoints")
+        return 1
+    print(f"\nreport: {args.design} meets timing before placement, worst slack {summary['worst slack']:.1f} ps")
     return 0
 
 
