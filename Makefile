@@ -97,15 +97,15 @@ mutants-repoint:
 synth:
 	scripts/synth.sh
 
-# Layout of one unit through routing at both corners, then its netlist from X and its unit tests
-# (UNIT=pbd_decsched, FILELIST defaults to the whole design's list)
+# Layout of every unit of syn/asap7/units.mk in turn, or of UNIT alone, through routing at both
+# corners, then each netlist from X and its unit tests. Every unit runs after a failure, and the
+# target fails if any unit failed. FILELIST defaults to the whole design's list.
+include syn/asap7/units.mk
 UNIT ?=
 FILELIST ?= rtl/top/top.f
+export $(foreach unit,$(sort $(LAYOUT_UNITS) $(UNIT)),UNIT_PARAMS_$(unit))
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: set UNIT to a module name"; exit 1; }
-	scripts/pnr.sh $(UNIT) $(FILELIST); layout=$$?; \
-	$(PYTHON) scripts/gates.py --design $(UNIT); gates=$$?; \
-	[ $$layout -eq 0 ] && [ $$gates -eq 0 ]
+	scripts/pnr_units.sh $(FILELIST) $(or $(UNIT),$(LAYOUT_UNITS))
 
 # Gate-level check of the last layout of UNIT
 gates:

@@ -10,7 +10,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 design=${1:?usage: pnr.sh MODULE [FILELIST]}
 filelist=${2:-rtl/top/top.f}
 build=$root/build/pnr/$design
-cores=${NUM_CORES:-1}
+cores=${NUM_CORES:-$(nproc)}
 export TMPDIR=/tmp
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -42,8 +42,9 @@ else
 fi
 mkdir -p "$build"
 cd "$build"
+echo "${UNIT_PARAMS:-}" > unit_params.txt
 files=$(expand "$filelist" | tr '\n' ' ')
-echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build"
+echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build${UNIT_PARAMS:+, parameters $UNIT_PARAMS}"
 
 flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \

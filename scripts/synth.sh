@@ -37,6 +37,7 @@ echo "synth: $design from $(echo "$files" | wc -w) files on $cores cores${UNIT_P
 # Remove the previous results so that a failed run never reports a stale netlist
 rm -rf results/asap7/"$design" reports/asap7/"$design" logs/asap7/"$design" objects/asap7/"$design"
 rm -f sta.log sta_*.txt sta_constraints.sdc
+echo "${UNIT_PARAMS:-}" > unit_params.txt
 status=0
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
   PBD_ROOT="$root" DESIGN_NAME="$design" VERILOG_FILES="$files" \

@@ -1,0 +1,46 @@
+# Units laid out by make pnr
+
+# Every module that pbd_top instantiates, smallest first. One pbd_ldpc layout stands for both
+# engines, and the stop gates and port slices are laid out at their widest instance.
+LAYOUT_UNITS := \
+  pbd_reset_pipe \
+  pbd_skid \
+  pbd_debug_read_gate \
+  pbd_debug_write_gate \
+  pbd_debug_gate \
+  pbd_decsched \
+  pbd_debug \
+  pbd_ingest \
+  pbd_csr \
+  pbd_timeplan \
+  pbd_output \
+  pbd_pool \
+  pbd_coarse \
+  pbd_raterec \
+  pbd_track \
+  pbd_symdp \
+  pbd_demap \
+  pbd_ldpc \
+  pbd_detect
+
+# Parameters of each layout as "NAME VALUE ...", empty for the full size
+
+# Instances of pbd_top, the widest where it has several: the write data slice, the engines'
+# hard-decision gates and the AXI address gates
+UNIT_PARAMS_pbd_debug := UNGATED 19
+UNIT_PARAMS_pbd_skid := DATA_W 145
+UNIT_PARAMS_pbd_debug_gate := DATA_W 205 HAS_BURST 1 HAS_CHUNK 1
+UNIT_PARAMS_pbd_debug_read_gate := DATA_W 76
+UNIT_PARAMS_pbd_debug_write_gate := DATA_W 76
+
+# Reduced sizes of the units past 40,000 cells
+UNIT_PARAMS_pbd_timeplan :=
+UNIT_PARAMS_pbd_output :=
+UNIT_PARAMS_pbd_pool :=
+UNIT_PARAMS_pbd_coarse :=
+UNIT_PARAMS_pbd_raterec :=
+UNIT_PARAMS_pbd_track :=
+UNIT_PARAMS_pbd_symdp :=
+UNIT_PARAMS_pbd_demap :=
+UNIT_PARAMS_pbd_ldpc :=
+UNIT_PARAMS_pbd_detect :=

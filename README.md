@@ -125,3 +125,23 @@ make check PYTHON=build/venv/bin/python
 
 The documents are in `doc/`: the interface and registers, the specification with one page a
 unit, verification, the design review record and the known issues.
+
+## Layout
+
+`make synth` synthesizes and times the whole design at full size, and fails on any negative
+slack. The whole design has far more than 40,000 cells, so `make pnr` lays it out unit by unit
+with the stock OpenROAD flow on ASAP7, from one configuration and SDC in `syn/asap7`. It takes
+every module that `pbd_top` instantiates, in the order of `LAYOUT_UNITS` in
+`syn/asap7/units.mk`. One `pbd_ldpc` layout stands for both engines. The stop gates and port
+slices are laid out at their widest instance in `pbd_top`, and `pbd_debug` with the 19 ungated
+streams of `pbd_top`. The units past 40,000 cells are laid out at the reduced sizes that
+`UNIT_PARAMS_<module>` in the same file sets (for example `UNIT_PARAMS_pbd_pool`), and every
+other unit at full size. The logic of `pbd_top` outside its units is timed only by `make synth`.
+
+Each unit goes through routing and then the gate-level check of its netlist. A unit at a
+reduced size gets only the reset check, because the unit benches are full size. The target
+fails if any unit misses the layout target or its check, and it ends with one line a unit.
+`make pnr UNIT=pbd_csr` lays out one unit. The flow uses every core (`NUM_CORES`, by default
+`nproc`). The unit runs recorded on the Known issues page took 19 to 53 minutes on three or
+four cores, with peaks of 4.8 to 12.0 GB in detailed routing, so allow several hours and
+16 GB for the whole target. A complete run has not yet been timed.
