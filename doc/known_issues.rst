@@ -100,10 +100,10 @@ Targets not met
        layout SDC and settings, documents, tests and mutant records, and the SDC gives the same
        timing before clock tree synthesis.
    * - Layout of every unit
-     - ``pbd_decsched`` and ``pbd_debug`` meet the layout target, but ``make pnr`` fails for
-       ``pbd_debug`` at its gate-level step, which has no settings for that unit. ``pbd_csr``
-       misses setup by -5.5 ps on its APB read path, and the other units are not laid out
-       (Layout below).
+     - ``pbd_decsched`` and ``pbd_debug`` meet the layout target. ``pbd_csr`` misses setup by
+       -5.5 ps on its APB read path, and the other units are not laid out (Layout below).
+       ``make pnr`` lays out every unit in turn, and the units past 40,000 cells have no
+       reduced size set in ``syn/asap7/units.mk`` yet.
 
 .. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 
@@ -208,7 +208,8 @@ together (Timing at 600 MHz above).
 Layout
 ------
 
-Each unit is laid out alone with ``make pnr UNIT=<module>``. The runs at commits a8a43bc and
+Each unit is laid out alone. ``make pnr`` lays out every unit in turn, but the runs below were
+made one unit at a time with ``make pnr UNIT=<module>``. The runs at commits a8a43bc and
 0f56371 were made on trees with the same unit RTL, SDC and flow settings as those commits,
 before the later RTL changes of the ingest and the top level, which these units do not contain.
 The SDC times every port from the clock pin of the unit's first flop by name, so that flop's
@@ -241,17 +242,14 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        GB. The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
        setup at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a
        chain of about 13 buffers on the port. ``pbd_top`` connects the APB ports straight to
-       ``pbd_csr``, so the instance has the same path. The layout flow has no gate-level row
-       for ``pbd_csr``, so ``make pnr`` also fails at its gate-level step.
+       ``pbd_csr``, so the instance has the same path.
    * - ``pbd_debug``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
        0f56371): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
        0 antenna violations, setup +123.1 ps at WC and +571.8 ps at BC, hold +48.2 ps at WC and
        +14.6 ps at BC. The run took 51 minutes, detailed routing 38 minutes at a peak of 9.4 GB.
-       ``make pnr`` still fails at its gate-level step, because ``scripts/gates.py`` has no
-       settings for ``pbd_debug``. A row needs more than settings, because the unit bench also
-       instantiates ``pbd_csr``, ``pbd_debug_gate`` and ``pbd_reset_pipe``, which the
-       gate-level build does not compile. The run before, at commit a8a43bc without the hold
+       It used the default of 16 ungated streams, and ``make pnr`` now lays out the 19 of
+       ``pbd_top``, which no run has routed yet. The run before, at commit a8a43bc without the hold
        margin, missed hold at BC by -5.0 ps (TNS -43.8 ps) on about 30 paths from input ports to
        flops and ``fakeregfile_64x64`` pins. They met hold after the last repair on global
        routing parasitics and lost up to 5 ps in detailed routing, which the flow does not
@@ -276,13 +274,21 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        -68.7 ps (TNS -184.6 ps) on six endpoints of ``u_fetch``: five from
        ``i_report_size_log2`` at a unit port's 40% input delay, although ``pbd_top`` drives it
        from a register, and ``o_desc_consumer`` from ``m_axi_rvalid``.
-   * - ``pbd_pool`` and ``pbd_timeplan`` at gate level
-     - Neither has a row in ``scripts/gates.py``, so ``make pnr`` would fail after layout.
-       Both benches read signals inside the DUT, and the time plan bench needs prepared cases.
-       The reset check by hand on the synthesized netlists left unknown only data outputs,
-       which their rows must leave out: ``m_axi_araddr``, ``m_axi_arlen``, ``o_burst``,
-       ``o_rate`` and ``o_outcome`` (5 of 22) of ``pbd_timeplan``, and ``o_window``,
-       ``o_fill`` and ``o_outcome`` (3 of 23) of ``pbd_pool``.
+   * - Gate-level unit tests
+     - The unit tests run on the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_csr`` and
+       ``pbd_debug`` only. The stop gates and ``pbd_reset_pipe`` have no bench of their own,
+       ``dv/unit/skid`` is built for 32 bits against the 145 of the layout, and a unit at a
+       reduced size gets only the reset check. The data outputs that the reset check leaves out
+       of the units past 40,000 cells were found by a simulation from X of their RTL as Yosys
+       reads it, in Icarus, and not on a netlist. That simulation gave exactly the lists found on
+       the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_pool`` and ``pbd_timeplan``.
+   * - Top-level test on a netlist
+     - Not run. The requirement asks that the synthesized netlist pass one top-level test, but
+       ``make pnr`` checks each unit's netlist alone and nothing simulates the netlist of
+       ``pbd_top`` from ``make synth``.
+   * - Logic of ``pbd_top`` outside its units
+     - Not laid out. The few registers and gates of ``pbd_top`` itself and the wires between
+       units are timed only before placement, by ``make synth``.
 
 Weaknesses
 ----------

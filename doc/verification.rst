@@ -54,8 +54,9 @@ Target                         What it runs
                                ``scripts/esn0_stats.py`` on the six Es/N0 sweeps. Outside CI.
 ``loss``                       ``scripts/loss.py $(LOSS_ARGS)``, the implementation loss. Outside
                                CI.
-``synth``, ``pnr``, ``gates``  Synthesis of the whole design, the layout of one unit
-                               (``UNIT=<module>``) and its gate-level check. Outside CI.
+``synth``, ``pnr``, ``gates``  Synthesis of the whole design, the layout of every unit (or of
+                               ``UNIT=<module>``) with its gate-level check, and the gate-level
+                               check of one unit's last layout. Outside CI.
 =============================  ====================================================================
 
 Continuous integration runs ``.ci/run``, which installs the Python packages into
@@ -1135,9 +1136,16 @@ Layout
 
 The design is laid out unit by unit from one flow configuration (``syn/asap7/config.mk``) and
 one SDC (``syn/asap7/constraint.sdc``), because the whole design has far more than 40,000 cells.
-``make pnr UNIT=<module>`` runs the stock OpenROAD flow on ASAP7 for one module of
-``rtl/top/top.f`` through synthesis, floorplan, placement, clock tree synthesis, routing and the
-final report, and then the gate-level check below. The stages run one at a time in
+``make pnr`` lays out every module of ``LAYOUT_UNITS`` in ``syn/asap7/units.mk`` in turn, with
+the parameters of its ``UNIT_PARAMS_<module>`` (the reduced size of a unit past 40,000 cells, or
+the widest instance in ``pbd_top``), goes on after a failure, and ends with one line a unit: met,
+missed with the reasons, or the stage that failed, and the result of the gate-level check. The
+target fails if any unit failed. ``make pnr UNIT=<module>`` lays out one module. The log of each
+unit is ``build/pnr/<module>.log``.
+
+``scripts/pnr.sh`` runs the stock OpenROAD flow on ASAP7 for one module of ``rtl/top/top.f``
+through synthesis, floorplan, placement, clock tree synthesis, routing and the final report, and
+then the gate-level check below runs. The stages run one at a time in
 ``build/pnr/<module>``, each with its own log (``flow_<stage>.log``), and a stage that fails
 stops the run. Every run starts from an empty build folder, except that ``RESUME=1
 scripts/pnr.sh <module>`` keeps the finished stages of a stopped run and starts at the first
@@ -1151,7 +1159,7 @@ and hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because det
 can take a few picoseconds of hold slack that the flow does not repair again.
 ``CORE_UTILIZATION`` (default 40) sets cell and macro area as a percentage of the core, to be
 lowered for a unit with macros, ``PLACE_DENSITY`` (default 0.60) the target density of global
-placement, and ``NUM_CORES`` (default 1) the threads.
+placement, and ``NUM_CORES`` (default ``nproc``) the threads.
 
 ``syn/asap7/pnr_report.tcl`` then runs on the routed design with its parasitics, and
 ``scripts/pnr_report.py`` prints the figures below. A missing report, figure or unreadable line
@@ -1174,15 +1182,16 @@ Gate-level check
 ----------------
 
 ``make gates UNIT=<module>`` checks the routed netlist of the last ``make pnr`` of that unit
-(``results/asap7/<module>/base/6_final.v``), and ``make pnr`` runs it as its last step.
-``scripts/gates.py --design <module> --netlist <file>`` checks another netlist of the unit, such
-as the synthesized one. ``make gates`` fails for a unit without a row in ``UNITS`` of
-``scripts/gates.py``.
+(``results/asap7/<module>/base/6_final.v``), and ``make pnr`` runs it after each layout.
+``scripts/gates.py --design <module> --synth`` checks the netlist of the last ``scripts/synth.sh
+<module>``, and ``--netlist <file> --params "<NAME> <VALUE> ..."`` any other. Both flow scripts
+record the parameters of their run, which decide whether the unit tests run. ``make gates``
+fails for a unit without a row in ``UNITS`` of ``scripts/gates.py``.
 
 The reset check runs in Icarus with the PDK's cell models and the macro models in
-``syn/asap7/models``. It drives every input low, holds ``i_rst_n`` low for 8 cycles, releases
-it and checks every output at each of the next 64 cycles, and an output with an X or Z bit is
-an error. Data outputs are left out, because their registers are not reset and each is
+``syn/asap7/models``. It drives every input low, holds ``i_rst_n`` and ``i_port_rst_n`` low for
+8 cycles, releases them and checks every output at each of the next 64 cycles, and an output
+with an X or Z bit is an error. Data outputs are left out, because their registers are not reset and each is
 qualified by a valid output. On a copy of the testbench that never asserts reset, every checked
 output of ``pbd_decsched`` and 6 of the 11 of ``pbd_ingest`` stayed unknown, so the check does
 fail on state that relies on an initial value.
@@ -1192,7 +1201,12 @@ testbenches (it rejects ``sort() with`` and unpacked structs). The PDK's combina
 models are used, and the one flop that the flow maps to (``DFFHQx4_ASAP7_75t_R``) is simulated
 from its Liberty function by ``dv/gates/DFFHQx4_ASAP7_75t_R.sv``, so a netlist with any other
 sequential cell does not build. A wrapper in ``dv/gates`` restores unpacked array ports, and the
-bound checks are left out because they look inside the unit.
+bound checks are left out because they look inside the unit. The other modules that a bench
+instantiates are compiled from their RTL, and a bench with a ``prepare`` script gets its inputs
+written as the test runner writes them. The tests run only on a netlist with the parameters
+that the bench is built for, so a unit laid out at a reduced size gets only the reset check, and
+the check says so. On a copy of the synthesized ``pbd_debug`` netlist with bit 3 of
+``o_gate_stop`` tied low, both of its tests fail.
 
 .. list-table::
    :header-rows: 1
@@ -1202,14 +1216,75 @@ bound checks are left out because they look inside the unit.
      - Testbench
      - Tests on the netlist
      - Data outputs left out of the reset check
+   * - ``pbd_reset_pipe``, ``pbd_debug_gate``, ``pbd_debug_read_gate``,
+       ``pbd_debug_write_gate``
+     - none
+     - none
+     - none
+   * - ``pbd_skid``
+     - none (``dv/unit/skid`` is built for 32 bits)
+     - none
+     - ``o_data``
    * - ``pbd_decsched``
      - ``dv/unit/decsched``
      - ``reset``, ``random``
      - ``o_engine_job``, ``o_debug_queue_ctx``
+   * - ``pbd_debug`` (19 ungated streams, the bench drives 16)
+     - ``dv/unit/debug``
+     - ``gate_element``, ``step``
+     - none
    * - ``pbd_ingest``
      - ``dv/unit/ingest``
      - ``reset``, ``rate_change``, ``mismatch``
      - ``o_sample``
+   * - ``pbd_csr``
+     - ``dv/unit/csr``
+     - ``reset_values``, ``access``, ``back_to_back``
+     - none
+   * - ``pbd_timeplan``
+     - none
+     - none
+     - ``m_axi_araddr``, ``m_axi_arlen``, ``o_burst``, ``o_rate``, ``o_outcome``
+   * - ``pbd_output``
+     - none
+     - none
+     - ``o_paybuf_release``, ``o_ctx_release``, ``m_axi_awaddr``, ``m_axi_wdata``, the payload
+       stream's ``tdata``, ``tkeep``, ``tlast``, ``tid`` and ``tuser``, ``o_report_status``,
+       ``o_report_latency``
+   * - ``pbd_pool``
+     - none
+     - none
+     - ``o_window``, ``o_fill``, ``o_outcome``
+   * - ``pbd_coarse``
+     - none
+     - none
+     - ``o_read``, ``o_init``, ``o_metrics``
+   * - ``pbd_raterec``
+     - none
+     - none
+     - ``o_llr_grant``, ``o_chunk_done``, ``o_job``, ``o_start``, ``o_read_data`` (qualified
+       by the engine's read)
+   * - ``pbd_track``
+     - none
+     - none
+     - ``o_timing``, ``o_symbol``, ``o_saved``
+   * - ``pbd_symdp``
+     - none
+     - none
+     - ``o_read``, ``o_release``, ``o_llr_request``, ``o_llr_abort``, ``o_symbol``,
+       ``o_outcome``
+   * - ``pbd_demap``
+     - none
+     - none
+     - ``o_llr``, ``o_esn0``, ``o_saved``
+   * - ``pbd_ldpc``
+     - none
+     - none
+     - ``o_read_buffer``, ``o_release_buffer``, ``o_hard``, ``o_result``, ``o_column``
+   * - ``pbd_detect``
+     - none
+     - none
+     - ``o_read``, ``o_result``, ``o_release``, ``o_outcome``
 
 Reference model
 ---------------

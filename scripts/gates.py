@@ -13,19 +13,68 @@ RESET_CYCLES = 8
 IDLE_CYCLES = 64
 SEED = 1
 
-# Bench, gate-level tests and data outputs of each unit. A data output is qualified by a valid
-# output and may stay unknown after reset, because its register is not reset.
+# Data outputs, bench and gate-level tests of each unit of syn/asap7/units.mk. A data output is
+# qualified by a valid output (o_read_data of pbd_raterec by the engine's read) and may stay
+# unknown after reset, because its register is not reset. The tests run only on a netlist with
+# the parameters that the bench is built for ("params", the full size when empty).
+NO_BENCH = "no unit bench exercises it alone"
 UNITS = {
+    "pbd_reset_pipe": dict(data_outputs=[], note=NO_BENCH),
+    "pbd_skid": dict(data_outputs=["o_data"], note="dv/unit/skid is built for DATA_W 32 only"),
+    "pbd_debug_read_gate": dict(data_outputs=[], note=NO_BENCH),
+    "pbd_debug_write_gate": dict(data_outputs=[], note=NO_BENCH),
+    "pbd_debug_gate": dict(data_outputs=[], note=NO_BENCH),
     "pbd_decsched": dict(
         bench="dv/unit/decsched",
         tests=["reset", "random"],
         data_outputs=["o_engine_job", "o_debug_queue_ctx"],
+    ),
+    "pbd_debug": dict(
+        bench="dv/unit/debug",
+        params="UNGATED 19",
+        rtl=["rtl/common/pbd_reset_pipe.sv", "rtl/csr/pbd_csr_stats.sv", "rtl/csr/pbd_csr.sv",
+             "rtl/debug/pbd_debug_gate.sv"],
+        tests=["gate_element", "step"],
+        data_outputs=[],
     ),
     "pbd_ingest": dict(
         bench="dv/unit/ingest",
         tests=["reset", "rate_change", "mismatch"],
         data_outputs=["o_sample"],
     ),
+    "pbd_csr": dict(
+        bench="dv/unit/csr",
+        rtl=["rtl/common/pbd_reset_pipe.sv"],
+        tests=["reset_values", "access", "back_to_back"],
+        data_outputs=[],
+    ),
+    "pbd_timeplan": dict(
+        data_outputs=["m_axi_araddr", "m_axi_arlen", "o_burst", "o_rate", "o_outcome"],
+        reduced=True,
+    ),
+    "pbd_output": dict(
+        data_outputs=["o_paybuf_release", "o_ctx_release", "m_axi_awaddr", "m_axi_wdata", "m_axis_payload_tdata",
+                      "m_axis_payload_tkeep", "m_axis_payload_tlast", "m_axis_payload_tid", "m_axis_payload_tuser",
+                      "o_report_status", "o_report_latency"],
+        reduced=True,
+    ),
+    "pbd_pool": dict(data_outputs=["o_window", "o_fill", "o_outcome"], reduced=True),
+    "pbd_coarse": dict(data_outputs=["o_read", "o_init", "o_metrics"], reduced=True),
+    "pbd_raterec": dict(
+        data_outputs=["o_llr_grant", "o_chunk_done", "o_job", "o_start", "o_read_data"],
+        reduced=True,
+    ),
+    "pbd_track": dict(data_outputs=["o_timing", "o_symbol", "o_saved"], reduced=True),
+    "pbd_symdp": dict(
+        data_outputs=["o_read", "o_release", "o_llr_request", "o_llr_abort", "o_symbol", "o_outcome"],
+        reduced=True,
+    ),
+    "pbd_demap": dict(data_outputs=["o_llr", "o_esn0", "o_saved"], reduced=True),
+    "pbd_ldpc": dict(
+        data_outputs=["o_read_buffer", "o_release_buffer", "o_hard", "o_result", "o_column"],
+        reduced=True,
+    ),
+    "pbd_detect": dict(data_outputs=["o_read", "o_result", "o_release", "o_outcome"], reduced=True),
 }
 
 PORT_LINE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?\\?(\w+)\s*;")
@@ -81,12 +130,17 @@ def run(command, log, cwd, timeout):
             raise CheckError(f"{command[0]} timed out after {timeout} s, see {log}") from None
 
 
+# Port resets (i_port_rst_n) follow the unit reset
+def is_reset(name):
+    return name.startswith("i_") and name.endswith("rst_n")
+
+
 def x_testbench(design, ports, data_outputs):
     """Hold reset with every input low, release it and look for X on each checked output."""
     lines = ["`timescale 1ns / 10ps", "", "module gates_reset_tb;", "  reg clk = 1'b0;",
              "  reg rst_n = 1'b0;", "  integer errors = 0;", "  integer cycle;"]
     for direction, name, width in ports:
-        if name in ("i_clk", "i_rst_n"):
+        if name == "i_clk" or is_reset(name):
             continue
         if direction == "input":
             lines.append(f"  reg [{width - 1}:0] {name} = '0;")
@@ -94,7 +148,7 @@ def x_testbench(design, ports, data_outputs):
             lines += [f"  wire [{width - 1}:0] {name};", f"  reg unknown_{name} = 1'b0;"]
     connections = []
     for direction, name, _ in ports:
-        signal = {"i_clk": "clk", "i_rst_n": "rst_n"}.get(name, name)
+        signal = "clk" if name == "i_clk" else "rst_n" if is_reset(name) else name
         connections.append(f"      .{name}({signal})")
     lines += ["", "  always #1 clk = ~clk;", "", f"  {design} dut (", ",\n".join(connections), "  );",
               "", "  initial begin", f"    repeat ({RESET_CYCLES}) @(posedge clk);", "    #0.5 rst_n = 1'b1;",
@@ -176,6 +230,7 @@ def check_tests(work, design, netlist, unit):
 
     print(f"gates: building {bench} on the netlist in Verilator", flush=True)
     *packages, testbench = bench_sources(bench)
+    packages += [str(ROOT / path) for path in unit.get("rtl", [])]
     # Compile the model without C++ optimization. One instance a cell makes the generated code so
     # large that optimizing it takes far longer than the tests save.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -186,11 +241,27 @@ def check_tests(work, design, netlist, unit):
     if run(command, work / "tests_build.log", work, 3600) != 0:
         raise CheckError(f"Verilator build failed, see {work / 'tests_build.log'}")
 
+    # Write the bench's inputs as the test runner does
+    cases = []
+    prepare = ROOT / bench / "prepare"
+    if prepare.is_file():
+        print(f"gates: preparing the inputs of {bench}", flush=True)
+        environment = dict(os.environ, PYTHON=os.environ.get("PYTHON", sys.executable))
+        with open(work / "prepare.log", "w") as output:
+            try:
+                rc = subprocess.run([str(prepare), str(work / "cases")], cwd=ROOT, env=environment, stdout=output,
+                                    stderr=subprocess.STDOUT, timeout=3600).returncode
+            except subprocess.TimeoutExpired:
+                raise CheckError(f"{prepare} timed out, see {work / 'prepare.log'}") from None
+        if rc != 0:
+            raise CheckError(f"{prepare} failed, see {work / 'prepare.log'}")
+        cases = [f"+cases={work / 'cases'}"]
+
     ok = True
     for name in unit["tests"]:
         log = work / f"test_{name}.log"
-        rc = run([str(work / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{SEED}"] + tests[name],
-                 log, work, 3600)
+        rc = run([str(work / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{SEED}"] + tests[name]
+                 + cases, log, work, 3600)
         result = rc == 0 and passed(log)
         ok = ok and result
         print(f"gates: {bench}:{name} (seed {SEED}) on the netlist {'passed' if result else 'FAILED'}, see {log}",
@@ -201,13 +272,22 @@ def check_tests(work, design, netlist, unit):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--design", required=True)
-    parser.add_argument("--netlist", type=Path, help="netlist to check, the routed one by default")
+    source = parser.add_mutually_exclusive_group()
+    source.add_argument("--synth", action="store_true", help="check the netlist of scripts/synth.sh")
+    source.add_argument("--netlist", type=Path, help="check this netlist, with the parameters of --params")
+    parser.add_argument("--params", default="", help="parameters of --netlist as NAME VALUE ...")
     arguments = parser.parse_args()
 
+    # Take the routed netlist by default, and the parameters that its run recorded
     design = arguments.design
-    build = ROOT / "build" / "pnr" / design
-    netlist = arguments.netlist or build / "results" / "asap7" / design / "base" / "6_final.v"
-    work = build / "gates"
+    if arguments.netlist:
+        netlist, params = arguments.netlist, arguments.params
+        work = ROOT / "build" / "gates" / design
+    else:
+        build = ROOT / "build" / ("synth" if arguments.synth else "pnr") / design
+        netlist = build / "results" / "asap7" / design / "base" / ("1_2_yosys.v" if arguments.synth else "6_final.v")
+        params = None
+        work = build / "gates"
     work.mkdir(parents=True, exist_ok=True)
     try:
         if design not in UNITS:
@@ -216,19 +296,43 @@ def main():
             raise CheckError("FLOW_HOME does not point to the OpenROAD flow")
         if not netlist.is_file():
             raise CheckError(f"missing netlist {netlist}")
+        if params is None:
+            record = build / "unit_params.txt"
+            if not record.is_file():
+                raise CheckError(f"no record of the parameters of the run in {record}")
+            params = record.read_text()
+        params = " ".join(params.split())
         netlist = netlist.resolve()
-        print(f"gates: {design} from {netlist}", flush=True)
+        print(f"gates: {design} from {netlist}, {f'parameters {params}' if params else 'full size'}", flush=True)
         unit = UNITS[design]
         ports = read_ports(netlist, design)
         unknown = [name for name in unit["data_outputs"] if name not in {p[1] for p in ports if p[0] == "output"}]
         if unknown:
             raise CheckError(f"data outputs not in the netlist: {', '.join(unknown)}")
         ok = check_reset(work, design, netlist, ports, unit["data_outputs"])
-        ok = check_tests(work, design, netlist, unit) and ok
+
+        # Run the unit tests only on a netlist of the size that the bench is built for
+        bench_params = " ".join(unit.get("params", "").split())
+        if "bench" not in unit or params != bench_params:
+            done = "reset from X only"
+            if "bench" in unit:
+                size = f"parameters {bench_params}" if bench_params else "the full size"
+                reason = f"{unit['bench']} is built for {size}"
+            elif unit.get("reduced") and params:
+                reason = "the unit is laid out at a reduced size and its unit benches are full size"
+            elif unit.get("reduced"):
+                reason = "no unit bench is set up for its netlist"
+            else:
+                reason = unit["note"]
+            print(f"gates: no unit tests on the netlist, because {reason}", flush=True)
+        else:
+            done = f"reset from X and {unit['bench']}:{','.join(unit['tests'])}"
+            ok = check_tests(work, design, netlist, unit) and ok
     except CheckError as error:
         print(f"gates: {error}", file=sys.stderr)
+        print(f"gates: {design} FAILED")
         return 1
-    print(f"gates: {design} {'passed' if ok else 'FAILED'}")
+    print(f"gates: {design} {'passed' if ok else 'FAILED'}: {done}")
     return 0 if ok else 1
 
 
