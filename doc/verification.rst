@@ -1141,7 +1141,9 @@ the parameters of its ``UNIT_PARAMS_<module>`` (the reduced size of a unit past 
 the widest instance in ``pbd_top``), goes on after a failure, and ends with one line a unit: met,
 missed with the reasons, or the stage that failed, and the result of the gate-level check. The
 target fails if any unit failed. ``make pnr UNIT=<module>`` lays out one module. The log of each
-unit is ``build/pnr/<module>.log``.
+unit is ``build/pnr/<module>.log``. Units of 13,000 to 35,000 cells have taken 19 to 53 minutes
+with peaks of 4.8 to 12.0 GB in detailed routing (Layout in :doc:`known_issues`), so the whole
+target takes several hours. It has not been run end to end.
 
 ``scripts/pnr.sh`` runs the stock OpenROAD flow on ASAP7 for one module of ``rtl/top/top.f``
 through synthesis, floorplan, placement, clock tree synthesis, routing and the final report, and
