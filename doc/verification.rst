@@ -1166,7 +1166,9 @@ placement, and ``NUM_CORES`` (default ``nproc``) the threads.
 ``syn/asap7/pnr_report.tcl`` then runs on the routed design with its parasitics, and
 ``scripts/pnr_report.py`` prints the figures below. A missing report, figure or unreadable line
 fails the run, and ``make pnr`` fails when the unit misses the layout target: every net routed,
-no DRC violation and no negative setup or hold slack.
+no DRC violation, no negative setup or hold slack, and a minimum and a maximum delay of its own
+on every port but ``i_clk`` in the constraints of the routed unit as OpenSTA writes them back
+(``pnr_constraints.sdc``, read as in ``make synth``).
 
 ==================  ===============================================================================
 Figure              Source

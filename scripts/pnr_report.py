@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+import synth_report
+
 
 class ReportError(Exception):
     pass
@@ -88,7 +90,14 @@ def main():
         for check, corner in CHECKS:
             name = f"pnr_{'setup' if check == 'max' else 'hold'}_path_{corner}.txt"
             paths[check, corner] = worst_path(read_report(build / name), name)
-    except ReportError as error:
+
+        # Require separate port delays in the constraints of the routed unit, whose ports are
+        # those of its synthesized netlist
+        ports, _ = synth_report.read_netlist(build / "results" / "asap7" / args.design / "base" / "1_2_yosys.v",
+                                             args.design)
+        synth_report.check_port_delays(synth_report.read_lines(build / "pnr_constraints.sdc"), ports,
+                                       "pnr_constraints.sdc")
+    except (ReportError, synth_report.ReportError) as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
 

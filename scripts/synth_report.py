@@ -24,7 +24,7 @@ FLATTENED = re.compile(r"(?:[A-Za-z_]\w*(?:\[\d+\])?\.)+")
 DELAY = re.compile(r"set_(input|output)_delay\s+-?[0-9.]+\s+-clock \[get_clocks \{\S+\}\]"
                    r"(?:\s+(-min|-max))?(?:\s+-add_delay)?(?:\s+-reference_pin \[get_pins \{[^{}]+\}\])?"
                    r"\s+\[get_ports \{([^{}]+)\}\]")
-CONSTRAINT = re.compile(r"(current_design|create_clock|set_clock_uncertainty)\s.*")
+CONSTRAINT = re.compile(r"(current_design|create_clock|set_clock_uncertainty|set_propagated_clock)\s.*")
 SLACK = re.compile(r"(worst slack|wns|tns) max (-?[0-9.]+)")
 PATH = re.compile(r"(\S+) \([^()]*\)\s+(\S+) \([^()]*\)\s+(-?[0-9.]+)")
 BIT_SUFFIX = re.compile(r"(\[\d+\])*(\$_\w+)?(/\w+)?$")
@@ -117,18 +117,19 @@ def read_netlist(path, design):
 
 
 # Require a minimum and a maximum delay of its own on every port but the clock
-def check_port_delays(lines, ports):
+def check_port_delays(lines, ports, name="sta_constraints.sdc"):
     seen = {port: set() for port in ports}
     for number, line in enumerate(lines, 1):
         match = DELAY.fullmatch(line)
         if not match:
             if line and not line.startswith("#") and not CONSTRAINT.fullmatch(line):
-                raise ReportError(f"sta_constraints.sdc line {number}: cannot parse '{line}'")
+                raise ReportError(f"{name} line {number}: cannot parse '{line}'")
             continue
-        for name in match[3].split():
-            targets = [name] if name in ports else [port for port in ports if port.startswith(name + "[")]
+        for port_name in match[3].split():
+            targets = [port_name] if port_name in ports else [
+                port for port in ports if port.startswith(port_name + "[")]
             if not targets:
-                raise ReportError(f"sta_constraints.sdc: delay on unknown port {name}")
+                raise ReportError(f"{name}: delay on unknown port {port_name}")
             for target in targets:
                 seen[target].add((match[1], match[2] or "both"))
     missing = [port for port, direction in ports.items() if port != "i_clk" and seen[port] != {

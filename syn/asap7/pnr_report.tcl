@@ -31,6 +31,9 @@ foreach {check corner} {max WC min WC max BC min BC} {
 }
 close $out
 
+# Write the constraints as applied
+write_sdc $reports/pnr_constraints.sdc
+
 # Keep the worst path of each check
 foreach corner {WC BC} {
   report_checks -path_delay max -scenes $corner -format full > $reports/pnr_setup_path_$corner.txt
