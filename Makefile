@@ -103,7 +103,7 @@ synth:
 include syn/asap7/units.mk
 UNIT ?=
 FILELIST ?= rtl/top/top.f
-export $(foreach unit,$(sort $(LAYOUT_UNITS) $(UNIT)),UNIT_PARAMS_$(unit))
+export $(foreach unit,$(sort $(LAYOUT_UNITS) $(UNIT)),UNIT_PARAMS_$(unit) UNIT_FLOW_$(unit))
 pnr:
 	scripts/pnr_units.sh $(FILELIST) $(or $(UNIT),$(LAYOUT_UNITS))
 

@@ -4,6 +4,7 @@
 # Usage: pnr.sh MODULE [FILELIST]   default file list rtl/top/top.f
 #        RESUME=1 pnr.sh MODULE       continue a stopped run
 #        UNIT_PARAMS="NAME VALUE ..." sets parameters of MODULE (a reduced size)
+#        UNIT_FLOW="NAME=VALUE ..." overrides flow settings of config.mk for MODULE
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -43,14 +44,15 @@ fi
 mkdir -p "$build"
 cd "$build"
 echo "${UNIT_PARAMS:-}" > unit_params.txt
+read -r -a flow_settings <<< "${UNIT_FLOW:-}"
 files=$(expand "$filelist" | tr '\n' ' ')
-echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build${UNIT_PARAMS:+, parameters $UNIT_PARAMS}"
+echo "pnr: $design from $(echo "$files" | wc -w) files on $cores cores in $build${UNIT_PARAMS:+, parameters $UNIT_PARAMS}${UNIT_FLOW:+, settings $UNIT_FLOW}"
 
 flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" \
     WORK_HOME="$build" PBD_ROOT="$root" PBD_REPORTS="$build" DESIGN_NAME="$design" \
     VERILOG_FILES="$files" NUM_CORES="$cores" VERILOG_TOP_PARAMS="${UNIT_PARAMS:-}" \
-    POST_FINAL_REPORT_TCL="$root/syn/asap7/pnr_report.tcl" "$@"
+    POST_FINAL_REPORT_TCL="$root/syn/asap7/pnr_report.tcl" "${flow_settings[@]}" "$@"
 }
 
 # Run the stages one at a time, each with its own log. The final report is asked for by its log

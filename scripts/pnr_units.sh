@@ -3,6 +3,7 @@
 #
 # Usage: pnr_units.sh FILELIST MODULE...
 #        UNIT_PARAMS_<module>="NAME VALUE ..." sets the parameters of one layout
+#        UNIT_FLOW_<module>="NAME=VALUE ..." overrides its flow settings
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -18,12 +19,14 @@ status=0
 for design in "$@"; do
   variable=UNIT_PARAMS_$design
   params=${!variable:-}
+  variable=UNIT_FLOW_$design
+  settings=${!variable:-}
   log=$logs/$design.log
   echo "pnr: $design ${params:+with $params }started $(date -u +%H:%M:%S), log $log"
   start=$SECONDS
 
   # Lay out the unit, then check its routed netlist
-  UNIT_PARAMS=$params "$root/scripts/pnr.sh" "$design" "$filelist" 2>&1 | tee "$log"
+  UNIT_PARAMS=$params UNIT_FLOW=$settings "$root/scripts/pnr.sh" "$design" "$filelist" 2>&1 | tee "$log"
   layout=${PIPESTATUS[0]}
   netlist=$logs/$design/results/asap7/$design/base/6_final.v
   if [ -f "$netlist" ]; then

@@ -33,6 +33,12 @@ UNIT_PARAMS_pbd_debug_gate := DATA_W 205 HAS_BURST 1 HAS_CHUNK 1
 UNIT_PARAMS_pbd_debug_read_gate := DATA_W 76
 UNIT_PARAMS_pbd_debug_write_gate := DATA_W 76
 
+# Flow settings of units whose pins or cells need a larger core than config.mk gives them: the
+# reset pipeline's core at 40% is narrower than one flop, and the widest stop gate has more pins
+# than the perimeter of its core holds
+UNIT_FLOW_pbd_reset_pipe := CORE_UTILIZATION=5
+UNIT_FLOW_pbd_debug_gate := CORE_UTILIZATION=20
+
 # Reduced sizes of the units past 40,000 cells
 UNIT_PARAMS_pbd_timeplan :=
 UNIT_PARAMS_pbd_output :=
