@@ -1,6 +1,7 @@
 rtl/demap/pbd_demap_pkg.sv
 rtl/demap/pbd_demap_tables_pkg.sv
 rtl/demap/pbd_demap_multiply.sv
+rtl/demap/pbd_demap_square.sv
 rtl/demap/pbd_demap_symbol.sv
 rtl/demap/pbd_demap_scale.sv
 rtl/demap/pbd_demap_apsk.sv

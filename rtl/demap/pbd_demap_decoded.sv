@@ -34,6 +34,7 @@ module pbd_demap_decoded
   localparam int LENGTH_W = $clog2(WORD_W + 1);
   localparam int ROW_BITS = 512;
   localparam int FILL_W = $clog2(ROW_BITS + 1);
+  localparam int ROW_W = $clog2(QM_MAX);
   localparam int READ_LATENCY = 2;
   localparam int TAG_STAGES = READ_LATENCY + 1;
   localparam int LOAD_STAGES = 4;
@@ -61,6 +62,12 @@ module pbd_demap_decoded
     logic [BIT_W-1:0] offset;
     logic [LENGTH_W-1:0] length;
   } tag_t;
+
+  typedef struct packed {
+    logic take;
+    logic [ROW_W-1:0] row;
+    logic [FILL_W-1:0] reserved;
+  } candidate_t;
 
   // Column packing
   logic column_valid_r[NUM_ENGINES];
@@ -112,7 +119,11 @@ module pbd_demap_decoded
   place_t after_r[QM_MAX];
   chunk_t chunk_ahead[QM_MAX];
   logic [FILL_W-1:0] reserved_r[QM_MAX];
+  logic [FILL_W:0] taken[QM_MAX];
   logic [QM_MAX-1:0] can_take;
+  logic [QM_MAX-1:0] same_word[QM_MAX];
+  candidate_t candidate[ROW_W+1][QM_MAX];
+  logic [ROW_W-1:0] choice;
   logic [QM_MAX-1:0] subscribe;
   logic read;
   logic [ADDRESS_W-1:0] read_word;
@@ -159,6 +170,12 @@ module pbd_demap_decoded
     end
     chunk.length = LENGTH_W'(limit - place.flat);
     return chunk;
+  endfunction
+
+  // Later candidate only when it can take and has fewer bits reserved
+  function automatic candidate_t emptier(input candidate_t first, input candidate_t second);
+    if (second.take && (!first.take || second.reserved < first.reserved)) return second;
+    return first;
   endfunction
 
   // Register the columns
@@ -366,27 +383,29 @@ module pbd_demap_decoded
 
   // Read the word that the emptiest row needs and give it to every row that needs it
   // A row takes a chunk only when the chunk fits beside what it holds and awaits, so an
-  // arriving chunk always has room.
+  // arriving chunk always has room. Ties go to the lower row. The rows are compared in a tree,
+  // and the word matches of every pair of rows are formed beside it, to keep the choice short.
   always_comb begin
-    logic [FILL_W-1:0] least;
-    logic [$clog2(QM_MAX)-1:0] choice;
-    least  = '1;
-    choice = '0;
+    candidate = '{default: '0};
     for (int row = 0; row < QM_MAX; row++) begin
+      taken[row] = (FILL_W + 1)'(reserved_r[row]) + (FILL_W + 1)'(length_r[row]);
       can_take[row] = run_r && row_active[row] && sent_r != segments_r
-          && ((FILL_W + 1)'(reserved_r[row]) + (FILL_W + 1)'(length_r[row])
-          <= (FILL_W + 1)'(ROW_BITS));
-    end
-    for (int row = 0; row < QM_MAX; row++) begin
-      if (can_take[row] && reserved_r[row] < least) begin
-        least  = reserved_r[row];
-        choice = $clog2(QM_MAX)'(row);
+          && taken[row] <= (FILL_W + 1)'(ROW_BITS);
+      candidate[0][row] = '{take: can_take[row], row: ROW_W'(row), reserved: reserved_r[row]};
+      for (int other = 0; other < QM_MAX; other++) begin
+        same_word[row][other] = (place_r[row].word == place_r[other].word);
       end
     end
+    for (int level = 1; level <= ROW_W; level++) begin
+      for (int node = 0; node < (QM_MAX >> level); node++) begin
+        candidate[level][node] = emptier(candidate[level-1][2*node], candidate[level-1][2*node+1]);
+      end
+    end
+    choice = candidate[ROW_W][0].row;
     read = (can_take != '0);
     read_word = place_r[choice].word;
     for (int row = 0; row < QM_MAX; row++) begin
-      subscribe[row] = can_take[row] && (place_r[row].word == read_word);
+      subscribe[row] = can_take[row] && same_word[row][choice];
     end
   end
 
@@ -499,8 +518,11 @@ module pbd_demap_decoded
       for (int row = 0; row < QM_MAX; row++) begin
         held_r[row] <= held_r[row] + (piece_valid_r[row] ? FILL_W'(piece_length_r[row]) : '0)
             - (pop ? FILL_W'(SEGMENT_N) : '0);
-        reserved_r[row] <= reserved_r[row] + (subscribe[row] ? FILL_W'(length_r[row]) : '0)
-            - (pop ? FILL_W'(SEGMENT_N) : '0);
+        if (subscribe[row]) begin
+          reserved_r[row] <= FILL_W'(taken[row]) - (pop ? FILL_W'(SEGMENT_N) : '0);
+        end else begin
+          reserved_r[row] <= reserved_r[row] - (pop ? FILL_W'(SEGMENT_N) : '0);
+        end
       end
     end
   end

@@ -51,7 +51,8 @@ module pbd_demap_fit
   localparam int TERMS = TAKEN + 3;
   localparam int SUM = TERMS + LEVELS + 1;
   localparam int ENERGY = SUM + 3;
-  localparam int TERM = ENERGY + 3;
+  localparam int SCALED = ENERGY + 2;
+  localparam int TERM = SCALED + 1;
   localparam int STAGES = TERM;
 
   typedef logic signed [POINT_W-1:0] coefficient_t;
@@ -110,9 +111,9 @@ module pbd_demap_fit
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ENERGY_W-1:0] energy_r[GROUPS];
   logic [INVERSE_W-1:0] inverse_r[GROUPS];
-  logic fitted_group_r[GROUPS][ENERGY:TERM];
+  logic fitted_group_r[GROUPS][ENERGY:SCALED];
   logic signed [SCALED_W-1:0] scaled[GROUPS];
-  logic [FITTED_W-1:0] term_r[GROUPS];
+  logic [FITTED_W-1:0] group_fitted_r[GROUPS];
 
   // Burst sums
   logic [POWER_SUM_W-1:0] power_r;
@@ -122,7 +123,7 @@ module pbd_demap_fit
 
   // Ratio
   logic [RATIO_STEPS-1:0] ratio_step_r;
-  logic [SYMBOLS_W-1:0] remaining;
+  logic [SYMBOLS_W-1:0] remaining_r;
   logic signed [SIGNAL_PRODUCT_W-1:0] signal_product;
   logic signed [FIT_PRODUCT_W-1:0] fit_product;
   logic signed [TOTAL_PRODUCT_W-1:0] total_product;
@@ -217,8 +218,8 @@ module pbd_demap_fit
 
   // Pass the segment flags down the pipeline
   // Bit k of each flag register holds the segment taken k cycles before. The symbols meet their
-  // points at TAKEN, the lane terms are ready at TERMS, the rounded gains at SUM and the fit terms
-  // at TERM, which the burst sums take.
+  // points at TAKEN, the lane terms are ready at TERMS, the rounded gains at SUM, the scaled
+  // energies at SCALED, and the fits of the segment are in the group sums at TERM.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -414,24 +415,20 @@ module pbd_demap_fit
 
   // Fit one gain to each group of the segment
   for (genvar index = 0; index < GROUPS; index++) begin : g_group
-    pbd_demap_multiply #(
-        .A_W(ROUNDED_W),
-        .B_W(ROUNDED_W)
+    pbd_demap_square #(
+        .A_W(ROUNDED_W)
     ) u_square_real (
-        .i_clk    (i_clk),
-        .i_a      (rounded_real_r[index]),
-        .i_b      (rounded_real_r[index]),
-        .o_product(square_real[index])
+        .i_clk   (i_clk),
+        .i_a     (rounded_real_r[index]),
+        .o_square(square_real[index])
     );
 
-    pbd_demap_multiply #(
-        .A_W(ROUNDED_W),
-        .B_W(ROUNDED_W)
+    pbd_demap_square #(
+        .A_W(ROUNDED_W)
     ) u_square_imag (
-        .i_clk    (i_clk),
-        .i_a      (rounded_imag_r[index]),
-        .i_b      (rounded_imag_r[index]),
-        .o_product(square_imag[index])
+        .i_clk   (i_clk),
+        .i_a     (rounded_imag_r[index]),
+        .o_square(square_imag[index])
     );
 
     always_ff @(posedge i_clk) begin
@@ -439,11 +436,9 @@ module pbd_demap_fit
           + ENERGY_W'(unsigned'(square_imag[index]));
       inverse_r[index] <= fit_inverse(fit_count_r[index][ENERGY-1]);
       fitted_group_r[index][ENERGY] <= (fit_count_r[index][ENERGY-1] != '0);
-      for (int stage = ENERGY + 1; stage <= TERM; stage++) begin
+      for (int stage = ENERGY + 1; stage <= SCALED; stage++) begin
         fitted_group_r[index][stage] <= fitted_group_r[index][stage-1];
       end
-      term_r[index] <= FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
-          + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
     end
 
     pbd_demap_multiply #(
@@ -457,15 +452,26 @@ module pbd_demap_fit
     );
   end
 
-  // Add the fits of the segment to the fitted energy and count them
+  // Round the fit of each group into its own sum and count the fits
+  // The rounding bit enters the add as its carry, so each group sum takes one add a stage, and the
+  // two sums meet in fitted_r a cycle later, when the ratio steps begin.
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
-      fitted_r <= '0;
-      fits_r   <= '0;
-    end else if (valid_r[TERM]) begin
-      fitted_r <= fitted_r + term_r[0] + term_r[1];
-      fits_r   <= fits_r + FITS_W'(fitted_group_r[0][TERM]) + FITS_W'(fitted_group_r[1][TERM]);
+      for (int index = 0; index < GROUPS; index++) group_fitted_r[index] <= '0;
+      fits_r <= '0;
+    end else if (valid_r[SCALED]) begin
+      for (int index = 0; index < GROUPS; index++) begin
+        group_fitted_r[index] <= group_fitted_r[index]
+            + FITTED_W'(unsigned'(scaled[index]) >> SCALE_SHIFT)
+            + FITTED_W'(scaled[index][SCALE_SHIFT-1]);
+      end
+      fits_r <= fits_r + FITS_W'(fitted_group_r[0][SCALED]) + FITS_W'(fitted_group_r[1][SCALED]);
     end
+  end
+
+  // Add the group sums into the fitted energy
+  always_ff @(posedge i_clk) begin
+    fitted_r <= group_fitted_r[0] + group_fitted_r[1];
   end
 
   // Form the signal and the total once the last fit is in
@@ -479,7 +485,10 @@ module pbd_demap_fit
     end
   end
 
-  assign remaining = symbols_r - SYMBOLS_W'(fits_r);
+  // Register the symbols left after the fits, which hold still before the ratio steps begin
+  always_ff @(posedge i_clk) begin
+    remaining_r <= symbols_r - SYMBOLS_W'(fits_r);
+  end
 
   pbd_demap_multiply #(
       .A_W(FITTED_W + 1),
@@ -507,7 +516,7 @@ module pbd_demap_fit
   ) u_total (
       .i_clk    (i_clk),
       .i_a      ({1'b0, power_r}),
-      .i_b      ({1'b0, remaining}),
+      .i_b      ({1'b0, remaining_r}),
       .o_product(total_product)
   );
 
