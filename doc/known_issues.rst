@@ -85,16 +85,18 @@ Targets not met
      - Missed by 11 endpoints: 3,334,688 cells, 705 macros, 772,878 um^2, WNS -65.6 ps, TNS
        -267.3 ps. Ten failing paths lie in the demapper's walk fit (``u_demap/u_walk.u_fit``):
        from the rounded products into the first stage of the two-stage squares (-65.6 ps), and
-       the three-operand add into ``fitted_r`` (-62.1 ps) that is listed below. One lies in the
-       decoded-bit banks (``u_walk.u_decoded``, -1.7 ps). None of these units changed since the
+       the three-operand add into ``fitted_r`` (-62.1 ps). One lies in the decoded-bit banks
+       (``u_walk.u_decoded``, -1.7 ps). None of these units changed between that run and the
        run of commit 8598352, which missed by 10 endpoints in the coarse estimator's back end
        (-31.9 ps) with no failing path in the demapper, and the coarse estimator now meets the
        clock. The failing set moves between runs of the same RTL by tens of picoseconds, so
        both sets are near misses of the same kind. The run of commit 7ad2d5f missed by one
-       endpoint of the detector's correlator (-21.9 ps). No RTL change was made for any of
-       them. Cells by unit: LDPC engines 455,297 and 453,627, detector 529,419, demapper
-       497,815, symbol datapath 339,160, rate recovery 221,059, tracking 210,626, coarse
-       estimator 160,706, pool 145,630, output 76,890, time plan 73,742, ingest 29,147, top
+       endpoint of the detector's correlator (-21.9 ps). No RTL change was made for those two
+       runs. The three demapper paths of the run of commit c7ee4ea were reworked after it,
+       without a change of cycle or result (Fit over decoded symbols in :doc:`units/demap`), and
+       the whole design has not been synthesized since. Cells by unit: LDPC engines 455,297 and
+       453,627, detector 529,419, demapper 497,815, symbol datapath 339,160, rate recovery
+       221,059, tracking 210,626, coarse estimator 160,706, pool 145,630, output 76,890, time plan 73,742, ingest 29,147, top
        level with flattened units 141,570 (``pbd_csr`` 4,317, ``pbd_debug`` 2,823). Yosys took
        2 hours 24 minutes at a peak of 9.5 GB (``NUM_CORES=3``). Later commits change the
        layout SDC and settings, documents, tests and mutant records, and the SDC gives the same
@@ -413,12 +415,6 @@ Weaknesses
      - The last chunk of a slow burst takes 1,002 cycles to leave tracking
        (``unit_symdp:latency``) against the plan's estimate of about 530, because its last two
        periods are read after its last samples (Performance in :doc:`units/symdp`).
-   * - Demapper
-     - The walk's fit adds the fitted terms of both groups to ``F`` in one stage (``fitted_r`` in
-       ``pbd_demap_fit``), a three-operand 32-bit add against the rule of one add a stage
-       (Implementation rules in :doc:`specification`). The demapper alone met the clock with it
-       (+43.3 ps at commit d73a8da), and it misses by -62.1 ps in the whole design at commit
-       c7ee4ea. An extra stage would add one cycle to the walk's step.
    * - Datapath
      - Three paths hold more than one add in a stage, and they meet the clock only in the
        synthesis of the whole design at commits 8225b9c, 7ad2d5f, 8598352 and c7ee4ea, before

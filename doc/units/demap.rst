@@ -36,7 +36,10 @@ estimate).
 
 Every multiply of the unit, in the symbol pipeline and in the Es/N0 estimate, is split in
 ``pbd_demap_multiply``: the partial products of the low and high halves of one operand are
-registered, then added in the next stage. The symbol pipeline keeps its 12 stages.
+registered, then added in the next stage. The squares of the walk's rounded gains use
+``pbd_demap_square`` instead, which registers the squares of both halves of the operand and
+their cross product, so that each partial product is a half-width multiply. The symbol
+pipeline keeps its 12 stages.
 
 Ports
 ~~~~~
@@ -857,9 +860,10 @@ group counts as one fit in ``J``. ``F`` is the energy of the fitted signal in th
 The walk closes one segment a cycle. The 32 stored symbols of the segment meet their points in
 32 lanes, each with four point products and two squares (``pbd_demap_multiply``, two register
 stages), and five stages of adder trees sum the lanes by group, two terms to one in each
-stage. Two copies of the fit, one for each group, add the segment's fits to ``F`` in the same
-cycle. All sums are integers, so the order in which a segment's symbols are added does not
-change them.
+stage. Two copies of the fit, one for each group, each round the group's fit into a sum of their
+own in the same cycle, with the rounding bit as the carry of the add, and the next stage adds
+the two sums into ``F``. All sums are integers, so the order in which a segment's symbols are
+added does not change them.
 
 Ratio. With ``N = min(Nd, 1,024)`` data symbols and ``J`` fits, the noise of one symbol is
 ``(P - F) / (N - J)`` and the signal is ``F`` less the noise that the fits took, so
@@ -898,9 +902,9 @@ queue, so the store's two-cycle latency is hidden and a segment is taken as soon
 leave ``pbd_demap_decoded``. That unit delivers the last of ``S`` segments at most ``S + 16``
 cycles after the load, a bound that its testbench measures (``walk_cycles`` in
 ``dv/unit/decoded``, see :doc:`../known_issues`). A taken segment is registered with its points, its
-lane terms are ready 4 cycles after it was taken, its rounded gains after 9 and its fits are in
-``F`` after 15, and the walk's result leaves 21 cycles after its last segment was taken. The
-report follows one conversion, 16 cycles, later. A walk that is not queued therefore reports at
+lane terms are ready 4 cycles after it was taken, its rounded gains after 9, its fits are in the
+group sums after 15 and in ``F`` after 16, and the walk's result leaves 21 cycles after its last
+segment was taken. The report follows one conversion, 16 cycles, later. A walk that is not queued therefore reports at
 most ``S + 56`` cycles after its engine result, as ``fit_step_*`` check. The table gives the
 fewest and most cycles from the engine result to the report over the 6 bursts of each test (QPSK, 8PSK and 16APSK, codes drawn at
 random), measured with ``scripts/run_tests.sh --jobs 2 --only dv/unit/demap`` at commit e371349.
@@ -1889,6 +1893,40 @@ point products and 64 squares, which take most of its cells. The table gives the
 In the whole design at commit 8225b9c, before the store registered its reads in groups, the
 walk's read address drove the address pins of all 256 store macros and missed the clock by
 1,932 ps (:doc:`../known_issues`).
+
+The walk was also synthesized alone with ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000
+scripts/synth.sh pbd_demap_walk rtl/top/top.f``, which gives about 301,000 cells and 43,400
+um^2. Its ports take the SDC's default delays for a unit synthesized alone, so its worst paths
+end at ``o_result`` and are not paths of the whole design. The table gives the worst
+register-to-register setup slack, at the slow corner before placement, of the paths that
+missed the clock in the whole design at commit c7ee4ea. The first column is commit 42aa94e and
+the second commit dd87dc2, which squares the rounded gains in halves, splits the fit sums by
+group, registers the symbols left after the fits and chooses the row in a tree. Paths that did
+not change moved too (the lane terms from +334 to +408 ps), so part of each gain is the spread
+between runs of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Paths
+     - 42aa94e
+     - dd87dc2
+   * - Rounded gains into the first stage of their squares
+     - +50.7 ps
+     - +362.7 ps
+   * - Fit sums (``fitted_r``, and ``group_fitted_r`` after the split)
+     - +24.7 ps
+     - +420.6 ps
+   * - Symbols left after the fits into the total's multiply
+     - +43.8 ps
+     - +356.0 ps
+   * - Row choice into ``reserved_r`` of ``pbd_demap_decoded``
+     - +55.2 ps
+     - +532.3 ps
+   * - Worst of the walk
+     - +24.7 ps, ``fitted_r``
+     - +291.4 ps, the scaled energy's multiply
 
 Verification
 ------------
