@@ -1900,7 +1900,7 @@ um^2. Its ports take the SDC's default delays for a unit synthesized alone, so i
 end at ``o_result`` and are not paths of the whole design. The table gives the worst
 register-to-register setup slack, at the slow corner before placement, of the paths that
 missed the clock in the whole design at commit c7ee4ea. The first column is commit 42aa94e and
-the second commit dd87dc2, which squares the rounded gains in halves, splits the fit sums by
+the second commit c1e8c3b, which squares the rounded gains in halves, splits the fit sums by
 group, registers the symbols left after the fits and chooses the row in a tree. Paths that did
 not change moved too (the lane terms from +334 to +408 ps), so part of each gain is the spread
 between runs of the flow.
@@ -1911,7 +1911,7 @@ between runs of the flow.
 
    * - Paths
      - 42aa94e
-     - dd87dc2
+     - c1e8c3b
    * - Rounded gains into the first stage of their squares
      - +50.7 ps
      - +362.7 ps
