@@ -3,7 +3,12 @@
 module pbd_detect
   import pbd_pkg::*;
   import pbd_detect_pkg::*;
-(
+#(
+    parameter int LAGS        = NUM_LAGS,
+    parameter int CARRIERS    = NUM_CARRIERS,
+    parameter int CONTEXTS    = NUM_CONTEXTS,
+    parameter int OUTSTANDING = READ_OUTSTANDING
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -57,6 +62,15 @@ module pbd_detect
   localparam int RATIO_W = POWER_SUM_W - 8 + RECIP_W;
   localparam int EXP_W = $clog2(TOP_W);
 
+  // Search of this instance
+  localparam int EDGE_LAG = (LAGS - 1) / 2;
+  localparam int GROUP_LANES = group_lanes(LAGS);
+  localparam int FIRST_SAMPLE = detect_first_sample(LAGS);
+  localparam int LEAD_PAIRS = detect_lead_pairs(LAGS);
+  localparam int MEAN_SHIFT = $clog2(LAGS - 1) - SUM_DROP;
+  localparam int CARRIER_INDEX_W = $clog2(CARRIERS);
+  localparam int CONTEXT_INDEX_W = $clog2(CONTEXTS);
+
   typedef enum logic [2:0] {
     IDLE,
     LOOKUP,
@@ -83,9 +97,9 @@ module pbd_detect
   logic reader_busy;
   logic group_valid;
   logic [SEGMENT_W-1:0] group_index;
-  logic [GROUP_LAGS-1:0][PEAK_W-1:0] group_metric;
+  logic [GROUP_LANES-1:0][PEAK_W-1:0] group_metric;
   logic group_last;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] group_magnitude;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] group_magnitude;
   logic peak_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the lag of the peak is used, its metric is recomputed exactly
@@ -135,8 +149,9 @@ module pbd_detect
 
   // Carrier noise estimate and the test against it
   logic [METRIC_W-1:0] mean_r;
-  logic [METRIC_W-1:0] noise_r[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] noise_known_r;
+  logic [CARRIER_INDEX_W-1:0] carrier;
+  logic [METRIC_W-1:0] noise_r[CARRIERS];
+  logic [CARRIERS-1:0] noise_known_r;
   logic [METRIC_W-1:0] noise_old_r;
   logic noise_known_old_r;
   logic signed [METRIC_W:0] delta_r;
@@ -164,22 +179,23 @@ module pbd_detect
 
   // Remember each context
   pbd_ram_1r1w #(
-      .DEPTH       (NUM_CONTEXTS),
+      .DEPTH       (CONTEXTS),
       .WIDTH       (ENTRY_W),
       .READ_LATENCY(1)
   ) u_contexts (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(i_burst.ctx[CONTEXT_INDEX_W-1:0]),
       .i_write_data   ({i_burst.carrier, i_burst.uw_index, i_burst.tag, i_burst.desc_index}),
       .i_read         (i_window_valid && o_window_ready),
-      .i_read_address (i_window),
+      .i_read_address (i_window[CONTEXT_INDEX_W-1:0]),
       .o_read_data    (entry)
   );
 
   assign o_window_ready = (state_r == IDLE);
   assign uw_symbols = i_uw_symbols[entry_r.uw_index];
   assign uw_length = i_uw_length[entry_r.uw_index];
+  assign carrier = entry_r.carrier[CARRIER_INDEX_W-1:0];
 
   // Clamp the unique word to whole segments
   assign uw_used = uw_used_symbols(uw_length);
@@ -221,11 +237,13 @@ module pbd_detect
   // Start the read and the correlator together
   assign job_valid = (state_r == START);
   assign job.ctx = ctx_r;
-  assign job.first_word = 16'(DETECT_FIRST_SAMPLE / SAMPLES_PER_WORD);
+  assign job.first_word = 16'(FIRST_SAMPLE / SAMPLES_PER_WORD);
   assign job.skip_half = 1'b0;
-  assign job.pairs = PAIR_COUNT_W'(DETECT_LEAD_PAIRS + LAG_MAX) + PAIR_COUNT_W'(uw_used);
+  assign job.pairs = PAIR_COUNT_W'(LEAD_PAIRS + EDGE_LAG) + PAIR_COUNT_W'(uw_used);
 
-  pbd_detect_reader u_reader (
+  pbd_detect_reader #(
+      .OUTSTANDING(OUTSTANDING)
+  ) u_reader (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_job_valid (job_valid),
@@ -242,7 +260,9 @@ module pbd_detect
       .o_busy      (reader_busy)
   );
 
-  pbd_detect_correlator u_correlator (
+  pbd_detect_correlator #(
+      .LAGS(LAGS)
+  ) u_correlator (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_start          (job_valid && job_ready),
@@ -262,7 +282,9 @@ module pbd_detect
       .o_select_pairs   (select_pairs)
   );
 
-  pbd_detect_peak u_peak (
+  pbd_detect_peak #(
+      .LAGS(LAGS)
+  ) u_peak (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_group_valid    (group_valid),
@@ -282,9 +304,9 @@ module pbd_detect
     select_group = '0;
     select_lane  = peak_index;
     for (int group = 1; group < SEGMENT_SYMBOLS; group++) begin
-      if (peak_index >= LAG_INDEX_W'(group * GROUP_LAGS)) begin
+      if (peak_index >= LAG_INDEX_W'(group * GROUP_LANES)) begin
         select_group = SEGMENT_W'(group);
-        select_lane  = peak_index - LAG_INDEX_W'(group * GROUP_LAGS);
+        select_lane  = peak_index - LAG_INDEX_W'(group * GROUP_LANES);
       end
     end
   end
@@ -305,9 +327,9 @@ module pbd_detect
   always_ff @(posedge i_clk) begin
     if (peak_valid) begin
       peak_index_r <= peak_index;
-      mean_r <= METRIC_W'(peak_sum >> (LAG_INDEX_W - 1 - SUM_DROP));
-      noise_old_r <= noise_r[entry_r.carrier];
-      noise_known_old_r <= noise_known_r[entry_r.carrier];
+      mean_r <= METRIC_W'(peak_sum >> MEAN_SHIFT);
+      noise_old_r <= noise_r[carrier];
+      noise_known_old_r <= noise_known_r[carrier];
     end
     threshold_r <= i_threshold;
     noise_shift_r <= i_noise_shift;
@@ -347,13 +369,13 @@ module pbd_detect
     if (!i_rst_n) begin
       noise_known_r <= '0;
     end else if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
-      noise_known_r[entry_r.carrier] <= 1'b1;
+      noise_known_r[carrier] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (decide_r[DECIDE_CYCLES-1] && !accept_r) begin
-      noise_r[entry_r.carrier] <= noise_new_r;
+      noise_r[carrier] <= noise_new_r;
     end
   end
 
@@ -486,7 +508,7 @@ module pbd_detect
   always_ff @(posedge i_clk) begin
     if (state_r == DECIDE && decide_r[DECIDE_CYCLES-1]) begin
       result_r.ctx <= ctx_r;
-      result_r.lag <= 8'($signed({1'b0, peak_index_r}) - LAG_MAX);
+      result_r.lag <= 8'($signed({1'b0, peak_index_r}) - EDGE_LAG);
       result_r.metric <= metric_r;
       result_r.noise <= (noise_use_r > METRIC_W'(16'hffff)) ? 16'hffff : noise_use_r[15:0];
       outcome_r.ctx <= ctx_r;
@@ -511,6 +533,19 @@ module pbd_detect
   assign o_debug_state = 8'(state_r);
 
 `ifndef SYNTHESIS
+  // A reduced search keeps an even edge lag, a power of two between the edges for the mean, and
+  // at least two lanes
+  initial begin
+    assert (LAGS >= 9 && LAGS <= NUM_LAGS && 2 ** $clog2(LAGS - 1) == LAGS - 1)
+    else $error("pbd_detect: LAGS must be 2^k + 1 from 9 to %0d", NUM_LAGS);
+    assert (CARRIERS >= 2 && CARRIERS <= NUM_CARRIERS && 2 ** CARRIER_INDEX_W == CARRIERS)
+    else $error("pbd_detect: CARRIERS must be a power of two up to %0d", NUM_CARRIERS);
+    assert (CONTEXTS >= 2 && CONTEXTS <= NUM_CONTEXTS && 2 ** CONTEXT_INDEX_W == CONTEXTS)
+    else $error("pbd_detect: CONTEXTS must be a power of two up to %0d", NUM_CONTEXTS);
+    assert (OUTSTANDING >= 2 && OUTSTANDING <= READ_OUTSTANDING)
+    else $error("pbd_detect: OUTSTANDING must be from 2 to %0d", READ_OUTSTANDING);
+  end
+
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_result_valid && !i_result_ready |=> o_result_valid && $stable(

@@ -3,7 +3,10 @@
 module pbd_detect_correlator
   import pbd_pkg::*;
   import pbd_detect_pkg::*;
-(
+#(
+    parameter int LAGS = NUM_LAGS,
+    localparam int GROUP_LANES = group_lanes(LAGS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -17,11 +20,11 @@ module pbd_detect_correlator
     input sample_pair_t i_pair,
 
     // Lag metrics, one group of lags a cycle after the last segment
-    output logic                                o_group_valid,
-    output logic [ SEGMENT_W-1:0]               o_group_index,
-    output logic [GROUP_LAGS-1:0][  PEAK_W-1:0] o_group_metric,
-    output logic                                o_group_last,
-    output logic [GROUP_LAGS-1:0][METRIC_W-1:0] o_group_magnitude,
+    output logic                                 o_group_valid,
+    output logic [  SEGMENT_W-1:0]               o_group_index,
+    output logic [GROUP_LANES-1:0][  PEAK_W-1:0] o_group_metric,
+    output logic                                 o_group_last,
+    output logic [GROUP_LANES-1:0][METRIC_W-1:0] o_group_magnitude,
 
     // Sums of one lag, read back after the search
     input  logic        [  SEGMENT_W-1:0] i_select_group,
@@ -31,7 +34,9 @@ module pbd_detect_correlator
     output logic        [     PAIR_W-1:0] o_select_pairs
 );
 
-  localparam int TAPS = NUM_LAGS + 1;
+  localparam int TAPS = LAGS + 1;
+  localparam int EDGE_LAG = (LAGS - 1) / 2;
+  localparam int LEAD_PAIRS = detect_lead_pairs(LAGS);
   localparam int FRONT_DELAY = 4;
   localparam int LOG_LEAD_W = $clog2(PAIR_W);
 
@@ -82,17 +87,17 @@ module pbd_detect_correlator
   logic step_end_r, step_end_nxt;
   logic step_last_r, step_last_nxt;
   logic [1:0] step_rotation_nxt;
-  acc_t [NUM_LAGS-1:0] acc_i_r;
-  acc_t [NUM_LAGS-1:0] acc_q_r;
-  energy_sum_t [NUM_LAGS-1:0] acc_energy_r;
+  acc_t [LAGS-1:0] acc_i_r;
+  acc_t [LAGS-1:0] acc_q_r;
+  energy_sum_t [LAGS-1:0] acc_energy_r;
 
   // Segment banks
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] cur_i_r;
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] cur_q_r;
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] prev_i_r;
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] prev_q_r;
-  energy_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] cur_energy_r;
-  energy_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] prev_energy_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] cur_i_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] cur_q_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] prev_i_r;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] prev_q_r;
+  energy_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] cur_energy_r;
+  energy_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] prev_energy_r;
   logic pass_active_r;
   logic [SEGMENT_W-1:0] pass_count_r;
   logic pass_multiply_r;
@@ -103,47 +108,47 @@ module pbd_detect_correlator
   logic [2:0] mul_valid_r;
   logic [2:0] mul_last_r;
   logic [2:0][SEGMENT_W-1:0] mul_group_r;
-  prod_t [GROUP_LAGS-1:0] rr;
-  prod_t [GROUP_LAGS-1:0] qq;
-  prod_t [GROUP_LAGS-1:0] qr;
-  prod_t [GROUP_LAGS-1:0] rq;
-  logic signed [GROUP_LAGS-1:0][2*ENERGY_W+1:0] ee;
-  term_t [GROUP_LAGS-1:0] term_i_r;
-  term_t [GROUP_LAGS-1:0] term_q_r;
-  logic [GROUP_LAGS-1:0][PAIR_TERM_W-1:0] term_pair_r;
-  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] diff_i_r;
-  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] diff_q_r;
-  pair_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] pair_sum_r;
-  diff_t [GROUP_LAGS-1:0] sum_i;
-  diff_t [GROUP_LAGS-1:0] sum_q;
-  pair_t [GROUP_LAGS-1:0] sum_pair;
+  prod_t [GROUP_LANES-1:0] rr;
+  prod_t [GROUP_LANES-1:0] qq;
+  prod_t [GROUP_LANES-1:0] qr;
+  prod_t [GROUP_LANES-1:0] rq;
+  logic signed [GROUP_LANES-1:0][2*ENERGY_W+1:0] ee;
+  term_t [GROUP_LANES-1:0] term_i_r;
+  term_t [GROUP_LANES-1:0] term_q_r;
+  logic [GROUP_LANES-1:0][PAIR_TERM_W-1:0] term_pair_r;
+  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] diff_i_r;
+  diff_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] diff_q_r;
+  pair_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] pair_sum_r;
+  diff_t [GROUP_LANES-1:0] sum_i;
+  diff_t [GROUP_LANES-1:0] sum_q;
+  pair_t [GROUP_LANES-1:0] sum_pair;
 
   // Magnitude and log pipeline
   localparam int MAG_STAGES = 6;
   logic [MAG_STAGES-1:0] mag_valid_r;
   logic [MAG_STAGES-1:0] mag_last_r;
   logic [MAG_STAGES-1:0][SEGMENT_W-1:0] mag_group_r;
-  diff_t [GROUP_LAGS-1:0] final_i_r;
-  diff_t [GROUP_LAGS-1:0] final_q_r;
-  pair_t [2:0][GROUP_LAGS-1:0] final_pair_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_d_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude_e_r;
-  pair_t [GROUP_LAGS-1:0] pair_d_r;
-  pair_t [GROUP_LAGS-1:0] pair_e_r;
-  logic [GROUP_LAGS-1:0][LOG_LEAD_W-1:0] lead_magnitude_r;
-  logic [GROUP_LAGS-1:0][LOG_LEAD_W-1:0] lead_pair_r;
-  logic [GROUP_LAGS-1:0] zero_magnitude_r;
-  logic [GROUP_LAGS-1:0][LOG_W-1:0] log_magnitude_r;
-  logic [GROUP_LAGS-1:0][LOG_W-1:0] log_pair_r;
-  logic [GROUP_LAGS-1:0] zero_log_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_i_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] abs_q_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] big_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] eighths_i;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] eighths_q;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] small_eighths_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] magnitude;
+  diff_t [GROUP_LANES-1:0] final_i_r;
+  diff_t [GROUP_LANES-1:0] final_q_r;
+  pair_t [2:0][GROUP_LANES-1:0] final_pair_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] magnitude_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] magnitude_d_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] magnitude_e_r;
+  pair_t [GROUP_LANES-1:0] pair_d_r;
+  pair_t [GROUP_LANES-1:0] pair_e_r;
+  logic [GROUP_LANES-1:0][LOG_LEAD_W-1:0] lead_magnitude_r;
+  logic [GROUP_LANES-1:0][LOG_LEAD_W-1:0] lead_pair_r;
+  logic [GROUP_LANES-1:0] zero_magnitude_r;
+  logic [GROUP_LANES-1:0][LOG_W-1:0] log_magnitude_r;
+  logic [GROUP_LANES-1:0][LOG_W-1:0] log_pair_r;
+  logic [GROUP_LANES-1:0] zero_log_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] abs_i_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] abs_q_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] big_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] eighths_i;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] eighths_q;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] small_eighths_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] magnitude;
 
   // Count pairs, symbols and segments
   always_comb begin
@@ -165,8 +170,8 @@ module pbd_detect_correlator
       segment_nxt = '0;
     end else if (i_pair_valid) begin
       pair_count_nxt = pair_count_r + 1'b1;
-      push = (pair_count_r >= PAIR_COUNT_W'(DETECT_LEAD_PAIRS));
-      if (pair_count_r >= PAIR_COUNT_W'(DETECT_LEAD_PAIRS + LAG_MAX) && symbol_r < uw_used_r) begin
+      push = (pair_count_r >= PAIR_COUNT_W'(LEAD_PAIRS));
+      if (pair_count_r >= PAIR_COUNT_W'(LEAD_PAIRS + EDGE_LAG) && symbol_r < uw_used_r) begin
         step_valid_nxt = 1'b1;
         step_load_nxt = (symbol_r[SEGMENT_W-1:0] == '0);
         step_end_nxt = &symbol_r[SEGMENT_W-1:0];
@@ -292,26 +297,26 @@ module pbd_detect_correlator
 
   // Accumulate one symbol into every lag, in banks with their own copies of the step controls
   localparam int BANK_LAGS = 9;
-  localparam int BANKS = (NUM_LAGS + BANK_LAGS - 1) / BANK_LAGS;
+  localparam int BANKS = (LAGS + BANK_LAGS - 1) / BANK_LAGS;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam int FIRST = bank * BANK_LAGS;
-    localparam int LAGS = (NUM_LAGS - FIRST < BANK_LAGS) ? NUM_LAGS - FIRST : BANK_LAGS;
+    localparam int SIZE = (LAGS - FIRST < BANK_LAGS) ? LAGS - FIRST : BANK_LAGS;
 
     pbd_detect_lag_bank #(
-        .LAGS(LAGS)
+        .LAGS(SIZE)
     ) u_bank (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_step_valid   (step_valid_d_r[FRONT_DELAY-1]),
         .i_step_load    (step_load_d_r[FRONT_DELAY-1]),
         .i_step_rotation(step_rotation_d_r[FRONT_DELAY-1]),
-        .i_win_i        (win_i_r[FIRST+:LAGS]),
-        .i_win_q        (win_q_r[FIRST+:LAGS]),
-        .i_win_power    (win_power_r[FIRST+:LAGS]),
-        .o_acc_i        (acc_i_r[FIRST+:LAGS]),
-        .o_acc_q        (acc_q_r[FIRST+:LAGS]),
-        .o_acc_energy   (acc_energy_r[FIRST+:LAGS])
+        .i_win_i        (win_i_r[FIRST+:SIZE]),
+        .i_win_q        (win_q_r[FIRST+:SIZE]),
+        .i_win_power    (win_power_r[FIRST+:SIZE]),
+        .o_acc_i        (acc_i_r[FIRST+:SIZE]),
+        .o_acc_q        (acc_q_r[FIRST+:SIZE]),
+        .o_acc_energy   (acc_energy_r[FIRST+:SIZE])
     );
   end
 
@@ -358,11 +363,11 @@ module pbd_detect_correlator
   always_ff @(posedge i_clk) begin
     if (load_bank) begin
       for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
-        for (int lane = 0; lane < GROUP_LAGS; lane++) begin
-          if (group * GROUP_LAGS + lane < NUM_LAGS) begin
-            cur_i_r[group][lane] <= seg_t'(acc_i_r[group*GROUP_LAGS+lane] >>> SEGMENT_DROP);
-            cur_q_r[group][lane] <= seg_t'(acc_q_r[group*GROUP_LAGS+lane] >>> SEGMENT_DROP);
-            cur_energy_r[group][lane] <= energy_t'(acc_energy_r[group*GROUP_LAGS+lane] >> ENERGY_DROP);
+        for (int lane = 0; lane < GROUP_LANES; lane++) begin
+          if (group * GROUP_LANES + lane < LAGS) begin
+            cur_i_r[group][lane] <= seg_t'(acc_i_r[group*GROUP_LANES+lane] >>> SEGMENT_DROP);
+            cur_q_r[group][lane] <= seg_t'(acc_q_r[group*GROUP_LANES+lane] >>> SEGMENT_DROP);
+            cur_energy_r[group][lane] <= energy_t'(acc_energy_r[group*GROUP_LANES+lane] >> ENERGY_DROP);
           end else begin
             cur_i_r[group][lane] <= '0;
             cur_q_r[group][lane] <= '0;
@@ -405,14 +410,14 @@ module pbd_detect_correlator
     for (int stage = 1; stage < 3; stage++) begin
       mul_group_r[stage] <= mul_group_r[stage-1];
     end
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       term_i_r[lane] <= term_t'(((2 * PRODUCT_IN_W + 1)'(rr[lane]) + (2 * PRODUCT_IN_W + 1)'(qq[lane])) >>> PRODUCT_DROP);
       term_q_r[lane] <= term_t'(((2 * PRODUCT_IN_W + 1)'(qr[lane]) - (2 * PRODUCT_IN_W + 1)'(rq[lane])) >>> PRODUCT_DROP);
       term_pair_r[lane] <= PAIR_TERM_W'(ee[lane]);
     end
   end
 
-  for (genvar lane = 0; lane < GROUP_LAGS; lane++) begin : g_product
+  for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_product
     pbd_detect_mult #(
         .A_W(PRODUCT_IN_W),
         .B_W(PRODUCT_IN_W)
@@ -466,7 +471,7 @@ module pbd_detect_correlator
 
   // Accumulate products into the rotating sum bank
   always_comb begin
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       sum_i[lane] = diff_i_r[0][lane] + DIFF_W'(term_i_r[lane]);
       sum_q[lane] = diff_q_r[0][lane] + DIFF_W'(term_q_r[lane]);
       sum_pair[lane] = pair_sum_r[0][lane] + PAIR_W'(term_pair_r[lane]);
@@ -476,7 +481,7 @@ module pbd_detect_correlator
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
-        for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+        for (int lane = 0; lane < GROUP_LANES; lane++) begin
           diff_i_r[group][lane]   <= '0;
           diff_q_r[group][lane]   <= '0;
           pair_sum_r[group][lane] <= '0;
@@ -510,7 +515,7 @@ module pbd_detect_correlator
       mag_group_r[stage] <= mag_group_r[stage-1];
       mag_last_r[stage]  <= mag_last_r[stage-1];
     end
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       final_i_r[lane] <= sum_i[lane];
       final_q_r[lane] <= sum_q[lane];
       final_pair_r[0][lane] <= sum_pair[lane];
@@ -525,7 +530,7 @@ module pbd_detect_correlator
 
   // Approximate the magnitude as max plus three eighths of min
   always_comb begin
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       eighths_i[lane] = (abs_i_r[lane] >> 2) + (abs_i_r[lane] >> 3);
       eighths_q[lane] = (abs_q_r[lane] >> 2) + (abs_q_r[lane] >> 3);
       magnitude[lane] = big_r[lane] + small_eighths_r[lane];
@@ -544,7 +549,7 @@ module pbd_detect_correlator
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       magnitude_r[lane] <= magnitude[lane];
       pair_d_r[lane] <= final_pair_r[2][lane];
       lead_magnitude_r[lane] <= LOG_LEAD_W'(leading_one(64'(magnitude_r[lane])));
@@ -563,8 +568,8 @@ module pbd_detect_correlator
   logic out_valid_r;
   logic out_last_r;
   logic [SEGMENT_W-1:0] out_group_r;
-  logic [GROUP_LAGS-1:0][PEAK_W-1:0] out_metric_r;
-  logic [GROUP_LAGS-1:0][METRIC_W-1:0] out_magnitude_r;
+  logic [GROUP_LANES-1:0][PEAK_W-1:0] out_metric_r;
+  logic [GROUP_LANES-1:0][METRIC_W-1:0] out_magnitude_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -577,7 +582,7 @@ module pbd_detect_correlator
   always_ff @(posedge i_clk) begin
     out_last_r  <= mag_last_r[MAG_STAGES-1];
     out_group_r <= mag_group_r[MAG_STAGES-1];
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       out_metric_r[lane] <= zero_log_r[lane] ? '0 : PEAK_W'((PEAK_W'(log_magnitude_r[lane]) << 1)
                                                               + PEAK_W'(LOG_OFFSET) - PEAK_W'(log_pair_r[lane]));
       out_magnitude_r[lane] <= magnitude_e_r[lane];
@@ -591,9 +596,9 @@ module pbd_detect_correlator
   assign o_group_magnitude = out_magnitude_r;
 
   // Read back one lag's sums from the banks, which hold until the next start
-  diff_t [GROUP_LAGS-1:0] select_row_i_r;
-  diff_t [GROUP_LAGS-1:0] select_row_q_r;
-  pair_t [GROUP_LAGS-1:0] select_row_pair_r;
+  diff_t [GROUP_LANES-1:0] select_row_i_r;
+  diff_t [GROUP_LANES-1:0] select_row_q_r;
+  pair_t [GROUP_LANES-1:0] select_row_pair_r;
   logic [LAG_INDEX_W-1:0] select_lane_r;
   diff_t select_i_r;
   diff_t select_q_r;
@@ -607,7 +612,7 @@ module pbd_detect_correlator
     select_i_r <= '0;
     select_q_r <= '0;
     select_pair_r <= '0;
-    for (int lane = 0; lane < GROUP_LAGS; lane++) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
       if (select_lane_r == LAG_INDEX_W'(lane)) begin
         select_i_r <= select_row_i_r[lane];
         select_q_r <= select_row_q_r[lane];

@@ -3,15 +3,18 @@
 module pbd_detect_peak
   import pbd_pkg::*;
   import pbd_detect_pkg::*;
-(
+#(
+    parameter int LAGS = NUM_LAGS,
+    localparam int GROUP_LANES = group_lanes(LAGS)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                i_group_valid,
-    input logic [ SEGMENT_W-1:0]               i_group_index,
-    input logic [GROUP_LAGS-1:0][  PEAK_W-1:0] i_group_metric,
-    input logic                                i_group_last,
-    input logic [GROUP_LAGS-1:0][METRIC_W-1:0] i_group_magnitude,
+    input logic                                 i_group_valid,
+    input logic [  SEGMENT_W-1:0]               i_group_index,
+    input logic [GROUP_LANES-1:0][  PEAK_W-1:0] i_group_metric,
+    input logic                                 i_group_last,
+    input logic [GROUP_LANES-1:0][METRIC_W-1:0] i_group_magnitude,
 
     output logic                    o_valid,
     output logic [      PEAK_W-1:0] o_peak,
@@ -19,7 +22,7 @@ module pbd_detect_peak
     output logic [METRIC_SUM_W-1:0] o_sum
 );
 
-  localparam int LEVELS = $clog2(GROUP_LAGS);
+  localparam int LEVELS = $clog2(GROUP_LANES);
   localparam int WIDTH = 1 << LEVELS;
   localparam int PART_W = METRIC_W - SUM_DROP + LEVELS;
 
@@ -40,9 +43,9 @@ module pbd_detect_peak
   // Load the group with its lag numbers
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < WIDTH; lane++) begin
-      if (lane < GROUP_LAGS) begin
+      if (lane < GROUP_LANES) begin
         best_r[0][lane]  <= i_group_metric[lane];
-        where_r[0][lane] <= index_t'(32'(i_group_index) * GROUP_LAGS + lane);
+        where_r[0][lane] <= index_t'(32'(i_group_index) * GROUP_LANES + lane);
         part_r[0][lane]  <= PART_W'(i_group_magnitude[lane] >> SUM_DROP);
       end else begin
         best_r[0][lane]  <= '0;

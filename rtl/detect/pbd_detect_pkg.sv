@@ -17,7 +17,13 @@ package pbd_detect_pkg;
   localparam int SEGMENT_SYMBOLS = 8;
   localparam int SEGMENT_W = $clog2(SEGMENT_SYMBOLS);
   localparam int UW_MIN_USED = 2 * SEGMENT_SYMBOLS;
-  localparam int GROUP_LAGS = (NUM_LAGS + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS;
+
+  // Lags of each group that the product multipliers take in one cycle
+  function automatic int group_lanes(input int lags);
+    return (lags + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS;
+  endfunction
+
+  localparam int GROUP_LAGS = group_lanes(NUM_LAGS);
   localparam int FILTERED_W = SAMPLE_W + 2;
   localparam int SEGMENT_SUM_W = FILTERED_W + SEGMENT_W;
   localparam int SEGMENT_DROP = 3;
@@ -57,9 +63,18 @@ package pbd_detect_pkg;
   localparam int PAIR_COUNT_W = 9;
   localparam int READ_OUTSTANDING = 8;
 
-  // First raw sample the detector reads, even and word aligned
-  localparam int DETECT_FIRST_SAMPLE = ((NOMINAL_START - LAG_MAX - 1) / SAMPLES_PER_WORD) * SAMPLES_PER_WORD;
-  localparam int DETECT_LEAD_PAIRS = (NOMINAL_START - LAG_MAX - DETECT_FIRST_SAMPLE + 2) / 2;
+  // First raw sample the detector reads, even and word aligned, and the pairs ahead of the
+  // earliest lag, for a search of the given number of lags centred on the nominal start
+  function automatic int detect_first_sample(input int lags);
+    return ((NOMINAL_START - (lags - 1) / 2 - 1) / SAMPLES_PER_WORD) * SAMPLES_PER_WORD;
+  endfunction
+
+  function automatic int detect_lead_pairs(input int lags);
+    return (NOMINAL_START - (lags - 1) / 2 - detect_first_sample(lags) + 2) / 2;
+  endfunction
+
+  localparam int DETECT_FIRST_SAMPLE = detect_first_sample(NUM_LAGS);
+  localparam int DETECT_LEAD_PAIRS = detect_lead_pairs(NUM_LAGS);
 
   // Coarse estimator
   localparam int MF_OUT_W = 18;
