@@ -468,6 +468,26 @@ Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/
 Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
 banks and the 89 multipliers of the correlator. Layout has not been run.
 
+Reduced size for layout
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``pbd_detect`` has four size parameters, whose defaults are the full size that ``pbd_top``
+uses: ``LAGS`` (lags searched, 129), ``CARRIERS`` (noise estimates, 8), ``CONTEXTS`` (context
+entries, 32) and ``OUTSTANDING`` (reader queue entries, 8). ``LAGS`` must be ``2^k + 1``, so that
+the edge lag stays even and the mean magnitude is divided by a power of two. A smaller search is
+centred on the same nominal start and keeps the eight groups of the segment banks, every
+register stage and the decision pipeline. With ``LAGS`` of 9 it keeps one lag bank of 9
+accumulators, as wide as every bank of the full size, and two lanes of five product multipliers.
+With ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 UNIT_PARAMS="LAGS 9 CARRIERS 2 CONTEXTS 4
+OUTSTANDING 4" scripts/synth.sh pbd_detect rtl/top/top.f`` (commit 15227a9) the unit has 81,316
+cells, 55,919 of them in the correlator, and meets 600 MHz before placement with +239.2 ps. Its
+worst correlator path runs from the segment bank into a product multiplier (+242.3 ps), as at
+the full size. Most of the remaining cells are the 19 multipliers that a search of any size
+needs, so the reduced unit is still larger than a layout that fits in 24 GB, and it has not been
+laid out. ``pbd_coarse`` has no size parameters, because most of its cells are in arithmetic
+that a burst of any size needs, the CORDIC and the thirteen multipliers of the back half above
+all.
+
 Verification
 ------------
 
