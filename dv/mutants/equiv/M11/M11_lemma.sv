@@ -7,19 +7,23 @@ module M11_lemma
     input logic signed [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0][PRODUCT_IN_W-1:0] i_bank
 );
 
+  // Full-size instance of the correlator
+  localparam int LAGS = NUM_LAGS;
+  localparam int GROUP_LANES = GROUP_LAGS;
+
   typedef logic signed [PRODUCT_IN_W-1:0] seg_t;
   typedef logic signed [SEGMENT_SUM_W-1:0] acc_t;
 
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] gold_bank;
-  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LAGS-1:0] gate_bank;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] gold_bank;
+  seg_t [SEGMENT_SYMBOLS-1:0][GROUP_LANES-1:0] gate_bank;
 
   // Load the bank as pbd_detect_correlator does, with the original and the mutated lane bound
   always_comb begin
     gold_bank = i_bank;
     for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
-      for (int lane = 0; lane < GROUP_LAGS; lane++) begin
-        if (group * GROUP_LAGS + lane < NUM_LAGS) begin
-          gold_bank[group][lane] = seg_t'(acc_t'(i_acc[group*GROUP_LAGS+lane]) >>> SEGMENT_DROP);
+      for (int lane = 0; lane < GROUP_LANES; lane++) begin
+        if (group * GROUP_LANES + lane < LAGS) begin
+          gold_bank[group][lane] = seg_t'(acc_t'(i_acc[group*GROUP_LANES+lane]) >>> SEGMENT_DROP);
         end else begin
           gold_bank[group][lane] = '0;
         end
@@ -30,9 +34,9 @@ module M11_lemma
   always_comb begin
     gate_bank = i_bank;
     for (int group = 0; group < SEGMENT_SYMBOLS; group++) begin
-      for (int lane = 0; lane <= GROUP_LAGS; lane++) begin
-        if (group * GROUP_LAGS + lane < NUM_LAGS) begin
-          gate_bank[group][lane] = seg_t'(acc_t'(i_acc[group*GROUP_LAGS+lane]) >>> SEGMENT_DROP);
+      for (int lane = 0; lane <= GROUP_LANES; lane++) begin
+        if (group * GROUP_LANES + lane < LAGS) begin
+          gate_bank[group][lane] = seg_t'(acc_t'(i_acc[group*GROUP_LANES+lane]) >>> SEGMENT_DROP);
         end else begin
           gate_bank[group][lane] = '0;
         end
