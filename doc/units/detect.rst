@@ -479,7 +479,7 @@ centred on the same nominal start and keeps the eight groups of the segment bank
 register stage and the decision pipeline. With ``LAGS`` of 9 it keeps one lag bank of 9
 accumulators, as wide as every bank of the full size, and two lanes of five product multipliers.
 With ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 UNIT_PARAMS="LAGS 9 CARRIERS 2 CONTEXTS 4
-OUTSTANDING 4" scripts/synth.sh pbd_detect rtl/top/top.f`` (commit 15227a9) the unit has 81,316
+OUTSTANDING 4" scripts/synth.sh pbd_detect rtl/top/top.f`` (commit 48b2dc6) the unit has 81,316
 cells, 55,919 of them in the correlator, and meets 600 MHz before placement with +239.2 ps. Its
 worst correlator path runs from the segment bank into a product multiplier (+242.3 ps), as at
 the full size. Most of the remaining cells are the 19 multipliers that a search of any size
