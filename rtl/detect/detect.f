@@ -2,6 +2,7 @@ rtl/detect/pbd_detect_pkg.sv
 rtl/detect/pbd_detect_reader.sv
 rtl/detect/pbd_detect_recip.sv
 rtl/detect/pbd_detect_mult.sv
+rtl/detect/pbd_coarse_mult.sv
 rtl/detect/pbd_detect_lag_bank.sv
 rtl/detect/pbd_detect_correlator.sv
 rtl/detect/pbd_detect_peak.sv

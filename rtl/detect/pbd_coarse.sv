@@ -62,7 +62,7 @@ module pbd_coarse
   localparam int STEP_TIMING_DONE = STEP_WEIGHTS + 1;
 
   // Cycles from the last segment read until the back half has summed its last span product
-  localparam int PASS1_TAIL = 11;
+  localparam int PASS1_TAIL = 12;
 
   typedef enum logic [2:0] {
     IDLE,

@@ -40,7 +40,7 @@ module pbd_coarse_back
   // Cycles from a state's first cycle until its normalised vector reaches the CORDIC
   localparam int NORMALISE_CYCLES = 3;
 
-  // Steps of the frequency and final states, each after its two-stage multiplies have settled
+  // Steps of the frequency and final states, each after its multiplies have settled
   localparam int STEP_OMEGA = 4;
   localparam int FREQUENCY_DONE = STEP_OMEGA + 1;
   localparam int FINAL_DONE = 8;
@@ -87,8 +87,8 @@ module pbd_coarse_back
   zseg_t back_q;
   logic signed [RPROD_W-1:0] r1_product[4];
   logic signed [RPROD_W-1:0] rl_product[4];
-  logic [3:0] r1_use_r;
-  logic [3:0] rl_use_r;
+  logic [4:0] r1_use_r;
+  logic [4:0] rl_use_r;
   logic signed [RPROD_W:0] r1_sum_i_r;
   logic signed [RPROD_W:0] r1_sum_q_r;
   logic signed [RPROD_W:0] rl_sum_i_r;
@@ -116,6 +116,11 @@ module pbd_coarse_back
   logic signed [CORDIC_W-1:0] cordic_x;
   logic signed [CORDIC_W-1:0] cordic_y;
   angle_t cordic_z;
+  logic cordic_valid_r;
+  logic cordic_vector_r;
+  logic signed [CORDIC_W-1:0] cordic_x_r;
+  logic signed [CORDIC_W-1:0] cordic_y_r;
+  angle_t cordic_z_r;
   logic cordic_out_valid;
   logic signed [CORDIC_W-1:0] cordic_out_x;
   logic signed [CORDIC_W-1:0] cordic_out_y;
@@ -129,6 +134,7 @@ module pbd_coarse_back
   logic signed [ANGLE_W+SEGMENT_INDEX_W:0] theta1_span;
   angle_t rotate_angle_r;
   logic [16:0] span_recip;
+  logic [16:0] span_recip_r;
   logic signed [ANGLE_W+SEGMENT_INDEX_W+18:0] omega_product;
   logic signed [23:0] omega_r;
   angle_t pass2_angle_r;
@@ -230,7 +236,7 @@ module pbd_coarse_back
     assign previous = (term == 0 || term == 2) ? zp_i_r : zp_q_r;
     assign spanned = (term == 0 || term == 2) ? back_i : back_q;
 
-    pbd_detect_mult #(
+    pbd_coarse_mult #(
         .A_W(ZSEG_W),
         .B_W(ZSEG_W)
     ) u_r1 (
@@ -240,7 +246,7 @@ module pbd_coarse_back
         .o_p  (r1_product[term])
     );
 
-    pbd_detect_mult #(
+    pbd_coarse_mult #(
         .A_W(ZSEG_W),
         .B_W(ZSEG_W)
     ) u_rl (
@@ -262,8 +268,8 @@ module pbd_coarse_back
       zp_i_r <= zd_i_r;
       zp_q_r <= zd_q_r;
     end
-    r1_use_r <= {r1_use_r[2:0], segment_valid_r && (segment_index_r != '0)};
-    rl_use_r <= {rl_use_r[2:0], segment_valid_r && (segment_index_r >= i_span)};
+    r1_use_r <= {r1_use_r[3:0], segment_valid_r && (segment_index_r != '0)};
+    rl_use_r <= {rl_use_r[3:0], segment_valid_r && (segment_index_r >= i_span)};
     r1_sum_i_r <= (RPROD_W + 1)'(r1_product[0]) + (RPROD_W + 1)'(r1_product[1]);
     r1_sum_q_r <= (RPROD_W + 1)'(r1_product[2]) - (RPROD_W + 1)'(r1_product[3]);
     rl_sum_i_r <= (RPROD_W + 1)'(rl_product[0]) + (RPROD_W + 1)'(rl_product[1]);
@@ -280,11 +286,11 @@ module pbd_coarse_back
       rl_i_r <= '0;
       rl_q_r <= '0;
     end else begin
-      if (r1_use_r[3]) begin
+      if (r1_use_r[4]) begin
         r1_i_r <= r1_i_r + r1_term_i_r;
         r1_q_r <= r1_q_r + r1_term_q_r;
       end
-      if (rl_use_r[3]) begin
+      if (rl_use_r[4]) begin
         rl_i_r <= rl_i_r + rl_term_i_r;
         rl_q_r <= rl_q_r + rl_term_q_r;
       end
@@ -361,14 +367,30 @@ module pbd_coarse_back
     endcase
   end
 
+  // Register the CORDIC input to keep the operand select out of its first stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cordic_valid_r <= 1'b0;
+    end else begin
+      cordic_valid_r <= cordic_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cordic_vector_r <= cordic_vector;
+    cordic_x_r <= cordic_x;
+    cordic_y_r <= cordic_y;
+    cordic_z_r <= cordic_z;
+  end
+
   pbd_coarse_cordic u_cordic (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (cordic_valid),
-      .i_vector(cordic_vector),
-      .i_x     (cordic_x),
-      .i_y     (cordic_y),
-      .i_z     (cordic_z),
+      .i_valid (cordic_valid_r),
+      .i_vector(cordic_vector_r),
+      .i_x     (cordic_x_r),
+      .i_y     (cordic_y_r),
+      .i_z     (cordic_z_r),
       .o_valid (cordic_out_valid),
       .o_x     (cordic_out_x),
       .o_y     (cordic_out_y),
@@ -401,6 +423,7 @@ module pbd_coarse_back
       theta_span_r <= theta1_span + (ANGLE_W + SEGMENT_INDEX_W + 1)'($signed(cordic_out_z));
     end
     rotate_angle_r <= -angle_t'(theta1_span);
+    span_recip_r   <= span_recip;
     if (back_r == FREQUENCY && back_count_r == 8'(STEP_OMEGA)) begin
       omega_r <= 24'(omega_product >>> 16);
     end
@@ -416,13 +439,13 @@ module pbd_coarse_back
       .o_p  (theta1_span)
   );
 
-  pbd_detect_mult #(
+  pbd_coarse_mult #(
       .A_W(ANGLE_W + SEGMENT_INDEX_W + 1),
       .B_W(18)
   ) u_omega (
       .i_clk(i_clk),
       .i_a  (theta_span_r),
-      .i_b  ($signed({1'b0, span_recip})),
+      .i_b  ($signed({1'b0, span_recip_r})),
       .o_p  (omega_product)
   );
 

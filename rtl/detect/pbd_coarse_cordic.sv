@@ -19,6 +19,7 @@ module pbd_coarse_cordic
 );
 
   localparam logic signed [ANGLE_W-1:0] QUARTER = ANGLE_W'(1 << (ANGLE_W - 2));
+  localparam int LOW_W = CORDIC_W / 2;
 
   // Arctangent of 2^-i, full circle 2^20
   localparam int ATAN[CORDIC_STAGES] = '{
@@ -90,21 +91,36 @@ module pbd_coarse_cordic
     end
   end
 
+  // Add in two halves, the upper one for either carry, to halve the carry chain
+  function automatic logic [CORDIC_W-1:0] split_add(
+      input logic [CORDIC_W-1:0] a, input logic [CORDIC_W-1:0] b, input logic carry);
+    logic [LOW_W:0] low;
+    logic [CORDIC_W-LOW_W-1:0] high;
+    logic [CORDIC_W-LOW_W-1:0] high_carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry);
+    high = a[CORDIC_W-1:LOW_W] + b[CORDIC_W-1:LOW_W];
+    high_carry = a[CORDIC_W-1:LOW_W] + b[CORDIC_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  endfunction
+
   // Rotate by plus or minus atan(2^-i) in each stage
   for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_stage
     logic clockwise;
+    logic [CORDIC_W-1:0] x_shifted;
+    logic [CORDIC_W-1:0] y_shifted;
 
     assign clockwise = mode_r[stage] ? (y_r[stage] >= 0) : (z_r[stage] < 0);
+    assign x_shifted = x_r[stage] >>> stage;
+    assign y_shifted = y_r[stage] >>> stage;
 
+    // Subtract as an add of the inverse with a carry in
     always_ff @(posedge i_clk) begin
       mode_r[stage+1] <= mode_r[stage];
+      x_r[stage+1] <= split_add(x_r[stage], clockwise ? y_shifted : ~y_shifted, !clockwise);
+      y_r[stage+1] <= split_add(y_r[stage], clockwise ? ~x_shifted : x_shifted, clockwise);
       if (clockwise) begin
-        x_r[stage+1] <= x_r[stage] + (y_r[stage] >>> stage);
-        y_r[stage+1] <= y_r[stage] - (x_r[stage] >>> stage);
         z_r[stage+1] <= z_r[stage] + ANGLE_W'(ATAN[stage]);
       end else begin
-        x_r[stage+1] <= x_r[stage] - (y_r[stage] >>> stage);
-        y_r[stage+1] <= y_r[stage] + (x_r[stage] >>> stage);
         z_r[stage+1] <= z_r[stage] - ANGLE_W'(ATAN[stage]);
       end
     end
