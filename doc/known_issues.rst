@@ -176,7 +176,8 @@ unit). WNS and TNS include ports at the SDC's default unit port delays (40% of t
 AXI and APB inputs). ``pbd_symdp`` meets +161 ps and ``pbd_track`` +199 ps from register to
 register. Runs were made on two cores for ``pbd_ingest``, ``pbd_decsched`` (modules under 40,000
 flattened), ``pbd_csr`` (commit 7a2f515) and ``pbd_debug`` (commit 7a2f515, and one core at
-commit f675752), on one core for ``pbd_track`` (commit c8ae8b2), and on three cores for
+commit f675752), on one core for ``pbd_track`` (commit c8ae8b2) and ``pbd_coarse``
+(commit 9e9b9eb, ``SYNTH_MINIMUM_KEEP_SIZE=40000``), and on three cores for
 ``pbd_demap`` (commit 51022f7). Other commits were not recorded.
 
 .. table:: Units synthesized alone at 600 MHz
@@ -185,7 +186,7 @@ commit f675752), on one core for ``pbd_track`` (commit c8ae8b2), and on three co
    Module              Cells    Area (um^2)  WNS (ps)  TNS (ps)   Worst path
    ==================  =======  ===========  ========  =========  ================================================
    ``pbd_detect``      551,205  73,222       +216      0          segment bank into the product multipliers
-   ``pbd_coarse``      167,090  21,876       +30       0          CORDIC first stage
+   ``pbd_coarse``      166,945  22,100       +210      0          segment amplitudes in the front half
    ``pbd_symdp``       267,308  36,046       -397      -95,999    ``i_mf_taps`` port into the matched filter
    ``pbd_demap``       270,526  110,305      +213      0          symbol input into the symbol pipeline's adders
    ``pbd_timeplan``    76,255   11,047       +43       0          ``m_axi_rvalid`` into the consumer index

@@ -443,7 +443,12 @@ Implementation
 
 Every multiply goes through ``pbd_detect_mult``, which multiplies by the two halves of its
 second operand in one register stage and adds the shifted halves in the next, so no stage
-holds a full multiply. Register settings that feed arithmetic (``i_mf_taps``, ``i_threshold``,
+holds a full multiply. The estimator's span products and its frequency multiply use
+``pbd_coarse_mult``, which multiplies each half of its first operand with a ``pbd_detect_mult``
+and adds the two products in a third stage, so that the first stage's carry chain is short.
+Each CORDIC add is split into a lower half and an upper half formed for both carries, and the
+CORDIC input is registered so that the operand select and the fold fall in separate cycles.
+Register settings that feed arithmetic (``i_mf_taps``, ``i_threshold``,
 ``i_noise_shift``) are registered on entry. The reciprocal table has 128 entries of 17 bits, so
 it stays under the size at which synthesis needs a RAM macro, and it overstates a reciprocal by
 at most 0.8%. Large register banks are packed arrays for the same reason.
@@ -460,11 +465,13 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
      - 73,222 um^2
      - +216 ps (segment bank into the product multipliers)
    * - ``pbd_coarse``
-     - 168,283
-     - 22,031 um^2
-     - +79 ps (span reciprocal into the frequency multiplier)
+     - 166,945
+     - 22,100 um^2
+     - +210 ps (segment amplitudes in the front half), back half above +234 ps
 
-Both rows come from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE rtl/top/top.f``.
+The detector's row comes from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
+rtl/top/top.f``. The estimator's row comes from ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000
+scripts/synth.sh pbd_coarse rtl/top/top.f`` at commit 9e9b9eb.
 Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
 banks and the 89 multipliers of the correlator. Layout has not been run.
 
