@@ -432,7 +432,7 @@ back half takes about 140 cycles and overlaps the next burst.
      - 248
      - 256 (260 with a 128-symbol UW)
    * - Estimator, detection to next detection
-     - 200
+     - 201
      - 256
 
 With 30% of cycles stalled on every handshake and pool latency up to 12 cycles, the detector's
