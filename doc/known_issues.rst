@@ -177,7 +177,7 @@ AXI and APB inputs). ``pbd_symdp`` meets +161 ps and ``pbd_track`` +199 ps from 
 register. Runs were made on two cores for ``pbd_ingest``, ``pbd_decsched`` (modules under 40,000
 flattened), ``pbd_csr`` (commit 7a2f515) and ``pbd_debug`` (commit 7a2f515, and one core at
 commit f675752), on one core for ``pbd_track`` (commit c8ae8b2) and ``pbd_coarse``
-(commit 9e9b9eb, ``SYNTH_MINIMUM_KEEP_SIZE=40000``), and on three cores for
+(commit 5d9c537, ``SYNTH_MINIMUM_KEEP_SIZE=40000``), and on three cores for
 ``pbd_demap`` (commit 51022f7). Other commits were not recorded.
 
 .. table:: Units synthesized alone at 600 MHz

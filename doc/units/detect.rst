@@ -471,7 +471,7 @@ at most 0.8%. Large register banks are packed arrays for the same reason.
 
 The detector's row comes from ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh MODULE
 rtl/top/top.f``. The estimator's row comes from ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000
-scripts/synth.sh pbd_coarse rtl/top/top.f`` at commit 9e9b9eb.
+scripts/synth.sh pbd_coarse rtl/top/top.f`` at commit 5d9c537.
 Most of the detector's area is the 129 lag accumulators and energy accumulators, the segment
 banks and the 89 multipliers of the correlator. Layout has not been run.
 
