@@ -791,11 +791,15 @@ Requests that meet on one resource are resolved as follows.
 Register access
 ---------------
 
-The APB4 slave takes each request into registers in its setup phase and drives ``pready``,
-``prdata`` and ``pslverr`` from registers. Registers outside the debug window answer with no
-wait state. Registers in the debug window (0x0800 to 0x0FFF) answer with a fixed number of
-wait states, because their address decode, their read multiplexers and the read value are
-registered stages. The register map is given in :doc:`registers`.
+The APB4 slave takes each request into registers in its setup phase and drives ``pready`` and
+``pslverr`` from registers. A register that the instance changes (status, interrupt status,
+counters and the values of other units) is read into the ``prdata`` register in the setup
+phase. Every other register changes only by an APB write, so ``prdata`` selects it in the access
+phase from the registered address, and it still holds its value of the setup phase. Registers
+outside the debug window answer with no wait state. Registers in the debug window (0x0800 to
+0x0FFF) answer with a fixed number of wait states, because their address decode, their read
+multiplexers and the read value are registered stages. The register map is given in
+:doc:`registers`.
 
 Cycle timing
 ~~~~~~~~~~~~

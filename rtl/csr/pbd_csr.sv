@@ -54,6 +54,13 @@ module pbd_csr
   localparam logic [15:0] APSK_RATIO_MIN = 16'h2000;
   localparam logic [15:0] APSK_RATIO_MAX = 16'h4000;
 
+  // Word addresses below the debug window that hold registers, as groups of lanes
+  localparam int READ_WORD_W = 8;
+  localparam int READ_WORDS = 2 ** READ_WORD_W;
+  localparam int READ_LANE_W = 4;
+  localparam int READ_LANES = 2 ** READ_LANE_W;
+  localparam int READ_GROUPS = READ_WORDS / READ_LANES;
+
   // Register state
   config_t config_r;
   logic [IRQ_EVENTS-1:0] irq_status_r, irq_status_nxt;
@@ -75,9 +82,21 @@ module pbd_csr
   logic debug_write_r;
   logic ready_r;
   logic [31:0] read_data_r;
+  logic [READ_LANES-1:0] lane_r;
+  logic [READ_GROUPS-1:0] group_r;
+  logic [31:0] live_r[READ_GROUPS];
   logic error_r;
   logic complete;
   logic write;
+  logic [31:0] read_words[READ_WORDS];
+  logic [READ_WORDS-1:0] word_defined;
+  logic [READ_WORDS-1:0] word_live;
+  logic [READ_WORD_W-1:0] read_word;
+  logic map_address;
+  logic map_read;
+  logic [READ_LANES-1:0] lane_select;
+  logic [READ_GROUPS-1:0] group_select;
+  logic [31:0] live_words[READ_GROUPS];
   logic [31:0] read_value;
   logic defined;
 
@@ -134,77 +153,146 @@ module pbd_csr
   assign complete = access_r && ready_r;
   assign write = complete && write_r && !window_r && !error_r;
 
-  // Decode the address and select the read value
+  // Lay out every word, and mark those the instance changes as live
   always_comb begin
-    logic [15:0] address;
-    logic [ 3:0] index;
-    address = s_apb_paddr;
-    read_value = '0;
-    defined = 1'b1;
-    index = '0;
+    for (int slot = 0; slot < READ_WORDS; slot++) begin
+      logic [15:0] address;
+      logic [ 3:0] index;
+      address = 16'(4 * slot);
+      read_words[slot] = '0;
+      word_defined[slot] = 1'b1;
+      word_live[slot] = 1'b0;
+      index = '0;
 
-    case (address)
-      ADDR_ID: read_value = ID_VALUE;
-      ADDR_VERSION: read_value = VERSION_VALUE;
-      ADDR_CTRL: begin
-        read_value[CTRL_ENABLE] = config_r.enable;
-        read_value[CTRL_EARLY_STOP_DISABLE] = config_r.early_stop_disable;
-      end
-      ADDR_STATUS: begin
-        read_value[STATUS_IDLE] = &i_unit_idle;
-        read_value[STATUS_FRAME_MISMATCH:STATUS_DESC_READ_ERROR] = sticky_r;
-        read_value[STATUS_UNIT_IDLE+:UNIT_IDLE_W] = i_unit_idle;
-      end
-      ADDR_IRQ_STATUS: read_value[IRQ_EVENTS-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: read_value[IRQ_EVENTS-1:0] = irq_enable_r;
-      ADDR_FRAME_PERIOD: read_value = config_r.frame_period;
-      ADDR_FRAME_REF_LO: read_value = i_status.frame_reference[31:0];
-      ADDR_FRAME_REF_HI: read_value = i_status.frame_reference[63:32];
-      ADDR_DESC_BASE_LO: read_value = config_r.desc_base[31:0];
-      ADDR_DESC_BASE_HI: read_value = config_r.desc_base[63:32];
-      ADDR_DESC_SIZE_LOG2: read_value[4:0] = config_r.desc_size_log2;
-      ADDR_DESC_PRODUCER: read_value = config_r.desc_producer;
-      ADDR_DESC_CONSUMER: read_value = i_status.desc_consumer;
-      ADDR_REPORT_BASE_LO: read_value = config_r.report_base[31:0];
-      ADDR_REPORT_BASE_HI: read_value = config_r.report_base[63:32];
-      ADDR_REPORT_SIZE_LOG2: read_value[4:0] = config_r.report_size_log2;
-      ADDR_REPORT_PRODUCER: read_value = i_status.report_producer;
-      ADDR_REPORT_CONSUMER: read_value = config_r.report_consumer;
-      ADDR_SETUP_MARGIN: read_value = config_r.setup_margin;
-      ADDR_DETECT: read_value = {12'd0, config_r.noise_shift, config_r.detect_threshold};
-      ADDR_ITERATION_LIMIT: read_value[ITER_W-1:0] = config_r.iteration_limit;
-      ADDR_LOOP_GAINS: read_value = {16'd0, config_r.dd_gain, config_r.gardner_gain};
-      ADDR_REPORTS_DISCARDED: read_value = discarded_count;
-      ADDR_DROPPED_SAMPLES: read_value = dropped_count;
-      ADDR_MAX_LATENCY: read_value = max_latency;
-      ADDR_PAGES_IN_USE: read_value = 32'(i_status.pages_in_use);
-      default: begin
-        defined = 1'b0;
-        if (address[15:5] == ADDR_UW_LENGTH[15:5] && address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          read_value[7:0] = config_r.uw_length[address[4:2]];
-        end else if (address >= ADDR_MF_TAP && address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS) &&
-                     address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          index = 4'(address[7:2] - ADDR_MF_TAP[7:2]);
-          read_value[MF_TAP_W-1:0] = config_r.mf_taps[index];
-        end else if (address[15:8] == ADDR_UW_SYMBOLS[15:8] && address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          read_value = config_r.uw_symbols[address[7:5]][32*address[4:2]+:32];
-        end else if (address[15:6] == ADDR_APSK_RATIO[15:6] && address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          read_value[15:0] = config_r.apsk_ratio[address[5:2]];
-        end else if (address[15:7] == ADDR_APSK_LABELS[15:7] && address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          read_value = config_r.apsk_labels[address[6:3]][32*address[2]+:32];
-        end else if (address >= ADDR_REPORT_COUNT &&
-                     address < ADDR_REPORT_COUNT + 16'(4 * REPORT_COUNTERS) &&
-                     address[1:0] == 2'b00) begin
-          defined = 1'b1;
-          read_value = report_count[address[5:2]];
+      case (address)
+        ADDR_ID: read_words[slot] = ID_VALUE;
+        ADDR_VERSION: read_words[slot] = VERSION_VALUE;
+        ADDR_CTRL: begin
+          read_words[slot][CTRL_ENABLE] = config_r.enable;
+          read_words[slot][CTRL_EARLY_STOP_DISABLE] = config_r.early_stop_disable;
+        end
+        ADDR_STATUS: begin
+          word_live[slot] = 1'b1;
+          read_words[slot][STATUS_IDLE] = &i_unit_idle;
+          read_words[slot][STATUS_FRAME_MISMATCH:STATUS_DESC_READ_ERROR] = sticky_r;
+          read_words[slot][STATUS_UNIT_IDLE+:UNIT_IDLE_W] = i_unit_idle;
+        end
+        ADDR_IRQ_STATUS: begin
+          word_live[slot] = 1'b1;
+          read_words[slot][IRQ_EVENTS-1:0] = irq_status_r;
+        end
+        ADDR_IRQ_ENABLE: read_words[slot][IRQ_EVENTS-1:0] = irq_enable_r;
+        ADDR_FRAME_PERIOD: read_words[slot] = config_r.frame_period;
+        ADDR_FRAME_REF_LO: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = i_status.frame_reference[31:0];
+        end
+        ADDR_FRAME_REF_HI: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = i_status.frame_reference[63:32];
+        end
+        ADDR_DESC_BASE_LO: read_words[slot] = config_r.desc_base[31:0];
+        ADDR_DESC_BASE_HI: read_words[slot] = config_r.desc_base[63:32];
+        ADDR_DESC_SIZE_LOG2: read_words[slot][4:0] = config_r.desc_size_log2;
+        ADDR_DESC_PRODUCER: read_words[slot] = config_r.desc_producer;
+        ADDR_DESC_CONSUMER: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = i_status.desc_consumer;
+        end
+        ADDR_REPORT_BASE_LO: read_words[slot] = config_r.report_base[31:0];
+        ADDR_REPORT_BASE_HI: read_words[slot] = config_r.report_base[63:32];
+        ADDR_REPORT_SIZE_LOG2: read_words[slot][4:0] = config_r.report_size_log2;
+        ADDR_REPORT_PRODUCER: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = i_status.report_producer;
+        end
+        ADDR_REPORT_CONSUMER: read_words[slot] = config_r.report_consumer;
+        ADDR_SETUP_MARGIN: read_words[slot] = config_r.setup_margin;
+        ADDR_DETECT: read_words[slot] = {12'd0, config_r.noise_shift, config_r.detect_threshold};
+        ADDR_ITERATION_LIMIT: read_words[slot][ITER_W-1:0] = config_r.iteration_limit;
+        ADDR_LOOP_GAINS: read_words[slot] = {16'd0, config_r.dd_gain, config_r.gardner_gain};
+        ADDR_REPORTS_DISCARDED: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = discarded_count;
+        end
+        ADDR_DROPPED_SAMPLES: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = dropped_count;
+        end
+        ADDR_MAX_LATENCY: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = max_latency;
+        end
+        ADDR_PAGES_IN_USE: begin
+          word_live[slot]  = 1'b1;
+          read_words[slot] = 32'(i_status.pages_in_use);
+        end
+        default: begin
+          word_defined[slot] = 1'b0;
+          if (address[15:5] == ADDR_UW_LENGTH[15:5]) begin
+            word_defined[slot] = 1'b1;
+            read_words[slot][7:0] = config_r.uw_length[address[4:2]];
+          end else if (address >= ADDR_MF_TAP &&
+                       address < ADDR_MF_TAP + 16'(4 * MF_UNIQUE_TAPS)) begin
+            word_defined[slot] = 1'b1;
+            index = 4'(address[7:2] - ADDR_MF_TAP[7:2]);
+            read_words[slot][MF_TAP_W-1:0] = config_r.mf_taps[index];
+          end else if (address[15:8] == ADDR_UW_SYMBOLS[15:8]) begin
+            word_defined[slot] = 1'b1;
+            read_words[slot]   = config_r.uw_symbols[address[7:5]][32*address[4:2]+:32];
+          end else if (address[15:6] == ADDR_APSK_RATIO[15:6]) begin
+            word_defined[slot] = 1'b1;
+            read_words[slot][15:0] = config_r.apsk_ratio[address[5:2]];
+          end else if (address[15:7] == ADDR_APSK_LABELS[15:7]) begin
+            word_defined[slot] = 1'b1;
+            read_words[slot]   = config_r.apsk_labels[address[6:3]][32*address[2]+:32];
+          end else if (address >= ADDR_REPORT_COUNT &&
+                       address < ADDR_REPORT_COUNT + 16'(4 * REPORT_COUNTERS)) begin
+            word_defined[slot] = 1'b1;
+            word_live[slot] = 1'b1;
+            read_words[slot] = report_count[address[5:2]];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Decode the port address into a lane and a group
+  assign read_word = s_apb_paddr[READ_WORD_W+1:2];
+  assign map_address = s_apb_paddr[15:READ_WORD_W+2] == '0 && s_apb_paddr[1:0] == 2'b00;
+  assign map_read = map_address && !s_apb_pwrite;
+  assign defined = map_address && word_defined[read_word];
+
+  always_comb begin
+    lane_select = '0;
+    lane_select[read_word[READ_LANE_W-1:0]] = 1'b1;
+    group_select = '0;
+    group_select[read_word[READ_WORD_W-1:READ_LANE_W]] = map_read;
+  end
+
+  // Pick the live words of the addressed lane
+  always_comb begin
+    for (int group = 0; group < READ_GROUPS; group++) begin
+      live_words[group] = '0;
+      for (int lane = 0; lane < READ_LANES; lane++) begin
+        if (word_live[group*READ_LANES+lane]) begin
+          live_words[group] |= read_words[group*READ_LANES+lane] & {32{lane_select[lane]}};
         end
       end
-    endcase
+    end
+  end
+
+  // Select the read word in the access phase from the registered lane and group, which keeps
+  // the wide multiplexer off the paddr path. A live word comes from its sample of the setup
+  // phase. Only an APB write changes any other word, and none can complete at the end of a setup
+  // phase, so that word still holds its value of the setup phase.
+  always_comb begin
+    read_value = read_data_r;
+    for (int slot = 0; slot < READ_WORDS; slot++) begin
+      logic [31:0] word;
+      word = word_live[slot] ? live_r[slot/READ_LANES] : read_words[slot];
+      read_value |= word & {32{group_r[slot/READ_LANES] && lane_r[slot%READ_LANES]}};
+    end
   end
 
   // Take the request in the setup phase and answer the window after its wait states. These
@@ -222,6 +310,8 @@ module pbd_csr
       debug_write_r <= 1'b0;
       ready_r <= 1'b0;
       read_data_r <= '0;
+      lane_r <= '0;
+      group_r <= '0;
       error_r <= 1'b0;
     end else begin
       debug_write_r <= 1'b0;
@@ -235,7 +325,9 @@ module pbd_csr
         strobe_r <= s_apb_pstrb;
         wait_count_r <= WAIT_W'(DEBUG_WAIT_STATES - 1);
         ready_r <= !in_window;
-        read_data_r <= (s_apb_pwrite || in_window) ? '0 : read_value;
+        read_data_r <= '0;
+        lane_r <= lane_select;
+        group_r <= group_select;
         error_r <= !in_window && !defined;
       end else if (complete) begin
         error_r <= 1'b0;
@@ -253,8 +345,14 @@ module pbd_csr
     end
   end
 
+  // Sample the live words in every cycle and without reset. Only the sample of a setup phase is
+  // read, and the group register masks every other one.
+  always_ff @(posedge i_clk) begin
+    live_r <= live_words;
+  end
+
   assign s_apb_pready = ready_r;
-  assign s_apb_prdata = read_data_r;
+  assign s_apb_prdata = read_value;
   assign s_apb_pslverr = error_r;
 
   assign o_debug_address = address_r;
@@ -450,6 +548,13 @@ module pbd_csr
   a_quiet_after_reset_edge :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !s_apb_pready && !s_apb_pslverr && !o_irq)
   else $error("pbd_csr: pready, pslverr or irq high after a reset edge");
+
+  a_held_words_stable :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n || !i_rst_n) setup |=> $stable(
+      config_r
+  ) && $stable(
+      irq_enable_r
+  ));
 
   a_iteration_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
