@@ -245,7 +245,14 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        GB. The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
        setup at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a
        chain of about 13 buffers on the port. ``pbd_top`` connects the APB ports straight to
-       ``pbd_csr``, so the instance has the same path.
+       ``pbd_csr``, so the instance has the same path. The read path was restructured after
+       that run. ``s_apb_paddr`` now reaches only the samples of the live registers and the
+       lane and group registers of the read multiplexer, which then runs from those registers
+       to ``s_apb_prdata`` in the access phase. Unit synthesis (``NUM_CORES=1
+       SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_csr rtl/top/top.f``, commit eb83e09)
+       gives +468.3 ps from ``s_apb_paddr`` before placement, against +285.4 ps at commit
+       42aa94e, and +398.5 ps on the worst path of the unit, from the group register to
+       ``s_apb_prdata``. The layout has not been run on the new read path.
    * - ``pbd_debug``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
        0f56371): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
