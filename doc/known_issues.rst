@@ -249,7 +249,7 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        that run. ``s_apb_paddr`` now reaches only the samples of the live registers and the
        lane and group registers of the read multiplexer, which then runs from those registers
        to ``s_apb_prdata`` in the access phase. Unit synthesis (``NUM_CORES=1
-       SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_csr rtl/top/top.f``, commit eb83e09)
+       SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_csr rtl/top/top.f``, commit 6a16c6c)
        gives +468.3 ps from ``s_apb_paddr`` before placement, against +285.4 ps at commit
        42aa94e, and +398.5 ps on the worst path of the unit, from the group register to
        ``s_apb_prdata``. The layout has not been run on the new read path.
