@@ -4,6 +4,7 @@ module pbd_ram_1r1w #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64,
     parameter int READ_LATENCY = 2,
+    parameter bit FORCE_MACROS = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -16,10 +17,11 @@ module pbd_ram_1r1w #(
 );
 
 `ifdef PBD_ASAP7_MACROS
-  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
+  localparam bit MACRO_BUILD = 1'b1;
 `else
-  localparam bit USE_MACROS = 1'b0;
+  localparam bit MACRO_BUILD = 1'b0;
 `endif
+  localparam bit USE_MACROS = MACRO_BUILD && (FORCE_MACROS || (DEPTH * WIDTH > 4096));
 
   logic [WIDTH-1:0] read_data_r;
 

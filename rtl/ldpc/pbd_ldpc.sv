@@ -4,7 +4,24 @@ module pbd_ldpc
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
 #(
-    parameter int SLOTS = STATE_SLOTS
+    parameter int LANES  = pbd_pkg::LANES,
+    parameter int SLOTS  = STATE_SLOTS,
+    parameter int CHUNKS = CHECK_CHUNKS,
+
+    // Beats with one bit per lane, as hard_beat_t and decoded_column_t of pbd_pkg
+    localparam type engine_hard_t = struct packed {
+      ctx_t ctx;
+      paybuf_t payload_buffer;
+      logic [3:0] column;
+      logic [LANES-1:0] bits;
+      logic last;
+    },
+    localparam type engine_column_t = struct packed {
+      logic [PASS_W-1:0] pass;
+      logic [ZC_W-1:0] zc;
+      logic [COLUMN_W-1:0] column;
+      logic [LANES-1:0] bits;
+    }
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -13,20 +30,20 @@ module pbd_ldpc
     input  engine_job_t                      i_job,
     output logic                             o_read_valid,
     output llrbuf_t                          o_read_buffer,
-    output logic            [  COLUMN_W-1:0] o_read_column,
-    input  logic            [LLR_WORD_W-1:0] i_read_data,
+    output logic           [   COLUMN_W-1:0] o_read_column,
+    input  logic           [LANES*LLR_W-1:0] i_read_data,
     output logic                             o_release_valid,
     output llrbuf_t                          o_release_buffer,
     output logic                             o_hard_valid,
     input  logic                             i_hard_ready,
-    output hard_beat_t                       o_hard,
+    output engine_hard_t                     o_hard,
     output logic                             o_result_valid,
     input  logic                             i_result_ready,
     output engine_result_t                   o_result,
     output logic                             o_column_valid,
-    output decoded_column_t                  o_column,
+    output engine_column_t                   o_column,
     output logic                             o_idle,
-    output logic            [           7:0] o_debug_state
+    output logic           [            7:0] o_debug_state
 );
 
   localparam int READ_LATENCY = 2;
@@ -68,12 +85,12 @@ module pbd_ldpc
   logic data_valid_r;
   logic data_last_r;
   logic [COLUMN_W-1:0] data_column_r;
-  logic [LLR_WORD_W-1:0] data_r;
+  logic [LANES*LLR_W-1:0] data_r;
   logic [1:0] zero_count_r;
   logic [1:0] zero_count_nxt;
   logic load_write_next;
   logic [COLUMN_W-1:0] load_column_next;
-  app_word_t load_word;
+  app_t [LANES-1:0] load_word;
   logic release_valid_r;
   logic load_done_r;
 
@@ -97,7 +114,7 @@ module pbd_ldpc
   hard_entry_t fifo_data;
   logic [HARD_FIFO_COUNT_W-1:0] fifo_count;
   logic hard_valid_r;
-  hard_beat_t hard_r;
+  engine_hard_t hard_r;
   logic hard_accept;
   logic result_valid_r;
   engine_result_t result_r;
@@ -118,7 +135,7 @@ module pbd_ldpc
   logic last_column;
   logic columns_sent_r;
   logic column_valid_r;
-  decoded_column_t column_r;
+  engine_column_t column_r;
 
   assign start = i_job_valid && o_job_ready;
   assign hard_accept = o_hard_valid && i_hard_ready;
@@ -267,7 +284,9 @@ module pbd_ldpc
   end
 
   pbd_ldpc_decoder #(
-      .SLOTS(SLOTS)
+      .LANES (LANES),
+      .SLOTS (SLOTS),
+      .CHUNKS(CHUNKS)
   ) u_decoder (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -321,7 +340,9 @@ module pbd_ldpc
     end
   end
 
-  pbd_ldpc_esn0 u_esn0 (
+  pbd_ldpc_esn0 #(
+      .LANES(LANES)
+  ) u_esn0 (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (start),
@@ -502,7 +523,7 @@ module pbd_ldpc
 
   a_job_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start |-> (i_job.zc >= ZC_W'(2)) && (i_job.zc <= ZC_W'(ZC_MAX))
+    start |-> (i_job.zc >= ZC_W'(2)) && (i_job.zc <= ZC_W'(LANES))
            && (i_job.rows >= ROWS_W'(BG2_CORE_ROWS)) && (i_job.rows <= ROWS_W'(BG2_ROWS)));
 
   a_release_once :

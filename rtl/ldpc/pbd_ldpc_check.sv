@@ -3,7 +3,10 @@
 module pbd_ldpc_check
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
-(
+#(
+    parameter int LANES  = pbd_pkg::LANES,
+    parameter int CHUNKS = CHECK_CHUNKS
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic                                i_flush,
@@ -26,14 +29,18 @@ module pbd_ldpc_check
 
   localparam int PORTS = 4;
   localparam int PORT_W = $clog2(PORTS);
-  localparam int CHUNKS = 64;
   localparam int CHUNK_W = $clog2(CHUNKS);
   localparam int STAGES = 5;
   localparam int GROUP_LANES = 16;
   localparam int GROUPS = LANES / GROUP_LANES;
 
+  // Reject lanes that no group would cover
+  if (LANES % GROUP_LANES != 0) begin : g_lanes_not_grouped
+    $error("pbd_ldpc_check: LANES (%0d) must be a multiple of %0d", LANES, GROUP_LANES);
+  end
+
   // Circulants of the last iteration in issue order, four to a chunk and each row starting a
-  // new chunk. BG2 needs 60 chunks for all 42 rows.
+  // new chunk
   logic [CHUNKS-1:0][PORTS-1:0][COLUMN_W-1:0] entry_column_r;
   logic [CHUNKS-1:0][PORTS-1:0][SHIFT_W-1:0] entry_shift_r;
   logic [CHUNKS-1:0][PORTS-1:0] entry_valid_r;
@@ -174,7 +181,8 @@ module pbd_ldpc_check
     pbd_ram_1r1w #(
         .DEPTH       (BG2_COLUMNS),
         .WIDTH       (LANES),
-        .READ_LATENCY(2)
+        .READ_LATENCY(2),
+        .FORCE_MACROS(1'b1)
     ) u_hard_memory (
         .i_clk          (i_clk),
         .i_write        (write_r[port]),
@@ -199,6 +207,7 @@ module pbd_ldpc_check
     end
 
     pbd_ldpc_shifter #(
+        .LANES(LANES),
         .WIDTH(1)
     ) u_shifter (
         .i_clk      (i_clk),

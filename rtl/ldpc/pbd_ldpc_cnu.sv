@@ -3,17 +3,19 @@
 module pbd_ldpc_cnu
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
-(
-    input  logic                         i_clk,
-    input  logic                         i_valid,
-    input  logic                         i_first,
-    input  logic        [POSITION_W-1:0] i_position,
-    input  app_word_t                    i_q,
-    output check_word_t                  o_final
+#(
+    parameter int LANES = pbd_pkg::LANES
+) (
+    input  logic                          i_clk,
+    input  logic                          i_valid,
+    input  logic                          i_first,
+    input  logic         [POSITION_W-1:0] i_position,
+    input  app_t         [     LANES-1:0] i_q,
+    output check_state_t [     LANES-1:0] o_final
 );
 
-  check_word_t running_r;
-  check_word_t running_nxt;
+  check_state_t [LANES-1:0] running_r;
+  check_state_t [LANES-1:0] running_nxt;
   logic [LANES-1:0] parity_r;
   logic [LANES-1:0] parity_nxt;
 

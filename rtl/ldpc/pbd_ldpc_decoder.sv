@@ -4,32 +4,44 @@ module pbd_ldpc_decoder
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
 #(
+    parameter  int LANES      = pbd_pkg::LANES,
     parameter  int SLOTS      = STATE_SLOTS,
+    parameter  int CHUNKS     = CHECK_CHUNKS,
     localparam int SLOT_W     = $clog2(SLOTS),
     localparam int QBUF_DEPTH = SLOTS * SLOT_WORDS
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_start,
-    input  logic      [    ZC_W-1:0] i_zc,
-    input  logic      [   ILS_W-1:0] i_ils,
-    input  logic      [  ROWS_W-1:0] i_rows,
-    input  logic      [  ITER_W-1:0] i_iteration_limit,
-    input  logic                     i_early_stop,
-    input  logic      [   LANES-1:0] i_lane_mask,
-    input  logic                     i_go,
-    input  logic                     i_load_write_next,
-    input  logic      [COLUMN_W-1:0] i_load_column_next,
-    input  app_word_t                i_load_word,
-    input  logic                     i_hard_request,
-    input  logic      [COLUMN_W-1:0] i_hard_column,
-    output logic                     o_done,
-    output logic      [  ITER_W-1:0] o_iterations,
-    output logic                     o_converged,
-    output logic                     o_hard_valid,
-    output logic      [COLUMN_W-1:0] o_hard_column,
-    output logic      [   LANES-1:0] o_hard_bits
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_start,
+    input  logic [    ZC_W-1:0] i_zc,
+    input  logic [   ILS_W-1:0] i_ils,
+    input  logic [  ROWS_W-1:0] i_rows,
+    input  logic [  ITER_W-1:0] i_iteration_limit,
+    input  logic                i_early_stop,
+    input  logic [   LANES-1:0] i_lane_mask,
+    input  logic                i_go,
+    input  logic                i_load_write_next,
+    input  logic [COLUMN_W-1:0] i_load_column_next,
+    input  app_t [   LANES-1:0] i_load_word,
+    input  logic                i_hard_request,
+    input  logic [COLUMN_W-1:0] i_hard_column,
+    output logic                o_done,
+    output logic [  ITER_W-1:0] o_iterations,
+    output logic                o_converged,
+    output logic                o_hard_valid,
+    output logic [COLUMN_W-1:0] o_hard_column,
+    output logic [   LANES-1:0] o_hard_bits
 );
+
+  // Words of every lane
+  typedef app_t [LANES-1:0] app_word_t;
+  typedef check_state_t [LANES-1:0] check_word_t;
+
+  // Q buffer word, holding Q and the hard decision before the update
+  typedef struct packed {
+    logic [LANES-1:0] hard;
+    app_word_t q;
+  } qbuf_word_t;
 
   // Pipeline position of a circulant
   typedef struct packed {
@@ -169,6 +181,17 @@ module pbd_ldpc_decoder
   logic verdict_converged_next;
   logic [ITER_W-1:0] verdict_iteration_next;
   logic check_done_next;
+
+  // Scale both minima of every lane
+  function automatic check_word_t scale_state(input check_word_t state);
+    check_word_t scaled;
+    for (int lane = 0; lane < LANES; lane++) begin
+      scaled[lane] = state[lane];
+      scaled[lane].min1 = scale_magnitude(state[lane].min1);
+      scaled[lane].min2 = scale_magnitude(state[lane].min2);
+    end
+    return scaled;
+  endfunction
 
   // Hold the run state
   assign go_next = !halt && (go_r || i_go);
@@ -380,8 +403,8 @@ module pbd_ldpc_decoder
   // The APP memory is split into groups of three tiles, and each group registers its own
   // copy of the write enable and column from the values of the next cycle, because one
   // gate cannot drive the write pins of every tile within the clock. The copies are kept
-  // apart in synthesis.
-  localparam int APP_GROUP_LANES = 24;
+  // apart in synthesis. An engine of fewer than 24 lanes has one group.
+  localparam int APP_GROUP_LANES = (LANES < 24) ? LANES : 24;
   localparam int APP_GROUPS = LANES / APP_GROUP_LANES;
   localparam int APP_GROUP_W = APP_GROUP_LANES * APP_W;
 
@@ -417,7 +440,8 @@ module pbd_ldpc_decoder
     pbd_ram_1r1w #(
         .DEPTH       (BG2_COLUMNS),
         .WIDTH       (APP_GROUP_W),
-        .READ_LATENCY(2)
+        .READ_LATENCY(2),
+        .FORCE_MACROS(1'b1)
     ) u_app_memory (
         .i_clk          (i_clk),
         .i_write        (write_r),
@@ -429,7 +453,9 @@ module pbd_ldpc_decoder
     );
   end
 
-  pbd_ldpc_shifter u_shifter (
+  pbd_ldpc_shifter #(
+      .LANES(LANES)
+  ) u_shifter (
       .i_clk      (i_clk),
       .i_data     (shifter_input),
       .i_shift    (delta_r),
@@ -495,7 +521,8 @@ module pbd_ldpc_decoder
     pbd_ram_1r1w #(
         .DEPTH       (BG2_ROWS),
         .WIDTH       (WIDTH),
-        .READ_LATENCY(2)
+        .READ_LATENCY(2),
+        .FORCE_MACROS(1'b1)
     ) u_check_memory (
         .i_clk          (i_clk),
         .i_write        (write_r),
@@ -515,7 +542,9 @@ module pbd_ldpc_decoder
   end
 
   // Subtract the old message and keep the row's parity
-  pbd_ldpc_subtract u_subtract (
+  pbd_ldpc_subtract #(
+      .LANES(LANES)
+  ) u_subtract (
       .i_clk            (i_clk),
       .i_app            (shifted),
       .i_state          (held_state_r),
@@ -544,7 +573,9 @@ module pbd_ldpc_decoder
   end
 
   // Find the two minima and keep Q until the row's messages are known
-  pbd_ldpc_cnu u_cnu (
+  pbd_ldpc_cnu #(
+      .LANES(LANES)
+  ) u_cnu (
       .i_clk     (i_clk),
       .i_valid   (valid_r[5]),
       .i_first   (stage_r[5].first),
@@ -583,7 +614,8 @@ module pbd_ldpc_decoder
   pbd_ram_1r1w #(
       .DEPTH       (QBUF_DEPTH),
       .WIDTH       ($bits(qbuf_word_t)),
-      .READ_LATENCY(2)
+      .READ_LATENCY(2),
+      .FORCE_MACROS(1'b1)
   ) u_q_buffer (
       .i_clk          (i_clk),
       .i_write        (qbuf_write_r),
@@ -744,11 +776,14 @@ module pbd_ldpc_decoder
     wb_2_word_r <= wb_1_word_r;
   end
 
-  pbd_ldpc_update u_update (
+  pbd_ldpc_update #(
+      .LANES(LANES)
+  ) u_update (
       .i_clk      (i_clk),
       .i_state    (slot_state_r[add_slot_r]),
       .i_position (add_position_r),
-      .i_qword    (qbuf_read_data),
+      .i_q        (qbuf_read_data.q),
+      .i_hard     (qbuf_read_data.hard),
       .i_lane_mask(i_lane_mask),
       .o_app      (wb_word),
       .o_flip     (wb_flip)
@@ -781,7 +816,9 @@ module pbd_ldpc_decoder
     end
   end
 
-  pbd_ldpc_syndrome u_syndrome (
+  pbd_ldpc_syndrome #(
+      .LANES(LANES)
+  ) u_syndrome (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_flush                 (halt || i_start),
@@ -801,7 +838,10 @@ module pbd_ldpc_decoder
       .o_verdict_iteration_next(verdict_iteration_next)
   );
 
-  pbd_ldpc_check u_check (
+  pbd_ldpc_check #(
+      .LANES (LANES),
+      .CHUNKS(CHUNKS)
+  ) u_check (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_flush            (halt || i_start),

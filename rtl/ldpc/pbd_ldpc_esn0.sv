@@ -2,14 +2,16 @@
 
 module pbd_ldpc_esn0
   import pbd_pkg::*;
-(
+#(
+    parameter int LANES = pbd_pkg::LANES
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_start,
     input  logic [         LANES-1:0] i_lane_mask,
     input  logic                      i_load_valid,
     input  logic [      COLUMN_W-1:0] i_load_column,
-    input  logic [    LLR_WORD_W-1:0] i_load_data,
+    input  logic [   LANES*LLR_W-1:0] i_load_data,
     input  logic                      i_hard_valid,
     input  logic [      COLUMN_W-1:0] i_hard_column,
     input  logic [         LANES-1:0] i_hard_bits,
@@ -19,13 +21,14 @@ module pbd_ldpc_esn0
 );
 
   localparam int READ_LATENCY = 2;
+  localparam int WORD_W = LANES * LLR_W;
   localparam int MAGNITUDE_W = LLR_W - 1;
   localparam int LEVELS = $clog2(LANES);
   localparam int TREE_W = MAGNITUDE_W + LEVELS;
 
   logic ram_enable;
   logic [COLUMN_W-1:0] ram_address;
-  logic [LLR_WORD_W-1:0] ram_read_data;
+  logic [WORD_W-1:0] ram_read_data;
 
   logic [READ_LATENCY-1:0] pending_valid_r;
   logic [READ_LATENCY-1:0] pending_punctured_r;
@@ -45,7 +48,7 @@ module pbd_ldpc_esn0
 
   pbd_ram_sp #(
       .DEPTH       (LLR_COLUMNS),
-      .WIDTH       (LLR_WORD_W),
+      .WIDTH       (WORD_W),
       .READ_LATENCY(READ_LATENCY)
   ) u_copy (
       .i_clk       (i_clk),

@@ -19,8 +19,10 @@ package pbd_ldpc_pkg;
   localparam int STATE_SLOTS = 4;
   localparam int SLOT_WORDS = 16;
 
+  // Chunks of four circulants recorded for the final parity check, 60 for all 42 BG2 rows
+  localparam int CHECK_CHUNKS = 64;
+
   typedef logic signed [APP_W-1:0] app_t;
-  typedef app_t [pbd_pkg::LANES-1:0] app_word_t;
 
   // Compressed check-node state of one lane
   typedef struct packed {
@@ -29,14 +31,6 @@ package pbd_ldpc_pkg;
     logic [MAG_W-1:0]      min2;
     logic [MAG_W-1:0]      min1;
   } check_state_t;
-
-  typedef check_state_t [pbd_pkg::LANES-1:0] check_word_t;
-
-  // Q buffer word, holding Q and the hard decision before the update
-  typedef struct packed {
-    logic [pbd_pkg::LANES-1:0] hard;
-    app_word_t q;
-  } qbuf_word_t;
 
   // Schedule entry at the head of the prefetch pipeline
   typedef struct packed {
@@ -103,17 +97,6 @@ package pbd_ldpc_pkg;
     logic [MAG_W+1:0] triple;
     triple = {2'b00, magnitude} + {1'b0, magnitude, 1'b0} + (MAG_W + 2)'(2);
     return MAG_W'(triple >> 2);
-  endfunction
-
-  // Scale both minima of every lane
-  function automatic check_word_t scale_state(input check_word_t state);
-    check_word_t scaled;
-    for (int lane = 0; lane < pbd_pkg::LANES; lane++) begin
-      scaled[lane] = state[lane];
-      scaled[lane].min1 = scale_magnitude(state[lane].min1);
-      scaled[lane].min2 = scale_magnitude(state[lane].min2);
-    end
-    return scaled;
   endfunction
 
 endpackage

@@ -4,6 +4,7 @@ module pbd_ldpc_shifter
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
 #(
+    parameter int LANES = pbd_pkg::LANES,
     parameter int WIDTH = APP_W
 ) (
     input  logic                   i_clk,

@@ -3,17 +3,19 @@
 module pbd_ldpc_subtract
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
-(
-    input  logic                         i_clk,
-    input  app_word_t                    i_app,
-    input  check_word_t                  i_state,
-    input  logic        [POSITION_W-1:0] i_position,
-    input  logic                         i_first_iteration,
-    output app_word_t                    o_q,
-    output logic        [     LANES-1:0] o_hard
+#(
+    parameter int LANES = pbd_pkg::LANES
+) (
+    input  logic                          i_clk,
+    input  app_t         [     LANES-1:0] i_app,
+    input  check_state_t [     LANES-1:0] i_state,
+    input  logic         [POSITION_W-1:0] i_position,
+    input  logic                          i_first_iteration,
+    output app_t         [     LANES-1:0] o_q,
+    output logic         [     LANES-1:0] o_hard
 );
 
-  app_word_t q_nxt;
+  app_t [LANES-1:0] q_nxt;
   logic [LANES-1:0] hard_nxt;
 
   // Remove the old check message, which adds it with the opposite sign

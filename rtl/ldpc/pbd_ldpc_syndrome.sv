@@ -3,7 +3,9 @@
 module pbd_ldpc_syndrome
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
-(
+#(
+    parameter int LANES = pbd_pkg::LANES
+) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_flush,
@@ -28,6 +30,11 @@ module pbd_ldpc_syndrome
   // final hard decisions is zero.
   localparam int GROUP_LANES = 16;
   localparam int GROUPS = LANES / GROUP_LANES;
+
+  // Reject lanes that no group would cover
+  if (LANES % GROUP_LANES != 0) begin : g_lanes_not_grouped
+    $error("pbd_ldpc_syndrome: LANES (%0d) must be a multiple of %0d", LANES, GROUP_LANES);
+  end
 
   logic row_valid_r;
   logic row_odd_r;

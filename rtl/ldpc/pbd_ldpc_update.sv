@@ -3,17 +3,20 @@
 module pbd_ldpc_update
   import pbd_pkg::*;
   import pbd_ldpc_pkg::*;
-(
-    input  logic                         i_clk,
-    input  check_word_t                  i_state,
-    input  logic        [POSITION_W-1:0] i_position,
-    input  qbuf_word_t                   i_qword,
-    input  logic        [     LANES-1:0] i_lane_mask,
-    output app_word_t                    o_app,
-    output logic        [     LANES-1:0] o_flip
+#(
+    parameter int LANES = pbd_pkg::LANES
+) (
+    input  logic                          i_clk,
+    input  check_state_t [     LANES-1:0] i_state,
+    input  logic         [POSITION_W-1:0] i_position,
+    input  app_t         [     LANES-1:0] i_q,
+    input  logic         [     LANES-1:0] i_hard,
+    input  logic         [     LANES-1:0] i_lane_mask,
+    output app_t         [     LANES-1:0] o_app,
+    output logic         [     LANES-1:0] o_flip
 );
 
-  app_word_t app_nxt;
+  app_t [LANES-1:0] app_nxt;
   logic [LANES-1:0] flip_nxt;
 
   // Add the new check message to Q
@@ -21,8 +24,8 @@ module pbd_ldpc_update
     for (int lane = 0; lane < LANES; lane++) begin
       logic [MAG_W-1:0] magnitude;
       magnitude = message_magnitude(i_state[lane], i_position);
-      app_nxt[lane] = add_message(i_qword.q[lane], magnitude, i_state[lane].sign[i_position]);
-      flip_nxt[lane] = (app_nxt[lane][APP_W-1] != i_qword.hard[lane]) && i_lane_mask[lane];
+      app_nxt[lane] = add_message(i_q[lane], magnitude, i_state[lane].sign[i_position]);
+      flip_nxt[lane] = (app_nxt[lane][APP_W-1] != i_hard[lane]) && i_lane_mask[lane];
     end
   end
 
