@@ -214,6 +214,58 @@ copies failed by -325.2 ps from the write-back slot to ``p2_gap_r``, because an 
 the write-back decision (908 ps) drove the 27 Q buffer read enables. The whole design has not
 been synthesized with these changes.
 
+Reduced size for layout
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine is too large for the layout flow on this machine, so it is laid out at a reduced
+size through three parameters of ``pbd_ldpc``. ``pbd_top`` instantiates the engine with their
+defaults, which give the full-size engine described above.
+
+============ ======= ======= ===================================================================
+Parameter    Default Reduced What it sets
+============ ======= ======= ===================================================================
+``LANES``    192     16      lanes of every word, and so the largest Zc that the engine decodes
+``SLOTS``    4       2       state slots for rows waiting for or in their write-back
+``CHUNKS``   64      16      chunks of four circulants recorded for the final parity check
+============ ======= ======= ===================================================================
+
+Every engine memory is mapped to register-file macros at any size, so the reduced engine
+contains the same memories with fewer tiles (16 tiles of 64 x 64 and the 64 x 256 copy of the
+Es/N0 unit). The LLR widths, the fixed-point formats, the schedule tables and every pipeline
+stage are those of the full engine. The shift values need no change, because the schedule
+keeps the base graph's values and reduces them modulo Zc at run time.
+
+============================ ======= ============ =========== ===================================
+Run                          Cells   Area (um^2)  Worst slack Worst register-to-register path
+============================ ======= ============ =========== ===================================
+Reduced engine               49,973  11,966       +664.2 ps   write-back slot into the update
+Full engine                  455,096 101,611      +112.9 ps   schedule head into the issue
+============================ ======= ============ =========== ===================================
+
+Both runs are before placement at the slow corner on commit 311694a, the reduced one with
+``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 UNIT_PARAMS="LANES 16 SLOTS 2 CHUNKS 16"
+scripts/synth.sh pbd_ldpc rtl/top/top.f`` and the full one with the same command without
+``UNIT_PARAMS``. The reduced engine also has the schedule head path, with 2 APP tiles on the
+read enable instead of 24. A run with 4 slots had 58,442 cells, and one with 4 slots and 64
+chunks 102,047 cells, while the small memories were still built of flops.
+
+The reduced engine does not show that the full-size paths close after placement. Most of the
+engine's worst paths at full size come from nets that reach all 192 lanes or all 24 APP tiles
+(the issue decision into the APP read enables, the rotation amount into the shifter, the
+position and slot selects into the subtract and update stages). At 16 lanes these nets drive
+one twelfth of the load. The shifter's coarse step can then only pass the word or clear it,
+the parity reductions of the syndrome and final checks have one group of 16 lanes, the APP
+memory has one group of two tiles, and the disagreement sum of ``pbd_ldpc_esn0`` has four adder
+levels instead of eight, so its result comes four cycles earlier. Two slots shorten the slot
+select in front of the update stage, and 16 chunks shorten the chunk select of the final
+check. In a run with the modules kept apart, the decoder's own logic (column shifts, slot
+tables, hazard and forwarding registers) has 17,721 cells and the final check's own logic
+9,554, most of which do not scale with the lanes, so these parameters give no size near
+25,000 cells.
+
+The reduced engine decodes only Zc up to 16 and records the final parity check of jobs that
+fit in 16 chunks. It is built only for layout and is not simulated.
+
 Fixed-point algorithm
 ---------------------
 
