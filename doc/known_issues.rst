@@ -591,6 +591,11 @@ Weaknesses
      - The APP read enable and read column still reach all 24 APP tiles from one gate each
        (+255.0 and +420.1 ps before placement in the decoder alone). The Q buffer now reads in
        every decoding cycle.
+   * - LDPC engine layout
+     - The engine is laid out only at 16 lanes, 2 slots and 16 chunks (49,973 cells before
+       placement, Reduced size for layout in :doc:`units/ldpc`), where its nets reach a
+       twelfth of the lanes and APP tiles. Such a layout cannot show that the full-size schedule
+       head path (+112.9 ps before placement, commit 311694a) closes after placement.
    * - ``make synth``
      - The flow warns of undriven wires in ``pbd_pool`` (two slang temporaries of 7 and 15
        bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (``known_weight``).
