@@ -595,7 +595,7 @@ Weaknesses
      - The engine is laid out only at 16 lanes, 2 slots and 16 chunks (49,973 cells before
        placement, Reduced size for layout in :doc:`units/ldpc`), where its nets reach a
        twelfth of the lanes and APP tiles. Such a layout cannot show that the full-size schedule
-       head path (+112.9 ps before placement, commit 311694a) closes after placement.
+       head path (+112.9 ps before placement, commit 43326aa) closes after placement.
    * - ``make synth``
      - The flow warns of undriven wires in ``pbd_pool`` (two slang temporaries of 7 and 15
        bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (``known_weight``).

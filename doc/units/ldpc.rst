@@ -242,7 +242,7 @@ Reduced engine               49,973  11,966       +664.2 ps   write-back slot in
 Full engine                  455,096 101,611      +112.9 ps   schedule head into the issue
 ============================ ======= ============ =========== ===================================
 
-Both runs are before placement at the slow corner on commit 311694a, the reduced one with
+Both runs are before placement at the slow corner on commit 43326aa, the reduced one with
 ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 UNIT_PARAMS="LANES 16 SLOTS 2 CHUNKS 16"
 scripts/synth.sh pbd_ldpc rtl/top/top.f`` and the full one with the same command without
 ``UNIT_PARAMS``. The reduced engine also has the schedule head path, with 2 APP tiles on the

@@ -48,5 +48,5 @@ UNIT_PARAMS_pbd_raterec :=
 UNIT_PARAMS_pbd_track :=
 UNIT_PARAMS_pbd_symdp :=
 UNIT_PARAMS_pbd_demap :=
-UNIT_PARAMS_pbd_ldpc :=
-UNIT_PARAMS_pbd_detect :=
+UNIT_PARAMS_pbd_ldpc := LANES 16 SLOTS 2 CHUNKS 16
+UNIT_PARAMS_pbd_detect := LAGS 9 CARRIERS 2 CONTEXTS 4 OUTSTANDING 4
