@@ -72,13 +72,12 @@ package pbd_demap_pkg;
     logic discard;
   } marker_t;
 
+  // Column word header, with the lane mask and data on separate ports sized by the lane count
   typedef struct packed {
     logic marker;
     marker_t tag;
     logic [COLUMN_W-1:0] column;
-    logic [LANES-1:0] mask;
-    logic [LANES-1:0][LLR_W-1:0] data;
-  } column_word_t;
+  } column_header_t;
 
   // Demapper
   localparam int UW_COUNT_W = 8;

@@ -3,36 +3,40 @@
 module pbd_raterec
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_burst_valid,
-    input  burst_t                          i_burst,
-    input  logic                            i_llr_request_valid,
-    output logic                            o_llr_request_ready,
-    input  ctx_t                            i_llr_request,
-    output logic                            o_llr_grant_valid,
-    output llr_grant_t                      o_llr_grant,
-    input  logic                            i_llr_abort_valid,
-    input  ctx_t                            i_llr_abort,
-    output logic                            o_chunk_done_valid,
-    output ctx_t                            o_chunk_done,
-    input  logic                            i_llr_valid,
-    output logic                            o_llr_ready,
-    input  llr_beat_t                       i_llr,
-    output logic                            o_job_valid,
-    input  logic                            i_job_ready,
-    output decode_job_t                     o_job,
-    output logic                            o_start_valid,
-    output raterec_start_t                  o_start,
-    input  logic                            i_read_valid       [NUM_ENGINES],
-    input  llrbuf_t                         i_read_buffer      [NUM_ENGINES],
-    input  logic           [  COLUMN_W-1:0] i_read_column      [NUM_ENGINES],
-    output logic           [LLR_WORD_W-1:0] o_read_data        [NUM_ENGINES],
-    input  logic                            i_release_valid    [NUM_ENGINES],
-    input  llrbuf_t                         i_release_buffer   [NUM_ENGINES],
-    output logic                            o_idle,
-    output logic           [           7:0] o_debug_state
+#(
+    parameter int BUFFERS = NUM_LLR_BUFFERS,
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int COLUMN_LANES = LANES
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_burst_valid,
+    input  burst_t                                  i_burst,
+    input  logic                                    i_llr_request_valid,
+    output logic                                    o_llr_request_ready,
+    input  ctx_t                                    i_llr_request,
+    output logic                                    o_llr_grant_valid,
+    output llr_grant_t                              o_llr_grant,
+    input  logic                                    i_llr_abort_valid,
+    input  ctx_t                                    i_llr_abort,
+    output logic                                    o_chunk_done_valid,
+    output ctx_t                                    o_chunk_done,
+    input  logic                                    i_llr_valid,
+    output logic                                    o_llr_ready,
+    input  llr_beat_t                               i_llr,
+    output logic                                    o_job_valid,
+    input  logic                                    i_job_ready,
+    output decode_job_t                             o_job,
+    output logic                                    o_start_valid,
+    output raterec_start_t                          o_start,
+    input  logic                                    i_read_valid       [NUM_ENGINES],
+    input  llrbuf_t                                 i_read_buffer      [NUM_ENGINES],
+    input  logic           [          COLUMN_W-1:0] i_read_column      [NUM_ENGINES],
+    output logic           [COLUMN_LANES*LLR_W-1:0] o_read_data        [NUM_ENGINES],
+    input  logic                                    i_release_valid    [NUM_ENGINES],
+    input  llrbuf_t                                 i_release_buffer   [NUM_ENGINES],
+    output logic                                    o_idle,
+    output logic           [                   7:0] o_debug_state
 );
 
   logic context_valid;
@@ -46,17 +50,22 @@ module pbd_raterec
   ctx_t stream_ctx;
   logic marker_valid;
   marker_t marker;
-  buffer_state_e buffer_state[NUM_LLR_BUFFERS];
-  ctx_t buffer_owner[NUM_LLR_BUFFERS];
+  buffer_state_e buffer_state[BUFFERS];
+  ctx_t buffer_owner[BUFFERS];
   logic word_valid;
   logic word_ready;
-  column_word_t word;
+  column_header_t word;
+  logic [COLUMN_LANES-1:0] word_mask;
+  logic [COLUMN_LANES-1:0][LLR_W-1:0] word_data;
   logic owner_idle;
   logic [3:0] owner_state;
   logic [3:0] stream_state;
   logic bank_idle;
 
-  pbd_raterec_owner u_owner (
+  pbd_raterec_owner #(
+      .BUFFERS (BUFFERS),
+      .CONTEXTS(CONTEXTS)
+  ) u_owner (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_burst_valid      (i_burst_valid),
@@ -94,7 +103,11 @@ module pbd_raterec
       .o_debug_state      (owner_state)
   );
 
-  pbd_raterec_stream u_stream (
+  pbd_raterec_stream #(
+      .BUFFERS     (BUFFERS),
+      .CONTEXTS    (CONTEXTS),
+      .COLUMN_LANES(COLUMN_LANES)
+  ) u_stream (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_llr_valid    (i_llr_valid),
@@ -109,18 +122,25 @@ module pbd_raterec
       .o_word_valid   (word_valid),
       .i_word_ready   (word_ready),
       .o_word         (word),
+      .o_word_mask    (word_mask),
+      .o_word_data    (word_data),
       .i_marker_done  (marker_valid),
       .o_active       (stream_active),
       .o_active_ctx   (stream_ctx),
       .o_debug_state  (stream_state)
   );
 
-  pbd_raterec_bank u_bank (
+  pbd_raterec_bank #(
+      .BUFFERS     (BUFFERS),
+      .COLUMN_LANES(COLUMN_LANES)
+  ) u_bank (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_word_valid  (word_valid),
       .o_word_ready  (word_ready),
       .i_word        (word),
+      .i_word_mask   (word_mask),
+      .i_word_data   (word_data),
       .o_marker_valid(marker_valid),
       .o_marker      (marker),
       .i_shape_valid (shape_valid),

@@ -4,25 +4,40 @@ module pbd_raterec_bank
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
 #(
-    parameter int BUFFERS = NUM_LLR_BUFFERS
+    parameter int BUFFERS = NUM_LLR_BUFFERS,
+    parameter int COLUMN_LANES = LANES
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_word_valid,
-    output logic                           o_word_ready,
-    input  column_word_t                   i_word,
-    output logic                           o_marker_valid,
-    output marker_t                        o_marker,
-    input  logic                           i_shape_valid,
-    input  llrbuf_t                        i_shape_buffer,
-    input  buffer_shape_t                  i_shape,
-    input  buffer_state_e                  i_buffer_state[    BUFFERS],
-    input  logic                           i_read_valid  [NUM_ENGINES],
-    input  llrbuf_t                        i_read_buffer [NUM_ENGINES],
-    input  logic          [  COLUMN_W-1:0] i_read_column [NUM_ENGINES],
-    output logic          [LLR_WORD_W-1:0] o_read_data   [NUM_ENGINES],
-    output logic                           o_idle
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_word_valid,
+    output logic                                               o_word_ready,
+    input  column_header_t                                     i_word,
+    input  logic           [      COLUMN_LANES-1:0]            i_word_mask,
+    input  logic           [      COLUMN_LANES-1:0][LLR_W-1:0] i_word_data,
+    output logic                                               o_marker_valid,
+    output marker_t                                            o_marker,
+    input  logic                                               i_shape_valid,
+    input  llrbuf_t                                            i_shape_buffer,
+    input  buffer_shape_t                                      i_shape,
+    input  buffer_state_e                                      i_buffer_state[    BUFFERS],
+    input  logic                                               i_read_valid  [NUM_ENGINES],
+    input  llrbuf_t                                            i_read_buffer [NUM_ENGINES],
+    input  logic           [          COLUMN_W-1:0]            i_read_column [NUM_ENGINES],
+    output logic           [COLUMN_LANES*LLR_W-1:0]            o_read_data   [NUM_ENGINES],
+    output logic                                               o_idle
 );
+
+  // Index the buffer arrays with BUFFER_W bits, because a reduced build has fewer buffers than
+  // llrbuf_t can name
+  localparam int BUFFER_W = $clog2(BUFFERS);
+
+  typedef struct packed {
+    logic marker;
+    marker_t tag;
+    logic [COLUMN_W-1:0] column;
+    logic [COLUMN_LANES-1:0] mask;
+    logic [COLUMN_LANES-1:0][LLR_W-1:0] data;
+  } column_word_t;
 
   typedef struct packed {
     logic valid;
@@ -30,7 +45,7 @@ module pbd_raterec_bank
     column_word_t word;
   } stage_t;
 
-  typedef logic [LANES-1:0][LLR_W-1:0] llr_word_t;
+  typedef logic [COLUMN_LANES-1:0][LLR_W-1:0] llr_word_t;
 
   stage_t w0_r, w0_nxt;
   stage_t w1_r;
@@ -62,7 +77,7 @@ module pbd_raterec_bank
 
   llrbuf_t read_buffer_r[NUM_ENGINES];
   logic read_written_r[NUM_ENGINES];
-  logic [LANES-1:0] read_filler_r[NUM_ENGINES], read_filler_nxt[NUM_ENGINES];
+  logic [COLUMN_LANES-1:0] read_filler_r[NUM_ENGINES], read_filler_nxt[NUM_ENGINES];
   llr_word_t read_data_r[NUM_ENGINES], read_data_nxt[NUM_ENGINES];
 
   // Hold a read while the same buffer is written two stages ahead
@@ -79,11 +94,11 @@ module pbd_raterec_bank
     if (w0_advance) w0_nxt.valid = 1'b0;
     if (i_word_valid && o_word_ready) begin
       w0_nxt.valid = 1'b1;
-      w0_nxt.word = i_word;
-      w0_nxt.need_read = written_r[i_word.tag.buffer][i_word.column];
-      if (!i_word.marker) written_nxt[i_word.tag.buffer][i_word.column] = 1'b1;
+      w0_nxt.word = {i_word, i_word_mask, i_word_data};
+      w0_nxt.need_read = written_r[BUFFER_W'(i_word.tag.buffer)][i_word.column];
+      if (!i_word.marker) written_nxt[BUFFER_W'(i_word.tag.buffer)][i_word.column] = 1'b1;
     end
-    if (i_shape_valid) written_nxt[i_shape_buffer] = '0;
+    if (i_shape_valid) written_nxt[BUFFER_W'(i_shape_buffer)] = '0;
   end
 
   // Merge the new lanes into the stored column
@@ -93,7 +108,7 @@ module pbd_raterec_bank
       && w4_r.word.column == w2_r.word.column;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < COLUMN_LANES; lane++) begin
       llr_t base;
       if (forward3) base = w3_merged_r[lane];
       else if (forward4) base = w4_merged_r[lane];
@@ -134,14 +149,14 @@ module pbd_raterec_bank
     w3_r.word <= w2_r.word;
     w4_r.need_read <= w3_r.need_read;
     w4_r.word <= w3_r.word;
-    old_r <= ram_read_data[w1_r.word.tag.buffer];
+    old_r <= ram_read_data[BUFFER_W'(w1_r.word.tag.buffer)];
     w3_merged_r <= merged_nxt;
     w4_merged_r <= w3_merged_r;
   end
 
   // Keep each buffer's filler shape
   always_ff @(posedge i_clk) begin
-    if (i_shape_valid) shape_r[i_shape_buffer] <= i_shape;
+    if (i_shape_valid) shape_r[BUFFER_W'(i_shape_buffer)] <= i_shape;
   end
 
   // Give each buffer's port to its owner
@@ -169,7 +184,7 @@ module pbd_raterec_bank
 
     pbd_ram_sp #(
         .DEPTH       (LLR_COLUMNS),
-        .WIDTH       (LLR_WORD_W),
+        .WIDTH       (COLUMN_LANES * LLR_W),
         .READ_LATENCY(1)
     ) u_buffer (
         .i_clk       (i_clk),
@@ -186,9 +201,9 @@ module pbd_raterec_bank
     for (int e = 0; e < NUM_ENGINES; e++) begin
       buffer_shape_t shape;
       logic [COLUMN_W-1:0] column;
-      shape  = shape_r[i_read_buffer[e]];
+      shape  = shape_r[BUFFER_W'(i_read_buffer[e])];
       column = i_read_column[e];
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < COLUMN_LANES; lane++) begin
         logic in_column;
         in_column = (ZC_W'(lane) < shape.zc);
         read_filler_nxt[e][lane] = shape.has_filler && in_column
@@ -202,9 +217,10 @@ module pbd_raterec_bank
   // Return the column two cycles after the request
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < COLUMN_LANES; lane++) begin
         if (read_filler_r[e][lane]) read_data_nxt[e][lane] = llr_t'(LLR_MAX);
-        else if (read_written_r[e]) read_data_nxt[e][lane] = ram_read_data[read_buffer_r[e]][lane];
+        else if (read_written_r[e])
+          read_data_nxt[e][lane] = ram_read_data[BUFFER_W'(read_buffer_r[e])][lane];
         else read_data_nxt[e][lane] = '0;
       end
     end
@@ -213,7 +229,7 @@ module pbd_raterec_bank
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       read_buffer_r[e] <= i_read_buffer[e];
-      read_written_r[e] <= written_r[i_read_buffer[e]][i_read_column[e]];
+      read_written_r[e] <= written_r[BUFFER_W'(i_read_buffer[e])][i_read_column[e]];
       read_filler_r[e] <= read_filler_nxt[e];
       read_data_r[e] <= read_data_nxt[e];
     end
@@ -232,7 +248,11 @@ module pbd_raterec_bank
 `ifndef SYNTHESIS
   a_write_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w3_writes |-> i_buffer_state[w3_r.word.tag.buffer] == BUF_WRITE);
+    w3_writes |-> i_buffer_state[BUFFER_W'(w3_r.word.tag.buffer)] == BUF_WRITE);
+
+  a_shape_buffer_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_shape_valid |-> 32'(i_shape_buffer) < BUFFERS);
 
   a_word_not_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -245,7 +265,7 @@ module pbd_raterec_bank
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_read_check
     a_read_decoding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read_valid[e] |-> i_buffer_state[i_read_buffer[e]] == BUF_DECODE
+      i_read_valid[e] |-> i_buffer_state[BUFFER_W'(i_read_buffer[e])] == BUF_DECODE
         && i_read_column[e] < COLUMN_W'(LLR_COLUMNS));
   end
 

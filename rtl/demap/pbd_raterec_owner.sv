@@ -52,6 +52,11 @@ module pbd_raterec_owner
 
   localparam int JOB_ENTRY_W = CTX_W + LLRBUF_W;
 
+  // Index the buffer arrays with BUFFER_W bits, because a reduced build has fewer buffers than
+  // llrbuf_t can name
+  localparam int BUFFER_W = $clog2(BUFFERS);
+  localparam int CONTEXT_W = $clog2(CONTEXTS);
+
   typedef enum logic [3:0] {
     SETUP_IDLE,
     SETUP_READ,
@@ -143,10 +148,10 @@ module pbd_raterec_owner
   ) u_shape_table (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(CONTEXT_W'(i_burst.ctx)),
       .i_write_data   (burst_shape),
       .i_read         (request_accept),
-      .i_read_address (i_llr_request),
+      .i_read_address (CONTEXT_W'(i_llr_request)),
       .o_read_data    (shape_table_data)
   );
 
@@ -157,10 +162,10 @@ module pbd_raterec_owner
   ) u_job_table (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(CONTEXT_W'(i_burst.ctx)),
       .i_write_data   (burst_job),
       .i_read         (job_pop),
-      .i_read_address (job_fifo_data[JOB_ENTRY_W-1-:CTX_W]),
+      .i_read_address (CONTEXT_W'(job_fifo_data[JOB_ENTRY_W-1-:CTX_W])),
       .o_read_data    (job_table_data)
   );
 
@@ -324,14 +329,14 @@ module pbd_raterec_owner
 
   // Queue finished bursts for the decoder scheduler
   assign job_push = i_marker_valid && i_marker.burst_end && !i_marker.discard
-      && !aborted_r[i_marker.buffer] && state_r[i_marker.buffer] == BUF_WRITE
+      && !aborted_r[BUFFER_W'(i_marker.buffer)] && state_r[BUFFER_W'(i_marker.buffer)] == BUF_WRITE
       && !(i_llr_abort_valid && i_llr_abort == i_marker.ctx);
   assign job_pop = job_fifo_valid && !job_valid_r && !job_read_r;
 
   // Drop a job whose burst was aborted after its last chunk, before it is offered
   logic job_dropped;
 
-  assign job_dropped = aborted_r[job_entry_r[LLRBUF_W-1:0]] || (i_llr_abort_valid &&
+  assign job_dropped = aborted_r[job_entry_r[BUFFER_W-1:0]] || (i_llr_abort_valid &&
       i_llr_abort == job_entry_r[JOB_ENTRY_W-1-:CTX_W]);
 
   pbd_fifo #(
@@ -363,13 +368,13 @@ module pbd_raterec_owner
     chunk_done_nxt = chunk_done_r;
 
     if (request_accept) begin
-      state_nxt[free_index]   = BUF_SETUP;
-      owner_nxt[free_index]   = i_llr_request;
-      aborted_nxt[free_index] = 1'b0;
+      state_nxt[BUFFER_W'(free_index)]   = BUF_SETUP;
+      owner_nxt[BUFFER_W'(free_index)]   = i_llr_request;
+      aborted_nxt[BUFFER_W'(free_index)] = 1'b0;
     end
 
     if (setup_r == SETUP_GRANT) begin
-      state_nxt[setup_buffer_r] = setup_aborted ? BUF_FREE : BUF_WRITE;
+      state_nxt[BUFFER_W'(setup_buffer_r)] = setup_aborted ? BUF_FREE : BUF_WRITE;
     end
 
     if (i_llr_abort_valid) begin
@@ -391,11 +396,11 @@ module pbd_raterec_owner
     if (i_marker_valid) begin
       chunk_done_valid_nxt = 1'b1;
       chunk_done_nxt = i_marker.ctx;
-      if (!i_marker.discard && aborted_r[i_marker.buffer]) begin
-        state_nxt[i_marker.buffer]   = BUF_FREE;
-        aborted_nxt[i_marker.buffer] = 1'b0;
+      if (!i_marker.discard && aborted_r[BUFFER_W'(i_marker.buffer)]) begin
+        state_nxt[BUFFER_W'(i_marker.buffer)]   = BUF_FREE;
+        aborted_nxt[BUFFER_W'(i_marker.buffer)] = 1'b0;
       end else if (job_push) begin
-        state_nxt[i_marker.buffer] = BUF_QUEUED;
+        state_nxt[BUFFER_W'(i_marker.buffer)] = BUF_QUEUED;
       end
     end
 
@@ -406,8 +411,8 @@ module pbd_raterec_owner
 
     if (job_read_r && job_dropped) begin
       job_read_nxt = 1'b0;
-      state_nxt[job_entry_r[LLRBUF_W-1:0]] = BUF_FREE;
-      aborted_nxt[job_entry_r[LLRBUF_W-1:0]] = 1'b0;
+      state_nxt[job_entry_r[BUFFER_W-1:0]] = BUF_FREE;
+      aborted_nxt[job_entry_r[BUFFER_W-1:0]] = 1'b0;
     end else if (job_read_r) begin
       job_read_nxt = 1'b0;
       job_valid_nxt = 1'b1;
@@ -420,12 +425,12 @@ module pbd_raterec_owner
 
     if (job_valid_r && i_job_ready) begin
       job_valid_nxt = 1'b0;
-      state_nxt[job_r.buffer] = BUF_DECODE;
+      state_nxt[BUFFER_W'(job_r.buffer)] = BUF_DECODE;
     end
 
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (i_release_valid[e]) begin
-        state_nxt[i_release_buffer[e]] = BUF_FREE;
+        state_nxt[BUFFER_W'(i_release_buffer[e])] = BUF_FREE;
       end
     end
   end
@@ -517,13 +522,13 @@ module pbd_raterec_owner
 
   a_grant_buffer_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_llr_grant_valid |-> state_r[o_llr_grant.buffer] == BUF_WRITE
-      && owner_r[o_llr_grant.buffer] == o_llr_grant.ctx);
+    o_llr_grant_valid |-> state_r[BUFFER_W'(o_llr_grant.buffer)] == BUF_WRITE
+      && owner_r[BUFFER_W'(o_llr_grant.buffer)] == o_llr_grant.ctx);
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_release_check
     a_release_decoding :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid[e] |-> state_r[i_release_buffer[e]] == BUF_DECODE);
+      i_release_valid[e] |-> state_r[BUFFER_W'(i_release_buffer[e])] == BUF_DECODE);
   end
 
   a_job_stable :
@@ -533,7 +538,7 @@ module pbd_raterec_owner
   ));
 
   // No job is offered for a burst aborted before the offer
-  logic [CONTEXTS-1:0] aborted_burst_r;
+  logic [NUM_CONTEXTS-1:0] aborted_burst_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,7 +557,7 @@ module pbd_raterec_owner
   a_queued_abort_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_read_r && job_dropped |=> state_r[$past(
-      job_entry_r[LLRBUF_W-1:0]
+      job_entry_r[BUFFER_W-1:0]
   )] == BUF_FREE);
 
   a_job_fifo_room :

@@ -4,27 +4,30 @@ module pbd_raterec_stream
   import pbd_pkg::*;
   import pbd_demap_pkg::*;
 #(
-    parameter int BUFFERS  = NUM_LLR_BUFFERS,
-    parameter int CONTEXTS = NUM_CONTEXTS
+    parameter int BUFFERS = NUM_LLR_BUFFERS,
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int COLUMN_LANES = LANES
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_llr_valid,
-    output logic                   o_llr_ready,
-    input  llr_beat_t              i_llr,
-    input  logic                   i_context_valid,
-    output logic                   o_context_ready,
-    input  ctx_t                   i_context_ctx,
-    input  raterec_context_t       i_context,
-    input  buffer_state_e          i_buffer_state [BUFFERS],
-    input  ctx_t                   i_buffer_owner [BUFFERS],
-    output logic                   o_word_valid,
-    input  logic                   i_word_ready,
-    output column_word_t           o_word,
-    input  logic                   i_marker_done,
-    output logic                   o_active,
-    output ctx_t                   o_active_ctx,
-    output logic             [3:0] o_debug_state
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_llr_valid,
+    output logic                                           o_llr_ready,
+    input  llr_beat_t                                      i_llr,
+    input  logic                                           i_context_valid,
+    output logic                                           o_context_ready,
+    input  ctx_t                                           i_context_ctx,
+    input  raterec_context_t                               i_context,
+    input  buffer_state_e                                  i_buffer_state [BUFFERS],
+    input  ctx_t                                           i_buffer_owner [BUFFERS],
+    output logic                                           o_word_valid,
+    input  logic                                           i_word_ready,
+    output column_header_t                                 o_word,
+    output logic             [COLUMN_LANES-1:0]            o_word_mask,
+    output logic             [COLUMN_LANES-1:0][LLR_W-1:0] o_word_data,
+    input  logic                                           i_marker_done,
+    output logic                                           o_active,
+    output ctx_t                                           o_active_ctx,
+    output logic             [             3:0]            o_debug_state
 );
 
   typedef enum logic [3:0] {
@@ -39,6 +42,12 @@ module pbd_raterec_stream
     STREAM_WAIT_MARK
   } stream_state_e;
 
+  // Index the buffer arrays with BUFFER_W bits, because a reduced build has fewer buffers than
+  // llrbuf_t can name
+  localparam int BUFFER_W = $clog2(BUFFERS);
+  localparam int CONTEXT_W = $clog2(CONTEXTS);
+  localparam int LANE_W = $clog2(COLUMN_LANES);
+
   stream_state_e state_r, state_nxt;
   ctx_t ctx_r, ctx_nxt;
   raterec_context_t context_r, context_nxt;
@@ -46,19 +55,20 @@ module pbd_raterec_stream
   logic chunk_end_r, chunk_end_nxt;
   logic burst_end_r, burst_end_nxt;
 
-  logic [LANES-1:0][LLR_W-1:0] gather_data_r[QM_MAX];
-  logic [LANES-1:0] gather_mask_r[QM_MAX], gather_mask_nxt[QM_MAX];
-  logic [LANES-1:0][LLR_W-1:0] hold_data_r[QM_MAX], hold_data_nxt[QM_MAX];
-  logic [LANES-1:0] hold_mask_r[QM_MAX], hold_mask_nxt[QM_MAX];
+  logic [COLUMN_LANES-1:0][LLR_W-1:0] gather_data_r[QM_MAX];
+  logic [COLUMN_LANES-1:0] gather_mask_r[QM_MAX], gather_mask_nxt[QM_MAX];
+  logic [COLUMN_LANES-1:0][LLR_W-1:0] hold_data_r[QM_MAX], hold_data_nxt[QM_MAX];
+  logic [COLUMN_LANES-1:0] hold_mask_r[QM_MAX], hold_mask_nxt[QM_MAX];
   logic [COLUMN_W-1:0] hold_column_r[QM_MAX], hold_column_nxt[QM_MAX];
   logic [QM_MAX-1:0] hold_valid_r, hold_valid_nxt;
 
   raterec_context_t context_read;
   logic context_read_enable;
   logic context_write;
-  ctx_t context_write_ctx;
+  logic [CONTEXT_W-1:0] context_write_ctx;
   raterec_context_t context_write_data;
 
+  logic [LANE_W-1:0] row_lane[QM_MAX];
   logic [QM_MAX-1:0] row_active;
   logic [QM_MAX-1:0] leaving;
   row_position_t next_position[QM_MAX];
@@ -78,14 +88,14 @@ module pbd_raterec_stream
       .i_write_address(context_write_ctx),
       .i_write_data   (context_write_data),
       .i_read         (context_read_enable),
-      .i_read_address (i_llr.ctx),
+      .i_read_address (CONTEXT_W'(i_llr.ctx)),
       .o_read_data    (context_read)
   );
 
   // Save the chunk's positions ahead of a new burst's setup
   assign o_context_ready = (state_r != STREAM_SAVE);
   assign context_write = (state_r == STREAM_SAVE) || i_context_valid;
-  assign context_write_ctx = (state_r == STREAM_SAVE) ? ctx_r : i_context_ctx;
+  assign context_write_ctx = CONTEXT_W'((state_r == STREAM_SAVE) ? ctx_r : i_context_ctx);
   assign context_write_data = (state_r == STREAM_SAVE) ? context_r : i_context;
   assign context_read_enable = (state_r == STREAM_IDLE) && i_llr_valid;
 
@@ -94,6 +104,7 @@ module pbd_raterec_stream
     for (int row = 0; row < QM_MAX; row++) begin
       row_step_t step;
       step = row_step(context_r.row[row], context_r.shape);
+      row_lane[row] = LANE_W'(context_r.row[row].lane);
       row_active[row] = (3'(row) < context_r.qm);
       leaving[row] = step.leaving;
       next_position[row] = step.position;
@@ -123,13 +134,15 @@ module pbd_raterec_stream
     end
 
     o_word = '0;
+    o_word_mask = '0;
+    o_word_data = '0;
     o_word.tag.ctx = ctx_r;
     o_word.tag.buffer = context_r.buffer;
     o_word_valid = word_from_hold || (state_r == STREAM_MARK);
     if (word_from_hold) begin
       o_word.column = hold_column_r[word_row];
-      o_word.mask   = hold_mask_r[word_row];
-      o_word.data   = hold_data_r[word_row];
+      o_word_mask   = hold_mask_r[word_row];
+      o_word_data   = hold_data_r[word_row];
     end else begin
       o_word.marker = 1'b1;
       o_word.tag.chunk_end = chunk_end_r;
@@ -168,8 +181,8 @@ module pbd_raterec_stream
 
       STREAM_LOAD: begin
         context_nxt = context_read;
-        discard_nxt = !(i_buffer_state[context_read.buffer] == BUF_WRITE
-            && i_buffer_owner[context_read.buffer] == ctx_r);
+        discard_nxt = !(i_buffer_state[BUFFER_W'(context_read.buffer)] == BUF_WRITE
+            && i_buffer_owner[BUFFER_W'(context_read.buffer)] == ctx_r);
         chunk_end_nxt = 1'b0;
         burst_end_nxt = 1'b0;
         state_nxt = STREAM_RUN;
@@ -182,14 +195,14 @@ module pbd_raterec_stream
               context_nxt.row[row] = next_position[row];
               if (leaving[row]) begin
                 hold_data_nxt[row] = gather_data_r[row];
-                hold_data_nxt[row][context_r.row[row].lane] = i_llr.llr[row];
+                hold_data_nxt[row][row_lane[row]] = i_llr.llr[row];
                 hold_mask_nxt[row] = gather_mask_r[row];
-                hold_mask_nxt[row][context_r.row[row].lane] = 1'b1;
+                hold_mask_nxt[row][row_lane[row]] = 1'b1;
                 hold_column_nxt[row] = context_r.row[row].column;
                 hold_valid_nxt[row] = !discard_r;
                 gather_mask_nxt[row] = '0;
               end else begin
-                gather_mask_nxt[row][context_r.row[row].lane] = 1'b1;
+                gather_mask_nxt[row][row_lane[row]] = 1'b1;
               end
             end
           end
@@ -256,7 +269,7 @@ module pbd_raterec_stream
   always_ff @(posedge i_clk) begin
     if (state_r == STREAM_RUN && beat_accept) begin
       for (int row = 0; row < QM_MAX; row++) begin
-        gather_data_r[row][context_r.row[row].lane] <= i_llr.llr[row];
+        gather_data_r[row][row_lane[row]] <= i_llr.llr[row];
       end
     end
   end
