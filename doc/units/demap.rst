@@ -1832,11 +1832,12 @@ the unit tests this added 6 % to 10 % for chunks of 40 to 300 symbols and Zc fro
 Synthesis
 ~~~~~~~~~
 
-Rate recovery was synthesized alone with ``scripts/synth.sh pbd_raterec`` (the OpenROAD flow on
-ASAP7, LLR buffers on ``fakeram7_64x256`` macros) and timed on data pins at the slow corner
-before placement, against the SDC clock (Implementation rules in :doc:`../specification`).
-Its ports take the SDC's default delays for a unit synthesized alone. The unit has 254,558
-cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
+Rate recovery was synthesized alone with ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000
+scripts/synth.sh pbd_raterec rtl/top/top.f`` at commit 42aa94e (the OpenROAD flow on ASAP7, LLR
+buffers on ``fakeram7_64x256`` macros) and timed on data pins at the slow corner before
+placement, against the SDC clock (Implementation rules in :doc:`../specification`). Its ports take
+the SDC's default delays for a unit synthesized alone. The unit has 251,351 cells and 152,654
+um^2, of which the 80 buffer macros take 121,393 um^2.
 
 .. list-table::
    :header-rows: 1
@@ -1845,13 +1846,31 @@ cells and 153,256 um^2, of which the 80 buffer macros take 121,393 um^2.
    * - Paths
      - Worst setup slack
    * - Whole unit
-     - +40 ps, engine read buffer input to the macro address
+     - +11.1 ps, engine read buffer input to the macro address
+   * - Register to output
+     - +376.6 ps, row positions to ``o_llr_ready``
    * - Register to register
-     - +665 ps, write merge into the buffer word
+     - +672.2 ps, write merge into the merged word
    * - Engine read multiplexer (16 to 1) into the output register
-     - +1,057 ps
+     - +1,056.7 ps
 
 The read multiplexer therefore needs no extra register stage.
+
+The unit is laid out at a reduced size, set with ``UNIT_PARAMS="BUFFERS 4 CONTEXTS 4
+COLUMN_LANES 16"`` on the command above. ``BUFFERS`` (16 at full size) sets the number of LLR
+buffers with their macros, states, written bitmaps, shapes and job queue entries. ``CONTEXTS``
+(32) sets the depth of the context memory and of the code and job tables. ``COLUMN_LANES`` (192)
+sets the lanes of a column word, which is the width of the gather, hold and merge registers, of
+the engine read port and of each buffer. Each defaults to the full size, which ``pbd_top`` uses.
+The reduced unit keeps the four interleaver rows, both engine ports, every pipeline stage, the
+divider and both state machines. At commit 28e3bea it has 21,547 cells and 4 buffer macros
+(9,094 um^2) and meets the clock with +370.8 ps on the path from the row positions to
+``o_llr_ready``, which keeps its full-size length. The paths whose length comes from the lane
+and buffer counts are shorter, because no configuration near 25,000 cells keeps them. The engine
+read buffer reaches the macro address with +388.3 ps (one macro a buffer instead of five), the
+write merge has +796.4 ps and the engine read multiplexer (4 to 1) +1,215.6 ps. A layout of the
+reduced unit therefore does not show these three paths at full size. The unit bench runs the
+full size only.
 
 The Es/N0 estimator and demapper (``pbd_demap``) synthesized alone with
 ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_demap rtl/top/top.f`` (commit d73a8da)
