@@ -1863,7 +1863,7 @@ buffers with their macros, states, written bitmaps, shapes and job queue entries
 sets the lanes of a column word, which is the width of the gather, hold and merge registers, of
 the engine read port and of each buffer. Each defaults to the full size, which ``pbd_top`` uses.
 The reduced unit keeps the four interleaver rows, both engine ports, every pipeline stage, the
-divider and both state machines. At commit 28e3bea it has 21,547 cells and 4 buffer macros
+divider and both state machines. At commit 2927b48 it has 21,547 cells and 4 buffer macros
 (9,094 um^2) and meets the clock with +370.8 ps on the path from the row positions to
 ``o_llr_ready``, which keeps its full-size length. The paths whose length comes from the lane
 and buffer counts are shorter, because no configuration near 25,000 cells keeps them. The engine
