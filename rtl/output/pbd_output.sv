@@ -4,7 +4,12 @@ module pbd_output
   import pbd_pkg::*;
   import pbd_output_pkg::*;
 #(
-    parameter int OUTCOME_SOURCES = 4
+    parameter int OUTCOME_SOURCES = 4,
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int CARRIERS = NUM_CARRIERS,
+    parameter int REPORT_DEPTH = 4,
+    parameter int OUTSTANDING = 4,
+    parameter int BEAT_DEPTH = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,9 +20,9 @@ module pbd_output
     output logic  [          31:0] o_report_producer,
     input  time_t                  i_sample_count,
 
-    input logic                      i_burst_valid,
-    input burst_t                    i_burst,
-    input logic   [NUM_CONTEXTS-1:0] i_cleared,
+    input logic                  i_burst_valid,
+    input burst_t                i_burst,
+    input logic   [CONTEXTS-1:0] i_cleared,
 
     input  logic     i_outcome_valid[OUTCOME_SOURCES],
     output logic     o_outcome_ready[OUTCOME_SOURCES],
@@ -127,7 +132,9 @@ module pbd_output
   logic idle_r;
 
   // Take hard decisions and check the CRC
-  pbd_output_intake u_intake (
+  pbd_output_intake #(
+      .CONTEXTS(CONTEXTS)
+  ) u_intake (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (i_burst_valid),
@@ -164,7 +171,8 @@ module pbd_output
 
   // Settle verdicts and pass rejections on
   pbd_output_verdict #(
-      .OUTCOME_SOURCES(OUTCOME_SOURCES)
+      .OUTCOME_SOURCES(OUTCOME_SOURCES),
+      .CONTEXTS       (CONTEXTS)
   ) u_verdict (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -188,7 +196,11 @@ module pbd_output
   );
 
   // Release bursts in sequence order per carrier
-  pbd_output_order u_order (
+  pbd_output_order #(
+      .REPORT_DEPTH(REPORT_DEPTH),
+      .CONTEXTS    (CONTEXTS),
+      .CARRIERS    (CARRIERS)
+  ) u_order (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_burst_valid  (i_burst_valid),
@@ -213,7 +225,9 @@ module pbd_output
   );
 
   // Write reports to the ring
-  pbd_output_writer u_writer (
+  pbd_output_writer #(
+      .OUTSTANDING(OUTSTANDING)
+  ) u_writer (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_enable           (i_enable),
@@ -254,7 +268,9 @@ module pbd_output
   );
 
   // Stream payloads of passing bursts
-  pbd_output_stream u_stream (
+  pbd_output_stream #(
+      .BEAT_DEPTH(BEAT_DEPTH)
+  ) u_stream (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_job_valid          (stream_valid),

@@ -3,7 +3,9 @@
 module pbd_output_intake
   import pbd_pkg::*;
   import pbd_output_pkg::*;
-(
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -36,6 +38,7 @@ module pbd_output_intake
   localparam int ENGINE_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int CODE_W = ZC_W + KPRIME_W;
   localparam int WORD_INDEX_W = $clog2(PAYLOAD_WORD_W);
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
   typedef enum logic [1:0] {
     INTAKE_IDLE,
@@ -63,7 +66,7 @@ module pbd_output_intake
   logic [KPRIME_W-1:0] remaining_r, remaining_nxt;
   logic [CODE_W-1:0] code_read_data;
   logic code_read;
-  ctx_t code_read_ctx;
+  logic [CTX_INDEX_W-1:0] code_read_ctx;
   logic start;
   logic [ENGINE_W-1:0] start_engine;
   // Columns arrive in order, so the column number is not decoded
@@ -131,13 +134,13 @@ module pbd_output_intake
 
   // Keep code parameters per context
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(CODE_W),
       .READ_LATENCY(1)
   ) u_code_ram (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(CTX_INDEX_W'(i_burst.ctx)),
       .i_write_data   ({i_burst.code.zc, i_burst.code.kprime}),
       .i_read         (code_read),
       .i_read_address (code_read_ctx),
@@ -161,7 +164,7 @@ module pbd_output_intake
   end
 
   assign code_read = start;
-  assign code_read_ctx = beat[start_engine].ctx;
+  assign code_read_ctx = CTX_INDEX_W'(beat[start_engine].ctx);
   assign active_beat = beat[engine_r];
   assign active_valid = beat_valid[engine_r];
 

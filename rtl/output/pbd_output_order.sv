@@ -43,6 +43,8 @@ module pbd_output_order
 );
 
   localparam int COUNT_W = CTX_W + 1;
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int CARRIER_INDEX_W = (CARRIERS > 1) ? $clog2(CARRIERS) : 1;
 
   typedef struct packed {
     carrier_t carrier;
@@ -128,7 +130,7 @@ module pbd_output_order
   ) u_burst_ram (
       .i_clk(i_clk),
       .i_write(i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(CTX_INDEX_W'(i_burst.ctx)),
       .i_write_data({
         i_burst.carrier,
         i_burst.seq_number,
@@ -137,7 +139,7 @@ module pbd_output_order
         i_burst.code.payload_bits
       }),
       .i_read(take_retire),
-      .i_read_address(retire_ctx),
+      .i_read_address(CTX_INDEX_W'(retire_ctx)),
       .o_read_data(burst_read)
   );
 
@@ -148,10 +150,10 @@ module pbd_output_order
   ) u_coarse_ram (
       .i_clk          (i_clk),
       .i_write        (i_coarse_valid),
-      .i_write_address(i_coarse.ctx),
+      .i_write_address(CTX_INDEX_W'(i_coarse.ctx)),
       .i_write_data   ({i_coarse.frequency_offset, i_coarse.timing_offset, i_coarse.uw_metric}),
       .i_read         (take_retire),
-      .i_read_address (retire_ctx),
+      .i_read_address (CTX_INDEX_W'(retire_ctx)),
       .o_read_data    (coarse_read)
   );
 
@@ -162,10 +164,10 @@ module pbd_output_order
   ) u_esn0_ram (
       .i_clk          (i_clk),
       .i_write        (i_esn0_valid),
-      .i_write_address(i_esn0.ctx),
+      .i_write_address(CTX_INDEX_W'(i_esn0.ctx)),
       .i_write_data   (i_esn0.esn0_db),
       .i_read         (take_retire),
-      .i_read_address (retire_ctx),
+      .i_read_address (CTX_INDEX_W'(retire_ctx)),
       .o_read_data    (esn0_read)
   );
 
@@ -176,12 +178,12 @@ module pbd_output_order
   ) u_verdict_ram (
       .i_clk(i_clk),
       .i_write(i_verdict_valid),
-      .i_write_address(i_verdict.ctx),
+      .i_write_address(CTX_INDEX_W'(i_verdict.ctx)),
       .i_write_data({
         i_verdict.status, i_verdict.iterations, i_verdict.payload_buffer, i_verdict.latency
       }),
       .i_read(take_retire),
-      .i_read_address(retire_ctx),
+      .i_read_address(CTX_INDEX_W'(retire_ctx)),
       .o_read_data(verdict_read)
   );
 
@@ -194,19 +196,19 @@ module pbd_output_order
       esn0_awaited_r <= '0;
     end else begin
       if (i_burst_valid) begin
-        done_r[i_burst.ctx] <= 1'b0;
-        coarse_seen_r[i_burst.ctx] <= 1'b0;
-        esn0_seen_r[i_burst.ctx] <= 1'b0;
-        esn0_awaited_r[i_burst.ctx] <= 1'b0;
+        done_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
+        coarse_seen_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
+        esn0_seen_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
+        esn0_awaited_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
       end
-      if (i_verdict_valid) done_r[i_verdict.ctx] <= 1'b1;
+      if (i_verdict_valid) done_r[CTX_INDEX_W'(i_verdict.ctx)] <= 1'b1;
       // A decoded burst's Es/N0 follows its engine result, so its report waits for it
       if (i_verdict_valid && ((i_verdict.status == STATUS_CRC_PASS)
           || (i_verdict.status == STATUS_CRC_FAIL))) begin
-        esn0_awaited_r[i_verdict.ctx] <= 1'b1;
+        esn0_awaited_r[CTX_INDEX_W'(i_verdict.ctx)] <= 1'b1;
       end
-      if (i_coarse_valid) coarse_seen_r[i_coarse.ctx] <= 1'b1;
-      if (i_esn0_valid) esn0_seen_r[i_esn0.ctx] <= 1'b1;
+      if (i_coarse_valid) coarse_seen_r[CTX_INDEX_W'(i_coarse.ctx)] <= 1'b1;
+      if (i_esn0_valid) esn0_seen_r[CTX_INDEX_W'(i_esn0.ctx)] <= 1'b1;
     end
   end
 
@@ -227,7 +229,7 @@ module pbd_output_order
     end
   end
 
-  assign retire_ctx = head_r[retire_carrier];
+  assign retire_ctx = head_r[CARRIER_INDEX_W'(retire_carrier)];
 
   // Leave room in both queues for the entry in assembly
   assign report_space = 32'(report_count) + 32'(stage_valid_r) < REPORT_DEPTH;
@@ -261,8 +263,8 @@ module pbd_output_order
         end else if (list_pop[carrier] && !list_append[carrier]) begin
           count_r[carrier] <= count_r[carrier] - 1'b1;
         end
-        ready_r[carrier] <= (count_r[carrier] != '0) && done_r[head_r[carrier]]
-            && (!esn0_awaited_r[head_r[carrier]] || esn0_seen_r[head_r[carrier]]);
+        ready_r[carrier] <= (count_r[carrier] != '0) && done_r[CTX_INDEX_W'(head_r[carrier])]
+            && (!esn0_awaited_r[CTX_INDEX_W'(head_r[carrier])] || esn0_seen_r[CTX_INDEX_W'(head_r[carrier])]);
       end
       popped_r <= list_pop;
       if (take_retire) begin
@@ -280,12 +282,12 @@ module pbd_output_order
     for (int carrier = 0; carrier < CARRIERS; carrier++) begin
       logic [COUNT_W-1:0] left;
       left = count_r[carrier] - COUNT_W'(list_pop[carrier]);
-      if (list_pop[carrier]) head_r[carrier] <= next_r[head_r[carrier]];
+      if (list_pop[carrier]) head_r[carrier] <= next_r[CTX_INDEX_W'(head_r[carrier])];
       if (list_append[carrier]) begin
         if (left == '0) begin
           head_r[carrier] <= i_burst.ctx;
         end else begin
-          next_r[tail_r[carrier]] <= i_burst.ctx;
+          next_r[CTX_INDEX_W'(tail_r[carrier])] <= i_burst.ctx;
         end
         tail_r[carrier] <= i_burst.ctx;
       end
@@ -306,9 +308,9 @@ module pbd_output_order
       stage_is_burst_r <= take_retire;
       stage_ctx_r <= retire_ctx;
       stage_reject_r <= i_reject;
-      stage_coarse_seen_r <= coarse_seen_r[retire_ctx];
-      stage_esn0_seen_r <= esn0_seen_r[retire_ctx];
-      stage_cleared_r <= i_cleared[retire_ctx];
+      stage_coarse_seen_r <= coarse_seen_r[CTX_INDEX_W'(retire_ctx)];
+      stage_esn0_seen_r <= esn0_seen_r[CTX_INDEX_W'(retire_ctx)];
+      stage_cleared_r <= i_cleared[CTX_INDEX_W'(retire_ctx)];
     end
   end
 
@@ -430,13 +432,13 @@ module pbd_output_order
     if (!i_rst_n) begin
       seen_carrier_r <= '0;
     end else if (stage_valid_r && stage_is_burst_r) begin
-      seen_carrier_r[burst_read.carrier] <= 1'b1;
-      last_seq_r[burst_read.carrier] <= burst_read.seq_number;
+      seen_carrier_r[CARRIER_INDEX_W'(burst_read.carrier)] <= 1'b1;
+      last_seq_r[CARRIER_INDEX_W'(burst_read.carrier)] <= burst_read.seq_number;
     end
   end
 
-  assign expected_seq = last_seq_r[burst_read.carrier] + 16'd1;
-  assign order_check  = stage_valid_r && stage_is_burst_r && seen_carrier_r[burst_read.carrier];
+  assign expected_seq = last_seq_r[CARRIER_INDEX_W'(burst_read.carrier)] + 16'd1;
+  assign order_check  = stage_valid_r && stage_is_burst_r && seen_carrier_r[CARRIER_INDEX_W'(burst_read.carrier)];
 
   a_sequence_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -450,10 +452,10 @@ module pbd_output_order
 
   a_single_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_verdict_valid |-> !done_r[i_verdict.ctx]);
+    i_verdict_valid |-> !done_r[CTX_INDEX_W'(i_verdict.ctx)]);
 
   a_retire_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_retire |-> done_r[retire_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_retire |-> done_r[CTX_INDEX_W'(retire_ctx)]);
 
   a_reject_without_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reject_valid |-> !i_reject.has_ctx);

@@ -4,7 +4,8 @@ module pbd_output_verdict
   import pbd_pkg::*;
   import pbd_output_pkg::*;
 #(
-    parameter int OUTCOME_SOURCES = 4
+    parameter int OUTCOME_SOURCES = 4,
+    parameter int CONTEXTS = NUM_CONTEXTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,6 +40,7 @@ module pbd_output_verdict
 
   localparam int REQUESTERS = NUM_ENGINES + OUTCOME_SOURCES;
   localparam int REQUESTER_W = $clog2(REQUESTERS);
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
   // Outcome buffers
   logic outcome_head_valid[OUTCOME_SOURCES];
@@ -186,16 +188,16 @@ module pbd_output_verdict
 
   // Keep the last symbol's time per context
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH(STIME_W),
       .READ_LATENCY(1)
   ) u_end_time_ram (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(CTX_INDEX_W'(i_burst.ctx)),
       .i_write_data   (i_burst.end_time),
       .i_read         (grant_found),
-      .i_read_address (candidate.ctx),
+      .i_read_address (CTX_INDEX_W'(candidate.ctx)),
       .o_read_data    (end_time)
   );
 
