@@ -383,3 +383,18 @@ feeds ``pbd_debug`` at the top, and it is listed in the known issues.
 About half of the output unit's area is the per-context report fields, held in flops because
 each array is below the macro threshold of the RAM wrappers.
 
+
+For layout, ``pbd_output`` is built at a reduced size through its count parameters, each of
+which defaults to the full size that ``pbd_top`` uses. ``CONTEXTS`` (32) sets the per-context
+report fields, end times and code parameters, ``CARRIERS`` (8) the carrier lists,
+``OUTCOME_SOURCES`` (4) the outcome inputs, and ``REPORT_DEPTH``, ``OUTSTANDING`` and
+``BEAT_DEPTH`` (4 each) the report queue, the report writes in flight and the payload beat
+queue. With ``UNIT_PARAMS="OUTCOME_SOURCES 2 CONTEXTS 4 REPORT_DEPTH 2 OUTSTANDING 2 BEAT_DEPTH
+2" NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_output rtl/top/top.f`` the
+unit has 28,131 cells and both payload macros, with +229.3 ps before placement (commit
+5f35824), against 73,881 cells and +155.7 ps at full size (commit 42aa94e). Both worst paths
+start at input ports. Note that the worst path between registers, from the carrier
+pick of the report order through the context reads, is shorter in the reduced unit (+726.2 ps
+against +567.6 ps), because its read multiplexers select among four contexts instead of 32.
+Eight contexts alone, with every other count at full size, keep more of that path but take
+39,505 cells.
