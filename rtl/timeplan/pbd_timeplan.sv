@@ -3,7 +3,11 @@
 module pbd_timeplan
   import pbd_pkg::*;
   import pbd_timeplan_pkg::*;
-(
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int CARRIERS = NUM_CARRIERS,
+    parameter int DESC_FIFO_DEPTH = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -37,7 +41,7 @@ module pbd_timeplan
     input  logic [           1:0] m_axi_rresp,
     input  logic                  m_axi_rlast,
 
-    input time_t i_stream_time[NUM_CARRIERS],
+    input time_t i_stream_time[CARRIERS],
     input logic  i_time_valid,
 
     output logic   o_burst_valid,
@@ -51,9 +55,9 @@ module pbd_timeplan
     input  logic     i_outcome_ready,
     output outcome_t o_outcome,
 
-    input logic                    i_ctx_release_valid,
-    input ctx_t                    i_ctx_release,
-    input logic [NUM_CONTEXTS-1:0] i_pool_open,
+    input logic                i_ctx_release_valid,
+    input ctx_t                i_ctx_release,
+    input logic [CONTEXTS-1:0] i_pool_open,
 
     output logic o_read_error,
     output logic o_idle,
@@ -87,7 +91,9 @@ module pbd_timeplan
   logic decide_idle;
   logic idle_r;
 
-  pbd_timeplan_fetch u_fetch (
+  pbd_timeplan_fetch #(
+      .FIFO_DEPTH(DESC_FIFO_DEPTH)
+  ) u_fetch (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_enable          (i_enable),
@@ -124,7 +130,9 @@ module pbd_timeplan
       .o_idle            (fetch_idle)
   );
 
-  pbd_timeplan_check u_check (
+  pbd_timeplan_check #(
+      .CARRIERS(CARRIERS)
+  ) u_check (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_frame_period   (i_frame_period),
@@ -139,7 +147,9 @@ module pbd_timeplan
       .o_idle           (check_idle)
   );
 
-  pbd_timeplan_decide u_decide (
+  pbd_timeplan_decide #(
+      .CARRIERS(CARRIERS)
+  ) u_decide (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_enable       (i_enable),
@@ -173,7 +183,9 @@ module pbd_timeplan
       .o_debug_state  (o_debug_state)
   );
 
-  pbd_timeplan_contexts u_contexts (
+  pbd_timeplan_contexts #(
+      .CONTEXTS(CONTEXTS)
+  ) u_contexts (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_allocate     (allocate),
@@ -186,7 +198,9 @@ module pbd_timeplan
       .i_pool_open    (i_pool_open)
   );
 
-  pbd_timeplan_capacity u_capacity (
+  pbd_timeplan_capacity #(
+      .CONTEXTS(CONTEXTS)
+  ) u_capacity (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_query_valid (query_valid),

@@ -3,7 +3,9 @@
 module pbd_timeplan_capacity
   import pbd_pkg::*;
   import pbd_timeplan_pkg::*;
-(
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -24,18 +26,19 @@ module pbd_timeplan_capacity
     input ctx_t i_remove_ctx
 );
 
-  localparam int GROUPS = NUM_CONTEXTS / 4;
+  localparam int GROUPS = CONTEXTS / 4;
   localparam int PAIRS = (GROUPS + 3) / 4;
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
-  logic [NUM_CONTEXTS-1:0] live_r;
-  stime_t end_r[NUM_CONTEXTS];
-  logic [COST_W-1:0] cost_r[NUM_CONTEXTS];
+  logic [CONTEXTS-1:0] live_r;
+  stime_t end_r[CONTEXTS];
+  logic [COST_W-1:0] cost_r[CONTEXTS];
 
   logic [6:1] stage_valid_r;
-  logic [31:0] difference_r[NUM_CONTEXTS];
-  logic [NUM_CONTEXTS-1:0] live_query_r;
+  logic [31:0] difference_r[CONTEXTS];
+  logic [CONTEXTS-1:0] live_query_r;
   logic [COST_W-1:0] query_cost_r[1:4];
-  logic [COST_W-1:0] masked_r[NUM_CONTEXTS];
+  logic [COST_W-1:0] masked_r[CONTEXTS];
   logic [LOAD_W-1:0] group_r[GROUPS];
   logic [LOAD_W-1:0] pair_r[PAIRS];
   logic [LOAD_W-1:0] total_r;
@@ -47,22 +50,22 @@ module pbd_timeplan_capacity
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      if (i_remove_valid) live_r[i_remove_ctx] <= 1'b0;
-      if (i_insert_valid) live_r[i_insert_ctx] <= 1'b1;
+      if (i_remove_valid) live_r[CTX_INDEX_W'(i_remove_ctx)] <= 1'b0;
+      if (i_insert_valid) live_r[CTX_INDEX_W'(i_insert_ctx)] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_insert_valid) begin
-      end_r[i_insert_ctx]  <= i_insert_end;
-      cost_r[i_insert_ctx] <= i_insert_cost;
+      end_r[CTX_INDEX_W'(i_insert_ctx)]  <= i_insert_end;
+      cost_r[CTX_INDEX_W'(i_insert_ctx)] <= i_insert_cost;
     end
   end
 
   // Measure every end from the queried end
   always_ff @(posedge i_clk) begin
     if (i_query_valid) begin
-      for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
+      for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
         difference_r[context_index] <= end_r[context_index] - i_query_end;
       end
       live_query_r <= live_r;
@@ -72,7 +75,7 @@ module pbd_timeplan_capacity
 
   // Mask the costs outside the window
   always_ff @(posedge i_clk) begin
-    for (int context_index = 0; context_index < NUM_CONTEXTS; context_index++) begin
+    for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
       logic near;
       near = $signed(difference_r[context_index]) >= -CAPACITY_WINDOW &&
           $signed(difference_r[context_index]) <= CAPACITY_WINDOW;
@@ -130,13 +133,18 @@ module pbd_timeplan_capacity
   assign o_load = load_r;
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (CONTEXTS % 4 == 0)
+    else $fatal(1, "pbd_timeplan_capacity: CONTEXTS must be a multiple of four");
+  end
+
   a_no_insert_during_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_insert_valid |-> stage_valid_r == '0 && !i_query_valid);
 
   a_insert_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_insert_valid |-> !live_r[i_insert_ctx] || (i_remove_valid && i_remove_ctx == i_insert_ctx));
+    i_insert_valid |-> !live_r[CTX_INDEX_W'(i_insert_ctx)] || (i_remove_valid && i_remove_ctx == i_insert_ctx));
 `endif
 
 endmodule

@@ -3,7 +3,9 @@
 module pbd_timeplan_check
   import pbd_pkg::*;
   import pbd_timeplan_pkg::*;
-(
+#(
+    parameter int CARRIERS = NUM_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -174,7 +176,7 @@ module pbd_timeplan_check
 
     // Check the fields of each kind
     bad = 1'b0;
-    if (32'(byte_value[1]) >= NUM_CARRIERS) bad = 1'b1;
+    if (32'(byte_value[1]) >= CARRIERS) bad = 1'b1;
     if (byte_value[0] == TYPE_BURST) begin
       work_nxt[1].rec.kind = KIND_BURST;
       if (byte_value[4] > 8'd2) bad = 1'b1;

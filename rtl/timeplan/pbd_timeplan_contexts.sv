@@ -2,7 +2,9 @@
 
 module pbd_timeplan_contexts
   import pbd_pkg::*;
-(
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -12,21 +14,23 @@ module pbd_timeplan_contexts
     output logic [CTX_W:0] o_free_count,
     output logic           o_all_free,
 
-    input logic                    i_release_valid,
-    input ctx_t                    i_release,
-    input logic [NUM_CONTEXTS-1:0] i_pool_open
+    input logic                i_release_valid,
+    input ctx_t                i_release,
+    input logic [CONTEXTS-1:0] i_pool_open
 );
 
-  logic [NUM_CONTEXTS-1:0] free_r, free_nxt;
-  logic [NUM_CONTEXTS-1:0] closing_r, closing_nxt;
-  logic [NUM_CONTEXTS-1:0] pool_open_r;
-  logic [NUM_CONTEXTS-1:0] closed;
-  logic [NUM_CONTEXTS-1:0] closed_lowest;
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
+  logic [CONTEXTS-1:0] free_r, free_nxt;
+  logic [CONTEXTS-1:0] closing_r, closing_nxt;
+  logic [CONTEXTS-1:0] pool_open_r;
+  logic [CONTEXTS-1:0] closed;
+  logic [CONTEXTS-1:0] closed_lowest;
   logic closed_valid;
   logic [CTX_W:0] count_r, count_nxt;
   ctx_t next_r, next_nxt;
   logic allocate_d_r;
-  gen_t gen_r[NUM_CONTEXTS];
+  gen_t gen_r[CONTEXTS];
 
   // Pick the lowest released context that the pool has closed
   // A released context waits here until the pool has walked its own release, because a
@@ -42,20 +46,20 @@ module pbd_timeplan_contexts
     free_nxt    = free_r | closed_lowest;
     closing_nxt = closing_r & ~closed_lowest;
     if (i_allocate) begin
-      free_nxt[next_r] = 1'b0;
+      free_nxt[CTX_INDEX_W'(next_r)] = 1'b0;
     end
     if (i_release_valid) begin
-      closing_nxt[i_release] = 1'b1;
+      closing_nxt[CTX_INDEX_W'(i_release)] = 1'b1;
     end
     count_nxt = count_r - (CTX_W + 1)'(i_allocate) + (CTX_W + 1)'(closed_valid);
   end
 
   // Pick the lowest free context for the next allocation
   always_comb begin
-    logic [NUM_CONTEXTS-1:0] lowest;
+    logic [CONTEXTS-1:0] lowest;
     lowest   = free_r & (~free_r + 1'b1);
     next_nxt = '0;
-    for (int index = 0; index < NUM_CONTEXTS; index++) begin
+    for (int index = 0; index < CONTEXTS; index++) begin
       if (lowest[index]) next_nxt = next_nxt | CTX_W'(index);
     end
   end
@@ -65,7 +69,7 @@ module pbd_timeplan_contexts
       free_r <= '1;
       closing_r <= '0;
       pool_open_r <= '0;
-      count_r <= (CTX_W + 1)'(NUM_CONTEXTS);
+      count_r <= (CTX_W + 1)'(CONTEXTS);
       next_r <= '0;
       allocate_d_r <= 1'b0;
     end else begin
@@ -81,18 +85,18 @@ module pbd_timeplan_contexts
   // Advance the generation of every allocated context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int index = 0; index < NUM_CONTEXTS; index++) begin
+      for (int index = 0; index < CONTEXTS; index++) begin
         gen_r[index] <= '0;
       end
     end else if (i_allocate) begin
-      gen_r[next_r] <= gen_r[next_r] + 1'b1;
+      gen_r[CTX_INDEX_W'(next_r)] <= gen_r[CTX_INDEX_W'(next_r)] + 1'b1;
     end
   end
 
   assign o_next_context = next_r;
-  assign o_next_gen = gen_r[next_r];
+  assign o_next_gen = gen_r[CTX_INDEX_W'(next_r)];
   assign o_free_count = count_r;
-  assign o_all_free = count_r == (CTX_W + 1)'(NUM_CONTEXTS);
+  assign o_all_free = count_r == (CTX_W + 1)'(CONTEXTS);
 
 `ifndef SYNTHESIS
   // The next context is one cycle old, so allocations must be two cycles apart
@@ -100,11 +104,11 @@ module pbd_timeplan_contexts
   assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate_d_r |-> !i_allocate);
 
   a_allocate_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> free_r[next_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> free_r[CTX_INDEX_W'(next_r)]);
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> !free_r[i_release] && !closing_r[i_release] &&
+    i_release_valid |-> !free_r[CTX_INDEX_W'(i_release)] && !closing_r[CTX_INDEX_W'(i_release)] &&
       !(i_allocate && next_r == i_release));
 
   a_count_matches :
@@ -115,7 +119,7 @@ module pbd_timeplan_contexts
   else $error("pbd_timeplan_contexts: a free context is still open in the pool");
 
   a_allocate_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> !i_pool_open[next_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> !i_pool_open[CTX_INDEX_W'(next_r)]);
 `endif
 
 endmodule

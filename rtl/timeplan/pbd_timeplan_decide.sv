@@ -3,14 +3,16 @@
 module pbd_timeplan_decide
   import pbd_pkg::*;
   import pbd_timeplan_pkg::*;
-(
+#(
+    parameter int CARRIERS = NUM_CARRIERS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_enable,
 
     input logic  [31:0] i_setup_margin,
     input logic  [ 6:0] i_reference_low,
-    input time_t        i_stream_time  [NUM_CARRIERS],
+    input time_t        i_stream_time  [CARRIERS],
 
     input  logic     i_checked_valid,
     output logic     o_checked_ready,
@@ -41,7 +43,10 @@ module pbd_timeplan_decide
     output logic o_retire,
     output logic o_idle,
 
+    // A reduced build has fewer carriers and leaves the upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input carrier_t i_debug_carrier,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [5:0] o_debug_carrier,
     output logic [7:0] o_debug_state
 );
@@ -58,16 +63,18 @@ module pbd_timeplan_decide
     ST_DECIDE
   } state_e;
 
+  localparam int CARRIER_INDEX_W = (CARRIERS > 1) ? $clog2(CARRIERS) : 1;
+
   state_e state_r, state_nxt;
 
   // Carrier schedule
-  rate_t base_rate_r[NUM_CARRIERS];
-  pending_t pending_r[NUM_CARRIERS][PENDING_CHANGES];
-  logic [PENDING_W-1:0] pending_count_r[NUM_CARRIERS];
-  logic last_valid_r[NUM_CARRIERS];
-  time_t last_end_r[NUM_CARRIERS];
-  time_t last_edge_r[NUM_CARRIERS];
-  logic [15:0] sequence_r[NUM_CARRIERS];
+  rate_t base_rate_r[CARRIERS];
+  pending_t pending_r[CARRIERS][PENDING_CHANGES];
+  logic [PENDING_W-1:0] pending_count_r[CARRIERS];
+  logic last_valid_r[CARRIERS];
+  time_t last_end_r[CARRIERS];
+  time_t last_edge_r[CARRIERS];
+  logic [15:0] sequence_r[CARRIERS];
 
   // Descriptor under decision and its carrier's state
   checked_t rec_r;
@@ -174,15 +181,15 @@ module pbd_timeplan_decide
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_checked_valid) begin
       rec_r <= i_checked;
-      stream_r <= i_stream_time[i_checked.carrier];
+      stream_r <= i_stream_time[CARRIER_INDEX_W'(i_checked.carrier)];
       reference_low_r <= i_reference_low;
-      cur_base_r <= base_rate_r[i_checked.carrier];
-      cur_count_r <= pending_count_r[i_checked.carrier];
-      cur_last_valid_r <= last_valid_r[i_checked.carrier];
-      cur_last_end_r <= last_end_r[i_checked.carrier];
-      cur_last_edge_r <= last_edge_r[i_checked.carrier];
+      cur_base_r <= base_rate_r[CARRIER_INDEX_W'(i_checked.carrier)];
+      cur_count_r <= pending_count_r[CARRIER_INDEX_W'(i_checked.carrier)];
+      cur_last_valid_r <= last_valid_r[CARRIER_INDEX_W'(i_checked.carrier)];
+      cur_last_end_r <= last_end_r[CARRIER_INDEX_W'(i_checked.carrier)];
+      cur_last_edge_r <= last_edge_r[CARRIER_INDEX_W'(i_checked.carrier)];
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
-        cur_pending_r[entry] <= pending_r[i_checked.carrier][entry];
+        cur_pending_r[entry] <= pending_r[CARRIER_INDEX_W'(i_checked.carrier)][entry];
       end
     end
   end
@@ -356,7 +363,7 @@ module pbd_timeplan_decide
   // Update the carrier schedule
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         base_rate_r[carrier] <= '0;
         pending_count_r[carrier] <= '0;
         last_valid_r[carrier] <= 1'b0;
@@ -364,21 +371,21 @@ module pbd_timeplan_decide
       end
     end else if (!i_enable) begin
       // Disable every carrier and drop its schedule, as the ingest does
-      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         base_rate_r[carrier] <= '0;
         pending_count_r[carrier] <= '0;
         last_valid_r[carrier] <= 1'b0;
       end
     end else if (deciding && rec_r.kind != KIND_OTHER) begin
-      pending_count_r[rec_r.carrier] <= kept_count + PENDING_W'(accept_rate);
+      pending_count_r[CARRIER_INDEX_W'(rec_r.carrier)] <= kept_count + PENDING_W'(accept_rate);
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
         if (retired_count == PENDING_W'(entry + 1)) begin
-          base_rate_r[rec_r.carrier] <= cur_pending_r[entry].rate;
+          base_rate_r[CARRIER_INDEX_W'(rec_r.carrier)] <= cur_pending_r[entry].rate;
         end
       end
       if (accept_burst) begin
-        last_valid_r[rec_r.carrier] <= 1'b1;
-        sequence_r[rec_r.carrier]   <= sequence_r[rec_r.carrier] + 1'b1;
+        last_valid_r[CARRIER_INDEX_W'(rec_r.carrier)] <= 1'b1;
+        sequence_r[CARRIER_INDEX_W'(rec_r.carrier)]   <= sequence_r[CARRIER_INDEX_W'(rec_r.carrier)] + 1'b1;
       end
     end
   end
@@ -387,17 +394,17 @@ module pbd_timeplan_decide
     if (deciding && rec_r.kind != KIND_OTHER) begin
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
         if (32'(entry) + 32'(retired_count) < PENDING_CHANGES) begin
-          pending_r[rec_r.carrier][entry] <= cur_pending_r[32'(entry)+32'(retired_count)];
+          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry] <= cur_pending_r[32'(entry)+32'(retired_count)];
         end
         if (accept_rate && PENDING_W'(entry) == kept_count) begin
-          pending_r[rec_r.carrier][entry].effective_time <= rec_r.event_time;
-          pending_r[rec_r.carrier][entry].rate.enable <= rec_r.rate_enable;
-          pending_r[rec_r.carrier][entry].rate.rate_k <= rec_r.rate_k;
+          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].effective_time <= rec_r.event_time;
+          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].rate.enable <= rec_r.rate_enable;
+          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].rate.rate_k <= rec_r.rate_k;
         end
       end
       if (accept_burst) begin
-        last_end_r[rec_r.carrier]  <= end_r;
-        last_edge_r[rec_r.carrier] <= edge_r;
+        last_end_r[CARRIER_INDEX_W'(rec_r.carrier)]  <= end_r;
+        last_edge_r[CARRIER_INDEX_W'(rec_r.carrier)] <= edge_r;
       end
     end
   end
@@ -427,7 +434,7 @@ module pbd_timeplan_decide
     if (deciding && accept_burst) begin
       burst_r.ctx <= i_next_context;
       burst_r.carrier <= rec_r.carrier;
-      burst_r.seq_number <= sequence_r[rec_r.carrier];
+      burst_r.seq_number <= sequence_r[CARRIER_INDEX_W'(rec_r.carrier)];
       burst_r.tag <= rec_r.tag;
       burst_r.desc_index <= rec_r.index;
       burst_r.rate_k <= rate_r.rate_k;
@@ -496,11 +503,11 @@ module pbd_timeplan_decide
       debug_stream_r <= '0;
       for (int entry = 0; entry < PENDING_CHANGES; entry++) debug_pending_r[entry] <= '0;
     end else begin
-      debug_base_r   <= base_rate_r[i_debug_carrier];
-      debug_count_r  <= pending_count_r[i_debug_carrier];
-      debug_stream_r <= i_stream_time[i_debug_carrier];
+      debug_base_r   <= base_rate_r[CARRIER_INDEX_W'(i_debug_carrier)];
+      debug_count_r  <= pending_count_r[CARRIER_INDEX_W'(i_debug_carrier)];
+      debug_stream_r <= i_stream_time[CARRIER_INDEX_W'(i_debug_carrier)];
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
-        debug_pending_r[entry] <= pending_r[i_debug_carrier][entry];
+        debug_pending_r[entry] <= pending_r[CARRIER_INDEX_W'(i_debug_carrier)][entry];
       end
     end
   end
@@ -570,7 +577,7 @@ module pbd_timeplan_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_enable |-> !(deciding && (accept_burst || accept_rate)));
 
-  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_cleared
+  for (genvar carrier = 0; carrier < CARRIERS; carrier++) begin : g_cleared
     a_schedule_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_enable |=> !base_rate_r[carrier].enable && pending_count_r[carrier] == '0 &&
