@@ -10,8 +10,6 @@ package pbd_ingest_pkg;
   localparam int PAGE_OFFSET_W = $clog2(PAGE_WORDS);
   localparam int PAGE_INDEX_W = 10;
   localparam int TABLE_INDEX_W = $clog2(PAGE_TABLE_ENTRIES);
-  localparam int TABLE_ADDR_W = CTX_W + TABLE_INDEX_W;
-  localparam int TABLE_DEPTH = NUM_CONTEXTS * PAGE_TABLE_ENTRIES;
   localparam int READ_PORTS = 3;
   localparam int PORT_W = 2;
   localparam int SLOTS = 2;
@@ -29,7 +27,6 @@ package pbd_ingest_pkg;
       2 * SEARCH_SYMBOLS + FILTER_HISTORY_SAMPLES + 2 * SEARCH_SYMBOLS + FILTER_TAIL_SAMPLES;
 
   typedef logic [PAGE_INDEX_W-1:0] page_index_t;
-  typedef logic [TABLE_ADDR_W-1:0] table_addr_t;
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
   typedef logic [POOL_DATA_W-1:0] pool_data_t;

@@ -3,7 +3,13 @@
 module pbd_pool
   import pbd_pkg::*;
   import pbd_ingest_pkg::*;
-(
+#(
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int CARRIERS = NUM_CARRIERS,
+    parameter int WORD_QUEUE_DEPTH = 16,
+    parameter int OPEN_QUEUE_DEPTH = 4,
+    parameter int READ_QUEUE_DEPTH = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_enable,
@@ -48,9 +54,9 @@ module pbd_pool
     output logic          o_dp_release_ready,
     input  pool_release_t i_dp_release,
 
-    output logic [NUM_CONTEXTS-1:0] o_aborted,
-    output logic [NUM_CONTEXTS-1:0] o_open,
-    output logic [NUM_CONTEXTS-1:0] o_cleared,
+    output logic [CONTEXTS-1:0] o_aborted,
+    output logic [CONTEXTS-1:0] o_open,
+    output logic [CONTEXTS-1:0] o_cleared,
 
     output logic     o_outcome_valid,
     input  logic     i_outcome_ready,
@@ -59,15 +65,22 @@ module pbd_pool
     output logic [PAGE_W:0] o_pages_in_use,
     output logic            o_idle,
     output logic [     7:0] o_debug_state,
+    // A reduced build has fewer contexts and leaves the upper bits unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t            i_debug_context,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [     7:0] o_debug_pages
 );
 
   localparam int THRESHOLD_W = 8;
   localparam int FREE_COUNT_W = PAGE_W + 1;
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int TABLE_ADDRESS_W = CTX_INDEX_W + TABLE_INDEX_W;
+
+  typedef logic [CTX_INDEX_W-1:0] context_index_t;
 
   typedef struct packed {
-    ctx_t ctx;
+    context_index_t ctx;
     status_e status;
   } ending_t;
 
@@ -85,20 +98,23 @@ module pbd_pool
   } out_state_e;
 
   // Per-context state
-  logic open_r[NUM_CONTEXTS];
-  logic writing_r[NUM_CONTEXTS];
-  logic started_r[NUM_CONTEXTS];
-  logic notice_r[NUM_CONTEXTS];
-  logic aborted_r[NUM_CONTEXTS];
-  logic cleared_r[NUM_CONTEXTS];
-  logic complete_r[NUM_CONTEXTS];
-  logic dirty_r[NUM_CONTEXTS];
-  logic [SAMPLE_COUNT_W-1:0] samples_r[NUM_CONTEXTS];
-  page_index_t allocated_r[NUM_CONTEXTS];
-  page_index_t base_r[NUM_CONTEXTS];
-  page_t current_r[NUM_CONTEXTS];
-  logic [THRESHOLD_W-1:0] threshold_r[NUM_CONTEXTS];
-  gen_t gen_r[NUM_CONTEXTS];
+  logic open_r[CONTEXTS];
+  logic writing_r[CONTEXTS];
+  logic started_r[CONTEXTS];
+  logic notice_r[CONTEXTS];
+  logic aborted_r[CONTEXTS];
+  logic cleared_r[CONTEXTS];
+  logic complete_r[CONTEXTS];
+  logic dirty_r[CONTEXTS];
+  logic [SAMPLE_COUNT_W-1:0] samples_r[CONTEXTS];
+  page_index_t allocated_r[CONTEXTS];
+  page_index_t base_r[CONTEXTS];
+  page_t current_r[CONTEXTS];
+  logic [THRESHOLD_W-1:0] threshold_r[CONTEXTS];
+  gen_t gen_r[CONTEXTS];
+  context_index_t burst_ctx;
+
+  assign burst_ctx = CTX_INDEX_W'(i_burst.ctx);
 
   // Gather samples into words
   logic word_valid[SLOTS];
@@ -112,7 +128,12 @@ module pbd_pool
   logic gather_busy;
   logic open_busy;
 
-  pbd_pool_gather u_gather (
+  pbd_pool_gather #(
+      .WORD_QUEUE_DEPTH(WORD_QUEUE_DEPTH),
+      .OPEN_QUEUE_DEPTH(OPEN_QUEUE_DEPTH),
+      .CONTEXTS        (CONTEXTS),
+      .CARRIERS        (CARRIERS)
+  ) u_gather (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_burst_valid (i_burst_valid),
@@ -154,22 +175,24 @@ module pbd_pool
   );
 
   // Release engine
-  ctx_t release_ctx;
+  context_index_t release_ctx;
   page_index_t written_pages;
   logic closing_valid;
-  ctx_t closing_ctx;
+  context_index_t closing_ctx;
   logic base_valid;
   page_index_t base_value;
   logic close_valid;
   logic [1:0] release_in_flight;
   logic release_busy;
   logic internal_valid;
-  ctx_t internal_ctx;
+  context_index_t internal_ctx;
   logic table_write_r;
-  table_addr_t table_address_r;
+  logic [TABLE_ADDRESS_W-1:0] table_address_r;
   page_t table_page_r;
 
-  pbd_pool_release u_release (
+  pbd_pool_release #(
+      .CONTEXTS(CONTEXTS)
+  ) u_release (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_det_valid     (i_det_release_valid),
@@ -209,7 +232,7 @@ module pbd_pool
   logic i2_open_r;
   pool_word_t i2_word_r;
   logic i3_valid_r;
-  ctx_t i3_ctx_r;
+  context_index_t i3_ctx_r;
   logic [SAMPLE_COUNT_W-1:0] i3_samples_r;
   logic rotate_r;
   logic stall;
@@ -255,7 +278,7 @@ module pbd_pool
   end
 
   // Place the word in its page, taking a new page where it starts one
-  ctx_t i2_ctx;
+  context_index_t i2_ctx;
   page_index_t page_index;
   logic current;
   logic storing;
@@ -273,7 +296,7 @@ module pbd_pool
   logic [SAMPLE_COUNT_W-1:0] held_samples;
   logic stale;
 
-  assign i2_ctx = i2_word_r.ctx;
+  assign i2_ctx = CTX_INDEX_W'(i2_word_r.ctx);
 
   // Drop an open word that a later write of its burst has overtaken
   assign i2_samples = {i2_word_r.word, i2_word_r.position} + 1'b1;
@@ -310,13 +333,13 @@ module pbd_pool
   // would wait for ever, so the sweep ends it. It keeps clear of the writer stages and of a
   // context that is being closed or taken again, and comes back to it one round later.
   logic disabled_r;
-  ctx_t sweep_ctx_r;
+  context_index_t sweep_ctx_r;
   logic sweep;
   logic sweep_empty;
   logic sweep_overrun;
   logic sweep_abort;
   logic drop;
-  ctx_t drop_ctx;
+  context_index_t drop_ctx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,7 +353,7 @@ module pbd_pool
 
   assign sweep = disabled_r && !i2_valid_r && !i3_valid_r && writing_r[sweep_ctx_r] &&
       !(closing_valid && closing_ctx == sweep_ctx_r) &&
-      !(i_burst_valid && i_burst.ctx == sweep_ctx_r);
+      !(i_burst_valid && burst_ctx == sweep_ctx_r);
   assign sweep_empty = sweep && !started_r[sweep_ctx_r];
   assign sweep_overrun = sweep && started_r[sweep_ctx_r] && !notice_r[sweep_ctx_r];
   assign sweep_abort = sweep && started_r[sweep_ctx_r] && notice_r[sweep_ctx_r];
@@ -342,9 +365,9 @@ module pbd_pool
   assign internal_ctx = drop_ctx;
 
   assign end_valid[0] = drop;
-  assign end_ctx[0] = drop_ctx;
+  assign end_ctx[0] = ctx_t'(drop_ctx);
   assign end_valid[1] = closing_valid;
-  assign end_ctx[1] = closing_ctx;
+  assign end_ctx[1] = ctx_t'(closing_ctx);
 
   // Register the bank write and the page table update
   logic i3_last_r;
@@ -398,14 +421,14 @@ module pbd_pool
   /* verilator lint_off PINCONNECTEMPTY */
   pbd_fifo #(
       .WIDTH(CTX_W),
-      .DEPTH(NUM_CONTEXTS)
+      .DEPTH(CONTEXTS)
   ) u_window (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(1'b0),
       .i_valid(window_push_r),
       .o_ready(window_ready),
-      .i_data (i3_ctx_r),
+      .i_data (ctx_t'(i3_ctx_r)),
       .o_valid(o_window_valid),
       .i_ready(i_window_ready),
       .o_data (o_window),
@@ -416,19 +439,19 @@ module pbd_pool
   // Pick the next fill notice round robin
   logic fill_valid_r;
   pool_fill_t fill_r;
-  ctx_t fill_last_r;
+  context_index_t fill_last_r;
   logic fill_take;
   logic fill_pick_valid;
-  ctx_t fill_pick;
+  context_index_t fill_pick;
 
   assign fill_take = !fill_valid_r || i_fill_ready;
 
   always_comb begin
     fill_pick_valid = 1'b0;
     fill_pick = '0;
-    for (int step = NUM_CONTEXTS; step >= 1; step--) begin
-      ctx_t index;
-      index = fill_last_r + CTX_W'(step);
+    for (int step = CONTEXTS; step >= 1; step--) begin
+      context_index_t index;
+      index = fill_last_r + CTX_INDEX_W'(step);
       if (dirty_r[index]) begin
         fill_pick_valid = 1'b1;
         fill_pick = index;
@@ -450,7 +473,7 @@ module pbd_pool
 
   always_ff @(posedge i_clk) begin
     if (fill_take) begin
-      fill_r.ctx      <= fill_pick;
+      fill_r.ctx      <= ctx_t'(fill_pick);
       fill_r.samples  <= samples_r[fill_pick];
       fill_r.complete <= complete_r[fill_pick];
       fill_r.gen      <= gen_r[fill_pick];
@@ -463,7 +486,7 @@ module pbd_pool
   // Update the per-context state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
         open_r[x]     <= 1'b0;
         writing_r[x]  <= 1'b0;
         started_r[x]  <= 1'b0;
@@ -518,14 +541,14 @@ module pbd_pool
       end
 
       if (i_burst_valid) begin
-        open_r[i_burst.ctx]     <= 1'b1;
-        writing_r[i_burst.ctx]  <= 1'b1;
-        started_r[i_burst.ctx]  <= 1'b0;
-        notice_r[i_burst.ctx]   <= 1'b0;
-        aborted_r[i_burst.ctx]  <= 1'b0;
-        cleared_r[i_burst.ctx]  <= 1'b0;
-        complete_r[i_burst.ctx] <= 1'b0;
-        dirty_r[i_burst.ctx]    <= 1'b0;
+        open_r[burst_ctx]     <= 1'b1;
+        writing_r[burst_ctx]  <= 1'b1;
+        started_r[burst_ctx]  <= 1'b0;
+        notice_r[burst_ctx]   <= 1'b0;
+        aborted_r[burst_ctx]  <= 1'b0;
+        cleared_r[burst_ctx]  <= 1'b0;
+        complete_r[burst_ctx] <= 1'b0;
+        dirty_r[burst_ctx]    <= 1'b0;
       end
     end
   end
@@ -540,7 +563,7 @@ module pbd_pool
   // Page counters take a reset because the ownership check sums them over every context
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
         allocated_r[x] <= '0;
         base_r[x]      <= '0;
       end
@@ -555,8 +578,8 @@ module pbd_pool
         base_r[release_ctx] <= base_value;
       end
       if (i_burst_valid) begin
-        allocated_r[i_burst.ctx] <= '0;
-        base_r[i_burst.ctx]      <= '0;
+        allocated_r[burst_ctx] <= '0;
+        base_r[burst_ctx]      <= '0;
       end
     end
   end
@@ -564,7 +587,7 @@ module pbd_pool
   // Count the samples each burst holds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
         samples_r[x] <= '0;
       end
     end else begin
@@ -572,7 +595,7 @@ module pbd_pool
         samples_r[i3_ctx_r] <= i3_samples_r;
       end
       if (i_burst_valid) begin
-        samples_r[i_burst.ctx] <= '0;
+        samples_r[burst_ctx] <= '0;
       end
     end
   end
@@ -582,8 +605,8 @@ module pbd_pool
       current_r[i2_ctx] <= free_page;
     end
     if (i_burst_valid) begin
-      threshold_r[i_burst.ctx] <= window_words;
-      gen_r[i_burst.ctx]       <= i_burst.gen;
+      threshold_r[burst_ctx] <= window_words;
+      gen_r[burst_ctx]       <= i_burst.gen;
     end
   end
 
@@ -610,7 +633,7 @@ module pbd_pool
   /* verilator lint_off PINCONNECTEMPTY */
   pbd_fifo #(
       .WIDTH($bits(ending_t)),
-      .DEPTH(NUM_CONTEXTS)
+      .DEPTH(CONTEXTS)
   ) u_endings (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -630,12 +653,12 @@ module pbd_pool
   assign info_write.desc_index = i_burst.desc_index;
 
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH($bits(report_info_t))
   ) u_info (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(burst_ctx),
       .i_write_data   (info_write),
       .i_read         (ending_take),
       .i_read_address (ending.ctx),
@@ -669,7 +692,7 @@ module pbd_pool
       out_ending_r <= ending;
     end
     if (out_state_r == OUT_LOAD) begin
-      outcome_r.ctx        <= out_ending_r.ctx;
+      outcome_r.ctx        <= ctx_t'(out_ending_r.ctx);
       outcome_r.has_ctx    <= 1'b1;
       outcome_r.status     <= out_ending_r.status;
       outcome_r.desc_type  <= DESC_BURST;
@@ -701,7 +724,10 @@ module pbd_pool
   assign port_read[2] = i_dp_read;
 
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_port
-    pbd_pool_reader u_reader (
+    pbd_pool_reader #(
+        .QUEUE_DEPTH(READ_QUEUE_DEPTH),
+        .CONTEXTS   (CONTEXTS)
+    ) u_reader (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_read_valid   (port_read_valid[p]),
@@ -748,7 +774,7 @@ module pbd_pool
 
   always_comb begin
     any_open = 1'b0;
-    for (int x = 0; x < NUM_CONTEXTS; x++) begin
+    for (int x = 0; x < CONTEXTS; x++) begin
       any_open = any_open || open_r[x];
       o_aborted[x] = aborted_r[x];
       o_open[x] = open_r[x];
@@ -775,18 +801,27 @@ module pbd_pool
 
   // Register the pages held by the context the readout selects
   logic [7:0] debug_pages_r;
+  context_index_t debug_ctx;
+
+  assign debug_ctx = CTX_INDEX_W'(i_debug_context);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       debug_pages_r <= '0;
     end else begin
-      debug_pages_r <= 8'(page_index_t'(allocated_r[i_debug_context] - base_r[i_debug_context]));
+      debug_pages_r <= 8'(page_index_t'(allocated_r[debug_ctx] - base_r[debug_ctx]));
     end
   end
 
   assign o_debug_pages = debug_pages_r;
 
 `ifndef SYNTHESIS
+  // Context indexes wrap at their width, in the sweep, the fill notices and the page tables
+  initial begin
+    assert (CONTEXTS > 1 && (CONTEXTS & (CONTEXTS - 1)) == 0)
+    else $fatal(1, "pbd_pool: CONTEXTS must be a power of two");
+  end
+
   // Count the pages held by bursts
   int   held_pages;
   logic table_overflow;
@@ -794,7 +829,7 @@ module pbd_pool
   always_comb begin
     held_pages = 0;
     table_overflow = 1'b0;
-    for (int x = 0; x < NUM_CONTEXTS; x++) begin
+    for (int x = 0; x < CONTEXTS; x++) begin
       held_pages = held_pages + int'(page_index_t'(allocated_r[x] - base_r[x]));
       if (int'(page_index_t'(allocated_r[x] - base_r[x])) > PAGE_TABLE_ENTRIES) begin
         table_overflow = 1'b1;
@@ -810,7 +845,7 @@ module pbd_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !table_overflow);
 
   a_burst_on_free_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_valid |-> !open_r[i_burst.ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_valid |-> !open_r[burst_ctx]);
 
   a_window_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_push_r |-> window_ready);
@@ -843,7 +878,7 @@ module pbd_pool
 
   a_sweep_ends_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(quiet_cycles_r) > NUM_CONTEXTS |-> !writing_r[sweep_ctx_r]);
+    32'(quiet_cycles_r) > CONTEXTS |-> !writing_r[sweep_ctx_r]);
 
   a_written_word_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -882,15 +917,17 @@ module pbd_pool
 
   for (genvar p = 0; p < READ_PORTS; p++) begin : g_read_check
     pool_read_t request_seen;
+    context_index_t request_index;
 
-    assign request_seen = port_read[p];
+    assign request_seen  = port_read[p];
+    assign request_index = CTX_INDEX_W'(request_seen.ctx);
 
     a_read_held_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       port_read_valid[p] && port_read_ready[p] |->
-        open_r[request_seen.ctx] && started_r[request_seen.ctx] &&
-        32'(request_seen.word) * SAMPLES_PER_WORD < 32'(samples_r[request_seen.ctx]) &&
-        page_index_t'(request_seen.word[WORD_COUNT_W-1:PAGE_OFFSET_W]) >= base_r[request_seen.ctx])
+        open_r[request_index] && started_r[request_index] &&
+        32'(request_seen.word) * SAMPLES_PER_WORD < 32'(samples_r[request_index]) &&
+        page_index_t'(request_seen.word[WORD_COUNT_W-1:PAGE_OFFSET_W]) >= base_r[request_index])
     else
       $error(
           "pbd_pool: port %0d read ctx %0d word %0d outside the words held",

@@ -8,7 +8,9 @@ module pbd_pool_gather
     // leave nine words queued at the full input rate. Six more cover the ready register and
     // the compare stages.
     parameter int WORD_QUEUE_DEPTH = 16,
-    parameter int OPEN_QUEUE_DEPTH = 4
+    parameter int OPEN_QUEUE_DEPTH = 4,
+    parameter int CONTEXTS = NUM_CONTEXTS,
+    parameter int CARRIERS = NUM_CARRIERS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,6 +44,8 @@ module pbd_pool_gather
   localparam int PENDING_W = CTX_W + 1;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int ORDER_W = CTX_W + 1;
+  localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam int CARRIER_INDEX_W = (CARRIERS > 1) ? $clog2(CARRIERS) : 1;
 
   typedef struct packed {
     stime_t window_start;
@@ -65,24 +69,24 @@ module pbd_pool_gather
   } load_state_e;
 
   // Bursts waiting for a slot, one queue per carrier
-  ctx_t head_r[NUM_CARRIERS];
-  ctx_t tail_r[NUM_CARRIERS];
-  logic [PENDING_W-1:0] pending_r[NUM_CARRIERS];
+  ctx_t head_r[CARRIERS];
+  ctx_t tail_r[CARRIERS];
+  logic [PENDING_W-1:0] pending_r[CARRIERS];
 
   // The burst that each context holds while it waits
-  logic waiting_r[NUM_CONTEXTS];
-  carrier_t waiting_carrier_r[NUM_CONTEXTS];
-  logic [ORDER_W-1:0] waiting_order_r[NUM_CONTEXTS];
+  logic waiting_r[CONTEXTS];
+  carrier_t waiting_carrier_r[CONTEXTS];
+  logic [ORDER_W-1:0] waiting_order_r[CONTEXTS];
 
   // Open slots, two per carrier
-  logic slot_valid_r[NUM_CARRIERS][SLOTS];
-  ctx_t slot_ctx_r[NUM_CARRIERS][SLOTS];
-  stime_t slot_start_r[NUM_CARRIERS][SLOTS];
-  logic [15:0] slot_last_r[NUM_CARRIERS][SLOTS];
-  logic [2:0] slot_k_r[NUM_CARRIERS][SLOTS];
-  logic [15:0] slot_open_from_r[NUM_CARRIERS][SLOTS];
-  gen_t slot_gen_r[NUM_CARRIERS][SLOTS];
-  sample_t slot_partial_r[NUM_CARRIERS][SLOTS][SAMPLES_PER_WORD-1];
+  logic slot_valid_r[CARRIERS][SLOTS];
+  ctx_t slot_ctx_r[CARRIERS][SLOTS];
+  stime_t slot_start_r[CARRIERS][SLOTS];
+  logic [15:0] slot_last_r[CARRIERS][SLOTS];
+  logic [2:0] slot_k_r[CARRIERS][SLOTS];
+  logic [15:0] slot_open_from_r[CARRIERS][SLOTS];
+  gen_t slot_gen_r[CARRIERS][SLOTS];
+  sample_t slot_partial_r[CARRIERS][SLOTS][SAMPLES_PER_WORD-1];
 
   // Slot loader
   load_state_e load_state_r;
@@ -99,6 +103,10 @@ module pbd_pool_gather
   burst_params_t params_write;
   burst_params_t params_read;
   logic [15:0] open_from;
+  logic [CTX_INDEX_W-1:0] burst_ctx;
+  logic [CARRIER_INDEX_W-1:0] burst_carrier;
+  logic [CARRIER_INDEX_W-1:0] pick_index;
+  logic [CTX_INDEX_W-1:0] load_index;
 
   assign params_write.window_start = i_burst.window_start;
   assign params_write.sample_count = i_burst.sample_count;
@@ -106,32 +114,35 @@ module pbd_pool_gather
   assign params_write.gen = i_burst.gen;
   assign entry_write.ctx = i_burst.ctx;
   assign entry_write.order = i_burst.seq_number[ORDER_W-1:0];
+  assign burst_ctx = CTX_INDEX_W'(i_burst.ctx);
+  assign burst_carrier = CARRIER_INDEX_W'(i_burst.carrier);
+  assign pick_index = CARRIER_INDEX_W'(pick_carrier);
 
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CONTEXTS),
+      .DEPTH(CONTEXTS),
       .WIDTH($bits(burst_params_t))
   ) u_params (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address(i_burst.ctx),
+      .i_write_address(burst_ctx),
       .i_write_data   (params_write),
       .i_read         (load_state_r == LOAD_CHECK),
-      .i_read_address (entry_read.ctx),
+      .i_read_address (CTX_INDEX_W'(entry_read.ctx)),
       .o_read_data    (params_read)
   );
 
   // Queue entries are not linked through the context, so a context that is reused while an
   // old entry of it still waits leaves every queue intact.
   pbd_ram_1r1w #(
-      .DEPTH(NUM_CARRIERS * NUM_CONTEXTS),
+      .DEPTH(CARRIERS * CONTEXTS),
       .WIDTH($bits(waiting_t))
   ) u_waiting (
       .i_clk          (i_clk),
       .i_write        (i_burst_valid),
-      .i_write_address({i_burst.carrier, tail_r[i_burst.carrier]}),
+      .i_write_address({burst_carrier, CTX_INDEX_W'(tail_r[burst_carrier])}),
       .i_write_data   (entry_write),
       .i_read         (pick_valid),
-      .i_read_address ({pick_carrier, head_r[pick_carrier]}),
+      .i_read_address ({pick_index, CTX_INDEX_W'(head_r[pick_index])}),
       .o_read_data    (entry_read)
   );
 
@@ -141,7 +152,7 @@ module pbd_pool_gather
     pick_carrier = '0;
     pick_slot    = '0;
     if (load_state_r == LOAD_IDLE) begin
-      for (int c = NUM_CARRIERS - 1; c >= 0; c--) begin
+      for (int c = CARRIERS - 1; c >= 0; c--) begin
         if (pending_r[c] != '0 && (!slot_valid_r[c][0] || !slot_valid_r[c][1])) begin
           pick_valid   = 1'b1;
           pick_carrier = carrier_t'(c);
@@ -188,49 +199,51 @@ module pbd_pool_gather
   end
 
   // Load only the burst that the entry was written for, if it still waits
-  assign load_live = load_state_r == LOAD_WRITE && waiting_r[load_ctx_r] &&
-      waiting_carrier_r[load_ctx_r] == load_carrier_r &&
-      waiting_order_r[load_ctx_r] == load_order_r &&
+  assign load_index = CTX_INDEX_W'(load_ctx_r);
+
+  assign load_live = load_state_r == LOAD_WRITE && waiting_r[load_index] &&
+      waiting_carrier_r[load_index] == load_carrier_r &&
+      waiting_order_r[load_index] == load_order_r &&
       !(i_end_valid[0] && i_end_ctx[0] == load_ctx_r) &&
       !(i_end_valid[1] && i_end_ctx[1] == load_ctx_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int x = 0; x < NUM_CONTEXTS; x++) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
         waiting_r[x] <= 1'b0;
       end
     end else begin
       if (load_live) begin
-        waiting_r[load_ctx_r] <= 1'b0;
+        waiting_r[load_index] <= 1'b0;
       end
       for (int e = 0; e < 2; e++) begin
         if (i_end_valid[e]) begin
-          waiting_r[i_end_ctx[e]] <= 1'b0;
+          waiting_r[CTX_INDEX_W'(i_end_ctx[e])] <= 1'b0;
         end
       end
       if (i_burst_valid) begin
-        waiting_r[i_burst.ctx] <= 1'b1;
+        waiting_r[burst_ctx] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_burst_valid) begin
-      waiting_carrier_r[i_burst.ctx] <= i_burst.carrier;
-      waiting_order_r[i_burst.ctx]   <= i_burst.seq_number[ORDER_W-1:0];
+      waiting_carrier_r[burst_ctx] <= i_burst.carrier;
+      waiting_order_r[burst_ctx]   <= i_burst.seq_number[ORDER_W-1:0];
     end
   end
 
   // Append accepted bursts and pop picked ones
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         pending_r[c] <= '0;
         head_r[c]    <= '0;
         tail_r[c]    <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         logic push;
         logic pop;
         push = i_burst_valid && i_burst.carrier == carrier_t'(c);
@@ -274,6 +287,10 @@ module pbd_pool_gather
   end
 
   // Measure the stamp against both slots of the carrier
+  logic [CARRIER_INDEX_W-1:0] g0_carrier;
+
+  assign g0_carrier = CARRIER_INDEX_W'(g0_sample_r.carrier);
+
   logic g1_valid_r;
   carrier_t g1_carrier_r;
   sample_t g1_data_r;
@@ -297,13 +314,13 @@ module pbd_pool_gather
     g1_carrier_r <= g0_sample_r.carrier;
     g1_data_r    <= g0_sample_r.sample;
     for (int j = 0; j < SLOTS; j++) begin
-      g1_slot_valid_r[j] <= slot_valid_r[g0_sample_r.carrier][j];
-      g1_ctx_r[j]        <= slot_ctx_r[g0_sample_r.carrier][j];
-      g1_k_r[j]          <= slot_k_r[g0_sample_r.carrier][j];
-      g1_last_r[j]       <= slot_last_r[g0_sample_r.carrier][j];
-      g1_open_from_r[j]  <= slot_open_from_r[g0_sample_r.carrier][j];
-      g1_gen_r[j]        <= slot_gen_r[g0_sample_r.carrier][j];
-      g1_delta_r[j]      <= g0_sample_r.stamp - slot_start_r[g0_sample_r.carrier][j];
+      g1_slot_valid_r[j] <= slot_valid_r[g0_carrier][j];
+      g1_ctx_r[j] <= slot_ctx_r[g0_carrier][j];
+      g1_k_r[j] <= slot_k_r[g0_carrier][j];
+      g1_last_r[j] <= slot_last_r[g0_carrier][j];
+      g1_open_from_r[j] <= slot_open_from_r[g0_carrier][j];
+      g1_gen_r[j] <= slot_gen_r[g0_carrier][j];
+      g1_delta_r[j] <= g0_sample_r.stamp - slot_start_r[g0_carrier][j];
     end
   end
 
@@ -347,6 +364,10 @@ module pbd_pool_gather
   end
 
   // Gather four samples into a word
+  logic [CARRIER_INDEX_W-1:0] g2_carrier;
+
+  assign g2_carrier = CARRIER_INDEX_W'(g2_carrier_r);
+
   logic live[SLOTS];
   logic emit[SLOTS];
   logic emit_open[SLOTS];
@@ -356,8 +377,8 @@ module pbd_pool_gather
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      live[j] = g2_valid_r && slot_valid_r[g2_carrier_r][j] &&
-          slot_ctx_r[g2_carrier_r][j] == g2_ctx_r[j] && slot_gen_r[g2_carrier_r][j] == g2_gen_r[j];
+      live[j] = g2_valid_r && slot_valid_r[g2_carrier][j] &&
+          slot_ctx_r[g2_carrier][j] == g2_ctx_r[j] && slot_gen_r[g2_carrier][j] == g2_gen_r[j];
       position[j] = g2_index_r[j][1:0];
       emit[j] = live[j] && g2_hit_r[j] && (position[j] == 2'd3 || g2_is_last_r[j]);
       emit_open[j] = live[j] && g2_hit_r[j] && g2_open_r[j] && !emit[j];
@@ -368,7 +389,7 @@ module pbd_pool_gather
       word[j].last = g2_is_last_r[j];
       for (int p = 0; p < SAMPLES_PER_WORD; p++) begin
         if (p < int'(position[j])) begin
-          word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = slot_partial_r[g2_carrier_r][j][p];
+          word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = slot_partial_r[g2_carrier][j][p];
         end else if (p == int'(position[j])) begin
           word[j].data[p*2*SAMPLE_W+:2*SAMPLE_W] = g2_data_r;
         end else begin
@@ -381,13 +402,13 @@ module pbd_pool_gather
   // Load, end and advance the slots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         for (int j = 0; j < SLOTS; j++) begin
           slot_valid_r[c][j] <= 1'b0;
         end
       end
     end else begin
-      for (int c = 0; c < NUM_CARRIERS; c++) begin
+      for (int c = 0; c < CARRIERS; c++) begin
         for (int j = 0; j < SLOTS; j++) begin
           if (load_live && load_carrier_r == carrier_t'(c) && load_slot_r == SLOT_W'(j)) begin
             slot_valid_r[c][j] <= 1'b1;
@@ -404,7 +425,7 @@ module pbd_pool_gather
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < NUM_CARRIERS; c++) begin
+    for (int c = 0; c < CARRIERS; c++) begin
       for (int j = 0; j < SLOTS; j++) begin
         if (load_live && load_carrier_r == carrier_t'(c) && load_slot_r == SLOT_W'(j)) begin
           slot_ctx_r[c][j]       <= load_ctx_r;
@@ -491,24 +512,27 @@ module pbd_pool_gather
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit_open[0] && emit_open[1]));
 
   // A burst loaded after its first sample passed would lose samples without notice
-  stime_t last_stamp_r [NUM_CARRIERS];
-  logic   seen_stamp_r [NUM_CARRIERS];
+  stime_t last_stamp_r[CARRIERS];
+  logic seen_stamp_r[CARRIERS];
   stime_t newest_stamp;
-  logic   newest_seen;
+  logic newest_seen;
+  logic [CARRIER_INDEX_W-1:0] load_carrier;
+
+  assign load_carrier = CARRIER_INDEX_W'(load_carrier_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CARRIERS; c++) seen_stamp_r[c] <= 1'b0;
+      for (int c = 0; c < CARRIERS; c++) seen_stamp_r[c] <= 1'b0;
     end else if (g0_valid_r) begin
-      last_stamp_r[g0_sample_r.carrier] <= g0_sample_r.stamp;
-      seen_stamp_r[g0_sample_r.carrier] <= 1'b1;
+      last_stamp_r[g0_carrier] <= g0_sample_r.stamp;
+      seen_stamp_r[g0_carrier] <= 1'b1;
     end
   end
 
   // Count the sample in the input stage as passed, because it reads the slots before the load
   always_comb begin
-    newest_seen  = seen_stamp_r[load_carrier_r];
-    newest_stamp = last_stamp_r[load_carrier_r];
+    newest_seen  = seen_stamp_r[load_carrier];
+    newest_stamp = last_stamp_r[load_carrier];
     if (g0_valid_r && g0_sample_r.carrier == load_carrier_r) begin
       newest_seen  = 1'b1;
       newest_stamp = g0_sample_r.stamp;
@@ -530,22 +554,22 @@ module pbd_pool_gather
 
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_burst_valid |-> 32'(pending_r[i_burst.carrier]) < NUM_CONTEXTS);
+    i_burst_valid |-> 32'(pending_r[burst_carrier]) < CONTEXTS);
 
   // Slots are loaded only for a waiting burst, with the generation it was accepted with
-  gen_t generation_r[NUM_CONTEXTS];
+  gen_t generation_r[CONTEXTS];
 
   always_ff @(posedge i_clk) begin
-    if (i_burst_valid) generation_r[i_burst.ctx] <= i_burst.gen;
+    if (i_burst_valid) generation_r[burst_ctx] <= i_burst.gen;
   end
 
   a_slot_for_waiting_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_live |-> params_read.gen == generation_r[load_ctx_r]);
+    load_live |-> params_read.gen == generation_r[load_index]);
 
   a_slot_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_live |=> !waiting_r[$past(
-      load_ctx_r
+      load_index
   )] || $past(
       i_burst_valid && i_burst.ctx == load_ctx_r
   ));

@@ -4,7 +4,10 @@ module pbd_pool_reader
   import pbd_pkg::*;
   import pbd_ingest_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 8
+    parameter  int QUEUE_DEPTH     = 8,
+    parameter  int CONTEXTS        = NUM_CONTEXTS,
+    localparam int CTX_INDEX_W     = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int TABLE_ADDRESS_W = CTX_INDEX_W + TABLE_INDEX_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,9 +16,9 @@ module pbd_pool_reader
     output logic       o_read_ready,
     input  pool_read_t i_read,
 
-    input logic        i_table_write,
-    input table_addr_t i_table_address,
-    input page_t       i_table_page,
+    input logic                        i_table_write,
+    input logic  [TABLE_ADDRESS_W-1:0] i_table_address,
+    input page_t                       i_table_page,
 
     output logic          o_request_valid,
     output bank_request_t o_request,
@@ -41,7 +44,7 @@ module pbd_pool_reader
 
   // Translate the burst word through the page table
   pbd_ram_1r1w #(
-      .DEPTH(TABLE_DEPTH),
+      .DEPTH(CONTEXTS * PAGE_TABLE_ENTRIES),
       .WIDTH(PAGE_W)
   ) u_table (
       .i_clk          (i_clk),
@@ -49,7 +52,7 @@ module pbd_pool_reader
       .i_write_address(i_table_address),
       .i_write_data   (i_table_page),
       .i_read         (accept),
-      .i_read_address ({i_read.ctx, i_read.word[PAGE_OFFSET_W+:TABLE_INDEX_W]}),
+      .i_read_address ({CTX_INDEX_W'(i_read.ctx), i_read.word[PAGE_OFFSET_W+:TABLE_INDEX_W]}),
       .o_read_data    (page)
   );
 

@@ -3,7 +3,11 @@
 module pbd_pool_release
   import pbd_pkg::*;
   import pbd_ingest_pkg::*;
-(
+#(
+    parameter  int CONTEXTS        = NUM_CONTEXTS,
+    localparam int CTX_INDEX_W     = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int TABLE_ADDRESS_W = CTX_INDEX_W + TABLE_INDEX_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -14,24 +18,24 @@ module pbd_pool_release
     output logic          o_dp_ready,
     input  pool_release_t i_dp,
 
-    input logic i_internal_valid,
-    input ctx_t i_internal_ctx,
+    input logic                   i_internal_valid,
+    input logic [CTX_INDEX_W-1:0] i_internal_ctx,
 
-    input logic        i_table_write,
-    input table_addr_t i_table_address,
-    input page_t       i_table_page,
+    input logic                        i_table_write,
+    input logic  [TABLE_ADDRESS_W-1:0] i_table_address,
+    input page_t                       i_table_page,
 
-    output ctx_t        o_active_ctx,
-    input  page_index_t i_allocated,
-    input  page_index_t i_written,
-    input  page_index_t i_base,
-    input  logic        i_open,
+    output logic        [CTX_INDEX_W-1:0] o_active_ctx,
+    input  page_index_t                   i_allocated,
+    input  page_index_t                   i_written,
+    input  page_index_t                   i_base,
+    input  logic                          i_open,
 
-    output logic        o_closing_valid,
-    output ctx_t        o_closing_ctx,
-    output logic        o_base_valid,
-    output page_index_t o_base,
-    output logic        o_close_valid,
+    output logic                          o_closing_valid,
+    output logic        [CTX_INDEX_W-1:0] o_closing_ctx,
+    output logic                          o_base_valid,
+    output page_index_t                   o_base,
+    output logic                          o_close_valid,
 
     output logic  o_push_valid,
     output page_t o_push_page,
@@ -51,14 +55,14 @@ module pbd_pool_release
   logic det_held_r, dp_held_r;
   logic det_ready_r, dp_ready_r;
   pool_release_t det_request_r, dp_request_r;
-  ctx_t ctx_r;
+  logic [CTX_INDEX_W-1:0] ctx_r;
   logic release_all_r;
   page_index_t limit_r;
   page_index_t page_r, page_nxt;
   logic [1:0] read_valid_r;
   logic internal_valid;
   logic internal_ready;
-  ctx_t internal_ctx;
+  logic [CTX_INDEX_W-1:0] internal_ctx;
   logic take_internal, take_dp, take_det;
   page_index_t end_page;
   logic read;
@@ -68,8 +72,8 @@ module pbd_pool_release
   // Each context is queued at most once, so the count is left open.
   /* verilator lint_off PINCONNECTEMPTY */
   pbd_fifo #(
-      .WIDTH(CTX_W),
-      .DEPTH(NUM_CONTEXTS)
+      .WIDTH(CTX_INDEX_W),
+      .DEPTH(CONTEXTS)
   ) u_internal (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -176,18 +180,18 @@ module pbd_pool_release
       release_all_r <= 1'b1;
       limit_r       <= '0;
     end else if (take_dp) begin
-      ctx_r         <= dp_request_r.ctx;
+      ctx_r         <= CTX_INDEX_W'(dp_request_r.ctx);
       release_all_r <= dp_request_r.release_all;
       limit_r       <= dp_request_r.word_limit[WORD_COUNT_W-1:PAGE_OFFSET_W];
     end else if (take_det) begin
-      ctx_r         <= det_request_r.ctx;
+      ctx_r         <= CTX_INDEX_W'(det_request_r.ctx);
       release_all_r <= det_request_r.release_all;
       limit_r       <= det_request_r.word_limit[WORD_COUNT_W-1:PAGE_OFFSET_W];
     end
   end
 
   pbd_ram_1r1w #(
-      .DEPTH(TABLE_DEPTH),
+      .DEPTH(CONTEXTS * PAGE_TABLE_ENTRIES),
       .WIDTH(PAGE_W)
   ) u_table (
       .i_clk          (i_clk),
