@@ -77,6 +77,16 @@ module pbd_output_order
   logic [15:0] esn0_read;
   verdict_fields_t verdict_read;
 
+  // Context indexes, narrower than the context field in a reduced build
+  logic [CTX_INDEX_W-1:0] burst_index;
+  logic [CTX_INDEX_W-1:0] verdict_index;
+  logic [CTX_INDEX_W-1:0] coarse_index;
+  logic [CTX_INDEX_W-1:0] esn0_index;
+  logic [CTX_INDEX_W-1:0] retire_index;
+  logic [CTX_INDEX_W-1:0] head_index[CARRIERS];
+  logic [CTX_INDEX_W-1:0] tail_index[CARRIERS];
+  logic [CARRIER_INDEX_W-1:0] retire_list;
+
   // Carrier lists
   ctx_t head_r[CARRIERS];
   ctx_t tail_r[CARRIERS];
@@ -122,6 +132,20 @@ module pbd_output_order
   logic lists_empty;
   logic idle_r;
 
+  assign burst_index = CTX_INDEX_W'(i_burst.ctx);
+  assign verdict_index = CTX_INDEX_W'(i_verdict.ctx);
+  assign coarse_index = CTX_INDEX_W'(i_coarse.ctx);
+  assign esn0_index = CTX_INDEX_W'(i_esn0.ctx);
+  assign retire_index = CTX_INDEX_W'(retire_ctx);
+  assign retire_list = CARRIER_INDEX_W'(retire_carrier);
+
+  always_comb begin
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      head_index[carrier] = CTX_INDEX_W'(head_r[carrier]);
+      tail_index[carrier] = CTX_INDEX_W'(tail_r[carrier]);
+    end
+  end
+
   // Context fields, one writer each
   pbd_ram_1r1w #(
       .DEPTH(CONTEXTS),
@@ -130,7 +154,7 @@ module pbd_output_order
   ) u_burst_ram (
       .i_clk(i_clk),
       .i_write(i_burst_valid),
-      .i_write_address(CTX_INDEX_W'(i_burst.ctx)),
+      .i_write_address(burst_index),
       .i_write_data({
         i_burst.carrier,
         i_burst.seq_number,
@@ -139,7 +163,7 @@ module pbd_output_order
         i_burst.code.payload_bits
       }),
       .i_read(take_retire),
-      .i_read_address(CTX_INDEX_W'(retire_ctx)),
+      .i_read_address(retire_index),
       .o_read_data(burst_read)
   );
 
@@ -150,10 +174,10 @@ module pbd_output_order
   ) u_coarse_ram (
       .i_clk          (i_clk),
       .i_write        (i_coarse_valid),
-      .i_write_address(CTX_INDEX_W'(i_coarse.ctx)),
+      .i_write_address(coarse_index),
       .i_write_data   ({i_coarse.frequency_offset, i_coarse.timing_offset, i_coarse.uw_metric}),
       .i_read         (take_retire),
-      .i_read_address (CTX_INDEX_W'(retire_ctx)),
+      .i_read_address (retire_index),
       .o_read_data    (coarse_read)
   );
 
@@ -164,10 +188,10 @@ module pbd_output_order
   ) u_esn0_ram (
       .i_clk          (i_clk),
       .i_write        (i_esn0_valid),
-      .i_write_address(CTX_INDEX_W'(i_esn0.ctx)),
+      .i_write_address(esn0_index),
       .i_write_data   (i_esn0.esn0_db),
       .i_read         (take_retire),
-      .i_read_address (CTX_INDEX_W'(retire_ctx)),
+      .i_read_address (retire_index),
       .o_read_data    (esn0_read)
   );
 
@@ -178,12 +202,12 @@ module pbd_output_order
   ) u_verdict_ram (
       .i_clk(i_clk),
       .i_write(i_verdict_valid),
-      .i_write_address(CTX_INDEX_W'(i_verdict.ctx)),
+      .i_write_address(verdict_index),
       .i_write_data({
         i_verdict.status, i_verdict.iterations, i_verdict.payload_buffer, i_verdict.latency
       }),
       .i_read(take_retire),
-      .i_read_address(CTX_INDEX_W'(retire_ctx)),
+      .i_read_address(retire_index),
       .o_read_data(verdict_read)
   );
 
@@ -196,19 +220,19 @@ module pbd_output_order
       esn0_awaited_r <= '0;
     end else begin
       if (i_burst_valid) begin
-        done_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
-        coarse_seen_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
-        esn0_seen_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
-        esn0_awaited_r[CTX_INDEX_W'(i_burst.ctx)] <= 1'b0;
+        done_r[burst_index] <= 1'b0;
+        coarse_seen_r[burst_index] <= 1'b0;
+        esn0_seen_r[burst_index] <= 1'b0;
+        esn0_awaited_r[burst_index] <= 1'b0;
       end
-      if (i_verdict_valid) done_r[CTX_INDEX_W'(i_verdict.ctx)] <= 1'b1;
+      if (i_verdict_valid) done_r[verdict_index] <= 1'b1;
       // A decoded burst's Es/N0 follows its engine result, so its report waits for it
       if (i_verdict_valid && ((i_verdict.status == STATUS_CRC_PASS)
           || (i_verdict.status == STATUS_CRC_FAIL))) begin
-        esn0_awaited_r[CTX_INDEX_W'(i_verdict.ctx)] <= 1'b1;
+        esn0_awaited_r[verdict_index] <= 1'b1;
       end
-      if (i_coarse_valid) coarse_seen_r[CTX_INDEX_W'(i_coarse.ctx)] <= 1'b1;
-      if (i_esn0_valid) esn0_seen_r[CTX_INDEX_W'(i_esn0.ctx)] <= 1'b1;
+      if (i_coarse_valid) coarse_seen_r[coarse_index] <= 1'b1;
+      if (i_esn0_valid) esn0_seen_r[esn0_index] <= 1'b1;
     end
   end
 
@@ -229,7 +253,7 @@ module pbd_output_order
     end
   end
 
-  assign retire_ctx = head_r[CARRIER_INDEX_W'(retire_carrier)];
+  assign retire_ctx = head_r[retire_list];
 
   // Leave room in both queues for the entry in assembly
   assign report_space = 32'(report_count) + 32'(stage_valid_r) < REPORT_DEPTH;
@@ -263,8 +287,8 @@ module pbd_output_order
         end else if (list_pop[carrier] && !list_append[carrier]) begin
           count_r[carrier] <= count_r[carrier] - 1'b1;
         end
-        ready_r[carrier] <= (count_r[carrier] != '0) && done_r[CTX_INDEX_W'(head_r[carrier])]
-            && (!esn0_awaited_r[CTX_INDEX_W'(head_r[carrier])] || esn0_seen_r[CTX_INDEX_W'(head_r[carrier])]);
+        ready_r[carrier] <= (count_r[carrier] != '0) && done_r[head_index[carrier]]
+            && (!esn0_awaited_r[head_index[carrier]] || esn0_seen_r[head_index[carrier]]);
       end
       popped_r <= list_pop;
       if (take_retire) begin
@@ -282,12 +306,12 @@ module pbd_output_order
     for (int carrier = 0; carrier < CARRIERS; carrier++) begin
       logic [COUNT_W-1:0] left;
       left = count_r[carrier] - COUNT_W'(list_pop[carrier]);
-      if (list_pop[carrier]) head_r[carrier] <= next_r[CTX_INDEX_W'(head_r[carrier])];
+      if (list_pop[carrier]) head_r[carrier] <= next_r[head_index[carrier]];
       if (list_append[carrier]) begin
         if (left == '0) begin
           head_r[carrier] <= i_burst.ctx;
         end else begin
-          next_r[CTX_INDEX_W'(tail_r[carrier])] <= i_burst.ctx;
+          next_r[tail_index[carrier]] <= i_burst.ctx;
         end
         tail_r[carrier] <= i_burst.ctx;
       end
@@ -308,9 +332,9 @@ module pbd_output_order
       stage_is_burst_r <= take_retire;
       stage_ctx_r <= retire_ctx;
       stage_reject_r <= i_reject;
-      stage_coarse_seen_r <= coarse_seen_r[CTX_INDEX_W'(retire_ctx)];
-      stage_esn0_seen_r <= esn0_seen_r[CTX_INDEX_W'(retire_ctx)];
-      stage_cleared_r <= i_cleared[CTX_INDEX_W'(retire_ctx)];
+      stage_coarse_seen_r <= coarse_seen_r[retire_index];
+      stage_esn0_seen_r <= esn0_seen_r[retire_index];
+      stage_cleared_r <= i_cleared[retire_index];
     end
   end
 
@@ -426,19 +450,22 @@ module pbd_output_order
   logic [CARRIERS-1:0] seen_carrier_r;
   logic [15:0] expected_seq;
   logic order_check;
+  logic [CARRIER_INDEX_W-1:0] report_carrier;
+
+  assign report_carrier = CARRIER_INDEX_W'(burst_read.carrier);
 
   // Follow the sequence number of every carrier's last report
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_carrier_r <= '0;
     end else if (stage_valid_r && stage_is_burst_r) begin
-      seen_carrier_r[CARRIER_INDEX_W'(burst_read.carrier)] <= 1'b1;
-      last_seq_r[CARRIER_INDEX_W'(burst_read.carrier)] <= burst_read.seq_number;
+      seen_carrier_r[report_carrier] <= 1'b1;
+      last_seq_r[report_carrier] <= burst_read.seq_number;
     end
   end
 
-  assign expected_seq = last_seq_r[CARRIER_INDEX_W'(burst_read.carrier)] + 16'd1;
-  assign order_check  = stage_valid_r && stage_is_burst_r && seen_carrier_r[CARRIER_INDEX_W'(burst_read.carrier)];
+  assign expected_seq = last_seq_r[report_carrier] + 16'd1;
+  assign order_check  = stage_valid_r && stage_is_burst_r && seen_carrier_r[report_carrier];
 
   a_sequence_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -452,10 +479,10 @@ module pbd_output_order
 
   a_single_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_verdict_valid |-> !done_r[CTX_INDEX_W'(i_verdict.ctx)]);
+    i_verdict_valid |-> !done_r[verdict_index]);
 
   a_retire_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_retire |-> done_r[CTX_INDEX_W'(retire_ctx)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_retire |-> done_r[retire_index]);
 
   a_reject_without_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reject_valid |-> !i_reject.has_ctx);

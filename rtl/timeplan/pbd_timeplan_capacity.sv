@@ -30,6 +30,8 @@ module pbd_timeplan_capacity
   localparam int PAIRS = (GROUPS + 3) / 4;
   localparam int CTX_INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
+  logic [CTX_INDEX_W-1:0] insert_index;
+  logic [CTX_INDEX_W-1:0] remove_index;
   logic [CONTEXTS-1:0] live_r;
   stime_t end_r[CONTEXTS];
   logic [COST_W-1:0] cost_r[CONTEXTS];
@@ -45,20 +47,23 @@ module pbd_timeplan_capacity
   logic fits_r;
   logic [LOAD_W-1:0] load_r;
 
+  assign insert_index = CTX_INDEX_W'(i_insert_ctx);
+  assign remove_index = CTX_INDEX_W'(i_remove_ctx);
+
   // Keep the end and cost of every live burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      if (i_remove_valid) live_r[CTX_INDEX_W'(i_remove_ctx)] <= 1'b0;
-      if (i_insert_valid) live_r[CTX_INDEX_W'(i_insert_ctx)] <= 1'b1;
+      if (i_remove_valid) live_r[remove_index] <= 1'b0;
+      if (i_insert_valid) live_r[insert_index] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_insert_valid) begin
-      end_r[CTX_INDEX_W'(i_insert_ctx)]  <= i_insert_end;
-      cost_r[CTX_INDEX_W'(i_insert_ctx)] <= i_insert_cost;
+      end_r[insert_index]  <= i_insert_end;
+      cost_r[insert_index] <= i_insert_cost;
     end
   end
 
@@ -144,7 +149,7 @@ module pbd_timeplan_capacity
 
   a_insert_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_insert_valid |-> !live_r[CTX_INDEX_W'(i_insert_ctx)] || (i_remove_valid && i_remove_ctx == i_insert_ctx));
+    i_insert_valid |-> !live_r[insert_index] || (i_remove_valid && i_remove_ctx == i_insert_ctx));
 `endif
 
 endmodule

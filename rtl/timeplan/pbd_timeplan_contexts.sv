@@ -31,6 +31,11 @@ module pbd_timeplan_contexts
   ctx_t next_r, next_nxt;
   logic allocate_d_r;
   gen_t gen_r[CONTEXTS];
+  logic [CTX_INDEX_W-1:0] next_index;
+  logic [CTX_INDEX_W-1:0] release_index;
+
+  assign next_index = CTX_INDEX_W'(next_r);
+  assign release_index = CTX_INDEX_W'(i_release);
 
   // Pick the lowest released context that the pool has closed
   // A released context waits here until the pool has walked its own release, because a
@@ -46,10 +51,10 @@ module pbd_timeplan_contexts
     free_nxt    = free_r | closed_lowest;
     closing_nxt = closing_r & ~closed_lowest;
     if (i_allocate) begin
-      free_nxt[CTX_INDEX_W'(next_r)] = 1'b0;
+      free_nxt[next_index] = 1'b0;
     end
     if (i_release_valid) begin
-      closing_nxt[CTX_INDEX_W'(i_release)] = 1'b1;
+      closing_nxt[release_index] = 1'b1;
     end
     count_nxt = count_r - (CTX_W + 1)'(i_allocate) + (CTX_W + 1)'(closed_valid);
   end
@@ -89,12 +94,12 @@ module pbd_timeplan_contexts
         gen_r[index] <= '0;
       end
     end else if (i_allocate) begin
-      gen_r[CTX_INDEX_W'(next_r)] <= gen_r[CTX_INDEX_W'(next_r)] + 1'b1;
+      gen_r[next_index] <= gen_r[next_index] + 1'b1;
     end
   end
 
   assign o_next_context = next_r;
-  assign o_next_gen = gen_r[CTX_INDEX_W'(next_r)];
+  assign o_next_gen = gen_r[next_index];
   assign o_free_count = count_r;
   assign o_all_free = count_r == (CTX_W + 1)'(CONTEXTS);
 
@@ -104,11 +109,11 @@ module pbd_timeplan_contexts
   assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate_d_r |-> !i_allocate);
 
   a_allocate_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> free_r[CTX_INDEX_W'(next_r)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> free_r[next_index]);
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> !free_r[CTX_INDEX_W'(i_release)] && !closing_r[CTX_INDEX_W'(i_release)] &&
+    i_release_valid |-> !free_r[release_index] && !closing_r[release_index] &&
       !(i_allocate && next_r == i_release));
 
   a_count_matches :
@@ -119,7 +124,7 @@ module pbd_timeplan_contexts
   else $error("pbd_timeplan_contexts: a free context is still open in the pool");
 
   a_allocate_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> !i_pool_open[CTX_INDEX_W'(next_r)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_allocate |-> !i_pool_open[next_index]);
 `endif
 
 endmodule

@@ -76,6 +76,11 @@ module pbd_timeplan_decide
   time_t last_edge_r[CARRIERS];
   logic [15:0] sequence_r[CARRIERS];
 
+  // Carrier indexes, narrower than the carrier field in a reduced build
+  logic [CARRIER_INDEX_W-1:0] checked_carrier;
+  logic [CARRIER_INDEX_W-1:0] rec_carrier;
+  logic [CARRIER_INDEX_W-1:0] debug_carrier;
+
   // Descriptor under decision and its carrier's state
   checked_t rec_r;
   time_t stream_r;
@@ -147,6 +152,10 @@ module pbd_timeplan_decide
   logic capacity_sent_r;
   logic query_done_r;
 
+  assign checked_carrier = CARRIER_INDEX_W'(i_checked.carrier);
+  assign rec_carrier = CARRIER_INDEX_W'(rec_r.carrier);
+  assign debug_carrier = CARRIER_INDEX_W'(i_debug_carrier);
+
   assign is_burst = rec_r.kind == KIND_BURST;
   assign outputs_free = !outcome_valid_r && !rate_valid_r;
   assign deciding = state_r == ST_DECIDE && outputs_free;
@@ -181,15 +190,15 @@ module pbd_timeplan_decide
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_checked_valid) begin
       rec_r <= i_checked;
-      stream_r <= i_stream_time[CARRIER_INDEX_W'(i_checked.carrier)];
+      stream_r <= i_stream_time[checked_carrier];
       reference_low_r <= i_reference_low;
-      cur_base_r <= base_rate_r[CARRIER_INDEX_W'(i_checked.carrier)];
-      cur_count_r <= pending_count_r[CARRIER_INDEX_W'(i_checked.carrier)];
-      cur_last_valid_r <= last_valid_r[CARRIER_INDEX_W'(i_checked.carrier)];
-      cur_last_end_r <= last_end_r[CARRIER_INDEX_W'(i_checked.carrier)];
-      cur_last_edge_r <= last_edge_r[CARRIER_INDEX_W'(i_checked.carrier)];
+      cur_base_r <= base_rate_r[checked_carrier];
+      cur_count_r <= pending_count_r[checked_carrier];
+      cur_last_valid_r <= last_valid_r[checked_carrier];
+      cur_last_end_r <= last_end_r[checked_carrier];
+      cur_last_edge_r <= last_edge_r[checked_carrier];
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
-        cur_pending_r[entry] <= pending_r[CARRIER_INDEX_W'(i_checked.carrier)][entry];
+        cur_pending_r[entry] <= pending_r[checked_carrier][entry];
       end
     end
   end
@@ -377,15 +386,15 @@ module pbd_timeplan_decide
         last_valid_r[carrier] <= 1'b0;
       end
     end else if (deciding && rec_r.kind != KIND_OTHER) begin
-      pending_count_r[CARRIER_INDEX_W'(rec_r.carrier)] <= kept_count + PENDING_W'(accept_rate);
+      pending_count_r[rec_carrier] <= kept_count + PENDING_W'(accept_rate);
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
         if (retired_count == PENDING_W'(entry + 1)) begin
-          base_rate_r[CARRIER_INDEX_W'(rec_r.carrier)] <= cur_pending_r[entry].rate;
+          base_rate_r[rec_carrier] <= cur_pending_r[entry].rate;
         end
       end
       if (accept_burst) begin
-        last_valid_r[CARRIER_INDEX_W'(rec_r.carrier)] <= 1'b1;
-        sequence_r[CARRIER_INDEX_W'(rec_r.carrier)]   <= sequence_r[CARRIER_INDEX_W'(rec_r.carrier)] + 1'b1;
+        last_valid_r[rec_carrier] <= 1'b1;
+        sequence_r[rec_carrier]   <= sequence_r[rec_carrier] + 1'b1;
       end
     end
   end
@@ -394,17 +403,17 @@ module pbd_timeplan_decide
     if (deciding && rec_r.kind != KIND_OTHER) begin
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
         if (32'(entry) + 32'(retired_count) < PENDING_CHANGES) begin
-          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry] <= cur_pending_r[32'(entry)+32'(retired_count)];
+          pending_r[rec_carrier][entry] <= cur_pending_r[32'(entry)+32'(retired_count)];
         end
         if (accept_rate && PENDING_W'(entry) == kept_count) begin
-          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].effective_time <= rec_r.event_time;
-          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].rate.enable <= rec_r.rate_enable;
-          pending_r[CARRIER_INDEX_W'(rec_r.carrier)][entry].rate.rate_k <= rec_r.rate_k;
+          pending_r[rec_carrier][entry].effective_time <= rec_r.event_time;
+          pending_r[rec_carrier][entry].rate.enable <= rec_r.rate_enable;
+          pending_r[rec_carrier][entry].rate.rate_k <= rec_r.rate_k;
         end
       end
       if (accept_burst) begin
-        last_end_r[CARRIER_INDEX_W'(rec_r.carrier)]  <= end_r;
-        last_edge_r[CARRIER_INDEX_W'(rec_r.carrier)] <= edge_r;
+        last_end_r[rec_carrier]  <= end_r;
+        last_edge_r[rec_carrier] <= edge_r;
       end
     end
   end
@@ -434,7 +443,7 @@ module pbd_timeplan_decide
     if (deciding && accept_burst) begin
       burst_r.ctx <= i_next_context;
       burst_r.carrier <= rec_r.carrier;
-      burst_r.seq_number <= sequence_r[CARRIER_INDEX_W'(rec_r.carrier)];
+      burst_r.seq_number <= sequence_r[rec_carrier];
       burst_r.tag <= rec_r.tag;
       burst_r.desc_index <= rec_r.index;
       burst_r.rate_k <= rate_r.rate_k;
@@ -503,11 +512,11 @@ module pbd_timeplan_decide
       debug_stream_r <= '0;
       for (int entry = 0; entry < PENDING_CHANGES; entry++) debug_pending_r[entry] <= '0;
     end else begin
-      debug_base_r   <= base_rate_r[CARRIER_INDEX_W'(i_debug_carrier)];
-      debug_count_r  <= pending_count_r[CARRIER_INDEX_W'(i_debug_carrier)];
-      debug_stream_r <= i_stream_time[CARRIER_INDEX_W'(i_debug_carrier)];
+      debug_base_r   <= base_rate_r[debug_carrier];
+      debug_count_r  <= pending_count_r[debug_carrier];
+      debug_stream_r <= i_stream_time[debug_carrier];
       for (int entry = 0; entry < PENDING_CHANGES; entry++) begin
-        debug_pending_r[entry] <= pending_r[CARRIER_INDEX_W'(i_debug_carrier)][entry];
+        debug_pending_r[entry] <= pending_r[debug_carrier][entry];
       end
     end
   end
