@@ -428,8 +428,21 @@ the line and branch coverage that ``make check`` measures over ``rtl/`` with eve
 (Coverage in :doc:`../verification`). The unit has no formal proof, as :doc:`../known_issues`
 lists under Formal proofs.
 
-Synthesized alone with ``SYNTH_MINIMUM_KEEP_SIZE=20000 scripts/synth.sh pbd_timeplan
-rtl/top/top.f``, the unit has 76,255 cells and 11,047 um^2. It meets 600 MHz before placement
-(slow corner, data pins only) with +43 ps of slack, on the path from ``m_axi_rvalid`` into the
-descriptor consumer index. No layout has been run, because the unit is too large to route on
-these machines, as :doc:`../known_issues` describes.
+Synthesized alone with ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh
+pbd_timeplan rtl/top/top.f`` (commit 5b86c97), the unit has 74,549 cells and 14,168 flops. Before
+placement (slow corner, data pins only) it misses 600 MHz by -159.9 ps on the paths from
+``m_axi_rresp`` and ``m_axi_rvalid`` into the descriptor consumer index, with the port delays of
+the current SDC. The worst path between registers, from the rate in force through the span
+shift into the region adders of ``pbd_timeplan_decide``, has +468.7 ps. Commit 6167944 names the
+index signals of these figures without changing the logic, and was not synthesized again.
+
+For layout, the unit is built at a reduced size through its count parameters, each of which
+defaults to the full size. ``CONTEXTS`` (32) sets the context free list and the capacity sums,
+``CARRIERS`` (8) the carrier schedule and the carrier check, and ``DESC_FIFO_DEPTH`` (4) the
+descriptor beat queue. With ``UNIT_PARAMS="CONTEXTS 8 CARRIERS 2 DESC_FIFO_DEPTH 2"`` in the
+same command, the unit has 44,961 cells and 9,543 flops, misses by -143.9 ps on the same port
+paths, and its worst path between registers, in the region adders too, has +485.6 ps. Note that this is
+well above the 25,000 cells that a unit layout on these machines aims at. The 16-stage check
+pipeline alone holds about 4,800 flops, each stage with the whole descriptor record, and the
+decision stage about 2,600 for its working registers. Neither depends on a count, so only a
+shorter pipeline or narrower records would make the unit smaller. No layout has been run.
