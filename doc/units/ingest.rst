@@ -525,10 +525,9 @@ and waiting queues, and ``WORD_QUEUE_DEPTH`` (16), ``OPEN_QUEUE_DEPTH`` (4) and
 queues. The 128 pages and the four banks of 2,048 words keep their size, so the 12 bank macros
 stay. With ``UNIT_PARAMS="CONTEXTS 4 CARRIERS 2 WORD_QUEUE_DEPTH 8 OPEN_QUEUE_DEPTH 2
 READ_QUEUE_DEPTH 4" NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_pool
-rtl/top/top.f`` the unit has 36,709 cells and 6,983 flops with +379.0 ps before placement,
-against 146,480 cells, 22,442 flops and +171.9 ps at full size (the tree of commit ecd03eb before
-its last queue parameters and index names, which change no logic at the default and reduced
-values). Note that the worst paths between registers of the full unit, from the word in the
+rtl/top/top.f`` the RTL of commit a3bc9ca has 36,709 cells and 6,983 flops with +379.0 ps
+before placement, against 146,480 cells, 22,442 flops and +171.9 ps at full size, measured on a
+working tree before the queue parameters and index names of that commit, not on a commit. Note that the worst paths between registers of the full unit, from the word in the
 placement stage through the 32-entry context state reads into the ending queue, the page bases
 and the gather slots (+404.5 ps), are shorter in the reduced unit, because those reads select
 among four contexts. The unit stays above 25,000 cells, because the 128-entry free list, the

@@ -392,7 +392,7 @@ report fields, end times and code parameters, ``CARRIERS`` (8) the carrier lists
 queue. With ``UNIT_PARAMS="OUTCOME_SOURCES 2 CONTEXTS 4 REPORT_DEPTH 2 OUTSTANDING 2 BEAT_DEPTH
 2" NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_output rtl/top/top.f`` the
 unit has 28,131 cells and both payload macros, with +229.3 ps before placement (commit
-5f35824), against 73,881 cells and +155.7 ps at full size (commit 42aa94e). Both worst paths
+c74a31c), against 73,881 cells and +155.7 ps at full size (commit 42aa94e). Both worst paths
 start at input ports. Note that the worst path between registers, from the carrier
 pick of the report order through the context reads, is shorter in the reduced unit (+726.2 ps
 against +567.6 ps), because its read multiplexers select among four contexts instead of 32.

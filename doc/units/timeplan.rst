@@ -429,11 +429,11 @@ the line and branch coverage that ``make check`` measures over ``rtl/`` with eve
 lists under Formal proofs.
 
 Synthesized alone with ``NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh
-pbd_timeplan rtl/top/top.f`` (commit 5b86c97), the unit has 74,549 cells and 14,168 flops. Before
+pbd_timeplan rtl/top/top.f`` (commit 3fcaf70), the unit has 74,549 cells and 14,168 flops. Before
 placement (slow corner, data pins only) it misses 600 MHz by -159.9 ps on the paths from
 ``m_axi_rresp`` and ``m_axi_rvalid`` into the descriptor consumer index, with the port delays of
 the current SDC. The worst path between registers, from the rate in force through the span
-shift into the region adders of ``pbd_timeplan_decide``, has +468.7 ps. Commit 6167944 names the
+shift into the region adders of ``pbd_timeplan_decide``, has +468.7 ps. Commit 7029b71 names the
 index signals of these figures without changing the logic, and was not synthesized again.
 
 For layout, the unit is built at a reduced size through its count parameters, each of which
