@@ -481,7 +481,9 @@ Reduced size for layout
 ``pbd_detect`` has four size parameters, whose defaults are the full size that ``pbd_top``
 uses: ``LAGS`` (lags searched, 129), ``CARRIERS`` (noise estimates, 8), ``CONTEXTS`` (context
 entries, 32) and ``OUTSTANDING`` (reader queue entries, 8). ``LAGS`` must be ``2^k + 1``, so that
-the edge lag stays even and the mean magnitude is divided by a power of two. A smaller search is
+the edge lag stays even and the mean magnitude is divided by a power of two. ``CARRIERS`` and
+``CONTEXTS`` must be powers of two from 2 and ``OUTSTANDING`` at least 2, and no count may exceed
+its full size. Elaboration stops with an error on any other value. A smaller search is
 centred on the same nominal start and keeps the eight groups of the segment banks, every
 register stage and the decision pipeline. With ``LAGS`` of 9 it keeps one lag bank of 9
 accumulators, as wide as every bank of the full size, and two lanes of five product multipliers.

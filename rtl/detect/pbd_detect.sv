@@ -532,20 +532,29 @@ module pbd_detect
   assign o_idle = (state_r == IDLE) && !reader_busy;
   assign o_debug_state = 8'(state_r);
 
-`ifndef SYNTHESIS
+  // Reject sizes outside the reduced-layout rules
   // A reduced search keeps an even edge lag, a power of two between the edges for the mean, and
-  // at least two lanes
-  initial begin
-    assert (LAGS >= 9 && LAGS <= NUM_LAGS && 2 ** $clog2(LAGS - 1) == LAGS - 1)
-    else $error("pbd_detect: LAGS must be 2^k + 1 from 9 to %0d", NUM_LAGS);
-    assert (CARRIERS >= 2 && CARRIERS <= NUM_CARRIERS && 2 ** CARRIER_INDEX_W == CARRIERS)
-    else $error("pbd_detect: CARRIERS must be a power of two up to %0d", NUM_CARRIERS);
-    assert (CONTEXTS >= 2 && CONTEXTS <= NUM_CONTEXTS && 2 ** CONTEXT_INDEX_W == CONTEXTS)
-    else $error("pbd_detect: CONTEXTS must be a power of two up to %0d", NUM_CONTEXTS);
-    assert (OUTSTANDING >= 2 && OUTSTANDING <= READ_OUTSTANDING)
-    else $error("pbd_detect: OUTSTANDING must be from 2 to %0d", READ_OUTSTANDING);
+  // at least two lanes. The indexes are narrowed to the carrier and context counts.
+  if (LAGS < 9 || LAGS > NUM_LAGS || 2 ** $clog2(LAGS - 1) != LAGS - 1) begin : g_lags_not_allowed
+    $error("pbd_detect: LAGS (%0d) must be 2^k + 1 from 9 to %0d", LAGS, NUM_LAGS);
+  end
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS || 2 ** CARRIER_INDEX_W != CARRIERS)
+  begin : g_carriers_not_allowed
+    $error(
+        "pbd_detect: CARRIERS (%0d) must be a power of two from 2 to %0d", CARRIERS, NUM_CARRIERS
+    );
+  end
+  if (CONTEXTS < 2 || CONTEXTS > NUM_CONTEXTS || 2 ** CONTEXT_INDEX_W != CONTEXTS)
+  begin : g_contexts_not_allowed
+    $error(
+        "pbd_detect: CONTEXTS (%0d) must be a power of two from 2 to %0d", CONTEXTS, NUM_CONTEXTS
+    );
+  end
+  if (OUTSTANDING < 2 || OUTSTANDING > READ_OUTSTANDING) begin : g_outstanding_not_allowed
+    $error("pbd_detect: OUTSTANDING (%0d) must be from 2 to %0d", OUTSTANDING, READ_OUTSTANDING);
   end
 
+`ifndef SYNTHESIS
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_result_valid && !i_result_ready |=> o_result_valid && $stable(
