@@ -523,7 +523,10 @@ three readers and the release engine and the context queues, ``CARRIERS`` (8) th
 and waiting queues, and ``WORD_QUEUE_DEPTH`` (16), ``OPEN_QUEUE_DEPTH`` (4) and
 ``READ_QUEUE_DEPTH`` (8) the gathered word queues, the open word queue and the bank request
 queues. The 128 pages and the four banks of 2,048 words keep their size, so the 12 bank macros
-stay. With ``UNIT_PARAMS="CONTEXTS 4 CARRIERS 2 WORD_QUEUE_DEPTH 8 OPEN_QUEUE_DEPTH 2
+stay. ``CONTEXTS`` and ``CARRIERS`` must be powers of two from 2, ``WORD_QUEUE_DEPTH`` at least 6
+because the input credit admits six more words after it is granted, and the other depths at
+least 1. No count may exceed its full size, and elaboration stops with an error on any other
+value. With ``UNIT_PARAMS="CONTEXTS 4 CARRIERS 2 WORD_QUEUE_DEPTH 8 OPEN_QUEUE_DEPTH 2
 READ_QUEUE_DEPTH 4" NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_pool
 rtl/top/top.f`` the RTL of commit a3bc9ca has 36,709 cells and 6,983 flops with +379.0 ps
 before placement, against 146,480 cells, 22,442 flops and +171.9 ps at full size, measured on a

@@ -815,13 +815,29 @@ module pbd_pool
 
   assign o_debug_pages = debug_pages_r;
 
-`ifndef SYNTHESIS
-  // Context indexes wrap at their width, in the sweep, the fill notices and the page tables
-  initial begin
-    assert (CONTEXTS > 1 && (CONTEXTS & (CONTEXTS - 1)) == 0)
-    else $fatal(1, "pbd_pool: CONTEXTS must be a power of two");
+  // Reject sizes outside the reduced-layout rules
+  // Context and carrier indexes wrap at their width, in the sweep, the fill notices, the page
+  // tables and the gather slots. The gathered word queues keep room for the six words that the
+  // input credit lets in after it is granted.
+  if (CONTEXTS < 2 || CONTEXTS > NUM_CONTEXTS || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  begin : g_contexts_not_allowed
+    $error("pbd_pool: CONTEXTS (%0d) must be a power of two from 2 to %0d", CONTEXTS, NUM_CONTEXTS);
+  end
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS || (CARRIERS & (CARRIERS - 1)) != 0)
+  begin : g_carriers_not_allowed
+    $error("pbd_pool: CARRIERS (%0d) must be a power of two from 2 to %0d", CARRIERS, NUM_CARRIERS);
+  end
+  if (WORD_QUEUE_DEPTH < 6 || WORD_QUEUE_DEPTH > 16) begin : g_word_queue_not_allowed
+    $error("pbd_pool: WORD_QUEUE_DEPTH (%0d) must be from 6 to 16", WORD_QUEUE_DEPTH);
+  end
+  if (OPEN_QUEUE_DEPTH < 1 || OPEN_QUEUE_DEPTH > 4) begin : g_open_queue_not_allowed
+    $error("pbd_pool: OPEN_QUEUE_DEPTH (%0d) must be from 1 to 4", OPEN_QUEUE_DEPTH);
+  end
+  if (READ_QUEUE_DEPTH < 1 || READ_QUEUE_DEPTH > 8) begin : g_read_queue_not_allowed
+    $error("pbd_pool: READ_QUEUE_DEPTH (%0d) must be from 1 to 8", READ_QUEUE_DEPTH);
   end
 
+`ifndef SYNTHESIS
   // Count the pages held by bursts
   int   held_pages;
   logic table_overflow;
