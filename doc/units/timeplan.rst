@@ -439,7 +439,10 @@ index signals of these figures without changing the logic, and was not synthesiz
 For layout, the unit is built at a reduced size through its count parameters, each of which
 defaults to the full size. ``CONTEXTS`` (32) sets the context free list and the capacity sums,
 ``CARRIERS`` (8) the carrier schedule and the carrier check, and ``DESC_FIFO_DEPTH`` (4) the
-descriptor beat queue. With ``UNIT_PARAMS="CONTEXTS 8 CARRIERS 2 DESC_FIFO_DEPTH 2"`` in the
+descriptor beat queue. ``CONTEXTS`` must be a power of two from 4, because the capacity sums
+take the contexts in groups of four, ``CARRIERS`` a power of two from 2 and ``DESC_FIFO_DEPTH``
+at least 1. No count may exceed its full size, and elaboration stops with an error on any other
+value. With ``UNIT_PARAMS="CONTEXTS 8 CARRIERS 2 DESC_FIFO_DEPTH 2"`` in the
 same command, the unit has 44,961 cells and 9,543 flops, misses by -143.9 ps on the same port
 paths, and its worst path between registers, in the region adders too, has +485.6 ps. Note that this is
 well above the 25,000 cells that a unit layout on these machines aims at. The 16-stage check

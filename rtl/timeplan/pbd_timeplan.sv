@@ -228,6 +228,25 @@ module pbd_timeplan
 
   assign o_idle = idle_r;
 
+  // Reject sizes outside the reduced-layout rules
+  // Context and carrier indexes are narrowed to their counts, and the capacity sums take the
+  // contexts in groups of four.
+  if (CONTEXTS < 4 || CONTEXTS > NUM_CONTEXTS || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  begin : g_contexts_not_allowed
+    $error(
+        "pbd_timeplan: CONTEXTS (%0d) must be a power of two from 4 to %0d", CONTEXTS, NUM_CONTEXTS
+    );
+  end
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS || (CARRIERS & (CARRIERS - 1)) != 0)
+  begin : g_carriers_not_allowed
+    $error(
+        "pbd_timeplan: CARRIERS (%0d) must be a power of two from 2 to %0d", CARRIERS, NUM_CARRIERS
+    );
+  end
+  if (DESC_FIFO_DEPTH < 1 || DESC_FIFO_DEPTH > 4) begin : g_desc_fifo_not_allowed
+    $error("pbd_timeplan: DESC_FIFO_DEPTH (%0d) must be from 1 to 4", DESC_FIFO_DEPTH);
+  end
+
 `ifndef SYNTHESIS
   // Count descriptors taken and decided
   logic [31:0] taken_count_r;

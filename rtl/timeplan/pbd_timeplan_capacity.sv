@@ -137,12 +137,12 @@ module pbd_timeplan_capacity
   assign o_fits = fits_r;
   assign o_load = load_r;
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (CONTEXTS % 4 == 0)
-    else $fatal(1, "pbd_timeplan_capacity: CONTEXTS must be a multiple of four");
+  // Reject contexts that no group of four would cover
+  if (CONTEXTS % 4 != 0) begin : g_contexts_not_grouped
+    $error("pbd_timeplan_capacity: CONTEXTS (%0d) must be a multiple of 4", CONTEXTS);
   end
 
+`ifndef SYNTHESIS
   a_no_insert_during_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_insert_valid |-> stage_valid_r == '0 && !i_query_valid);
