@@ -389,7 +389,9 @@ which defaults to the full size that ``pbd_top`` uses. ``CONTEXTS`` (32) sets th
 report fields, end times and code parameters, ``CARRIERS`` (8) the carrier lists,
 ``OUTCOME_SOURCES`` (4) the outcome inputs, and ``REPORT_DEPTH``, ``OUTSTANDING`` and
 ``BEAT_DEPTH`` (4 each) the report queue, the report writes in flight and the payload beat
-queue. With ``UNIT_PARAMS="OUTCOME_SOURCES 2 CONTEXTS 4 REPORT_DEPTH 2 OUTSTANDING 2 BEAT_DEPTH
+queue. ``CONTEXTS`` and ``CARRIERS`` must be powers of two from 2 and the other counts at
+least 1. No count may exceed its full size, and elaboration stops with an error on any other
+value. With ``UNIT_PARAMS="OUTCOME_SOURCES 2 CONTEXTS 4 REPORT_DEPTH 2 OUTSTANDING 2 BEAT_DEPTH
 2" NUM_CORES=1 SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_output rtl/top/top.f`` the
 unit has 28,131 cells and both payload macros, with +229.3 ps before placement (commit
 c74a31c), against 73,881 cells and +155.7 ps at full size (commit 42aa94e). Both worst paths

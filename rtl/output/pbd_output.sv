@@ -330,6 +330,33 @@ module pbd_output
   assign o_idle = idle_r;
   assign o_debug_state = 8'(intake_state);
 
+  // Reject sizes outside the reduced-layout rules
+  // Context and carrier indexes are narrowed to their counts.
+  if (CONTEXTS < 2 || CONTEXTS > NUM_CONTEXTS || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  begin : g_contexts_not_allowed
+    $error(
+        "pbd_output: CONTEXTS (%0d) must be a power of two from 2 to %0d", CONTEXTS, NUM_CONTEXTS
+    );
+  end
+  if (CARRIERS < 2 || CARRIERS > NUM_CARRIERS || (CARRIERS & (CARRIERS - 1)) != 0)
+  begin : g_carriers_not_allowed
+    $error(
+        "pbd_output: CARRIERS (%0d) must be a power of two from 2 to %0d", CARRIERS, NUM_CARRIERS
+    );
+  end
+  if (OUTCOME_SOURCES < 1 || OUTCOME_SOURCES > 4) begin : g_sources_not_allowed
+    $error("pbd_output: OUTCOME_SOURCES (%0d) must be from 1 to 4", OUTCOME_SOURCES);
+  end
+  if (REPORT_DEPTH < 1 || REPORT_DEPTH > 4) begin : g_report_depth_not_allowed
+    $error("pbd_output: REPORT_DEPTH (%0d) must be from 1 to 4", REPORT_DEPTH);
+  end
+  if (OUTSTANDING < 1 || OUTSTANDING > 4) begin : g_outstanding_not_allowed
+    $error("pbd_output: OUTSTANDING (%0d) must be from 1 to 4", OUTSTANDING);
+  end
+  if (BEAT_DEPTH < 1 || BEAT_DEPTH > 4) begin : g_beat_depth_not_allowed
+    $error("pbd_output: BEAT_DEPTH (%0d) must be from 1 to 4", BEAT_DEPTH);
+  end
+
 `ifndef SYNTHESIS
   a_release_sources_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
