@@ -1862,6 +1862,8 @@ buffers with their macros, states, written bitmaps, shapes and job queue entries
 (32) sets the depth of the context memory and of the code and job tables. ``COLUMN_LANES`` (192)
 sets the lanes of a column word, which is the width of the gather, hold and merge registers, of
 the engine read port and of each buffer. Each defaults to the full size, which ``pbd_top`` uses.
+``BUFFERS`` and ``CONTEXTS`` must be powers of two from 2 and ``COLUMN_LANES`` at least 2, and no
+count may exceed its full size. Elaboration stops with an error on any other value.
 The reduced unit keeps the four interleaver rows, both engine ports, every pipeline stage, the
 divider and both state machines. At commit 2927b48 it has 21,547 cells and 4 buffer macros
 (9,094 um^2) and meets the clock with +370.8 ps on the path from the row positions to

@@ -157,6 +157,25 @@ module pbd_raterec
   assign o_idle = owner_idle && bank_idle && !stream_active;
   assign o_debug_state = {stream_state, owner_state};
 
+  // Reject sizes outside the reduced-layout rules
+  // Buffer and context indexes are narrowed to their counts, and a lane position needs at least
+  // one bit.
+  if (BUFFERS < 2 || BUFFERS > NUM_LLR_BUFFERS || (BUFFERS & (BUFFERS - 1)) != 0)
+  begin : g_buffers_not_allowed
+    $error(
+        "pbd_raterec: BUFFERS (%0d) must be a power of two from 2 to %0d", BUFFERS, NUM_LLR_BUFFERS
+    );
+  end
+  if (CONTEXTS < 2 || CONTEXTS > NUM_CONTEXTS || (CONTEXTS & (CONTEXTS - 1)) != 0)
+  begin : g_contexts_not_allowed
+    $error(
+        "pbd_raterec: CONTEXTS (%0d) must be a power of two from 2 to %0d", CONTEXTS, NUM_CONTEXTS
+    );
+  end
+  if (COLUMN_LANES < 2 || COLUMN_LANES > LANES) begin : g_lanes_not_allowed
+    $error("pbd_raterec: COLUMN_LANES (%0d) must be from 2 to %0d", COLUMN_LANES, LANES);
+  end
+
 `ifndef SYNTHESIS
   a_llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
