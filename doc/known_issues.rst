@@ -285,10 +285,15 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
        ``i_report_size_log2`` at a unit port's 40% input delay, although ``pbd_top`` drives it
        from a register, and ``o_desc_consumer`` from ``m_axi_rvalid``.
    * - Gate-level unit tests
-     - The unit tests run on the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_csr`` and
-       ``pbd_debug`` only. The stop gates and ``pbd_reset_pipe`` have no bench of their own,
-       ``dv/unit/skid`` is built for 32 bits against the 145 of the layout, and a unit at a
-       reduced size gets only the reset check. The data outputs that the reset check leaves out
+     - The unit tests run on the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_csr``,
+       ``pbd_debug`` and ``pbd_coarse`` only. The stop gates and ``pbd_reset_pipe`` have no bench
+       of their own, ``dv/unit/skid`` is built for 32 bits against the 145 of the layout, and a
+       unit at a reduced size gets only the reset check. ``pbd_symdp``, ``pbd_track`` and
+       ``pbd_demap`` are laid out at full size, but ``dv/unit/symdp`` and ``dv/unit/demap`` read
+       signals inside their units (state registers, strobes and enumeration values of
+       ``pbd_symdp``, ``pbd_track`` and ``pbd_demap_final``), which a netlist does not have, so
+       these units get only the reset check too. No ``pbd_coarse`` netlist has been checked with
+       its ``basic`` test yet. The data outputs that the reset check leaves out
        of the units past 40,000 cells were found by a simulation from X of their RTL as Yosys
        reads it, in Icarus, and not on a netlist. That simulation gave exactly the lists found on
        the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_pool`` and ``pbd_timeplan``.

@@ -1209,7 +1209,8 @@ bound checks are left out because they look inside the unit. The other modules t
 instantiates are compiled from their RTL, and a bench with a ``prepare`` script gets its inputs
 written as the test runner writes them. The tests run only on a netlist with the parameters
 that the bench is built for, so a unit laid out at a reduced size gets only the reset check, and
-the check says so. On a copy of the synthesized ``pbd_debug`` netlist with bit 3 of
+the check says so. A bench that reads signals inside its unit does not build on a netlist, so
+such a unit also gets only the reset check. On a copy of the synthesized ``pbd_debug`` netlist with bit 3 of
 ``o_gate_stop`` tied low, both of its tests fail.
 
 .. list-table::
@@ -1260,8 +1261,8 @@ the check says so. On a copy of the synthesized ``pbd_debug`` netlist with bit 3
      - none
      - ``o_window``, ``o_fill``, ``o_outcome``
    * - ``pbd_coarse``
-     - none
-     - none
+     - ``dv/unit/coarse``
+     - ``basic``
      - ``o_read``, ``o_init``, ``o_metrics``
    * - ``pbd_raterec``
      - none
@@ -1269,16 +1270,16 @@ the check says so. On a copy of the synthesized ``pbd_debug`` netlist with bit 3
      - ``o_llr_grant``, ``o_chunk_done``, ``o_job``, ``o_start``, ``o_read_data`` (qualified
        by the engine's read)
    * - ``pbd_track``
-     - none
+     - none (``dv/unit/symdp`` runs it only with ``pbd_symdp`` and reads signals inside both)
      - none
      - ``o_timing``, ``o_symbol``, ``o_saved``
    * - ``pbd_symdp``
-     - none
+     - none (``dv/unit/symdp`` reads signals inside the unit)
      - none
      - ``o_read``, ``o_release``, ``o_llr_request``, ``o_llr_abort``, ``o_symbol``,
        ``o_outcome``
    * - ``pbd_demap``
-     - none
+     - none (``dv/unit/demap`` reads signals inside the unit)
      - none
      - ``o_llr``, ``o_esn0``, ``o_saved``
    * - ``pbd_ldpc``

@@ -59,17 +59,28 @@ UNITS = {
         reduced=True,
     ),
     "pbd_pool": dict(data_outputs=["o_window", "o_fill", "o_outcome"], reduced=True),
-    "pbd_coarse": dict(data_outputs=["o_read", "o_init", "o_metrics"], reduced=True),
+    "pbd_coarse": dict(
+        bench="dv/unit/coarse",
+        tests=["basic"],
+        data_outputs=["o_read", "o_init", "o_metrics"],
+    ),
     "pbd_raterec": dict(
         data_outputs=["o_llr_grant", "o_chunk_done", "o_job", "o_start", "o_read_data"],
         reduced=True,
     ),
-    "pbd_track": dict(data_outputs=["o_timing", "o_symbol", "o_saved"], reduced=True),
+    "pbd_track": dict(
+        data_outputs=["o_timing", "o_symbol", "o_saved"],
+        note="no unit bench exercises it alone, and dv/unit/symdp, which runs it with pbd_symdp, "
+             "reads signals inside both units",
+    ),
     "pbd_symdp": dict(
         data_outputs=["o_read", "o_release", "o_llr_request", "o_llr_abort", "o_symbol", "o_outcome"],
-        reduced=True,
+        note="dv/unit/symdp reads signals inside pbd_symdp and pbd_track, which a netlist does not have",
     ),
-    "pbd_demap": dict(data_outputs=["o_llr", "o_esn0", "o_saved"], reduced=True),
+    "pbd_demap": dict(
+        data_outputs=["o_llr", "o_esn0", "o_saved"],
+        note="dv/unit/demap reads signals inside pbd_demap, which a netlist does not have",
+    ),
     "pbd_ldpc": dict(
         data_outputs=["o_read_buffer", "o_release_buffer", "o_hard", "o_result", "o_column"],
         reduced=True,
