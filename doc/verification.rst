@@ -97,7 +97,7 @@ model's self-checks (``pytest`` in ``dv/model/tests``) and builds every case tha
 there and never committed. You can run one case by hand from the repository root::
 
    dv/top/prepare build/top/cases
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+   verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -O1 --Mdir build/top/obj \
      -f dv/top/tb.f --top-module pbd_top_tb -o sim
    build/top/obj/sim +verilator+rand+reset+2 +cases=build/top/cases +case=one_carrier_qpsk

@@ -244,8 +244,8 @@ def check_tests(work, design, netlist, unit):
     packages += [str(ROOT / path) for path in unit.get("rtl", [])]
     # Compile the model without C++ optimization. One instance a cell makes the generated code so
     # large that optimizing it takes far longer than the tests save.
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint",
+               "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
                "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
                "--Mdir", "obj", "-o", "sim", "--top-module", Path(testbench).stem]
     command += packages + [str(path) for path in cell_models(verilator=True)] + sources + [testbench]

@@ -32,8 +32,8 @@ CURVES = {
 }
 REPORT = re.compile(r"\] report (\d+) type (\d+) status (\d+) carrier (\d+) tag ([0-9a-f]+) ")
 STATISTICS = re.compile(r"^statistics: \d+ missed, \d+ false detections, \d+ reports outside bounds", re.M)
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint",
+             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1", "--build-jobs", "2",
              "-f", "dv/top/tb.f", "--top-module", "pbd_top_tb", "-o", "sim"]
 
 

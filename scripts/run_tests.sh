@@ -161,7 +161,7 @@ build_bench() {
   [ "$dir" = dv/top ] && compile_jobs=$jobs
   echo "[$name] building $top"
   local TIMEFORMAT='%R %U %S'
-  if { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if { time verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O1 --build-jobs "$compile_jobs" \
       --Mdir "$out/obj" "${coverage_args[@]}" -f "$dir/tb.f" -f "$out/checkers.f" \
       --top-module "$top" -o sim \
