@@ -330,8 +330,9 @@ Bench                    Tests  What it covers
 ``dv/unit/output``       8      CRC24A, per-carrier order, report and payload writers, write errors,
                                 reports of bursts ended by a clear of the enable
                                 (:doc:`units/output`)
-``dv/unit/csr``          9      Register file with a debug stand-in, access timing cycle by cycle
-                                (:doc:`units/debug`)
+``dv/unit/csr``          10     Register file with a debug stand-in, access timing cycle by cycle,
+                                reads of the live registers against a bench model with events
+                                in their setup phases (:doc:`units/debug`)
 ``dv/unit/debug``        14     ``pbd_csr`` and ``pbd_debug`` with 33 gates on random streams
                                 (:doc:`units/debug`)
 ``dv/unit/skid``         6      The port slice ``pbd_skid``: numbered beats leave once, in order

@@ -556,6 +556,82 @@ module pbd_csr
       irq_enable_r
   ));
 
+  // Reference word of the setup phase
+  function automatic logic [31:0] setup_word(input logic [15:0] address);
+    logic [31:0] word;
+    word = '0;
+    case (address)
+      ADDR_ID: word = ID_VALUE;
+      ADDR_VERSION: word = VERSION_VALUE;
+      ADDR_CTRL: word = {30'd0, config_r.early_stop_disable, config_r.enable};
+      ADDR_STATUS: word = (32'(i_unit_idle) << 16) | {28'd0, sticky_r, &i_unit_idle};
+      ADDR_IRQ_STATUS: word = 32'(irq_status_r);
+      ADDR_IRQ_ENABLE: word = 32'(irq_enable_r);
+      ADDR_FRAME_PERIOD: word = config_r.frame_period;
+      ADDR_FRAME_REF_LO: word = i_status.frame_reference[31:0];
+      ADDR_FRAME_REF_HI: word = i_status.frame_reference[63:32];
+      ADDR_DESC_BASE_LO: word = config_r.desc_base[31:0];
+      ADDR_DESC_BASE_HI: word = config_r.desc_base[63:32];
+      ADDR_DESC_SIZE_LOG2: word = 32'(config_r.desc_size_log2);
+      ADDR_DESC_PRODUCER: word = config_r.desc_producer;
+      ADDR_DESC_CONSUMER: word = i_status.desc_consumer;
+      ADDR_REPORT_BASE_LO: word = config_r.report_base[31:0];
+      ADDR_REPORT_BASE_HI: word = config_r.report_base[63:32];
+      ADDR_REPORT_SIZE_LOG2: word = 32'(config_r.report_size_log2);
+      ADDR_REPORT_PRODUCER: word = i_status.report_producer;
+      ADDR_REPORT_CONSUMER: word = config_r.report_consumer;
+      ADDR_SETUP_MARGIN: word = config_r.setup_margin;
+      ADDR_DETECT: word = {12'd0, config_r.noise_shift, config_r.detect_threshold};
+      ADDR_ITERATION_LIMIT: word = 32'(config_r.iteration_limit);
+      ADDR_LOOP_GAINS: word = {16'd0, config_r.dd_gain, config_r.gardner_gain};
+      ADDR_REPORTS_DISCARDED: word = discarded_count;
+      ADDR_DROPPED_SAMPLES: word = dropped_count;
+      ADDR_MAX_LATENCY: word = max_latency;
+      ADDR_PAGES_IN_USE: word = 32'(i_status.pages_in_use);
+      default: begin
+        for (int entry = 0; entry < UW_ENTRIES; entry++) begin
+          if (address == ADDR_UW_LENGTH + 16'(4 * entry)) word = 32'(config_r.uw_length[entry]);
+          for (int part = 0; part < 8; part++) begin
+            if (address == ADDR_UW_SYMBOLS + 16'(32 * entry + 4 * part)) begin
+              word = config_r.uw_symbols[entry][32*part+:32];
+            end
+          end
+        end
+        for (int tap = 0; tap < MF_UNIQUE_TAPS; tap++) begin
+          if (address == ADDR_MF_TAP + 16'(4 * tap)) word = 32'(config_r.mf_taps[tap]);
+        end
+        for (int table_index = 0; table_index < APSK_TABLES; table_index++) begin
+          if (address == ADDR_APSK_RATIO + 16'(4 * table_index)) begin
+            word = 32'(config_r.apsk_ratio[table_index]);
+          end
+          if (address == ADDR_APSK_LABELS + 16'(8 * table_index)) begin
+            word = config_r.apsk_labels[table_index][31:0];
+          end
+          if (address == ADDR_APSK_LABELS + 16'(8 * table_index + 4)) begin
+            word = config_r.apsk_labels[table_index][63:32];
+          end
+        end
+        for (int status = 0; status < REPORT_COUNTERS; status++) begin
+          if (address == ADDR_REPORT_COUNT + 16'(4 * status)) word = report_count[status];
+        end
+      end
+    endcase
+    return word;
+  endfunction
+
+  // Every read outside the debug window returns the word of its setup phase. The word is
+  // formed here from the registers and inputs, apart from the lane, group and live samples.
+  logic [31:0] setup_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) setup_word_r <= setup_word(s_apb_paddr);
+  end
+
+  a_read_setup_word :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+    complete && !write_r && !window_r |-> s_apb_prdata == setup_word_r)
+  else $error("pbd_csr: read of %h returned %h, not %h", address_r, s_apb_prdata, setup_word_r);
+
   a_iteration_limit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     config_r.iteration_limit >= ITERATION_LIMIT_MIN &&

@@ -641,6 +641,176 @@ module pbd_csr_tb;
     $display("stats: 300 cycles of events counted, largest latency %0d", expected_max);
   endtask
 
+  // Bench model of the registers that the instance changes, run while a test stirs the inputs
+  bit modelling = 1'b0;
+  bit stirring = 1'b0;
+  logic [4:0] model_irq_status = '0;
+  logic [4:0] model_irq_enable = '0;
+  logic [3:1] model_sticky = '0;
+  logic [31:0] model_count[9] = '{default: '0};
+  logic [31:0] model_discarded = '0;
+  logic [31:0] model_dropped = '0;
+  logic [31:0] model_max = '0;
+  bit read_pending = 1'b0;
+  logic [15:0] pending_address;
+  logic [31:0] pending_word;
+  int model_reads = 0;
+  int moved_reads = 0;
+
+  // Word the model holds for an address
+  function automatic logic [31:0] model_word(input logic [15:0] address);
+    logic [31:0] word;
+    case (address)
+      16'h000C: begin
+        word = input_value(address);
+        word[3:1] = model_sticky;
+      end
+      16'h0010: word = 32'(model_irq_status);
+      16'h0014: word = 32'(model_irq_enable);
+      16'h0340: word = model_discarded;
+      16'h0344: word = model_dropped;
+      16'h0348: word = model_max;
+      default: begin
+        if (address >= 16'h0300 && address < 16'h0324) word = model_count[(address-16'h0300)/4];
+        else if (shadow.exists(int'(address))) word = shadow[int'(address)];
+        else word = input_value(address);
+      end
+    endcase
+    return word;
+  endfunction
+
+  // Check each read against the model's word of its setup phase, then apply writes and events
+  always @(posedge clk) begin
+    if (modelling) begin
+      if (apb.psel && apb.penable && apb.pready && !apb.pwrite && read_pending) begin
+        if (apb.prdata !== pending_word) begin
+          fail($sformatf(
+               "read of %h gave %h, the word of its setup phase was %h",
+               pending_address,
+               apb.prdata,
+               pending_word
+               ));
+        end
+        if (model_word(pending_address) !== pending_word) moved_reads++;
+        model_reads++;
+        read_pending = 1'b0;
+      end
+      if (apb.psel && !apb.penable && !apb.pwrite) begin
+        read_pending = 1'b1;
+        pending_address = apb.paddr;
+        pending_word = model_word(apb.paddr);
+      end
+
+      if (apb.psel && apb.penable && apb.pready && apb.pwrite) begin
+        if (apb.paddr == 16'h0010 && apb.pstrb[0]) model_irq_status &= ~apb.pwdata[4:0];
+        if (apb.paddr == 16'h000C && apb.pstrb[0]) model_sticky &= ~apb.pwdata[3:1];
+        if (apb.paddr == 16'h0014 && apb.pstrb[0]) model_irq_enable = apb.pwdata[4:0];
+      end
+      model_irq_status |= {debug_stopped, frame_mismatch, write_error, read_error, report_valid};
+      model_sticky |= {frame_mismatch, write_error, read_error};
+      if (report_valid) begin
+        model_count[int'(report_status)]++;
+        if (report_latency > model_max) model_max = report_latency;
+      end
+      if (report_discarded) model_discarded++;
+      if (sample_dropped) model_dropped++;
+    end
+  end
+
+  // Change every input of a live register in random cycles
+  always @(negedge clk) begin
+    if (stirring) begin
+      read_error = ($urandom_range(0, 7) == 0);
+      write_error = ($urandom_range(0, 7) == 0);
+      frame_mismatch = ($urandom_range(0, 7) == 0);
+      debug_stopped = ($urandom_range(0, 7) == 0);
+      report_valid = ($urandom_range(0, 3) == 0);
+      report_status = status_e'($urandom_range(0, 8));
+      report_latency = $urandom_range(0, 32'(cycle) * 4);
+      report_discarded = ($urandom_range(0, 3) == 0);
+      sample_dropped = ($urandom_range(0, 3) == 0);
+      if ($urandom_range(0, 2) == 0) unit_idle = UNIT_IDLE_W'($urandom);
+      if ($urandom_range(0, 1) == 0) status_in.frame_reference += 64'($urandom_range(1, 4000));
+      if ($urandom_range(0, 1) == 0) status_in.desc_consumer = $urandom;
+      if ($urandom_range(0, 1) == 0) status_in.report_producer = $urandom;
+      if ($urandom_range(0, 2) == 0) status_in.pages_in_use = 8'($urandom_range(0, 128));
+    end
+  end
+
+  // Back-to-back reads of the live registers with events in their setup phases, and clears
+  task automatic test_setup_events();
+    logic [15:0] live[] = '{
+        16'h000C,
+        16'h0010,
+        16'h0020,
+        16'h0024,
+        16'h0040,
+        16'h005C,
+        16'h0340,
+        16'h0344,
+        16'h0348,
+        16'h034C
+    };
+    transfer_t transfers[$];
+    modelling = 1'b1;
+    stirring  = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      transfers.delete();
+      for (int index = 0; index < 150; index++) begin
+        logic [15:0] address;
+        case ($urandom_range(
+            0, 9
+        ))
+          0, 1: begin
+            address = ($urandom_range(0, 1) == 0) ? 16'h0010 : 16'h000C;
+            transfers.push_back('{1'b1, address, $urandom, 4'($urandom) | 4'b0001, '0, 1'b0, 0});
+            transfers.push_back('{1'b0, address, '0, '0, '0, 1'b0, 0});
+          end
+          2: begin
+            address = ($urandom_range(0, 1) == 0) ? 16'h0014 : 16'h0000;
+            transfers.push_back('{1'b0, address, '0, '0, '0, 1'b0, 0});
+          end
+          3: begin
+            address = 16'h0300 + 16'(4 * $urandom_range(0, 8));
+            transfers.push_back('{1'b0, address, '0, '0, '0, 1'b0, 0});
+          end
+          default: begin
+            address = live[$urandom_range(0, live.size()-1)];
+            transfers.push_back('{1'b0, address, '0, '0, '0, 1'b0, 0});
+          end
+        endcase
+      end
+      apb.back_to_back(transfers);
+
+      // Leave gaps of a few idle cycles as well
+      repeat (20) begin
+        logic [31:0] value;
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+        read_register(live[$urandom_range(0, live.size()-1)], value);
+      end
+    end
+
+    // Let the last events settle, then hand the model to the shadow
+    stirring = 1'b0;
+    @(negedge clk);
+    {read_error, write_error, frame_mismatch, debug_stopped} = '0;
+    {report_valid, report_discarded, sample_dropped} = '0;
+    repeat (2) @(posedge clk);
+    modelling = 1'b0;
+    shadow[16'h0010] = 32'(model_irq_status);
+    shadow[16'h0014] = 32'(model_irq_enable);
+    shadow_sticky = model_sticky;
+    for (int status = 0; status < 9; status++) shadow[16'h0300+4*status] = model_count[status];
+    shadow[16'h0340] = model_discarded;
+    shadow[16'h0344] = model_dropped;
+    shadow[16'h0348] = model_max;
+    if (model_reads < 1000)
+      fail($sformatf("only %0d reads checked against the model", model_reads));
+    if (moved_reads < 100) fail($sformatf("only %0d reads saw their word change", moved_reads));
+    $display("setup_events: %0d reads checked, %0d of them changed at the end of the setup phase",
+             model_reads, moved_reads);
+  endtask
+
   task automatic test_slverr();
     logic [31:0] value;
     bit error;
@@ -815,6 +985,10 @@ module pbd_csr_tb;
         check_config("after back-to-back transfers");
       end
       "reset_after_transfer": test_reset_after_transfer();
+      "setup_events": begin
+        test_setup_events();
+        check_all("after setup events");
+      end
       default: begin
         $display("ERROR: unknown test %s", test_name);
         $fatal(1);
