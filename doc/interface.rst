@@ -793,12 +793,14 @@ Register access
 
 The APB4 slave takes each request into registers in its setup phase and drives ``pready`` and
 ``pslverr`` from registers. A register that the instance changes (status, interrupt status,
-counters and the values of other units) is read into the ``prdata`` register in the setup
-phase. Every other register changes only by an APB write, so ``prdata`` selects it in the access
-phase from the registered address, and it still holds its value of the setup phase. Registers
-outside the debug window answer with no wait state. Registers in the debug window (0x0800 to
-0x0FFF) answer with a fixed number of wait states, because their address decode, their read
-multiplexers and the read value are registered stages. The register map is given in
+counters and the values of other units) is sampled in the setup phase. Every other register
+changes only by an APB write, so it still holds its value of the setup phase in the access
+phase. ``prdata`` does not leave a register. In the access phase it is selected from those
+samples and registers by the registered address and ORed with the read register of the debug
+window, so a read returns the value of its setup phase. Registers outside the debug window
+answer with no wait state. Registers in the debug window (0x0800 to 0x0FFF) answer with a fixed
+number of wait states, because their address decode, their read multiplexers and the read value
+are registered stages. The register map is given in
 :doc:`registers`.
 
 Cycle timing

@@ -101,9 +101,10 @@ set_input_delay -clock core_clock -reference_pin $reference -min 20 $reset_input
 
 # Every output of the instance leaves a register, s_axis_sample_tready and
 # m_axis_payload_tvalid through the AND of their stop gate. The exception is s_apb_prdata,
-# which ORs its register with the read multiplexer of the words that only APB writes change,
-# selected by the registered address. That multiplexer would otherwise sit behind s_apb_paddr,
-# which leaves it only half the cycle. The receiver needs 40% of the cycle for its own routing
+# which ORs the debug window's read register with a read multiplexer selected by the
+# registered address. The multiplexer picks either the setup-phase sample of a live word or a
+# word that only APB writes change. It would otherwise sit behind s_apb_paddr, which leaves it
+# only half the cycle. The receiver needs 40% of the cycle for its own routing
 # and setup. The minimum output delay of 0 requires only that the receiving flop's hold is met
 # with no added wire, the usual case for abutted blocks.
 set_output_delay -clock core_clock -reference_pin $reference -max [expr {0.40 * $clk_period}] \
