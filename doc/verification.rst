@@ -1139,12 +1139,15 @@ The design is laid out unit by unit from one flow configuration (``syn/asap7/con
 one SDC (``syn/asap7/constraint.sdc``), because the whole design has far more than 40,000 cells.
 ``make pnr`` lays out every module of ``LAYOUT_UNITS`` in ``syn/asap7/units.mk`` in turn, with
 the parameters of its ``UNIT_PARAMS_<module>`` (the reduced size of a unit past 40,000 cells, or
-the widest instance in ``pbd_top``), goes on after a failure, and ends with one line a unit: met,
+the widest instance in ``pbd_top``) and the flow settings of its ``UNIT_FLOW_<module>`` (a
+wider core for the smallest units), goes on after a failure, and ends with one line a unit: met,
 missed with the reasons, or the stage that failed, and the result of the gate-level check. The
 target fails if any unit failed. ``make pnr UNIT=<module>`` lays out one module. The log of each
-unit is ``build/pnr/<module>.log``. Units of 13,000 to 35,000 cells have taken 19 to 53 minutes
-with peaks of 4.8 to 12.0 GB in detailed routing (Layout in :doc:`known_issues`), so the whole
-target takes several hours. It has not been run end to end.
+unit is ``build/pnr/<module>.log``. Units of 13,000 to 30,000 cells have taken 19 to 95
+minutes on three cores, alone or beside other runs, and detailed routing needs about 9 to 11 GB
+for 20,000 to 30,000 cells, so run one layout at a time on a machine of 24 GB (Layout in
+:doc:`known_issues`). The whole target has not been run end to end, and its largest units do
+not fit on such a machine.
 
 ``scripts/pnr.sh`` runs the stock OpenROAD flow on ASAP7 for one module of ``rtl/top/top.f``
 through synthesis, floorplan, placement, clock tree synthesis, routing and the final report, and

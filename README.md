@@ -104,10 +104,11 @@ are on the Known issues page in `doc/`.
 | Demapper alone with the registered store, before placement | no negative slack | +213.0 ps | `scripts/synth.sh pbd_demap` | 51022f7 |
 | LDPC decoder alone, before placement | no negative slack | +58.2 ps from registers, -239.4 ps from input ports | `scripts/synth.sh pbd_ldpc_decoder` | 6189f49 |
 | Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
-| Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +315.3 ps WC and +629.8 ps BC, hold +55.6 ps WC and +19.7 ps BC | `make pnr UNIT=pbd_decsched` | 0f56371 |
-| Layout of `pbd_debug`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +123.1 ps WC and +571.8 ps BC, hold +48.2 ps WC and +14.6 ps BC; gate-level step not set up | `make pnr UNIT=pbd_debug` | 0f56371 |
+| Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +315.3 ps WC and +629.8 ps BC, hold +55.6 ps WC and +19.7 ps BC | `make pnr UNIT=pbd_decsched` | 42aa94e |
+| Layout of `pbd_debug` with the 19 ungated streams of `pbd_top` | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +114.4 ps WC and +552.8 ps BC, hold +46.3 ps WC and +14.2 ps BC | `make pnr UNIT=pbd_debug` | 7d02551 |
+| Layout of the stop gates, port slices and reset pipeline at their widest instance | routed, no DRC or negative slack | met, worst setup +14.4 ps WC (`pbd_debug_gate`, input to output port), worst hold +18.2 ps BC | `make pnr UNIT=...` | 7d02551, ea9504d |
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -5.5 ps WC on the APB read path (missed) and +344.0 ps BC, hold +59.0 ps WC and +20.5 ps BC | `make pnr UNIT=pbd_csr` | 2613017 |
-| Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (2e99561), synthesized `pbd_ingest` (afd7197) | `make gates`, `scripts/gates.py` | see figure |
+| Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (42aa94e) and `pbd_debug` (7d02551) with their unit tests, routed stop gates, port slices and reset pipeline (reset only) | `make pnr` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 51 min 8 s (`make check` 3,049 s), 453 passed, on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | a57a7f2 |
 
@@ -131,17 +132,22 @@ unit, verification, the design review record and the known issues.
 `make synth` synthesizes and times the whole design at full size, and fails on any negative
 slack. The whole design has far more than 40,000 cells, so `make pnr` lays it out unit by unit
 with the stock OpenROAD flow on ASAP7, from one configuration and SDC in `syn/asap7`. It takes
-every module that `pbd_top` instantiates, in the order of `LAYOUT_UNITS` in
+every module that `pbd_top` instantiates, smallest first, in the order of `LAYOUT_UNITS` in
 `syn/asap7/units.mk`. One `pbd_ldpc` layout stands for both engines. The stop gates and port
 slices are laid out at their widest instance in `pbd_top`, and `pbd_debug` with the 19 ungated
-streams of `pbd_top`. The units past 40,000 cells are laid out at the reduced sizes that
-`UNIT_PARAMS_<module>` in the same file sets (for example `UNIT_PARAMS_pbd_pool`), and every
-other unit at full size. The logic of `pbd_top` outside its units is timed only by `make synth`.
+streams of `pbd_top`. `UNIT_PARAMS_<module>` in the same file sets the reduced sizes of the
+units past 40,000 cells that have one (`pbd_output`, `pbd_pool`, `pbd_timeplan`, `pbd_raterec`,
+`pbd_ldpc` and `pbd_detect`), and `UNIT_FLOW_<module>` widens the core of the two smallest
+units. A reduced size cuts counts (contexts, carriers, lanes, buffers, queue entries) and keeps
+every datapath width and pipeline stage. `pbd_coarse`, `pbd_symdp`, `pbd_track` and `pbd_demap`
+have no reduced size and are laid out at full size. The logic of `pbd_top` outside its units is
+timed only by `make synth`.
 
 Each unit goes through routing and then the gate-level check of its netlist. A unit at a
 reduced size gets only the reset check, because the unit benches are full size. The target
 fails if any unit misses the layout target or its check, and it ends with one line a unit.
 `make pnr UNIT=pbd_csr` lays out one unit. The flow uses every core (`NUM_CORES`, by default
-`nproc`). The unit runs recorded on the Known issues page took 19 to 53 minutes on three or
-four cores, with peaks of 4.8 to 12.0 GB in detailed routing, so allow several hours and
-16 GB for the whole target. A complete run has not yet been timed.
+`nproc`). Detailed routing of a unit of 20,000 to 30,000 cells needs about 9 to 11 GB, so run one
+layout at a time on a machine of 24 GB. On such a machine the units past about 60,000 cells
+(`pbd_detect` at its reduced size and the four full-size units above) do not fit, so `make pnr`
+fails there. Which units have been laid out, and how each ended, is on the Known issues page.
