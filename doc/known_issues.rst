@@ -81,31 +81,13 @@ Targets not met
        0.37 dB for 16APSK 3/4, but the 16APSK interval runs from 0.23 to 0.58 dB, so the run
        does not exclude a loss above 0.4 dB. More packets a point are needed (table below). How
        the loss splits by cause is under Loss by cause in :doc:`units/symdp`.
-   * - Timing at 600 MHz (``make synth``, commit c7ee4ea)
-     - Missed by 11 endpoints: 3,334,688 cells, 705 macros, 772,878 um^2, WNS -65.6 ps, TNS
-       -267.3 ps. Ten failing paths lie in the demapper's walk fit (``u_demap/u_walk.u_fit``):
-       from the rounded products into the first stage of the two-stage squares (-65.6 ps), and
-       the three-operand add into ``fitted_r`` (-62.1 ps). One lies in the decoded-bit banks
-       (``u_walk.u_decoded``, -1.7 ps). None of these units changed between that run and the
-       run of commit 8598352, which missed by 10 endpoints in the coarse estimator's back end
-       (-31.9 ps) with no failing path in the demapper, and the coarse estimator now meets the
-       clock. The failing set moves between runs of the same RTL by tens of picoseconds, so
-       both sets are near misses of the same kind. The run of commit 7ad2d5f missed by one
-       endpoint of the detector's correlator (-21.9 ps). No RTL change was made for those two
-       runs. The three demapper paths of the run of commit c7ee4ea were reworked after it,
-       without a change of cycle or result (Fit over decoded symbols in :doc:`units/demap`), and
-       the whole design has not been synthesized since. Cells by unit: LDPC engines 455,297 and
-       453,627, detector 529,419, demapper 497,815, symbol datapath 339,160, rate recovery
-       221,059, tracking 210,626, coarse estimator 160,706, pool 145,630, output 76,890, time plan 73,742, ingest 29,147, top
-       level with flattened units 141,570 (``pbd_csr`` 4,317, ``pbd_debug`` 2,823). Yosys took
-       2 hours 24 minutes at a peak of 9.5 GB (``NUM_CORES=3``). Later commits change the
-       layout SDC and settings, documents, tests and mutant records, and the SDC gives the same
-       timing before clock tree synthesis.
-   * - Layout of every unit
-     - ``pbd_decsched`` and ``pbd_debug`` meet the layout target. ``pbd_csr`` misses setup by
-       -5.5 ps on its APB read path, and the other units are not laid out (Layout below).
-       ``make pnr`` lays out every unit in turn, and the units past 40,000 cells have no
-       reduced size set in ``syn/asap7/units.mk`` yet.
+   * - Layout of every unit (``make pnr``)
+     - Missed. ``make pnr`` lays out every unit in turn, but on this machine only the stop
+       gates, port slices and reset pipeline, ``pbd_decsched`` and ``pbd_debug`` were laid out,
+       and they meet the layout target (Layout below). Three runs were killed for memory
+       (``pbd_csr``, ``pbd_ingest``, ``pbd_raterec``), four reduced units were not run, and
+       ``pbd_detect`` at its reduced size and ``pbd_coarse``, ``pbd_symdp``, ``pbd_track`` and
+       ``pbd_demap`` at full size do not fit in 23 GB, so ``make pnr`` fails.
 
 .. table:: Es/N0 sweeps at commit 89e04e0, 42 bursts a point, errors in dB
 
@@ -189,35 +171,63 @@ commit f675752), on one core for ``pbd_track`` (commit c8ae8b2) and ``pbd_coarse
    ``pbd_coarse``      166,945  22,100       +210      0          segment amplitudes in the front half
    ``pbd_symdp``       267,308  36,046       -397      -95,999    ``i_mf_taps`` port into the matched filter
    ``pbd_demap``       270,526  110,305      +213      0          symbol input into the symbol pipeline's adders
-   ``pbd_timeplan``    76,255   11,047       +43       0          ``m_axi_rvalid`` into the consumer index
-   ``pbd_pool``        128,196  57,027       +137      0          debug context port into the page readout
    ``pbd_ingest``      30,453   4,413        +378      0          period register into the frame start product
-   ``pbd_output``      75,742   11,354       +170      0          report base port into the address adder
    ``pbd_decsched``    13,150   1,731        +617      0          ``i_job_valid`` into the queue slots
-   ``pbd_csr``         32,414   4,147        +285      0          ``s_apb_paddr`` into the read data register
    ``pbd_track``       261,488  45,166       see text  see text   register to register +201.9 ps (commit 25b3499)
    ``pbd_debug``       24,532   3,824        +342      0          ``i_address`` into the granularity registers
-   ``pbd_raterec``     254,558  153,256      +40       0          engine read buffer input to the macro address
-   ``pbd_ldpc``        454,027  101,365      +85       0          macro write addresses
    ==================  =======  ===========  ========  =========  ================================================
+
+These units were synthesized again alone with ``SYNTH_MINIMUM_KEEP_SIZE=40000`` and one core.
+The pool's run was made on a working tree before the queue parameters and index names of commit
+a3bc9ca, not on a commit.
+
+.. table:: Units synthesized alone again at 600 MHz, full size
+
+   ================  ========  ===========  =============================================  ========
+   Module            Cells     Worst slack  Worst path                                     Commit
+   ================  ========  ===========  =============================================  ========
+   ``pbd_ldpc``      455,096   +112.9 ps    schedule head into the read pipeline           43326aa
+   ``pbd_raterec``   251,351   +11.1 ps     ``i_read_buffer`` port into the macro address  42aa94e
+   ``pbd_pool``      146,480   +171.9 ps    not noted                                      see text
+   ``pbd_output``    73,881    +155.7 ps    not noted                                      42aa94e
+   ``pbd_timeplan``  74,549    -159.9 ps    ``m_axi_r*`` ports into the receive index      3fcaf70
+   ``pbd_csr``       not kept  +398.5 ps    group register to ``s_apb_prdata``             6a16c6c
+   ================  ========  ===========  =============================================  ========
+
+The time plan's miss is a path from its ``m_axi_r*`` input ports through the read response
+handling into the receive index. The SDC picks its port groups by name, so these unit ports get
+the 50% input delay of the instance's AXI ports. In ``pbd_top`` they are driven by the registers
+of the read data slice (``pbd_skid``), so the whole design does not have this path, but a
+layout of ``pbd_timeplan`` alone will miss on it until the unit registers these inputs or its
+ports are renamed.
 
 ``pbd_track`` was run again after the streamed smoother gains (commit 25b3499): every endpoint
 meets 600 MHz, and the worst path from a register has +201.9 ps. ``pbd_track_gains`` alone
 fails on 8 paths from its ``i_pilot_pitch`` port (-62.8 ps at the 40% input delay), which
-``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone (431,903 cells, one core) is
-under Timing at 600 MHz above. The whole design at commit c7ee4ea times every unit's newer logic
-together (Timing at 600 MHz above).
+``pbd_track`` drives from a register. ``pbd_ldpc_decoder`` alone has 431,903 cells (one
+core).
+
+The whole design meets 600 MHz before placement (``make synth``, commit 4ca9fdb, slow corner,
+data pins): 3,335,997 cells, 705 macros, 773,427 um^2, no failing endpoint and a worst slack of
++6.9 ps, on the demapper's refit (``u_demap/u_final/u_refit``, an inverse into the first stage
+of a split multiply). The next worst paths lie in the same refit (+21.1 to +76.7 ps) and in the
+LDPC schedule head (+74.1 ps). Yosys took 3 hours 22 minutes at a peak of 9.5 GB
+(``NUM_CORES=3``). The margin is small, and earlier runs moved such paths by tens of
+picoseconds between runs of the same RTL, so a rerun may miss by a few picoseconds. Later
+commits add the count parameters and elaboration checks of ``pbd_ldpc``, ``pbd_raterec``,
+``pbd_output``, ``pbd_timeplan`` and ``pbd_pool`` with full-size defaults, and a
+simulation-only check in ``pbd_csr``. They were not synthesized as a whole design.
 
 Layout
 ------
 
-Each unit is laid out alone. ``make pnr`` lays out every unit in turn, but the runs below were
-made one unit at a time with ``make pnr UNIT=<module>``. The runs at commits a8a43bc and
-0f56371 were made on trees with the same unit RTL, SDC and flow settings as those commits,
-before the later RTL changes of the ingest and the top level, which these units do not contain.
-The SDC times every port from the clock pin of the unit's first flop by name, so that flop's
-clock arrival stands for the one of the register outside. In ``pbd_debug`` it sees 235.7 ps at
-WC, against 220 to 228 ps at the capture flops of the worst paths.
+``make pnr`` lays out every unit of ``syn/asap7/units.mk`` in turn. The runs below were made
+with ``make pnr UNIT=<module>`` on the machine of this project (8 cores, 23 GB), several at a
+time and beside the whole-design synthesis, on trees with the unit RTL, SDC and flow settings
+of the commit named. Detailed routing needed about 9 to 11 GB for units of 20,000 to 30,000
+cells, so two such layouts beside the synthesis do not fit, and the kernel's out-of-memory killer
+ended three of them. The SDC times every port from the clock pin of the unit's first flop by
+name, so that flop's clock arrival stands for the one of the register outside.
 
 .. list-table::
    :header-rows: 1
@@ -225,65 +235,65 @@ WC, against 220 to 228 ps at the capture flops of the worst paths.
 
    * - Unit
      - State
+   * - ``pbd_reset_pipe``, ``pbd_skid`` (145 bits), ``pbd_debug_read_gate`` and
+       ``pbd_debug_write_gate`` (76 bits), ``pbd_debug_gate`` (205 bits, burst and chunk)
+     - Meet the layout target at both corners, 0 DRC and 0 antenna violations, and pass the
+       reset check (``NUM_CORES=2 make pnr UNIT=...``, commit ea9504d for ``pbd_reset_pipe``
+       and ``pbd_debug_gate``, whose cores ``UNIT_FLOW_<module>`` widens, and 7d02551 for the
+       others). Worst setup slack at WC: +847.0, +512.0, +39.5, +15.2 and +14.4 ps; worst hold
+       slack at BC: +25.0, +19.1, +18.3, +21.2 and +18.2 ps. The three gates' worst setup paths
+       run from ``i_step`` through the gate to ``o_step_event`` or ``o_passed``, a path from an
+       input port to an output port, which the unit ports' 40% delays leave 20% of the cycle.
+       Each run took 3 to 7 minutes.
    * - ``pbd_decsched``
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_decsched``,
-       commit 0f56371): 12,910 cells, 1,787 um^2 at 41%, every net routed, 0 DRC and 0 antenna
-       violations, setup +315.3 ps at WC and +629.8 ps at BC, hold +55.6 ps at WC and +19.7 ps
-       at BC. The gate-level check passes (reset from X, and the ``reset`` and ``random`` tests
-       on the netlist). The run took 19 minutes, detailed routing 12 minutes at a peak of
-       4.8 GB.
-   * - ``pbd_csr``
-     - Misses setup at WC by -5.5 ps (TNS -11.4 ps) with the current SDC and hold margin
-       (``NUM_CORES=4 make pnr UNIT=pbd_csr``, commit 2613017): 35,133 cells, 4,553 um^2 at
-       44%, every net routed, 0 DRC and 0 antenna violations, setup +344.0 ps at BC, hold +59.0
-       ps at WC and +20.5 ps at BC. The failing paths run from ``s_apb_paddr`` (50% input
-       delay, the APB group of the whole instance) to the ``s_apb_prdata`` registers, and none
-       starts at ``i_rst_n`` any longer. The run took 53 minutes, detailed routing 38 minutes
-       at a peak of 12.0 GB. This is the second attempt with port delays from the unit's flop.
-       The one before, at commit 0f56371, was killed by the kernel's out-of-memory killer in
-       detailed routing while the whole-design synthesis held about 9 GB of the machine's 23
-       GB. The routed run at commit 2e99561, with port delays from the ideal clock edge, missed
-       setup at WC by -48.2 ps (TNS -817.8 ps) from ``i_rst_n``, where hold repair had put a
-       chain of about 13 buffers on the port. ``pbd_top`` connects the APB ports straight to
-       ``pbd_csr``, so the instance has the same path. The read path was restructured after
-       that run. ``s_apb_paddr`` now reaches only the samples of the live registers and the
-       lane and group registers of the read multiplexer, which then runs from those registers
-       to ``s_apb_prdata`` in the access phase. Unit synthesis (``NUM_CORES=1
-       SYNTH_MINIMUM_KEEP_SIZE=40000 scripts/synth.sh pbd_csr rtl/top/top.f``, commit 6a16c6c)
-       gives +468.3 ps from ``s_apb_paddr`` before placement, against +285.4 ps at commit
-       42aa94e, and +398.5 ps on the worst path of the unit, from the group register to
-       ``s_apb_prdata``. The layout has not been run on the new read path.
-   * - ``pbd_debug``
+       commit 42aa94e): 12,910 cells, 1,787 um^2 at 41%, setup +315.3 ps at WC and +629.8 ps
+       at BC, hold +55.6 ps at WC and +19.7 ps at BC, 0 DRC and 0 antenna violations. The
+       gate-level check passes (reset from X, and the ``reset`` and ``random`` tests on the
+       netlist). The run took 65 minutes beside other runs.
+   * - ``pbd_debug`` (19 ungated streams, as in ``pbd_top``)
      - Meets the layout target at both corners (``NUM_CORES=3 make pnr UNIT=pbd_debug``, commit
-       0f56371): 26,949 cells and 3 macros, 4,164 um^2 at 43%, every net routed, 0 DRC and
-       0 antenna violations, setup +123.1 ps at WC and +571.8 ps at BC, hold +48.2 ps at WC and
-       +14.6 ps at BC. The run took 51 minutes, detailed routing 38 minutes at a peak of 9.4 GB.
-       It used the default of 16 ungated streams, and ``make pnr`` now lays out the 19 of
-       ``pbd_top``, which no run has routed yet. The run before, at commit a8a43bc without the hold
-       margin, missed hold at BC by -5.0 ps (TNS -43.8 ps) on about 30 paths from input ports to
-       flops and ``fakeregfile_64x64`` pins. They met hold after the last repair on global
-       routing parasitics and lost up to 5 ps in detailed routing, which the flow does not
-       repair. The first attempt, at commit 2e99561 with port delays from the ideal clock edge,
-       stopped in clock tree synthesis at the flow's buffer limit after 5,210 hold buffers.
+       7d02551): 26,540 cells and 3 macros, 4,115 um^2 at 43%, setup +114.4 ps at WC and
+       +552.8 ps at BC, hold +46.3 ps at WC and +14.2 ps at BC, 0 DRC and 0 antenna violations.
+       The gate-level check passes (reset from X, and the ``gate_element`` and ``step`` tests
+       on the netlist). The run took 95 minutes, detailed routing about 8.8 GB.
+   * - ``pbd_csr`` (read path of commit 6a16c6c)
+     - Not laid out on the new read path. The run at commit ab78344 (``NUM_CORES=3``) was
+       killed by the out-of-memory killer in detailed routing at 12.0 GB, in its fourth
+       iteration with 4,136 violations left, beside the whole-design synthesis at 9.5 GB. Unit
+       synthesis gives +468.3 ps from ``s_apb_paddr`` and +398.5 ps on the worst path, from the
+       group register to ``s_apb_prdata`` (Synthesis of units above). The last routed run, at
+       commit 2613017 on the old read path, missed setup at WC by -5.5 ps on paths from
+       ``s_apb_paddr`` to the ``s_apb_prdata`` registers.
    * - ``pbd_ingest``
-     - Not laid out. Its gate-level settings and port wrapper are in place, and its 4,288 um^2
-       of cells and about 900 port bits fit the default floorplan (a core of about 104 um). The
-       open-word change of the pool did not touch ``pbd_ingest``.
-   * - ``pbd_detect``, ``pbd_ldpc``, ``pbd_symdp``, ``pbd_raterec``, ``pbd_coarse``,
-       ``pbd_demap``, ``pbd_output``
-     - Not laid out. A layout of 60,000 cells needs about 18 GB, and these machines have
-       23 GB shared with other runs. Each needs a larger machine or a reduced size.
-   * - ``pbd_pool``
-     - Not laid out, too large: 139,648 cells (21,513 flops) and 12 ``fakeram7_2048x39``
-       macros, 58,517 um^2 with 40,246 in macros (flow synthesis, commit 16d8b5a). The default
-       floorplan (386 um die) meets setup with +125.7 ps, but the macros of bank 2 are placed
-       236 um and more apart, so watch its address and read data paths first.
-   * - ``pbd_timeplan``
-     - Not laid out, too large: 73,619 cells, 14,104 flops and 6,069 ``BUFx2`` (flow
-       synthesis, commit 16d8b5a). The default floorplan (166 um die) misses setup at WC by
-       -68.7 ps (TNS -184.6 ps) on six endpoints of ``u_fetch``: five from
-       ``i_report_size_log2`` at a unit port's 40% input delay, although ``pbd_top`` drives it
-       from a register, and ``o_desc_consumer`` from ``m_axi_rvalid``.
+     - Not laid out. The run at commit 7d02551 (``NUM_CORES=2``) was killed by the
+       out-of-memory killer in detailed routing at 9.7 GB, beside the layout of ``pbd_debug``
+       and unit syntheses. It was not run again.
+   * - ``pbd_raterec`` (``BUFFERS 4 CONTEXTS 4 COLUMN_LANES 16``, 21,547 cells before placement)
+     - Not laid out. The run at commit ab78344 (``NUM_CORES=3``) was killed by the out-of-memory
+       killer in detailed routing at 10.8 GB, beside the whole-design synthesis at 9.2 GB. It
+       was not run again.
+   * - ``pbd_output`` (28,131 cells), ``pbd_pool`` (36,709 cells), ``pbd_timeplan`` (44,961
+       cells) and ``pbd_ldpc`` (49,973 cells), at the reduced sizes of ``units.mk``
+     - Not laid out, for lack of machine time and memory beside the synthesis. Before placement
+       the reduced ``pbd_timeplan`` misses setup by -143.9 ps (and the full unit by -159.9 ps)
+       on paths from ``m_axi_rresp`` and ``m_axi_rvalid``, which the SDC gives the 50% input
+       delay of the instance's AXI ports, into the descriptor receive index, so its layout
+       would miss too (Synthesis of units above). The reduced sizes and their figures are in
+       the unit pages.
+   * - ``pbd_detect`` (``LAGS 9 CARRIERS 2 CONTEXTS 4 OUTSTANDING 4``, 81,316 cells)
+     - Not laid out. The reduced size is still past the about 60,000 cells whose detailed routing
+       fits in 23 GB, because the multipliers of two lanes, the front squarers and the decision
+       pipeline do not depend on a count (Reduced size for layout in :doc:`units/detect`).
+   * - ``pbd_coarse``, ``pbd_symdp``, ``pbd_track``, ``pbd_demap``
+     - Not laid out, and laid out at full size by ``make pnr``, which does not fit in 23 GB.
+       No count brings them near a size that fits: trials with count parameters, which were not
+       kept, gave 118,850 cells for ``pbd_coarse`` (3 filter taps, a 4-entry read queue),
+       138,213 for ``pbd_symdp`` and 181,380 for ``pbd_track`` (4 contexts and jobs), and the
+       demapper's symbol pipeline and final estimate alone hold about 150,000 cells (Synthesis
+       in :doc:`units/demap`). Their arithmetic (matched filters, Farrow interpolators,
+       rotators, CORDICs, the divider, the split multipliers) does not depend on a count. A
+       layout below the unit level, or a machine with more memory, is needed.
    * - Gate-level unit tests
      - The unit tests run on the netlists of ``pbd_decsched``, ``pbd_ingest``, ``pbd_csr``,
        ``pbd_debug`` and ``pbd_coarse`` only. The stop gates and ``pbd_reset_pipe`` have no bench
@@ -430,7 +440,7 @@ Weaknesses
        periods are read after its last samples (Performance in :doc:`units/symdp`).
    * - Datapath
      - Three paths hold more than one add in a stage, and they meet the clock only in the
-       synthesis of the whole design at commits 8225b9c, 7ad2d5f, 8598352 and c7ee4ea, before
+       synthesis of the whole design at commits 8225b9c, 7ad2d5f, 8598352, c7ee4ea and 4ca9fdb, before
        placement: the reader's plan step (a compare and mux into a three-operand add, a subtract and a compare),
        the symbol generator's choice of one of 16 stored timing steps into an add and the offset
        clamp, and the save pipeline's two chained 16-bit adds. The exact last-segment wait adds a
@@ -601,6 +611,16 @@ Weaknesses
        placement, Reduced size for layout in :doc:`units/ldpc`), where its nets reach a
        twelfth of the lanes and APP tiles. Such a layout cannot show that the full-size schedule
        head path (+112.9 ps before placement, commit 43326aa) closes after placement.
+   * - Reduced layouts
+     - A reduced size shortens some of the paths closest to failing at full size, so its layout
+       cannot show that they close after placement. In rate recovery the worst path, from
+       ``i_read_buffer`` into the buffer macro address, has +11.1 ps at full size and +388.3 ps at
+       ``BUFFERS 4`` (Synthesis of rate recovery in :doc:`units/demap`). In the output unit and the
+       pool, the worst paths between registers run through the 32-entry per-context reads, which
+       select among four contexts at the reduced size (output +567.6 ps at full size and +726.2 ps
+       reduced). The reduced units are built only by synthesis and layout and never simulated, so
+       their RTL at those sizes is checked only by elaboration and, after a layout, by the reset
+       check.
    * - ``make synth``
      - The flow warns of undriven wires in ``pbd_pool`` (two slang temporaries of 7 and 15
        bits), ``pbd_debug_readout`` (6 bits) and ``pbd_demap_report`` (``known_weight``).

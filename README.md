@@ -100,14 +100,14 @@ are on the Known issues page in `doc/`.
 | Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | a57a7f2 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
-| Whole design before placement, slow corner | no negative slack | WNS -65.6 ps, missed by 11 endpoints in the demapper's walk fit and decoded-bit banks | `make synth` | c7ee4ea |
+| Whole design before placement, slow corner | no negative slack | met, worst slack +6.9 ps (demapper refit), 3,335,997 cells, 705 macros | `make synth` | 4ca9fdb |
 | Demapper alone with the registered store, before placement | no negative slack | +213.0 ps | `scripts/synth.sh pbd_demap` | 51022f7 |
 | LDPC decoder alone, before placement | no negative slack | +58.2 ps from registers, -239.4 ps from input ports | `scripts/synth.sh pbd_ldpc_decoder` | 6189f49 |
 | Tracking alone, before placement | no negative slack | +201.9 ps | `scripts/synth.sh pbd_track` | 25b3499 |
 | Layout of `pbd_decsched`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +315.3 ps WC and +629.8 ps BC, hold +55.6 ps WC and +19.7 ps BC | `make pnr UNIT=pbd_decsched` | 42aa94e |
 | Layout of `pbd_debug` with the 19 ungated streams of `pbd_top` | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup +114.4 ps WC and +552.8 ps BC, hold +46.3 ps WC and +14.2 ps BC | `make pnr UNIT=pbd_debug` | 7d02551 |
 | Layout of the stop gates, port slices and reset pipeline at their widest instance | routed, no DRC or negative slack | met, worst setup +14.4 ps WC (`pbd_debug_gate`, input to output port), worst hold +18.2 ps BC | `make pnr UNIT=...` | 7d02551, ea9504d |
-| Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | 0 DRC, 0 antenna, setup -5.5 ps WC on the APB read path (missed) and +344.0 ps BC, hold +59.0 ps WC and +20.5 ps BC | `make pnr UNIT=pbd_csr` | 2613017 |
+| Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | not laid out on the new read path (run killed for memory); unit synthesis +398.5 ps | `make pnr UNIT=pbd_csr` | ab78344 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (42aa94e) and `pbd_debug` (7d02551) with their unit tests, routed stop gates, port slices and reset pipeline (reset only) | `make pnr` | see figure |
 | `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 51 min 8 s (`make check` 3,049 s), 453 passed, on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | a57a7f2 |
