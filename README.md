@@ -93,11 +93,11 @@ are on the Known issues page in `doc/`.
 | Es/N0 report of a walked burst, 1,024 data symbols, after the engine result | none set | 82 to 85 cycles | `make test` (`unit_demap:fit_step_1024`, `fit_step_2000`) | e371349 |
 | Es/N0, top level, six sweeps | mean, p95 within 0.5 dB | mean met, p95 met where codewords converge except 16APSK 1/5 at 14 dB (0.53 dB), missed without a codeword where the bound exceeds 0.5 dB | `make long` (`esn0_sweep_*`) | 89e04e0 |
 | Implementation loss at 1% PER | 0.4 dB | QPSK 1/2 -0.22 dB, 16APSK 3/4 0.37 dB | `make loss` | c6c08a5 |
-| Line coverage of `rtl/` | 90% | 98.5% | `make coverage` | a57a7f2 |
-| Branch coverage of `rtl/` | 90% | 96.8% | `make coverage` | a57a7f2 |
-| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | a57a7f2 |
-| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | a57a7f2 |
-| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | a57a7f2 |
+| Line coverage of `rtl/` | 90% | 98.5% | `make coverage` | 894ded4 |
+| Branch coverage of `rtl/` | 90% | 96.9% | `make coverage` | 894ded4 |
+| Cover points of the test plan | all hit | 36 of 36, 9 without a property | `make coverage` | 894ded4 |
+| Proofs at reduced size | proved | 6 files, all unbounded | `make formal` | 894ded4 |
+| Mutants | at most two waivers | 27 killed, 5 equivalent, 2 waived | `make mutants` | 894ded4 |
 | Debug event to every stop gate | 5 cycles | 5 | `make test` (`unit_debug:latency`) | current |
 | APB wait states, 4 in the debug window | as specified | met on every access | `make test` (`unit_csr:back_to_back`, `debug_apb_registers`) | current |
 | Whole design before placement, slow corner | no negative slack | met, worst slack +6.9 ps (demapper refit), 3,335,997 cells, 705 macros | `make synth` | 4ca9fdb |
@@ -109,7 +109,7 @@ are on the Known issues page in `doc/`.
 | Layout of the stop gates, port slices and reset pipeline at their widest instance | routed, no DRC or negative slack | met, worst setup +14.4 ps WC (`pbd_debug_gate`, input to output port), worst hold +18.2 ps BC | `make pnr UNIT=...` | 7d02551, ea9504d |
 | Layout of `pbd_csr`, slow (WC) and fast (BC) corners | routed, no DRC or negative slack | not laid out on the new read path (run killed for memory); unit synthesis +398.5 ps | `make pnr UNIT=pbd_csr` | ab78344 |
 | Netlist leaves reset known, unit tests pass | pass | routed `pbd_decsched` (42aa94e) and `pbd_debug` (7d02551) with their unit tests, routed stop gates, port slices and reset pipeline (reset only) | `make pnr` | see figure |
-| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 16 min 58 s beside a synthesis run and a unit layout on three cores each, 453 passed, 4 known failures | `.ci/run` | a57a7f2 |
+| `.ci/run`, clean clone, empty HOME, 8 cores | about half an hour | 29 min 39 s with 22 mutant rows run again on changed files, 454 passed, 4 known failures | `.ci/run` | 894ded4 |
 | `.ci/run`, clean clone, empty HOME, 2 cores | 75 minutes | 51 min 8 s (`make check` 3,049 s), 453 passed, on two cores of this machine (`taskset -c 6,7`) beside a synthesis run on the others | `.ci/run` | a57a7f2 |
 
 ## Running the checks
